@@ -1,0 +1,360 @@
+Registers
+=========
+
+One register space of 32 frames of 4 KiB (``PADDR[16:0]``), reached from the APB4 slave and
+from the debug-access port through one arbiter in the system domain. ``PADDR[16:12]`` selects
+the frame and ``PADDR[11:0]`` the byte offset; registers are 32 bits, word aligned, and honour
+``PSTRB`` on writes. Reads of write-only fields return zero.
+
+**Errors.** An access returns ``PSLVERR`` when its frame is not present in the configuration
+(an encoder of a core or tap beyond ``NUM_CORES`` or ``NUM_TAPS``, a reserved frame, a unit not
+yet built), when its offset is not a register of the frame, or when the frame sits in another
+clock domain that does not answer within ``BRIDGE_TIMEOUT`` system cycles (its clock stopped or
+held in reset). A write that fails changes nothing.
+
+**Domains.** Frames of the trace domain (timestamp, funnel, on-chip sink) and of each core
+domain (instruction encoders) sit in those domains behind a request/acknowledge register
+bridge. An access to them takes a few cycles of both clocks; ``PREADY`` stays low meanwhile.
+
+Frame map
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Base
+     - Unit
+     - Domain
+     - State
+   * - 0
+     - 0x00000
+     - ID, configuration discovery, interrupts
+     - system
+     - built
+   * - 1
+     - 0x01000
+     - timestamp generator
+     - trace
+     - built
+   * - 2
+     - 0x02000
+     - funnel
+     - trace
+     - built
+   * - 3
+     - 0x03000
+     - on-chip sink
+     - trace
+     - built
+   * - 4
+     - 0x04000
+     - memory sink
+     - system
+     - not yet built (PSLVERR)
+   * - 5
+     - 0x05000
+     - trigger unit
+     - system
+     - not yet built (PSLVERR)
+   * - 6
+     - 0x06000
+     - cross-trigger matrix and run control
+     - system
+     - not yet built (PSLVERR)
+   * - 7
+     - 0x07000
+     - power and clock controller
+     - system
+     - not yet built (PSLVERR)
+   * - 8
+     - 0x08000
+     - system message source
+     - system
+     - not yet built (PSLVERR)
+   * - 9
+     - 0x09000
+     - debug access port status
+     - system
+     - not yet built (PSLVERR)
+   * - 10-15
+     - 0x0A000
+     - reserved
+     - 
+     - PSLVERR
+   * - 16 + i
+     - 0x10000 + 0x1000 i
+     - instruction trace encoder of core i (i < NUM_CORES)
+     - core i
+     - built
+   * - 20 + j
+     - 0x14000 + 0x1000 j
+     - bus trace encoder of tap j (j < NUM_TAPS)
+     - system
+     - not yet built (PSLVERR)
+   * - 24 + j
+     - 0x18000 + 0x1000 j
+     - performance monitor of tap j (j < NUM_TAPS)
+     - system
+     - not yet built (PSLVERR)
+   * - 28-31
+     - 0x1C000
+     - reserved
+     - 
+     - PSLVERR
+
+Frame 0: ID and discovery
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x49445453
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - [31:16] major, [15:0] minor: 0x00010000
+   * - 0x008
+     - ``CFG0``
+     - RO
+     - [3:0] NUM_CORES, [7:4] RETIRE_WIDTH, [11:8] NUM_TAPS, [15:12] NUM_SOURCES,
+       [23:16] MAX_OUTSTANDING, [31:24] DICT_ENTRIES
+   * - 0x00C
+     - ``CFG1``
+     - RO
+     - [7:0] FUNNEL_W in bytes, [15:8] HIST_BINS, [20:16] log2(SINK_BYTES)
+   * - 0x010
+     - ``CFG2``
+     - RO
+     - [3:0] comparators (8), [7:4] counters (4), [11:8] sequencer states (4),
+       [15:12] cross-trigger channels (4), [19:16] address windows per tap (3)
+   * - 0x014
+     - ``SINK_BYTES``
+     - RO
+     - on-chip sink size in bytes
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] trigger, [1] sink threshold, [2] error. Set by the event, cleared by writing 1.
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - [2:0] enable per line; a line is high while status and enable are both set
+   * - 0x028
+     - ``ERR_STATUS``
+     - W1C
+     - [0] register bridge timeout, [1] memory sink bus error, [2] tap protocol error;
+       any bit set sets ``IRQ_STATUS[2]``
+   * - 0x02C
+     - ``BRIDGE_TIMEOUT``
+     - RW
+     - [15:0] system cycles a bridged access may wait (reset 1024, minimum 16)
+
+Frame 1: timestamp generator (trace domain)
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``TS_CTRL``
+     - RW
+     - [0] EN: count trace-clock cycles (reset 1); [1] LOAD: write 1 loads ``TS_LOAD``
+       (reads 0)
+   * - 0x004
+     - ``TS_VALUE_LO``
+     - RO
+     - current value [31:0]; a read captures [47:32] into ``TS_VALUE_HI``
+   * - 0x008
+     - ``TS_VALUE_HI``
+     - RO
+     - [15:0] value [47:32] captured by the last ``TS_VALUE_LO`` read
+   * - 0x00C
+     - ``TS_LOAD_LO``
+     - RW
+     - load value [31:0]
+   * - 0x010
+     - ``TS_LOAD_HI``
+     - RW
+     - [15:0] load value [47:32]
+
+Frame 2: funnel (trace domain)
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``FUN_CTRL``
+     - RW
+     - [0] EN (reset 0). Enabling starts the stream with a sync frame.
+   * - 0x004
+     - ``FUN_SRC_EN``
+     - RW
+     - [NUM_SOURCES-1:0] enable per funnel input (reset all ones). A disabled input is not
+       granted; its FIFO fills and its encoder overflows.
+   * - 0x008
+     - ``FUN_SYNC_PERIOD``
+     - RW
+     - [15:0] bytes between sync frames (reset 1024; values below 64 act as 64)
+   * - 0x00C
+     - ``FUN_FLUSH``
+     - RW
+     - write: [NUM_SOURCES-1:0] flush these inputs, [31] with SYNC; read: [NUM_SOURCES-1:0]
+       flush in progress
+   * - 0x010
+     - ``FUN_STATUS``
+     - RO
+     - [0] empty: no word held in the funnel and no FIFO word pending
+   * - 0x020
+     - ``FUN_WEIGHT0``
+     - RW
+     - [8k+7:8k] weight of input k, k = 0..3, in words per round (reset 4 each)
+   * - 0x024
+     - ``FUN_WEIGHT1``
+     - RW
+     - weights of inputs 4..7
+   * - 0x028
+     - ``FUN_WEIGHT2``
+     - RW
+     - [7:0] weight of input 8
+   * - 0x030
+     - ``FUN_GROUP_WEIGHT``
+     - RW
+     - [7:0] instruction group, [15:8] bus group, [23:16] system group (reset 8, 4, 1)
+
+Funnel input k is core k for k < NUM_CORES, tap k - NUM_CORES for the next NUM_TAPS inputs,
+and the system source last. Weights of inputs beyond NUM_SOURCES read zero.
+
+Frame 3: on-chip sink (trace domain)
+------------------------------------
+
+Pointers count ``FUNNEL_W``-bit words; the buffer holds ``DEPTH = SINK_BYTES / (FUNNEL_W/8)``
+words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``SINK_CTRL``
+     - RW
+     - [0] EN: capture; [2:1] MODE: 0 circular until stopped, 1 stop after ``POST_COUNT``
+       words past the trigger, 2 start on trigger (then as mode 1); [3] STOP: write 1 flushes
+       every source with SYNC, then stops capture (reads 0)
+   * - 0x004
+     - ``SINK_STATUS``
+     - RO
+     - [0] capturing, [1] wrapped, [2] triggered, [3] stopped, [4] fill at or above
+       threshold, [5] trigger came on the wrap cycle
+   * - 0x008
+     - ``SINK_WPTR``
+     - RW
+     - [log2(DEPTH)-1:0] next word to write; writable while EN is 0 (clears wrapped)
+   * - 0x00C
+     - ``SINK_TRIG_PTR``
+     - RO
+     - write pointer when the trigger arrived; [31] wrapped flag at that moment
+   * - 0x010
+     - ``SINK_POST_COUNT``
+     - RW
+     - words to capture after the trigger in modes 1 and 2
+   * - 0x014
+     - ``SINK_RPTR``
+     - RW
+     - [log2(DEPTH)-1:0] next word to read through ``SINK_RDATA``; writing it restarts at
+       the low half
+   * - 0x018
+     - ``SINK_RDATA``
+     - RO
+     - word at ``SINK_RPTR``: with FUNNEL_W 64 the first read returns bits [31:0], the
+       second [63:32]; the read of the last 32 bits increments ``SINK_RPTR`` (with wrap)
+   * - 0x01C
+     - ``SINK_THRESHOLD``
+     - RW
+     - fill level in words at which ``SINK_STATUS[4]`` and the sink-threshold interrupt set
+   * - 0x020
+     - ``SINK_FILL``
+     - RO
+     - words written since EN rose, saturating at DEPTH
+   * - 0x024
+     - ``SINK_TRIGGER``
+     - WO
+     - write 1: software trigger
+   * - 0x028
+     - ``SINK_DEPTH``
+     - RO
+     - DEPTH
+
+The trigger position is exact: ``SINK_TRIG_PTR`` is the index of the first word written after
+the trigger cycle, and its wrapped flag is the state after that cycle's write, so a trigger on
+the cycle that wraps the pointer reads back ``0`` with the flag set.
+
+Frame 16 + i: instruction trace encoder (core i domain)
+-------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ITE_CTRL``
+     - RW
+     - [0] EN (reset 0)
+   * - 0x004
+     - ``ITE_SYNC_PERIOD``
+     - RW
+     - [15:0] events between periodic SYNCs (reset 1024; 0 disables periodic SYNC)
+   * - 0x008
+     - ``ITE_IDLE_CLOSE``
+     - RW
+     - [15:0] core cycles without a record before an open message closes (reset 64)
+   * - 0x00C
+     - ``ITE_FLUSH``
+     - RW
+     - write: [0] flush, [1] with SYNC; read: [0] flush in progress
+   * - 0x010
+     - ``ITE_STATUS``
+     - RO/W1C
+     - [0] enabled, [1] clock gated (idle), [2] overflow occurred (W1C)
+   * - 0x014
+     - ``ITE_OVF_COUNT``
+     - RO
+     - OVERFLOW messages emitted since reset (saturating)
+   * - 0x018
+     - ``ITE_DROP_COUNT``
+     - RO
+     - events dropped since reset (saturating)
+   * - 0x01C
+     - ``ITE_CLKGATE``
+     - RW
+     - [15:0] idle core cycles, with nothing buffered, before the encoder's pipeline clock
+       is gated (reset 16); [31] gating enabled (reset 1)
+
+Frames not yet built
+--------------------
+
+The frames of the memory sink, trigger unit, cross-trigger matrix and run control, power
+controller, system source, debug-access status, bus encoders and performance monitors are
+reserved at the bases above and answer ``PSLVERR`` until their units are built.

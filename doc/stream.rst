@@ -1,0 +1,286 @@
+Trace stream
+============
+
+This page defines every byte that the subsystem writes into a sink: the retirement ingress
+that the instruction encoder observes, the records and messages of each source, the packet
+that the packetizer builds from a message, the word link into the funnel, and the funnel
+stream that the sinks store. The RTL package ``idl_pkg`` holds the same encodings under the
+names used here. Multi-byte fields are little-endian everywhere: the first byte in the stream
+is the least significant.
+
+.. contents::
+   :local:
+
+Retirement ingress
+------------------
+
+Each core drives ``RETIRE_WIDTH`` slots per core-clock cycle. Slot 0 is the oldest. A slot is
+``{valid, pc[63:0], itype[2:0], priv[1:0], cause[7:0]}``. There is no ready signal.
+
+.. list-table:: Instruction types (``itype_e``)
+   :header-rows: 1
+
+   * - Name
+     - Code
+     - Meaning
+   * - ``ITYPE_SEQ``
+     - 0
+     - Sequential instruction: the next instruction is the following one in memory.
+   * - ``ITYPE_BR_NT``
+     - 1
+     - Conditional branch, not taken. Treated as sequential.
+   * - ``ITYPE_BR_T``
+     - 2
+     - Conditional branch, taken. A discontinuity.
+   * - ``ITYPE_JUMP``
+     - 3
+     - Direct jump. A discontinuity.
+   * - ``ITYPE_JUMP_IND``
+     - 4
+     - Indirect jump, including returns. A discontinuity.
+   * - ``ITYPE_XRET``
+     - 5
+     - Trap return. A discontinuity.
+   * - ``ITYPE_EXC``
+     - 6
+     - Trap slot, synchronous exception. ``pc`` is the epc; the instruction at epc did not
+       retire. ``cause`` is the exception code.
+   * - ``ITYPE_INT``
+     - 7
+     - Trap slot, interrupt. ``pc`` is the epc (the next instruction that would have
+       retired); ``cause`` is the interrupt code.
+
+``priv`` is the privilege level the slot executed at (0 user, 1 supervisor, 3 machine). For a
+trap slot it is the level before the trap.
+
+The **target** of a discontinuity or of a trap is the address of the next valid slot after
+it, in the same cycle or a later one: that slot's ``pc`` if it is an instruction, its epc if it
+is a trap slot. A target that is itself a discontinuity is paired with its own target in turn,
+so a taken branch in slot 0 whose target is a taken branch in slot 1 yields two records.
+
+Instruction records
+-------------------
+
+The instruction encoder filters the slots into **events**, at most one per slot:
+
+* a *discontinuity* ``{branch, target}`` when the pending discontinuity's target arrives;
+* a *trap* ``{epc, cause, interrupt, handler}`` when the pending trap's handler arrives;
+* a *privilege change* at the slot whose ``priv`` differs from the previous instruction's;
+* a *SYNC point* at a retired instruction, when a SYNC is due (see below).
+
+An event completed by a slot, its privilege change and its SYNC point are all attached to that
+slot and are emitted in that order.
+
+Every event passes through the address compressor, which keeps two pieces of state that a
+decoder mirrors exactly:
+
+* the **target dictionary**, ``DICT_ENTRIES`` entries, each a pair ``{branch, target}``, with a
+  write index that starts at 0;
+* the **slice reference** ``R``, the last address emitted in sliced form.
+
+A discontinuity whose pair is in the dictionary (both addresses equal, in a valid entry) is a
+**hit** and is emitted as the entry's index. Otherwise it is a **miss**: the pair is written
+into the entry at the write index, the write index advances by one (modulo ``DICT_ENTRIES``,
+FIFO replacement), and both addresses are emitted sliced. A hit does not change the
+dictionary. Traps do not use the dictionary.
+
+**Slicing.** An address ``A`` is split into four 16-bit slices. ``n`` is the position of the
+highest slice in which ``A`` differs from ``R``, plus one (``n = 0`` when ``A == R``). The
+record carries ``n`` and the low ``n`` slices (``2n`` bytes, little-endian); a decoder
+rebuilds ``A = {R[63:16n], slices}``. Then ``R := A``. In a miss, the branch is sliced
+against ``R`` first and the target against the branch. In a trap, the epc first, then the
+handler.
+
+.. list-table:: Record encodings inside a ``PKT_INST`` payload
+   :header-rows: 1
+
+   * - Name
+     - Bytes
+     - Layout
+   * - ``HIT``
+     - 1
+     - ``00ii_iiii``: dictionary index ``i``.
+   * - ``REPEAT``
+     - 1 or 2
+     - ``010c_cccc``: the previous ``HIT`` occurs ``c+1`` more times (1 to 32);
+       ``011c_cccc cccc_cccc``: ``{c[12:8] from byte 0, c[7:0] from byte 1} + 1`` more times
+       (1 to 8192). A ``REPEAT`` may follow a ``REPEAT``; each adds to the same run.
+   * - ``MISS``
+     - 1 + 2(nb + nt)
+     - ``10bb_bttt`` with ``nb = bbb`` and ``nt = ttt`` (0 to 4 each), then ``nb`` branch
+       slices, then ``nt`` target slices.
+   * - ``TRAP``
+     - 3 + 2(ne + nh)
+     - Byte 0 ``110i_0eee``: ``i`` interrupt, ``ne = eee``; byte 1 cause; byte 2
+       ``0000_0hhh``: ``nh = hhh``; then ``ne`` epc slices, then ``nh`` handler slices.
+   * - ``PRIV``
+     - 1
+     - ``1110_00pp``: the privilege level is ``pp`` from the next instruction on.
+
+Codes ``1110_01xx`` to ``1111_1111`` are reserved. Only identical ``HIT`` records fold into a
+``REPEAT``; the encoder keeps the run open until a different record arrives, the count reaches
+8192, or the message closes.
+
+Instruction messages
+--------------------
+
+The encoder's stage 4 packs records into messages of up to ``MSG_BYTES`` (32) payload bytes.
+A record never spans two messages. An open ``PKT_INST`` message closes when the next record
+does not fit, before a ``SYNC`` or ``OVERFLOW`` message, after ``IDLE_CLOSE`` core cycles with
+no record, and on flush. Each message carries the timestamp of the retirement cycle of its
+first record.
+
+.. list-table:: Messages of an instruction source
+   :header-rows: 1
+
+   * - Packet type
+     - Payload
+   * - ``PKT_SYNC`` (0x1)
+     - 9 bytes: byte 0 ``0000_0kpp`` (``k`` = kind, ``pp`` = privilege), bytes 1..8 pc.
+       Kind ``SYNC_START`` (0): pc is the next instruction to retire. Kind ``SYNC_END`` (1): pc
+       is the last instruction retired. Both clear the dictionary (all entries invalid, write
+       index 0) and set ``R := pc``.
+   * - ``PKT_INST`` (0x2)
+     - 1 to 32 bytes of records.
+   * - ``PKT_OVERFLOW`` (0x3)
+     - 2 bytes: number of records dropped, saturating at 65535.
+
+**When a SYNC is emitted.**
+
+* ``SYNC_START`` before the first instruction retired after the encoder is enabled, after an
+  ``OVERFLOW`` and after a ``SYNC_END``;
+* ``SYNC_START`` periodically: once ``SYNC_PERIOD`` events have been emitted since the last
+  SYNC, before the next retired instruction;
+* ``SYNC_END`` on a flush that asks for a SYNC (quiesce and sink stop do), with the last
+  retired pc. A discontinuity or trap still waiting for its target is discarded by a
+  ``SYNC_END``; the ``SYNC_START`` that follows restarts the decoder.
+
+**Overflow.** When the record buffer behind stage 1 is full, events are dropped (the core is
+never stalled) and counted. As soon as the buffer has space, the encoder writes an
+``OVERFLOW`` message carrying the count; the next retired instruction gets a ``SYNC_START``. A
+discontinuity or trap pending at the overflow is discarded.
+
+**Decoding.** A decoder keeps ``next_pc`` (possibly unknown), the dictionary and ``R``, and
+steps through sequential instructions by the instruction length (4 bytes for the programs the
+project's tests run; a decoder for compressed code takes lengths from the program image):
+
+* ``SYNC_START{pc}``: if ``next_pc`` is known, emit ``next_pc`` up to but excluding ``pc``;
+  ``next_pc := pc``.
+* ``SYNC_END{pc}``: if known, emit ``next_pc`` through ``pc``; ``next_pc`` becomes unknown.
+* ``HIT``/``MISS{b, t}``: if known, emit ``next_pc`` through ``b``; ``next_pc := t``.
+* ``TRAP{epc, h}``: if known, emit ``next_pc`` up to but excluding ``epc``; ``next_pc := h``.
+* ``OVERFLOW``: ``next_pc`` becomes unknown; dictionary and ``R`` are invalid until the next
+  SYNC. A reconstructed sequence therefore has one gap per ``OVERFLOW``.
+
+Packets
+-------
+
+The packetizer turns one message into one packet::
+
+   byte 0        {type[3:0], 0, tsn[2:0]}
+   byte 1        payload length L (0..32)
+   bytes 2..     tsn timestamp bytes, least significant first
+   then          L payload bytes
+
+``tsn`` is the number of low-order timestamp bytes that differ from the previous packet of the
+same source: the position of the highest differing byte plus one, 0 when equal. A decoder
+rebuilds ``ts = {prev_ts[47:8 tsn], field}``. ``PKT_SYNC`` packets and the first packet after
+reset always carry all six bytes. A packet is at most 40 bytes (``MAX_PKT_BYTES``).
+
+.. list-table:: Packet types (``pkt_type_e``); nibbles 0x0 and 0xF are never types
+   :header-rows: 1
+
+   * - Name
+     - Code
+     - Source
+     - Payload
+   * - ``PKT_SYNC``
+     - 0x1
+     - all
+     - instruction: as above; bus: 1 byte, current mode; system: 1 byte, sequencer state
+   * - ``PKT_INST``
+     - 0x2
+     - instruction
+     - records
+   * - ``PKT_OVERFLOW``
+     - 0x3
+     - instruction, bus
+     - 2 bytes, dropped records
+   * - ``PKT_BUS``
+     - 0x4
+     - bus
+     - bus records (specified with the bus trace encoder, not yet built)
+   * - ``PKT_MODE``
+     - 0x5
+     - bus
+     - 1 byte ``{forced, 0000, mode[2:0]}`` (not yet built)
+   * - ``PKT_TRIGGER``
+     - 0x6
+     - system
+     - 1 byte, trigger cause (not yet built)
+   * - ``PKT_SEQ``
+     - 0x7
+     - system
+     - 1 byte, new sequencer state (not yet built)
+   * - ``PKT_RUNCTL``
+     - 0x8
+     - system
+     - 1 byte ``{event[3:0], core[3:0]}`` (not yet built)
+   * - ``PKT_SWSTIM``
+     - 0x9
+     - system
+     - 1 to 4 bytes written by software (not yet built)
+
+Word link
+---------
+
+Between a packetizer and the funnel, through the source's dual-clock FIFO, a packet travels as
+``FUNNEL_W``-bit words ``{data, nbytes, eop, marker}``. A packet starts at byte 0 of a word;
+all its words are full except the last, which carries ``eop`` and ``nbytes`` valid low-order
+bytes. The packetizer writes a packet into the FIFO only when all its words fit, and then on
+consecutive cycles. After the last packet of a flush it writes a **flush marker**: a word with
+``marker`` and ``eop`` set and ``nbytes`` zero.
+
+Funnel stream
+-------------
+
+The funnel writes a byte stream to the sinks as full ``FUNNEL_W``-bit words; byte ``k`` of a
+word is ``data[8k+7:8k]``, and byte 0 is the earliest. At a **chunk boundary** the stream holds
+one of these bytes:
+
+.. list-table:: Bytes at a chunk boundary
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``FUN_PAD``
+     - 0x00
+     - Padding, skipped. Fills the rest of a word before a sync frame and at flush.
+   * - source ID
+     - 0xF0 + s
+     - A chunk of source ``s`` begins: core ``i`` is ``s = i``, tap ``j`` is ``s = 4 + j``, the
+       system source is ``s = 8``. Identical in every configuration.
+   * - ``FUN_SYNC_BYTE``
+     - 0xFF
+     - First byte of an alignment sync frame: eight 0xFF bytes, starting at a word boundary.
+
+A **chunk** is one source-ID byte followed by one or more whole packets of that source; the
+funnel emits an ID byte at every grant. Since a packet header byte 0 is in 0x10 to 0xEF, the
+byte after a packet is unambiguous: another packet header of the same source, or a
+chunk-boundary byte.
+
+**Sync frames.** The funnel starts its stream with a sync frame after it is enabled, and
+inserts one at the first chunk boundary after ``SYNC_FRAME_PERIOD`` bytes have been written
+since the previous one started: it pads the current word with ``FUN_PAD`` up to the word
+boundary, then writes the eight 0xFF bytes. The byte after a sync frame is a source ID.
+
+**Flush.** When a flush marker of a source reaches the funnel, the funnel pads the current
+word with ``FUN_PAD``, writes it, and acknowledges that source's flush.
+
+**Decoding from anywhere.** A decoder given a wrapped buffer starts at its oldest word, looks
+at word-aligned positions for eight 0xFF bytes, and parses from the byte after them: chunk
+boundary bytes, then packets by their length. Eight aligned 0xFF bytes may also occur inside a
+payload; a decoder confirms a candidate by parsing it without error up to the next sync frame
+and tries the next candidate otherwise. Per source it ignores packets until that source's first
+``PKT_SYNC``, which carries the full timestamp and, for an instruction source, the restart pc.

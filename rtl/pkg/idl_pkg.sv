@@ -1,0 +1,175 @@
+// idl_pkg: shared widths, encodings and record types of the Idyll-DTS debug and trace
+// subsystem. Every name here is defined in doc/stream.rst (encodings) and
+// doc/architecture.rst (widths); this file is the single RTL copy of those tables.
+// Configuration-dependent widths (FUNNEL_W, DICT_ENTRIES, ...) are module parameters of
+// idl_dts, not package constants; the helpers below derive field widths from them.
+package idl_pkg;
+
+  // ---------------------------------------------------------------------------------------
+  // Fixed widths (identical in every configuration)
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned PC_W         = 64;  // retirement address width (RV64)
+  localparam int unsigned TS_W         = 48;  // timestamp width
+  localparam int unsigned TS_BYTES     = 6;   // TS_W / 8
+  localparam int unsigned CAUSE_W      = 8;   // trap cause carried on a trap slot
+  localparam int unsigned PRIV_W       = 2;   // privilege level (RISC-V U/S/M encoding)
+  localparam int unsigned AXI_DATA_W   = 64;  // tap and memory-sink data width
+  localparam int unsigned AXI_ADDR_W   = 40;  // tap and memory-sink address width
+  localparam int unsigned AXI_ID_W     = 8;   // tap and memory-sink ID width
+  localparam int unsigned AXI_STRB_W   = AXI_DATA_W / 8;
+  localparam int unsigned REG_DATA_W   = 32;  // APB and internal register bus data width
+  localparam int unsigned REG_STRB_W   = REG_DATA_W / 8;
+  localparam int unsigned APB_ADDR_W   = 17;  // 32 frames of 4 KiB
+  localparam int unsigned FRAME_OFS_W  = 12;  // offset inside one 4 KiB frame
+  localparam int unsigned FRAME_IDX_W  = APB_ADDR_W - FRAME_OFS_W;
+  localparam int unsigned NUM_CMP      = 8;   // trigger comparators
+  localparam int unsigned NUM_CNT      = 4;   // trigger counters
+  localparam int unsigned NUM_SEQ      = 4;   // sequencer states
+  localparam int unsigned NUM_CTI_CH   = 4;   // cross-trigger channels
+  localparam int unsigned NUM_WIN      = 3;   // address windows per tap
+  localparam int unsigned MAX_CORES    = 4;   // instruction source IDs reserved
+  localparam int unsigned MAX_TAPS     = 4;   // bus source IDs reserved
+
+  // Addresses are sliced in four equal slices for the address compressor.
+  localparam int unsigned NUM_SLICES   = 4;
+  localparam int unsigned SLICE_W      = PC_W / NUM_SLICES;   // 16 bits
+  localparam int unsigned SLICE_BYTES  = SLICE_W / 8;         // 2 bytes
+  localparam int unsigned NSLICE_W     = 3;                   // 0..4 slices emitted
+
+  // Messages and packets
+  localparam int unsigned MSG_BYTES     = 32;  // largest message payload
+  localparam int unsigned MSG_LEN_W     = 6;   // 0..MSG_BYTES
+  localparam int unsigned PKT_HDR_BYTES = 2;   // header byte 0 and length byte
+  localparam int unsigned MAX_PKT_BYTES = PKT_HDR_BYTES + TS_BYTES + MSG_BYTES;  // 40
+
+  // ---------------------------------------------------------------------------------------
+  // Retirement ingress: instruction type of one slot (doc/stream.rst, "Retirement ingress")
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    ITYPE_SEQ       = 3'd0,  // sequential instruction, no control transfer
+    ITYPE_BR_NT     = 3'd1,  // conditional branch, not taken (filtered like ITYPE_SEQ)
+    ITYPE_BR_T      = 3'd2,  // conditional branch, taken
+    ITYPE_JUMP      = 3'd3,  // direct jump (jal)
+    ITYPE_JUMP_IND  = 3'd4,  // indirect jump (jalr, including returns)
+    ITYPE_XRET      = 3'd5,  // trap return (mret, sret)
+    ITYPE_EXC       = 3'd6,  // trap slot: synchronous exception (pc = epc, not retired)
+    ITYPE_INT       = 3'd7   // trap slot: interrupt (pc = epc, not retired)
+  } itype_e;
+
+  typedef enum logic [PRIV_W-1:0] {
+    PRIV_U = 2'd0,
+    PRIV_S = 2'd1,
+    PRIV_R = 2'd2,  // reserved encoding, traced as given
+    PRIV_M = 2'd3
+  } priv_e;
+
+  // ---------------------------------------------------------------------------------------
+  // Packet types: high nibble of packet header byte 0 (doc/stream.rst, "Packet header").
+  // Nibbles 0x0 and 0xF are never packet types, so a header byte never equals a funnel
+  // ID, padding or sync-frame byte.
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    PKT_SYNC     = 4'h1,  // any source: full timestamp and restart point
+    PKT_INST     = 4'h2,  // instruction source: instruction trace records
+    PKT_OVERFLOW = 4'h3,  // any encoder: records were dropped
+    PKT_BUS      = 4'h4,  // bus source: bus trace records
+    PKT_MODE     = 4'h5,  // bus source: resolution mode marker
+    PKT_TRIGGER  = 4'h6,  // system source: trigger fired
+    PKT_SEQ      = 4'h7,  // system source: sequencer state change
+    PKT_RUNCTL   = 4'h8,  // system source: run-control event
+    PKT_SWSTIM   = 4'h9   // system source: software stimulus
+  } pkt_type_e;
+
+  // Packet header byte 0 = {type[3:0], 1'b0, ts_bytes[2:0]}; byte 1 = payload length.
+  localparam int unsigned PKT_TSN_W = 3;
+
+  // ---------------------------------------------------------------------------------------
+  // Funnel stream bytes at a chunk boundary (doc/stream.rst, "Funnel stream")
+  // ---------------------------------------------------------------------------------------
+  localparam logic [7:0] FUN_PAD        = 8'h00;  // padding byte
+  localparam logic [7:0] FUN_ID_BASE    = 8'hF0;  // source ID byte = FUN_ID_BASE + source
+  localparam logic [7:0] FUN_SYNC_BYTE  = 8'hFF;  // alignment sync frame byte
+  localparam int unsigned SYNC_FRAME_BYTES = 8;   // sync frame length, word aligned
+  // Source numbers (stable across configurations): core i -> i, tap j -> 4 + j, system -> 8.
+  localparam int unsigned SRC_CORE_BASE = 0;
+  localparam int unsigned SRC_TAP_BASE  = 4;
+  localparam int unsigned SRC_SYS       = 8;
+  localparam int unsigned SRC_NUM_W     = 4;
+
+  // ---------------------------------------------------------------------------------------
+  // Instruction trace record bytes inside a PKT_INST payload (doc/stream.rst)
+  // ---------------------------------------------------------------------------------------
+  localparam logic [1:0] IREC_HIT_PFX    = 2'b00;     // 00ii_iiii: dictionary hit, index i
+  localparam logic [1:0] IREC_REPEAT_PFX = 2'b01;     // 01ec_cccc [+ byte]: repeat count
+  localparam logic [1:0] IREC_MISS_PFX   = 2'b10;     // 10bb_bttt: sliced branch, target
+  localparam logic [2:0] IREC_TRAP_PFX   = 3'b110;    // 110i_heee, cause, 0000_0hhh
+  localparam logic [5:0] IREC_PRIV_PFX   = 6'b111000; // 1110_00pp: privilege change
+  localparam int unsigned IREC_REPEAT_SHORT_MAX = 32;    // 1..32 in one byte
+  localparam int unsigned IREC_REPEAT_LONG_MAX  = 8192;  // 1..8192 in two bytes
+  localparam int unsigned IREC_MAX_BYTES = 3 + 2 * NUM_SLICES * SLICE_BYTES;  // 19 (trap)
+
+  // SYNC payload of an instruction source: byte 0 = {5'b0, kind, priv[1:0]}, bytes 1..8 pc.
+  typedef enum logic {
+    SYNC_START = 1'b0,  // pc is the next instruction to retire
+    SYNC_END   = 1'b1   // pc is the last instruction retired
+  } sync_kind_e;
+  localparam int unsigned ISYNC_BYTES = 1 + PC_W / 8;  // 9
+  localparam int unsigned OVF_BYTES   = 2;             // dropped-record count, saturating
+
+  // ---------------------------------------------------------------------------------------
+  // Bus encoder resolution modes (doc/stream.rst, bus source)
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    BMODE_OFF = 3'd0,  // encoder disabled
+    BMODE_FC  = 3'd1,  // full signal, cycle timing
+    BMODE_FT  = 3'd2,  // full signal, transaction timing
+    BMODE_BC  = 3'd3,  // bus state, cycle timing
+    BMODE_BT  = 3'd4,  // bus state, transaction timing
+    BMODE_MT  = 3'd5   // master operation, transaction timing
+  } bmode_e;
+
+  // ---------------------------------------------------------------------------------------
+  // Q-Channel interface states (device side), as in the low-power interface specification
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    QST_RUN     = 2'd0,  // QREQn high, QACCEPTn high
+    QST_REQUEST = 2'd1,  // QREQn low, decision pending
+    QST_STOPPED = 2'd2,  // QREQn low, QACCEPTn low: quiesced
+    QST_DENIED  = 2'd3   // QREQn low, QDENY high
+  } qstate_e;
+
+  // ---------------------------------------------------------------------------------------
+  // Register space: frame index of each unit (doc/registers.rst)
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned FRAME_ID      = 0;   // ID, discovery, interrupts
+  localparam int unsigned FRAME_TS      = 1;   // timestamp generator (trace domain)
+  localparam int unsigned FRAME_FUNNEL  = 2;   // funnel (trace domain)
+  localparam int unsigned FRAME_SINK    = 3;   // on-chip sink (trace domain)
+  localparam int unsigned FRAME_MSINK   = 4;   // memory sink
+  localparam int unsigned FRAME_TRIG    = 5;   // trigger unit
+  localparam int unsigned FRAME_CTM     = 6;   // cross-trigger matrix and run control
+  localparam int unsigned FRAME_PWR     = 7;   // power and clock controller
+  localparam int unsigned FRAME_SYSSRC  = 8;   // system message source
+  localparam int unsigned FRAME_DAP     = 9;   // debug access port status
+  localparam int unsigned FRAME_ITE0    = 16;  // instruction encoder of core i: 16 + i
+  localparam int unsigned FRAME_BTE0    = 20;  // bus encoder of tap j: 20 + j
+  localparam int unsigned FRAME_PMU0    = 24;  // performance monitor of tap j: 24 + j
+
+  localparam logic [31:0] ID_VALUE      = 32'h4944_5453;  // "IDTS"
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;  // 1.0
+
+  // ---------------------------------------------------------------------------------------
+  // Helper functions (constant or combinational; no division on signals)
+  // ---------------------------------------------------------------------------------------
+  // Funnel ID byte for funnel input k of a configuration with num_cores and num_taps.
+  function automatic logic [7:0] src_id_byte(input int unsigned k,
+                                             input int unsigned num_cores,
+                                             input int unsigned num_taps);
+    int unsigned src;
+    if (k < num_cores) src = SRC_CORE_BASE + k;
+    else if (k < num_cores + num_taps) src = SRC_TAP_BASE + (k - num_cores);
+    else src = SRC_SYS;
+    return FUN_ID_BASE + 8'(src);
+  endfunction
+
+endpackage
