@@ -1,0 +1,205 @@
+Integration
+===========
+
+This page is for the SoC integrator: the ports of ``idl_dts``, their clock domains, reset and
+DFT behaviour, and what the integrator connects.
+
+Parameters
+----------
+
+``NUM_CORES``, ``RETIRE_WIDTH``, ``NUM_TAPS``, ``MAX_OUTSTANDING``, ``DICT_ENTRIES``,
+``FUNNEL_W``, ``SINK_BYTES``, ``HIST_BINS`` as in :doc:`architecture` (``cfg/main.mk`` and
+``cfg/smallest.mk`` hold the shipped sets). Below, ``NC = NUM_CORES``, ``RW = RETIRE_WIDTH``,
+``NT = NUM_TAPS``. Per-core and per-tap ports are packed arrays with the core or tap index
+outermost.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Function
+   * - ``core_clk_i``
+     - in
+     - NC
+     - \-
+     - core clock of each core (450 MHz)
+   * - ``sys_clk_i``
+     - in
+     - 1
+     - \-
+     - system bus clock (400 MHz)
+   * - ``trace_clk_i``
+     - in
+     - 1
+     - \-
+     - trace clock (400 MHz)
+   * - ``rst_ni``
+     - in
+     - 1
+     - async
+     - reset, active low, asynchronous assertion; synchronized per domain inside
+   * - ``dft_scan_en_i``
+     - in
+     - 1
+     - \-
+     - forces every clock gate open
+   * - ``dft_test_mode_i``
+     - in
+     - 1
+     - \-
+     - bypasses the reset synchronizers
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - system
+     - APB4 slave control
+   * - ``apb_paddr_i``
+     - in
+     - 17
+     - system
+     - byte address in the 128 KiB register space
+   * - ``apb_pwdata_i``, ``apb_pstrb_i``, ``apb_pprot_i``
+     - in
+     - 32, 4, 3
+     - system
+     - write data, byte strobes, protection (PPROT is not checked)
+   * - ``apb_prdata_o``, ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - 32, 1, 1
+     - system
+     - read data, ready, error response
+   * - ``jtag_tck_i``, ``jtag_tms_i``, ``jtag_tdi_i``, ``jtag_trst_ni``
+     - in
+     - 1 each
+     - JTAG
+     - IEEE 1149.1 test access port
+   * - ``jtag_tdo_o``, ``jtag_tdo_oe_o``
+     - out
+     - 1 each
+     - JTAG
+     - test data out and its output enable (changes on the falling edge of TCK)
+   * - ``rt_valid_i``
+     - in
+     - NC x RW
+     - core i
+     - retirement slot valid
+   * - ``rt_pc_i``
+     - in
+     - NC x RW x 64
+     - core i
+     - retired pc, or epc of a trap slot
+   * - ``rt_itype_i``
+     - in
+     - NC x RW x 3
+     - core i
+     - instruction type (:doc:`stream`)
+   * - ``rt_priv_i``
+     - in
+     - NC x RW x 2
+     - core i
+     - privilege level of the slot
+   * - ``rt_cause_i``
+     - in
+     - NC x RW x 8
+     - core i
+     - trap cause of a trap slot
+   * - ``rc_halt_req_o``
+     - out
+     - NC
+     - core i
+     - halt request, held until ``rc_halted_i``
+   * - ``rc_halted_i``
+     - in
+     - NC
+     - core i
+     - core is halted
+   * - ``rc_resume_req_o``
+     - out
+     - NC
+     - core i
+     - resume request, held until ``rc_running_i``
+   * - ``rc_running_i``
+     - in
+     - NC
+     - core i
+     - core is running
+   * - ``rc_step_o``
+     - out
+     - NC
+     - core i
+     - with a resume request: execute one instruction, then halt
+   * - ``core_qreq_ni``
+     - in
+     - NC
+     - async
+     - Q-Channel quiesce request of core domain i (active low)
+   * - ``core_qaccept_no``, ``core_qdeny_o``, ``core_qactive_o``
+     - out
+     - NC each
+     - system
+     - Q-Channel accept (active low), deny, active
+   * - ``sys_qreq_ni``
+     - in
+     - 1
+     - async
+     - Q-Channel quiesce request of the whole subsystem
+   * - ``sys_qaccept_no``, ``sys_qdeny_o``, ``sys_qactive_o``
+     - out
+     - 1 each
+     - system
+     - subsystem Q-Channel accept, deny, active
+   * - ``tap_aw*_i``
+     - in
+     - NT x
+     - system
+     - passive AXI4 tap, write address channel: ``valid``, ``ready``, ``id`` (8), ``addr``
+       (40), ``len`` (8), ``size`` (3), ``burst`` (2), ``lock``, ``cache`` (4), ``prot`` (3),
+       ``qos`` (4)
+   * - ``tap_w*_i``
+     - in
+     - NT x
+     - system
+     - write data channel: ``valid``, ``ready``, ``data`` (64), ``strb`` (8), ``last``
+   * - ``tap_b*_i``
+     - in
+     - NT x
+     - system
+     - write response channel: ``valid``, ``ready``, ``id``, ``resp`` (2)
+   * - ``tap_ar*_i``
+     - in
+     - NT x
+     - system
+     - read address channel, fields as the write address channel
+   * - ``tap_r*_i``
+     - in
+     - NT x
+     - system
+     - read data channel: ``valid``, ``ready``, ``id``, ``data`` (64), ``resp``, ``last``
+   * - ``m_axi_*``
+     - in/out
+     - 
+     - system
+     - AXI4 master of the memory sink, all five channels with the tap's fields
+       (``m_axi_awvalid_o``, ``m_axi_awready_i``, ...); reads are never issued
+   * - ``irq_trigger_o``, ``irq_sink_o``, ``irq_error_o``
+     - out
+     - 1 each
+     - system
+     - level interrupts: trigger, sink threshold, error
+
+Port names of the tap follow the pattern ``tap_<channel><field>_i`` (``tap_awaddr_i``,
+``tap_rlast_i``); those of the master ``m_axi_<channel><field>_o`` for outputs and ``_i`` for
+inputs.
+
+Reset and clocks
+----------------
+
+Assert ``rst_ni`` for at least four cycles of the slowest running clock. All clocks must run
+while reset is released. Each domain leaves reset two cycles of its own clock after
+``rst_ni`` rises.
