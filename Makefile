@@ -1,0 +1,61 @@
+# Idyll-DTS build: lint, elab and test for each shipped configuration.
+#   make lint  [CONFIG=main|smallest]   Verilator -Wall, slang, Verible format check
+#   make elab  [CONFIG=...]             Yosys (read_slang): no latch, loop, undriven or multi-driven net
+#   make test  [CONFIG=...] [FILTER=re] self-checking testbenches in dv/*/tests.list
+#   make cases                          RISC-V test programs and their commit logs (build/cases)
+#   make format                         rewrite the sources in the Verible format
+# Without CONFIG, lint and elab run on both configurations.
+CONFIGS  := main smallest
+CONFIG   ?=
+SEL      := $(if $(CONFIG),$(CONFIG),$(CONFIGS))
+TOP      := idl_dts
+FLIST    := rtl/idl_dts.f
+JOBS     ?= $(shell nproc)
+FILTER   ?=
+export TMPDIR := /tmp
+
+cfg_params = $(shell sed -e ':a' -e '/\\$$/N; s/\\\n//; ta' cfg/$(1).mk | sed -n 's/^CFG_PARAMS *:= *//p')
+
+SV_SOURCES = $(shell git ls-files '*.sv' 2>/dev/null)
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test cases format clean
+all: lint elab test
+
+lint: lint-verilator lint-slang lint-format
+
+# $(call ...) cannot see the shell loop variable, so expand per configuration explicitly.
+lint-verilator: $(addprefix lint-verilator-,$(SEL))
+lint-slang: $(addprefix lint-slang-,$(SEL))
+elab: $(addprefix elab-,$(SEL))
+
+lint-verilator-%:
+	@echo "lint: verilator -Wall, $*"
+	verilator --lint-only -Wall lint/verilator.vlt -f $(FLIST) --top-module $(TOP) \
+	  $(addprefix -G,$(call cfg_params,$*))
+
+lint-slang-%:
+	@echo "lint: slang, $*"
+	slang -q --error-limit 50 -f $(FLIST) --top $(TOP) $(addprefix -G ,$(call cfg_params,$*))
+
+lint-format:
+	@echo "lint: verible format check on $(words $(SV_SOURCES)) files"
+	verible-verilog-format --flagfile=lint/verible.flags --verify $(SV_SOURCES)
+
+elab-%:
+	@mkdir -p build/$*/elab
+	@echo "elab: yosys read_slang, $*"
+	sed -e 's|@PARAMS@|$(addprefix -G ,$(call cfg_params,$*))|' lint/elab.ys > build/$*/elab/elab.ys
+	yosys -q -l build/$*/elab/elab.log -s build/$*/elab/elab.ys
+	@echo "elab: $* clean"
+
+test: cases
+	python3 dv/run_tests.py -j $(JOBS) $(if $(CONFIG),--config $(CONFIG)) \
+	  $(if $(FILTER),--filter '$(FILTER)')
+
+format:
+	verible-verilog-format --flagfile=lint/verible.flags --inplace $(SV_SOURCES)
+
+clean:
+	rm -rf build
+
+include dv/sw.mk

@@ -1,0 +1,3 @@
+`verilator_config
+// idl_pkg holds the project-wide widths and encodings; every unit uses only a subset.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/idl_pkg.sv"
