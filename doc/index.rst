@@ -16,5 +16,6 @@ Idyll-DTS debug and trace subsystem
    funnel
    sink_sram
    synthesis
+   software
    testplan
    known_issues

@@ -71,3 +71,50 @@ $(SW_OUT)/%.commit: $(SW_OUT)/%.elf $(SW_CONVERT) dv/sw.mk
 	$(SW_OBJDUMP) -d $< > $(SW_OUT)/$*.dis
 	@$(SW_PYTHON) $(SW_CONVERT) $(SW_OUT)/$*.qemu.log $(SW_OUT)/$*.dis -o $@ $(SW_CHECK_$*) \
 	  || { rm -f $@; exit 1; }
+
+# `make sw-check` compiles the software driver (sw/idl_dts.c with its headers) for RISC-V
+# (RV64, and RV32 for 32-bit pointers) and with the host compiler, freestanding C99, and fails
+# on any warning or on any undefined symbol in an object (the driver calls no library, not
+# even a memcpy emitted by the compiler). Objects go to build/swdrv/; nothing is linked or run.
+SWDRV_OUT    := build/swdrv
+SWDRV_DEPS   := sw/idl_dts.c sw/idl_dts.h sw/include/idl_dts_regs.h dv/sw.mk
+SWDRV_CFLAGS := -std=c99 -Wall -Wextra -Werror -pedantic -Wconversion -Wsign-conversion \
+                -ffreestanding -O2
+SWDRV_RV64   := -march=rv64im_zicsr -mabi=lp64 -mcmodel=medany
+SWDRV_RV32   := -march=rv32im_zicsr -mabi=ilp32
+SW_HOST_CC   ?= gcc
+SW_NM        ?= riscv64-unknown-elf-nm
+SW_HOST_NM   ?= nm
+SWDRV_OBJS   := $(SWDRV_OUT)/idl_dts.rv64.o $(SWDRV_OUT)/idl_dts.rv32.o \
+                $(SWDRV_OUT)/idl_dts.host.o
+
+SWDRV_NEED = @command -v $(1) >/dev/null 2>&1 || \
+  { echo "sw.mk: error: $(1) not found on PATH (needed by make sw-check)" >&2; exit 1; }
+# $(call SWDRV_NOUNDEF,nm,object): fail, and remove the object, when it has undefined symbols.
+SWDRV_NOUNDEF = @u="$$($(1) -u $(2))" || { rm -f $(2); exit 1; }; [ -z "$$u" ] || \
+  { echo "sw.mk: error: $(2) needs undefined symbols: $$u" >&2; rm -f $(2); exit 1; }
+
+.PHONY: sw-check
+sw-check: $(SWDRV_OBJS)
+	@echo "sw-check: sw/idl_dts.c compiled without warnings: $(SWDRV_OBJS)"
+
+$(SWDRV_OUT)/idl_dts.rv64.o: $(SWDRV_DEPS)
+	$(call SWDRV_NEED,$(SW_CC))
+	$(call SWDRV_NEED,$(SW_NM))
+	@mkdir -p $(SWDRV_OUT)
+	$(SW_CC) $(SWDRV_CFLAGS) $(SWDRV_RV64) -c sw/idl_dts.c -o $@
+	$(call SWDRV_NOUNDEF,$(SW_NM),$@)
+
+$(SWDRV_OUT)/idl_dts.rv32.o: $(SWDRV_DEPS)
+	$(call SWDRV_NEED,$(SW_CC))
+	$(call SWDRV_NEED,$(SW_NM))
+	@mkdir -p $(SWDRV_OUT)
+	$(SW_CC) $(SWDRV_CFLAGS) $(SWDRV_RV32) -c sw/idl_dts.c -o $@
+	$(call SWDRV_NOUNDEF,$(SW_NM),$@)
+
+$(SWDRV_OUT)/idl_dts.host.o: $(SWDRV_DEPS)
+	$(call SWDRV_NEED,$(SW_HOST_CC))
+	$(call SWDRV_NEED,$(SW_HOST_NM))
+	@mkdir -p $(SWDRV_OUT)
+	$(SW_HOST_CC) $(SWDRV_CFLAGS) -c sw/idl_dts.c -o $@
+	$(call SWDRV_NOUNDEF,$(SW_HOST_NM),$@)

@@ -100,9 +100,9 @@ package idl_pkg;
   // Instruction trace record bytes inside a PKT_INST payload (doc/stream.rst)
   // ---------------------------------------------------------------------------------------
   localparam logic [1:0] IREC_HIT_PFX    = 2'b00;     // 00ii_iiii: dictionary hit, index i
-  localparam logic [1:0] IREC_REPEAT_PFX = 2'b01;     // 01ec_cccc [+ byte]: repeat count
+  localparam logic [1:0] IREC_REPEAT_PFX = 2'b01;     // 010c_cccc or 011c_cccc + byte: repeat
   localparam logic [1:0] IREC_MISS_PFX   = 2'b10;     // 10bb_bttt: sliced branch, target
-  localparam logic [2:0] IREC_TRAP_PFX   = 3'b110;    // 110i_heee, cause, 0000_0hhh
+  localparam logic [2:0] IREC_TRAP_PFX   = 3'b110;    // 110i_0eee, cause, 0000_0hhh
   localparam logic [5:0] IREC_PRIV_PFX   = 6'b111000; // 1110_00pp: privilege change
   localparam int unsigned IREC_REPEAT_SHORT_MAX = 32;    // 1..32 in one byte
   localparam int unsigned IREC_REPEAT_LONG_MAX  = 8192;  // 1..8192 in two bytes
