@@ -165,11 +165,11 @@ package idl_pkg;
   function automatic logic [7:0] src_id_byte(input int unsigned k,
                                              input int unsigned num_cores,
                                              input int unsigned num_taps);
-    int unsigned src;
-    if (k < num_cores) src = SRC_CORE_BASE + k;
-    else if (k < num_cores + num_taps) src = SRC_TAP_BASE + (k - num_cores);
-    else src = SRC_SYS;
-    return FUN_ID_BASE + 8'(src);
+    logic [7:0] src;
+    if (k < num_cores) src = 8'(SRC_CORE_BASE + k);
+    else if (k < num_cores + num_taps) src = 8'(SRC_TAP_BASE + (k - num_cores));
+    else src = 8'(SRC_SYS);
+    return FUN_ID_BASE + src;
   endfunction
 
 endpackage

@@ -1,0 +1,17 @@
+rtl/pkg/idl_pkg.sv
+rtl/if/idl_reg_if.sv
+rtl/if/idl_word_if.sv
+rtl/if/idl_msg_if.sv
+rtl/if/idl_flush_if.sv
+rtl/if/idl_retire_if.sv
+rtl/if/idl_axi_if.sv
+-f rtl/common/common.f
+-f rtl/reg/reg.f
+-f rtl/ite/ite.f
+-f rtl/pktz/pktz.f
+-f rtl/ts/ts.f
+-f rtl/funnel/funnel.f
+-f rtl/sink/sink.f
+rtl/top/idl_core_trace.sv
+rtl/top/idl_reg_top.sv
+rtl/top/idl_dts.sv

@@ -1,0 +1,462 @@
+// idl_dts: top level of the Idyll-DTS debug and trace subsystem (flat ports, doc/integration.rst).
+// Function: per core an idl_core_trace (timestamp receiver, instruction encoder, packetizer,
+//   dual-clock FIFO); in the trace domain the timestamp generator, the funnel and the on-chip
+//   sink; in the system domain idl_reg_top (APB4 slave, register arbiter and fabric, frame 0,
+//   one register bridge per frame of another domain: frames 1 to 3 trace, 16 + i core i).
+// Reset: one idl_rst_sync per domain (bypassed by dft_test_mode_i); each domain leaves reset
+//   2 cycles of its own clock after rst_ni rises.
+// Units not yet built drive constants: run control idle (no halt, resume or step request),
+//   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
+//   active), AXI master idle (no valid, ready high), TDO low and not driven; the taps, the
+//   run-control inputs and the JTAG inputs are not observed; the funnel's bus and system
+//   inputs have no word; the sink has no hardware trigger; the power-controller flush
+//   requests are low and the timestamp never stops.
+// Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
+module idl_dts
+  import idl_pkg::*;
+#(
+  parameter int unsigned NUM_CORES       = 4,     // cores traced, 1 to 4
+  parameter int unsigned RETIRE_WIDTH    = 2,     // retirement slots per core, 1 or 2
+  parameter int unsigned NUM_TAPS        = 4,     // AXI taps, 1 to 4
+  parameter int unsigned MAX_OUTSTANDING = 16,    // tracked transactions per direction
+  parameter int unsigned DICT_ENTRIES    = 16,    // dictionary entries, power of two
+  parameter int unsigned FUNNEL_W        = 64,    // funnel width in bits, 32 or 64
+  parameter int unsigned SINK_BYTES      = 32768, // on-chip sink bytes, power of two
+  parameter int unsigned HIST_BINS       = 16,    // latency histogram bins
+  localparam int unsigned NC             = NUM_CORES,
+  localparam int unsigned RW             = RETIRE_WIDTH,
+  localparam int unsigned NT             = NUM_TAPS
+) (
+  // clocks, reset, DFT
+  input  logic [NC-1:0]                 core_clk_i,          // core clock per core
+  input  logic                          sys_clk_i,           // system bus clock
+  input  logic                          trace_clk_i,         // trace clock
+  input  logic                          rst_ni,              // asynchronous reset
+  input  logic                          dft_scan_en_i,       // clock gates open
+  input  logic                          dft_test_mode_i,     // reset synchronizer bypass
+  // APB4 slave (system domain)
+  input  logic                          apb_psel_i,          // select
+  input  logic                          apb_penable_i,       // access phase
+  input  logic                          apb_pwrite_i,        // write
+  input  logic [APB_ADDR_W-1:0]         apb_paddr_i,         // byte address
+  input  logic [REG_DATA_W-1:0]         apb_pwdata_i,        // write data
+  input  logic [REG_STRB_W-1:0]         apb_pstrb_i,         // write strobes
+  input  logic [2:0]                    apb_pprot_i,         // protection, not checked
+  output logic [REG_DATA_W-1:0]         apb_prdata_o,        // read data
+  output logic                          apb_pready_o,        // ready
+  output logic                          apb_pslverr_o,       // error response
+  // JTAG (TCK domain)
+  input  logic                          jtag_tck_i,          // test clock
+  input  logic                          jtag_tms_i,          // test mode select
+  input  logic                          jtag_tdi_i,          // test data in
+  input  logic                          jtag_trst_ni,        // test reset
+  output logic                          jtag_tdo_o,          // test data out
+  output logic                          jtag_tdo_oe_o,       // test data out enable
+  // retirement ingress (core i domain)
+  input  logic [NC-1:0][RW-1:0]               rt_valid_i,   // slot valid
+  input  logic [NC-1:0][RW-1:0][PC_W-1:0]     rt_pc_i,      // pc or epc
+  input  logic [NC-1:0][RW-1:0][2:0]          rt_itype_i,   // instruction type
+  input  logic [NC-1:0][RW-1:0][PRIV_W-1:0]   rt_priv_i,    // privilege level
+  input  logic [NC-1:0][RW-1:0][CAUSE_W-1:0]  rt_cause_i,   // trap cause
+  // run control (core i domain)
+  output logic [NC-1:0]                 rc_halt_req_o,       // halt request
+  input  logic [NC-1:0]                 rc_halted_i,         // core halted
+  output logic [NC-1:0]                 rc_resume_req_o,     // resume request
+  input  logic [NC-1:0]                 rc_running_i,        // core running
+  output logic [NC-1:0]                 rc_step_o,           // single step
+  // Q-Channel per core domain and for the subsystem (requests asynchronous)
+  input  logic [NC-1:0]                 core_qreq_ni,        // quiesce request, low
+  output logic [NC-1:0]                 core_qaccept_no,     // accept, low
+  output logic [NC-1:0]                 core_qdeny_o,        // deny
+  output logic [NC-1:0]                 core_qactive_o,      // active
+  input  logic                          sys_qreq_ni,         // quiesce request, low
+  output logic                          sys_qaccept_no,      // accept, low
+  output logic                          sys_qdeny_o,         // deny
+  output logic                          sys_qactive_o,       // active
+  // passive AXI4 taps (system domain): write address channel
+  input  logic [NT-1:0]                 tap_awvalid_i,       // valid
+  input  logic [NT-1:0]                 tap_awready_i,       // ready
+  input  logic [NT-1:0][AXI_ID_W-1:0]   tap_awid_i,          // ID
+  input  logic [NT-1:0][AXI_ADDR_W-1:0] tap_awaddr_i,        // address
+  input  logic [NT-1:0][7:0]            tap_awlen_i,         // burst length
+  input  logic [NT-1:0][2:0]            tap_awsize_i,        // beat size
+  input  logic [NT-1:0][1:0]            tap_awburst_i,       // burst type
+  input  logic [NT-1:0]                 tap_awlock_i,        // exclusive
+  input  logic [NT-1:0][3:0]            tap_awcache_i,       // cache attributes
+  input  logic [NT-1:0][2:0]            tap_awprot_i,        // protection
+  input  logic [NT-1:0][3:0]            tap_awqos_i,         // quality of service
+  // taps: write data channel
+  input  logic [NT-1:0]                 tap_wvalid_i,        // valid
+  input  logic [NT-1:0]                 tap_wready_i,        // ready
+  input  logic [NT-1:0][AXI_DATA_W-1:0] tap_wdata_i,         // data
+  input  logic [NT-1:0][AXI_STRB_W-1:0] tap_wstrb_i,         // strobes
+  input  logic [NT-1:0]                 tap_wlast_i,         // last beat
+  // taps: write response channel
+  input  logic [NT-1:0]                 tap_bvalid_i,        // valid
+  input  logic [NT-1:0]                 tap_bready_i,        // ready
+  input  logic [NT-1:0][AXI_ID_W-1:0]   tap_bid_i,           // ID
+  input  logic [NT-1:0][1:0]            tap_bresp_i,         // response
+  // taps: read address channel
+  input  logic [NT-1:0]                 tap_arvalid_i,       // valid
+  input  logic [NT-1:0]                 tap_arready_i,       // ready
+  input  logic [NT-1:0][AXI_ID_W-1:0]   tap_arid_i,          // ID
+  input  logic [NT-1:0][AXI_ADDR_W-1:0] tap_araddr_i,        // address
+  input  logic [NT-1:0][7:0]            tap_arlen_i,         // burst length
+  input  logic [NT-1:0][2:0]            tap_arsize_i,        // beat size
+  input  logic [NT-1:0][1:0]            tap_arburst_i,       // burst type
+  input  logic [NT-1:0]                 tap_arlock_i,        // exclusive
+  input  logic [NT-1:0][3:0]            tap_arcache_i,       // cache attributes
+  input  logic [NT-1:0][2:0]            tap_arprot_i,        // protection
+  input  logic [NT-1:0][3:0]            tap_arqos_i,         // quality of service
+  // taps: read data channel
+  input  logic [NT-1:0]                 tap_rvalid_i,        // valid
+  input  logic [NT-1:0]                 tap_rready_i,        // ready
+  input  logic [NT-1:0][AXI_ID_W-1:0]   tap_rid_i,           // ID
+  input  logic [NT-1:0][AXI_DATA_W-1:0] tap_rdata_i,         // data
+  input  logic [NT-1:0][1:0]            tap_rresp_i,         // response
+  input  logic [NT-1:0]                 tap_rlast_i,         // last beat
+  // AXI4 master of the memory sink (system domain): write address channel
+  output logic                          m_axi_awvalid_o,     // valid
+  input  logic                          m_axi_awready_i,     // ready
+  output logic [AXI_ID_W-1:0]           m_axi_awid_o,        // ID
+  output logic [AXI_ADDR_W-1:0]         m_axi_awaddr_o,      // address
+  output logic [7:0]                    m_axi_awlen_o,       // burst length
+  output logic [2:0]                    m_axi_awsize_o,      // beat size
+  output logic [1:0]                    m_axi_awburst_o,     // burst type
+  output logic                          m_axi_awlock_o,      // exclusive
+  output logic [3:0]                    m_axi_awcache_o,     // cache attributes
+  output logic [2:0]                    m_axi_awprot_o,      // protection
+  output logic [3:0]                    m_axi_awqos_o,       // quality of service
+  // master: write data channel
+  output logic                          m_axi_wvalid_o,      // valid
+  input  logic                          m_axi_wready_i,      // ready
+  output logic [AXI_DATA_W-1:0]         m_axi_wdata_o,       // data
+  output logic [AXI_STRB_W-1:0]         m_axi_wstrb_o,       // strobes
+  output logic                          m_axi_wlast_o,       // last beat
+  // master: write response channel
+  input  logic                          m_axi_bvalid_i,      // valid
+  output logic                          m_axi_bready_o,      // ready
+  input  logic [AXI_ID_W-1:0]           m_axi_bid_i,         // ID
+  input  logic [1:0]                    m_axi_bresp_i,       // response
+  // master: read address channel (reads are never issued)
+  output logic                          m_axi_arvalid_o,     // valid
+  input  logic                          m_axi_arready_i,     // ready
+  output logic [AXI_ID_W-1:0]           m_axi_arid_o,        // ID
+  output logic [AXI_ADDR_W-1:0]         m_axi_araddr_o,      // address
+  output logic [7:0]                    m_axi_arlen_o,       // burst length
+  output logic [2:0]                    m_axi_arsize_o,      // beat size
+  output logic [1:0]                    m_axi_arburst_o,     // burst type
+  output logic                          m_axi_arlock_o,      // exclusive
+  output logic [3:0]                    m_axi_arcache_o,     // cache attributes
+  output logic [2:0]                    m_axi_arprot_o,      // protection
+  output logic [3:0]                    m_axi_arqos_o,       // quality of service
+  // master: read data channel
+  input  logic                          m_axi_rvalid_i,      // valid
+  output logic                          m_axi_rready_o,      // ready
+  input  logic [AXI_ID_W-1:0]           m_axi_rid_i,         // ID
+  input  logic [AXI_DATA_W-1:0]         m_axi_rdata_i,       // data
+  input  logic [1:0]                    m_axi_rresp_i,       // response
+  input  logic                          m_axi_rlast_i,       // last beat
+  // interrupts (system domain, levels)
+  output logic                          irq_trigger_o,       // trigger
+  output logic                          irq_sink_o,          // sink threshold
+  output logic                          irq_error_o          // error
+);
+
+  localparam int unsigned NS = NUM_CORES + NUM_TAPS + 1;  // funnel inputs
+  localparam int unsigned W = FUNNEL_W;
+  localparam int unsigned NB_W = $clog2(W / 8) + 1;
+  localparam int unsigned NUM_TRACE_FRAMES = 3;  // frames 1, 2, 3
+
+  // ---- parameter checks ----------------------------------------------------------------
+  if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : g_check_cores
+    $error("idl_dts: NUM_CORES must be 1 to 4");
+  end
+  if (RETIRE_WIDTH < 1 || RETIRE_WIDTH > 2) begin : g_check_retire
+    $error("idl_dts: RETIRE_WIDTH must be 1 or 2");
+  end
+  if (NUM_TAPS < 1 || NUM_TAPS > MAX_TAPS) begin : g_check_taps
+    $error("idl_dts: NUM_TAPS must be 1 to 4");
+  end
+  if (DICT_ENTRIES < 2 || DICT_ENTRIES > 64 || (DICT_ENTRIES & (DICT_ENTRIES - 1)) != 0)
+  begin : g_check_dict
+    $error("idl_dts: DICT_ENTRIES must be a power of two from 2 to 64");
+  end
+  if (FUNNEL_W != 32 && FUNNEL_W != 64) begin : g_check_funnel
+    $error("idl_dts: FUNNEL_W must be 32 or 64");
+  end
+  if (SINK_BYTES < 1024 || (SINK_BYTES & (SINK_BYTES - 1)) != 0) begin : g_check_sink
+    $error("idl_dts: SINK_BYTES must be a power of two of at least 1024");
+  end
+  if (MAX_OUTSTANDING < 1 || MAX_OUTSTANDING > 16) begin : g_check_outstanding
+    $error("idl_dts: MAX_OUTSTANDING must be 1 to 16");
+  end
+  if (HIST_BINS < 2 || HIST_BINS > 16) begin : g_check_hist
+    $error("idl_dts: HIST_BINS must be 2 to 16");
+  end
+
+  // ---- reset synchronizers -------------------------------------------------------------
+  logic          sys_rst_n;
+  logic          trace_rst_n;
+  logic [NC-1:0] core_rst_n;
+
+  idl_rst_sync u_rst_sync_sys (
+    .clk_i      (sys_clk_i),
+    .rst_ni     (rst_ni),
+    .test_mode_i(dft_test_mode_i),
+    .rst_no     (sys_rst_n)
+  );
+
+  idl_rst_sync u_rst_sync_trace (
+    .clk_i      (trace_clk_i),
+    .rst_ni     (rst_ni),
+    .test_mode_i(dft_test_mode_i),
+    .rst_no     (trace_rst_n)
+  );
+
+  for (genvar i = 0; i < NC; i++) begin : g_rst_sync_core
+    idl_rst_sync u_rst_sync (
+      .clk_i      (core_clk_i[i]),
+      .rst_ni     (rst_ni),
+      .test_mode_i(dft_test_mode_i),
+      .rst_no     (core_rst_n[i])
+    );
+  end
+
+  // ---- register path (system domain) ---------------------------------------------------
+  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
+  idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
+  logic sink_thresh;  // trace domain level
+
+  idl_reg_top #(
+    .NUM_CORES      (NUM_CORES),
+    .RETIRE_WIDTH   (RETIRE_WIDTH),
+    .NUM_TAPS       (NUM_TAPS),
+    .MAX_OUTSTANDING(MAX_OUTSTANDING),
+    .DICT_ENTRIES   (DICT_ENTRIES),
+    .FUNNEL_W       (FUNNEL_W),
+    .SINK_BYTES     (SINK_BYTES),
+    .HIST_BINS      (HIST_BINS)
+  ) u_reg_top (
+    .clk_i        (sys_clk_i),
+    .rst_ni       (sys_rst_n),
+    .apb_psel_i   (apb_psel_i),
+    .apb_penable_i(apb_penable_i),
+    .apb_pwrite_i (apb_pwrite_i),
+    .apb_paddr_i  (apb_paddr_i),
+    .apb_pwdata_i (apb_pwdata_i),
+    .apb_pstrb_i  (apb_pstrb_i),
+    .apb_pprot_i  (apb_pprot_i),
+    .apb_prdata_o (apb_prdata_o),
+    .apb_pready_o (apb_pready_o),
+    .apb_pslverr_o(apb_pslverr_o),
+    .irq_trigger_o(irq_trigger_o),
+    .irq_sink_o   (irq_sink_o),
+    .irq_error_o  (irq_error_o),
+    .trace_clk_i  (trace_clk_i),
+    .trace_rst_ni (trace_rst_n),
+    .trace_regs   (trace_regs),
+    .sink_thresh_i(sink_thresh),
+    .core_clk_i   (core_clk_i),
+    .core_rst_ni  (core_rst_n),
+    .core_regs    (core_regs)
+  );
+
+  // ---- trace domain: timestamp, funnel, on-chip sink -----------------------------------
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(NS)
+  ) fun_in ();
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(1)
+  ) fun_out ();
+
+  logic [TS_W-1:0] ts;               // trace-domain count (no consumer yet)
+  logic [TS_W-1:0] ts_gray;          // Gray register, crosses to every source domain
+  logic [NS-1:0]   src_flush_req;    // flush pulse per funnel input
+  logic [NS-1:0]   src_flush_sync;   // flush SYNC flag per funnel input
+  logic [NS-1:0]   pwr_flush_done;
+  logic            sink_flush_req;
+  logic            sink_flush_done;
+  logic            funnel_empty;
+  logic            sink_idle;
+  logic            core_fifo_valid[NC];
+  logic [W-1:0]    core_fifo_data[NC];
+  logic [NB_W-1:0] core_fifo_nbytes[NC];
+  logic            core_fifo_eop[NC];
+  logic            core_fifo_marker[NC];
+  logic            core_idle[NC];
+
+  idl_ts_gen u_ts_gen (
+    .clk_i    (trace_clk_i),
+    .rst_ni   (trace_rst_n),
+    .regs     (trace_regs[FRAME_TS-1]),
+    .stop_i   (1'b0),
+    .ts_o     (ts),
+    .ts_gray_o(ts_gray)
+  );
+
+  // Funnel input k: core k, then the taps, then the system source (no word until built).
+  always_comb begin
+    for (int unsigned k = 0; k < NS; k++) begin
+      fun_in.valid[k]  = 1'b0;
+      fun_in.data[k]   = '0;
+      fun_in.nbytes[k] = '0;
+      fun_in.eop[k]    = 1'b0;
+      fun_in.marker[k] = 1'b0;
+    end
+    for (int unsigned i = 0; i < NC; i++) begin
+      fun_in.valid[i]  = core_fifo_valid[i];
+      fun_in.data[i]   = core_fifo_data[i];
+      fun_in.nbytes[i] = core_fifo_nbytes[i];
+      fun_in.eop[i]    = core_fifo_eop[i];
+      fun_in.marker[i] = core_fifo_marker[i];
+    end
+  end
+
+  idl_funnel #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_TAPS (NUM_TAPS),
+    .W        (W)
+  ) u_funnel (
+    .clk_i            (trace_clk_i),
+    .rst_ni           (trace_rst_n),
+    .in               (fun_in),
+    .out              (fun_out),
+    .regs             (trace_regs[FRAME_FUNNEL-1]),
+    .src_flush_req_o  (src_flush_req),
+    .src_flush_sync_o (src_flush_sync),
+    .sink_flush_req_i (sink_flush_req),
+    .sink_flush_done_o(sink_flush_done),
+    .pwr_flush_req_i  ('0),
+    .pwr_flush_done_o (pwr_flush_done),
+    .empty_o          (funnel_empty)
+  );
+
+  idl_sink_sram #(
+    .W         (W),
+    .SINK_BYTES(SINK_BYTES)
+  ) u_sink_sram (
+    .clk_i       (trace_clk_i),
+    .rst_ni      (trace_rst_n),
+    .in          (fun_out),
+    .trig_i      (1'b0),
+    .regs        (trace_regs[FRAME_SINK-1]),
+    .flush_req_o (sink_flush_req),
+    .flush_done_i(sink_flush_done),
+    .thresh_o    (sink_thresh),
+    .idle_o      (sink_idle)
+  );
+
+  // ---- core domains --------------------------------------------------------------------
+  for (genvar i = 0; i < NC; i++) begin : g_core
+    idl_core_trace #(
+      .RETIRE_WIDTH(RETIRE_WIDTH),
+      .DICT_ENTRIES(DICT_ENTRIES),
+      .W           (W)
+    ) u_core_trace (
+      .clk_i        (core_clk_i[i]),
+      .rst_ni       (core_rst_n[i]),
+      .scan_en_i    (dft_scan_en_i),
+      .rt_valid_i   (rt_valid_i[i]),
+      .rt_pc_i      (rt_pc_i[i]),
+      .rt_itype_i   (rt_itype_i[i]),
+      .rt_priv_i    (rt_priv_i[i]),
+      .rt_cause_i   (rt_cause_i[i]),
+      .regs         (core_regs[i]),
+      .idle_o       (core_idle[i]),
+      .trace_clk_i  (trace_clk_i),
+      .trace_rst_ni (trace_rst_n),
+      .ts_gray_i    (ts_gray),
+      .flush_req_i  (src_flush_req[i]),
+      .flush_sync_i (src_flush_sync[i]),
+      .fifo_valid_o (core_fifo_valid[i]),
+      .fifo_ready_i (fun_in.ready[i]),
+      .fifo_data_o  (core_fifo_data[i]),
+      .fifo_nbytes_o(core_fifo_nbytes[i]),
+      .fifo_eop_o   (core_fifo_eop[i]),
+      .fifo_marker_o(core_fifo_marker[i])
+    );
+  end
+
+  // ---- units not yet built: constant outputs -------------------------------------------
+  // Run control: no halt, resume or step request.
+  assign rc_halt_req_o   = '0;
+  assign rc_resume_req_o = '0;
+  assign rc_step_o       = '0;
+
+  // Q-Channel: every request is accepted once synchronized; never denied, never active.
+  idl_sync_2ff #(
+    .W        (NC + 1),
+    .RESET_VAL('1)
+  ) u_sync_qreq (
+    .clk_i (sys_clk_i),
+    .rst_ni(sys_rst_n),
+    .d_i   ({sys_qreq_ni, core_qreq_ni}),
+    .q_o   ({sys_qaccept_no, core_qaccept_no})
+  );
+  assign core_qdeny_o   = '0;
+  assign core_qactive_o = '0;
+  assign sys_qdeny_o    = 1'b0;
+  assign sys_qactive_o  = 1'b0;
+
+  // Memory-sink AXI master: no request, responses always taken.
+  assign m_axi_awvalid_o = 1'b0;
+  assign m_axi_awid_o    = '0;
+  assign m_axi_awaddr_o  = '0;
+  assign m_axi_awlen_o   = '0;
+  assign m_axi_awsize_o  = '0;
+  assign m_axi_awburst_o = '0;
+  assign m_axi_awlock_o  = 1'b0;
+  assign m_axi_awcache_o = '0;
+  assign m_axi_awprot_o  = '0;
+  assign m_axi_awqos_o   = '0;
+  assign m_axi_wvalid_o  = 1'b0;
+  assign m_axi_wdata_o   = '0;
+  assign m_axi_wstrb_o   = '0;
+  assign m_axi_wlast_o   = 1'b0;
+  assign m_axi_bready_o  = 1'b1;
+  assign m_axi_arvalid_o = 1'b0;
+  assign m_axi_arid_o    = '0;
+  assign m_axi_araddr_o  = '0;
+  assign m_axi_arlen_o   = '0;
+  assign m_axi_arsize_o  = '0;
+  assign m_axi_arburst_o = '0;
+  assign m_axi_arlock_o  = 1'b0;
+  assign m_axi_arcache_o = '0;
+  assign m_axi_arprot_o  = '0;
+  assign m_axi_arqos_o   = '0;
+  assign m_axi_rready_o  = 1'b1;
+
+  // JTAG TAP: TDO low and not driven.
+  assign jtag_tdo_o    = 1'b0;
+  assign jtag_tdo_oe_o = 1'b0;
+
+  // Inputs and status of units not yet built are not observed.
+  logic unused_tap;
+  logic unused_master;
+  logic unused_misc;
+  logic unused_status;
+  assign unused_tap = ^{tap_awvalid_i, tap_awready_i, tap_awid_i, tap_awaddr_i, tap_awlen_i,
+                        tap_awsize_i, tap_awburst_i, tap_awlock_i, tap_awcache_i, tap_awprot_i,
+                        tap_awqos_i, tap_wvalid_i, tap_wready_i, tap_wdata_i, tap_wstrb_i,
+                        tap_wlast_i, tap_bvalid_i, tap_bready_i, tap_bid_i, tap_bresp_i,
+                        tap_arvalid_i, tap_arready_i, tap_arid_i, tap_araddr_i, tap_arlen_i,
+                        tap_arsize_i, tap_arburst_i, tap_arlock_i, tap_arcache_i, tap_arprot_i,
+                        tap_arqos_i, tap_rvalid_i, tap_rready_i, tap_rid_i, tap_rdata_i,
+                        tap_rresp_i, tap_rlast_i};
+  assign unused_master = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bid_i,
+                           m_axi_bresp_i, m_axi_arready_i, m_axi_rvalid_i, m_axi_rid_i,
+                           m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i};
+  assign unused_misc = ^{jtag_tck_i, jtag_tms_i, jtag_tdi_i, jtag_trst_ni, rc_halted_i,
+                         rc_running_i};
+  always_comb begin
+    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle,
+                      src_flush_req[NS-1:NC], src_flush_sync[NS-1:NC], fun_in.ready[NS-1:NC]};
+    for (int unsigned i = 0; i < NC; i++) begin
+      unused_status = unused_status ^ core_idle[i];
+    end
+  end
+
+endmodule
