@@ -130,11 +130,12 @@ All in ``rtl/common``; each has a bound checker module in ``dv/assert``.
    * - ``idl_sync_gray``
      - binary to Gray, two-flop synchronizer, Gray to binary, for a counter that changes by
        at most one per source cycle
-     - 3 destination cycles plus the source register
+     - 3 destination cycles plus the source register (4 above 16 bits: two conversion
+       stages)
    * - ``idl_fifo_async``
      - dual-clock FIFO, power-of-two ``DEPTH``, Gray pointers, first-word-fall-through,
        fill counts on both sides
-     - 4 to 5 read-side cycles from write to ``rd_valid_o``
+     - 3 read-side clock edges from the write to ``rd_valid_o`` (3 to 4 cycles)
    * - ``idl_fifo_sync``
      - single-clock FIFO, first-word-fall-through, count output
      - 1 cycle

@@ -10,7 +10,11 @@ the frame and ``PADDR[11:0]`` the byte offset; registers are 32 bits, word align
 (an encoder of a core or tap beyond ``NUM_CORES`` or ``NUM_TAPS``, a reserved frame, a unit not
 yet built), when its offset is not a register of the frame, or when the frame sits in another
 clock domain that does not answer within ``BRIDGE_TIMEOUT`` system cycles (its clock stopped or
-held in reset). A write that fails changes nothing.
+held in reset). A write that fails for an unmapped frame or offset changes nothing. A bridged
+access that times out cannot be withdrawn once the destination has sampled it: if the
+destination's clock stops after that point, the write takes effect when the clock returns,
+although the access returned ``PSLVERR``. Software that sees a time-out reads the register
+back once the domain is running again.
 
 **Domains.** Frames of the trace domain (timestamp, funnel, on-chip sink) and of each core
 domain (instruction encoders) sit in those domains behind a request/acknowledge register

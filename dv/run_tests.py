@@ -35,9 +35,12 @@ def cfg_params(config):
     return match.group(1).split()
 
 
-def read_lists(pattern):
+def read_lists(patterns):
     tests = []
-    for path in sorted(glob.glob(os.path.join(ROOT, pattern))):
+    paths = set()
+    for pattern in patterns.split(","):
+        paths.update(glob.glob(os.path.join(ROOT, pattern)))
+    for path in sorted(paths):
         for lineno, line in enumerate(open(path), 1):
             line = line.split("#", 1)[0].strip()
             if not line:
@@ -102,7 +105,7 @@ def run(test):
 
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    ap.add_argument("--lists", default="dv/*/tests.list")
+    ap.add_argument("--lists", default="dv/*/tests.list", help="comma-separated globs")
     ap.add_argument("--config", choices=["main", "smallest", "all"], default="all")
     ap.add_argument("--filter", default="", help="regular expression on test names")
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)

@@ -1,0 +1,171 @@
+// idl_fifo_async: dual-clock FIFO, DEPTH words of W bits, first-word-fall-through.
+// Function: flop storage written in the write domain; binary and registered Gray pointers of
+//   AW+1 bits per side; each Gray pointer crosses through idl_sync_2ff and is converted back
+//   to binary on the other side. wr_ready_o, wr_count_o, rd_valid_o and rd_count_o are
+//   registers; rd_data_o is the storage word at the read pointer.
+// Latency: a word written at a write edge is offered on rd_valid_o 3 read edges later
+//   (3 to 4 read cycles); a word read frees its place for wr_ready_o 3 write edges later.
+// Handshakes: valid/ready on both sides; a word moves when valid and ready are both high.
+//   wr_count_o never reads below the true fill, rd_count_o never above it.
+// Reset: both resets come from one rst_ni through per-domain idl_rst_sync, so they assert
+//   together; they may deassert at different times. Every pointer and synchronizer resets to
+//   0 and wr_ready_o / rd_valid_o reset low, so a side that leaves reset first sees an empty
+//   FIFO (the other side's pointer is 0) and a side still in reset never moves a word.
+//   Resetting one side alone while the other holds words is not allowed.
+// Timing: each Gray bus needs a max-delay of one destination period and skew below one source
+//   period; storage to rd_data_o is a crossing held stable by the pointer synchronizer.
+module idl_fifo_async #(
+  parameter int unsigned W     = 8,   // word width
+  parameter int unsigned DEPTH = 16   // words, a power of two, at least 4
+) (
+  // write domain
+  input  logic                     wr_clk_i,    // write clock
+  input  logic                     wr_rst_ni,   // write synchronous reset, active low
+  input  logic                     wr_valid_i,  // word offered
+  output logic                     wr_ready_o,  // space for a word (registered)
+  input  logic [W-1:0]             wr_data_i,   // word
+  output logic [$clog2(DEPTH):0]   wr_count_o,  // words written, not yet known read
+  // read domain
+  input  logic                     rd_clk_i,    // read clock
+  input  logic                     rd_rst_ni,   // read synchronous reset, active low
+  output logic                     rd_valid_o,  // word available (registered)
+  input  logic                     rd_ready_i,  // word taken
+  output logic [W-1:0]             rd_data_o,   // oldest word
+  output logic [$clog2(DEPTH):0]   rd_count_o   // words known written, not yet read
+);
+
+  localparam int unsigned AW = $clog2(DEPTH);  // storage index width
+  localparam int unsigned PW = AW + 1;  // pointer width (one wrap bit)
+  localparam logic [PW-1:0] DEPTH_P = PW'(DEPTH);
+
+  logic [DEPTH-1:0][W-1:0] mem_q;  // storage, written in the write domain
+
+  // write domain
+  logic          wr_push;
+  logic [PW-1:0] wr_ptr_q;         // binary write pointer
+  logic [PW-1:0] wr_ptr_d;
+  logic [PW-1:0] wr_gray_q;        // registered Gray write pointer, crosses to read
+  logic [PW-1:0] wr_gray_d;
+  logic [PW-1:0] wr_rgray_sync;    // read Gray pointer in the write domain
+  logic [PW-1:0] wr_rptr_bin;      // read pointer in the write domain
+  logic [PW-1:0] wr_count_q;
+  logic [PW-1:0] wr_count_d;
+  logic          wr_ready_q;
+  logic          wr_ready_d;
+  // read domain
+  logic          rd_pop;
+  logic [PW-1:0] rd_ptr_q;         // binary read pointer
+  logic [PW-1:0] rd_ptr_d;
+  logic [PW-1:0] rd_gray_q;        // registered Gray read pointer, crosses to write
+  logic [PW-1:0] rd_gray_d;
+  logic [PW-1:0] rd_wgray_sync;    // write Gray pointer in the read domain
+  logic [PW-1:0] rd_wptr_bin;      // write pointer in the read domain
+  logic [PW-1:0] rd_count_q;
+  logic [PW-1:0] rd_count_d;
+  logic          rd_valid_q;
+  logic          rd_valid_d;
+
+  if (DEPTH < 4 || (DEPTH & (DEPTH - 1)) != 0) begin : g_param_check_depth
+    $error("idl_fifo_async: DEPTH must be a power of two, at least 4");
+  end
+  if (W < 1) begin : g_param_check_w
+    $error("idl_fifo_async: W must be at least 1");
+  end
+
+  // ---- write domain --------------------------------------------------------------------
+  assign wr_push = wr_valid_i & wr_ready_q;
+
+  always_comb begin
+    wr_rptr_bin = '0;
+    for (int unsigned i = 0; i < PW; i++) begin
+      wr_rptr_bin[i] = ^(wr_rgray_sync >> i);
+    end
+  end
+
+  // The read pointer seen here lags the true one, so the count is an upper bound.
+  always_comb begin
+    wr_ptr_d   = wr_ptr_q + PW'(wr_push);
+    wr_gray_d  = wr_ptr_d ^ (wr_ptr_d >> 1);
+    wr_count_d = wr_ptr_d - wr_rptr_bin;
+    wr_ready_d = (wr_count_d != DEPTH_P);
+  end
+
+  always_ff @(posedge wr_clk_i) begin
+    if (!wr_rst_ni) begin
+      wr_ptr_q   <= '0;
+      wr_gray_q  <= '0;
+      wr_count_q <= '0;
+      wr_ready_q <= 1'b0;
+    end else begin
+      wr_ptr_q   <= wr_ptr_d;
+      wr_gray_q  <= wr_gray_d;
+      wr_count_q <= wr_count_d;
+      wr_ready_q <= wr_ready_d;
+    end
+  end
+
+  always_ff @(posedge wr_clk_i) begin
+    if (wr_push) begin
+      mem_q[wr_ptr_q[AW-1:0]] <= wr_data_i;
+    end
+  end
+
+  idl_sync_2ff #(
+    .W(PW)
+  ) u_sync_rptr (
+    .clk_i (wr_clk_i),
+    .rst_ni(wr_rst_ni),
+    .d_i   (rd_gray_q),
+    .q_o   (wr_rgray_sync)
+  );
+
+  assign wr_ready_o = wr_ready_q;
+  assign wr_count_o = wr_count_q;
+
+  // ---- read domain ---------------------------------------------------------------------
+  assign rd_pop = rd_valid_q & rd_ready_i;
+
+  always_comb begin
+    rd_wptr_bin = '0;
+    for (int unsigned i = 0; i < PW; i++) begin
+      rd_wptr_bin[i] = ^(rd_wgray_sync >> i);
+    end
+  end
+
+  // The write pointer seen here lags the true one, so the count is a lower bound.
+  always_comb begin
+    rd_ptr_d   = rd_ptr_q + PW'(rd_pop);
+    rd_gray_d  = rd_ptr_d ^ (rd_ptr_d >> 1);
+    rd_count_d = rd_wptr_bin - rd_ptr_d;
+    rd_valid_d = (rd_count_d != '0);
+  end
+
+  always_ff @(posedge rd_clk_i) begin
+    if (!rd_rst_ni) begin
+      rd_ptr_q   <= '0;
+      rd_gray_q  <= '0;
+      rd_count_q <= '0;
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_ptr_q   <= rd_ptr_d;
+      rd_gray_q  <= rd_gray_d;
+      rd_count_q <= rd_count_d;
+      rd_valid_q <= rd_valid_d;
+    end
+  end
+
+  idl_sync_2ff #(
+    .W(PW)
+  ) u_sync_wptr (
+    .clk_i (rd_clk_i),
+    .rst_ni(rd_rst_ni),
+    .d_i   (wr_gray_q),
+    .q_o   (rd_wgray_sync)
+  );
+
+  // A word is offered only after its write pointer has crossed, so it is stable here.
+  assign rd_valid_o = rd_valid_q;
+  assign rd_data_o  = mem_q[rd_ptr_q[AW-1:0]];
+  assign rd_count_o = rd_count_q;
+
+endmodule
