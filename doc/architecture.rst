@@ -94,6 +94,10 @@ of another domain.
      - trace, core i
      - register access and its response
      - ``idl_cdc_req_ack`` inside ``idl_reg_bridge``
+   * - system
+     - trace, core i
+     - register-access cancel after a time-out (level)
+     - ``idl_sync_2ff`` inside ``idl_reg_bridge``
    * - trace
      - system
      - sink threshold status (level)

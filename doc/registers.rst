@@ -155,7 +155,8 @@ Frame 0: ID and discovery
      - ``ERR_STATUS``
      - W1C
      - [0] register bridge timeout, [1] memory sink bus error, [2] tap protocol error;
-       any bit set sets ``IRQ_STATUS[2]``
+       ``IRQ_STATUS[2]`` is set in every cycle any bit is set, so software clears
+       ``ERR_STATUS`` before ``IRQ_STATUS[2]``
    * - 0x02C
      - ``BRIDGE_TIMEOUT``
      - RW
