@@ -85,7 +85,11 @@ def run(test):
     logdir = os.path.join(ROOT, "build", test["config"], "logs")
     os.makedirs(logdir, exist_ok=True)
     log = os.path.join(logdir, test["name"] + ".log")
-    cmd = [os.path.join(mdir, "V" + test["tb"]), "+verilator+rand+reset+2"] + test["args"]
+    covdir = os.path.join(ROOT, "build", test["config"], "coverage")
+    os.makedirs(covdir, exist_ok=True)
+    cmd = [os.path.join(mdir, "V" + test["tb"]), "+verilator+rand+reset+2",
+           "+verilator+coverage+file+" + os.path.join(covdir, test["name"] + ".dat")]
+    cmd += test["args"]
     start = time.time()
     try:
         proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
