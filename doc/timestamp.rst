@@ -1,0 +1,133 @@
+Timestamp
+=========
+
+One 48-bit time base serves every source. ``idl_ts_gen`` counts trace-clock cycles in the trace
+domain; ``idl_ts_sync``, one in each source domain, receives its Gray code. Every packet's
+timestamp is a count of this generator, so packets of different sources can be ordered by
+timestamp to within the skew bound below.
+
+.. contents::
+   :local:
+
+Generator: ``idl_ts_gen``
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - trace clock, synchronous reset
+   * - ``regs`` (``idl_reg_if.dev``, ``AW = 12``)
+     - in/out
+     - register frame 1 (:doc:`registers`), reached through a register bridge
+   * - ``stop_i``
+     - in
+     - subsystem idle: hold the count
+   * - ``ts_o[47:0]``
+     - out
+     - binary count (the count register)
+   * - ``ts_gray_o[47:0]``
+     - out
+     - register holding the Gray code of the count; the only signal that leaves the domain
+
+The count advances by one per trace cycle while ``TS_CTRL.EN`` is set (reset value 1) and
+``stop_i`` is low, and holds otherwise. It is built as two 24-bit halves: the high half
+increments on a registered flag that says the low half is all ones, so no 48-bit carry
+chain sits in one cycle. Writing ``TS_CTRL`` with ``LOAD`` set loads ``TS_LOAD`` at the edge that
+raises ``ack`` (``LOAD`` reads 0; ``EN`` is written by the same access). A read of
+``TS_VALUE_LO`` returns value [31:0] and captures value [47:32] into ``TS_VALUE_HI``, so the
+pair read low then high is one coherent 48-bit value. Byte strobes are honoured, writes to the
+read-only registers are ignored, and an unmapped offset answers ``err``. The register bus
+answers one cycle after ``req`` rises.
+
+``ts_gray_o`` is ``count ^ (count >> 1)`` of the count register, registered: it trails
+``ts_o`` by one trace cycle and, while the counter runs, changes exactly one bit per trace
+cycle.
+
+Receiver: ``idl_ts_sync``
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - destination (source-domain) clock, synchronous reset
+   * - ``ts_gray_i[47:0]``
+     - in
+     - ``ts_gray_o`` of the generator, asynchronous to ``clk_i``
+   * - ``ts_o[47:0]``
+     - out
+     - binary timestamp, registered
+
+The Gray code passes through ``idl_sync_2ff`` (48 bits, two flops), then a Gray-to-binary
+conversion (bit ``i`` is the XOR of Gray bits ``i`` and above: an XOR tree of depth
+``log2(48)``, about six gate levels) into one register. That meets the 2.22 ns core clock with
+a wide margin, so the conversion needs no further stage.
+
+Why every sample is valid
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+While the counter runs, consecutive Gray values differ in one bit, and the Gray register
+changes once per trace cycle. A destination flop that samples during a change can resolve
+either way only in the one bit that changes, so the sampled word is the value before or
+after the change: always a value the counter held. This holds whatever the ratio of the
+clocks: a destination slower than the trace clock skips values but never sees a mixed one.
+Successive samples in one domain never decrease (except across a load or the wrap of the
+48-bit count).
+
+Lag and skew bound
+^^^^^^^^^^^^^^^^^^
+
+Let ``Tt`` be the trace-clock period and ``Td`` the destination period. The count takes a new
+value at a trace edge; the Gray register follows one trace cycle later. The first synchronizer
+flop samples it at the next destination edge, 0 to 1 ``Td`` later, or one ``Td`` later still
+if that flop goes metastable and resolves to the old value; the second flop and the conversion
+register add one ``Td`` each. So the value shown by ``ts_o`` lags the generator's count by
+
+   at least ``2 Td + Tt`` and at most ``4 Td + Tt``.
+
+Two source domains that stamp the same instant therefore differ by less than ``4 Td + Tt``
+of the slower of them: 4 x 2.22 + 2.5 = 11.4 ns between core domains at 450 MHz, and
+4 x 2.5 + 2.5 = 12.5 ns when the system domain (400 MHz) is one of them, about 12 ns as
+:doc:`architecture` (Timestamp) states. The resolution of a timestamp is one trace cycle
+(2.5 ns).
+
+Stop and load
+-------------
+
+While ``stop_i`` is high (the subsystem is idle) the count holds; receivers see a constant
+value. The encoders send a SYNC packet after wake, which carries all six timestamp bytes.
+
+A load changes many bits at once: in the destination cycles around a load, a receiver may
+sample a mix of the old and new value, so one packet may carry a wrong timestamp. Load the
+generator only while the encoders are disabled (or accept that one packet). Later packets
+are exact: the packetizer encodes any jump of the timestamp exactly (:doc:`pktz`), so no
+other action is needed after a load.
+
+Assertions
+----------
+
+``dv/assert/idl_ts_gen_chk.sv`` checks that the Gray register changes at most one bit per
+cycle except after a load, that it is the Gray code of the previous count, that the count
+advances by one on every counting cycle and holds otherwise, and that an access is performed
+once per ``req``. ``idl_sync_2ff`` carries its own checker in ``dv/assert``.
+
+What was run
+------------
+
+A designer's smoke bench (not in the repository) ran the generator at 400 MHz and the receiver
+at 450 MHz for 2 microseconds: every received value was one the generator had held, never
+decreasing, with a largest measured lag of 9.17 ns, within ``4 Td + Tt`` = 11.4 ns (the
+simulation models no metastability, so the extra cycle of the bound does not appear). It also
+read the reset value of ``TS_CTRL``, an unmapped offset (``err``), loaded 0x1234_FFFFFFF0 and read
+back through ``TS_VALUE_LO`` and ``TS_VALUE_HI`` before and after the carry across bit 32, and
+checked that the count holds under ``stop_i`` and with ``EN`` cleared. Neither unit has been
+synthesized.

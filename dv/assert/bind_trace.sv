@@ -1,0 +1,40 @@
+// bind_trace: binds the checkers of the packetizer, timestamp generator and funnel units to
+// every instance (bound by module name). Compilation-unit scope, no module: compile it after
+// the RTL and the dv/assert/idl_*_chk.sv checkers it names.
+
+bind idl_pktz idl_pktz_chk #(
+  .W(W)
+) u_idl_pktz_chk (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .msg_valid  (msg.valid),
+  .msg_ready  (msg.ready),
+  .msg_nbytes (msg.nbytes),
+  .msg_payload(msg.payload),
+  .msg_ts     (msg.ts),
+  .msg_flush  (msg.flush),
+  .out_valid  (out.valid),
+  .out_ready  (out.ready),
+  .out_data   (out.data),
+  .out_nbytes (out.nbytes),
+  .out_eop    (out.eop),
+  .out_marker (out.marker),
+  .fifo_free_i(fifo_free_i),
+  .idle_o     (idle_o)
+);
+
+bind idl_ts_gen idl_ts_gen_chk u_idl_ts_gen_chk (.*);
+
+bind idl_funnel_arb idl_funnel_arb_chk #(
+  .NUM_CORES(NUM_CORES),
+  .NUM_TAPS (NUM_TAPS),
+  .W        (W)
+) u_idl_funnel_arb_chk (.*);
+
+bind idl_funnel_fmt idl_funnel_fmt_chk #(
+  .NUM_CORES(NUM_CORES),
+  .NUM_TAPS (NUM_TAPS),
+  .W        (W)
+) u_idl_funnel_fmt_chk (.*);
+
+bind idl_funnel_flush idl_funnel_flush_chk #(.NUM_SOURCES(NUM_SOURCES)) u_idl_funnel_flush_chk (.*);

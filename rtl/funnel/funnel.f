@@ -1,0 +1,5 @@
+rtl/funnel/idl_funnel_regs.sv
+rtl/funnel/idl_funnel_flush.sv
+rtl/funnel/idl_funnel_arb.sv
+rtl/funnel/idl_funnel_fmt.sv
+rtl/funnel/idl_funnel.sv

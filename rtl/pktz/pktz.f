@@ -1,0 +1,1 @@
+rtl/pktz/idl_pktz.sv
