@@ -265,8 +265,9 @@ one of these bytes:
      - 0xFF
      - First byte of an alignment sync frame: eight 0xFF bytes, starting at a word boundary.
 
-A **chunk** is one source-ID byte followed by one or more whole packets of that source; the
-funnel emits an ID byte at every grant. Since a packet header byte 0 is in 0x10 to 0xEF, the
+A **chunk** is one source-ID byte followed by one or more whole packets of that source. An ID
+byte starts every chunk; a chunk continues, without a new ID byte, while the same source is
+granted again with no padding or sync frame in between. Since a packet header byte 0 is in 0x10 to 0xEF, the
 byte after a packet is unambiguous: another packet header of the same source, or a
 chunk-boundary byte.
 

@@ -315,10 +315,15 @@ module idl_dts
     end
   end
 
+  // Only the instruction sources are built: the bus and system inputs are marked absent, so
+  // they are never granted and a flush of every source does not wait for their markers.
+  localparam logic [NS-1:0] FUNNEL_SRC_PRESENT = {{(NT + 1) {1'b0}}, {NC{1'b1}}};
+
   idl_funnel #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_TAPS (NUM_TAPS),
-    .W        (W)
+    .NUM_CORES  (NUM_CORES),
+    .NUM_TAPS   (NUM_TAPS),
+    .W          (W),
+    .SRC_PRESENT(FUNNEL_SRC_PRESENT)
   ) u_funnel (
     .clk_i            (trace_clk_i),
     .rst_ni           (trace_rst_n),
