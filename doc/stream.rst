@@ -61,7 +61,9 @@ so a taken branch in slot 0 whose target is a taken branch in slot 1 yields two 
 Instruction records
 -------------------
 
-The instruction encoder filters the slots into **events**, at most one per slot:
+The instruction encoder filters the slots into **events**. A slot completes at most one
+control-flow event (a discontinuity or a trap); a privilege change and a SYNC point may be
+attached to the same slot:
 
 * a *discontinuity* ``{branch, target}`` when the pending discontinuity's target arrives;
 * a *trap* ``{epc, cause, interrupt, handler}`` when the pending trap's handler arrives;
@@ -113,6 +115,8 @@ handler.
      - 3 + 2(ne + nh)
      - Byte 0 ``110i_0eee``: ``i`` interrupt, ``ne = eee``; byte 1 cause; byte 2
        ``0000_0hhh``: ``nh = hhh``; then ``ne`` epc slices, then ``nh`` handler slices.
+       ``nh = 7`` means the handler is unknown (the trap was pending at a ``SYNC_END``): no
+       handler slices follow and ``R`` is left at the epc.
    * - ``PRIV``
      - 1
      - ``1110_00pp``: the privilege level is ``pp`` from the next instruction on.
@@ -141,7 +145,8 @@ first record.
        is the last instruction retired. Both clear the dictionary (all entries invalid, write
        index 0) and set ``R := pc``.
    * - ``PKT_INST`` (0x2)
-     - 1 to 32 bytes of records.
+     - 1 to 32 bytes of records. (A flush with nothing to send hands the packetizer a
+       marker-only message, flagged flush with no payload; it produces no packet.)
    * - ``PKT_OVERFLOW`` (0x3)
      - 2 bytes: number of records dropped, saturating at 65535.
 
@@ -152,8 +157,10 @@ first record.
 * ``SYNC_START`` periodically: once ``SYNC_PERIOD`` events have been emitted since the last
   SYNC, before the next retired instruction;
 * ``SYNC_END`` on a flush that asks for a SYNC (quiesce and sink stop do), with the last
-  retired pc. A discontinuity or trap still waiting for its target is discarded by a
-  ``SYNC_END``; the ``SYNC_START`` that follows restarts the decoder.
+  retired pc. A discontinuity still waiting for its target is discarded (the ``SYNC_END``
+  covers its branch). A trap still waiting for its handler is emitted first as a ``TRAP``
+  record with ``nh = 7`` (handler unknown). The ``SYNC_START`` that follows restarts the
+  decoder.
 
 **Overflow.** When the record buffer behind stage 1 is full, events are dropped (the core is
 never stalled) and counted. As soon as the buffer has space, the encoder writes an
@@ -168,7 +175,8 @@ project's tests run; a decoder for compressed code takes lengths from the progra
   ``next_pc := pc``.
 * ``SYNC_END{pc}``: if known, emit ``next_pc`` through ``pc``; ``next_pc`` becomes unknown.
 * ``HIT``/``MISS{b, t}``: if known, emit ``next_pc`` through ``b``; ``next_pc := t``.
-* ``TRAP{epc, h}``: if known, emit ``next_pc`` up to but excluding ``epc``; ``next_pc := h``.
+* ``TRAP{epc, h}``: if known, emit ``next_pc`` up to but excluding ``epc``; ``next_pc := h``,
+  or unknown when the handler is unknown (``nh = 7``).
 * ``OVERFLOW``: ``next_pc`` becomes unknown; dictionary and ``R`` are invalid until the next
   SYNC. A reconstructed sequence therefore has one gap per ``OVERFLOW``.
 
