@@ -1,0 +1,538 @@
+// tb_ite: unit testbench of the instruction trace encoder idl_ite. Expected values come from
+// the reference model (dv/model: ite_model, pc_decoder), written from doc/stream.rst.
+// Every cycle (at the falling edge) the bench drives RETIRE_WIDTH slots from ite_stim, a
+// timestamp counter that sometimes holds, msg.ready with random backpressure and the flush
+// request; it feeds the same slots to ite_model. Every message accepted on msg is checked
+// by ite_model.check_msg (records, REPEAT expansion, message rules, OVERFLOW recovery) and
+// decoded by pc_decoder, whose rebuilt pc sequence must equal the retired pcs driven
+// (segment-wise around OVERFLOW). Registers go through idl_reg_if (req held until ack).
+// Tests, one per file in dv/ite/tests, run in sequence with +TEST=all (default) or alone
+// with +TEST=<name>; each runs one or more epochs from reset with a final flush with SYNC.
+// Plusargs: +SEED=n (default 1), +TEST=name, +SCALE=n (cycles multiplier, default 1),
+// +TRACE (print every valid slot), +OVF_LENIENT (diagnosis: accept a low OVERFLOW count).
+module tb_ite #(
+  parameter int unsigned NUM_CORES       = 4,
+  parameter int unsigned RETIRE_WIDTH    = 2,
+  parameter int unsigned NUM_TAPS        = 4,
+  parameter int unsigned MAX_OUTSTANDING = 16,
+  parameter int unsigned DICT_ENTRIES    = 16,
+  parameter int unsigned FUNNEL_W        = 64,
+  parameter int unsigned SINK_BYTES      = 32768,
+  parameter int unsigned HIST_BINS       = 16
+);
+  import idl_pkg::*;
+  import idl_model_pkg::*;
+  import ite_tb_pkg::*;
+
+
+  // register offsets of frame 16 + i (doc/registers.rst)
+  localparam logic [FRAME_OFS_W-1:0] ITE_CTRL        = 12'h000;
+  localparam logic [FRAME_OFS_W-1:0] ITE_SYNC_PERIOD = 12'h004;
+  localparam logic [FRAME_OFS_W-1:0] ITE_IDLE_CLOSE  = 12'h008;
+  localparam logic [FRAME_OFS_W-1:0] ITE_FLUSH       = 12'h00C;
+  localparam logic [FRAME_OFS_W-1:0] ITE_STATUS      = 12'h010;
+  localparam logic [FRAME_OFS_W-1:0] ITE_OVF_COUNT   = 12'h014;
+  localparam logic [FRAME_OFS_W-1:0] ITE_DROP_COUNT  = 12'h018;
+  localparam logic [FRAME_OFS_W-1:0] ITE_CLKGATE     = 12'h01C;
+  localparam longint MAX_CYCLES     = 64'd20_000_000;  // absolute watchdog
+  // No message while records are due: a HIT run closes only at 8192 occurrences and a
+  // message holds ten such runs, so a tight loop may legally hold records this long.
+  localparam longint STALL_CYCLES   = 64'd150_000;
+
+  logic             clk;
+  logic             rst_n;
+  logic             scan_en;
+  logic [TS_W-1:0]  ts;
+  logic             idle;
+
+  idl_retire_if #(.RETIRE_WIDTH(RETIRE_WIDTH)) ret_if ();
+  idl_msg_if                                  msg_if ();
+  idl_flush_if                                fl_if ();
+  idl_reg_if #(.AW(FRAME_OFS_W))              reg_if ();
+
+  idl_ite #(
+    .RETIRE_WIDTH(RETIRE_WIDTH),
+    .DICT_ENTRIES(DICT_ENTRIES)
+  ) dut (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .scan_en_i(scan_en),
+    .retire   (ret_if),
+    .ts_i     (ts),
+    .msg      (msg_if),
+    .flush    (fl_if),
+    .regs     (reg_if),
+    .idle_o   (idle)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Bench state
+  // ---------------------------------------------------------------------------------------
+  ite_model        model;
+  pc_decoder       dec;
+  ite_stim         stim;
+  ite_cov          cov;
+  longint unsigned drv[$];
+  longint          cyc;
+  bit              quiet;
+  bit              stim_on;
+  bit              mon_on;
+  int              ready_pct;
+  int              ts_hold_pct;
+  int              scale;
+  string           test_name;
+  bit              trace_on;
+  // flush request sequencer (flush_if)
+  bit              fl_cmd;
+  bit              fl_cmd_sync;
+  int              fl_state;
+  int              fl_wait;
+  int              n_flush_msgs;
+  int              n_done;
+  int              n_flush_req;
+  // monitor state
+  bit              prev_valid;
+  bit              prev_ready;
+  mdl_msg_t        prev_msg;
+  longint          valid_rise;
+  longint          last_accept;
+  int              n_accepted;
+  // statistics over the whole run
+  int              tot_msgs;
+  int              tot_items;
+  int              tot_ovf;
+  int              tot_resync;
+  int              tot_pcs;
+  int              tot_epochs;
+  int              st_hit;
+  int              st_miss;
+  int              st_trap;
+  int              st_priv;
+  int              st_fwd0;
+  int              st_fwd1;
+  int              st_nb[5];
+  int              st_nt[5];
+  int              st_close[5];
+  int              st_repeat;
+
+  function automatic void fail(string s);
+    $display("TEST FAILED: [%s] cycle %0d: %s", test_name, cyc, s);
+    $fatal(1);
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > MAX_CYCLES) fail("watchdog: cycle limit");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Per-cycle driver and monitor (falling edge: drive, then sample 1 ns later)
+  // ---------------------------------------------------------------------------------------
+  task automatic drive_cycle();
+    mdl_slot_t slots[$];
+    // flush request: sync two cycles ahead of the req pulse, held until done
+    case (fl_state)
+      0: if (fl_cmd) begin
+        fl_if.sync = fl_cmd_sync;
+        fl_wait = 2;
+        fl_state = 1;
+      end
+      1: begin
+        fl_wait--;
+        if (fl_wait == 0) begin
+          fl_if.req = 1'b1;
+          model.flush(fl_cmd_sync);
+          n_flush_req++;
+          fl_state = 2;
+        end
+      end
+      2: begin
+        fl_if.req = 1'b0;
+        fl_state = 3;
+      end
+      default: ;
+    endcase
+    if ($urandom_range(99) >= ts_hold_pct) ts = ts + 1;
+    stim.next_cycle(quiet || !stim_on, slots);
+    if (model.is_enabled())
+      foreach (slots[i])
+        if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
+          drv.push_back(slots[i].pc);
+    model.push_cycle(slots, ts, cyc + 1);
+    if (trace_on)
+      foreach (slots[i])
+        if (slots[i].valid)
+          $display("TRACE cycle %0d slot %0d pc %h itype %0d priv %0d en %0b", cyc + 1, i,
+                   slots[i].pc, slots[i].itype, slots[i].priv, model.is_enabled());
+    for (int i = 0; i < int'(RETIRE_WIDTH); i++) begin
+      ret_if.valid[i] = slots[i].valid;
+      ret_if.pc[i] = slots[i].pc;
+      ret_if.itype[i] = itype_e'(slots[i].itype);
+      ret_if.priv[i] = priv_e'(slots[i].priv);
+      ret_if.cause[i] = slots[i].cause;
+    end
+    msg_if.ready = ($urandom_range(99) < ready_pct);
+  endtask
+
+  function automatic mdl_msg_t sample_msg();
+    mdl_msg_t m;
+    m.mtype = msg_if.mtype;
+    m.nbytes = int'(msg_if.nbytes);
+    for (int i = 0; i < int'(MSG_BYTES); i++) m.payload[i] = msg_if.payload[8*i +: 8];
+    m.ts = msg_if.ts;
+    m.flush = msg_if.flush;
+    return m;
+  endfunction
+
+  function automatic void accept(mdl_msg_t m);
+    if (!model.check_msg(m, valid_rise)) fail({"model: ", model.err, "\n", model.dump()});
+    dec.put(m);
+    if (dec.n_err > 0) fail({"pc_decoder: ", dec.err});
+    cov.sample_msg(int'(m.mtype));
+    while (model.cov_q.size() > 0) begin
+      mdl_item_t it;
+      it = model.cov_q.pop_front();
+      cov.sample_item(it);
+      if (it.kind == IT_REC) begin
+        case (it.rkind)
+          RK_HIT: begin
+            st_hit++;
+            if (it.fwd_cyc == 0) st_fwd0++;
+            if (it.fwd_cyc == 1) st_fwd1++;
+          end
+          RK_MISS: begin
+            st_miss++;
+            st_nb[it.nb]++;
+            st_nt[it.nt]++;
+          end
+          RK_TRAP: st_trap++;
+          RK_PRIV: st_priv++;
+          default: ;
+        endcase
+      end
+    end
+    while (model.close_q.size() > 0) begin
+      int r;
+      r = model.close_q.pop_front();
+      cov.sample_close(r);
+      st_close[r]++;
+    end
+    if (m.flush) n_flush_msgs++;
+    n_accepted++;
+    last_accept = cyc;
+  endfunction
+
+  task automatic monitor_cycle();
+    mdl_msg_t m;
+    if (!mon_on || !rst_n) begin
+      prev_valid = 0;
+      prev_ready = 0;
+      return;
+    end
+    if ($isunknown(msg_if.valid)) fail("msg.valid is X");
+    if ($isunknown(fl_if.done)) fail("flush.done is X");
+    if ($isunknown(idle)) fail("idle_o is X");
+    if (msg_if.valid) begin
+      if ($isunknown({msg_if.mtype, msg_if.nbytes, msg_if.ts, msg_if.flush}))
+        fail("msg fields X while valid");
+      m = sample_msg();
+      for (int i = 0; i < int'(m.nbytes) && i < int'(MSG_BYTES); i++)
+        if ($isunknown(msg_if.payload[8*i +: 8])) fail($sformatf("msg payload byte %0d X", i));
+      if (!prev_valid) valid_rise = cyc;
+      if (prev_valid && !prev_ready &&
+          (m.mtype != prev_msg.mtype || m.nbytes != prev_msg.nbytes || m.ts != prev_msg.ts ||
+           m.flush != prev_msg.flush || m.payload != prev_msg.payload))
+        fail("msg fields changed while valid and not ready (idl_msg_if)");
+      if (msg_if.ready) accept(m);
+      prev_msg = m;
+    end else if (prev_valid && !prev_ready) begin
+      fail("msg.valid withdrawn before ready (idl_msg_if)");
+    end
+    prev_valid = msg_if.valid;
+    prev_ready = msg_if.ready;
+    if (fl_if.done) begin
+      n_done++;
+      if (n_done > n_flush_msgs) fail("flush.done before the flush message was accepted");
+      if (fl_state == 3) begin
+        fl_state = 0;
+        fl_cmd = 0;
+      end
+    end
+    if (model.outstanding() > 0 && n_accepted > 0 && cyc - last_accept > STALL_CYCLES)
+      fail($sformatf("watchdog: no message for %0d cycles with %0d records due",
+                     STALL_CYCLES, model.outstanding()));
+  endtask
+
+  always @(negedge clk) begin
+    if (model != null) begin
+      drive_cycle();
+      #1;
+      monitor_cycle();
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Test helpers
+  // ---------------------------------------------------------------------------------------
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic reg_access(bit we, logic [FRAME_OFS_W-1:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    int n;
+    @(negedge clk);
+    reg_if.req = 1'b1;
+    reg_if.we = we;
+    reg_if.addr = addr;
+    reg_if.wdata = wdata;
+    reg_if.wstrb = 4'hF;
+    n = 0;
+    do begin
+      @(negedge clk);
+      #2;
+      n++;
+      if (n > 2000) fail($sformatf("register access to %03h not acknowledged", addr));
+    end while (reg_if.ack !== 1'b1);
+    rdata = reg_if.rdata;
+    if (reg_if.err !== 1'b0) fail($sformatf("register access to %03h answered err", addr));
+    reg_if.req = 1'b0;
+    reg_if.we = 1'b0;
+  endtask
+
+  task automatic reg_write(logic [FRAME_OFS_W-1:0] addr, logic [31:0] wdata);
+    logic [31:0] d;
+    reg_access(1'b1, addr, wdata, d);
+  endtask
+
+  task automatic reg_read(logic [FRAME_OFS_W-1:0] addr, output logic [31:0] d);
+    reg_access(1'b0, addr, 32'h0, d);
+  endtask
+
+  // Enable or disable with the retirement quiet around the register write.
+  task automatic set_enable(bit en);
+    bit q;
+    q = quiet;
+    quiet = 1;
+    wait_cycles(3);
+    reg_write(ITE_CTRL, {31'd0, en});
+    model.set_enable(en);
+    wait_cycles(3);
+    quiet = q;
+  endtask
+
+  // Flush through idl_flush_if; with SYNC the retirement is quiet around the request so
+  // that the cycle of the cut is known.
+  task automatic do_flush(bit with_sync);
+    bit q;
+    int n;
+    q = quiet;
+    if (with_sync) begin
+      quiet = 1;
+      wait_cycles(3);
+    end
+    fl_cmd_sync = with_sync;
+    fl_cmd = 1;
+    n = 0;
+    while (fl_cmd) begin
+      @(negedge clk);
+      n++;
+      if (n > 200000) fail("flush.done never came");
+    end
+    if (with_sync) wait_cycles(3);
+    quiet = q;
+  endtask
+
+  // Flush through the ITE_FLUSH register (retirement quiet around the whole access).
+  task automatic reg_flush(bit with_sync);
+    bit q;
+    q = quiet;
+    quiet = 1;
+    wait_cycles(3);
+    reg_write(ITE_FLUSH, {30'd0, with_sync, 1'b1});
+    model.flush(with_sync);
+    wait_cycles(3);
+    quiet = q;
+  endtask
+
+  // All records due must come out within IDLE_CLOSE plus the pipeline latency once the
+  // output is ready and nothing retires.
+  task automatic drain(int unsigned idle_close);
+    int r;
+    int n;
+    bit q;
+    r = ready_pct;
+    q = quiet;
+    quiet = 1;
+    ready_pct = 100;
+    n = 0;
+    while (model.outstanding() > 0) begin
+      @(negedge clk);
+      n++;
+      if (n > int'(idle_close) + 200)
+        fail($sformatf("%0d records not out %0d cycles after retirement stopped (IDLE_CLOSE %0d)",
+                       model.outstanding(), n, idle_close));
+    end
+    ready_pct = r;
+    quiet = q;
+  endtask
+
+  // Reset the encoder, make a new model and decoder, program and enable.
+  task automatic start_epoch(int unsigned sync_period, int unsigned idle_close,
+                             bit [PC_W-1:0] entry, bit traffic_in_reset = 0);
+    logic [31:0] d;
+    quiet = !traffic_in_reset;
+    mon_on = 0;
+    rst_n = 1'b0;
+    fl_if.req = 1'b0;
+    fl_if.sync = 1'b0;
+    fl_cmd = 0;
+    fl_state = 0;
+    reg_if.req = 1'b0;
+    model = new(RETIRE_WIDTH, DICT_ENTRIES, sync_period);
+    model.set_idle_close(idle_close);
+    model.cov_en = 1;
+    model.ovf_count_strict = !$test$plusargs("OVF_LENIENT");
+    dec = new(DICT_ENTRIES);
+    if (!traffic_in_reset || stim == null) stim = new(RETIRE_WIDTH, entry);
+    drv.delete();
+    n_flush_msgs = 0;
+    n_done = 0;
+    n_flush_req = 0;
+    n_accepted = 0;
+    last_accept = cyc;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    quiet = 1;
+    mon_on = 1;
+    reg_read(ITE_CTRL, d);
+    if (d[0] !== 1'b0) fail("ITE_CTRL.EN not 0 after reset");
+    reg_read(ITE_SYNC_PERIOD, d);
+    if (d[15:0] !== 16'd1024) fail($sformatf("ITE_SYNC_PERIOD reset value %0d, expected 1024",
+                                            d[15:0]));
+    reg_read(ITE_IDLE_CLOSE, d);
+    if (d[15:0] !== 16'd64) fail($sformatf("ITE_IDLE_CLOSE reset value %0d, expected 64",
+                                          d[15:0]));
+    reg_write(ITE_SYNC_PERIOD, sync_period);
+    reg_write(ITE_IDLE_CLOSE, idle_close);
+    reg_write(ITE_CLKGATE, {($urandom_range(3) != 0), 15'd0, 16'($urandom_range(40, 2))});
+    tot_epochs++;
+    set_enable(1);
+    stim_on = 1;
+    quiet = 0;
+  endtask
+
+  // Close the epoch: flush with SYNC, everything delivered, rebuilt pcs equal the driven
+  // ones, counters equal what was seen.
+  task automatic end_epoch();
+    logic [31:0] d;
+    string r;
+    do_flush(1);
+    drain(model.idle_close);
+    if (!model.final_check()) fail({"model at end: ", model.err});
+    r = dec.compare(drv, 1);
+    if (r != "") begin
+      for (int i = (drv.size() > 4) ? drv.size() - 4 : 0; i < drv.size(); i++)
+        $display("  driven pc #%0d = %h", i, drv[i]);
+      for (int i = (dec.pcs.size() > 6) ? dec.pcs.size() - 6 : 0; i < dec.pcs.size(); i++)
+        $display("  rebuilt pc #%0d = %h", i, dec.pcs[i]);
+      fail({"pc sequence: ", r, "\n", model.dump()});
+    end
+    if (dec.seg_start.size() > model.n_ovf_msgs + 1)
+      fail($sformatf("%0d rebuilt segments for %0d OVERFLOW messages", dec.seg_start.size(),
+                     model.n_ovf_msgs));
+    reg_read(ITE_STATUS, d);
+    if (d[0] !== 1'b1) fail("ITE_STATUS.enabled not set");
+    if (d[2] !== (model.n_ovf_msgs > 0))
+      fail($sformatf("ITE_STATUS.overflow %0b after %0d OVERFLOW messages", d[2],
+                     model.n_ovf_msgs));
+    reg_read(ITE_OVF_COUNT, d);
+    if (d != model.n_ovf_msgs)
+      fail($sformatf("ITE_OVF_COUNT %0d, OVERFLOW messages seen %0d", d, model.n_ovf_msgs));
+    reg_read(ITE_DROP_COUNT, d);
+    if (model.n_dropped < 65535 && longint'(d) != model.n_dropped)
+      fail($sformatf("ITE_DROP_COUNT %0d, OVERFLOW counts add up to %0d", d, model.n_dropped));
+    tot_msgs += model.n_msgs[0];
+    tot_items += model.n_items;
+    tot_ovf += model.n_ovf_msgs;
+    tot_resync += model.n_resync;
+    tot_pcs += dec.pcs.size();
+    st_repeat += model.n_repeat_recs;
+    $display("[%s] epoch: %0d retired pcs rebuilt in %0d segments, %0d messages, %0d OVERFLOW",
+             test_name, drv.size(), dec.seg_start.size(), model.n_msgs[0], model.n_ovf_msgs);
+  endtask
+
+  task automatic run_random(int n);
+    for (int i = 0; i < n; i += 100) begin
+      ready_pct = $urandom_range(100, 40);
+      wait_cycles(100);
+    end
+  endtask
+
+  `include "tests/test_loop.svh"
+  `include "tests/test_disc.svh"
+  `include "tests/test_thrash.svh"
+  `include "tests/test_sync.svh"
+  `include "tests/test_flush.svh"
+  `include "tests/test_overflow.svh"
+  `include "tests/test_ovfq.svh"
+  `include "tests/test_reset.svh"
+  `include "tests/test_edge.svh"
+  `include "tests/test_random.svh"
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("SCALE=%d", scale)) scale = 1;
+    trace_on = $test$plusargs("TRACE");
+    process::self().srandom(seed);
+    cyc = 0;
+    rst_n = 1'b0;
+    scan_en = 1'b0;
+    ts = 48'({$urandom(), $urandom()});
+    ready_pct = 100;
+    ts_hold_pct = 20;
+    quiet = 1;
+    stim_on = 0;
+    mon_on = 0;
+    cov = new();
+    begin
+      string t;
+      t = test_name;
+      if (t == "all" || t == "loop") begin test_name = "loop"; test_loop(); end
+      if (t == "all" || t == "disc") begin test_name = "disc"; test_disc(); end
+      if (t == "all" || t == "thrash") begin test_name = "thrash"; test_thrash(); end
+      if (t == "all" || t == "sync") begin test_name = "sync"; test_sync(); end
+      if (t == "all" || t == "flush") begin test_name = "flush"; test_flush(); end
+      if (t == "all" || t == "overflow") begin test_name = "overflow"; test_overflow(); end
+      if (t == "all" || t == "ovfq") begin test_name = "ovfq"; test_ovfq(); end
+      if (t == "all" || t == "reset") begin test_name = "reset"; test_reset(); end
+      if (t == "all" || t == "edge") begin test_name = "edge"; test_edge(); end
+      if (t == "all" || t == "random") begin test_name = "random"; test_random(); end
+      if (tot_epochs == 0) fail($sformatf("no test named %s", t));
+      test_name = t;
+    end
+    $display("SUMMARY: %0d epochs, %0d cycles, %0d messages, %0d expected items,",
+             tot_epochs, cyc, tot_msgs, tot_items);
+    $display("SUMMARY: %0d pcs rebuilt, %0d OVERFLOW, %0d resyncs", tot_pcs, tot_ovf,
+             tot_resync);
+    $display("COVER records: hit %0d miss %0d trap %0d priv %0d repeat-records %0d",
+             st_hit, st_miss, st_trap, st_priv, st_repeat);
+    $display("COVER forwarding: hit on entry written same cycle %0d, previous cycle %0d",
+             st_fwd0, st_fwd1);
+    $display("COVER miss slices branch n=0..4: %0d %0d %0d %0d %0d; target: %0d %0d %0d %0d %0d",
+             st_nb[0], st_nb[1], st_nb[2], st_nb[3], st_nb[4],
+             st_nt[0], st_nt[1], st_nt[2], st_nt[3], st_nt[4]);
+    $display("COVER close reasons full %0d idle %0d flush %0d sync %0d overflow %0d",
+             st_close[0], st_close[1], st_close[2], st_close[3], st_close[4]);
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule

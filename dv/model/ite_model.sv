@@ -1,0 +1,796 @@
+// ite_model: reference model of one instruction trace encoder (doc/stream.rst, "Instruction
+// records", "Instruction messages"), and the checker of the encoder's messages.
+//
+// API (all calls from the testbench, in simulation order):
+//   new(retire_width, dict_entries, sync_period)   configuration; idle_close via set_idle_close
+//   set_enable(en)            the testbench wrote ITE_CTRL.EN (retirement quiet around it)
+//   push_cycle(slots, ts, cy) every core cycle while traced: the RETIRE_WIDTH slots driven in
+//                             that cycle (slot 0 first) and ts_i of that cycle
+//   flush(with_sync)          a flush request reached the encoder in the current cycle
+//   check_msg(m, cy)          one message the encoder handed over (cy: cycle valid rose);
+//                             returns 0 on the first violation, reason in err
+//   final_check()             at the end: nothing expected is left
+// The model expands every discontinuity, trap and privilege change into expected items
+// (IT_REC with the exact record bytes, one per HIT occurrence; IT_SYNC_START; IT_SYNC_END) in
+// exp_q. Message boundaries depend on timing, so check_msg compares records, not messages: it
+// parses each payload, expands REPEAT into HIT occurrences and consumes exp_q item by item.
+// It also checks the message rules: length, no record split, reserved codes, REPEAT only
+// inside a HIT run of at most 8192 more occurrences, identical HITs folded, message ts = ts
+// of its first record's retirement cycle, idle close not before IDLE_CLOSE cycles, no record
+// between an OVERFLOW and its SYNC_START, flush message only after everything retired before
+// the flush. OVERFLOW: the dropped events depend on the encoder's buffer, so on an OVERFLOW
+// message the checker waits for the SYNC_START, finds its slot in the model's history (pc,
+// priv, ts), checks the dropped count (every event completed before that slot, plus or minus
+// the one completed by the slot itself) and regenerates the expected stream from that slot.
+// ovf_count_strict = 0 accepts a count up to eight below (diagnosis only: the slot is then
+// chosen by pc, priv and ts, tried in order, the next one taken on a later mismatch).
+// Not checked: the ts of SYNC_END and OVERFLOW messages, an upper bound on the idle close.
+// Choices where the specification leaves room (reported with the testbench):
+//  - a trap slot met while a restart SYNC_START is due (after enable, OVERFLOW, SYNC_END) is
+//    not recorded: its TRAP could not be decoded before the SYNC (R unknown);
+//  - no PRIV record at the slot of a restart SYNC_START (the SYNC carries the privilege);
+//  - the periodic SYNC is attached to the slot that completes the SYNC_PERIOD-th event if
+//    that slot is a retired instruction;
+//  - SYNC_END when no instruction retired since the last SYNC_END is optional.
+class ite_model;
+  typedef enum int {H_SLOT, H_FLUSH, H_ENABLE, H_DISABLE} hkind_e;
+  typedef struct {
+    hkind_e            kind;
+    bit [PC_W-1:0]     pc;
+    bit [2:0]          itype;
+    bit [PRIV_W-1:0]   priv;
+    bit [CAUSE_W-1:0]  cause;
+    bit [TS_W-1:0]     ts;
+    longint            cycle;
+    bit                sync;
+  } hent_t;
+  typedef enum int {PEND_NONE, PEND_DISC, PEND_TRAP} pend_e;
+  typedef enum int {CL_FULL, CL_IDLE, CL_FLUSH, CL_SYNC, CL_OVF} close_e;
+
+  // configuration
+  int unsigned retire_width;
+  int unsigned dict_entries;
+  int unsigned sync_period;
+  int unsigned idle_close;
+
+  // history of everything traced, and the expected items still to be seen
+  hent_t       hist[$];
+  mdl_item_t   exp_q[$];
+
+  // generator state (what the encoder's stage 1 and compressor hold)
+  local bit              g_en;
+  local bit              g_need_sync;
+  local pend_e           g_pend;
+  local bit [PC_W-1:0]   g_pend_pc;
+  local bit [CAUSE_W-1:0] g_pend_cause;
+  local bit              g_pend_int;
+  local bit              g_prev_priv_ok;
+  local bit [PRIV_W-1:0] g_prev_priv;
+  local bit              g_last_ok;
+  local bit [PC_W-1:0]   g_last_pc;
+  local bit [PRIV_W-1:0] g_last_priv;
+  local int unsigned     g_events;
+  local bit              d_valid[64];
+  local bit [PC_W-1:0]   d_br[64];
+  local bit [PC_W-1:0]   d_tg[64];
+  local longint          d_wcyc[64];
+  local longint          d_wrec[64];
+  local int unsigned     d_widx;
+  local bit [PC_W-1:0]   g_ref;
+  local longint          g_rec_seq;
+  local longint          g_cycle;
+  local bit [TS_W-1:0]   g_ts;
+
+  // checker state
+  string       err;
+  int          n_err;
+  local bit    c_ovf_wait;
+  local int    c_ovf_dropped;
+  local int    c_last_pos;
+  local int    c_flush_pos[$];
+  local bit    c_prev_ok;
+  local bit    c_prev_flush;
+  local int    c_prev_nbytes;
+  local longint c_prev_last_cyc;
+  local longint c_prev_valid_cyc;
+
+  // statistics and coverage feed (the testbench drains cov_q and close_q)
+  bit          cov_en;
+  mdl_item_t   cov_q[$];
+  int          close_q[$];
+  int          n_items;
+  int          n_msgs[16];
+  int          n_ovf_msgs;
+  longint      n_dropped;
+  int          n_close[5];
+  int          n_repeat_recs;
+  int          n_resync;
+  mdl_item_t   last_q[$];  // the last items matched, for failure reports
+  string       err_detail;
+  bit          ovf_count_strict = 1;  // 0: accept an OVERFLOW count below the events skipped
+  // lenient mode: alternative resync slots, and the messages since the resync to replay
+  local int       rs_cands[$];
+  local int       rs_force;
+  local bit       rs_active;
+  local bit       rs_replay;
+  local mdl_msg_t rs_msgs[$];
+  local longint   rs_cycs[$];
+  local bit       sn_ovf_wait;
+  local int       sn_ovf_dropped;
+  local int       sn_last_pos;
+  local int       sn_flush_pos[$];
+  local bit       sn_prev_ok;
+  local bit       sn_prev_flush;
+  local int       sn_prev_nbytes;
+  local longint   sn_prev_last_cyc;
+  local longint   sn_prev_valid_cyc;
+
+  function new(int unsigned rw, int unsigned de,
+               int unsigned sp);
+    retire_width = rw;
+    dict_entries = de;
+    sync_period = sp;
+    this.idle_close = 64;
+    err = "";
+    n_err = 0;
+    c_last_pos = 0;
+    rs_force = -1;
+    g_en = 0;
+    gen_restart();
+  endfunction
+
+  function bit is_enabled();
+    return g_en;
+  endfunction
+
+  function void set_idle_close(int unsigned n);
+    idle_close = n;
+  endfunction
+
+  function void set_sync_period(int unsigned n);
+    sync_period = n;
+  endfunction
+
+  // -------------------------------------------------------------------------------------
+  // Inputs from the testbench
+  // -------------------------------------------------------------------------------------
+  function void set_enable(bit en);
+    hent_t h;
+    if (en == g_en) return;
+    h = '{kind: (en ? H_ENABLE : H_DISABLE), default: 0};
+    hist.push_back(h);
+    gen_entry(hist.size() - 1);
+  endfunction
+
+  function void push_cycle(mdl_slot_t slots[$], bit [TS_W-1:0] ts, longint cycle);
+    g_cycle = cycle;
+    g_ts = ts;
+    if (!g_en) return;
+    foreach (slots[i]) begin
+      hent_t h;
+      if (!slots[i].valid) continue;
+      h.kind = H_SLOT;
+      h.pc = slots[i].pc;
+      h.itype = slots[i].itype;
+      h.priv = slots[i].priv;
+      h.cause = slots[i].cause;
+      h.ts = ts;
+      h.cycle = cycle;
+      h.sync = 0;
+      hist.push_back(h);
+      gen_entry(hist.size() - 1);
+    end
+  endfunction
+
+  function void flush(bit with_sync);
+    hent_t h;
+    h = '{kind: H_FLUSH, default: 0};
+    h.sync = with_sync;
+    h.ts = g_ts;
+    h.cycle = g_cycle;
+    hist.push_back(h);
+    c_flush_pos.push_back(hist.size() - 1);
+    gen_entry(hist.size() - 1);
+  endfunction
+
+  // -------------------------------------------------------------------------------------
+  // Generator: one history entry at a time
+  // -------------------------------------------------------------------------------------
+  local function void gen_restart();
+    g_need_sync = 1;
+    g_pend = PEND_NONE;
+    g_prev_priv_ok = 0;
+    g_last_ok = 0;
+    g_events = 0;
+    dict_clear();
+    g_rec_seq = 0;
+  endfunction
+
+  local function void dict_clear();
+    for (int i = 0; i < 64; i++) d_valid[i] = 0;
+    d_widx = 0;
+  endfunction
+
+  local function void push_item(mdl_item_t it);
+    exp_q.push_back(it);
+    n_items++;
+  endfunction
+
+  local function mdl_item_t new_item(mdl_item_kind_e k, int pos);
+    mdl_item_t it;
+    it = '{kind: k, rkind: RK_BAD, default: 0};
+    it.ts = hist[pos].ts;
+    it.cycle = hist[pos].cycle;
+    it.hpos = pos;
+    it.fwd_cyc = -1;
+    it.fwd_rec = -1;
+    return it;
+  endfunction
+
+  local function void put_slices(ref mdl_item_t it, input bit [PC_W-1:0] a, input int n);
+    for (int i = 0; i < 2 * n; i++) begin
+      it.bytes[it.len] = a[8*i +: 8];
+      it.len++;
+    end
+  endfunction
+
+  local function void emit_disc(int pos, bit [PC_W-1:0] br, bit [PC_W-1:0] tg);
+    mdl_item_t it;
+    int hit;
+    it = new_item(IT_REC, pos);
+    hit = -1;
+    for (int i = 0; i < int'(dict_entries); i++) begin
+      if (d_valid[i] && d_br[i] == br && d_tg[i] == tg) hit = i;
+    end
+    if (hit >= 0) begin
+      it.rkind = RK_HIT;
+      it.bytes[0] = {2'b00, 6'(hit)};
+      it.len = 1;
+      it.fwd_cyc = hist[pos].cycle - d_wcyc[hit];
+      it.fwd_rec = g_rec_seq - d_wrec[hit];
+    end else begin
+      it.rkind = RK_MISS;
+      it.nb = mdl_nslices(br, g_ref);
+      it.nt = mdl_nslices(tg, br);
+      it.bytes[0] = {2'b10, 3'(it.nb), 3'(it.nt)};
+      it.len = 1;
+      put_slices(it, br, it.nb);
+      put_slices(it, tg, it.nt);
+      g_ref = tg;
+      d_valid[d_widx] = 1;
+      d_br[d_widx] = br;
+      d_tg[d_widx] = tg;
+      d_wcyc[d_widx] = hist[pos].cycle;
+      d_wrec[d_widx] = g_rec_seq;
+      d_widx = (d_widx + 1) % dict_entries;
+    end
+    g_rec_seq++;
+    g_events++;
+    push_item(it);
+  endfunction
+
+  local function void emit_trap(int pos, bit [PC_W-1:0] epc, bit [CAUSE_W-1:0] cause,
+                                bit intr, bit [PC_W-1:0] handler);
+    mdl_item_t it;
+    it = new_item(IT_REC, pos);
+    it.rkind = RK_TRAP;
+    it.nb = mdl_nslices(epc, g_ref);
+    it.nt = mdl_nslices(handler, epc);
+    it.bytes[0] = {3'b110, intr, 1'b0, 3'(it.nb)};
+    it.bytes[1] = cause;
+    it.bytes[2] = {5'b0, 3'(it.nt)};
+    it.len = 3;
+    put_slices(it, epc, it.nb);
+    put_slices(it, handler, it.nt);
+    g_ref = handler;
+    g_rec_seq++;
+    g_events++;
+    push_item(it);
+  endfunction
+
+  local function void emit_priv(int pos, bit [PRIV_W-1:0] p);
+    mdl_item_t it;
+    it = new_item(IT_REC, pos);
+    it.rkind = RK_PRIV;
+    it.bytes[0] = {6'b111000, p};
+    it.len = 1;
+    g_rec_seq++;
+    g_events++;
+    push_item(it);
+  endfunction
+
+  local function void emit_sync(int pos, bit kind_end, bit [PC_W-1:0] pc,
+                                bit [PRIV_W-1:0] p, bit optional);
+    mdl_item_t it;
+    it = new_item(kind_end ? IT_SYNC_END : IT_SYNC_START, pos);
+    it.pc = pc;
+    it.priv = p;
+    it.optional = optional;
+    push_item(it);
+    dict_clear();
+    g_ref = pc;
+    g_events = 0;
+  endfunction
+
+  local function void gen_entry(int pos);
+    hent_t h;
+    bit is_trap;
+    bit is_disc;
+    h = hist[pos];
+    case (h.kind)
+      H_ENABLE: begin
+        g_en = 1;
+        gen_restart();
+        return;
+      end
+      H_DISABLE: begin
+        g_en = 0;
+        g_pend = PEND_NONE;
+        return;
+      end
+      H_FLUSH: begin
+        if (h.sync && g_last_ok) emit_sync(pos, 1'b1, g_last_pc, g_last_priv, g_need_sync);
+        if (h.sync) begin
+          g_need_sync = 1;
+          g_pend = PEND_NONE;
+          g_prev_priv_ok = 0;
+        end
+        return;
+      end
+      default: ;
+    endcase
+    is_trap = (h.itype == ITYPE_EXC || h.itype == ITYPE_INT);
+    is_disc = (h.itype == ITYPE_BR_T || h.itype == ITYPE_JUMP ||
+               h.itype == ITYPE_JUMP_IND || h.itype == ITYPE_XRET);
+    // 1. the slot completes the pending discontinuity or trap
+    if (g_pend == PEND_DISC) emit_disc(pos, g_pend_pc, h.pc);
+    else if (g_pend == PEND_TRAP) emit_trap(pos, g_pend_pc, g_pend_cause, g_pend_int, h.pc);
+    g_pend = PEND_NONE;
+    if (!is_trap) begin
+      // 2. privilege change against the previous instruction
+      if (g_prev_priv_ok && h.priv != g_prev_priv && !g_need_sync) emit_priv(pos, h.priv);
+      g_prev_priv = h.priv;
+      g_prev_priv_ok = 1;
+      // 3. SYNC point
+      if (g_need_sync || (sync_period != 0 && g_events >= sync_period)) begin
+        emit_sync(pos, 1'b0, h.pc, h.priv, 1'b0);
+        g_need_sync = 0;
+      end
+      g_last_ok = 1;
+      g_last_pc = h.pc;
+      g_last_priv = h.priv;
+    end
+    // 4. the slot opens a new pending discontinuity or trap
+    if (is_disc) begin
+      g_pend = PEND_DISC;
+      g_pend_pc = h.pc;
+    end else if (is_trap && !g_need_sync) begin
+      g_pend = PEND_TRAP;
+      g_pend_pc = h.pc;
+      g_pend_cause = h.cause;
+      g_pend_int = (h.itype == ITYPE_INT);
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------------------
+  // Checker
+  // -------------------------------------------------------------------------------------
+  local function bit fail(string s);
+    if (n_err == 0) err = s;
+    n_err++;
+    return 0;
+  endfunction
+
+  local function void drop_optional();
+    while (exp_q.size() > 0 && exp_q[0].optional) void'(exp_q.pop_front());
+  endfunction
+
+  local function bit same_bytes(mdl_item_t a, mdl_item_t b);
+    if (a.len != b.len) return 0;
+    for (int i = 0; i < int'(a.len); i++) if (a.bytes[i] != b.bytes[i]) return 0;
+    return 1;
+  endfunction
+
+  // Consume one expected item; returns 0 and sets err on mismatch.
+  local function bit take(mdl_item_t got, string where, output mdl_item_t exp);
+    drop_optional();
+    if (exp_q.size() == 0) return fail($sformatf("%s: got %s, expected nothing more", where,
+                                                 mdl_item_str(got)));
+    exp = exp_q[0];
+    if (exp.kind != got.kind ||
+        (got.kind == IT_REC && !same_bytes(exp, got)) ||
+        ((got.kind == IT_SYNC_START || got.kind == IT_SYNC_END) &&
+         (exp.pc != got.pc || exp.priv != got.priv))) begin
+      return fail($sformatf("%s: expected %s, got %s", where, mdl_item_str(exp),
+                            mdl_item_str(got)));
+    end
+    void'(exp_q.pop_front());
+    c_last_pos = exp.hpos;
+    last_q.push_back(exp);
+    if (last_q.size() > 12) void'(last_q.pop_front());
+    if (cov_en) cov_q.push_back(exp);
+    return 1;
+  endfunction
+
+  // Overflow recovery: the SYNC_START after an OVERFLOW restarts the expected stream at the
+  // slot it names.
+  local function bit resync(bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p, bit [TS_W-1:0] ts);
+    int k;
+    int lo;
+    int hi;
+    int ncand;
+    int last_cand;
+    ncand = 0;
+    last_cand = -1;
+    // The pc, privilege and ts of the SYNC_START name a retired instruction; several slots
+    // can share them (a one-instruction loop, a held timestamp), so the one taken is the
+    // first whose events skipped since the last record are consistent with the count:
+    // every event completed by a slot before it was dropped, the one of the slot itself
+    // may have been dropped or discarded as pending.
+    k = -1;
+    lo = 0;
+    hi = 0;
+    if (!rs_replay) rs_cands.delete();
+    for (int j = c_last_pos; j < hist.size() && (k < 0 || !ovf_count_strict); j++) begin
+      if (hist[j].kind == H_SLOT && hist[j].itype != ITYPE_EXC &&
+          hist[j].itype != ITYPE_INT && hist[j].pc == pc && hist[j].priv == p &&
+          hist[j].ts == ts) begin
+        lo = 0;
+        hi = 0;
+        foreach (exp_q[i]) if (exp_q[i].kind == IT_REC) begin
+          if (exp_q[i].hpos < j) lo++;
+          if (exp_q[i].hpos <= j) hi++;
+        end
+        if (c_ovf_dropped >= 65535) begin
+          if (hi >= 65535) k = j;
+        end else if (ovf_count_strict) begin
+          if (lo <= c_ovf_dropped && c_ovf_dropped <= hi && c_ovf_dropped > 0) k = j;
+        end else begin
+          // lenient (diagnosis only): up to eight events may be missing from the count; the
+          // last candidate within that bound is taken
+          if (lo > c_ovf_dropped + 8) break;
+          if (c_ovf_dropped > 0 && c_ovf_dropped <= hi) begin
+            if (k < 0) k = j;
+            else if (!rs_replay) rs_cands.push_back(j);
+          end
+        end
+        ncand++;
+        last_cand = j;
+      end
+    end
+    if (rs_force >= 0) k = rs_force;
+    if (k < 0) begin
+      string w;
+      w = "";
+      foreach (exp_q[i]) if (exp_q[i].hpos <= last_cand && i < 40)
+        w = {w, $sformatf("\n    skipped: %s", mdl_item_str(exp_q[i]))};
+      if (last_cand >= 0)
+        w = {w, $sformatf("\n    candidate slot: cycle %0d", hist[last_cand].cycle)};
+      err_detail = w;
+    end
+    if (k < 0) return fail({
+        $sformatf("SYNC_START{pc=%h priv=%0d ts=%0h} after OVERFLOW{%0d}: ", pc, p, ts,
+                  c_ovf_dropped),
+        $sformatf("%0d candidate slots after history entry %0d, ", ncand, c_last_pos),
+        $sformatf("none with %0d dropped events (last candidate: %0d to %0d events skipped)",
+                  c_ovf_dropped, lo, hi),
+        " (stream.rst, Overflow: events dropped are counted;",
+        " the next retired instruction gets SYNC_START)"});
+    restart_at(k);
+    n_resync++;
+    return 1;
+  endfunction
+
+  // A flush with SYNC after an OVERFLOW and before its SYNC_START: the SYNC_END belongs to
+  // the first flush with SYNC after the last record; every event before it was dropped.
+  local function bit resync_flush(bit [PC_W-1:0] pc, string where);
+    int f;
+    int lo;
+    f = -1;
+    for (int j = c_last_pos; j < hist.size(); j++)
+      if (hist[j].kind == H_FLUSH && hist[j].sync) begin
+        f = j;
+        break;
+      end
+    if (f < 0) return fail({where, ": SYNC_END after OVERFLOW without a flush with SYNC"});
+    lo = 0;
+    foreach (exp_q[i]) if (exp_q[i].kind == IT_REC && exp_q[i].hpos < f) lo++;
+    if (c_ovf_dropped < 65535 &&
+        (c_ovf_dropped > lo || (ovf_count_strict && c_ovf_dropped != lo)))
+      return fail($sformatf("%s: OVERFLOW count %0d, %0d events from the last record to the flush",
+                            where, c_ovf_dropped, lo));
+    exp_q.delete();
+    gen_restart();
+    g_en = 1;
+    for (int j = f - 1; j >= 0; j--)
+      if (hist[j].kind == H_SLOT && hist[j].itype != ITYPE_EXC && hist[j].itype != ITYPE_INT) begin
+        g_last_ok = 1;
+        g_last_pc = hist[j].pc;
+        g_last_priv = hist[j].priv;
+        break;
+      end
+    g_need_sync = 0;
+    for (int j = f; j < hist.size(); j++) gen_entry(j);
+    n_resync++;
+    return 1;
+  endfunction
+
+  // Regenerate the expected stream as if a restart SYNC_START were due at history entry k
+  // (used by the overflow recovery; a model self-test uses it to emulate an overflow).
+  function void restart_at(int k);
+    exp_q.delete();
+    gen_restart();
+    g_en = 1;
+    for (int j = k; j < hist.size(); j++) gen_entry(j);
+  endfunction
+
+  // Close reason of the previous PKT_INST message, known once the next message is seen.
+  local function bit classify_prev(bit [3:0] mtype, int first_len);
+    close_e r;
+    if (!c_prev_ok) return 1;
+    c_prev_ok = 0;
+    if (c_prev_flush) r = CL_FLUSH;
+    else if (mtype == PKT_SYNC) r = CL_SYNC;
+    else if (mtype == PKT_OVERFLOW) r = CL_OVF;
+    else if (first_len > int'(MSG_BYTES) - c_prev_nbytes) r = CL_FULL;
+    else begin
+      r = CL_IDLE;
+      if (c_prev_valid_cyc - c_prev_last_cyc < longint'(idle_close))
+        return fail({
+            $sformatf("PKT_INST message of %0d bytes offered at cycle %0d ", c_prev_nbytes,
+                      c_prev_valid_cyc),
+            $sformatf("closed %0d cycles after its last record (cycle %0d): ",
+                      c_prev_valid_cyc - c_prev_last_cyc, c_prev_last_cyc),
+            "the next record fits, no SYNC/OVERFLOW/flush follows, ",
+            $sformatf("and IDLE_CLOSE is %0d (stream.rst, Instruction messages)", idle_close)});
+    end
+    n_close[r]++;
+    if (cov_en) close_q.push_back(int'(r));
+    return 1;
+  endfunction
+
+  local function void snap_save();
+    sn_ovf_wait = c_ovf_wait;
+    sn_ovf_dropped = c_ovf_dropped;
+    sn_last_pos = c_last_pos;
+    sn_flush_pos = c_flush_pos;
+    sn_prev_ok = c_prev_ok;
+    sn_prev_flush = c_prev_flush;
+    sn_prev_nbytes = c_prev_nbytes;
+    sn_prev_last_cyc = c_prev_last_cyc;
+    sn_prev_valid_cyc = c_prev_valid_cyc;
+  endfunction
+
+  local function void snap_restore();
+    c_ovf_wait = sn_ovf_wait;
+    c_ovf_dropped = sn_ovf_dropped;
+    c_last_pos = sn_last_pos;
+    c_flush_pos = sn_flush_pos;
+    c_prev_ok = sn_prev_ok;
+    c_prev_flush = sn_prev_flush;
+    c_prev_nbytes = sn_prev_nbytes;
+    c_prev_last_cyc = sn_prev_last_cyc;
+    c_prev_valid_cyc = sn_prev_valid_cyc;
+  endfunction
+
+  // Check one message. In lenient mode an ambiguous resync slot is revisited: on a mismatch
+  // within 64 messages of the resync the next candidate slot is tried and the messages
+  // since the resync are replayed.
+  function bit check_msg(mdl_msg_t m, longint cycle);
+    bit ok;
+    if (ovf_count_strict) return check_msg_one(m, cycle);
+    if (c_ovf_wait && m.mtype == PKT_SYNC) begin
+      snap_save();
+      ok = check_msg_one(m, cycle);
+      rs_active = ok && (rs_cands.size() > 0);
+      rs_msgs.delete();
+      rs_cycs.delete();
+      rs_msgs.push_back(m);
+      rs_cycs.push_back(cycle);
+      return ok;
+    end
+    ok = check_msg_one(m, cycle);
+    if (!rs_active) return ok;
+    rs_msgs.push_back(m);
+    rs_cycs.push_back(cycle);
+    if (ok) begin
+      if (rs_msgs.size() > 64) rs_active = 0;
+      return 1;
+    end
+    while (rs_cands.size() > 0) begin
+      ok = 1;
+      snap_restore();
+      n_err = 0;
+      err = "";
+      rs_force = rs_cands.pop_front();
+      rs_replay = 1;
+      foreach (rs_msgs[i]) if (ok) ok = check_msg_one(rs_msgs[i], rs_cycs[i]);
+      rs_replay = 0;
+      rs_force = -1;
+      if (ok) return 1;
+    end
+    rs_active = 0;
+    return 0;
+  endfunction
+
+  local function bit check_msg_one(mdl_msg_t m, longint cycle);
+    mdl_item_t got;
+    mdl_item_t exp;
+    string where;
+    where = $sformatf("message %0d (cycle %0d, type %0h, %0d bytes)",
+                      n_msgs[0], cycle, m.mtype, m.nbytes);
+    n_msgs[0]++;
+    n_msgs[m.mtype]++;
+    if (m.nbytes > MSG_BYTES) return fail({where, ": payload over MSG_BYTES"});
+    got = '{kind: IT_REC, rkind: RK_BAD, default: 0};
+    case (m.mtype)
+      PKT_OVERFLOW: begin
+        if (!classify_prev(m.mtype, 0)) return 0;
+        if (m.nbytes != OVF_BYTES) return fail({where, ": OVERFLOW payload is not 2 bytes"});
+        if (m.flush && c_flush_pos.size() > 0) void'(c_flush_pos.pop_front());
+        if (c_ovf_wait) c_ovf_dropped += int'({m.payload[1], m.payload[0]});
+        else c_ovf_dropped = int'({m.payload[1], m.payload[0]});
+        n_dropped += longint'({m.payload[1], m.payload[0]});
+        c_ovf_wait = 1;
+        n_ovf_msgs++;
+        return 1;
+      end
+      PKT_SYNC: begin
+        bit kind_end;
+        if (!classify_prev(m.mtype, 0)) return 0;
+        if (m.nbytes != ISYNC_BYTES) return fail({where, ": SYNC payload is not 9 bytes"});
+        if (m.payload[0][7:3] != 5'd0) return fail({where, ": SYNC byte 0 bits 7:3 not zero"});
+        kind_end = m.payload[0][2];
+        got.kind = kind_end ? IT_SYNC_END : IT_SYNC_START;
+        got.priv = m.payload[0][1:0];
+        for (int i = 0; i < 8; i++) got.pc[8*i +: 8] = m.payload[1+i];
+        got.ts = m.ts;
+        if (c_ovf_wait) begin
+          if (kind_end) begin
+            if (!resync_flush(got.pc, where)) return 0;
+          end else if (!resync(got.pc, got.priv, got.ts)) return 0;
+          c_ovf_wait = 0;
+        end
+        if (!take(got, where, exp)) return 0;
+        if (!kind_end && m.ts != exp.ts)
+          return fail($sformatf("%s: SYNC_START ts %0h, expected %0h (retirement cycle %0d)",
+                                where, m.ts, exp.ts, exp.cycle));
+        if (!check_flush(m, where)) return 0;
+        return 1;
+      end
+      PKT_INST: begin
+        int pos;
+        bit run_ok;
+        bit [7:0] run_byte;
+        int run_total;
+        longint last_cyc;
+        int first_len;
+        if (c_ovf_wait && m.nbytes > 0)
+          return fail({where, ": records after OVERFLOW before its SYNC_START",
+                       " (stream.rst, Overflow; Decoding: R invalid until the next SYNC)"});
+        if (m.nbytes == 0 && !m.flush)
+          return fail({where, ": empty PKT_INST message without flush"});
+        first_len = (m.nbytes > 0) ? mdl_rec_len(m.payload[0],
+                                                 m.payload[(m.nbytes > 2) ? 2 : 0]) : 0;
+        if (!classify_prev(m.mtype, first_len)) return 0;
+        pos = 0;
+        run_ok = 0;
+        run_byte = 0;
+        run_total = 0;
+        last_cyc = 0;
+        while (pos < int'(m.nbytes)) begin
+          bit [7:0] b0;
+          bit [7:0] b2;
+          int len;
+          mdl_rec_kind_e rk;
+          b0 = m.payload[pos];
+          b2 = (pos + 2 < int'(m.nbytes)) ? m.payload[pos+2] : 8'h00;
+          rk = mdl_rec_kind(b0);
+          len = mdl_rec_len(b0, b2);
+          if (len == 0) return fail({$sformatf("%s: byte %0d = %02h ", where, pos, b0),
+                                     "is a reserved or malformed record code",
+                                     " (stream.rst, Record encodings)"});
+          if (pos + len > int'(m.nbytes))
+            return fail({$sformatf("%s: record at byte %0d (%0d bytes) ", where, pos, len),
+                         "spans the message end (a record never spans two messages)"});
+          if (rk == RK_REPEAT) begin
+            int cnt;
+            if (!run_ok) return fail({$sformatf("%s: REPEAT at byte %0d ", where, pos),
+                                      "does not follow a HIT in the same message"});
+            cnt = (len == 1) ? int'(b0[4:0]) + 1 : int'({b0[4:0], m.payload[pos+1]}) + 1;
+            run_total += cnt;
+            if (run_total > int'(IREC_REPEAT_LONG_MAX))
+              return fail({$sformatf("%s: REPEAT at byte %0d takes its run to %0d ", where,
+                                     pos, run_total),
+                           "more occurrences, past 8192 (the run closes at 8192)"});
+            n_repeat_recs++;
+            for (int i = 0; i < cnt; i++) begin
+              got.kind = IT_REC;
+              got.rkind = RK_HIT;
+              got.len = 1;
+              got.bytes[0] = run_byte;
+              if (!take(got, $sformatf("%s REPEAT at byte %0d occurrence %0d", where, pos, i),
+                        exp)) return 0;
+              last_cyc = exp.cycle;
+            end
+          end else begin
+            if (rk == RK_HIT && run_ok && run_byte == b0 &&
+                run_total < int'(IREC_REPEAT_LONG_MAX))
+              return fail($sformatf("%s: identical HIT %02h at byte %0d not folded into REPEAT",
+                                    where, b0, pos));
+            got.kind = IT_REC;
+            got.rkind = rk;
+            got.len = len;
+            for (int i = 0; i < int'(IREC_MAX_BYTES); i++)
+              got.bytes[i] = (i < len) ? m.payload[pos+i] : 8'h00;
+            if (!take(got, $sformatf("%s record at byte %0d", where, pos), exp)) return 0;
+            if (pos == 0 && m.ts != exp.ts)
+              return fail({$sformatf("%s: ts %0h, expected %0h = ts of ", where, m.ts, exp.ts),
+                           $sformatf("retirement cycle %0d of its first record", exp.cycle)});
+            last_cyc = exp.cycle;
+            run_ok = (rk == RK_HIT);
+            run_byte = b0;
+            run_total = 0;
+          end
+          pos += len;
+        end
+        if (!check_flush(m, where)) return 0;
+        c_prev_ok = (m.nbytes > 0);
+        c_prev_flush = m.flush;
+        c_prev_nbytes = m.nbytes;
+        c_prev_last_cyc = last_cyc;
+        c_prev_valid_cyc = cycle;
+        return 1;
+      end
+      default: return fail({where, ": packet type not of an instruction source"});
+    endcase
+  endfunction
+
+  // A message flagged flush ends a flush: everything before the flush must be out.
+  local function bit check_flush(mdl_msg_t m, string where);
+    int fpos;
+    if (!m.flush) return 1;
+    if (c_flush_pos.size() == 0) return fail({where, ": flush flag without a flush request"});
+    fpos = c_flush_pos.pop_front();
+    drop_optional();
+    if (exp_q.size() > 0 && exp_q[0].hpos < fpos)
+      return fail({$sformatf("%s: flush message sent while %s ", where,
+                             mdl_item_str(exp_q[0])),
+                   "from before the flush is still to come"});
+    return 1;
+  endfunction
+
+  // The last matched items and the next expected ones, for a failure report.
+  function string dump();
+    string s;
+    s = {err_detail, "\n  last matched:\n"};
+    foreach (last_q[i]) s = {s, "    ", mdl_item_str(last_q[i]), "\n"};
+    s = {s, "  next expected:\n"};
+    for (int i = 0; i < exp_q.size() && i < 6; i++) s = {s, "    ", mdl_item_str(exp_q[i]), "\n"};
+    return s;
+  endfunction
+
+  // Number of expected items still outstanding (optional ones not counted).
+  function int outstanding();
+    int n;
+    n = 0;
+    foreach (exp_q[i]) if (!exp_q[i].optional) n++;
+    return n;
+  endfunction
+
+  function int flushes_outstanding();
+    return c_flush_pos.size();
+  endfunction
+
+  function bit final_check();
+    if (n_err > 0) return 0;
+    drop_optional();
+    if (c_ovf_wait) return fail("OVERFLOW message not followed by SYNC_START by the end");
+    if (exp_q.size() > 0)
+      return fail($sformatf("%0d expected items never seen, first %s", exp_q.size(),
+                            mdl_item_str(exp_q[0])));
+    if (c_flush_pos.size() > 0)
+      return fail($sformatf("%0d flush requests without a flush message", c_flush_pos.size()));
+    return 1;
+  endfunction
+endclass

@@ -1,0 +1,3 @@
+// Reference model of the instruction trace path. Compile rtl/pkg/idl_pkg.sv before this list.
++incdir+dv/model
+dv/model/idl_model_pkg.sv

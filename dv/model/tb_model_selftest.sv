@@ -1,0 +1,238 @@
+// tb_model_selftest: self-consistency test of the instruction-path reference model, with no
+// RTL. A random retirement stream (ite_stim) feeds model A; a behavioural packer turns A's
+// expected items into messages (random closes, REPEAT folding, flushes with and without
+// SYNC, emulated overflows that drop items and restart at a later instruction). Model B, fed
+// the same inputs, checks every message with check_msg; pc_decoder rebuilds the pc sequence
+// from the messages and it must equal the driven retired pcs (segment-wise around
+// OVERFLOW); every message also goes through pktz_model to packet bytes and words and back.
+// Plusargs: +SEED=n (default 1), +CYCLES=n (default 200000), +CORRUPT=n (flip a bit of
+// message n: the test must then fail; a check of the checker).
+module tb_model_selftest #(
+  parameter int unsigned NUM_CORES       = 4,
+  parameter int unsigned RETIRE_WIDTH    = 2,
+  parameter int unsigned NUM_TAPS        = 4,
+  parameter int unsigned MAX_OUTSTANDING = 16,
+  parameter int unsigned DICT_ENTRIES    = 16,
+  parameter int unsigned FUNNEL_W        = 64,
+  parameter int unsigned SINK_BYTES      = 32768,
+  parameter int unsigned HIST_BINS       = 16
+);
+  import idl_pkg::*;
+  import idl_model_pkg::*;
+  import ite_tb_pkg::*;
+
+  ite_model        ma;
+  ite_model        mb;
+  pc_decoder       dec;
+  pktz_model       pz;
+  ite_stim         stim;
+  longint unsigned drv[$];
+  mdl_msg_t        cur;
+  bit              cur_open;
+  bit              run_open;
+  bit [7:0]        run_byte;
+  int              run_cnt;
+  longint          cyc;
+  int              n_msgs;
+  int              n_ovf;
+  int              n_flush;
+  int              corrupt_at;
+
+  function automatic void fail(string s);
+    $display("TEST FAILED: %s", s);
+    $fatal(1);
+  endfunction
+
+  function automatic void deliver(mdl_msg_t m);
+    bit [7:0] pkt[$];
+    pktz_model::word_t w[$];
+    mdl_msg_t back;
+    bit [7:0] flat[$];
+    int n;
+    n_msgs++;
+    // +CORRUPT=n flips bit 0 of byte 1 of the n-th message: the checker must catch it
+    if (corrupt_at == n_msgs && m.nbytes > 1) m.payload[1] ^= 8'h01;
+    if (!mb.check_msg(m, cyc)) fail({"model B: ", mb.err});
+    dec.put(m);
+    if (dec.n_err > 0) fail({"decoder: ", dec.err});
+    pz.to_packet(m, pkt);
+    pz.to_words(pkt, m.flush, w);
+    foreach (w[i]) begin
+      if (w[i].marker) continue;
+      for (int b = 0; b < w[i].nbytes; b++) flat.push_back(w[i].data[8*b +: 8]);
+      if (w[i].eop != (i == w.size() - 1 - (m.flush ? 1 : 0))) fail("word eop misplaced");
+    end
+    if (flat != pkt) fail("words do not carry the packet bytes");
+    if (!pz.from_packet(flat, 0, back, n)) fail({"packet parse: ", pz.err});
+    if (n != pkt.size() || back.mtype != m.mtype || back.nbytes != m.nbytes ||
+        back.ts != m.ts || back.payload != m.payload)
+      fail("packet round trip differs");
+  endfunction
+
+  function automatic void put_bytes(bit [7:0] b[$], bit [TS_W-1:0] ts);
+    if (cur_open && cur.nbytes + b.size() > MSG_BYTES) close_msg(0);
+    if (!cur_open) begin
+      cur = '{mtype: PKT_INST, default: 0};
+      cur.ts = ts;
+      cur_open = 1;
+    end
+    foreach (b[i]) cur.payload[cur.nbytes + i] = b[i];
+    cur.nbytes += b.size();
+  endfunction
+
+  // Emit the REPEAT of the open run (room for it was kept when its HIT was placed).
+  function automatic void emit_repeat();
+    int c;
+    c = run_cnt;
+    if (c == 0) return;
+    if (c <= IREC_REPEAT_SHORT_MAX) begin
+      cur.payload[cur.nbytes] = {3'b010, 5'(c - 1)};
+      cur.nbytes += 1;
+    end else begin
+      cur.payload[cur.nbytes] = {3'b011, 5'((c - 1) >> 8)};
+      cur.payload[cur.nbytes + 1] = 8'(c - 1);
+      cur.nbytes += 2;
+    end
+    run_cnt = 0;
+  endfunction
+
+  function automatic void close_run();
+    emit_repeat();
+    run_open = 0;
+  endfunction
+
+  function automatic void close_msg(bit flush);
+    if (run_open) close_run();
+    if (!cur_open && !flush) return;
+    if (!cur_open) begin
+      cur = '{mtype: PKT_INST, default: 0};
+      cur.ts = 0;
+    end
+    cur.flush = flush;
+    cur_open = 0;
+    deliver(cur);
+  endfunction
+
+  // Pack every item model A has produced so far.
+  function automatic void pack();
+    while (ma.exp_q.size() > 0) begin
+      mdl_item_t it;
+      it = ma.exp_q.pop_front();
+      if (it.kind == IT_SYNC_START || it.kind == IT_SYNC_END) begin
+        mdl_msg_t m;
+        close_msg(0);
+        m = '{mtype: PKT_SYNC, default: 0};
+        m.nbytes = ISYNC_BYTES;
+        m.payload[0] = {5'b0, it.kind == IT_SYNC_END, it.priv};
+        for (int i = 0; i < 8; i++) m.payload[1+i] = it.pc[8*i +: 8];
+        m.ts = it.ts;
+        deliver(m);
+      end else if (it.rkind == RK_HIT && run_open && run_byte == it.bytes[0] &&
+                   run_cnt < IREC_REPEAT_LONG_MAX) begin
+        run_cnt++;
+      end else begin
+        bit [7:0] b[$];
+        if (run_open) close_run();
+        if (cur_open && cur.nbytes + it.len + (it.rkind == RK_HIT ? 2 : 0) > MSG_BYTES)
+          close_msg(0);
+        for (int i = 0; i < int'(it.len); i++) b.push_back(it.bytes[i]);
+        put_bytes(b, it.ts);
+        if (it.rkind == RK_HIT) begin
+          run_open = 1;
+          run_byte = it.bytes[0];
+          run_cnt = 0;
+        end
+      end
+      if ($urandom_range(99) < 3) close_msg(0);
+    end
+  endfunction
+
+  // Emulated overflow: drop some pending items, send OVERFLOW, restart at a later slot.
+  function automatic void overflow();
+    int drop;
+    int k;
+    mdl_msg_t m;
+    if (ma.exp_q.size() < 4) return;
+    drop = $urandom_range(ma.exp_q.size() - 2, 1);
+    // only records are counted as dropped; SYNCs in the window are lost too
+    k = ma.exp_q[drop].hpos;
+    begin
+      int n;
+      n = 0;
+      while (k < ma.hist.size() && (ma.hist[k].kind != ite_model::H_SLOT ||
+             ma.hist[k].itype == ITYPE_EXC || ma.hist[k].itype == ITYPE_INT)) k++;
+      if (k >= ma.hist.size()) return;
+      // every event completed before the restart slot is dropped
+      foreach (ma.exp_q[i]) if (ma.exp_q[i].kind == IT_REC && ma.exp_q[i].hpos < k) n++;
+      if (n == 0) return;
+      // a unique (pc, ts) so that model B finds the same slot
+      for (int j = 0; j < k; j++)
+        if (ma.hist[j].kind == ite_model::H_SLOT && ma.hist[j].pc == ma.hist[k].pc &&
+            ma.hist[j].ts == ma.hist[k].ts) return;
+      close_msg(0);
+      ma.restart_at(k);
+      m = '{mtype: PKT_OVERFLOW, default: 0};
+      m.nbytes = OVF_BYTES;
+      m.payload[0] = 8'(n);
+      m.payload[1] = 8'(n >> 8);
+      m.ts = ma.hist[k].ts;
+      deliver(m);
+      n_ovf++;
+    end
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    longint ncyc;
+    mdl_slot_t slots[$];
+    bit [TS_W-1:0] ts;
+    string r;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", ncyc)) ncyc = 200000;
+    if (!$value$plusargs("CORRUPT=%d", corrupt_at)) corrupt_at = -1;
+    process::self().srandom(seed);
+    ma = new(RETIRE_WIDTH, DICT_ENTRIES, 200);
+    mb = new(RETIRE_WIDTH, DICT_ENTRIES, 200);
+    ma.set_idle_close(0);
+    mb.set_idle_close(0);
+    dec = new(DICT_ENTRIES);
+    pz = new(FUNNEL_W);
+    stim = new(RETIRE_WIDTH, 64'h0000_0000_8000_0000);
+    ts = 48'h0000_00ff_fff0;
+    ma.set_enable(1);
+    mb.set_enable(1);
+    for (cyc = 1; cyc <= ncyc; cyc++) begin
+      stim.next_cycle(0, slots);
+      if ($urandom_range(3) != 0) ts++;
+      foreach (slots[i])
+        if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
+          drv.push_back(slots[i].pc);
+      ma.push_cycle(slots, ts, cyc);
+      mb.push_cycle(slots, ts, cyc);
+      if ($urandom_range(999) == 0) begin
+        bit s;
+        s = $urandom_range(1);
+        ma.flush(s);
+        mb.flush(s);
+        pack();
+        close_msg(1);
+        n_flush++;
+      end else if ($urandom_range(1999) == 0) overflow();
+      else if ($urandom_range(7) == 0) pack();
+    end
+    ma.flush(1);
+    mb.flush(1);
+    pack();
+    close_msg(1);
+    if (!mb.final_check()) fail({"model B final: ", mb.err});
+    r = dec.compare(drv, 1);
+    if (r != "") fail(r);
+    $display("selftest: %0d cycles, %0d retired, %0d rebuilt in %0d segments,",
+             ncyc, drv.size(), dec.pcs.size(), dec.seg_start.size());
+    $display("selftest: %0d messages, %0d overflows, %0d flushes, %0d REPEAT records",
+             n_msgs, n_ovf, n_flush, mb.n_repeat_recs);
+    if (dec.seg_start.size() != n_ovf + 1) fail("segment count differs from OVERFLOW count + 1");
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
