@@ -123,7 +123,15 @@ handler.
 
 Codes ``1110_01xx`` to ``1111_1111`` are reserved. Only identical ``HIT`` records fold into a
 ``REPEAT``; the encoder keeps the run open until a different record arrives, the count reaches
-8192, or the message closes.
+8192, or the message closes. After a run of 8192 the encoder emits the ``REPEAT`` at once and
+an identical ``HIT`` starts a new ``HIT`` record; a decoder also accepts a ``REPEAT`` after a
+``REPEAT``. A ``HIT`` that would grow the open run's ``REPEAT`` from one byte to two when only
+one payload byte is free closes the message, and the ``HIT`` opens the next one.
+
+Privilege changes are detected at retired instructions only (not at trap slots), against the
+last retired instruction. After a restart (enable, ``OVERFLOW``, ``SYNC_END``) no event and no
+privilege change is emitted before the restarting ``SYNC_START``, which carries the privilege
+itself; an event completed at or before it is discarded.
 
 Instruction messages
 --------------------
@@ -154,18 +162,28 @@ first record.
 
 * ``SYNC_START`` before the first instruction retired after the encoder is enabled, after an
   ``OVERFLOW`` and after a ``SYNC_END``;
-* ``SYNC_START`` periodically: once ``SYNC_PERIOD`` events have been emitted since the last
-  SYNC, before the next retired instruction;
+* ``SYNC_START`` periodically: events (discontinuities, traps and privilege changes) are
+  counted from the last SYNC; the slot whose event reaches ``SYNC_PERIOD`` carries the
+  ``SYNC_START`` before its instruction (or, for a trap slot, before the next retired
+  instruction);
 * ``SYNC_END`` on a flush that asks for a SYNC (quiesce and sink stop do), with the last
-  retired pc. A discontinuity still waiting for its target is discarded (the ``SYNC_END``
+  retired pc, if a ``SYNC_START`` was emitted since the last enable, ``OVERFLOW`` or
+  ``SYNC_END`` (otherwise the decoder already has no ``next_pc`` and nothing is emitted). A discontinuity still waiting for its target is discarded (the ``SYNC_END``
   covers its branch). A trap still waiting for its handler is emitted first as a ``TRAP``
   record with ``nh = 7`` (handler unknown). The ``SYNC_START`` that follows restarts the
   decoder.
 
-**Overflow.** When the record buffer behind stage 1 is full, events are dropped (the core is
-never stalled) and counted. As soon as the buffer has space, the encoder writes an
-``OVERFLOW`` message carrying the count; the next retired instruction gets a ``SYNC_START``. A
-discontinuity or trap pending at the overflow is discarded.
+**Overflow.** When the record buffer behind stage 1 has no room for a cycle's events, they
+are dropped (the core is never stalled) and counted. As soon as ``RETIRE_WIDTH + 1`` entries
+are free, the encoder writes an ``OVERFLOW`` message carrying the count of dropped events; the
+next retired instruction gets a ``SYNC_START``. A discontinuity or trap pending at the overflow
+is discarded and not counted, and SYNC points are not counted. A flush that arrives while
+events are being dropped completes after the ``OVERFLOW`` message; by the rule above it emits
+no ``SYNC_END``.
+
+**Timestamps.** A record's timestamp is that of the cycle of the slot that completes it;
+``OVERFLOW`` and flush-only messages take the timestamp of the cycle their entry is written.
+A message carries the timestamp of its first record.
 
 **Decoding.** A decoder keeps ``next_pc`` (possibly unknown), the dictionary and ``R``, and
 steps through sequential instructions by the instruction length (4 bytes for the programs the
