@@ -1,0 +1,304 @@
+Instruction trace encoder
+=========================
+
+``idl_ite`` is the instruction trace encoder of one core. It runs in the core's clock domain
+(450 MHz, 2.22 ns), observes ``RETIRE_WIDTH`` retirement slots per cycle without ever
+stalling the core, and hands ``PKT_SYNC``, ``PKT_INST`` and ``PKT_OVERFLOW`` messages to the
+core's packetizer. Every byte it emits is defined in :doc:`stream` (sections Retirement
+ingress, Instruction records, Instruction messages); its registers are frame 16 + i of
+:doc:`registers`. This page describes how the RTL implements that specification.
+
+.. contents::
+   :local:
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``rtl/ite/idl_ite.sv``
+     - unit top: interfaces, clock gate and its control, ``idle_o``
+   * - ``rtl/ite/idl_ite_pkg.sv``
+     - record formats between the stages (buffer entry, record, encoded record)
+   * - ``rtl/ite/idl_ite_filter.sv``
+     - stage 1: ingress register, pairing, privilege changes, SYNC points, overflow, flush
+       requests
+   * - ``rtl/ite/idl_ite_recbuf.sv``
+     - record buffer: ``RETIRE_WIDTH + 1`` writes and one read per cycle
+   * - ``rtl/ite/idl_addr_comp.sv``
+     - stages 2 and 3: dictionary compare, resolve, FIFO replacement, slicing, record bytes
+   * - ``rtl/ite/idl_ite_enc.sv``
+     - stage 4: REPEAT folding, message aggregation, SYNC / OVERFLOW / flush messages
+   * - ``rtl/ite/idl_ite_regs.sv``
+     - register slice
+   * - ``dv/assert/idl_ite_chk.sv``, ``idl_ite_filter_chk.sv``, ``idl_ite_recbuf_chk.sv``,
+       ``idl_addr_comp_chk.sv``, ``idl_ite_enc_chk.sv``, ``bind_ite.sv``
+     - bound checkers
+
+Pipeline
+--------
+
+::
+
+  retire slots --> [ingress reg] --filter--> record buffer --> [S2 reg] --compare-->
+      (clk_i, ungated)                      (gated clock from here on)
+  --> [S3 reg + hit vector] --resolve/slice/pack--> [S4 reg] --aggregate--> [message reg]
+                                                                              --> msg
+
+Stage 1: ingress and filter (``idl_ite_filter``, ungated ``clk_i``)
+  The ingress register takes every slot every cycle while ``ITE_CTRL.EN`` is set; it is on
+  the ungated clock, so the first retirement after an idle period is never lost. The filter
+  walks the registered slots in order (slot 0 first) with this state: the pending event
+  (a discontinuity or trap waiting for its target: its address, trap flag, cause and
+  interrupt flag), the privilege and pc of the last retired instruction, the event count
+  since the last SYNC, a restart flag (a SYNC_START is due after enable, OVERFLOW or
+  SYNC_END), the overflow state with its dropped-event count, and waiting flush requests.
+  For each valid slot:
+
+  * if an event is pending, the slot completes it (target = the slot's pc, or its epc for a
+    trap slot);
+  * a retired instruction (not a trap slot) whose privilege differs from the last retired
+    instruction's is a privilege change;
+  * a retired instruction is a SYNC_START point when the restart flag is set, or when the
+    event count including this slot's event and privilege change reaches
+    ``ITE_SYNC_PERIOD`` (not 0);
+  * a taken branch, jump, indirect jump, trap return or trap slot becomes the new pending
+    event.
+
+  A slot with any of the three writes one buffer entry, which keeps the slot's records in
+  stream order: event, PRIV, SYNC_START. At ``RETIRE_WIDTH`` 2, two entries per cycle
+  complete two events (slot 0 completes the event pending from an earlier cycle and slot 1
+  completes slot 0's discontinuity). With the OVERFLOW marker ahead of the slots, or a flush
+  entry behind them, a cycle writes at most ``RETIRE_WIDTH + 1`` entries (the marker and a
+  flush never share a cycle).
+
+Record buffer (``idl_ite_recbuf``)
+  A circular buffer of flops, ``DEPTH = 8 * RETIRE_WIDTH`` entries (16 at main, 8 at
+  smallest) of 196 bits: flags, cause, privilege, two 64-bit addresses and the 48-bit
+  timestamp of the retirement cycle. Up to ``NW = RETIRE_WIDTH + 1`` entries are written at
+  consecutive positions from the write pointer; the read side offers the head entry's
+  records one per cycle (event, then PRIV, then SYNC_START) and pops the entry with its
+  last record. No RAM macro: the buffer needs ``NW`` write ports.
+
+Stage 2: dictionary compare (``idl_addr_comp``)
+  The stage-2 register holds the record taken from the buffer. For a discontinuity, its
+  ``{branch, target}`` pair is compared in parallel with all ``DICT_ENTRIES`` entries (valid
+  bit and 128-bit equality each) and, separately, with the pair held in stage 3. The result
+  is corrected for what stage 3 does at the same clock edge: when stage 3 writes a miss at
+  write index ``w``, bit ``w`` of the hit vector is replaced by the stage-3 comparison
+  (forwarding: the pair just inserted, including the second discontinuity of the same
+  cycle, hits at ``w``; an old entry at ``w`` that is being evicted no longer hits); when
+  stage 3 executes a SYNC the hit vector is cleared. The corrected one-hot vector is
+  registered with the record into stage 3. Records move between stages only when the next
+  stage is free or moving, and the dictionary changes only when a record leaves stage 3, so
+  a stalled record keeps a vector that matches the dictionary it will see.
+
+Stage 3: resolve, replace, slice, pack (``idl_addr_comp``)
+  The OR of the hit vector decides hit or miss; the index is the OR of the set positions.
+  A hit becomes ``HIT`` and changes nothing. A miss writes the pair at the write index, sets
+  its valid bit and advances the index (modulo ``DICT_ENTRIES``). Slicing compares each
+  16-bit slice; the number of slices is the highest differing slice plus one. A miss
+  slices the branch against ``R`` and the target against the branch, a trap the epc
+  against ``R`` and the handler against the epc; ``R`` then takes the target or handler. A
+  SYNC_START (and a SYNC_END) clears every valid bit, zeroes the write index and loads
+  ``R`` with its pc. The stage packs the record bytes (up to 19), or the SYNC (9 bytes) and
+  OVERFLOW (2 bytes) payloads, into the stage-4 register.
+
+Stage 4: messages (``idl_ite_enc``)
+  Holds the open ``PKT_INST`` message (32-byte payload, byte count, timestamp of its first
+  record), the REPEAT run (index of the last HIT, repeats not yet emitted), an idle counter
+  and the message register that drives ``msg``. The message register is loaded only while
+  empty, so ``msg.ready`` drives no pipeline enable; a message accepted in one cycle lets the
+  next one load in the following cycle.
+
+  * A HIT equal to the last HIT of the open message adds one to the run. The run count is
+    emitted as a REPEAT (one byte up to 32, two bytes up to 8192) when a different record
+    arrives, when the message closes, or, at a count of 8192, at once (the run then ends and
+    the next equal HIT is a new HIT record).
+  * A record is appended with the pending REPEAT when both fit in 32 bytes; otherwise the
+    message closes with the REPEAT and the record opens the next message. The pending
+    REPEAT always fits: a HIT whose count would need a second REPEAT byte that does not fit
+    closes the message instead, and is emitted as a HIT at the start of the next one.
+  * A SYNC_START or OVERFLOW record first closes an open message (one cycle), then loads its
+    own message.
+  * After ``ITE_IDLE_CLOSE`` cycles in which no record arrives, an open message closes.
+
+Latency and throughput
+----------------------
+
+Counted from the RTL structure (register stages), not measured: a slot sampled into the
+ingress register at edge 0 is in the buffer at edge 1, in stage 2 at edge 2, in stage 3 at
+edge 3, in the stage-4 register at edge 4; a SYNC or OVERFLOW message is offered on ``msg``
+after edge 5; an INST record is in the open message after edge 5 and leaves with it.
+
+Stage 1 takes ``RETIRE_WIDTH`` slots every cycle. The compressor (stages 2 and 3) moves one
+record per cycle; stage 4 takes one record per cycle except in a cycle where it closes a
+message and the message register is still full, and except for the extra cycle that a
+SYNC or OVERFLOW takes to close the open message. A record stream with more than one
+record per cycle on average (more than half of the instructions being discontinuities at
+``RETIRE_WIDTH`` 2), or a packetizer that accepts messages slower than they close, fills
+the buffer and leads to overflow.
+
+Record buffer depth
+-------------------
+
+``DEPTH = 8 * RETIRE_WIDTH``. The buffer must hold ``NW`` free entries before the OVERFLOW
+marker can be written (the exit rule below), so ``DEPTH > NW``. Beyond that it absorbs the
+two sources of short-term excess: runs of two-event cycles at ``RETIRE_WIDTH`` 2 (the
+compressor drains one record per cycle, so a run of ``k`` such cycles leaves ``k`` entries
+behind; 16 entries absorb 16 consecutive cycles of 32 instructions that are all
+discontinuities), and stage-4 stalls while the message register waits for the packetizer
+(a 40-byte packet is 5 words at 64-bit funnel width and 10 at 32-bit; at one record per
+cycle the buffer covers 8 cycles of waiting per retirement slot). A deeper buffer would not
+change the sustained rate, which the packetizer and funnel set; it costs 196 flops per
+entry.
+
+Overflow
+--------
+
+Stage 1 checks the buffer's registered free count every cycle. Entries are written in slot
+order while they fit; the first entry that does not fit opens an overflow: that entry and
+every later entry are dropped until the overflow closes, and their events (completed
+discontinuities and traps, and privilege changes; not SYNC points) are counted in 16 bits,
+saturating. Pairing and privilege tracking continue while dropping. The overflow closes in
+the first cycle with at least ``NW`` free entries: the OVERFLOW marker (with the count) is
+written ahead of that cycle's slots, the pending event is discarded, and the restart flag
+gives the next retired instruction a SYNC_START; events completed before that SYNC_START
+are discarded (the decoder cannot use them). A pending event that is discarded is not
+counted. A flush request waits while an overflow is open. ``ITE_STATUS[2]`` sets when an
+overflow opens, ``ITE_DROP_COUNT`` adds every dropped event, ``ITE_OVF_COUNT`` counts
+OVERFLOW markers. The core is never stalled; ``msg.ready`` low only fills the pipeline and
+then the buffer.
+
+Flush
+-----
+
+A pulse on ``flush.req`` (with ``flush.sync``) or a write of ``ITE_FLUSH[0]`` (with
+``ITE_FLUSH[1]``) is held in stage 1 until a flush entry can be written, behind the entries
+of the slots of that cycle; requests from both sources that wait together share one entry.
+The entry carries the last retired pc and privilege. It asks for a SYNC_END only when
+requested and a SYNC_START was written since the encoder was last enabled and since the
+last OVERFLOW or SYNC_END (a SYNC_END without a SYNC_START before it carries nothing a
+decoder can use); disabling the encoder does not cancel it, so a flush after disable still
+reports the last instruction retired while enabled. A SYNC_END
+discards the pending event in stage 1 and sets the restart flag; in stage 3 it clears the
+dictionary and loads ``R``. Stage 4 closes the open message with its pending REPEAT, then
+emits the SYNC_END message; the last message of the flush has ``msg.flush`` set (the closed
+INST message when no SYNC_END is asked for, or a marker-only message, ``PKT_INST`` with
+``nbytes`` 0, when nothing was open). ``flush.done`` pulses in the cycle after that message
+was accepted, for flushes requested on the interface; a register flush clears
+``ITE_FLUSH[0]`` instead. A flush works with the encoder disabled (without a trace since the last
+enable it emits the marker only).
+
+Enable
+------
+
+While ``ITE_CTRL.EN`` is 0 the ingress register takes no slots, the pending event is
+discarded and the restart flag is held, so the first retired instruction after ``EN``
+rises gets a SYNC_START. Records already in the pipeline drain normally after ``EN`` falls.
+
+Clock gating
+------------
+
+The record buffer and stages 2 to 4 run on ``gclk`` from one ``idl_clk_gate``. Stage 1,
+the clock-gate control and the register slice stay on ``clk_i``. The enable is
+``!rst_ni || !ITE_CLKGATE[31] || !quiet || (EN && idle_count < ITE_CLKGATE[15:0])``, where
+``quiet`` means no entry in the buffer, no record in stages 2 to 4, no open or offered
+message, no flush completion pulse pending, no valid slot in the ingress register, no
+waiting flush request or open overflow, and no flush request arriving in this cycle. The
+idle counter counts consecutive quiet cycles. The gate therefore opens in the cycle in which
+the first new entry is written (the ingress register is a flop, so the enable meets the
+gate's setup), closes at once when the encoder is disabled and quiet, and after
+``ITE_CLKGATE`` quiet cycles when enabled. Reset forces the gate open, since the gated
+registers reset synchronously. ``ITE_STATUS[1]`` reads the gate's state; ``idle_o`` is
+``quiet``. A discontinuity pending in stage 1 does not keep the clock on: it lives in
+ungated flops.
+
+Registers
+---------
+
+``idl_ite_regs`` answers one cycle after ``req`` rises, with ``err`` for offsets other than
+0x000 to 0x01C; a failed access changes nothing. Writes honour the byte strobes. It holds
+``EN``, ``SYNC_PERIOD`` (reset 1024), ``IDLE_CLOSE`` (reset 64), ``CLKGATE`` (reset 16,
+enable 1), the overflow flag (W1C), a flush-in-progress flag, and the two 32-bit saturating
+counters. Writes to read-only registers are ignored without error.
+
+Timing
+------
+
+Not yet synthesized; the estimates below are logic depths, with the tool notes' figure of
+about 1.1 ns for a 32-bit add at the slow corner as the scale.
+
+* Stage 1 (longest): ingress register, itype decode, the slot chain for two slots (a 17-bit
+  add of 0 to 2 and a 17-bit compare with ``ITE_SYNC_PERIOD`` per slot, slot 1 after slot 0),
+  the space check (3-bit prefix counts against the registered free count), the packing
+  multiplexer and the buffer write multiplexer. Estimated at about 1.5 to 1.8 ns. If
+  synthesis shows it too long, the period compare can be precomputed from the registered
+  count (count + 1 and count + 2 against the period) without changing behaviour.
+* Stage 2: 64-bit XOR and a 129-input AND per entry (about eight gate levels), the
+  correction mask (stage-3 hit OR of 16 bits, a decode), into the stage-3 hit vector. About
+  0.7 ns; the fan-in of the stage-2 register into 16 comparators (``2 x 64`` loads per bit)
+  needs buffering.
+* Stage 3: 16-bit slice compares, a 4-to-3 priority, the target placement multiplexer
+  (five positions) and the record-byte OR. About 0.8 ns. ``R`` loops through a two-input
+  multiplexer only.
+* Stage 4: two 7-bit additions and compares decide the action, in parallel with a
+  five-level byte shifter (0 to 31 bytes) of the record and REPEAT bytes into the 32-byte
+  payload, then a four-input multiplexer. About 1.2 ns.
+* Flow control: stage 4's take decision feeds the stage-3 and stage-2 move signals, the
+  buffer pop, and about 600 register enables; ``msg.ready`` is kept out of this path.
+* Clock gate enable: the buffer count, busy flags and a 16-bit compare of the idle
+  counter, against the gate's setup to the rising edge.
+
+Checkers
+--------
+
+Bound by ``dv/assert/bind_ite.sv``: message valid held and fields stable until ready, at
+most 32 payload bytes, empty messages only as flush markers, ``flush.done`` only with an
+interface flush outstanding and for one cycle, register ack only with a request
+(``idl_ite_chk``); at most ``NW`` entries a cycle, no writes during an overflow, drops only
+in an overflow, OVERFLOW and flush entries never in one cycle (``idl_ite_filter_chk``); no
+write beyond the free space and a held read record (``idl_ite_recbuf_chk``); a one-hot hit
+vector set only for a discontinuity and naming an entry that holds the pair, pairwise
+distinct valid entries, a held stage-4 register (``idl_addr_comp_chk``); a pending REPEAT
+only inside an open HIT run, the open message with its REPEAT within 32 bytes, the message
+register loaded only when empty, flush completion only after an accepted flush message
+(``idl_ite_enc_chk``).
+
+Choices where the specification leaves room
+-------------------------------------------
+
+These choices are the encoder's; the reference model must make the same ones.
+
+* The periodic SYNC point is checked after a slot's event and privilege change are counted,
+  so a slot whose event reaches ``SYNC_PERIOD`` carries the SYNC_START itself. Events for
+  the count are completed discontinuities, traps and privilege changes.
+* Privilege changes are detected only at retired instructions (not at trap slots), against
+  the last retired instruction; none is reported before the first SYNC_START after a
+  restart.
+* Events completed at or before the restarting SYNC_START (after enable, OVERFLOW or
+  SYNC_END) are discarded; this affects only a trap slot that arrives before the first
+  retired instruction.
+* A REPEAT run ends at a count of 8192 (the REPEAT is emitted at once); an identical HIT
+  after it starts a new HIT record.
+* A HIT that would grow the pending REPEAT to two bytes when only one byte is free closes
+  the message; the HIT opens the next one.
+* The OVERFLOW count covers dropped events (not the discarded pending event and not
+  SYNC points). The overflow closes when ``RETIRE_WIDTH + 1`` entries are free.
+* SYNC_END is emitted only if a SYNC_START was emitted since the last enable, OVERFLOW or
+  SYNC_END.
+* The timestamp of a record is the cycle of the slot that completes it; OVERFLOW and flush
+  messages take the timestamp of the cycle their entry is written.
+
+What was run
+------------
+
+Lint (``verilator --lint-only -Wall`` and ``slang``) and a Yosys read (``read_slang``,
+``proc``, ``check -assert``) were run on both shipped configurations through a flat-port
+wrapper; a designer's smoke simulation (random and directed retirement streams decoded by a
+stream decoder in the bench, both configurations, with the checkers bound) was run outside
+the repository. The unit testbench and reference model are separate work and are not
+described here.

@@ -1,0 +1,230 @@
+// idl_ite: instruction trace encoder of one core (core clock), unit top.
+// Function: stage 1 (idl_ite_filter, ungated) registers the retirement slots, pairs
+//   discontinuities and traps with their targets and writes entries into the record buffer
+//   (idl_ite_recbuf); stages 2 and 3 (idl_addr_comp) match the target dictionary and slice
+//   addresses; stage 4 (idl_ite_enc) packs records into messages. Register slice
+//   idl_ite_regs. Stage 1 and the register slice run on clk_i; the buffer and stages 2 to 4
+//   run on a gated clock that stops when the encoder is disabled, or enabled and idle for
+//   ITE_CLKGATE cycles, with nothing buffered.
+// Latency: a record reaches the message register about six cycles after its slot retires
+//   (doc/ite.rst). Throughput: RETIRE_WIDTH slots per cycle in, one record per cycle through
+//   the compressor.
+// Handshakes: retire has no ready (the core is never stalled; events are dropped and an
+//   OVERFLOW message follows when the buffer is full); msg is valid/ready; flush.req is a
+//   pulse answered by a flush.done pulse after the flush message was accepted; regs is the
+//   idl_reg_if device side.
+module idl_ite #(
+  parameter int unsigned RETIRE_WIDTH = 2,  // retirement slots per cycle (1 or 2)
+  parameter int unsigned DICT_ENTRIES = 16  // target dictionary entries (power of two)
+) (
+  // clock, reset, DFT
+  input  logic                      clk_i,      // ungated core clock
+  input  logic                      rst_ni,     // synchronous reset, active low
+  input  logic                      scan_en_i,  // DFT: forces the clock gate open
+  // retirement ingress
+  idl_retire_if.enc                 retire,     // RETIRE_WIDTH slots per cycle
+  // timestamp
+  input  logic [idl_pkg::TS_W-1:0]  ts_i,       // synchronized timestamp, binary
+  // messages to the packetizer
+  idl_msg_if.src                    msg,        // one message per transfer
+  // flush
+  idl_flush_if.source               flush,      // req pulse, sync level, done pulse
+  // registers (frame offsets)
+  idl_reg_if.dev                    regs,       // frame 16 + i
+  // power
+  output logic                      idle_o      // nothing buffered, pipeline empty
+);
+  import idl_pkg::*;
+  import idl_ite_pkg::*;
+
+  localparam int unsigned NW = RETIRE_WIDTH + 1;  // buffer writes per cycle
+  localparam int unsigned DEPTH = 8 * RETIRE_WIDTH;  // record buffer entries
+  localparam int unsigned CNT_W = $clog2(DEPTH) + 1;
+  localparam int unsigned DROP_W = $clog2(2 * RETIRE_WIDTH + 1);
+
+  if ((RETIRE_WIDTH < 1) || (RETIRE_WIDTH > 2)) begin : g_rw_chk
+    $error("idl_ite: RETIRE_WIDTH must be 1 or 2");
+  end
+  if ((DICT_ENTRIES < 2) || (DICT_ENTRIES > 64) || ((1 << $clog2(
+      DICT_ENTRIES
+    )) != DICT_ENTRIES)) begin : g_de_chk
+    $error("idl_ite: DICT_ENTRIES must be a power of two from 2 to 64");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register slice (ungated)
+  // ---------------------------------------------------------------------------------------
+  logic               cfg_en;
+  logic [CFG16_W-1:0] cfg_sync_period;
+  logic [CFG16_W-1:0] cfg_idle_close;
+  logic [CFG16_W-1:0] cfg_cg_cycles;
+  logic               cfg_cg_en;
+  logic               reg_flush_req;
+  logic               reg_flush_sync;
+  logic               reg_flush_done;
+  logic               gated;
+  logic               ovf_start;
+  logic               ovf_msg;
+  logic [DROP_W-1:0]  drop_num;
+
+  idl_ite_regs #(
+    .DROP_W(DROP_W)
+  ) u_regs (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .reg_req_i    (regs.req),
+    .reg_we_i     (regs.we),
+    .reg_addr_i   (regs.addr),
+    .reg_wdata_i  (regs.wdata),
+    .reg_wstrb_i  (regs.wstrb),
+    .reg_ack_o    (regs.ack),
+    .reg_rdata_o  (regs.rdata),
+    .reg_err_o    (regs.err),
+    .en_o         (cfg_en),
+    .sync_period_o(cfg_sync_period),
+    .idle_close_o (cfg_idle_close),
+    .cg_cycles_o  (cfg_cg_cycles),
+    .cg_en_o      (cfg_cg_en),
+    .flush_req_o  (reg_flush_req),
+    .flush_sync_o (reg_flush_sync),
+    .flush_done_i (reg_flush_done),
+    .gated_i      (gated),
+    .ovf_start_i  (ovf_start),
+    .ovf_msg_i    (ovf_msg),
+    .drop_num_i   (drop_num)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 1 (ungated)
+  // ---------------------------------------------------------------------------------------
+  logic [CNT_W-1:0]        buf_free;
+  logic [CNT_W-1:0]        buf_count;
+  logic [$clog2(NW+1)-1:0] wr_num;
+  ite_entry_t [NW-1:0]     wr_entry;
+  logic                    s1_active;
+
+  idl_ite_filter #(
+    .RETIRE_WIDTH(RETIRE_WIDTH),
+    .NW          (NW),
+    .FREE_W      (CNT_W)
+  ) u_filter (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .rt_valid_i      (retire.valid),
+    .rt_pc_i         (retire.pc),
+    .rt_itype_i      (retire.itype),
+    .rt_priv_i       (retire.priv),
+    .rt_cause_i      (retire.cause),
+    .ts_i            (ts_i),
+    .en_i            (cfg_en),
+    .sync_period_i   (cfg_sync_period),
+    .flush_if_req_i  (flush.req),
+    .flush_if_sync_i (flush.sync),
+    .flush_reg_req_i (reg_flush_req),
+    .flush_reg_sync_i(reg_flush_sync),
+    .free_i          (buf_free),
+    .wr_num_o        (wr_num),
+    .wr_entry_o      (wr_entry),
+    .active_o        (s1_active),
+    .ovf_start_o     (ovf_start),
+    .ovf_msg_o       (ovf_msg),
+    .drop_num_o      (drop_num)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Clock gate of the buffer and stages 2 to 4
+  // ---------------------------------------------------------------------------------------
+  logic               gclk;         // gated clock
+  logic               clk_en;       // gate enable
+  logic               pipe_busy;    // buffer, compressor or message stage hold something
+  logic               comp_busy;
+  logic               enc_busy;
+  logic               quiet;        // nothing buffered and nothing arriving
+  logic [CFG16_W-1:0] idle_cnt_q;   // consecutive quiet cycles, saturating
+
+  assign pipe_busy = (buf_count != '0) || comp_busy || enc_busy;
+  // a flush request writes its entry in the cycle it arrives, so it opens the gate itself
+  assign quiet     = !pipe_busy && !s1_active && !flush.req && !reg_flush_req;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      idle_cnt_q <= '0;
+    end else if (!quiet) begin
+      idle_cnt_q <= '0;
+    end else if (idle_cnt_q != '1) begin
+      idle_cnt_q <= idle_cnt_q + 1'b1;
+    end
+  end
+
+  // Reset needs the clock (synchronous reset of the gated registers).
+  assign clk_en = !rst_ni || !cfg_cg_en || !quiet || (cfg_en && (idle_cnt_q < cfg_cg_cycles));
+  assign gated  = !clk_en;
+  assign idle_o = quiet;
+
+  idl_clk_gate u_clk_gate (
+    .clk_i    (clk_i),
+    .en_i     (clk_en),
+    .scan_en_i(scan_en_i),
+    .clk_o    (gclk)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Record buffer and stages 2 to 4 (gated)
+  // ---------------------------------------------------------------------------------------
+  logic                    rec_valid;
+  ite_rec_t                rec;
+  logic                    rec_take;
+  logic                    enc_valid;
+  ite_enc_t                enc_rec;
+  logic                    enc_take;
+
+  idl_ite_recbuf #(
+    .NW   (NW),
+    .DEPTH(DEPTH),
+    .CNT_W(CNT_W)
+  ) u_recbuf (
+    .clk_i      (gclk),
+    .rst_ni     (rst_ni),
+    .wr_num_i   (wr_num),
+    .wr_entry_i (wr_entry),
+    .free_o     (buf_free),
+    .count_o    (buf_count),
+    .rec_valid_o(rec_valid),
+    .rec_o      (rec),
+    .rec_take_i (rec_take)
+  );
+
+  idl_addr_comp #(
+    .DICT_ENTRIES(DICT_ENTRIES)
+  ) u_addr_comp (
+    .clk_i       (gclk),
+    .rst_ni      (rst_ni),
+    .rec_valid_i (rec_valid),
+    .rec_i       (rec),
+    .rec_take_o  (rec_take),
+    .out_valid_o (enc_valid),
+    .out_o       (enc_rec),
+    .out_take_i  (enc_take),
+    .busy_o      (comp_busy)
+  );
+
+  idl_ite_enc u_enc (
+    .clk_i           (gclk),
+    .rst_ni          (rst_ni),
+    .idle_close_i    (cfg_idle_close),
+    .in_valid_i      (enc_valid),
+    .in_i            (enc_rec),
+    .in_take_o       (enc_take),
+    .msg_valid_o     (msg.valid),
+    .msg_ready_i     (msg.ready),
+    .msg_mtype_o     (msg.mtype),
+    .msg_nbytes_o    (msg.nbytes),
+    .msg_payload_o   (msg.payload),
+    .msg_ts_o        (msg.ts),
+    .msg_flush_o     (msg.flush),
+    .flush_done_o    (flush.done),
+    .flush_reg_done_o(reg_flush_done),
+    .busy_o          (enc_busy)
+  );
+
+endmodule

@@ -1,0 +1,79 @@
+// idl_ite_pkg: internal record types of the instruction trace encoder (idl_ite) and its
+// address compressor (idl_addr_comp). The stream encodings themselves are in idl_pkg; the
+// types here are the formats between the encoder's pipeline stages (doc/ite.rst).
+package idl_ite_pkg;
+  import idl_pkg::*;
+
+  // Entry of the record buffer: everything attached to one retirement slot, or one special
+  // entry (OVERFLOW marker, flush request). Written by stage 1, read by stage 2.
+  typedef struct packed {
+    logic              ovf;         // special: OVERFLOW marker, count in a0[15:0]
+    logic              flush;       // special: flush request
+    logic              flush_sync;  // flush: emit SYNC_END (a1 = last retired pc, priv)
+    logic              flush_if;    // flush: requested on the flush interface
+    logic              flush_reg;   // flush: requested through ITE_FLUSH
+    logic              ev;          // slot completes the pending event
+    logic              ev_trap;     // that event is a trap (else a discontinuity)
+    logic              irq;         // trap event: interrupt
+    logic [CAUSE_W-1:0] cause;      // trap event: cause
+    logic              priv_chg;    // slot changes the privilege level
+    logic              sync;        // SYNC_START point at this slot
+    priv_e             priv;        // slot privilege (PRIV and SYNC records)
+    logic [PC_W-1:0]   a0;          // branch address or epc of the event
+    logic [PC_W-1:0]   a1;          // slot pc: target, handler, SYNC pc
+    logic [TS_W-1:0]   ts;          // timestamp of the slot's retirement cycle
+  } ite_entry_t;
+
+  // One record between the record buffer and stage 3.
+  typedef enum logic [2:0] {
+    REC_DISC  = 3'd0,  // discontinuity {branch a0, target a1}
+    REC_TRAP  = 3'd1,  // trap {epc a0, cause, irq, handler a1}
+    REC_PRIV  = 3'd2,  // privilege change to priv
+    REC_SYNC  = 3'd3,  // SYNC_START {a1, priv}
+    REC_OVF   = 3'd4,  // OVERFLOW, count a0[15:0]
+    REC_FLUSH = 3'd5   // flush; SYNC_END {a1, priv} when flush_sync
+  } rec_kind_e;
+
+  typedef struct packed {
+    rec_kind_e          kind;
+    logic               flush_sync;
+    logic               flush_if;
+    logic               flush_reg;
+    logic               irq;
+    logic [CAUSE_W-1:0] cause;
+    priv_e              priv;
+    logic [PC_W-1:0]    a0;
+    logic [PC_W-1:0]    a1;
+    logic [TS_W-1:0]    ts;
+  } ite_rec_t;
+
+  // Encoded record from stage 3 to stage 4: record bytes ready to be placed in a message.
+  localparam int unsigned ENC_BYTES = IREC_MAX_BYTES;  // 19: largest record (TRAP)
+  localparam int unsigned ENC_LEN_W = 5;  // 0..19
+  localparam int unsigned HIT_IDX_W = 6;  // HIT record index field
+
+  typedef enum logic [1:0] {
+    ENC_INST  = 2'd0,  // a PKT_INST record (HIT, MISS, TRAP, PRIV)
+    ENC_SYNC  = 2'd1,  // a PKT_SYNC message (SYNC_START), bytes hold its payload
+    ENC_OVF   = 2'd2,  // a PKT_OVERFLOW message, bytes hold its payload
+    ENC_FLUSH = 2'd3   // flush; bytes hold the SYNC_END payload when flush_sync
+  } enc_kind_e;
+
+  typedef struct packed {
+    enc_kind_e                  kind;
+    logic                       is_hit;      // ENC_INST: a HIT record
+    logic [HIT_IDX_W-1:0]       hit_idx;     // ENC_INST: its dictionary index
+    logic                       flush_sync;  // ENC_FLUSH: SYNC_END requested
+    logic                       flush_if;    // ENC_FLUSH: from the flush interface
+    logic                       flush_reg;   // ENC_FLUSH: from ITE_FLUSH
+    logic [ENC_LEN_W-1:0]       len;         // record or payload bytes
+    logic [ENC_BYTES*8-1:0]     bytes;       // record or payload, byte 0 in [7:0]
+    logic [TS_W-1:0]            ts;          // retirement-cycle timestamp
+  } ite_enc_t;
+
+  // Counter widths of the register slice
+  localparam int unsigned OVF_CNT_W = 16;  // OVERFLOW payload count, saturating
+  localparam int unsigned STAT_CNT_W = 32;  // ITE_OVF_COUNT, ITE_DROP_COUNT, saturating
+  localparam int unsigned CFG16_W = 16;  // 16-bit configuration fields
+
+endpackage

@@ -1,0 +1,140 @@
+// idl_ite_recbuf: record buffer between stage 1 and the address compressor.
+// Function: DEPTH-entry circular buffer of flops; up to NW entries written per cycle at
+//   consecutive positions, one read port. The read side splits the head entry into its
+//   records in stream order (event, privilege change, SYNC_START; or the OVERFLOW or flush
+//   record of a special entry) and pops the entry with its last record.
+// Latency: an entry written at one edge is readable in the next cycle (first word falls
+//   through from the flops).
+// Handshakes: wr_num_i entries are written per cycle; the writer never exceeds free_o
+//   (checked by an assertion). rec_valid_o / rec_take_i is valid/ready: the record is held
+//   stable until taken.
+module idl_ite_recbuf
+  import idl_pkg::*;
+  import idl_ite_pkg::*;
+#(
+  parameter int unsigned NW    = 3,   // writes per cycle
+  parameter int unsigned DEPTH = 16,  // entries, a power of two
+  parameter int unsigned CNT_W = $clog2(DEPTH) + 1
+) (
+  // clock and reset
+  input  logic                     clk_i,        // gated core clock
+  input  logic                     rst_ni,       // synchronous reset
+  // write side (stage 1)
+  input  logic [$clog2(NW+1)-1:0]  wr_num_i,     // entries written this cycle
+  input  ite_entry_t [NW-1:0]      wr_entry_i,   // entries, packed from index 0
+  output logic [CNT_W-1:0]         free_o,       // free entries (registered)
+  output logic [CNT_W-1:0]         count_o,      // entries held (registered)
+  // read side (stage 2)
+  output logic                     rec_valid_o,  // a record is offered
+  output ite_rec_t                 rec_o,        // the record
+  input  logic                     rec_take_i    // stage 2 takes it
+);
+
+  localparam int unsigned AW = $clog2(DEPTH);
+
+  if ((DEPTH < 2) || ((1 << AW) != DEPTH)) begin : g_depth_chk
+    $error("idl_ite_recbuf: DEPTH must be a power of two of at least 2");
+  end
+  if (NW > DEPTH) begin : g_nw_chk
+    $error("idl_ite_recbuf: NW must not exceed DEPTH");
+  end
+
+  ite_entry_t [DEPTH-1:0] mem_q;    // entries
+  logic [AW-1:0]          wptr_q;   // next position to write
+  logic [AW-1:0]          rptr_q;   // head entry
+  logic [CNT_W-1:0]       count_q;  // entries held
+  logic                   ev_done_q;    // head: event record already taken
+  logic                   pchg_done_q;  // head: privilege record already taken
+
+  // ---------------------------------------------------------------------------------------
+  // Write: position i takes entry (i - wptr) when that is below wr_num_i
+  // ---------------------------------------------------------------------------------------
+  for (genvar i = 0; i < DEPTH; i++) begin : g_mem
+    logic [AW-1:0] ofs;  // distance from the write pointer
+    assign ofs = AW'(i) - wptr_q;
+    always_ff @(posedge clk_i) begin
+      if (CNT_W'(ofs) < CNT_W'(wr_num_i)) begin
+        mem_q[i] <= wr_entry_i[ofs[$clog2(NW)-1:0]];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Read: the head entry's next record
+  // ---------------------------------------------------------------------------------------
+  ite_entry_t head;
+  logic       head_valid;
+  logic       take_ev;    // the record offered is the event
+  logic       take_pchg;  // the record offered is the privilege change
+  logic       last;       // the record offered is the head entry's last
+  logic       pop;
+
+  assign head       = mem_q[rptr_q];
+  assign head_valid = (count_q != '0);
+
+  always_comb begin
+    take_ev   = head.ev && !ev_done_q;
+    take_pchg = !take_ev && head.priv_chg && !pchg_done_q;
+    last      = !((take_ev && ((head.priv_chg && !pchg_done_q) || head.sync)) ||
+                  (take_pchg && head.sync));
+  end
+
+  always_comb begin
+    rec_o            = '0;
+    rec_o.flush_sync = head.flush_sync;
+    rec_o.flush_if   = head.flush_if;
+    rec_o.flush_reg  = head.flush_reg;
+    rec_o.irq        = head.irq;
+    rec_o.cause      = head.cause;
+    rec_o.priv       = head.priv;
+    rec_o.a0         = head.a0;
+    rec_o.a1         = head.a1;
+    rec_o.ts         = head.ts;
+    if (head.ovf) begin
+      rec_o.kind = REC_OVF;
+    end else if (head.flush) begin
+      rec_o.kind = REC_FLUSH;
+    end else if (take_ev) begin
+      rec_o.kind = head.ev_trap ? REC_TRAP : REC_DISC;
+    end else if (take_pchg) begin
+      rec_o.kind = REC_PRIV;
+    end else begin
+      rec_o.kind = REC_SYNC;
+    end
+  end
+
+  assign rec_valid_o = head_valid;
+  assign pop         = head_valid && rec_take_i && (last || head.ovf || head.flush);
+
+  // ---------------------------------------------------------------------------------------
+  // Pointers and counts
+  // ---------------------------------------------------------------------------------------
+  logic [CNT_W-1:0] count_d;
+
+  assign count_d = count_q + CNT_W'(wr_num_i) - CNT_W'(pop);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wptr_q      <= '0;
+      rptr_q      <= '0;
+      count_q     <= '0;
+      ev_done_q   <= 1'b0;
+      pchg_done_q <= 1'b0;
+    end else begin
+      wptr_q  <= wptr_q + AW'(wr_num_i);
+      rptr_q  <= rptr_q + AW'(pop);
+      count_q <= count_d;
+      if (pop) begin
+        ev_done_q   <= 1'b0;
+        pchg_done_q <= 1'b0;
+      end else if (head_valid && rec_take_i) begin
+        ev_done_q   <= ev_done_q || take_ev;
+        pchg_done_q <= pchg_done_q || take_pchg;
+      end
+    end
+  end
+
+  assign count_o = count_q;
+  assign free_o  = CNT_W'(DEPTH) - count_q;
+
+endmodule

@@ -1,0 +1,230 @@
+// idl_ite_regs: register slice of the instruction trace encoder (frame 16 + i, core clock).
+// Function: ITE_CTRL, ITE_SYNC_PERIOD, ITE_IDLE_CLOSE, ITE_FLUSH, ITE_STATUS,
+//   ITE_OVF_COUNT, ITE_DROP_COUNT and ITE_CLKGATE as in doc/registers.rst; writes honour
+//   the byte strobes; an offset that is not a register answers err and changes nothing.
+// Latency: ack one cycle after req rises, with rdata and err; a write takes effect at that
+//   edge. Handshakes: reg_* is the idl_reg_if device side (req held until ack, one access
+//   at a time). On the ungated core clock, so software reaches it while the pipeline is
+//   gated.
+module idl_ite_regs
+  import idl_pkg::*;
+  import idl_ite_pkg::*;
+#(
+  parameter int unsigned DROP_W = 3  // width of drop_num_i
+) (
+  // clock and reset
+  input  logic                    clk_i,            // ungated core clock
+  input  logic                    rst_ni,           // synchronous reset
+  // register bus (device)
+  input  logic                    reg_req_i,        // access request, held until ack
+  input  logic                    reg_we_i,         // write
+  /* verilator lint_off UNUSEDSIGNAL */ // addr[1:0]: registers are word aligned
+  input  logic [FRAME_OFS_W-1:0]  reg_addr_i,       // byte offset in the frame
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [REG_DATA_W-1:0]   reg_wdata_i,      // write data
+  input  logic [REG_STRB_W-1:0]   reg_wstrb_i,      // byte strobes
+  output logic                    reg_ack_o,        // one-cycle completion
+  output logic [REG_DATA_W-1:0]   reg_rdata_o,      // read data
+  output logic                    reg_err_o,        // unmapped offset
+  // configuration out
+  output logic                    en_o,             // ITE_CTRL.EN
+  output logic [CFG16_W-1:0]      sync_period_o,    // ITE_SYNC_PERIOD
+  output logic [CFG16_W-1:0]      idle_close_o,     // ITE_IDLE_CLOSE
+  output logic [CFG16_W-1:0]      cg_cycles_o,      // ITE_CLKGATE[15:0]
+  output logic                    cg_en_o,          // ITE_CLKGATE[31]
+  output logic                    flush_req_o,      // pulse: ITE_FLUSH written with [0]
+  output logic                    flush_sync_o,     // ITE_FLUSH[1] of that write
+  // status in
+  input  logic                    flush_done_i,     // pulse: an ITE_FLUSH flush completed
+  input  logic                    gated_i,          // pipeline clock is gated
+  input  logic                    ovf_start_i,      // pulse: an overflow began
+  input  logic                    ovf_msg_i,        // pulse: an OVERFLOW marker was written
+  input  logic [DROP_W-1:0]       drop_num_i        // events dropped this cycle
+);
+
+  // register offsets
+  localparam logic [FRAME_OFS_W-1:0] OFS_CTRL = 12'h000;
+  localparam logic [FRAME_OFS_W-1:0] OFS_SYNC_PERIOD = 12'h004;
+  localparam logic [FRAME_OFS_W-1:0] OFS_IDLE_CLOSE = 12'h008;
+  localparam logic [FRAME_OFS_W-1:0] OFS_FLUSH = 12'h00C;
+  localparam logic [FRAME_OFS_W-1:0] OFS_STATUS = 12'h010;
+  localparam logic [FRAME_OFS_W-1:0] OFS_OVF_COUNT = 12'h014;
+  localparam logic [FRAME_OFS_W-1:0] OFS_DROP_COUNT = 12'h018;
+  localparam logic [FRAME_OFS_W-1:0] OFS_CLKGATE = 12'h01C;
+
+  // reset values
+  localparam logic [CFG16_W-1:0] RST_SYNC_PERIOD = 16'd1024;
+  localparam logic [CFG16_W-1:0] RST_IDLE_CLOSE = 16'd64;
+  localparam logic [CFG16_W-1:0] RST_CG_CYCLES = 16'd16;
+
+  // status bit positions
+  localparam int unsigned ST_ENABLED = 0;
+  localparam int unsigned ST_GATED = 1;
+  localparam int unsigned ST_OVF = 2;
+  localparam int unsigned CG_EN_BIT = 31;
+
+  logic                  en_q;
+  logic [CFG16_W-1:0]    sync_period_q;
+  logic [CFG16_W-1:0]    idle_close_q;
+  logic [CFG16_W-1:0]    cg_cycles_q;
+  logic                  cg_en_q;
+  logic                  ovf_flag_q;     // ITE_STATUS[2]
+  logic                  fl_busy_q;      // ITE_FLUSH[0] read: flush in progress
+  logic [STAT_CNT_W-1:0] ovf_cnt_q;      // ITE_OVF_COUNT
+  logic [STAT_CNT_W-1:0] drop_cnt_q;     // ITE_DROP_COUNT
+  logic                  ack_q;
+  logic [REG_DATA_W-1:0] rdata_q;
+  logic                  err_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Access decode
+  // ---------------------------------------------------------------------------------------
+  logic                  acc;      // access accepted this cycle
+  logic                  wr;       // write access accepted
+  logic                  mapped;   // offset is a register
+  logic [REG_DATA_W-1:0] bmask;    // byte strobes as a bit mask
+  logic [REG_DATA_W-1:0] wbits;    // written bits (data and strobe)
+  logic [FRAME_OFS_W-1:0] ofs;     // word-aligned offset
+
+  assign acc = reg_req_i && !ack_q;
+  assign ofs = {reg_addr_i[FRAME_OFS_W-1:2], 2'b00};
+
+  always_comb begin
+    for (int unsigned b = 0; b < REG_STRB_W; b++) begin
+      bmask[b*8+:8] = {8{reg_wstrb_i[b]}};
+    end
+  end
+
+  assign wbits = reg_wdata_i & bmask;
+
+  always_comb begin
+    unique case (ofs)
+      OFS_CTRL, OFS_SYNC_PERIOD, OFS_IDLE_CLOSE, OFS_FLUSH, OFS_STATUS, OFS_OVF_COUNT,
+      OFS_DROP_COUNT, OFS_CLKGATE: mapped = 1'b1;
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  assign wr = acc && reg_we_i && mapped;
+
+  // merge written bytes into a field
+  function automatic logic [CFG16_W-1:0] wr16(
+    input logic [CFG16_W-1:0] old, input logic [CFG16_W-1:0] data, input logic [CFG16_W-1:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------------------
+  logic [REG_DATA_W-1:0] rdata_d;
+
+  always_comb begin
+    rdata_d = '0;
+    unique case (ofs)
+      OFS_CTRL:        rdata_d[0] = en_q;
+      OFS_SYNC_PERIOD: rdata_d[CFG16_W-1:0] = sync_period_q;
+      OFS_IDLE_CLOSE:  rdata_d[CFG16_W-1:0] = idle_close_q;
+      OFS_FLUSH:       rdata_d[0] = fl_busy_q;
+      OFS_STATUS: begin
+        rdata_d[ST_ENABLED] = en_q;
+        rdata_d[ST_GATED]   = gated_i;
+        rdata_d[ST_OVF]     = ovf_flag_q;
+      end
+      OFS_OVF_COUNT:   rdata_d = ovf_cnt_q;
+      OFS_DROP_COUNT:  rdata_d = drop_cnt_q;
+      OFS_CLKGATE: begin
+        rdata_d[CFG16_W-1:0] = cg_cycles_q;
+        rdata_d[CG_EN_BIT]   = cg_en_q;
+      end
+      default:         rdata_d = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Counters and flags
+  // ---------------------------------------------------------------------------------------
+  logic                  st_clr;      // W1C of ITE_STATUS[2]
+  logic [STAT_CNT_W-1:0] drop_cnt_d;
+  logic [STAT_CNT_W-1:0] ovf_cnt_d;
+
+  assign st_clr = wr && (ofs == OFS_STATUS) && wbits[ST_OVF];
+
+  always_comb begin
+    if (STAT_CNT_W'(drop_num_i) > ~drop_cnt_q) begin
+      drop_cnt_d = '1;
+    end else begin
+      drop_cnt_d = drop_cnt_q + STAT_CNT_W'(drop_num_i);
+    end
+    ovf_cnt_d = ovf_cnt_q;
+    if (ovf_msg_i && (ovf_cnt_q != '1)) begin
+      ovf_cnt_d = ovf_cnt_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      en_q          <= 1'b0;
+      sync_period_q <= RST_SYNC_PERIOD;
+      idle_close_q  <= RST_IDLE_CLOSE;
+      cg_cycles_q   <= RST_CG_CYCLES;
+      cg_en_q       <= 1'b1;
+    end else if (wr) begin
+      unique case (ofs)
+        OFS_CTRL: begin
+          if (reg_wstrb_i[0]) begin
+            en_q <= reg_wdata_i[0];
+          end
+        end
+        OFS_SYNC_PERIOD: sync_period_q <= wr16(sync_period_q, reg_wdata_i[CFG16_W-1:0],
+                                              bmask[CFG16_W-1:0]);
+        OFS_IDLE_CLOSE:  idle_close_q  <= wr16(idle_close_q, reg_wdata_i[CFG16_W-1:0],
+                                              bmask[CFG16_W-1:0]);
+        OFS_CLKGATE: begin
+          cg_cycles_q <= wr16(cg_cycles_q, reg_wdata_i[CFG16_W-1:0], bmask[CFG16_W-1:0]);
+          if (reg_wstrb_i[3]) begin
+            cg_en_q <= reg_wdata_i[CG_EN_BIT];
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ovf_flag_q <= 1'b0;
+      fl_busy_q  <= 1'b0;
+      ovf_cnt_q  <= '0;
+      drop_cnt_q <= '0;
+      ack_q      <= 1'b0;
+      rdata_q    <= '0;
+      err_q      <= 1'b0;
+    end else begin
+      ovf_flag_q <= ovf_start_i || (ovf_flag_q && !st_clr);
+      fl_busy_q  <= flush_req_o || (fl_busy_q && !flush_done_i);
+      ovf_cnt_q  <= ovf_cnt_d;
+      drop_cnt_q <= drop_cnt_d;
+      ack_q      <= acc;
+      if (acc) begin
+        rdata_q <= reg_we_i ? '0 : rdata_d;
+        err_q   <= !mapped;
+      end
+    end
+  end
+
+  assign flush_req_o   = wr && (ofs == OFS_FLUSH) && reg_wstrb_i[0] && reg_wdata_i[0];
+  assign flush_sync_o  = reg_wdata_i[1];
+  assign en_o          = en_q;
+  assign sync_period_o = sync_period_q;
+  assign idle_close_o  = idle_close_q;
+  assign cg_cycles_o   = cg_cycles_q;
+  assign cg_en_o       = cg_en_q;
+  assign reg_ack_o     = ack_q;
+  assign reg_rdata_o   = rdata_q;
+  assign reg_err_o     = err_q;
+
+endmodule
