@@ -125,14 +125,19 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # Verilation is single-threaded, so several builds run side by side, each compiling its
+    # C++ with a share of the jobs.
     builds = sorted({(t["tb"], t["config"]) for t in tests})
     built = {}
-    for tb, config in builds:
-        ok, log = build(tb, config, opts.jobs)
+    parallel = max(1, min(4, opts.jobs // 2))
+    per_build = max(1, opts.jobs // parallel)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
+        outcomes = list(pool.map(lambda b: build(b[0], b[1], per_build), builds))
+    for (tb, config), (ok, log) in zip(builds, outcomes):
         built[(tb, config)] = ok
         print("BUILD %-6s %-24s %s" % ("ok" if ok else "FAILED", tb + "/" + config,
                                       "" if ok else os.path.relpath(log, ROOT)))
-        sys.stdout.flush()
+    sys.stdout.flush()
 
     passed = failed = xfailed = xpassed = 0
     runnable = [t for t in tests if built[(t["tb"], t["config"])]]
