@@ -8,7 +8,7 @@ interface idl_flush_if;
   logic sync;  // requester asks for a SYNC (kind end)
   logic done;  // pulse: the flush message was accepted by the packetizer
 
-  modport requester (output req, output sync, input done);
-  modport source    (input req, input sync, output done);
-  modport mon       (input req, input sync, input done);
+  modport requester(output req, output sync, input done);
+  modport source(input req, input sync, output done);
+  modport mon(input req, input sync, input done);
 endinterface

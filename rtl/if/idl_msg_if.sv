@@ -13,10 +13,31 @@ interface idl_msg_if;
   logic [TS_W-1:0]          ts;       // timestamp of the message's first event
   logic                     flush;    // last message of a flush: emit a flush marker after
 
-  modport src  (output valid, input ready, output mtype, output nbytes, output payload,
-                output ts, output flush);
-  modport pktz (input valid, output ready, input mtype, input nbytes, input payload,
-                input ts, input flush);
-  modport mon  (input valid, input ready, input mtype, input nbytes, input payload,
-                input ts, input flush);
+  modport src(
+    output valid,
+    input ready,
+    output mtype,
+    output nbytes,
+    output payload,
+    output ts,
+    output flush
+  );
+  modport pktz(
+    input valid,
+    output ready,
+    input mtype,
+    input nbytes,
+    input payload,
+    input ts,
+    input flush
+  );
+  modport mon(
+    input valid,
+    input ready,
+    input mtype,
+    input nbytes,
+    input payload,
+    input ts,
+    input flush
+  );
 endinterface

@@ -19,10 +19,34 @@ interface idl_reg_if #(
   logic [REG_DATA_W-1:0]  rdata;  // read data, valid with ack
   logic                   err;    // error response, valid with ack
 
-  modport host (output req, output we, output addr, output wdata, output wstrb,
-                input ack, input rdata, input err);
-  modport dev  (input req, input we, input addr, input wdata, input wstrb,
-                output ack, output rdata, output err);
-  modport mon  (input req, input we, input addr, input wdata, input wstrb,
-                input ack, input rdata, input err);
+  modport host(
+    output req,
+    output we,
+    output addr,
+    output wdata,
+    output wstrb,
+    input ack,
+    input rdata,
+    input err
+  );
+  modport dev(
+    input req,
+    input we,
+    input addr,
+    input wdata,
+    input wstrb,
+    output ack,
+    output rdata,
+    output err
+  );
+  modport mon(
+    input req,
+    input we,
+    input addr,
+    input wdata,
+    input wstrb,
+    input ack,
+    input rdata,
+    input err
+  );
 endinterface

@@ -13,7 +13,7 @@ interface idl_retire_if #(
   priv_e [RETIRE_WIDTH-1:0]             priv;   // privilege the slot executed at
   logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0] cause;  // trap cause (trap slots only)
 
-  modport core (output valid, output pc, output itype, output priv, output cause);
-  modport enc  (input valid, input pc, input itype, input priv, input cause);
-  modport mon  (input valid, input pc, input itype, input priv, input cause);
+  modport core(output valid, output pc, output itype, output priv, output cause);
+  modport enc(input valid, input pc, input itype, input priv, input cause);
+  modport mon(input valid, input pc, input itype, input priv, input cause);
 endinterface

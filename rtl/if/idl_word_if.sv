@@ -16,10 +16,7 @@ interface idl_word_if #(
   logic [NUM_LINKS-1:0]           eop;     // last word of a packet (or a marker)
   logic [NUM_LINKS-1:0]           marker;  // flush marker
 
-  modport tx  (output valid, input ready, output data, output nbytes, output eop,
-               output marker);
-  modport rx  (input valid, output ready, input data, input nbytes, input eop,
-               input marker);
-  modport mon (input valid, input ready, input data, input nbytes, input eop,
-               input marker);
+  modport tx(output valid, input ready, output data, output nbytes, output eop, output marker);
+  modport rx(input valid, output ready, input data, input nbytes, input eop, input marker);
+  modport mon(input valid, input ready, input data, input nbytes, input eop, input marker);
 endinterface

@@ -5,6 +5,10 @@
 // idl_dts, not package constants; the helpers below derive field widths from them.
 package idl_pkg;
 
+  // The constant tables below are kept column-aligned for reading; the formatter would
+  // collapse the alignment.
+  // verilog_format: off
+
   // ---------------------------------------------------------------------------------------
   // Fixed widths (identical in every configuration)
   // ---------------------------------------------------------------------------------------
@@ -158,12 +162,13 @@ package idl_pkg;
   localparam logic [31:0] ID_VALUE      = 32'h4944_5453;  // "IDTS"
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;  // 1.0
 
+  // verilog_format: on
+
   // ---------------------------------------------------------------------------------------
   // Helper functions (constant or combinational; no division on signals)
   // ---------------------------------------------------------------------------------------
   // Funnel ID byte for funnel input k of a configuration with num_cores and num_taps.
-  function automatic logic [7:0] src_id_byte(input int unsigned k,
-                                             input int unsigned num_cores,
+  function automatic logic [7:0] src_id_byte(input int unsigned k, input int unsigned num_cores,
                                              input int unsigned num_taps);
     logic [7:0] src;
     if (k < num_cores) src = 8'(SRC_CORE_BASE + k);
