@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 
 cfg_params = $(shell sed -e ':a' -e '/\\$$/N; s/\\\n//; ta' cfg/$(1).mk | sed -n 's/^CFG_PARAMS *:= *//p')
 
-SV_SOURCES = $(shell git ls-files '*.sv' 2>/dev/null)
+SV_SOURCES = $(shell git ls-files --cached --others --exclude-standard '*.sv' 2>/dev/null)
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test cases format clean
 all: lint elab test
@@ -39,7 +39,10 @@ lint-slang-%:
 
 lint-format:
 	@echo "lint: verible format check on $(words $(SV_SOURCES)) files"
-	verible-verilog-format --flagfile=lint/verible.flags --verify $(SV_SOURCES)
+	@test -n "$(SV_SOURCES)" || { echo "lint-format: no sources found"; exit 1; }
+	@bad=0; for f in $(SV_SOURCES); do \
+	  verible-verilog-format --flagfile=lint/verible.flags --verify $$f > /dev/null || bad=1; \
+	done; test $$bad -eq 0
 
 elab-%:
 	@mkdir -p build/$*/elab

@@ -24,6 +24,7 @@ VERILATOR_FLAGS = [
     "-Wno-lint", "-Wno-style", "-Wno-fatal", "--coverage-user", "-CFLAGS", "-O1",
 ]
 RUN_TIMEOUT_S = 900
+BUILD_DIR = "build"
 
 
 def cfg_params(config):
@@ -62,7 +63,7 @@ def find_filelist(tb):
 
 
 def build(tb, config, jobs):
-    mdir = os.path.join("build", config, tb)
+    mdir = os.path.join(BUILD_DIR, config, tb)
     os.makedirs(os.path.join(ROOT, mdir), exist_ok=True)
     flist = find_filelist(tb)
     log = os.path.join(ROOT, mdir, "build.log")
@@ -81,11 +82,11 @@ def build(tb, config, jobs):
 
 
 def run(test):
-    mdir = os.path.join(ROOT, "build", test["config"], test["tb"])
-    logdir = os.path.join(ROOT, "build", test["config"], "logs")
+    mdir = os.path.join(ROOT, BUILD_DIR, test["config"], test["tb"])
+    logdir = os.path.join(ROOT, BUILD_DIR, test["config"], "logs")
     os.makedirs(logdir, exist_ok=True)
     log = os.path.join(logdir, test["name"] + ".log")
-    covdir = os.path.join(ROOT, "build", test["config"], "coverage")
+    covdir = os.path.join(ROOT, BUILD_DIR, test["config"], "coverage")
     os.makedirs(covdir, exist_ok=True)
     cmd = [os.path.join(mdir, "V" + test["tb"]), "+verilator+rand+reset+2",
            "+verilator+coverage+file+" + os.path.join(covdir, test["name"] + ".dat")]
@@ -113,7 +114,10 @@ def main():
     ap.add_argument("--config", choices=["main", "smallest", "all"], default="all")
     ap.add_argument("--filter", default="", help="regular expression on test names")
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--build", default="build", help="build folder, relative to the root")
     opts = ap.parse_args()
+    global BUILD_DIR
+    BUILD_DIR = opts.build
 
     tests = read_lists(opts.lists)
     if opts.config != "all":
