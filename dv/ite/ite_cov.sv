@@ -14,22 +14,19 @@ class ite_cov;
 
   covergroup cg_rec;
     cp_kind: coverpoint rk {
-      bins hit  = {RK_HIT};
-      bins miss = {RK_MISS};
-      bins trap = {RK_TRAP};
-      bins priv = {RK_PRIV};
+      bins hit = {RK_HIT}; bins miss = {RK_MISS}; bins trap = {RK_TRAP}; bins priv = {RK_PRIV};
     }
   endgroup
 
   covergroup cg_miss;
-    cp_nb: coverpoint nb {bins n[] = {[0:4]};}
-    cp_nt: coverpoint nt {bins n[] = {[0:4]};}
+    cp_nb: coverpoint nb {bins n[] = {[0 : 4]};}
+    cp_nt: coverpoint nt {bins n[] = {[0 : 4]};}
     x_nb_nt: cross cp_nb, cp_nt;
   endgroup
 
   covergroup cg_trap;
-    cp_ne: coverpoint nb {bins n[] = {[0:4]};}
-    cp_nh: coverpoint nt {bins n[] = {[0:4]};}
+    cp_ne: coverpoint nb {bins n[] = {[0 : 4]};}
+    cp_nh: coverpoint nt {bins n[] = {[0 : 4]};}
   endgroup
 
   // HIT on an entry written 0 cycles before (two in one cycle), 1 cycle before, ...
@@ -38,31 +35,21 @@ class ite_cov;
       bins same_cycle = {0};
       bins prev_cycle = {1};
       bins two_cycles = {2};
-      bins three_to_8 = {[3:8]};
-      bins older      = {[9:$]};
+      bins three_to_8 = {[3 : 8]};
+      bins older = {[9 : $]};
     }
     cp_rec: coverpoint fwd_rec {
-      bins prev_record = {1};
-      bins two_back    = {2};
-      bins older       = {[3:$]};
+      bins prev_record = {1}; bins two_back = {2}; bins older = {[3 : $]};
     }
   endgroup
 
   covergroup cg_msg;
-    cp_type: coverpoint mtype {
-      bins sync = {1};
-      bins inst = {2};
-      bins ovf  = {3};
-    }
+    cp_type: coverpoint mtype {bins sync = {1}; bins inst = {2}; bins ovf = {3};}
   endgroup
 
   covergroup cg_close;
     cp_reason: coverpoint close_reason {
-      bins full   = {0};
-      bins idle   = {1};
-      bins flush  = {2};
-      bins sync   = {3};
-      bins ovf    = {4};
+      bins full = {0}; bins idle = {1}; bins flush = {2}; bins sync = {3}; bins ovf = {4};
     }
   endgroup
 

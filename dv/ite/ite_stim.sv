@@ -128,8 +128,9 @@ class ite_stim;
     mdl_slot_t s;
     s.valid = 1;
     s.cause = 0;
-    if ((force_trap && after_disc) || trap_next ||
-        (ret_pc.size() < 2 && $urandom_range(999) < p_trap)) begin
+    if ((force_trap && after_disc) || trap_next || (ret_pc.size() < 2 && $urandom_range(
+        999
+      ) < p_trap)) begin
       bit intr;
       intr = 1'($urandom_range(1));
       force_trap = force_trap && !after_disc;

@@ -26,18 +26,18 @@ module tb_ite #(
 
 
   // register offsets of frame 16 + i (doc/registers.rst)
-  localparam logic [FRAME_OFS_W-1:0] ITE_CTRL        = 12'h000;
+  localparam logic [FRAME_OFS_W-1:0] ITE_CTRL = 12'h000;
   localparam logic [FRAME_OFS_W-1:0] ITE_SYNC_PERIOD = 12'h004;
-  localparam logic [FRAME_OFS_W-1:0] ITE_IDLE_CLOSE  = 12'h008;
-  localparam logic [FRAME_OFS_W-1:0] ITE_FLUSH       = 12'h00C;
-  localparam logic [FRAME_OFS_W-1:0] ITE_STATUS      = 12'h010;
-  localparam logic [FRAME_OFS_W-1:0] ITE_OVF_COUNT   = 12'h014;
-  localparam logic [FRAME_OFS_W-1:0] ITE_DROP_COUNT  = 12'h018;
-  localparam logic [FRAME_OFS_W-1:0] ITE_CLKGATE     = 12'h01C;
-  localparam longint MAX_CYCLES     = 64'd20_000_000;  // absolute watchdog
+  localparam logic [FRAME_OFS_W-1:0] ITE_IDLE_CLOSE = 12'h008;
+  localparam logic [FRAME_OFS_W-1:0] ITE_FLUSH = 12'h00C;
+  localparam logic [FRAME_OFS_W-1:0] ITE_STATUS = 12'h010;
+  localparam logic [FRAME_OFS_W-1:0] ITE_OVF_COUNT = 12'h014;
+  localparam logic [FRAME_OFS_W-1:0] ITE_DROP_COUNT = 12'h018;
+  localparam logic [FRAME_OFS_W-1:0] ITE_CLKGATE = 12'h01C;
+  localparam longint MAX_CYCLES = 64'd20_000_000;  // absolute watchdog
   // No message while records are due: a HIT run closes only at 8192 occurrences and a
   // message holds ten such runs, so a tight loop may legally hold records this long.
-  localparam longint STALL_CYCLES   = 64'd150_000;
+  localparam longint STALL_CYCLES = 64'd150_000;
 
   logic             clk;
   logic             rst_n;
@@ -46,9 +46,9 @@ module tb_ite #(
   logic             idle;
 
   idl_retire_if #(.RETIRE_WIDTH(RETIRE_WIDTH)) ret_if ();
-  idl_msg_if                                  msg_if ();
-  idl_flush_if                                fl_if ();
-  idl_reg_if #(.AW(FRAME_OFS_W))              reg_if ();
+  idl_msg_if msg_if ();
+  idl_flush_if fl_if ();
+  idl_reg_if #(.AW(FRAME_OFS_W)) reg_if ();
 
   idl_ite #(
     .RETIRE_WIDTH(RETIRE_WIDTH),
@@ -137,7 +137,8 @@ module tb_ite #(
     mdl_slot_t slots[$];
     // flush request: sync two cycles ahead of the req pulse, held until done
     case (fl_state)
-      0: if (fl_cmd) begin
+      0:
+      if (fl_cmd) begin
         fl_if.sync = fl_cmd_sync;
         fl_wait = 2;
         fl_state = 1;
@@ -167,8 +168,15 @@ module tb_ite #(
     if (trace_on)
       foreach (slots[i])
         if (slots[i].valid)
-          $display("TRACE cycle %0d slot %0d pc %h itype %0d priv %0d en %0b", cyc + 1, i,
-                   slots[i].pc, slots[i].itype, slots[i].priv, model.is_enabled());
+          $display(
+            "TRACE cycle %0d slot %0d pc %h itype %0d priv %0d en %0b",
+            cyc + 1,
+            i,
+            slots[i].pc,
+            slots[i].itype,
+            slots[i].priv,
+            model.is_enabled()
+          );
     for (int i = 0; i < int'(RETIRE_WIDTH); i++) begin
       ret_if.valid[i] = slots[i].valid;
       ret_if.pc[i] = slots[i].pc;
@@ -183,7 +191,7 @@ module tb_ite #(
     mdl_msg_t m;
     m.mtype = msg_if.mtype;
     m.nbytes = int'(msg_if.nbytes);
-    for (int i = 0; i < int'(MSG_BYTES); i++) m.payload[i] = msg_if.payload[8*i +: 8];
+    for (int i = 0; i < int'(MSG_BYTES); i++) m.payload[i] = msg_if.payload[8*i+:8];
     m.ts = msg_if.ts;
     m.flush = msg_if.flush;
     return m;
@@ -242,7 +250,7 @@ module tb_ite #(
         fail("msg fields X while valid");
       m = sample_msg();
       for (int i = 0; i < int'(m.nbytes) && i < int'(MSG_BYTES); i++)
-        if ($isunknown(msg_if.payload[8*i +: 8])) fail($sformatf("msg payload byte %0d X", i));
+      if ($isunknown(msg_if.payload[8*i+:8])) fail($sformatf("msg payload byte %0d X", i));
       if (!prev_valid) valid_rise = cyc;
       if (prev_valid && !prev_ready &&
           (m.mtype != prev_msg.mtype || m.nbytes != prev_msg.nbytes || m.ts != prev_msg.ts ||
@@ -264,8 +272,11 @@ module tb_ite #(
       end
     end
     if (model.outstanding() > 0 && n_accepted > 0 && cyc - last_accept > STALL_CYCLES)
-      fail($sformatf("watchdog: no message for %0d cycles with %0d records due",
-                     STALL_CYCLES, model.outstanding()));
+      fail($sformatf(
+           "watchdog: no message for %0d cycles with %0d records due",
+           STALL_CYCLES,
+           model.outstanding()
+           ));
   endtask
 
   always @(negedge clk) begin
@@ -375,8 +386,12 @@ module tb_ite #(
       @(negedge clk);
       n++;
       if (n > int'(idle_close) + 200)
-        fail($sformatf("%0d records not out %0d cycles after retirement stopped (IDLE_CLOSE %0d)",
-                       model.outstanding(), n, idle_close));
+        fail($sformatf(
+             "%0d records not out %0d cycles after retirement stopped (IDLE_CLOSE %0d)",
+             model.outstanding(),
+             n,
+             idle_close
+             ));
     end
     ready_pct = r;
     quiet = q;
@@ -414,11 +429,10 @@ module tb_ite #(
     reg_read(ITE_CTRL, d);
     if (d[0] !== 1'b0) fail("ITE_CTRL.EN not 0 after reset");
     reg_read(ITE_SYNC_PERIOD, d);
-    if (d[15:0] !== 16'd1024) fail($sformatf("ITE_SYNC_PERIOD reset value %0d, expected 1024",
-                                            d[15:0]));
+    if (d[15:0] !== 16'd1024)
+      fail($sformatf("ITE_SYNC_PERIOD reset value %0d, expected 1024", d[15:0]));
     reg_read(ITE_IDLE_CLOSE, d);
-    if (d[15:0] !== 16'd64) fail($sformatf("ITE_IDLE_CLOSE reset value %0d, expected 64",
-                                          d[15:0]));
+    if (d[15:0] !== 16'd64) fail($sformatf("ITE_IDLE_CLOSE reset value %0d, expected 64", d[15:0]));
     reg_write(ITE_SYNC_PERIOD, sync_period);
     reg_write(ITE_IDLE_CLOSE, idle_close);
     reg_write(ITE_CLKGATE, {($urandom_range(3) != 0), 15'd0, 16'($urandom_range(40, 2))});
@@ -439,19 +453,20 @@ module tb_ite #(
     r = dec.compare(drv, 1);
     if (r != "") begin
       for (int i = (drv.size() > 4) ? drv.size() - 4 : 0; i < drv.size(); i++)
-        $display("  driven pc #%0d = %h", i, drv[i]);
+      $display("  driven pc #%0d = %h", i, drv[i]);
       for (int i = (dec.pcs.size() > 6) ? dec.pcs.size() - 6 : 0; i < dec.pcs.size(); i++)
-        $display("  rebuilt pc #%0d = %h", i, dec.pcs[i]);
+      $display("  rebuilt pc #%0d = %h", i, dec.pcs[i]);
       fail({"pc sequence: ", r, "\n", model.dump()});
     end
     if (dec.seg_start.size() > model.n_ovf_msgs + 1)
-      fail($sformatf("%0d rebuilt segments for %0d OVERFLOW messages", dec.seg_start.size(),
-                     model.n_ovf_msgs));
+      fail($sformatf(
+           "%0d rebuilt segments for %0d OVERFLOW messages", dec.seg_start.size(), model.n_ovf_msgs
+           ));
     reg_read(ITE_STATUS, d);
     if (d[0] !== 1'b1) fail("ITE_STATUS.enabled not set");
     if (d[2] !== (model.n_ovf_msgs > 0))
-      fail($sformatf("ITE_STATUS.overflow %0b after %0d OVERFLOW messages", d[2],
-                     model.n_ovf_msgs));
+      fail($sformatf("ITE_STATUS.overflow %0b after %0d OVERFLOW messages", d[2], model.n_ovf_msgs
+           ));
     reg_read(ITE_OVF_COUNT, d);
     if (d != model.n_ovf_msgs)
       fail($sformatf("ITE_OVF_COUNT %0d, OVERFLOW messages seen %0d", d, model.n_ovf_msgs));
@@ -506,32 +521,61 @@ module tb_ite #(
     begin
       string t;
       t = test_name;
-      if (t == "all" || t == "loop") begin test_name = "loop"; test_loop(); end
-      if (t == "all" || t == "disc") begin test_name = "disc"; test_disc(); end
-      if (t == "all" || t == "thrash") begin test_name = "thrash"; test_thrash(); end
-      if (t == "all" || t == "sync") begin test_name = "sync"; test_sync(); end
-      if (t == "all" || t == "flush") begin test_name = "flush"; test_flush(); end
-      if (t == "all" || t == "overflow") begin test_name = "overflow"; test_overflow(); end
-      if (t == "all" || t == "ovfq") begin test_name = "ovfq"; test_ovfq(); end
-      if (t == "all" || t == "reset") begin test_name = "reset"; test_reset(); end
-      if (t == "all" || t == "edge") begin test_name = "edge"; test_edge(); end
-      if (t == "all" || t == "random") begin test_name = "random"; test_random(); end
+      if (t == "all" || t == "loop") begin
+        test_name = "loop";
+        test_loop();
+      end
+      if (t == "all" || t == "disc") begin
+        test_name = "disc";
+        test_disc();
+      end
+      if (t == "all" || t == "thrash") begin
+        test_name = "thrash";
+        test_thrash();
+      end
+      if (t == "all" || t == "sync") begin
+        test_name = "sync";
+        test_sync();
+      end
+      if (t == "all" || t == "flush") begin
+        test_name = "flush";
+        test_flush();
+      end
+      if (t == "all" || t == "overflow") begin
+        test_name = "overflow";
+        test_overflow();
+      end
+      if (t == "all" || t == "ovfq") begin
+        test_name = "ovfq";
+        test_ovfq();
+      end
+      if (t == "all" || t == "reset") begin
+        test_name = "reset";
+        test_reset();
+      end
+      if (t == "all" || t == "edge") begin
+        test_name = "edge";
+        test_edge();
+      end
+      if (t == "all" || t == "random") begin
+        test_name = "random";
+        test_random();
+      end
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;
     end
-    $display("SUMMARY: %0d epochs, %0d cycles, %0d messages, %0d expected items,",
-             tot_epochs, cyc, tot_msgs, tot_items);
-    $display("SUMMARY: %0d pcs rebuilt, %0d OVERFLOW, %0d resyncs", tot_pcs, tot_ovf,
-             tot_resync);
-    $display("COVER records: hit %0d miss %0d trap %0d priv %0d repeat-records %0d",
-             st_hit, st_miss, st_trap, st_priv, st_repeat);
-    $display("COVER forwarding: hit on entry written same cycle %0d, previous cycle %0d",
-             st_fwd0, st_fwd1);
+    $display("SUMMARY: %0d epochs, %0d cycles, %0d messages, %0d expected items,", tot_epochs, cyc,
+             tot_msgs, tot_items);
+    $display("SUMMARY: %0d pcs rebuilt, %0d OVERFLOW, %0d resyncs", tot_pcs, tot_ovf, tot_resync);
+    $display("COVER records: hit %0d miss %0d trap %0d priv %0d repeat-records %0d", st_hit,
+             st_miss, st_trap, st_priv, st_repeat);
+    $display("COVER forwarding: hit on entry written same cycle %0d, previous cycle %0d", st_fwd0,
+             st_fwd1);
     $display("COVER miss slices branch n=0..4: %0d %0d %0d %0d %0d; target: %0d %0d %0d %0d %0d",
-             st_nb[0], st_nb[1], st_nb[2], st_nb[3], st_nb[4],
-             st_nt[0], st_nt[1], st_nt[2], st_nt[3], st_nt[4]);
-    $display("COVER close reasons full %0d idle %0d flush %0d sync %0d overflow %0d",
-             st_close[0], st_close[1], st_close[2], st_close[3], st_close[4]);
+             st_nb[0], st_nb[1], st_nb[2], st_nb[3], st_nb[4], st_nt[0], st_nt[1], st_nt[2],
+             st_nt[3], st_nt[4]);
+    $display("COVER close reasons full %0d idle %0d flush %0d sync %0d overflow %0d", st_close[0],
+             st_close[1], st_close[2], st_close[3], st_close[4]);
     $display("TEST PASSED");
     $finish;
   end

@@ -67,7 +67,7 @@ package idl_model_pkg;
   // Number of 16-bit slices of a that must be emitted against reference r.
   function automatic int mdl_nslices(bit [PC_W-1:0] a, bit [PC_W-1:0] r);
     for (int k = NUM_SLICES - 1; k >= 0; k--) begin
-      if (a[k*SLICE_W +: SLICE_W] != r[k*SLICE_W +: SLICE_W]) return k + 1;
+      if (a[k*SLICE_W+:SLICE_W] != r[k*SLICE_W+:SLICE_W]) return k + 1;
     end
     return 0;
   endfunction

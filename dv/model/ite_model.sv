@@ -33,7 +33,12 @@
 //    that slot is a retired instruction;
 //  - SYNC_END when no instruction retired since the last SYNC_END is optional.
 class ite_model;
-  typedef enum int {H_SLOT, H_FLUSH, H_ENABLE, H_DISABLE} hkind_e;
+  typedef enum int {
+    H_SLOT,
+    H_FLUSH,
+    H_ENABLE,
+    H_DISABLE
+  } hkind_e;
   typedef struct {
     hkind_e            kind;
     bit [PC_W-1:0]     pc;
@@ -44,8 +49,18 @@ class ite_model;
     longint            cycle;
     bit                sync;
   } hent_t;
-  typedef enum int {PEND_NONE, PEND_DISC, PEND_TRAP} pend_e;
-  typedef enum int {CL_FULL, CL_IDLE, CL_FLUSH, CL_SYNC, CL_OVF} close_e;
+  typedef enum int {
+    PEND_NONE,
+    PEND_DISC,
+    PEND_TRAP
+  } pend_e;
+  typedef enum int {
+    CL_FULL,
+    CL_IDLE,
+    CL_FLUSH,
+    CL_SYNC,
+    CL_OVF
+  } close_e;
 
   // configuration
   int unsigned retire_width;
@@ -125,8 +140,7 @@ class ite_model;
   local longint   sn_prev_last_cyc;
   local longint   sn_prev_valid_cyc;
 
-  function new(int unsigned rw, int unsigned de,
-               int unsigned sp);
+  function new(int unsigned rw, int unsigned de, int unsigned sp);
     retire_width = rw;
     dict_entries = de;
     sync_period = sp;
@@ -229,7 +243,7 @@ class ite_model;
 
   local function void put_slices(ref mdl_item_t it, input bit [PC_W-1:0] a, input int n);
     for (int i = 0; i < 2 * n; i++) begin
-      it.bytes[it.len] = a[8*i +: 8];
+      it.bytes[it.len] = a[8*i+:8];
       it.len++;
     end
   endfunction
@@ -269,8 +283,8 @@ class ite_model;
     push_item(it);
   endfunction
 
-  local function void emit_trap(int pos, bit [PC_W-1:0] epc, bit [CAUSE_W-1:0] cause,
-                                bit intr, bit [PC_W-1:0] handler);
+  local function void emit_trap(int pos, bit [PC_W-1:0] epc, bit [CAUSE_W-1:0] cause, bit intr,
+                                bit [PC_W-1:0] handler);
     mdl_item_t it;
     it = new_item(IT_REC, pos);
     it.rkind = RK_TRAP;
@@ -299,8 +313,8 @@ class ite_model;
     push_item(it);
   endfunction
 
-  local function void emit_sync(int pos, bit kind_end, bit [PC_W-1:0] pc,
-                                bit [PRIV_W-1:0] p, bit optional);
+  local function void emit_sync(int pos, bit kind_end, bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p,
+                                bit optional);
     mdl_item_t it;
     it = new_item(kind_end ? IT_SYNC_END : IT_SYNC_START, pos);
     it.pc = pc;
@@ -394,15 +408,15 @@ class ite_model;
   // Consume one expected item; returns 0 and sets err on mismatch.
   local function bit take(mdl_item_t got, string where, output mdl_item_t exp);
     drop_optional();
-    if (exp_q.size() == 0) return fail($sformatf("%s: got %s, expected nothing more", where,
-                                                 mdl_item_str(got)));
+    if (exp_q.size() == 0)
+      return fail($sformatf("%s: got %s, expected nothing more", where, mdl_item_str(got)));
     exp = exp_q[0];
-    if (exp.kind != got.kind ||
-        (got.kind == IT_REC && !same_bytes(exp, got)) ||
-        ((got.kind == IT_SYNC_START || got.kind == IT_SYNC_END) &&
-         (exp.pc != got.pc || exp.priv != got.priv))) begin
-      return fail($sformatf("%s: expected %s, got %s", where, mdl_item_str(exp),
-                            mdl_item_str(got)));
+    if (exp.kind != got.kind || (got.kind == IT_REC && !same_bytes(
+        exp, got
+      )) || ((got.kind == IT_SYNC_START || got.kind == IT_SYNC_END) &&
+             (exp.pc != got.pc || exp.priv != got.priv))) begin
+      return
+        fail($sformatf("%s: expected %s, got %s", where, mdl_item_str(exp), mdl_item_str(got)));
     end
     void'(exp_q.pop_front());
     c_last_pos = exp.hpos;
@@ -437,7 +451,8 @@ class ite_model;
           hist[j].ts == ts) begin
         lo = 0;
         hi = 0;
-        foreach (exp_q[i]) if (exp_q[i].kind == IT_REC) begin
+        foreach (exp_q[i])
+        if (exp_q[i].kind == IT_REC) begin
           if (exp_q[i].hpos < j) lo++;
           if (exp_q[i].hpos <= j) hi++;
         end
@@ -462,20 +477,30 @@ class ite_model;
     if (k < 0) begin
       string w;
       w = "";
-      foreach (exp_q[i]) if (exp_q[i].hpos <= last_cand && i < 40)
+      foreach (exp_q[i])
+      if (exp_q[i].hpos <= last_cand && i < 40)
         w = {w, $sformatf("\n    skipped: %s", mdl_item_str(exp_q[i]))};
       if (last_cand >= 0)
         w = {w, $sformatf("\n    candidate slot: cycle %0d", hist[last_cand].cycle)};
       err_detail = w;
     end
-    if (k < 0) return fail({
-        $sformatf("SYNC_START{pc=%h priv=%0d ts=%0h} after OVERFLOW{%0d}: ", pc, p, ts,
-                  c_ovf_dropped),
-        $sformatf("%0d candidate slots after history entry %0d, ", ncand, c_last_pos),
-        $sformatf("none with %0d dropped events (last candidate: %0d to %0d events skipped)",
-                  c_ovf_dropped, lo, hi),
-        " (stream.rst, Overflow: events dropped are counted;",
-        " the next retired instruction gets SYNC_START)"});
+    if (k < 0)
+      return fail(
+        {
+          $sformatf(
+            "SYNC_START{pc=%h priv=%0d ts=%0h} after OVERFLOW{%0d}: ", pc, p, ts, c_ovf_dropped
+          ),
+          $sformatf("%0d candidate slots after history entry %0d, ", ncand, c_last_pos),
+          $sformatf(
+            "none with %0d dropped events (last candidate: %0d to %0d events skipped)",
+            c_ovf_dropped,
+            lo,
+            hi
+          ),
+          " (stream.rst, Overflow: events dropped are counted;",
+          " the next retired instruction gets SYNC_START)"
+        }
+      );
     restart_at(k);
     n_resync++;
     return 1;
@@ -488,27 +513,31 @@ class ite_model;
     int lo;
     f = -1;
     for (int j = c_last_pos; j < hist.size(); j++)
-      if (hist[j].kind == H_FLUSH && hist[j].sync) begin
-        f = j;
-        break;
-      end
+    if (hist[j].kind == H_FLUSH && hist[j].sync) begin
+      f = j;
+      break;
+    end
     if (f < 0) return fail({where, ": SYNC_END after OVERFLOW without a flush with SYNC"});
     lo = 0;
     foreach (exp_q[i]) if (exp_q[i].kind == IT_REC && exp_q[i].hpos < f) lo++;
-    if (c_ovf_dropped < 65535 &&
-        (c_ovf_dropped > lo || (ovf_count_strict && c_ovf_dropped != lo)))
-      return fail($sformatf("%s: OVERFLOW count %0d, %0d events from the last record to the flush",
-                            where, c_ovf_dropped, lo));
+    if (c_ovf_dropped < 65535 && (c_ovf_dropped > lo || (ovf_count_strict && c_ovf_dropped != lo)))
+      return fail(
+        $sformatf(
+          "%s: OVERFLOW count %0d, %0d events from the last record to the flush",
+          where,
+          c_ovf_dropped,
+          lo)
+      );
     exp_q.delete();
     gen_restart();
     g_en = 1;
     for (int j = f - 1; j >= 0; j--)
-      if (hist[j].kind == H_SLOT && hist[j].itype != ITYPE_EXC && hist[j].itype != ITYPE_INT) begin
-        g_last_ok = 1;
-        g_last_pc = hist[j].pc;
-        g_last_priv = hist[j].priv;
-        break;
-      end
+    if (hist[j].kind == H_SLOT && hist[j].itype != ITYPE_EXC && hist[j].itype != ITYPE_INT) begin
+      g_last_ok = 1;
+      g_last_pc = hist[j].pc;
+      g_last_priv = hist[j].priv;
+      break;
+    end
     g_need_sync = 0;
     for (int j = f; j < hist.size(); j++) gen_entry(j);
     n_resync++;
@@ -536,13 +565,20 @@ class ite_model;
     else begin
       r = CL_IDLE;
       if (c_prev_valid_cyc - c_prev_last_cyc < longint'(idle_close))
-        return fail({
-            $sformatf("PKT_INST message of %0d bytes offered at cycle %0d ", c_prev_nbytes,
-                      c_prev_valid_cyc),
-            $sformatf("closed %0d cycles after its last record (cycle %0d): ",
-                      c_prev_valid_cyc - c_prev_last_cyc, c_prev_last_cyc),
+        return fail(
+          {
+            $sformatf(
+              "PKT_INST message of %0d bytes offered at cycle %0d ", c_prev_nbytes, c_prev_valid_cyc
+            ),
+            $sformatf(
+              "closed %0d cycles after its last record (cycle %0d): ",
+              c_prev_valid_cyc - c_prev_last_cyc,
+              c_prev_last_cyc
+            ),
             "the next record fits, no SYNC/OVERFLOW/flush follows, ",
-            $sformatf("and IDLE_CLOSE is %0d (stream.rst, Instruction messages)", idle_close)});
+            $sformatf("and IDLE_CLOSE is %0d (stream.rst, Instruction messages)", idle_close)
+          }
+        );
     end
     n_close[r]++;
     if (cov_en) close_q.push_back(int'(r));
@@ -617,8 +653,8 @@ class ite_model;
     mdl_item_t got;
     mdl_item_t exp;
     string where;
-    where = $sformatf("message %0d (cycle %0d, type %0h, %0d bytes)",
-                      n_msgs[0], cycle, m.mtype, m.nbytes);
+    where = $sformatf("message %0d (cycle %0d, type %0h, %0d bytes)", n_msgs[0], cycle, m.mtype,
+                      m.nbytes);
     n_msgs[0]++;
     n_msgs[m.mtype]++;
     if (m.nbytes > MSG_BYTES) return fail({where, ": payload over MSG_BYTES"});
@@ -643,7 +679,7 @@ class ite_model;
         kind_end = m.payload[0][2];
         got.kind = kind_end ? IT_SYNC_END : IT_SYNC_START;
         got.priv = m.payload[0][1:0];
-        for (int i = 0; i < 8; i++) got.pc[8*i +: 8] = m.payload[1+i];
+        for (int i = 0; i < 8; i++) got.pc[8*i+:8] = m.payload[1+i];
         got.ts = m.ts;
         if (c_ovf_wait) begin
           if (kind_end) begin
@@ -653,8 +689,14 @@ class ite_model;
         end
         if (!take(got, where, exp)) return 0;
         if (!kind_end && m.ts != exp.ts)
-          return fail($sformatf("%s: SYNC_START ts %0h, expected %0h (retirement cycle %0d)",
-                                where, m.ts, exp.ts, exp.cycle));
+          return fail(
+            $sformatf(
+              "%s: SYNC_START ts %0h, expected %0h (retirement cycle %0d)",
+              where,
+              m.ts,
+              exp.ts,
+              exp.cycle)
+          );
         if (!check_flush(m, where)) return 0;
         return 1;
       end
@@ -666,12 +708,16 @@ class ite_model;
         longint last_cyc;
         int first_len;
         if (c_ovf_wait && m.nbytes > 0)
-          return fail({where, ": records after OVERFLOW before its SYNC_START",
-                       " (stream.rst, Overflow; Decoding: R invalid until the next SYNC)"});
+          return fail(
+            {
+              where,
+              ": records after OVERFLOW before its SYNC_START",
+              " (stream.rst, Overflow; Decoding: R invalid until the next SYNC)"
+            }
+          );
         if (m.nbytes == 0 && !m.flush)
           return fail({where, ": empty PKT_INST message without flush"});
-        first_len = (m.nbytes > 0) ? mdl_rec_len(m.payload[0],
-                                                 m.payload[(m.nbytes > 2) ? 2 : 0]) : 0;
+        first_len = (m.nbytes > 0) ? mdl_rec_len(m.payload[0], m.payload[(m.nbytes>2)?2 : 0]) : 0;
         if (!classify_prev(m.mtype, first_len)) return 0;
         pos = 0;
         run_ok = 0;
@@ -687,46 +733,68 @@ class ite_model;
           b2 = (pos + 2 < int'(m.nbytes)) ? m.payload[pos+2] : 8'h00;
           rk = mdl_rec_kind(b0);
           len = mdl_rec_len(b0, b2);
-          if (len == 0) return fail({$sformatf("%s: byte %0d = %02h ", where, pos, b0),
-                                     "is a reserved or malformed record code",
-                                     " (stream.rst, Record encodings)"});
+          if (len == 0)
+            return fail(
+              {
+                $sformatf("%s: byte %0d = %02h ", where, pos, b0),
+                "is a reserved or malformed record code",
+                " (stream.rst, Record encodings)"
+              }
+            );
           if (pos + len > int'(m.nbytes))
-            return fail({$sformatf("%s: record at byte %0d (%0d bytes) ", where, pos, len),
-                         "spans the message end (a record never spans two messages)"});
+            return fail(
+              {
+                $sformatf("%s: record at byte %0d (%0d bytes) ", where, pos, len),
+                "spans the message end (a record never spans two messages)"
+              }
+            );
           if (rk == RK_REPEAT) begin
             int cnt;
-            if (!run_ok) return fail({$sformatf("%s: REPEAT at byte %0d ", where, pos),
-                                      "does not follow a HIT in the same message"});
+            if (!run_ok)
+              return fail(
+                {
+                  $sformatf("%s: REPEAT at byte %0d ", where, pos),
+                  "does not follow a HIT in the same message"
+                }
+              );
             cnt = (len == 1) ? int'(b0[4:0]) + 1 : int'({b0[4:0], m.payload[pos+1]}) + 1;
             run_total += cnt;
             if (run_total > int'(IREC_REPEAT_LONG_MAX))
-              return fail({$sformatf("%s: REPEAT at byte %0d takes its run to %0d ", where,
-                                     pos, run_total),
-                           "more occurrences, past 8192 (the run closes at 8192)"});
+              return fail(
+                {
+                  $sformatf("%s: REPEAT at byte %0d takes its run to %0d ", where, pos, run_total),
+                  "more occurrences, past 8192 (the run closes at 8192)"
+                }
+              );
             n_repeat_recs++;
             for (int i = 0; i < cnt; i++) begin
               got.kind = IT_REC;
               got.rkind = RK_HIT;
               got.len = 1;
               got.bytes[0] = run_byte;
-              if (!take(got, $sformatf("%s REPEAT at byte %0d occurrence %0d", where, pos, i),
-                        exp)) return 0;
+              if (!take(got, $sformatf("%s REPEAT at byte %0d occurrence %0d", where, pos, i), exp))
+                return 0;
               last_cyc = exp.cycle;
             end
           end else begin
-            if (rk == RK_HIT && run_ok && run_byte == b0 &&
-                run_total < int'(IREC_REPEAT_LONG_MAX))
-              return fail($sformatf("%s: identical HIT %02h at byte %0d not folded into REPEAT",
-                                    where, b0, pos));
+            if (rk == RK_HIT && run_ok && run_byte == b0 && run_total < int'(IREC_REPEAT_LONG_MAX))
+              return fail(
+                $sformatf(
+                  "%s: identical HIT %02h at byte %0d not folded into REPEAT", where, b0, pos)
+              );
             got.kind = IT_REC;
             got.rkind = rk;
             got.len = len;
             for (int i = 0; i < int'(IREC_MAX_BYTES); i++)
-              got.bytes[i] = (i < len) ? m.payload[pos+i] : 8'h00;
+            got.bytes[i] = (i < len) ? m.payload[pos+i] : 8'h00;
             if (!take(got, $sformatf("%s record at byte %0d", where, pos), exp)) return 0;
             if (pos == 0 && m.ts != exp.ts)
-              return fail({$sformatf("%s: ts %0h, expected %0h = ts of ", where, m.ts, exp.ts),
-                           $sformatf("retirement cycle %0d of its first record", exp.cycle)});
+              return fail(
+                {
+                  $sformatf("%s: ts %0h, expected %0h = ts of ", where, m.ts, exp.ts),
+                  $sformatf("retirement cycle %0d of its first record", exp.cycle)
+                }
+              );
             last_cyc = exp.cycle;
             run_ok = (rk == RK_HIT);
             run_byte = b0;
@@ -754,9 +822,12 @@ class ite_model;
     fpos = c_flush_pos.pop_front();
     drop_optional();
     if (exp_q.size() > 0 && exp_q[0].hpos < fpos)
-      return fail({$sformatf("%s: flush message sent while %s ", where,
-                             mdl_item_str(exp_q[0])),
-                   "from before the flush is still to come"});
+      return fail(
+        {
+          $sformatf("%s: flush message sent while %s ", where, mdl_item_str(exp_q[0])),
+          "from before the flush is still to come"
+        }
+      );
     return 1;
   endfunction
 
@@ -787,8 +858,9 @@ class ite_model;
     drop_optional();
     if (c_ovf_wait) return fail("OVERFLOW message not followed by SYNC_START by the end");
     if (exp_q.size() > 0)
-      return fail($sformatf("%0d expected items never seen, first %s", exp_q.size(),
-                            mdl_item_str(exp_q[0])));
+      return fail(
+        $sformatf("%0d expected items never seen, first %s", exp_q.size(), mdl_item_str(exp_q[0]))
+      );
     if (c_flush_pos.size() > 0)
       return fail($sformatf("%0d flush requests without a flush message", c_flush_pos.size()));
     return 1;

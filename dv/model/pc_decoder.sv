@@ -85,7 +85,7 @@ class pc_decoder;
   local function bit [PC_W-1:0] unslice(bit [7:0] p[MSG_BYTES], int at, int n);
     bit [PC_W-1:0] a;
     a = ref_pc;
-    for (int i = 0; i < 2 * n; i++) a[8*i +: 8] = p[at+i];
+    for (int i = 0; i < 2 * n; i++) a[8*i+:8] = p[at+i];
     ref_pc = a;
     return a;
   endfunction
@@ -108,7 +108,7 @@ class pc_decoder;
         after_ovf = 1;
       end
       PKT_SYNC: begin
-        for (int i = 0; i < 8; i++) pc[8*i +: 8] = m.payload[1+i];
+        for (int i = 0; i < 8; i++) pc[8*i+:8] = m.payload[1+i];
         priv = m.payload[0][1:0];
         if (m.payload[0][2]) begin
           emit_to(pc, 1'b1);
@@ -139,7 +139,9 @@ class pc_decoder;
             fail($sformatf("bad record %02h at byte %0d", b0, at));
             return;
           end
-          case (mdl_rec_kind(b0))
+          case (mdl_rec_kind(
+            b0
+          ))
             RK_HIT: begin
               int i;
               i = int'(b0[5:0]);
@@ -219,16 +221,25 @@ class pc_decoder;
       if (s == 0 && !seg_free[0]) begin
         for (int i = 0; i < len; i++) begin
           if (i >= drv.size() || drv[i] != pcs[a+i])
-            return $sformatf("segment 0: rebuilt pc #%0d = %h, driven %s", i, pcs[a+i],
-                             (i < drv.size()) ? $sformatf("%h", drv[i]) : "nothing");
+            return $sformatf(
+              "segment 0: rebuilt pc #%0d = %h, driven %s",
+              i,
+              pcs[a+i],
+              (i < drv.size()) ? $sformatf(
+                "%h", drv[i]
+              ) : "nothing"
+            );
         end
         j = 0;
         found = 1;
       end else begin
         // the first run at or after pos; the last segment of an exact comparison must end
         // at the end of drv (a loop can repeat the same run earlier)
-        for (j = (exact_end && s + 1 == seg_start.size()) ? drv.size() - len : pos;
-             j >= pos && j + len <= drv.size(); j++) begin
+        for (
+          j = (exact_end && s + 1 == seg_start.size()) ? drv.size() - len : pos;
+          j >= pos && j + len <= drv.size();
+          j++
+        ) begin
           bit ok;
           ok = 1;
           for (int i = 0; i < len && ok; i++) if (drv[j+i] != pcs[a+i]) ok = 0;
@@ -237,8 +248,11 @@ class pc_decoder;
             break;
           end
         end
-        if (!found) return {$sformatf("segment %0d (%0d pcs from %h) ", s, len, pcs[a]),
-                            $sformatf("is not a run of the driven pcs after #%0d", pos)};
+        if (!found)
+          return {
+            $sformatf("segment %0d (%0d pcs from %h) ", s, len, pcs[a]),
+            $sformatf("is not a run of the driven pcs after #%0d", pos)
+          };
       end
       pos = j + len;
     end

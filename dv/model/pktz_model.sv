@@ -44,7 +44,7 @@ class pktz_model;
   endfunction
 
   static function int tsn_of(bit [TS_W-1:0] ts, bit [TS_W-1:0] prev);
-    for (int k = TS_BYTES - 1; k >= 0; k--) if (ts[8*k +: 8] != prev[8*k +: 8]) return k + 1;
+    for (int k = TS_BYTES - 1; k >= 0; k--) if (ts[8*k+:8] != prev[8*k+:8]) return k + 1;
     return 0;
   endfunction
 
@@ -54,7 +54,7 @@ class pktz_model;
     tsn = (e_first || m.mtype == PKT_SYNC) ? TS_BYTES : tsn_of(m.ts, e_prev_ts);
     pkt.push_back({m.mtype, 1'b0, 3'(tsn)});
     pkt.push_back(8'(m.nbytes));
-    for (int i = 0; i < tsn; i++) pkt.push_back(m.ts[8*i +: 8]);
+    for (int i = 0; i < tsn; i++) pkt.push_back(m.ts[8*i+:8]);
     for (int i = 0; i < int'(m.nbytes); i++) pkt.push_back(m.payload[i]);
     e_first = 0;
     e_prev_ts = m.ts;
@@ -66,7 +66,7 @@ class pktz_model;
     bpw = funnel_w / 8;
     cur = '{default: 0};
     foreach (pkt[i]) begin
-      cur.data[8*cur.nbytes +: 8] = pkt[i];
+      cur.data[8*cur.nbytes+:8] = pkt[i];
       cur.nbytes++;
       if (cur.nbytes == bpw || i == pkt.size() - 1) begin
         cur.eop = (i == pkt.size() - 1);
@@ -115,7 +115,7 @@ class pktz_model;
       return 0;
     end
     field = d_prev_ts;
-    for (int i = 0; i < tsn; i++) field[8*i +: 8] = b[at+2+i];
+    for (int i = 0; i < tsn; i++) field[8*i+:8] = b[at+2+i];
     m.ts = field;
     for (int i = 0; i < int'(m.nbytes); i++) m.payload[i] = b[at+2+tsn+i];
     d_first = 0;

@@ -59,7 +59,7 @@ module tb_model_selftest #(
     pz.to_words(pkt, m.flush, w);
     foreach (w[i]) begin
       if (w[i].marker) continue;
-      for (int b = 0; b < w[i].nbytes; b++) flat.push_back(w[i].data[8*b +: 8]);
+      for (int b = 0; b < w[i].nbytes; b++) flat.push_back(w[i].data[8*b+:8]);
       if (w[i].eop != (i == w.size() - 1 - (m.flush ? 1 : 0))) fail("word eop misplaced");
     end
     if (flat != pkt) fail("words do not carry the packet bytes");
@@ -76,7 +76,7 @@ module tb_model_selftest #(
       cur.ts = ts;
       cur_open = 1;
     end
-    foreach (b[i]) cur.payload[cur.nbytes + i] = b[i];
+    foreach (b[i]) cur.payload[cur.nbytes+i] = b[i];
     cur.nbytes += b.size();
   endfunction
 
@@ -124,7 +124,7 @@ module tb_model_selftest #(
         m = '{mtype: PKT_SYNC, default: 0};
         m.nbytes = ISYNC_BYTES;
         m.payload[0] = {5'b0, it.kind == IT_SYNC_END, it.priv};
-        for (int i = 0; i < 8; i++) m.payload[1+i] = it.pc[8*i +: 8];
+        for (int i = 0; i < 8; i++) m.payload[1+i] = it.pc[8*i+:8];
         m.ts = it.ts;
         deliver(m);
       end else if (it.rkind == RK_HIT && run_open && run_byte == it.bytes[0] &&
@@ -160,15 +160,17 @@ module tb_model_selftest #(
       int n;
       n = 0;
       while (k < ma.hist.size() && (ma.hist[k].kind != ite_model::H_SLOT ||
-             ma.hist[k].itype == ITYPE_EXC || ma.hist[k].itype == ITYPE_INT)) k++;
+             ma.hist[k].itype == ITYPE_EXC || ma.hist[k].itype == ITYPE_INT))
+      k++;
       if (k >= ma.hist.size()) return;
       // every event completed before the restart slot is dropped
       foreach (ma.exp_q[i]) if (ma.exp_q[i].kind == IT_REC && ma.exp_q[i].hpos < k) n++;
       if (n == 0) return;
       // a unique (pc, ts) so that model B finds the same slot
       for (int j = 0; j < k; j++)
-        if (ma.hist[j].kind == ite_model::H_SLOT && ma.hist[j].pc == ma.hist[k].pc &&
-            ma.hist[j].ts == ma.hist[k].ts) return;
+      if (ma.hist[j].kind == ite_model::H_SLOT && ma.hist[j].pc == ma.hist[k].pc &&
+            ma.hist[j].ts == ma.hist[k].ts)
+        return;
       close_msg(0);
       ma.restart_at(k);
       m = '{mtype: PKT_OVERFLOW, default: 0};
@@ -205,8 +207,8 @@ module tb_model_selftest #(
       stim.next_cycle(0, slots);
       if ($urandom_range(3) != 0) ts++;
       foreach (slots[i])
-        if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
-          drv.push_back(slots[i].pc);
+      if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
+        drv.push_back(slots[i].pc);
       ma.push_cycle(slots, ts, cyc);
       mb.push_cycle(slots, ts, cyc);
       if ($urandom_range(999) == 0) begin
@@ -227,10 +229,10 @@ module tb_model_selftest #(
     if (!mb.final_check()) fail({"model B final: ", mb.err});
     r = dec.compare(drv, 1);
     if (r != "") fail(r);
-    $display("selftest: %0d cycles, %0d retired, %0d rebuilt in %0d segments,",
-             ncyc, drv.size(), dec.pcs.size(), dec.seg_start.size());
-    $display("selftest: %0d messages, %0d overflows, %0d flushes, %0d REPEAT records",
-             n_msgs, n_ovf, n_flush, mb.n_repeat_recs);
+    $display("selftest: %0d cycles, %0d retired, %0d rebuilt in %0d segments,", ncyc, drv.size(),
+             dec.pcs.size(), dec.seg_start.size());
+    $display("selftest: %0d messages, %0d overflows, %0d flushes, %0d REPEAT records", n_msgs,
+             n_ovf, n_flush, mb.n_repeat_recs);
     if (dec.seg_start.size() != n_ovf + 1) fail("segment count differs from OVERFLOW count + 1");
     $display("TEST PASSED");
     $finish;
