@@ -1,0 +1,16 @@
+rtl/pkg/idl_pkg.sv
+-f rtl/common/common.f
+rtl/if/idl_word_if.sv
+rtl/if/idl_reg_if.sv
+-f rtl/funnel/funnel.f
+-f dv/common/common_chk.f
+dv/assert/idl_pktz_chk.sv
+dv/assert/idl_ts_gen_chk.sv
+dv/assert/idl_funnel_arb_chk.sv
+dv/assert/idl_funnel_fmt_chk.sv
+dv/assert/idl_funnel_flush_chk.sv
+dv/assert/bind_trace.sv
+dv/funnel/funnel_pkt.sv
+dv/funnel/funnel_stream_chk.sv
+dv/funnel/funnel_wrr_model.sv
+dv/funnel/tb_funnel.sv

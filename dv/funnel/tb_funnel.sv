@@ -1,0 +1,944 @@
+// tb_funnel: unit test of the trace funnel idl_funnel, written from doc/stream.rst (word
+//   link, funnel stream), doc/registers.rst (frame 2) and doc/architecture.rst (flush).
+// The testbench plays every source (random packets of legal form, whole packets on
+//   consecutive cycles, random gaps between packets, a flush marker after the current packet
+//   on src_flush_req_o) and the sink (random out.ready). funnel_stream_chk decodes the output
+//   and compares each source's packets with what it sent.
+// Tests (+test=NAME): random (traffic, backpressure and flushes of every kind), flush
+//   (directed flushes per input, all, sink, power), wrr (long-run shares against
+//   funnel_wrr_model), starve (weight 1 among large weights), srcen (FUN_SRC_EN), tput
+//   (output words per cycle at full load, FIGURE funnel_throughput), reset (reset under
+//   traffic). Every test first checks the register reset values and ends with a flush of
+//   every input, after which every packet sent must have left and the funnel be empty.
+// Flush completion: a done pulse (or FUN_FLUSH bit clearing) is accepted only when the
+//   source's marker was taken and all its bytes sent before the marker were decoded.
+// Handshakes: word links and out are valid/ready; regs holds req until a one-cycle ack.
+// Seeds: +verilator+seed+N and +seed=N. A cycle watchdog ends a hung run. +sync_slack=N sets
+//   the sync-frame lateness bound of funnel_stream_chk, +chk_trace prints chunk boundaries.
+module tb_funnel #(
+  parameter int unsigned NUM_CORES       = 4,      // configuration of idl_dts
+  parameter int unsigned RETIRE_WIDTH    = 2,      // unused here
+  parameter int unsigned NUM_TAPS        = 4,
+  parameter int unsigned MAX_OUTSTANDING = 16,     // unused here
+  parameter int unsigned DICT_ENTRIES    = 16,     // unused here
+  parameter int unsigned FUNNEL_W        = 64,     // funnel word width
+  parameter int unsigned SINK_BYTES      = 32768,  // unused here
+  parameter int unsigned HIST_BINS       = 16      // unused here
+);
+
+  localparam int unsigned W = FUNNEL_W;
+  localparam int unsigned WB = W / 8;
+  localparam int unsigned NS = NUM_CORES + NUM_TAPS + 1;
+  localparam int unsigned NB_W = $clog2(WB) + 1;
+  localparam int unsigned MAX_PKT_WORDS = (40 + WB - 1) / WB;
+  localparam int unsigned CLK_HALF = 1250;  // 400 MHz trace clock
+  localparam longint WATCHDOG = 3000000;  // cycles before a run is a hang
+  localparam int unsigned REG_TIMEOUT = 200;  // cycles for a register ack
+  localparam int unsigned FLUSH_TIMEOUT = 20000;  // cycles for a flush to complete
+  localparam real TPUT_MIN = 0.99;  // "one word per trace cycle at full load"
+  // Frame 2 offsets (doc/registers.rst)
+  localparam logic [11:0] R_CTRL = 12'h000;
+  localparam logic [11:0] R_SRC_EN = 12'h004;
+  localparam logic [11:0] R_SYNC_PERIOD = 12'h008;
+  localparam logic [11:0] R_FLUSH = 12'h00C;
+  localparam logic [11:0] R_STATUS = 12'h010;
+  localparam logic [11:0] R_WEIGHT0 = 12'h020;
+  localparam logic [11:0] R_GROUP = 12'h030;
+  localparam logic [11:0] R_UNMAPPED = 12'h040;
+  localparam int unsigned FLUSH_SYNC_BIT = 31;
+
+  typedef enum int {
+    FK_NONE,  // no flush open
+    FK_REG,   // FUN_FLUSH
+    FK_SINK,  // sink_flush_req_i
+    FK_PWR    // pwr_flush_req_i
+  } fkind_e;
+
+  // ---- clock, reset, DUT ----------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(CLK_HALF) clk = ~clk;
+
+  idl_word_if #(
+    .W(W),
+    .NUM_LINKS(NS)
+  ) in_if ();
+  idl_word_if #(
+    .W(W),
+    .NUM_LINKS(1)
+  ) out_if ();
+  idl_reg_if #(.AW(12)) reg_if ();
+
+  logic [NS-1:0] src_flush_req;
+  logic [NS-1:0] src_flush_sync;
+  logic          sink_flush_req = 1'b0;
+  logic          sink_flush_done;
+  logic [NS-1:0] pwr_flush_req = '0;
+  logic [NS-1:0] pwr_flush_done;
+  logic          empty;
+
+  idl_funnel #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_TAPS (NUM_TAPS),
+    .W        (W)
+  ) u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .in               (in_if),
+    .out              (out_if),
+    .regs             (reg_if),
+    .src_flush_req_o  (src_flush_req),
+    .src_flush_sync_o (src_flush_sync),
+    .sink_flush_req_i (sink_flush_req),
+    .sink_flush_done_o(sink_flush_done),
+    .pwr_flush_req_i  (pwr_flush_req),
+    .pwr_flush_done_o (pwr_flush_done),
+    .empty_o          (empty)
+  );
+
+  // ---- testbench state --------------------------------------------------------------------
+  funnel_stream_chk chk;
+  funnel_wrr_model  wrr;
+  string            test_name;
+  longint           cycle = 0;
+
+  // sources
+  funnel_pkt   cur_pkt[NS];
+  bit          busy[NS];          // packet in flight on the link
+  int unsigned cur_word[NS];
+  int unsigned gap[NS];
+  bit          gen_on[NS];        // start new packets
+  int unsigned gap_max = 4;       // idle cycles between packets, 0..gap_max
+  int unsigned load_pct = 100;    // chance per idle cycle to start a packet
+  bit          full_words = 1'b0; // 40-byte packets only
+  int unsigned out_ready_pct = 100;
+  int unsigned stall_rate = 0;    // chance per 10000 cycles of a long out.ready stall
+  int unsigned stall_left = 0;
+  int unsigned seq[NS];
+  longint      sent_bytes[NS];
+  longint      acc_words[NS];     // input words taken (packets and markers)
+  longint      out_words = 0;
+  bit          en_mask[NS];       // FUN_SRC_EN as the testbench wrote it
+  bit          accepted[NS];
+  int          last_acc_src = -1;
+  bit          last_acc_eop = 1'b0;
+  longint      last_acc_cycle[NS];
+  longint      max_gap_cycles[NS];
+  bit          valid_q[NS];       // valid in the previous cycle, for the empty check
+  // flush state per input
+  fkind_e      fl_kind[NS];
+  bit          fl_sync[NS];
+  bit          fl_pulsed[NS];
+  int unsigned fl_delay[NS];
+  bit          marker_out[NS];    // marker offered on the link
+  bit          fl_mk_sent[NS];
+  bit          fl_mk_taken[NS];
+  longint      fl_point[NS];      // bytes of the input sent before its marker
+  int unsigned fl_delay_max = 8;
+  logic [NS-1:0] sync_q;
+  int unsigned n_flush_done = 0;
+  bit          check_empty = 1'b1;
+  bit          out_stall_q = 1'b0;
+  logic [W-1:0] out_data_q;
+
+  function automatic void fail(string msg);
+    $display("TEST FAILED: cycle %0d: %s", cycle, msg);
+    $fatal(1, "tb_funnel");
+  endfunction
+
+  function automatic void clear_flush(int k);
+    fl_kind[k] = FK_NONE;
+    fl_pulsed[k] = 0;
+    fl_mk_sent[k] = 0;
+    fl_mk_taken[k] = 0;
+    fl_delay[k] = 0;
+  endfunction
+
+  function automatic void tb_reset_state();
+    for (int k = 0; k < NS; k++) begin
+      busy[k] = 0;
+      gap[k] = 0;
+      marker_out[k] = 0;
+      sent_bytes[k] = 0;
+      accepted[k] = 0;
+      valid_q[k] = 0;
+      clear_flush(k);
+    end
+    last_acc_src = -1;
+    last_acc_eop = 0;
+    out_stall_q = 0;
+    chk.reset();
+  endfunction
+
+  // ---- word-link driver -----------------------------------------------------------------
+  function automatic void drive_word(int k);
+    logic [W-1:0] d;
+    int unsigned i = cur_word[k];
+    for (int unsigned j = 0; j < WB; j++) d[8*j+:8] = cur_pkt[k].word_byte(i, j, WB);
+    in_if.valid[k] <= 1'b1;
+    in_if.data[k] <= d;
+    in_if.nbytes[k] <= NB_W'(cur_pkt[k].word_nbytes(i, WB));
+    in_if.eop[k] <= (i == cur_pkt[k].nwords(WB) - 1);
+    in_if.marker[k] <= 1'b0;
+  endfunction
+
+  function automatic void drive_marker(int k);
+    logic [W-1:0] d;
+    for (int unsigned j = 0; j < WB; j++) d[8*j+:8] = 8'($urandom_range(0, 255));
+    in_if.valid[k] <= 1'b1;
+    in_if.data[k] <= d;
+    in_if.nbytes[k] <= '0;
+    in_if.eop[k] <= 1'b1;
+    in_if.marker[k] <= 1'b1;
+  endfunction
+
+  function automatic void accept(int k);
+    if (!en_mask[k]) fail($sformatf("input %0d granted while disabled in FUN_SRC_EN", k));
+    accepted[k] = 1;
+    acc_words[k]++;
+    if (last_acc_src != k && last_acc_cycle[k] >= 0 &&
+        cycle - last_acc_cycle[k] > max_gap_cycles[k]) begin
+      max_gap_cycles[k] = cycle - last_acc_cycle[k];
+    end
+    last_acc_cycle[k] = cycle;
+    if (marker_out[k]) begin
+      marker_out[k] = 0;
+      fl_mk_taken[k] = 1;
+      fl_point[k] = sent_bytes[k];
+      if (last_acc_src == k && last_acc_eop) chk.expect_flush_pad(k, sent_bytes[k]);
+      last_acc_eop = 0;
+    end else begin
+      if (!busy[k]) fail($sformatf("input %0d: word taken while valid was low", k));
+      if (cur_word[k] == 0) chk.note_pkt_accept(chk.pos);
+      cur_word[k]++;
+      last_acc_eop = 0;
+      if (cur_word[k] == cur_pkt[k].nwords(WB)) begin
+        busy[k] = 0;
+        sent_bytes[k] += cur_pkt[k].nbytes_total();
+        last_acc_eop = 1;
+        gap[k] = $urandom_range(0, gap_max);
+      end
+    end
+    last_acc_src = k;
+  endfunction
+
+  function automatic void drive(int k);
+    if (busy[k]) begin
+      if (accepted[k]) drive_word(k);
+      return;
+    end
+    if (marker_out[k]) return;  // held until taken
+    if (fl_pulsed[k] && !fl_mk_sent[k]) begin
+      if (fl_delay[k] > 0) fl_delay[k]--;
+      else begin
+        marker_out[k] = 1;
+        fl_mk_sent[k] = 1;
+        drive_marker(k);
+        return;
+      end
+    end
+    if (gap[k] > 0) begin
+      gap[k]--;
+      in_if.valid[k] <= 1'b0;
+    end else if (gen_on[k] && $urandom_range(1, 100) <= load_pct) begin
+      cur_pkt[k] = new();
+      cur_pkt[k].make_random(full_words);
+      cur_pkt[k].seq = seq[k]++;
+      chk.push_exp(k, cur_pkt[k]);
+      busy[k] = 1;
+      cur_word[k] = 0;
+      drive_word(k);
+    end else begin
+      in_if.valid[k] <= 1'b0;
+    end
+  endfunction
+
+  // ---- flush protocol monitor -------------------------------------------------------------
+  function automatic bit flush_complete(int k, output string why);
+    if (!fl_mk_taken[k]) begin
+      why = $sformatf("input %0d: marker %0s", k,
+                      fl_mk_sent[k] ? "offered, not yet taken" : "not yet sent");
+      return 0;
+    end
+    if (chk.rx_bytes[k] < fl_point[k]) begin
+      why = $sformatf(
+        "input %0d: %0d of the %0d bytes sent before the marker left on out",
+        k,
+        chk.rx_bytes[k],
+        fl_point[k]
+      );
+      return 0;
+    end
+    why = "";
+    return 1;
+  endfunction
+
+  function automatic void on_flush_pulse(int k);
+    if (fl_kind[k] == FK_NONE) begin
+      fail($sformatf("src_flush_req_o[%0d] pulse with no flush requested", k));
+    end
+    if (fl_pulsed[k]) fail($sformatf("src_flush_req_o[%0d]: second pulse for one flush", k));
+    if (src_flush_sync[k] !== fl_sync[k] || sync_q[k] !== fl_sync[k]) begin
+      fail($sformatf(
+           "src_flush_sync_o[%0d]: expected %0d from before the pulse, got %0d then %0d",
+           k,
+           fl_sync[k],
+           sync_q[k],
+           src_flush_sync[k]
+           ));
+    end
+    fl_pulsed[k] = 1;
+    fl_delay[k] = $urandom_range(0, fl_delay_max);
+  endfunction
+
+  function automatic void on_pwr_done(int k);
+    string why;
+    if (fl_kind[k] != FK_PWR) fail($sformatf("pwr_flush_done_o[%0d] with no power flush open", k));
+    if (!flush_complete(k, why)) fail({"pwr_flush_done_o before the flush completed: ", why});
+    clear_flush(k);
+    n_flush_done++;
+  endfunction
+
+  function automatic void on_sink_done();
+    string why;
+    int n = 0;
+    for (int k = 0; k < NS; k++) begin
+      if (fl_kind[k] == FK_SINK) begin
+        if (!flush_complete(k, why)) fail({"sink_flush_done_o before the flush completed: ", why});
+        clear_flush(k);
+        n++;
+      end
+    end
+    if (n == 0) fail("sink_flush_done_o with no sink flush open");
+    n_flush_done++;
+  endfunction
+
+  // ---- per-cycle monitor and driver ---------------------------------------------------------
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) fail($sformatf("watchdog: %0d cycles", WATCHDOG));
+    if (!rst_n) begin
+      tb_reset_state();
+      in_if.valid <= '0;
+      out_if.ready <= '0;
+    end else begin
+      if (out_if.valid[0] && out_if.ready[0]) begin
+        if (out_if.nbytes[0] != NB_W'(WB)) begin
+          fail($sformatf(
+               "out.nbytes %0d: the funnel writes full words (stream.rst)", out_if.nbytes[0]));
+        end
+        chk.cycle = cycle;
+        for (int j = 0; j < WB; j++) chk.put_byte(out_if.data[0][8*j+:8]);
+        out_words++;
+      end
+      if (out_stall_q && (!out_if.valid[0] || out_if.data[0] !== out_data_q)) begin
+        fail("out: valid dropped or data changed while ready was low");
+      end
+      out_stall_q = out_if.valid[0] && !out_if.ready[0];
+      out_data_q = out_if.data[0];
+      for (int k = 0; k < NS; k++) begin
+        accepted[k] = 0;
+        if (in_if.valid[k] && in_if.ready[k]) accept(k);
+      end
+      for (int k = 0; k < NS; k++) begin
+        if (fl_pulsed[k] && !fl_mk_taken[k] && src_flush_sync[k] !== fl_sync[k]) begin
+          fail($sformatf("src_flush_sync_o[%0d] changed before the marker returned", k));
+        end
+        if (src_flush_req[k]) on_flush_pulse(k);
+      end
+      sync_q = src_flush_sync;
+      for (int k = 0; k < NS; k++) if (pwr_flush_done[k]) on_pwr_done(k);
+      if (sink_flush_done) on_sink_done();
+      if (check_empty && empty) begin
+        for (int k = 0; k < NS; k++) begin
+          if (valid_q[k] && in_if.valid[k]) begin
+            fail($sformatf("empty_o high while input %0d has had a word pending for two cycles", k
+                 ));
+          end
+        end
+      end
+      for (int k = 0; k < NS; k++) valid_q[k] = in_if.valid[k];
+      for (int k = 0; k < NS; k++) drive(k);
+      if (stall_left > 0) begin
+        stall_left--;
+        out_if.ready[0] <= 1'b0;
+      end else if (stall_rate != 0 && $urandom_range(0, 9999) < stall_rate) begin
+        stall_left = $urandom_range(10, 200);
+        out_if.ready[0] <= 1'b0;
+      end else begin
+        out_if.ready[0] <= ($urandom_range(1, 100) <= out_ready_pct);
+      end
+    end
+  end
+
+  // ---- register access ----------------------------------------------------------------------
+  task automatic reg_access(input bit we, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err);
+    int unsigned n = 0;
+    @(posedge clk);
+    reg_if.req <= 1'b1;
+    reg_if.we <= we;
+    reg_if.addr <= addr;
+    reg_if.wdata <= wdata;
+    reg_if.wstrb <= 4'hF;
+    do begin
+      @(posedge clk);
+      n++;
+      if (n > REG_TIMEOUT) fail($sformatf("register access to %03h: no ack", addr));
+    end while (!reg_if.ack);
+    rdata = reg_if.rdata;
+    err = reg_if.err;
+    reg_if.req <= 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] wdata);
+    logic [31:0] rd;
+    bit err;
+    reg_access(1'b1, addr, wdata, rd, err);
+    if (err) fail($sformatf("write %08h to frame 2 offset %03h: err", wdata, addr));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] rdata);
+    bit err;
+    reg_access(1'b0, addr, 32'h0, rdata, err);
+    if (err) fail($sformatf("read of frame 2 offset %03h: err", addr));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] mask,
+                            input logic [31:0] exp, input string what);
+    logic [31:0] rd;
+    reg_read(addr, rd);
+    if ((rd & mask) !== (exp & mask)) begin
+      fail($sformatf(
+           "%s: offset %03h expected %08h, got %08h (mask %08h)", what, addr, exp, rd, mask));
+    end
+  endtask
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // ---- configuration --------------------------------------------------------------------------
+  task automatic write_weights();
+    logic [31:0] v;
+    for (int r = 0; r < 3; r++) begin
+      v = '0;
+      for (int b = 0; b < 4; b++) if (4 * r + b < NS) v[8*b+:8] = 8'(wrr.w[4*r+b]);
+      reg_write(R_WEIGHT0 + 12'(4 * r), v);
+    end
+    reg_write(R_GROUP, {8'h0, 8'(wrr.gw[2]), 8'(wrr.gw[1]), 8'(wrr.gw[0])});
+    for (int r = 0; r < 3; r++) begin
+      v = '0;
+      for (int b = 0; b < 4; b++) if (4 * r + b < NS) v[8*b+:8] = 8'(wrr.w[4*r+b]);
+      reg_expect(R_WEIGHT0 + 12'(4 * r), 32'hFFFF_FFFF, v, "FUN_WEIGHT read-back");
+    end
+    reg_expect(R_GROUP, 32'h00FF_FFFF, {8'h0, 8'(wrr.gw[2]), 8'(wrr.gw[1]), 8'(wrr.gw[0])},
+               "FUN_GROUP_WEIGHT read-back");
+  endtask
+
+  task automatic default_weights();
+    for (int k = 0; k < NS; k++) wrr.w[k] = 4;
+    wrr.gw[0] = 8;
+    wrr.gw[1] = 4;
+    wrr.gw[2] = 1;
+  endtask
+
+  task automatic random_weights(int unsigned lo, int unsigned hi);
+    for (int k = 0; k < NS; k++) wrr.w[k] = $urandom_range(lo, hi);
+    for (int g = 0; g < 3; g++) wrr.gw[g] = $urandom_range(lo, hi);
+  endtask
+
+  task automatic set_period(int unsigned p);
+    reg_write(R_SYNC_PERIOD, 32'(p));
+    reg_expect(R_SYNC_PERIOD, 32'h0000_FFFF, 32'(p), "FUN_SYNC_PERIOD read-back");
+    chk.set_period(p);
+  endtask
+
+  task automatic do_reset(int unsigned n);
+    rst_n <= 1'b0;
+    reg_if.req <= 1'b0;
+    sink_flush_req <= 1'b0;
+    pwr_flush_req <= '0;
+    wait_cycles(n);
+    rst_n <= 1'b1;
+    for (int k = 0; k < NS; k++) en_mask[k] = 1;
+    chk.set_period(1024);
+    default_weights();
+    wait_cycles(2);
+  endtask
+
+  // Register reset values and read-back (doc/registers.rst, frame 2).
+  task automatic check_reset_values();
+    logic [31:0] all_src = 32'((64'd1 << NS) - 1);
+    logic [31:0] rd;
+    bit err;
+    logic [31:0] wexp;
+    reg_expect(R_CTRL, 32'h1, 32'h0, "FUN_CTRL reset (EN 0)");
+    reg_expect(R_SRC_EN, all_src, all_src, "FUN_SRC_EN reset (all ones)");
+    reg_expect(R_SYNC_PERIOD, 32'hFFFF, 32'd1024, "FUN_SYNC_PERIOD reset");
+    reg_expect(R_FLUSH, all_src, 32'h0, "FUN_FLUSH reset (no flush in progress)");
+    reg_expect(R_STATUS, 32'h1, 32'h1, "FUN_STATUS.empty after reset");
+    for (int r = 0; r < 3; r++) begin
+      wexp = '0;
+      for (int b = 0; b < 4; b++) if (4 * r + b < NS) wexp[8*b+:8] = 8'd4;
+      reg_expect(R_WEIGHT0 + 12'(4 * r), (r == 2) ? 32'hFF : 32'hFFFF_FFFF, wexp,
+                 "FUN_WEIGHT reset (4 each, zero beyond NUM_SOURCES)");
+    end
+    reg_expect(R_GROUP, 32'h00FF_FFFF, 32'h0001_0408, "FUN_GROUP_WEIGHT reset (8, 4, 1)");
+    reg_access(1'b0, R_UNMAPPED, 32'h0, rd, err);
+    if (!err) fail("read of unmapped frame 2 offset 040: no err (registers.rst Errors)");
+    if (out_if.valid[0]) fail("out.valid while FUN_CTRL.EN is 0");
+  endtask
+
+  task automatic enable();
+    reg_write(R_CTRL, 32'h1);
+    reg_expect(R_CTRL, 32'h1, 32'h1, "FUN_CTRL read-back");
+  endtask
+
+  task automatic set_traffic(bit on, int unsigned gmax, int unsigned lpct, int unsigned rpct);
+    for (int k = 0; k < NS; k++) gen_on[k] = on;
+    gap_max = gmax;
+    load_pct = lpct;
+    out_ready_pct = rpct;
+  endtask
+
+  // ---- flushes ------------------------------------------------------------------------------
+  task automatic wait_flush_closed(int k, string what);
+    int unsigned n = 0;
+    while (fl_kind[k] != FK_NONE) begin
+      @(posedge clk);
+      n++;
+      if (n > FLUSH_TIMEOUT) begin
+        fail($sformatf(
+             "%s of input %0d: no done after %0d cycles (pulsed %0d, marker taken %0d)",
+             what,
+             k,
+             FLUSH_TIMEOUT,
+             fl_pulsed[k],
+             fl_mk_taken[k]
+             ));
+      end
+    end
+  endtask
+
+  task automatic reg_flush(logic [NS-1:0] mask, bit with_sync);
+    logic [31:0] rd;
+    int unsigned n = 0;
+    string why;
+    bit open;
+    for (int k = 0; k < NS; k++) begin
+      if (mask[k]) begin
+        fl_kind[k] = FK_REG;
+        fl_sync[k] = with_sync;
+      end
+    end
+    reg_write(R_FLUSH, 32'(mask) | (32'(with_sync) << FLUSH_SYNC_BIT));
+    do begin
+      reg_read(R_FLUSH, rd);
+      @(posedge clk);  // bytes taken in the ack cycle are decoded at this edge
+      open = 0;
+      for (int k = 0; k < NS; k++) begin
+        if (fl_kind[k] == FK_REG) begin
+          if (!rd[k]) begin
+            if (!flush_complete(k, why)) fail({"FUN_FLUSH shows the flush done early: ", why});
+            clear_flush(k);
+            n_flush_done++;
+          end else open = 1;
+        end
+      end
+      n++;
+      if (n > FLUSH_TIMEOUT / 8) fail($sformatf("FUN_FLUSH %08h: flush does not complete", rd));
+    end while (open);
+  endtask
+
+  task automatic sink_flush();
+    int unsigned n = 0;
+    bit open;
+    for (int k = 0; k < NS; k++) begin
+      if (en_mask[k]) begin
+        fl_kind[k] = FK_SINK;
+        fl_sync[k] = 1'b1;
+      end
+    end
+    @(posedge clk);
+    sink_flush_req <= 1'b1;
+    @(posedge clk);
+    sink_flush_req <= 1'b0;
+    do begin
+      @(posedge clk);
+      open = 0;
+      for (int k = 0; k < NS; k++) if (fl_kind[k] == FK_SINK) open = 1;
+      n++;
+      if (n > FLUSH_TIMEOUT) fail("sink flush: no sink_flush_done_o");
+    end while (open);
+  endtask
+
+  task automatic pwr_flush(int k);
+    fl_kind[k] = FK_PWR;
+    fl_sync[k] = 1'b1;
+    @(posedge clk);
+    pwr_flush_req[k] <= 1'b1;
+    @(posedge clk);
+    pwr_flush_req[k] <= 1'b0;
+    wait_flush_closed(k, "power flush");
+  endtask
+
+  task automatic random_flush();
+    int unsigned kind = $urandom_range(0, 4);
+    int k = $urandom_range(0, NS - 1);
+    logic [NS-1:0] others = ~(NS'(1) << k);
+    case (kind)
+      0: reg_flush(NS'(1) << k, 1'($urandom_range(0, 1)));
+      1: reg_flush('1, 1'($urandom_range(0, 1)));
+      2: sink_flush();
+      3: pwr_flush(k);
+      default: begin  // a power flush of k while a register flush of the others is open
+        fork
+          pwr_flush(k);
+          reg_flush(others, 1'($urandom_range(0, 1)));
+        join
+      end
+    endcase
+  endtask
+
+  // Stops the sources, flushes every input and checks that everything sent has left.
+  task automatic drain_and_check();
+    int unsigned n = 0;
+    bit idle;
+    logic [31:0] rd;
+    for (int k = 0; k < NS; k++) gen_on[k] = 0;
+    do begin
+      @(posedge clk);
+      idle = 1;
+      for (int k = 0; k < NS; k++) if (busy[k] || marker_out[k]) idle = 0;
+      n++;
+      if (n > FLUSH_TIMEOUT) fail("drain: sources do not finish their packets");
+    end while (!idle);
+    reg_flush('1, 1'b0);
+    for (int k = 0; k < NS; k++) begin
+      if (chk.exp_q[k].size() != 0) begin
+        fail($sformatf(
+             {
+               "after a flush of every input, input %0d still has %0d packets ",
+               "not seen on out (first: %s)"
+             },
+             k,
+             chk.exp_q[k].size(),
+             chk.exp_q[k][0].sprint()
+             ));
+      end
+    end
+    wait_cycles(8);
+    if (!empty) fail("empty_o low after every input was flushed and drained");
+    reg_expect(R_STATUS, 32'h1, 32'h1, "FUN_STATUS.empty after drain");
+  endtask
+
+  task automatic run_with_flushes(int unsigned ncyc, int unsigned flush_every);
+    longint stop = cycle + ncyc;
+    while (cycle < stop) begin
+      wait_cycles($urandom_range(flush_every / 2, flush_every));
+      if (flush_every != 0) random_flush();
+    end
+  endtask
+
+  // ---- tests ------------------------------------------------------------------------------
+  task automatic test_random();
+    int unsigned periods[5] = '{20, 64, 100, 300, 1024};
+    set_period(periods[$urandom_range(0, 4)]);
+    random_weights(1, 8);
+    write_weights();
+    enable();
+    for (int ph = 0; ph < 10; ph++) begin
+      set_traffic(1, $urandom_range(0, 12), $urandom_range(20, 100), $urandom_range(20, 100));
+      fl_delay_max = $urandom_range(0, 20);
+      full_words = ($urandom_range(0, 3) == 0);
+      stall_rate = ($urandom_range(0, 1) != 0) ? 20 : 0;
+      run_with_flushes(20000, 600);
+    end
+  endtask
+
+  task automatic test_flush();
+    set_period(256);
+    enable();
+    for (int ph = 0; ph < 4; ph++) begin
+      // ph 0: idle sources; 1: light; 2: heavy with backpressure; 3: full load
+      case (ph)
+        0: set_traffic(0, 0, 100, 100);
+        1: set_traffic(1, 12, 30, 100);
+        2: set_traffic(1, 2, 90, 40);
+        default: set_traffic(1, 0, 100, 100);
+      endcase
+      wait_cycles(300);
+      for (int k = 0; k < NS; k++) begin
+        reg_flush(NS'(1) << k, 1'b0);
+        wait_cycles($urandom_range(0, 50));
+        reg_flush(NS'(1) << k, 1'b1);
+        wait_cycles($urandom_range(0, 50));
+        pwr_flush(k);
+        wait_cycles($urandom_range(0, 50));
+      end
+      reg_flush('1, 1'b1);
+      wait_cycles($urandom_range(0, 50));
+      sink_flush();
+      wait_cycles($urandom_range(0, 50));
+    end
+  endtask
+
+  // Measures input words per source over a window with every input always loaded.
+  task automatic measure_shares(string what, int unsigned window, int unsigned rpct);
+    longint w0[NS];
+    longint total = 0;
+    real got;
+    real exp;
+    real tol;
+    string first_bad;
+    set_traffic(1, 0, 100, rpct);
+    full_words = 0;
+    wait_cycles(3000);
+    for (int k = 0; k < NS; k++) begin
+      w0[k] = acc_words[k];
+      max_gap_cycles[k] = 0;
+      last_acc_cycle[k] = -1;
+    end
+    wait_cycles(window);
+    for (int k = 0; k < NS; k++) total += acc_words[k] - w0[k];
+    first_bad = "";
+    for (int k = 0; k < NS; k++) begin
+      got = real'(acc_words[k] - w0[k]) / real'(total);
+      exp = wrr.share(k);
+      tol = wrr.tolerance(k, MAX_PKT_WORDS, total);
+      $display("%s", $sformatf({"%s: input %0d weight %0d group weight %0d: share %.4f ",
+                                "expected %.4f tol %.4f max gap %0d"}, what, k, wrr.w[k],
+                                 wrr.gw[wrr.group_of(k)], got, exp, tol, max_gap_cycles[k]));
+      if ((got < exp - tol || got > exp + tol) && first_bad == "") begin
+        first_bad = ($sformatf(
+          {
+            "%s: input %0d share of input words %.4f, expected %.4f +- %.4f ",
+            "(registers.rst FUN_WEIGHTn, FUN_GROUP_WEIGHT: weights in words per ",
+            "round, deficit carried over)"
+          },
+          what,
+          k,
+          got,
+          exp,
+          tol
+        ));
+      end
+    end
+    if (first_bad != "") fail(first_bad);
+  endtask
+
+  task automatic test_wrr();
+    set_period(1024);
+    default_weights();
+    write_weights();
+    enable();
+    measure_shares("wrr reset weights", 40000, 100);
+    for (int r = 0; r < 2; r++) begin
+      random_weights(1, 8);
+      write_weights();
+      measure_shares($sformatf("wrr random weights %0d", r), 40000, 100);
+    end
+    random_weights(2, 6);
+    write_weights();
+    measure_shares("wrr random weights, sink backpressure", 40000, 60);
+  endtask
+
+  task automatic check_no_starve(int k, string what);
+    real exp = wrr.share(k);
+    longint bound = longint'(4.0 * real'(wrr.w[k] + MAX_PKT_WORDS) / exp) + 200;
+    if (max_gap_cycles[k] > bound) begin
+      fail($sformatf(
+           {
+             "%s: input %0d waited %0d cycles between grants, bound %0d (no ",
+             "enabled input with nonzero weight starves)"
+           },
+           what,
+           k,
+           max_gap_cycles[k],
+           bound
+           ));
+    end
+  endtask
+
+  task automatic test_starve();
+    set_period(1024);
+    enable();
+    for (int k = 0; k < NS; k++) wrr.w[k] = 64;
+    wrr.w[0] = 1;
+    wrr.gw[0] = 32;
+    wrr.gw[1] = 32;
+    wrr.gw[2] = 32;
+    write_weights();
+    measure_shares("starve source weight 1", 150000, 100);
+    check_no_starve(0, "starve source weight 1");
+    for (int k = 0; k < NS; k++) wrr.w[k] = 16;
+    wrr.gw[0] = 64;
+    wrr.gw[1] = 64;
+    wrr.gw[2] = 1;
+    write_weights();
+    measure_shares("starve group weight 1", 150000, 100);
+    check_no_starve(NS - 1, "starve group weight 1");
+  endtask
+
+  task automatic test_srcen();
+    logic [NS-1:0] m;
+    longint a0[NS];
+    set_period(512);
+    enable();
+    for (int r = 0; r < 2 * NS; r++) begin
+      int k = r % NS;
+      // quiesce input k, then disable it
+      gen_on[k] = 0;
+      set_traffic(1, 3, 80, 70);
+      gen_on[k] = 0;
+      while (busy[k] || marker_out[k]) @(posedge clk);
+      m = '1;
+      m[k] = 1'b0;
+      reg_write(R_SRC_EN, 32'(m));
+      reg_expect(R_SRC_EN, 32'((64'd1 << NS) - 1), 32'(m), "FUN_SRC_EN read-back");
+      en_mask[k] = 0;
+      gen_on[k] = 1;
+      for (int j = 0; j < NS; j++) a0[j] = acc_words[j];
+      wait_cycles(2000);
+      if (r >= NS) sink_flush();  // every enabled input, so not k
+      for (int j = 0; j < NS; j++) begin
+        if (j != k && acc_words[j] == a0[j]) begin
+          fail($sformatf("input %0d made no progress while input %0d was disabled", j, k));
+        end
+      end
+      en_mask[k] = 1;
+      reg_write(R_SRC_EN, 32'((64'd1 << NS) - 1));
+      a0[k] = acc_words[k];
+      wait_cycles(1000);
+      if (acc_words[k] == a0[k]) begin
+        fail($sformatf("input %0d not granted after it was enabled again", k));
+      end
+    end
+  endtask
+
+  task automatic test_tput();
+    longint w0;
+    longint c0;
+    real tp;
+    real tp_rand;
+    set_period(1024);
+    enable();
+    set_traffic(1, 0, 100, 100);
+    full_words = 1;
+    wait_cycles(2000);
+    w0 = out_words;
+    c0 = cycle;
+    wait_cycles(20000);
+    tp = real'(out_words - w0) / real'(cycle - c0);
+    $display("FIGURE funnel_throughput %.4f", tp);
+    full_words = 0;
+    wait_cycles(2000);
+    w0 = out_words;
+    c0 = cycle;
+    wait_cycles(20000);
+    tp_rand = real'(out_words - w0) / real'(cycle - c0);
+    $display("FIGURE funnel_throughput_random_pkt %.4f", tp_rand);
+    $display("%s", $sformatf({"throughput: 40-byte packets %.4f words/cycle, random ",
+                              "packets %.4f (random packets end in partial words; the input ",
+                              "side moves one word per cycle)"}, tp, tp_rand));
+    // For information: the same load with every weight at least one packet of words.
+    for (int k = 0; k < NS; k++) wrr.w[k] = 16;
+    for (int g = 0; g < 3; g++) wrr.gw[g] = 16;
+    write_weights();
+    full_words = 1;
+    wait_cycles(2000);
+    w0 = out_words;
+    c0 = cycle;
+    wait_cycles(20000);
+    $display("FIGURE funnel_throughput_w16 %.4f", real'(out_words - w0) / real'(cycle - c0));
+    if (tp < TPUT_MIN) begin
+      fail($sformatf(
+           {
+             "output throughput %.4f words/cycle at full load with 40-byte packets, ",
+             "required %.2f (one output word per trace cycle at full load)"
+           },
+           tp,
+           TPUT_MIN
+           ));
+    end
+  endtask
+
+  task automatic test_reset();
+    for (int r = 0; r < 8; r++) begin
+      set_period(($urandom_range(0, 1) != 0) ? 64 : 300);
+      random_weights(1, 8);
+      write_weights();
+      enable();
+      set_traffic(1, $urandom_range(0, 6), $urandom_range(50, 100), $urandom_range(30, 100));
+      run_with_flushes($urandom_range(500, 4000), 900);
+      wait_cycles($urandom_range(0, 40));
+      set_traffic(0, 0, 100, 100);
+      do_reset($urandom_range(1, 12));
+      check_reset_values();
+      // sources offer words while the funnel is disabled: nothing may come out
+      set_traffic(1, 0, 100, 100);
+      repeat (30) begin
+        @(posedge clk);
+        if (out_if.valid[0]) fail("out.valid after reset while FUN_CTRL.EN is 0");
+      end
+      set_traffic(0, 0, 100, 100);
+    end
+    enable();
+    set_traffic(1, 2, 80, 80);
+    run_with_flushes(5000, 700);
+  endtask
+
+  // ---- main -------------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    chk = new(WB, NUM_CORES, NUM_TAPS);
+    wrr = new(NUM_CORES, NUM_TAPS);
+    for (int k = 0; k < NS; k++) begin
+      gen_on[k] = 0;
+      seq[k] = 0;
+      acc_words[k] = 0;
+      en_mask[k] = 1;
+      last_acc_cycle[k] = -1;
+      max_gap_cycles[k] = 0;
+    end
+    in_if.valid = '0;
+    in_if.data = '0;
+    in_if.nbytes = '0;
+    in_if.eop = '0;
+    in_if.marker = '0;
+    out_if.ready = '0;
+    reg_if.req = 1'b0;
+    reg_if.we = 1'b0;
+    reg_if.addr = '0;
+    reg_if.wdata = '0;
+    reg_if.wstrb = '0;
+    $display("tb_funnel: test %s, W %0d, %0d inputs", test_name, W, NS);
+    do_reset(10);
+    check_reset_values();
+    case (test_name)
+      "random": test_random();
+      "flush": test_flush();
+      "wrr": test_wrr();
+      "starve": test_starve();
+      "srcen": test_srcen();
+      "tput": test_tput();
+      "reset": test_reset();
+      default: fail({"unknown +test=", test_name});
+    endcase
+    drain_and_check();
+    for (int k = 0; k < NS; k++) begin
+      $display("input %0d: %0d packets, %0d bytes, %0d ID bytes", k, chk.rx_pkts[k],
+               chk.rx_bytes[k], chk.id_bytes[k]);
+    end
+    $display("%s", $sformatf({"stream: %0d output words, %0d sync frames, %0d padding ",
+                              "bytes, %0d flushes done, %0d flush padding checks"}, out_words,
+                               chk.n_sync, chk.n_pad, n_flush_done, chk.n_flush_pad));
+    $display("sync frames: latest chunk granted %0d bytes past the period (slack %0d)",
+             chk.max_late, chk.sync_slack);
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
