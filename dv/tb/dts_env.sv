@@ -1,0 +1,551 @@
+// dts_env: the top-level environment of tb_dts shared by every test. It owns the APB and
+// retirement BFMs, a retirement monitor per core (samples the slots at the falling core-clock
+// edge, i.e. what the encoder captures at the next rising edge, while the testbench has the
+// core's encoder enabled), the sink readout and stream decoder, the pc decoders (the
+// testbench's own itrace_decoder and the model's pc_decoder), the reference model of each
+// instruction source (ite_model, pktz_model), the scoreboard and the coverage.
+// Timing seen only inside the design is never given to the model: message timestamps are
+// checked by the stream decoder (tsn rule, monotonic per source) and against the testbench's
+// own bound, not by the model (the model gets timestamp 0 on both sides); message-close
+// timing is not checked at the top level (the model sees every message as late); flushes are
+// told to the model when the testbench requests them, only while retirement is quiet. A
+// source whose capture holds an OVERFLOW is not compared with the model (see check_models).
+class dts_env #(
+  int RW = 2  // retirement slots per core
+);
+  // Register addresses (doc/registers.rst)
+  localparam logic [16:0] A_ID = 17'h00000;
+  localparam logic [16:0] A_TS_CTRL = 17'h01000;
+  localparam logic [16:0] A_TS_VALUE_LO = 17'h01004;
+  localparam logic [16:0] A_TS_VALUE_HI = 17'h01008;
+  localparam logic [16:0] A_FUN_CTRL = 17'h02000;
+  localparam logic [16:0] A_FUN_SRC_EN = 17'h02004;
+  localparam logic [16:0] A_FUN_SYNC_PER = 17'h02008;
+  localparam logic [16:0] A_FUN_FLUSH = 17'h0200C;
+  localparam logic [16:0] A_FUN_STATUS = 17'h02010;
+  localparam logic [16:0] A_SINK_CTRL = 17'h03000;
+  localparam logic [16:0] A_SINK_STATUS = 17'h03004;
+  localparam logic [16:0] A_SINK_WPTR = 17'h03008;
+  localparam logic [16:0] A_SINK_TRIGPTR = 17'h0300C;
+  localparam logic [16:0] A_SINK_POST = 17'h03010;
+  localparam logic [16:0] A_SINK_RPTR = 17'h03014;
+  localparam logic [16:0] A_SINK_FILL = 17'h03020;
+  localparam logic [16:0] A_SINK_TRIGGER = 17'h03024;
+  localparam logic [16:0] A_SINK_DEPTH = 17'h03028;
+  localparam logic [16:0] A_ITE0 = 17'h10000;
+  localparam logic [11:0] O_ITE_CTRL = 12'h000;
+  localparam logic [11:0] O_ITE_SYNC_PER = 12'h004;
+  localparam logic [11:0] O_ITE_IDLE = 12'h008;
+  localparam logic [11:0] O_ITE_FLUSH = 12'h00C;
+  localparam logic [11:0] O_ITE_STATUS = 12'h010;
+  localparam logic [11:0] O_ITE_OVF = 12'h014;
+  localparam logic [11:0] O_ITE_DROP = 12'h018;
+
+  // Configuration (tb_dts parameters)
+  int unsigned num_cores;
+  int unsigned num_taps;
+  int unsigned funnel_w;
+  int unsigned sink_bytes;
+  int unsigned depth;
+  int unsigned dict_entries;
+  int unsigned nsrc;
+  string       cases_dir = "build/cases";
+
+  virtual tb_ctrl_if                         ctl;
+  virtual clk_if                             cvif[4];
+  virtual idl_retire_if #(.RETIRE_WIDTH(RW)) rvif[4];
+
+  apb_bfm                    apb;
+  retire_bfm #(RW)           rt[4];
+  stream_decoder             sdec;
+  itrace_decoder             idec[4];
+  itrace_scoreboard          sb;
+  dts_coverage               cov;
+  exp_trace                  exp[4];
+  idl_model_pkg::ite_model   model[4];
+  idl_model_pkg::pktz_model  pktz[4];
+  idl_model_pkg::pc_decoder  pdec[4];
+
+  // Encoder settings the tests program (also told to the model)
+  int unsigned sync_period = 1024;
+  int unsigned idle_close = 64;
+  int unsigned sink_mode;
+  bit          use_model = 1;
+  bit          mon_en[4];        // the testbench has this core's encoder enabled
+  bit          first_pend[4];    // no valid slot seen yet since the encoder was enabled
+  bit          retired_since[4]; // an instruction retired since enable or the last SYNC_END
+  longint      first_tcyc[4];    // trace cycles at the first valid slot after enable
+  longint      cyc[4];           // core cycles seen by the monitor
+  int unsigned seed;
+
+  function new(int unsigned num_cores, int unsigned num_taps, int unsigned funnel_w,
+               int unsigned sink_bytes, int unsigned dict_entries, virtual tb_ctrl_if ctl,
+               apb_bfm apb, int unsigned seed);
+    this.num_cores    = num_cores;
+    this.num_taps     = num_taps;
+    this.funnel_w     = funnel_w;
+    this.sink_bytes   = sink_bytes;
+    this.depth        = sink_bytes / (funnel_w / 8);
+    this.dict_entries = dict_entries;
+    this.nsrc         = num_cores + num_taps + 1;
+    this.ctl          = ctl;
+    this.apb          = apb;
+    this.seed         = seed;
+    if (!$value$plusargs("SYNC_PERIOD=%d", sync_period)) sync_period = 1024;
+    if ($test$plusargs("NO_MODEL")) use_model = 0;
+    sdec = new(apb, funnel_w, depth, num_cores, num_taps);
+    sb   = new();
+    cov  = new();
+    for (int c = 0; c < 4; c++) begin
+      idec[c]   = new(dict_entries);
+      exp[c]    = new();
+      mon_en[c] = 0;
+      cyc[c]    = 0;
+    end
+    new_models();
+  endfunction
+
+  // Connects core c's virtual interfaces (called by tb_dts for c < NUM_CORES).
+  function void connect_core(int c, virtual idl_retire_if #(.RETIRE_WIDTH(RW)) rv,
+                             virtual clk_if cv);
+    rvif[c] = rv;
+    cvif[c] = cv;
+    rt[c]   = new(rv, cv, seed * 16 + c + 1);
+  endfunction
+
+  function void new_models();
+    for (int c = 0; c < 4; c++) begin
+      model[c] = new(RW, dict_entries, sync_period);
+      model[c].set_idle_close(idle_close);
+      pktz[c]  = new(funnel_w);
+      pdec[c]  = new(dict_entries);
+    end
+  endfunction
+
+  function void fail(string why);
+    $display("TEST FAILED: %s (time %0t, system cycle %0d)", why, $time, ctl.sys_cycles);
+    $fatal(1);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------------------
+  task wr(input logic [16:0] addr, input logic [31:0] data);
+    bit err;
+    apb.write(addr, data, 4'hF, err);
+    if (err) fail($sformatf("PSLVERR on write of %08h to %05h", data, addr));
+  endtask
+
+  task rd(input logic [16:0] addr, output logic [31:0] data);
+    bit err;
+    apb.read(addr, data, err);
+    if (err) fail($sformatf("PSLVERR on read of %05h", addr));
+  endtask
+
+  task rd_expect(input logic [16:0] addr, input logic [31:0] exp_v, input string name);
+    logic [31:0] d;
+    rd(addr, d);
+    if (d !== exp_v) fail($sformatf("%s (%05h): read %08h, expected %08h", name, addr, d, exp_v));
+  endtask
+
+  function logic [16:0] ite_addr(int c, logic [11:0] ofs);
+    return A_ITE0 + 17'(c) * 17'h01000 + 17'(ofs);
+  endfunction
+
+  task wait_sys(int unsigned n);
+    repeat (n) @(posedge ctl.sys_clk);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Reset and monitors
+  // ---------------------------------------------------------------------------------------
+  // Holds reset for n system cycles (at least four TCK cycles: 20 ns each), then waits for
+  // every domain to leave reset.
+  task reset_dut(int unsigned n = 64);
+    ctl.rst_n <= 1'b0;
+    wait_sys(n);
+    ctl.rst_n <= 1'b1;
+    wait_sys(16);
+    for (int c = 0; c < 4; c++) mon_en[c] = 0;
+  endtask
+
+  // Samples core c's slots at every falling clock edge; while mon_en[c] is set, each valid
+  // slot goes into exp[c] and the cycle's slots into the model.
+  task monitor(int c);
+    forever begin
+      @(negedge cvif[c].clk);
+      cyc[c]++;
+      if (mon_en[c]) begin
+        idl_model_pkg::mdl_slot_t slots[$];
+        for (int k = 0; k < RW; k++) begin
+          idl_model_pkg::mdl_slot_t s;
+          s.valid = (rvif[c].valid[k] === 1'b1);
+          s.pc    = rvif[c].pc[k];
+          s.itype = rvif[c].itype[k];
+          s.priv  = rvif[c].priv[k];
+          s.cause = rvif[c].cause[k];
+          slots.push_back(s);
+          if (s.valid) exp[c].add(s.pc, s.itype, s.priv, s.cause);
+          if (s.valid && s.itype < 6) retired_since[c] = 1;
+          if (s.valid && first_pend[c]) begin
+            first_pend[c] = 0;
+            first_tcyc[c] = ctl.trace_cycles;
+          end
+        end
+        model[c].push_cycle(slots, '0, cyc[c]);
+      end
+    end
+  endtask
+
+  function void start_monitors();
+    for (int c = 0; c < num_cores; c++) begin
+      automatic int cc = c;
+      fork
+        monitor(cc);
+      join_none
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Capture set-up and stop
+  // ---------------------------------------------------------------------------------------
+  // Sink in mode with write pointer wptr0, then the funnel (which starts with a sync frame).
+  task start_capture(int unsigned mode = 0, int unsigned post = 0, int unsigned wptr0 = 0);
+    sink_mode = mode;
+    wr(A_SINK_CTRL, 0);
+    wr(A_FUN_CTRL, 0);
+    wr(A_SINK_WPTR, wptr0);
+    wr(A_SINK_POST, post);
+    wr(A_SINK_CTRL, (mode << 1) | 1);
+    wr(A_FUN_CTRL, 1);
+  endtask
+
+  // Enables the encoders of the cores in mask; retirement must be quiet.
+  task enable_cores(bit [3:0] mask);
+    for (int c = 0; c < num_cores; c++) begin
+      if (!mask[c]) continue;
+      wr(ite_addr(c, O_ITE_SYNC_PER), sync_period);
+      wr(ite_addr(c, O_ITE_IDLE), idle_close);
+      wr(ite_addr(c, O_ITE_CTRL), 1);
+      model[c].set_sync_period(sync_period);
+      model[c].set_idle_close(idle_close);
+      model[c].set_enable(1);
+      first_pend[c] = 1;
+      retired_since[c] = 0;
+      mon_en[c] = 1;
+    end
+  endtask
+
+  task disable_cores(bit [3:0] mask);
+    for (int c = 0; c < num_cores; c++) begin
+      if (!mask[c]) continue;
+      wr(ite_addr(c, O_ITE_CTRL), 0);
+      model[c].set_enable(0);
+      mon_en[c] = 0;
+    end
+  endtask
+
+  // Ends a capture; retirement must be quiet. By default SINK_CTRL.STOP (every source
+  // flushes with SYNC, then capture stops), waiting for SINK_STATUS.stopped. With
+  // +STOP=flush: FUN_FLUSH of the traced cores with SYNC, then SINK_CTRL.EN cleared.
+  task stop_capture();
+    logic [31:0] st;
+    int unsigned polls;
+    string mode;
+    bit [3:0] mask;
+    if (!$value$plusargs("STOP=%s", mode)) mode = "ctrl";
+    if (mode == "ctrl") begin
+      for (int c = 0; c < num_cores; c++) note_sync_flush(c);
+      wr(A_SINK_CTRL, (1 << 3) | (sink_mode << 1) | 1);
+      polls = 0;
+      do begin
+        rd(A_SINK_STATUS, st);
+        polls++;
+        if (polls > 2000) begin
+          report_state();
+          fail($sformatf("SINK_STATUS %08h: not stopped after SINK_CTRL.STOP", st));
+        end
+      end while (!st[3]);
+    end else begin
+      mask = 0;
+      for (int c = 0; c < num_cores; c++) if (mon_en[c]) mask[c] = 1;
+      fun_flush(mask, 1);
+      wr(A_SINK_CTRL, sink_mode << 1);
+    end
+  endtask
+
+  // Prints the flush and status registers (diagnosis of a hang).
+  task report_state();
+    logic [31:0] d0;
+    logic [31:0] d1;
+    logic [31:0] d2;
+    rd(A_FUN_FLUSH, d0);
+    rd(A_FUN_STATUS, d1);
+    rd(A_SINK_WPTR, d2);
+    $display("FUN_FLUSH %08h FUN_STATUS %08h SINK_WPTR %0d", d0, d1, d2);
+    for (int c = 0; c < num_cores; c++) begin
+      rd(ite_addr(c, O_ITE_FLUSH), d0);
+      rd(ite_addr(c, O_ITE_STATUS), d1);
+      rd(ite_addr(c, O_ITE_CTRL), d2);
+      $display("core %0d: ITE_FLUSH %08h ITE_STATUS %08h ITE_CTRL %08h", c, d0, d1, d2);
+    end
+  endtask
+
+  // Tells the model and the expectation of core c that a flush with SYNC was requested. The
+  // model is told only when an instruction retired since the last SYNC_END (or the enable):
+  // otherwise the encoder has no SYNC_END to send (doc/stream.rst, When a SYNC is emitted).
+  function void note_sync_flush(int c);
+    if (!mon_en[c]) return;
+    if (retired_since[c]) model[c].flush(1);
+    retired_since[c] = 0;
+    exp[c].mark_restart();
+  endfunction
+
+  // Funnel flush of the cores in mask (FUN_FLUSH), waits until no flush is in progress.
+  task fun_flush(bit [3:0] mask, bit with_sync);
+    logic [31:0] d;
+    int unsigned polls;
+    if (with_sync) for (int c = 0; c < num_cores; c++) if (mask[c]) note_sync_flush(c);
+    wr(A_FUN_FLUSH, (with_sync ? 32'h8000_0000 : 32'h0) | 32'(mask));
+    polls = 0;
+    do begin
+      rd(A_FUN_FLUSH, d);
+      polls++;
+      if (polls > 2000) begin
+        report_state();
+        fail($sformatf("FUN_FLUSH %08h: flush still in progress", d));
+      end
+    end while ((d & ((1 << nsrc) - 1)) != 0);
+  endtask
+
+  // Encoder flush of core c (ITE_FLUSH), waits until done.
+  task ite_flush(int c, bit with_sync);
+    logic [31:0] d;
+    int unsigned polls;
+    if (with_sync) note_sync_flush(c);
+    wr(ite_addr(c, O_ITE_FLUSH), with_sync ? 3 : 1);
+    polls = 0;
+    do begin
+      rd(ite_addr(c, O_ITE_FLUSH), d);
+      polls++;
+      if (polls > 2000) fail($sformatf("ITE_FLUSH of core %0d still in progress", c));
+    end while (d[0]);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------------------
+  function void load_prog(int c, string prog);
+    string d;
+    if ($value$plusargs("CASES=%s", d)) cases_dir = d;
+    void'(rt[c].load({cases_dir, "/", prog, ".commit"}));
+  endfunction
+
+  // Drives every core in mask to the end of its stream.
+  task run_cores(bit [3:0] mask);
+    for (int c = 0; c < num_cores; c++) if (mask[c]) rt[c].done = 0;
+    for (int c = 0; c < num_cores; c++) begin
+      automatic int cc = c;
+      if (mask[cc])
+        fork
+          rt[cc].run();
+        join_none
+    end
+    for (int c = 0; c < num_cores; c++) begin
+      if (mask[c]) wait (rt[c].done);
+    end
+    // Let the last slots reach the encoders.
+    wait_sys(8);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Readout and checks
+  // ---------------------------------------------------------------------------------------
+  // Converts a decoded packet back to the message the packetizer was given.
+  function idl_model_pkg::mdl_msg_t to_msg(dts_pkt pk);
+    idl_model_pkg::mdl_msg_t m;
+    m.mtype  = pk.ptype;
+    m.nbytes = pk.len;
+    foreach (m.payload[i]) m.payload[i] = (i < pk.len) ? pk.payload[i] : 8'h00;
+    m.ts     = pk.ts;
+    // The last message of a flush with SYNC is its SYNC_END.
+    m.flush  = (pk.ptype == 1 && pk.len == 9 && pk.payload[0][2]);
+    return m;
+  endfunction
+
+  // Checks one core's packets against the model (records, SYNC pcs, OVERFLOW recovery), the
+  // packetizer model (header and tsn bytes rebuilt from each message) and the model's pc
+  // decoder (the same pcs as itrace_decoder).
+  function void check_models(int c, bit end_at_end);
+    bit started;
+    bit with_model;
+    string e;
+    started = 0;
+    // After an OVERFLOW the model finds the slot of the restarting SYNC_START by its
+    // timestamp, which the ports do not show: a source that overflowed is checked by the
+    // decoders and the scoreboard only.
+    with_model = use_model && (idec[c].n_overflow == 0);
+    if (use_model && !with_model)
+      $display("core %0d: OVERFLOW in the capture; reference-model comparison not run", c);
+    foreach (sdec.pkts[c][i]) begin
+      dts_pkt pk;
+      idl_model_pkg::mdl_msg_t m;
+      bit [7:0] bytes[$];
+      pk = sdec.pkts[c][i];
+      if (!started && pk.ptype != 1) continue;
+      if (!started) pktz[c].reset();
+      started = 1;
+      m = to_msg(pk);
+      pktz[c].to_packet(m, bytes);
+      if (bytes.size() != pk.nbytes)
+        fail($sformatf(
+             "core %0d: packet of %0d bytes, packetizer model builds %0d (%s)",
+             c,
+             pk.nbytes,
+             bytes.size(),
+             pk.sprint()
+             ));
+      foreach (bytes[k]) begin
+        if (bytes[k] != sdec.raw[pk.offset+k])
+          fail($sformatf(
+               "core %0d: packet byte %0d is %02h, packetizer model builds %02h (%s)",
+               c,
+               k,
+               sdec.raw[pk.offset+k],
+               bytes[k],
+               pk.sprint()
+               ));
+      end
+      pdec[c].put(m);
+      if (with_model) begin
+        m.ts = '0;
+        if (!model[c].check_msg(m, 64'sh3fff_ffff_ffff_ffff)) begin
+          if ($test$plusargs("DUMP")) begin
+            int dc;
+            if (!$value$plusargs("DBG_CYC=%d", dc)) dc = 0;
+            for (int k = (i > 3) ? i - 3 : 0; k <= i; k++)
+            $display("  %s", sdec.pkts[c][k].sprint());
+            foreach (model[c].hist[h]) begin
+              if (model[c].hist[h].cycle + 8 < dc || model[c].hist[h].cycle > dc + 8) continue;
+              $display("  hist %0d: kind %0d pc %016h itype %0d priv %0d cycle %0d", h,
+                       model[c].hist[h].kind, model[c].hist[h].pc, model[c].hist[h].itype,
+                       model[c].hist[h].priv, model[c].hist[h].cycle);
+            end
+          end
+          fail($sformatf("core %0d: reference model: %s", c, model[c].err));
+        end
+      end
+    end
+    e = pdec[c].compare(exp[c].pcs, end_at_end);
+    if (e != "") fail($sformatf("core %0d: model pc_decoder: %s", c, e));
+    if (pdec[c].pcs.size() != idec[c].pcs.size())
+      fail($sformatf(
+           "core %0d: pc_decoder rebuilt %0d pcs, itrace_decoder %0d",
+           c,
+           pdec[c].pcs.size(),
+           idec[c].pcs.size()
+           ));
+    if (with_model && end_at_end && !model[c].final_check())
+      fail($sformatf("core %0d: reference model at the end: %s", c, model[c].err));
+  endfunction
+
+  // The first SYNC_START after enable carries the timestamp of the first retired slot's
+  // cycle. The timestamp counts trace cycles from the trace domain's reset release (two
+  // trace cycles after rst_ni rises) and reaches a core domain 2 to 4 core cycles plus one
+  // trace cycle late (doc/architecture.rst, Timestamp); the slot was sampled half a core
+  // cycle before the encoder's edge. Allowed: TB count - 8 .. TB count + 1.
+  function void check_first_ts(int c);
+    longint d;
+    if (first_pend[c]) return;
+    foreach (sdec.pkts[c][i]) begin
+      if (sdec.pkts[c][i].ptype != 1) continue;
+      d = longint'(sdec.pkts[c][i].ts) - first_tcyc[c];
+      $display("core %0d: first SYNC ts %0d, testbench trace cycle %0d at the slot (%0d)", c,
+               sdec.pkts[c][i].ts, first_tcyc[c], d);
+      if (d < -8 || d > 1)
+        fail($sformatf(
+             {
+               "core %0d: first SYNC_START ts %0d, but the slot retired at trace ",
+               "cycle %0d (allowed -8..+1)"
+             },
+             c,
+             sdec.pkts[c][i].ts,
+             first_tcyc[c]
+             ));
+      return;
+    end
+  endfunction
+
+  // Reads the sink, decodes it and checks every core in mask. first_free: the trace may
+  // start anywhere in the driven stream (wrapped buffer); end_at_end: it must end with the
+  // SYNC_END of the last driven pc; allow_trunc: capture stopped inside a packet.
+  task check_capture(bit [3:0] mask, bit first_free = 0, bit end_at_end = 1, bit allow_trunc = 0);
+    logic [31:0] st;
+    string e;
+    rd(A_SINK_STATUS, st);
+    cov.sample_sink(sink_mode, st);
+    sdec.read_sink();
+    e = sdec.decode(sdec.raw, allow_trunc);
+    if (e != "") begin
+      string b;
+      b = "";
+      for (int i = 0; i < sdec.raw.size() && (i < 96 || $test$plusargs("DUMP")); i++)
+      b = {b, $sformatf(" %02h", sdec.raw[i])};
+      $display("sink: %0d bytes, wrapped %0d, WPTR %0d, first bytes:%s", sdec.raw.size(),
+               sdec.wrapped, sdec.wptr, b);
+      fail({"stream decoder: ", e});
+    end
+    if (!sdec.wrapped && !first_free && sdec.first_frame != 0)
+      fail($sformatf("unwrapped buffer: first sync frame at byte %0d, not 0", sdec.first_frame));
+    cov.sample_stream(sdec);
+    if ($test$plusargs("DUMP")) begin
+      for (int c = 0; c < num_cores; c++)
+      foreach (sdec.pkts[c][i]) $display("pkt %s", sdec.pkts[c][i].sprint());
+    end
+    for (int c = 0; c < num_cores; c++) begin
+      if (!mask[c]) continue;
+      if (sdec.pkts[c].size() == 0) fail($sformatf("no packet of core %0d in the sink", c));
+      e = idec[c].decode(sdec.pkts[c]);
+      if (e != "") fail($sformatf("core %0d: itrace decoder: %s", c, e));
+      e = sb.check($sformatf("core %0d", c), idec[c], exp[c], first_free, end_at_end);
+      if (e != "") begin
+        $display("%s", $sformatf(
+                         {"sink: %0d bytes, wrapped %0d, WPTR %0d, %0d packets of core %0d, ",
+                          "%0d SYNC_START, %0d SYNC_END, %0d ignored"}, sdec.raw.size(),
+                           sdec.wrapped, sdec.wptr, sdec.pkts[c].size(), c, idec[c].n_sync_start,
+                           idec[c].n_sync_end, idec[c].n_ignored));
+        for (int i = 0; i < sdec.pkts[c].size() && i < 6; i++)
+        $display("  %s", sdec.pkts[c][i].sprint());
+        fail(e);
+      end
+      if (!first_free) begin
+        check_models(c, end_at_end);
+        check_first_ts(c);
+      end
+      cov.sample_itrace(c, idec[c]);
+      $display(
+        "%s",
+        $sformatf(
+          {"core %0d: %0d pcs driven, %0d rebuilt in %0d segment(s), %0d packets, %0d records ",
+           "(hit %0d miss %0d repeat %0d trap %0d priv %0d), %0d OVERFLOW"}, c, exp[c].pcs.size(),
+            idec[c].pcs.size(), idec[c].seg_start.size(), sdec.pkts[c].size(),
+            idec[c].rec_kind.size(), idec[c].n_rec[0], idec[c].n_rec[2], idec[c].n_rec[1],
+            idec[c].n_rec[3], idec[c].n_rec[4], idec[c].n_overflow));
+    end
+    $display("sink: %0d bytes, wrapped %0d, %0d sync frames, %0d chunks, %0d bytes skipped",
+             sdec.raw.size(), sdec.wrapped, sdec.sync_frames, sdec.chunk_src.size(),
+             sdec.skipped_bytes);
+  endtask
+
+  // Bits the sink stored for core c per retired instruction (stream_decoder attribution).
+  function real bits_per_instr(int c);
+    if (exp[c].pcs.size() == 0) return 0.0;
+    return 8.0 * sdec.share_of(c) / real'(exp[c].pcs.size());
+  endfunction
+
+  // Clears what the checks compare, for a new capture of the same run.
+  function void clear_expect();
+    for (int c = 0; c < 4; c++) exp[c].clear();
+    new_models();
+  endfunction
+endclass

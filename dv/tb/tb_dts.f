@@ -1,0 +1,58 @@
+-f rtl/idl_dts.f
+-f dv/model/model.f
+-f dv/agents/agents.f
+dv/assert/idl_addr_comp_chk.sv
+dv/assert/idl_apb_slave_chk.sv
+dv/assert/idl_cdc_req_ack_chk.sv
+dv/assert/idl_clk_gate_chk.sv
+dv/assert/idl_fifo_async_chk.sv
+dv/assert/idl_fifo_sync_chk.sv
+dv/assert/idl_funnel_arb_chk.sv
+dv/assert/idl_funnel_flush_chk.sv
+dv/assert/idl_funnel_fmt_chk.sv
+dv/assert/idl_id_regs_chk.sv
+dv/assert/idl_ite_chk.sv
+dv/assert/idl_ite_enc_chk.sv
+dv/assert/idl_ite_filter_chk.sv
+dv/assert/idl_ite_recbuf_chk.sv
+dv/assert/idl_pktz_chk.sv
+dv/assert/idl_reg_arb_chk.sv
+dv/assert/idl_reg_bridge_chk.sv
+dv/assert/idl_reg_fabric_chk.sv
+dv/assert/idl_rf_1r1w_chk.sv
+dv/assert/idl_rst_sync_chk.sv
+dv/assert/idl_sink_sram_chk.sv
+dv/assert/idl_skid_chk.sv
+dv/assert/idl_sram_sp_chk.sv
+dv/assert/idl_sync_2ff_chk.sv
+dv/assert/idl_sync_gray_chk.sv
+dv/assert/idl_sync_pulse_chk.sv
+dv/assert/idl_ts_gen_chk.sv
+dv/assert/bind_common.sv
+dv/assert/bind_ite.sv
+dv/assert/bind_reg.sv
+dv/assert/bind_sink.sv
+dv/assert/bind_trace.sv
+dv/tb/tb_ctrl_if.sv
+dv/tb/dts_pkt.sv
+dv/tb/stream_decoder.sv
+dv/tb/itrace_decoder.sv
+dv/tb/exp_trace.sv
+dv/tb/itrace_scoreboard.sv
+dv/tb/dts_coverage.sv
+dv/tb/dts_env.sv
+dv/tests/dts_test.sv
+dv/tests/test_kernel.sv
+dv/tests/test_multi.sv
+dv/tests/test_random.sv
+dv/tests/test_wrap.sv
+dv/tests/test_trigger.sv
+dv/tests/test_overflow.sv
+dv/tests/test_flush.sv
+dv/tests/test_readout.sv
+dv/tests/test_reset.sv
+dv/tests/test_discovery.sv
+dv/tests/test_no_overflow.sv
+dv/tests/test_bits.sv
+dv/tests/test_slices.sv
+dv/tb/tb_dts.sv

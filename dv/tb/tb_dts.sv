@@ -1,0 +1,465 @@
+// tb_dts: top-level testbench of idl_dts (instruction-trace path end to end).
+// Clocks: core i at 450 MHz, each with its own phase and a slightly different period
+// (asynchronous to each other), system and trace at 400 MHz (trace 2506 ps by default;
+// +CLK_EQUAL=1 gives trace the system period with a phase that drifts by 1 ps every eight
+// cycles), TCK at 50 MHz. One idl_retire_if per core onto the flat rt_* ports, apb_if onto
+// apb_*, AXI taps idle, the memory-sink master answered by an always-ready OKAY slave (a read
+// request fails the test: reads are never issued), JTAG held in Test-Logic-Reset.
+// +TEST=<name> selects the test (dv/tests), +SEED=<n> its stimulus seed, +WATCHDOG=<n> the
+// system-cycle limit. Prints TEST PASSED as the last line before $finish.
+
+module tb_dts #(
+  parameter int unsigned NUM_CORES       = 4,      // cores traced
+  parameter int unsigned RETIRE_WIDTH    = 2,      // retirement slots per core
+  parameter int unsigned NUM_TAPS        = 4,      // AXI taps
+  parameter int unsigned MAX_OUTSTANDING = 16,     // tracked transactions per tap
+  parameter int unsigned DICT_ENTRIES    = 16,     // dictionary entries
+  parameter int unsigned FUNNEL_W        = 64,     // funnel word width
+  parameter int unsigned SINK_BYTES      = 32768,  // on-chip sink size
+  parameter int unsigned HIST_BINS       = 16      // latency histogram bins
+);
+  import idl_pkg::*;
+
+  localparam int unsigned NC = NUM_CORES;
+  localparam int unsigned RW = RETIRE_WIDTH;
+  localparam int unsigned NT = NUM_TAPS;
+  // Core clock half periods (ps) and start phases: 450 MHz within +-0.4 %.
+  localparam int unsigned CORE_HALF[4] = '{1111, 1109, 1113, 1115};
+  localparam int unsigned CORE_PHASE[4] = '{0, 317, 731, 1039};
+  localparam int unsigned SYS_HALF = 1250;
+  localparam int unsigned TRACE_HALF = 1253;
+  localparam int unsigned TCK_HALF = 10000;
+
+  // ---------------------------------------------------------------------------------------
+  // Clocks and reset
+  // ---------------------------------------------------------------------------------------
+  logic [NC-1:0] core_clk;
+  logic          sys_clk;
+  logic          trace_clk;
+  logic          tck;
+
+  for (genvar i = 0; i < NC; i++) begin : g_core_clk
+    initial begin
+      core_clk[i] = 1'b0;
+      #(CORE_PHASE[i]);
+      forever #(CORE_HALF[i]) core_clk[i] = ~core_clk[i];
+    end
+  end
+
+  initial begin
+    sys_clk = 1'b0;
+    #(100);
+    forever #(SYS_HALF) sys_clk = ~sys_clk;
+  end
+
+  initial begin
+    int unsigned equal;
+    int unsigned n;
+    if (!$value$plusargs("CLK_EQUAL=%d", equal)) equal = 0;
+    trace_clk = 1'b0;
+    #(613);
+    n = 0;
+    forever begin
+      if (equal != 0) begin
+        // Same period as sys_clk; one extra ps every eighth cycle makes the phase drift.
+        #(SYS_HALF) trace_clk = 1'b1;
+        #(SYS_HALF + ((n % 8 == 0) ? 1 : 0)) trace_clk = 1'b0;
+      end else begin
+        #(TRACE_HALF) trace_clk = 1'b1;
+        #(TRACE_HALF) trace_clk = 1'b0;
+      end
+      n++;
+    end
+  end
+
+  initial begin
+    tck = 1'b0;
+    #(4321);
+    forever #(TCK_HALF) tck = ~tck;
+  end
+
+  tb_ctrl_if ctl (
+    .sys_clk  (sys_clk),
+    .trace_clk(trace_clk)
+  );
+
+  // Reset is asserted with an edge just after time 0, so asynchronous resets act before
+  // any clock edge whatever the random initial state.
+  initial begin
+    ctl.rst_n = 1'b1;
+    ctl.sys_cycles = 0;
+    ctl.trace_cycles = 0;
+    #1;
+    ctl.rst_n = 1'b0;
+  end
+
+  always @(posedge sys_clk) ctl.sys_cycles <= ctl.sys_cycles + 1;
+  always @(posedge trace_clk) ctl.trace_cycles <= ctl.rst_n ? ctl.trace_cycles + 1 : 0;
+
+  // Watchdog: a hung test fails.
+  longint watchdog_limit;
+  initial begin
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 2_000_000;
+  end
+  always @(posedge sys_clk) begin
+    if (ctl.sys_cycles > watchdog_limit) begin
+      $display("TEST FAILED: watchdog: %0d system cycles", ctl.sys_cycles);
+      $fatal(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Interfaces
+  // ---------------------------------------------------------------------------------------
+  apb_if apb (
+    .pclk   (sys_clk),
+    .presetn(ctl.rst_n)
+  );
+
+  logic [NC-1:0][RW-1:0]              rt_valid;
+  logic [NC-1:0][RW-1:0][PC_W-1:0]    rt_pc;
+  logic [NC-1:0][RW-1:0][2:0]         rt_itype;
+  logic [NC-1:0][RW-1:0][PRIV_W-1:0]  rt_priv;
+  logic [NC-1:0][RW-1:0][CAUSE_W-1:0] rt_cause;
+
+  for (genvar i = 0; i < NC; i++) begin : g_core
+    idl_retire_if #(.RETIRE_WIDTH(RW)) rif ();
+    clk_if cif (.clk(core_clk[i]));
+    for (genvar k = 0; k < RW; k++) begin : g_slot
+      assign rt_valid[i][k] = rif.valid[k];
+      assign rt_pc[i][k]    = rif.pc[k];
+      assign rt_itype[i][k] = rif.itype[k];
+      assign rt_priv[i][k]  = rif.priv[k];
+      assign rt_cause[i][k] = rif.cause[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Memory-sink AXI slave: always ready, OKAY responses, one B per write burst
+  // ---------------------------------------------------------------------------------------
+  logic                  m_awvalid;
+  logic [AXI_ID_W-1:0]   m_awid;
+  logic [AXI_ADDR_W-1:0] m_awaddr;
+  logic [7:0]            m_awlen;
+  logic [2:0]            m_awsize;
+  logic [1:0]            m_awburst;
+  logic                  m_awlock;
+  logic [3:0]            m_awcache;
+  logic [2:0]            m_awprot;
+  logic [3:0]            m_awqos;
+  logic                  m_wvalid;
+  logic [AXI_DATA_W-1:0] m_wdata;
+  logic [AXI_STRB_W-1:0] m_wstrb;
+  logic                  m_wlast;
+  logic                  m_bvalid;
+  logic                  m_bready;
+  logic [AXI_ID_W-1:0]   m_bid;
+  logic                  m_arvalid;
+  logic [AXI_ID_W-1:0]   m_arid;
+  logic [AXI_ADDR_W-1:0] m_araddr;
+  logic [7:0]            m_arlen;
+  logic [2:0]            m_arsize;
+  logic [1:0]            m_arburst;
+  logic                  m_arlock;
+  logic [3:0]            m_arcache;
+  logic [2:0]            m_arprot;
+  logic [3:0]            m_arqos;
+  logic                  m_rready;
+
+  logic [AXI_ID_W-1:0] b_ids[$];
+  int unsigned         w_lasts;
+
+  always @(posedge sys_clk) begin
+    if (!ctl.rst_n) begin
+      m_bvalid <= 1'b0;
+      m_bid    <= '0;
+      b_ids.delete();
+      w_lasts = 0;
+    end else begin
+      if (m_awvalid === 1'b1) b_ids.push_back(m_awid);
+      if (m_wvalid === 1'b1 && m_wlast === 1'b1) w_lasts++;
+      if (m_bvalid && m_bready === 1'b1) m_bvalid <= 1'b0;
+      if ((!m_bvalid || m_bready === 1'b1) && b_ids.size() != 0 && w_lasts != 0) begin
+        m_bvalid <= 1'b1;
+        m_bid    <= b_ids.pop_front();
+        w_lasts--;
+      end
+      if (m_arvalid === 1'b1) begin
+        $display("TEST FAILED: memory sink issued a read (araddr %010h)", m_araddr);
+        $fatal(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------------------
+  logic [NC-1:0] rc_halt_req;
+  logic [NC-1:0] rc_resume_req;
+  logic [NC-1:0] rc_step;
+  logic [NC-1:0] core_qaccept_n;
+  logic [NC-1:0] core_qdeny;
+  logic [NC-1:0] core_qactive;
+  logic          sys_qaccept_n;
+  logic          sys_qdeny;
+  logic          sys_qactive;
+  logic          jtag_tdo;
+  logic          jtag_tdo_oe;
+  logic          irq_trigger;
+  logic          irq_sink;
+  logic          irq_error;
+
+  idl_dts #(
+    .NUM_CORES      (NUM_CORES),
+    .RETIRE_WIDTH   (RETIRE_WIDTH),
+    .NUM_TAPS       (NUM_TAPS),
+    .MAX_OUTSTANDING(MAX_OUTSTANDING),
+    .DICT_ENTRIES   (DICT_ENTRIES),
+    .FUNNEL_W       (FUNNEL_W),
+    .SINK_BYTES     (SINK_BYTES),
+    .HIST_BINS      (HIST_BINS)
+  ) dut (
+    // clocks, reset, DFT
+    .core_clk_i      (core_clk),
+    .sys_clk_i       (sys_clk),
+    .trace_clk_i     (trace_clk),
+    .rst_ni          (ctl.rst_n),
+    .dft_scan_en_i   (1'b0),
+    .dft_test_mode_i (1'b0),
+    // APB4 slave
+    .apb_psel_i      (apb.psel),
+    .apb_penable_i   (apb.penable),
+    .apb_pwrite_i    (apb.pwrite),
+    .apb_paddr_i     (apb.paddr),
+    .apb_pwdata_i    (apb.pwdata),
+    .apb_pstrb_i     (apb.pstrb),
+    .apb_pprot_i     (apb.pprot),
+    .apb_prdata_o    (apb.prdata),
+    .apb_pready_o    (apb.pready),
+    .apb_pslverr_o   (apb.pslverr),
+    // JTAG
+    .jtag_tck_i      (tck),
+    .jtag_tms_i      (1'b1),
+    .jtag_tdi_i      (1'b0),
+    .jtag_trst_ni    (ctl.rst_n),
+    .jtag_tdo_o      (jtag_tdo),
+    .jtag_tdo_oe_o   (jtag_tdo_oe),
+    // retirement ingress
+    .rt_valid_i      (rt_valid),
+    .rt_pc_i         (rt_pc),
+    .rt_itype_i      (rt_itype),
+    .rt_priv_i       (rt_priv),
+    .rt_cause_i      (rt_cause),
+    // run control
+    .rc_halt_req_o   (rc_halt_req),
+    .rc_halted_i     ('0),
+    .rc_resume_req_o (rc_resume_req),
+    .rc_running_i    ({NC{1'b1}}),
+    .rc_step_o       (rc_step),
+    // Q-Channels
+    .core_qreq_ni    ({NC{1'b1}}),
+    .core_qaccept_no (core_qaccept_n),
+    .core_qdeny_o    (core_qdeny),
+    .core_qactive_o  (core_qactive),
+    .sys_qreq_ni     (1'b1),
+    .sys_qaccept_no  (sys_qaccept_n),
+    .sys_qdeny_o     (sys_qdeny),
+    .sys_qactive_o   (sys_qactive),
+    // AXI taps, idle
+    .tap_awvalid_i   ('0),
+    .tap_awready_i   ('0),
+    .tap_awid_i      ('0),
+    .tap_awaddr_i    ('0),
+    .tap_awlen_i     ('0),
+    .tap_awsize_i    ('0),
+    .tap_awburst_i   ('0),
+    .tap_awlock_i    ('0),
+    .tap_awcache_i   ('0),
+    .tap_awprot_i    ('0),
+    .tap_awqos_i     ('0),
+    .tap_wvalid_i    ('0),
+    .tap_wready_i    ('0),
+    .tap_wdata_i     ('0),
+    .tap_wstrb_i     ('0),
+    .tap_wlast_i     ('0),
+    .tap_bvalid_i    ('0),
+    .tap_bready_i    ('0),
+    .tap_bid_i       ('0),
+    .tap_bresp_i     ('0),
+    .tap_arvalid_i   ('0),
+    .tap_arready_i   ('0),
+    .tap_arid_i      ('0),
+    .tap_araddr_i    ('0),
+    .tap_arlen_i     ('0),
+    .tap_arsize_i    ('0),
+    .tap_arburst_i   ('0),
+    .tap_arlock_i    ('0),
+    .tap_arcache_i   ('0),
+    .tap_arprot_i    ('0),
+    .tap_arqos_i     ('0),
+    .tap_rvalid_i    ('0),
+    .tap_rready_i    ('0),
+    .tap_rid_i       ('0),
+    .tap_rdata_i     ('0),
+    .tap_rresp_i     ('0),
+    .tap_rlast_i     ('0),
+    // memory-sink AXI4 master
+    .m_axi_awvalid_o (m_awvalid),
+    .m_axi_awready_i (1'b1),
+    .m_axi_awid_o    (m_awid),
+    .m_axi_awaddr_o  (m_awaddr),
+    .m_axi_awlen_o   (m_awlen),
+    .m_axi_awsize_o  (m_awsize),
+    .m_axi_awburst_o (m_awburst),
+    .m_axi_awlock_o  (m_awlock),
+    .m_axi_awcache_o (m_awcache),
+    .m_axi_awprot_o  (m_awprot),
+    .m_axi_awqos_o   (m_awqos),
+    .m_axi_wvalid_o  (m_wvalid),
+    .m_axi_wready_i  (1'b1),
+    .m_axi_wdata_o   (m_wdata),
+    .m_axi_wstrb_o   (m_wstrb),
+    .m_axi_wlast_o   (m_wlast),
+    .m_axi_bvalid_i  (m_bvalid),
+    .m_axi_bready_o  (m_bready),
+    .m_axi_bid_i     (m_bid),
+    .m_axi_bresp_i   (2'b00),
+    .m_axi_arvalid_o (m_arvalid),
+    .m_axi_arready_i (1'b1),
+    .m_axi_arid_o    (m_arid),
+    .m_axi_araddr_o  (m_araddr),
+    .m_axi_arlen_o   (m_arlen),
+    .m_axi_arsize_o  (m_arsize),
+    .m_axi_arburst_o (m_arburst),
+    .m_axi_arlock_o  (m_arlock),
+    .m_axi_arcache_o (m_arcache),
+    .m_axi_arprot_o  (m_arprot),
+    .m_axi_arqos_o   (m_arqos),
+    .m_axi_rvalid_i  (1'b0),
+    .m_axi_rready_o  (m_rready),
+    .m_axi_rid_i     ('0),
+    .m_axi_rdata_i   ('0),
+    .m_axi_rresp_i   (2'b00),
+    .m_axi_rlast_i   (1'b0),
+    // interrupts
+    .irq_trigger_o   (irq_trigger),
+    .irq_sink_o      (irq_sink),
+    .irq_error_o     (irq_error)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Test selection and run
+  // ---------------------------------------------------------------------------------------
+  dts_env #(RW)  env;
+  dts_test #(RW) test;
+  apb_bfm        apbm;
+
+  function automatic dts_test#(RW) make_test(string name);
+    test_kernel #(RW)      t_kernel;
+    test_multi #(RW)       t_multi;
+    test_random #(RW)      t_random;
+    test_wrap #(RW)        t_wrap;
+    test_trigger #(RW)     t_trigger;
+    test_overflow #(RW)    t_overflow;
+    test_flush #(RW)       t_flush;
+    test_readout #(RW)     t_readout;
+    test_reset #(RW)       t_reset;
+    test_discovery #(RW)   t_discovery;
+    test_no_overflow #(RW) t_no_overflow;
+    test_bits #(RW)        t_bits;
+    test_slices #(RW)      t_slices;
+    case (name)
+      "kernel": begin
+        t_kernel = new(env, name);
+        return t_kernel;
+      end
+      "multi": begin
+        t_multi = new(env, name);
+        return t_multi;
+      end
+      "random": begin
+        t_random = new(env, name);
+        return t_random;
+      end
+      "wrap": begin
+        t_wrap = new(env, name);
+        return t_wrap;
+      end
+      "trigger": begin
+        t_trigger = new(env, name);
+        return t_trigger;
+      end
+      "overflow": begin
+        t_overflow = new(env, name);
+        return t_overflow;
+      end
+      "flush": begin
+        t_flush = new(env, name);
+        return t_flush;
+      end
+      "readout": begin
+        t_readout = new(env, name);
+        return t_readout;
+      end
+      "reset": begin
+        t_reset = new(env, name);
+        return t_reset;
+      end
+      "discovery": begin
+        t_discovery = new(env, name, MAX_OUTSTANDING, HIST_BINS);
+        return t_discovery;
+      end
+      "no_overflow": begin
+        t_no_overflow = new(env, name);
+        return t_no_overflow;
+      end
+      "slices": begin
+        t_slices = new(env, name);
+        return t_slices;
+      end
+      "bits": begin
+        t_bits = new(env, name);
+        return t_bits;
+      end
+      default:       return null;
+    endcase
+  endfunction
+
+  for (genvar i = 0; i < NC; i++) begin : g_connect
+    initial begin
+      wait (env != null);
+      env.connect_core(i, g_core[i].rif, g_core[i].cif);
+      env.rt[i].idle();
+    end
+  end
+
+  initial begin
+    string       name;
+    int unsigned seed;
+    if (!$value$plusargs("TEST=%s", name)) name = "";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    $urandom(seed);
+    apbm = new(apb, seed);
+    apbm.init();
+    env = new(NUM_CORES, NUM_TAPS, FUNNEL_W, SINK_BYTES, DICT_ENTRIES, ctl, apbm, seed);
+    // Let the connect blocks run, then reset with every clock running.
+    #2;
+    test = make_test(name);
+    if (test == null) begin
+      $display("TEST FAILED: unknown test '%s' (+TEST=<name>)", name);
+      $fatal(1);
+    end
+    env.start_monitors();
+    ctl.rst_n <= 1'b0;
+    repeat (64) @(posedge sys_clk);
+    ctl.rst_n <= 1'b1;
+    repeat (16) @(posedge sys_clk);
+    $display("tb_dts: test %s, seed %0d, %0d cores x %0d slots, FUNNEL_W %0d, SINK_BYTES %0d",
+             name, seed, NC, RW, FUNNEL_W, SINK_BYTES);
+    test.run();
+    $display("apb: %0d writes, %0d reads, %0d PSLVERR, %0d wait cycles", apbm.n_writes,
+             apbm.n_reads, apbm.n_errors, apbm.n_wait_cycles);
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
