@@ -130,7 +130,11 @@ first sees an empty FIFO whose other pointer is 0: a writer may fill it before t
 leaves reset (the reader then finds the words), and a reader that leaves first just sees it
 empty. A side in reset never moves a word. Resetting one side alone is not supported. SDC:
 Gray pointer max-delay and skew; storage to ``rd_data_o`` max-delay of one read period (a word
-is written at least two read cycles before its pointer is seen).
+is written at least two read cycles before its pointer is seen). Checker: ready and counts in
+range, valid held with stable data, each Gray pointer changes in at most one bit per cycle, and,
+from words counted on each side (a simulation-only comparison across the domains), never more
+than ``DEPTH`` words held, no word read that was not written, ``wr_count_o`` never below and
+``rd_count_o`` never above the words held.
 
 idl_fifo_sync
 -------------

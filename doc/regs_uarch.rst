@@ -190,7 +190,8 @@ Bound checkers
 ``idl_reg_bridge_chk.sv`` and ``idl_id_regs_chk.sv``, bound by module name in
 ``dv/assert/bind_reg.sv``. They check the ``idl_reg_if`` rules on every link (request held with
 a stable command until ``ack``, low in the cycle after it, ``ack`` only with ``req``), the APB4
-phases, one-hot frame requests to present frames only, the absent-frame answer in one cycle,
+phases, one-hot frame requests to present frames only, a frame ack only while that frame is
+requested, the absent-frame answer in one cycle,
 the arbiter's alternation and no-starvation rule, the bridge's bound of ``timeout_i + 1``
 cycles, the immediate failure on a stale crossing, that a cancelled request never reaches the
 frame, and frame 0's error map, interrupt levels and time-out clamp.

@@ -160,7 +160,10 @@ Checker
 ``dv/assert/idl_sink_sram_chk.sv``, bound by ``dv/assert/bind_sink.sv``: the funnel holds
 ``in.valid`` and the word until taken; ``in.ready`` high whenever not capturing and low only
 with a full buffer; no store while stopped; no push into a full or pop from an empty write
-buffer; RAM read and write never in the same cycle; a RAM read only when requested and after at
-most four cycles of waiting; the write pointer advances by exactly one per store and holds
-otherwise; fill at most ``DEPTH``; ``regs.ack`` a one-cycle pulse within ``req``;
-``flush_req_o`` a one-cycle pulse, never while a stop is pending.
+buffer; RAM read and write never in the same cycle; a RAM read only when requested, the request
+held until granted and granted after at most four cycles of waiting; the write pointer advances
+by exactly one per store and holds otherwise; fill at most ``DEPTH``; ``regs.ack`` a one-cycle
+pulse within ``req``; ``flush_req_o`` a one-cycle pulse, never while a stop is pending; the
+registered zero flag of the post-trigger counter equals the counter being zero (the flag is
+computed from registers in parallel with the decrement, so the 32-bit decrement does not feed
+the compare).

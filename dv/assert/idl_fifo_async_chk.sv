@@ -4,6 +4,10 @@
 //   within 0..DEPTH; the Gray write pointer changes in at most one bit per cycle.
 // Read domain: rd_valid_o held with stable rd_data_o until taken; rd_count_o within
 //   0..DEPTH and nonzero while rd_valid_o; the Gray read pointer changes in at most one bit.
+// Across the domains (words moved counted on each side; the comparison reads the other
+//   domain's counter, which is safe in simulation only): never more than DEPTH words held,
+//   never a word read that was not written, wr_count_o never below the true fill and
+//   rd_count_o never above it.
 module idl_fifo_async_chk #(
   parameter int unsigned W     = 8,   // word width
   parameter int unsigned DEPTH = 16   // words
@@ -25,6 +29,25 @@ module idl_fifo_async_chk #(
 );
 
   localparam int unsigned CW = $clog2(DEPTH) + 1;
+
+  int unsigned wr_words_q;  // words written since the write side left reset
+  int unsigned rd_words_q;  // words read since the read side left reset
+
+  always_ff @(posedge wr_clk_i) begin
+    if (!wr_rst_ni) begin
+      wr_words_q <= 0;
+    end else if (wr_valid_i && wr_ready_o) begin
+      wr_words_q <= wr_words_q + 1;
+    end
+  end
+
+  always_ff @(posedge rd_clk_i) begin
+    if (!rd_rst_ni) begin
+      rd_words_q <= 0;
+    end else if (rd_valid_o && rd_ready_i) begin
+      rd_words_q <= rd_words_q + 1;
+    end
+  end
 
   // The formatter breaks property expressions apart; the properties are kept as written.
   // verilog_format: off
@@ -59,6 +82,22 @@ module idl_fifo_async_chk #(
   a_rd_gray_one_bit: assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
     $onehot0(rd_gray_q ^ $past(rd_gray_q)))
     else $error("idl_fifo_async_chk: Gray read pointer changed in more than one bit");
+
+  a_no_overflow: assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni)
+    wr_words_q <= rd_words_q + DEPTH)
+    else $error("idl_fifo_async_chk: more than DEPTH words held");
+
+  a_wr_count_safe: assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni)
+    32'(wr_count_o) + rd_words_q >= wr_words_q)
+    else $error("idl_fifo_async_chk: wr_count_o below the words held");
+
+  a_no_underflow: assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
+    rd_words_q <= wr_words_q)
+    else $error("idl_fifo_async_chk: word read that was not written");
+
+  a_rd_count_safe: assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
+    32'(rd_count_o) + rd_words_q <= wr_words_q)
+    else $error("idl_fifo_async_chk: rd_count_o above the words held");
   // verilog_format: on
 
 endmodule

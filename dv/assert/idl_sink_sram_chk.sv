@@ -3,36 +3,42 @@
 //   is high whenever the sink is not capturing and low only with a full write buffer; no
 //   store while stopped; write buffer never pushed while full nor popped while empty; the
 //   RAM port serves at most one of read and write per cycle (one-hot select); a register
-//   read waits for the RAM at most WB_ENTRIES cycles; each store advances the write pointer
-//   by one; the fill level never exceeds DEPTH; regs.ack is a one-cycle pulse given only
-//   while req is high; flush_req_o is a one-cycle pulse, never while a stop is pending.
-module idl_sink_sram_chk #(
+//   read request is held until granted and waits for the RAM at most WB_ENTRIES cycles;
+//   each store advances the write pointer by one; the fill level never exceeds DEPTH;
+//   regs.ack is a one-cycle pulse given only while req is high; flush_req_o is a one-cycle
+//   pulse, never while a stop is pending; the registered zero flag of the post-trigger count
+//   matches the count.
+module idl_sink_sram_chk
+  import idl_pkg::*;
+#(
   parameter int unsigned W          = 64,     // word width
   parameter int unsigned SINK_BYTES = 32768,  // SRAM bytes
   localparam int unsigned DEPTH     = SINK_BYTES / (W / 8),
   localparam int unsigned PTR_W     = $clog2(DEPTH),
   localparam int unsigned FILL_W    = PTR_W + 1
 ) (
-  input logic              clk_i,         // trace clock
-  input logic              rst_ni,        // reset
-  input logic              in_valid,      // funnel word offered
-  input logic              in_ready,      // sink takes it
-  input logic [W-1:0]      in_data,       // funnel word
-  input logic              regs_req,      // register request
-  input logic              regs_ack,      // register ack
-  input logic              capturing,     // words are stored
-  input logic              store,         // a word is stored
-  input logic              stopped_q,     // capture stopped
-  input logic              wb_full,       // write buffer full
-  input logic              wb_empty,      // write buffer empty
-  input logic              rd_req,        // register read wants the RAM
-  input logic              rd_go,         // RAM read this cycle
-  input logic              wr_go,         // RAM write this cycle
-  input logic              cmd_wptr,      // software write of the write pointer
-  input logic [PTR_W-1:0]  wptr_q,        // write pointer
-  input logic [FILL_W-1:0] fill_q,        // fill level
-  input logic              stop_pend_q,   // stop waiting for the flush
-  input logic              flush_req_o    // flush request pulse
+  input logic                  clk_i,        // trace clock
+  input logic                  rst_ni,       // reset
+  input logic                  in_valid,     // funnel word offered
+  input logic                  in_ready,     // sink takes it
+  input logic [W-1:0]          in_data,      // funnel word
+  input logic                  regs_req,     // register request
+  input logic                  regs_ack,     // register ack
+  input logic                  capturing,    // words are stored
+  input logic                  store,        // a word is stored
+  input logic                  stopped_q,    // capture stopped
+  input logic                  wb_full,      // write buffer full
+  input logic                  wb_empty,     // write buffer empty
+  input logic                  rd_req,       // register read wants the RAM
+  input logic                  rd_go,        // RAM read this cycle
+  input logic                  wr_go,        // RAM write this cycle
+  input logic                  cmd_wptr,     // software write of the write pointer
+  input logic [PTR_W-1:0]      wptr_q,       // write pointer
+  input logic [FILL_W-1:0]     fill_q,       // fill level
+  input logic                  stop_pend_q,  // stop waiting for the flush
+  input logic [REG_DATA_W-1:0] post_left_q,  // words still to store after the trigger
+  input logic                  post_zero_q,  // registered post_left_q == 0
+  input logic                  flush_req_o   // flush request pulse
 );
 
   localparam int unsigned WB_ENTRIES = 4;  // as in idl_sink_sram
@@ -81,6 +87,10 @@ module idl_sink_sram_chk #(
     rd_go |-> rd_req)
     else $error("idl_sink_sram_chk: RAM read without a request");
 
+  a_rd_req_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_req && !rd_go) |=> rd_req)
+    else $error("idl_sink_sram_chk: register read request withdrawn before its grant");
+
   a_rd_wait_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_wait_q <= WB_ENTRIES)
     else $error("idl_sink_sram_chk: register read waited more than WB_ENTRIES cycles");
@@ -96,6 +106,10 @@ module idl_sink_sram_chk #(
   a_fill_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(fill_q) <= DEPTH)
     else $error("idl_sink_sram_chk: fill above DEPTH");
+
+  a_post_zero: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    post_zero_q == (post_left_q == '0))
+    else $error("idl_sink_sram_chk: post_zero_q differs from post_left_q == 0");
 
   a_ack_pulse: assert property (@(posedge clk_i) disable iff (!rst_ni)
     regs_ack |=> !regs_ack)

@@ -4,6 +4,7 @@
 //   no glitch as long as en_i and scan_en_i meet setup to the rising edge of clk_i.
 // Latency: none; an enable change takes effect at the next rising edge of clk_i.
 // scan_en_i (DFT) forces the gate open.
+// Handshakes: none; en_i is a level from logic on clk_i, sampled by the latch.
 // This is a behavioural model and the one intended latch of the design; synthesis replaces
 //   the module body with the library ICG cell. It has no reset: it holds no state beyond the
 //   latch, which follows its input every low phase of clk_i.

@@ -2,6 +2,7 @@
 // Function: wr_en_i writes wr_data_i at wr_addr_i on wr_clk_i; rd_en_i reads rd_addr_i on
 //   rd_clk_i into a read register, held until the next read.
 // Latency: rd_data_o valid 1 rd_clk_i cycle after rd_en_i.
+// Handshakes: none; one write and one read per cycle of their clocks, never stalled.
 // Hazards: a read of the word being written in the same cycle (same clock) returns the old
 //   word; with two asynchronous clocks the caller must not read a word while it is written
 //   (a FIFO protects this with its pointers).

@@ -4,6 +4,7 @@
 //   every flop of the domain leaves reset in the same cycle). test_mode_i passes rst_ni
 //   straight through, so a tester controls reset directly.
 // Latency: assertion immediate; deassertion 2 clk_i cycles (STAGES).
+// Handshakes: none.
 // These are the only asynchronous-reset flops of the design: reset must reach a domain
 //   whose clock is stopped or not yet running, and the domain's synchronous-reset logic then
 //   sees a clean, synchronized deassertion. The first flop's D is a constant 1, so only its

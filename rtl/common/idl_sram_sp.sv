@@ -3,6 +3,7 @@
 //   addr_i. rdata_o is the read word, valid the cycle after the read request and held until
 //   the next read (writes do not change it).
 // Latency: 1 cycle read.
+// Handshakes: none; one access per cycle, never stalled.
 // Behavioural model and technology wrapper: synthesis maps this module to the PDK's one-port
 //   memory macro (arrays over 4096 bits) or to flops. A read of a word never written returns
 //   X in four-state simulation (random in Verilator); the design must not depend on it.

@@ -6,8 +6,9 @@
 // Latency: 1 source cycle, then 3 destination cycles (W <= SPLIT_W) or 4 (W > SPLIT_W, where
 //   the conversion is split into per-segment prefixes and a segment-parity stage so that a
 //   48-bit conversion fits one 2.22 ns cycle per stage).
-// Constraints: src_bin_i changes by at most one (up or down, with wrap) per source cycle;
-//   otherwise the destination may see a value the counter never held (bound checker).
+// Handshakes: none. Constraint: src_bin_i changes by at most one (up or down, with wrap)
+//   per source cycle; otherwise the destination may see a value the counter never held
+//   (bound checker).
 // Timing: the Gray bus into idl_sync_2ff needs a max-delay (datapath only) of at most one
 //   destination period and bit-to-bit skew below one source period (doc/common_cells.rst).
 // Reset: both sides reset to 0 (Gray of 0 is 0). A counter that is not 0 when the source

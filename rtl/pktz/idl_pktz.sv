@@ -1,7 +1,8 @@
-// idl_pktz: packetizer. Turns each message into one packet {header, length, changed low
-//   timestamp bytes, payload} (doc/stream.rst, Packets) and writes it as W-bit words from
-//   byte 0 into the source's dual-clock FIFO; a message flagged flush is followed by a
-//   flush marker word, and flush with nbytes 0 writes only the marker.
+// idl_pktz: packetizer of one source, in the source's clock domain.
+// Function: turns each message into one packet {header, length, changed low timestamp
+//   bytes, payload} (doc/stream.rst, Packets) and writes it as W-bit words from byte 0 into
+//   the source's dual-clock FIFO; a message flagged flush is followed by a flush marker
+//   word, and flush with nbytes 0 writes only the marker.
 // Pipeline: stage 1 registers the message with its timestamp byte count tsn (compared with
 //   the previous packet's timestamp at acceptance); stage 2 holds the assembled packet as a
 //   byte vector that shifts down one word per written word. A packet (and its marker) is
@@ -13,18 +14,19 @@
 //   fifo_free_i is the FIFO's free word count seen from its write side; it must not count
 //   the word written in the same cycle as free (it is a registered count).
 module idl_pktz #(
-  parameter int unsigned W = 64  // word width in bits (FUNNEL_W)
+  parameter int unsigned  W      = 64,  // word width in bits (FUNNEL_W)
+  localparam int unsigned FREE_W = 8    // width of fifo_free_i
 ) (
   // clock and reset (source domain)
-  input  logic       clk_i,        // source clock
-  input  logic       rst_ni,       // synchronous reset, active low
+  input  logic              clk_i,        // source clock
+  input  logic              rst_ni,       // synchronous reset, active low
   // message input from the encoder
-  idl_msg_if.pktz    msg,          // one message per transfer
+  idl_msg_if.pktz           msg,          // one message per transfer
   // word output into the dual-clock FIFO
-  idl_word_if.tx     out,          // W-bit words, NUM_LINKS = 1
-  input  logic [7:0] fifo_free_i,  // free words in the FIFO (conservative, write side)
+  idl_word_if.tx            out,          // W-bit words, NUM_LINKS = 1
+  input  logic [FREE_W-1:0] fifo_free_i,  // free FIFO words (conservative, write side)
   // status
-  output logic       idle_o        // no message or packet held
+  output logic              idle_o        // no message or packet held
 );
   import idl_pkg::*;
 
@@ -39,6 +41,9 @@ module idl_pktz #(
 
   if (W != 32 && W != 64) begin : g_param_check
     $error("idl_pktz: W must be 32 or 64");
+  end
+  if (WCNT_W > FREE_W) begin : g_param_check_free
+    $error("idl_pktz: fifo_free_i is narrower than a packet's word count");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -127,15 +132,27 @@ module idl_pktz #(
     end
   end
 
+  // Length, tsn and the flush and packet flags set stage 2's word count and marker: control
+  // state, reset. Type, payload and timestamp are datapath, loaded with the message.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s1_len_q   <= '0;
+      s1_tsn_q   <= '0;
+      s1_flush_q <= 1'b0;
+      s1_pkt_q   <= 1'b0;
+    end else if (msg_fire) begin
+      s1_len_q   <= msg.nbytes;
+      s1_tsn_q   <= msg_tsn;
+      s1_flush_q <= msg.flush;
+      s1_pkt_q   <= msg_has_pkt;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (msg_fire) begin
       s1_type_q    <= msg.mtype;
-      s1_len_q     <= msg.nbytes;
       s1_payload_q <= msg.payload;
       s1_ts_q      <= msg.ts;
-      s1_tsn_q     <= msg_tsn;
-      s1_flush_q   <= msg.flush;
-      s1_pkt_q     <= msg_has_pkt;
     end
   end
 
@@ -180,7 +197,7 @@ module idl_pktz #(
   // Stage 2: word output
   // ---------------------------------------------------------------------------------------
   assign s2_total     = s2_left_q + WCNT_W'(s2_flush_q);
-  assign s2_start_ok  = {{(8 - WCNT_W){1'b0}}, s2_total} <= fifo_free_i;
+  assign s2_start_ok  = FREE_W'(s2_total) <= fifo_free_i;
   assign s2_marker    = (s2_left_q == '0);
   assign out_fire     = out.valid & out.ready;
   assign s2_last_fire = out_fire & (s2_total == WCNT_W'(1));

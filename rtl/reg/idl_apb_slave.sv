@@ -13,7 +13,9 @@
 //   by its setup phase still completes on the register side (checked by the bound checker).
 module idl_apb_slave
   import idl_pkg::*;
-(
+#(
+  localparam int unsigned PROT_W = 3  // PPROT width (APB4)
+) (
   // clock and reset (system domain)
   input  logic                  clk_i,      // system clock
   input  logic                  rst_ni,     // synchronous reset, active low
@@ -27,7 +29,7 @@ module idl_apb_slave
   input  logic [REG_DATA_W-1:0] pwdata_i,   // write data
   input  logic [REG_STRB_W-1:0] pstrb_i,    // write byte strobes
   // verilator lint_off UNUSEDSIGNAL
-  input  logic [2:0]            pprot_i,    // protection type: not checked by this block
+  input  logic [PROT_W-1:0]     pprot_i,    // protection type: not checked by this block
   // verilator lint_on UNUSEDSIGNAL
   output logic [REG_DATA_W-1:0] prdata_o,   // read data, valid with PREADY
   output logic                  pready_o,   // transfer complete

@@ -21,25 +21,26 @@ module idl_id_regs
   parameter int unsigned DICT_ENTRIES    = 16,     // dictionary entries
   parameter int unsigned FUNNEL_W        = 64,     // funnel width in bits
   parameter int unsigned SINK_BYTES      = 32768,  // on-chip sink size
-  parameter int unsigned HIST_BINS       = 16      // latency histogram bins
+  parameter int unsigned HIST_BINS       = 16,     // latency histogram bins
+  localparam int unsigned TMO_W          = 16      // BRIDGE_TIMEOUT width
 ) (
   // clock and reset (system domain)
-  input  logic        clk_i,             // system clock
-  input  logic        rst_ni,            // synchronous reset, active low
+  input  logic             clk_i,             // system clock
+  input  logic             rst_ni,            // synchronous reset, active low
   // register bus
-  idl_reg_if.dev      regs,              // frame 0 (AW = FRAME_OFS_W)
+  idl_reg_if.dev           regs,              // frame 0 (AW = FRAME_OFS_W)
   // status inputs, one-cycle or level, system domain
-  input  logic        evt_trigger_i,     // trigger fired: IRQ_STATUS[0]
-  input  logic        evt_sink_i,        // sink fill at threshold: IRQ_STATUS[1]
-  input  logic        err_bridge_i,      // register bridge time-out: ERR_STATUS[0]
-  input  logic        err_msink_i,       // memory sink bus error: ERR_STATUS[1]
-  input  logic        err_tap_i,         // tap protocol error: ERR_STATUS[2]
+  input  logic             evt_trigger_i,     // trigger fired: IRQ_STATUS[0]
+  input  logic             evt_sink_i,        // sink fill at threshold: IRQ_STATUS[1]
+  input  logic             err_bridge_i,      // register bridge time-out: ERR_STATUS[0]
+  input  logic             err_msink_i,       // memory sink bus error: ERR_STATUS[1]
+  input  logic             err_tap_i,         // tap protocol error: ERR_STATUS[2]
   // interrupts, registered levels
-  output logic        irq_trigger_o,     // IRQ_STATUS[0] & IRQ_ENABLE[0]
-  output logic        irq_sink_o,        // IRQ_STATUS[1] & IRQ_ENABLE[1]
-  output logic        irq_error_o,       // IRQ_STATUS[2] & IRQ_ENABLE[2]
+  output logic             irq_trigger_o,     // IRQ_STATUS[0] & IRQ_ENABLE[0]
+  output logic             irq_sink_o,        // IRQ_STATUS[1] & IRQ_ENABLE[1]
+  output logic             irq_error_o,       // IRQ_STATUS[2] & IRQ_ENABLE[2]
   // configuration
-  output logic [15:0] bridge_timeout_o   // register-bridge time-out, at least 16
+  output logic [TMO_W-1:0] bridge_timeout_o   // register-bridge time-out, at least 16
 );
 
   // ---- register map -------------------------------------------------------------------------
@@ -62,7 +63,6 @@ module idl_id_regs
   localparam int unsigned ERR_BRIDGE = 0;
   localparam int unsigned ERR_MSINK = 1;
   localparam int unsigned ERR_TAP = 2;
-  localparam int unsigned TMO_W = 16;
   localparam logic [TMO_W-1:0] TMO_RESET = 16'd1024;
   localparam logic [TMO_W-1:0] TMO_MIN = 16'd16;
 

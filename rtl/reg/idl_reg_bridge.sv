@@ -19,22 +19,24 @@
 //   timeout_i, or its clock stopped while it handled the access) still carries it out.
 module idl_reg_bridge
   import idl_pkg::*;
-(
+#(
+  localparam int unsigned TIMER_W = 16  // width of timeout_i (BRIDGE_TIMEOUT)
+) (
   // system domain
-  input  logic        clk_i,       // system clock
-  input  logic        rst_ni,      // system synchronous reset, active low
-  idl_reg_if.dev      up,          // from the fabric (AW = FRAME_OFS_W)
-  input  logic [15:0] timeout_i,   // system cycles an access may wait
-  output logic        timeout_o,   // pulse: an access timed out
+  input  logic               clk_i,       // system clock
+  input  logic               rst_ni,      // system synchronous reset, active low
+  idl_reg_if.dev             up,          // from the fabric (AW = FRAME_OFS_W)
+  input  logic [TIMER_W-1:0] timeout_i,   // system cycles an access may wait
+  output logic               timeout_o,   // pulse: an access timed out
   // destination domain
-  input  logic        dst_clk_i,   // destination clock
-  input  logic        dst_rst_ni,  // destination synchronous reset, active low
-  idl_reg_if.host     down         // to the frame (AW = FRAME_OFS_W)
+  input  logic               dst_clk_i,   // destination clock
+  input  logic               dst_rst_ni,  // destination synchronous reset, active low
+  idl_reg_if.host            down         // to the frame (AW = FRAME_OFS_W)
 );
 
-  localparam int unsigned TIMER_W = 16;
-  localparam int unsigned REQ_W = 1 + FRAME_OFS_W + REG_DATA_W + REG_STRB_W;
-  localparam int unsigned RSP_W = 1 + REG_DATA_W;
+  localparam int unsigned REQ_W = 1 + FRAME_OFS_W + REG_DATA_W + REG_STRB_W;  // {we, addr, ...}
+  localparam int unsigned RSP_W = 1 + REG_DATA_W;  // {err, rdata}
+  localparam int unsigned RSP_ERR = RSP_W - 1;  // err bit of the response payload
 
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,  // no access open
@@ -49,7 +51,7 @@ module idl_reg_bridge
   logic                 issue;      // hand the access to the crossing this cycle
   logic                 expire;     // the timer has run out and no response is here
   logic                 complete;   // the response arrives for the open access
-  logic [TIMER_W-1:0]   timer_q;    // system cycles left (datapath, loaded at start)
+  logic [TIMER_W-1:0]   timer_q;    // system cycles left, loaded at start
   logic [TIMER_W-1:0]   timer_d;
   logic [TIMER_W-1:0]   timer_load;
   logic                 stale_q;    // the crossing holds an access that timed out
@@ -125,7 +127,7 @@ module idl_reg_bridge
   end
 
   assign ack_d   = reject | expire | complete;
-  assign err_d   = reject | expire | src_rsp_data[RSP_W-1];
+  assign err_d   = reject | expire | src_rsp_data[RSP_ERR];
   assign rdata_d = complete ? src_rsp_data[REG_DATA_W-1:0] : '0;
   assign tmo_d   = expire;
 
@@ -143,8 +145,11 @@ module idl_reg_bridge
     end
   end
 
+  // The timer decides the time-out, so it is control state: reset, enabled while in use.
   always_ff @(posedge clk_i) begin
-    if (start || state_q != ST_IDLE) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+    end else if (start || state_q != ST_IDLE) begin
       timer_q <= timer_d;
     end
   end

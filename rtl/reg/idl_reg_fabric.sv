@@ -15,8 +15,9 @@
 module idl_reg_fabric
   import idl_pkg::*;
 #(
-  parameter  logic [31:0] FRAME_PRESENT = 32'h000F_000F,  // bit f set: frame f exists
-  localparam int unsigned NUM_FRAMES    = 1 << idl_pkg::FRAME_IDX_W  // 32 frames
+  // bit f set: frame f exists
+  parameter  logic [(1<<idl_pkg::FRAME_IDX_W)-1:0] FRAME_PRESENT = 32'h000F_000F,
+  localparam int unsigned                          NUM_FRAMES    = 1 << idl_pkg::FRAME_IDX_W
 ) (
   // clock and reset (system domain)
   input  logic                                 clk_i,        // system clock
@@ -39,7 +40,7 @@ module idl_reg_fabric
   logic [FRAME_IDX_W-1:0]       frame;     // frame index of the access
   logic                         present;   // the addressed frame exists
   logic [NUM_FRAMES-1:0]        sel_d;     // one-hot decode of frame
-  logic [NUM_FRAMES-1:0]        sel_q;     // registered frame select (datapath, enabled)
+  logic [NUM_FRAMES-1:0]        sel_q;     // registered one-hot frame select
   logic                         issue;     // start an access to a present frame
   logic                         hit;       // the selected frame acks this cycle
   logic                         busy_q;    // frame request open
@@ -87,9 +88,17 @@ module idl_reg_fabric
     end
   end
 
+  // The frame select steers the request and the response: control state, reset.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+    end else if (issue) begin
+      sel_q <= sel_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      sel_q   <= sel_d;
       we_q    <= bus.we;
       addr_q  <= bus.addr[FRAME_OFS_W-1:0];
       wdata_q <= bus.wdata;

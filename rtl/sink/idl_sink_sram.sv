@@ -45,65 +45,69 @@ module idl_sink_sram
   localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(DEPTH);
   // SINK_CTRL.MODE encodings
-  localparam logic [1:0] MODE_CIRCULAR = 2'd0;  // until stopped
-  localparam logic [1:0] MODE_POST = 2'd1;  // stop POST_COUNT words past the trigger
-  localparam logic [1:0] MODE_START = 2'd2;  // start on trigger, then as MODE_POST
+  localparam int unsigned MODE_W = 2;
+  localparam logic [MODE_W-1:0] MODE_CIRCULAR = 2'd0;  // until stopped
+  localparam logic [MODE_W-1:0] MODE_POST = 2'd1;  // stop POST_COUNT words past the trigger
+  localparam logic [MODE_W-1:0] MODE_START = 2'd2;  // start on trigger, then as MODE_POST
 
   // configuration and commands from the register block
-  logic               cfg_en;
-  logic [1:0]         cfg_mode;
-  logic [31:0]        cfg_post_count;
-  logic [31:0]        cfg_threshold;
-  logic               cmd_start;
-  logic               cmd_stop;
-  logic               cmd_trig;
-  logic               cmd_wptr;
-  logic [PTR_W-1:0]   cmd_wptr_val;
-  logic               regs_busy;
+  logic                  cfg_en;
+  logic [MODE_W-1:0]     cfg_mode;
+  logic [REG_DATA_W-1:0] cfg_post_count;
+  logic [REG_DATA_W-1:0] cfg_threshold;
+  logic                  cmd_start;
+  logic                  cmd_stop;
+  logic                  cmd_trig;
+  logic                  cmd_wptr;
+  logic [PTR_W-1:0]      cmd_wptr_val;
+  logic                  regs_busy;
   // capture state
-  logic               mode_stop;       // MODE stops after POST_COUNT words
-  logic               mode_start;      // MODE waits for the trigger
-  logic               capturing;       // accepted words are stored this cycle
-  logic               store;           // a word is stored this cycle
-  logic               wraps;           // this store writes the last word of the buffer
-  logic               trig_ev;         // the trigger is recorded this cycle
-  logic               post_done;       // POST_COUNT words past the trigger are stored
-  logic               stop_accept;     // STOP starts a flush this cycle
-  logic [PTR_W-1:0]   wptr_q;
-  logic [PTR_W-1:0]   wptr_d;
-  logic [PTR_W-1:0]   wptr_inc;
-  logic               wrapped_q;
-  logic               wrapped_d;
-  logic [FILL_W-1:0]  fill_q;
-  logic [FILL_W-1:0]  fill_d;
-  logic               thresh_q;
-  logic               triggered_q;
-  logic               triggered_d;
-  logic [PTR_W-1:0]   trig_ptr_q;
-  logic [PTR_W-1:0]   trig_ptr_d;
-  logic               trig_wrapped_q;
-  logic               trig_wrapped_d;
-  logic               trig_on_wrap_q;
-  logic               trig_on_wrap_d;
-  logic [31:0]        post_left_q;     // words still to store after the trigger
-  logic [31:0]        post_left_d;
-  logic               post_zero_q;     // post_left_q == 0
-  logic               stopped_q;
-  logic               stopped_d;
-  logic               stop_pend_q;     // flush requested, waiting for flush_done_i
-  logic               stop_pend_d;
-  logic               flush_req_q;
+  logic                  mode_stop;    // MODE stops after POST_COUNT words
+  logic                  mode_start;   // MODE waits for the trigger
+  logic                  capturing;    // accepted words are stored this cycle
+  logic                  store;        // a word is stored this cycle
+  logic                  wraps;        // this store writes the last word of the buffer
+  logic                  trig_ev;      // the trigger is recorded this cycle
+  logic                  post_done;    // POST_COUNT words past the trigger are stored
+  logic                  stop_accept;  // STOP starts a flush this cycle
+  logic [PTR_W-1:0]      wptr_q;
+  logic [PTR_W-1:0]      wptr_d;
+  logic [PTR_W-1:0]      wptr_inc;
+  logic                  wrapped_q;
+  logic                  wrapped_d;
+  logic [FILL_W-1:0]     fill_q;
+  logic [FILL_W-1:0]     fill_d;
+  logic                  thresh_q;
+  logic                  thresh_d;
+  logic                  triggered_q;
+  logic                  triggered_d;
+  logic [PTR_W-1:0]      trig_ptr_q;
+  logic [PTR_W-1:0]      trig_ptr_d;
+  logic                  trig_wrapped_q;
+  logic                  trig_wrapped_d;
+  logic                  trig_on_wrap_q;
+  logic                  trig_on_wrap_d;
+  logic [REG_DATA_W-1:0] post_left_q;  // words still to store after the trigger
+  logic [REG_DATA_W-1:0] post_left_d;
+  logic                  post_zero_q;  // post_left_q == 0
+  logic                  post_zero_d;
+  logic                  post_dec;     // a word past the trigger is stored: count down
+  logic                  stopped_q;
+  logic                  stopped_d;
+  logic                  stop_pend_q;  // flush requested, waiting for flush_done_i
+  logic                  stop_pend_d;
+  logic                  flush_req_q;
   // write buffer and RAM port
-  logic               wb_full;
-  logic               wb_empty;
-  logic [PTR_W-1:0]   wb_head_addr;
-  logic [W-1:0]       wb_head_data;
-  logic               wb_match;
-  logic               rd_req;
-  logic [PTR_W-1:0]   rd_addr;
-  logic               rd_go;           // RAM port: register read this cycle
-  logic               wr_go;           // RAM port: buffered write this cycle
-  logic [W-1:0]       ram_rdata;
+  logic                  wb_full;
+  logic                  wb_empty;
+  logic [PTR_W-1:0]      wb_head_addr;
+  logic [W-1:0]          wb_head_data;
+  logic                  wb_match;
+  logic                  rd_req;
+  logic [PTR_W-1:0]      rd_addr;
+  logic                  rd_go;        // RAM port: register read this cycle
+  logic                  wr_go;        // RAM port: buffered write this cycle
+  logic [W-1:0]          ram_rdata;
 
   if (W != 32 && W != 64) begin : g_param_check_w
     $error("idl_sink_sram: W must be 32 or 64");
@@ -217,14 +221,30 @@ module idl_sink_sram
   end
 
   // The word stored in the trigger cycle precedes the trigger and is not counted.
+  assign post_dec = triggered_q && store && !post_zero_q;
+
   always_comb begin
     post_left_d = post_left_q;
     if (trig_ev) begin
       post_left_d = cfg_post_count;
-    end else if (triggered_q && store && !post_zero_q) begin
-      post_left_d = post_left_q - 32'd1;
+    end else if (post_dec) begin
+      post_left_d = post_left_q - REG_DATA_W'(1);
     end
   end
+
+  // post_zero_q equals (post_left_q == 0) at every edge. Its next value is compared from
+  // registers, in parallel with the decrement, so no 32-bit carry chain feeds the compare.
+  always_comb begin
+    post_zero_d = post_zero_q;
+    if (trig_ev) begin
+      post_zero_d = (cfg_post_count == '0);
+    end else if (post_dec) begin
+      post_zero_d = (post_left_q == REG_DATA_W'(1));
+    end
+  end
+
+  // The threshold compares the registered fill, so thresh_o trails SINK_FILL by one cycle.
+  assign thresh_d = (REG_DATA_W'(fill_q) >= cfg_threshold);
 
   // ---- stop ----------------------------------------------------------------------------
   assign stop_accept = cmd_stop && !stop_pend_q && (cmd_start || !stopped_q);
@@ -270,13 +290,13 @@ module idl_sink_sram
       wptr_q         <= wptr_d;
       wrapped_q      <= wrapped_d;
       fill_q         <= fill_d;
-      thresh_q       <= (32'(fill_q) >= cfg_threshold);
+      thresh_q       <= thresh_d;
       triggered_q    <= triggered_d;
       trig_ptr_q     <= trig_ptr_d;
       trig_wrapped_q <= trig_wrapped_d;
       trig_on_wrap_q <= trig_on_wrap_d;
       post_left_q    <= post_left_d;
-      post_zero_q    <= (post_left_d == '0);
+      post_zero_q    <= post_zero_d;
       stopped_q      <= stopped_d;
       stop_pend_q    <= stop_pend_d;
       flush_req_q    <= stop_accept;

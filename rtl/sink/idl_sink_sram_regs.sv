@@ -16,7 +16,8 @@ module idl_sink_sram_regs
   parameter int unsigned W      = 64,    // SRAM word width (FUNNEL_W), 32 or 64
   parameter int unsigned DEPTH  = 4096,  // SRAM words
   localparam int unsigned PTR_W = $clog2(DEPTH),
-  localparam int unsigned FILL_W = PTR_W + 1
+  localparam int unsigned FILL_W = PTR_W + 1,
+  localparam int unsigned MODE_W = 2  // SINK_CTRL.MODE
 ) (
   // clock and reset (trace domain)
   input  logic                  clk_i,              // trace clock
@@ -25,9 +26,9 @@ module idl_sink_sram_regs
   idl_reg_if.dev                regs,               // AW = FRAME_OFS_W
   // configuration and commands to the capture control
   output logic                  cfg_en_o,           // SINK_CTRL.EN
-  output logic [1:0]            cfg_mode_o,         // SINK_CTRL.MODE
-  output logic [31:0]           cfg_post_count_o,   // SINK_POST_COUNT
-  output logic [31:0]           cfg_threshold_o,    // SINK_THRESHOLD
+  output logic [MODE_W-1:0]     cfg_mode_o,         // SINK_CTRL.MODE
+  output logic [REG_DATA_W-1:0] cfg_post_count_o,   // SINK_POST_COUNT
+  output logic [REG_DATA_W-1:0] cfg_threshold_o,    // SINK_THRESHOLD
   output logic                  cmd_start_o,        // pulse: EN written from 0 to 1
   output logic                  cmd_stop_o,         // pulse: STOP written 1, EN stays 1
   output logic                  cmd_trig_o,         // pulse: SINK_TRIGGER written 1
@@ -69,6 +70,17 @@ module idl_sink_sram_regs
   localparam int unsigned CTRL_EN_BIT = 0;
   localparam int unsigned CTRL_MODE_LSB = 1;
   localparam int unsigned CTRL_STOP_BIT = 3;
+  // SINK_STATUS fields
+  localparam int unsigned STATUS_CAPTURING = 0;
+  localparam int unsigned STATUS_WRAPPED = 1;
+  localparam int unsigned STATUS_TRIGGERED = 2;
+  localparam int unsigned STATUS_STOPPED = 3;
+  localparam int unsigned STATUS_THRESH = 4;
+  localparam int unsigned STATUS_TRIG_ON_WRAP = 5;
+  // SINK_TRIGGER field: write 1 to trigger
+  localparam int unsigned TRIGGER_BIT = 0;
+  // byte-address bits inside a 32-bit register (not decoded: registers are word aligned)
+  localparam int unsigned WORD_LSB = $clog2(REG_STRB_W);
   // SINK_TRIG_PTR wrapped flag
   localparam int unsigned TRIG_WRAP_BIT = 31;
   // 32-bit halves of one SRAM word, read low half first
@@ -101,12 +113,12 @@ module idl_sink_sram_regs
   logic                    resp_en;      // load the response registers
   logic                    en_q;
   logic                    en_d;
-  logic [1:0]              mode_q;
-  logic [1:0]              mode_d;
-  logic [31:0]             post_count_q;
-  logic [31:0]             post_count_d;
-  logic [31:0]             threshold_q;
-  logic [31:0]             threshold_d;
+  logic [MODE_W-1:0]       mode_q;
+  logic [MODE_W-1:0]       mode_d;
+  logic [REG_DATA_W-1:0]   post_count_q;
+  logic [REG_DATA_W-1:0]   post_count_d;
+  logic [REG_DATA_W-1:0]   threshold_q;
+  logic [REG_DATA_W-1:0]   threshold_d;
   logic [PTR_W-1:0]        rptr_q;
   logic [PTR_W-1:0]        rptr_d;
   logic [HALF_W-1:0]       half_q;       // next 32-bit half of the word at rptr_q
@@ -116,12 +128,15 @@ module idl_sink_sram_regs
   if (W != 32 && W != 64) begin : g_param_check_w
     $error("idl_sink_sram_regs: W must be 32 or 64");
   end
-  if (PTR_W > 31) begin : g_param_check_depth
+  if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_param_check_depth_pow2
+    $error("idl_sink_sram_regs: DEPTH must be a power of two, at least 2 (SINK_RPTR wraps)");
+  end
+  if (PTR_W > TRIG_WRAP_BIT) begin : g_param_check_depth
     $error("idl_sink_sram_regs: DEPTH must be below 2**31 (SINK_TRIG_PTR[31] is a flag)");
   end
 
   // ---- access decode -------------------------------------------------------------------
-  assign ofs      = {regs.addr[FRAME_OFS_W-1:2], 2'b00};
+  assign ofs      = {regs.addr[FRAME_OFS_W-1:WORD_LSB], WORD_LSB'(0)};
   assign start    = regs.req && (state_q == ST_IDLE);
   assign wr       = start && regs.we;
   assign rd_ram   = start && !regs.we && (ofs == OFS_RDATA);
@@ -147,13 +162,16 @@ module idl_sink_sram_regs
     rd_mux = '0;
     unique case (ofs)
       OFS_CTRL: begin
-        rd_mux[CTRL_EN_BIT]                  = en_q;
-        rd_mux[CTRL_MODE_LSB +: 2]           = mode_q;
+        rd_mux[CTRL_EN_BIT]             = en_q;
+        rd_mux[CTRL_MODE_LSB+:MODE_W]   = mode_q;
       end
       OFS_STATUS: begin
-        rd_mux[5:0] = {
-          st_trig_on_wrap_i, st_thresh_i, st_stopped_i, st_triggered_i, st_wrapped_i, st_capturing_i
-        };
+        rd_mux[STATUS_CAPTURING]    = st_capturing_i;
+        rd_mux[STATUS_WRAPPED]      = st_wrapped_i;
+        rd_mux[STATUS_TRIGGERED]    = st_triggered_i;
+        rd_mux[STATUS_STOPPED]      = st_stopped_i;
+        rd_mux[STATUS_THRESH]       = st_thresh_i;
+        rd_mux[STATUS_TRIG_ON_WRAP] = st_trig_on_wrap_i;
       end
       OFS_WPTR:       rd_mux[PTR_W-1:0]    = st_wptr_i;
       OFS_TRIG_PTR: begin
@@ -173,8 +191,18 @@ module idl_sink_sram_regs
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      ST_IDLE:  if (rd_ram) state_d = ST_RAM; else if (start) state_d = ST_ACK;
-      ST_RAM:   if (ram_rd_grant_i) state_d = ST_RDATA;
+      ST_IDLE: begin
+        if (rd_ram) begin
+          state_d = ST_RAM;
+        end else if (start) begin
+          state_d = ST_ACK;
+        end
+      end
+      ST_RAM: begin
+        if (ram_rd_grant_i) begin
+          state_d = ST_RDATA;
+        end
+      end
       ST_RDATA: state_d = ST_ACK;
       ST_ACK:   state_d = ST_HOLD;
       ST_HOLD:  state_d = ST_IDLE;
@@ -230,7 +258,7 @@ module idl_sink_sram_regs
     threshold_d  = threshold_q;
     if (wr_byte0 && ofs == OFS_CTRL) begin
       en_d   = regs.wdata[CTRL_EN_BIT];
-      mode_d = regs.wdata[CTRL_MODE_LSB +: 2];
+      mode_d = regs.wdata[CTRL_MODE_LSB+:MODE_W];
     end
     if (wr && ofs == OFS_POST_COUNT) begin
       post_count_d = (post_count_q & ~wmask) | (regs.wdata & wmask);
@@ -263,7 +291,7 @@ module idl_sink_sram_regs
       en_q         <= 1'b0;
       mode_q       <= '0;
       post_count_q <= '0;
-      threshold_q  <= 32'(DEPTH);
+      threshold_q  <= REG_DATA_W'(DEPTH);
       rptr_q       <= '0;
       half_q       <= '0;
     end else begin
@@ -281,7 +309,7 @@ module idl_sink_sram_regs
     cmd_start_o    = wr_byte0 && (ofs == OFS_CTRL) && regs.wdata[CTRL_EN_BIT] && !en_q;
     cmd_stop_o     = wr_byte0 && (ofs == OFS_CTRL) && regs.wdata[CTRL_EN_BIT] &&
                      regs.wdata[CTRL_STOP_BIT];
-    cmd_trig_o     = wr_byte0 && (ofs == OFS_TRIGGER) && regs.wdata[0];
+    cmd_trig_o     = wr_byte0 && (ofs == OFS_TRIGGER) && regs.wdata[TRIGGER_BIT];
     cmd_wptr_o     = wr && (ofs == OFS_WPTR) && !en_q;
     cmd_wptr_val_o = (st_wptr_i & ~wmask[PTR_W-1:0]) | (regs.wdata[PTR_W-1:0] & wmask[PTR_W-1:0]);
   end
@@ -298,8 +326,8 @@ module idl_sink_sram_regs
   assign regs.rdata       = rdata_q;
   assign regs.err         = err_q;
 
-  // Registers are word aligned: the two low address bits are not decoded.
+  // Registers are word aligned: the byte-address bits are not decoded.
   logic unused_addr_lsb;
-  assign unused_addr_lsb = ^regs.addr[1:0];
+  assign unused_addr_lsb = ^regs.addr[WORD_LSB-1:0];
 
 endmodule

@@ -45,6 +45,9 @@ module idl_sink_sram_wbuf #(
   if (NE < 2 || NE > 4 || (NE & (NE - 1)) != 0) begin : g_param_check_ne
     $error("idl_sink_sram_wbuf: NE must be 2 or 4");
   end
+  if (W < 1 || AW < 1) begin : g_param_check_w
+    $error("idl_sink_sram_wbuf: W and AW must be at least 1");
+  end
 
   // ---- occupancy -----------------------------------------------------------------------
   always_comb begin

@@ -19,10 +19,11 @@
 module idl_core_trace
   import idl_pkg::*;
 #(
-  parameter int unsigned RETIRE_WIDTH = 2,                // retirement slots per cycle
-  parameter int unsigned DICT_ENTRIES = 16,               // address dictionary entries
-  parameter int unsigned W            = 64,               // funnel word width (FUNNEL_W)
-  localparam int unsigned NB_W        = $clog2(W / 8) + 1 // byte count width of a word
+  parameter int unsigned  RETIRE_WIDTH = 2,                  // retirement slots per cycle
+  parameter int unsigned  DICT_ENTRIES = 16,                 // address dictionary entries
+  parameter int unsigned  W            = 64,                 // funnel word width (FUNNEL_W)
+  localparam int unsigned NB_W         = $clog2(W / 8) + 1,  // byte count width of a word
+  localparam int unsigned ITYPE_W      = $bits(itype_e)      // instruction type width
 ) (
   // core domain
   input  logic                                  clk_i,          // core clock
@@ -31,7 +32,7 @@ module idl_core_trace
   // retirement ingress (core domain)
   input  logic [RETIRE_WIDTH-1:0]               rt_valid_i,     // slot valid
   input  logic [RETIRE_WIDTH-1:0][PC_W-1:0]     rt_pc_i,        // pc or epc
-  input  logic [RETIRE_WIDTH-1:0][2:0]          rt_itype_i,     // instruction type
+  input  logic [RETIRE_WIDTH-1:0][ITYPE_W-1:0]  rt_itype_i,     // instruction type
   input  logic [RETIRE_WIDTH-1:0][PRIV_W-1:0]   rt_priv_i,      // privilege level
   input  logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0]  rt_cause_i,     // trap cause
   // register frame of the encoder (core domain, from its register bridge)
@@ -58,6 +59,7 @@ module idl_core_trace
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH) + 1;
   localparam int unsigned FIFO_W = W + NB_W + 2;  // {data, nbytes, eop, marker}
   localparam int unsigned FLUSH_DELAY = 2;  // extra core cycles on the request
+  localparam int unsigned FREE_W = 8;  // free-word count of the packetizer (fifo_free_i)
 
   idl_retire_if #(.RETIRE_WIDTH(RETIRE_WIDTH)) retire ();
   idl_msg_if msg ();
@@ -74,13 +76,16 @@ module idl_core_trace
   logic [FIFO_CNT_W-1:0]  fifo_rd_count;
   logic [FIFO_W-1:0]      fifo_wr_data;
   logic [FIFO_W-1:0]      fifo_rd_data;
-  logic [7:0]             fifo_free;
+  logic [FREE_W-1:0]      fifo_free;
   logic                   flush_pulse;    // request pulse after the pulse synchronizer
   logic [FLUSH_DELAY-1:0] flush_dly_q;    // request delay line (control, reset)
   logic                   flush_busy;     // pulse synchronizer still busy (trace domain)
 
   if (W != 32 && W != 64) begin : g_param_check_w
     $error("idl_core_trace: W must be 32 or 64");
+  end
+  if (FIFO_CNT_W > FREE_W) begin : g_param_check_free
+    $error("idl_core_trace: the FIFO count does not fit the packetizer's free-word input");
   end
 
   // ---- retirement ingress --------------------------------------------------------------
@@ -133,7 +138,7 @@ module idl_core_trace
 
   // ---- dual-clock FIFO into the trace domain -------------------------------------------
   assign fifo_wr_data = {pkt_out.data[0], pkt_out.nbytes[0], pkt_out.eop[0], pkt_out.marker[0]};
-  assign fifo_free    = 8'(FIFO_DEPTH) - 8'(fifo_wr_count);
+  assign fifo_free    = FREE_W'(FIFO_DEPTH) - FREE_W'(fifo_wr_count);
 
   idl_fifo_async #(
     .W    (FIFO_W),

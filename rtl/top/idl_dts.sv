@@ -11,6 +11,8 @@
 //   run-control inputs and the JTAG inputs are not observed; the funnel's bus and system
 //   inputs have no word; the sink has no hardware trigger; the power-controller flush
 //   requests are low and the timestamp never stops.
+// Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
+//   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
 module idl_dts
   import idl_pkg::*;
@@ -25,142 +27,152 @@ module idl_dts
   parameter int unsigned HIST_BINS       = 16,    // latency histogram bins
   localparam int unsigned NC             = NUM_CORES,
   localparam int unsigned RW             = RETIRE_WIDTH,
-  localparam int unsigned NT             = NUM_TAPS
+  localparam int unsigned NT             = NUM_TAPS,
+  // protocol field widths of the flat ports
+  localparam int unsigned APB_PROT_W     = 3,               // PPROT (APB4)
+  localparam int unsigned ITYPE_W        = $bits(itype_e),  // retirement instruction type
+  localparam int unsigned AXI_LEN_W      = 8,               // AxLEN (AXI4)
+  localparam int unsigned AXI_SIZE_W     = 3,               // AxSIZE
+  localparam int unsigned AXI_BURST_W    = 2,               // AxBURST
+  localparam int unsigned AXI_CACHE_W    = 4,               // AxCACHE
+  localparam int unsigned AXI_PROT_W     = 3,               // AxPROT
+  localparam int unsigned AXI_QOS_W      = 4,               // AxQOS
+  localparam int unsigned AXI_RESP_W     = 2                // BRESP, RRESP
 ) (
   // clocks, reset, DFT
-  input  logic [NC-1:0]                 core_clk_i,          // core clock per core
-  input  logic                          sys_clk_i,           // system bus clock
-  input  logic                          trace_clk_i,         // trace clock
-  input  logic                          rst_ni,              // asynchronous reset
-  input  logic                          dft_scan_en_i,       // clock gates open
-  input  logic                          dft_test_mode_i,     // reset synchronizer bypass
+  input  logic [NC-1:0]                      core_clk_i,       // core clock per core
+  input  logic                               sys_clk_i,        // system bus clock
+  input  logic                               trace_clk_i,      // trace clock
+  input  logic                               rst_ni,           // asynchronous reset
+  input  logic                               dft_scan_en_i,    // clock gates open
+  input  logic                               dft_test_mode_i,  // reset synchronizer bypass
   // APB4 slave (system domain)
-  input  logic                          apb_psel_i,          // select
-  input  logic                          apb_penable_i,       // access phase
-  input  logic                          apb_pwrite_i,        // write
-  input  logic [APB_ADDR_W-1:0]         apb_paddr_i,         // byte address
-  input  logic [REG_DATA_W-1:0]         apb_pwdata_i,        // write data
-  input  logic [REG_STRB_W-1:0]         apb_pstrb_i,         // write strobes
-  input  logic [2:0]                    apb_pprot_i,         // protection, not checked
-  output logic [REG_DATA_W-1:0]         apb_prdata_o,        // read data
-  output logic                          apb_pready_o,        // ready
-  output logic                          apb_pslverr_o,       // error response
+  input  logic                               apb_psel_i,       // select
+  input  logic                               apb_penable_i,    // access phase
+  input  logic                               apb_pwrite_i,     // write
+  input  logic [APB_ADDR_W-1:0]              apb_paddr_i,      // byte address
+  input  logic [REG_DATA_W-1:0]              apb_pwdata_i,     // write data
+  input  logic [REG_STRB_W-1:0]              apb_pstrb_i,      // write strobes
+  input  logic [APB_PROT_W-1:0]              apb_pprot_i,      // protection, not checked
+  output logic [REG_DATA_W-1:0]              apb_prdata_o,     // read data
+  output logic                               apb_pready_o,     // ready
+  output logic                               apb_pslverr_o,    // error response
   // JTAG (TCK domain)
-  input  logic                          jtag_tck_i,          // test clock
-  input  logic                          jtag_tms_i,          // test mode select
-  input  logic                          jtag_tdi_i,          // test data in
-  input  logic                          jtag_trst_ni,        // test reset
-  output logic                          jtag_tdo_o,          // test data out
-  output logic                          jtag_tdo_oe_o,       // test data out enable
+  input  logic                               jtag_tck_i,       // test clock
+  input  logic                               jtag_tms_i,       // test mode select
+  input  logic                               jtag_tdi_i,       // test data in
+  input  logic                               jtag_trst_ni,     // test reset
+  output logic                               jtag_tdo_o,       // test data out
+  output logic                               jtag_tdo_oe_o,    // test data out enable
   // retirement ingress (core i domain)
-  input  logic [NC-1:0][RW-1:0]               rt_valid_i,   // slot valid
-  input  logic [NC-1:0][RW-1:0][PC_W-1:0]     rt_pc_i,      // pc or epc
-  input  logic [NC-1:0][RW-1:0][2:0]          rt_itype_i,   // instruction type
-  input  logic [NC-1:0][RW-1:0][PRIV_W-1:0]   rt_priv_i,    // privilege level
-  input  logic [NC-1:0][RW-1:0][CAUSE_W-1:0]  rt_cause_i,   // trap cause
+  input  logic [NC-1:0][RW-1:0]              rt_valid_i,       // slot valid
+  input  logic [NC-1:0][RW-1:0][PC_W-1:0]    rt_pc_i,          // pc or epc
+  input  logic [NC-1:0][RW-1:0][ITYPE_W-1:0] rt_itype_i,       // instruction type
+  input  logic [NC-1:0][RW-1:0][PRIV_W-1:0]  rt_priv_i,        // privilege level
+  input  logic [NC-1:0][RW-1:0][CAUSE_W-1:0] rt_cause_i,       // trap cause
   // run control (core i domain)
-  output logic [NC-1:0]                 rc_halt_req_o,       // halt request
-  input  logic [NC-1:0]                 rc_halted_i,         // core halted
-  output logic [NC-1:0]                 rc_resume_req_o,     // resume request
-  input  logic [NC-1:0]                 rc_running_i,        // core running
-  output logic [NC-1:0]                 rc_step_o,           // single step
+  output logic [NC-1:0]                      rc_halt_req_o,    // halt request
+  input  logic [NC-1:0]                      rc_halted_i,      // core halted
+  output logic [NC-1:0]                      rc_resume_req_o,  // resume request
+  input  logic [NC-1:0]                      rc_running_i,     // core running
+  output logic [NC-1:0]                      rc_step_o,        // single step
   // Q-Channel per core domain and for the subsystem (requests asynchronous)
-  input  logic [NC-1:0]                 core_qreq_ni,        // quiesce request, low
-  output logic [NC-1:0]                 core_qaccept_no,     // accept, low
-  output logic [NC-1:0]                 core_qdeny_o,        // deny
-  output logic [NC-1:0]                 core_qactive_o,      // active
-  input  logic                          sys_qreq_ni,         // quiesce request, low
-  output logic                          sys_qaccept_no,      // accept, low
-  output logic                          sys_qdeny_o,         // deny
-  output logic                          sys_qactive_o,       // active
+  input  logic [NC-1:0]                      core_qreq_ni,     // quiesce request, low
+  output logic [NC-1:0]                      core_qaccept_no,  // accept, low
+  output logic [NC-1:0]                      core_qdeny_o,     // deny
+  output logic [NC-1:0]                      core_qactive_o,   // active
+  input  logic                               sys_qreq_ni,      // quiesce request, low
+  output logic                               sys_qaccept_no,   // accept, low
+  output logic                               sys_qdeny_o,      // deny
+  output logic                               sys_qactive_o,    // active
   // passive AXI4 taps (system domain): write address channel
-  input  logic [NT-1:0]                 tap_awvalid_i,       // valid
-  input  logic [NT-1:0]                 tap_awready_i,       // ready
-  input  logic [NT-1:0][AXI_ID_W-1:0]   tap_awid_i,          // ID
-  input  logic [NT-1:0][AXI_ADDR_W-1:0] tap_awaddr_i,        // address
-  input  logic [NT-1:0][7:0]            tap_awlen_i,         // burst length
-  input  logic [NT-1:0][2:0]            tap_awsize_i,        // beat size
-  input  logic [NT-1:0][1:0]            tap_awburst_i,       // burst type
-  input  logic [NT-1:0]                 tap_awlock_i,        // exclusive
-  input  logic [NT-1:0][3:0]            tap_awcache_i,       // cache attributes
-  input  logic [NT-1:0][2:0]            tap_awprot_i,        // protection
-  input  logic [NT-1:0][3:0]            tap_awqos_i,         // quality of service
+  input  logic [NT-1:0]                      tap_awvalid_i,    // valid
+  input  logic [NT-1:0]                      tap_awready_i,    // ready
+  input  logic [NT-1:0][AXI_ID_W-1:0]        tap_awid_i,       // ID
+  input  logic [NT-1:0][AXI_ADDR_W-1:0]      tap_awaddr_i,     // address
+  input  logic [NT-1:0][AXI_LEN_W-1:0]       tap_awlen_i,      // burst length
+  input  logic [NT-1:0][AXI_SIZE_W-1:0]      tap_awsize_i,     // beat size
+  input  logic [NT-1:0][AXI_BURST_W-1:0]     tap_awburst_i,    // burst type
+  input  logic [NT-1:0]                      tap_awlock_i,     // exclusive
+  input  logic [NT-1:0][AXI_CACHE_W-1:0]     tap_awcache_i,    // cache attributes
+  input  logic [NT-1:0][AXI_PROT_W-1:0]      tap_awprot_i,     // protection
+  input  logic [NT-1:0][AXI_QOS_W-1:0]       tap_awqos_i,      // quality of service
   // taps: write data channel
-  input  logic [NT-1:0]                 tap_wvalid_i,        // valid
-  input  logic [NT-1:0]                 tap_wready_i,        // ready
-  input  logic [NT-1:0][AXI_DATA_W-1:0] tap_wdata_i,         // data
-  input  logic [NT-1:0][AXI_STRB_W-1:0] tap_wstrb_i,         // strobes
-  input  logic [NT-1:0]                 tap_wlast_i,         // last beat
+  input  logic [NT-1:0]                      tap_wvalid_i,     // valid
+  input  logic [NT-1:0]                      tap_wready_i,     // ready
+  input  logic [NT-1:0][AXI_DATA_W-1:0]      tap_wdata_i,      // data
+  input  logic [NT-1:0][AXI_STRB_W-1:0]      tap_wstrb_i,      // strobes
+  input  logic [NT-1:0]                      tap_wlast_i,      // last beat
   // taps: write response channel
-  input  logic [NT-1:0]                 tap_bvalid_i,        // valid
-  input  logic [NT-1:0]                 tap_bready_i,        // ready
-  input  logic [NT-1:0][AXI_ID_W-1:0]   tap_bid_i,           // ID
-  input  logic [NT-1:0][1:0]            tap_bresp_i,         // response
+  input  logic [NT-1:0]                      tap_bvalid_i,     // valid
+  input  logic [NT-1:0]                      tap_bready_i,     // ready
+  input  logic [NT-1:0][AXI_ID_W-1:0]        tap_bid_i,        // ID
+  input  logic [NT-1:0][AXI_RESP_W-1:0]      tap_bresp_i,      // response
   // taps: read address channel
-  input  logic [NT-1:0]                 tap_arvalid_i,       // valid
-  input  logic [NT-1:0]                 tap_arready_i,       // ready
-  input  logic [NT-1:0][AXI_ID_W-1:0]   tap_arid_i,          // ID
-  input  logic [NT-1:0][AXI_ADDR_W-1:0] tap_araddr_i,        // address
-  input  logic [NT-1:0][7:0]            tap_arlen_i,         // burst length
-  input  logic [NT-1:0][2:0]            tap_arsize_i,        // beat size
-  input  logic [NT-1:0][1:0]            tap_arburst_i,       // burst type
-  input  logic [NT-1:0]                 tap_arlock_i,        // exclusive
-  input  logic [NT-1:0][3:0]            tap_arcache_i,       // cache attributes
-  input  logic [NT-1:0][2:0]            tap_arprot_i,        // protection
-  input  logic [NT-1:0][3:0]            tap_arqos_i,         // quality of service
+  input  logic [NT-1:0]                      tap_arvalid_i,    // valid
+  input  logic [NT-1:0]                      tap_arready_i,    // ready
+  input  logic [NT-1:0][AXI_ID_W-1:0]        tap_arid_i,       // ID
+  input  logic [NT-1:0][AXI_ADDR_W-1:0]      tap_araddr_i,     // address
+  input  logic [NT-1:0][AXI_LEN_W-1:0]       tap_arlen_i,      // burst length
+  input  logic [NT-1:0][AXI_SIZE_W-1:0]      tap_arsize_i,     // beat size
+  input  logic [NT-1:0][AXI_BURST_W-1:0]     tap_arburst_i,    // burst type
+  input  logic [NT-1:0]                      tap_arlock_i,     // exclusive
+  input  logic [NT-1:0][AXI_CACHE_W-1:0]     tap_arcache_i,    // cache attributes
+  input  logic [NT-1:0][AXI_PROT_W-1:0]      tap_arprot_i,     // protection
+  input  logic [NT-1:0][AXI_QOS_W-1:0]       tap_arqos_i,      // quality of service
   // taps: read data channel
-  input  logic [NT-1:0]                 tap_rvalid_i,        // valid
-  input  logic [NT-1:0]                 tap_rready_i,        // ready
-  input  logic [NT-1:0][AXI_ID_W-1:0]   tap_rid_i,           // ID
-  input  logic [NT-1:0][AXI_DATA_W-1:0] tap_rdata_i,         // data
-  input  logic [NT-1:0][1:0]            tap_rresp_i,         // response
-  input  logic [NT-1:0]                 tap_rlast_i,         // last beat
+  input  logic [NT-1:0]                      tap_rvalid_i,     // valid
+  input  logic [NT-1:0]                      tap_rready_i,     // ready
+  input  logic [NT-1:0][AXI_ID_W-1:0]        tap_rid_i,        // ID
+  input  logic [NT-1:0][AXI_DATA_W-1:0]      tap_rdata_i,      // data
+  input  logic [NT-1:0][AXI_RESP_W-1:0]      tap_rresp_i,      // response
+  input  logic [NT-1:0]                      tap_rlast_i,      // last beat
   // AXI4 master of the memory sink (system domain): write address channel
-  output logic                          m_axi_awvalid_o,     // valid
-  input  logic                          m_axi_awready_i,     // ready
-  output logic [AXI_ID_W-1:0]           m_axi_awid_o,        // ID
-  output logic [AXI_ADDR_W-1:0]         m_axi_awaddr_o,      // address
-  output logic [7:0]                    m_axi_awlen_o,       // burst length
-  output logic [2:0]                    m_axi_awsize_o,      // beat size
-  output logic [1:0]                    m_axi_awburst_o,     // burst type
-  output logic                          m_axi_awlock_o,      // exclusive
-  output logic [3:0]                    m_axi_awcache_o,     // cache attributes
-  output logic [2:0]                    m_axi_awprot_o,      // protection
-  output logic [3:0]                    m_axi_awqos_o,       // quality of service
+  output logic                               m_axi_awvalid_o,  // valid
+  input  logic                               m_axi_awready_i,  // ready
+  output logic [AXI_ID_W-1:0]                m_axi_awid_o,     // ID
+  output logic [AXI_ADDR_W-1:0]              m_axi_awaddr_o,   // address
+  output logic [AXI_LEN_W-1:0]               m_axi_awlen_o,    // burst length
+  output logic [AXI_SIZE_W-1:0]              m_axi_awsize_o,   // beat size
+  output logic [AXI_BURST_W-1:0]             m_axi_awburst_o,  // burst type
+  output logic                               m_axi_awlock_o,   // exclusive
+  output logic [AXI_CACHE_W-1:0]             m_axi_awcache_o,  // cache attributes
+  output logic [AXI_PROT_W-1:0]              m_axi_awprot_o,   // protection
+  output logic [AXI_QOS_W-1:0]               m_axi_awqos_o,    // quality of service
   // master: write data channel
-  output logic                          m_axi_wvalid_o,      // valid
-  input  logic                          m_axi_wready_i,      // ready
-  output logic [AXI_DATA_W-1:0]         m_axi_wdata_o,       // data
-  output logic [AXI_STRB_W-1:0]         m_axi_wstrb_o,       // strobes
-  output logic                          m_axi_wlast_o,       // last beat
+  output logic                               m_axi_wvalid_o,   // valid
+  input  logic                               m_axi_wready_i,   // ready
+  output logic [AXI_DATA_W-1:0]              m_axi_wdata_o,    // data
+  output logic [AXI_STRB_W-1:0]              m_axi_wstrb_o,    // strobes
+  output logic                               m_axi_wlast_o,    // last beat
   // master: write response channel
-  input  logic                          m_axi_bvalid_i,      // valid
-  output logic                          m_axi_bready_o,      // ready
-  input  logic [AXI_ID_W-1:0]           m_axi_bid_i,         // ID
-  input  logic [1:0]                    m_axi_bresp_i,       // response
+  input  logic                               m_axi_bvalid_i,   // valid
+  output logic                               m_axi_bready_o,   // ready
+  input  logic [AXI_ID_W-1:0]                m_axi_bid_i,      // ID
+  input  logic [AXI_RESP_W-1:0]              m_axi_bresp_i,    // response
   // master: read address channel (reads are never issued)
-  output logic                          m_axi_arvalid_o,     // valid
-  input  logic                          m_axi_arready_i,     // ready
-  output logic [AXI_ID_W-1:0]           m_axi_arid_o,        // ID
-  output logic [AXI_ADDR_W-1:0]         m_axi_araddr_o,      // address
-  output logic [7:0]                    m_axi_arlen_o,       // burst length
-  output logic [2:0]                    m_axi_arsize_o,      // beat size
-  output logic [1:0]                    m_axi_arburst_o,     // burst type
-  output logic                          m_axi_arlock_o,      // exclusive
-  output logic [3:0]                    m_axi_arcache_o,     // cache attributes
-  output logic [2:0]                    m_axi_arprot_o,      // protection
-  output logic [3:0]                    m_axi_arqos_o,       // quality of service
+  output logic                               m_axi_arvalid_o,  // valid
+  input  logic                               m_axi_arready_i,  // ready
+  output logic [AXI_ID_W-1:0]                m_axi_arid_o,     // ID
+  output logic [AXI_ADDR_W-1:0]              m_axi_araddr_o,   // address
+  output logic [AXI_LEN_W-1:0]               m_axi_arlen_o,    // burst length
+  output logic [AXI_SIZE_W-1:0]              m_axi_arsize_o,   // beat size
+  output logic [AXI_BURST_W-1:0]             m_axi_arburst_o,  // burst type
+  output logic                               m_axi_arlock_o,   // exclusive
+  output logic [AXI_CACHE_W-1:0]             m_axi_arcache_o,  // cache attributes
+  output logic [AXI_PROT_W-1:0]              m_axi_arprot_o,   // protection
+  output logic [AXI_QOS_W-1:0]               m_axi_arqos_o,    // quality of service
   // master: read data channel
-  input  logic                          m_axi_rvalid_i,      // valid
-  output logic                          m_axi_rready_o,      // ready
-  input  logic [AXI_ID_W-1:0]           m_axi_rid_i,         // ID
-  input  logic [AXI_DATA_W-1:0]         m_axi_rdata_i,       // data
-  input  logic [1:0]                    m_axi_rresp_i,       // response
-  input  logic                          m_axi_rlast_i,       // last beat
+  input  logic                               m_axi_rvalid_i,   // valid
+  output logic                               m_axi_rready_o,   // ready
+  input  logic [AXI_ID_W-1:0]                m_axi_rid_i,      // ID
+  input  logic [AXI_DATA_W-1:0]              m_axi_rdata_i,    // data
+  input  logic [AXI_RESP_W-1:0]              m_axi_rresp_i,    // response
+  input  logic                               m_axi_rlast_i,    // last beat
   // interrupts (system domain, levels)
-  output logic                          irq_trigger_o,       // trigger
-  output logic                          irq_sink_o,          // sink threshold
-  output logic                          irq_error_o          // error
+  output logic                               irq_trigger_o,    // trigger
+  output logic                               irq_sink_o,       // sink threshold
+  output logic                               irq_error_o       // error
 );
 
   localparam int unsigned NS = NUM_CORES + NUM_TAPS + 1;  // funnel inputs

@@ -5,8 +5,8 @@
 //   through an idl_reg_bridge into core i. The sink threshold level crosses from the trace
 //   domain through idl_sync_2ff to the sink interrupt event; the bridges' time-outs feed the
 //   error status.
-// Latency: fabric and bridges as in their units (about 10 system cycles for a bridged
-//   access at equal clocks, 3 for frame 0).
+// Latency: from the APB setup phase to PREADY, 6 system cycles for frame 0, 4 for an absent
+//   frame, 6 plus the crossing for a bridged frame (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR upstream; idl_reg_if host towards each frame.
 module idl_reg_top
   import idl_pkg::*;
@@ -20,7 +20,9 @@ module idl_reg_top
   parameter int unsigned SINK_BYTES      = 32768,  // on-chip sink bytes
   parameter int unsigned HIST_BINS       = 16,     // latency histogram bins
   localparam int unsigned NC             = NUM_CORES,
-  localparam int unsigned NUM_TRACE_FRAMES = 3     // frames 1, 2, 3
+  localparam int unsigned NUM_TRACE_FRAMES = 3,    // frames 1, 2, 3
+  localparam int unsigned APB_PROT_W     = 3,      // PPROT width (APB4)
+  localparam int unsigned TMO_W          = 16      // BRIDGE_TIMEOUT width
 ) (
   // system domain
   input  logic                  clk_i,          // system clock
@@ -32,7 +34,7 @@ module idl_reg_top
   input  logic [APB_ADDR_W-1:0] apb_paddr_i,    // byte address
   input  logic [REG_DATA_W-1:0] apb_pwdata_i,   // write data
   input  logic [REG_STRB_W-1:0] apb_pstrb_i,    // write strobes
-  input  logic [2:0]            apb_pprot_i,    // protection, not checked
+  input  logic [APB_PROT_W-1:0] apb_pprot_i,    // protection, not checked
   output logic [REG_DATA_W-1:0] apb_prdata_o,   // read data
   output logic                  apb_pready_o,   // ready
   output logic                  apb_pslverr_o,  // error response
@@ -54,10 +56,12 @@ module idl_reg_top
   localparam int unsigned NUM_FRAMES = 1 << FRAME_IDX_W;
   localparam int unsigned NUM_BRIDGES = NUM_TRACE_FRAMES + NUM_CORES;
   // Frames present: ID, timestamp, funnel, on-chip sink, one encoder per core.
-  localparam logic [NUM_FRAMES-1:0] CORE_FRAMES = ((32'd1 << NUM_CORES) - 32'd1) << FRAME_ITE0;
+  localparam logic [NUM_FRAMES-1:0] ONE_FRAME = NUM_FRAMES'(1);
+  localparam logic [NUM_FRAMES-1:0] CORE_FRAMES = ((ONE_FRAME << NUM_CORES) - ONE_FRAME) <<
+      FRAME_ITE0;
   localparam logic [NUM_FRAMES-1:0] FRAME_PRESENT =
-      CORE_FRAMES | (32'd1 << FRAME_ID) | (32'd1 << FRAME_TS) | (32'd1 << FRAME_FUNNEL) |
-      (32'd1 << FRAME_SINK);
+      CORE_FRAMES | (ONE_FRAME << FRAME_ID) | (ONE_FRAME << FRAME_TS) |
+      (ONE_FRAME << FRAME_FUNNEL) | (ONE_FRAME << FRAME_SINK);
 
   idl_reg_if #(.AW(APB_ADDR_W)) apb_bus ();
   idl_reg_if #(.AW(APB_ADDR_W)) dap_bus ();
@@ -76,7 +80,7 @@ module idl_reg_top
   logic [REG_DATA_W-1:0]                 frame_rdata[NUM_FRAMES];
   logic                                  frame_err[NUM_FRAMES];
   logic                                  bridge_timeout[NUM_BRIDGES];
-  logic [15:0]                           bridge_timeout_cycles;
+  logic [TMO_W-1:0]                      bridge_timeout_cycles;
   logic                                  err_bridge;
   logic                                  sink_thresh_sys;          // system domain
 

@@ -24,13 +24,14 @@ module idl_ts_gen (
   import idl_pkg::*;
 
   localparam int unsigned HALF_W = TS_W / 2;  // 24-bit counter halves
-  localparam int unsigned HI_W = TS_W - 32;  // bits of TS_VALUE_HI and TS_LOAD_HI
+  localparam int unsigned LO_W = REG_DATA_W;  // bits of TS_VALUE_LO and TS_LOAD_LO
+  localparam int unsigned HI_W = TS_W - LO_W;  // bits of TS_VALUE_HI and TS_LOAD_HI
   // Register offsets of frame 1 (doc/registers.rst)
-  localparam logic [11:0] OFS_CTRL = 12'h000;
-  localparam logic [11:0] OFS_VALUE_LO = 12'h004;
-  localparam logic [11:0] OFS_VALUE_HI = 12'h008;
-  localparam logic [11:0] OFS_LOAD_LO = 12'h00C;
-  localparam logic [11:0] OFS_LOAD_HI = 12'h010;
+  localparam logic [FRAME_OFS_W-1:0] OFS_CTRL = 12'h000;
+  localparam logic [FRAME_OFS_W-1:0] OFS_VALUE_LO = 12'h004;
+  localparam logic [FRAME_OFS_W-1:0] OFS_VALUE_HI = 12'h008;
+  localparam logic [FRAME_OFS_W-1:0] OFS_LOAD_LO = 12'h00C;
+  localparam logic [FRAME_OFS_W-1:0] OFS_LOAD_HI = 12'h010;
   localparam int unsigned CTRL_EN = 0;
   localparam int unsigned CTRL_LOAD = 1;
 
@@ -59,6 +60,7 @@ module idl_ts_gen (
   logic                  count_en;
   logic [TS_W-1:0]       count;
   logic [TS_W-1:0]       gray_q;
+  logic [TS_W-1:0]       gray_d;
 
   if (TS_W != 48) begin : g_param_check
     $error("idl_ts_gen: the timestamp is 48 bits");
@@ -81,10 +83,10 @@ module idl_ts_gen (
     err_d   = 1'b0;
     unique case (regs.addr)
       OFS_CTRL:     rdata_d[CTRL_EN] = en_q;
-      OFS_VALUE_LO: rdata_d = count[31:0];
+      OFS_VALUE_LO: rdata_d = count[LO_W-1:0];
       OFS_VALUE_HI: rdata_d[HI_W-1:0] = value_hi_q;
-      OFS_LOAD_LO:  rdata_d = load_val_q[31:0];
-      OFS_LOAD_HI:  rdata_d[HI_W-1:0] = load_val_q[TS_W-1:32];
+      OFS_LOAD_LO:  rdata_d = load_val_q[LO_W-1:0];
+      OFS_LOAD_HI:  rdata_d[HI_W-1:0] = load_val_q[TS_W-1:LO_W];
       default:      err_d = 1'b1;
     endcase
   end
@@ -94,11 +96,11 @@ module idl_ts_gen (
   always_comb begin
     load_val_d = load_val_q;
     if (wr_stb && regs.addr == OFS_LOAD_LO) begin
-      load_val_d[31:0] = (load_val_q[31:0] & ~wmask) | (regs.wdata & wmask);
+      load_val_d[LO_W-1:0] = (load_val_q[LO_W-1:0] & ~wmask) | (regs.wdata & wmask);
     end
     if (wr_stb && regs.addr == OFS_LOAD_HI) begin
-      load_val_d[TS_W-1:32] = (load_val_q[TS_W-1:32] & ~wmask[HI_W-1:0]) |
-                              (regs.wdata[HI_W-1:0] & wmask[HI_W-1:0]);
+      load_val_d[TS_W-1:LO_W] = (load_val_q[TS_W-1:LO_W] & ~wmask[HI_W-1:0]) |
+                                (regs.wdata[HI_W-1:0] & wmask[HI_W-1:0]);
     end
   end
 
@@ -109,7 +111,7 @@ module idl_ts_gen (
       en_d = regs.wdata[CTRL_EN];
     end
     if (rd_stb && regs.addr == OFS_VALUE_LO) begin
-      value_hi_d = count[TS_W-1:32];
+      value_hi_d = count[TS_W-1:LO_W];
     end
   end
 
@@ -163,6 +165,8 @@ module idl_ts_gen (
     end
   end
 
+  assign gray_d = count ^ (count >> 1);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cnt_lo_q <= '0;
@@ -173,7 +177,7 @@ module idl_ts_gen (
       cnt_lo_q <= cnt_lo_d;
       cnt_hi_q <= cnt_hi_d;
       lo_max_q <= lo_max_d;
-      gray_q   <= count ^ (count >> 1);
+      gray_q   <= gray_d;
     end
   end
 

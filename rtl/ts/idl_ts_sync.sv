@@ -1,6 +1,7 @@
-// idl_ts_sync: timestamp receiver in a source domain. Samples the Gray-coded timestamp of
-//   idl_ts_gen through the two-flop synchronizer idl_sync_2ff and converts it back to
-//   binary into one further register.
+// idl_ts_sync: timestamp receiver in a source domain.
+// Function: samples the Gray-coded timestamp of idl_ts_gen through the two-flop
+//   synchronizer idl_sync_2ff and converts it back to binary into one further register.
+// Handshakes: none; ts_o is a new value every cycle.
 // Latency: ts_o follows ts_gray_i after 3 clk_i edges (2 to 3 cycles plus the sampling
 //   phase, one more if the first flop resolves late); with the generator's Gray register,
 //   ts_o lags the counter by at least 2 and at most 4 clk_i cycles plus one trace cycle
