@@ -24,8 +24,8 @@ Files
    * - ``rtl/ite/idl_ite_pkg.sv``
      - record formats between the stages (buffer entry, record, encoded record)
    * - ``rtl/ite/idl_ite_filter.sv``
-     - stage 1: ingress register, pairing, privilege changes, SYNC points, overflow, flush
-       requests
+     - stage 1: ingress register (slots and ``EN``), pairing, privilege changes, SYNC points,
+       overflow, flush requests
    * - ``rtl/ite/idl_ite_recbuf.sv``
      - record buffer: ``RETIRE_WIDTH + 1`` writes and one read per cycle
    * - ``rtl/ite/idl_addr_comp.sv``
@@ -49,22 +49,29 @@ Pipeline
                                                                               --> msg
 
 Stage 1: ingress and filter (``idl_ite_filter``, ungated ``clk_i``)
-  The ingress register takes every slot every cycle while ``ITE_CTRL.EN`` is set; it is on
-  the ungated clock, so the first retirement after an idle period is never lost. The filter
-  walks the registered slots in order (slot 0 first) with this state: the pending event
-  (a discontinuity or trap waiting for its target: its address, trap flag, cause and
-  interrupt flag), the privilege and pc of the last retired instruction, the event count
-  since the last SYNC, a restart flag (a SYNC_START is due after enable, OVERFLOW or
-  SYNC_END), the overflow state with its dropped-event count, and waiting flush requests.
-  For each valid slot:
+  The ingress register takes every slot every cycle while ``ITE_CTRL.EN`` is set, and
+  registers ``EN`` with them; it is on the ungated clock, so the first retirement after an
+  idle period is never lost. The filter works on the registered slots and the registered
+  ``EN``, so every slot sampled while ``EN`` was set is traced, also the last cycle before
+  ``EN`` falls. It walks the registered slots in order (slot 0 first) with this state: the
+  pending event (a discontinuity or trap waiting for its target: its address, trap flag,
+  cause and interrupt flag), the privilege and pc of the last retired instruction, the
+  event count since the last SYNC, a restart flag (a SYNC_START is due after enable,
+  OVERFLOW or SYNC_END), a flag that a SYNC_START was written since the last enable,
+  OVERFLOW or SYNC_END, the overflow state with its dropped-event count, and waiting flush
+  requests. A restart (the first cycle of slots after ``EN`` rises, the cycle in which the
+  OVERFLOW marker is written, every cycle while ``EN`` is 0) discards the pending event and
+  sets the restart flag before the cycle's slots. For each valid slot:
 
   * if an event is pending, the slot completes it (target = the slot's pc, or its epc for a
-    trap slot);
+    trap slot), unless the restart flag is set: an event completed at or before the
+    restarting SYNC_START is discarded;
   * a retired instruction (not a trap slot) whose privilege differs from the last retired
-    instruction's is a privilege change;
+    instruction's is a privilege change, again not while the restart flag is set;
   * a retired instruction is a SYNC_START point when the restart flag is set, or when the
     event count including this slot's event and privilege change reaches
-    ``ITE_SYNC_PERIOD`` (not 0);
+    ``ITE_SYNC_PERIOD`` (not 0); at a trap slot that reaches the period the count is held
+    at the period, so the next retired instruction carries the SYNC_START;
   * a taken branch, jump, indirect jump, trap return or trap slot becomes the new pending
     event.
 
@@ -73,14 +80,15 @@ Stage 1: ingress and filter (``idl_ite_filter``, ungated ``clk_i``)
   complete two events (slot 0 completes the event pending from an earlier cycle and slot 1
   completes slot 0's discontinuity). With the OVERFLOW marker ahead of the slots, or a flush
   entry behind them, a cycle writes at most ``RETIRE_WIDTH + 1`` entries (the marker and a
-  flush never share a cycle).
+  flush entry never share a cycle: a flush waiting at the marker ends with it, see Flush).
 
 Record buffer (``idl_ite_recbuf``)
   A circular buffer of flops, ``DEPTH = 8 * RETIRE_WIDTH`` entries (16 at main, 8 at
   smallest) of 196 bits: flags, cause, privilege, two 64-bit addresses and the 48-bit
   timestamp of the retirement cycle. Up to ``NW = RETIRE_WIDTH + 1`` entries are written at
   consecutive positions from the write pointer; the read side offers the head entry's
-  records one per cycle (event, then PRIV, then SYNC_START) and pops the entry with its
+  records one per cycle (event, then PRIV, then SYNC_START; for a flush entry, the trap with
+  unknown handler if it carries one, then the flush record) and pops the entry with its
   last record. No RAM macro: the buffer needs ``NW`` write ports.
 
 Stage 2: dictionary compare (``idl_addr_comp``)
@@ -104,8 +112,10 @@ Stage 3: resolve, replace, slice, pack (``idl_addr_comp``)
   slices the branch against ``R`` and the target against the branch, a trap the epc
   against ``R`` and the handler against the epc; ``R`` then takes the target or handler. A
   SYNC_START (and a SYNC_END) clears every valid bit, zeroes the write index and loads
-  ``R`` with its pc. The stage packs the record bytes (up to 19), or the SYNC (9 bytes) and
-  OVERFLOW (2 bytes) payloads, into the stage-4 register.
+  ``R`` with its pc. A trap with unknown handler (from a flush entry) is packed with
+  ``nh = 7`` and no handler slices and leaves ``R`` at its epc. The stage packs the record
+  bytes (up to 19), or the SYNC (9 bytes) and OVERFLOW (2 bytes) payloads, into the stage-4
+  register.
 
 Stage 4: messages (``idl_ite_enc``)
   Holds the open ``PKT_INST`` message (32-byte payload, byte count, timestamp of its first
@@ -123,7 +133,7 @@ Stage 4: messages (``idl_ite_enc``)
     REPEAT always fits: a HIT whose count would need a second REPEAT byte that does not fit
     closes the message instead, and is emitted as a HIT at the start of the next one.
   * A SYNC_START or OVERFLOW record first closes an open message (one cycle), then loads its
-    own message.
+    own message. An OVERFLOW record that ends a flush is loaded with ``msg.flush`` set.
   * After ``ITE_IDLE_CLOSE`` cycles in which no record arrives, an open message closes.
 
 Latency and throughput
@@ -132,7 +142,10 @@ Latency and throughput
 Counted from the RTL structure (register stages), not measured: a slot sampled into the
 ingress register at edge 0 is in the buffer at edge 1, in stage 2 at edge 2, in stage 3 at
 edge 3, in the stage-4 register at edge 4; a SYNC or OVERFLOW message is offered on ``msg``
-after edge 5; an INST record is in the open message after edge 5 and leaves with it.
+after edge 5; an INST record is in the open message after edge 5 and leaves with it. A flush
+request pulse sampled at edge 0 writes its entry at that edge when the buffer has room, and
+follows the same path from there. The four stages and their latency are unchanged by the
+overflow and flush handling below.
 
 Stage 1 takes ``RETIRE_WIDTH`` slots every cycle. The compressor (stages 2 and 3) moves one
 record per cycle; stage 4 takes one record per cycle except in a cycle where it closes a
@@ -159,46 +172,63 @@ entry.
 Overflow
 --------
 
-Stage 1 checks the buffer's registered free count every cycle. Entries are written in slot
-order while they fit; the first entry that does not fit opens an overflow: that entry and
-every later entry are dropped until the overflow closes, and their events (completed
-discontinuities and traps, and privilege changes; not SYNC points) are counted in 16 bits,
-saturating. Pairing and privilege tracking continue while dropping. The overflow closes in
-the first cycle with at least ``NW`` free entries: the OVERFLOW marker (with the count) is
-written ahead of that cycle's slots, the pending event is discarded, and the restart flag
-gives the next retired instruction a SYNC_START; events completed before that SYNC_START
-are discarded (the decoder cannot use them). A pending event that is discarded is not
-counted. A flush request waits while an overflow is open. ``ITE_STATUS[2]`` sets when an
-overflow opens, ``ITE_DROP_COUNT`` adds every dropped event, ``ITE_OVF_COUNT`` counts
-OVERFLOW markers. The core is never stalled; ``msg.ready`` low only fills the pipeline and
-then the buffer.
+Stage 1 checks the buffer's registered free count every cycle. A cycle's slot entries are
+written together when they all fit; otherwise the cycle opens an overflow and all its
+entries are dropped (:doc:`stream`, Overflow). Every cycle after that drops its entries until the overflow closes. The
+events of the dropped entries (completed discontinuities and traps, and privilege changes;
+not SYNC points) are counted in 16 bits, saturating. Pairing, privilege tracking and the
+periodic event count continue while dropping, and a SYNC point met while dropping is
+dropped with its entry (it is not counted). The overflow closes in the first cycle with at
+least ``NW`` free entries: the OVERFLOW marker (with the count) is written ahead of that
+cycle's slots, and the restart discards the event pending at that moment (not counted) and
+gives the next retired instruction a SYNC_START. Events completed after the marker and at
+or before that SYNC_START (by trap slots before the first retired instruction, and by that
+instruction itself) are discarded by the restart rule and not counted either: the buffer
+had room for them, so they were not dropped. ``ITE_STATUS[2]`` sets when an overflow opens,
+``ITE_DROP_COUNT`` adds every dropped event, ``ITE_OVF_COUNT`` counts OVERFLOW markers. The
+core is never stalled; ``msg.ready`` low only fills the pipeline and then the buffer.
 
 Flush
 -----
 
 A pulse on ``flush.req`` (with ``flush.sync``) or a write of ``ITE_FLUSH[0]`` (with
 ``ITE_FLUSH[1]``) is held in stage 1 until a flush entry can be written, behind the entries
-of the slots of that cycle; requests from both sources that wait together share one entry.
-The entry carries the last retired pc and privilege. It asks for a SYNC_END only when
-requested and a SYNC_START was written since the encoder was last enabled and since the
-last OVERFLOW or SYNC_END (a SYNC_END without a SYNC_START before it carries nothing a
+of the slots of that cycle (it needs one free entry beyond them; slots of later cycles may
+be written before it while it waits); requests from both sources that wait together share
+one entry. The entry carries the last retired pc and privilege. It asks for a SYNC_END only
+when requested and a SYNC_START was written since the encoder was last enabled and since
+the last OVERFLOW or SYNC_END (a SYNC_END without a SYNC_START before it carries nothing a
 decoder can use); disabling the encoder does not cancel it, so a flush after disable still
-reports the last instruction retired while enabled. A SYNC_END
-discards the pending event in stage 1 and sets the restart flag; in stage 3 it clears the
-dictionary and loads ``R``. Stage 4 closes the open message with its pending REPEAT, then
-emits the SYNC_END message; the last message of the flush has ``msg.flush`` set (the closed
-INST message when no SYNC_END is asked for, or a marker-only message, ``PKT_INST`` with
-``nbytes`` 0, when nothing was open). ``flush.done`` pulses in the cycle after that message
-was accepted, for flushes requested on the interface; a register flush clears
-``ITE_FLUSH[0]`` instead. A flush works with the encoder disabled (without a trace since the last
-enable it emits the marker only).
+reports the last instruction retired while enabled. With a SYNC_END, a pending
+discontinuity is discarded (the SYNC_END covers its branch) and a pending trap rides on the
+flush entry and is emitted first as a ``TRAP`` record with ``nh = 7`` (handler unknown; its
+timestamp is that of the flush entry's cycle); stage 1 then sets the restart flag, and
+stage 3 clears the dictionary and loads ``R``. Stage 4 closes the open message with its
+pending REPEAT, then emits the SYNC_END message; the last message of the flush has
+``msg.flush`` set (the closed INST message when no SYNC_END is asked for, or a marker-only
+message, ``PKT_INST`` with ``nbytes`` 0, when nothing was open).
+
+A flush request that waits while an overflow is open, or that arrives in the cycle in which
+the OVERFLOW marker is written, is ended by the marker: the OVERFLOW message is the last
+message of the flush and has ``msg.flush`` set, and no SYNC_END is emitted (no SYNC_START
+has been written since that OVERFLOW). So a flush that arrives while events are dropped
+completes after the OVERFLOW message, with the trace up to the overflow.
+
+``flush.done`` pulses in the cycle after the last message of the flush was accepted, for
+flushes requested on the interface. ``ITE_FLUSH[0]`` reads 1 while a register flush waits
+in stage 1 or any register flush entry is in the pipeline (a counter of entries written
+minus completions), so after overlapping writes it reads 0 only when the last of them has
+completed; a write while an earlier one still waits in stage 1 joins it. A flush works with
+the encoder disabled (without a trace since the last enable it emits the marker only).
 
 Enable
 ------
 
 While ``ITE_CTRL.EN`` is 0 the ingress register takes no slots, the pending event is
 discarded and the restart flag is held, so the first retired instruction after ``EN``
-rises gets a SYNC_START. Records already in the pipeline drain normally after ``EN`` falls.
+rises gets a SYNC_START. Slots sampled in the last cycle with ``EN`` set are still filtered
+in the next cycle (stage 1 uses ``EN`` as registered with them). Records already in the
+pipeline drain normally after ``EN`` falls.
 
 Clock gating
 ------------
@@ -223,8 +253,9 @@ Registers
 ``idl_ite_regs`` answers one cycle after ``req`` rises, with ``err`` for offsets other than
 0x000 to 0x01C; a failed access changes nothing. Writes honour the byte strobes. It holds
 ``EN``, ``SYNC_PERIOD`` (reset 1024), ``IDLE_CLOSE`` (reset 64), ``CLKGATE`` (reset 16,
-enable 1), the overflow flag (W1C), a flush-in-progress flag, and the two 32-bit saturating
-counters. Writes to read-only registers are ignored without error.
+enable 1), the overflow flag (W1C), the count of register flushes in the pipeline behind
+``ITE_FLUSH[0]`` (see Flush), and the two 32-bit saturating counters. Writes to read-only
+registers are ignored without error.
 
 Timing
 ------
@@ -233,18 +264,19 @@ Not yet synthesized; the estimates below are logic depths, with the tool notes' 
 about 1.1 ns for a 32-bit add at the slow corner as the scale.
 
 * Stage 1 (longest): ingress register, itype decode, the slot chain for two slots (a 17-bit
-  add of 0 to 2 and a 17-bit compare with ``ITE_SYNC_PERIOD`` per slot, slot 1 after slot 0),
-  the space check (3-bit prefix counts against the registered free count), the packing
-  multiplexer and the buffer write multiplexer. Estimated at about 1.5 to 1.8 ns. If
-  synthesis shows it too long, the period compare can be precomputed from the registered
-  count (count + 1 and count + 2 against the period) without changing behaviour.
+  add of 0 to 2, a 17-bit compare with ``ITE_SYNC_PERIOD`` and the hold multiplexer per
+  slot, slot 1 after slot 0), the space check (a 2-bit count of the cycle's entries against
+  the registered free count, one compare for the whole cycle), the packing multiplexer and
+  the buffer write multiplexer. Estimated at about 1.5 to 1.8 ns. If synthesis shows it too
+  long, the period compare can be precomputed from the registered count (count + 1 and
+  count + 2 against the period) without changing behaviour.
 * Stage 2: 64-bit XOR and a 129-input AND per entry (about eight gate levels), the
   correction mask (stage-3 hit OR of 16 bits, a decode), into the stage-3 hit vector. About
   0.7 ns; the fan-in of the stage-2 register into 16 comparators (``2 x 64`` loads per bit)
   needs buffering.
 * Stage 3: 16-bit slice compares, a 4-to-3 priority, the target placement multiplexer
-  (five positions) and the record-byte OR. About 0.8 ns. ``R`` loops through a two-input
-  multiplexer only.
+  (five positions) and the record-byte OR. About 0.8 ns. ``R`` loops through a three-input
+  multiplexer only (hold, target or handler, epc of a trap with unknown handler).
 * Stage 4: two 7-bit additions and compares decide the action, in parallel with a
   five-level byte shifter (0 to 31 bytes) of the record and REPEAT bytes into the 32-byte
   payload, then a four-input multiplexer. About 1.2 ns.
@@ -266,7 +298,11 @@ vector set only for a discontinuity and naming an entry that holds the pair, pai
 distinct valid entries, a held stage-4 register (``idl_addr_comp_chk``); a pending REPEAT
 only inside an open HIT run, the open message with its REPEAT within 32 bytes, the message
 register loaded only when empty, flush completion only after an accepted flush message
-(``idl_ite_enc_chk``).
+(``idl_ite_enc_chk``). ``idl_ite_filter_chk`` also drops whole cycles only (a cycle that
+drops writes nothing) and replays the entries written in stream order: no event or
+privilege change between a restart (enable, OVERFLOW marker, SYNC_END) and the next
+SYNC_START, no SYNC_END without a SYNC_START since the restart, and a trap with unknown
+handler only on a flush entry with SYNC_END.
 
 Choices where the specification leaves room
 -------------------------------------------
@@ -274,31 +310,71 @@ Choices where the specification leaves room
 These choices are the encoder's; the reference model must make the same ones.
 
 * The periodic SYNC point is checked after a slot's event and privilege change are counted,
-  so a slot whose event reaches ``SYNC_PERIOD`` carries the SYNC_START itself. Events for
+  so a slot whose event reaches ``SYNC_PERIOD`` carries the SYNC_START itself; a trap slot
+  holds the count at the period and the next retired instruction carries it. Events for
   the count are completed discontinuities, traps and privilege changes.
 * Privilege changes are detected only at retired instructions (not at trap slots), against
   the last retired instruction; none is reported before the first SYNC_START after a
   restart.
-* Events completed at or before the restarting SYNC_START (after enable, OVERFLOW or
-  SYNC_END) are discarded; this affects only a trap slot that arrives before the first
-  retired instruction.
+* Overflow drops whole cycles: a cycle whose slot entries do not all fit drops them all.
+* The OVERFLOW marker is written ahead of the slots of the first cycle with
+  ``RETIRE_WIDTH + 1`` free entries. The event pending at that moment, and every event
+  completed from there up to and including the slot of the restarting SYNC_START, is
+  discarded and not counted (the restart rule). The OVERFLOW count therefore covers the
+  events of the dropped cycles only.
+* A SYNC point met while dropping clears the restart flag like a written one; it is dropped
+  and not counted, and the OVERFLOW that follows restarts the decoder again.
+* A flush that waits during an overflow, or arrives in the cycle of the OVERFLOW marker,
+  ends with the marker: the OVERFLOW message carries ``msg.flush``, with no SYNC_END.
+* A flush entry needs a free entry behind the cycle's slots; while it waits, slots of later
+  cycles are written before it, and its SYNC_END carries the last pc retired by then.
+* A trap with unknown handler (pending at a SYNC_END) takes the timestamp of the flush
+  entry's cycle, like the SYNC_END.
 * A REPEAT run ends at a count of 8192 (the REPEAT is emitted at once); an identical HIT
   after it starts a new HIT record.
 * A HIT that would grow the pending REPEAT to two bytes when only one byte is free closes
   the message; the HIT opens the next one.
-* The OVERFLOW count covers dropped events (not the discarded pending event and not
-  SYNC points). The overflow closes when ``RETIRE_WIDTH + 1`` entries are free.
-* SYNC_END is emitted only if a SYNC_START was emitted since the last enable, OVERFLOW or
-  SYNC_END.
+* SYNC_END is emitted only if a SYNC_START was written since the last enable, OVERFLOW or
+  SYNC_END; a disable in between does not count as a restart for this rule.
 * The timestamp of a record is the cycle of the slot that completes it; OVERFLOW and flush
   messages take the timestamp of the cycle their entry is written.
+* Slots sampled while ``EN`` is set are all traced; stage 1 applies ``EN`` as registered
+  with them.
 
 What was run
 ------------
 
-Lint (``verilator --lint-only -Wall`` and ``slang``) and a Yosys read (``read_slang``,
-``proc``, ``check -assert``) were run on both shipped configurations through a flat-port
-wrapper; a designer's smoke simulation (random and directed retirement streams decoded by a
-stream decoder in the bench, both configurations, with the checkers bound) was run outside
-the repository. The unit testbench and reference model are separate work and are not
-described here.
+On the RTL as described here, in build folders of its own:
+
+* ``verilator --lint-only -Wall lint/verilator.vlt -f rtl/idl_dts.f --top-module idl_dts``
+  and ``slang -f rtl/idl_dts.f --top idl_dts`` with the parameters of both shipped
+  configurations: no warning.
+* ``make elab-main elab-smallest`` (Yosys ``read_slang``, ``proc``, ``check -assert``):
+  clean.
+* ``verible-verilog-format --verify`` on every file of the unit and its checkers: clean.
+* The unit tests of ``tb_ite`` (``dv/ite/tests.list``, 28 tests over both configurations,
+  checkers bound): 26 passed, among them the five overflow and periodic-SYNC tests that
+  failed before on an OVERFLOW count one below the model's, and the tests of a trap pending
+  at a flush, a flush during an overflow, REPEAT limits, ``ITE_FLUSH`` overlap and the
+  SYNC_END rule. Two failed where the reference model or the specification does not yet
+  cover the behaviour above: ``ite_random_s3_main`` (a flush with SYNC right after an
+  OVERFLOW, before any SYNC_START: no SYNC_END by rule, the model still expects the dropped
+  records) and ``ite_noend_smallest`` (a disable and enable with no flush between leave the
+  decoder's ``next_pc`` known, so the next SYNC_START is decoded as a continuation; the
+  specification does not say how a decoder sees a re-enable). Runs of every unit test with
+  further seeds (2, 4 to 9 and 11) also failed where the model counts an event completed by
+  a trap slot between the OVERFLOW marker and its SYNC_START as dropped, and where it
+  resynchronizes at the wrong one of two slots with the same pc, privilege and timestamp.
+* The top-level tests ``top_kernels``, ``top_traps``, ``top_overflow``,
+  ``top_overflow_model``, ``top_flush``, ``top_flush_live``, ``top_flush_s3``,
+  ``top_stop_flush`` and ``top_random_s1`` of ``dv/tb/tests.list`` in both configurations,
+  and ``top_random_model_m``: all passed.
+* A designer's directed smoke simulation outside the repository (both widths, checkers
+  bound): a trap pending at a flush with SYNC (bytes of the ``TRAP`` with ``nh = 7`` and the
+  SYNC_END), a flush with SYNC while events are dropped (OVERFLOW flagged flush, no
+  SYNC_END, emitted records plus OVERFLOW counts equal to the events not discarded by a
+  restart), overlapping ``ITE_FLUSH`` writes (in progress until the last completes), and a
+  flush with SYNC after disable.
+
+Synthesis and timing of the unit were not run for this page; the figures under Timing are
+logic-depth estimates.

@@ -1,10 +1,15 @@
 // idl_ite_filter_chk: bound checker of idl_ite_filter (reads its internal signals).
 // Checks: at most NW entries per cycle; an OVERFLOW marker and a flush entry never share a
 //   cycle; nothing is written from a slot while an overflow is open (other than the exit
-//   cycle); an event is dropped only in an overflow; the marker is written only with
-//   NW entries free.
+//   cycle); an event is dropped only in an overflow, and a cycle that drops writes nothing;
+//   the marker is written only with NW entries free. From the entries written, in order:
+//   after a restart (enable, OVERFLOW marker, SYNC_END) no entry carries an event or a
+//   privilege change before the next SYNC_START, and a flush asks for SYNC_END only if a
+//   SYNC_START was written since the restart; a trap with unknown handler rides only on a
+//   flush entry with SYNC_END.
 module idl_ite_filter_chk
   import idl_pkg::*;
+  import idl_ite_pkg::*;
 #(
   parameter int unsigned RETIRE_WIDTH = 2,  // slots per cycle
   parameter int unsigned NW           = 3,  // writes per cycle
@@ -13,7 +18,9 @@ module idl_ite_filter_chk
   input logic                                clk_i,       // ungated clock
   input logic                                rst_ni,      // reset
   input logic [$clog2(NW+1)-1:0]             wr_num_o,    // entries written
+  input ite_entry_t [NW-1:0]                 wr_entry_o,  // entries, packed
   input logic [FREE_W-1:0]                   free_i,      // free entries
+  input logic                                en_rise,     // first cycle of slots after enable
   input logic                                ovf_q,       // overflow open
   input logic                                ovf_exit,    // OVERFLOW written now
   input logic                                ovf_begin,   // overflow begins now
@@ -40,8 +47,67 @@ module idl_ite_filter_chk
     (drop_num_o != '0) |-> ((ovf_q && !ovf_exit) || ovf_begin))
   else $error("idl_ite_filter_chk: event dropped outside an overflow");
 
+  a_drop_whole_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drop_num_o != '0) |-> (wr_num_o == '0))
+  else $error("idl_ite_filter_chk: part of a dropping cycle's entries written");
+
   a_exit_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ovf_exit |-> (free_i >= FREE_W'(NW)))
   else $error("idl_ite_filter_chk: OVERFLOW marker written without NW entries free");
+
+  // Restart rules, replayed over the entries in stream order. restarted_q: no SYNC_START
+  // written since reset, enable, the last OVERFLOW marker or the last SYNC_END.
+  logic restarted_q;
+  logic restarted_d;
+  logic bad_event;   // an event or privilege change before the restarting SYNC_START
+  logic bad_end;     // a SYNC_END without a SYNC_START since the restart
+  logic bad_trap;    // a trap with unknown handler outside a flush entry with SYNC_END
+
+  always_comb begin
+    restarted_d = restarted_q || en_rise;
+    bad_event   = 1'b0;
+    bad_end     = 1'b0;
+    bad_trap    = 1'b0;
+    for (int unsigned j = 0; j < NW; j++) begin
+      if (j < 32'(wr_num_o)) begin
+        if (wr_entry_o[j].ovf) begin
+          restarted_d = 1'b1;
+        end else if (wr_entry_o[j].flush) begin
+          bad_end  = bad_end || (wr_entry_o[j].flush_sync && restarted_d);
+          bad_trap = bad_trap || (wr_entry_o[j].ev && !(wr_entry_o[j].ev_trap &&
+                                                        wr_entry_o[j].flush_sync));
+          bad_event = bad_event || (wr_entry_o[j].ev && restarted_d);
+          if (wr_entry_o[j].flush_sync) begin
+            restarted_d = 1'b1;
+          end
+        end else begin
+          bad_event = bad_event || (restarted_d && (wr_entry_o[j].ev || wr_entry_o[j].priv_chg));
+          if (wr_entry_o[j].sync) begin
+            restarted_d = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      restarted_q <= 1'b1;
+    end else begin
+      restarted_q <= restarted_d;
+    end
+  end
+
+  a_no_event_before_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_event)
+  else $error("idl_ite_filter_chk: event or privilege change before the restarting SYNC_START");
+
+  a_end_after_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_end)
+  else $error("idl_ite_filter_chk: SYNC_END without a SYNC_START since the restart");
+
+  a_trap_nh_on_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_trap)
+  else $error("idl_ite_filter_chk: trap of a flush entry without SYNC_END");
 
 endmodule

@@ -5,7 +5,8 @@
 //   a repeat of the pair just inserted, two discontinuities of one cycle). Stage 3 resolves
 //   hit or miss, writes a miss at the FIFO write index, slices addresses against the
 //   reference R (branch against R, target against branch; epc against R, handler against
-//   epc), applies SYNC (R := pc, dictionary cleared) and packs the record bytes.
+//   epc; a trap with unknown handler carries nh = 7 and leaves R at its epc), applies SYNC
+//   (R := pc, dictionary cleared) and packs the record bytes.
 // Latency: one record per cycle; a record taken from the record buffer at one edge reaches
 //   the stage-4 register (out_*) two edges later.
 // Handshakes: rec_valid_i / rec_take_o and out_valid_o / out_take_i are valid/ready; every
@@ -151,6 +152,7 @@ module idl_addr_comp
   endfunction
 
   localparam int unsigned EB = ENC_BYTES * 8;  // record bits
+  localparam logic [NSLICE_W-1:0] TRAP_NH_UNKNOWN = 3'd7;  // TRAP byte 2: handler unknown
 
   logic [NSLICE_W-1:0] n_first;   // slices of the first address (branch or epc) against R
   logic [NSLICE_W-1:0] n_second;  // slices of the second (target or handler) against first
@@ -185,11 +187,19 @@ module idl_addr_comp
         end
       end
       REC_TRAP: begin
-        enc.bytes      = EB'({IREC_TRAP_PFX, s3_q.irq, 1'b0, n_first}) |
+        if (s3_q.trap_nh) begin
+          // handler unknown (trap pending at a SYNC_END): nh = 7, no handler slices
+          enc.bytes    = EB'({IREC_TRAP_PFX, s3_q.irq, 1'b0, n_first}) |
+                         (EB'(s3_q.cause) << 8) | (EB'({5'b0, TRAP_NH_UNKNOWN}) << 16) |
+                         (first_b << 24);
+          enc.len      = ENC_LEN_W'(3) + ENC_LEN_W'({n_first, 1'b0});
+        end else begin
+          enc.bytes    = EB'({IREC_TRAP_PFX, s3_q.irq, 1'b0, n_first}) |
                          (EB'(s3_q.cause) << 8) | (EB'({5'b0, n_second}) << 16) |
                          (first_b << 24) | (second_b << (24 + 16 * n_first));
-        enc.len        = ENC_LEN_W'(3) + ENC_LEN_W'({n_first, 1'b0}) +
+          enc.len      = ENC_LEN_W'(3) + ENC_LEN_W'({n_first, 1'b0}) +
                          ENC_LEN_W'({n_second, 1'b0});
+        end
       end
       REC_PRIV: begin
         enc.bytes      = EB'({IREC_PRIV_PFX, s3_q.priv});
@@ -296,12 +306,17 @@ module idl_addr_comp
     end
   end
 
-  // slice reference: the last address emitted in sliced form, or the SYNC pc
+  // slice reference: the last address emitted in sliced form (the epc of a trap with unknown
+  // handler), or the SYNC pc
+  logic ref_epc;  // R takes the epc
+
+  assign ref_epc = (s3_q.kind == REC_TRAP) && s3_q.trap_nh;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ref_q <= '0;
     end else if (s3_fire && (s3_miss || (s3_q.kind == REC_TRAP) || s3_clear)) begin
-      ref_q <= s3_q.a1;
+      ref_q <= ref_epc ? s3_q.a0 : s3_q.a1;
     end
   end
 

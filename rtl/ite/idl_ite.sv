@@ -6,9 +6,9 @@
 //   idl_ite_regs. Stage 1 and the register slice run on clk_i; the buffer and stages 2 to 4
 //   run on a gated clock that stops when the encoder is disabled, or enabled and idle for
 //   ITE_CLKGATE cycles, with nothing buffered.
-// Latency: a record reaches the message register about six cycles after its slot retires
-//   (doc/ite.rst). Throughput: RETIRE_WIDTH slots per cycle in, one record per cycle through
-//   the compressor.
+// Latency: a slot is sampled at the edge that ends its retirement cycle; its record is in the
+//   stage-4 register four edges later and in a message one edge after that (doc/ite.rst).
+//   Throughput: RETIRE_WIDTH slots per cycle in, one record per cycle through the compressor.
 // Handshakes: retire has no ready (the core is never stalled; events are dropped and an
 //   OVERFLOW message follows when the buffer is full); msg is valid/ready; flush.req is a
 //   pulse answered by a flush.done pulse after the flush message was accepted; regs is the
@@ -41,6 +41,9 @@ module idl_ite #(
   localparam int unsigned DEPTH = 8 * RETIRE_WIDTH;  // record buffer entries
   localparam int unsigned CNT_W = $clog2(DEPTH) + 1;
   localparam int unsigned DROP_W = $clog2(2 * RETIRE_WIDTH + 1);
+  // ITE_FLUSH flushes in flight: at most one per entry in the buffer, stages 2 and 3, the
+  // stage-4 register, the message register and the completion pulse
+  localparam int unsigned FLQ_W = $clog2(DEPTH + 6);
 
   if ((RETIRE_WIDTH < 1) || (RETIRE_WIDTH > 2)) begin : g_rw_chk
     $error("idl_ite: RETIRE_WIDTH must be 1 or 2");
@@ -62,13 +65,16 @@ module idl_ite #(
   logic               reg_flush_req;
   logic               reg_flush_sync;
   logic               reg_flush_done;
+  logic               reg_flush_wait;
+  logic               reg_flush_wr;
   logic               gated;
   logic               ovf_start;
   logic               ovf_msg;
   logic [DROP_W-1:0]  drop_num;
 
   idl_ite_regs #(
-    .DROP_W(DROP_W)
+    .DROP_W(DROP_W),
+    .FLQ_W (FLQ_W)
   ) u_regs (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -87,6 +93,8 @@ module idl_ite #(
     .cg_en_o      (cfg_cg_en),
     .flush_req_o  (reg_flush_req),
     .flush_sync_o (reg_flush_sync),
+    .flush_wait_i (reg_flush_wait),
+    .flush_wr_i   (reg_flush_wr),
     .flush_done_i (reg_flush_done),
     .gated_i      (gated),
     .ovf_start_i  (ovf_start),
@@ -128,7 +136,9 @@ module idl_ite #(
     .active_o        (s1_active),
     .ovf_start_o     (ovf_start),
     .ovf_msg_o       (ovf_msg),
-    .drop_num_o      (drop_num)
+    .drop_num_o      (drop_num),
+    .fl_reg_wait_o   (reg_flush_wait),
+    .fl_reg_wr_o     (reg_flush_wr)
   );
 
   // ---------------------------------------------------------------------------------------

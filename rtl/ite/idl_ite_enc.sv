@@ -4,7 +4,8 @@
 //   emitted when a different record arrives, at 8192, or when the message closes), closes
 //   the message when the next record does not fit, before a SYNC or OVERFLOW message, after
 //   idle_close_i record-less cycles and on a flush, and builds SYNC, OVERFLOW, SYNC_END and
-//   flush-marker messages. The timestamp of a message is that of its first record.
+//   flush-marker messages (an OVERFLOW that ends a flush is flagged flush). The timestamp of
+//   a message is that of its first record.
 // Latency: a record taken at one edge is in the message register at that edge (closing
 //   records) or in the open message; a closed message is offered from the next cycle.
 // Handshakes: in_valid_i / in_take_o valid/ready from stage 3; msg_* valid/ready to the
@@ -276,7 +277,13 @@ module idl_ite_enc
       out_ts_d  = in_i.ts;
       unique case (in_i.kind)
         ENC_SYNC: out_type_d = PKT_SYNC;
-        ENC_OVF:  out_type_d = PKT_OVERFLOW;
+        ENC_OVF: begin
+          // an OVERFLOW marker ends the flushes that waited for it
+          out_type_d   = PKT_OVERFLOW;
+          out_fl_d     = in_i.flush_if || in_i.flush_reg;
+          out_fl_if_d  = in_i.flush_if;
+          out_fl_reg_d = in_i.flush_reg;
+        end
         default: begin  // ENC_FLUSH: SYNC_END, or a marker-only message
           out_type_d   = in_i.flush_sync ? PKT_SYNC : PKT_INST;
           out_fl_d     = 1'b1;

@@ -1,11 +1,13 @@
 // idl_ite_filter: stage 1 of the instruction trace encoder, on the ungated core clock.
-// Function: registers the RETIRE_WIDTH retirement slots every cycle (ingress register),
-//   pairs each discontinuity or trap with its target (the pc of the next valid slot), marks
-//   privilege changes and SYNC_START points, and writes one record-buffer entry per slot
-//   that carries any of them, in slot order, behind an OVERFLOW marker when one is due and
-//   ahead of a flush request. When the buffer lacks space the entry and every later one are
-//   dropped and counted (overflow); the OVERFLOW marker is written once NW entries are
-//   free, and the next retired instruction then gets a SYNC_START.
+// Function: registers the RETIRE_WIDTH retirement slots and ITE_CTRL.EN every cycle (ingress
+//   register), pairs each discontinuity or trap with its target (the pc of the next valid
+//   slot), marks privilege changes and SYNC_START points, and writes one record-buffer entry
+//   per slot that carries any of them, in slot order, behind an OVERFLOW marker when one is
+//   due and ahead of a flush entry. A cycle whose entries do not all fit in the buffer drops
+//   them all and counts their events (overflow); the OVERFLOW marker is written once NW
+//   entries are free, the next retired instruction then gets a SYNC_START, and a flush that
+//   waited for the marker ends with it. A flush with SYNC_END carries a pending trap, which
+//   becomes a TRAP record with unknown handler.
 // Latency: slots are registered at the clock edge after retirement; their entries are
 //   written into the record buffer at the next edge (one cycle in the ingress register).
 // Handshakes: none toward the core (no ready). Toward the record buffer, wr_num_o entries
@@ -45,15 +47,17 @@ module idl_ite_filter
   output logic                                active_o,          // slots or a flush waiting
   output logic                                ovf_start_o,       // pulse: overflow began
   output logic                                ovf_msg_o,         // pulse: OVERFLOW written
-  output logic [$clog2(2*RETIRE_WIDTH+1)-1:0] drop_num_o         // events dropped now
+  output logic [$clog2(2*RETIRE_WIDTH+1)-1:0] drop_num_o,        // events dropped now
+  output logic                                fl_reg_wait_o,     // ITE_FLUSH request waits
+  output logic                                fl_reg_wr_o        // pulse: its entry written
 );
 
   localparam int unsigned NC = RETIRE_WIDTH + 2;  // candidate entries per cycle
   localparam int unsigned NUM_W = $clog2(NW + 1);
   localparam int unsigned DROP_W = $clog2(2 * RETIRE_WIDTH + 1);
-  localparam int unsigned POS_W = $clog2(NC + 1);
-  // The event count is one bit wider than ITE_SYNC_PERIOD: a slot adds at most 2 to a count
-  // below the period, so it cannot wrap; it is held at 0 while periodic SYNC is off.
+  // The event count is one bit wider than ITE_SYNC_PERIOD: it is held at the period once it
+  // reaches it (a trap slot defers the SYNC point to the next retired instruction), a slot
+  // adds at most 2, so it never wraps; it is held at 0 while periodic SYNC is off.
   localparam int unsigned CNT_W = CFG16_W + 1;
 
   if (NW != RETIRE_WIDTH + 1) begin : g_nw_chk
@@ -64,9 +68,12 @@ module idl_ite_filter
   end
 
   // ---------------------------------------------------------------------------------------
-  // Ingress register (stays clocked: the first slot after idle is not lost)
+  // Ingress register (stays clocked: the first slot after idle is not lost). EN is registered
+  // with the slots, so every slot sampled while EN is set is traced, also in the cycle in
+  // which EN falls.
   // ---------------------------------------------------------------------------------------
   logic [RETIRE_WIDTH-1:0]              in_valid_q;
+  logic                                 in_en_q;
   logic [RETIRE_WIDTH-1:0][PC_W-1:0]    in_pc_q;
   itype_e [RETIRE_WIDTH-1:0]            in_itype_q;
   priv_e [RETIRE_WIDTH-1:0]             in_priv_q;
@@ -76,8 +83,10 @@ module idl_ite_filter
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       in_valid_q <= '0;
+      in_en_q    <= 1'b0;
     end else begin
       in_valid_q <= rt_valid_i & {RETIRE_WIDTH{en_i}};
+      in_en_q    <= en_i;
     end
   end
 
@@ -101,7 +110,7 @@ module idl_ite_filter
   // ---------------------------------------------------------------------------------------
   // Filter state
   // ---------------------------------------------------------------------------------------
-  logic                 en_q;          // EN in the previous cycle (enable edge)
+  logic                 en_q;          // in_en_q in the previous cycle (enable edge)
   logic                 pend_q;        // a discontinuity or trap waits for its target
   logic                 pend_trap_q;   // the pending event is a trap
   logic                 pend_irq_q;    // pending trap is an interrupt
@@ -144,9 +153,9 @@ module idl_ite_filter
   logic ovf_exit;   // OVERFLOW marker is written this cycle
   logic restart;    // pending event discarded and a SYNC_START due, from this cycle on
 
-  assign en_rise   = en_i && !en_q;
-  assign ovf_exit  = ovf_q && (free_i >= FREE_W'(NW));
-  assign restart = ovf_exit || en_rise || !en_i;
+  assign en_rise  = in_en_q && !en_q;
+  assign ovf_exit = ovf_q && (free_i >= FREE_W'(NW));
+  assign restart  = ovf_exit || en_rise || !in_en_q;
 
   // ---------------------------------------------------------------------------------------
   // Slot chain: each slot sees the state left by the slots before it in the same cycle
@@ -170,6 +179,7 @@ module idl_ite_filter
   logic                 c_start;
   logic [CNT_W-1:0]     c_evcnt;
   logic [CNT_W-1:0]     c_cnt_after;
+  logic                 c_reach;
   logic                 c_is_trap;
   logic                 c_is_disc;
 
@@ -185,9 +195,10 @@ module idl_ite_filter
     c_start      = start_q || restart;
     c_evcnt      = evcnt_q;
     c_cnt_after  = '0;
+    c_reach      = 1'b0;
     c_is_trap    = 1'b0;
     c_is_disc    = 1'b0;
-    slot_v       = in_valid_q & {RETIRE_WIDTH{en_i}};
+    slot_v       = in_valid_q;
     slot_ev      = '0;
     slot_pchg    = '0;
     slot_sync    = '0;
@@ -197,18 +208,15 @@ module idl_ite_filter
       c_is_disc = (in_itype_q[k] == ITYPE_BR_T) || (in_itype_q[k] == ITYPE_JUMP) ||
                   (in_itype_q[k] == ITYPE_JUMP_IND) || (in_itype_q[k] == ITYPE_XRET);
       if (slot_v[k]) begin
-        // completion of the pending event; suppressed while a restart SYNC is due, since
-        // the decoder has no state to apply it to
+        // completion of the pending event and privilege change; discarded while a restart
+        // SYNC_START is due (also at its own slot), since the decoder has no state for them
         slot_ev[k]   = c_pend && !c_start;
         slot_pchg[k] = !c_is_trap && c_lpriv_vld && !c_start && (in_priv_q[k] != c_lpriv);
         c_cnt_after  = c_evcnt + CNT_W'(slot_ev[k]) + CNT_W'(slot_pchg[k]);
-        if (sync_period_i == '0) begin
-          c_cnt_after = '0;
-        end
-        // SYNC point: a restart, or SYNC_PERIOD events counted including this slot's
-        slot_sync[k] = !c_is_trap &&
-                       (c_start || ((sync_period_i != '0) &&
-                                    (c_cnt_after >= CNT_W'(sync_period_i))));
+        c_reach      = (sync_period_i != '0) && (c_cnt_after >= CNT_W'(sync_period_i));
+        // SYNC point: a restart, or SYNC_PERIOD events counted including this slot's; a trap
+        // slot passes it on to the next retired instruction
+        slot_sync[k] = !c_is_trap && (c_start || c_reach);
         slot_entry[k].ev       = slot_ev[k];
         slot_entry[k].ev_trap  = c_pend_trap;
         slot_entry[k].irq      = c_pend_irq;
@@ -220,7 +228,13 @@ module idl_ite_filter
         slot_entry[k].sync     = slot_sync[k];
         slot_entry[k].ts       = in_ts_q;
         // state after the slot
-        c_evcnt = slot_sync[k] ? '0 : c_cnt_after;
+        if (slot_sync[k] || (sync_period_i == '0)) begin
+          c_evcnt = '0;
+        end else if (c_reach) begin
+          c_evcnt = CNT_W'(sync_period_i);
+        end else begin
+          c_evcnt = c_cnt_after;
+        end
         if (slot_sync[k]) begin
           c_start = 1'b0;
         end
@@ -242,64 +256,99 @@ module idl_ite_filter
   end
 
   // ---------------------------------------------------------------------------------------
-  // Space check and overflow: candidates in order {OVERFLOW, slot 0..RW-1, flush}
+  // Space check and overflow: the slots' entries of a cycle are written all or none
   // ---------------------------------------------------------------------------------------
-  logic [NC-1:0]           cand_v;     // candidate written
-  ite_entry_t [NC-1:0]     cand;       // candidate entries
-  logic [RETIRE_WIDTH-1:0] slot_fit;   // slot entry fits in the free space
-  logic                    ovf_begin;  // a slot entry does not fit this cycle
-  logic                    fl_want;    // a flush request is waiting or arrives now
-  logic                    fl_sync;    // it asks for SYNC_END
-  logic                    fl_write;   // the flush entry is written this cycle
-  logic [POS_W-1:0]        used;       // entries before the flush candidate
+  logic [NUM_W-1:0]        need_num;   // entries the slots need this cycle
+  logic                    cyc_fit;    // they are written
+  logic                    cyc_drop;   // they are dropped
+  logic [RETIRE_WIDTH-1:0] slot_wr;    // slot entry written
+  logic                    ovf_begin;  // an overflow opens this cycle
 
   always_comb begin
-    used      = POS_W'(ovf_exit);
-    slot_fit  = '0;
-    ovf_begin = 1'b0;
+    need_num = '0;
     for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
-      if (slot_need[k]) begin
-        // once an entry is dropped every later entry of the cycle is dropped too
-        slot_fit[k] = !ovf_begin && (!ovf_q || ovf_exit) && (FREE_W'(used) + FREE_W'(1) <= free_i);
-        if (slot_fit[k]) begin
-          used = used + 1'b1;
-        end else begin
-          ovf_begin = !ovf_q || ovf_exit;
-        end
+      need_num = need_num + NUM_W'(slot_need[k]);
+    end
+  end
+
+  // In the exit cycle the marker and at most RETIRE_WIDTH entries fit in the NW free ones.
+  assign cyc_fit   = (!ovf_q || ovf_exit) && (FREE_W'(need_num) <= free_i);
+  assign cyc_drop  = (need_num != '0) && !cyc_fit;
+  assign ovf_begin = !ovf_q && cyc_drop;
+  assign slot_wr   = slot_need & {RETIRE_WIDTH{cyc_fit}};
+
+  // events lost with the dropped entries (SYNC points are not counted)
+  always_comb begin
+    drop_num_o = '0;
+    for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
+      if (cyc_drop) begin
+        drop_num_o = drop_num_o + DROP_W'(slot_ev[k]) + DROP_W'(slot_pchg[k]);
       end
     end
   end
 
-  assign fl_want  = fl_if_q || fl_reg_q || flush_if_req_i || flush_reg_req_i;
-  assign fl_sync  = fl_sync_q || (flush_if_req_i && flush_if_sync_i) ||
-                    (flush_reg_req_i && flush_reg_sync_i);
-  // a flush waits while an overflow is open, and behind the OVERFLOW marker
-  assign fl_write = fl_want && !ovf_q && !ovf_begin &&
-                    (FREE_W'(used) + FREE_W'(1) <= free_i);
+  // ---------------------------------------------------------------------------------------
+  // Flush: an entry behind the cycle's slots when it fits; while an overflow is open the
+  // request waits and is ended by the OVERFLOW marker, with no SYNC_END (no SYNC_START has
+  // been written since that OVERFLOW)
+  // ---------------------------------------------------------------------------------------
+  logic fl_want;      // a flush request is waiting or arrives now
+  logic fl_sync;      // it asks for SYNC_END
+  logic fl_if_any;    // it includes a flush-interface request
+  logic fl_reg_any;   // it includes an ITE_FLUSH request
+  logic fl_write;     // the flush entry is written this cycle
+  logic fl_with_ovf;  // the OVERFLOW marker written this cycle ends the flush
+  logic fl_started;   // a SYNC_START was written since enable, OVERFLOW or SYNC_END
+  logic fl_end;       // the flush entry emits SYNC_END
+  logic fl_trap;      // the flush entry carries the pending trap
+
+  assign fl_if_any   = fl_if_q || flush_if_req_i;
+  assign fl_reg_any  = fl_reg_q || flush_reg_req_i;
+  assign fl_want     = fl_if_any || fl_reg_any;
+  assign fl_sync     = fl_sync_q || (flush_if_req_i && flush_if_sync_i) ||
+                       (flush_reg_req_i && flush_reg_sync_i);
+  assign fl_with_ovf = fl_want && ovf_exit;
+  assign fl_write    = fl_want && !ovf_q && (FREE_W'(need_num) < free_i);
+  assign fl_started  = (started_q && !en_rise) || (|(slot_sync & slot_wr));
+  assign fl_end      = fl_sync && fl_started;
+  assign fl_trap     = fl_end && c_pend && c_pend_trap && !c_start;
+
+  // ---------------------------------------------------------------------------------------
+  // Entries: candidates in order {OVERFLOW, slot 0..RW-1, flush}
+  // ---------------------------------------------------------------------------------------
+  logic [NC-1:0]       cand_v;  // candidate written
+  ite_entry_t [NC-1:0] cand;    // candidate entries
 
   always_comb begin
-    cand                   = '0;
-    cand_v                 = '0;
-    cand_v[0]              = ovf_exit;
-    cand[0].ovf            = 1'b1;
-    cand[0].a0             = PC_W'(ovf_cnt_q);
-    cand[0].ts             = ts_i;
+    cand                  = '0;
+    cand_v                = '0;
+    cand_v[0]             = ovf_exit;
+    cand[0].ovf           = 1'b1;
+    cand[0].flush_if      = fl_with_ovf && fl_if_any;
+    cand[0].flush_reg     = fl_with_ovf && fl_reg_any;
+    cand[0].a0            = PC_W'(ovf_cnt_q);
+    cand[0].ts            = ts_i;
     for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
-      cand_v[k+1] = slot_need[k] && slot_fit[k];
+      cand_v[k+1] = slot_wr[k];
       cand[k+1]   = slot_entry[k];
     end
-    cand_v[NC-1]           = fl_write;
-    cand[NC-1].flush       = 1'b1;
-    cand[NC-1].flush_sync  = fl_sync && ((started_q && !en_rise) || (|(slot_sync & slot_fit)));
-    cand[NC-1].flush_if    = fl_if_q || flush_if_req_i;
-    cand[NC-1].flush_reg   = fl_reg_q || flush_reg_req_i;
-    cand[NC-1].a1          = c_lpc;
-    cand[NC-1].priv        = c_lpriv;
-    cand[NC-1].ts          = ts_i;
+    cand_v[NC-1]          = fl_write;
+    cand[NC-1].flush      = 1'b1;
+    cand[NC-1].flush_sync = fl_end;
+    cand[NC-1].flush_if   = fl_if_any;
+    cand[NC-1].flush_reg  = fl_reg_any;
+    cand[NC-1].ev         = fl_trap;
+    cand[NC-1].ev_trap    = 1'b1;
+    cand[NC-1].irq        = c_pend_irq;
+    cand[NC-1].cause      = c_pend_cause;
+    cand[NC-1].a0         = c_pend_addr;
+    cand[NC-1].a1         = c_lpc;
+    cand[NC-1].priv       = c_lpriv;
+    cand[NC-1].ts         = ts_i;
   end
 
-  // Pack the written candidates to positions 0.. (OVERFLOW and flush never share a cycle,
-  // so at most NW are written).
+  // Pack the written candidates to positions 0.. (the OVERFLOW marker and a flush entry never
+  // share a cycle, so at most NW are written).
   always_comb begin
     logic [NUM_W-1:0] pos;
     pos        = '0;
@@ -311,16 +360,6 @@ module idl_ite_filter
       end
     end
     wr_num_o = pos;
-  end
-
-  // events lost with the dropped entries
-  always_comb begin
-    drop_num_o = '0;
-    for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
-      if (slot_need[k] && !slot_fit[k]) begin
-        drop_num_o = drop_num_o + DROP_W'(slot_ev[k]) + DROP_W'(slot_pchg[k]);
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -338,13 +377,10 @@ module idl_ite_filter
     lpc_d        = c_lpc;
     evcnt_d      = c_evcnt;
     start_d      = c_start;
-    started_d    = (started_q && !en_rise) || (|(slot_sync & slot_fit));
-    if (ovf_begin) begin
-      start_d   = 1'b1;
-      started_d = 1'b0;
-    end
-    // a SYNC_END discards the pending event and restarts the decoder
-    if (fl_write && cand[NC-1].flush_sync) begin
+    started_d    = (started_q && !en_rise && !ovf_exit) || (|(slot_sync & slot_wr));
+    // a SYNC_END discards a pending discontinuity (a pending trap went into the flush entry)
+    // and restarts the decoder
+    if (fl_write && fl_end) begin
       pend_d      = 1'b0;
       start_d     = 1'b1;
       started_d   = 1'b0;
@@ -363,11 +399,11 @@ module idl_ite_filter
     end
   end
 
-  // flush requests wait here until their entry is written
+  // flush requests wait here until their entry or the OVERFLOW marker is written
   always_comb begin
-    fl_if_d   = (fl_if_q || flush_if_req_i) && !fl_write;
-    fl_reg_d  = (fl_reg_q || flush_reg_req_i) && !fl_write;
-    fl_sync_d = fl_sync && !fl_write;
+    fl_if_d   = fl_if_any && !(fl_write || fl_with_ovf);
+    fl_reg_d  = fl_reg_any && !(fl_write || fl_with_ovf);
+    fl_sync_d = fl_sync && !(fl_write || fl_with_ovf);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -389,7 +425,7 @@ module idl_ite_filter
       fl_reg_q    <= 1'b0;
       fl_sync_q   <= 1'b0;
     end else begin
-      en_q        <= en_i;
+      en_q        <= in_en_q;
       pend_q      <= pend_d;
       lpriv_vld_q <= lpriv_vld_d;
       lpriv_q     <= lpriv_d;
@@ -415,8 +451,10 @@ module idl_ite_filter
     end
   end
 
-  assign active_o    = (|in_valid_q) || fl_if_q || fl_reg_q || ovf_q;
-  assign ovf_start_o = ovf_begin;
-  assign ovf_msg_o   = ovf_exit;
+  assign active_o      = (|in_valid_q) || fl_if_q || fl_reg_q || ovf_q;
+  assign ovf_start_o   = ovf_begin;
+  assign ovf_msg_o     = ovf_exit;
+  assign fl_reg_wait_o = fl_reg_q;
+  assign fl_reg_wr_o   = (fl_write || fl_with_ovf) && fl_reg_any;
 
 endmodule

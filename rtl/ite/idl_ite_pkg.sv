@@ -6,12 +6,14 @@ package idl_ite_pkg;
 
   // Entry of the record buffer: everything attached to one retirement slot, or one special
   // entry (OVERFLOW marker, flush request). Written by stage 1, read by stage 2.
+  // A flush entry with ev set carries the trap pending at a SYNC_END (handler unknown); an
+  // OVERFLOW marker with flush_if or flush_reg set also ends the flush that waited for it.
   typedef struct packed {
     logic              ovf;         // special: OVERFLOW marker, count in a0[15:0]
     logic              flush;       // special: flush request
     logic              flush_sync;  // flush: emit SYNC_END (a1 = last retired pc, priv)
-    logic              flush_if;    // flush: requested on the flush interface
-    logic              flush_reg;   // flush: requested through ITE_FLUSH
+    logic              flush_if;    // flush or OVERFLOW: ends a flush-interface request
+    logic              flush_reg;   // flush or OVERFLOW: ends an ITE_FLUSH request
     logic              ev;          // slot completes the pending event
     logic              ev_trap;     // that event is a trap (else a discontinuity)
     logic              irq;         // trap event: interrupt
@@ -36,6 +38,7 @@ package idl_ite_pkg;
 
   typedef struct packed {
     rec_kind_e          kind;
+    logic               trap_nh;     // REC_TRAP: handler unknown (pending at a SYNC_END)
     logic               flush_sync;
     logic               flush_if;
     logic               flush_reg;
@@ -64,8 +67,8 @@ package idl_ite_pkg;
     logic                       is_hit;      // ENC_INST: a HIT record
     logic [HIT_IDX_W-1:0]       hit_idx;     // ENC_INST: its dictionary index
     logic                       flush_sync;  // ENC_FLUSH: SYNC_END requested
-    logic                       flush_if;    // ENC_FLUSH: from the flush interface
-    logic                       flush_reg;   // ENC_FLUSH: from ITE_FLUSH
+    logic                       flush_if;    // ENC_FLUSH, ENC_OVF: ends an interface flush
+    logic                       flush_reg;   // ENC_FLUSH, ENC_OVF: ends an ITE_FLUSH flush
     logic [ENC_LEN_W-1:0]       len;         // record or payload bytes
     logic [ENC_BYTES*8-1:0]     bytes;       // record or payload, byte 0 in [7:0]
     logic [TS_W-1:0]            ts;          // retirement-cycle timestamp

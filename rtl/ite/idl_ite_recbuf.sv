@@ -1,8 +1,9 @@
 // idl_ite_recbuf: record buffer between stage 1 and the address compressor.
 // Function: DEPTH-entry circular buffer of flops; up to NW entries written per cycle at
 //   consecutive positions, one read port. The read side splits the head entry into its
-//   records in stream order (event, privilege change, SYNC_START; or the OVERFLOW or flush
-//   record of a special entry) and pops the entry with its last record.
+//   records in stream order (event, privilege change, SYNC_START; the OVERFLOW record of a
+//   marker; the trap with unknown handler, then the flush record, of a flush entry) and pops
+//   the entry with its last record.
 // Latency: an entry written at one edge is readable in the next cycle (first word falls
 //   through from the flops).
 // Handshakes: wr_num_i entries are written per cycle; the writer never exceeds free_o
@@ -72,11 +73,20 @@ module idl_ite_recbuf
   assign head       = mem_q[rptr_q];
   assign head_valid = (count_q != '0);
 
+  // A marker has one record. In a slot or flush entry the event comes first; a flush entry's
+  // flush record, or a slot entry's SYNC_START, comes last.
   always_comb begin
-    take_ev   = head.ev && !ev_done_q;
-    take_pchg = !take_ev && head.priv_chg && !pchg_done_q;
-    last      = !((take_ev && ((head.priv_chg && !pchg_done_q) || head.sync)) ||
-                  (take_pchg && head.sync));
+    take_ev   = !head.ovf && head.ev && !ev_done_q;
+    take_pchg = !take_ev && !head.flush && head.priv_chg && !pchg_done_q;
+    if (head.ovf) begin
+      last = 1'b1;
+    end else if (take_ev) begin
+      last = !(head.flush || (head.priv_chg && !pchg_done_q) || head.sync);
+    end else if (take_pchg) begin
+      last = !head.sync;
+    end else begin
+      last = 1'b1;
+    end
   end
 
   always_comb begin
@@ -92,10 +102,15 @@ module idl_ite_recbuf
     rec_o.ts         = head.ts;
     if (head.ovf) begin
       rec_o.kind = REC_OVF;
+    end else if (take_ev) begin
+      rec_o.kind    = head.ev_trap ? REC_TRAP : REC_DISC;
+      rec_o.trap_nh = head.flush;
+      // the SYNC_END and the flush completion travel with the flush record only
+      rec_o.flush_sync = 1'b0;
+      rec_o.flush_if   = 1'b0;
+      rec_o.flush_reg  = 1'b0;
     end else if (head.flush) begin
       rec_o.kind = REC_FLUSH;
-    end else if (take_ev) begin
-      rec_o.kind = head.ev_trap ? REC_TRAP : REC_DISC;
     end else if (take_pchg) begin
       rec_o.kind = REC_PRIV;
     end else begin
@@ -104,7 +119,7 @@ module idl_ite_recbuf
   end
 
   assign rec_valid_o = head_valid;
-  assign pop         = head_valid && rec_take_i && (last || head.ovf || head.flush);
+  assign pop         = head_valid && rec_take_i && last;
 
   // ---------------------------------------------------------------------------------------
   // Pointers and counts

@@ -2,6 +2,8 @@
 // Function: ITE_CTRL, ITE_SYNC_PERIOD, ITE_IDLE_CLOSE, ITE_FLUSH, ITE_STATUS,
 //   ITE_OVF_COUNT, ITE_DROP_COUNT and ITE_CLKGATE as in doc/registers.rst; writes honour
 //   the byte strobes; an offset that is not a register answers err and changes nothing.
+//   ITE_FLUSH[0] reads 1 from a flush write until every ITE_FLUSH flush written so far has
+//   completed (overlapping writes: a write while one waits joins it, a later one adds one).
 // Latency: ack one cycle after req rises, with rdata and err; a write takes effect at that
 //   edge. Handshakes: reg_* is the idl_reg_if device side (req held until ack, one access
 //   at a time). On the ungated core clock, so software reaches it while the pipeline is
@@ -10,7 +12,8 @@ module idl_ite_regs
   import idl_pkg::*;
   import idl_ite_pkg::*;
 #(
-  parameter int unsigned DROP_W = 3  // width of drop_num_i
+  parameter int unsigned DROP_W = 3,  // width of drop_num_i
+  parameter int unsigned FLQ_W  = 6   // ITE_FLUSH flushes in flight (entries past stage 1)
 ) (
   // clock and reset
   input  logic                    clk_i,            // ungated core clock
@@ -35,6 +38,8 @@ module idl_ite_regs
   output logic                    flush_req_o,      // pulse: ITE_FLUSH written with [0]
   output logic                    flush_sync_o,     // ITE_FLUSH[1] of that write
   // status in
+  input  logic                    flush_wait_i,     // an ITE_FLUSH request waits in stage 1
+  input  logic                    flush_wr_i,       // pulse: its entry entered the buffer
   input  logic                    flush_done_i,     // pulse: an ITE_FLUSH flush completed
   input  logic                    gated_i,          // pipeline clock is gated
   input  logic                    ovf_start_i,      // pulse: an overflow began
@@ -69,7 +74,8 @@ module idl_ite_regs
   logic [CFG16_W-1:0]    cg_cycles_q;
   logic                  cg_en_q;
   logic                  ovf_flag_q;     // ITE_STATUS[2]
-  logic                  fl_busy_q;      // ITE_FLUSH[0] read: flush in progress
+  logic [FLQ_W-1:0]      fl_cnt_q;       // ITE_FLUSH flushes past stage 1, not completed
+  logic                  fl_busy;        // ITE_FLUSH[0] read: flush in progress
   logic [STAT_CNT_W-1:0] ovf_cnt_q;      // ITE_OVF_COUNT
   logic [STAT_CNT_W-1:0] drop_cnt_q;     // ITE_DROP_COUNT
   logic                  ack_q;
@@ -124,7 +130,7 @@ module idl_ite_regs
       OFS_CTRL:        rdata_d[0] = en_q;
       OFS_SYNC_PERIOD: rdata_d[CFG16_W-1:0] = sync_period_q;
       OFS_IDLE_CLOSE:  rdata_d[CFG16_W-1:0] = idle_close_q;
-      OFS_FLUSH:       rdata_d[0] = fl_busy_q;
+      OFS_FLUSH:       rdata_d[0] = fl_busy;
       OFS_STATUS: begin
         rdata_d[ST_ENABLED] = en_q;
         rdata_d[ST_GATED]   = gated_i;
@@ -197,7 +203,7 @@ module idl_ite_regs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ovf_flag_q <= 1'b0;
-      fl_busy_q  <= 1'b0;
+      fl_cnt_q   <= '0;
       ovf_cnt_q  <= '0;
       drop_cnt_q <= '0;
       ack_q      <= 1'b0;
@@ -205,7 +211,7 @@ module idl_ite_regs
       err_q      <= 1'b0;
     end else begin
       ovf_flag_q <= ovf_start_i || (ovf_flag_q && !st_clr);
-      fl_busy_q  <= flush_req_o || (fl_busy_q && !flush_done_i);
+      fl_cnt_q   <= fl_cnt_q + FLQ_W'(flush_wr_i) - FLQ_W'(flush_done_i);
       ovf_cnt_q  <= ovf_cnt_d;
       drop_cnt_q <= drop_cnt_d;
       ack_q      <= acc;
@@ -216,6 +222,9 @@ module idl_ite_regs
     end
   end
 
+  // A request is in progress while it waits in stage 1 or its entry is in the pipeline; the
+  // write pulse reaches stage 1 in the same cycle, so the next read already sees it.
+  assign fl_busy       = flush_wait_i || (fl_cnt_q != '0);
   assign flush_req_o   = wr && (ofs == OFS_FLUSH) && reg_wstrb_i[0] && reg_wdata_i[0];
   assign flush_sync_o  = reg_wdata_i[1];
   assign en_o          = en_q;
