@@ -4,6 +4,8 @@
 #   make test  [CONFIG=...] [FILTER=re] self-checking testbenches in dv/*/tests.list
 #   make cases                          RISC-V test programs and their commit logs (build/cases)
 #   make format                         rewrite the sources in the Verible format
+#   make synth-unit [UNIT=ite|funnel] [CONFIG=main|smallest]  per-unit OpenROAD synthesis and
+#                                       pre-placement timing on ASAP7 (build/syn)
 # Without CONFIG, lint and elab run on both configurations.
 CONFIGS  := main smallest
 CONFIG   ?=
@@ -60,5 +62,9 @@ format:
 
 clean:
 	rm -rf build
+
+.PHONY: synth-unit
+synth-unit:
+	$(MAKE) -f syn/synth_unit.mk $(if $(UNIT),UNIT='$(UNIT)') CONFIG=$(if $(CONFIG),$(CONFIG),main)
 
 include dv/sw.mk

@@ -96,4 +96,142 @@ non-clock port bit (2338 bits in main, 823 in smallest), four or one core clocks
 max-delay per crossing clock pair. On a two-flop netlist, the combination of an asynchronous
 group with ``-allow_paths`` and a clock-to-clock ``set_max_delay -ignore_clock_latency`` was
 checked to time the crossing against the max-delay value. Synthesis, placement and timing of
-the design were not run.
+the whole design with this file were not run; two units were synthesized and timed on their
+own (next section).
+
+Per-unit synthesis and timing
+-----------------------------
+
+``make synth-unit`` runs the stock OpenROAD flow on ASAP7 on single units, to see whether the
+most timing-critical ones meet their clocks before the whole design is laid out. The flow's
+SystemVerilog front end (slang) does not take interface ports at the top, so each unit is
+synthesized under a flat-port top in ``syn/`` that only wires every interface signal to a port
+of its own (``idl_ite_flat``, ``idl_funnel_flat``).
+
+::
+
+   make synth-unit [UNIT="ite funnel"] [CONFIG=main|smallest] [SNAPSHOT=0]
+
+``FLOW_HOME`` must name the flow's ``flow`` folder. ``UNIT`` defaults to both units and
+``CONFIG`` to ``main``; the unit parameters are read from the configuration's file in ``cfg/``.
+Everything the run writes stays in ``build/syn``, which is the flow's work folder:
+
+#. ``rtl/`` is copied to ``build/syn/src`` with the commit and ``git status`` of ``rtl/``
+   beside it, and the flow reads the copy (``SNAPSHOT=0`` reuses an existing copy).
+#. The flow's ``synth`` (Yosys with ``SYNTH_HDL_FRONTEND = slang`` and ``SYNTH_ARGS = -noabc``;
+   ABC maps with the slow-corner libraries and the clock period as its target), ``synth-report``
+   (the flow's post-synthesis timing report) and ``floorplan`` (floorplan, tap cells, power
+   grid, and the flow's setup repair by removing buffers, sizing and pin swapping, without
+   inserting buffers).
+#. ``syn/unit_sta.tcl`` on the synthesized and on the floorplan database: per corner the worst
+   setup slack, the number of violating endpoints, the worst path of each class (register to
+   register, input to register, register to output, input to output, into a clock-gate latch)
+   and hold with ideal clocks, written to ``unit_summary_<stage>.txt`` and
+   ``unit_sta_<stage>.rpt`` in ``build/syn/reports/asap7/idl_<unit>/<config>``.
+
+Settings (``syn/orfs_asap7.mk``, ``syn/idl_ite.sdc``, ``syn/idl_funnel.sdc``):
+
+* ASAP7 RVT standard cells, NLDM. WC is the SS library at 0.63 V and 100 C, used for mapping
+  and as the figure of record; BC is the FF library at 0.77 V and 25 C.
+* ``idl_ite`` on the core clock, 2220 ps; ``idl_funnel`` on the trace clock, 2500 ps. Ideal
+  clocks (no clock tree), no uncertainty.
+* Every non-clock input and output has a delay of 30 % of the period, the ``io_fraction`` of
+  ``idl_dts.sdc``: a path from an input of the unit to one of its outputs has 40 % of the
+  period inside the unit.
+* ``rst_ni`` is a false path: the synchronous reset reaches every control register and is
+  buffered only at placement, so its unbuffered net says nothing before then.
+  ``scan_en_i`` of ``idl_ite`` is held at 0 (functional mode).
+* No driving cell on inputs, no load on outputs and no wire parasitics (nothing is placed):
+  delays come from the cells and their pin loads only.
+
+Results
+^^^^^^^
+
+Measured by ``make synth-unit`` (``UNIT="ite funnel"``, ``CONFIG=main``) on commit
+``e28600a62ca7ee4409fd56246dcf1f300a25062e``; ``git status`` showed no uncommitted change
+under ``rtl/`` when the copy was taken. Changes made to ``rtl/`` after that copy are not
+measured. Slack is in ps; cells and area are the synthesized netlist (Yosys statistics).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (parameters)
+     - Clock
+     - Cells (flip-flops)
+     - Area
+     - WC worst slack, synth / floorplan
+     - WC TNS, synth / floorplan
+     - BC worst slack, floorplan
+   * - ``idl_ite`` (``RETIRE_WIDTH`` 2, ``DICT_ENTRIES`` 16, ``PC_W`` 64)
+     - 2220 ps
+     - 42,645 (7,119 and one latch)
+     - 5,911 um2 (44 % sequential)
+     - +27.8 / +27.8
+     - 0 / 0
+     - +243.9
+   * - ``idl_funnel`` (``NUM_CORES`` 4, ``NUM_TAPS`` 4, ``W`` 64, every input built)
+     - 2500 ps
+     - 8,656 (724)
+     - 1,044 um2 (25 % sequential)
+     - -691.4 / -635.6
+     - -6,018 / -5,516
+     - +213.5
+
+Hold with ideal clocks has no violation in either unit at either corner (worst +17.3 ps).
+
+``idl_ite`` meets the core clock. The worst slack the flow reports, +27.8 ps, is the path from
+``reg_addr_i`` through the register slice's address decode into the enable latch of
+``idl_clk_gate``, measured against the latch's opening edge (the falling clock edge at
+1110 ps). The latch may borrow up to 1091.5 ps, and the clock-gating check behind it has
++1049.5 ps, so the enable has about 1.08 ns in hand. The worst paths into flip-flops:
+
+* register to register, +572.7 ps: stage 1, from the ingress register ``in_priv_q`` of
+  ``idl_ite_filter`` (the privilege compare of the slot chain) to an entry of the record
+  buffer ``idl_ite_recbuf.mem_q``, 30 cells and 1628 ps; :doc:`ite` (Timing) estimates this
+  stage at 1.5 to 1.8 ns;
+* input to register, +725.4 ps (``reg_addr_i`` into the record buffer); input to output
+  +587.0 ps (``reg_addr_i`` to ``idle_o``); register to output +1157.6 ps.
+
+``idl_funnel`` misses the trace clock by 635.6 ps at WC after the floorplan step (691.4 ps
+after synthesis; 92 violating endpoints after synthesis, 9 after the flow's sizing). All nine
+remaining endpoints are ``in_ready_o[k]``. The failing path is combinational through
+``idl_funnel_arb``, from a FIFO's offer ``in_valid_i`` to the FIFOs' take ``in_ready_o``:
+``req``, the per-group eligibility with its refill decision (each requesting member's credit
+and refilled credit compared with zero, ``src_refill``, ``elig``), the group-level refill
+decision and rotating priority (``grp_refill``, ``gelig``, ``pick_grp``), the winning group's
+index selecting that group's eligible inputs and last input, the rotating priority over nine
+inputs (``pick_src``), the input number (``src_index``) and the decode of ``in_ready_o`` with
+``pop``: 34 cells, 1636 ps from ``in_valid_i``. Started at registers it is shorter but
+still fails the 30 % output budget: from the input credits ``cnt_q`` -129.7 ps, from the
+register slice (weights and enables) -126.8 ps, from the flush state -111.7 ps, from the group
+credits ``gcnt_q`` -26.0 ps. Paths that end in registers meet: register to register +512.1 ps
+(credit to credit), input to register +5.0 ps (``in_valid_i`` into the credit update
+``cnt_q``). In the assembled design ``in_valid_i`` comes from a register of
+``idl_fifo_async`` and ``in_ready_o`` drives its read pointer, Gray code and count update;
+that top-level path was not timed.
+
+At BC both units meet (``idl_funnel`` +213.5 ps on the same path). The BC figures are less
+reliable than the WC ones: at link, OpenSTA reports that the FF library's timing arcs of the
+XOR2, XNOR2 and HA cells have no counterpart in the SS library (warning STA-1111), so paths
+through those cells may be timed without their BC arcs.
+
+The same target with ``CONFIG=smallest`` on the same RTL copy (``idl_ite`` with
+``RETIRE_WIDTH`` 1 and ``DICT_ENTRIES`` 4, ``idl_funnel`` with one core, one tap and ``W`` 32)
+meets at both corners after synthesis and after the floorplan step:
+
+* ``idl_ite``: 22,605 cells (3,904 flip-flops and one latch), 3,205 um2; WC worst slack
+  +113.7 ps (``reg_addr_i`` into the clock-gate latch), register to register +1235.0 ps.
+* ``idl_funnel``: 3,624 cells (373 flip-flops), 451 um2; WC worst slack +333.2 ps, on the
+  same ``in_valid_i`` to ``in_ready_o`` path over three inputs instead of nine.
+
+Not run
+^^^^^^^
+
+* Placement, clock-tree synthesis, routing and extraction: no wire delay, no clock skew, no
+  hold after the clock tree, no routing or DRC figure.
+* The whole top level ``idl_dts`` and every other unit (packetizer, timestamp, on-chip sink,
+  register fabric).
+* Timing of the reset (false path here) and of test mode.
+* The library clock-gate cell: the flow keeps ASAP7's ICG cells out of mapping, so the
+  behavioural ``idl_clk_gate`` was synthesized as a latch (``DLLx1``) and an AND gate.
+* Gate-level simulation and equivalence checks of the netlists.

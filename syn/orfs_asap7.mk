@@ -1,0 +1,27 @@
+# Settings shared by the per-unit OpenROAD flow configurations (syn/idl_*.mk) on ASAP7.
+# Included by those files; SYN_SRC (the RTL copy to synthesize) comes from syn/synth_unit.mk.
+export PLATFORM           = asap7
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+# Slow corner for mapping and the default reports; both corners are read for timing.
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO   = 2 2
+export ADDER_MAP_FILE     =
+# No unit measured here holds an array over the flow's 4,096-bit limit, so no RAM macro is
+# listed; a larger array stops synthesis.
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+
+SYN_DIR := $(dir $(DESIGN_CONFIG))
+ifeq ($(strip $(SYN_SRC)),)
+  $(error SYN_SRC is not set: run the flow through make synth-unit)
+endif
+# Package and interface files from the top-level list, then the named units' lists.
+syn_common_files = $(addprefix $(SYN_SRC)/,$(patsubst rtl/%,%,$(shell \
+  sed -n -e '/^rtl\/pkg\//p' -e '/^rtl\/if\//p' $(SYN_SRC)/idl_dts.f)))
+syn_unit_files = $(if $(1),$(addprefix $(SYN_SRC)/,$(patsubst rtl/%,%,$(shell \
+  cat $(SYN_SRC)/$(1)/$(1).f))))
