@@ -18,7 +18,7 @@ export TMPDIR := /tmp
 
 cfg_params = $(shell sed -e ':a' -e '/\\$$/N; s/\\\n//; ta' cfg/$(1).mk | sed -n 's/^CFG_PARAMS *:= *//p')
 
-SV_SOURCES = $(shell git ls-files --cached --others --exclude-standard '*.sv' 2>/dev/null)
+SV_SOURCES = $(wildcard $(shell git ls-files --cached --others --exclude-standard '*.sv' '*.svh' 2>/dev/null))
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test cases format clean
 all: lint elab test

@@ -7,10 +7,18 @@
 //                            bytes (least significant first), payload. tsn is the number of
 //                            low-order ts bytes that differ from the previous packet of this
 //                            source; PKT_SYNC and the first packet after reset carry all six.
+//                            It builds the packet of a message that has one: callers that
+//                            see flush-only messages test has_packet first (msg_to_words
+//                            does).
 //   to_words(pkt, flush, w)  packet bytes -> FUNNEL_W words {data, nbytes, eop, marker}; all
 //                            full but the last (eop); with flush, a marker word follows
 //                            (marker, eop, nbytes 0)
-//   msg_to_words(m, w)       both steps, flush taken from the message's flush flag
+//   has_packet(m)            0 for a flush-only message (flush set, nbytes 0), which
+//                            produces a flush marker and no packet (doc/pktz.rst, Packet
+//                            building; doc/stream.rst, PKT_INST)
+//   msg_to_words(m, w)       message -> words: packet words (if the message has a packet)
+//                            and, with flush, the marker; a flush-only message gives the
+//                            marker alone and leaves the previous timestamp unchanged
 //   from_packet(b, at, m, n) decoder side: parse the packet starting at b[at], rebuild its
 //                            ts against the previous parsed packet; n = packet length;
 //                            returns 0 on a malformed header (reason in err)
@@ -82,9 +90,15 @@ class pktz_model;
     end
   endfunction
 
+  static function bit has_packet(mdl_msg_t m);
+    return !(m.flush && m.nbytes == 0);
+  endfunction
+
+  // A flush-only message is a marker and nothing else: no packet, and the previous
+  // timestamp stays that of the last packet, so the next packet's tsn is counted against it.
   function void msg_to_words(mdl_msg_t m, ref word_t w[$]);
     bit [7:0] pkt[$];
-    to_packet(m, pkt);
+    if (has_packet(m)) to_packet(m, pkt);
     to_words(pkt, m.flush, w);
   endfunction
 

@@ -1,20 +1,24 @@
-// tb_ts: unit test of the timestamp generator idl_ts_gen (trace clock) and five idl_ts_sync
+// tb_ts: unit test of the timestamp generator idl_ts_gen (trace clock) and NDST idl_ts_sync
 // receivers in asynchronous destination clocks, from doc/architecture.rst (Timestamp),
-// doc/timestamp.rst (lag and skew bound) and doc/registers.rst (frame 1).
-// Destinations: 450 MHz, 400 MHz with phase drift, 137 MHz (slower), 971 MHz (faster) and
-//   200 MHz with edges on the trace-clock grid. Trace clock 400 MHz.
+// doc/timestamp.rst (lag and skew bound, stop and load) and doc/registers.rst (frame 1).
+// Destinations, drawn from the seed: a 450 MHz core clock; a 400 MHz system clock at the
+//   trace period whose phase drifts by a random walk; a clock at the trace period with a
+//   fixed phase (edges on the trace edges, or anywhere); a random slower and a random faster
+//   clock; a clock at an exact ratio (1:2, 2:1, 3:2, 4:5, 5:4, 3:4) to the trace clock. Trace
+//   clock 400 MHz. Each Gray bit reaches each receiver through its own transport delay (up
+//   to a quarter of the shorter period), a bit-to-bit skew the Gray code must tolerate.
 // Checks on every destination edge (outside a window after a load or a reset): the value is
 //   one the generator held, never decreasing except across the 48-bit wrap; its age when
 //   first shown is at least 2 Td + Tt and it is replaced no later than 4 Td + Tt after the
-//   generator left it; two destinations differ by at most 4 Td(slower) + Tt; no decrease
-//   after a receiver's own reset. Generator: advances by one per cycle while TS_CTRL.EN is
-//   set and stop_i low, holds otherwise; ts_gray_o is the code of the previous count and
-//   changes one bit per cycle except after a load or reset.
-// Register tests: reset values, LOAD_LO/HI read back with byte strobes, LOAD at the ack edge,
-//   VALUE_LO read capturing [47:32] into VALUE_HI, read-only writes ignored, unmapped offset
-//   answers err, one-cycle ack; stop_i; resets of either side under running clocks.
-// Tests (+TEST=): regs, cdc, stop, reset, all. Seed: +seed=N. Figures: FIGURE ts_skew_max
-//   (450 MHz and 400 MHz domains, ns), lag range per destination in destination cycles.
+//   generator left it; the value is never older than what the count held 4 Td + Tt before;
+//   two destinations differ by at most 4 Td(slower) + Tt; no decrease after a receiver's
+//   own reset. Generator: advances by one per cycle while TS_CTRL.EN is set and stop_i low,
+//   holds otherwise; ts_gray_o is the code of the previous count and changes one bit per
+//   cycle except after a load or reset. Register bus: ack exactly one cycle after req,
+//   one ack per access, with req dropped in the ack cycle or held into the next.
+// Tests, one per file (dv/ts/ts_test_*.svh), selected by +TEST=: regs, cdc, stop, reset, all.
+//   Seed: +seed=N. Figures: FIGURE ts_skew_max (450 MHz and 400 MHz domains, ns), lag range
+//   per destination in destination cycles. Coverage: dv/ts/ts_cov.svh.
 module tb_ts #(
   parameter int unsigned NUM_CORES       = 4,      // configuration of idl_dts (unused here)
   parameter int unsigned RETIRE_WIDTH    = 2,
@@ -29,15 +33,22 @@ module tb_ts #(
   import idl_pkg::*;
 
   // ---------------------------------------------------------------------------------------
-  // Clocks (half periods in ps)
+  // Clocks (periods in ps)
   // ---------------------------------------------------------------------------------------
-  localparam int NDST = 5;
+  localparam int NDST = 6;
   localparam int TT_HALF = 1250;  // trace clock 400 MHz
   localparam int TT = 2 * TT_HALF;
-  localparam int DST_HALF[NDST] = '{1111, 1252, 3655, 515, 2500};
-  localparam int DST_PHASE[NDST] = '{377, 911, 1733, 101, 1250};  // start offset vs. trace
-  localparam int STATED_A = 0;  // 450 MHz domain
-  localparam int STATED_B = 1;  // 400 MHz domain (drifting)
+  localparam int CORE_T = 2222;  // core clock 450 MHz
+  localparam int DRIFT_FLIP = 1000;  // the drift changes direction once in so many cycles
+  // destination kinds, one destination each
+  localparam int DK_CORE = 0;  // 450 MHz core domain
+  localparam int DK_DRIFT = 1;  // trace period, phase drifting (400 MHz system domain)
+  localparam int DK_EQUAL = 2;  // trace period, fixed phase
+  localparam int DK_SLOW = 3;  // random period above the trace period
+  localparam int DK_FAST = 4;  // random period below the trace period
+  localparam int DK_RATIO = 5;  // exact ratio to the trace period
+  localparam int STATED_A = DK_CORE;  // the stated figure: 450 MHz against 400 MHz
+  localparam int STATED_B = DK_DRIFT;
 
   // Frame 1 offsets (doc/registers.rst)
   localparam logic [11:0] A_CTRL = 12'h000;
@@ -48,14 +59,26 @@ module tb_ts #(
   localparam logic [47:0] TS_MAX = '1;
   localparam longint WATCHDOG_PS = 64'd4_000_000_000;  // 4 ms of simulated time
 
+  int    td_nom    [NDST];  // nominal period
+  int    td_min    [NDST];  // shortest and longest period (the drifting clock varies)
+  int    td_max    [NDST];
+  int    dst_phase [NDST];  // time of the first rising edge
+  int    drift_max;         // largest period change of the drifting clock per cycle
+  int    wire_dly  [NDST][TS_W];  // transport delay of each Gray bit into each receiver
+  bit    clk_cfg_done = 0;
+  bit    rx_kick = 0;       // toggled to copy the Gray code into the delayed crossing
+
   function automatic string dst_name(int k);
+    string s;
     case (k)
-      0: return "450MHz";
-      1: return "400MHz-drift";
-      2: return "137MHz-slow";
-      3: return "971MHz-fast";
-      default: return "200MHz-aligned";
+      DK_CORE:  s = "core";
+      DK_DRIFT: s = "drift";
+      DK_EQUAL: s = "equal";
+      DK_SLOW:  s = "slow";
+      DK_FAST:  s = "fast";
+      default:  s = "ratio";
     endcase
+    return $sformatf("%s-%0dps", s, td_nom[k]);
   endfunction
 
   logic tclk;
@@ -65,6 +88,7 @@ module tb_ts #(
   logic stop;
   logic [TS_W-1:0] gen_ts;
   logic [TS_W-1:0] gen_gray;
+  logic [TS_W-1:0] rx_gray [NDST];  // gen_gray after the per-bit wire delays
   logic [TS_W-1:0] dst_ts [NDST];
 
   idl_reg_if #(.AW(FRAME_OFS_W)) regs ();
@@ -74,11 +98,87 @@ module tb_ts #(
     forever #(TT_HALF) tclk = ~tclk;
   end
 
+  // Draw the destination clocks from the seed (before any destination edge).
+  task automatic setup_clocks();
+    int ratio_t[6] = '{2 * TT, TT / 2, 3 * TT / 2, 4 * TT / 5, 5 * TT / 4, 3 * TT / 4};
+    td_nom[DK_CORE] = CORE_T;
+    td_nom[DK_DRIFT] = TT;
+    td_nom[DK_EQUAL] = TT;
+    td_nom[DK_SLOW] = $urandom_range(TT + 1, 5 * TT);
+    td_nom[DK_FAST] = $urandom_range(TT / 4, TT - 1);
+    td_nom[DK_RATIO] = ratio_t[$urandom_range(0, 5)];
+    drift_max = $urandom_range(1, 4);
+    for (int k = 0; k < NDST; k++) begin
+      td_min[k] = td_nom[k];
+      td_max[k] = td_nom[k];
+      dst_phase[k] = $urandom_range(0, td_nom[k] - 1);
+    end
+    td_min[DK_DRIFT] = TT - drift_max;
+    td_max[DK_DRIFT] = TT + drift_max;
+    // trace rising edges are at TT_HALF + n TT: coincident rising edges, coincident with the
+    // trace falling edges, or anywhere
+    case ($urandom_range(
+      0, 2
+    ))
+      0: dst_phase[DK_EQUAL] = TT_HALF;
+      1: dst_phase[DK_EQUAL] = TT;
+      default: dst_phase[DK_EQUAL] = $urandom_range(1, TT - 1);
+    endcase
+    for (int k = 0; k < NDST; k++) begin
+      int m;
+      m = (td_min[k] < TT) ? td_min[k] : TT;
+      for (int i = 0; i < TS_W; i++) wire_dly[k][i] = $urandom_range(0, m / 4);
+      $display("tb_ts: destination %0d %s: period %0d..%0d ps, first edge at %0d ps", k, dst_name(k
+               ), td_min[k], td_max[k], dst_phase[k]);
+    end
+  endtask
+
   for (genvar k = 0; k < NDST; k++) begin : g_dclk
     initial begin
+      int dir;
+      int p;
       dclk[k] = 1'b0;
-      #(DST_PHASE[k]);
-      forever #(DST_HALF[k]) dclk[k] = ~dclk[k];
+      wait (clk_cfg_done);
+      #(dst_phase[k]);
+      dir = 1;
+      forever begin
+        p = td_nom[k];
+        if (k == DK_DRIFT) begin
+          if ($urandom_range(1, DRIFT_FLIP) == 1) dir = -dir;
+          p = TT + dir * $urandom_range(0, drift_max);
+        end
+        dclk[k] = 1'b1;
+        #(p / 2);
+        dclk[k] = 1'b0;
+        #(p - p / 2);
+      end
+    end
+  end
+
+  // Each Gray bit into each receiver through its own transport delay. One process per
+  // receiver applies the changed bits in the order of their delays; the delays are below a
+  // quarter of the trace period, so the process is waiting again before the next change.
+  // A bit that arrives at a destination edge is updated after the flops sampled (as a
+  // nonblocking assignment), so the flop and its checker see the same old value.
+  for (genvar k = 0; k < NDST; k++) begin : g_wire
+    always @(gen_gray or rx_kick) begin
+      logic [TS_W-1:0] nv;
+      logic [TS_W-1:0] todo;
+      int              t;
+      int              best;
+      nv = gen_gray;
+      todo = nv ^ rx_gray[k];  // bits still on their way
+      t = 0;
+      while (todo != '0) begin
+        best = -1;
+        for (int i = 0; i < TS_W; i++) begin
+          if (todo[i] && (best < 0 || wire_dly[k][i] < wire_dly[k][best])) best = i;
+        end
+        #(wire_dly[k][best] - t);
+        t = wire_dly[k][best];
+        rx_gray[k][best] <= nv[best];
+        todo[best] = 1'b0;
+      end
     end
   end
 
@@ -98,7 +198,7 @@ module tb_ts #(
     idl_ts_sync u_sync (
       .clk_i    (dclk[k]),
       .rst_ni   (d_rst_n[k]),
-      .ts_gray_i(gen_gray),
+      .ts_gray_i(rx_gray[k]),
       .ts_o     (dst_ts[k])
     );
   end
@@ -106,9 +206,10 @@ module tb_ts #(
   // ---------------------------------------------------------------------------------------
   // Failure reporting
   // ---------------------------------------------------------------------------------------
-  int errors = 0;
+  int    errors = 0;
+  string test_name = "init";
   task automatic fail(string why);
-    $display("TEST FAILED: %s (at %0t ps)", why, $time);
+    $display("TEST FAILED: [%s] %s (at %0t ps)", test_name, why, $time);
     errors++;
     $fatal(1, "tb_ts: %s", why);
   endtask
@@ -120,14 +221,40 @@ module tb_ts #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // Functional coverage (cover points of doc/testplan.rst for the timestamp)
+  // ---------------------------------------------------------------------------------------
+  `include "ts_cov.svh"
+
+  // ---------------------------------------------------------------------------------------
   // Generator history: the time (ps) at which the count took each value
   // ---------------------------------------------------------------------------------------
-  longint hist_t[bit [TS_W-1:0]];
-  bit     gen_disturb;          // generator in reset: receivers are not checked
-  longint disturb_until [NDST]; // receivers not checked before this time (load or reset)
-  longint gen_event_until = 0;  // end of the window after the last load or generator reset
+  longint    hist_t[bit [TS_W-1:0]];
+  longint    chg_t[$];            // the same changes in time order (the last few thousand)
+  bit [47:0] chg_v[$];
+  bit        gen_disturb;          // generator in reset: receivers are not checked
+  longint    disturb_until [NDST]; // receivers not checked before this time (load or reset)
+  longint    gen_event_until = 0;  // end of the window after the last load or generator reset
 
-  always @(gen_ts) hist_t[gen_ts] = $time;
+  always @(gen_ts) begin
+    hist_t[gen_ts] = $time;
+    chg_t.push_back($time);
+    chg_v.push_back(gen_ts);
+    if (chg_t.size() > 4096) begin
+      void'(chg_t.pop_front());
+      void'(chg_v.pop_front());
+    end
+  end
+
+  // The value the count held at time t, if the history reaches back that far.
+  function automatic bit value_at(longint t, output bit [47:0] v);
+    for (int i = chg_t.size() - 1; i >= 0; i--) begin
+      if (chg_t[i] <= t) begin
+        v = chg_v[i];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   // After a load or a reset the Gray code jumps: a receiver may show a mix for a few cycles
   // (doc/timestamp.rst, Stop and load). The history is restarted from the current value.
@@ -136,8 +263,12 @@ module tb_ts #(
     t0 = hist_t.exists(gen_ts) ? hist_t[gen_ts] : $time;
     hist_t.delete();
     hist_t[gen_ts] = t0;
+    chg_t.delete();
+    chg_v.delete();
+    chg_t.push_back(t0);
+    chg_v.push_back(gen_ts);
     for (int k = 0; k < NDST; k++) begin
-      disturb_until[k] = t_event + 3 * TT + 6 * 2 * DST_HALF[k];
+      disturb_until[k] = t_event + 3 * TT + 6 * td_max[k];
       gen_reset_seen[k] = 1;
       if (disturb_until[k] > gen_event_until) gen_event_until = disturb_until[k];
     end
@@ -153,6 +284,7 @@ module tb_ts #(
   longint    stale_max [NDST]; // largest time a value was still shown after the count left it
   longint    n_samples [NDST];
   longint    n_changes [NDST];
+  longint    n_skips [NDST];   // changes by more than one count
   longint    skew_max [NDST][NDST];   // ps
   longint    n_skew = 0;
   bit        rst_win [NDST];        // receiver k is in the window after its own reset
@@ -161,10 +293,10 @@ module tb_ts #(
   bit        gen_reset_seen [NDST]; // the generator was reset or loaded in that window
 
   function automatic longint lag_hi(int k);
-    return 4 * 2 * DST_HALF[k] + TT;
+    return 4 * td_max[k] + TT;
   endfunction
   function automatic longint lag_lo(int k);
-    return 2 * 2 * DST_HALF[k] + TT;
+    return 2 * td_min[k] + TT;
   endfunction
 
   initial begin
@@ -177,6 +309,7 @@ module tb_ts #(
       stale_max[k] = 0;
       n_samples[k] = 0;
       n_changes[k] = 0;
+      n_skips[k] = 0;
       disturb_until[k] = 0;
       for (int j = 0; j < NDST; j++) skew_max[k][j] = 0;
     end
@@ -185,6 +318,7 @@ module tb_ts #(
   task automatic check_dst(int k, longint t_edge);
     bit [47:0] v;
     bit [47:0] p;
+    bit [47:0] f;
     bit        was_ok;
     longint    age;
     longint    stale;
@@ -216,11 +350,31 @@ module tb_ts #(
       return;
     end
     n_samples[k]++;
+    // never older than the count 4 Td + Tt ago (also while the count holds)
+    if (value_at(t_edge - lag_hi(k), f)) begin
+      dv = v - f;
+      if (dv[47]) begin
+        fail($sformatf(
+             "receiver %s shows %h, but the count held %h already %0d ps before (4Td+Tt)",
+             dst_name(
+               k
+             ),
+             v,
+             f,
+             lag_hi(
+               k
+             )
+             ));
+      end
+    end
     if (was_ok && v != p) begin
       if (v < p && !(p > TS_MAX - 48'd65536 && v < 48'd65536)) begin
         fail($sformatf("receiver %s decreased from %h to %h", dst_name(k), p, v));
       end
       n_changes[k]++;
+      dv = v - p;
+      if (dv > 1) n_skips[k]++;
+      cg_rx_i.sample(k, (dv > 1) ? 2 : 1);
       age = t_edge - hist_t[v];
       if (age < lag_lo(k)) begin
         fail($sformatf(
@@ -267,7 +421,7 @@ module tb_ts #(
       if (dv[47]) dv = cur_val[j] - v;
       skew = longint'(dv);
       skew = skew * TT;
-      bound = (DST_HALF[k] > DST_HALF[j]) ? lag_hi(k) : lag_hi(j);
+      bound = (lag_hi(k) > lag_hi(j)) ? lag_hi(k) : lag_hi(j);
       if (skew > bound) begin
         fail($sformatf(
              "skew %s (%h) vs %s (%h) is %0d ps, above 4Td+Tt of the slower = %0d",
@@ -339,6 +493,9 @@ module tb_ts #(
                  "count advanced to %h while EN=%0b stop_i=%0b", gen_ts, model_en, stop_at_edge));
           end
         end
+        if (step == 1 && gen_ts[23:0] == 24'd0) cover_event(EV_CARRY24);
+        if (step == 1 && gen_ts[31:0] == 32'd0) cover_event(EV_CARRY32);
+        if (step == 1 && gen_ts == 48'd0) cover_event(EV_WRAP48);
         n_count_steps++;
       end
       gen_prev_ok = 1;
@@ -395,8 +552,22 @@ module tb_ts #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Register host (drives at trace negedges)
+  // Register host (drives at trace negedges). The host holds req until ack and drops it in
+  // the ack cycle or, as a registered host does, in the cycle after (idl_reg_if); either
+  // way the device performs the access once and answers one cycle after req rises.
   // ---------------------------------------------------------------------------------------
+  task automatic end_access();
+    if ($urandom_range(0, 1) == 1) begin
+      cover_event(EV_REQ_HELD);
+      @(negedge tclk);
+    end
+    regs.req   = 1'b0;
+    regs.we    = 1'b0;
+    regs.wdata = $urandom;
+    regs.addr  = 12'($urandom);
+    regs.wstrb = 4'($urandom);
+  endtask
+
   task automatic reg_access(input bit we, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] wstrb, output logic [31:0] rdata, output logic err);
     int n;
@@ -412,13 +583,10 @@ module tb_ts #(
       n++;
       if (n > 64) fail($sformatf("no ack for access to offset %h", addr));
     end while (!regs.ack);
+    if (n != 1) fail($sformatf("ack %0d cycles after req rose (offset %h), not one", n, addr));
     rdata = regs.rdata;
     err   = regs.err;
-    regs.req   = 1'b0;
-    regs.we    = 1'b0;
-    regs.wdata = $urandom;
-    regs.addr  = 12'($urandom);
-    regs.wstrb = 4'($urandom);
+    end_access();
   endtask
 
   task automatic reg_write(logic [11:0] addr, logic [31:0] wdata, logic [3:0] wstrb = 4'hf);
@@ -436,8 +604,6 @@ module tb_ts #(
 
   // Write TS_CTRL; with load the count must equal the load value in the ack cycle.
   task automatic write_ctrl(bit en, bit load, logic [47:0] load_val = '0);
-    logic [31:0] rd;
-    logic e;
     int n;
     @(negedge tclk);
     regs.req   = 1'b1;
@@ -454,18 +620,20 @@ module tb_ts #(
       n++;
       if (n > 64) fail("no ack for TS_CTRL write");
     end
+    if (n != 0) fail($sformatf("ack %0d cycles after req rose (TS_CTRL), not one", n + 1));
     // In the ack cycle (checked at the coming negedge)
     if (load) begin
       expect_load = 1;
       expect_load_val = load_val;
       gray_amb = 3;
+      cover_event(en ? EV_LOAD_RUN : EV_LOAD_DIS);
     end
+    if (!en) cover_event(EV_EN_OFF);
     model_en = en;
     amb = 3;
     @(negedge tclk);
     if (regs.err) fail("err on TS_CTRL write");
-    regs.req = 1'b0;
-    regs.we  = 1'b0;
+    end_access();
     if (load) restart_history($time);
   endtask
 
@@ -504,6 +672,7 @@ module tb_ts #(
     t_rst_n = 1'b0;
     gen_disturb = 1;
     repeat (cycles) @(negedge tclk);
+    rx_kick = ~rx_kick;  // the delayed crossing copies the reset Gray code (it may not change)
     t_rst_n = 1'b1;
     model_en = 1'b1;      // TS_CTRL.EN resets to 1
     amb = 2;
@@ -521,7 +690,7 @@ module tb_ts #(
         dst_rst_cnt[k]--;
       end else if (!d_rst_n[k]) begin
         d_rst_n[k] = 1'b1;
-        disturb_until[k] = $time + 4 * 2 * DST_HALF[k];
+        disturb_until[k] = $time + 4 * td_max[k];
         rst_win[k] = 1;
         rst_mono_ok[k] = 0;
         gen_reset_seen[k] = gen_disturb || !t_rst_n || $time < gen_event_until;
@@ -535,186 +704,30 @@ module tb_ts #(
     wait (d_rst_n[k] == 1'b1);
   endtask
 
+  // Each test also demands the cover points it exists for.
+  task automatic require(bit cond, string what);
+    if (!cond) fail({"cover point not reached: ", what});
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------------------
-  task automatic test_regs();
-    logic [31:0] rd;
-    logic        e;
-    logic [47:0] v;
-    logic [47:0] v2;
-    $display("tb_ts: test regs");
-    // Reset values
-    reg_read(A_CTRL, rd);
-    if (rd != 32'h1) fail($sformatf("TS_CTRL reads %h after reset, expected 1 (EN)", rd));
-    // LOAD_LO / LOAD_HI read back, byte strobes, HI [15:0] only
-    reg_write(A_LOAD_LO, 32'hA5A5_5A5A);
-    reg_read(A_LOAD_LO, rd);
-    if (rd != 32'hA5A5_5A5A) fail($sformatf("TS_LOAD_LO reads %h", rd));
-    reg_write(A_LOAD_LO, 32'h1122_3344, 4'b0100);
-    reg_read(A_LOAD_LO, rd);
-    if (rd != 32'hA522_5A5A) fail($sformatf("TS_LOAD_LO strobe 0100: reads %h", rd));
-    reg_write(A_LOAD_HI, 32'hFFFF_BEEF);
-    reg_read(A_LOAD_HI, rd);
-    if (rd != 32'h0000_BEEF) fail($sformatf("TS_LOAD_HI reads %h, expected 0000BEEF", rd));
-    reg_write(A_LOAD_HI, 32'h0000_1200, 4'b0010);
-    reg_read(A_LOAD_HI, rd);
-    if (rd != 32'h0000_12EF) fail($sformatf("TS_LOAD_HI strobe 0010: reads %h", rd));
-    // Unmapped offsets answer err
-    for (int i = 0; i < 4; i++) begin
-      logic [11:0] a;
-      a = (i == 0) ? 12'h014 : (i == 1) ? 12'h018 : (i == 2) ? 12'h100 : 12'hFFC;
-      reg_access(1'b0, a, '0, '0, rd, e);
-      if (!e) fail($sformatf("read of unmapped offset %h answered without err", a));
-      reg_access(1'b1, a, 32'hFFFF_FFFF, 4'hf, rd, e);
-      if (!e) fail($sformatf("write of unmapped offset %h answered without err", a));
-    end
-    reg_read(A_LOAD_LO, rd);
-    if (rd != 32'hA522_5A5A) fail("unmapped write changed TS_LOAD_LO");
-    // Running: two reads increase
-    read_value(v);
-    read_value(v2);
-    if (v2 <= v) fail($sformatf("TS_VALUE did not advance: %h then %h", v, v2));
-    // LOAD with EN=1 near the 32-bit carry; LO read captures HI
-    reg_write(A_LOAD_LO, 32'hFFFF_FFC0);
-    reg_write(A_LOAD_HI, 32'h0000_1234);
-    write_ctrl(1'b1, 1'b1, 48'h1234_FFFF_FFC0);
-    reg_read(A_CTRL, rd);
-    if (rd != 32'h1) fail($sformatf("TS_CTRL reads %h after LOAD, expected 1 (LOAD reads 0)", rd));
-    read_value(v, 0);
-    if (v[47:32] != 16'h1234) fail($sformatf("value %h after load", v));
-    // Read LO just before the carry, HI after it: HI must hold the captured 0x1234
-    while (gen_ts < 48'h1234_FFFF_FFF0) @(negedge tclk);
-    read_value(v, 40);
-    if (v[47:32] != 16'h1234) fail($sformatf("HI not captured at the LO read: %h", v));
-    if (gen_ts[47:32] != 16'h1235) fail("count did not carry into bit 32");
-    read_value(v, 0);
-    if (v[47:32] != 16'h1235) fail($sformatf("value %h after the carry", v));
-    // Writes to read-only registers are ignored
-    reg_access(1'b1, A_VAL_HI, 32'hFFFF_FFFF, 4'hf, rd, e);
-    reg_access(1'b1, A_VAL_LO, 32'h0, 4'hf, rd, e);
-    read_value(v2, 3);
-    if (v2 < v || v2 > v + 48'd200) fail($sformatf("RO write disturbed the count: %h", v2));
-    // EN = 0 holds, EN = 1 resumes
-    write_ctrl(1'b0, 1'b0);
-    read_value(v, 0);
-    repeat (50) @(negedge tclk);
-    read_value(v2, 5);
-    if (v2 != v) fail($sformatf("count moved with EN=0: %h then %h", v, v2));
-    // LOAD with EN=0: loads and holds (carry of the 24-bit low half)
-    reg_write(A_LOAD_LO, 32'h00FF_FFF8);
-    reg_write(A_LOAD_HI, 32'h0000_0000);
-    write_ctrl(1'b0, 1'b1, 48'h0000_00FF_FFF8);
-    repeat (20) @(negedge tclk);
-    read_value(v, 0);
-    if (v != 48'h0000_00FF_FFF8) fail($sformatf("LOAD with EN=0 reads %h", v));
-    write_ctrl(1'b1, 1'b0);
-    repeat (40) @(negedge tclk);  // counts through the 24-bit half boundary (count checker)
-    read_value(v, 0);
-    if (v < 48'h0000_0100_0000) fail($sformatf("no carry into bit 24: %h", v));
-    // Wrap of the 48-bit count
-    reg_write(A_LOAD_LO, 32'hFFFF_FFE0);
-    reg_write(A_LOAD_HI, 32'h0000_FFFF);
-    write_ctrl(1'b1, 1'b1, 48'hFFFF_FFFF_FFE0);
-    repeat (80) @(negedge tclk);
-    if (gen_ts > 48'd100) fail($sformatf("count did not wrap: %h", gen_ts));
-    repeat (200) @(negedge tclk);
-  endtask
-
-  task automatic test_cdc(int loads);
-    logic [47:0] lv;
-    $display("tb_ts: test cdc");
-    for (int i = 0; i < loads; i++) begin
-      repeat ($urandom_range(5000, 20000)) @(negedge tclk);
-      // random load value, sometimes just below a 24-, 32- or 48-bit carry
-      case ($urandom_range(
-        0, 3
-      ))
-        0: lv = {16'($urandom), 32'($urandom)};
-        1: lv = {24'($urandom), 24'hFFFF00};
-        2: lv = {16'($urandom), 32'hFFFF_FF00};
-        default: lv = 48'hFFFF_FFFF_F000;
-      endcase
-      reg_write(A_LOAD_LO, lv[31:0]);
-      reg_write(A_LOAD_HI, {16'h0, lv[47:32]});
-      write_ctrl(1'b1, 1'b1, lv);
-    end
-    repeat (20000) @(negedge tclk);
-  endtask
-
-  task automatic test_stop(int pulses);
-    $display("tb_ts: test stop");
-    for (int i = 0; i < pulses; i++) begin
-      bit [47:0] held;
-      int len;
-      repeat ($urandom_range(20, 400)) @(negedge tclk);
-      stop = 1'b1;
-      amb = 2;
-      len = $urandom_range(1, 300);
-      repeat (len) @(negedge tclk);
-      held = gen_ts;
-      // receivers converge to the held value within 4 Td + Tt of the slowest
-      if (len > 40) begin
-        for (int k = 0; k < NDST; k++) begin
-          if (dst_ts[k] != held)
-            fail($sformatf(
-                 "receiver %s shows %h, generator stopped at %h", dst_name(k), dst_ts[k], held));
-        end
-      end
-      stop = 1'b0;
-      amb = 2;
-    end
-  endtask
-
-  task automatic test_reset(int rounds);
-    logic [31:0] rd;
-    logic [47:0] v;
-    $display("tb_ts: test reset");
-    for (int i = 0; i < rounds; i++) begin
-      repeat ($urandom_range(50, 3000)) @(negedge tclk);
-      case ($urandom_range(
-        0, 2
-      ))
-        0: begin
-          // load, then reset the generator while everything runs
-          reg_write(A_LOAD_LO, $urandom);
-          reg_write(A_LOAD_HI, $urandom);
-          write_ctrl(1'b0, 1'b0);
-          gen_reset($urandom_range(1, 20));
-          @(negedge tclk);
-          if (gen_ts > 48'd4) fail($sformatf("count %h just after reset, expected from 0", gen_ts));
-          reg_read(A_CTRL, rd);
-          if (rd != 32'h1) fail($sformatf("TS_CTRL reads %h after reset", rd));
-          read_value(v, 0);
-          if (v > 48'd100) fail($sformatf("count %h soon after reset", v));
-        end
-        1: begin
-          int k;
-          k = $urandom_range(0, NDST - 1);
-          dst_reset(k, $urandom_range(1, 10));
-        end
-        default: begin
-          fork
-            gen_reset($urandom_range(1, 30));
-            dst_reset(0, $urandom_range(1, 10));
-            dst_reset(2, $urandom_range(1, 10));
-            dst_reset(3, $urandom_range(1, 40));
-          join
-        end
-      endcase
-    end
-    repeat (2000) @(negedge tclk);
-  endtask
+  `include "ts_test_regs.svh"
+  `include "ts_test_cdc.svh"
+  `include "ts_test_stop.svh"
+  `include "ts_test_reset.svh"
 
   // ---------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------
-  string test;
-  int    seed;
+  int seed;
+  int n_tests;
   initial begin
-    if (!$value$plusargs("TEST=%s", test)) test = "all";
+    string t;
+    if (!$value$plusargs("TEST=%s", t)) t = "all";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    setup_clocks();
     regs.req = 1'b0;
     regs.we = 1'b0;
     regs.addr = '0;
@@ -730,16 +743,35 @@ module tb_ts #(
     amb = 4;
     expect_load = 0;
     gen_disturb = 1;
+    clk_cfg_done = 1;
     repeat (10) @(negedge tclk);
     gen_reset(2);
     for (int k = 0; k < NDST; k++) wait (d_rst_n[k] == 1'b1);
     repeat (20) @(negedge tclk);
 
-    if (test == "regs" || test == "all") test_regs();
-    if (test == "cdc" || test == "all") test_cdc(test == "all" ? 6 : 24);
-    if (test == "stop" || test == "all") test_stop(test == "all" ? 40 : 200);
-    if (test == "reset" || test == "all") test_reset(test == "all" ? 20 : 60);
-    if (!(test inside {"regs", "cdc", "stop", "reset", "all"})) fail({"unknown +TEST=", test});
+    n_tests = 0;
+    if (t == "regs" || t == "all") begin
+      test_name = "regs";
+      test_regs();
+      n_tests++;
+    end
+    if (t == "cdc" || t == "all") begin
+      test_name = "cdc";
+      test_cdc(t == "all" ? 6 : 24);
+      n_tests++;
+    end
+    if (t == "stop" || t == "all") begin
+      test_name = "stop";
+      test_stop(t == "all" ? 40 : 200);
+      n_tests++;
+    end
+    if (t == "reset" || t == "all") begin
+      test_name = "reset";
+      test_reset(t == "all" ? 20 : 60);
+      n_tests++;
+    end
+    test_name = t;
+    if (n_tests == 0) fail({"unknown +TEST=", t});
     repeat (100) @(negedge tclk);
     report();
     if (errors != 0) fail("errors");
@@ -752,23 +784,22 @@ module tb_ts #(
     for (int k = 0; k < NDST; k++) begin
       if (n_changes[k] < 100)
         fail($sformatf("receiver %s: only %0d changes checked", dst_name(k), n_changes[k]));
-      $display("tb_ts: %-15s Td=%0d ps: %0d samples, %0d changes", dst_name(k), 2 * DST_HALF[k],
-               n_samples[k], n_changes[k]);
+      $display("tb_ts: %-15s Td=%0d..%0d ps: %0d samples, %0d changes, %0d skips", dst_name(k),
+               td_min[k], td_max[k], n_samples[k], n_changes[k], n_skips[k]);
       $display("tb_ts: %-15s age when first shown %0d..%0d ps (%.2f..%.2f Td after Tt)", dst_name(k
-               ), age_min[k], age_max[k], real'(age_min[k] - TT) / (2 * DST_HALF[k]),
-               real'(age_max[k] - TT) / (2 * DST_HALF[k]));
+               ), age_min[k], age_max[k], real'(age_min[k] - TT) / td_nom[k],
+               real'(age_max[k] - TT) / td_nom[k]);
       $display("tb_ts: %-15s shown at most %0d ps after the count left it (%.2f Td after Tt)",
-               dst_name(k), stale_max[k], real'(stale_max[k] - TT) / (2 * DST_HALF[k]));
+               dst_name(k), stale_max[k], real'(stale_max[k] - TT) / td_nom[k]);
       $display("tb_ts: %-15s bound 2Td+Tt..4Td+Tt = %0d..%0d ps", dst_name(k), lag_lo(k), lag_hi(k
                ));
       $display("FIGURE ts_lag_cycles %0s %.2f %.2f", dst_name(k),
-               real'(age_min[k] - TT) / (2 * DST_HALF[k]),
-               real'(stale_max[k] - TT) / (2 * DST_HALF[k]));
+               real'(age_min[k] - TT) / td_nom[k], real'(stale_max[k] - TT) / td_nom[k]);
     end
     for (int k = 0; k < NDST; k++) begin
       for (int j = k + 1; j < NDST; j++) begin
         $display("tb_ts: skew %-15s vs %-15s max %.3f ns (bound %.3f ns)", dst_name(k), dst_name(j
-                 ), real'(skew_max[k][j]) / 1000.0, real'((DST_HALF[k] > DST_HALF[j]) ? lag_hi(k
+                 ), real'(skew_max[k][j]) / 1000.0, real'((lag_hi(k) > lag_hi(j)) ? lag_hi(k
                  ) : lag_hi(j)) / 1000.0);
       end
     end
