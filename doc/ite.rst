@@ -25,7 +25,7 @@ Files
      - record formats between the stages (buffer entry, record, encoded record)
    * - ``rtl/ite/idl_ite_filter.sv``
      - stage 1: ingress register (slots and ``EN``), pairing, privilege changes, SYNC points,
-       overflow, flush requests
+       overflow, flush requests (also the one of a disable)
    * - ``rtl/ite/idl_ite_recbuf.sv``
      - record buffer: ``RETIRE_WIDTH + 1`` writes and one read per cycle
    * - ``rtl/ite/idl_addr_comp.sv``
@@ -33,7 +33,7 @@ Files
    * - ``rtl/ite/idl_ite_enc.sv``
      - stage 4: REPEAT folding, message aggregation, SYNC / OVERFLOW / flush messages
    * - ``rtl/ite/idl_ite_regs.sv``
-     - register slice
+     - register slice; detects a write that clears ``EN`` and requests its flush
    * - ``dv/assert/idl_ite_chk.sv``, ``idl_ite_filter_chk.sv``, ``idl_ite_recbuf_chk.sv``,
        ``idl_addr_comp_chk.sv``, ``idl_ite_enc_chk.sv``, ``bind_ite.sv``
      - bound checkers
@@ -60,8 +60,10 @@ Stage 1: ingress and filter (``idl_ite_filter``, ungated ``clk_i``)
   OVERFLOW or SYNC_END), a flag that a SYNC_START was written since the last enable,
   OVERFLOW or SYNC_END, the overflow state with its dropped-event count, and waiting flush
   requests. A restart (the first cycle of slots after ``EN`` rises, the cycle in which the
-  OVERFLOW marker is written, every cycle while ``EN`` is 0) discards the pending event and
-  sets the restart flag before the cycle's slots. For each valid slot:
+  OVERFLOW marker is written) discards the pending event and sets the restart flag before
+  the cycle's slots. While ``EN`` is 0 no slot arrives and this state waits for the enable
+  edge; the pending event is kept until then, so that the flush of a disable still finds a
+  pending trap when it had to wait for room (see Enable). For each valid slot:
 
   * if an event is pending, the slot completes it (target = the slot's pc, or its epc for a
     trap slot), unless the restart flag is set: an event completed at or before the
@@ -144,8 +146,10 @@ ingress register at edge 0 is in the buffer at edge 1, in stage 2 at edge 2, in 
 edge 3, in the stage-4 register at edge 4; a SYNC or OVERFLOW message is offered on ``msg``
 after edge 5; an INST record is in the open message after edge 5 and leaves with it. A flush
 request pulse sampled at edge 0 writes its entry at that edge when the buffer has room, and
-follows the same path from there. The four stages and their latency are unchanged by the
-overflow and flush handling below.
+follows the same path from there. A write that clears ``EN``, accepted at edge 0 (the slots
+sampled there are the last ones traced), requests its flush in the cycle after edge 0 and
+writes the entry at edge 1, behind those slots' entries. The four stages and their latency
+are unchanged by the overflow and flush handling below.
 
 Stage 1 takes ``RETIRE_WIDTH`` slots every cycle. The compressor (stages 2 and 3) moves one
 record per cycle; stage 4 takes one record per cycle except in a cycle where it closes a
@@ -174,39 +178,40 @@ Overflow
 
 Stage 1 checks the buffer's registered free count every cycle. A cycle's slot entries are
 written together when they all fit; otherwise the cycle opens an overflow and all its
-entries are dropped (:doc:`stream`, Overflow). Every cycle after that drops its entries until the overflow closes. The
-events of the dropped entries (completed discontinuities and traps, and privilege changes;
-not SYNC points) are counted in 16 bits, saturating. Pairing, privilege tracking and the
-periodic event count continue while dropping, and a SYNC point met while dropping is
-dropped with its entry (it is not counted). The overflow closes in the first cycle with at
-least ``NW`` free entries: the OVERFLOW marker (with the count) is written ahead of that
-cycle's slots, and the restart discards the event pending at that moment (not counted) and
-gives the next retired instruction a SYNC_START. Events completed after the marker and at
-or before that SYNC_START (by trap slots before the first retired instruction, and by that
-instruction itself) are discarded by the restart rule and not counted either: the buffer
-had room for them, so they were not dropped. ``ITE_STATUS[2]`` sets when an overflow opens,
-``ITE_DROP_COUNT`` adds every dropped event, ``ITE_OVF_COUNT`` counts OVERFLOW markers. The
-core is never stalled; ``msg.ready`` low only fills the pipeline and then the buffer.
+entries are dropped (:doc:`stream`, Overflow). Every cycle after that drops its entries
+until the overflow closes. The events of the dropped entries (completed discontinuities and
+traps, and privilege changes; not SYNC points) are counted in 16 bits, saturating. Pairing,
+privilege tracking and the periodic event count continue while dropping, and a SYNC point
+met while dropping is dropped with its entry (it is not counted). The overflow closes in the
+first cycle with at least ``NW`` free entries: the OVERFLOW marker (with the count) is
+written ahead of that cycle's slots, and the restart discards the event pending at that
+moment (not counted) and gives the next retired instruction a SYNC_START. Events completed
+after the marker and at or before that SYNC_START (by trap slots before the first retired
+instruction, and by that instruction itself) are discarded by the restart rule and not
+counted either: the buffer had room for them, so they were not dropped. ``ITE_STATUS[2]``
+sets when an overflow opens, ``ITE_DROP_COUNT`` adds every dropped event, ``ITE_OVF_COUNT``
+counts OVERFLOW markers. The core is never stalled; ``msg.ready`` low only fills the
+pipeline and then the buffer.
 
 Flush
 -----
 
-A pulse on ``flush.req`` (with ``flush.sync``) or a write of ``ITE_FLUSH[0]`` (with
-``ITE_FLUSH[1]``) is held in stage 1 until a flush entry can be written, behind the entries
-of the slots of that cycle (it needs one free entry beyond them; slots of later cycles may
-be written before it while it waits); requests from both sources that wait together share
-one entry. The entry carries the last retired pc and privilege. It asks for a SYNC_END only
-when requested and a SYNC_START was written since the encoder was last enabled and since
-the last OVERFLOW or SYNC_END (a SYNC_END without a SYNC_START before it carries nothing a
-decoder can use); disabling the encoder does not cancel it, so a flush after disable still
-reports the last instruction retired while enabled. With a SYNC_END, a pending
-discontinuity is discarded (the SYNC_END covers its branch) and a pending trap rides on the
-flush entry and is emitted first as a ``TRAP`` record with ``nh = 7`` (handler unknown; its
-timestamp is that of the flush entry's cycle); stage 1 then sets the restart flag, and
-stage 3 clears the dictionary and loads ``R``. Stage 4 closes the open message with its
-pending REPEAT, then emits the SYNC_END message; the last message of the flush has
-``msg.flush`` set (the closed INST message when no SYNC_END is asked for, or a marker-only
-message, ``PKT_INST`` with ``nbytes`` 0, when nothing was open).
+A pulse on ``flush.req`` (with ``flush.sync``), a write of ``ITE_FLUSH[0]`` (with
+``ITE_FLUSH[1]``) or a write that clears ``ITE_CTRL.EN`` (always with SYNC, see Enable) is
+held in stage 1 until a flush entry can be written, behind the entries of the slots of that
+cycle (it needs one free entry beyond them; slots of later cycles may be written before it
+while it waits); requests from all sources that wait together share one entry. The entry
+carries the last retired pc and privilege. It asks for a SYNC_END only when requested and a
+SYNC_START was written since the encoder was last enabled and since the last OVERFLOW or
+SYNC_END (a SYNC_END without a SYNC_START before it carries nothing a decoder can use);
+disabling the encoder does not cancel it. With a SYNC_END, a pending discontinuity is
+discarded (the SYNC_END covers its branch) and a pending trap rides on the flush entry and
+is emitted first as a ``TRAP`` record with ``nh = 7`` (handler unknown; its timestamp is
+that of the flush entry's cycle); stage 1 then sets the restart flag, and stage 3 clears the
+dictionary and loads ``R``. Stage 4 closes the open message with its pending REPEAT, then
+emits the SYNC_END message; the last message of the flush has ``msg.flush`` set (the closed
+INST message when no SYNC_END is asked for, or a marker-only message, ``PKT_INST`` with
+``nbytes`` 0, when nothing was open).
 
 A flush request that waits while an overflow is open, or that arrives in the cycle in which
 the OVERFLOW marker is written, is ended by the marker: the OVERFLOW message is the last
@@ -215,20 +220,42 @@ has been written since that OVERFLOW). So a flush that arrives while events are 
 completes after the OVERFLOW message, with the trace up to the overflow.
 
 ``flush.done`` pulses in the cycle after the last message of the flush was accepted, for
-flushes requested on the interface. ``ITE_FLUSH[0]`` reads 1 while a register flush waits
-in stage 1 or any register flush entry is in the pipeline (a counter of entries written
-minus completions), so after overlapping writes it reads 0 only when the last of them has
-completed; a write while an earlier one still waits in stage 1 joins it. A flush works with
-the encoder disabled (without a trace since the last enable it emits the marker only).
+flushes requested on the interface. The flush of a disable is a register flush.
+``ITE_FLUSH[0]`` reads 1 while a register flush is requested or waits in stage 1 or any
+register flush entry is in the pipeline (a counter of entries written minus completions), so
+after overlapping requests it reads 0 only when the last of them has completed; a request
+while an earlier one still waits in stage 1 joins it (one entry, with SYNC when either asks
+for it). A flush works with the encoder disabled; after the flush of the disable it has no
+SYNC_START to close and emits the marker only.
 
 Enable
 ------
 
-While ``ITE_CTRL.EN`` is 0 the ingress register takes no slots, the pending event is
-discarded and the restart flag is held, so the first retired instruction after ``EN``
-rises gets a SYNC_START. Slots sampled in the last cycle with ``EN`` set are still filtered
-in the next cycle (stage 1 uses ``EN`` as registered with them). Records already in the
-pipeline drain normally after ``EN`` falls.
+While ``ITE_CTRL.EN`` is 0 the ingress register takes no slots; the first cycle of slots
+after ``EN`` rises restarts (pending event discarded, restart flag set), so the first
+retired instruction gets a SYNC_START. Slots sampled in the last cycle with ``EN`` set (the
+cycle in which the register write is accepted) are still filtered in the next cycle, since
+stage 1 uses ``EN`` as registered with them; instructions retired after the write are not
+traced. Records already in the pipeline drain normally after ``EN`` falls.
+
+A write that clears ``EN`` while it is set also requests a flush with SYNC, exactly as an
+``ITE_FLUSH`` write with [1] set; a write that sets ``EN``, or writes 0 while ``EN`` is
+already 0, requests nothing. ``idl_ite_regs`` registers the request, so it reaches stage 1
+in the cycle in which stage 1 filters the last slots sampled with ``EN`` set, and the flush
+entry is written behind their entries. The stream therefore ends with a SYNC_END carrying
+the last instruction retired while ``EN`` was set, when a SYNC_START was written since the
+last enable, OVERFLOW or SYNC_END; a pending trap goes out first as ``TRAP`` with
+``nh = 7``, a pending discontinuity is discarded and the open message closes (Flush). A
+disable while events are dropped ends at the OVERFLOW message, with no SYNC_END.
+
+The flush entry waits only while the buffer has no free entry beyond that cycle's slots or
+an overflow is open. While it waits, stage 1 keeps the pending event (no slot arrives) and
+the ingress register takes no slots even if ``EN`` is set again meanwhile: slots of the new
+enable would otherwise be written ahead of the SYNC_END that ends the previous one. A
+re-enable written while the flush waits takes effect in the cycle after the entry is
+written (``ITE_CTRL.EN`` and ``ITE_STATUS[0]`` read 1 from the write on); instructions
+retired before that are not traced, and the first one after it gets the restarting
+SYNC_START. A further disable while the flush waits joins it.
 
 Clock gating
 ------------
@@ -238,14 +265,17 @@ the clock-gate control and the register slice stay on ``clk_i``. The enable is
 ``!rst_ni || !ITE_CLKGATE[31] || !quiet || (EN && idle_count < ITE_CLKGATE[15:0])``, where
 ``quiet`` means no entry in the buffer, no record in stages 2 to 4, no open or offered
 message, no flush completion pulse pending, no valid slot in the ingress register, no
-waiting flush request or open overflow, and no flush request arriving in this cycle. The
-idle counter counts consecutive quiet cycles. The gate therefore opens in the cycle in which
-the first new entry is written (the ingress register is a flop, so the enable meets the
-gate's setup), closes at once when the encoder is disabled and quiet, and after
-``ITE_CLKGATE`` quiet cycles when enabled. Reset forces the gate open, since the gated
-registers reset synchronously. ``ITE_STATUS[1]`` reads the gate's state; ``idle_o`` is
-``quiet``. A discontinuity pending in stage 1 does not keep the clock on: it lives in
-ungated flops.
+waiting flush request or open overflow, and no flush request arriving in this cycle (an
+interface pulse, an ``ITE_FLUSH`` write or the registered request of a disable). The idle
+counter counts consecutive quiet cycles. The gate therefore opens in the cycle in which the
+first new entry is written (the ingress register is a flop, so the enable meets the gate's
+setup), closes at once when the encoder is disabled and quiet, and after ``ITE_CLKGATE``
+quiet cycles when enabled. After a disable it stays open until the flush of the disable is
+done (the cycle of its completion pulse) and closes in the next cycle; the request of the
+disable is registered, so it drives the enable from a flop. Reset forces the gate open,
+since the gated registers reset synchronously. ``ITE_STATUS[1]`` reads the gate's state;
+``idle_o`` is ``quiet``. A discontinuity pending in stage 1 does not keep the clock on: it
+lives in ungated flops.
 
 Registers
 ---------
@@ -254,7 +284,9 @@ Registers
 0x000 to 0x01C; a failed access changes nothing. Writes honour the byte strobes. It holds
 ``EN``, ``SYNC_PERIOD`` (reset 1024), ``IDLE_CLOSE`` (reset 64), ``CLKGATE`` (reset 16,
 enable 1), the overflow flag (W1C), the count of register flushes in the pipeline behind
-``ITE_FLUSH[0]`` (see Flush), and the two 32-bit saturating counters. Writes to read-only
+``ITE_FLUSH[0]`` (see Flush), the registered flush request of a write that clears ``EN``
+(``EN`` was 1 before the write, byte 0 written with bit 0 clear), and the two 32-bit
+saturating counters. Writes to read-only
 registers are ignored without error.
 
 Timing
@@ -304,6 +336,19 @@ privilege change between a restart (enable, OVERFLOW marker, SYNC_END) and the n
 SYNC_START, no SYNC_END without a SYNC_START since the restart, and a trap with unknown
 handler only on a flush entry with SYNC_END.
 
+For the flush of a disable, ``idl_ite_filter_chk`` checks that it waits only while an
+overflow is open or the buffer has no free entry beyond the cycle's slots, that no slot is
+taken while it waits, that its entry is a register flush asking for SYNC_END exactly when a
+SYNC_START was written since the restart (unless the OVERFLOW marker ends it), and that
+after it nothing but flush entries is written until the next enable. ``idl_ite_chk``
+checks that the entry is written within ``16 * (RETIRE_WIDTH + 2)`` cycles in which the
+message link is not held by the packetizer (the worst case counted from the structure is
+``9 * (RETIRE_WIDTH + 2)``: ``RETIRE_WIDTH + 1`` entries of up to three records to pop
+behind three records in stages 2 to 4, at most three such cycles a record), that
+``ITE_FLUSH[0]`` reads 1 from the cycle after the request and falls only after a register
+flush completion, and that the pipeline clock gate is open while a register flush is in
+progress.
+
 Choices where the specification leaves room
 -------------------------------------------
 
@@ -335,7 +380,13 @@ These choices are the encoder's; the reference model must make the same ones.
 * A HIT that would grow the pending REPEAT to two bytes when only one byte is free closes
   the message; the HIT opens the next one.
 * SYNC_END is emitted only if a SYNC_START was written since the last enable, OVERFLOW or
-  SYNC_END; a disable in between does not count as a restart for this rule.
+  SYNC_END. A disable is not a restart for this rule; its own flush with SYNC ends the
+  stream, so a later flush while disabled finds no SYNC_START to close.
+* The flush of a disable is requested in the cycle after the edge that accepts the write,
+  so it lands behind the slots retired in the write's cycle (the last ones traced, also
+  their event and privilege change). While its entry waits for room, the pending event is
+  kept, a re-enable does not take slots until the entry is written, and a further disable
+  joins it.
 * The timestamp of a record is the cycle of the slot that completes it; OVERFLOW and flush
   messages take the timestamp of the cycle their entry is written.
 * Slots sampled while ``EN`` is set are all traced; stage 1 applies ``EN`` as registered
@@ -344,7 +395,7 @@ These choices are the encoder's; the reference model must make the same ones.
 What was run
 ------------
 
-On the RTL as described here, in build folders of its own:
+On the RTL as described here (with the flush of a disable), in build folders of its own:
 
 * ``verilator --lint-only -Wall lint/verilator.vlt -f rtl/idl_dts.f --top-module idl_dts``
   and ``slang -f rtl/idl_dts.f --top idl_dts`` with the parameters of both shipped
@@ -352,29 +403,31 @@ On the RTL as described here, in build folders of its own:
 * ``make elab-main elab-smallest`` (Yosys ``read_slang``, ``proc``, ``check -assert``):
   clean.
 * ``verible-verilog-format --verify`` on every file of the unit and its checkers: clean.
-* The unit tests of ``tb_ite`` (``dv/ite/tests.list``, 28 tests over both configurations,
-  checkers bound): 26 passed, among them the five overflow and periodic-SYNC tests that
-  failed before on an OVERFLOW count one below the model's, and the tests of a trap pending
-  at a flush, a flush during an overflow, REPEAT limits, ``ITE_FLUSH`` overlap and the
-  SYNC_END rule. Two failed where the reference model or the specification does not yet
-  cover the behaviour above: ``ite_random_s3_main`` (a flush with SYNC right after an
-  OVERFLOW, before any SYNC_START: no SYNC_END by rule, the model still expects the dropped
-  records) and ``ite_noend_smallest`` (a disable and enable with no flush between leave the
-  decoder's ``next_pc`` known, so the next SYNC_START is decoded as a continuation; the
-  specification does not say how a decoder sees a re-enable). Runs of every unit test with
-  further seeds (2, 4 to 9 and 11) also failed where the model counts an event completed by
-  a trap slot between the OVERFLOW marker and its SYNC_START as dropped, and where it
-  resynchronizes at the wrong one of two slots with the same pc, privilege and timestamp.
-* The top-level tests ``top_kernels``, ``top_traps``, ``top_overflow``,
-  ``top_overflow_model``, ``top_flush``, ``top_flush_live``, ``top_flush_s3``,
-  ``top_stop_flush`` and ``top_random_s1`` of ``dv/tb/tests.list`` in both configurations,
-  and ``top_random_model_m``: all passed.
-* A designer's directed smoke simulation outside the repository (both widths, checkers
-  bound): a trap pending at a flush with SYNC (bytes of the ``TRAP`` with ``nh = 7`` and the
-  SYNC_END), a flush with SYNC while events are dropped (OVERFLOW flagged flush, no
-  SYNC_END, emitted records plus OVERFLOW counts equal to the events not discarded by a
-  restart), overlapping ``ITE_FLUSH`` writes (in progress until the last completes), and a
-  flush with SYNC after disable.
+* The unit tests of ``tb_ite`` (``dv/ite/tests.list``, 33 tests over both configurations,
+  checkers bound, with the reference model as it stood at the time of the run, which
+  follows the flush of a disable): all passed. The flush, restart and random tests
+  (``flush``, ``noend``, ``flushbusy``, ``flushpipe``, ``flushtrap``, ``ovflush``,
+  ``random``) also passed with seeds 2 to 5 in both configurations. With the same bench and
+  model, the RTL before this change failed ``ite_flush`` and ``ite_noend`` in both
+  configurations (no SYNC_END at a disable).
+* The top-level tests ``top_kernels``, ``top_traps``, ``top_random_s1``, ``top_overflow``,
+  ``top_flush``, ``top_flush_live``, ``top_stop_flush`` and ``top_flush_s3`` of
+  ``dv/tb/tests.list`` in both configurations, and ``top_flush_s3_ovf_m`` (listed xfail):
+  all passed.
+* A designer's directed simulation outside the repository (both widths, checkers bound),
+  reading the message bytes: a disable after a traced run (SYNC_END with the pc retired in
+  the write's cycle, the instruction after the write not traced, the clock gated after the
+  flush), writes of ``EN`` that request nothing, a disable with nothing retired since the
+  enable (marker only), a trap pending at the disable (``TRAP`` with ``nh = 7``, then the
+  SYNC_END), a pending discontinuity (discarded), a disable on a full buffer with a
+  re-enable while its flush waits (the old stream ends with its SYNC_END, the new one starts
+  with the first instruction after the flush), the same with a pending interrupt, a disable
+  during an overflow (ends at the OVERFLOW message), a disable joining a waiting
+  ``ITE_FLUSH`` (one flush-flagged message), and two slots in the write's cycle. Each new
+  checker assertion was seen to fire on a deliberately broken copy of the RTL (disable
+  request missing from the gate enable, no ingress block while the flush waits, flush of a
+  disable without SYNC).
 
 Synthesis and timing of the unit were not run for this page; the figures under Timing are
-logic-depth estimates.
+logic-depth estimates. The flush of a disable adds one flop in the register slice, one in
+stage 1 and an AND on the ingress enable, outside the stage-1 slot chain.

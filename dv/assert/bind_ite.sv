@@ -2,7 +2,9 @@
 // Compilation-unit scope, no module: compile after rtl/ite/ite.f and the dv/assert/idl_ite_*
 // and idl_addr_comp_chk checkers.
 
-bind idl_ite idl_ite_chk u_idl_ite_chk (
+bind idl_ite idl_ite_chk #(
+  .RETIRE_WIDTH(RETIRE_WIDTH)
+) u_idl_ite_chk (
   .clk_i      (clk_i),
   .rst_ni     (rst_ni),
   .msg_valid  (msg.valid),
@@ -16,7 +18,12 @@ bind idl_ite idl_ite_chk u_idl_ite_chk (
   .flush_done (flush.done),
   .reg_req    (regs.req),
   .reg_ack    (regs.ack),
-  .idle_o     (idle_o)
+  .idle_o     (idle_o),
+  .fl_dis     (reg_flush_dis),
+  .fl_reg_wr  (reg_flush_wr),
+  .fl_reg_done(reg_flush_done),
+  .fl_busy    (u_regs.fl_busy),
+  .clk_en     (clk_en)
 );
 
 bind idl_ite_filter idl_ite_filter_chk #(

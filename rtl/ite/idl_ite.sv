@@ -4,8 +4,9 @@
 //   (idl_ite_recbuf); stages 2 and 3 (idl_addr_comp) match the target dictionary and slice
 //   addresses; stage 4 (idl_ite_enc) packs records into messages. Register slice
 //   idl_ite_regs. Stage 1 and the register slice run on clk_i; the buffer and stages 2 to 4
-//   run on a gated clock that stops when the encoder is disabled, or enabled and idle for
-//   ITE_CLKGATE cycles, with nothing buffered.
+//   run on a gated clock that stops, with nothing buffered, when the encoder is disabled
+//   (after the flush with SYNC that clearing EN requests) or enabled and idle for
+//   ITE_CLKGATE cycles.
 // Latency: a slot is sampled at the edge that ends its retirement cycle; its record is in the
 //   stage-4 register four edges later and in a message one edge after that (doc/ite.rst).
 //   Throughput: RETIRE_WIDTH slots per cycle in, one record per cycle through the compressor.
@@ -41,7 +42,7 @@ module idl_ite #(
   localparam int unsigned DEPTH = 8 * RETIRE_WIDTH;  // record buffer entries
   localparam int unsigned CNT_W = $clog2(DEPTH) + 1;
   localparam int unsigned DROP_W = $clog2(2 * RETIRE_WIDTH + 1);
-  // ITE_FLUSH flushes in flight: at most one per entry in the buffer, stages 2 and 3, the
+  // register flushes in flight: at most one per entry in the buffer, stages 2 and 3, the
   // stage-4 register, the message register and the completion pulse
   localparam int unsigned FLQ_W = $clog2(DEPTH + 6);
 
@@ -64,6 +65,7 @@ module idl_ite #(
   logic               cfg_cg_en;
   logic               reg_flush_req;
   logic               reg_flush_sync;
+  logic               reg_flush_dis;   // pulse: EN cleared, flush with SYNC
   logic               reg_flush_done;
   logic               reg_flush_wait;
   logic               reg_flush_wr;
@@ -93,6 +95,7 @@ module idl_ite #(
     .cg_en_o      (cfg_cg_en),
     .flush_req_o  (reg_flush_req),
     .flush_sync_o (reg_flush_sync),
+    .flush_dis_o  (reg_flush_dis),
     .flush_wait_i (reg_flush_wait),
     .flush_wr_i   (reg_flush_wr),
     .flush_done_i (reg_flush_done),
@@ -130,6 +133,7 @@ module idl_ite #(
     .flush_if_sync_i (flush.sync),
     .flush_reg_req_i (reg_flush_req),
     .flush_reg_sync_i(reg_flush_sync),
+    .flush_dis_req_i (reg_flush_dis),
     .free_i          (buf_free),
     .wr_num_o        (wr_num),
     .wr_entry_o      (wr_entry),
@@ -153,8 +157,11 @@ module idl_ite #(
   logic [CFG16_W-1:0] idle_cnt_q;   // consecutive quiet cycles, saturating
 
   assign pipe_busy = (buf_count != '0) || comp_busy || enc_busy;
-  // a flush request writes its entry in the cycle it arrives, so it opens the gate itself
-  assign quiet     = !pipe_busy && !s1_active && !flush.req && !reg_flush_req;
+  // A flush request writes its entry in the cycle it arrives, so it opens the gate itself;
+  // so does the flush of a disable, which arrives when EN already reads 0. The gate then
+  // stays open while the request waits (s1_active) and its entry and messages are in the
+  // pipeline, up to the completion pulse (enc_busy).
+  assign quiet     = !pipe_busy && !s1_active && !flush.req && !reg_flush_req && !reg_flush_dis;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

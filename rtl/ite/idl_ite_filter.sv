@@ -7,7 +7,9 @@
 //   them all and counts their events (overflow); the OVERFLOW marker is written once NW
 //   entries are free, the next retired instruction then gets a SYNC_START, and a flush that
 //   waited for the marker ends with it. A flush with SYNC_END carries a pending trap, which
-//   becomes a TRAP record with unknown handler.
+//   becomes a TRAP record with unknown handler. Clearing ITE_CTRL.EN requests a flush with
+//   SYNC behind the last slots sampled with EN set; until its entry is written no slot is
+//   taken, also if EN is set again meanwhile.
 // Latency: slots are registered at the clock edge after retirement; their entries are
 //   written into the record buffer at the next edge (one cycle in the ingress register).
 // Handshakes: none toward the core (no ready). Toward the record buffer, wr_num_o entries
@@ -39,6 +41,7 @@ module idl_ite_filter
   input  logic                                flush_if_sync_i,   // with SYNC_END
   input  logic                                flush_reg_req_i,   // ITE_FLUSH write pulse
   input  logic                                flush_reg_sync_i,  // with SYNC_END
+  input  logic                                flush_dis_req_i,   // EN cleared: with SYNC_END
   // record buffer write
   input  logic [FREE_W-1:0]                   free_i,            // free entries
   output logic [$clog2(NW+1)-1:0]             wr_num_o,          // entries written
@@ -48,7 +51,7 @@ module idl_ite_filter
   output logic                                ovf_start_o,       // pulse: overflow began
   output logic                                ovf_msg_o,         // pulse: OVERFLOW written
   output logic [$clog2(2*RETIRE_WIDTH+1)-1:0] drop_num_o,        // events dropped now
-  output logic                                fl_reg_wait_o,     // ITE_FLUSH request waits
+  output logic                                fl_reg_wait_o,     // register flush waits
   output logic                                fl_reg_wr_o        // pulse: its entry written
 );
 
@@ -70,8 +73,13 @@ module idl_ite_filter
   // ---------------------------------------------------------------------------------------
   // Ingress register (stays clocked: the first slot after idle is not lost). EN is registered
   // with the slots, so every slot sampled while EN is set is traced, also in the cycle in
-  // which EN falls.
+  // which EN falls. While the flush requested by clearing EN waits for its entry, no slot is
+  // taken even if EN is set again: slots of the new enable would otherwise be written ahead
+  // of the SYNC_END that ends the previous one. The enable then takes effect once the entry
+  // is written.
   // ---------------------------------------------------------------------------------------
+  logic                                 fl_dis_q;    // the flush of a disable waits
+  logic                                 in_on;       // slots are taken this cycle
   logic [RETIRE_WIDTH-1:0]              in_valid_q;
   logic                                 in_en_q;
   logic [RETIRE_WIDTH-1:0][PC_W-1:0]    in_pc_q;
@@ -80,19 +88,21 @@ module idl_ite_filter
   logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0] in_cause_q;
   logic [TS_W-1:0]                      in_ts_q;
 
+  assign in_on = en_i && !fl_dis_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       in_valid_q <= '0;
       in_en_q    <= 1'b0;
     end else begin
-      in_valid_q <= rt_valid_i & {RETIRE_WIDTH{en_i}};
-      in_en_q    <= en_i;
+      in_valid_q <= rt_valid_i & {RETIRE_WIDTH{in_on}};
+      in_en_q    <= in_on;
     end
   end
 
   for (genvar k = 0; k < RETIRE_WIDTH; k++) begin : g_ingress
     always_ff @(posedge clk_i) begin
-      if (rt_valid_i[k] && en_i) begin
+      if (rt_valid_i[k] && in_on) begin
         in_pc_q[k]    <= rt_pc_i[k];
         in_itype_q[k] <= rt_itype_i[k];
         in_priv_q[k]  <= rt_priv_i[k];
@@ -102,7 +112,7 @@ module idl_ite_filter
   end
 
   always_ff @(posedge clk_i) begin
-    if ((|rt_valid_i) && en_i) begin
+    if ((|rt_valid_i) && in_on) begin
       in_ts_q <= ts_i;
     end
   end
@@ -125,8 +135,9 @@ module idl_ite_filter
   logic                 ovf_q;         // overflow: entries are being dropped
   logic [OVF_CNT_W-1:0] ovf_cnt_q;     // events dropped in this overflow
   logic                 fl_if_q;       // flush interface request waiting
-  logic                 fl_reg_q;      // ITE_FLUSH request waiting
+  logic                 fl_reg_q;      // register flush waiting (ITE_FLUSH or disable)
   logic                 fl_sync_q;     // a waiting request asks for SYNC_END
+  logic                 fl_dis_d;      // next fl_dis_q (declared with the ingress register)
 
   // next-state values
   logic                 pend_d;
@@ -147,7 +158,10 @@ module idl_ite_filter
   logic                 fl_sync_d;
 
   // ---------------------------------------------------------------------------------------
-  // Start of cycle: enable edge and overflow exit act before this cycle's slots
+  // Start of cycle: enable edge and overflow exit act before this cycle's slots. While EN is
+  // 0 no slot arrives and the state waits for the enable edge, which restarts; the pending
+  // event is kept until then, so a flush with SYNC that is written after EN fell (the
+  // disable's own flush when it had to wait) still carries a pending trap.
   // ---------------------------------------------------------------------------------------
   logic en_rise;
   logic ovf_exit;   // OVERFLOW marker is written this cycle
@@ -155,7 +169,7 @@ module idl_ite_filter
 
   assign en_rise  = in_en_q && !en_q;
   assign ovf_exit = ovf_q && (free_i >= FREE_W'(NW));
-  assign restart  = ovf_exit || en_rise || !in_en_q;
+  assign restart  = ovf_exit || en_rise;
 
   // ---------------------------------------------------------------------------------------
   // Slot chain: each slot sees the state left by the slots before it in the same cycle
@@ -290,7 +304,8 @@ module idl_ite_filter
   // ---------------------------------------------------------------------------------------
   // Flush: an entry behind the cycle's slots when it fits; while an overflow is open the
   // request waits and is ended by the OVERFLOW marker, with no SYNC_END (no SYNC_START has
-  // been written since that OVERFLOW)
+  // been written since that OVERFLOW). The request of a disable arrives in the cycle of the
+  // last slots sampled with EN set and is an ITE_FLUSH request with SYNC from there on.
   // ---------------------------------------------------------------------------------------
   logic fl_want;      // a flush request is waiting or arrives now
   logic fl_sync;      // it asks for SYNC_END
@@ -303,10 +318,10 @@ module idl_ite_filter
   logic fl_trap;      // the flush entry carries the pending trap
 
   assign fl_if_any   = fl_if_q || flush_if_req_i;
-  assign fl_reg_any  = fl_reg_q || flush_reg_req_i;
+  assign fl_reg_any  = fl_reg_q || flush_reg_req_i || flush_dis_req_i;
   assign fl_want     = fl_if_any || fl_reg_any;
   assign fl_sync     = fl_sync_q || (flush_if_req_i && flush_if_sync_i) ||
-                       (flush_reg_req_i && flush_reg_sync_i);
+                       (flush_reg_req_i && flush_reg_sync_i) || flush_dis_req_i;
   assign fl_with_ovf = fl_want && ovf_exit;
   assign fl_write    = fl_want && !ovf_q && (FREE_W'(need_num) < free_i);
   assign fl_started  = (started_q && !en_rise) || (|(slot_sync & slot_wr));
@@ -404,6 +419,7 @@ module idl_ite_filter
     fl_if_d   = fl_if_any && !(fl_write || fl_with_ovf);
     fl_reg_d  = fl_reg_any && !(fl_write || fl_with_ovf);
     fl_sync_d = fl_sync && !(fl_write || fl_with_ovf);
+    fl_dis_d  = (fl_dis_q || flush_dis_req_i) && !(fl_write || fl_with_ovf);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -424,6 +440,7 @@ module idl_ite_filter
       fl_if_q     <= 1'b0;
       fl_reg_q    <= 1'b0;
       fl_sync_q   <= 1'b0;
+      fl_dis_q    <= 1'b0;
     end else begin
       en_q        <= in_en_q;
       pend_q      <= pend_d;
@@ -438,6 +455,7 @@ module idl_ite_filter
       fl_if_q     <= fl_if_d;
       fl_reg_q    <= fl_reg_d;
       fl_sync_q   <= fl_sync_d;
+      fl_dis_q    <= fl_dis_d;
     end
   end
 

@@ -2,18 +2,21 @@
 // Function: ITE_CTRL, ITE_SYNC_PERIOD, ITE_IDLE_CLOSE, ITE_FLUSH, ITE_STATUS,
 //   ITE_OVF_COUNT, ITE_DROP_COUNT and ITE_CLKGATE as in doc/registers.rst; writes honour
 //   the byte strobes; an offset that is not a register answers err and changes nothing.
-//   ITE_FLUSH[0] reads 1 from a flush write until every ITE_FLUSH flush written so far has
-//   completed (overlapping writes: a write while one waits joins it, a later one adds one).
+//   A write that clears ITE_CTRL.EN while it is set also requests a flush with SYNC, like an
+//   ITE_FLUSH write with [1] set. ITE_FLUSH[0] reads 1 from such a request until every
+//   register flush requested so far has completed (overlapping requests: one while another
+//   waits joins it, a later one adds one).
 // Latency: ack one cycle after req rises, with rdata and err; a write takes effect at that
-//   edge. Handshakes: reg_* is the idl_reg_if device side (req held until ack, one access
-//   at a time). On the ungated core clock, so software reaches it while the pipeline is
-//   gated.
+//   edge; the flush of a write that clears EN is requested in the cycle after that edge, with
+//   the slots retired in the write's cycle (the last ones traced).
+// Handshakes: reg_* is the idl_reg_if device side (req held until ack, one access at a
+//   time). On the ungated core clock, so software reaches it while the pipeline is gated.
 module idl_ite_regs
   import idl_pkg::*;
   import idl_ite_pkg::*;
 #(
   parameter int unsigned DROP_W = 3,  // width of drop_num_i
-  parameter int unsigned FLQ_W  = 6   // ITE_FLUSH flushes in flight (entries past stage 1)
+  parameter int unsigned FLQ_W  = 6   // register flushes in flight (entries past stage 1)
 ) (
   // clock and reset
   input  logic                    clk_i,            // ungated core clock
@@ -37,10 +40,11 @@ module idl_ite_regs
   output logic                    cg_en_o,          // ITE_CLKGATE[31]
   output logic                    flush_req_o,      // pulse: ITE_FLUSH written with [0]
   output logic                    flush_sync_o,     // ITE_FLUSH[1] of that write
+  output logic                    flush_dis_o,      // pulse: EN cleared, flush with SYNC
   // status in
-  input  logic                    flush_wait_i,     // an ITE_FLUSH request waits in stage 1
+  input  logic                    flush_wait_i,     // a register flush waits in stage 1
   input  logic                    flush_wr_i,       // pulse: its entry entered the buffer
-  input  logic                    flush_done_i,     // pulse: an ITE_FLUSH flush completed
+  input  logic                    flush_done_i,     // pulse: a register flush completed
   input  logic                    gated_i,          // pipeline clock is gated
   input  logic                    ovf_start_i,      // pulse: an overflow began
   input  logic                    ovf_msg_i,        // pulse: an OVERFLOW marker was written
@@ -74,7 +78,8 @@ module idl_ite_regs
   logic [CFG16_W-1:0]    cg_cycles_q;
   logic                  cg_en_q;
   logic                  ovf_flag_q;     // ITE_STATUS[2]
-  logic [FLQ_W-1:0]      fl_cnt_q;       // ITE_FLUSH flushes past stage 1, not completed
+  logic [FLQ_W-1:0]      fl_cnt_q;       // register flushes past stage 1, not completed
+  logic                  dis_q;          // the write at the last edge cleared EN while set
   logic                  fl_busy;        // ITE_FLUSH[0] read: flush in progress
   logic [STAT_CNT_W-1:0] ovf_cnt_q;      // ITE_OVF_COUNT
   logic [STAT_CNT_W-1:0] drop_cnt_q;     // ITE_DROP_COUNT
@@ -155,6 +160,13 @@ module idl_ite_regs
 
   assign st_clr = wr && (ofs == OFS_STATUS) && wbits[ST_OVF];
 
+  // A write that clears EN while it is set requests a flush with SYNC. It is registered, so
+  // the request reaches stage 1 in the cycle in which stage 1 filters the last slots sampled
+  // with EN set, and the flush entry lands behind their entries.
+  logic dis_d;
+
+  assign dis_d = wr && (ofs == OFS_CTRL) && reg_wstrb_i[0] && !reg_wdata_i[0] && en_q;
+
   always_comb begin
     if (STAT_CNT_W'(drop_num_i) > ~drop_cnt_q) begin
       drop_cnt_d = '1;
@@ -204,6 +216,7 @@ module idl_ite_regs
     if (!rst_ni) begin
       ovf_flag_q <= 1'b0;
       fl_cnt_q   <= '0;
+      dis_q      <= 1'b0;
       ovf_cnt_q  <= '0;
       drop_cnt_q <= '0;
       ack_q      <= 1'b0;
@@ -212,6 +225,7 @@ module idl_ite_regs
     end else begin
       ovf_flag_q <= ovf_start_i || (ovf_flag_q && !st_clr);
       fl_cnt_q   <= fl_cnt_q + FLQ_W'(flush_wr_i) - FLQ_W'(flush_done_i);
+      dis_q      <= dis_d;
       ovf_cnt_q  <= ovf_cnt_d;
       drop_cnt_q <= drop_cnt_d;
       ack_q      <= acc;
@@ -222,11 +236,14 @@ module idl_ite_regs
     end
   end
 
-  // A request is in progress while it waits in stage 1 or its entry is in the pipeline; the
-  // write pulse reaches stage 1 in the same cycle, so the next read already sees it.
-  assign fl_busy       = flush_wait_i || (fl_cnt_q != '0);
+  // A request is in progress while it waits in stage 1 or its entry is in the pipeline. An
+  // ITE_FLUSH write pulse reaches stage 1 in the same cycle; the request of a write that
+  // clears EN reaches it one cycle later, in the cycle of the ack, in which no access is
+  // accepted; dis_q covers that cycle all the same. So the next read already sees either.
+  assign fl_busy       = flush_wait_i || (fl_cnt_q != '0) || dis_q;
   assign flush_req_o   = wr && (ofs == OFS_FLUSH) && reg_wstrb_i[0] && reg_wdata_i[0];
   assign flush_sync_o  = reg_wdata_i[1];
+  assign flush_dis_o   = dis_q;
   assign en_o          = en_q;
   assign sync_period_o = sync_period_q;
   assign idle_close_o  = idle_close_q;
