@@ -23,8 +23,9 @@ Ports
      - trace clock, synchronous reset
    * - ``in`` (``idl_word_if.rx``, ``NUM_LINKS = NUM_SOURCES``)
      - in/out
-     - FIFO read sides (first word fall through); input ``k`` is core ``k`` for
-       ``k < NUM_CORES``, then the taps, then the system source
+     - FIFO read sides (first word fall through), up to two inputs read per cycle
+       (Intake); input ``k`` is core ``k`` for ``k < NUM_CORES``, then the taps, then the
+       system source
    * - ``out`` (``idl_word_if.tx``, one link)
      - out/in
      - full words only: ``nbytes = W/8``, ``eop = 0``, ``marker = 0``
@@ -51,7 +52,8 @@ Parameters ``NUM_CORES`` and ``NUM_TAPS`` (1 to 4) and ``W`` (32 or 64) are chec
 elaboration. ``SRC_PRESENT[NUM_SOURCES-1:0]`` (default all ones) names the inputs whose source
 is built; the top clears the bits of sources that are not built, whose links are tied off, so
 that a flush of such an input (a sink stop flushes every enabled input) completes at once
-instead of waiting for a marker that never comes. The ID byte of input ``k`` is ``idl_pkg::src_id_byte(k, NUM_CORES, NUM_TAPS)``:
+instead of waiting for a marker that never comes. The ID byte of input ``k`` is
+``idl_pkg::src_id_byte(k, NUM_CORES, NUM_TAPS)``:
 ``0xF0 + k`` for a core, ``0xF4 + j`` for tap ``j``, ``0xF8`` for the system source, in every
 configuration.
 
@@ -60,113 +62,172 @@ Structure
 
 ::
 
-   in[0..N-1] --> idl_funnel_arb --> idl_skid --> idl_funnel_fmt --> out
-                  (2-level WRR,       (cuts the     (ID bytes, packer,
-                   grant per packet,   ready path)   sync frames, pads)
-                   flush priority)                        | marker_done
-   regs <--> idl_funnel_regs                              v
-   flush requests --------------------------------> idl_funnel_flush --> src_flush_req/sync,
-                                                                         done pulses
+   in[0..N-1] --> idl_funnel_arb ----------> idl_skid --> idl_funnel_fmt -----------------> out
+                  (2-level WRR,               (cuts the    pack stage     accumulator
+                   grant per packet,           ready        (ID bytes,     (append, word
+                   flush priority,             path)        compaction,    out, marker
+                   up to two words a cycle)                 sync frames,   points)
+                                                            pads)               | marker_done
+   regs <--> idl_funnel_regs                                                    v
+   flush requests ---------------------------------------------------------> idl_funnel_flush
+                                                                    --> src_flush_req/sync, dones
 
-* ``idl_funnel_arb`` picks an input at each packet boundary, holds the grant to the packet's
-  ``eop`` and forwards one word per cycle with its input number and a start-of-packet flag.
-  Its path is arbitration plus a ``NUM_SOURCES``-way word multiplexer; no byte shifting.
-* ``idl_skid`` (common cell) registers the selected word and has a registered ready, so the
+* ``idl_funnel_arb`` picks inputs at packet boundaries (``idl_funnel_drr`` for each group and
+  one across the groups), holds a grant to the packet's ``eop`` and moves a word pair per
+  cycle into the skid buffer: slot 0 and, behind a partial last word, slot 1 (Intake). Its
+  path is arbitration plus two ``NUM_SOURCES``-way word multiplexers; no byte shifting.
+* ``idl_skid`` (common cell) registers the pair and has a registered ready, so the
   formatter's ready never reaches the FIFOs combinationally and the arbiter and the byte
-  shifter sit in different cycles (400 MHz).
-* ``idl_funnel_fmt`` places ID bytes and packet bytes into the accumulator, inserts sync
-  frames and pads, and drives the output register.
+  shifters sit in different cycles (400 MHz).
+* ``idl_funnel_fmt`` has two registered stages. The pack stage turns a pair into one byte
+  vector (ID bytes, compaction of slot 1 behind slot 0, sync frames, pads) and decides the
+  sync frames; the accumulator stage appends vectors at its byte count and drives the
+  output word.
 * ``idl_funnel_flush`` runs the flush handshakes; ``idl_funnel_regs`` is frame 2.
+
+Intake
+------
+
+Each input's FIFO shows one word (first word fall through). The arbiter reads words in the
+order in which they leave the funnel, up to two a cycle:
+
+* **Slot 0** carries the next word of the open packet, or, when no packet is open, the first
+  word of the packet granted in this cycle.
+* **Slot 1.** When slot 0 is the open packet's last word and holds fewer than ``W/8`` bytes,
+  the next packet is granted in the same cycle. If the winner is another input, its first
+  word is read in the same cycle into slot 1, so a partial word does not cost an input cycle.
+  If the winner is the same input, its next packet is still behind the word being read: it
+  starts in slot 0 of the next cycle; the arbitration avoids that case while another input
+  is eligible (Arbitration, Order). A marker is never put into slot 1; it waits for slot 0.
+* One packet is granted per cycle. At most two inputs are read per cycle, and two only as
+  the open packet's last word and the first word of another input's packet.
+* Bytes above ``nbytes`` are cleared before the skid buffer.
+
+A pair is pushed only while the skid buffer has room (its ready is a register), so the
+formatter's backpressure reaches the arbiter one cycle later and no word is lost.
+``in.ready`` depends combinationally on ``in.valid`` (requests, picks, winner); inside
+``idl_dts`` that path runs from the FIFO's registered ``rd_valid_o`` to its read pointer.
 
 Arbitration
 -----------
 
-Two levels of deficit round robin counted in words.
+Two levels of deficit round robin counted in words, in ``idl_funnel_drr``.
 
 * **Candidates.** Input ``k`` requests when its FIFO offers a word and it is enabled
-  (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]``), or when it is being flushed. Inputs without a word
-  are not candidates, so they cost nothing.
-* **Credits.** Each input has a signed credit; each group (instruction inputs, bus inputs,
-  system input) has one too. Every word taken costs one credit of the input and one of its
-  group, markers included. A packet is granted only to an input with positive credit, but it
-  is then carried to its end, so the credit may go below zero by up to ``P - 1``, where ``P``
-  is the longest packet in words (5 at ``W = 64``, 10 at ``W = 32``); that debt is carried
-  into the next round.
-* **Refill.** When every requesting member of a group (input level) or every requesting group
-  (group level) has a credit of zero or less, all members are refilled in that cycle:
-  ``credit := min(credit, 0) + weight``, and the refilled credits decide the same cycle's
-  grant. A positive remainder is dropped at a refill (an input that stopped requesting keeps
-  at most one round of credit).
-* **Order.** The input (group) granted last keeps priority while its credit is positive and it
-  requests, so a source sends several packets in one chunk; otherwise the next candidate in
-  cyclic order after it wins. Weights come from ``FUN_WEIGHT0..2`` (input) and
-  ``FUN_GROUP_WEIGHT`` (group).
+  (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]``), or when it is being flushed. Inside a packet, the
+  open packet's input also requests (its next packet is behind the word being read): if it
+  wins, no slot 1 is read and its packet starts in the next cycle. A group requests when one
+  of its inputs does. Inputs without a word are not candidates, so they cost nothing.
+* **Credit.** Each input and each group (instruction inputs, bus inputs, system input) of
+  weight ``w`` keeps ``used`` (words taken in its current round, 0 to ``w - 1``) and ``debt``
+  (whole rounds owed); its credit is ``(w - used) - debt * w``, positive exactly when the debt
+  is zero. Every word taken costs one word of the input and one of its group, markers
+  included: ``used`` counts up, and the word that fills the round ends it (``used := 0``,
+  ``debt + 1``). A packet is granted with positive credit or, when every candidate of the
+  level is in debt, with the least debt (below), and is then carried to its end, so the debt
+  reaches ``ceil((P - 1) / w)`` rounds at most (``P`` the longest packet in words, 5 at
+  ``W = 64``, 10 at ``W = 32``) plus one word, since a grant decided in the cycle of the
+  previous packet's last word sees the credit before that word is counted. The debt is
+  carried into the following rounds.
+* **Refill, any weight.** When every candidate of a level (with nonzero weight) is in debt,
+  the candidates with the least debt ``n`` are eligible: they are the first to reach
+  positive credit when rounds are added. When such a grant is made, ``n`` rounds are added to
+  every member of the level at once: ``debt := max(debt - n, 0)``, and a member whose debt
+  was below ``n`` starts a fresh round (``used := 0``), so a member keeps at most one round
+  of credit. No grant is lost waiting for refills, and a group whose only input is in debt
+  still takes its group share: the long-run shares equal the weights for any weight of 1 or
+  more and any packet length.
+* **Order.** The input (group) granted last keeps priority while it requests and has positive
+  credit, so a source sends several packets in one chunk; otherwise the next eligible member
+  in cyclic order after it wins. Behind a partial last word (the grant for slot 1) the last
+  winner keeps no priority at either level: the next eligible member in cyclic order wins,
+  and the last winner only when it is the only one, so that the next packet comes from
+  another input and shares the cycle. This costs an ID byte per packet under contention
+  (3.8 % of the stream bytes at weights of 16, 4.2 % at the reset weights, measured by
+  ``make test``, ``funnel_tput_rand_w16`` and ``funnel_tput_rand``) and changes no share: the
+  credits are the same. Weights come from ``FUN_WEIGHT0..2`` (input) and ``FUN_GROUP_WEIGHT``
+  (group).
 * **Weight 0.** An input or group of weight 0 is served, round robin, only when no member of
-  its level with a nonzero weight requests; it is not charged credit.
-* **Flush priority.** An input being flushed and offering a word wins at the next packet
-  boundary over every other input (lowest index first among several), whatever its credit;
-  it is still charged, so it repays the words in later rounds. Credits saturate at -512.
-* **Grant held.** After the first word of a packet the same input is taken until its ``eop``;
-  a word that is late inside a packet (FIFO momentarily empty) stalls the funnel input side
-  but never lets another input in.
+  its level with a nonzero weight requests; it is not charged.
+* **Flush priority.** A requesting input in flush wins over every other input (lowest index
+  first), whatever its credit; it is still charged, so it repays the words in later rounds,
+  and no rounds are added for that grant. Debts saturate at 63 rounds.
+* **Grant held.** After the first word of a packet the same input is taken until its
+  ``eop``; a word that is late inside a packet (FIFO momentarily empty) stalls the funnel
+  input side but never lets another input in.
 
 Fairness argument
 ^^^^^^^^^^^^^^^^^
 
-Consider one group whose members in a set ``S`` request without pause. Between two refills of
-the group every member of ``S`` is served while its credit is positive, and the next refill
-happens only when all of them have reached zero or less. So in each round member ``k`` takes
-its credit after the refill, ``w_k`` plus a carried debt of at most ``P - 1``, rounded up to a
-packet: between ``w_k - (P - 1)`` and ``w_k + (P - 1)`` words. Summed over ``n`` rounds the
-debts telescope, and member ``k`` takes ``n w_k`` words within a constant ``w_k + P - 1``:
-its long-run share of the group is ``w_k / sum(w_j, j in S)``. The same argument at the group
-level gives group ``g`` the share ``gw_g / sum(gw_h)`` of the requesting groups, so a
-continuously requesting input gets about ``(gw_g / sum gw) x (w_k / sum w)`` of the output
-words (flush-priority words aside).
+Consider one level whose candidates in a set ``S`` request without pause. Rounds are added to
+all members together, ``n`` at a time, and only when every member of ``S`` is in debt; so
+between two additions every member of ``S`` is granted while its credit is positive and
+takes, per round added, ``w_k`` words within its debt bound. Let ``R`` be the rounds added up
+to some time: member ``k`` has then taken ``R w_k`` words minus its credit, which stays
+between ``-(P + w_k)`` and ``w_k``. Its long-run share of the level is therefore
+``w_k / sum(w_j, j in S)``, for any weights of 1 or more and any packet length. The group
+level gives group ``g`` the share ``gw_g / sum(gw_h)`` of the requesting groups in the same
+way; a group's grant never waits for its inputs' credits, because the input level adds the
+rounds it needs in the same cycle. A continuously requesting input thus gets
+``(gw_g / sum gw) x (w_k / sum w)`` of the input words (flush-priority words aside).
 
-No starvation: an enabled input with nonzero weight that keeps a word waiting gets positive
-credit after at most ``ceil(P / w_k)`` refills of its group; in each round the other members
-take at most ``w_j + P - 1`` words each. Its group, if its weight is nonzero, likewise reaches
-positive credit after at most ``ceil(P / gw_g)`` group refills, the other groups taking at most
-``gw_h + P - 1`` words each per round. Both bounds are finite, so the input is granted within
-a bounded number of words, plus the words of flushes (each bounded by the flushed input's
-FIFO contents) and the cycles the output is backpressured. A round in which every requesting
-member is still in debt after a refill grants nothing from that group in that cycle; with
-weights of at least ``P`` (and no debt left by a flush) this never happens.
+No starvation: an enabled input of nonzero weight that keeps a word waiting is eligible at the
+input level at the latest once the other members' debts exceed its own, that is after at most
+its debt in rounds (at most ``ceil((P - 1) / w_k) + 1``) during which each other member takes
+at most ``w_j + P`` words per round; its group likewise within a bounded number of group
+rounds. Both bounds are finite, so the input is granted within a bounded number of words,
+plus the words of flushes (each bounded by the flushed input's FIFO contents) and the cycles
+the output is backpressured.
 
-Measured with the reset weights (input weight 4, group weights 8, 4, 1), all nine inputs
-saturated with random packets, over 4,000 cycles at ``W = 64``: the four instruction inputs
-took 599, 602, 598 and 602 words, the four bus inputs 304, 301, 300 and 302, the system input
-300, a group ratio of 8.0 : 4.0 : 1 against 8 : 4 : 1.
+Measured by ``make test`` (tests ``funnel_wrr``, ``funnel_wrr_s3``, ``funnel_small_wrr``,
+``funnel_starve``, ``funnel_small_starve``), with every input saturated by random packets:
+the share of every input equals ``funnel_wrr_model`` within its tolerance
+``2 (w + gw + 2P)`` words for the reset weights, random weights of 1 to 8 (with the system
+group's single input at weight 1) and weights of 1 among weights of 64, in both
+configurations.
 
 Formatter
 ---------
 
-The formatter holds a ``2 W/8``-byte accumulator and its byte count; bytes above the count
-are zero. The output word is the accumulator's low ``W`` bits, offered while the count is at
-least ``W/8``; when it is taken the accumulator shifts down one word. ``out.ready`` low only
-stops that shift, so no byte is lost under backpressure.
+**Pack stage.** Its input is the pair in the skid buffer; it writes one byte vector and its
+length into the vector register when that is empty or being taken.
 
-* **Input words.** A word is appended at the current count (after this cycle's shift) when
-  its bytes fit. Bytes beyond ``nbytes`` are cleared. The first word of a packet is preceded
-  by the input's ID byte when it opens a chunk: when no chunk is open (after a pad or a sync
-  frame) or the open chunk belongs to another input. A packet of the input whose chunk is
-  open continues that chunk without an ID byte, which the stream grammar allows (the byte
-  after a packet is a header of the same source or a chunk-boundary byte). So the packer
-  takes up to ``W/8 + 1`` bytes per cycle; since a word is accepted whenever it fits and
-  the accumulator then holds at least one full word, the output does not bubble when input
-  words are full.
+* **ID bytes.** A packet start is preceded by its input's ID byte when it opens a chunk: when
+  no chunk is open (after a pad or a sync frame) or the open chunk belongs to another input.
+  A packet of the input whose chunk is open continues that chunk without an ID byte, which
+  the stream grammar allows. Slot 1 gets an ID byte when its input differs from slot 0's.
+* **Compaction.** The vector is ``[ID] slot 0 bytes [ID] slot 1 bytes``: slot 1 and its ID
+  byte are shifted up by the bytes of slot 0 and its ID byte (1 to ``W/8`` positions), at
+  most ``2 W/8 + 1`` bytes.
 * **Sync frames.** At enable (``FUN_CTRL.EN`` rising) and once ``FUN_SYNC_PERIOD`` bytes (at
-  least 64) have been appended since the last sync frame started, the next packet start
-  waits: the current word is padded with ``FUN_PAD`` (the count rounded up to a word), then
-  eight ``FUN_SYNC_BYTE`` are appended at the word boundary (one word at ``W = 64``, two at
-  ``W = 32``) and the chunk is closed, so the next byte is an ID byte. A sync frame is
-  therefore placed at a packet boundary, which is always a chunk boundary. Counted bytes are
-  ID bytes, packet bytes and the sync frame; pads are not.
-* **Flush markers.** A marker appends nothing: the current word is padded to the word
-  boundary and the chunk closed; the formatter then takes no input until every word has left
-  (at most two words), and pulses ``marker_done`` for the marker's input. Any marker pads,
-  also one that a source wrote on its own (a flush through the encoder's ``ITE_FLUSH``).
+  least 64) have been counted since the last sync frame started, the next packet start waits:
+  the pack stage first writes a vector of ``FUN_PAD`` up to the next word boundary and eight
+  ``FUN_SYNC_BYTE``, and closes the chunk, so the next byte is an ID byte. When the period is
+  reached inside slot 0's bytes, the pair is split: slot 0 goes alone, then the sync frame,
+  then slot 1 as a packet start. Counted bytes are ID bytes, packet bytes and the sync frame;
+  pads are not. The count runs ahead of the output (bytes packed, not bytes written out), so
+  a packet whose first word is read after the period has left on ``out`` always gets its
+  sync frame first.
+* **Flush markers.** A marker appends ``FUN_PAD`` up to the word boundary and closes the
+  chunk. Any marker pads, also one that a source wrote on its own (a flush through the
+  encoder's ``ITE_FLUSH``).
+* The pack stage keeps the stream position modulo ``W/8`` itself, so pads are sized without
+  the accumulator's count.
+
+**Accumulator stage.** The accumulator holds ``ACC_B = W/8 - 1 + VEC_B`` bytes (24 at
+``W = 64``, 14 at ``W = 32``; ``VEC_B`` is the longest vector, 17 and 11) and its byte count;
+bytes above the count are zero. The output word is the accumulator's low ``W`` bits, offered
+while the count is at least ``W/8``; when it is taken the accumulator shifts down one word.
+``out.ready`` low only stops that shift, so no byte is lost under backpressure. A vector is
+appended at the count (after this cycle's shift) when it fits; with less than a word held
+every vector fits, so the output never waits for room.
+
+**Marker points.** When a marker's pad is appended, the count is at a word boundary; the
+accumulator notes, for the marker's input, the words ahead of that point (at most
+``ACC_B / (W/8)``, 3) and counts them down as words leave. ``marker_done`` pulses for the input
+in the cycle after the last of them left (or after the pad, when none is ahead). Vectors
+behind the marker are appended meanwhile; a second marker of the same input before the
+first completed moves the point to its own, later one.
 
 Flush protocol
 --------------
@@ -181,9 +242,9 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
    3 cycles, so the source sees a stable flag when the pulse arrives.
 #. From the request on, the input has arbitration priority.
 #. The source closes its message (with ``SYNC_END`` when asked), the packetizer writes the
-   flush marker; when the marker reaches the formatter, the word is padded and written, and
-   once the accumulator is empty the flush of ``k`` completes: ``pwr_flush_done_o[k]`` pulses
-   if the power controller asked, ``FUN_FLUSH`` reads the bit clear, and
+   flush marker; when the marker reaches the formatter, the word is padded, and once every
+   word up to the marker has left the flush of ``k`` completes: ``pwr_flush_done_o[k]``
+   pulses if the power controller asked, ``FUN_FLUSH`` reads the bit clear, and
    ``sink_flush_done_o`` pulses once every input flushed for the sink has completed.
 #. A request for an input already in flush joins it when it needs no SYNC or the flush in
    progress has one; otherwise it is queued and started right after, so a source never gets
@@ -194,72 +255,117 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
    completes at once.
 
 Latency from a power request to the pulse: 3 cycles. From the marker taken by the arbiter to
-``pwr_flush_done_o``: skid register 1, formatter pad 1, drain of at most 2 words, done
-registers 2, about 6 cycles with ``out.ready`` high.
+``pwr_flush_done_o``: skid register 1, pack stage 1, accumulator 1, the words ahead of the
+marker (0 to 3), done registers 2: 5 to 8 cycles with ``out.ready`` high.
 
 ``empty_o`` (and ``FUN_STATUS[0]``) is high when no input offers a word, the arbiter is not
-inside a packet, the skid buffer is empty and the accumulator holds no byte. A partial word
-in the accumulator keeps the funnel non-empty until a flush pads it out.
+inside a packet, the skid buffer, the pack stage and the vector register are empty, the
+accumulator holds no byte and no marker point is pending. A partial word in the accumulator
+keeps the funnel non-empty until a flush pads it out.
 
 Latency and throughput
 ----------------------
 
-* An input word taken in cycle ``t`` is in the skid register in ``t + 1`` and in the
-  accumulator in ``t + 2``; if it completes a word, that word is offered in ``t + 2``.
-* The arbiter takes at most one input word per cycle. The output rate is therefore one word
-  per cycle when the input words are full, and the byte rate of the input words otherwise:
-  every packet's last word is partial. Measured with all inputs saturated (4,000 cycles):
-  packets of whole words, 0.99 output words per cycle at ``W = 64`` and 0.98 at ``W = 32``;
-  random packet lengths of 2 to 40 bytes, 0.88 at ``W = 64`` and 0.93 at ``W = 32``. The sync
-  frame costs the rest (1 to 3 cycles per ``FUN_SYNC_PERIOD`` bytes).
-* At ``W = 64`` and 400 MHz, 0.88 words per cycle is 2.8 GB/s, above the 1.4 GB/s the
+* An input word taken in cycle ``t`` is in the skid buffer in ``t + 1``, in the vector
+  register in ``t + 2`` and in the accumulator in ``t + 3``; if it completes a word, that
+  word is offered in ``t + 3``.
+* The intake reads up to two words a cycle (Intake), so partial last words, ID bytes, pads
+  and sync frames do not cost output cycles while another input is eligible: at full load
+  the output carries one word per cycle. An input that is the only one requesting is read at
+  one word per cycle (its FIFO shows one word), so the output then runs at that input's
+  byte rate.
+* Measured by ``make test`` with every input saturated, 20,000 cycles, reset weights (test
+  names in brackets, FIGURE lines of the runner):
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Traffic
+       - ``W = 64`` (main)
+       - ``W = 32`` (smallest)
+     * - 40-byte packets (``funnel_tput``, ``funnel_small_tput``)
+       - 1.0000
+       - 1.0000
+     * - random packets of 2 to 40 bytes (``funnel_tput_rand``, ``funnel_small_tput_rand``)
+       - 1.0000
+       - 0.9994
+     * - 40-byte packets, all weights 16 (``funnel_tput_w16``, ``funnel_small_tput_w16``)
+       - 1.0000
+       - 1.0000
+     * - random packets, all weights 16 (``funnel_tput_rand_w16``,
+         ``funnel_small_tput_rand_w16``)
+       - 0.9999
+       - 1.0000
+* At ``W = 64`` and 400 MHz one word per cycle is 3.2 GB/s, above the 1.4 GB/s the
   architecture's budget needs for the main configuration.
 
 Timing
 ------
 
-The arbiter's cycle holds: credit comparisons (10-bit adds for the refilled credits), the two
-levels of priority selection over at most nine inputs and three groups, and the word
-multiplexer, into the skid register. The formatter's cycle holds: the ID-byte multiplexer, a
-byte shifter of ``W + 8`` bits by 0 to ``2 W/8`` byte positions, the fit compare and the
-count update, into the accumulator. The output word is a register. Neither unit has been
-synthesized yet; these depths are the design intent for 2.5 ns.
+The arbiter's cycle holds: the requests (from ``in.valid``), per level the pairwise 6-bit
+debt comparisons, a cyclic pick over at most four members and the group pick, the flush
+override, the winner's ``NUM_SOURCES``-way word multiplexer with the byte mask into the skid
+register, and the readies; the credit update adds a 6-bit subtraction and up to two 8-bit
+word counts per member after the pick. The pack stage's cycle holds: the slot 0 / slot 1
+multiplexer, the ID-byte multiplexer, the 17-bit period comparison, a byte shifter of
+``W/8 + 1`` bytes by 1 to ``W/8`` positions and the vector length adds, into the vector
+register. The accumulator's cycle holds: the one-word shift, a 5-bit fit comparison, a byte
+shifter of ``VEC_B`` bytes by 0 to ``ACC_B - 1`` positions and the OR, into the accumulator.
+The output word is a register.
+
+Measured by ``make synth-unit UNIT=funnel`` with ``CONFIG=main`` and ``CONFIG=smallest``
+(ASAP7, top ``idl_funnel_flat``, every input built, 30 % of the period as delay on every
+port). Main configuration: 12,555 cells, 1,508 um2
+after synthesis; at the slow corner the worst setup slack is +169 ps, on the port-to-port
+path ``in_valid_i`` to ``in_ready_o`` (which inside ``idl_dts`` has the whole period from the
+FIFO's register to its read pointer), +403 ps from an input to a register and +953 ps
+register to register (input credit update); the fast corner and hold have positive slack.
+In the smallest configuration: 5,052 cells, 645 um2, worst setup slack +421 ps at the slow
+corner (the same port-to-port path), +1,445 ps register to register. The same figures hold
+after floorplan (sizing repair) in both.
 
 Assertions
 ----------
 
 In ``dv/assert``, bound by ``bind_trace.sv``:
 
-* ``idl_funnel_arb_chk``: ``in.ready`` one-hot or zero; each input's word held stable until
-  taken; grant held from a packet's first word to its ``eop``; packets started only on an
-  enabled input or one in flush; an input in flush with a word is not passed over at a
-  boundary; words offered to the skid buffer only when it has room.
+* ``idl_funnel_arb_chk``: each input's word held stable until taken; a word taken only when
+  offered; a packet's first word taken only from an input that is enabled or in flush; at
+  most two words a cycle, two only as the open packet's last word and another input's packet
+  start; no other input taken while a packet is open except in its ``eop`` cycle; group pick,
+  two-level pick and winner one-hot or zero, naming only requesting inputs, and some input
+  picked whenever one requests; a requesting input in flush wins the grant; pairs pushed only
+  into a skid buffer with room; inside a packet slot 0 is the open packet's word; slot 1 only
+  behind a partial last word, of another input, never a marker.
 * ``idl_funnel_fmt_chk``: output word stable until taken and offered exactly when a full
-  word is held; byte count within capacity, reduced by one word per word out, increased by
-  exactly the bytes appended, otherwise changed only by a pad to the next word boundary;
-  bytes above the count zero; appended bytes placed at the count; sync frames at a word
-  boundary and followed by an ID byte; no packet start while a sync frame is due; a marker
-  leaves the count at a word boundary; ``marker_done`` one-hot and only with nothing held.
+  word is held; accumulator count within capacity, reduced by one word per word out and
+  increased by exactly the vector appended; bytes above the count zero in the accumulator
+  and in the vector register; appended bytes placed at the count; the pack stage's stream
+  position equal to the bytes held and pending modulo a word; slot 1 only behind a partial
+  slot 0 that is not a marker; a split pair held; sync frames at a word boundary, taking no
+  pair and followed by an ID byte; no packet start packed while a sync frame is due; a marker
+  leaves the position at a word boundary; ``marker_done`` for an input exactly when the output
+  word count reaches the words that were ahead of its marker point (counted in the checker
+  from the output words).
 * ``idl_funnel_flush_chk``: flush pulses of one cycle; no second pulse to an input before
   its marker returned; the SYNC level stable for two cycles before the pulse and until the
   marker returns; a power done only for an open power request; sink done of one cycle.
 
-No liveness (starvation) property is asserted; the bound above is argued, not checked.
+No liveness (starvation) property is asserted in the checkers; the funnel testbench checks
+the wait of every input against a bound (``funnel_starve_chk``).
 
 What was run
 ------------
 
-A designer's smoke bench (not in the repository; the funnel's tests are written separately)
-fed random packets on every input with a word-level FIFO model that holds each word until
-taken, random output backpressure, power, register and sink flushes, and changes of
-``FUN_SYNC_PERIOD``; it decoded the output stream from its first sync frame (sync frames at
-word boundaries, ID bytes, packets by their length) and compared every byte per source,
-checked that each power flush completed only after that source's data before the marker had
-left, and that the funnel ends empty. With the checkers bound it passed on six seeds in the
-main configuration (``W = 64``, four cores, four taps) and on six in the smallest
-(``W = 32``, one core, one tap). Three deliberate one-line faults (no pad at a marker, grant
-released inside a packet, no SYNC lead before the flush pulse) were each caught by a checker.
-
-The checkers of this page, of :doc:`pktz` and of :doc:`timestamp` were also bound into the
-top-level testbench (``dv/tb``) and its test list run in both configurations: no checker
-fired, and every test listed as passing passed.
+The runner ``dv/run_tests.py`` (as ``make test`` calls it) ran the funnel's test list
+(``dv/funnel/tests.list``, 29 runs in both configurations: throughput, weighted round
+robin, starvation, flush, overlapping flushes, source enable, reset and strict sync-frame
+runs); all passed with the checkers of this page bound, as did the top-level runs
+``top_multi_a``, ``top_random_s1``, ``top_flush``, ``top_flush_live``, ``top_stop_flush``,
+``top_flush_s3``, ``top_wrap`` and ``top_readout`` in both configurations. Verilator
+``-Wall`` and slang lint, the Verible format check and ``make elab`` are clean for both
+configurations. Five one-line faults (slot 1 read from the open packet's own FIFO, no ID
+byte before slot 1, no refills, a marker completed at once, slot 1 not held for a sync frame
+due within slot 0) were each caught, by a checker of this page or by the funnel testbench;
+a sixth (the last granted input never keeping priority) was not: it changes chunk lengths,
+not shares, and no test observes chunk lengths.

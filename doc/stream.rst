@@ -177,8 +177,8 @@ first record.
 **Overflow.** When the record buffer behind stage 1 has no room for a cycle's events, they
 are dropped (the core is never stalled) and counted. As soon as ``RETIRE_WIDTH + 1`` entries
 are free, the encoder writes an ``OVERFLOW`` message carrying the count of dropped events; the
-next retired instruction gets a ``SYNC_START``. A discontinuity or trap pending at the overflow
-is discarded and not counted, and SYNC points are not counted. A flush that arrives while
+next retired instruction gets a ``SYNC_START``. A discontinuity or trap pending when the
+``OVERFLOW`` message is written is discarded and not counted, and SYNC points are not counted. A flush that arrives while
 events are being dropped completes after the ``OVERFLOW`` message; by the rule above it emits
 no ``SYNC_END``.
 
@@ -300,7 +300,8 @@ chunk-boundary byte.
 
 **Sync frames.** The funnel starts its stream with a sync frame after it is enabled, and
 inserts one at the first chunk boundary after ``SYNC_FRAME_PERIOD`` bytes have been written
-since the previous one started: it pads the current word with ``FUN_PAD`` up to the word
+since the previous one started (ID, packet and sync-frame bytes count; ``FUN_PAD`` bytes do
+not): it pads the current word with ``FUN_PAD`` up to the word
 boundary, then writes the eight 0xFF bytes. The byte after a sync frame is a source ID.
 
 **Flush.** When a flush marker of a source reaches the funnel, the funnel pads the current

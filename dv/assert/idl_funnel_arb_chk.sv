@@ -1,20 +1,23 @@
 // idl_funnel_arb_chk: concurrent assertions for idl_funnel_arb, bound by bind_trace.sv.
-// Checks: in_ready_o one-hot or zero; each input holds its word stable until taken (FIFO
-//   read side, first word fall through); the grant is held for whole packets (after a word
-//   without eop only the same input is taken, until eop); a packet is started only on an
-//   input that is enabled or in flush; the output word is only offered when the skid buffer
-//   takes it; an input in flush with a word waiting at a packet boundary wins.
+// Checks: each input holds its FIFO word stable until taken; a word is taken only when
+//   offered; the first word of a packet is taken only from an input that is enabled or in
+//   flush; at most two words a cycle, and two only as the open packet's last word and the
+//   first word of another input's packet; while a packet is open no other input is taken
+//   except in the cycle of its eop; the picks of both levels and the winner are one-hot or
+//   zero and name only requesting inputs, and some input is picked whenever one requests;
+//   an input in flush that requests wins the grant; a pair is pushed only into a skid buffer
+//   with room; inside a packet slot 0 carries the open packet's word; slot 1 follows a
+//   partial last word, belongs to another input and is never a marker.
 module idl_funnel_arb_chk #(
-  parameter int unsigned NUM_CORES = 4,
-  parameter int unsigned NUM_TAPS  = 4,
-  parameter int unsigned W         = 64,
+  parameter  int unsigned NUM_CORES   = 4,
+  parameter  int unsigned NUM_TAPS    = 4,
+  parameter  int unsigned W           = 64,
   localparam int unsigned NUM_SOURCES = NUM_CORES + NUM_TAPS + 1,
+  localparam int unsigned SRC_W       = $clog2(NUM_SOURCES),
   localparam int unsigned NB_W        = $clog2(W / 8) + 1
 ) (
   input logic                             clk_i,
   input logic                             rst_ni,
-  input logic                             en_i,
-  input logic [NUM_SOURCES-1:0]           src_en_i,
   input logic [NUM_SOURCES-1:0]           flush_busy_i,
   input logic [NUM_SOURCES-1:0]           in_valid_i,
   input logic [NUM_SOURCES-1:0]           in_ready_o,
@@ -23,45 +26,108 @@ module idl_funnel_arb_chk #(
   input logic [NUM_SOURCES-1:0]           in_eop_i,
   input logic [NUM_SOURCES-1:0]           in_marker_i,
   input logic                             out_valid_o,
-  input logic                             out_ready_i
+  input logic                             out_ready_i,
+  input logic [NB_W-1:0]                  out_nbytes0_o,
+  input logic                             out_marker0_o,
+  input logic                             out_sop0_o,
+  input logic [SRC_W-1:0]                 out_src0_o,
+  input logic                             out_valid1_o,
+  input logic [SRC_W-1:0]                 out_src1_o,
+  input logic [NUM_SOURCES-1:0]           start_ok,
+  input logic                             locked_q,
+  input logic [SRC_W-1:0]                 cur_q,
+  input logic [NUM_SOURCES-1:0]           bl,
+  input logic [2:0]                       greq,
+  input logic [2:0]                       gpick,
+  input logic [NUM_SOURCES-1:0]           drr_win,
+  input logic [NUM_SOURCES-1:0]           win,
+  input logic                             win_marker,
+  input logic                             grant
 );
-  logic                   held_q;   // a packet is open (word without eop taken)
-  logic [NUM_SOURCES-1:0] owner_q;  // input of the open packet
+  localparam int unsigned WB = W / 8;
+
   logic [NUM_SOURCES-1:0] take;
+  logic [NUM_SOURCES-1:0] mid_q;    // per input: a word without eop was taken last
+  logic                   held_q;   // a packet is open
+  logic [NUM_SOURCES-1:0] owner_q;  // input of the open packet, one-hot
 
   assign take = in_valid_i & in_ready_o;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      mid_q   <= '0;
       held_q  <= 1'b0;
       owner_q <= '0;
-    end else if (take != '0) begin
-      held_q  <= (in_eop_i & take) == '0;
-      owner_q <= take;
+    end else begin
+      for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
+        if (take[k]) mid_q[k] <= ~in_eop_i[k];
+      end
+      // The packet open after this cycle: the new packet's input when one was started.
+      if (take != '0) begin
+        held_q  <= (take & ~in_eop_i) != '0;
+        owner_q <= ((take & ~mid_q) != '0) ? (take & ~mid_q) : take;
+      end
     end
   end
 
-  a_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(in_ready_o))
-  else $error("idl_funnel_arb_chk: in_ready_o not one-hot");
+  a_out_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_ready_i)
+  else $error("idl_funnel_arb_chk: pair pushed without room in the skid buffer");
+
+  a_ready_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (in_ready_o & ~in_valid_i) == '0)
+  else $error("idl_funnel_arb_chk: ready without a word");
+
+  a_two_words :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$onehot0(
+    take
+  ) |-> $countones(
+    take
+  ) == 2 && held_q && (take & owner_q) != '0 && (in_eop_i & owner_q) != '0 &&
+    (take & ~owner_q & mid_q) == '0)
+  else $error("idl_funnel_arb_chk: two words not at a packet end and another packet start");
 
   a_held_packet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q && take != '0 |-> take == owner_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q && take != '0 |-> (take & owner_q) != '0)
   else $error("idl_funnel_arb_chk: grant moved inside a packet");
 
-  a_start_allowed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !held_q && take != '0 |-> (take & ((src_en_i & {NUM_SOURCES{en_i}}) | flush_busy_i)) != '0)
-  else $error("idl_funnel_arb_chk: packet granted to a disabled input");
+  a_gpick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gpick) && (gpick & ~greq) == '0)
+  else $error("idl_funnel_arb_chk: group pick not one-hot or not requesting");
+
+  a_win_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    win
+  ) && $onehot0(
+    drr_win
+  ) && (win & ~bl) == '0)
+  else $error("idl_funnel_arb_chk: winner not one-hot or not requesting");
+
+  a_win_exists :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bl != '0 |-> win != '0)
+  else $error("idl_funnel_arb_chk: inputs request but none is picked");
 
   a_flush_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !held_q && take != '0 && (in_valid_i & flush_busy_i) != '0 |-> (take & flush_busy_i) != '0)
-  else $error("idl_funnel_arb_chk: input in flush passed over");
+    grant && (bl & flush_busy_i) != '0 |-> (win & flush_busy_i) != '0)
+  else $error("idl_funnel_arb_chk: requesting input in flush passed over");
 
-  a_out_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_ready_i)
-  else $error("idl_funnel_arb_chk: word offered without room");
+  a_held_slot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && locked_q |-> out_src0_o == cur_q && !out_sop0_o)
+  else $error("idl_funnel_arb_chk: slot 0 left the open packet");
+
+  a_new_packet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !locked_q |-> out_sop0_o && grant)
+  else $error("idl_funnel_arb_chk: slot 0 neither continues nor starts a packet");
+
+  a_slot1_after_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid1_o |-> out_valid_o && locked_q && in_eop_i[cur_q] && !out_marker0_o &&
+    out_nbytes0_o < NB_W'(WB) && out_src1_o != out_src0_o && !win_marker)
+  else $error("idl_funnel_arb_chk: slot 1 not a packet of another input behind a partial word");
 
   for (genvar k = 0; k < NUM_SOURCES; k++) begin : g_in
     a_in_hold :
@@ -76,6 +142,10 @@ module idl_funnel_arb_chk #(
       in_marker_i[k]
     ))
     else $error("idl_funnel_arb_chk: input %0d word withdrawn or changed", k);
+
+    a_start_allowed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) take[k] && !mid_q[k] |-> start_ok[k])
+    else $error("idl_funnel_arb_chk: packet of input %0d taken while disabled", k);
   end
 
 endmodule

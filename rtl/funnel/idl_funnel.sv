@@ -1,14 +1,15 @@
 // idl_funnel: trace funnel (trace domain). NUM_SOURCES inputs from the sources' dual-clock
 //   FIFOs (core k is input k, then the taps, then the system source), one W-bit stream out.
 // Structure: idl_funnel_arb (two-level weighted round robin, grant held per packet, flush
-//   priority) -> idl_skid (cuts the ready path and separates the arbiter from the byte
-//   shifter) -> idl_funnel_fmt (ID bytes, dense byte packing, sync frames, flush padding).
-//   idl_funnel_flush runs the per-input flush handshakes; idl_funnel_regs is frame 2.
-// Latency: 3 cycles from an input word taken to the output register holding its bytes
-//   (arbiter to skid, skid to accumulator, accumulator word out) when the word completes
-//   an output word. Throughput: one full output word per cycle at full load.
-// Handshakes: in (rx) and out (tx) valid/ready; out carries full words only (nbytes =
-//   W/8, eop = 0, marker = 0). Flush: src_flush_req_o pulses once per flush; the level
+//   priority; up to two FIFO words a cycle: a partial last word and the first word of the
+//   next granted packet) -> idl_skid (cuts the ready path) -> idl_funnel_fmt (pack stage: ID
+//   bytes, compaction, sync frames, flush padding; then the accumulator and the output
+//   word). idl_funnel_flush runs the per-input flush handshakes; idl_funnel_regs is frame 2.
+// Latency: 3 cycles from a word taken from a FIFO to the output register holding its bytes
+//   (skid buffer, vector register, accumulator) when nothing waits. Throughput: one full
+//   output word per cycle at full load.
+// Handshakes: in (rx) and out (tx) valid/ready; out carries full words only (nbytes = W/8,
+//   eop = 0, marker = 0). Flush: src_flush_req_o pulses once per flush; the level
 //   src_flush_sync_o is stable from before the pulse until the flush marker returns; done
 //   pulses (sink_flush_done_o, pwr_flush_done_o) follow the padded last word leaving.
 module idl_funnel #(
@@ -43,8 +44,8 @@ module idl_funnel #(
   localparam int unsigned NUM_SOURCES = NUM_CORES + NUM_TAPS + 1;
   localparam int unsigned SRC_W = $clog2(NUM_SOURCES);
   localparam int unsigned NB_W = $clog2(W / 8) + 1;
-  localparam int unsigned SKID_W = W + NB_W + 1 + 1 + SRC_W;  // data, nbytes, marker,
-                                                              // sop, src
+  localparam int unsigned SLOT_W = W + NB_W + SRC_W;  // data, nbytes, input number
+  localparam int unsigned SKID_W = 2 * SLOT_W + 3;  // two slots, marker0, sop0, valid1
 
   if (W != 32 && W != 64) begin : g_param_check_w
     $error("idl_funnel: W must be 32 or 64");
@@ -66,23 +67,31 @@ module idl_funnel #(
   logic [NUM_SOURCES-1:0]      marker_done;
   logic                        empty;
 
-  // Arbiter to skid buffer to formatter
+  // Arbiter to skid buffer to formatter: word pairs
   logic                        arb_valid;
   logic                        arb_ready;
-  logic [W-1:0]                arb_data;
-  logic [NB_W-1:0]             arb_nbytes;
-  logic                        arb_marker;
-  logic                        arb_sop;
-  logic [SRC_W-1:0]            arb_src;
+  logic [W-1:0]                arb_data0;
+  logic [NB_W-1:0]             arb_nbytes0;
+  logic                        arb_marker0;
+  logic                        arb_sop0;
+  logic [SRC_W-1:0]            arb_src0;
+  logic                        arb_valid1;
+  logic [W-1:0]                arb_data1;
+  logic [NB_W-1:0]             arb_nbytes1;
+  logic [SRC_W-1:0]            arb_src1;
   logic                        arb_locked;
   logic                        fmt_valid;
   logic                        fmt_ready;
-  logic [SKID_W-1:0]           fmt_word;
-  logic [W-1:0]                fmt_data;
-  logic [NB_W-1:0]             fmt_nbytes;
-  logic                        fmt_marker;
-  logic                        fmt_sop;
-  logic [SRC_W-1:0]            fmt_src;
+  logic [SKID_W-1:0]           fmt_pair;
+  logic [W-1:0]                fmt_data0;
+  logic [NB_W-1:0]             fmt_nbytes0;
+  logic                        fmt_marker0;
+  logic                        fmt_sop0;
+  logic [SRC_W-1:0]            fmt_src0;
+  logic                        fmt_valid1;
+  logic [W-1:0]                fmt_data1;
+  logic [NB_W-1:0]             fmt_nbytes1;
+  logic [SRC_W-1:0]            fmt_src1;
   logic                        fmt_empty;
 
   idl_funnel_regs #(
@@ -129,27 +138,31 @@ module idl_funnel #(
     .NUM_TAPS (NUM_TAPS),
     .W        (W)
   ) u_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .en_i        (en),
-    .src_en_i    (src_en),
-    .weight_i    (weight),
-    .gweight_i   (gweight),
-    .flush_busy_i(flush_busy),
-    .in_valid_i  (in.valid),
-    .in_ready_o  (in.ready),
-    .in_data_i   (in.data),
-    .in_nbytes_i (in.nbytes),
-    .in_eop_i    (in.eop),
-    .in_marker_i (in.marker),
-    .out_valid_o (arb_valid),
-    .out_ready_i (arb_ready),
-    .out_data_o  (arb_data),
-    .out_nbytes_o(arb_nbytes),
-    .out_marker_o(arb_marker),
-    .out_sop_o   (arb_sop),
-    .out_src_o   (arb_src),
-    .locked_o    (arb_locked)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .en_i         (en),
+    .src_en_i     (src_en),
+    .weight_i     (weight),
+    .gweight_i    (gweight),
+    .flush_busy_i (flush_busy),
+    .in_valid_i   (in.valid),
+    .in_ready_o   (in.ready),
+    .in_data_i    (in.data),
+    .in_nbytes_i  (in.nbytes),
+    .in_eop_i     (in.eop),
+    .in_marker_i  (in.marker),
+    .out_valid_o  (arb_valid),
+    .out_ready_i  (arb_ready),
+    .out_data0_o  (arb_data0),
+    .out_nbytes0_o(arb_nbytes0),
+    .out_marker0_o(arb_marker0),
+    .out_sop0_o   (arb_sop0),
+    .out_src0_o   (arb_src0),
+    .out_valid1_o (arb_valid1),
+    .out_data1_o  (arb_data1),
+    .out_nbytes1_o(arb_nbytes1),
+    .out_src1_o   (arb_src1),
+    .locked_o     (arb_locked)
   );
 
   idl_skid #(
@@ -159,13 +172,17 @@ module idl_funnel #(
     .rst_ni     (rst_ni),
     .in_valid_i (arb_valid),
     .in_ready_o (arb_ready),
-    .in_data_i  ({arb_data, arb_nbytes, arb_marker, arb_sop, arb_src}),
+    .in_data_i  ({
+      arb_data0, arb_nbytes0, arb_src0, arb_marker0, arb_sop0, arb_valid1, arb_data1,
+      arb_nbytes1, arb_src1
+    }),
     .out_valid_o(fmt_valid),
     .out_ready_i(fmt_ready),
-    .out_data_o (fmt_word)
+    .out_data_o (fmt_pair)
   );
 
-  assign {fmt_data, fmt_nbytes, fmt_marker, fmt_sop, fmt_src} = fmt_word;
+  assign {fmt_data0, fmt_nbytes0, fmt_src0, fmt_marker0, fmt_sop0, fmt_valid1, fmt_data1,
+          fmt_nbytes1, fmt_src1} = fmt_pair;
 
   idl_funnel_fmt #(
     .NUM_CORES(NUM_CORES),
@@ -178,11 +195,15 @@ module idl_funnel #(
     .sync_period_i(sync_period),
     .in_valid_i   (fmt_valid),
     .in_ready_o   (fmt_ready),
-    .in_data_i    (fmt_data),
-    .in_nbytes_i  (fmt_nbytes),
-    .in_marker_i  (fmt_marker),
-    .in_sop_i     (fmt_sop),
-    .in_src_i     (fmt_src),
+    .in_data0_i   (fmt_data0),
+    .in_nbytes0_i (fmt_nbytes0),
+    .in_marker0_i (fmt_marker0),
+    .in_sop0_i    (fmt_sop0),
+    .in_src0_i    (fmt_src0),
+    .in_valid1_i  (fmt_valid1),
+    .in_data1_i   (fmt_data1),
+    .in_nbytes1_i (fmt_nbytes1),
+    .in_src1_i    (fmt_src1),
     .out_valid_o  (out.valid),
     .out_ready_i  (out.ready),
     .out_data_o   (out.data),

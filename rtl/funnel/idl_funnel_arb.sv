@@ -1,22 +1,26 @@
-// idl_funnel_arb: two-level weighted round-robin arbiter and input multiplexer of the
-//   funnel. Grants one input at a packet boundary and holds the grant to the packet's eop.
-// Arbitration (deficit round robin on words, at both levels): every input and every group
-//   (instruction, bus, system) has a signed credit. Each word taken costs one credit of the
-//   input and of its group, so a packet may overdraw; the overdraft is carried. The input
-//   granted last keeps priority while its credit is positive, else the next requesting
-//   input in cyclic order wins. When every requesting member of a level has no credit, all
-//   members are refilled (credit := min(credit, 0) + weight) in the same cycle and the
-//   refilled credits decide; inputs without a word are simply not candidates. An input or
-//   group of weight 0 is served only when no member of nonzero weight requests.
-//   An input in flush (flush_busy_i) wins over all others until its marker passes.
-// Latency: combinational from in_valid_i to in_ready_o and the output word; the output
-//   feeds a skid buffer whose registered ready is out_ready_i.
-// Handshakes: in valid/ready per input (FIFO read sides, first word fall through);
-//   out valid/ready. in_ready_o is one-hot or zero.
+// idl_funnel_arb: input side of the funnel: two-level weighted round robin (idl_funnel_drr
+//   for each group and across the groups) and the multiplexer that takes up to two words a
+//   cycle from the FIFOs into the formatter's skid buffer, in grant order.
+// Slots: slot 0 carries the next word of the open packet, or the first word of a packet
+//   granted in this cycle. When slot 0 is the last word of the open packet and holds fewer
+//   than W/8 bytes, the next packet is granted in the same cycle and, if it belongs to
+//   another input, its first word goes into slot 1 (a second FIFO read), so a partial word
+//   does not cost an input cycle; a packet of the same input starts in the next cycle. One
+//   packet is granted per cycle; a marker is granted only into slot 0; a grant is held to
+//   the packet's eop. Words are read in the order in which they leave the funnel.
+// Arbitration: an input requests when it offers a word and is enabled or in flush. An input
+//   in flush wins over the others (lowest index first). Otherwise the group level picks a
+//   group and that group's level an input; behind a partial last word neither level lets
+//   the last winner keep priority, so the next packet pairs with it when another input is
+//   eligible. Every word taken costs one word of the input's and of its group's credit.
+// Latency: a word taken in cycle t is in the skid buffer, bytes above nbytes cleared, in t+1.
+// Handshakes: in valid/ready per input (first word fall through), at most two readies;
+//   in_ready_o depends combinationally on in_valid_i; out valid/ready towards the skid
+//   buffer, whose ready is a register.
 module idl_funnel_arb #(
-  parameter int unsigned NUM_CORES = 4,   // instruction inputs 0..NUM_CORES-1
-  parameter int unsigned NUM_TAPS  = 4,   // bus inputs next
-  parameter int unsigned W         = 64,  // word width
+  parameter  int unsigned NUM_CORES   = 4,                           // instruction inputs
+  parameter  int unsigned NUM_TAPS    = 4,                           // bus inputs next
+  parameter  int unsigned W           = 64,                          // word width
   localparam int unsigned NUM_SOURCES = NUM_CORES + NUM_TAPS + 1,
   localparam int unsigned SRC_W       = $clog2(NUM_SOURCES),
   localparam int unsigned NB_W        = $clog2(W / 8) + 1
@@ -32,80 +36,47 @@ module idl_funnel_arb #(
   input  logic [NUM_SOURCES-1:0]              flush_busy_i,   // input in flush: priority
   // inputs (FIFO read sides)
   input  logic [NUM_SOURCES-1:0]              in_valid_i,     // word available
-  output logic [NUM_SOURCES-1:0]              in_ready_o,     // word taken (one-hot)
+  output logic [NUM_SOURCES-1:0]              in_ready_o,     // word taken
   input  logic [NUM_SOURCES-1:0][W-1:0]       in_data_i,      // packet bytes
   input  logic [NUM_SOURCES-1:0][NB_W-1:0]    in_nbytes_i,    // valid bytes
   input  logic [NUM_SOURCES-1:0]              in_eop_i,       // last word of a packet
   input  logic [NUM_SOURCES-1:0]              in_marker_i,    // flush marker
-  // selected word to the formatter (through a skid buffer)
-  output logic                                out_valid_o,    // word selected
+  // word pair to the formatter (through a skid buffer)
+  output logic                                out_valid_o,    // pair offered
   input  logic                                out_ready_i,    // skid buffer has room
-  output logic [W-1:0]                        out_data_o,
-  output logic [NB_W-1:0]                     out_nbytes_o,
-  output logic                                out_marker_o,
-  output logic                                out_sop_o,      // first word of a packet
-  output logic [SRC_W-1:0]                    out_src_o,      // input number
+  output logic [W-1:0]                        out_data0_o,    // slot 0 bytes
+  output logic [NB_W-1:0]                     out_nbytes0_o,
+  output logic                                out_marker0_o,  // slot 0 is a flush marker
+  output logic                                out_sop0_o,     // slot 0 starts a packet
+  output logic [SRC_W-1:0]                    out_src0_o,     // slot 0 input number
+  output logic                                out_valid1_o,   // slot 1 used: a packet start
+  output logic [W-1:0]                        out_data1_o,
+  output logic [NB_W-1:0]                     out_nbytes1_o,
+  output logic [SRC_W-1:0]                    out_src1_o,
   // status
   output logic                                locked_o        // inside a packet
 );
 
+  localparam int unsigned WB = W / 8;
   localparam int unsigned NUM_GROUPS = 3;
-  localparam int unsigned GRP_W = 2;
-  localparam int unsigned CNT_W = 10;  // signed credit: weight up to 255, overdraft
   localparam int unsigned GRP_INST = 0;
   localparam int unsigned GRP_BUS = 1;
   localparam int unsigned GRP_SYS = 2;
-
-  typedef logic signed [CNT_W-1:0] credit_t;
-  // Lowest credit: an input in flush is served past its credit, so the debt saturates here.
-  localparam credit_t CNT_MIN = {1'b1, {(CNT_W - 1) {1'b0}}};
+  localparam int unsigned BUS_BASE = NUM_CORES;
+  localparam int unsigned SYS_BASE = NUM_CORES + NUM_TAPS;
 
   if (NUM_CORES < 1 || NUM_CORES > 4 || NUM_TAPS < 1 || NUM_TAPS > 4) begin : g_param_check
     $error("idl_funnel_arb: NUM_CORES and NUM_TAPS must be 1 to 4");
   end
+  if (W != 32 && W != 64) begin : g_param_check_w
+    $error("idl_funnel_arb: W must be 32 or 64");
+  end
 
   // Group of input k.
-  function automatic logic [GRP_W-1:0] grp_of(input int unsigned k);
-    if (k < NUM_CORES) return GRP_W'(GRP_INST);
-    if (k < NUM_CORES + NUM_TAPS) return GRP_W'(GRP_BUS);
-    return GRP_W'(GRP_SYS);
-  endfunction
-
-  // First set bit of req at or after start, in cyclic order (one-hot, or zero).
-  function automatic logic [NUM_SOURCES-1:0] pick_src(input logic [NUM_SOURCES-1:0] req,
-                                                      input logic [SRC_W-1:0] start);
-    logic [NUM_SOURCES-1:0] sel;
-    logic                   found;
-    int unsigned            idx;
-    sel   = '0;
-    found = 1'b0;
-    for (int unsigned i = 0; i < NUM_SOURCES; i++) begin
-      idx = 32'(start) + i;
-      if (idx >= NUM_SOURCES) idx = idx - NUM_SOURCES;
-      if (!found && req[idx]) begin
-        sel[idx] = 1'b1;
-        found    = 1'b1;
-      end
-    end
-    return sel;
-  endfunction
-
-  function automatic logic [NUM_GROUPS-1:0] pick_grp(input logic [NUM_GROUPS-1:0] req,
-                                                     input logic [GRP_W-1:0] start);
-    logic [NUM_GROUPS-1:0] sel;
-    logic                  found;
-    int unsigned           idx;
-    sel   = '0;
-    found = 1'b0;
-    for (int unsigned i = 0; i < NUM_GROUPS; i++) begin
-      idx = 32'(start) + i;
-      if (idx >= NUM_GROUPS) idx = idx - NUM_GROUPS;
-      if (!found && req[idx]) begin
-        sel[idx] = 1'b1;
-        found    = 1'b1;
-      end
-    end
-    return sel;
+  function automatic int unsigned grp_of(input int unsigned k);
+    if (k < NUM_CORES) return GRP_INST;
+    if (k < NUM_CORES + NUM_TAPS) return GRP_BUS;
+    return GRP_SYS;
   endfunction
 
   // Index of a one-hot vector.
@@ -118,220 +89,230 @@ module idl_funnel_arb #(
     return idx;
   endfunction
 
-  function automatic logic [GRP_W-1:0] grp_index(input logic [NUM_GROUPS-1:0] onehot);
-    logic [GRP_W-1:0] idx;
-    idx = '0;
-    for (int unsigned i = 0; i < NUM_GROUPS; i++) begin
-      if (onehot[i]) idx = idx | GRP_W'(i);
+  // Word with the bytes above nbytes cleared.
+  function automatic logic [W-1:0] mask_bytes(input logic [W-1:0] data,
+                                              input logic [NB_W-1:0] nbytes);
+    logic [W-1:0] m;
+    for (int unsigned b = 0; b < WB; b++) begin
+      m[8*b+:8] = (NB_W'(b) < nbytes) ? data[8*b+:8] : 8'h00;
     end
-    return idx;
+    return m;
   endfunction
 
-  // Credit after a refill.
-  function automatic credit_t refill(input credit_t cnt, input logic [7:0] weight);
-    credit_t base;
-    base = (cnt > 0) ? credit_t'(0) : cnt;
-    return base + credit_t'({1'b0, weight});
-  endfunction
-
-  // State
-  logic                              locked_q;      // grant held inside a packet
-  logic                              locked_d;
-  logic [SRC_W-1:0]                  gnt_d;
-  logic [NUM_GROUPS-1:0][SRC_W-1:0]  last_src_d;
-  logic [GRP_W-1:0]                  last_grp_d;
-  logic [SRC_W-1:0]                  gnt_q;         // input granted
-  logic [NUM_GROUPS-1:0][SRC_W-1:0]  last_src_q;    // last input granted per group
-  logic [GRP_W-1:0]                  last_grp_q;    // last group granted
-  credit_t [NUM_SOURCES-1:0]         cnt_q;         // input credits
-  credit_t [NUM_SOURCES-1:0]         cnt_d;
-  credit_t [NUM_GROUPS-1:0]          gcnt_q;        // group credits
-  credit_t [NUM_GROUPS-1:0]          gcnt_d;
-
-  // Arbitration terms
-  logic [NUM_GROUPS-1:0][NUM_SOURCES-1:0] member;   // inputs of each group
-  logic [NUM_SOURCES-1:0]            req;           // input may be granted
-  logic [NUM_SOURCES-1:0]            wnz;           // nonzero weight
-  logic [NUM_SOURCES-1:0]            cpos;          // positive credit
-  logic [NUM_SOURCES-1:0]            rpos;          // positive credit after a refill
-  logic [NUM_GROUPS-1:0]             src_refill;    // refill the inputs of group g
-  logic [NUM_GROUPS-1:0][NUM_SOURCES-1:0] elig;     // candidates per group
-  logic [NUM_GROUPS-1:0]             greq;          // group has a candidate
-  logic [NUM_GROUPS-1:0]             gwnz;
-  logic [NUM_GROUPS-1:0]             gcpos;
-  logic [NUM_GROUPS-1:0]             grpos;
-  logic                              grp_refill;    // refill the groups
-  logic [NUM_GROUPS-1:0]             gelig;
-  logic [NUM_GROUPS-1:0]             grp_sel;       // winning group, one-hot
-  logic [GRP_W-1:0]                  grp_win;
-  logic [NUM_SOURCES-1:0]            src_sel;       // winning input, one-hot
-  logic [NUM_SOURCES-1:0]            flush_req;
-  logic [NUM_SOURCES-1:0]            flush_sel;
-  logic                              arb_cycle;     // a new packet may be granted
-  logic                              win_valid;
-  logic [SRC_W-1:0]                  win_src;
-  logic [SRC_W-1:0]                  cur_src;       // input selected this cycle
-  logic                              pop;           // word taken from cur_src
-
-  always_comb begin
-    member = '0;
-    for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
-      member[grp_of(k)][k] = 1'b1;
-    end
-  end
+  // Grant state
+  logic                             locked_q;    // a packet of cur_q is open
+  logic                             locked_d;
+  logic [SRC_W-1:0]                 cur_q;       // input of the open (or last) packet
+  logic [SRC_W-1:0]                 cur_d;
+  // Arbitration
+  logic [NUM_SOURCES-1:0]           start_ok;    // enabled or in flush
+  logic [NUM_SOURCES-1:0]           is_cur;      // input of the open packet
+  logic [NUM_SOURCES-1:0]           bl;          // requests a grant
+  logic [NUM_GROUPS-1:0]            greq;
+  logic [NUM_GROUPS-1:0]            gpick;       // group pick, one-hot
+  logic [NUM_SOURCES-1:0]           mpick;       // pick of each group's level
+  logic [NUM_SOURCES-1:0]           drr_win;     // two-level pick, one-hot
+  logic [NUM_SOURCES-1:0]           flush_cand;
+  logic [NUM_SOURCES-1:0]           flush_win;   // lowest input in flush, one-hot
+  logic                             use_flush;
+  logic [NUM_SOURCES-1:0]           win;         // winner, one-hot
+  logic                             win_valid;
+  logic                             win_other;   // winner is not the open packet's input
+  logic [SRC_W-1:0]                 win_src;
+  logic [NUM_GROUPS-1:0]            win_grp;     // winner's group, one-hot
+  logic [W-1:0]                     win_data;
+  logic [NB_W-1:0]                  win_nbytes;
+  logic                             win_eop;
+  logic                             win_marker;
+  // Slots
+  logic                             cont;        // slot 0 continues the open packet
+  logic                             slot1_ok;    // slot 0 is a partial last word
+  logic                             use0;        // slot 0 carries a new grant
+  logic                             use1;        // slot 1 carries a new grant
+  logic                             grant;
+  logic                             push;
+  logic [NUM_SOURCES-1:0]           take0;       // slot 0 takes the open packet's word
+  logic [NUM_SOURCES-1:0][1:0]      take;        // words taken per input, 0 or 1
+  logic [NUM_GROUPS-1:0]            cur_grp;     // open packet's group, one-hot
+  logic [NUM_GROUPS-1:0][1:0]       gcharge;     // words taken per group
 
   // ---------------------------------------------------------------------------------------
-  // Input level: candidates inside each group
+  // Requests. Inside a packet the open input's word is the packet's, so the input requests
+  // its next packet unseen: if it wins that grant, the packet starts in the next cycle.
   // ---------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
-      req[k]  = in_valid_i[k] & ((en_i & src_en_i[k]) | flush_busy_i[k]);
-      wnz[k]  = (weight_i[k] != '0);
-      cpos[k] = (cnt_q[k] > 0);
-      rpos[k] = (refill(cnt_q[k], weight_i[k]) > 0);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      logic [NUM_SOURCES-1:0] req_w;
-      req_w         = req & wnz & member[g];
-      src_refill[g] = (req_w != '0) && ((req_w & cpos) == '0);
-      if (req_w == '0) begin
-        elig[g] = req & member[g];
-      end else if (src_refill[g]) begin
-        elig[g] = req_w & rpos;
-      end else begin
-        elig[g] = req_w & cpos;
-      end
-      greq[g] = (elig[g] != '0);
+      start_ok[k] = (en_i & src_en_i[k]) | flush_busy_i[k];
+      is_cur[k]   = locked_q && (cur_q == SRC_W'(k));
+      bl[k]       = is_cur[k] | (in_valid_i[k] & start_ok[k]);
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Group level
+  // Two-level arbitration
   // ---------------------------------------------------------------------------------------
-  always_comb begin
-    logic [NUM_GROUPS-1:0] greq_w;
-    logic [GRP_W-1:0]      gstart;
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      gwnz[g]  = (gweight_i[g] != '0);
-      gcpos[g] = (gcnt_q[g] > 0);
-      grpos[g] = (refill(gcnt_q[g], gweight_i[g]) > 0);
-    end
-    greq_w     = greq & gwnz;
-    grp_refill = (greq_w != '0) && ((greq_w & gcpos) == '0);
-    if (greq_w == '0) begin
-      gelig = greq;
-    end else if (grp_refill) begin
-      gelig = greq_w & grpos;
-    end else begin
-      gelig = greq_w & gcpos;
-    end
-    // The last group keeps priority while it has credit.
-    gstart = last_grp_q;
-    if (!(gcpos[last_grp_q] && !grp_refill && greq_w != '0)) begin
-      gstart = (last_grp_q == GRP_W'(NUM_GROUPS - 1)) ? '0 : last_grp_q + GRP_W'(1);
-    end
-    grp_sel = pick_grp(gelig, gstart);
-    grp_win = grp_index(grp_sel);
-  end
-
-  // Input inside the winning group, and the flush override.
-  always_comb begin
-    logic [SRC_W-1:0] last;
-    logic [SRC_W-1:0] start;
-    last  = last_src_q[grp_win];
-    start = last;
-    if (!(cpos[last] && !src_refill[grp_win] && elig[grp_win][last])) begin
-      start = (last == SRC_W'(NUM_SOURCES - 1)) ? '0 : last + SRC_W'(1);
-    end
-    src_sel   = pick_src(elig[grp_win], start) & {NUM_SOURCES{grp_sel != '0}};
-    flush_req = req & flush_busy_i;
-    flush_sel = flush_req & ~(flush_req - NUM_SOURCES'(1));  // lowest index
-  end
-
-  assign arb_cycle = ~locked_q & out_ready_i;
-  assign win_valid = (flush_req != '0) | (src_sel != '0);
-  assign win_src   = (flush_req != '0) ? src_index(flush_sel) : src_index(src_sel);
-  assign cur_src   = locked_q ? gnt_q : win_src;
-  assign pop       = out_ready_i & (locked_q ? in_valid_i[gnt_q] : win_valid);
+  assign greq[GRP_INST] = |bl[NUM_CORES-1:0];
+  assign greq[GRP_BUS]  = |bl[SYS_BASE-1:BUS_BASE];
+  assign greq[GRP_SYS]  = bl[SYS_BASE];
 
   always_comb begin
-    in_ready_o = '0;
-    in_ready_o[cur_src] = pop;
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Credits
-  // ---------------------------------------------------------------------------------------
-  always_comb begin
-    cnt_d = cnt_q;
+    win_grp = '0;
+    cur_grp = '0;
     for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
-      if (arb_cycle && src_refill[grp_of(k)]) begin
-        cnt_d[k] = refill(cnt_q[k], weight_i[k]);
-      end
-      if (pop && cur_src == SRC_W'(k) && wnz[k] && cnt_d[k] != CNT_MIN) begin
-        cnt_d[k] = cnt_d[k] - credit_t'(1);
+      if (win[k]) win_grp[grp_of(k)] = 1'b1;
+      if (cur_q == SRC_W'(k)) cur_grp[grp_of(k)] = 1'b1;
+    end
+  end
+
+  idl_funnel_drr #(
+    .N(NUM_GROUPS)
+  ) u_drr_grp (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (greq),
+    .weight_i   (gweight_i),
+    .rotate_i   (locked_q),
+    .pick_o     (gpick),
+    .grant_i    (grant),
+    .grant_sel_i(win_grp),
+    .refill_i   (~use_flush),
+    .charge_i   (gcharge)
+  );
+
+  idl_funnel_drr #(
+    .N(NUM_CORES)
+  ) u_drr_inst (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (bl[NUM_CORES-1:0]),
+    .weight_i   (weight_i[NUM_CORES-1:0]),
+    .rotate_i   (locked_q),
+    .pick_o     (mpick[NUM_CORES-1:0]),
+    .grant_i    (grant & win_grp[GRP_INST]),
+    .grant_sel_i(win[NUM_CORES-1:0]),
+    .refill_i   (~use_flush),
+    .charge_i   (take[NUM_CORES-1:0])
+  );
+
+  idl_funnel_drr #(
+    .N(NUM_TAPS)
+  ) u_drr_bus (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (bl[SYS_BASE-1:BUS_BASE]),
+    .weight_i   (weight_i[SYS_BASE-1:BUS_BASE]),
+    .rotate_i   (locked_q),
+    .pick_o     (mpick[SYS_BASE-1:BUS_BASE]),
+    .grant_i    (grant & win_grp[GRP_BUS]),
+    .grant_sel_i(win[SYS_BASE-1:BUS_BASE]),
+    .refill_i   (~use_flush),
+    .charge_i   (take[SYS_BASE-1:BUS_BASE])
+  );
+
+  idl_funnel_drr #(
+    .N(1)
+  ) u_drr_sys (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (bl[SYS_BASE]),
+    .weight_i   (weight_i[SYS_BASE]),
+    .rotate_i   (locked_q),
+    .pick_o     (mpick[SYS_BASE]),
+    .grant_i    (grant & win_grp[GRP_SYS]),
+    .grant_sel_i(win[SYS_BASE]),
+    .refill_i   (~use_flush),
+    .charge_i   (take[SYS_BASE])
+  );
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
+      drr_win[k] = mpick[k] & gpick[grp_of(k)];
+    end
+    flush_cand = bl & flush_busy_i;
+    flush_win  = flush_cand & ~(flush_cand - NUM_SOURCES'(1));  // lowest index
+    use_flush  = (flush_cand != '0);
+    win        = use_flush ? flush_win : drr_win;
+    win_valid  = (win != '0);
+    win_other  = ((win & is_cur) == '0);
+    win_src    = src_index(win);
+  end
+
+  // Winner's FIFO word (AND-OR multiplexer on the one-hot winner).
+  always_comb begin
+    win_data   = '0;
+    win_nbytes = '0;
+    win_eop    = 1'b0;
+    win_marker = 1'b0;
+    for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
+      if (win[k]) begin
+        win_data   = win_data | in_data_i[k];
+        win_nbytes = win_nbytes | in_nbytes_i[k];
+        win_eop    = win_eop | in_eop_i[k];
+        win_marker = win_marker | in_marker_i[k];
       end
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Slots. A pair is pushed only when the skid buffer has room (out_ready_i is a register).
+  // ---------------------------------------------------------------------------------------
+  assign cont     = locked_q & in_valid_i[cur_q];
+  assign slot1_ok = cont & in_eop_i[cur_q] & (in_nbytes_i[cur_q] < NB_W'(WB));
+  assign use0     = out_ready_i & ~locked_q & win_valid;
+  assign use1     = out_ready_i & slot1_ok & win_valid & win_other & ~win_marker;
+  assign grant    = use0 | use1;
+  assign push     = out_ready_i & (cont | use0);
+
   always_comb begin
-    gcnt_d = gcnt_q;
+    for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
+      take0[k] = cont & out_ready_i & is_cur[k];
+      take[k]  = 2'(take0[k]) + 2'(grant & win[k]);
+    end
+  end
+
+  // Words taken per group: slot 0 of the open packet and the new grant's first word.
+  always_comb begin
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      if (arb_cycle && grp_refill) begin
-        gcnt_d[g] = refill(gcnt_q[g], gweight_i[g]);
-      end
-      if (pop && grp_of(32'(cur_src)) == GRP_W'(g) && gwnz[g] && gcnt_d[g] != CNT_MIN) begin
-        gcnt_d[g] = gcnt_d[g] - credit_t'(1);
-      end
+      gcharge[g] = 2'(cont && out_ready_i && cur_grp[g]) + 2'(grant && win_grp[g]);
     end
   end
 
-  // Grant state: locked from a packet's first word to its eop; last winners per level.
   always_comb begin
-    locked_d   = locked_q;
-    gnt_d      = gnt_q;
-    last_grp_d = last_grp_q;
-    last_src_d = last_src_q;
-    if (pop) begin
-      locked_d = ~in_eop_i[cur_src];
-      gnt_d    = cur_src;
-    end
-    if (pop && !locked_q) begin
-      last_grp_d                      = grp_of(32'(win_src));
-      last_src_d[grp_of(32'(win_src))] = win_src;
+    locked_d = locked_q;
+    cur_d    = cur_q;
+    if (grant) begin
+      locked_d = ~win_eop;
+      cur_d    = win_src;
+    end else if (push) begin
+      locked_d = ~in_eop_i[cur_q];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      locked_q   <= 1'b0;
-      gnt_q      <= '0;
-      last_grp_q <= '0;
-      last_src_q <= '0;
-      cnt_q      <= '0;
-      gcnt_q     <= '0;
+      locked_q <= 1'b0;
+      cur_q    <= '0;
     end else begin
-      locked_q   <= locked_d;
-      gnt_q      <= gnt_d;
-      last_grp_q <= last_grp_d;
-      last_src_q <= last_src_d;
-      cnt_q      <= cnt_d;
-      gcnt_q     <= gcnt_d;
+      locked_q <= locked_d;
+      cur_q    <= cur_d;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Output word
+  // FIFO readies and the output pair
   // ---------------------------------------------------------------------------------------
-  assign out_valid_o  = pop;
-  assign out_data_o   = in_data_i[cur_src];
-  assign out_nbytes_o = in_nbytes_i[cur_src];
-  assign out_marker_o = in_marker_i[cur_src];
-  assign out_sop_o    = ~locked_q;
-  assign out_src_o    = cur_src;
-  assign locked_o     = locked_q;
+  assign in_ready_o    = take0 | (win & {NUM_SOURCES{grant}});
+  assign out_valid_o   = push;
+  assign out_data0_o   = locked_q ? mask_bytes(in_data_i[cur_q], in_nbytes_i[cur_q]) :
+                                    mask_bytes(win_data, win_nbytes);
+  assign out_nbytes0_o = locked_q ? in_nbytes_i[cur_q] : win_nbytes;
+  assign out_marker0_o = ~locked_q & win_marker;
+  assign out_sop0_o    = ~locked_q;
+  assign out_src0_o    = locked_q ? cur_q : win_src;
+  assign out_valid1_o  = use1;
+  assign out_data1_o   = mask_bytes(win_data, win_nbytes);
+  assign out_nbytes1_o = win_nbytes;
+  assign out_src1_o    = win_src;
+  assign locked_o      = locked_q;
 
 endmodule

@@ -1,23 +1,27 @@
-// idl_funnel_fmt: funnel formatter. Packs source-ID bytes and packet bytes densely into
-//   W-bit output words (doc/stream.rst, Funnel stream), inserts alignment sync frames and
-//   pads at flush markers.
-// Function: a 2*W/8-byte accumulator; the low word leaves when full. Each input word
-//   appends its valid bytes, preceded by the input's ID byte when it opens a chunk (first
-//   word of a packet from another input than the open chunk, or after a pad or sync frame).
-//   At the first packet start after FUN_SYNC_PERIOD bytes (and after FUN_CTRL.EN rises) it
-//   pads to the word boundary with FUN_PAD, appends eight FUN_SYNC_BYTE, and opens a chunk.
-//   A flush marker appends nothing: the current word is padded, and once every word has
-//   left, marker_done_o pulses for the marker's input.
-// Latency: 1 cycle from an input word to the accumulator; the output word is a register.
-// Throughput: one output word per cycle while input words arrive; an input word plus an ID
-//   byte (up to W/8 + 1 bytes) is accepted whenever it fits, and the accumulator then holds
-//   a full word, so the output does not bubble. A sync frame costs 1 to 3 cycles of input.
-// Handshakes: in valid/ready (ready may depend on out_ready_i); out valid/ready, words
-//   held until taken. Backpressure loses no byte: the accumulator only shifts on out_ready_i.
+// idl_funnel_fmt: funnel formatter: packs ID bytes, packet bytes, sync frames and padding into
+//   W-bit output words (doc/stream.rst, Funnel stream), in two registered stages.
+// Pack stage: from a word pair of the arbiter (slot 1 starts a packet and follows a partial
+//   slot 0) builds one byte vector: an ID byte before a packet that opens a chunk, the valid
+//   bytes of slot 0, then the ID byte and bytes of slot 1, compacted. Before a packet start,
+//   once FUN_SYNC_PERIOD bytes (at least 64) have been written since the last sync frame
+//   started, or after FUN_CTRL.EN rose, it emits a vector of its own: FUN_PAD up to the word
+//   boundary and eight FUN_SYNC_BYTE; a pair is split when the sync frame falls between its
+//   slots. A flush marker becomes a vector of FUN_PAD to the word boundary. The period
+//   counts ID, packet and sync-frame bytes, not pads; the stream position modulo W/8 is
+//   tracked here, so pads are sized without the accumulator's count.
+// Accumulator stage: appends each vector at the byte count of an ACC_B-byte register whose
+//   low word is the output. At a marker's pad it notes, for the marker's input, how many
+//   words are ahead of the marker point (at most ACC_B / (W/8)); it counts them down as
+//   words leave and pulses marker_done_o for that input when the last has left. Vectors
+//   behind a marker are appended meanwhile.
+// Latency: pair in the skid buffer to vector register 1 cycle, to the accumulator 1 cycle;
+//   the output word is the accumulator's low word.
+// Handshakes: in valid/ready (ready depends on out_ready_i through the accumulator's room);
+//   out valid/ready, words held until taken; out_ready_i low only stops the output shift.
 module idl_funnel_fmt #(
-  parameter int unsigned NUM_CORES = 4,   // instruction inputs
-  parameter int unsigned NUM_TAPS  = 4,   // bus inputs
-  parameter int unsigned W         = 64,  // word width
+  parameter  int unsigned NUM_CORES   = 4,   // instruction inputs
+  parameter  int unsigned NUM_TAPS    = 4,   // bus inputs
+  parameter  int unsigned W           = 64,  // word width
   localparam int unsigned NUM_SOURCES = NUM_CORES + NUM_TAPS + 1,
   localparam int unsigned SRC_W       = $clog2(NUM_SOURCES),
   localparam int unsigned NB_W        = $clog2(W / 8) + 1
@@ -28,14 +32,18 @@ module idl_funnel_fmt #(
   // configuration
   input  logic                   en_i,           // FUN_CTRL.EN (sync frame on its rise)
   input  logic [15:0]            sync_period_i,  // FUN_SYNC_PERIOD, bytes
-  // input words from the arbiter (through a skid buffer)
-  input  logic                   in_valid_i,     // word available
-  output logic                   in_ready_o,     // word taken
-  input  logic [W-1:0]           in_data_i,      // packet bytes
-  input  logic [NB_W-1:0]        in_nbytes_i,    // valid bytes
-  input  logic                   in_marker_i,    // flush marker
-  input  logic                   in_sop_i,       // first word of a packet (or a marker)
-  input  logic [SRC_W-1:0]       in_src_i,       // input number
+  // word pairs from the arbiter (through a skid buffer)
+  input  logic                   in_valid_i,     // pair available
+  output logic                   in_ready_o,     // pair taken
+  input  logic [W-1:0]           in_data0_i,     // slot 0 bytes, above nbytes zero
+  input  logic [NB_W-1:0]        in_nbytes0_i,
+  input  logic                   in_marker0_i,   // slot 0 is a flush marker
+  input  logic                   in_sop0_i,      // slot 0 starts a packet
+  input  logic [SRC_W-1:0]       in_src0_i,      // slot 0 input number
+  input  logic                   in_valid1_i,    // slot 1 holds the first word of a packet
+  input  logic [W-1:0]           in_data1_i,
+  input  logic [NB_W-1:0]        in_nbytes1_i,
+  input  logic [SRC_W-1:0]       in_src1_i,
   // output words
   output logic                   out_valid_o,    // full word
   input  logic                   out_ready_i,    // word taken
@@ -48,195 +56,290 @@ module idl_funnel_fmt #(
   import idl_pkg::*;
 
   localparam int unsigned WB = W / 8;
-  localparam int unsigned ACC_B = 2 * WB;  // accumulator bytes
+  localparam int unsigned POS_W = $clog2(WB);  // stream position modulo WB
+  localparam int unsigned PAIR_B = 2 * WB + 1;  // ID, partial slot 0, ID, slot 1
+  localparam int unsigned SYNC_B = WB - 1 + SYNC_FRAME_BYTES;  // pad and sync frame
+  localparam int unsigned VEC_B = (PAIR_B > SYNC_B) ? PAIR_B : SYNC_B;  // vector bytes
+  localparam int unsigned VN_W = $clog2(VEC_B + 1);
+  // Room for the largest vector behind a partial word, so a vector always fits when less
+  // than a word is held: the output never waits for room.
+  localparam int unsigned ACC_B = WB - 1 + VEC_B;
   localparam int unsigned ACCN_W = $clog2(ACC_B + 1);
   localparam int unsigned BCNT_W = 17;  // bytes since a sync frame
   localparam logic [BCNT_W-1:0] BCNT_MAX = '1;
   localparam logic [15:0] SYNC_PERIOD_MIN = 16'd64;
   localparam logic [ACCN_W-1:0] WB_N = ACCN_W'(WB);
-  localparam logic [ACCN_W-1:0] ACC_N = ACCN_W'(ACC_B);
-  localparam logic [ACCN_W-1:0] SYNC_N = ACCN_W'(SYNC_FRAME_BYTES);
+  localparam int unsigned LEFT_W = $clog2(ACC_B / WB + 1);  // words ahead of a marker
 
   typedef enum logic [1:0] {
-    F_RUN,         // append input words
-    F_SYNC_PAD,    // pad the current word before a sync frame
-    F_SYNC_FF,     // append the sync frame bytes
-    F_FLUSH_WAIT   // marker seen: wait until every word has left
-  } fmt_state_e;
+    IT_DATA,  // packet bytes and ID bytes
+    IT_SYNC,  // pad to the word boundary and a sync frame
+    IT_MARK   // pad to the word boundary, then the marker completes
+  } item_e;
 
   if (W != 32 && W != 64) begin : g_param_check
     $error("idl_funnel_fmt: W must be 32 or 64");
   end
 
   logic [NUM_SOURCES-1:0][7:0] id_byte;        // ID byte of each input
-  fmt_state_e                  state_q;
-  fmt_state_e                  state_d;
-  logic [2*W-1:0]              acc_q;          // bytes, byte 0 leaves first
-  logic [2*W-1:0]              acc_d;
-  logic [ACCN_W-1:0]           acc_n_q;        // bytes held; bytes above are zero
-  logic [ACCN_W-1:0]           acc_n_d;
+  // Pack stage
+  logic                        half_q;         // slot 0 of the held pair is packed
+  logic                        half_d;
   logic                        chunk_open_q;   // a chunk is open (no ID needed)
   logic                        chunk_open_d;
-  logic [SRC_W-1:0]            last_src_q;     // input of the open chunk
-  logic [SRC_W-1:0]            last_src_d;
-  logic [SRC_W-1:0]            flush_src_q;    // input of the marker being completed
-  logic [SRC_W-1:0]            flush_src_d;
-  logic [BCNT_W-1:0]           bcnt_q;         // bytes since the last sync frame started
+  logic [SRC_W-1:0]            chunk_src_q;    // input of the open chunk
+  logic [SRC_W-1:0]            chunk_src_d;
+  logic [POS_W-1:0]            pos_q;          // stream bytes packed, modulo WB
+  logic [BCNT_W-1:0]           bcnt_q;         // counted bytes since the last sync frame
   logic [BCNT_W-1:0]           bcnt_d;
-  logic                        sync_due_q;     // next packet start gets a sync frame
-  logic                        sync_due_d;
+  logic                        sync_pend_q;    // FUN_CTRL.EN rose: sync frame due
+  logic                        sync_pend_d;
   logic                        en_q;           // FUN_CTRL.EN, delayed: rise detection
+  logic [15:0]                 period_eff;
+  logic [W-1:0]                f_data;         // first part: slot 0, or slot 1 after a split
+  logic [NB_W-1:0]             f_nbytes;
+  logic                        f_sop;
+  logic                        f_marker;
+  logic [SRC_W-1:0]            f_src;
+  logic                        s_valid;        // second part: slot 1 not yet packed
+  logic                        due_now;        // sync frame due at the next packet start
+  logic                        due_after_f;    // due after the first part's bytes
+  logic                        f_id;           // ID byte before the first part
+  logic                        s_id;           // ID byte before slot 1
+  logic [VN_W-1:0]             f_n;
+  logic [VN_W-1:0]             s_n;
+  logic                        s_inc;          // slot 1 goes into this vector
+  logic [POS_W:0]              pad_n;          // bytes to the next word boundary
+  item_e                       item;
+  logic [8*(WB+1)-1:0]         f_vec;          // first part with its ID byte
+  logic [8*(WB+1)-1:0]         s_vec;          // slot 1 with its ID byte
+  logic [8*VEC_B-1:0]          pack_vec;
+  logic [VN_W-1:0]             pack_n;
+  logic                        pack_go;        // the pack stage writes the vector register
+  // Vector register
+  logic                        vec_valid_q;
+  logic [8*VEC_B-1:0]          vec_q;          // bytes, above vec_n_q zero
+  logic [VN_W-1:0]             vec_n_q;
+  logic                        vec_marker_q;   // pad of a marker
+  logic [SRC_W-1:0]            vec_src_q;      // the marker's input
+  // Accumulator stage
+  logic [8*ACC_B-1:0]          acc_q;          // bytes, byte 0 leaves first
+  logic [8*ACC_B-1:0]          acc_d;
+  logic [ACCN_W-1:0]           acc_n_q;        // bytes held; bytes above are zero
+  logic [ACCN_W-1:0]           acc_n_d;
+  logic [NUM_SOURCES-1:0]      mk_pend_q;      // per input: a marker's words still ahead
+  logic [NUM_SOURCES-1:0]      mk_pend_d;
+  logic [LEFT_W-1:0]           mk_left_q       [NUM_SOURCES];  // words before the marker
+  logic [LEFT_W-1:0]           mk_left_d       [NUM_SOURCES];
   logic [NUM_SOURCES-1:0]      done_d;
   logic                        emit;           // low word leaves this cycle
-  logic [2*W-1:0]              sh_acc;         // accumulator after the emit
+  logic [8*ACC_B-1:0]          sh_acc;         // accumulator after the emit
   logic [ACCN_W-1:0]           sh_n;
-  logic [ACCN_W-1:0]           sh_n_up;        // sh_n rounded up to a word boundary
-  logic                        need_id;
-  logic [W+7:0]                vec;            // bytes to append, byte 0 first
-  logic [ACCN_W-1:0]           vec_n;
-  logic [W-1:0]                data_m;         // input bytes beyond nbytes cleared
-  logic                        fits;
-  logic                        app_in;         // append the input word
-  logic                        app_sync;       // append the sync frame bytes
-  logic [15:0]                 period_eff;
+  logic                        acc_take;       // the vector is appended this cycle
 
   for (genvar k = 0; k < NUM_SOURCES; k++) begin : g_id
     assign id_byte[k] = src_id_byte(k, NUM_CORES, NUM_TAPS);
   end
 
   // ---------------------------------------------------------------------------------------
-  // Output side and the bytes offered for appending
+  // Pack stage: parts of the pair, ID bytes and the sync frame decision
+  // ---------------------------------------------------------------------------------------
+  assign f_data   = half_q ? in_data1_i : in_data0_i;
+  assign f_nbytes = half_q ? in_nbytes1_i : in_nbytes0_i;
+  assign f_sop    = half_q | in_sop0_i;
+  assign f_marker = ~half_q & in_marker0_i;
+  assign f_src    = half_q ? in_src1_i : in_src0_i;
+  assign s_valid  = ~half_q & in_valid1_i;
+
+  assign period_eff = (sync_period_i < SYNC_PERIOD_MIN) ? SYNC_PERIOD_MIN : sync_period_i;
+  assign due_now = sync_pend_q | (bcnt_q >= BCNT_W'(period_eff));
+  assign f_id = f_sop & (~chunk_open_q | (f_src != chunk_src_q));
+  assign f_n = VN_W'(f_nbytes) + VN_W'(f_id);
+  // Slot 1 starts a packet: it waits for a sync frame that falls due within slot 0's bytes.
+  assign due_after_f = due_now |
+                       (({1'b0, bcnt_q} + (BCNT_W + 1)'(f_n)) >= (BCNT_W + 1)'(period_eff));
+  assign s_id = (in_src1_i != f_src);
+  assign s_n = VN_W'(in_nbytes1_i) + VN_W'(s_id);
+  assign s_inc = s_valid & ~due_after_f;
+  assign pad_n = ((POS_W + 1)'(WB) - (POS_W + 1)'(pos_q)) & (POS_W + 1)'(WB - 1);
+
+  always_comb begin
+    if (f_marker) begin
+      item = IT_MARK;
+    end else if (f_sop && due_now) begin
+      item = IT_SYNC;
+    end else begin
+      item = IT_DATA;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Pack stage: the vector
+  // ---------------------------------------------------------------------------------------
+  assign f_vec = f_id ? {f_data, id_byte[f_src]} : {8'h00, f_data};
+  assign s_vec = s_id ? {in_data1_i, id_byte[in_src1_i]} : {8'h00, in_data1_i};
+
+  always_comb begin
+    pack_vec = '0;
+    pack_n   = '0;
+    unique case (item)
+      IT_DATA: begin
+        pack_vec = (8 * VEC_B)'(f_vec);
+        pack_n   = f_n;
+        if (s_inc) begin
+          // f_n is 1 to WB here (slot 0 is partial), so slot 1 ends within VEC_B bytes.
+          pack_vec = pack_vec | ((8 * VEC_B)'(s_vec) << {f_n, 3'b000});
+          pack_n   = f_n + s_n;
+        end
+      end
+      IT_SYNC: begin
+        pack_vec = (8 * VEC_B)'({SYNC_FRAME_BYTES{FUN_SYNC_BYTE}}) << {pad_n, 3'b000};
+        pack_n   = VN_W'(pad_n) + VN_W'(SYNC_FRAME_BYTES);
+      end
+      IT_MARK: begin
+        pack_n = VN_W'(pad_n);
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Pack stage: handshake and state
+  // ---------------------------------------------------------------------------------------
+  assign pack_go = in_valid_i & (~vec_valid_q | acc_take);
+  // A sync vector does not consume the pair; a split pair is consumed with its slot 1.
+  assign in_ready_o = pack_go & ((item == IT_MARK) | ((item == IT_DATA) & ~(s_valid & ~s_inc)));
+
+  always_comb begin
+    half_d       = half_q;
+    chunk_open_d = chunk_open_q;
+    chunk_src_d  = chunk_src_q;
+    if (pack_go) begin
+      unique case (item)
+        IT_DATA: begin
+          half_d       = s_valid & ~s_inc;
+          chunk_open_d = 1'b1;
+          chunk_src_d  = s_inc ? in_src1_i : f_src;
+        end
+        IT_SYNC, IT_MARK: begin
+          chunk_open_d = 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Bytes since the last sync frame started: ID bytes, packet bytes and the frame itself;
+  // pads do not count.
+  always_comb begin
+    bcnt_d      = bcnt_q;
+    sync_pend_d = sync_pend_q | (en_i & ~en_q);
+    if (pack_go && item == IT_SYNC) begin
+      bcnt_d      = BCNT_W'(SYNC_FRAME_BYTES);
+      sync_pend_d = 1'b0;
+    end else if (pack_go && item == IT_DATA) begin
+      bcnt_d = (bcnt_q > BCNT_MAX - BCNT_W'(pack_n)) ? BCNT_MAX : bcnt_q + BCNT_W'(pack_n);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      half_q       <= 1'b0;
+      chunk_open_q <= 1'b0;
+      chunk_src_q  <= '0;
+      pos_q        <= '0;
+      bcnt_q       <= '0;
+      sync_pend_q  <= 1'b0;
+      en_q         <= 1'b0;
+      vec_valid_q  <= 1'b0;
+    end else begin
+      half_q       <= half_d;
+      chunk_open_q <= chunk_open_d;
+      chunk_src_q  <= chunk_src_d;
+      bcnt_q       <= bcnt_d;
+      sync_pend_q  <= sync_pend_d;
+      en_q         <= en_i;
+      if (pack_go) begin
+        pos_q <= pos_q + POS_W'(pack_n);
+      end
+      vec_valid_q <= pack_go | (vec_valid_q & ~acc_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pack_go) begin
+      vec_q        <= pack_vec;
+      vec_n_q      <= pack_n;
+      vec_marker_q <= (item == IT_MARK);
+      vec_src_q    <= f_src;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Accumulator stage
   // ---------------------------------------------------------------------------------------
   assign out_valid_o = (acc_n_q >= WB_N);
   assign out_data_o  = acc_q[W-1:0];
   assign emit        = out_valid_o & out_ready_i;
   assign sh_acc      = emit ? (acc_q >> W) : acc_q;
   assign sh_n        = emit ? (acc_n_q - WB_N) : acc_n_q;
-  assign sh_n_up     = (sh_n + ACCN_W'(WB - 1)) & ~ACCN_W'(WB - 1);
-
-  always_comb begin
-    for (int unsigned b = 0; b < WB; b++) begin
-      data_m[8*b+:8] = (NB_W'(b) < in_nbytes_i) ? in_data_i[8*b+:8] : 8'h00;
-    end
-  end
-
-  assign need_id = in_sop_i & (~chunk_open_q | (in_src_i != last_src_q));
-  assign vec     = need_id ? {data_m, id_byte[in_src_i]} : {8'h00, data_m};
-  assign vec_n   = ACCN_W'(in_nbytes_i) + ACCN_W'(need_id);
   // Sums are one bit wider than a byte count, so they cannot wrap.
-  assign fits    = ({1'b0, sh_n} + {1'b0, vec_n}) <= {1'b0, ACC_N};
+  assign acc_take    = vec_valid_q &
+                       (({1'b0, sh_n} + (ACCN_W + 1)'(vec_n_q)) <= (ACCN_W + 1)'(ACC_B));
 
-  // ---------------------------------------------------------------------------------------
-  // Sequencing: packets, sync frames, flush markers
-  // ---------------------------------------------------------------------------------------
   always_comb begin
-    state_d      = state_q;
-    chunk_open_d = chunk_open_q;
-    flush_src_d  = flush_src_q;
-    acc_n_d      = sh_n;
-    app_in       = 1'b0;
-    app_sync     = 1'b0;
-    in_ready_o   = 1'b0;
-    done_d       = '0;
-    unique case (state_q)
-      F_RUN: begin
-        if (in_valid_i && in_marker_i) begin
-          in_ready_o   = 1'b1;
-          acc_n_d      = sh_n_up;
-          chunk_open_d = 1'b0;
-          flush_src_d  = in_src_i;
-          state_d      = F_FLUSH_WAIT;
-        end else if (in_valid_i && in_sop_i && sync_due_q) begin
-          state_d = F_SYNC_PAD;
-        end else if (in_valid_i && fits) begin
-          in_ready_o   = 1'b1;
-          app_in       = 1'b1;
-          acc_n_d      = sh_n + vec_n;
-          chunk_open_d = 1'b1;
-        end
-      end
-      F_SYNC_PAD: begin
-        acc_n_d = sh_n_up;
-        state_d = F_SYNC_FF;
-      end
-      F_SYNC_FF: begin
-        if ({1'b0, sh_n} + {1'b0, SYNC_N} <= {1'b0, ACC_N}) begin
-          app_sync     = 1'b1;
-          acc_n_d      = sh_n + SYNC_N;
-          chunk_open_d = 1'b0;
-          state_d      = F_RUN;
-        end
-      end
-      F_FLUSH_WAIT: begin
-        if (sh_n == '0) begin
-          done_d[flush_src_q] = 1'b1;
-          state_d             = F_RUN;
-        end
-      end
-      default: state_d = F_RUN;
-    endcase
-  end
-
-  assign last_src_d = app_in ? in_src_i : last_src_q;
-
-  // Accumulator data: shift on emit, then place the appended bytes at sh_n.
-  always_comb begin
-    acc_d = sh_acc;
-    if (app_in) begin
-      acc_d = sh_acc | ({{(W - 8) {1'b0}}, vec} << {sh_n, 3'b000});
-    end else if (app_sync) begin
-      acc_d = sh_acc | ({{(2 * W - 8 * SYNC_FRAME_BYTES){1'b0}},
-                         {SYNC_FRAME_BYTES{FUN_SYNC_BYTE}}} << {sh_n, 3'b000});
+    acc_d   = sh_acc;
+    acc_n_d = sh_n;
+    if (acc_take) begin
+      acc_d   = sh_acc | ((8 * ACC_B)'(vec_q) << {sh_n, 3'b000});
+      acc_n_d = sh_n + ACCN_W'(vec_n_q);
     end
   end
 
-  // Sync frame period: bytes appended since the last sync frame started.
-  assign period_eff = (sync_period_i < SYNC_PERIOD_MIN) ? SYNC_PERIOD_MIN : sync_period_i;
+  // Flush marker: its pad brings the count to a word boundary, so the words ahead of the
+  // marker point are the count's word part; each word out takes one off. The marker
+  // completes in the cycle its last word leaves (or at once when none is ahead). A second
+  // marker of the same input before that moves the point to its own, later one.
   always_comb begin
-    bcnt_d     = bcnt_q;
-    sync_due_d = sync_due_q | (bcnt_q >= BCNT_W'(period_eff)) | (en_i & ~en_q);
-    if (app_sync) begin
-      bcnt_d     = BCNT_W'(SYNC_FRAME_BYTES);
-      sync_due_d = 1'b0;
-    end else if (app_in) begin
-      bcnt_d = (bcnt_q > BCNT_MAX - BCNT_W'(vec_n)) ? BCNT_MAX : bcnt_q + BCNT_W'(vec_n);
+    for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
+      mk_left_d[k] = mk_left_q[k];
+      if (emit && mk_left_q[k] != '0) mk_left_d[k] = mk_left_q[k] - LEFT_W'(1);
+      mk_pend_d[k] = mk_pend_q[k];
+      if (acc_take && vec_marker_q && vec_src_q == SRC_W'(k)) begin
+        mk_pend_d[k] = 1'b1;
+        mk_left_d[k] = LEFT_W'(acc_n_d >> POS_W);
+      end
+      done_d[k] = mk_pend_d[k] & (mk_left_d[k] == '0);
+      if (done_d[k]) mk_pend_d[k] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q       <= F_RUN;
       acc_n_q       <= '0;
-      chunk_open_q  <= 1'b0;
-      last_src_q    <= '0;
-      flush_src_q   <= '0;
-      bcnt_q        <= '0;
-      sync_due_q    <= 1'b0;
-      en_q          <= 1'b0;
+      mk_pend_q     <= '0;
       marker_done_o <= '0;
+      for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
+        mk_left_q[k] <= '0;
+      end
     end else begin
-      state_q       <= state_d;
       acc_n_q       <= acc_n_d;
-      chunk_open_q  <= chunk_open_d;
-      flush_src_q   <= flush_src_d;
-      bcnt_q        <= bcnt_d;
-      sync_due_q    <= sync_due_d;
-      en_q          <= en_i;
+      mk_pend_q     <= mk_pend_d;
       marker_done_o <= done_d;
-      last_src_q    <= last_src_d;
+      mk_left_q     <= mk_left_d;
     end
   end
 
-  // The accumulator bytes above acc_n_q must read zero (padding relies on it), so the
-  // data register is reset like control state.
+  // The accumulator bytes above acc_n_q must read zero (vectors are OR-ed in), so the data
+  // register is reset like control state.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       acc_q <= '0;
-    end else if (emit || app_in || app_sync) begin
+    end else if (emit || acc_take) begin
       acc_q <= acc_d;
     end
   end
 
-  assign empty_o = (acc_n_q == '0) & (state_q == F_RUN);
+  assign empty_o = ~in_valid_i & ~half_q & ~vec_valid_q & (acc_n_q == '0) & (mk_pend_q == '0);
 
 endmodule
