@@ -1,9 +1,9 @@
-// funnel_pkt: one packet of a funnel source, as the packetizer builds it (doc/stream.rst,
-// "Packets"): byte 0 {type[3:0], 0, tsn[2:0]}, byte 1 payload length L (0..32), tsn
+// funnel_pkt: one packet of a funnel source, as the packetizer builds it (trace stream,
+// Packets): byte 0 {type[3:0], 0, tsn[2:0]}, byte 1 payload length L (0..32), tsn
 // timestamp bytes, L payload bytes; at most 40 bytes. make_random() draws a packet of legal
 // form (type 1..9, PKT_SYNC always with six timestamp bytes) with $urandom; full_words
 // forces a 40-byte packet (tsn 6, L 32), a whole number of words for W = 32 and 64.
-// word_*() split the packet into word-link words (doc/stream.rst, "Word link"): every word
+// word_*() split the packet into word-link words (trace stream, Word link): every word
 // full but the last, which has eop and nbytes valid low-order bytes; bytes above nbytes
 // carry random filler that the funnel must ignore.
 class funnel_pkt;

@@ -1,42 +1,46 @@
-// funnel_stream_chk: decoder and scoreboard of the funnel output stream, written from
-// doc/stream.rst ("Funnel stream", "Packets"). Bytes enter in stream order
-// (byte 0 of each output word first) through put_byte(). Rules checked, each failure ends
-// the test with TEST FAILED and the cycle, the byte position, expected and got:
-//   - the stream starts with a sync frame (eight 0xFF at a word boundary);
-//   - the byte after a sync frame is a source ID (0xF0 + s, s a source of the configuration);
+// funnel_stream_chk: decoder and scoreboard of the funnel output stream, written from the
+// trace stream specification ("Funnel stream", "Packets") and the funnel page ("Formatter").
+// Bytes enter in stream order (byte 0 of each output word first) through put_byte(); the
+// testbench reports, in input order, each packet's first word taken (note_pkt_accept) and
+// each flush marker taken (note_marker). Rules checked, each failure ends the test with
+// TEST FAILED and the cycle, the byte position, expected and got:
+//   - the stream starts with a sync frame (eight 0xFF at a word boundary); the byte after a
+//     sync frame is a source ID of the configuration;
 //   - an ID byte is followed by a packet of that source; after a packet comes a packet of the
-//     same source or a chunk-boundary byte (ID, 0x00 padding, sync frame);
-//   - 0x00 padding only at a chunk boundary and only up to the end of its word; after it
-//     an ID byte or a sync frame;
-//   - sync frames start at a word boundary, at least the effective period (FUN_SYNC_PERIOD,
-//     values below 64 act as 64) after the previous one started;
-//   - a chunk whose first word was taken at the input when the period had already been
-//     written on out (plus sync_slack bytes for the grant decision) is preceded by a sync
-//     frame: "written" is read as "left on out", the latest count the funnel may use, so
-//     sink backpressure and bytes in flight in the funnel do not count against it. The
-//     testbench passes, in input order, the out byte count at each packet's first word
-//     (note_pkt_accept); sync_slack is two words (+sync_slack=N overrides it);
-//   - each packet equals the oldest packet its source sent and that has not yet been seen
-//     (no byte lost, duplicated or reordered within a source);
-//   - after a flush whose marker directly followed a packet at the input, the rest of the
-//     word after that packet is padding.
+//     same source (no second ID byte while the chunk is open) or a chunk-boundary byte;
+//   - sync-frame spacing counts ID, packet and sync-frame bytes, not padding: a sync frame
+//     starts at least the effective period (FUN_SYNC_PERIOD, at least 64) after the
+//     previous one started, and every packet whose first word was taken at the input when
+//     the period had already left on out since the last sync frame started is preceded by
+//     a new sync frame. Bytes that left on out are a lower bound of the bytes the formatter
+//     had appended when that packet reached it, so no slack is needed (+sync_slack=N adds
+//     N bytes);
+//   - padding (0x00) fills the rest of a word, never a whole word, and only where a flush
+//     marker reached the formatter or before a sync frame; a marker closes the chunk, so the
+//     next packet starts with an ID byte;
+//   - each packet equals the oldest packet its source sent that has not yet been seen (no
+//     byte lost, duplicated or reordered within a source).
 class funnel_stream_chk;
   localparam int unsigned MAX_SRC = 9;  // funnel inputs in the largest configuration
   localparam int unsigned SYNC_LEN = 8;  // sync frame bytes
   localparam int unsigned MIN_PERIOD = 64;  // FUN_SYNC_PERIOD below this acts as 64
+  localparam int unsigned MAX_LEN = 32;  // payload bytes
   localparam byte unsigned PAD = 8'h00;
   localparam byte unsigned SYNC_BYTE = 8'hFF;
   localparam byte unsigned ID_BASE = 8'hF0;
+  localparam int unsigned PAD_AT_FLUSH = 256;  // flag in ev_pad_q entries
 
   typedef enum int {
-    ST_START,     // stream start: sync frame expected
-    ST_SYNC,      // inside a sync frame
-    ST_NEED_ID,   // after a sync frame or padding: ID byte (or sync frame after padding)
-    ST_AFTER_ID,  // after an ID byte: packet header of that source
-    ST_BOUNDARY,  // after a packet: header of the same source or a chunk-boundary byte
-    ST_PAD,       // inside padding, up to the word end
-    ST_LEN,       // header byte 0 seen: length byte
-    ST_BODY       // timestamp and payload bytes
+    ST_START,      // stream start: sync frame expected
+    ST_SYNC,       // inside a sync frame
+    ST_NEED_ID,    // word start, no chunk open: ID byte (or sync frame, not right after one)
+    ST_AFTER_ID,   // after an ID byte: packet header of that source
+    ST_BOUNDARY,   // after a packet, chunk open: header of the same source or boundary byte
+    ST_FLUSH_PAD,  // after the packet a marker followed: padding up to the word end
+    ST_SYNC_PAD,   // padding not at a marker: up to the word end, then a sync frame
+    ST_SYNC_DUE,   // word start after such padding: sync frame
+    ST_LEN,        // header byte 0 seen: length byte
+    ST_BODY        // timestamp and payload bytes
   } state_e;
 
   int unsigned  wb;          // bytes per output word
@@ -49,31 +53,44 @@ class funnel_stream_chk;
   funnel_pkt    exp_q[MAX_SRC][$];  // packets sent and not yet seen, per input
   longint       rx_bytes[MAX_SRC];  // packet bytes seen per input
   longint       rx_pkts[MAX_SRC];   // packets seen per input
-  longint       pad_point[MAX_SRC]; // rx_bytes after which the word must be padded, or -1
 
   state_e       st;
   longint       pos;           // stream byte index since the start
-  longint       last_sync;     // byte index of the start of the last sync frame
+  longint       np_pos;        // stream bytes other than padding since the start
+  longint       last_sync_np;  // np_pos at the start of the last sync frame
   int unsigned  cnt;           // bytes left in the sync frame or packet body
   int           cur;           // input of the current chunk, -1 after a sync frame
+  bit           after_sync;    // ST_NEED_ID entered at the end of a sync frame
   byte unsigned pkt[$];        // bytes of the packet being parsed
-  longint       acc_pos[$];    // out byte count when each packet's first word was taken
-  bit           want_pad;      // flush: rest of this word must be padding
+  longint       acc_np[$];     // np_pos on out when each packet's first word was taken
+  longint       n_acc_pkts;    // packets whose first word was taken, all inputs
+  longint       n_out_pkts;    // packets decoded, all inputs
+  longint       mk_point[$];   // n_acc_pkts when each pending flush marker was taken
   longint       cycle;         // cycle of the word being decoded, for messages
+  int unsigned  pad_run;       // padding bytes of the current run
+  bit           pad_flush;     // the current padding run is at a flush marker
   longint       n_sync;        // sync frames seen
   longint       n_pad;         // padding bytes seen
   longint       n_id;          // ID bytes seen
-  longint       n_flush_pad;   // flush padding checks made
-  longint       max_late;      // largest chunk start past the period since a sync frame
+  longint       n_flush_pts;   // marker points reached in the stream
+  longint       n_cont;        // packets that continued a chunk without an ID byte
+  longint       max_late;      // largest (accept point - period) of a packet after a sync
   longint       id_bytes[MAX_SRC];  // ID bytes per input
   bit           trace;         // print every chunk boundary (+chk_trace)
+  // Events for coverage, drained by the testbench after each word.
+  int unsigned  ev_sync_q[$];   // per sync frame: padding bytes just before it
+  int unsigned  ev_pad_q[$];    // per padding run: length, plus PAD_AT_FLUSH at a marker
+  int unsigned  ev_chunk_q[$];  // per closed chunk: its packets
+  int unsigned  chunk_npkts;    // packets of the open chunk
+  int unsigned  last_pad_len;  // length of the padding run just before, for ev_sync_pad
+  bit           was_pad;       // the byte being decoded is padding
 
   function new(int unsigned wb_i, int unsigned nc_i, int unsigned nt_i);
     wb = wb_i;
     nc = nc_i;
     nt = nt_i;
     ns = nc + nt + 1;
-    sync_slack = 2 * wb;
+    sync_slack = 0;
     void'($value$plusargs("sync_slack=%d", sync_slack));
     period = 1024;
     trace = $test$plusargs("chk_trace");
@@ -84,23 +101,43 @@ class funnel_stream_chk;
   function void reset();
     st = ST_START;
     pos = 0;
-    last_sync = 0;
+    np_pos = 0;
+    last_sync_np = 0;
     cur = -1;
-    want_pad = 0;
+    after_sync = 0;
     pkt.delete();
-    acc_pos.delete();
+    acc_np.delete();
+    mk_point.delete();
+    n_acc_pkts = 0;
+    n_out_pkts = 0;
     for (int k = 0; k < MAX_SRC; k++) begin
       exp_q[k].delete();
       rx_bytes[k] = 0;
       rx_pkts[k] = 0;
-      pad_point[k] = -1;
       id_bytes[k] = 0;
     end
     n_sync = 0;
     n_pad = 0;
     n_id = 0;
-    n_flush_pad = 0;
-    max_late = 0;
+    n_flush_pts = 0;
+    n_cont = 0;
+    max_late = -longint'(period);
+    pad_run = 0;
+    pad_flush = 0;
+    last_pad_len = 0;
+    clear_events();
+  endfunction
+
+  function void clear_events();
+    ev_sync_q.delete();
+    ev_pad_q.delete();
+    ev_chunk_q.delete();
+    chunk_npkts = 0;
+  endfunction
+
+  function void close_chunk();
+    if (chunk_npkts != 0) ev_chunk_q.push_back(chunk_npkts);
+    chunk_npkts = 0;
   endfunction
 
   function void set_period(int unsigned p);
@@ -132,48 +169,59 @@ class funnel_stream_chk;
     exp_q[k].push_back(p);
   endfunction
 
-  // A flush marker of input k was taken directly after a packet of k, when input k had
-  // sent point packet bytes in all: the word holding its last byte ends in padding.
-  function void expect_flush_pad(int k, longint point);
-    if (rx_bytes[k] < point) pad_point[k] = point;
-  endfunction
-
   function bit is_header(byte unsigned b);
     return (b[7:4] >= 1) && (b[7:4] <= 9) && !b[3] && (b[2:0] <= 6);
   endfunction
 
-  // The first word of a packet was taken at the input when out had carried out_pos bytes.
-  function void note_pkt_accept(longint out_pos);
-    acc_pos.push_back(out_pos);
+  // The first word of a packet was taken at the input. Called between output words.
+  function void note_pkt_accept();
+    acc_np.push_back(np_pos);
+    n_acc_pkts++;
+  endfunction
+
+  // A flush marker was taken at the input, after n_acc_pkts packets. The formatter pads
+  // the word that holds the end of the last of them and closes the chunk. Called between
+  // output words, so when that packet has already been decoded the stream stands right
+  // after it, at a word boundary, or after padding that a sync frame needed.
+  function void note_marker();
+    if (n_acc_pkts == n_out_pkts) begin
+      if (st == ST_BOUNDARY) begin
+        if (pos % wb != 0) fail("checker", "marker point inside a word between output words");
+        st = ST_NEED_ID;
+        after_sync = 0;
+      end
+      n_flush_pts++;
+    end else begin
+      mk_point.push_back(n_acc_pkts);
+    end
   endfunction
 
   function void start_packet(byte unsigned b);
     longint ap;
-    if (acc_pos.size() == 0) fail("checker", "packet on out with no first word taken");
-    ap = acc_pos.pop_front() - last_sync;  // may be negative: taken before the sync frame
-    if (st == ST_AFTER_ID) begin
-      if (ap >= longint'(period) + longint'(sync_slack)) begin
-        fail("stream.rst Sync frames: one at the first chunk boundary after the period", $sformatf(
-             {
-               "chunk of input %0d at +%0d granted when %0d bytes since the last ",
-               "sync frame had left on out, period %0d"
-             },
-             cur,
-             pos - last_sync,
-             ap,
-             period
-             ));
-      end
-      if (ap - longint'(period) > max_late) max_late = ap - longint'(period);
+    if (acc_np.size() == 0) fail("checker", "packet on out with no first word taken");
+    ap = acc_np.pop_front() - last_sync_np;  // negative: taken before the last sync frame
+    if (ap >= longint'(period) + longint'(sync_slack)) begin
+      fail("Trace stream, Sync frames: one at the first chunk boundary after the period", $sformatf(
+           {
+             "packet of input %0d at +%0d (counted bytes since the last sync frame) was ",
+             "taken when %0d counted bytes since that sync frame had left on out, period %0d"
+           },
+           cur,
+           np_pos - last_sync_np,
+           ap,
+           period
+           ));
     end
+    if (ap - longint'(period) > max_late) max_late = ap - longint'(period);
     if (!is_header(b)) begin
-      fail("stream.rst Packets: header byte 0 is {type 1..9, 0, tsn 0..6}", $sformatf(
+      fail("Trace stream, Packets: header byte 0 is {type 1..9, 0, tsn 0..6}", $sformatf(
            "input %0d: expected a packet header, got %02h", cur, b));
     end
     if (trace) begin
-      $display("chk: cycle %0d byte %0d (+%0d) packet of input %0d", cycle, pos, pos - last_sync,
-               cur);
+      $display("chk: cycle %0d byte %0d (+%0d) packet of input %0d", cycle, pos,
+               np_pos - last_sync_np, cur);
     end
+    chunk_npkts++;
     pkt.delete();
     pkt.push_back(b);
     st = ST_LEN;
@@ -181,6 +229,7 @@ class funnel_stream_chk;
 
   function void end_packet();
     funnel_pkt e;
+    bit        at_marker = 0;
     if (exp_q[cur].size() == 0) begin
       fail(
         "within a source no byte is duplicated", $sformatf(
@@ -194,15 +243,22 @@ class funnel_stream_chk;
     end
     rx_bytes[cur] += pkt.size();
     rx_pkts[cur]++;
-    if (pad_point[cur] >= 0 && rx_bytes[cur] >= pad_point[cur]) begin
-      if (rx_bytes[cur] != pad_point[cur]) begin
-        fail("flush", $sformatf("input %0d: flush point %0d inside a packet", cur, pad_point[cur]));
-      end
-      pad_point[cur] = -1;
-      n_flush_pad++;
-      if ((pos + 1) % wb != 0) want_pad = 1;
+    n_out_pkts++;
+    while (mk_point.size() != 0 && mk_point[0] == n_out_pkts) begin
+      void'(mk_point.pop_front());
+      at_marker = 1;
     end
-    st = ST_BOUNDARY;
+    if (at_marker) begin
+      n_flush_pts++;
+      if ((pos + 1) % wb != 0) begin
+        st = ST_FLUSH_PAD;
+      end else begin
+        st = ST_NEED_ID;
+        after_sync = 0;
+      end
+    end else begin
+      st = ST_BOUNDARY;
+    end
   endfunction
 
   function string sprint_q(byte unsigned q[$]);
@@ -211,101 +267,138 @@ class funnel_stream_chk;
     return s;
   endfunction
 
-  function void check_sync_start(byte unsigned b);
+  function void check_sync_start();
     if (pos % wb != 0) begin
-      fail("stream.rst Sync frames: a sync frame starts at a word boundary", $sformatf(
+      fail("Trace stream, Sync frames: a sync frame starts at a word boundary", $sformatf(
            "0xFF at byte %0d of a word", pos % wb));
     end
-    if (pos - last_sync < longint'(period)) begin
-      fail("stream.rst Sync frames: inserted after SYNC_FRAME_PERIOD bytes", $sformatf(
-           "sync frame %0d bytes after the previous one, period %0d", pos - last_sync, period));
+    if (np_pos - last_sync_np < longint'(period)) begin
+      fail("Funnel, Sync frames: inserted once the period has been appended", $sformatf(
+           "sync frame %0d counted bytes after the previous one started, period %0d",
+           np_pos - last_sync_np,
+           period
+           ));
     end
     if (trace) $display("chk: cycle %0d byte %0d sync frame", cycle, pos);
-    last_sync = pos;
+    last_sync_np = np_pos;
     cnt = SYNC_LEN - 1;
     n_sync++;
+    ev_sync_q.push_back(last_pad_len);
+    last_pad_len = 0;
+    close_chunk();
     st = ST_SYNC;
   endfunction
 
   function void take_id(byte unsigned b);
     int k = id_to_input(b);
     if (k < 0) begin
-      fail("stream.rst Funnel stream: chunk-boundary byte", $sformatf(
+      fail("Trace stream, Funnel stream: chunk-boundary byte", $sformatf(
            "byte %02h is no ID of this configuration, no padding and no sync frame", b));
     end
     if (trace) begin
-      $display("chk: cycle %0d byte %0d (+%0d) ID %02h", cycle, pos, pos - last_sync, b);
+      $display("chk: cycle %0d byte %0d (+%0d) ID %02h", cycle, pos, np_pos - last_sync_np, b);
     end
+    last_pad_len = 0;
+    close_chunk();
     cur = k;
     n_id++;
     id_bytes[k]++;
     st = ST_AFTER_ID;
   endfunction
 
-  function void put_byte(byte unsigned b);
-    if (want_pad) begin
-      if (b != PAD) begin
-        fail("stream.rst Flush: the funnel pads the current word", $sformatf(
-             "after the flushed packet of input %0d expected 00, got %02h", cur, b));
+  // One padding byte; at the word end the run is complete.
+  function void take_pad(state_e next_at_word_end);
+    was_pad = 1;
+    pad_run++;
+    n_pad++;
+    if ((pos + 1) % wb == 0) begin
+      if (trace) begin
+        $display("chk: cycle %0d byte %0d padding of %0d bytes (%0s)", cycle, pos, pad_run,
+                 pad_flush ? "flush" : "sync frame");
       end
-      if ((pos + 1) % wb == 0) want_pad = 0;
+      ev_pad_q.push_back(pad_run + (pad_flush ? PAD_AT_FLUSH : 0));
+      last_pad_len = pad_run;
+      pad_run = 0;
+      st = next_at_word_end;
+      after_sync = 0;
     end
+  endfunction
+
+  function void put_byte(byte unsigned b);
+    was_pad = 0;
     case (st)
       ST_START: begin
         if (b != SYNC_BYTE) begin
-          fail("registers.rst FUN_CTRL: enabling starts the stream with a sync frame", $sformatf(
+          fail("Registers, FUN_CTRL: enabling starts the stream with a sync frame", $sformatf(
                "expected FF, got %02h", b));
         end
-        last_sync = pos - period;  // the first frame has no spacing rule
-        check_sync_start(b);
+        last_sync_np = np_pos - longint'(period);  // the first frame has no spacing rule
+        check_sync_start();
       end
       ST_SYNC: begin
         if (b != SYNC_BYTE) begin
-          fail("stream.rst Sync frames: eight 0xFF bytes", $sformatf(
+          fail("Trace stream, Sync frames: eight 0xFF bytes", $sformatf(
                "sync frame byte %0d: expected FF, got %02h", SYNC_LEN - cnt, b));
         end
         cnt--;
         if (cnt == 0) begin
           st = ST_NEED_ID;
+          after_sync = 1;
           cur = -1;
         end
       end
       ST_NEED_ID: begin
-        if (cur < 0 && b == SYNC_BYTE) begin
-          fail("stream.rst Sync frames: the byte after a sync frame is a source ID", "got FF");
+        if (b == SYNC_BYTE && after_sync) begin
+          fail("Trace stream, Sync frames: the byte after a sync frame is a source ID", "got FF");
         end
-        if (b == SYNC_BYTE) check_sync_start(b);
-        else if (b == PAD && cur < 0) begin
-          fail("stream.rst Sync frames: the byte after a sync frame is a source ID", "got 00");
-        end else if (b == PAD) begin
-          if (trace) $display("chk: cycle %0d byte %0d padding", cycle, pos);
-          n_pad++;
-          st = ST_PAD;
-          if ((pos + 1) % wb == 0) st = ST_NEED_ID;
+        if (b == SYNC_BYTE) check_sync_start();
+        else if (b == PAD) begin
+          fail("Funnel, Formatter: padding rounds the count up to a word", $sformatf(
+               "a whole word of padding (chunk of input %0d closed)", cur));
         end else take_id(b);
       end
       ST_AFTER_ID: start_packet(b);
       ST_BOUNDARY: begin
-        if (b == SYNC_BYTE) check_sync_start(b);
+        if (b == SYNC_BYTE) check_sync_start();
         else if (b == PAD) begin
-          if (trace) $display("chk: cycle %0d byte %0d padding", cycle, pos);
-          n_pad++;
-          st = ((pos + 1) % wb == 0) ? ST_NEED_ID : ST_PAD;
-        end else if (b >= ID_BASE) take_id(b);
-        else start_packet(b);
-      end
-      ST_PAD: begin
-        if (b != PAD) begin
-          fail("stream.rst Funnel stream: FUN_PAD fills the rest of a word",
-               $sformatf("padding interrupted by %02h at byte %0d of the word", b, pos % wb));
+          if (pos % wb == 0) begin
+            fail("Funnel, Formatter: padding rounds the count up to a word",
+                 "a whole word of padding after a packet");
+          end
+          pad_flush = 0;
+          st = ST_SYNC_PAD;
+          take_pad(ST_SYNC_DUE);
+        end else if (b >= ID_BASE) begin
+          if (id_to_input(b) == cur) begin
+            fail("Trace stream, Funnel stream: a chunk continues without a new ID byte", $sformatf(
+                 "second ID byte %02h for the open chunk of input %0d", b, cur));
+          end
+          take_id(b);
+        end else begin
+          n_cont++;
+          start_packet(b);
         end
-        n_pad++;
-        if ((pos + 1) % wb == 0) st = ST_NEED_ID;
+      end
+      ST_FLUSH_PAD, ST_SYNC_PAD: begin
+        if (b != PAD) begin
+          fail("Trace stream, Funnel stream: FUN_PAD fills the rest of a word", $sformatf(
+               "%0s padding interrupted by %02h at byte %0d of the word",
+               (st == ST_FLUSH_PAD) ? "flush" : "sync-frame", b, pos % wb));
+        end
+        pad_flush = (st == ST_FLUSH_PAD);
+        take_pad((st == ST_FLUSH_PAD) ? ST_NEED_ID : ST_SYNC_DUE);
+      end
+      ST_SYNC_DUE: begin
+        if (b != SYNC_BYTE) begin
+          fail("Trace stream, Funnel stream: padding only at flush or before a sync frame",
+               $sformatf("padding after input %0d with no flush marker, then %02h", cur, b));
+        end
+        check_sync_start();
       end
       ST_LEN: begin
         pkt.push_back(b);
-        if (b > 32) begin
-          fail("stream.rst Packets: payload length 0..32",
+        if (b > MAX_LEN) begin
+          fail("Trace stream, Packets: payload length 0..32",
                $sformatf("input %0d: length byte %02h", cur, b));
         end
         cnt = int'(pkt[0][2:0]) + int'(b);
@@ -319,10 +412,11 @@ class funnel_stream_chk;
       end
       default: fail("checker", "bad state");
     endcase
+    if (!was_pad) np_pos++;
     pos++;
   endfunction
 
-  // Bytes still expected from input k (sent but not yet seen).
+  // Packets sent by input k and not yet seen.
   function longint pending_pkts(int k);
     return exp_q[k].size();
   endfunction

@@ -1,20 +1,22 @@
-// tb_funnel: unit test of the trace funnel idl_funnel, written from doc/stream.rst (word
-//   link, funnel stream), doc/registers.rst (frame 2) and doc/architecture.rst (flush).
-// The testbench plays every source (random packets of legal form, whole packets on
-//   consecutive cycles, random gaps between packets, a flush marker after the current packet
-//   on src_flush_req_o) and the sink (random out.ready). funnel_stream_chk decodes the output
-//   and compares each source's packets with what it sent.
-// Tests (+test=NAME): random (traffic, backpressure and flushes of every kind), flush
-//   (directed flushes per input, all, sink, power), wrr (long-run shares against
-//   funnel_wrr_model), starve (weight 1 among large weights), srcen (FUN_SRC_EN), tput
-//   (output words per cycle at full load, FIGURE funnel_throughput), reset (reset under
-//   traffic). Every test first checks the register reset values and ends with a flush of
-//   every input, after which every packet sent must have left and the funnel be empty.
-// Flush completion: a done pulse (or FUN_FLUSH bit clearing) is accepted only when the
-//   source's marker was taken and all its bytes sent before the marker were decoded.
+// tb_funnel: unit test of the trace funnel idl_funnel, written from the trace stream
+//   specification, register frame 2, the funnel page and the architecture. It plays every
+//   source (random packets of legal form, gaps between and, in some phases, inside packets,
+//   a flush marker after the current packet on src_flush_req_o) and the sink (random
+//   out.ready). funnel_stream_chk decodes the output and compares each source's packets;
+//   funnel_starve_chk bounds every input's wait; funnel_cov samples the coverage.
+// Tests (+test=NAME): random (+period=N fixes FUN_SYNC_PERIOD), flush (directed, per input,
+//   all, sink, power), overlap (a second request while a flush is open: joined or queued),
+//   wrr (long-run shares against funnel_wrr_model), starve (weight 1 among large weights),
+//   srcen (FUN_SRC_EN, flushes of a disabled input), tput[_rand][_w16] (output words per
+//   cycle at full load: 40-byte or random packets, reset weights or weights 16), reset
+//   (reset under traffic). Each test checks the register reset values first and ends with
+//   a flush of every input, after which every packet sent must have left, funnel empty.
+// Flush checks: done only once the marker was taken and every packet taken before it has
+//   left, and within FLUSH_ACK_MAX cycles of that; inputs in flush win at packet
+//   boundaries, lowest index first.
 // Handshakes: word links and out are valid/ready; regs holds req until a one-cycle ack.
-// Seeds: +verilator+seed+N and +seed=N. A cycle watchdog ends a hung run. +sync_slack=N sets
-//   the sync-frame lateness bound of funnel_stream_chk, +chk_trace prints chunk boundaries.
+// Seeds: +verilator+seed+N and +seed=N; a cycle watchdog ends a hung run. +sync_slack=N
+//   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries.
 module tb_funnel #(
   parameter int unsigned NUM_CORES       = 4,      // configuration of idl_dts
   parameter int unsigned RETIRE_WIDTH    = 2,      // unused here
@@ -29,14 +31,23 @@ module tb_funnel #(
   localparam int unsigned W = FUNNEL_W;
   localparam int unsigned WB = W / 8;
   localparam int unsigned NS = NUM_CORES + NUM_TAPS + 1;
+  localparam int unsigned MAX_SRC = 9;
+  localparam int unsigned GRP_MAX = (NUM_CORES > NUM_TAPS) ? NUM_CORES : NUM_TAPS;
   localparam int unsigned NB_W = $clog2(WB) + 1;
-  localparam int unsigned MAX_PKT_WORDS = (40 + WB - 1) / WB;
+  localparam int unsigned MAX_PKT_BYTES = 40;
+  localparam int unsigned MAX_PKT_WORDS = (MAX_PKT_BYTES + WB - 1) / WB;
   localparam int unsigned CLK_HALF = 1250;  // 400 MHz trace clock
   localparam longint WATCHDOG = 3000000;  // cycles before a run is a hang
   localparam int unsigned REG_TIMEOUT = 200;  // cycles for a register ack
   localparam int unsigned FLUSH_TIMEOUT = 20000;  // cycles for a flush to complete
+  // Cycles from the last word before a marker having left (marker taken) to the power or
+  // sink done: formatter idle 1, done registers 2 (funnel page, Flush protocol), margin.
+  localparam int unsigned FLUSH_ACK_MAX = 8;
+  // Cycles an input in flush offers a word, and since its flush pulse, before a packet
+  // start of another input counts as passing it over (arbitration pipeline).
+  localparam int unsigned PRIO_SETTLE = 3;
   localparam real TPUT_MIN = 0.99;  // "one word per trace cycle at full load"
-  // Frame 2 offsets (doc/registers.rst)
+  // Frame 2 offsets (register map)
   localparam logic [11:0] R_CTRL = 12'h000;
   localparam logic [11:0] R_SRC_EN = 12'h004;
   localparam logic [11:0] R_SYNC_PERIOD = 12'h008;
@@ -97,19 +108,24 @@ module tb_funnel #(
   );
 
   // ---- testbench state --------------------------------------------------------------------
-  funnel_stream_chk chk;
-  funnel_wrr_model  wrr;
-  string            test_name;
-  longint           cycle = 0;
+  funnel_stream_chk       chk;
+  funnel_wrr_model        wrr;
+  funnel_starve_chk       starve;
+  funnel_cov #(NS, WB, GRP_MAX) cov;
+  string                  test_name;
+  longint                 cycle = 0;
 
   // sources
   funnel_pkt   cur_pkt[NS];
   bit          busy[NS];          // packet in flight on the link
   int unsigned cur_word[NS];
   int unsigned gap[NS];
+  int unsigned bubble[NS];        // idle cycles left inside the packet
   bit          gen_on[NS];        // start new packets
+  bit          loaded[NS];        // inputs kept loaded by measure_shares with idle inputs
   int unsigned gap_max = 4;       // idle cycles between packets, 0..gap_max
   int unsigned load_pct = 100;    // chance per idle cycle to start a packet
+  int unsigned word_gap_pct = 0;  // chance of idle cycles before a packet's next word
   bit          full_words = 1'b0; // 40-byte packets only
   int unsigned out_ready_pct = 100;
   int unsigned stall_rate = 0;    // chance per 10000 cycles of a long out.ready stall
@@ -118,10 +134,13 @@ module tb_funnel #(
   longint      sent_bytes[NS];
   longint      acc_words[NS];     // input words taken (packets and markers)
   longint      out_words = 0;
+  bit          ctrl_en = 1'b0;    // FUN_CTRL.EN as the testbench wrote it
   bit          en_mask[NS];       // FUN_SRC_EN as the testbench wrote it
   bit          accepted[NS];
-  int          last_acc_src = -1;
-  bit          last_acc_eop = 1'b0;
+  bit          acc_first[NS];     // the word taken this cycle started a packet or was a marker
+  bit          acc_marker[NS];    // the word taken this cycle was a marker
+  bit          offer_first[NS];   // a packet's first word or a marker is offered
+  int unsigned offer_run[NS];     // cycles the current word has been offered
   longint      last_acc_cycle[NS];
   longint      max_gap_cycles[NS];
   bit          valid_q[NS];       // valid in the previous cycle, for the empty check
@@ -129,17 +148,35 @@ module tb_funnel #(
   fkind_e      fl_kind[NS];
   bit          fl_sync[NS];
   bit          fl_pulsed[NS];
+  longint      fl_pulse_cycle[NS];
   int unsigned fl_delay[NS];
   bit          marker_out[NS];    // marker offered on the link
   bit          fl_mk_sent[NS];
   bit          fl_mk_taken[NS];
   longint      fl_point[NS];      // bytes of the input sent before its marker
+  longint      fl_gpoint[NS];     // packets of all inputs taken before its marker
+  bit          fl_join_pwr[NS];   // a power flush joined the open flush
+  fkind_e      fl_q_kind[NS];     // flush queued behind the open one
+  bit          fl_q_sync[NS];
+  bit          fl_at_once[NS];    // flush of a disabled input: completes with no marker
+  longint      fl_req_cycle[NS];
+  int unsigned fl_ack_wait[NS];   // cycles since the flush could complete
+  int unsigned max_ack_wait = 0;
+  bit          sink_at_once = 1'b0; // open sink flush with no enabled input
+  longint      sink_req_cycle;
+  int unsigned fl_delay_min = 0;
   int unsigned fl_delay_max = 8;
   logic [NS-1:0] sync_q;
   int unsigned n_flush_done = 0;
   bit          check_empty = 1'b1;
   bit          out_stall_q = 1'b0;
   logic [W-1:0] out_data_q;
+  // coverage state
+  int          last_grant = -1;
+  int          last_in_grp[3];
+  int          last_grp = -1;
+  int unsigned stall_len = 0;
+  longint      n_prio_grants = 0;   // grants to an input in flush over a waiting input
 
   function automatic void fail(string msg);
     $display("TEST FAILED: cycle %0d: %s", cycle, msg);
@@ -152,21 +189,30 @@ module tb_funnel #(
     fl_mk_sent[k] = 0;
     fl_mk_taken[k] = 0;
     fl_delay[k] = 0;
+    fl_join_pwr[k] = 0;
+    fl_q_kind[k] = FK_NONE;
+    fl_at_once[k] = 0;
+    fl_ack_wait[k] = 0;
   endfunction
 
   function automatic void tb_reset_state();
     for (int k = 0; k < NS; k++) begin
       busy[k] = 0;
       gap[k] = 0;
+      bubble[k] = 0;
       marker_out[k] = 0;
       sent_bytes[k] = 0;
       accepted[k] = 0;
       valid_q[k] = 0;
+      offer_run[k] = 0;
       clear_flush(k);
     end
-    last_acc_src = -1;
-    last_acc_eop = 0;
+    for (int g = 0; g < 3; g++) last_in_grp[g] = -1;
+    last_grant = -1;
+    last_grp = -1;
+    sink_at_once = 0;
     out_stall_q = 0;
+    stall_len = 0;
     chk.reset();
   endfunction
 
@@ -193,38 +239,62 @@ module tb_funnel #(
   endfunction
 
   function automatic void accept(int k);
-    if (!en_mask[k]) fail($sformatf("input %0d granted while disabled in FUN_SRC_EN", k));
+    if (!(ctrl_en && en_mask[k]) && (fl_kind[k] == FK_NONE || fl_at_once[k])) begin
+      fail($sformatf(
+           {
+             "input %0d word taken while disabled (FUN_CTRL.EN %0d, FUN_SRC_EN %0d) ",
+             "and not in flush"
+           },
+           k,
+           ctrl_en,
+           en_mask[k]
+           ));
+    end
     accepted[k] = 1;
     acc_words[k]++;
-    if (last_acc_src != k && last_acc_cycle[k] >= 0 &&
+    if (last_grant != k && last_acc_cycle[k] >= 0 &&
         cycle - last_acc_cycle[k] > max_gap_cycles[k]) begin
       max_gap_cycles[k] = cycle - last_acc_cycle[k];
     end
     last_acc_cycle[k] = cycle;
     if (marker_out[k]) begin
+      acc_first[k] = 1;
+      acc_marker[k] = 1;
       marker_out[k] = 0;
       fl_mk_taken[k] = 1;
       fl_point[k] = sent_bytes[k];
-      if (last_acc_src == k && last_acc_eop) chk.expect_flush_pad(k, sent_bytes[k]);
-      last_acc_eop = 0;
+      fl_gpoint[k] = chk.n_acc_pkts;
+      chk.note_marker();
     end else begin
-      if (!busy[k]) fail($sformatf("input %0d: word taken while valid was low", k));
-      if (cur_word[k] == 0) chk.note_pkt_accept(chk.pos);
+      if (!busy[k] || bubble[k] != 0) begin
+        fail($sformatf("input %0d: word taken while valid was low", k));
+      end
+      if (cur_word[k] == 0) begin
+        acc_first[k] = 1;
+        chk.note_pkt_accept();
+      end
       cur_word[k]++;
-      last_acc_eop = 0;
       if (cur_word[k] == cur_pkt[k].nwords(WB)) begin
         busy[k] = 0;
         sent_bytes[k] += cur_pkt[k].nbytes_total();
-        last_acc_eop = 1;
         gap[k] = $urandom_range(0, gap_max);
       end
     end
-    last_acc_src = k;
   endfunction
 
   function automatic void drive(int k);
     if (busy[k]) begin
-      if (accepted[k]) drive_word(k);
+      if (accepted[k]) begin
+        if (word_gap_pct != 0 && $urandom_range(1, 100) <= word_gap_pct) begin
+          bubble[k] = $urandom_range(1, 3);
+          in_if.valid[k] <= 1'b0;
+        end else begin
+          drive_word(k);
+        end
+      end else if (bubble[k] != 0) begin
+        bubble[k]--;
+        if (bubble[k] == 0) drive_word(k);
+      end
       return;
     end
     if (marker_out[k]) return;  // held until taken
@@ -254,6 +324,8 @@ module tb_funnel #(
   endfunction
 
   // ---- flush protocol monitor -------------------------------------------------------------
+  // The funnel page: the flush completes once the marker has reached the formatter and the
+  // accumulator is empty, so every packet taken before the marker has left on out.
   function automatic bit flush_complete(int k, output string why);
     if (!fl_mk_taken[k]) begin
       why = $sformatf("input %0d: marker %0s", k,
@@ -269,6 +341,15 @@ module tb_funnel #(
       );
       return 0;
     end
+    if (chk.n_out_pkts < fl_gpoint[k]) begin
+      why = $sformatf(
+        "input %0d: %0d of the %0d packets taken before its marker (all inputs) left on out",
+        k,
+        chk.n_out_pkts,
+        fl_gpoint[k]
+      );
+      return 0;
+    end
     why = "";
     return 1;
   endfunction
@@ -277,7 +358,26 @@ module tb_funnel #(
     if (fl_kind[k] == FK_NONE) begin
       fail($sformatf("src_flush_req_o[%0d] pulse with no flush requested", k));
     end
-    if (fl_pulsed[k]) fail($sformatf("src_flush_req_o[%0d]: second pulse for one flush", k));
+    if (fl_at_once[k]) begin
+      fail($sformatf("src_flush_req_o[%0d] pulse for a flush of a disabled input", k));
+    end
+    if (fl_pulsed[k]) begin
+      string why;
+      if (fl_q_kind[k] == FK_NONE) begin
+        fail($sformatf("src_flush_req_o[%0d]: second pulse for one flush", k));
+      end
+      if (!flush_complete(k, why)) begin
+        fail({"queued flush started before the open one completed: ", why});
+      end
+      // the open flush (a register flush without SYNC) is complete; the queued one starts
+      fl_kind[k] = fl_q_kind[k];
+      fl_sync[k] = fl_q_sync[k];
+      fl_q_kind[k] = FK_NONE;
+      fl_mk_sent[k] = 0;
+      fl_mk_taken[k] = 0;
+      fl_ack_wait[k] = 0;
+      n_flush_done++;
+    end
     if (src_flush_sync[k] !== fl_sync[k] || sync_q[k] !== fl_sync[k]) begin
       fail($sformatf(
            "src_flush_sync_o[%0d]: expected %0d from before the pulse, got %0d then %0d",
@@ -288,14 +388,38 @@ module tb_funnel #(
            ));
     end
     fl_pulsed[k] = 1;
-    fl_delay[k] = $urandom_range(0, fl_delay_max);
+    fl_pulse_cycle[k] = cycle;
+    fl_delay[k] = $urandom_range(fl_delay_min, fl_delay_max);
+  endfunction
+
+  function automatic void note_ack_wait(int k);
+    if (fl_ack_wait[k] > max_ack_wait) max_ack_wait = fl_ack_wait[k];
   endfunction
 
   function automatic void on_pwr_done(int k);
     string why;
-    if (fl_kind[k] != FK_PWR) fail($sformatf("pwr_flush_done_o[%0d] with no power flush open", k));
+    if (fl_kind[k] != FK_PWR && !fl_join_pwr[k]) begin
+      fail($sformatf("pwr_flush_done_o[%0d] with no power flush open", k));
+    end
+    if (fl_at_once[k]) begin
+      if (cycle - fl_req_cycle[k] > FLUSH_ACK_MAX) begin
+        fail($sformatf(
+             {
+               "power flush of disabled input %0d: done %0d cycles after the ",
+               "request (completes at once)"
+             },
+             k,
+             cycle - fl_req_cycle[k]
+             ));
+      end
+      clear_flush(k);
+      n_flush_done++;
+      return;
+    end
     if (!flush_complete(k, why)) fail({"pwr_flush_done_o before the flush completed: ", why});
-    clear_flush(k);
+    note_ack_wait(k);
+    if (fl_join_pwr[k]) fl_join_pwr[k] = 0;  // the open flush stays open for its own done
+    else clear_flush(k);
     n_flush_done++;
   endfunction
 
@@ -305,12 +429,147 @@ module tb_funnel #(
     for (int k = 0; k < NS; k++) begin
       if (fl_kind[k] == FK_SINK) begin
         if (!flush_complete(k, why)) fail({"sink_flush_done_o before the flush completed: ", why});
+        note_ack_wait(k);
         clear_flush(k);
         n++;
       end
     end
-    if (n == 0) fail("sink_flush_done_o with no sink flush open");
+    if (n == 0 && !sink_at_once) fail("sink_flush_done_o with no sink flush open");
+    if (sink_at_once && cycle - sink_req_cycle > FLUSH_ACK_MAX) begin
+      fail($sformatf(
+           "sink flush with no enabled input: done %0d cycles after the request",
+           cycle - sink_req_cycle
+           ));
+    end
+    sink_at_once = 0;
     n_flush_done++;
+  endfunction
+
+  // Power and sink dones come within FLUSH_ACK_MAX cycles once the flush could complete.
+  function automatic void check_ack_latency();
+    string why;
+    bit sink_ready = 1;
+    for (int k = 0; k < NS; k++) begin
+      if (fl_kind[k] == FK_SINK && !flush_complete(k, why)) sink_ready = 0;
+    end
+    for (int k = 0; k < NS; k++) begin
+      bit owed;
+      if (fl_at_once[k] || fl_q_kind[k] != FK_NONE) continue;
+      owed = fl_kind[k] == FK_PWR || fl_join_pwr[k] || (fl_kind[k] == FK_SINK && sink_ready);
+      if (owed && flush_complete(k, why)) begin
+        fl_ack_wait[k]++;
+        if (fl_ack_wait[k] > FLUSH_ACK_MAX) begin
+          fail($sformatf(
+               {
+                 "%0s flush of input %0d: no done %0d cycles after its marker and ",
+                 "every word before it had left (Funnel, Flush protocol)"
+               },
+               (fl_kind[k] == FK_SINK) ? "sink" : "power",
+               k,
+               fl_ack_wait[k]
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // ---- arbitration monitor: flush priority, starvation, coverage ---------------------------
+  function automatic bit prio_waiting(int k);
+    return fl_pulsed[k] && !fl_mk_taken[k] && cycle - fl_pulse_cycle[k] >= PRIO_SETTLE &&
+      offer_run[k] >= PRIO_SETTLE && !accepted[k];
+  endfunction
+
+  // Input j started a packet (or sent its marker) this cycle.
+  function automatic void on_grant(int j);
+    int unsigned g = wrr.group_of(j);
+    int unsigned in_empty = 0;
+    int unsigned in_waiting = 0;
+    int unsigned grp_empty = 0;
+    bit overtook = 0;
+    for (int k = 0; k < NS; k++) begin
+      if (k == j || !prio_waiting(k)) continue;
+      if (fl_kind[j] == FK_NONE || k < j) begin
+        fail($sformatf(
+             {
+               "input %0d (%0s) started a packet while input %0d in flush had offered ",
+               "a word for %0d cycles (Funnel, Arbitration: flush priority, lowest ",
+               "index first)"
+             },
+             j,
+             (fl_kind[j] == FK_NONE) ? "not in flush" : "in flush",
+             k,
+             offer_run[k]
+             ));
+      end
+    end
+    if (fl_kind[j] != FK_NONE) begin
+      for (int k = 0; k < NS; k++) begin
+        if (k != j && fl_kind[k] == FK_NONE && offer_run[k] != 0) overtook = 1;
+      end
+      if (overtook) n_prio_grants++;
+      cov.cg_flush.sample(int'(fl_kind[j]), acc_marker[j], overtook);
+    end
+    // passed over in cyclic order: members of j's group since its last grant, then groups
+    if (last_in_grp[g] >= 0 && last_in_grp[g] != j) begin
+      int m = last_in_grp[g];
+      for (int s = 0; s < NS; s++) begin
+        m = (m + 1) % NS;
+        if (m == j) break;
+        if (wrr.group_of(m) != g) continue;
+        if (offer_run[m] == 0) in_empty++;
+        else in_waiting++;
+      end
+    end
+    if (last_grp >= 0 && last_grp != int'(g)) begin
+      int h = last_grp;
+      for (int s = 0; s < 3; s++) begin
+        bit req = 0;
+        h = (h + 1) % 3;
+        if (h == int'(g)) break;
+        for (int m = 0; m < NS; m++) if (wrr.group_of(m) == h && offer_run[m] != 0) req = 1;
+        if (!req) grp_empty++;
+      end
+    end
+    if (last_grp >= 0) cov.sample_skip(in_empty, in_waiting, grp_empty);
+    if (last_grant >= 0) cov.sample_grant(last_grant, j, last_grp, g);
+    last_grant = j;
+    last_grp = g;
+    last_in_grp[g] = j;
+  endfunction
+
+  function automatic void arb_monitor();
+    bit take[MAX_SRC];
+    bit take_first[MAX_SRC];
+    bit offer[MAX_SRC];
+    bit in_flush[MAX_SRC];
+    bit en[MAX_SRC];
+    for (int k = 0; k < MAX_SRC; k++) begin
+      take[k] = 0;
+      take_first[k] = 0;
+      offer[k] = 0;
+      in_flush[k] = 0;
+      en[k] = 0;
+    end
+    for (int k = 0; k < NS; k++) if (acc_first[k]) on_grant(k);
+    for (int k = 0; k < NS; k++) begin
+      take[k] = accepted[k];
+      take_first[k] = acc_first[k];
+      offer[k] = offer_first[k];
+      in_flush[k] = fl_kind[k] != FK_NONE;
+      en[k] = ctrl_en && en_mask[k];
+    end
+    starve.step(cycle, offer, take, take_first, in_flush, en);
+  endfunction
+
+  function automatic void sample_stream_cov();
+    while (chk.ev_sync_q.size() != 0) begin
+      cov.cg_sync.sample(chk.ev_sync_q.pop_front(), chk.n_sync == 1);
+    end
+    while (chk.ev_pad_q.size() != 0) begin
+      int unsigned e = chk.ev_pad_q.pop_front();
+      cov.cg_pad.sample(e % funnel_stream_chk::PAD_AT_FLUSH, e >= funnel_stream_chk::PAD_AT_FLUSH);
+    end
+    while (chk.ev_chunk_q.size() != 0) cov.cg_chunk.sample(chk.ev_chunk_q.pop_front());
   endfunction
 
   // ---- per-cycle monitor and driver ---------------------------------------------------------
@@ -325,21 +584,37 @@ module tb_funnel #(
       if (out_if.valid[0] && out_if.ready[0]) begin
         if (out_if.nbytes[0] != NB_W'(WB)) begin
           fail($sformatf(
-               "out.nbytes %0d: the funnel writes full words (stream.rst)", out_if.nbytes[0]));
+               "out.nbytes %0d: the funnel writes full words (Trace stream, Funnel stream)",
+               out_if.nbytes[0]
+               ));
         end
         chk.cycle = cycle;
         for (int j = 0; j < WB; j++) chk.put_byte(out_if.data[0][8*j+:8]);
         out_words++;
+        sample_stream_cov();
       end
       if (out_stall_q && (!out_if.valid[0] || out_if.data[0] !== out_data_q)) begin
         fail("out: valid dropped or data changed while ready was low");
       end
+      if (out_if.valid[0] && !out_if.ready[0]) stall_len++;
+      else if (stall_len != 0) begin
+        cov.cg_stall.sample(stall_len);
+        stall_len = 0;
+      end
       out_stall_q = out_if.valid[0] && !out_if.ready[0];
       out_data_q = out_if.data[0];
       for (int k = 0; k < NS; k++) begin
+        offer_first[k] = in_if.valid[k] && (marker_out[k] || (busy[k] && cur_word[k] == 0));
+        offer_run[k] = in_if.valid[k] ? offer_run[k] + 1 : 0;
+      end
+      for (int k = 0; k < NS; k++) begin
         accepted[k] = 0;
+        acc_first[k] = 0;
+        acc_marker[k] = 0;
         if (in_if.valid[k] && in_if.ready[k]) accept(k);
       end
+      arb_monitor();
+      for (int k = 0; k < NS; k++) if (accepted[k]) offer_run[k] = 0;
       for (int k = 0; k < NS; k++) begin
         if (fl_pulsed[k] && !fl_mk_taken[k] && src_flush_sync[k] !== fl_sync[k]) begin
           fail($sformatf("src_flush_sync_o[%0d] changed before the marker returned", k));
@@ -349,6 +624,7 @@ module tb_funnel #(
       sync_q = src_flush_sync;
       for (int k = 0; k < NS; k++) if (pwr_flush_done[k]) on_pwr_done(k);
       if (sink_flush_done) on_sink_done();
+      check_ack_latency();
       if (check_empty && empty) begin
         for (int k = 0; k < NS; k++) begin
           if (valid_q[k] && in_if.valid[k]) begin
@@ -421,6 +697,7 @@ module tb_funnel #(
   // ---- configuration --------------------------------------------------------------------------
   task automatic write_weights();
     logic [31:0] v;
+    starve.set_weights(wrr.w, wrr.gw);
     for (int r = 0; r < 3; r++) begin
       v = '0;
       for (int b = 0; b < 4; b++) if (4 * r + b < NS) v[8*b+:8] = 8'(wrr.w[4*r+b]);
@@ -437,7 +714,7 @@ module tb_funnel #(
   endtask
 
   task automatic default_weights();
-    for (int k = 0; k < NS; k++) wrr.w[k] = 4;
+    for (int k = 0; k < MAX_SRC; k++) wrr.w[k] = (k < NS) ? 4 : 0;
     wrr.gw[0] = 8;
     wrr.gw[1] = 4;
     wrr.gw[2] = 1;
@@ -454,20 +731,26 @@ module tb_funnel #(
     chk.set_period(p);
   endtask
 
+  // Reset for n cycles. Sources that were generating stop while reset is held, so that
+  // they offer nothing when it ends (the register reset values include FUN_STATUS.empty).
   task automatic do_reset(int unsigned n);
     rst_n <= 1'b0;
     reg_if.req <= 1'b0;
     sink_flush_req <= 1'b0;
     pwr_flush_req <= '0;
+    @(posedge clk);
+    for (int k = 0; k < NS; k++) gen_on[k] = 0;
     wait_cycles(n);
+    ctrl_en = 0;  // while reset is held: the edge before it may still take words
     rst_n <= 1'b1;
     for (int k = 0; k < NS; k++) en_mask[k] = 1;
     chk.set_period(1024);
     default_weights();
+    starve.reset(wrr.w, wrr.gw);
     wait_cycles(2);
   endtask
 
-  // Register reset values and read-back (doc/registers.rst, frame 2).
+  // Register reset values and read-back (register map, frame 2).
   task automatic check_reset_values();
     logic [31:0] all_src = 32'((64'd1 << NS) - 1);
     logic [31:0] rd;
@@ -486,11 +769,12 @@ module tb_funnel #(
     end
     reg_expect(R_GROUP, 32'h00FF_FFFF, 32'h0001_0408, "FUN_GROUP_WEIGHT reset (8, 4, 1)");
     reg_access(1'b0, R_UNMAPPED, 32'h0, rd, err);
-    if (!err) fail("read of unmapped frame 2 offset 040: no err (registers.rst Errors)");
+    if (!err) fail("read of unmapped frame 2 offset 040: no err (Registers, Errors)");
     if (out_if.valid[0]) fail("out.valid while FUN_CTRL.EN is 0");
   endtask
 
   task automatic enable();
+    ctrl_en = 1;  // before the write: words may be taken from the cycle it lands
     reg_write(R_CTRL, 32'h1);
     reg_expect(R_CTRL, 32'h1, 32'h1, "FUN_CTRL read-back");
   endtask
@@ -521,26 +805,22 @@ module tb_funnel #(
     end
   endtask
 
-  task automatic reg_flush(logic [NS-1:0] mask, bit with_sync);
+  // Polls FUN_FLUSH until the bits of the inputs with an open register flush read clear.
+  task automatic reg_flush_wait();
     logic [31:0] rd;
     int unsigned n = 0;
     string why;
     bit open;
-    for (int k = 0; k < NS; k++) begin
-      if (mask[k]) begin
-        fl_kind[k] = FK_REG;
-        fl_sync[k] = with_sync;
-      end
-    end
-    reg_write(R_FLUSH, 32'(mask) | (32'(with_sync) << FLUSH_SYNC_BIT));
     do begin
       reg_read(R_FLUSH, rd);
       @(posedge clk);  // bytes taken in the ack cycle are decoded at this edge
       open = 0;
       for (int k = 0; k < NS; k++) begin
-        if (fl_kind[k] == FK_REG) begin
+        if (fl_kind[k] == FK_REG && fl_q_kind[k] == FK_NONE) begin
           if (!rd[k]) begin
-            if (!flush_complete(k, why)) fail({"FUN_FLUSH shows the flush done early: ", why});
+            if (!fl_at_once[k] && !flush_complete(k, why)) begin
+              fail({"FUN_FLUSH shows the flush done early: ", why});
+            end
             clear_flush(k);
             n_flush_done++;
           end else open = 1;
@@ -551,35 +831,56 @@ module tb_funnel #(
     end while (open);
   endtask
 
+  task automatic reg_flush(logic [NS-1:0] mask, bit with_sync);
+    for (int k = 0; k < NS; k++) begin
+      if (mask[k]) begin
+        fl_kind[k] = FK_REG;
+        fl_sync[k] = with_sync;
+      end
+    end
+    reg_write(R_FLUSH, 32'(mask) | (32'(with_sync) << FLUSH_SYNC_BIT));
+    reg_flush_wait();
+  endtask
+
+  // Flushes every enabled input; with none enabled (FUN_CTRL.EN or every FUN_SRC_EN low) the
+  // sink flush completes at once.
   task automatic sink_flush();
     int unsigned n = 0;
     bit open;
+    sink_at_once = 1;
     for (int k = 0; k < NS; k++) begin
-      if (en_mask[k]) begin
+      if (ctrl_en && en_mask[k]) begin
         fl_kind[k] = FK_SINK;
         fl_sync[k] = 1'b1;
+        sink_at_once = 0;
       end
     end
     @(posedge clk);
+    sink_req_cycle = cycle;
     sink_flush_req <= 1'b1;
     @(posedge clk);
     sink_flush_req <= 1'b0;
     do begin
       @(posedge clk);
-      open = 0;
+      open = sink_at_once;
       for (int k = 0; k < NS; k++) if (fl_kind[k] == FK_SINK) open = 1;
       n++;
       if (n > FLUSH_TIMEOUT) fail("sink flush: no sink_flush_done_o");
     end while (open);
   endtask
 
-  task automatic pwr_flush(int k);
-    fl_kind[k] = FK_PWR;
-    fl_sync[k] = 1'b1;
+  task automatic pwr_pulse(int k);
     @(posedge clk);
+    fl_req_cycle[k] = cycle;
     pwr_flush_req[k] <= 1'b1;
     @(posedge clk);
     pwr_flush_req[k] <= 1'b0;
+  endtask
+
+  task automatic pwr_flush(int k);
+    fl_kind[k] = FK_PWR;
+    fl_sync[k] = 1'b1;
+    pwr_pulse(k);
     wait_flush_closed(k, "power flush");
   endtask
 
@@ -605,7 +906,6 @@ module tb_funnel #(
   task automatic drain_and_check();
     int unsigned n = 0;
     bit idle;
-    logic [31:0] rd;
     for (int k = 0; k < NS; k++) gen_on[k] = 0;
     do begin
       @(posedge clk);
@@ -644,7 +944,9 @@ module tb_funnel #(
   // ---- tests ------------------------------------------------------------------------------
   task automatic test_random();
     int unsigned periods[5] = '{20, 64, 100, 300, 1024};
-    set_period(periods[$urandom_range(0, 4)]);
+    int unsigned p = periods[$urandom_range(0, 4)];
+    void'($value$plusargs("period=%d", p));
+    set_period(p);
     random_weights(1, 8);
     write_weights();
     enable();
@@ -652,9 +954,11 @@ module tb_funnel #(
       set_traffic(1, $urandom_range(0, 12), $urandom_range(20, 100), $urandom_range(20, 100));
       fl_delay_max = $urandom_range(0, 20);
       full_words = ($urandom_range(0, 3) == 0);
+      word_gap_pct = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 20) : 0;
       stall_rate = ($urandom_range(0, 1) != 0) ? 20 : 0;
       run_with_flushes(20000, 600);
     end
+    word_gap_pct = 0;
   endtask
 
   task automatic test_flush();
@@ -684,44 +988,140 @@ module tb_funnel #(
     end
   endtask
 
-  // Measures input words per source over a window with every input always loaded.
-  task automatic measure_shares(string what, int unsigned window, int unsigned rpct);
+  // Waits until the open flush of k has pulsed its source.
+  task automatic wait_pulsed(int k, string what);
+    int unsigned n = 0;
+    while (!fl_pulsed[k]) begin
+      @(posedge clk);
+      n++;
+      if (n > REG_TIMEOUT) fail($sformatf("%s: no src_flush_req_o[%0d] pulse", what, k));
+    end
+  endtask
+
+  // A second flush request for an input whose flush is open, before its marker returns
+  // (funnel page, Flush protocol): it joins the open flush when it needs no SYNC or the
+  // open flush has one, and is queued (a second pulse, with SYNC, after the first marker
+  // has come back) otherwise.
+  task automatic test_overlap();
+    int unsigned n;
+    set_period(256);
+    enable();
+    fl_delay_min = 30;  // the marker comes back well after the second request
+    fl_delay_max = 40;
+    for (int ph = 0; ph < 2; ph++) begin
+      if (ph == 0) set_traffic(1, 6, 60, 100);
+      else set_traffic(1, 1, 100, 50);
+      wait_cycles(200);
+      for (int k = 0; k < NS; k++) begin
+        // register flush with SYNC, then a power flush: joins, one pulse, one marker
+        fl_kind[k] = FK_REG;
+        fl_sync[k] = 1'b1;
+        reg_write(R_FLUSH, 32'(NS'(1) << k) | (32'h1 << FLUSH_SYNC_BIT));
+        wait_pulsed(k, "register flush with SYNC");
+        fl_join_pwr[k] = 1;
+        pwr_pulse(k);
+        n = 0;
+        while (fl_join_pwr[k]) begin
+          @(posedge clk);
+          if (++n > FLUSH_TIMEOUT) fail($sformatf("joined power flush of input %0d: no done", k));
+        end
+        reg_flush_wait();
+        wait_cycles($urandom_range(0, 30));
+        // power flush, then a register flush without SYNC: joins
+        fl_kind[k] = FK_PWR;
+        fl_sync[k] = 1'b1;
+        pwr_pulse(k);
+        wait_pulsed(k, "power flush");
+        reg_write(R_FLUSH, 32'(NS'(1) << k));
+        wait_flush_closed(k, "power flush joined by a register flush");
+        reg_expect(R_FLUSH, 32'(NS'(1) << k), 32'h0, "FUN_FLUSH after the joined flush");
+        wait_cycles($urandom_range(0, 30));
+        // register flush without SYNC, then a power flush: queued behind it
+        fl_kind[k] = FK_REG;
+        fl_sync[k] = 1'b0;
+        reg_write(R_FLUSH, 32'(NS'(1) << k));
+        wait_pulsed(k, "register flush without SYNC");
+        fl_q_kind[k] = FK_PWR;
+        fl_q_sync[k] = 1'b1;
+        pwr_pulse(k);
+        wait_flush_closed(k, "power flush queued behind a register flush");
+        reg_expect(R_FLUSH, 32'(NS'(1) << k), 32'h0, "FUN_FLUSH after the queued flush");
+        wait_cycles($urandom_range(0, 30));
+      end
+    end
+    fl_delay_min = 0;
+    fl_delay_max = 8;
+  endtask
+
+  // Measures input words per source and per group over a window with every input loaded.
+  task automatic measure_shares(string what, int unsigned window, int unsigned rpct,
+                                bit idle_ok = 0);
     longint w0[NS];
     longint total = 0;
-    real got;
-    real exp;
-    real tol;
-    string first_bad;
+    longint gwords[3];
+    bit     req[MAX_SRC];
+    real    got;
+    real    exp;
+    real    tol;
+    string  first_bad;
     set_traffic(1, 0, 100, rpct);
+    for (int k = 0; k < NS; k++) gen_on[k] = !idle_ok || loaded[k];
     full_words = 0;
+    word_gap_pct = 0;
     wait_cycles(3000);
+    for (int k = 0; k < MAX_SRC; k++) req[k] = (k < NS) && gen_on[k];
     for (int k = 0; k < NS; k++) begin
       w0[k] = acc_words[k];
       max_gap_cycles[k] = 0;
       last_acc_cycle[k] = -1;
     end
     wait_cycles(window);
-    for (int k = 0; k < NS; k++) total += acc_words[k] - w0[k];
+    for (int g = 0; g < 3; g++) gwords[g] = 0;
+    for (int k = 0; k < NS; k++) begin
+      total += acc_words[k] - w0[k];
+      gwords[wrr.group_of(k)] += acc_words[k] - w0[k];
+    end
     first_bad = "";
+    for (int g = 0; g < 3; g++) begin
+      got = real'(gwords[g]) / real'(total);
+      exp = wrr.group_share(g, req);
+      tol = wrr.group_words_tol(g, MAX_PKT_WORDS, req) / real'(total);
+      $display("%s", $sformatf("%s: group %0d weight %0d: share %.5f expected %.5f tol %.5f", what,
+                               g, wrr.gw[g], got, exp, tol));
+      if ((got < exp - tol || got > exp + tol) && first_bad == "") begin
+        first_bad = ($sformatf(
+          {
+            "%s: group %0d share of input words %.5f, expected %.5f +- %.5f over %0d ",
+            "words (FUN_GROUP_WEIGHT: words per round, deficit carried over)"
+          },
+          what,
+          g,
+          got,
+          exp,
+          tol,
+          total
+        ));
+      end
+    end
     for (int k = 0; k < NS; k++) begin
       got = real'(acc_words[k] - w0[k]) / real'(total);
-      exp = wrr.share(k);
-      tol = wrr.tolerance(k, MAX_PKT_WORDS, total);
-      $display("%s", $sformatf({"%s: input %0d weight %0d group weight %0d: share %.4f ",
-                                "expected %.4f tol %.4f max gap %0d"}, what, k, wrr.w[k],
+      exp = wrr.share(k, req);
+      tol = wrr.words_tol(k, MAX_PKT_WORDS, req) / real'(total);
+      $display("%s", $sformatf({"%s: input %0d weight %0d group weight %0d: share %.5f ",
+                                "expected %.5f tol %.5f max gap %0d"}, what, k, wrr.w[k],
                                  wrr.gw[wrr.group_of(k)], got, exp, tol, max_gap_cycles[k]));
       if ((got < exp - tol || got > exp + tol) && first_bad == "") begin
         first_bad = ($sformatf(
           {
-            "%s: input %0d share of input words %.4f, expected %.4f +- %.4f ",
-            "(registers.rst FUN_WEIGHTn, FUN_GROUP_WEIGHT: weights in words per ",
-            "round, deficit carried over)"
+            "%s: input %0d share of input words %.5f, expected %.5f +- %.5f over %0d ",
+            "words (FUN_WEIGHTn, FUN_GROUP_WEIGHT: words per round, deficit carried over)"
           },
           what,
           k,
           got,
           exp,
-          tol
+          tol,
+          total
         ));
       end
     end
@@ -742,25 +1142,24 @@ module tb_funnel #(
     random_weights(2, 6);
     write_weights();
     measure_shares("wrr random weights, sink backpressure", 40000, 60);
-  endtask
-
-  task automatic check_no_starve(int k, string what);
-    real exp = wrr.share(k);
-    longint bound = longint'(4.0 * real'(wrr.w[k] + MAX_PKT_WORDS) / exp) + 200;
-    if (max_gap_cycles[k] > bound) begin
-      fail($sformatf(
-           {
-             "%s: input %0d waited %0d cycles between grants, bound %0d (no ",
-             "enabled input with nonzero weight starves)"
-           },
-           what,
-           k,
-           max_gap_cycles[k],
-           bound
-           ));
+    // inputs that offer nothing are skipped at no cost: the shares of the loaded inputs
+    for (int r = 0; r < 3; r++) begin
+      int unsigned n_on = 0;
+      random_weights(1, 8);
+      write_weights();
+      while (n_on < 2) begin
+        n_on = 0;
+        for (int k = 0; k < NS; k++) begin
+          loaded[k] = ($urandom_range(0, 9) < 6);
+          n_on += loaded[k];
+        end
+      end
+      measure_shares($sformatf("wrr random weights, some inputs idle %0d", r), 40000, 100, 1);
     end
   endtask
 
+  // Weight 1 among large weights, and a group of weight 1: the shares, and the starvation
+  // bound (funnel_starve_chk, checked every cycle in every test) at its largest.
   task automatic test_starve();
     set_period(1024);
     enable();
@@ -771,20 +1170,34 @@ module tb_funnel #(
     wrr.gw[2] = 32;
     write_weights();
     measure_shares("starve source weight 1", 150000, 100);
-    check_no_starve(0, "starve source weight 1");
     for (int k = 0; k < NS; k++) wrr.w[k] = 16;
     wrr.gw[0] = 64;
     wrr.gw[1] = 64;
     wrr.gw[2] = 1;
     write_weights();
     measure_shares("starve group weight 1", 150000, 100);
-    check_no_starve(NS - 1, "starve group weight 1");
+    // the same with sink backpressure and flushes of the other inputs
+    set_traffic(1, 0, 100, 60);
+    for (int r = 0; r < 20; r++) begin
+      wait_cycles($urandom_range(200, 1000));
+      reg_flush(NS'($urandom_range(1, (1 << NS) - 1)), 1'($urandom_range(0, 1)));
+    end
   endtask
 
   task automatic test_srcen();
     logic [NS-1:0] m;
     longint a0[NS];
     set_period(512);
+    // with FUN_CTRL.EN low every input is disabled: power and sink flushes complete at once
+    set_traffic(1, 3, 80, 70);
+    wait_cycles(20);
+    for (int k = 0; k < NS; k++) begin
+      fl_kind[k] = FK_PWR;
+      fl_at_once[k] = 1;
+      pwr_pulse(k);
+      wait_flush_closed(k, "power flush while FUN_CTRL.EN is 0");
+    end
+    sink_flush();
     enable();
     for (int r = 0; r < 2 * NS; r++) begin
       int k = r % NS;
@@ -800,7 +1213,18 @@ module tb_funnel #(
       en_mask[k] = 0;
       gen_on[k] = 1;
       for (int j = 0; j < NS; j++) a0[j] = acc_words[j];
-      wait_cycles(2000);
+      wait_cycles(1000);
+      // flushes of the disabled input complete at once, with no pulse to its source
+      fl_kind[k] = FK_PWR;
+      fl_at_once[k] = 1;
+      pwr_pulse(k);
+      wait_flush_closed(k, "power flush of a disabled input");
+      fl_kind[k] = FK_REG;
+      fl_at_once[k] = 1;
+      reg_write(R_FLUSH, 32'(NS'(1) << k) | (32'h1 << FLUSH_SYNC_BIT));
+      reg_expect(R_FLUSH, 32'(NS'(1) << k), 32'h0, "FUN_FLUSH of a disabled input");
+      clear_flush(k);
+      wait_cycles(1000);
       if (r >= NS) sink_flush();  // every enabled input, so not k
       for (int j = 0; j < NS; j++) begin
         if (j != k && acc_words[j] == a0[j]) begin
@@ -817,66 +1241,73 @@ module tb_funnel #(
     end
   endtask
 
-  task automatic test_tput();
+  // Output words per cycle over 20,000 cycles with every input saturated and out.ready high.
+  task automatic measure_tput(output real tp);
     longint w0;
     longint c0;
-    real tp;
-    real tp_rand;
-    set_period(1024);
-    enable();
-    set_traffic(1, 0, 100, 100);
-    full_words = 1;
     wait_cycles(2000);
     w0 = out_words;
     c0 = cycle;
     wait_cycles(20000);
     tp = real'(out_words - w0) / real'(cycle - c0);
-    $display("FIGURE funnel_throughput %.4f", tp);
-    full_words = 0;
-    wait_cycles(2000);
-    w0 = out_words;
-    c0 = cycle;
-    wait_cycles(20000);
-    tp_rand = real'(out_words - w0) / real'(cycle - c0);
-    $display("FIGURE funnel_throughput_random_pkt %.4f", tp_rand);
-    $display("%s", $sformatf({"throughput: 40-byte packets %.4f words/cycle, random ",
-                              "packets %.4f (random packets end in partial words; the input ",
-                              "side moves one word per cycle)"}, tp, tp_rand));
-    // For information: the same load with every weight at least one packet of words.
-    for (int k = 0; k < NS; k++) wrr.w[k] = 16;
-    for (int g = 0; g < 3; g++) wrr.gw[g] = 16;
-    write_weights();
-    full_words = 1;
-    wait_cycles(2000);
-    w0 = out_words;
-    c0 = cycle;
-    wait_cycles(20000);
-    $display("FIGURE funnel_throughput_w16 %.4f", real'(out_words - w0) / real'(cycle - c0));
+  endtask
+
+  // Throughput at full load against one output word per trace cycle: 40-byte packets
+  // (rnd = 0) or random packet lengths of 2 to 40 bytes (rnd = 1), at the reset weights
+  // (w16 = 0) or with every input and group weight at 16 (w16 = 1), where an input keeps
+  // its grant for several packets in a row.
+  task automatic test_tput(bit rnd, bit w16);
+    real   tp;
+    string name = {rnd ? "funnel_throughput_random_pkt" : "funnel_throughput", w16 ? "_w16" : ""};
+    string what = $sformatf("%0s packets, %0s", rnd ? "random-length" : "40-byte",
+                            w16 ? "weights 16" : "reset weights");
+    set_period(1024);
+    if (w16) begin
+      for (int k = 0; k < NS; k++) wrr.w[k] = 16;
+      for (int g = 0; g < 3; g++) wrr.gw[g] = 16;
+      write_weights();
+    end
+    enable();
+    set_traffic(1, 0, 100, 100);
+    full_words = !rnd;
+    measure_tput(tp);
+    $display("FIGURE %s %.4f", name, tp);
+    $display("throughput at W = %0d with %0s: %.4f words/cycle", W, what, tp);
     if (tp < TPUT_MIN) begin
       fail($sformatf(
            {
-             "output throughput %.4f words/cycle at full load with 40-byte packets, ",
-             "required %.2f (one output word per trace cycle at full load)"
+             "output throughput %.4f words/cycle at full load with %0s, required %.2f ",
+             "(architecture: one output word per trace cycle at full load)"
            },
            tp,
+           what,
            TPUT_MIN
            ));
     end
   endtask
 
+  // Reset while sources offer words, packets are inside the funnel, out is backpressured
+  // and (every other round) a power flush is open.
   task automatic test_reset();
     for (int r = 0; r < 8; r++) begin
+      int k = $urandom_range(0, NS - 1);
       set_period(($urandom_range(0, 1) != 0) ? 64 : 300);
       random_weights(1, 8);
       write_weights();
       enable();
       set_traffic(1, $urandom_range(0, 6), $urandom_range(50, 100), $urandom_range(30, 100));
+      word_gap_pct = (r % 3 == 2) ? 10 : 0;
       run_with_flushes($urandom_range(500, 4000), 900);
+      if (r % 2 == 1) begin
+        fl_kind[k] = FK_PWR;
+        fl_sync[k] = 1'b1;
+        pwr_pulse(k);
+      end
       wait_cycles($urandom_range(0, 40));
-      set_traffic(0, 0, 100, 100);
       do_reset($urandom_range(1, 12));
+      word_gap_pct = 0;
       check_reset_values();
-      // sources offer words while the funnel is disabled: nothing may come out
+      // sources offer words while the funnel is disabled: nothing may be taken or come out
       set_traffic(1, 0, 100, 100);
       repeat (30) begin
         @(posedge clk);
@@ -896,6 +1327,8 @@ module tb_funnel #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     chk = new(WB, NUM_CORES, NUM_TAPS);
     wrr = new(NUM_CORES, NUM_TAPS);
+    starve = new(NUM_CORES, NUM_TAPS, MAX_PKT_WORDS);
+    cov = new();
     for (int k = 0; k < NS; k++) begin
       gen_on[k] = 0;
       seq[k] = 0;
@@ -921,23 +1354,36 @@ module tb_funnel #(
     case (test_name)
       "random": test_random();
       "flush": test_flush();
+      "overlap": test_overlap();
       "wrr": test_wrr();
       "starve": test_starve();
       "srcen": test_srcen();
-      "tput": test_tput();
+      "tput": test_tput(1'b0, 1'b0);
+      "tput_w16": test_tput(1'b0, 1'b1);
+      "tput_rand": test_tput(1'b1, 1'b0);
+      "tput_rand_w16": test_tput(1'b1, 1'b1);
       "reset": test_reset();
       default: fail({"unknown +test=", test_name});
     endcase
     drain_and_check();
     for (int k = 0; k < NS; k++) begin
-      $display("input %0d: %0d packets, %0d bytes, %0d ID bytes", k, chk.rx_pkts[k],
-               chk.rx_bytes[k], chk.id_bytes[k]);
+      $display("%s", $sformatf({"input %0d: %0d packets, %0d bytes, %0d ID bytes; longest ",
+                                "wait %0d words (bound %0d), %0d cycles, over %0d waits"}, k,
+                                 chk.rx_pkts[k], chk.rx_bytes[k], chk.id_bytes[k],
+                                 starve.max_words[k], starve.max_bound[k], starve.max_cycles[k],
+                                 starve.n_waits[k]));
     end
     $display("%s", $sformatf({"stream: %0d output words, %0d sync frames, %0d padding ",
-                              "bytes, %0d flushes done, %0d flush padding checks"}, out_words,
-                               chk.n_sync, chk.n_pad, n_flush_done, chk.n_flush_pad));
-    $display("sync frames: latest chunk granted %0d bytes past the period (slack %0d)",
+                              "bytes, %0d packets continuing a chunk, %0d flushes done, %0d ",
+                              "marker points"}, out_words, chk.n_sync, chk.n_pad, chk.n_cont,
+                               n_flush_done, chk.n_flush_pts));
+    $display("sync frames: latest packet taken %0d counted bytes past the period (slack %0d)",
              chk.max_late, chk.sync_slack);
+    $display("%s", $sformatf({"flush: longest done wait %0d cycles after the flush could ",
+                              "complete (bound %0d); %0d flush-priority grants over a waiting ",
+                              "input"}, max_ack_wait, FLUSH_ACK_MAX, n_prio_grants));
+    $display("coverage: %0d of %0d grant pairs (previous input, input) hit", cov.pairs_hit(),
+             NS * NS);
     $display("TEST PASSED");
     $finish;
   end
