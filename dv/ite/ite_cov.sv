@@ -1,21 +1,46 @@
-// ite_cov: functional coverage of the instruction encoder unit test. The testbench samples
-// every expected item the model matched (record kind, slice counts, dictionary forwarding
-// distance), every message type and every message close reason. Verilator's
-// get_coverage() returns 0, so the bins are read from the coverage data file
-// (--coverage-user); the testbench also prints its own counters.
+// ite_cov: functional coverage of the instruction encoder unit test (doc/testplan.rst, cover
+// points). The testbench samples every expected item the model matched (record kind, slice
+// counts, dictionary hit or miss, forwarding distances), every REPEAT record, every message
+// (type, SYNC kind, flush flag, marker only), every close reason and the model's rule events
+// (REPEAT growth close, HIT after a run of 8192, TRAP with nh = 7, suppressed SYNC_END, flush
+// during an overflow). Verilator's get_coverage() returns 0, so the bins are read from the
+// coverage data file (--coverage-user, +verilator+coverage+file+); the testbench also prints
+// its own counters.
 class ite_cov;
   mdl_rec_kind_e rk;
   int            nb;
   int            nt;
+  bit            is_hit;
+  bit            intr;
   longint        fwd_cyc;
   longint        fwd_rec;
+  int            fwd_case;
+  int            ins_run;
+  int            prev_disc;
+  bit            evicted;
+  int            rep_cnt;
+  int            rep_len;
   int            mtype;
+  bit            sync_end;
+  bit            marker;
+  bit            mflush;
   int            close_reason;
+  int            ev;
 
   covergroup cg_rec;
     cp_kind: coverpoint rk {
       bins hit = {RK_HIT}; bins miss = {RK_MISS}; bins trap = {RK_TRAP}; bins priv = {RK_PRIV};
     }
+  endgroup
+
+  // Dictionary hit or miss against the slice counts of the pair (for a hit, the slices the
+  // pair would have needed against R).
+  covergroup cg_dict;
+    cp_res: coverpoint is_hit {bins miss = {0}; bins hit = {1};}
+    cp_nb: coverpoint nb {bins n[] = {[0 : 4]};}
+    cp_nt: coverpoint nt {bins n[] = {[0 : 4]};}
+    x_res_nb: cross cp_res, cp_nb;
+    x_res_nt: cross cp_res, cp_nt;
   endgroup
 
   covergroup cg_miss;
@@ -25,11 +50,16 @@ class ite_cov;
   endgroup
 
   covergroup cg_trap;
+    cp_irq: coverpoint intr {bins exception = {0}; bins interrupt = {1};}
     cp_ne: coverpoint nb {bins n[] = {[0 : 4]};}
-    cp_nh: coverpoint nt {bins n[] = {[0 : 4]};}
+    cp_nh: coverpoint nt {bins n[] = {[0 : 4]}; bins unknown = {7};}
+    x_irq_nh: cross cp_irq, cp_nh;
   endgroup
 
-  // HIT on an entry written 0 cycles before (two in one cycle), 1 cycle before, ...
+  // Forwarding from stage 3 to stage 2: a HIT on the entry written by the record just ahead
+  // (fwd_rec 1: the entry being written while the HIT is compared), from a slot of the same
+  // cycle (two discontinuities in one cycle), of the next cycle or later; a HIT on the entry
+  // written two records back, while that record may still be in flight.
   covergroup cg_fwd;
     cp_cyc: coverpoint fwd_cyc {
       bins same_cycle = {0};
@@ -41,10 +71,49 @@ class ite_cov;
     cp_rec: coverpoint fwd_rec {
       bins prev_record = {1}; bins two_back = {2}; bins older = {[3 : $]};
     }
+    cp_case: coverpoint fwd_case {
+      bins ahead_same_cycle = {0};
+      bins ahead_next_cycle = {1};
+      bins ahead_later = {2};
+      bins two_back_near = {3};
+      bins two_back_later = {4};
+    }
+  endgroup
+
+  // The pair just inserted by a MISS, repeated back to back: n-th HIT in a row on it.
+  covergroup cg_ins_run;
+    cp_run: coverpoint ins_run {bins first = {1}; bins second = {2}; bins more = {[3 : $]};}
+  endgroup
+
+  // Two discontinuities completed in one cycle: the kinds of the first and the second.
+  covergroup cg_pair;
+    cp_first: coverpoint prev_disc {bins hit = {1}; bins miss = {2};}
+    cp_second: coverpoint is_hit {bins miss = {0}; bins hit = {1};}
+    x_pair: cross cp_first, cp_second;
+  endgroup
+
+  // A MISS on the pair that the MISS just ahead evicted (its entry must no longer hit).
+  covergroup cg_evict;
+    cp_evicted: coverpoint evicted {bins evicted = {1};}
+  endgroup
+
+  covergroup cg_repeat;
+    cp_len: coverpoint rep_len {bins one_byte = {1}; bins two_bytes = {2};}
+    cp_cnt: coverpoint rep_cnt {
+      bins one = {1};
+      bins short_run = {[2 : 31]};
+      bins max_short = {32};
+      bins long_run = {[33 : 8191]};
+      bins max_long = {8192};
+    }
   endgroup
 
   covergroup cg_msg;
     cp_type: coverpoint mtype {bins sync = {1}; bins inst = {2}; bins ovf = {3};}
+    cp_sync_kind: coverpoint sync_end iff (mtype == 1) {bins start = {0}; bins end_ = {1};}
+    cp_marker: coverpoint marker iff (mtype == 2) {bins records = {0}; bins marker_only = {1};}
+    cp_flush: coverpoint mflush;
+    x_type_flush: cross cp_type, cp_flush;
   endgroup
 
   covergroup cg_close;
@@ -53,13 +122,31 @@ class ite_cov;
     }
   endgroup
 
+  covergroup cg_event;
+    cp_ev: coverpoint ev {
+      bins rep_grow_close = {EV_REP_GROW};
+      bins hit_after_8192 = {EV_HIT_AFTER_8192};
+      bins trap_unknown = {EV_TRAP_UNKNOWN};
+      bins sync_end_suppressed = {EV_END_SUPPRESSED};
+      bins flush_in_overflow = {EV_OVF_FLUSH};
+      bins marker_only = {EV_MARKER};
+      bins ovf_count_range = {EV_OVF_RANGE};
+    }
+  endgroup
+
   function new();
     cg_rec = new();
+    cg_dict = new();
     cg_miss = new();
     cg_trap = new();
     cg_fwd = new();
+    cg_ins_run = new();
+    cg_pair = new();
+    cg_evict = new();
+    cg_repeat = new();
     cg_msg = new();
     cg_close = new();
+    cg_event = new();
   endfunction
 
   function void sample_item(mdl_item_t it);
@@ -67,23 +154,58 @@ class ite_cov;
     rk = it.rkind;
     nb = it.nb;
     nt = it.nt;
+    is_hit = (rk == RK_HIT);
     cg_rec.sample();
-    if (rk == RK_MISS) cg_miss.sample();
-    if (rk == RK_TRAP) cg_trap.sample();
+    if (rk == RK_HIT || rk == RK_MISS) begin
+      cg_dict.sample();
+      if (it.prev_disc != 0) begin
+        prev_disc = it.prev_disc;
+        cg_pair.sample();
+      end
+    end
+    if (rk == RK_MISS) begin
+      cg_miss.sample();
+      evicted = it.evicted;
+      if (evicted) cg_evict.sample();
+    end
+    if (rk == RK_TRAP) begin
+      intr = it.bytes[0][4];
+      cg_trap.sample();
+    end
     if (rk == RK_HIT) begin
       fwd_cyc = it.fwd_cyc;
       fwd_rec = it.fwd_rec;
+      if (fwd_rec == 1) fwd_case = (fwd_cyc <= 1) ? int'(fwd_cyc) : 2;
+      else if (fwd_rec == 2) fwd_case = (fwd_cyc <= 1) ? 3 : 4;
+      else fwd_case = -1;
       cg_fwd.sample();
+      ins_run = it.ins_run;
+      if (ins_run > 0) cg_ins_run.sample();
     end
   endfunction
 
-  function void sample_msg(int t);
-    mtype = t;
+  // r: REPEAT count, plus 1 << 20 for the two-byte form (ite_model.rep_q)
+  function void sample_repeat(int r);
+    rep_cnt = r & 32'hF_FFFF;
+    rep_len = (r >= (1 << 20)) ? 2 : 1;
+    cg_repeat.sample();
+  endfunction
+
+  function void sample_msg(mdl_msg_t m);
+    mtype = int'(m.mtype);
+    sync_end = m.payload[0][2];
+    marker = (m.nbytes == 0);
+    mflush = m.flush;
     cg_msg.sample();
   endfunction
 
   function void sample_close(int r);
     close_reason = r;
     cg_close.sample();
+  endfunction
+
+  function void sample_event(mdl_event_e e);
+    ev = int'(e);
+    cg_event.sample();
   endfunction
 endclass

@@ -25,11 +25,14 @@ class ite_stim;
   int              p_trap;        // a trap slot at an instruction boundary (per mille)
   int              p_new_tgt;     // a new block's target is a fresh address
   int              p_far;         // a fresh address differs above bit 31
+  int              min_len;       // shortest new basic block
   int              max_len;       // longest new basic block
   int              max_handler;   // longest trap handler
   bit              force_trap;    // directed: a trap right after the next discontinuity
   bit              trap_next;     // directed: the next slot is a trap slot
   bit              stop_at_xret;  // directed: after the next xret, hold (empty slots)
+  bit              stop_at_trap;  // directed: after the next trap slot, hold (the trap waits
+                                  // for its handler)
   bit              hold;          // no valid slot until cleared
   // program state
   blk_t            blk[bit [PC_W-1:0]];
@@ -54,11 +57,13 @@ class ite_stim;
     p_trap = 10;
     p_new_tgt = 30;
     p_far = 20;
+    min_len = 1;
     max_len = 8;
     max_handler = 6;
     force_trap = 0;
     trap_next = 0;
     stop_at_xret = 0;
+    stop_at_trap = 0;
     hold = 0;
     priv = PRIV_U;
     h_left = 0;
@@ -101,7 +106,7 @@ class ite_stim;
   local function void make_block(bit [PC_W-1:0] a);
     blk_t b;
     int sel;
-    b.len = $urandom_range(max_len, 1);
+    b.len = $urandom_range(max_len, (min_len < max_len) ? min_len : max_len);
     sel = $urandom_range(99);
     b.term = (sel < 50) ? ITYPE_BR_T : (sel < 75) ? ITYPE_JUMP : ITYPE_JUMP_IND;
     b.tgt = (starts.size() == 0 || $urandom_range(99) < p_new_tgt) ? fresh(a) :
@@ -149,6 +154,10 @@ class ite_stim;
       pc = 64'h0000_0000_8000_0100 + (intr ? 64'h40 : 64'h0) + 64'(4 * s.cause) * 64'h10;
       after_disc = 0;
       last_trap = 1;
+      if (stop_at_trap) begin
+        hold = 1;
+        stop_at_trap = 0;
+      end
       return s;
     end
     last_trap = 0;
@@ -229,10 +238,10 @@ class ite_stim;
     slots.delete();
     for (int i = 0; i < int'(rw); i++) slots.push_back(empty_slot());
     if (quiet || hold) begin
-      // Never stop right after a trap slot: if the last valid slot is a discontinuity into
-      // a trap slot, a SYNC_END (last retired pc = the discontinuity) cannot be decoded by
-      // the rule "emit next_pc through pc" (next_pc is the epc, which did not retire).
-      if (last_trap) begin
+      // Random streams do not stop right after a trap slot, so that a flush with SYNC finds
+      // no trap waiting for its handler; that case (a TRAP with nh = 7) is left to the
+      // directed test, which stops there with stop_at_trap.
+      if (last_trap && !hold) begin
         int p;
         p = p_trap;
         p_trap = 0;
@@ -248,6 +257,7 @@ class ite_stim;
     for (int i = 0; i < int'(rw); i++) begin
       if ($urandom_range(99) < p_bubble) break;
       slots[i] = next_slot();
+      if (hold) break;
     end
   endfunction
 endclass

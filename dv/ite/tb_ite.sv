@@ -9,7 +9,8 @@
 // Tests, one per file in dv/ite/tests, run in sequence with +TEST=all (default) or alone
 // with +TEST=<name>; each runs one or more epochs from reset with a final flush with SYNC.
 // Plusargs: +SEED=n (default 1), +TEST=name, +SCALE=n (cycles multiplier, default 1),
-// +TRACE (print every valid slot), +OVF_LENIENT (diagnosis: accept a low OVERFLOW count).
+// +TRACE (print every valid slot and every message), +OVF_LENIENT (diagnosis: accept a low
+// OVERFLOW count).
 module tb_ite #(
   parameter int unsigned NUM_CORES       = 4,
   parameter int unsigned RETIRE_WIDTH    = 2,
@@ -78,6 +79,7 @@ module tb_ite #(
   bit              stim_on;
   bit              mon_on;
   int              ready_pct;
+  int              ready_release;  // > 0: cycles until ready_pct returns to 100
   int              ts_hold_pct;
   int              scale;
   string           test_name;
@@ -87,6 +89,10 @@ module tb_ite #(
   bit              fl_cmd_sync;
   int              fl_state;
   int              fl_wait;
+  int              fl_lead;       // cycles from the command to the req pulse (at least 2)
+  int              fl_gap;        // > 0: no slot in the last fl_gap cycles up to the req
+  bit              fl_quiet_after;  // retirement stops at the req (the test restarts it)
+  bit              fl_hold_slots;
   int              n_flush_msgs;
   int              n_done;
   int              n_flush_req;
@@ -114,6 +120,13 @@ module tb_ite #(
   int              st_nt[5];
   int              st_close[5];
   int              st_repeat;
+  int              st_sync_end;
+  int              st_trap_unknown;
+  int              st_marker;
+  int              st_ovf_flush;
+  int              st_rep_8192;
+  int              st_hit_after_8192;
+  int              st_rep_grow;
 
   function automatic void fail(string s);
     $display("TEST FAILED: [%s] cycle %0d: %s", test_name, cyc, s);
@@ -135,18 +148,21 @@ module tb_ite #(
   // ---------------------------------------------------------------------------------------
   task automatic drive_cycle();
     mdl_slot_t slots[$];
-    // flush request: sync two cycles ahead of the req pulse, held until done
+    // flush request: sync fl_lead (at least two) cycles ahead of the req pulse, held until
+    // done; with fl_gap > 0 no slot retires in the fl_gap cycles that end with the pulse
     case (fl_state)
       0:
       if (fl_cmd) begin
         fl_if.sync = fl_cmd_sync;
-        fl_wait = 2;
+        fl_wait = fl_lead;
         fl_state = 1;
       end
       1: begin
         fl_wait--;
+        // fl_wait is now the number of cycles from these slots to the req pulse
         if (fl_wait == 0) begin
           fl_if.req = 1'b1;
+          if (fl_quiet_after) quiet = 1;
           model.flush(fl_cmd_sync);
           n_flush_req++;
           fl_state = 2;
@@ -158,8 +174,9 @@ module tb_ite #(
       end
       default: ;
     endcase
+    fl_hold_slots = (fl_state == 1 || (fl_state == 2 && fl_if.req)) && fl_wait < fl_gap;
     if ($urandom_range(99) >= ts_hold_pct) ts = ts + 1;
-    stim.next_cycle(quiet || !stim_on, slots);
+    stim.next_cycle(quiet || !stim_on || fl_hold_slots, slots);
     if (model.is_enabled())
       foreach (slots[i])
         if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
@@ -184,6 +201,10 @@ module tb_ite #(
       ret_if.priv[i] = priv_e'(slots[i].priv);
       ret_if.cause[i] = slots[i].cause;
     end
+    if (ready_release > 0) begin
+      ready_release--;
+      if (ready_release == 0) ready_pct = 100;
+    end
     msg_if.ready = ($urandom_range(99) < ready_pct);
   endtask
 
@@ -198,10 +219,19 @@ module tb_ite #(
   endfunction
 
   function automatic void accept(mdl_msg_t m);
+    if (trace_on)
+      $display(
+        "TRACE cycle %0d message type %0h, %0d bytes, flush %0b, ts %0h",
+        cyc,
+        m.mtype,
+        m.nbytes,
+        m.flush,
+        m.ts
+      );
     if (!model.check_msg(m, valid_rise)) fail({"model: ", model.err, "\n", model.dump()});
     dec.put(m);
     if (dec.n_err > 0) fail({"pc_decoder: ", dec.err});
-    cov.sample_msg(int'(m.mtype));
+    cov.sample_msg(m);
     while (model.cov_q.size() > 0) begin
       mdl_item_t it;
       it = model.cov_q.pop_front();
@@ -230,6 +260,8 @@ module tb_ite #(
       cov.sample_close(r);
       st_close[r]++;
     end
+    while (model.rep_q.size() > 0) cov.sample_repeat(model.rep_q.pop_front());
+    while (model.ev_q.size() > 0) cov.sample_event(model.ev_q.pop_front());
     if (m.flush) n_flush_msgs++;
     n_accepted++;
     last_accept = cyc;
@@ -312,6 +344,9 @@ module tb_ite #(
     end while (reg_if.ack !== 1'b1);
     rdata = reg_if.rdata;
     if (reg_if.err !== 1'b0) fail($sformatf("register access to %03h answered err", addr));
+    // idl_reg_if: the host drops req in the cycle after ack, so req is still high at the
+    // edge that samples the ack
+    @(negedge clk);
     reg_if.req = 1'b0;
     reg_if.we = 1'b0;
   endtask
@@ -325,14 +360,15 @@ module tb_ite #(
     reg_access(1'b0, addr, 32'h0, d);
   endtask
 
-  // Enable or disable with the retirement quiet around the register write.
+  // Enable or disable with the retirement quiet around the register write. Clearing EN is a
+  // flush with SYNC; the model is told before the write, as for a register flush.
   task automatic set_enable(bit en);
     bit q;
     q = quiet;
     quiet = 1;
     wait_cycles(3);
-    reg_write(ITE_CTRL, {31'd0, en});
     model.set_enable(en);
+    reg_write(ITE_CTRL, {31'd0, en});
     wait_cycles(3);
     quiet = q;
   endtask
@@ -359,16 +395,37 @@ module tb_ite #(
     quiet = q;
   endtask
 
-  // Flush through the ITE_FLUSH register (retirement quiet around the whole access).
+  // Flush through the ITE_FLUSH register (retirement quiet around the whole access). The
+  // model is told before the write: the request reaches the encoder during the access, and
+  // its timestamp is at least that of the cycle the access starts in.
   task automatic reg_flush(bit with_sync);
     bit q;
     q = quiet;
     quiet = 1;
     wait_cycles(3);
-    reg_write(ITE_FLUSH, {30'd0, with_sync, 1'b1});
     model.flush(with_sync);
+    reg_write(ITE_FLUSH, {30'd0, with_sync, 1'b1});
     wait_cycles(3);
     quiet = q;
+  endtask
+
+  // Interface flush whose req pulse comes gap cycles after the last slot that may retire
+  // before it (gap 0: slots retire in the cycle of the pulse too, and follow the flush);
+  // retirement resumes after the pulse. Waits for flush.done.
+  task automatic flush_gap(bit with_sync, int gap);
+    int n;
+    fl_lead = (gap > 2) ? gap : 2;
+    fl_gap = gap;
+    fl_cmd_sync = with_sync;
+    fl_cmd = 1;
+    n = 0;
+    while (fl_cmd) begin
+      @(negedge clk);
+      n++;
+      if (n > 200000) fail("flush.done never came");
+    end
+    fl_lead = 2;
+    fl_gap = 0;
   endtask
 
   // All records due must come out within IDLE_CLOSE plus the pipeline latency once the
@@ -386,20 +443,25 @@ module tb_ite #(
       @(negedge clk);
       n++;
       if (n > int'(idle_close) + 200)
-        fail($sformatf(
-             "%0d records not out %0d cycles after retirement stopped (IDLE_CLOSE %0d)",
-             model.outstanding(),
-             n,
-             idle_close
-             ));
+        fail({
+             $sformatf(
+               "%0d records not out %0d cycles after retirement stopped (IDLE_CLOSE %0d)",
+               model.outstanding(),
+               n,
+               idle_close
+             ),
+             "\n",
+             model.dump()
+             });
     end
     ready_pct = r;
     quiet = q;
   endtask
 
-  // Reset the encoder, make a new model and decoder, program and enable.
+  // Reset the encoder, make a new model and decoder, program and enable (retirement starts
+  // at once unless start_quiet).
   task automatic start_epoch(int unsigned sync_period, int unsigned idle_close,
-                             bit [PC_W-1:0] entry, bit traffic_in_reset = 0);
+                             bit [PC_W-1:0] entry, bit traffic_in_reset = 0, bit start_quiet = 0);
     logic [31:0] d;
     quiet = !traffic_in_reset;
     mon_on = 0;
@@ -408,6 +470,9 @@ module tb_ite #(
     fl_if.sync = 1'b0;
     fl_cmd = 0;
     fl_state = 0;
+    fl_lead = 2;
+    fl_gap = 0;
+    fl_quiet_after = 0;
     reg_if.req = 1'b0;
     model = new(RETIRE_WIDTH, DICT_ENTRIES, sync_period);
     model.set_idle_close(idle_close);
@@ -437,9 +502,56 @@ module tb_ite #(
     reg_write(ITE_IDLE_CLOSE, idle_close);
     reg_write(ITE_CLKGATE, {($urandom_range(3) != 0), 15'd0, 16'($urandom_range(40, 2))});
     tot_epochs++;
+    ready_release = 0;
     set_enable(1);
     stim_on = 1;
-    quiet = 0;
+    quiet = start_quiet;
+  endtask
+
+  // A ring of DICT_ENTRIES + 1 blocks of three instructions from a, each ending with a jump
+  // to the next one 2^32 bytes on: under FIFO replacement every jump is a MISS of 7 to 11
+  // bytes, so a held output fills the open message and the record buffer within tens of
+  // cycles (no REPEAT run absorbs the stream).
+  task automatic miss_ring(bit [PC_W-1:0] a);
+    for (int i = 0; i <= int'(DICT_ENTRIES); i++) begin
+      bit [PC_W-1:0] s;
+      s = a + {32'(i), 32'h0};
+      stim.def_block(s, 3, ITYPE_JUMP, (i == int'(DICT_ENTRIES)) ? a : s + {32'h1, 32'h0}, 100, -1);
+    end
+  endtask
+
+  // Waits until the retirement generator holds (stop_at_trap, stop_at_xret).
+  task automatic wait_hold();
+    int n;
+    n = 0;
+    while (!stim.hold) begin
+      @(negedge clk);
+      n++;
+      if (n > 100000) fail("the retirement generator never reached its stop");
+    end
+  endtask
+
+  // Waits until the model has seen n OVERFLOW messages.
+  task automatic wait_ovf(int n);
+    int k;
+    k = 0;
+    while (model.n_ovf_msgs < n) begin
+      @(negedge clk);
+      k++;
+      if (k > 100000) fail($sformatf("OVERFLOW message %0d never came", n));
+    end
+  endtask
+
+  // Polls ITE_FLUSH until bit 0 (flush in progress) clears.
+  task automatic wait_reg_flush_done();
+    logic [31:0] d;
+    int n;
+    n = 0;
+    do begin
+      reg_read(ITE_FLUSH, d);
+      n++;
+      if (n > 20000) fail("ITE_FLUSH[0] never cleared");
+    end while (d[0] !== 1'b0);
   endtask
 
   // Close the epoch: flush with SYNC, everything delivered, rebuilt pcs equal the driven
@@ -479,6 +591,13 @@ module tb_ite #(
     tot_resync += model.n_resync;
     tot_pcs += dec.pcs.size();
     st_repeat += model.n_repeat_recs;
+    st_sync_end += model.n_sync_end;
+    st_trap_unknown += model.n_trap_unknown;
+    st_marker += model.n_marker;
+    st_ovf_flush += model.n_ovf_flush;
+    st_rep_8192 += model.n_rep_8192;
+    st_hit_after_8192 += model.n_hit_after_8192;
+    st_rep_grow += model.n_rep_grow;
     $display("[%s] epoch: %0d retired pcs rebuilt in %0d segments, %0d messages, %0d OVERFLOW",
              test_name, drv.size(), dec.seg_start.size(), model.n_msgs[0], model.n_ovf_msgs);
   endtask
@@ -500,6 +619,12 @@ module tb_ite #(
   `include "tests/test_reset.svh"
   `include "tests/test_edge.svh"
   `include "tests/test_random.svh"
+  `include "tests/test_flushtrap.svh"
+  `include "tests/test_ovflush.svh"
+  `include "tests/test_repeat.svh"
+  `include "tests/test_flushbusy.svh"
+  `include "tests/test_noend.svh"
+  `include "tests/test_flushpipe.svh"
 
   initial begin
     int unsigned seed;
@@ -513,7 +638,10 @@ module tb_ite #(
     scan_en = 1'b0;
     ts = 48'({$urandom(), $urandom()});
     ready_pct = 100;
+    ready_release = 0;
     ts_hold_pct = 20;
+    fl_lead = 2;
+    fl_gap = 0;
     quiet = 1;
     stim_on = 0;
     mon_on = 0;
@@ -561,6 +689,30 @@ module tb_ite #(
         test_name = "random";
         test_random();
       end
+      if (t == "all" || t == "flushtrap") begin
+        test_name = "flushtrap";
+        test_flushtrap();
+      end
+      if (t == "all" || t == "ovflush") begin
+        test_name = "ovflush";
+        test_ovflush();
+      end
+      if (t == "all" || t == "repeat") begin
+        test_name = "repeat";
+        test_repeat();
+      end
+      if (t == "all" || t == "flushbusy") begin
+        test_name = "flushbusy";
+        test_flushbusy();
+      end
+      if (t == "all" || t == "noend") begin
+        test_name = "noend";
+        test_noend();
+      end
+      if (t == "all" || t == "flushpipe") begin
+        test_name = "flushpipe";
+        test_flushpipe();
+      end
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;
     end
@@ -576,6 +728,10 @@ module tb_ite #(
              st_nt[3], st_nt[4]);
     $display("COVER close reasons full %0d idle %0d flush %0d sync %0d overflow %0d", st_close[0],
              st_close[1], st_close[2], st_close[3], st_close[4]);
+    $display("COVER SYNC_END %0d, TRAP nh=7 %0d, flush markers %0d, flushes inside overflow %0d",
+             st_sync_end, st_trap_unknown, st_marker, st_ovf_flush);
+    $display("COVER REPEAT of 8192 %0d, HIT after a run of 8192 %0d, REPEAT growth closes %0d",
+             st_rep_8192, st_hit_after_8192, st_rep_grow);
     $display("TEST PASSED");
     $finish;
   end

@@ -45,6 +45,17 @@ package idl_model_pkg;
     RK_BAD
   } mdl_rec_kind_e;
 
+  // Events of the message rules that the coverage counts (ite_model.ev_q).
+  typedef enum int {
+    EV_REP_GROW,        // message closed: a HIT would grow the REPEAT to two bytes
+    EV_HIT_AFTER_8192,  // identical HIT after a run of 8192: a new HIT record
+    EV_TRAP_UNKNOWN,    // TRAP with nh = 7 (pending at a flush with SYNC)
+    EV_END_SUPPRESSED,  // flush with SYNC without a SYNC_START since the restart: no SYNC_END
+    EV_OVF_FLUSH,       // flush completed between an OVERFLOW and its SYNC_START
+    EV_MARKER,          // marker-only flush message
+    EV_OVF_RANGE        // OVERFLOW count where dropped and discarded events were possible
+  } mdl_event_e;
+
   // One expected item. For IT_REC, bytes[0:len-1] are the record bytes (a HIT is always one
   // HIT occurrence; folding into REPEAT is done by the checker on the DUT side).
   typedef struct {
@@ -57,11 +68,16 @@ package idl_model_pkg;
     bit [TS_W-1:0]     ts;        // timestamp of the retirement cycle of the item's slot
     longint            cycle;     // core cycle of that slot
     int                hpos;      // index of the slot (or flush) in the model's history
-    bit                optional;  // the DUT may leave this item out (see ite_model)
-    int                nb;        // MISS: branch slices; TRAP: epc slices
-    int                nt;        // MISS: target slices; TRAP: handler slices
+    bit                ts_late;   // written by a flush: ts is the earliest the entry can take
+    int                nb;        // MISS, HIT: branch slices; TRAP: epc slices
+    int                nt;        // MISS, HIT: target slices; TRAP: handler slices (7: unknown)
     longint            fwd_cyc;   // HIT: cycles since its entry was written (-1: unknown)
     longint            fwd_rec;   // HIT: records since its entry was written (-1: unknown)
+    int                prev_disc; // HIT, MISS: the record ahead is a discontinuity of the same
+                                  // cycle (0 no, 1 HIT, 2 MISS)
+    bit                evicted;   // MISS: the pair was evicted by the record just ahead
+    int                ins_run;   // HIT: n-th HIT in a row on the pair the MISS just ahead of
+                                  // them inserted (0: not such a run)
   } mdl_item_t;
 
   // Number of 16-bit slices of a that must be emitted against reference r.
@@ -73,7 +89,8 @@ package idl_model_pkg;
   endfunction
 
   // Record length from its first byte (0 for a reserved or malformed code).
-  // b2 is the third byte (needed for TRAP), b1 the second (unused by the length).
+  // b2 is the third byte (needed for TRAP: nh = 7 carries no handler slices), b1 the second
+  // (unused by the length).
   function automatic int mdl_rec_len(bit [7:0] b0, bit [7:0] b2);
     if (b0[7:6] == 2'b00) return 1;
     if (b0[7:5] == 3'b010) return 1;
@@ -83,7 +100,10 @@ package idl_model_pkg;
       return 1 + 2 * (int'(b0[5:3]) + int'(b0[2:0]));
     end
     if (b0[7:5] == 3'b110) begin
-      if (b0[3] != 1'b0 || b0[2:0] > 4 || b2[7:3] != 5'd0 || b2[2:0] > 4) return 0;
+      // nh = 7: handler unknown, no handler slices; nh = 5 and 6 are not codes
+      if (b0[3] != 1'b0 || b0[2:0] > 4 || b2[7:3] != 5'd0) return 0;
+      if (b2[2:0] == 3'd7) return 3 + 2 * int'(b0[2:0]);
+      if (b2[2:0] > 4) return 0;
       return 3 + 2 * (int'(b0[2:0]) + int'(b2[2:0]));
     end
     if (b0[7:2] == 6'b111000) return 1;

@@ -3,10 +3,13 @@
 //
 // API (all calls from the testbench, in simulation order):
 //   new(retire_width, dict_entries, sync_period)   configuration; idle_close via set_idle_close
-//   set_enable(en)            the testbench wrote ITE_CTRL.EN (retirement quiet around it)
-//   push_cycle(slots, ts, cy) every core cycle while traced: the RETIRE_WIDTH slots driven in
-//                             that cycle (slot 0 first) and ts_i of that cycle
-//   flush(with_sync)          a flush request reached the encoder in the current cycle
+//   set_enable(en)            the testbench wrote ITE_CTRL.EN (retirement quiet around it);
+//                             clearing EN is also a flush with SYNC
+//   push_cycle(slots, ts, cy) every core cycle: the RETIRE_WIDTH slots driven in that cycle
+//                             (slot 0 first) and ts_i of that cycle
+//   flush(with_sync)          a flush request reaches the encoder with the slots of the next
+//                             push_cycle (it follows every slot pushed so far); the flush takes
+//                             the timestamp of that next cycle
 //   check_msg(m, cy)          one message the encoder handed over (cy: cycle valid rose);
 //                             returns 0 on the first violation, reason in err
 //   final_check()             at the end: nothing expected is left
@@ -17,21 +20,35 @@
 // It also checks the message rules: length, no record split, reserved codes, REPEAT only
 // inside a HIT run of at most 8192 more occurrences, identical HITs folded, message ts = ts
 // of its first record's retirement cycle, idle close not before IDLE_CLOSE cycles, no record
-// between an OVERFLOW and its SYNC_START, flush message only after everything retired before
-// the flush. OVERFLOW: the dropped events depend on the encoder's buffer, so on an OVERFLOW
-// message the checker waits for the SYNC_START, finds its slot in the model's history (pc,
-// priv, ts), checks the dropped count (every event completed before that slot, plus or minus
-// the one completed by the slot itself) and regenerates the expected stream from that slot.
-// ovf_count_strict = 0 accepts a count up to eight below (diagnosis only: the slot is then
-// chosen by pc, priv and ts, tried in order, the next one taken on a later mismatch).
-// Not checked: the ts of SYNC_END and OVERFLOW messages, an upper bound on the idle close.
+// and no SYNC_END between an OVERFLOW and its SYNC_START, flush message only after everything
+// before the flush. Timestamps that depend on when an entry is written (SYNC_END, a TRAP with
+// nh = 7 opening a message, a flush marker, OVERFLOW) are checked against the range of cycles
+// in which the entry can have been written.
+// Flush with SYNC: a pending trap becomes a TRAP with nh = 7, a pending discontinuity is
+// discarded, and the SYNC_END is expected only if a SYNC_START was expected since the last
+// enable, OVERFLOW or SYNC_END.
+// OVERFLOW: the dropped events depend on the encoder's buffer, which the ports do not show,
+// so on an OVERFLOW message the checker waits for the SYNC_START, finds its slot k in the
+// model's history (pc, priv, ts) and checks the dropped count against the events of an
+// encoder that keeps pairing while it drops: every event completed by a slot up to the last
+// retired instruction before k was dropped; an event completed by a trap slot between that
+// instruction and k was dropped or discarded (the overflow closed before or after it); the
+// events of k and the pending event at the close are discarded, not counted. A flush with
+// SYNC during the overflow does not cut that count (it emits no SYNC_END). Of the slots that
+// share pc, priv and ts, k is the first consistent with the count and with the OVERFLOW's
+// timestamp. The expected stream is then regenerated from k. A flush that completes between
+// an OVERFLOW and its SYNC_START needs no SYNC_START if nothing retires after it: the count is
+// then checked at the end against every event since the last record (final_check), and a
+// later retired instruction still gets the SYNC_START. ovf_count_strict = 0 accepts a count
+// up to eight below
+// (diagnosis only: the slot is then chosen by pc, priv and ts, tried in order, the next one
+// taken on a later mismatch).
+// Not checked: an upper bound on the idle close.
 // Choices where the specification leaves room (reported with the testbench):
-//  - a trap slot met while a restart SYNC_START is due (after enable, OVERFLOW, SYNC_END) is
-//    not recorded: its TRAP could not be decoded before the SYNC (R unknown);
-//  - no PRIV record at the slot of a restart SYNC_START (the SYNC carries the privilege);
-//  - the periodic SYNC is attached to the slot that completes the SYNC_PERIOD-th event if
-//    that slot is a retired instruction;
-//  - SYNC_END when no instruction retired since the last SYNC_END is optional.
+//  - a TRAP with nh = 7 takes the timestamp of the flush entry's cycle (the flush completes
+//    it), like the SYNC_END that follows it;
+//  - a flush request follows the slots of earlier cycles and precedes the slots driven in its
+//    own cycle.
 class ite_model;
   typedef enum int {
     H_SLOT,
@@ -54,6 +71,22 @@ class ite_model;
     PEND_DISC,
     PEND_TRAP
   } pend_e;
+  // generator state that decides which events are completed (saved at a flush with SYNC,
+  // so that an overflow around the flush can be counted as if the flush were not there)
+  typedef struct {
+    bit               en;
+    bit               need_sync;
+    pend_e            pend;
+    bit [PC_W-1:0]    pend_pc;
+    bit [CAUSE_W-1:0] pend_cause;
+    bit               pend_int;
+    bit               prev_priv_ok;
+    bit [PRIV_W-1:0]  prev_priv;
+    bit               last_ok;
+    bit [PC_W-1:0]    last_pc;
+    bit [PRIV_W-1:0]  last_priv;
+    int unsigned      events;
+  } gstate_t;
   typedef enum int {
     CL_FULL,
     CL_IDLE,
@@ -95,12 +128,38 @@ class ite_model;
   local longint          g_rec_seq;
   local longint          g_cycle;
   local bit [TS_W-1:0]   g_ts;
+  local int              g_prev_disc;   // kind of the last record (0 other, 1 HIT, 2 MISS)
+  local int              g_prev_idx;    // dictionary index it hit or wrote
+  local int              g_prev_run;    // its ins_run (HIT)
+  local int              g_gen_hwm;     // history entries generated once (coverage events)
+  local longint          g_prev_cyc;    // and the cycle of its slot
+  local int              g_last_ret;    // history entry of the last retired instruction
+  local bit              g_evict_ok;    // the last MISS evicted a valid entry
+  local bit [PC_W-1:0]   g_evict_br;
+  local bit [PC_W-1:0]   g_evict_tg;
+  local longint          g_evict_seq;   // record number of that MISS
+  // dry run (overflow count): events are listed in dry_pos instead of exp_q
+  local bit              g_dry;
+  local int              dry_pos[$];
+  // generator state at each flush with SYNC not yet behind the checker
+  local int              snap_pos[$];
+  local gstate_t         snap_st[$];
+  // flushes whose timestamp is taken from the next push_cycle
+  local int              fl_fix[$];
+  // timestamp of each recent cycle (OVERFLOW timestamp bounds)
+  localparam int TS_RING = 1 << 16;
+  local bit [TS_W-1:0]   ts_ring[TS_RING];
+  local longint          ts_ring_cyc[TS_RING];
 
   // checker state
   string       err;
   int          n_err;
   local bit    c_ovf_wait;
   local int    c_ovf_dropped;
+  local bit [TS_W-1:0] c_ovf_ts;
+  local int    c_ovf_flush_max;  // last flush completed between OVERFLOW and SYNC_START
+  local bit    c_grow_ok;        // the last message ended full with a REPEAT of 32
+  local bit [7:0] c_grow_byte;   // and the HIT of that run
   local int    c_last_pos;
   local int    c_flush_pos[$];
   local bit    c_prev_ok;
@@ -113,6 +172,8 @@ class ite_model;
   bit          cov_en;
   mdl_item_t   cov_q[$];
   int          close_q[$];
+  int          rep_q[$];         // REPEAT records: count, plus 1 << 20 for the two-byte form
+  mdl_event_e  ev_q[$];
   int          n_items;
   int          n_msgs[16];
   int          n_ovf_msgs;
@@ -120,6 +181,14 @@ class ite_model;
   int          n_close[5];
   int          n_repeat_recs;
   int          n_resync;
+  int          n_sync_start;
+  int          n_sync_end;
+  int          n_trap_unknown;   // TRAP records with nh = 7
+  int          n_marker;         // marker-only flush messages
+  int          n_ovf_flush;      // flushes completed between an OVERFLOW and its SYNC_START
+  int          n_rep_8192;       // REPEAT records of 8192
+  int          n_hit_after_8192; // identical HIT after a run of 8192 (a new HIT record)
+  int          n_rep_grow;       // message closed because a HIT would grow the REPEAT
   mdl_item_t   last_q[$];  // the last items matched, for failure reports
   string       err_detail;
   bit          ovf_count_strict = 1;  // 0: accept an OVERFLOW count below the events skipped
@@ -132,6 +201,8 @@ class ite_model;
   local longint   rs_cycs[$];
   local bit       sn_ovf_wait;
   local int       sn_ovf_dropped;
+  local bit [TS_W-1:0] sn_ovf_ts;
+  local int       sn_ovf_flush_max;
   local int       sn_last_pos;
   local int       sn_flush_pos[$];
   local bit       sn_prev_ok;
@@ -148,8 +219,14 @@ class ite_model;
     err = "";
     n_err = 0;
     c_last_pos = 0;
+    c_ovf_flush_max = -1;
+    g_last_ret = -1;
     rs_force = -1;
     g_en = 0;
+    g_dry = 0;
+    g_cycle = 0;
+    g_ts = 0;
+    foreach (ts_ring_cyc[i]) ts_ring_cyc[i] = -1;
     gen_restart();
   endfunction
 
@@ -171,7 +248,12 @@ class ite_model;
   function void set_enable(bit en);
     hent_t h;
     if (en == g_en) return;
+    // clearing EN requests a flush with SYNC behind the last slots traced (registers.rst,
+    // ITE_CTRL): its last message is flagged flush like any other
+    if (!en) flush(1'b1);
     h = '{kind: (en ? H_ENABLE : H_DISABLE), default: 0};
+    h.ts = g_ts;
+    h.cycle = g_cycle;
     hist.push_back(h);
     gen_entry(hist.size() - 1);
   endfunction
@@ -179,6 +261,22 @@ class ite_model;
   function void push_cycle(mdl_slot_t slots[$], bit [TS_W-1:0] ts, longint cycle);
     g_cycle = cycle;
     g_ts = ts;
+    ts_ring[int'(cycle & (TS_RING - 1))] = ts;
+    ts_ring_cyc[int'(cycle & (TS_RING - 1))] = cycle;
+    // flushes requested since the last call reach the encoder in this cycle
+    foreach (fl_fix[i]) begin
+      int f;
+      f = fl_fix[i];
+      hist[f].ts = ts;
+      hist[f].cycle = cycle;
+      for (int j = exp_q.size() - 1; j >= 0 && exp_q[j].hpos >= f; j--) begin
+        if (exp_q[j].hpos == f) begin
+          exp_q[j].ts = ts;
+          exp_q[j].cycle = cycle;
+        end
+      end
+    end
+    fl_fix.delete();
     if (!g_en) return;
     foreach (slots[i]) begin
       hent_t h;
@@ -192,6 +290,7 @@ class ite_model;
       h.cycle = cycle;
       h.sync = 0;
       hist.push_back(h);
+      if (h.itype != ITYPE_EXC && h.itype != ITYPE_INT) g_last_ret = hist.size() - 1;
       gen_entry(hist.size() - 1);
     end
   endfunction
@@ -204,7 +303,25 @@ class ite_model;
     h.cycle = g_cycle;
     hist.push_back(h);
     c_flush_pos.push_back(hist.size() - 1);
+    fl_fix.push_back(hist.size() - 1);
     gen_entry(hist.size() - 1);
+  endfunction
+
+  // Timestamp of a recent cycle; ok = 0 when it is not (or no longer) known.
+  local function bit [TS_W-1:0] ts_at(longint cycle, output bit ok);
+    int i;
+    i = int'(cycle & (TS_RING - 1));
+    ok = (cycle >= 0) && (ts_ring_cyc[i] == cycle);
+    return ts_ring[i];
+  endfunction
+
+  // ts lies in [lo, hi] (modulo 2^48: the counter may wrap).
+  local function bit ts_in(bit [TS_W-1:0] ts, bit [TS_W-1:0] lo, bit [TS_W-1:0] hi);
+    bit [TS_W-1:0] a;
+    bit [TS_W-1:0] b;
+    a = ts - lo;
+    b = hi - lo;
+    return a <= b;
   endfunction
 
   // -------------------------------------------------------------------------------------
@@ -218,6 +335,40 @@ class ite_model;
     g_events = 0;
     dict_clear();
     g_rec_seq = 0;
+    g_prev_disc = 0;
+    g_evict_ok = 0;
+  endfunction
+
+  local function gstate_t save_state();
+    gstate_t st;
+    st.en = g_en;
+    st.need_sync = g_need_sync;
+    st.pend = g_pend;
+    st.pend_pc = g_pend_pc;
+    st.pend_cause = g_pend_cause;
+    st.pend_int = g_pend_int;
+    st.prev_priv_ok = g_prev_priv_ok;
+    st.prev_priv = g_prev_priv;
+    st.last_ok = g_last_ok;
+    st.last_pc = g_last_pc;
+    st.last_priv = g_last_priv;
+    st.events = g_events;
+    return st;
+  endfunction
+
+  local function void load_state(gstate_t st);
+    g_en = st.en;
+    g_need_sync = st.need_sync;
+    g_pend = st.pend;
+    g_pend_pc = st.pend_pc;
+    g_pend_cause = st.pend_cause;
+    g_pend_int = st.pend_int;
+    g_prev_priv_ok = st.prev_priv_ok;
+    g_prev_priv = st.prev_priv;
+    g_last_ok = st.last_ok;
+    g_last_pc = st.last_pc;
+    g_last_priv = st.last_priv;
+    g_events = st.events;
   endfunction
 
   local function void dict_clear();
@@ -225,7 +376,15 @@ class ite_model;
     d_widx = 0;
   endfunction
 
+  local function void push_event(mdl_event_e e);
+    if (cov_en) ev_q.push_back(e);
+  endfunction
+
   local function void push_item(mdl_item_t it);
+    if (g_dry) begin
+      if (it.kind == IT_REC && hist[it.hpos].kind == H_SLOT) dry_pos.push_back(it.hpos);
+      return;
+    end
     exp_q.push_back(it);
     n_items++;
   endfunction
@@ -256,21 +415,34 @@ class ite_model;
     for (int i = 0; i < int'(dict_entries); i++) begin
       if (d_valid[i] && d_br[i] == br && d_tg[i] == tg) hit = i;
     end
+    // slices against R (emitted for a miss; for a hit they are only a coverage figure)
+    it.nb = mdl_nslices(br, g_ref);
+    it.nt = mdl_nslices(tg, br);
+    it.prev_disc = (g_prev_cyc == hist[pos].cycle) ? g_prev_disc : 0;
     if (hit >= 0) begin
       it.rkind = RK_HIT;
       it.bytes[0] = {2'b00, 6'(hit)};
       it.len = 1;
       it.fwd_cyc = hist[pos].cycle - d_wcyc[hit];
       it.fwd_rec = g_rec_seq - d_wrec[hit];
+      if (g_prev_idx == hit && g_prev_disc == 2) it.ins_run = 1;
+      else if (g_prev_idx == hit && g_prev_disc == 1 && g_prev_run > 0) it.ins_run = g_prev_run + 1;
+      g_prev_idx = hit;
+      g_prev_run = it.ins_run;
     end else begin
+      g_prev_idx = int'(d_widx);
       it.rkind = RK_MISS;
-      it.nb = mdl_nslices(br, g_ref);
-      it.nt = mdl_nslices(tg, br);
+      it.evicted = g_evict_ok && (g_evict_seq == g_rec_seq - 1) && (g_evict_br == br) &&
+                   (g_evict_tg == tg);
       it.bytes[0] = {2'b10, 3'(it.nb), 3'(it.nt)};
       it.len = 1;
       put_slices(it, br, it.nb);
       put_slices(it, tg, it.nt);
       g_ref = tg;
+      g_evict_ok = d_valid[d_widx];
+      g_evict_br = d_br[d_widx];
+      g_evict_tg = d_tg[d_widx];
+      g_evict_seq = g_rec_seq;
       d_valid[d_widx] = 1;
       d_br[d_widx] = br;
       d_tg[d_widx] = tg;
@@ -278,6 +450,8 @@ class ite_model;
       d_wrec[d_widx] = g_rec_seq;
       d_widx = (d_widx + 1) % dict_entries;
     end
+    g_prev_disc = (hit >= 0) ? 1 : 2;
+    g_prev_cyc = hist[pos].cycle;
     g_rec_seq++;
     g_events++;
     push_item(it);
@@ -297,6 +471,28 @@ class ite_model;
     put_slices(it, epc, it.nb);
     put_slices(it, handler, it.nt);
     g_ref = handler;
+    g_prev_disc = 0;
+    g_rec_seq++;
+    g_events++;
+    push_item(it);
+  endfunction
+
+  // The trap pending at a flush with SYNC: TRAP with nh = 7 (handler unknown), no handler
+  // slices, R left at the epc. It belongs to the flush entry.
+  local function void emit_trap_unknown(int pos);
+    mdl_item_t it;
+    it = new_item(IT_REC, pos);
+    it.rkind = RK_TRAP;
+    it.ts_late = 1;
+    it.nb = mdl_nslices(g_pend_pc, g_ref);
+    it.nt = 7;
+    it.bytes[0] = {3'b110, g_pend_int, 1'b0, 3'(it.nb)};
+    it.bytes[1] = g_pend_cause;
+    it.bytes[2] = {5'b0, 3'd7};
+    it.len = 3;
+    put_slices(it, g_pend_pc, it.nb);
+    g_ref = g_pend_pc;
+    g_prev_disc = 0;
     g_rec_seq++;
     g_events++;
     push_item(it);
@@ -308,22 +504,24 @@ class ite_model;
     it.rkind = RK_PRIV;
     it.bytes[0] = {6'b111000, p};
     it.len = 1;
+    g_prev_disc = 0;
     g_rec_seq++;
     g_events++;
     push_item(it);
   endfunction
 
-  local function void emit_sync(int pos, bit kind_end, bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p,
-                                bit optional);
+  local function void emit_sync(int pos, bit kind_end, bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p);
     mdl_item_t it;
     it = new_item(kind_end ? IT_SYNC_END : IT_SYNC_START, pos);
     it.pc = pc;
     it.priv = p;
-    it.optional = optional;
+    it.ts_late = kind_end;
     push_item(it);
     dict_clear();
     g_ref = pc;
     g_events = 0;
+    g_prev_disc = 0;
+    g_evict_ok = 0;
   endfunction
 
   local function void gen_entry(int pos);
@@ -343,12 +541,28 @@ class ite_model;
         return;
       end
       H_FLUSH: begin
-        if (h.sync && g_last_ok) emit_sync(pos, 1'b1, g_last_pc, g_last_priv, g_need_sync);
-        if (h.sync) begin
-          g_need_sync = 1;
-          g_pend = PEND_NONE;
-          g_prev_priv_ok = 0;
+        // the dry run counts the events of an encoder that is dropping: a flush there waits
+        // for the OVERFLOW and changes nothing
+        if (g_dry || !h.sync) return;
+        for (int i = snap_pos.size() - 1; i >= 0 && snap_pos[i] >= pos; i--) begin
+          snap_pos.delete(i);
+          snap_st.delete(i);
         end
+        snap_pos.push_back(pos);
+        snap_st.push_back(save_state());
+        // SYNC_END only after a SYNC_START since the last enable, OVERFLOW or SYNC_END; a
+        // pending trap is emitted first with its handler unknown, a pending discontinuity
+        // is discarded (the SYNC_END covers its branch)
+        if (!g_need_sync) begin
+          if (g_pend == PEND_TRAP) emit_trap_unknown(pos);
+          emit_sync(pos, 1'b1, g_last_pc, g_last_priv);
+        end else if (pos >= g_gen_hwm) begin
+          push_event(EV_END_SUPPRESSED);
+        end
+        if (pos >= g_gen_hwm) g_gen_hwm = pos + 1;
+        g_need_sync = 1;
+        g_pend = PEND_NONE;
+        g_prev_priv_ok = 0;
         return;
       end
       default: ;
@@ -367,7 +581,7 @@ class ite_model;
       g_prev_priv_ok = 1;
       // 3. SYNC point
       if (g_need_sync || (sync_period != 0 && g_events >= sync_period)) begin
-        emit_sync(pos, 1'b0, h.pc, h.priv, 1'b0);
+        emit_sync(pos, 1'b0, h.pc, h.priv);
         g_need_sync = 0;
       end
       g_last_ok = 1;
@@ -395,10 +609,6 @@ class ite_model;
     return 0;
   endfunction
 
-  local function void drop_optional();
-    while (exp_q.size() > 0 && exp_q[0].optional) void'(exp_q.pop_front());
-  endfunction
-
   local function bit same_bytes(mdl_item_t a, mdl_item_t b);
     if (a.len != b.len) return 0;
     for (int i = 0; i < int'(a.len); i++) if (a.bytes[i] != b.bytes[i]) return 0;
@@ -407,7 +617,6 @@ class ite_model;
 
   // Consume one expected item; returns 0 and sets err on mismatch.
   local function bit take(mdl_item_t got, string where, output mdl_item_t exp);
-    drop_optional();
     if (exp_q.size() == 0)
       return fail($sformatf("%s: got %s, expected nothing more", where, mdl_item_str(got)));
     exp = exp_q[0];
@@ -420,51 +629,141 @@ class ite_model;
     end
     void'(exp_q.pop_front());
     c_last_pos = exp.hpos;
+    while (snap_pos.size() > 0 && snap_pos[0] < c_last_pos) begin
+      void'(snap_pos.pop_front());
+      void'(snap_st.pop_front());
+    end
     last_q.push_back(exp);
     if (last_q.size() > 12) void'(last_q.pop_front());
     if (cov_en) cov_q.push_back(exp);
     return 1;
   endfunction
 
+  // Events that an encoder which keeps pairing while it drops completes after the last item
+  // the checker consumed: the expected items still queued, except that from the first flush
+  // with SYNC not yet behind the checker on, the events are counted by a dry run from the
+  // state saved at that flush, with flushes ignored (a flush during an overflow waits for
+  // the OVERFLOW and then emits no SYNC_END). Returns their history positions, in order.
+  local function void drop_events(ref int ev[$]);
+    int f;
+    gstate_t st;
+    ev.delete();
+    f = -1;
+    foreach (snap_pos[i]) begin
+      if (snap_pos[i] > c_last_pos) begin
+        f = snap_pos[i];
+        st = snap_st[i];
+        break;
+      end
+    end
+    foreach (exp_q[i]) begin
+      if (exp_q[i].kind == IT_REC && hist[exp_q[i].hpos].kind == H_SLOT &&
+          (f < 0 || exp_q[i].hpos < f))
+        ev.push_back(exp_q[i].hpos);
+    end
+    if (f < 0) return;
+    load_state(st);
+    g_dry = 1;
+    dry_pos.delete();
+    for (int j = f + 1; j < hist.size(); j++) gen_entry(j);
+    g_dry = 0;
+    foreach (dry_pos[i]) ev.push_back(dry_pos[i]);
+  endfunction
+
+  local function bit is_retired(int j);
+    return hist[j].kind == H_SLOT && hist[j].itype != ITYPE_EXC && hist[j].itype != ITYPE_INT;
+  endfunction
+
+  // Range of dropped events for a restart at history entry j (j = hist.size(): the stream
+  // ends in the overflow). With r the last retired instruction before j: the events of
+  // slots up to r were dropped (r was processed before the overflow closed, or it would
+  // carry the SYNC_START); those of the trap slots between r and j may have been (the
+  // overflow closed before or after them); those of j and later were not.
+  local function void ovf_range(ref int ev[$], input int j, output int lo, output int hi,
+                                output int r);
+    r = j - 1;
+    while (r >= 0 && !is_retired(r)) r--;
+    lo = 0;
+    hi = 0;
+    foreach (ev[i]) begin
+      if (ev[i] <= r) lo++;
+      if (ev[i] < j) hi++;
+    end
+  endfunction
+
+  local function bit ovf_count_ok(int lo, int hi);
+    if (c_ovf_dropped >= 65535) return hi >= 65535;
+    return lo <= c_ovf_dropped && c_ovf_dropped <= hi;
+  endfunction
+
+  // The OVERFLOW entry is written in a cycle after the one that processes r, the last
+  // retired instruction before the restart slot j (r would carry the SYNC_START otherwise:
+  // the marker goes ahead of its cycle's slots), and no later than the cycle that writes
+  // j's entry (or, at the end of the stream, before now). A slot of cycle N is processed in
+  // the cycle that ends at edge N + 1. Returns the bounds in lo_ts, hi_ts.
+  local function bit ovf_ts_ok(ref int ev[$], input int j, input int lo, input int r,
+                               output bit [TS_W-1:0] lo_ts, output bit [TS_W-1:0] hi_ts);
+    bit lo_ok;
+    bit hi_ok;
+    lo_ok = 0;
+    hi_ok = 0;
+    if (r >= 0) lo_ts = ts_at(hist[r].cycle + 2, lo_ok);
+    if (!lo_ok && lo > 0) lo_ts = ts_at(hist[ev[lo-1]].cycle + 1, lo_ok);
+    // without a known cycle, the OVERFLOW is after the last item the checker consumed
+    if (!lo_ok) lo_ts = hist[c_last_pos].ts;
+    if (j < hist.size()) hi_ts = ts_at(hist[j].cycle + 1, hi_ok);
+    if (!hi_ok) hi_ts = g_ts;
+    if (c_ovf_dropped >= 65535) return 1;
+    return ts_in(c_ovf_ts, lo_ts, hi_ts);
+  endfunction
+
+  // An OVERFLOW wait that a flush closed: the flush completed after the OVERFLOW and no
+  // instruction retired after the flush request, so no SYNC_START is due.
+  local function bit ovf_wait_closed();
+    return c_ovf_wait && c_ovf_flush_max >= 0 && g_last_ret < c_ovf_flush_max;
+  endfunction
+
   // Overflow recovery: the SYNC_START after an OVERFLOW restarts the expected stream at the
   // slot it names.
   local function bit resync(bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p, bit [TS_W-1:0] ts);
     int k;
+    int k_cnt;
     int lo;
     int hi;
+    int r;
     int ncand;
     int last_cand;
+    int ev[$];
+    bit [TS_W-1:0] lo_ts;
+    bit [TS_W-1:0] hi_ts;
     ncand = 0;
     last_cand = -1;
+    drop_events(ev);
     // The pc, privilege and ts of the SYNC_START name a retired instruction; several slots
     // can share them (a one-instruction loop, a held timestamp), so the one taken is the
-    // first whose events skipped since the last record are consistent with the count:
-    // every event completed by a slot before it was dropped, the one of the slot itself
-    // may have been dropped or discarded as pending.
+    // first whose dropped events are consistent with the count and whose cycles are
+    // consistent with the OVERFLOW's timestamp.
     k = -1;
+    k_cnt = -1;
     lo = 0;
     hi = 0;
     if (!rs_replay) rs_cands.delete();
     for (int j = c_last_pos; j < hist.size() && (k < 0 || !ovf_count_strict); j++) begin
-      if (hist[j].kind == H_SLOT && hist[j].itype != ITYPE_EXC &&
-          hist[j].itype != ITYPE_INT && hist[j].pc == pc && hist[j].priv == p &&
-          hist[j].ts == ts) begin
-        lo = 0;
-        hi = 0;
-        foreach (exp_q[i])
-        if (exp_q[i].kind == IT_REC) begin
-          if (exp_q[i].hpos < j) lo++;
-          if (exp_q[i].hpos <= j) hi++;
-        end
-        if (c_ovf_dropped >= 65535) begin
-          if (hi >= 65535) k = j;
-        end else if (ovf_count_strict) begin
-          if (lo <= c_ovf_dropped && c_ovf_dropped <= hi && c_ovf_dropped > 0) k = j;
+      bit named;
+      named = hist[j].pc == pc && hist[j].priv == p && hist[j].ts == ts;
+      if (named && is_retired(j) && j > c_ovf_flush_max) begin
+        ovf_range(ev, j, lo, hi, r);
+        if (ovf_count_strict) begin
+          if (ovf_count_ok(lo, hi)) begin
+            if (k_cnt < 0) k_cnt = j;
+            if (ovf_ts_ok(ev, j, lo, r, lo_ts, hi_ts)) k = j;
+            if (k == j && lo < hi) push_event(EV_OVF_RANGE);
+          end
         end else begin
           // lenient (diagnosis only): up to eight events may be missing from the count; the
           // last candidate within that bound is taken
           if (lo > c_ovf_dropped + 8) break;
-          if (c_ovf_dropped > 0 && c_ovf_dropped <= hi) begin
+          if (c_ovf_dropped <= hi) begin
             if (k < 0) k = j;
             else if (!rs_replay) rs_cands.push_back(j);
           end
@@ -474,6 +773,27 @@ class ite_model;
       end
     end
     if (rs_force >= 0) k = rs_force;
+    if (k < 0 && k_cnt >= 0) begin
+      ovf_range(ev, k_cnt, lo, hi, r);
+      void'(ovf_ts_ok(ev, k_cnt, lo, r, lo_ts, hi_ts));
+      return fail(
+        {
+          $sformatf(
+            "OVERFLOW{%0d} ts %0h outside %0h..%0h for the SYNC_START slot at ",
+            c_ovf_dropped,
+            c_ovf_ts,
+            lo_ts,
+            hi_ts
+          ),
+          $sformatf(
+            "cycle %0d: the cycles after the last dropped event up to that slot's ",
+            hist[k_cnt].cycle
+          ),
+          "entry (stream.rst, Timestamps: OVERFLOW takes the ts of the cycle its entry is",
+          " written)"
+        }
+      );
+    end
     if (k < 0) begin
       string w;
       w = "";
@@ -483,8 +803,6 @@ class ite_model;
       if (last_cand >= 0)
         w = {w, $sformatf("\n    candidate slot: cycle %0d", hist[last_cand].cycle)};
       err_detail = w;
-    end
-    if (k < 0)
       return fail(
         {
           $sformatf(
@@ -492,55 +810,53 @@ class ite_model;
           ),
           $sformatf("%0d candidate slots after history entry %0d, ", ncand, c_last_pos),
           $sformatf(
-            "none with %0d dropped events (last candidate: %0d to %0d events skipped)",
+            "none with %0d dropped events (last candidate: %0d to %0d events dropped)",
             c_ovf_dropped,
             lo,
             hi
           ),
-          " (stream.rst, Overflow: events dropped are counted;",
-          " the next retired instruction gets SYNC_START)"
+          " (stream.rst, Overflow: the events dropped are counted, the pending event is",
+          " discarded and not counted; the next retired instruction gets SYNC_START)"
         }
       );
+    end
     restart_at(k);
     n_resync++;
     return 1;
   endfunction
 
-  // A flush with SYNC after an OVERFLOW and before its SYNC_START: the SYNC_END belongs to
-  // the first flush with SYNC after the last record; every event before it was dropped.
-  local function bit resync_flush(bit [PC_W-1:0] pc, string where);
-    int f;
+  // The stream ends inside an OVERFLOW wait that a flush closed: check the count against
+  // every event since the last item consumed, then forget them and expect a restart.
+  local function bit close_ovf_wait();
     int lo;
-    f = -1;
-    for (int j = c_last_pos; j < hist.size(); j++)
-    if (hist[j].kind == H_FLUSH && hist[j].sync) begin
-      f = j;
-      break;
-    end
-    if (f < 0) return fail({where, ": SYNC_END after OVERFLOW without a flush with SYNC"});
-    lo = 0;
-    foreach (exp_q[i]) if (exp_q[i].kind == IT_REC && exp_q[i].hpos < f) lo++;
-    if (c_ovf_dropped < 65535 && (c_ovf_dropped > lo || (ovf_count_strict && c_ovf_dropped != lo)))
+    int hi;
+    int r;
+    int ev[$];
+    bit [TS_W-1:0] lo_ts;
+    bit [TS_W-1:0] hi_ts;
+    drop_events(ev);
+    ovf_range(ev, hist.size(), lo, hi, r);
+    if (!ovf_count_ok(lo, hi))
       return fail(
-        $sformatf(
-          "%s: OVERFLOW count %0d, %0d events from the last record to the flush",
-          where,
-          c_ovf_dropped,
-          lo)
+        {
+          $sformatf(
+            "OVERFLOW{%0d} at the end of the stream (after its flush, nothing ", c_ovf_dropped
+          ),
+          $sformatf("retired): %0d to %0d events dropped", lo, hi),
+          " (stream.rst, Overflow: the events dropped are counted)"
+        }
       );
-    exp_q.delete();
-    gen_restart();
-    g_en = 1;
-    for (int j = f - 1; j >= 0; j--)
-    if (hist[j].kind == H_SLOT && hist[j].itype != ITYPE_EXC && hist[j].itype != ITYPE_INT) begin
-      g_last_ok = 1;
-      g_last_pc = hist[j].pc;
-      g_last_priv = hist[j].priv;
-      break;
+    if (!ovf_ts_ok(ev, hist.size(), lo, r, lo_ts, hi_ts))
+      return fail($sformatf("OVERFLOW ts %0h outside %0h..%0h", c_ovf_ts, lo_ts, hi_ts));
+    // the next retired instruction, if any comes, gets the restarting SYNC_START
+    begin
+      bit en;
+      en = g_en;
+      restart_at(hist.size());
+      g_en = en;
     end
-    g_need_sync = 0;
-    for (int j = f; j < hist.size(); j++) gen_entry(j);
-    n_resync++;
+    c_ovf_wait = 0;
+    c_ovf_flush_max = -1;
     return 1;
   endfunction
 
@@ -548,6 +864,10 @@ class ite_model;
   // (used by the overflow recovery; a model self-test uses it to emulate an overflow).
   function void restart_at(int k);
     exp_q.delete();
+    for (int i = snap_pos.size() - 1; i >= 0 && snap_pos[i] >= k; i--) begin
+      snap_pos.delete(i);
+      snap_st.delete(i);
+    end
     gen_restart();
     g_en = 1;
     for (int j = k; j < hist.size(); j++) gen_entry(j);
@@ -588,6 +908,8 @@ class ite_model;
   local function void snap_save();
     sn_ovf_wait = c_ovf_wait;
     sn_ovf_dropped = c_ovf_dropped;
+    sn_ovf_ts = c_ovf_ts;
+    sn_ovf_flush_max = c_ovf_flush_max;
     sn_last_pos = c_last_pos;
     sn_flush_pos = c_flush_pos;
     sn_prev_ok = c_prev_ok;
@@ -600,6 +922,8 @@ class ite_model;
   local function void snap_restore();
     c_ovf_wait = sn_ovf_wait;
     c_ovf_dropped = sn_ovf_dropped;
+    c_ovf_ts = sn_ovf_ts;
+    c_ovf_flush_max = sn_ovf_flush_max;
     c_last_pos = sn_last_pos;
     c_flush_pos = sn_flush_pos;
     c_prev_ok = sn_prev_ok;
@@ -662,13 +986,18 @@ class ite_model;
     case (m.mtype)
       PKT_OVERFLOW: begin
         if (!classify_prev(m.mtype, 0)) return 0;
+        c_grow_ok = 0;
         if (m.nbytes != OVF_BYTES) return fail({where, ": OVERFLOW payload is not 2 bytes"});
-        if (m.flush && c_flush_pos.size() > 0) void'(c_flush_pos.pop_front());
         if (c_ovf_wait) c_ovf_dropped += int'({m.payload[1], m.payload[0]});
-        else c_ovf_dropped = int'({m.payload[1], m.payload[0]});
+        else begin
+          c_ovf_dropped = int'({m.payload[1], m.payload[0]});
+          c_ovf_ts = m.ts;
+          c_ovf_flush_max = -1;
+        end
         n_dropped += longint'({m.payload[1], m.payload[0]});
         c_ovf_wait = 1;
         n_ovf_msgs++;
+        if (!check_flush(m, where)) return 0;
         return 1;
       end
       PKT_SYNC: begin
@@ -681,11 +1010,21 @@ class ite_model;
         got.priv = m.payload[0][1:0];
         for (int i = 0; i < 8; i++) got.pc[8*i+:8] = m.payload[1+i];
         got.ts = m.ts;
+        c_grow_ok = 0;
         if (c_ovf_wait) begin
-          if (kind_end) begin
-            if (!resync_flush(got.pc, where)) return 0;
-          end else if (!resync(got.pc, got.priv, got.ts)) return 0;
+          if (kind_end)
+            return fail(
+              {
+                $sformatf(
+                  "%s: SYNC_END{pc=%h} after OVERFLOW before its SYNC_START", where, got.pc
+                ),
+                " (stream.rst, When a SYNC is emitted: SYNC_END only if a SYNC_START was",
+                " emitted since the last OVERFLOW; Overflow: a flush during dropping emits none)"
+              }
+            );
+          if (!resync(got.pc, got.priv, got.ts)) return 0;
           c_ovf_wait = 0;
+          c_ovf_flush_max = -1;
         end
         if (!take(got, where, exp)) return 0;
         if (!kind_end && m.ts != exp.ts)
@@ -697,6 +1036,15 @@ class ite_model;
               exp.ts,
               exp.cycle)
           );
+        if (kind_end && !ts_in(m.ts, exp.ts, g_ts))
+          return fail(
+            {
+              $sformatf("%s: SYNC_END ts %0h, outside %0h..%0h ", where, m.ts, exp.ts, g_ts),
+              "(from the cycle of the flush request; stream.rst, Timestamps)"
+            }
+          );
+        if (kind_end) n_sync_end++;
+        else n_sync_start++;
         if (!check_flush(m, where)) return 0;
         return 1;
       end
@@ -719,6 +1067,13 @@ class ite_model;
           return fail({where, ": empty PKT_INST message without flush"});
         first_len = (m.nbytes > 0) ? mdl_rec_len(m.payload[0], m.payload[(m.nbytes>2)?2 : 0]) : 0;
         if (!classify_prev(m.mtype, first_len)) return 0;
+        // the last message ended full with a one-byte REPEAT of 32 and this one opens with the
+        // identical HIT: the HIT would have grown the REPEAT to two bytes with one byte free
+        if (c_grow_ok && m.nbytes > 0 && m.payload[0] == c_grow_byte) begin
+          n_rep_grow++;
+          push_event(EV_REP_GROW);
+        end
+        c_grow_ok = 0;
         pos = 0;
         run_ok = 0;
         run_byte = 0;
@@ -767,6 +1122,8 @@ class ite_model;
                 }
               );
             n_repeat_recs++;
+            if (cnt == int'(IREC_REPEAT_LONG_MAX)) n_rep_8192++;
+            if (cov_en) rep_q.push_back(cnt + ((len == 2) ? (1 << 20) : 0));
             for (int i = 0; i < cnt; i++) begin
               got.kind = IT_REC;
               got.rkind = RK_HIT;
@@ -782,17 +1139,34 @@ class ite_model;
                 $sformatf(
                   "%s: identical HIT %02h at byte %0d not folded into REPEAT", where, b0, pos)
               );
+            if (rk == RK_HIT && run_ok && run_byte == b0) begin
+              n_hit_after_8192++;
+              push_event(EV_HIT_AFTER_8192);
+            end
             got.kind = IT_REC;
             got.rkind = rk;
             got.len = len;
             for (int i = 0; i < int'(IREC_MAX_BYTES); i++)
             got.bytes[i] = (i < len) ? m.payload[pos+i] : 8'h00;
             if (!take(got, $sformatf("%s record at byte %0d", where, pos), exp)) return 0;
-            if (pos == 0 && m.ts != exp.ts)
+            if (rk == RK_TRAP && exp.nt == 7) begin
+              n_trap_unknown++;
+              push_event(EV_TRAP_UNKNOWN);
+            end
+            if (pos == 0 && !exp.ts_late && m.ts != exp.ts)
               return fail(
                 {
                   $sformatf("%s: ts %0h, expected %0h = ts of ", where, m.ts, exp.ts),
                   $sformatf("retirement cycle %0d of its first record", exp.cycle)
+                }
+              );
+            if (pos == 0 && exp.ts_late && !ts_in(m.ts, exp.ts, g_ts))
+              return fail(
+                {
+                  $sformatf(
+                    "%s: ts %0h outside %0h..%0h: its first record ", where, m.ts, exp.ts, g_ts
+                  ),
+                  "is a TRAP with nh = 7, completed by the flush (from the flush request on)"
                 }
               );
             last_cyc = exp.cycle;
@@ -801,6 +1175,14 @@ class ite_model;
             run_total = 0;
           end
           pos += len;
+        end
+        // full, ending with a one-byte REPEAT of 32 that is the whole run after its HIT
+        c_grow_ok = (m.nbytes == MSG_BYTES) && run_ok && (run_total == 32) &&
+                    (m.payload[m.nbytes-1] == 8'h5F);
+        c_grow_byte = run_byte;
+        if (m.nbytes == 0) begin
+          n_marker++;
+          push_event(EV_MARKER);
         end
         if (!check_flush(m, where)) return 0;
         c_prev_ok = (m.nbytes > 0);
@@ -820,7 +1202,22 @@ class ite_model;
     if (!m.flush) return 1;
     if (c_flush_pos.size() == 0) return fail({where, ": flush flag without a flush request"});
     fpos = c_flush_pos.pop_front();
-    drop_optional();
+    // a marker-only message takes the timestamp of the cycle its flush entry is written
+    if (m.mtype == PKT_INST && m.nbytes == 0 && !ts_in(m.ts, hist[fpos].ts, g_ts))
+      return fail(
+        {
+          $sformatf("%s: flush marker ts %0h outside %0h..%0h ", where, m.ts, hist[fpos].ts, g_ts),
+          "(from the cycle of the flush request; stream.rst, Timestamps)"
+        }
+      );
+    // between an OVERFLOW and its SYNC_START everything before the flush was dropped or
+    // discarded; the SYNC_START must then come from a slot after this flush
+    if (c_ovf_wait) begin
+      if (fpos > c_ovf_flush_max) c_ovf_flush_max = fpos;
+      n_ovf_flush++;
+      push_event(EV_OVF_FLUSH);
+      return 1;
+    end
     if (exp_q.size() > 0 && exp_q[0].hpos < fpos)
       return fail(
         {
@@ -841,12 +1238,11 @@ class ite_model;
     return s;
   endfunction
 
-  // Number of expected items still outstanding (optional ones not counted).
+  // Number of expected items still outstanding (none in an OVERFLOW wait that a flush
+  // closed: they were dropped or discarded).
   function int outstanding();
-    int n;
-    n = 0;
-    foreach (exp_q[i]) if (!exp_q[i].optional) n++;
-    return n;
+    if (ovf_wait_closed()) return 0;
+    return exp_q.size();
   endfunction
 
   function int flushes_outstanding();
@@ -855,8 +1251,9 @@ class ite_model;
 
   function bit final_check();
     if (n_err > 0) return 0;
-    drop_optional();
-    if (c_ovf_wait) return fail("OVERFLOW message not followed by SYNC_START by the end");
+    if (c_ovf_wait && !ovf_wait_closed())
+      return fail("OVERFLOW message not followed by SYNC_START by the end");
+    if (c_ovf_wait && !close_ovf_wait()) return 0;
     if (exp_q.size() > 0)
       return fail(
         $sformatf("%0d expected items never seen, first %s", exp_q.size(), mdl_item_str(exp_q[0]))

@@ -10,10 +10,12 @@
 //   compare(drv, exact_end)  compares with the pcs the testbench drove: segment 0 must start
 //                            at drv[0] (unless an OVERFLOW came first), every segment must be a
 //                            contiguous run of drv, in order, after the previous one; with
-//                            exact_end the last one ends at the end of drv. Returns "" or the
-//                            reason.
+//                            exact_end the last one ends at the end of drv (unless the stream
+//                            ends inside an overflow). Returns "" or the reason.
 //   err, n_err               decode errors (HIT on an invalid entry, REPEAT without HIT,
 //                            branch behind next_pc, reserved code, ...)
+// A TRAP with nh = 7 (handler unknown) emits up to its epc and leaves next_pc unknown; the
+// SYNC_END after it then emits nothing and the next SYNC_START restarts.
 class pc_decoder;
   int unsigned           dict_entries;
   longint unsigned       pcs[$];
@@ -22,6 +24,7 @@ class pc_decoder;
   string                 err;
   int                    n_err;
   int                    n_ignored;
+  int                    n_trap_unknown;  // TRAP records with nh = 7 decoded
   bit [PRIV_W-1:0]       priv;
   local bit              known;
   local bit [PC_W-1:0]   next_pc;
@@ -33,6 +36,7 @@ class pc_decoder;
   local bit [PC_W-1:0]   ref_pc;
   local bit              new_seg;
   local bit              after_ovf;
+  local bit              ends_in_ovf;  // no SYNC since the last OVERFLOW: the tail was dropped
   localparam longint MAX_STEPS = 64'd1 << 22;
 
   function new(int unsigned de);
@@ -106,6 +110,7 @@ class pc_decoder;
         state_ok = 0;
         new_seg = 1;
         after_ovf = 1;
+        ends_in_ovf = 1;
       end
       PKT_SYNC: begin
         for (int i = 0; i < 8; i++) pc[8*i+:8] = m.payload[1+i];
@@ -121,6 +126,7 @@ class pc_decoder;
         clear();
         ref_pc = pc;
         state_ok = 1;
+        ends_in_ovf = 0;
       end
       PKT_INST: begin
         int at;
@@ -180,12 +186,20 @@ class pc_decoder;
               bit [PC_W-1:0] e;
               bit [PC_W-1:0] h;
               int ne;
+              int nh;
               ne = int'(b0[2:0]);
+              nh = int'(m.payload[at+2][2:0]);
               e = unslice(m.payload, at + 3, ne);
-              h = unslice(m.payload, at + 3 + 2 * ne, int'(m.payload[at+2][2:0]));
               emit_to(e, 1'b0);
-              next_pc = h;
-              known = 1;
+              if (nh == 7) begin
+                // handler unknown (trap pending at a SYNC_END): R stays at the epc
+                known = 0;
+                n_trap_unknown++;
+              end else begin
+                h = unslice(m.payload, at + 3 + 2 * ne, nh);
+                next_pc = h;
+                known = 1;
+              end
               last_hit_ok = 0;
             end
             RK_PRIV: begin
@@ -207,6 +221,8 @@ class pc_decoder;
   function string compare(longint unsigned drv[$], bit exact_end);
     int pos;
     if (n_err > 0) return {"decoder error: ", err};
+    // a stream that ends inside an overflow (no SYNC after its OVERFLOW) lost its tail
+    if (ends_in_ovf) exact_end = 0;
     pos = 0;
     for (int s = 0; s < seg_start.size(); s++) begin
       int a;

@@ -37,6 +37,9 @@ module tb_model_selftest #(
   int              n_ovf;
   int              n_flush;
   int              corrupt_at;
+  bit [TS_W-1:0]   ts_now;     // timestamp of the current cycle
+  bit              ovf_open;   // an emulated OVERFLOW waits for its SYNC_START
+  bit [TS_W-1:0]   ts_of[$];   // timestamp of cycle c + 1 at index c
 
   function automatic void fail(string s);
     $display("TEST FAILED: %s", s);
@@ -52,7 +55,7 @@ module tb_model_selftest #(
     n_msgs++;
     // +CORRUPT=n flips bit 0 of byte 1 of the n-th message: the checker must catch it
     if (corrupt_at == n_msgs && m.nbytes > 1) m.payload[1] ^= 8'h01;
-    if (!mb.check_msg(m, cyc)) fail({"model B: ", mb.err});
+    if (!mb.check_msg(m, cyc)) fail({"model B: ", mb.err, "\n", mb.dump()});
     dec.put(m);
     if (dec.n_err > 0) fail({"decoder: ", dec.err});
     pz.to_packet(m, pkt);
@@ -105,8 +108,9 @@ module tb_model_selftest #(
     if (run_open) close_run();
     if (!cur_open && !flush) return;
     if (!cur_open) begin
+      // a marker-only message takes the timestamp of its flush
       cur = '{mtype: PKT_INST, default: 0};
-      cur.ts = 0;
+      cur.ts = ts_now;
     end
     cur.flush = flush;
     cur_open = 0;
@@ -127,6 +131,7 @@ module tb_model_selftest #(
         for (int i = 0; i < 8; i++) m.payload[1+i] = it.pc[8*i+:8];
         m.ts = it.ts;
         deliver(m);
+        if (it.kind == IT_SYNC_START) ovf_open = 0;
       end else if (it.rkind == RK_HIT && run_open && run_byte == it.bytes[0] &&
                    run_cnt < IREC_REPEAT_LONG_MAX) begin
         run_cnt++;
@@ -152,17 +157,40 @@ module tb_model_selftest #(
     int drop;
     int k;
     mdl_msg_t m;
-    if (ma.exp_q.size() < 4) return;
+    // the encoder writes the SYNC_START that follows an OVERFLOW before it can overflow again
+    if (ovf_open || ma.exp_q.size() < 4) return;
     drop = $urandom_range(ma.exp_q.size() - 2, 1);
     // only records are counted as dropped; SYNCs in the window are lost too
     k = ma.exp_q[drop].hpos;
     begin
       int n;
+      longint r_cyc;
       n = 0;
-      while (k < ma.hist.size() && (ma.hist[k].kind != ite_model::H_SLOT ||
-             ma.hist[k].itype == ITYPE_EXC || ma.hist[k].itype == ITYPE_INT))
-      k++;
-      if (k >= ma.hist.size()) return;
+      // the restart slot is a retired instruction in a later cycle than every dropped event
+      // and than the retired instruction before it (the encoder writes the OVERFLOW in a
+      // cycle after the one that processes that instruction and no later than the restart
+      // slot's entry)
+      forever begin
+        longint last_cyc;
+        while (k < ma.hist.size() && (ma.hist[k].kind != ite_model::H_SLOT ||
+               ma.hist[k].itype == ITYPE_EXC || ma.hist[k].itype == ITYPE_INT))
+        k++;
+        if (k >= ma.hist.size()) return;
+        last_cyc = -1;
+        foreach (ma.exp_q[i])
+        if (ma.exp_q[i].kind == IT_REC && ma.exp_q[i].hpos < k) last_cyc = ma.exp_q[i].cycle;
+        r_cyc = -1;
+        for (int j = k - 1; j >= 0; j--)
+        if (ma.hist[j].kind == ite_model::H_SLOT && ma.hist[j].itype != ITYPE_EXC &&
+              ma.hist[j].itype != ITYPE_INT) begin
+          r_cyc = ma.hist[j].cycle;
+          break;
+        end
+        if (last_cyc < ma.hist[k].cycle && r_cyc < ma.hist[k].cycle) break;
+        k++;
+      end
+      // the OVERFLOW entry's cycle: the second after the retired instruction before k
+      if (r_cyc + 2 > cyc) return;
       // every event completed before the restart slot is dropped
       foreach (ma.exp_q[i]) if (ma.exp_q[i].kind == IT_REC && ma.exp_q[i].hpos < k) n++;
       if (n == 0) return;
@@ -177,8 +205,15 @@ module tb_model_selftest #(
       m.nbytes = OVF_BYTES;
       m.payload[0] = 8'(n);
       m.payload[1] = 8'(n >> 8);
-      m.ts = ma.hist[k].ts;
+      if (r_cyc >= 0) begin
+        int ri;
+        ri = int'(r_cyc) + 1;
+        m.ts = ts_of[ri];
+      end else begin
+        m.ts = ma.hist[k].ts;
+      end
       deliver(m);
+      ovf_open = 1;
       n_ovf++;
     end
   endfunction
@@ -206,6 +241,8 @@ module tb_model_selftest #(
     for (cyc = 1; cyc <= ncyc; cyc++) begin
       stim.next_cycle(0, slots);
       if ($urandom_range(3) != 0) ts++;
+      ts_now = ts;
+      ts_of.push_back(ts);
       foreach (slots[i])
       if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
         drv.push_back(slots[i].pc);

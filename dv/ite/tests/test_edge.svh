@@ -1,13 +1,12 @@
-// test_edge: restart corner cases, where the model takes the choices listed in its header:
+// test_edge: restart corner cases (doc/stream.rst, restart rule and When a SYNC is emitted):
 // the first valid slot after enable is a trap slot; a flush with SYNC right after an xret
 // that changes privilege (the pending xret is discarded, the next instruction runs at
 // another privilege); a trap slot as the first slot after a SYNC_END; two flushes with SYNC
-// with nothing retired between (second SYNC_END optional); a flush with SYNC while a taken
+// with nothing retired between (no second SYNC_END); a flush with SYNC while a taken
 // branch waits for its target.
 task automatic test_edge();
   for (int r = 0; r < 20; r++) begin
-    start_epoch($urandom_range(50, 5), $urandom_range(32, 4),
-                {32'h0, $urandom()} & ~64'h3);
+    start_epoch($urandom_range(50, 5), $urandom_range(32, 4), {32'h0, $urandom()} & ~64'h3);
     stim.trap_next = 1;
     stim.p_trap = 0;
     stim.max_handler = 3;
