@@ -178,9 +178,9 @@ first record.
 are dropped (the core is never stalled) and counted. As soon as ``RETIRE_WIDTH + 1`` entries
 are free, the encoder writes an ``OVERFLOW`` message carrying the count of dropped events; the
 next retired instruction gets a ``SYNC_START``. A discontinuity or trap pending when the
-``OVERFLOW`` message is written is discarded and not counted, and SYNC points are not counted. A flush that arrives while
-events are being dropped completes after the ``OVERFLOW`` message; by the rule above it emits
-no ``SYNC_END``.
+``OVERFLOW`` message is written is discarded and not counted, and SYNC points are not
+counted. A flush that arrives while events are being dropped completes after the
+``OVERFLOW`` message; by the rule above it emits no ``SYNC_END``.
 
 **Timestamps.** A record's timestamp is that of the cycle of the slot that completes it;
 ``OVERFLOW`` and flush-only messages take the timestamp of the cycle their entry is written.
@@ -294,8 +294,8 @@ one of these bytes:
 
 A **chunk** is one source-ID byte followed by one or more whole packets of that source. An ID
 byte starts every chunk; a chunk continues, without a new ID byte, while the same source is
-granted again with no padding or sync frame in between. Since a packet header byte 0 is in 0x10 to 0xEF, the
-byte after a packet is unambiguous: another packet header of the same source, or a
+granted again with no padding or sync frame in between. Since a packet header byte 0 is in
+0x10 to 0xEF, the byte after a packet is unambiguous: another packet header of the same source, or a
 chunk-boundary byte.
 
 **Sync frames.** The funnel starts its stream with a sync frame after it is enabled, and
