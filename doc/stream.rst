@@ -168,9 +168,10 @@ first record.
   instruction);
 * ``SYNC_END`` on a flush that asks for a SYNC (quiesce and sink stop do, and so does
   clearing ``ITE_CTRL.EN``: a disabled encoder's stream ends at the last instruction retired
-  while it was enabled), with the last retired pc, if a ``SYNC_START`` was emitted since the last enable, ``OVERFLOW`` or
-  ``SYNC_END`` (otherwise the decoder already has no ``next_pc`` and nothing is emitted). A discontinuity still waiting for its target is discarded (the ``SYNC_END``
-  covers its branch). A trap still waiting for its handler is emitted first as a ``TRAP``
+  while it was enabled), with the last retired pc, if a ``SYNC_START`` was emitted since the
+  last enable, ``OVERFLOW`` or ``SYNC_END`` (otherwise the decoder already has no ``next_pc``
+  and nothing is emitted). A discontinuity still waiting for its target is discarded (the
+  ``SYNC_END`` covers its branch). A trap still waiting for its handler is emitted first as a ``TRAP``
   record with ``nh = 7`` (handler unknown). The ``SYNC_START`` that follows restarts the
   decoder.
 
