@@ -171,9 +171,9 @@ first record.
   while it was enabled), with the last retired pc, if a ``SYNC_START`` was emitted since the
   last enable, ``OVERFLOW`` or ``SYNC_END`` (otherwise the decoder already has no ``next_pc``
   and nothing is emitted). A discontinuity still waiting for its target is discarded (the
-  ``SYNC_END`` covers its branch). A trap still waiting for its handler is emitted first as a ``TRAP``
-  record with ``nh = 7`` (handler unknown). The ``SYNC_START`` that follows restarts the
-  decoder.
+  ``SYNC_END`` covers its branch). A trap still waiting for its handler is emitted first as a
+  ``TRAP`` record with ``nh = 7`` (handler unknown). The ``SYNC_START`` that follows restarts
+  the decoder.
 
 **Overflow.** When the record buffer behind stage 1 has no room for a cycle's events, they
 are dropped (the core is never stalled) and counted. As soon as ``RETIRE_WIDTH + 1`` entries
