@@ -329,7 +329,10 @@ Frame 16 + i: instruction trace encoder (core i domain)
      - [0] EN (reset 0). A write that clears EN while it is set also requests a flush with
        SYNC, as ``ITE_FLUSH`` with [1] set: the last instruction retired while EN was set ends
        the stream with a ``SYNC_END`` (:doc:`stream`), and ``ITE_FLUSH`` [0] reads 1 until that
-       flush is done. Instructions retired after the write are not traced.
+       flush is done. Instructions retired after the write are not traced. A write that sets
+       EN while that flush still waits for room in the record buffer takes effect once the
+       flush's entry is written: instructions retired before then are not traced, so the new
+       stream never starts ahead of the ``SYNC_END`` that ends the previous one.
    * - 0x004
      - ``ITE_SYNC_PERIOD``
      - RW
