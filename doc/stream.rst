@@ -15,7 +15,8 @@ Retirement ingress
 ------------------
 
 Each core drives ``RETIRE_WIDTH`` slots per core-clock cycle. Slot 0 is the oldest. A slot is
-``{valid, pc[63:0], itype[2:0], priv[1:0], cause[7:0]}``. There is no ready signal.
+``{valid, pc[63:0], itype[2:0], priv[1:0], cause[7:0]}``. There is no ready signal. Any slot
+may be invalid in a cycle in which a later slot is valid; the valid slots keep their order.
 
 .. list-table:: Instruction types (``itype_e``)
    :header-rows: 1
