@@ -30,12 +30,43 @@ Testbenches
        unmapped frames and offsets; bridge time-out with a stopped clock and recovery
    * - ``tb_ite``
      - instruction trace encoder
-     - every message against ``ite_model``; pc sequence rebuilt by ``pc_decoder`` against the
-       driven retirements
+     - every message against ``ite_model`` (records, REPEAT folding and limits, message rules,
+       timestamps, the ``OVERFLOW`` count and restart, flush completion); pc sequence rebuilt by
+       ``pc_decoder`` against the driven retirements; register counters and ``ITE_FLUSH``
+       busy flag; the encoder's bound checkers and those of the common cells it uses
+   * - ``tb_pktz``
+     - packetizer
+     - every word against ``pktz_model`` and against the bench's own reading of
+       :doc:`stream` and :doc:`pktz` (the two compared on every message); bytes past
+       ``nbytes`` cleared; a packet started only when ``fifo_free_i`` covers its words and
+       marker, then written on consecutive cycles, and offered as soon as the pipeline holds
+       it and the FIFO has room; latency of isolated messages; one word per cycle back to back;
+       conservative free counts and read rates down to stalled; reset under traffic
+   * - ``tb_ts``
+     - timestamp generator and six receivers
+     - count, load, enable, ``stop_i`` and frame 1 against :doc:`registers`; on every
+       destination edge each receiver shows a value the generator held, never decreasing,
+       with a lag between 2 Td + Tt and 4 Td + Tt, and two receivers differ by at most
+       4 Td + Tt of the slower (:doc:`timestamp`); destination clocks drawn from the seed
+       (450 MHz, trace period with phase drift, trace period with a fixed phase, slower,
+       faster, exact ratios) with a per-bit delay on the crossing wires; resets of either side
+       under running clocks
+   * - ``tb_funnel``
+     - funnel
+     - every output byte decoded (sync frames, ID bytes, padding, whole packets) and each
+       source's packets against what it sent; sync-frame placement exact; flush priority,
+       done only after the words before the marker left; long-run shares against
+       ``funnel_wrr_model`` within a bound derived from the credit rules; every wait within
+       the starvation bound of ``funnel_starve_chk``; reset under traffic
    * - ``tb_dts``
      - the whole subsystem
-     - sink contents read through APB, decoded from the first sync frame, pc sequence of each
-       core against its commit log; packet streams against ``ite_model`` and ``pktz_model``
+     - sink contents read through APB as software reads them (after the stop, or while the
+       capture runs for a trace larger than the sink), decoded from the first sync frame and
+       split by source ID; pc sequence of each core equal to its commit log, four cores with
+       different programs at once; every packet equal to the message the encoder handed over,
+       and checked against ``pktz_model`` and ``ite_model``, which takes the timing it cannot
+       predict (timestamp at the encoder input, the cycle each message is offered) from the
+       unit interfaces, also through the ``OVERFLOW`` recovery (dropped count, restart slot)
 
 Features and their tests
 ------------------------
@@ -46,39 +77,95 @@ Features and their tests
    * - Feature
      - Test
    * - Branch/target filtering, two discontinuities per cycle, traps, privilege changes
-     - ``tb_ite`` directed and random; ``tb_dts`` kernels and trap programs
+     - ``tb_ite`` directed and random; ``tb_dts`` kernels and trap programs, each on every
+       core at once
    * - Dictionary hit/miss, FIFO replacement, forwarding, thrash past ``DICT_ENTRIES``
      - ``tb_ite`` directed (thrash, back-to-back repeats) and random
+   * - REPEAT limits: a run reaching 8192 (emitted, then a new HIT), the growth from one to two
+       bytes with one payload byte free
+     - ``tb_ite`` repeat (runs of 8192 exactly, one past, twice; 400 runs of 33 to 39)
    * - Slicing against the last address
      - ``tb_ite``; decode in every ``tb_dts`` test
    * - Periodic SYNC, SYNC after enable, overflow and resynchronization
-     - ``tb_ite`` overflow under backpressure; ``tb_dts`` dense-discontinuity overflow test
+     - ``tb_ite`` sync (periods 0, 1, 2 and random), overflow and ovfq under backpressure (the
+       dropped count against the events dropped), ovflush (a flush while events are dropped
+       ends after the ``OVERFLOW`` without ``SYNC_END``), noend (no ``SYNC_END`` without a
+       ``SYNC_START`` since enable, ``OVERFLOW`` or ``SYNC_END``; disable flushes with SYNC);
+       ``tb_dts`` dense-discontinuity overflow test
+       (``OVERFLOW`` per core, counts against ``ITE_OVF_COUNT`` and ``ITE_DROP_COUNT``, decode
+       resynchronized at the next ``SYNC_START``)
    * - Flush at any pipeline state, with and without SYNC
-     - ``tb_ite`` random-point flush; ``tb_dts`` flush test
-   * - Packetizer timestamp compression, word packing, flush marker
-     - ``tb_dts`` (packet streams against ``pktz_model``)
+     - ``tb_ite`` flush (random points, interface and ``ITE_FLUSH``), flushpipe (request 0 to 12
+       cycles after the last slot, output ready or held), flushtrap (a trap pending at a flush
+       with SYNC: ``TRAP`` with ``nh = 7``), flushbusy (``ITE_FLUSH[0]`` while a register
+       flush waits, register and interface flushes overlapping); ``tb_dts`` flush tests,
+       between retirement pieces and during retirement
+   * - Packetizer timestamp compression, word packing, flush marker (after a packet and alone)
+     - ``tb_pktz`` random, flush0, tight-FIFO and reset tests in both configurations;
+       ``tb_dts`` (packet streams against ``pktz_model``)
+   * - Packetizer write rule, backpressure to the encoder, latency, throughput
+     - ``tb_pktz`` random and tight (conservative free counts, stalled reads), latency, tput
+       and mix, in both configurations
+   * - Timestamp generator: count in two halves, load, enable, stop, frame 1
+     - ``tb_ts`` regs, stop and reset
+   * - Timestamp in every source domain: valid values, monotonic, lag and skew bound
+     - ``tb_ts`` cdc on four seeds (other destination clocks each); checked in every ``tb_ts``
+       test
    * - Funnel arbitration, ID bytes, sync frames, padding, backpressure
-     - ``tb_dts`` four-core runs; decoder from the first sync frame
+     - ``tb_funnel`` random, sync-strict (64-byte period) and reset tests in both
+       configurations; ``tb_dts`` four-core runs; decoder from the first sync frame; chunk
+       lengths and source switches covered
+   * - Funnel weighted round robin: shares, skipped empty inputs, no starvation
+     - ``tb_funnel`` wrr and starve (shares per input and group); the starvation bound is
+       checked in every ``tb_funnel`` test
+   * - Funnel flush: register, sink and power requests, priority, joined and queued
+       requests, flush of a disabled input, acknowledge after the last word
+     - ``tb_funnel`` flush, overlap, srcen and random
+   * - Funnel throughput at full load
+     - ``tb_funnel`` tput, tput_w16, tput_rand, tput_rand_w16 in both configurations
    * - On-chip sink: wrap, trigger position (also on the wrap cycle), stop after count, start
        on trigger, readout during capture
      - ``tb_dts`` sink tests
    * - Register access: discovery, PSLVERR, bridge time-out
      - ``tb_reg``; ``tb_dts`` frame 0 read-back in both configurations
    * - Reset under traffic
-     - ``tb_fifo_async``, ``tb_ite``, ``tb_dts``
+     - ``tb_fifo_async``, ``tb_ite``, ``tb_pktz``, ``tb_ts``, ``tb_funnel``, ``tb_dts``
 
 Cover points
 ------------
 
-* Instruction records: ``HIT``, ``REPEAT`` (one- and two-byte), ``MISS`` with branch and target
-  slice counts 0 to 4 each, ``TRAP`` (exception, interrupt), ``PRIV``.
-* Messages: ``PKT_SYNC`` start and end, ``PKT_INST``, ``PKT_OVERFLOW``; close reasons (full,
-  before SYNC or OVERFLOW, idle, flush).
-* Forwarding: hit on the entry written by the record just ahead; two discontinuities in one
-  cycle; the pair just inserted repeated back to back.
-* Packet timestamp field lengths 0 to 6.
-* Funnel: grant switches between every pair of active sources; sync frame inserted; padding at
-  flush; output backpressure.
+* Instruction records: ``HIT``, ``REPEAT`` (one- and two-byte; counts 1, 32 and 8192),
+  ``MISS`` with branch and target slice counts 0 to 4 each, ``TRAP`` (exception, interrupt;
+  handler slices 0 to 4 and unknown), ``PRIV``; dictionary hit and miss per branch and per
+  target slice count 0 to 4 (``tb_ite``, ``ite_cov``).
+* Messages: ``PKT_SYNC`` start and end, ``PKT_INST`` with records and marker only,
+  ``PKT_OVERFLOW``, each with and without the flush flag; close reasons (full, before SYNC or
+  OVERFLOW, idle, flush); a close by the REPEAT growth rule, a HIT after a run of 8192, a
+  flush with SYNC that emits no ``SYNC_END``, a flush completed inside an overflow.
+* Forwarding: hit on the entry written by the record just ahead, from the same, the next or a
+  later cycle; two discontinuities in one cycle (hit or miss each); the pair just inserted
+  repeated back to back (first, second, later HIT); a miss on the pair that the miss just
+  ahead evicted.
+* Packet timestamp field lengths 0 to 6, with and without a flush marker after the packet
+  (``tb_pktz``).
+* Packetizer: packet words 1 to ``MAX_PKT_BYTES / (FUNNEL_W/8)`` and last-word byte counts 1
+  to ``FUNNEL_W/8``; types ``PKT_SYNC``, ``PKT_INST`` and the others; flush marker after a
+  packet and alone; packet waiting for room; packet started with ``fifo_free_i`` exactly its
+  words and marker; encoder backpressured; packets back to back with no gap; reset with a
+  message held and inside a packet (``tb_pktz``).
+* Timestamp: receiver value changes in every destination kind, by one count and by more;
+  LOAD while counting and while disabled; carries into bits 24 and 32 and the 48-bit wrap;
+  ``TS_CTRL.EN`` cleared; ``stop_i``; ``TS_VALUE`` read across a carry into bit 32;
+  ``TS_CTRL`` written without byte 0; writes to read-only registers; unmapped offsets;
+  ``req`` held into the cycle after ``ack``; reset of the generator, of one receiver, and of
+  both together (``tb_ts``).
+* Funnel: grant switches between every pair of active sources (``tb_funnel``: input after
+  input, group after group); inputs and groups passed over because they offered nothing;
+  grants to an input in flush over a waiting input, per request kind; packets per chunk; sync
+  frame inserted, by padding before it; padding at flush and before a sync frame, by length;
+  output backpressure, by stall length.
+* Funnel at the top level: source switches between every pair of cores, chunk lengths in
+  packets and bytes.
 * Sink: each mode; wrap; trigger before, on and after the wrap cycle; readout during capture.
 
 Measured figures
@@ -86,8 +173,23 @@ Measured figures
 
 Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
 
-* bits per retired instruction on each kernel and their average (target: under 2, counting all
-  sink bytes of the instruction source, its share of ID bytes, sync frames and padding, and its
-  SYNC packets);
+* packetizer words per cycle back to back, 40-byte ``PKT_SYNC`` packets and random messages
+  with lone flush markers (``pktz_words_per_cycle``, ``pktz_mix_words_per_cycle``, from
+  ``tb_pktz`` in both configurations; target: one word per cycle, :doc:`pktz`);
+* packetizer latency from a message taken to its first word with the pipeline empty
+  (``pktz_latency_cycles``, ``tb_pktz``; stated: 2 cycles);
+* largest timestamp difference between the 450 MHz and the 400 MHz receiver
+  (``ts_skew_max``, ns, ``tb_ts``; bound 4 Td + Tt of the slower, 12.5 ns), and each
+  receiver's smallest lag when a value first shows and largest before it is replaced, in
+  destination cycles after Tt (``ts_lag_cycles``; bound 2 to 4);
+* funnel output words per cycle with every input saturated, 40-byte and random-length
+  packets, at the reset weights and with every weight at 16 (``funnel_throughput``,
+  ``funnel_throughput_w16``, ``funnel_throughput_random_pkt``,
+  ``funnel_throughput_random_pkt_w16``, from ``tb_funnel``; target: at least 0.99, one word
+  per trace cycle);
+* bits per retired instruction on each kernel and their average (target: under 2), measured
+  by ``top_kernels_m`` with the kernel on all four cores at two retirements per cycle: every
+  byte the sink stored in that capture (chunk ID bytes, packets with the SYNC packets,
+  padding, sync frames) over the instructions retired on the four cores;
 * OVERFLOW packets with four cores at two retirements per cycle over the 20,000-instruction
-  loop kernel (target: none).
+  loop kernel (target: none), in the same test.

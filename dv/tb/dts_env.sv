@@ -4,12 +4,17 @@
 // core's encoder enabled), the sink readout and stream decoder, the pc decoders (the
 // testbench's own itrace_decoder and the model's pc_decoder), the reference model of each
 // instruction source (ite_model, pktz_model), the scoreboard and the coverage.
-// Timing seen only inside the design is never given to the model: message timestamps are
-// checked by the stream decoder (tsn rule, monotonic per source) and against the testbench's
-// own bound, not by the model (the model gets timestamp 0 on both sides); message-close
-// timing is not checked at the top level (the model sees every message as late); flushes are
-// told to the model when the testbench requests them, only while retirement is quiet. A
-// source whose capture holds an OVERFLOW is not compared with the model (see check_models).
+// The model predicts each source's records from the driven slots; what it cannot predict,
+// the timing, it is told through the unit interfaces of each core's trace path only
+// (itrace_tap_if): the timestamp each slot is stamped with (the encoder's ts_i), and for each
+// message the cycle it was offered to the packetizer (when it was closed: idle close, full,
+// before a SYNC or an OVERFLOW). With these the model checks every message timestamp, that no
+// message closes for idle before ITE_IDLE_CLOSE cycles, and after an OVERFLOW finds the slot
+// of the restarting SYNC_START and the dropped count. The message contents it checks are the
+// packets decoded from the sink; each must equal the message the encoder handed over.
+// Flushes are told to the model when the testbench requests them, only while retirement is
+// quiet (with flushes during retirement the model is not used). +MODEL_OVF=0 stops the
+// model at each source's first OVERFLOW (see check_models).
 class dts_env #(
   int RW = 2  // retirement slots per core
 );
@@ -54,6 +59,14 @@ class dts_env #(
   virtual tb_ctrl_if                         ctl;
   virtual clk_if                             cvif[4];
   virtual idl_retire_if #(.RETIRE_WIDTH(RW)) rvif[4];
+  virtual itrace_tap_if                      tvif[4];
+
+  // One message taken by a packetizer, with the core cycle it was first offered in (the
+  // numbering of the cycles given to the model with the slots).
+  typedef struct {
+    idl_model_pkg::mdl_msg_t m;
+    longint                  cyc;
+  } tap_msg_t;
 
   apb_bfm                    apb;
   retire_bfm #(RW)           rt[4];
@@ -71,11 +84,15 @@ class dts_env #(
   int unsigned idle_close = 64;
   int unsigned sink_mode;
   bit          use_model = 1;
+  bit          model_ovf = 1;    // the model goes on past an OVERFLOW (+MODEL_OVF=0: it stops)
   bit          mon_en[4];        // the testbench has this core's encoder enabled
   bit          first_pend[4];    // no valid slot seen yet since the encoder was enabled
-  bit          retired_since[4]; // an instruction retired since enable or the last SYNC_END
   longint      first_tcyc[4];    // trace cycles at the first valid slot after enable
   longint      cyc[4];           // core cycles seen by the monitor
+  tap_msg_t    tapq[4][$];       // messages taken since clear_expect, per core
+  bit          tap_pend[4];      // a message is offered and not yet taken
+  longint      tap_offer[4];     // cycle it was first offered in
+  bit          draining;         // the capture is read while it runs (stream_decoder.drain)
   int unsigned seed;
 
   function new(int unsigned num_cores, int unsigned num_taps, int unsigned funnel_w,
@@ -92,7 +109,9 @@ class dts_env #(
     this.apb          = apb;
     this.seed         = seed;
     if (!$value$plusargs("SYNC_PERIOD=%d", sync_period)) sync_period = 1024;
+    if (!$value$plusargs("IDLE_CLOSE=%d", idle_close)) idle_close = 64;
     if ($test$plusargs("NO_MODEL")) use_model = 0;
+    if ($test$plusargs("MODEL_OVF=0")) model_ovf = 0;
     sdec = new(apb, funnel_w, depth, num_cores, num_taps);
     sb   = new();
     cov  = new();
@@ -107,9 +126,10 @@ class dts_env #(
 
   // Connects core c's virtual interfaces (called by tb_dts for c < NUM_CORES).
   function void connect_core(int c, virtual idl_retire_if #(.RETIRE_WIDTH(RW)) rv,
-                             virtual clk_if cv);
+                             virtual clk_if cv, virtual itrace_tap_if tv);
     rvif[c] = rv;
     cvif[c] = cv;
+    tvif[c] = tv;
     rt[c]   = new(rv, cv, seed * 16 + c + 1);
   endfunction
 
@@ -117,6 +137,7 @@ class dts_env #(
     for (int c = 0; c < 4; c++) begin
       model[c] = new(RW, dict_entries, sync_period);
       model[c].set_idle_close(idle_close);
+      model[c].cov_en = 1;
       pktz[c]  = new(funnel_w);
       pdec[c]  = new(dict_entries);
     end
@@ -169,41 +190,55 @@ class dts_env #(
     for (int c = 0; c < 4; c++) mon_en[c] = 0;
   endtask
 
-  // Samples core c's slots at every falling clock edge; while mon_en[c] is set, each valid
-  // slot goes into exp[c] and the cycle's slots into the model.
-  task monitor(int c);
-    forever begin
-      @(negedge cvif[c].clk);
-      cyc[c]++;
-      if (mon_en[c]) begin
-        idl_model_pkg::mdl_slot_t slots[$];
-        for (int k = 0; k < RW; k++) begin
-          idl_model_pkg::mdl_slot_t s;
-          s.valid = (rvif[c].valid[k] === 1'b1);
-          s.pc    = rvif[c].pc[k];
-          s.itype = rvif[c].itype[k];
-          s.priv  = rvif[c].priv[k];
-          s.cause = rvif[c].cause[k];
-          slots.push_back(s);
-          if (s.valid) exp[c].add(s.pc, s.itype, s.priv, s.cause);
-          if (s.valid && s.itype < 6) retired_since[c] = 1;
-          if (s.valid && first_pend[c]) begin
-            first_pend[c] = 0;
-            first_tcyc[c] = ctl.trace_cycles;
-          end
-        end
-        model[c].push_cycle(slots, '0, cyc[c]);
+  // Monitor of core c, called by tb_dts at every falling edge of its clock: while mon_en[c]
+  // is set, each valid slot goes into exp[c] and the cycle's valid slots, with the timestamp
+  // at the encoder's input, into the model (every cycle, so that the model knows the cycle
+  // and timestamp of a flush). Every message the packetizer takes goes into tapq[c].
+  function void sample_core(int c);
+    idl_model_pkg::mdl_slot_t slots[$];
+    cyc[c]++;
+    sample_msg(c);
+    if (!mon_en[c]) return;
+    for (int k = 0; k < RW; k++) begin
+      idl_model_pkg::mdl_slot_t s;
+      if (rvif[c].valid[k] !== 1'b1) continue;
+      s.valid = 1;
+      s.pc    = rvif[c].pc[k];
+      s.itype = rvif[c].itype[k];
+      s.priv  = rvif[c].priv[k];
+      s.cause = rvif[c].cause[k];
+      slots.push_back(s);
+      exp[c].add(s.pc, s.itype, s.priv, s.cause);
+      if (first_pend[c]) begin
+        first_pend[c] = 0;
+        first_tcyc[c] = ctl.trace_cycles;
       end
     end
-  endtask
+    model[c].push_cycle(slots, tvif[c].ts, cyc[c]);
+  endfunction
 
-  function void start_monitors();
-    for (int c = 0; c < num_cores; c++) begin
-      automatic int cc = c;
-      fork
-        monitor(cc);
-      join_none
+  // Message link of core c, sampled at the falling edge: the values the packetizer sees at
+  // the next rising edge. A message is offered from the first cycle valid is high after the
+  // previous message was taken; its offer cycle is numbered like the slots given to the
+  // model in the same cycle minus one (the message register was loaded at the rising edge
+  // before this falling edge, the slots are captured at the one after it).
+  function void sample_msg(int c);
+    tap_msg_t t;
+    if (ctl.rst_n !== 1'b1 || tvif[c].msg_valid !== 1'b1) begin
+      tap_pend[c] = 0;
+      return;
     end
+    if (!tap_pend[c]) tap_offer[c] = cyc[c] - 1;
+    tap_pend[c] = 1;
+    if (tvif[c].msg_ready !== 1'b1) return;
+    t.m.mtype  = tvif[c].msg_mtype;
+    t.m.nbytes = tvif[c].msg_nbytes;
+    foreach (t.m.payload[i]) t.m.payload[i] = tvif[c].msg_payload[8*i+:8];
+    t.m.ts     = tvif[c].msg_ts;
+    t.m.flush  = tvif[c].msg_flush;
+    t.cyc      = tap_offer[c];
+    tapq[c].push_back(t);
+    tap_pend[c] = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -212,6 +247,7 @@ class dts_env #(
   // Sink in mode with write pointer wptr0, then the funnel (which starts with a sync frame).
   task start_capture(int unsigned mode = 0, int unsigned post = 0, int unsigned wptr0 = 0);
     sink_mode = mode;
+    sdec.start_ptr = wptr0;
     wr(A_SINK_CTRL, 0);
     wr(A_FUN_CTRL, 0);
     wr(A_SINK_WPTR, wptr0);
@@ -231,17 +267,28 @@ class dts_env #(
       model[c].set_idle_close(idle_close);
       model[c].set_enable(1);
       first_pend[c] = 1;
-      retired_since[c] = 0;
       mon_en[c] = 1;
     end
   endtask
 
+  // Disables the encoders of the cores in mask; retirement must be quiet. Clearing EN flushes
+  // with SYNC (doc/registers.rst, ITE_CTRL): the task waits until ITE_FLUSH shows that flush
+  // done, so its messages are out before the next capture starts. No check of the model
+  // follows a disable (a capture is checked before it), so the model is not told.
   task disable_cores(bit [3:0] mask);
     for (int c = 0; c < num_cores; c++) begin
+      logic [31:0] d;
+      int unsigned polls;
       if (!mask[c]) continue;
       wr(ite_addr(c, O_ITE_CTRL), 0);
       model[c].set_enable(0);
       mon_en[c] = 0;
+      polls = 0;
+      do begin
+        rd(ite_addr(c, O_ITE_FLUSH), d);
+        polls++;
+        if (polls > 2000) fail($sformatf("core %0d: ITE_FLUSH %08h after clearing EN", c, d));
+      end while (d[0]);
     end
   endtask
 
@@ -255,7 +302,7 @@ class dts_env #(
     bit [3:0] mask;
     if (!$value$plusargs("STOP=%s", mode)) mode = "ctrl";
     if (mode == "ctrl") begin
-      for (int c = 0; c < num_cores; c++) note_sync_flush(c);
+      for (int c = 0; c < num_cores; c++) note_flush(c, 1);
       wr(A_SINK_CTRL, (1 << 3) | (sink_mode << 1) | 1);
       polls = 0;
       do begin
@@ -291,13 +338,16 @@ class dts_env #(
     end
   endtask
 
-  // Tells the model and the expectation of core c that a flush with SYNC was requested. The
-  // model is told only when an instruction retired since the last SYNC_END (or the enable):
-  // otherwise the encoder has no SYNC_END to send (doc/stream.rst, When a SYNC is emitted).
-  function void note_sync_flush(int c);
+  // Tells the model and the expectation of core c that a flush was requested (retirement is
+  // quiet). After a flush with SYNC the trace restarts at the next retired instruction; when
+  // no instruction retired since the last SYNC_END (or the enable) the encoder has no
+  // SYNC_END to send and the model takes it as optional (doc/stream.rst, When a SYNC is
+  // emitted). The flush message itself reaches the model through the message tap: a
+  // flush-only message makes no packet.
+  function void note_flush(int c, bit with_sync);
     if (!mon_en[c]) return;
-    if (retired_since[c]) model[c].flush(1);
-    retired_since[c] = 0;
+    model[c].flush(with_sync);
+    if (!with_sync) return;
     exp[c].mark_restart();
   endfunction
 
@@ -305,7 +355,7 @@ class dts_env #(
   task fun_flush(bit [3:0] mask, bit with_sync);
     logic [31:0] d;
     int unsigned polls;
-    if (with_sync) for (int c = 0; c < num_cores; c++) if (mask[c]) note_sync_flush(c);
+    for (int c = 0; c < num_cores; c++) if (mask[c]) note_flush(c, with_sync);
     wr(A_FUN_FLUSH, (with_sync ? 32'h8000_0000 : 32'h0) | 32'(mask));
     polls = 0;
     do begin
@@ -322,7 +372,7 @@ class dts_env #(
   task ite_flush(int c, bit with_sync);
     logic [31:0] d;
     int unsigned polls;
-    if (with_sync) note_sync_flush(c);
+    note_flush(c, with_sync);
     wr(ite_addr(c, O_ITE_FLUSH), with_sync ? 3 : 1);
     polls = 0;
     do begin
@@ -361,81 +411,134 @@ class dts_env #(
   // ---------------------------------------------------------------------------------------
   // Readout and checks
   // ---------------------------------------------------------------------------------------
-  // Converts a decoded packet back to the message the packetizer was given.
+  // Converts a decoded packet back to the message the packetizer was given (the flush flag
+  // is not in the packet; the caller takes it from the message tap).
   function idl_model_pkg::mdl_msg_t to_msg(dts_pkt pk);
     idl_model_pkg::mdl_msg_t m;
     m.mtype  = pk.ptype;
     m.nbytes = pk.len;
     foreach (m.payload[i]) m.payload[i] = (i < pk.len) ? pk.payload[i] : 8'h00;
     m.ts     = pk.ts;
-    // The last message of a flush with SYNC is its SYNC_END.
-    m.flush  = (pk.ptype == 1 && pk.len == 9 && pk.payload[0][2]);
+    m.flush  = 0;
     return m;
   endfunction
 
-  // Checks one core's packets against the model (records, SYNC pcs, OVERFLOW recovery), the
-  // packetizer model (header and tsn bytes rebuilt from each message) and the model's pc
-  // decoder (the same pcs as itrace_decoder).
+  // "" when the decoded message m equals the tapped message t (type, length, payload, ts).
+  function string msg_diff(idl_model_pkg::mdl_msg_t m, idl_model_pkg::mdl_msg_t t);
+    if (m.mtype != t.mtype || m.nbytes != t.nbytes)
+      return $sformatf(
+        "type %0h, %0d bytes; the encoder handed over type %0h, %0d bytes",
+        m.mtype,
+        m.nbytes,
+        t.mtype,
+        t.nbytes
+      );
+    for (int i = 0; i < int'(m.nbytes); i++)
+    if (m.payload[i] != t.payload[i])
+      return $sformatf(
+        "payload byte %0d is %02h; the encoder handed over %02h", i, m.payload[i], t.payload[i]
+      );
+    if (m.ts != t.ts)
+      return $sformatf("timestamp %012h; the encoder handed over %012h", m.ts, t.ts);
+    return "";
+  endfunction
+
+  // Prints the packets around packet k of core c and the model's history around cycle dc
+  // (+DUMP, diagnosis of a model mismatch).
+  function void dump_model(int c, int k, longint dc);
+    for (int i = (k > 3) ? k - 3 : 0; i <= k && i < sdec.pkts[c].size(); i++)
+    $display("  %s", sdec.pkts[c][i].sprint());
+    foreach (model[c].hist[h]) begin
+      if (model[c].hist[h].cycle + 8 < dc || model[c].hist[h].cycle > dc + 8) continue;
+      $display("  hist %0d: kind %0d pc %016h itype %0d priv %0d ts %0h cycle %0d", h,
+               model[c].hist[h].kind, model[c].hist[h].pc, model[c].hist[h].itype,
+               model[c].hist[h].priv, model[c].hist[h].ts, model[c].hist[h].cycle);
+    end
+    $display("%s", model[c].dump());
+  endfunction
+
+  // Checks one core's capture, read from the start of the capture, against the messages the
+  // encoder handed over (tapq) and the model. Each packet must equal the next tapped message
+  // (flush-only messages make no packet) and the bytes the packetizer model builds from it;
+  // the model (ite_model) checks the message as decoded, with the tapped flush flag and
+  // offer cycle; the model's pc_decoder must rebuild the same pcs as itrace_decoder. With
+  // end_at_end every tapped message must be in the sink, and nothing may be left over in the
+  // model at the end. After an OVERFLOW the model checks the dropped count and restarts at
+  // the slot of the SYNC_START that follows (found by its pc, privilege and timestamp);
+  // without model_ovf it stops at the first OVERFLOW instead (for streams that meet the
+  // encoder's low OVERFLOW count listed in doc/known_issues.rst), and the other checks go on.
   function void check_models(int c, bit end_at_end);
-    bit started;
-    bit with_model;
+    int k;
     string e;
-    started = 0;
-    // After an OVERFLOW the model finds the slot of the restarting SYNC_START by its
-    // timestamp, which the ports do not show: a source that overflowed is checked by the
-    // decoders and the scoreboard only.
-    with_model = use_model && (idec[c].n_overflow == 0);
-    if (use_model && !with_model)
-      $display("core %0d: OVERFLOW in the capture; reference-model comparison not run", c);
-    foreach (sdec.pkts[c][i]) begin
-      dts_pkt pk;
+    bit with_model;
+    k = 0;
+    with_model = use_model;
+    pktz[c].reset();
+    foreach (tapq[c][i]) begin
+      tap_msg_t t;
       idl_model_pkg::mdl_msg_t m;
-      bit [7:0] bytes[$];
-      pk = sdec.pkts[c][i];
-      if (!started && pk.ptype != 1) continue;
-      if (!started) pktz[c].reset();
-      started = 1;
-      m = to_msg(pk);
-      pktz[c].to_packet(m, bytes);
-      if (bytes.size() != pk.nbytes)
-        fail($sformatf(
-             "core %0d: packet of %0d bytes, packetizer model builds %0d (%s)",
-             c,
-             pk.nbytes,
-             bytes.size(),
-             pk.sprint()
-             ));
-      foreach (bytes[k]) begin
-        if (bytes[k] != sdec.raw[pk.offset+k])
+      t = tapq[c][i];
+      if (t.m.nbytes == 0 && t.m.flush) begin
+        m = t.m;
+      end else begin
+        dts_pkt pk;
+        bit [7:0] bytes[$];
+        if (k >= sdec.pkts[c].size()) begin
+          if (end_at_end)
+            fail($sformatf(
+                 "core %0d: message %0d (type %0h, %0d bytes, cycle %0d) is not in the sink",
+                 c,
+                 i,
+                 t.m.mtype,
+                 t.m.nbytes,
+                 t.cyc
+                 ));
+          break;
+        end
+        pk = sdec.pkts[c][k];
+        m = to_msg(pk);
+        e = msg_diff(m, t.m);
+        if (e != "") fail($sformatf("core %0d: packet %0d (%s): %s", c, k, pk.sprint(), e));
+        m.flush = t.m.flush;
+        pktz[c].to_packet(m, bytes);
+        if (bytes.size() != pk.nbytes)
           fail($sformatf(
-               "core %0d: packet byte %0d is %02h, packetizer model builds %02h (%s)",
+               "core %0d: packet of %0d bytes, packetizer model builds %0d (%s)",
                c,
-               k,
-               sdec.raw[pk.offset+k],
-               bytes[k],
+               pk.nbytes,
+               bytes.size(),
                pk.sprint()
                ));
-      end
-      pdec[c].put(m);
-      if (with_model) begin
-        m.ts = '0;
-        if (!model[c].check_msg(m, 64'sh3fff_ffff_ffff_ffff)) begin
-          if ($test$plusargs("DUMP")) begin
-            int dc;
-            if (!$value$plusargs("DBG_CYC=%d", dc)) dc = 0;
-            for (int k = (i > 3) ? i - 3 : 0; k <= i; k++)
-            $display("  %s", sdec.pkts[c][k].sprint());
-            foreach (model[c].hist[h]) begin
-              if (model[c].hist[h].cycle + 8 < dc || model[c].hist[h].cycle > dc + 8) continue;
-              $display("  hist %0d: kind %0d pc %016h itype %0d priv %0d cycle %0d", h,
-                       model[c].hist[h].kind, model[c].hist[h].pc, model[c].hist[h].itype,
-                       model[c].hist[h].priv, model[c].hist[h].cycle);
-            end
-          end
-          fail($sformatf("core %0d: reference model: %s", c, model[c].err));
+        foreach (bytes[b]) begin
+          if (bytes[b] != sdec.raw[pk.offset+b])
+            fail($sformatf(
+                 "core %0d: packet byte %0d is %02h, packetizer model builds %02h (%s)",
+                 c,
+                 b,
+                 sdec.raw[pk.offset+b],
+                 bytes[b],
+                 pk.sprint()
+                 ));
         end
+        pdec[c].put(m);
+        k++;
+      end
+      if (with_model && !model_ovf && m.mtype == idl_pkg::PKT_OVERFLOW) begin
+        $display("core %0d: reference model compared up to the first OVERFLOW (message %0d)", c, i);
+        with_model = 0;
+      end
+      if (with_model && !model[c].check_msg(m, t.cyc)) begin
+        if ($test$plusargs("DUMP")) dump_model(c, k - 1, t.cyc);
+        fail($sformatf("core %0d: reference model: %s", c, model[c].err));
       end
     end
+    if (k < sdec.pkts[c].size())
+      fail($sformatf(
+           "core %0d: %0d packets in the sink, the encoder handed over %0d messages",
+           c,
+           sdec.pkts[c].size(),
+           k
+           ));
     e = pdec[c].compare(exp[c].pcs, end_at_end);
     if (e != "") fail($sformatf("core %0d: model pc_decoder: %s", c, e));
     if (pdec[c].pcs.size() != idec[c].pcs.size())
@@ -447,6 +550,13 @@ class dts_env #(
            ));
     if (with_model && end_at_end && !model[c].final_check())
       fail($sformatf("core %0d: reference model at the end: %s", c, model[c].err));
+    if (use_model) begin
+      cov.sample_close(model[c].n_close);
+      model[c].cov_q.delete();
+      model[c].close_q.delete();
+      $display("core %0d: %0d messages checked by the model (%0d OVERFLOW, %0d resynchronized)", c,
+               model[c].n_msgs[0], model[c].n_ovf_msgs, model[c].n_resync);
+    end
   endfunction
 
   // The first SYNC_START after enable carries the timestamp of the first retired slot's
@@ -476,15 +586,25 @@ class dts_env #(
     end
   endfunction
 
-  // Reads the sink, decodes it and checks every core in mask. first_free: the trace may
-  // start anywhere in the driven stream (wrapped buffer); end_at_end: it must end with the
-  // SYNC_END of the last driven pc; allow_trunc: capture stopped inside a packet.
-  task check_capture(bit [3:0] mask, bit first_free = 0, bit end_at_end = 1, bit allow_trunc = 0);
+  // Reads the sink (the rest of it when the capture was drained while it ran), decodes it
+  // and checks every core in mask. first_free: the trace may start anywhere in the driven
+  // stream (wrapped buffer); end_at_end: it must end with the SYNC_END of the last driven pc;
+  // allow_trunc: capture stopped inside a packet; allow_ovf: OVERFLOW may occur (otherwise
+  // one fails the check, as the rebuilt trace would then have gaps). A core in mask for
+  // which nothing was driven fails: the check would be empty.
+  task check_capture(bit [3:0] mask, bit first_free = 0, bit end_at_end = 1, bit allow_trunc = 0,
+                     bit allow_ovf = 1);
     logic [31:0] st;
     string e;
     rd(A_SINK_STATUS, st);
     cov.sample_sink(sink_mode, st);
-    sdec.read_sink();
+    if (draining) begin
+      sdec.drain();
+      cov.sample_drain(sdec.n_drains);
+      draining = 0;
+    end else begin
+      sdec.read_sink();
+    end
     e = sdec.decode(sdec.raw, allow_trunc);
     if (e != "") begin
       string b;
@@ -504,6 +624,7 @@ class dts_env #(
     end
     for (int c = 0; c < num_cores; c++) begin
       if (!mask[c]) continue;
+      if (exp[c].pcs.size() == 0) fail($sformatf("core %0d: no instruction retired", c));
       if (sdec.pkts[c].size() == 0) fail($sformatf("no packet of core %0d in the sink", c));
       e = idec[c].decode(sdec.pkts[c]);
       if (e != "") fail($sformatf("core %0d: itrace decoder: %s", c, e));
@@ -518,6 +639,9 @@ class dts_env #(
         $display("  %s", sdec.pkts[c][i].sprint());
         fail(e);
       end
+      if (!allow_ovf && idec[c].n_overflow != 0)
+        fail($sformatf(
+             "core %0d: %0d OVERFLOW in a capture that must have none", c, idec[c].n_overflow));
       if (!first_free) begin
         check_models(c, end_at_end);
         check_first_ts(c);
@@ -545,7 +669,23 @@ class dts_env #(
 
   // Clears what the checks compare, for a new capture of the same run.
   function void clear_expect();
-    for (int c = 0; c < 4; c++) exp[c].clear();
+    for (int c = 0; c < 4; c++) begin
+      exp[c].clear();
+      tapq[c].delete();
+    end
     new_models();
   endfunction
+
+  // Starts reading the capture while it runs: from the write pointer at the start (called
+  // after start_capture, before anything is captured). check_capture reads the rest.
+  task start_drain();
+    sdec.drain_start();
+    draining = 1;
+  endtask
+
+  // Reads what the sink captured since the last read when at least min_words are unread
+  // (retirement is paused by the caller, so the data cannot overtake the reads).
+  task drain(int unsigned min_words = 0);
+    if (draining) sdec.drain(min_words);
+  endtask
 endclass

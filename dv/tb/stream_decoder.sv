@@ -1,8 +1,14 @@
 // stream_decoder: reads the on-chip sink through APB as software would and parses the funnel
 // stream of doc/stream.rst ("Funnel stream", "Packets").
-// Readout: SINK_STATUS (wrapped flag), SINK_WPTR, then SINK_RPTR and SINK_RDATA from the
-// oldest word (0 when not wrapped, SINK_WPTR when wrapped), one 32-bit read per word with
-// FUNNEL_W 32, two (bits [31:0] then [63:32]) with FUNNEL_W 64.
+// Readout: SINK_STATUS (wrapped flag), SINK_WPTR and SINK_FILL, then SINK_RPTR and
+// SINK_RDATA from the oldest valid word, SINK_WPTR - SINK_FILL (doc/sink_sram.rst, Capture),
+// SINK_FILL words, one 32-bit read per word with FUNNEL_W 32, two (bits [31:0] then [63:32])
+// with FUNNEL_W 64. The three registers must agree with the capture's start pointer. Or,
+// for a trace larger than the buffer, read while it is captured (drain_start, drain): each
+// drain reads the words from the last read position up to SINK_WPTR and appends them, so raw
+// holds the whole stream from the capture start. The caller drains before the writes can
+// overtake the reads; if they did, the data would be corrupt and the decode or the pc
+// comparison would fail.
 // Decoding from anywhere: the first word-aligned run of eight 0xFF bytes that parses without
 // error up to the next sync frame (or the end) is taken as the first sync frame; bytes before
 // it are skipped. Chunks are split by source ID, packets by their length byte, timestamps are
@@ -17,6 +23,7 @@ class stream_decoder;
   localparam logic [16:0] A_SINK_WPTR = 17'h03008;
   localparam logic [16:0] A_SINK_RPTR = 17'h03014;
   localparam logic [16:0] A_SINK_RDATA = 17'h03018;
+  localparam logic [16:0] A_SINK_FILL = 17'h03020;
   localparam logic [16:0] A_SINK_DEPTH = 17'h03028;
 
   apb_bfm      apb;
@@ -27,12 +34,17 @@ class stream_decoder;
 
   // Readout result
   byte unsigned raw[$];      // sink bytes, oldest first
-  bit           wrapped;     // SINK_STATUS[1] at readout
+  bit           wrapped;     // SINK_STATUS[1] at readout (0 for a drained capture)
   int unsigned  wptr;        // SINK_WPTR at readout
+  int unsigned  start_ptr;   // write pointer the capture started at (set by the caller)
+  int unsigned  rptr;        // drained capture: next word to read
+  int unsigned  n_drains;    // drained capture: reads of new words during the capture
 
   // Decode result
   dts_pkt       pkts[NSRC][$];      // packets per source, in stream order
   int unsigned  chunk_src[$];       // source of each chunk, in stream order
+  int unsigned  chunk_npkts[$];     // packets of each complete chunk
+  int unsigned  chunk_len[$];       // bytes of each complete chunk, its ID byte included
   int unsigned  chunk_bytes[NSRC];  // ID bytes and packet bytes per source
   int unsigned  pad_bytes[NSRC];    // padding attributed to the preceding chunk's source
   int unsigned  pad_unattr;         // padding with no chunk before it
@@ -90,6 +102,8 @@ class stream_decoder;
     logic [31:0] st;
     logic [31:0] wp;
     logic [31:0] dp;
+    logic [31:0] fl;
+    int unsigned oldest;
     rd(A_SINK_DEPTH, dp);
     if (dp != depth) begin
       $display("TEST FAILED: stream_decoder: SINK_DEPTH %0d, expected %0d", dp, depth);
@@ -103,9 +117,46 @@ class stream_decoder;
       $display("TEST FAILED: stream_decoder: SINK_WPTR %0d beyond depth %0d", wptr, depth);
       $fatal(1);
     end
+    rd(A_SINK_FILL, fl);
+    // Below DEPTH the fill counts every word since the start; the wrapped flag is set by the
+    // store of word DEPTH - 1.
+    if (fl > depth || (fl < depth && wptr != (start_ptr + fl) % depth) ||
+        (wrapped != (start_ptr + fl >= depth))) begin
+      $display("TEST FAILED: stream_decoder: SINK_FILL %0d, SINK_WPTR %0d, wrapped %0d, %s %0d",
+               fl, wptr, wrapped, "capture started at", start_ptr);
+      $fatal(1);
+    end
     raw.delete();
-    if (wrapped) read_words(wptr, depth, raw);
-    else if (wptr != 0) read_words(0, wptr, raw);
+    oldest = (wptr + depth - fl) % depth;
+    if (fl != 0) read_words(oldest, fl, raw);
+  endtask
+
+  // Starts a drained capture at the current write pointer.
+  task drain_start();
+    logic [31:0] wp;
+    rd(A_SINK_WPTR, wp);
+    rptr     = wp;
+    wptr     = wp;
+    wrapped  = 0;
+    n_drains = 0;
+    raw.delete();
+  endtask
+
+  // Appends the words written since the last drain, when there are at least min_words.
+  task drain(int unsigned min_words = 0);
+    logic [31:0] wp;
+    int unsigned n;
+    rd(A_SINK_WPTR, wp);
+    if (wp >= depth) begin
+      $display("TEST FAILED: stream_decoder: SINK_WPTR %0d beyond depth %0d", wp, depth);
+      $fatal(1);
+    end
+    n = (wp >= rptr) ? wp - rptr : wp + depth - rptr;
+    if (n == 0 || n < min_words) return;
+    read_words(rptr, n, raw);
+    rptr = wp;
+    wptr = wp;
+    if (min_words != 0) n_drains++;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -172,7 +223,9 @@ class stream_decoder;
       end else if (c >= 8'hF0 && c <= 8'hF8) begin
         int unsigned s;
         int unsigned npk;
+        int unsigned at;
         s = c - 8'hF0;
+        at = p;
         if (!src_present(s))
           return $sformatf("source ID %02h of an absent source at offset %0d", c, p);
         expect_id = 0;
@@ -255,6 +308,10 @@ class stream_decoder;
         end
         if (npk == 0 && p < n)
           return $sformatf("chunk of source %0d without a packet at offset %0d", s, p - 1);
+        if (commit) begin
+          chunk_npkts.push_back(npk);
+          chunk_len.push_back(p - at);
+        end
       end else begin
         return $sformatf("byte %02h at a chunk boundary, offset %0d", c, p);
       end
@@ -268,6 +325,8 @@ class stream_decoder;
     wb = funnel_w / 8;
     foreach (pkts[s]) pkts[s].delete();
     chunk_src.delete();
+    chunk_npkts.delete();
+    chunk_len.delete();
     for (int s = 0; s < NSRC; s++) begin
       chunk_bytes[s] = 0;
       pad_bytes[s]   = 0;

@@ -34,6 +34,7 @@ dv/assert/bind_reg.sv
 dv/assert/bind_sink.sv
 dv/assert/bind_trace.sv
 dv/tb/tb_ctrl_if.sv
+dv/tb/itrace_tap_if.sv
 dv/tb/dts_pkt.sv
 dv/tb/stream_decoder.sv
 dv/tb/itrace_decoder.sv
@@ -52,7 +53,5 @@ dv/tests/test_flush.sv
 dv/tests/test_readout.sv
 dv/tests/test_reset.sv
 dv/tests/test_discovery.sv
-dv/tests/test_no_overflow.sv
-dv/tests/test_bits.sv
 dv/tests/test_slices.sv
 dv/tb/tb_dts.sv

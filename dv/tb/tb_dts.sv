@@ -4,7 +4,9 @@
 // +CLK_EQUAL=1 gives trace the system period with a phase that drifts by 1 ps every eight
 // cycles), TCK at 50 MHz. One idl_retire_if per core onto the flat rt_* ports, apb_if onto
 // apb_*, AXI taps idle, the memory-sink master answered by an always-ready OKAY slave (a read
-// request fails the test: reads are never issued), JTAG held in Test-Logic-Reset.
+// request fails the test: reads are never issued), JTAG held in Test-Logic-Reset. An
+// itrace_tap_if per core shows the environment the encoder's timestamp input and message link
+// inside the DUT (timing for the reference model).
 // +TEST=<name> selects the test (dv/tests), +SEED=<n> its stimulus seed, +WATCHDOG=<n> the
 // system-cycle limit. Prints TEST PASSED as the last line before $finish.
 
@@ -125,6 +127,7 @@ module tb_dts #(
   for (genvar i = 0; i < NC; i++) begin : g_core
     idl_retire_if #(.RETIRE_WIDTH(RW)) rif ();
     clk_if cif (.clk(core_clk[i]));
+    itrace_tap_if tap ();
     for (genvar k = 0; k < RW; k++) begin : g_slot
       assign rt_valid[i][k] = rif.valid[k];
       assign rt_pc[i][k]    = rif.pc[k];
@@ -132,6 +135,19 @@ module tb_dts #(
       assign rt_priv[i][k]  = rif.priv[k];
       assign rt_cause[i][k] = rif.cause[k];
     end
+  end
+
+  // Taps on the unit interfaces inside each core's trace path (idl_core_trace): the encoder's
+  // timestamp input and its message link to the packetizer (see itrace_tap_if).
+  for (genvar i = 0; i < NC; i++) begin : g_tap
+    assign g_core[i].tap.ts          = dut.g_core[i].u_core_trace.ts;
+    assign g_core[i].tap.msg_valid   = dut.g_core[i].u_core_trace.msg.valid;
+    assign g_core[i].tap.msg_ready   = dut.g_core[i].u_core_trace.msg.ready;
+    assign g_core[i].tap.msg_mtype   = dut.g_core[i].u_core_trace.msg.mtype;
+    assign g_core[i].tap.msg_nbytes  = dut.g_core[i].u_core_trace.msg.nbytes;
+    assign g_core[i].tap.msg_payload = dut.g_core[i].u_core_trace.msg.payload;
+    assign g_core[i].tap.msg_ts      = dut.g_core[i].u_core_trace.msg.ts;
+    assign g_core[i].tap.msg_flush   = dut.g_core[i].u_core_trace.msg.flush;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -365,8 +381,6 @@ module tb_dts #(
     test_readout #(RW)     t_readout;
     test_reset #(RW)       t_reset;
     test_discovery #(RW)   t_discovery;
-    test_no_overflow #(RW) t_no_overflow;
-    test_bits #(RW)        t_bits;
     test_slices #(RW)      t_slices;
     case (name)
       "kernel": begin
@@ -409,33 +423,29 @@ module tb_dts #(
         t_discovery = new(env, name, MAX_OUTSTANDING, HIST_BINS);
         return t_discovery;
       end
-      "no_overflow": begin
-        t_no_overflow = new(env, name);
-        return t_no_overflow;
-      end
       "slices": begin
         t_slices = new(env, name);
         return t_slices;
-      end
-      "bits": begin
-        t_bits = new(env, name);
-        return t_bits;
       end
       default:       return null;
     endcase
   endfunction
 
+  bit mon_on;  // the environment's core monitors run (set before the first reset)
+
   for (genvar i = 0; i < NC; i++) begin : g_connect
     initial begin
       wait (env != null);
-      env.connect_core(i, g_core[i].rif, g_core[i].cif);
+      env.connect_core(i, g_core[i].rif, g_core[i].cif, g_core[i].tap);
       env.rt[i].idle();
     end
+    always @(negedge core_clk[i]) if (mon_on && env != null) env.sample_core(i);
   end
 
   initial begin
     string       name;
     int unsigned seed;
+    mon_on = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $urandom(seed);
@@ -449,7 +459,7 @@ module tb_dts #(
       $display("TEST FAILED: unknown test '%s' (+TEST=<name>)", name);
       $fatal(1);
     end
-    env.start_monitors();
+    mon_on = 1;
     ctl.rst_n <= 1'b0;
     repeat (64) @(posedge sys_clk);
     ctl.rst_n <= 1'b1;

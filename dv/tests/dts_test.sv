@@ -1,7 +1,8 @@
 // dts_test: base of the tb_dts tests. A test gets the environment, reads its plusargs and
 // implements run(); it ends by returning (tb_dts prints TEST PASSED) or through env.fail().
-// Helpers shared by tests: plusarg reading, a dense-discontinuity stream, and one capture of
-// programs on a set of cores with the full check.
+// Helpers shared by tests: plusarg reading, a dense-discontinuity stream, streams driven in
+// pieces with the sink read in between, and one capture of programs on a set of cores with
+// the full check.
 class dts_test #(
   int RW = 2  // retirement slots per core
 );
@@ -63,24 +64,94 @@ class dts_test #(
     end
   endfunction
 
+  // Drives the streams loaded into the BFMs of mask piece events per core at a time, reading
+  // the sink between pieces (retirement quiet) whenever a quarter of it is unread.
+  task run_pieces(bit [3:0] mask, int unsigned piece);
+    retire_bfm#(RW)::slot_t full[4][$];
+    int unsigned at[4];
+    bit left;
+    for (int c = 0; c < env.num_cores; c++) begin
+      full[c] = env.rt[c].events;
+      at[c]   = 0;
+    end
+    do begin
+      left = 0;
+      for (int c = 0; c < env.num_cores; c++) begin
+        if (!mask[c]) continue;
+        env.rt[c].events.delete();
+        for (int unsigned i = at[c]; i < at[c] + piece && i < full[c].size(); i++)
+        env.rt[c].events.push_back(full[c][i]);
+        at[c] += env.rt[c].events.size();
+        if (at[c] < full[c].size()) left = 1;
+      end
+      env.run_cores(mask);
+      env.drain(env.depth / 4);
+    end while (left);
+    for (int c = 0; c < env.num_cores; c++) env.rt[c].events = full[c];
+  endtask
+
   // One capture: programs (commit-log names, or "random:<n>") on the cores of mask at once,
-  // then SINK_CTRL.STOP, readout and the full check.
-  task capture_progs(bit [3:0] mask, string progs[4]);
+  // then SINK_CTRL.STOP, readout and the full check. With piece > 0 the streams are driven
+  // piece events per core at a time and the sink is read during the capture (run_pieces), so
+  // a trace larger than the sink is still read and checked whole; otherwise such a trace
+  // wraps the sink and is checked from its oldest data. The pcs the monitor saw must be the
+  // stream's (the commit log's) retired pcs. A commit log must be traced without OVERFLOW
+  // (its rebuilt pcs then equal the log exactly) unless allow_ovf is set; random streams may
+  // overflow (their one-instruction loops at full rate outrun the compressor).
+  task capture_progs(bit [3:0] mask, string progs[4], int unsigned piece = 0, bit allow_ovf = 0);
     logic [31:0] st;
+    bit exact;
+    bit whole;
     env.clear_expect();
     env.start_capture(0);
+    if (piece != 0) env.start_drain();
     env.enable_cores(mask);
+    exact = 1;
     for (int c = 0; c < env.num_cores; c++) begin
       if (!mask[c]) continue;
-      if (progs[c].substr(0, 6) == "random:")
+      if (progs[c].substr(0, 6) == "random:") begin
         env.rt[c].gen_random(progs[c].substr(7, progs[c].len() - 1).atoi(), env.seed * 31 + c + 1);
-      else env.load_prog(c, progs[c]);
+        exact = 0;
+      end else begin
+        env.load_prog(c, progs[c]);
+      end
     end
-    env.run_cores(mask);
+    if (piece != 0) run_pieces(mask, piece);
+    else env.run_cores(mask);
     env.stop_capture();
-    // A trace larger than the sink wraps it: then it is checked from its oldest data.
     env.rd(env.A_SINK_STATUS, st);
-    if (st[1]) $display("note: the sink wrapped; checking the trace from its oldest data");
-    env.check_capture(mask, st[1]);
+    whole = (piece != 0) || !st[1];
+    if (!whole) $display("note: the sink wrapped; checking the trace from its oldest data");
+    env.check_capture(mask, !whole, 1, 0, allow_ovf || !exact);
+    for (int c = 0; c < env.num_cores; c++) begin
+      if (!mask[c]) continue;
+      if (env.exp[c].pcs.size() != env.rt[c].retired_pcs.size())
+        env.fail($sformatf(
+                 "core %0d: the monitor saw %0d retired pcs, %s has %0d",
+                 c,
+                 env.exp[c].pcs.size(),
+                 progs[c],
+                 env.rt[c].retired_pcs.size()
+                 ));
+      foreach (env.exp[c].pcs[i])
+      if (env.exp[c].pcs[i] != env.rt[c].retired_pcs[i])
+        env.fail($sformatf(
+                 "core %0d: retired pc %0d seen %016h, %s has %016h",
+                 c,
+                 i,
+                 env.exp[c].pcs[i],
+                 progs[c],
+                 env.rt[c].retired_pcs[i]
+                 ));
+      if (whole && env.idec[c].n_overflow == 0 &&
+          env.idec[c].pcs.size() != env.rt[c].retired_pcs.size())
+        env.fail($sformatf(
+                 "core %0d: %0d pcs rebuilt, %s retires %0d",
+                 c,
+                 env.idec[c].pcs.size(),
+                 progs[c],
+                 env.rt[c].retired_pcs.size()
+                 ));
+    end
   endtask
 endclass

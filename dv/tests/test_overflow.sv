@@ -3,9 +3,9 @@
 // exceeds what the funnel can carry, so every encoder must overflow. Checked: at least one
 // OVERFLOW per core; the rebuilt trace is segment-wise a run of the driven pcs with gaps
 // only at OVERFLOW and resynchronized at the following SYNC_START, then +TAIL events of
-// ordinary code that must decode to the end; the model's OVERFLOW
-// recovery; ITE_STATUS[2]; ITE_OVF_COUNT equal to the OVERFLOW packets and ITE_DROP_COUNT
-// equal to the sum of their counts.
+// ordinary code that must decode to the end; the reference model through its OVERFLOW
+// recovery (dropped count, restart slot); ITE_STATUS[2]; ITE_OVF_COUNT equal to the
+// OVERFLOW packets and ITE_DROP_COUNT equal to the sum of their counts.
 class test_overflow #(
   int RW = 2
 ) extends dts_test #(RW);

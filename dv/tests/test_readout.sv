@@ -18,7 +18,7 @@ class test_readout #(
     logic [31:0] w;
     logic [31:0] st;
     bit all_done;
-    n = arg_int("N", env.sink_bytes / 2);
+    n = arg_int("N", env.sink_bytes / 4);
     mask = all_cores();
     env.clear_expect();
     env.start_capture(0);
@@ -48,6 +48,9 @@ class test_readout #(
     env.rd(env.A_SINK_WPTR, w);
     if (w > rptr) env.sdec.read_words(rptr, w - rptr, got);
     $display("read %0d bytes in %0d bursts during capture", got.size(), reads);
+    env.cov.sample_drain(reads);
+    if (reads < 2)
+      env.fail($sformatf("%0d reads during the capture; the test needs several", reads));
     env.check_capture(mask);
     if (got.size() != env.sdec.raw.size())
       env.fail($sformatf("%0d bytes read during capture, %0d after", got.size(), env.sdec.raw.size()

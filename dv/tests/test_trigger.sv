@@ -1,10 +1,13 @@
 // test_trigger: software trigger (SINK_TRIGGER) and the sink's trigger modes.
 //   +TMODE=post   mode 1: capture stops POST_COUNT words past the trigger; SINK_TRIG_PTR
-//                 lies between the write pointers read around the trigger write, and the
-//                 final SINK_WPTR is SINK_TRIG_PTR + POST_COUNT (mod DEPTH)
+//                 lies between the write pointers read around the trigger write, the final
+//                 SINK_WPTR is SINK_TRIG_PTR + POST_COUNT (mod DEPTH) and stays there while
+//                 the rest of the stream is driven; the capture decodes to a head of the
+//                 driven trace
 //   +TMODE=start  mode 2: nothing is captured before the trigger; SINK_TRIG_PTR is the
-//                 starting write pointer; POST_COUNT words are captured; the trace decodes
-//                 from its first sync frame and SYNC
+//                 starting write pointer; POST_COUNT words are captured (wrapping the buffer
+//                 when +POST is DEPTH or more); the trace decodes from its first sync frame
+//                 and SYNC
 //   +TMODE=wrap   dense traffic, the write pointer started k words before the end for
 //                 k = 1..+K: a trigger on the wrap cycle (SINK_STATUS[5]) must read back
 //                 SINK_TRIG_PTR 0 with the wrapped flag set; every attempt is checked for
@@ -40,8 +43,8 @@ class test_trigger #(
     logic [31:0] tp;
     logic [31:0] wp;
     logic [31:0] st;
-    post = arg_int("POST", env.depth / 8);
-    n = arg_int("N", env.sink_bytes * 4);
+    post = arg_int("POST", env.depth / 16);
+    n = arg_int("N", env.sink_bytes);
     env.clear_expect();
     env.start_capture(1, post);
     env.enable_cores(1);
@@ -50,11 +53,12 @@ class test_trigger #(
     fork
       env.rt[0].run();
     join_none
-    wait (env.rt[0].n_driven >= n / 3);
+    wait (env.rt[0].n_driven >= n / 4);
     env.rd(env.A_SINK_WPTR, wb);
     env.wr(env.A_SINK_TRIGGER, 1);
     env.rd(env.A_SINK_WPTR, wa);
     wait_stopped(st);
+    if (env.rt[0].done) env.fail("the stream ended before the capture stopped; raise +N");
     env.rd(env.A_SINK_TRIGPTR, tp);
     env.rd(env.A_SINK_WPTR, wp);
     $display(
@@ -62,6 +66,7 @@ class test_trigger #(
               {"trigger: WPTR %0d before, %0d after, TRIG_PTR %0d (wrapped %0d), final WPTR %0d, ",
                "SINK_STATUS %08h"}, wb, wa, tp[30:0], tp[31], wp, st));
     if (!st[2]) env.fail($sformatf("SINK_STATUS %08h: triggered not set", st));
+    env.cov.sample_trig_pos(tp[31], st[5]);
     if (fwd(wb, tp[30:0]) > fwd(wb, wa))
       env.fail(
         $sformatf(
@@ -73,6 +78,12 @@ class test_trigger #(
         "stopped at SINK_WPTR %0d, expected SINK_TRIG_PTR %0d + POST_COUNT %0d", wp, tp[30:0], post
         ));
     wait (env.rt[0].done);
+    begin
+      logic [31:0] wp2;
+      env.rd(env.A_SINK_WPTR, wp2);
+      if (wp2 != wp)
+        env.fail($sformatf("SINK_WPTR moved from %0d to %0d after the capture stopped", wp, wp2));
+    end
     env.check_capture(1, st[1], 0, 1);
   endtask
 
@@ -83,8 +94,8 @@ class test_trigger #(
     logic [31:0] tp;
     logic [31:0] wp;
     logic [31:0] st;
-    post = arg_int("POST", env.depth / 2);
-    n = arg_int("N", env.sink_bytes * 2);
+    post = arg_int("POST", env.depth / 8);
+    n = arg_int("N", env.sink_bytes);
     env.clear_expect();
     env.sync_period = 32;
     env.wr(env.A_FUN_SYNC_PER, 64);
@@ -100,6 +111,7 @@ class test_trigger #(
     if (wb != 0) env.fail($sformatf("start on trigger: SINK_WPTR %0d before the trigger", wb));
     env.wr(env.A_SINK_TRIGGER, 1);
     wait_stopped(st);
+    if (env.rt[0].done) env.fail("the stream ended before the capture stopped; raise +N");
     env.rd(env.A_SINK_TRIGPTR, tp);
     env.rd(env.A_SINK_WPTR, wp);
     $display("start on trigger: TRIG_PTR %0d (wrapped %0d), final WPTR %0d, SINK_STATUS %08h",
@@ -162,6 +174,7 @@ class test_trigger #(
       env.rd(env.A_SINK_TRIGPTR, tp);
       env.rd(env.A_SINK_WPTR, wp);
       env.cov.sample_sink(1, st);
+      env.cov.sample_trig_pos(tp[31], st[5]);
       $display(
         "%s", $sformatf(
                 {"attempt %0d: start %0d (k %0d, delay %0d), TRIG_PTR %0d wrapped %0d, WPTR %0d, ",

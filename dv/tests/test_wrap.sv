@@ -1,7 +1,9 @@
-// test_wrap: a random stream on core 0, driven again (joined by a jump) until the sink wraps; after
-// SINK_CTRL.STOP the buffer is read from its oldest word (SINK_WPTR) and decoded from the
-// first confirmed sync frame; the rebuilt pcs must be a run of the driven pcs that ends at
-// the last one (decode from anywhere, doc/stream.rst).
+// test_wrap: a commit-log program (+PROG) on every core of +CORES at once at full rate, long
+// enough to wrap the sink, ended by SINK_CTRL.STOP. The buffer is read from its oldest word
+// (SINK_WPTR) and decoded from the first confirmed sync frame, each source from its first
+// SYNC (decode from anywhere, doc/stream.rst): each core's rebuilt pcs must be exactly the
+// tail of its commit log, ending at its last pc, with no OVERFLOW. The sink must have wrapped,
+// and each core's trace must be decoded from the first half of the buffer on.
 class test_wrap #(
   int RW = 2
 ) extends dts_test #(RW);
@@ -10,37 +12,31 @@ class test_wrap #(
   endfunction
 
   virtual task run();
-    int unsigned n;
-    logic [31:0] st;
-    n = arg_int("N", env.sink_bytes);
-    env.clear_expect();
-    env.start_capture(0);
-    env.enable_cores(1);
-    env.rt[0].gen_random(n, env.seed + 11, 10, 30);
-    env.rt[0].bubble_pct = 10;
-    // The stream is driven again (joined by a jump) until the sink has wrapped.
-    begin
-      retire_bfm#(RW)::slot_t ev[$];
-      retire_bfm#(RW)::slot_t last;
-      ev = env.rt[0].events;
-      last = ev[ev.size() - 1];
-      for (int r = 0; r < 16; r++) begin
-        env.run_cores(1);
-        env.rd(env.A_SINK_STATUS, st);
-        if (st[1]) break;
-        env.rt[0].clear();
-        env.rt[0].push(
-          (last.itype inside {idl_pkg::ITYPE_SEQ, idl_pkg::ITYPE_BR_NT}) ?
-                       last.pc + 4 : 64'h0000_0000_8000_2000,
-          idl_pkg::ITYPE_JUMP, last.priv, 8'h00);
-        foreach (ev[i]) env.rt[0].push(ev[i].pc, ev[i].itype, ev[i].priv, ev[i].cause);
-      end
+    string progs[4];
+    bit [3:0] mask;
+    mask = arg_int("CORES", 15) & all_cores();
+    for (int c = 0; c < env.num_cores; c++) begin
+      progs[c] = arg_str("PROG", "fsm");
+      env.rt[c].fill_pct   = 100;
+      env.rt[c].bubble_pct = 0;
     end
-    env.stop_capture();
-    env.rd(env.A_SINK_STATUS, st);
-    if (!st[1]) env.fail($sformatf("the sink did not wrap (SINK_STATUS %08h)", st));
-    env.check_capture(1, 1, 1);
-    if (env.sdec.skipped_bytes == 0 && env.sdec.first_frame == 0 && env.sdec.wptr != 0)
-      $display("note: the oldest word was a sync frame");
+    capture_progs(mask, progs);
+    if (!env.sdec.wrapped)
+      env.fail($sformatf("%s did not wrap the sink (%0d bytes)", progs[0], env.sdec.raw.size()));
+    for (int c = 0; c < env.num_cores; c++) begin
+      int unsigned at;
+      if (!mask[c]) continue;
+      at = env.sdec.raw.size();
+      foreach (env.sdec.pkts[c][i]) begin
+        if (env.sdec.pkts[c][i].ptype == 1) begin
+          at = env.sdec.pkts[c][i].offset;
+          break;
+        end
+      end
+      $display("core %0d: decoded from its SYNC at byte %0d of %0d (%0d of %0d pcs)", c, at,
+               env.sdec.raw.size(), env.idec[c].pcs.size(), env.exp[c].pcs.size());
+      if (at >= env.sdec.raw.size() / 2)
+        env.fail($sformatf("core %0d: first SYNC at byte %0d of %0d", c, at, env.sdec.raw.size()));
+    end
   endtask
 endclass
