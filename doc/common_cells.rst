@@ -211,3 +211,12 @@ cells, six of which the smoke test or a checker caught (the seventh, letting ``i
 toggle on a pulse while busy, only differs under illegal input, which the checker flags). The smoke
 test is not a thorough unit test: ``idl_fifo_async`` gets its own testbench in ``dv/fifo``, and no
 cell has been proved formally yet.
+
+``idl_fifo_async`` was synthesized on ASAP7 by ``make synth-unit`` (``UNIT="fifo_async
+fifo_funnel"``; :doc:`synthesis`, per-unit synthesis and timing) with the word width and depth of
+the packetizer FIFO (70 bits and 16 words in the main configuration), write side at 2220 ps,
+read side at 2500 ps, and a datapath-only bound of 2220 ps on the crossings. Alone it meets
+with more than 1 ns of slack on every path before placement; the storage multiplexer to
+``rd_data_o`` takes 530 ps at the slow corner. The ``fifo_funnel`` run times the read side as
+assembled, one FIFO per funnel input with ``rd_data_o`` and ``rd_ready_i`` on the funnel
+(:doc:`synthesis` gives the figures).

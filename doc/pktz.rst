@@ -123,4 +123,13 @@ written separately from this page) drove 3,040 random messages (types ``PKT_SYNC
 compared every byte, ``eop`` and marker with packets built from this page, at ``W = 64`` and
 ``W = 32``, with the checkers bound; it passed on three seeds. Forty back-to-back 32-byte
 ``PKT_SYNC`` messages took 200 cycles from first to last word at ``W = 64`` (200 words) and 400
-cycles at ``W = 32`` (400 words). The unit has not been synthesized.
+cycles at ``W = 32`` (400 words).
+
+``make synth-unit`` (``UNIT=pktz``; :doc:`synthesis`, per-unit synthesis and timing) synthesized
+the unit alone on ASAP7 at the core clock (2220 ps) with 30 % of the period outside the unit at
+each port. It meets before placement at both corners: at ``W = 64`` the worst path is the one
+named above, ``fifo_free_i`` through the start compare to ``msg.ready`` (+687 ps at the slow
+corner), and the worst register path +1666 ps. The two enables of the stage registers each load
+about 320 flip-flops; the buffer tree placement adds to them is not in these figures. The
+encoder's output into ``msg.ready`` and the FIFO count into ``fifo_free_i`` were not timed
+together with this unit.

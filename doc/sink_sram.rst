@@ -167,3 +167,14 @@ pulse within ``req``; ``flush_req_o`` a one-cycle pulse, never while a stop is p
 registered zero flag of the post-trigger counter equals the counter being zero (the flag is
 computed from registers in parallel with the decrement, so the 32-bit decrement does not feed
 the compare).
+
+Synthesis
+---------
+
+``make synth-unit`` (``UNIT=sink_sram``; :doc:`synthesis`, per-unit synthesis and timing) ran the
+unit on ASAP7 at the trace clock (2500 ps). No macro of the platform holds the whole array, so
+for that run the SRAM wrapper is built from 256-word fakeram macros (16 at 4096 x 64, four at
+1024 x 32) by a synthesis-only body of ``idl_sram_sp`` kept with the flow configuration; the
+behavioural body in ``rtl/common`` is what simulation uses. Both configurations meet before
+placement at both corners (main: worst slack +1316 ps, register read address to the macros'
+address pins +1440 ps). The macros' timing is the fakeram Liberty's, not a real memory's.

@@ -96,8 +96,8 @@ non-clock port bit (2338 bits in main, 823 in smallest), four or one core clocks
 max-delay per crossing clock pair. On a two-flop netlist, the combination of an asynchronous
 group with ``-allow_paths`` and a clock-to-clock ``set_max_delay -ignore_clock_latency`` was
 checked to time the crossing against the max-delay value. Synthesis, placement and timing of
-the whole design with this file were not run; two units were synthesized and timed on their
-own (next section).
+the whole design with this file were not run; single units were synthesized and timed on
+their own (next section).
 
 Per-unit synthesis and timing
 -----------------------------
@@ -106,17 +106,34 @@ Per-unit synthesis and timing
 most timing-critical ones meet their clocks before the whole design is laid out. The flow's
 SystemVerilog front end (slang) does not take interface ports at the top, so each unit is
 synthesized under a flat-port top in ``syn/`` that only wires every interface signal to a port
-of its own (``idl_ite_flat``, ``idl_funnel_flat``).
+of its own (``idl_<unit>_flat``).
 
 ::
 
-   make synth-unit [UNIT="ite funnel"] [CONFIG=main|smallest] [SNAPSHOT=0]
+   make synth-unit [UNIT="ite funnel pktz fifo_async sink_sram fifo_funnel"]
+                   [CONFIG=main|smallest] [SNAPSHOT=0]
+   make -f syn/synth_unit.mk [UNIT=...] [CONFIG=...] SYN_BUILD=build/<folder>
 
-``FLOW_HOME`` must name the flow's ``flow`` folder. ``UNIT`` defaults to both units and
+The units:
+
+* ``ite``: the instruction trace encoder ``idl_ite``;
+* ``funnel``: ``idl_funnel`` with every input built;
+* ``pktz``: the packetizer ``idl_pktz``;
+* ``fifo_async``: ``idl_fifo_async`` with the word width (``FUNNEL_W`` plus byte count, ``eop``
+  and ``marker``) and depth (16 at ``FUNNEL_W`` 64, 32 at 32) of the packetizer FIFO in
+  ``idl_core_trace``, write side on the core clock and read side on the trace clock;
+* ``sink_sram``: the on-chip sink ``idl_sink_sram`` with its SRAM (below);
+* ``fifo_funnel``: one such FIFO per funnel input, read by ``idl_funnel``, so that the read-side
+  paths through the funnel are timed as they are assembled (every input built, one write clock
+  for all FIFOs).
+
+``FLOW_HOME`` must name the flow's ``flow`` folder. ``UNIT`` defaults to all of them and
 ``CONFIG`` to ``main``; the unit parameters are read from the configuration's file in ``cfg/``.
-Everything the run writes stays in ``build/syn``, which is the flow's work folder:
+The top ``Makefile`` passes ``UNIT`` and ``CONFIG`` only; ``syn/synth_unit.mk`` called directly
+also takes ``SYN_BUILD``, the build folder (default ``build/syn``). Everything the run writes
+stays in that folder, which is the flow's work folder:
 
-#. ``rtl/`` is copied to ``build/syn/src`` with the commit and ``git status`` of ``rtl/``
+#. ``rtl/`` is copied to ``<build folder>/src`` with the commit and ``git status`` of ``rtl/``
    beside it, and the flow reads the copy (``SNAPSHOT=0`` reuses an existing copy).
 #. The flow's ``synth`` (Yosys with ``SYNTH_HDL_FRONTEND = slang`` and ``SYNTH_ARGS = -noabc``;
    ABC maps with the slow-corner libraries and the clock period as its target), ``synth-report``
@@ -127,22 +144,30 @@ Everything the run writes stays in ``build/syn``, which is the flow's work folde
    setup slack, the number of violating endpoints, the worst path of each class (register to
    register, input to register, register to output, input to output, into a clock-gate latch)
    and hold with ideal clocks, written to ``unit_summary_<stage>.txt`` and
-   ``unit_sta_<stage>.rpt`` in ``build/syn/reports/asap7/idl_<unit>/<config>``.
+   ``unit_sta_<stage>.rpt`` in ``<build folder>/reports/asap7/idl_<unit>/<config>``.
 
-Settings (``syn/orfs_asap7.mk``, ``syn/idl_ite.sdc``, ``syn/idl_funnel.sdc``):
+Settings (``syn/orfs_asap7.mk``, ``syn/idl_<unit>.mk`` and ``syn/idl_<unit>.sdc``):
 
 * ASAP7 RVT standard cells, NLDM. WC is the SS library at 0.63 V and 100 C, used for mapping
   and as the figure of record; BC is the FF library at 0.77 V and 25 C.
-* ``idl_ite`` on the core clock, 2220 ps; ``idl_funnel`` on the trace clock, 2500 ps. Ideal
-  clocks (no clock tree), no uncertainty.
+* ``idl_ite`` and ``idl_pktz`` on the core clock, 2220 ps; ``idl_funnel`` and
+  ``idl_sink_sram`` on the trace clock, 2500 ps; ``idl_fifo_async`` and ``fifo_funnel`` on both,
+  declared asynchronous with ``-allow_paths`` and a datapath-only max-delay of 2220 ps between
+  them in each direction, as in ``idl_dts.sdc``. Ideal clocks (no clock tree), no uncertainty.
 * Every non-clock input and output has a delay of 30 % of the period, the ``io_fraction`` of
   ``idl_dts.sdc``: a path from an input of the unit to one of its outputs has 40 % of the
   period inside the unit.
-* ``rst_ni`` is a false path: the synchronous reset reaches every control register and is
-  buffered only at placement, so its unbuffered net says nothing before then.
-  ``scan_en_i`` of ``idl_ite`` is held at 0 (functional mode).
+* ``rst_ni`` (both resets in the two-clock units) is a false path: the synchronous reset reaches
+  every control register and is buffered only at placement, so its unbuffered net says nothing
+  before then. ``scan_en_i`` of ``idl_ite`` is held at 0 (functional mode).
 * No driving cell on inputs, no load on outputs and no wire parasitics (nothing is placed):
   delays come from the cells and their pin loads only.
+* The flow does not map arrays to memory macros by itself (read in its synthesis scripts, not
+  tried): its synthesis step stops on an array over ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits), and
+  nothing in the scripts maps one to a macro.
+  ``sink_sram`` therefore reads ``syn/idl_sram_sp.sv``, a synthesis-only body of the SRAM
+  wrapper that instantiates ASAP7 fakeram macros, and lists their LEF and Liberty in
+  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` (``syn/idl_sink_sram.mk``).
 
 Results
 ^^^^^^^
@@ -224,13 +249,121 @@ meets at both corners after synthesis and after the floorplan step:
 * ``idl_funnel``: 3,624 cells (373 flip-flops), 451 um2; WC worst slack +333.2 ps, on the
   same ``in_valid_i`` to ``in_ready_o`` path over three inputs instead of nine.
 
+Packetizer, dual-clock FIFO and on-chip sink
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Measured by ``make -f syn/synth_unit.mk UNIT="pktz fifo_async sink_sram fifo_funnel"`` with
+``CONFIG=main`` and then ``CONFIG=smallest``, ``SYN_BUILD=build/syn2``, on commit
+``2cebd2b8f844bfc5940c0c7d9c10d845b8f15828``; ``git status`` showed no uncommitted change under
+``rtl/`` when the copy was taken, and ``rtl/`` is unchanged from that commit to
+``d5fd1c761d3c8f12c1f22a1cf4708511b7b0da1d``. No RTL was changed for these figures. Cells are the
+flow's logic cells after synthesis (macros and tap cells not counted), area is the Yosys statistic,
+slack is in ps; for every unit below the figures after synthesis and after the floorplan step are
+identical.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (parameters)
+     - Clock
+     - Cells (flip-flops)
+     - Area
+     - WC worst slack (path)
+     - WC register to register
+     - BC worst slack
+   * - ``idl_pktz`` (``W`` 64)
+     - 2220 ps
+     - 5,094 (699)
+     - 692 um2 (37 % sequential)
+     - +687.0 (``fifo_free_i`` to ``msg_ready_o``)
+     - +1666.4
+     - +791.6
+   * - ``idl_fifo_async`` (``W`` 70, ``DEPTH`` 16)
+     - 2220 / 2500 ps
+     - 6,491 (1,170)
+     - 878 um2 (49 % sequential)
+     - +1171.9 (``wr_valid_i`` to ``wr_ready_o``)
+     - +1693.8
+     - +1354.1
+   * - ``idl_sink_sram`` (``W`` 64, ``SINK_BYTES`` 32768)
+     - 2500 ps
+     - 5,186 (510) and 16 macros
+     - 597 um2 logic, 11,604 um2 with the macros
+     - +1316.3 (``reg_addr_i`` to the read data register of ``idl_sink_sram_regs``)
+     - +1439.5
+     - +1545.9
+
+Hold with ideal clocks has no violation in any of them (worst +48.9 ps, at BC).
+
+``idl_pktz``: the worst path is the one the unit page names, from ``fifo_free_i`` through the
+stage-2 start compare (``s2_start_ok``) and the advance condition to ``msg_ready_o``: five cells,
+201 ps inside the unit against the 888 ps that the 30 % port budgets leave. The register paths
+are short: the worst, +1666.4 ps, is from the word counter ``s2_left_q`` through the advance
+condition into the enable of the packet buffer ``s2_bytes_q`` (535 ps); the worst
+into a register from an input, +1105.3 ps, is ``fifo_free_i`` into the same enable; from a
+register to an output, +1182.2 ps, ``s2_left_q`` to ``msg_ready_o``. The two enables
+(``msg_fire`` for the stage-1 message register, ``s1_to_s2`` for the packet buffer) load about
+320 flip-flops each; before placement their nets have no wire, so the buffer tree that
+placement adds (a few stages) is not in these figures and comes out of the margin above.
+
+``idl_fifo_async``: the worst path is the write side's ``wr_valid_i`` through the pointer
+increment and the full compare into ``wr_ready_o`` (+1171.9 ps). The read side's word output,
+storage ``mem_q`` through the 16-way multiplexer to ``rd_data_o``, takes 530 ps (+1220.3 ps
+against the output budget). The Gray pointers into their synchronizers are timed against the
+2220 ps crossing bound and have more than 2 ns in hand.
+
+``idl_sink_sram``: no single macro of the platform holds the 4096 x 64 array, so for this run
+``syn/idl_sram_sp.sv`` builds ``idl_sram_sp`` from 256-word macros, 16 ``fakeram_256x64`` here
+(four ``fakeram7_256x32`` in the smallest configuration), enabled by the high address bits, with
+the read data selected by the bank index registered at the read; the flow reads it in
+place of the behavioural body in ``rtl/common`` (that body is not used for synthesis of this
+unit, and this one is not simulated). The fakeram Liberty has one corner only (the same
+timing at WC and BC: 218 ps clock to output, 50 ps setup). The worst register path is the
+register read address ``ram_rd_addr_o`` of ``idl_sink_sram_regs`` through the RAM port's
+address multiplexer to the address pins of the 16 macros (1010 ps, +1439.5 ps): the address
+net drives 16 macro pins unbuffered, which placement will buffer. The floorplan step placed the 16
+macros (11,236 um2 in the flow's count) in a floorplan of 29,525 um2.
+
+Smallest configuration (same RTL copy, both corners meet after synthesis and floorplan):
+
+* ``idl_pktz`` (``W`` 32): 4,968 cells (699 flip-flops), 679 um2; WC worst slack +576.3 ps
+  (``fifo_free_i`` to ``msg_ready_o``), register to register +1683.6 ps; BC +738.6 ps.
+* ``idl_fifo_async`` (``W`` 38, ``DEPTH`` 32): 6,998 cells (1,244 flip-flops), 943 um2; WC
+  +1086.5 ps (``wr_valid_i`` to ``wr_ready_o``), register to register +1640.0 ps; BC +1332.5 ps.
+* ``idl_sink_sram`` (``W`` 32, ``SINK_BYTES`` 4096, four ``fakeram7_256x32``): 2,369 cells (363
+  flip-flops), 317 um2 logic and 1,693 um2 with the macros; WC +1344.4 ps, register to register
+  +1846.9 ps (read address to the macros); BC +1557.6 ps.
+
+``fifo_funnel`` (nine FIFOs of 70 bits and 16 words read by ``idl_funnel`` with ``NUM_CORES`` 4,
+``NUM_TAPS`` 4, ``W`` 64): 70,161 cells (11,615 flip-flops), 9,328 um2; WC worst slack +866.2 ps, BC
++1315.0 ps, no violating endpoint, the same after synthesis and after the floorplan step. This is
+the path the funnel's own run cannot see: there, ``in_valid_i`` and ``in_ready_o`` carry 30 % port
+budgets and the path fails by 635.6 ps; assembled, it starts at the FIFO's ``rd_valid_q`` register
+and ends at the FIFO's read pointer, Gray copy, count and valid registers, and meets. Every path
+launched and captured by the trace clock, the read-pointer updates included, has at least +913.9 ps;
+the worst end in the funnel's deficit counters (``idl_funnel_drr`` ``used_q`` and ``debt_q``), 1566
+ps after the trace clock edge. The overall worst path is a crossing: from the storage ``mem_q``
+(written on the core clock) through the FIFO's read multiplexer and the funnel's arbitration into
+``used_q``, 1334 ps against the 2220 ps datapath-only bound that the crossing constraint puts on
+every path from the storage (+866.2 ps). So neither the unregistered read multiplexer into the
+funnel's input multiplexer nor the funnel's combinational ready into the read pointer fails before
+placement; the margin left for wires and the buffer trees of placement is about 0.87 ns on the
+crossing and 0.91 ns in the trace domain. In the smallest configuration (three FIFOs of 38 bits and
+32 words, ``W`` 32) it has 25,855 cells and 3,448 um2 and meets with +988.0 ps at WC (``wr_valid_i``
+into a write count) and +1285.0 ps at BC; its worst register path is +1248.8 ps, again from the FIFO
+storage.
+
+The BC figures of these runs carry the same caveat as above (OpenSTA's warning STA-1111 on the
+XOR2, XNOR2 and HA arcs appears in every one of them).
+
 Not run
 ^^^^^^^
 
 * Placement, clock-tree synthesis, routing and extraction: no wire delay, no clock skew, no
   hold after the clock tree, no routing or DRC figure.
-* The whole top level ``idl_dts`` and every other unit (packetizer, timestamp, on-chip sink,
-  register fabric).
+* The whole top level ``idl_dts`` and every other unit (timestamp, register fabric, the
+  core-domain assembly ``idl_core_trace``: the encoder's message output into the packetizer's
+  ``msg_ready_o``, and the FIFO count into ``fifo_free_i``, were not timed together).
 * Timing of the reset (false path here) and of test mode.
 * The library clock-gate cell: the flow keeps ASAP7's ICG cells out of mapping, so the
   behavioural ``idl_clk_gate`` was synthesized as a latch (``DLLx1``) and an AND gate.

@@ -1,19 +1,21 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
-#   UNIT=ite|funnel       units to run (default both)
+#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel  units to run (default all)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
-#   SNAPSHOT=0            reuse the RTL copy in build/syn/src instead of copying rtl/ again
+#   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
+#   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
 # Steps per unit: the flow's synth, synth-report (post-synthesis timing), floorplan (with its
 # setup repair by sizing), then syn/unit_sta.tcl on both results for per-corner figures.
 ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME is not set: it must name the OpenROAD flow's flow folder)
 endif
 
-UNIT     ?= ite funnel
-CONFIG   ?= main
-SNAPSHOT ?= 1
-SYN_BUILD := $(abspath build/syn)
-SYN_SRC   := $(SYN_BUILD)/src
+UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel
+CONFIG    ?= main
+SNAPSHOT  ?= 1
+SYN_BUILD ?= build/syn
+SYN_WORK  := $(abspath $(SYN_BUILD))
+SYN_SRC   := $(SYN_WORK)/src
 export TMPDIR := /tmp
 
 cfg_params = $(shell sed -e ':a' -e '/\\$$/N; s/\\\n//; ta' cfg/$(CONFIG).mk | \
@@ -24,13 +26,19 @@ params_ite    = RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH) \
                 DICT_ENTRIES $(call cfg_param,DICT_ENTRIES)
 params_funnel = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
                 W $(call cfg_param,FUNNEL_W)
+params_pktz   = W $(call cfg_param,FUNNEL_W)
+# The FIFO's word width and depth follow from FUNNEL_W as in idl_core_trace (flat wrapper).
+params_fifo_async = FUNNEL_W $(call cfg_param,FUNNEL_W)
+params_sink_sram  = W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES)
+# The FIFOs' read sides on the funnel, as assembled (every funnel input built).
+params_fifo_funnel = $(params_funnel)
 
-# The flow runs in build/syn with its work folder there; MAKEFLAGS of this build stay out.
+# The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \
-  -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/idl_$(1).mk) \
-  WORK_HOME=$(SYN_BUILD) FLOW_VARIANT=$(CONFIG) SYN_SRC=$(SYN_SRC) \
+  -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/idl_$(1).mk) \
+  WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(CONFIG) SYN_SRC=$(SYN_SRC) \
   UNIT_PARAMS='$(params_$(1))'
-reports = $(SYN_BUILD)/reports/asap7/idl_$(1)/$(CONFIG)
+reports = $(SYN_WORK)/reports/asap7/idl_$(1)/$(CONFIG)
 
 .PHONY: all snapshot $(addprefix unit-,$(UNIT))
 all: $(addprefix unit-,$(UNIT))
@@ -40,7 +48,7 @@ all: $(addprefix unit-,$(UNIT))
 	done
 
 snapshot:
-	@mkdir -p $(SYN_BUILD)
+	@mkdir -p $(SYN_WORK)
 ifeq ($(SNAPSHOT),1)
 	rm -rf $(SYN_SRC)
 	cp -a rtl $(SYN_SRC)

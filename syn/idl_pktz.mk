@@ -1,0 +1,11 @@
+# OpenROAD flow configuration of idl_pktz (make synth-unit).
+# The flat-port top syn/idl_pktz_flat.sv carries the unit's interfaces to ports.
+# UNIT_PARAMS (from the shipped configuration) gives W.
+include $(dir $(DESIGN_CONFIG))orfs_asap7.mk
+
+export DESIGN_NAME       = idl_pktz_flat
+export DESIGN_NICKNAME   = idl_pktz
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
+export SDC_FILE          = $(SYN_DIR)idl_pktz.sdc
+export VERILOG_FILES     = $(syn_common_files) $(call syn_unit_files,common) \
+                           $(call syn_unit_files,pktz) $(SYN_DIR)idl_pktz_flat.sv
