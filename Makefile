@@ -4,8 +4,9 @@
 #   make test  [CONFIG=...] [FILTER=re] self-checking testbenches in dv/*/tests.list
 #   make cases                          RISC-V test programs and their commit logs (build/cases)
 #   make format                         rewrite the sources in the Verible format
-#   make synth-unit [UNIT=ite|funnel] [CONFIG=main|smallest]  per-unit OpenROAD synthesis and
-#                                       pre-placement timing on ASAP7 (build/syn)
+#   make synth-unit [UNIT="ite funnel pktz fifo_async sink_sram fifo_funnel"] [CONFIG=...]
+#                                       per-unit OpenROAD synthesis and pre-placement timing
+#                                       on ASAP7 (build/syn; SYN_BUILD= another folder)
 # Without CONFIG, lint and elab run on both configurations.
 CONFIGS  := main smallest
 CONFIG   ?=
@@ -65,6 +66,7 @@ clean:
 
 .PHONY: synth-unit
 synth-unit:
-	$(MAKE) -f syn/synth_unit.mk $(if $(UNIT),UNIT='$(UNIT)') CONFIG=$(if $(CONFIG),$(CONFIG),main)
+	$(MAKE) -f syn/synth_unit.mk $(if $(UNIT),UNIT='$(UNIT)') CONFIG=$(if $(CONFIG),$(CONFIG),main) \
+	  $(if $(SYN_BUILD),SYN_BUILD='$(SYN_BUILD)')
 
 include dv/sw.mk

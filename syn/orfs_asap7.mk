@@ -10,8 +10,8 @@ export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO   = 2 2
 export ADDER_MAP_FILE     =
-# No unit measured here holds an array over the flow's 4,096-bit limit, so no RAM macro is
-# listed; a larger array stops synthesis.
+# The flow maps no array to a macro: an array over its 4,096-bit limit stops synthesis. The
+# one unit with such an array, the on-chip sink, lists its macros itself (idl_sink_sram.mk).
 export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
