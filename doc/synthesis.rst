@@ -172,10 +172,13 @@ Settings (``syn/orfs_asap7.mk``, ``syn/idl_<unit>.mk`` and ``syn/idl_<unit>.sdc`
 Results
 ^^^^^^^
 
-Measured by ``make synth-unit`` (``UNIT="ite funnel"``, ``CONFIG=main``) on commit
-``e28600a62ca7ee4409fd56246dcf1f300a25062e``; ``git status`` showed no uncommitted change
-under ``rtl/`` when the copy was taken. Changes made to ``rtl/`` after that copy are not
-measured. Slack is in ps; cells and area are the synthesized netlist (Yosys statistics).
+Measured by ``make synth-unit`` (``UNIT=ite`` and ``UNIT=funnel``, ``CONFIG=main``, then
+``UNIT="ite funnel" CONFIG=smallest``) on copies of ``rtl/`` taken at commits
+``d5fd1c761d3c8f12c1f22a1cf4708511b7b0da1d``, ``0371669728602a0673f4b0fb2d056b930a2cb1f6`` and
+``2c59b6b333d4439f5ee5e9ecc41f4b7739d94fa4``, with no uncommitted change under ``rtl/``;
+``rtl/`` is the same at the three commits. Slack is in ps; cells and area are the synthesized
+netlist (Yosys statistics). The figures after synthesis and after the floorplan step are the
+same.
 
 .. list-table::
    :header-rows: 1
@@ -184,70 +187,62 @@ measured. Slack is in ps; cells and area are the synthesized netlist (Yosys stat
      - Clock
      - Cells (flip-flops)
      - Area
-     - WC worst slack, synth / floorplan
-     - WC TNS, synth / floorplan
-     - BC worst slack, floorplan
+     - WC worst slack
+     - WC register to register
+     - BC worst slack
    * - ``idl_ite`` (``RETIRE_WIDTH`` 2, ``DICT_ENTRIES`` 16, ``PC_W`` 64)
      - 2220 ps
-     - 42,645 (7,119 and one latch)
-     - 5,911 um2 (44 % sequential)
-     - +27.8 / +27.8
-     - 0 / 0
-     - +243.9
+     - 42,982 (7,128 and one latch)
+     - 5,960 um2
+     - 0.0 (into the clock-gate latch, with 12 ps borrowed)
+     - +398.1
+     - +225.0
    * - ``idl_funnel`` (``NUM_CORES`` 4, ``NUM_TAPS`` 4, ``W`` 64, every input built)
      - 2500 ps
-     - 8,656 (724)
-     - 1,044 um2 (25 % sequential)
-     - -691.4 / -635.6
-     - -6,018 / -5,516
-     - +213.5
+     - 12,557 (1,130)
+     - 1,508 um2
+     - +168.8 (``in_valid_i`` to ``in_ready_o``)
+     - +953.3
+     - +599.6
+   * - ``idl_ite`` (``RETIRE_WIDTH`` 1, ``DICT_ENTRIES`` 4)
+     - 2220 ps
+     - 22,974 (3,912 and one latch)
+     - 3,241 um2
+     - +0.7 (into the clock-gate latch)
+     - +1185.4
+     - not read
+   * - ``idl_funnel`` (``NUM_CORES`` 1, ``NUM_TAPS`` 1, ``W`` 32)
+     - 2500 ps
+     - 5,052 (581)
+     - 645 um2
+     - +421.4 (``in_valid_i`` to ``in_ready_o``)
+     - +1444.6
+     - not read
 
-Hold with ideal clocks has no violation in either unit at either corner (worst +17.3 ps).
+Hold with ideal clocks has no violation (worst +37.1 ps in ``idl_ite``, +95.1 ps in
+``idl_funnel``).
 
-``idl_ite`` meets the core clock. The worst slack the flow reports, +27.8 ps, is the path from
-``reg_addr_i`` through the register slice's address decode into the enable latch of
-``idl_clk_gate``, measured against the latch's opening edge (the falling clock edge at
-1110 ps). The latch may borrow up to 1091.5 ps, and the clock-gating check behind it has
-+1049.5 ps, so the enable has about 1.08 ns in hand. The worst paths into flip-flops:
+``idl_ite``: the worst path runs from ``reg_addr_i`` through the register slice's decode of an
+``ITE_FLUSH`` write (the request opens the clock gate in its own cycle) and the gate-enable
+logic into the enable latch of ``idl_clk_gate``. It arrives 12 ps after the latch opens (the
+falling edge at 1110 ps) and borrows those 12 ps out of the 1088 ps the latch allows; the
+clock-gating check behind the latch has +1049.5 ps. So the enable meets, with about 1.07 ns in
+hand, but the path starts at a port with 30 % of the period as input delay and passes through
+the latch's transparent phase: registering the flush request before the gate logic would
+remove it (listed in :doc:`known_issues`). The worst path into flip-flops is stage 1, from the
+periodic-SYNC event counter ``evcnt_q`` of ``idl_ite_filter`` into an entry of the record
+buffer ``idl_ite_recbuf.mem_q``, +398.1 ps; :doc:`ite` (Timing) estimates this stage at 1.5 to
+1.8 ns.
 
-* register to register, +572.7 ps: stage 1, from the ingress register ``in_priv_q`` of
-  ``idl_ite_filter`` (the privilege compare of the slot chain) to an entry of the record
-  buffer ``idl_ite_recbuf.mem_q``, 30 cells and 1628 ps; :doc:`ite` (Timing) estimates this
-  stage at 1.5 to 1.8 ns;
-* input to register, +725.4 ps (``reg_addr_i`` into the record buffer); input to output
-  +587.0 ps (``reg_addr_i`` to ``idle_o``); register to output +1157.6 ps.
+``idl_funnel``: the worst path is the port-to-port ``in_valid_i`` to ``in_ready_o`` through
+the arbiter's request, deficit and pick logic (``idl_funnel_arb``, ``idl_funnel_drr``), with
+30 % of the period as delay at each end. Inside ``idl_dts`` ``in_valid_i`` comes from a
+register of ``idl_fifo_async`` and ``in_ready_o`` drives its read pointer; that assembly is
+timed as ``fifo_funnel`` below.
 
-``idl_funnel`` misses the trace clock by 635.6 ps at WC after the floorplan step (691.4 ps
-after synthesis; 92 violating endpoints after synthesis, 9 after the flow's sizing). All nine
-remaining endpoints are ``in_ready_o[k]``. The failing path is combinational through
-``idl_funnel_arb``, from a FIFO's offer ``in_valid_i`` to the FIFOs' take ``in_ready_o``:
-``req``, the per-group eligibility with its refill decision (each requesting member's credit
-and refilled credit compared with zero, ``src_refill``, ``elig``), the group-level refill
-decision and rotating priority (``grp_refill``, ``gelig``, ``pick_grp``), the winning group's
-index selecting that group's eligible inputs and last input, the rotating priority over nine
-inputs (``pick_src``), the input number (``src_index``) and the decode of ``in_ready_o`` with
-``pop``: 34 cells, 1636 ps from ``in_valid_i``. Started at registers it is shorter but
-still fails the 30 % output budget: from the input credits ``cnt_q`` -129.7 ps, from the
-register slice (weights and enables) -126.8 ps, from the flush state -111.7 ps, from the group
-credits ``gcnt_q`` -26.0 ps. Paths that end in registers meet: register to register +512.1 ps
-(credit to credit), input to register +5.0 ps (``in_valid_i`` into the credit update
-``cnt_q``). In the assembled design ``in_valid_i`` comes from a register of
-``idl_fifo_async`` and ``in_ready_o`` drives its read pointer, Gray code and count update;
-that top-level path was not timed.
-
-At BC both units meet (``idl_funnel`` +213.5 ps on the same path). The BC figures are less
-reliable than the WC ones: at link, OpenSTA reports that the FF library's timing arcs of the
-XOR2, XNOR2 and HA cells have no counterpart in the SS library (warning STA-1111), so paths
-through those cells may be timed without their BC arcs.
-
-The same target with ``CONFIG=smallest`` on the same RTL copy (``idl_ite`` with
-``RETIRE_WIDTH`` 1 and ``DICT_ENTRIES`` 4, ``idl_funnel`` with one core, one tap and ``W`` 32)
-meets at both corners after synthesis and after the floorplan step:
-
-* ``idl_ite``: 22,605 cells (3,904 flip-flops and one latch), 3,205 um2; WC worst slack
-  +113.7 ps (``reg_addr_i`` into the clock-gate latch), register to register +1235.0 ps.
-* ``idl_funnel``: 3,624 cells (373 flip-flops), 451 um2; WC worst slack +333.2 ps, on the
-  same ``in_valid_i`` to ``in_ready_o`` path over three inputs instead of nine.
+The BC figures are less reliable than the WC ones: at link, OpenSTA reports that the FF
+library's timing arcs of the XOR2, XNOR2 and HA cells have no counterpart in the SS library
+(warning STA-1111), so paths through those cells may be timed without their BC arcs.
 
 Packetizer, dual-clock FIFO and on-chip sink
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
