@@ -54,7 +54,9 @@ Testbenches
    * - ``tb_funnel``
      - funnel
      - every output byte decoded (sync frames, ID bytes, padding, whole packets) and each
-       source's packets against what it sent; sync-frame placement exact; flush priority,
+       source's packets against what it sent; sync-frame placement exact; every grant against
+       ``funnel_arb_model`` (credits, refills, kept priority, slot 1, flush priority), so
+       chunk continuation and ID bytes follow from the rules; flush priority,
        done only after the words before the marker left; long-run shares against
        ``funnel_wrr_model`` within a bound derived from the credit rules; every wait within
        the starvation bound of ``funnel_starve_chk``; reset under traffic
@@ -115,6 +117,12 @@ Features and their tests
      - ``tb_funnel`` random, sync-strict (64-byte period) and reset tests in both
        configurations; ``tb_dts`` four-core runs; decoder from the first sync frame; chunk
        lengths and source switches covered
+   * - Funnel grant order and chunk continuation: priority kept by the last winner, moved on
+       behind a partial last word, a lone requester continues its chunk, ID-byte bound for
+       40-byte packets
+     - ``funnel_arb_model`` in every ``tb_funnel`` test; ``tb_funnel`` chunk, tput and
+       tput_w16 in both configurations; slot1_same_strict (xfail: the literal reading of a
+       slot-1 pick that names the open input)
    * - Funnel weighted round robin: shares, skipped empty inputs, no starvation
      - ``tb_funnel`` wrr and starve (shares per input and group); the starvation bound is
        checked in every ``tb_funnel`` test
@@ -161,7 +169,9 @@ Cover points
   both together (``tb_ts``).
 * Funnel: grant switches between every pair of active sources (``tb_funnel``: input after
   input, group after group); inputs and groups passed over because they offered nothing;
-  grants to an input in flush over a waiting input, per request kind; packets per chunk; sync
+  grants to an input in flush over a waiting input, per request kind; grant kinds of
+  ``funnel_arb_model`` (priority kept, moved on, rounds added, slot 1, flush, the open input
+  after its own slot-1 pick); packets per chunk; sync
   frame inserted, by padding before it; padding at flush and before a sync frame, by length;
   output backpressure, by stall length.
 * Funnel at the top level: source switches between every pair of cores, chunk lengths in
@@ -186,7 +196,10 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
   packets, at the reset weights and with every weight at 16 (``funnel_throughput``,
   ``funnel_throughput_w16``, ``funnel_throughput_random_pkt``,
   ``funnel_throughput_random_pkt_w16``, from ``tb_funnel``; target: at least 0.99, one word
-  per trace cycle);
+  per trace cycle), and the ID bytes' share of the stream bytes in the same windows
+  (``funnel_id_bytes``, ``funnel_id_bytes_w16``, ``funnel_id_bytes_random_pkt``,
+  ``funnel_id_bytes_random_pkt_w16``; for 40-byte packets at most the bound of the order
+  rule, checked);
 * bits per retired instruction on each kernel and their average (target: under 2), measured
   by ``top_kernels_m`` with the kernel on all four cores at two retirements per cycle: every
   byte the sink stored in that capture (chunk ID bytes, packets with the SYNC packets,

@@ -2,8 +2,10 @@
 // drove and decoded: each grant (packet or marker taken at the input) with the input of the
 // grant before, group switches, inputs and groups passed over in cyclic order because they
 // offered nothing, grants to inputs in flush (and whether they overtook a waiting input),
-// packets per chunk, sync frames with the padding before them, padding runs at flush and
-// before sync frames, and output backpressure stalls. The bins land in the coverage data
+// the kind of each grant in funnel_arb_model (priority kept, moved on, rounds added, slot
+// 1, flush, the open input's packet after its own slot-1 pick), packets per chunk, sync
+// frames with the padding before them, padding runs at flush and before sync frames, and
+// output backpressure stalls. The bins land in the coverage data
 // file (Verilator --coverage-user); get_coverage() returns 0 there, so the class also keeps
 // its own hit counts of the grant pairs for the log.
 class funnel_cov #(
@@ -45,6 +47,20 @@ class funnel_cov #(
     x_kind_overtook: cross cp_kind, cp_overtook;
   endgroup
 
+  // Grant kinds of funnel_arb_model: kept by the input granted last, moved on in cyclic
+  // order, with rounds added, behind a partial last word, flush priority, the open input's
+  // packet after it won its own slot 1.
+  covergroup cg_order with function sample (int kind);
+    cp_kind: coverpoint kind {
+      bins kept = {0};
+      bins moved = {1};
+      bins refill = {2};
+      bins slot1 = {3};
+      bins flush = {4};
+      bins same_next = {5};
+    }
+  endgroup
+
   covergroup cg_chunk with function sample (int unsigned npkts);
     cp_npkts: coverpoint npkts {
       bins one = {1}; bins two = {2}; bins three_to_five = {[3 : 5]}; bins more = {[6 : $]};
@@ -75,6 +91,7 @@ class funnel_cov #(
     cg_skip_grp = new();
     cg_flush = new();
     cg_chunk = new();
+    cg_order = new();
     cg_sync  = new();
     cg_pad   = new();
     cg_stall = new();

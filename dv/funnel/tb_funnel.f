@@ -13,6 +13,7 @@ dv/assert/bind_trace.sv
 dv/funnel/funnel_pkt.sv
 dv/funnel/funnel_stream_chk.sv
 dv/funnel/funnel_wrr_model.sv
+dv/funnel/funnel_arb_model.sv
 dv/funnel/funnel_starve_chk.sv
 dv/funnel/funnel_cov.sv
 dv/funnel/tb_funnel.sv

@@ -3,20 +3,28 @@
 //   source (random packets of legal form, gaps between and, in some phases, inside packets,
 //   a flush marker after the current packet on src_flush_req_o) and the sink (random
 //   out.ready). funnel_stream_chk decodes the output and compares each source's packets;
-//   funnel_starve_chk bounds every input's wait; funnel_cov samples the coverage.
+//   funnel_arb_model checks every grant against the arbitration rules (so the chunks, and
+//   the ID bytes, follow from them); funnel_starve_chk bounds every input's wait;
+//   funnel_cov samples the coverage. The model takes the enables, weights and flush-busy
+//   flags in force from the DUT's register outputs, and the bench checks those against
+//   what it wrote and requested, except in the cycles a write or request takes to land.
 // Tests (+test=NAME): random (+period=N fixes FUN_SYNC_PERIOD), flush (directed, per input,
 //   all, sink, power), overlap (a second request while a flush is open: joined or queued),
 //   wrr (long-run shares against funnel_wrr_model), starve (weight 1 among large weights),
 //   srcen (FUN_SRC_EN, flushes of a disabled input), tput[_rand][_w16] (output words per
-//   cycle at full load: 40-byte or random packets, reset weights or weights 16), reset
-//   (reset under traffic). Each test checks the register reset values first and ends with
-//   a flush of every input, after which every packet sent must have left, funnel empty.
+//   cycle at full load: 40-byte or random packets, reset weights or weights 16; ID-byte
+//   share of the stream, and for 40-byte packets its bound from the order rule), chunk (a
+//   lone requester continues its chunk; pairs of inputs), reset (reset under traffic).
+//   Each test checks the register reset values first and ends with a flush of every input,
+//   after which every packet sent must have left, funnel empty.
 // Flush checks: done only once the marker was taken and every packet taken before it has
 //   left, and within FLUSH_ACK_MAX cycles of that; inputs in flush win at packet
 //   boundaries, lowest index first.
 // Handshakes: word links and out are valid/ready; regs holds req until a one-cycle ack.
 // Seeds: +verilator+seed+N and +seed=N; a cycle watchdog ends a hung run. +sync_slack=N
-//   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries.
+//   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries,
+//   +arb_same_strict makes funnel_arb_model take the literal reading of a slot-1 pick of the
+//   open input (its packet is the next one granted).
 module tb_funnel #(
   parameter int unsigned NUM_CORES       = 4,      // configuration of idl_dts
   parameter int unsigned RETIRE_WIDTH    = 2,      // unused here
@@ -47,6 +55,12 @@ module tb_funnel #(
   // start of another input counts as passing it over (arbitration pipeline).
   localparam int unsigned PRIO_SETTLE = 3;
   localparam real TPUT_MIN = 0.99;  // "one word per trace cycle at full load"
+  // Cycles after a register write's ack before its value is in force in the DUT, and after
+  // the bench closed a flush before the DUT's flush-busy flag must be low.
+  localparam int unsigned CFG_SETTLE = 3;
+  // Packets that can be inside the funnel between the intake and out (skid pair, vector and
+  // accumulator: at most 2 W/8 + 1 + ACC_B bytes), for counts taken at both ends.
+  localparam int unsigned PIPE_PKTS = 3;
   // Frame 2 offsets (register map)
   localparam logic [11:0] R_CTRL = 12'h000;
   localparam logic [11:0] R_SRC_EN = 12'h004;
@@ -111,6 +125,7 @@ module tb_funnel #(
   funnel_stream_chk       chk;
   funnel_wrr_model        wrr;
   funnel_starve_chk       starve;
+  funnel_arb_model        arb;
   funnel_cov #(NS, WB, GRP_MAX) cov;
   string                  test_name;
   longint                 cycle = 0;
@@ -139,6 +154,8 @@ module tb_funnel #(
   bit          accepted[NS];
   bit          acc_first[NS];     // the word taken this cycle started a packet or was a marker
   bit          acc_marker[NS];    // the word taken this cycle was a marker
+  bit          acc_eop[NS];       // it was a packet's last word or a marker
+  bit          acc_partial[NS];   // it was a last word of fewer than W/8 bytes
   bit          offer_first[NS];   // a packet's first word or a marker is offered
   int unsigned offer_run[NS];     // cycles the current word has been offered
   longint      last_acc_cycle[NS];
@@ -168,6 +185,10 @@ module tb_funnel #(
   int unsigned fl_delay_max = 8;
   logic [NS-1:0] sync_q;
   int unsigned n_flush_done = 0;
+  bit          reg_busy = 1'b0;   // a register access is in progress
+  int unsigned cfg_settle = 0;    // cycles left until the last written value is in force
+  longint      en_from = 0;       // cycle from which the enables written last are in force
+  int unsigned fl_none_run[NS];   // cycles since the bench closed the input's flush
   bit          check_empty = 1'b1;
   bit          out_stall_q = 1'b0;
   logic [W-1:0] out_data_q;
@@ -205,6 +226,7 @@ module tb_funnel #(
       accepted[k] = 0;
       valid_q[k] = 0;
       offer_run[k] = 0;
+      fl_none_run[k] = 0;
       clear_flush(k);
     end
     for (int g = 0; g < 3; g++) last_in_grp[g] = -1;
@@ -214,6 +236,8 @@ module tb_funnel #(
     out_stall_q = 0;
     stall_len = 0;
     chk.reset();
+    arb.reset();
+    cfg_settle = CFG_SETTLE;
   endfunction
 
   // ---- word-link driver -----------------------------------------------------------------
@@ -260,6 +284,7 @@ module tb_funnel #(
     if (marker_out[k]) begin
       acc_first[k] = 1;
       acc_marker[k] = 1;
+      acc_eop[k] = 1;
       marker_out[k] = 0;
       fl_mk_taken[k] = 1;
       fl_point[k] = sent_bytes[k];
@@ -272,6 +297,10 @@ module tb_funnel #(
       if (cur_word[k] == 0) begin
         acc_first[k] = 1;
         chk.note_pkt_accept();
+      end
+      if (cur_word[k] == cur_pkt[k].nwords(WB) - 1) begin
+        acc_eop[k] = 1;
+        acc_partial[k] = cur_pkt[k].word_nbytes(cur_word[k], WB) < WB;
       end
       cur_word[k]++;
       if (cur_word[k] == cur_pkt[k].nwords(WB)) begin
@@ -537,28 +566,99 @@ module tb_funnel #(
     last_in_grp[g] = j;
   endfunction
 
+  // The enables, weights and flush-busy flags that the arbitration model takes from the DUT
+  // agree with what the bench wrote and requested once a write has landed, and a flush is
+  // busy from its pulse until its marker is taken and idle once the bench closed it.
+  function automatic void check_cfg_in_force();
+    if (reg_busy || cfg_settle != 0) return;
+    if (u_dut.en !== ctrl_en)
+      fail($sformatf("FUN_CTRL.EN in force %0d, written %0d", u_dut.en, ctrl_en));
+    for (int k = 0; k < NS; k++) begin
+      if (u_dut.src_en[k] !== en_mask[k]) begin
+        fail($sformatf("FUN_SRC_EN[%0d] in force %0d, written %0d", k, u_dut.src_en[k], en_mask[k]
+             ));
+      end
+      if (u_dut.weight[k] !== 8'(wrr.w[k])) begin
+        fail($sformatf("weight of input %0d in force %0d, written %0d", k, u_dut.weight[k], wrr.w[k]
+             ));
+      end
+    end
+    for (int g = 0; g < 3; g++) begin
+      if (u_dut.gweight[g] !== 8'(wrr.gw[g])) begin
+        fail($sformatf(
+             "weight of group %0d in force %0d, written %0d", g, u_dut.gweight[g], wrr.gw[g]));
+      end
+    end
+  endfunction
+
+  function automatic void check_flush_busy();
+    for (int k = 0; k < NS; k++) begin
+      fl_none_run[k] = (fl_kind[k] == FK_NONE) ? fl_none_run[k] + 1 : 0;
+      if (fl_pulsed[k] && !fl_mk_taken[k] && !fl_at_once[k] && u_dut.flush_busy[k] !== 1'b1) begin
+        fail($sformatf(
+             {
+               "input %0d: no arbitration priority (flush busy) after its flush pulse ",
+               "(Funnel, Flush protocol)"
+             },
+             k
+             ));
+      end
+      if (fl_none_run[k] > CFG_SETTLE && u_dut.flush_busy[k] !== 1'b0) begin
+        fail($sformatf("input %0d: flush busy with no flush open", k));
+      end
+    end
+  endfunction
+
   function automatic void arb_monitor();
     bit take[MAX_SRC];
     bit take_first[MAX_SRC];
+    bit take_eop[MAX_SRC];
+    bit take_partial[MAX_SRC];
     bit offer[MAX_SRC];
+    bit valid[MAX_SRC];
+    bit marker[MAX_SRC];
     bit in_flush[MAX_SRC];
     bit en[MAX_SRC];
+    bit en_dut[MAX_SRC];
+    bit busy_dut[MAX_SRC];
+    int unsigned w_dut[MAX_SRC];
+    int unsigned gw_dut[3];
     for (int k = 0; k < MAX_SRC; k++) begin
       take[k] = 0;
       take_first[k] = 0;
+      take_eop[k] = 0;
+      take_partial[k] = 0;
       offer[k] = 0;
+      valid[k] = 0;
+      marker[k] = 0;
       in_flush[k] = 0;
       en[k] = 0;
+      en_dut[k] = 0;
+      busy_dut[k] = 0;
+      w_dut[k] = 0;
     end
     for (int k = 0; k < NS; k++) if (acc_first[k]) on_grant(k);
     for (int k = 0; k < NS; k++) begin
       take[k] = accepted[k];
       take_first[k] = acc_first[k];
+      take_eop[k] = acc_eop[k];
+      take_partial[k] = acc_partial[k];
       offer[k] = offer_first[k];
+      valid[k] = in_if.valid[k];
+      marker[k] = in_if.valid[k] && in_if.marker[k];
       in_flush[k] = fl_kind[k] != FK_NONE;
-      en[k] = ctrl_en && en_mask[k];
+      en[k] = ctrl_en && en_mask[k] && cycle >= en_from;
+      en_dut[k] = u_dut.en && u_dut.src_en[k];
+      busy_dut[k] = u_dut.flush_busy[k];
+      w_dut[k] = u_dut.weight[k];
     end
-    starve.step(cycle, offer, take, take_first, in_flush, en);
+    for (int g = 0; g < 3; g++) gw_dut[g] = u_dut.gweight[g];
+    check_cfg_in_force();
+    check_flush_busy();
+    arb.step(cycle, valid, marker, en_dut, busy_dut, w_dut, gw_dut, take, take_first, take_eop,
+             take_partial);
+    for (int k = 0; k < NS; k++) if (acc_first[k]) cov.cg_order.sample(arb.last_kind);
+    starve.step(cycle, offer, take, take_first, in_flush, en, take_eop, take_partial);
   endfunction
 
   function automatic void sample_stream_cov();
@@ -575,6 +675,7 @@ module tb_funnel #(
   // ---- per-cycle monitor and driver ---------------------------------------------------------
   always @(posedge clk) begin
     cycle++;
+    if (cfg_settle != 0 && !reg_busy) cfg_settle--;
     if (cycle > WATCHDOG) fail($sformatf("watchdog: %0d cycles", WATCHDOG));
     if (!rst_n) begin
       tb_reset_state();
@@ -611,6 +712,8 @@ module tb_funnel #(
         accepted[k] = 0;
         acc_first[k] = 0;
         acc_marker[k] = 0;
+        acc_eop[k] = 0;
+        acc_partial[k] = 0;
         if (in_if.valid[k] && in_if.ready[k]) accept(k);
       end
       arb_monitor();
@@ -651,6 +754,7 @@ module tb_funnel #(
   task automatic reg_access(input bit we, input logic [11:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
     int unsigned n = 0;
+    reg_busy = 1;
     @(posedge clk);
     reg_if.req <= 1'b1;
     reg_if.we <= we;
@@ -665,6 +769,8 @@ module tb_funnel #(
     rdata = reg_if.rdata;
     err = reg_if.err;
     reg_if.req <= 1'b0;
+    reg_busy = 0;
+    cfg_settle = CFG_SETTLE;
   endtask
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] wdata);
@@ -711,6 +817,7 @@ module tb_funnel #(
     end
     reg_expect(R_GROUP, 32'h00FF_FFFF, {8'h0, 8'(wrr.gw[2]), 8'(wrr.gw[1]), 8'(wrr.gw[0])},
                "FUN_GROUP_WEIGHT read-back");
+    starve.weights_done(cycle);
   endtask
 
   task automatic default_weights();
@@ -776,6 +883,7 @@ module tb_funnel #(
   task automatic enable();
     ctrl_en = 1;  // before the write: words may be taken from the cycle it lands
     reg_write(R_CTRL, 32'h1);
+    en_from = cycle + CFG_SETTLE;
     reg_expect(R_CTRL, 32'h1, 32'h1, "FUN_CTRL read-back");
   endtask
 
@@ -1233,6 +1341,7 @@ module tb_funnel #(
       end
       en_mask[k] = 1;
       reg_write(R_SRC_EN, 32'((64'd1 << NS) - 1));
+      en_from = cycle + CFG_SETTLE;
       a0[k] = acc_words[k];
       wait_cycles(1000);
       if (acc_words[k] == a0[k]) begin
@@ -1242,14 +1351,42 @@ module tb_funnel #(
   endtask
 
   // Output words per cycle over 20,000 cycles with every input saturated and out.ready high.
-  task automatic measure_tput(output real tp);
+  // Output words per cycle over 20,000 cycles with every input saturated and out.ready high;
+  // over the same window the ID bytes on out, their share of the stream bytes, and the most
+  // ID bytes the order rule allows for packets of whole words (id_max): behind a full last
+  // word the input granted last keeps priority at both levels while it requests with
+  // positive credit, so with every input saturated and no flush a chunk ends only where a
+  // round of its input or of its group ends, or at a sync frame. A member of weight w that
+  // takes n words in the window ends at most floor((w - 1 + n) / w) rounds; PIPE_PKTS
+  // covers the packets inside the funnel at either end of the window.
+  task automatic measure_tput(output real tp, output longint id_n, output real id_share,
+                              output longint id_max);
     longint w0;
     longint c0;
+    longint id0;
+    longint pos0;
+    longint sync0;
+    longint a0[NS];
+    longint gwords[3];
     wait_cycles(2000);
     w0 = out_words;
     c0 = cycle;
+    id0 = chk.n_id;
+    pos0 = chk.pos;
+    sync0 = chk.n_sync;
+    for (int k = 0; k < NS; k++) a0[k] = acc_words[k];
     wait_cycles(20000);
     tp = real'(out_words - w0) / real'(cycle - c0);
+    id_n = chk.n_id - id0;
+    id_share = real'(id_n) / real'(chk.pos - pos0);
+    id_max = (chk.n_sync - sync0) + PIPE_PKTS;
+    for (int g = 0; g < 3; g++) gwords[g] = 0;
+    for (int k = 0; k < NS; k++) begin
+      longint n = acc_words[k] - a0[k];
+      gwords[wrr.group_of(k)] += n;
+      id_max += (wrr.w[k] - 1 + n) / wrr.w[k];
+    end
+    for (int g = 0; g < 3; g++) id_max += (wrr.gw[g] - 1 + gwords[g]) / wrr.gw[g];
   endtask
 
   // Throughput at full load against one output word per trace cycle: 40-byte packets
@@ -1257,8 +1394,12 @@ module tb_funnel #(
   // (w16 = 0) or with every input and group weight at 16 (w16 = 1), where an input keeps
   // its grant for several packets in a row.
   task automatic test_tput(bit rnd, bit w16);
-    real   tp;
-    string name = {rnd ? "funnel_throughput_random_pkt" : "funnel_throughput", w16 ? "_w16" : ""};
+    real    tp;
+    real    id_share;
+    longint id_n;
+    longint id_max;
+    string  name = {rnd ? "funnel_throughput_random_pkt" : "funnel_throughput", w16 ? "_w16" : ""};
+    string  id_name = {"funnel_id_bytes", rnd ? "_random_pkt" : "", w16 ? "_w16" : ""};
     string what = $sformatf("%0s packets, %0s", rnd ? "random-length" : "40-byte",
                             w16 ? "weights 16" : "reset weights");
     set_period(1024);
@@ -1270,9 +1411,24 @@ module tb_funnel #(
     enable();
     set_traffic(1, 0, 100, 100);
     full_words = !rnd;
-    measure_tput(tp);
+    measure_tput(tp, id_n, id_share, id_max);
     $display("FIGURE %s %.4f", name, tp);
     $display("throughput at W = %0d with %0s: %.4f words/cycle", W, what, tp);
+    $display("FIGURE %s %.4f", id_name, id_share);
+    $display("ID bytes at W = %0d with %0s: %0d, %.4f of the stream bytes (order-rule bound %0s)",
+             W, what, id_n, id_share, rnd ? "not applicable" : $sformatf("%0d", id_max));
+    if (!rnd && id_n > id_max) begin
+      fail($sformatf(
+           {
+             "%0d ID bytes on out with %0s, at most %0d allowed (Funnel, Arbitration, Order: ",
+             "the input granted last keeps priority while it requests with positive credit, ",
+             "so a chunk ends only at a round end of its input or group or a sync frame)"
+           },
+           id_n,
+           what,
+           id_max
+           ));
+    end
     if (tp < TPUT_MIN) begin
       fail($sformatf(
            {
@@ -1284,6 +1440,96 @@ module tb_funnel #(
            TPUT_MIN
            ));
     end
+  endtask
+
+  // Stops every source and waits until the words sent have left the funnel.
+  task automatic quiesce();
+    int unsigned n = 0;
+    bit idle;
+    for (int k = 0; k < NS; k++) gen_on[k] = 0;
+    do begin
+      @(posedge clk);
+      idle = 1;
+      for (int k = 0; k < NS; k++) if (busy[k] || marker_out[k]) idle = 0;
+      n++;
+      if (n > FLUSH_TIMEOUT) fail("quiesce: sources do not finish their packets");
+    end while (!idle);
+    wait_cycles(20);
+  endtask
+
+  // Chunks (trace stream, Funnel stream; funnel page, Order): a lone requester keeps the
+  // grant and continues its chunk without a new ID byte, whatever its credit (weights 1 to
+  // 8, then all weights 1, so that every packet ends in debt), with gaps between and inside
+  // its packets and out backpressured: over each phase its ID bytes are at most the sync
+  // frames plus one. Then pairs of inputs, of one group or of two, with random packet
+  // lengths, where the order behind a partial last word and the kept priority are checked
+  // grant by grant by funnel_arb_model; in the second half with a third input and weights
+  // of 0 to 3 (Weight 0).
+  task automatic test_chunk();
+    set_period(512);
+    enable();
+    for (int r = 0; r < 2 * NS; r++) begin
+      int k = r % NS;
+      longint id0;
+      longint sync0;
+      longint p0;
+      longint ids;
+      longint syncs;
+      if (r == 0 || r == NS) begin
+        quiesce();
+        if (r == 0) random_weights(1, 8);
+        else for (int j = 0; j < NS; j++) wrr.w[j] = 1;
+        if (r == NS) for (int g = 0; g < 3; g++) wrr.gw[g] = 1;
+        write_weights();
+      end
+      quiesce();
+      id0 = chk.id_bytes[k];
+      sync0 = chk.n_sync;
+      p0 = chk.rx_pkts[k];
+      set_traffic(0, $urandom_range(0, 6), $urandom_range(50, 100), $urandom_range(30, 100));
+      word_gap_pct = ($urandom_range(0, 1) != 0) ? 10 : 0;
+      full_words = ($urandom_range(0, 3) == 0);
+      gen_on[k] = 1;
+      wait_cycles(3000);
+      quiesce();
+      word_gap_pct = 0;
+      ids = chk.id_bytes[k] - id0;
+      syncs = chk.n_sync - sync0;
+      $display("chunk: input %0d alone: %0d packets, %0d ID bytes, %0d sync frames", k,
+               chk.rx_pkts[k] - p0, ids, syncs);
+      if (chk.rx_pkts[k] == p0) fail($sformatf("chunk: input %0d alone sent no packet", k));
+      if (ids > syncs + 1) begin
+        fail($sformatf(
+             {
+               "input %0d, the only input requesting: %0d ID bytes with %0d sync frames ",
+               "(Trace stream, Funnel stream: a chunk continues while the same source is ",
+               "granted again with no padding or sync frame between)"
+             },
+             k,
+             ids,
+             syncs
+             ));
+      end
+    end
+    full_words = 0;
+    for (int r = 0; r < 24; r++) begin
+      int a = $urandom_range(0, NS - 1);
+      int b = $urandom_range(0, NS - 2);
+      if (b >= a) b++;
+      quiesce();
+      // from the thirteenth pair on, weights of 0 too: served only when no member of the
+      // level with a nonzero weight requests, taking turns
+      if (r % 6 == 0) begin
+        random_weights((r < 12) ? 1 : 0, (r < 12) ? 8 : 3);
+        write_weights();
+      end
+      set_traffic(0, $urandom_range(0, 2), 100, $urandom_range(50, 100));
+      gen_on[a] = 1;
+      gen_on[b] = 1;
+      if (r >= 12) gen_on[$urandom_range(0, NS-1)] = 1;
+      wait_cycles(2000);
+    end
+    quiesce();
   endtask
 
   // Reset while sources offer words, packets are inside the funnel, out is backpressured
@@ -1328,6 +1574,7 @@ module tb_funnel #(
     chk = new(WB, NUM_CORES, NUM_TAPS);
     wrr = new(NUM_CORES, NUM_TAPS);
     starve = new(NUM_CORES, NUM_TAPS, MAX_PKT_WORDS);
+    arb = new(NUM_CORES, NUM_TAPS, $test$plusargs("arb_same_strict"));
     cov = new();
     for (int k = 0; k < NS; k++) begin
       gen_on[k] = 0;
@@ -1363,15 +1610,17 @@ module tb_funnel #(
       "tput_rand": test_tput(1'b1, 1'b0);
       "tput_rand_w16": test_tput(1'b1, 1'b1);
       "reset": test_reset();
+      "chunk": test_chunk();
       default: fail({"unknown +test=", test_name});
     endcase
     drain_and_check();
     for (int k = 0; k < NS; k++) begin
       $display("%s", $sformatf({"input %0d: %0d packets, %0d bytes, %0d ID bytes; longest ",
-                                "wait %0d words (bound %0d), %0d cycles, over %0d waits"}, k,
-                                 chk.rx_pkts[k], chk.rx_bytes[k], chk.id_bytes[k],
-                                 starve.max_words[k], starve.max_bound[k], starve.max_cycles[k],
-                                 starve.n_waits[k]));
+                                "wait %0d words (bound %0d), %0d cycles, over %0d waits; ",
+                                "largest share of a wait bound used %.2f"}, k, chk.rx_pkts[k],
+                                 chk.rx_bytes[k], chk.id_bytes[k], starve.max_words[k],
+                                 starve.max_bound[k], starve.max_cycles[k], starve.n_waits[k],
+                                 starve.max_ratio[k]));
     end
     $display("%s", $sformatf({"stream: %0d output words, %0d sync frames, %0d padding ",
                               "bytes, %0d packets continuing a chunk, %0d flushes done, %0d ",
@@ -1382,6 +1631,14 @@ module tb_funnel #(
     $display("%s", $sformatf({"flush: longest done wait %0d cycles after the flush could ",
                               "complete (bound %0d); %0d flush-priority grants over a waiting ",
                               "input"}, max_ack_wait, FLUSH_ACK_MAX, n_prio_grants));
+    $display("%s", $sformatf({"grants against funnel_arb_model: %0d (%0d kept by the input ",
+                              "granted last, %0d moved on in cyclic order, %0d with rounds ",
+                              "added, %0d behind a partial last word, %0d flush priority); ",
+                              "%0d slot-1 picks named the open input, followed by %0d grants to ",
+                              "another input not in flush and %0d to one in flush; %0d words ",
+                              "at the debt limit"}, arb.n_grants, arb.n_kept, arb.n_moved,
+                               arb.n_refill, arb.n_slot1, arb.n_flush, arb.n_same_slot1,
+                               arb.n_same_moved, arb.n_same_flush, arb.n_sat));
     $display("coverage: %0d of %0d grant pairs (previous input, input) hit", cov.pairs_hit(),
              NS * NS);
     $display("TEST PASSED");
