@@ -143,8 +143,9 @@ Two levels of deficit round robin counted in words, in ``idl_funnel_drr``.
   winner keeps no priority at either level: the next eligible member in cyclic order wins,
   and the last winner only when it is the only one, so that the next packet comes from
   another input and shares the cycle. This costs an ID byte per packet under contention
-  (3.8 % of the stream bytes at weights of 16, 4.2 % at the reset weights, measured by
-  ``make test``, ``funnel_tput_rand_w16`` and ``funnel_tput_rand``) and changes no share: the
+  (FIGURE ``funnel_id_bytes_random_pkt_w16`` 0.0372 and ``funnel_id_bytes_random_pkt``
+  0.0412 of the stream bytes at ``W`` 64, weights of 16 and the reset weights, ``make test``)
+  and changes no share: the
   credits are the same. Weights come from ``FUN_WEIGHT0..2`` (input) and ``FUN_GROUP_WEIGHT``
   (group).
 * **Weight 0.** An input or group of weight 0 is served, round robin, only when no member of
@@ -164,7 +165,7 @@ all members together, ``n`` at a time, and only when every member of ``S`` is in
 between two additions every member of ``S`` is granted while its credit is positive and
 takes, per round added, ``w_k`` words within its debt bound. Let ``R`` be the rounds added up
 to some time: member ``k`` has then taken ``R w_k`` words minus its credit, which stays
-between ``-(P + w_k)`` and ``w_k``. Its long-run share of the level is therefore
+between ``-P`` and ``w_k``. Its long-run share of the level is therefore
 ``w_k / sum(w_j, j in S)``, for any weights of 1 or more and any packet length. The group
 level gives group ``g`` the share ``gw_g / sum(gw_h)`` of the requesting groups in the same
 way; a group's grant never waits for its inputs' credits, because the input level adds the
@@ -181,8 +182,8 @@ the output is backpressured.
 
 Measured by ``make test`` (tests ``funnel_wrr``, ``funnel_wrr_s3``, ``funnel_small_wrr``,
 ``funnel_starve``, ``funnel_small_starve``), with every input saturated by random packets:
-the share of every input equals ``funnel_wrr_model`` within its tolerance
-``2 (w + gw + 2P)`` words for the reset weights, random weights of 1 to 8 (with the system
+the share of every input equals ``funnel_wrr_model`` within a tolerance derived per member
+from the credit range ``[-P, w]`` at both levels and the run length, for the reset weights, random weights of 1 to 8 (with the system
 group's single input at weight 1) and weights of 1 among weights of 64, in both
 configurations.
 
@@ -358,14 +359,16 @@ What was run
 ------------
 
 The runner ``dv/run_tests.py`` (as ``make test`` calls it) ran the funnel's test list
-(``dv/funnel/tests.list``, 29 runs in both configurations: throughput, weighted round
-robin, starvation, flush, overlapping flushes, source enable, reset and strict sync-frame
-runs); all passed with the checkers of this page bound, as did the top-level runs
+(``dv/funnel/tests.list``, 33 runs in both configurations: throughput, weighted round
+robin, starvation, chunk continuation, flush, overlapping flushes, source enable, reset and
+strict sync-frame runs) with the checkers of this page bound; all passed except the two
+``slot1_same_strict`` runs listed in :doc:`known_issues`. So did the top-level runs
 ``top_multi_a``, ``top_random_s1``, ``top_flush``, ``top_flush_live``, ``top_stop_flush``,
 ``top_flush_s3``, ``top_wrap`` and ``top_readout`` in both configurations. Verilator
 ``-Wall`` and slang lint, the Verible format check and ``make elab`` are clean for both
 configurations. Five one-line faults (slot 1 read from the open packet's own FIFO, no ID
 byte before slot 1, no refills, a marker completed at once, slot 1 not held for a sync frame
 due within slot 0) were each caught, by a checker of this page or by the funnel testbench;
-a sixth (the last granted input never keeping priority) was not: it changes chunk lengths,
-not shares, and no test observes chunk lengths.
+a sixth (the last granted input never keeping priority), which changes chunk lengths and
+not shares, is caught by the bench's grant-order model (``funnel_arb_model``) and by the
+ID-byte bound of ``funnel_tput_w16``.
