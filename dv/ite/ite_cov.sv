@@ -3,9 +3,10 @@
 // counts, dictionary hit or miss, forwarding distances), every REPEAT record, every message
 // (type, SYNC kind, flush flag, marker only), every close reason and the model's rule events
 // (REPEAT growth close, HIT after a run of 8192, TRAP with nh = 7, suppressed SYNC_END, flush
-// during an overflow). Verilator's get_coverage() returns 0, so the bins are read from the
-// coverage data file (--coverage-user, +verilator+coverage+file+); the testbench also prints
-// its own counters.
+// during an overflow, a re-enable that waited for the flush of the disable, a disable ended
+// at the OVERFLOW message, a disable accepted in a cycle with every slot retiring). The
+// simulator's get_coverage() returns 0, so the bins are read from the coverage data file
+// (--coverage-user, +verilator+coverage+file+); the testbench also prints its own counters.
 class ite_cov;
   mdl_rec_kind_e rk;
   int            nb;
@@ -131,6 +132,9 @@ class ite_cov;
       bins flush_in_overflow = {EV_OVF_FLUSH};
       bins marker_only = {EV_MARKER};
       bins ovf_count_range = {EV_OVF_RANGE};
+      bins enable_deferred = {EV_EN_DEFER};
+      bins disable_at_overflow = {EV_DIS_OVF};
+      bins disable_cut_full_cycle = {EV_DIS_CUT_FULL};
     }
   endgroup
 

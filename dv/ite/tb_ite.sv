@@ -5,7 +5,9 @@
 // request; it feeds the same slots to ite_model. Every message accepted on msg is checked
 // by ite_model.check_msg (records, REPEAT expansion, message rules, OVERFLOW recovery) and
 // decoded by pc_decoder, whose rebuilt pc sequence must equal the retired pcs driven
-// (segment-wise around OVERFLOW). Registers go through idl_reg_if (req held until ack).
+// (segment-wise around OVERFLOW; less those the model found untraced: a re-enable that
+// waited for the flush of the disable, slots after the cut of a disable window).
+// Registers go through idl_reg_if (req held until ack).
 // Tests, one per file in dv/ite/tests, run in sequence with +TEST=all (default) or alone
 // with +TEST=<name>; each runs one or more epochs from reset with a final flush with SYNC.
 // Plusargs: +SEED=n (default 1), +TEST=name, +SCALE=n (cycles multiplier, default 1),
@@ -74,6 +76,7 @@ module tb_ite #(
   ite_stim         stim;
   ite_cov          cov;
   longint unsigned drv[$];
+  longint          drv_cyc[$];    // cycle of each driven pc (pcs the model finds untraced go)
   longint          cyc;
   bit              quiet;
   bit              stim_on;
@@ -93,6 +96,7 @@ module tb_ite #(
   int              fl_gap;        // > 0: no slot in the last fl_gap cycles up to the req
   bit              fl_quiet_after;  // retirement stops at the req (the test restarts it)
   bit              fl_hold_slots;
+  int              fill_target;   // >= 0: retirement stops once model.n_entries reaches it
   int              n_flush_msgs;
   int              n_done;
   int              n_flush_req;
@@ -175,12 +179,16 @@ module tb_ite #(
       default: ;
     endcase
     fl_hold_slots = (fl_state == 1 || (fl_state == 2 && fl_if.req)) && fl_wait < fl_gap;
+    // fill_entries: the slots pushed so far reached the entry count, none from this cycle on
+    if (fill_target >= 0 && model.n_entries >= fill_target) quiet = 1;
     if ($urandom_range(99) >= ts_hold_pct) ts = ts + 1;
     stim.next_cycle(quiet || !stim_on || fl_hold_slots, slots);
     if (model.is_enabled())
       foreach (slots[i])
-        if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
+        if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT) begin
           drv.push_back(slots[i].pc);
+          drv_cyc.push_back(cyc + 1);
+        end
     model.push_cycle(slots, ts, cyc + 1);
     if (trace_on)
       foreach (slots[i])
@@ -481,6 +489,8 @@ module tb_ite #(
     dec = new(DICT_ENTRIES);
     if (!traffic_in_reset || stim == null) stim = new(RETIRE_WIDTH, entry);
     drv.delete();
+    drv_cyc.delete();
+    fill_target = -1;
     n_flush_msgs = 0;
     n_done = 0;
     n_flush_req = 0;
@@ -559,9 +569,14 @@ module tb_ite #(
   task automatic end_epoch();
     logic [31:0] d;
     string r;
+    longint unsigned drv_t[$];
     do_flush(1);
     drain(model.idle_close);
     if (!model.final_check()) fail({"model at end: ", model.err});
+    // pcs driven while the model traced them that the encoder did not trace by the rules (a
+    // re-enable that waited for the flush of the disable, slots after the cut of a disable)
+    foreach (drv[i]) if (!model.untraced(drv_cyc[i])) drv_t.push_back(drv[i]);
+    drv = drv_t;
     r = dec.compare(drv, 1);
     if (r != "") begin
       for (int i = (drv.size() > 4) ? drv.size() - 4 : 0; i < drv.size(); i++)
@@ -602,6 +617,73 @@ module tb_ite #(
              test_name, drv.size(), dec.seg_start.size(), model.n_msgs[0], model.n_ovf_msgs);
   endtask
 
+  // Retire until the slots from now on have written n record-buffer entries (model
+  // n_entries: slots with records), then keep retirement quiet (from the next cycle).
+  task automatic fill_entries(int n);
+    int k;
+    fill_target = model.n_entries + n;
+    quiet = 0;
+    k = 0;
+    while (!quiet || model.n_entries < fill_target) begin
+      @(negedge clk);
+      k++;
+      if (k > 20000) fail($sformatf("fill_entries(%0d) never reached its count", n));
+    end
+    fill_target = -1;
+  endtask
+
+  // One round of a disable under stress (test_disfull, test_disreen, test_disovf). From a
+  // drained pipeline with retirement quiet: the output is held, the slots write n entries,
+  // retirement goes on for run_on more cycles (with trap, a trap slot follows and waits for
+  // its handler), EN is cleared (retirement quiet around the write), the output
+  // stays held for hold cycles; with reen, EN is set again and instructions retire from
+  // reen_cycles before the output opens to 40 cycles after; then EN is set (if not yet),
+  // retirement runs and the pipeline drains. Returns the model's record of the
+  // disable's flush (its request and end timestamps, OVERFLOW or SYNC_END at its end).
+  task automatic dis_round(int n, int run_on, bit trap, int hold, bit reen, int reen_cycles,
+                           output ite_model::dis_rec_t rec);
+    int nd;
+    nd = model.dis_q.size();
+    ready_pct = 0;
+    wait_cycles(4);
+    fill_entries(n);
+    if (run_on > 0) begin
+      quiet = 0;
+      wait_cycles(run_on);
+      quiet = 1;
+    end
+    if (trap) begin
+      stim.trap_next = 1;
+      stim.stop_at_trap = 1;
+      quiet = 0;
+      wait_hold();
+      quiet = 1;
+    end
+    wait_cycles(8);
+    set_enable(0);
+    wait_cycles(hold);
+    if (reen) begin
+      set_enable(1);
+      stim.hold = 0;
+      quiet = 0;
+      wait_cycles(reen_cycles);
+    end
+    // with reen, instructions go on retiring while the output opens and the waiting flush
+    // entry is written, so slots retire on both sides of the cycle the re-enable takes effect
+    ready_pct = 100;
+    wait_cycles(40);
+    quiet = 1;
+    if (!reen) set_enable(1);
+    stim.hold = 0;
+    quiet = 0;
+    wait_cycles($urandom_range(60, 20));
+    drain(model.idle_close);
+    if (model.dis_q.size() != nd + 1)
+      fail($sformatf("%0d disable flushes ended in the round, expected 1", model.dis_q.size() - nd
+           ));
+    rec = model.dis_q[nd];
+  endtask
+
   task automatic run_random(int n);
     for (int i = 0; i < n; i += 100) begin
       ready_pct = $urandom_range(100, 40);
@@ -625,6 +707,10 @@ module tb_ite #(
   `include "tests/test_flushbusy.svh"
   `include "tests/test_noend.svh"
   `include "tests/test_flushpipe.svh"
+  `include "tests/test_disfull.svh"
+  `include "tests/test_disreen.svh"
+  `include "tests/test_disovf.svh"
+  `include "tests/test_dis2slot.svh"
 
   initial begin
     int unsigned seed;
@@ -712,6 +798,22 @@ module tb_ite #(
       if (t == "all" || t == "flushpipe") begin
         test_name = "flushpipe";
         test_flushpipe();
+      end
+      if (t == "all" || t == "disfull") begin
+        test_name = "disfull";
+        test_disfull();
+      end
+      if (t == "all" || t == "disreen") begin
+        test_name = "disreen";
+        test_disreen();
+      end
+      if (t == "all" || t == "disovf") begin
+        test_name = "disovf";
+        test_disovf();
+      end
+      if (t == "all" || t == "dis2slot") begin
+        test_name = "dis2slot";
+        test_dis2slot();
       end
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;

@@ -53,7 +53,12 @@ package idl_model_pkg;
     EV_END_SUPPRESSED,  // flush with SYNC without a SYNC_START since the restart: no SYNC_END
     EV_OVF_FLUSH,       // flush completed between an OVERFLOW and its SYNC_START
     EV_MARKER,          // marker-only flush message
-    EV_OVF_RANGE        // OVERFLOW count where dropped and discarded events were possible
+    EV_OVF_RANGE,       // OVERFLOW count where dropped and discarded events were possible
+    EV_EN_DEFER,        // a re-enable took effect after retired instructions it did not trace
+                        // (written while the flush of the disable waited)
+    EV_DIS_OVF,         // the flush of a disable ended at the OVERFLOW message
+    EV_DIS_CUT_FULL     // a write clearing EN was accepted in a cycle in which every slot
+                        // retired an instruction
   } mdl_event_e;
 
   // One expected item. For IT_REC, bytes[0:len-1] are the record bytes (a HIT is always one

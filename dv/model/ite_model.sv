@@ -5,6 +5,13 @@
 //   new(retire_width, dict_entries, sync_period)   configuration; idle_close via set_idle_close
 //   set_enable(en)            the testbench wrote ITE_CTRL.EN (retirement quiet around it);
 //                             clearing EN is also a flush with SYNC
+//   disable_window_begin(), disable_window_end()
+//                             a write clearing EN with retirement running: it is accepted in
+//                             one of the cycles pushed between the two calls, which must give
+//                             no record; the SYNC_END names the cut (0 from end: misuse)
+//   untraced(cy)              the slots of cycle cy were pushed while enabled but are not
+//                             traced (known once the checker has resolved the re-enable or
+//                             the cut); the testbench drops them from the driven pcs
 //   push_cycle(slots, ts, cy) every core cycle: the RETIRE_WIDTH slots driven in that cycle
 //                             (slot 0 first) and ts_i of that cycle
 //   flush(with_sync)          a flush request reaches the encoder with the slots of the next
@@ -43,8 +50,20 @@
 // up to eight below
 // (diagnosis only: the slot is then chosen by pc, priv and ts, tried in order, the next one
 // taken on a later mismatch).
+// Enable (registers.rst, ITE_CTRL): a re-enable written before the flush of the disable has
+// ended may have been written while that flush waited for room; it then takes effect once
+// the flush's entry is written, and the instructions retired before are not traced. The
+// model traces from the write on and, at the SYNC_START of the re-enabled stream (or at the
+// OVERFLOW resync, or before an OVERFLOW that dropped that SYNC_START), moves the restart to
+// the slot named, which must be consistent with the cycle E of the flush's entry given by the
+// timestamp of the SYNC_END, marker or OVERFLOW that ended the flush: untraced retired
+// instructions only from cycles up to E and before the restart slot's cycle, the restart
+// slot from E on. The events of an overflow that the flush of a disable ends are those
+// before the disable.
 // Not checked: an upper bound on the idle close.
 // Choices where the specification leaves room (reported with the testbench):
+//  - the SYNC_END of a flush takes the timestamp of the cycle its entry is written (as
+//    OVERFLOW and flush-only messages do); the re-enable check above relies on it;
 //  - a TRAP with nh = 7 takes the timestamp of the flush entry's cycle (the flush completes
 //    it), like the SYNC_END that follows it;
 //  - a flush request follows the slots of earlier cycles and precedes the slots driven in its
@@ -150,6 +169,25 @@ class ite_model;
   localparam int TS_RING = 1 << 16;
   local bit [TS_W-1:0]   ts_ring[TS_RING];
   local longint          ts_ring_cyc[TS_RING];
+  // Enable and disable (registers.rst, ITE_CTRL). A re-enable written while the flush of the
+  // disable may still wait takes effect once that flush's entry is written, which the ports
+  // do not show: the generator traces from the write on, and the checker moves the restart
+  // to the slot the SYNC_START names (resolve_enable).
+  local int              last_dis_fl;   // flush of the last disable (-1: none)
+  local int              dq_pos[$];     // H_ENABLE entries still to be resolved
+  local int              dq_fl[$];      // and the flush of the disable before each
+  local bit [TS_W-1:0]   fl_end_ts[int];  // flush -> ts of the message that ended it, when
+                                          // that ts is the one of its entry's cycle
+  // A disable window: the write clearing EN is accepted in one of the cycles pushed between
+  // disable_window_begin and disable_window_end; the SYNC_END names the last slot traced.
+  local int              win_pos;       // first history entry of the open window (-1: none)
+  local bit              win_ts_pend;   // its first cycle is still to be pushed
+  local bit [TS_W-1:0]   win_ts;
+  local longint          win_cyc;
+  local int              win_items;     // entries generated when the window opened
+  local int              win_of[int];   // flush of a window disable -> first entry of the window
+  local int              g_item_hwm;    // history entry of the last fresh entry counted
+  local string           en_why;        // slots a resync rejected by the re-enable rule
 
   // checker state
   string       err;
@@ -189,6 +227,23 @@ class ite_model;
   int          n_rep_8192;       // REPEAT records of 8192
   int          n_hit_after_8192; // identical HIT after a run of 8192 (a new HIT record)
   int          n_rep_grow;       // message closed because a HIT would grow the REPEAT
+  int          n_entries;        // history entries that produced items when first generated
+                                 // (one record-buffer entry each), not counting regeneration
+  int          n_en_skip;        // re-enables that took effect after untraced retirements
+  longint      n_en_skipped;     // retired instructions not traced for those
+  int          n_dis_cut;        // disables whose cut a SYNC_END located in a window
+  int          cut_slots;        // retired slots in the cycle of the last such cut
+  longint      untr_lo[$];       // cycles whose slots were driven with EN set (or set again)
+  longint      untr_hi[$];       // but are not traced: [untr_lo[i], untr_hi[i]]
+  // the flush of each disable, once the message that ends it was checked
+  typedef struct {
+    int            fpos;
+    bit [TS_W-1:0] req_ts;       // earliest timestamp of the request
+    bit [TS_W-1:0] end_ts;       // ts of the message that ended the flush
+    bit            by_ovf;       // ended by the OVERFLOW message
+    bit            sync_end;     // ended by a SYNC_END
+  } dis_rec_t;
+  dis_rec_t    dis_q[$];
   mdl_item_t   last_q[$];  // the last items matched, for failure reports
   string       err_detail;
   bit          ovf_count_strict = 1;  // 0: accept an OVERFLOW count below the events skipped
@@ -221,6 +276,10 @@ class ite_model;
     c_last_pos = 0;
     c_ovf_flush_max = -1;
     g_last_ret = -1;
+    last_dis_fl = -1;
+    win_pos = -1;
+    win_ts_pend = 0;
+    g_item_hwm = -1;
     rs_force = -1;
     g_en = 0;
     g_dry = 0;
@@ -250,12 +309,73 @@ class ite_model;
     if (en == g_en) return;
     // clearing EN requests a flush with SYNC behind the last slots traced (registers.rst,
     // ITE_CTRL): its last message is flagged flush like any other
-    if (!en) flush(1'b1);
+    if (!en) begin
+      flush(1'b1);
+      last_dis_fl = hist.size() - 1;
+    end
     h = '{kind: (en ? H_ENABLE : H_DISABLE), default: 0};
     h.ts = g_ts;
     h.cycle = g_cycle;
     hist.push_back(h);
+    // the flush of the disable has not ended yet, so its entry may still wait for room: the
+    // enable then takes effect only once that entry is written (resolve_enable)
+    if (en && last_dis_fl >= 0 && flush_open(last_dis_fl)) begin
+      dq_pos.push_back(hist.size() - 1);
+      dq_fl.push_back(last_dis_fl);
+    end
     gen_entry(hist.size() - 1);
+  endfunction
+
+  // The write that clears EN is about to start with retirement running: it is accepted in
+  // one of the cycles pushed from now until disable_window_end. The slots of those cycles
+  // must give no record (straight-line code); the SYNC_END then names the last one traced.
+  function void disable_window_begin();
+    win_pos = hist.size();
+    win_ts_pend = 1;
+    win_items = n_entries;
+  endfunction
+
+  // The write has been acknowledged and retirement stopped: the disable's flush follows the
+  // window. Returns 0 (reason in err) when the window's slots gave records.
+  function bit disable_window_end();
+    int f;
+    bit any;
+    if (win_pos < 0 || !g_en) return fail("disable_window_end without an open window");
+    if (n_entries != win_items)
+      return fail("slots of a disable window gave records (the window must be straight-line)");
+    any = 0;
+    for (int i = win_pos; i < hist.size(); i++) if (is_retired(i)) any = 1;
+    set_enable(0);
+    f = last_dis_fl;
+    if (any && !win_ts_pend) begin
+      // the request can reach the encoder from the window's first cycle on
+      for (int i = fl_fix.size() - 1; i >= 0; i--) if (fl_fix[i] == f) fl_fix.delete(i);
+      hist[f].ts = win_ts;
+      hist[f].cycle = win_cyc;
+      foreach (exp_q[i]) begin
+        if (exp_q[i].hpos == f) begin
+          exp_q[i].ts = win_ts;
+          exp_q[i].cycle = win_cyc;
+        end
+      end
+      win_of[f] = win_pos;
+    end
+    win_pos = -1;
+    win_ts_pend = 0;
+    return 1;
+  endfunction
+
+  // The slots of this cycle were driven while the model traced them, but the encoder did
+  // not (a re-enable that waited for the flush of the disable, or the slots of a disable
+  // window after the cut). Known once the checker resolved it.
+  function bit untraced(longint cycle);
+    foreach (untr_lo[i]) if (cycle >= untr_lo[i] && cycle <= untr_hi[i]) return 1;
+    return 0;
+  endfunction
+
+  local function bit flush_open(int f);
+    foreach (c_flush_pos[i]) if (c_flush_pos[i] == f) return 1;
+    return 0;
   endfunction
 
   function void push_cycle(mdl_slot_t slots[$], bit [TS_W-1:0] ts, longint cycle);
@@ -263,6 +383,11 @@ class ite_model;
     g_ts = ts;
     ts_ring[int'(cycle & (TS_RING - 1))] = ts;
     ts_ring_cyc[int'(cycle & (TS_RING - 1))] = cycle;
+    if (win_ts_pend) begin
+      win_ts = ts;
+      win_cyc = cycle;
+      win_ts_pend = 0;
+    end
     // flushes requested since the last call reach the encoder in this cycle
     foreach (fl_fix[i]) begin
       int f;
@@ -387,6 +512,10 @@ class ite_model;
     end
     exp_q.push_back(it);
     n_items++;
+    if (it.hpos > g_item_hwm) begin
+      n_entries++;
+      g_item_hwm = it.hpos;
+    end
   endfunction
 
   local function mdl_item_t new_item(mdl_item_kind_e k, int pos);
@@ -643,7 +772,8 @@ class ite_model;
   // the checker consumed: the expected items still queued, except that from the first flush
   // with SYNC not yet behind the checker on, the events are counted by a dry run from the
   // state saved at that flush, with flushes ignored (a flush during an overflow waits for
-  // the OVERFLOW and then emits no SYNC_END). Returns their history positions, in order.
+  // the OVERFLOW and then emits no SYNC_END) up to a disable. Returns their history
+  // positions, in order.
   local function void drop_events(ref int ev[$]);
     int f;
     gstate_t st;
@@ -665,7 +795,9 @@ class ite_model;
     load_state(st);
     g_dry = 1;
     dry_pos.delete();
-    for (int j = f + 1; j < hist.size(); j++) gen_entry(j);
+    // the flush of a disable ends the overflow (at the OVERFLOW message), and nothing after
+    // the disable is dropped in it
+    for (int j = f + 1; j < hist.size() && hist[j].kind != H_DISABLE; j++) gen_entry(j);
     g_dry = 0;
     foreach (dry_pos[i]) ev.push_back(dry_pos[i]);
   endfunction
@@ -682,6 +814,9 @@ class ite_model;
   local function void ovf_range(ref int ev[$], input int j, output int lo, output int hi,
                                 output int r);
     r = j - 1;
+    // the OVERFLOW message ended the flush of a disable: the slots after the disable (those
+    // of a re-enable written while that flush waited) were not traced, not dropped
+    if (dis_ended_by_ovf() && j > c_ovf_flush_max) r = c_ovf_flush_max - 1;
     while (r >= 0 && !is_retired(r)) r--;
     lo = 0;
     hi = 0;
@@ -717,6 +852,11 @@ class ite_model;
     return ts_in(c_ovf_ts, lo_ts, hi_ts);
   endfunction
 
+  local function bit dis_ended_by_ovf();
+    return c_ovf_flush_max >= 0 && c_ovf_flush_max + 1 < hist.size() &&
+           hist[c_ovf_flush_max+1].kind == H_DISABLE;
+  endfunction
+
   // An OVERFLOW wait that a flush closed: the flush completed after the OVERFLOW and no
   // instruction retired after the flush request, so no SYNC_START is due.
   local function bit ovf_wait_closed();
@@ -738,6 +878,8 @@ class ite_model;
     bit [TS_W-1:0] hi_ts;
     ncand = 0;
     last_cand = -1;
+    en_why = "";
+    if (!early_enable()) return 0;
     drop_events(ev);
     // The pc, privilege and ts of the SYNC_START name a retired instruction; several slots
     // can share them (a one-instruction loop, a held timestamp), so the one taken is the
@@ -751,7 +893,7 @@ class ite_model;
     for (int j = c_last_pos; j < hist.size() && (k < 0 || !ovf_count_strict); j++) begin
       bit named;
       named = hist[j].pc == pc && hist[j].priv == p && hist[j].ts == ts;
-      if (named && is_retired(j) && j > c_ovf_flush_max) begin
+      if (named && is_retired(j) && j > c_ovf_flush_max && resync_enable_ok(j)) begin
         ovf_range(ev, j, lo, hi, r);
         if (ovf_count_strict) begin
           if (ovf_count_ok(lo, hi)) begin
@@ -802,7 +944,19 @@ class ite_model;
         w = {w, $sformatf("\n    skipped: %s", mdl_item_str(exp_q[i]))};
       if (last_cand >= 0)
         w = {w, $sformatf("\n    candidate slot: cycle %0d", hist[last_cand].cycle)};
-      err_detail = w;
+      err_detail = {en_why, w};
+      if (en_why != "")
+        return fail(
+          {
+            $sformatf(
+              "SYNC_START{pc=%h priv=%0d ts=%0h} after OVERFLOW{%0d} ", pc, p, ts, c_ovf_dropped
+            ),
+            "and a re-enable: no slot it names can be the first traced (registers.rst, ",
+            "ITE_CTRL: a re-enable written while the flush of the disable waits takes effect ",
+            "once that flush's entry is written)",
+            en_why
+          }
+        );
       return fail(
         {
           $sformatf(
@@ -821,7 +975,240 @@ class ite_model;
       );
     end
     restart_at(k);
+    begin
+      int d;
+      d = pending_enable(k);
+      if (d >= 0) defer_done(d, k);
+    end
     n_resync++;
+    return 1;
+  endfunction
+
+  // -------------------------------------------------------------------------------------
+  // Re-enable and disable cut points
+  // -------------------------------------------------------------------------------------
+  // The oldest re-enable still to be resolved that lies before history entry j (-1: none).
+  // One the checker has passed, or followed by another re-enable before j, had nothing to
+  // trace and is dropped.
+  local function int pending_enable(int j);
+    while (dq_pos.size() > 0 && (dq_pos[0] < c_last_pos || (dq_pos.size() > 1 && dq_pos[1] < j)))
+    begin
+      void'(dq_pos.pop_front());
+      void'(dq_fl.pop_front());
+    end
+    if (dq_pos.size() == 0 || dq_pos[0] >= j) return -1;
+    return dq_pos[0];
+  endfunction
+
+  // Slot k as the first one traced after the re-enable at history entry d (registers.rst,
+  // ITE_CTRL: a write that sets EN while the flush of the disable waits for room takes effect
+  // once that flush's entry is written; instructions retired before then are not traced).
+  // The entry is written in a cycle E whose ts is that of the message that ended the flush
+  // (SYNC_END, flush marker or OVERFLOW; stream.rst, Timestamps). The entry at E is behind
+  // the slots of cycle E - 1 and those of E may be on either side, so every retired
+  // instruction between d and k is from a cycle up to E and before k's, and k is from E on.
+  local function bit enable_ok(int d, int k, output string why);
+    longint e_lo;
+    longint e_hi;
+    longint s_max;
+    int f;
+    why = "";
+    f = dq_fl[0];
+    for (int i = d + 1; i < k; i++) begin
+      if (hist[i].kind != H_SLOT) begin
+        why = "a flush or enable change lies between the re-enable and the slot";
+        return 0;
+      end
+    end
+    if (!fl_end_ts.exists(f)) begin
+      why = {
+        "the flush of the disable has not ended: the re-enabled stream starts ahead of it",
+        " (registers.rst, ITE_CTRL)"
+      };
+      return 0;
+    end
+    e_lo = -1;
+    e_hi = -1;
+    for (longint c = hist[f].cycle; c <= g_cycle; c++) begin
+      bit ok;
+      bit [TS_W-1:0] t;
+      t = ts_at(c, ok);
+      if (ok && t == fl_end_ts[f]) begin
+        if (e_lo < 0) e_lo = c;
+        e_hi = c;
+      end
+    end
+    if (e_lo < 0) begin
+      why = $sformatf(
+        "no cycle from the disable request (cycle %0d) on has the ts %0h of its flush's end",
+        hist[f].cycle,
+        fl_end_ts[f]
+      );
+      return 0;
+    end
+    s_max = -1;
+    for (int i = d + 1; i < k; i++) if (is_retired(i)) s_max = hist[i].cycle;
+    if (s_max >= hist[k].cycle) begin
+      why = $sformatf("an instruction of cycle %0d ahead of it is not traced", s_max);
+      return 0;
+    end
+    if (s_max > e_hi) begin
+      why = $sformatf(
+        "%s %0d are not traced, but the flush's entry was written by cycle %0d",
+        "the instructions retired up to cycle",
+        s_max,
+        e_hi
+      );
+      return 0;
+    end
+    if (hist[k].cycle < e_lo) begin
+      why = $sformatf(
+        "it retired in cycle %0d, before the flush's entry was written (cycle %0d on)",
+        hist[k].cycle,
+        e_lo
+      );
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // An OVERFLOW after a re-enable whose flush ended before it (with its SYNC_END or marker):
+  // the overflow dropped the re-enabled stream's own SYNC_START, so no SYNC_START names the
+  // first slot traced. The re-enable took effect with the slots from the cycle of the flush's
+  // entry on (enable_ok), which the flush's timestamp gives: the expected stream restarts at
+  // the first instruction retired from that cycle on, and the overflow count is checked
+  // against it.
+  local function bit early_enable();
+    int d;
+    int f;
+    int k;
+    string why;
+    d = pending_enable(hist.size());
+    if (d < 0) return 1;
+    f = dq_fl[0];
+    if (!fl_end_ts.exists(f) || c_ovf_flush_max == f) return 1;
+    if (exp_q.size() > 0 && exp_q[0].hpos < d) return 1;
+    k = -1;
+    for (int j = d + 1; j < hist.size() && hist[j].kind == H_SLOT && k < 0; j++)
+    if (is_retired(j) && enable_ok(d, j, why)) k = j;
+    if (k < 0) return 1;
+    if (exp_q.size() == 0 || exp_q[0].hpos != k) restart_at(k);
+    defer_done(d, k);
+    return 1;
+  endfunction
+
+  local function bit resync_enable_ok(int j);
+    int d;
+    string why;
+    d = pending_enable(j);
+    if (d < 0) return 1;
+    if (enable_ok(d, j, why)) return 1;
+    en_why = {en_why, $sformatf("\n    slot of cycle %0d: %s", hist[j].cycle, why)};
+    return 0;
+  endfunction
+
+  // The re-enable at d took effect at slot k: the retired instructions between are untraced.
+  local function void defer_done(int d, int k);
+    int n;
+    n = 0;
+    for (int i = d + 1; i < k; i++) if (is_retired(i)) n++;
+    if (n > 0) begin
+      n_en_skip++;
+      n_en_skipped += n;
+      push_event(EV_EN_DEFER);
+      untr_lo.push_back(hist[d+1].cycle);
+      untr_hi.push_back(hist[k].cycle - 1);
+    end
+    void'(dq_pos.pop_front());
+    void'(dq_fl.pop_front());
+  endfunction
+
+  // The SYNC_START that restarts a re-enabled stream (outside an overflow) names the first
+  // slot traced; the expected stream is regenerated from it when that is not the first
+  // instruction retired after the write.
+  local function bit resolve_enable(bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p, bit [TS_W-1:0] ts,
+                                    string where);
+    int d;
+    int k;
+    string why;
+    string w;
+    d = pending_enable(hist.size());
+    if (d < 0) return 1;
+    // not yet at the restart of the re-enabled stream
+    if (exp_q.size() > 0 && exp_q[0].hpos < d) return 1;
+    k = -1;
+    w = "";
+    for (int j = d + 1; j < hist.size() && hist[j].kind == H_SLOT && k < 0; j++) begin
+      if (is_retired(j) && hist[j].pc == pc && hist[j].priv == p && hist[j].ts == ts) begin
+        if (enable_ok(d, j, why)) k = j;
+        else w = {w, $sformatf("\n    slot of cycle %0d: %s", hist[j].cycle, why)};
+      end
+    end
+    if (k < 0) begin
+      err_detail = w;
+      return fail(
+        {
+          $sformatf("%s: SYNC_START{pc=%h priv=%0d ts=%0h} after a re-enable ", where, pc, p, ts),
+          "names no slot that can be the first traced (registers.rst, ITE_CTRL: a re-enable ",
+          "written while the flush of the disable waits takes effect once that flush's entry ",
+          "is written)",
+          w
+        }
+      );
+    end
+    if (exp_q.size() == 0 || exp_q[0].hpos != k) restart_at(k);
+    defer_done(d, k);
+    return 1;
+  endfunction
+
+  // The SYNC_END of a disable window names the last instruction traced: it must be one
+  // retired in the window and the last one of its cycle (EN is registered with a whole
+  // cycle of slots).
+  local function bit resolve_cut(bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p, string where);
+    int f;
+    int w;
+    int j;
+    longint last;
+    f = exp_q[0].hpos;
+    w = win_of[f];
+    j = -1;
+    for (int i = f - 1; i >= w && j < 0; i--)
+    if (is_retired(i) && hist[i].pc == pc && hist[i].priv == p) j = i;
+    if (j < 0)
+      return fail(
+        {
+          $sformatf(
+            "%s: SYNC_END{pc=%h priv=%0d} of a disable names no instruction ", where, pc, p
+          ),
+          "retired while the write clearing EN was in progress (registers.rst, ITE_CTRL: the ",
+          "last instruction retired while EN was set ends the stream)"
+        }
+      );
+    for (int i = j + 1; i < f; i++) begin
+      if (is_retired(i) && hist[i].cycle == hist[j].cycle)
+        return fail(
+          $sformatf(
+            "%s: SYNC_END{pc=%h} of a disable: slot of the same cycle %0d after it not traced",
+            where,
+            pc,
+            hist[j].cycle)
+        );
+    end
+    exp_q[0].pc = pc;
+    exp_q[0].priv = p;
+    cut_slots = 0;
+    last = hist[j].cycle;
+    for (int i = w; i < f; i++) begin
+      if (is_retired(i) && hist[i].cycle == hist[j].cycle) cut_slots++;
+      if (hist[i].kind == H_SLOT) last = hist[i].cycle;
+    end
+    if (last > hist[j].cycle) begin
+      untr_lo.push_back(hist[j].cycle + 1);
+      untr_hi.push_back(last);
+    end
+    n_dis_cut++;
+    if (cut_slots == int'(retire_width)) push_event(EV_DIS_CUT_FULL);
+    win_of.delete(f);
     return 1;
   endfunction
 
@@ -1025,6 +1412,12 @@ class ite_model;
           if (!resync(got.pc, got.priv, got.ts)) return 0;
           c_ovf_wait = 0;
           c_ovf_flush_max = -1;
+        end else if (!kind_end) begin
+          if (!resolve_enable(got.pc, got.priv, got.ts, where)) return 0;
+        end else if (exp_q.size() > 0 && exp_q[0].kind == IT_SYNC_END && win_of.exists(
+            exp_q[0].hpos
+          )) begin
+          if (!resolve_cut(got.pc, got.priv, where)) return 0;
         end
         if (!take(got, where, exp)) return 0;
         if (!kind_end && m.ts != exp.ts)
@@ -1202,6 +1595,18 @@ class ite_model;
     if (!m.flush) return 1;
     if (c_flush_pos.size() == 0) return fail({where, ": flush flag without a flush request"});
     fpos = c_flush_pos.pop_front();
+    // the SYNC_END, marker or OVERFLOW that ends a flush carries the ts of its entry's cycle
+    if (m.mtype != PKT_INST || m.nbytes == 0) fl_end_ts[fpos] = m.ts;
+    if (fpos + 1 < hist.size() && hist[fpos+1].kind == H_DISABLE) begin
+      dis_rec_t d;
+      d.fpos = fpos;
+      d.req_ts = hist[fpos].ts;
+      d.end_ts = m.ts;
+      d.by_ovf = (m.mtype == PKT_OVERFLOW);
+      d.sync_end = (m.mtype == PKT_SYNC);
+      dis_q.push_back(d);
+      if (d.by_ovf) push_event(EV_DIS_OVF);
+    end
     // a marker-only message takes the timestamp of the cycle its flush entry is written
     if (m.mtype == PKT_INST && m.nbytes == 0 && !ts_in(m.ts, hist[fpos].ts, g_ts))
       return fail(

@@ -4,7 +4,8 @@
 // SYNC, emulated overflows that drop items and restart at a later instruction). Model B, fed
 // the same inputs, checks every message with check_msg; pc_decoder rebuilds the pc sequence
 // from the messages and it must equal the driven retired pcs (segment-wise around
-// OVERFLOW); every message also goes through pktz_model to packet bytes and words and back.
+// OVERFLOW); every message also goes through pktz_model to words and back (a flush-only
+// message to a marker word alone, leaving the packet timestamp reference unchanged).
 // Plusargs: +SEED=n (default 1), +CYCLES=n (default 200000), +CORRUPT=n (flip a bit of
 // message n: the test must then fail; a check of the checker).
 module tb_model_selftest #(
@@ -40,34 +41,59 @@ module tb_model_selftest #(
   bit [TS_W-1:0]   ts_now;     // timestamp of the current cycle
   bit              ovf_open;   // an emulated OVERFLOW waits for its SYNC_START
   bit [TS_W-1:0]   ts_of[$];   // timestamp of cycle c + 1 at index c
+  bit              pkt_seen;   // a packet was built since reset
+  bit [TS_W-1:0]   pkt_ts;     // and the timestamp of the last one
+  int              n_marker_only;
+  int              n_idle_flush;
+  int              n_marker_far;  // flush-only messages whose ts differs above byte 0
 
   function automatic void fail(string s);
     $display("TEST FAILED: %s", s);
     $fatal(1);
   endfunction
 
+  // Message -> words through pktz_model, and back. A flush-only message (flush set, no
+  // payload) is a flush marker and nothing else (doc/pktz.rst, Packet building): one marker
+  // word, no packet, and the timestamp reference stays that of the last packet. The tsn of
+  // every packet is checked against the bench's own reference (all six bytes for the first
+  // packet and for PKT_SYNC, otherwise the bytes up to the highest one that differs).
   function automatic void deliver(mdl_msg_t m);
-    bit [7:0] pkt[$];
     pktz_model::word_t w[$];
     mdl_msg_t back;
     bit [7:0] flat[$];
     int n;
+    int tsn;
+    int nw;
     n_msgs++;
     // +CORRUPT=n flips bit 0 of byte 1 of the n-th message: the checker must catch it
     if (corrupt_at == n_msgs && m.nbytes > 1) m.payload[1] ^= 8'h01;
     if (!mb.check_msg(m, cyc)) fail({"model B: ", mb.err, "\n", mb.dump()});
     dec.put(m);
     if (dec.n_err > 0) fail({"decoder: ", dec.err});
-    pz.to_packet(m, pkt);
-    pz.to_words(pkt, m.flush, w);
+    pz.msg_to_words(m, w);
+    nw = w.size() - (m.flush ? 1 : 0);
+    if (m.flush && (w.size() == 0 || !w[w.size()-1].marker || !w[w.size()-1].eop ||
+                    w[w.size()-1].nbytes != 0))
+      fail("flush message not followed by a marker word");
     foreach (w[i]) begin
-      if (w[i].marker) continue;
+      if (i >= nw) continue;
+      if (w[i].marker) fail("marker word inside a packet");
       for (int b = 0; b < w[i].nbytes; b++) flat.push_back(w[i].data[8*b+:8]);
-      if (w[i].eop != (i == w.size() - 1 - (m.flush ? 1 : 0))) fail("word eop misplaced");
+      if (w[i].eop != (i == nw - 1)) fail("word eop misplaced");
     end
-    if (flat != pkt) fail("words do not carry the packet bytes");
+    if (!pktz_model::has_packet(m)) begin
+      n_marker_only++;
+      if (nw != 0) fail("flush-only message gave packet words");
+      return;
+    end
+    if (nw == 0) fail("message with a packet gave no packet words");
+    tsn = (!pkt_seen || m.mtype == PKT_SYNC) ? TS_BYTES : pktz_model::tsn_of(m.ts, pkt_ts);
+    if (flat.size() < 2 || int'(flat[0][2:0]) != tsn)
+      fail($sformatf("packet header tsn %0d, expected %0d", flat[0][2:0], tsn));
+    pkt_seen = 1;
+    pkt_ts = m.ts;
     if (!pz.from_packet(flat, 0, back, n)) fail({"packet parse: ", pz.err});
-    if (n != pkt.size() || back.mtype != m.mtype || back.nbytes != m.nbytes ||
+    if (n != flat.size() || back.mtype != m.mtype || back.nbytes != m.nbytes ||
         back.ts != m.ts || back.payload != m.payload)
       fail("packet round trip differs");
   endfunction
@@ -218,11 +244,42 @@ module tb_model_selftest #(
     end
   endfunction
 
+  // One core cycle: the slots (none when quiet) and the timestamp, to both models.
+  function automatic void step(bit quiet);
+    mdl_slot_t slots[$];
+    cyc++;
+    stim.next_cycle(quiet, slots);
+    if ($urandom_range(3) != 0) ts_now++;
+    ts_of.push_back(ts_now);
+    foreach (slots[i])
+    if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
+      drv.push_back(slots[i].pc);
+    ma.push_cycle(slots, ts_now, cyc);
+    mb.push_cycle(slots, ts_now, cyc);
+  endfunction
+
+  // Everything out, then 1 to 700 quiet cycles (so the timestamp often carries into byte 1
+  // or above), then a flush without SYNC with nothing open: a flush-only message whose
+  // timestamp differs from the last packet's. The packet after it must count its tsn
+  // against the last packet, not against the marker.
+  function automatic void idle_flush();
+    int n;
+    pack();
+    close_msg(0);
+    n = $urandom_range(700, 1);
+    for (int i = 0; i < n; i++) step(1);
+    ma.flush(0);
+    mb.flush(0);
+    pack();
+    if (!cur_open && pkt_seen && pktz_model::tsn_of(ts_now, pkt_ts) > 1) n_marker_far++;
+    close_msg(1);
+    n_flush++;
+    n_idle_flush++;
+  endfunction
+
   initial begin
     int unsigned seed;
     longint ncyc;
-    mdl_slot_t slots[$];
-    bit [TS_W-1:0] ts;
     string r;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("CYCLES=%d", ncyc)) ncyc = 200000;
@@ -234,21 +291,19 @@ module tb_model_selftest #(
     mb.set_idle_close(0);
     dec = new(DICT_ENTRIES);
     pz = new(FUNNEL_W);
+    pkt_seen = 0;
+    n_marker_only = 0;
     stim = new(RETIRE_WIDTH, 64'h0000_0000_8000_0000);
-    ts = 48'h0000_00ff_fff0;
+    ts_now = 48'h0000_00ff_fff0;
+    n_idle_flush = 0;
+    n_marker_far = 0;
     ma.set_enable(1);
     mb.set_enable(1);
-    for (cyc = 1; cyc <= ncyc; cyc++) begin
-      stim.next_cycle(0, slots);
-      if ($urandom_range(3) != 0) ts++;
-      ts_now = ts;
-      ts_of.push_back(ts);
-      foreach (slots[i])
-      if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
-        drv.push_back(slots[i].pc);
-      ma.push_cycle(slots, ts, cyc);
-      mb.push_cycle(slots, ts, cyc);
-      if ($urandom_range(999) == 0) begin
+    cyc = 0;
+    while (cyc < ncyc) begin
+      step(0);
+      if ($urandom_range(2999) == 0) idle_flush();
+      else if ($urandom_range(999) == 0) begin
         bit s;
         s = $urandom_range(1);
         ma.flush(s);
@@ -266,10 +321,16 @@ module tb_model_selftest #(
     if (!mb.final_check()) fail({"model B final: ", mb.err});
     r = dec.compare(drv, 1);
     if (r != "") fail(r);
-    $display("selftest: %0d cycles, %0d retired, %0d rebuilt in %0d segments,", ncyc, drv.size(),
+    $display("selftest: %0d cycles, %0d retired, %0d rebuilt in %0d segments,", cyc, drv.size(),
              dec.pcs.size(), dec.seg_start.size());
     $display("selftest: %0d messages, %0d overflows, %0d flushes, %0d REPEAT records", n_msgs,
              n_ovf, n_flush, mb.n_repeat_recs);
+    $display("selftest: %0d flush-only messages (marker, no packet), %0d after an idle stretch,",
+             n_marker_only, n_idle_flush);
+    $display("selftest: %0d of them with a ts that differs from the last packet's above byte 0",
+             n_marker_far);
+    if (n_marker_far == 0)
+      fail("no flush-only message with a distant ts: the marker rule was not exercised");
     if (dec.seg_start.size() != n_ovf + 1) fail("segment count differs from OVERFLOW count + 1");
     $display("TEST PASSED");
     $finish;
