@@ -104,6 +104,9 @@ Test-bench and tool limits
   reachable in ``tb_pktz``: the packetizer starts a packet only when all its words fit, and the
   bound checker asserts that the FIFO then takes every word.
 * Funnel weight 0 is exercised only by the ``funnel_chunk`` runs.
+* ``ite_model`` does not model a disable that joins a flush already waiting (it expects two
+  flush messages where the encoder writes one entry), and it orders instructions retired while
+  an ordinary flush waits after that flush; the tests avoid both cases.
 * The checkers of ``idl_fifo_sync``, ``idl_rf_1r1w`` and ``idl_sync_gray`` are bound in the
   common-cell smoke test only: the top level does not use those cells.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name

@@ -102,6 +102,11 @@ Features and their tests
        with SYNC: ``TRAP`` with ``nh = 7``), flushbusy (``ITE_FLUSH[0]`` while a register
        flush waits, register and interface flushes overlapping); ``tb_dts`` flush tests,
        between retirement pieces and during retirement
+   * - Disable: clearing ``ITE_CTRL.EN`` flushes with SYNC
+     - ``tb_ite`` noend, disfull (disable with the record buffer at every fill level from room
+       to overflow, with and without a pending trap), disreen (re-enable while the disable's
+       flush waits), disovf (disable during overflow dropping), dis2slot (the disabling write
+       while every slot retires)
    * - Packetizer timestamp compression, word packing, flush marker (after a packet and alone)
      - ``tb_pktz`` random, flush0, tight-FIFO and reset tests in both configurations;
        ``tb_dts`` (packet streams against ``pktz_model``)
