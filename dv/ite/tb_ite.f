@@ -13,18 +13,7 @@ dv/assert/idl_ite_recbuf_chk.sv
 dv/assert/idl_addr_comp_chk.sv
 dv/assert/idl_ite_enc_chk.sv
 dv/assert/bind_ite.sv
-dv/assert/idl_sync_2ff_chk.sv
-dv/assert/idl_sync_pulse_chk.sv
-dv/assert/idl_cdc_req_ack_chk.sv
-dv/assert/idl_sync_gray_chk.sv
-dv/assert/idl_fifo_async_chk.sv
-dv/assert/idl_fifo_sync_chk.sv
-dv/assert/idl_skid_chk.sv
-dv/assert/idl_rst_sync_chk.sv
-dv/assert/idl_clk_gate_chk.sv
-dv/assert/idl_sram_sp_chk.sv
-dv/assert/idl_rf_1r1w_chk.sv
-dv/assert/bind_common.sv
+-f dv/common/common_chk.f
 -f dv/model/model.f
 +incdir+dv/ite
 dv/ite/ite_tb_pkg.sv
