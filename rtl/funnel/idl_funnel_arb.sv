@@ -64,6 +64,9 @@ module idl_funnel_arb #(
   localparam int unsigned GRP_SYS = 2;
   localparam int unsigned BUS_BASE = NUM_CORES;
   localparam int unsigned SYS_BASE = NUM_CORES + NUM_TAPS;
+  // First input and number of inputs of each group
+  localparam int unsigned GRP_BASE[NUM_GROUPS] = '{0, BUS_BASE, SYS_BASE};
+  localparam int unsigned GRP_SIZE[NUM_GROUPS] = '{NUM_CORES, NUM_TAPS, 1};
 
   if (NUM_CORES < 1 || NUM_CORES > 4 || NUM_TAPS < 1 || NUM_TAPS > 4) begin : g_param_check
     $error("idl_funnel_arb: NUM_CORES and NUM_TAPS must be 1 to 4");
@@ -121,6 +124,7 @@ module idl_funnel_arb #(
   logic [SRC_W-1:0]                 win_src;
   logic [NUM_GROUPS-1:0]            win_grp;     // winner's group, one-hot
   logic [W-1:0]                     win_data;
+  logic [W-1:0]                     win_data_m;  // win_data with the bytes past win_nbytes 0
   logic [NB_W-1:0]                  win_nbytes;
   logic                             win_eop;
   logic                             win_marker;
@@ -151,10 +155,6 @@ module idl_funnel_arb #(
   // ---------------------------------------------------------------------------------------
   // Two-level arbitration
   // ---------------------------------------------------------------------------------------
-  assign greq[GRP_INST] = |bl[NUM_CORES-1:0];
-  assign greq[GRP_BUS]  = |bl[SYS_BASE-1:BUS_BASE];
-  assign greq[GRP_SYS]  = bl[SYS_BASE];
-
   always_comb begin
     win_grp = '0;
     cur_grp = '0;
@@ -179,50 +179,25 @@ module idl_funnel_arb #(
     .charge_i   (gcharge)
   );
 
-  idl_funnel_drr #(
-    .N(NUM_CORES)
-  ) u_drr_inst (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (bl[NUM_CORES-1:0]),
-    .weight_i   (weight_i[NUM_CORES-1:0]),
-    .rotate_i   (locked_q),
-    .pick_o     (mpick[NUM_CORES-1:0]),
-    .grant_i    (grant & win_grp[GRP_INST]),
-    .grant_sel_i(win[NUM_CORES-1:0]),
-    .refill_i   (~use_flush),
-    .charge_i   (take[NUM_CORES-1:0])
-  );
+  // One input level per group, over the group's slice of the inputs.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_grp
+    assign greq[g] = |bl[GRP_BASE[g]+:GRP_SIZE[g]];
 
-  idl_funnel_drr #(
-    .N(NUM_TAPS)
-  ) u_drr_bus (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (bl[SYS_BASE-1:BUS_BASE]),
-    .weight_i   (weight_i[SYS_BASE-1:BUS_BASE]),
-    .rotate_i   (locked_q),
-    .pick_o     (mpick[SYS_BASE-1:BUS_BASE]),
-    .grant_i    (grant & win_grp[GRP_BUS]),
-    .grant_sel_i(win[SYS_BASE-1:BUS_BASE]),
-    .refill_i   (~use_flush),
-    .charge_i   (take[SYS_BASE-1:BUS_BASE])
-  );
-
-  idl_funnel_drr #(
-    .N(1)
-  ) u_drr_sys (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (bl[SYS_BASE]),
-    .weight_i   (weight_i[SYS_BASE]),
-    .rotate_i   (locked_q),
-    .pick_o     (mpick[SYS_BASE]),
-    .grant_i    (grant & win_grp[GRP_SYS]),
-    .grant_sel_i(win[SYS_BASE]),
-    .refill_i   (~use_flush),
-    .charge_i   (take[SYS_BASE])
-  );
+    idl_funnel_drr #(
+      .N(GRP_SIZE[g])
+    ) u_drr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (bl[GRP_BASE[g]+:GRP_SIZE[g]]),
+      .weight_i   (weight_i[GRP_BASE[g]+:GRP_SIZE[g]]),
+      .rotate_i   (locked_q),
+      .pick_o     (mpick[GRP_BASE[g]+:GRP_SIZE[g]]),
+      .grant_i    (grant & win_grp[g]),
+      .grant_sel_i(win[GRP_BASE[g]+:GRP_SIZE[g]]),
+      .refill_i   (~use_flush),
+      .charge_i   (take[GRP_BASE[g]+:GRP_SIZE[g]])
+    );
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
@@ -303,14 +278,14 @@ module idl_funnel_arb #(
   // ---------------------------------------------------------------------------------------
   assign in_ready_o    = take0 | (win & {NUM_SOURCES{grant}});
   assign out_valid_o   = push;
-  assign out_data0_o   = locked_q ? mask_bytes(in_data_i[cur_q], in_nbytes_i[cur_q]) :
-                                    mask_bytes(win_data, win_nbytes);
+  assign win_data_m    = mask_bytes(win_data, win_nbytes);
+  assign out_data0_o   = locked_q ? mask_bytes(in_data_i[cur_q], in_nbytes_i[cur_q]) : win_data_m;
   assign out_nbytes0_o = locked_q ? in_nbytes_i[cur_q] : win_nbytes;
   assign out_marker0_o = ~locked_q & win_marker;
   assign out_sop0_o    = ~locked_q;
   assign out_src0_o    = locked_q ? cur_q : win_src;
   assign out_valid1_o  = use1;
-  assign out_data1_o   = mask_bytes(win_data, win_nbytes);
+  assign out_data1_o   = win_data_m;
   assign out_nbytes1_o = win_nbytes;
   assign out_src1_o    = win_src;
   assign locked_o      = locked_q;
