@@ -1010,8 +1010,9 @@ module tb_funnel #(
     endcase
   endtask
 
-  // Stops the sources, flushes every input and checks that everything sent has left.
-  task automatic drain_and_check();
+  // Stops every source and waits until none is inside a packet or a marker; who names the
+  // caller in the failure message.
+  task automatic stop_sources(string who);
     int unsigned n = 0;
     bit idle;
     for (int k = 0; k < NS; k++) gen_on[k] = 0;
@@ -1020,8 +1021,13 @@ module tb_funnel #(
       idle = 1;
       for (int k = 0; k < NS; k++) if (busy[k] || marker_out[k]) idle = 0;
       n++;
-      if (n > FLUSH_TIMEOUT) fail("drain: sources do not finish their packets");
+      if (n > FLUSH_TIMEOUT) fail({who, ": sources do not finish their packets"});
     end while (!idle);
+  endtask
+
+  // Stops the sources, flushes every input and checks that everything sent has left.
+  task automatic drain_and_check();
+    stop_sources("drain");
     reg_flush('1, 1'b0);
     for (int k = 0; k < NS; k++) begin
       if (chk.exp_q[k].size() != 0) begin
@@ -1444,16 +1450,7 @@ module tb_funnel #(
 
   // Stops every source and waits until the words sent have left the funnel.
   task automatic quiesce();
-    int unsigned n = 0;
-    bit idle;
-    for (int k = 0; k < NS; k++) gen_on[k] = 0;
-    do begin
-      @(posedge clk);
-      idle = 1;
-      for (int k = 0; k < NS; k++) if (busy[k] || marker_out[k]) idle = 0;
-      n++;
-      if (n > FLUSH_TIMEOUT) fail("quiesce: sources do not finish their packets");
-    end while (!idle);
+    stop_sources("quiesce");
     wait_cycles(20);
   endtask
 
