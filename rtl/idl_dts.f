@@ -5,6 +5,7 @@ rtl/if/idl_msg_if.sv
 rtl/if/idl_flush_if.sv
 rtl/if/idl_retire_if.sv
 rtl/if/idl_axi_if.sv
+rtl/if/idl_axi_evt_if.sv
 -f rtl/common/common.f
 -f rtl/reg/reg.f
 -f rtl/ite/ite.f

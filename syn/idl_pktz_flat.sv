@@ -9,7 +9,7 @@ module idl_pktz_flat
 #(
   parameter  int unsigned W      = 64,                  // word width (FUNNEL_W)
   localparam int unsigned NB_W   = $clog2(W / 8) + 1,   // byte count width
-  localparam int unsigned FREE_W = 8                    // width of fifo_free_i
+  localparam int unsigned FREE_W = idl_pkg::PKTZ_FREE_W // width of fifo_free_i
 ) (
   // clock and reset (source domain)
   input  logic                   clk_i,          // core clock

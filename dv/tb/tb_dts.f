@@ -42,6 +42,7 @@ dv/tb/exp_trace.sv
 dv/tb/itrace_scoreboard.sv
 dv/tb/dts_coverage.sv
 dv/tb/dts_env.sv
++incdir+dv/tests
 dv/tests/dts_test.sv
 dv/tests/test_kernel.sv
 dv/tests/test_multi.sv
@@ -54,4 +55,9 @@ dv/tests/test_readout.sv
 dv/tests/test_reset.sv
 dv/tests/test_discovery.sv
 dv/tests/test_slices.sv
+-f dv/tests/bus_tests.f
+-f dv/tests/msink_tests.f
+-f dv/tests/trig_tests.f
+-f dv/tests/ctm_tests.f
+-f dv/tests/jtag_tests.f
 dv/tb/tb_dts.sv

@@ -151,6 +151,110 @@ module tb_dts #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // AXI taps: one idl_axi_if per tap, flattened onto the tap_* ports. Held idle here from
+  // time 0; a test drives them through the environment's tap agents.
+  // ---------------------------------------------------------------------------------------
+  idl_axi_if tap_bus[NT] ();
+  logic [NT-1:0] tap_awvalid;
+  logic [NT-1:0] tap_awready;
+  logic [NT-1:0][AXI_ID_W-1:0] tap_awid;
+  logic [NT-1:0][AXI_ADDR_W-1:0] tap_awaddr;
+  logic [NT-1:0][7:0] tap_awlen;
+  logic [NT-1:0][2:0] tap_awsize;
+  logic [NT-1:0][1:0] tap_awburst;
+  logic [NT-1:0] tap_awlock;
+  logic [NT-1:0][3:0] tap_awcache;
+  logic [NT-1:0][2:0] tap_awprot;
+  logic [NT-1:0][3:0] tap_awqos;
+  logic [NT-1:0] tap_wvalid;
+  logic [NT-1:0] tap_wready;
+  logic [NT-1:0][AXI_DATA_W-1:0] tap_wdata;
+  logic [NT-1:0][AXI_STRB_W-1:0] tap_wstrb;
+  logic [NT-1:0] tap_wlast;
+  logic [NT-1:0] tap_bvalid;
+  logic [NT-1:0] tap_bready;
+  logic [NT-1:0][AXI_ID_W-1:0] tap_bid;
+  logic [NT-1:0][1:0] tap_bresp;
+  logic [NT-1:0] tap_arvalid;
+  logic [NT-1:0] tap_arready;
+  logic [NT-1:0][AXI_ID_W-1:0] tap_arid;
+  logic [NT-1:0][AXI_ADDR_W-1:0] tap_araddr;
+  logic [NT-1:0][7:0] tap_arlen;
+  logic [NT-1:0][2:0] tap_arsize;
+  logic [NT-1:0][1:0] tap_arburst;
+  logic [NT-1:0] tap_arlock;
+  logic [NT-1:0][3:0] tap_arcache;
+  logic [NT-1:0][2:0] tap_arprot;
+  logic [NT-1:0][3:0] tap_arqos;
+  logic [NT-1:0] tap_rvalid;
+  logic [NT-1:0] tap_rready;
+  logic [NT-1:0][AXI_ID_W-1:0] tap_rid;
+  logic [NT-1:0][AXI_DATA_W-1:0] tap_rdata;
+  logic [NT-1:0][1:0] tap_rresp;
+  logic [NT-1:0] tap_rlast;
+
+  for (genvar j = 0; j < NT; j++) begin : g_tap_bus
+    assign tap_awvalid[j] = tap_bus[j].awvalid;
+    assign tap_awready[j] = tap_bus[j].awready;
+    assign tap_awid[j] = tap_bus[j].awid;
+    assign tap_awaddr[j] = tap_bus[j].awaddr;
+    assign tap_awlen[j] = tap_bus[j].awlen;
+    assign tap_awsize[j] = tap_bus[j].awsize;
+    assign tap_awburst[j] = tap_bus[j].awburst;
+    assign tap_awlock[j] = tap_bus[j].awlock;
+    assign tap_awcache[j] = tap_bus[j].awcache;
+    assign tap_awprot[j] = tap_bus[j].awprot;
+    assign tap_awqos[j] = tap_bus[j].awqos;
+    assign tap_wvalid[j] = tap_bus[j].wvalid;
+    assign tap_wready[j] = tap_bus[j].wready;
+    assign tap_wdata[j] = tap_bus[j].wdata;
+    assign tap_wstrb[j] = tap_bus[j].wstrb;
+    assign tap_wlast[j] = tap_bus[j].wlast;
+    assign tap_bvalid[j] = tap_bus[j].bvalid;
+    assign tap_bready[j] = tap_bus[j].bready;
+    assign tap_bid[j] = tap_bus[j].bid;
+    assign tap_bresp[j] = tap_bus[j].bresp;
+    assign tap_arvalid[j] = tap_bus[j].arvalid;
+    assign tap_arready[j] = tap_bus[j].arready;
+    assign tap_arid[j] = tap_bus[j].arid;
+    assign tap_araddr[j] = tap_bus[j].araddr;
+    assign tap_arlen[j] = tap_bus[j].arlen;
+    assign tap_arsize[j] = tap_bus[j].arsize;
+    assign tap_arburst[j] = tap_bus[j].arburst;
+    assign tap_arlock[j] = tap_bus[j].arlock;
+    assign tap_arcache[j] = tap_bus[j].arcache;
+    assign tap_arprot[j] = tap_bus[j].arprot;
+    assign tap_arqos[j] = tap_bus[j].arqos;
+    assign tap_rvalid[j] = tap_bus[j].rvalid;
+    assign tap_rready[j] = tap_bus[j].rready;
+    assign tap_rid[j] = tap_bus[j].rid;
+    assign tap_rdata[j] = tap_bus[j].rdata;
+    assign tap_rresp[j] = tap_bus[j].rresp;
+    assign tap_rlast[j] = tap_bus[j].rlast;
+    initial begin
+      tap_bus[j].awvalid = 1'b0;
+      tap_bus[j].awready = 1'b0;
+      tap_bus[j].wvalid  = 1'b0;
+      tap_bus[j].wready  = 1'b0;
+      tap_bus[j].bvalid  = 1'b0;
+      tap_bus[j].bready  = 1'b0;
+      tap_bus[j].arvalid = 1'b0;
+      tap_bus[j].arready = 1'b0;
+      tap_bus[j].rvalid  = 1'b0;
+      tap_bus[j].rready  = 1'b0;
+      {tap_bus[j].awid, tap_bus[j].awaddr, tap_bus[j].awlen, tap_bus[j].awsize} = '0;
+      {tap_bus[j].awburst, tap_bus[j].awlock, tap_bus[j].awcache, tap_bus[j].awprot} = '0;
+      tap_bus[j].awqos = '0;
+      {tap_bus[j].wdata, tap_bus[j].wstrb, tap_bus[j].wlast} = '0;
+      {tap_bus[j].bid, tap_bus[j].bresp} = '0;
+      {tap_bus[j].arid, tap_bus[j].araddr, tap_bus[j].arlen, tap_bus[j].arsize} = '0;
+      {tap_bus[j].arburst, tap_bus[j].arlock, tap_bus[j].arcache, tap_bus[j].arprot} = '0;
+      tap_bus[j].arqos = '0;
+      {tap_bus[j].rid, tap_bus[j].rdata, tap_bus[j].rresp, tap_bus[j].rlast} = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Memory-sink AXI slave: always ready, OKAY responses, one B per write burst
   // ---------------------------------------------------------------------------------------
   logic                  m_awvalid;
@@ -281,44 +385,44 @@ module tb_dts #(
     .sys_qaccept_no  (sys_qaccept_n),
     .sys_qdeny_o     (sys_qdeny),
     .sys_qactive_o   (sys_qactive),
-    // AXI taps, idle
-    .tap_awvalid_i   ('0),
-    .tap_awready_i   ('0),
-    .tap_awid_i      ('0),
-    .tap_awaddr_i    ('0),
-    .tap_awlen_i     ('0),
-    .tap_awsize_i    ('0),
-    .tap_awburst_i   ('0),
-    .tap_awlock_i    ('0),
-    .tap_awcache_i   ('0),
-    .tap_awprot_i    ('0),
-    .tap_awqos_i     ('0),
-    .tap_wvalid_i    ('0),
-    .tap_wready_i    ('0),
-    .tap_wdata_i     ('0),
-    .tap_wstrb_i     ('0),
-    .tap_wlast_i     ('0),
-    .tap_bvalid_i    ('0),
-    .tap_bready_i    ('0),
-    .tap_bid_i       ('0),
-    .tap_bresp_i     ('0),
-    .tap_arvalid_i   ('0),
-    .tap_arready_i   ('0),
-    .tap_arid_i      ('0),
-    .tap_araddr_i    ('0),
-    .tap_arlen_i     ('0),
-    .tap_arsize_i    ('0),
-    .tap_arburst_i   ('0),
-    .tap_arlock_i    ('0),
-    .tap_arcache_i   ('0),
-    .tap_arprot_i    ('0),
-    .tap_arqos_i     ('0),
-    .tap_rvalid_i    ('0),
-    .tap_rready_i    ('0),
-    .tap_rid_i       ('0),
-    .tap_rdata_i     ('0),
-    .tap_rresp_i     ('0),
-    .tap_rlast_i     ('0),
+    // AXI taps (tap_bus[j], flattened)
+    .tap_awvalid_i   (tap_awvalid),
+    .tap_awready_i   (tap_awready),
+    .tap_awid_i      (tap_awid),
+    .tap_awaddr_i    (tap_awaddr),
+    .tap_awlen_i     (tap_awlen),
+    .tap_awsize_i    (tap_awsize),
+    .tap_awburst_i   (tap_awburst),
+    .tap_awlock_i    (tap_awlock),
+    .tap_awcache_i   (tap_awcache),
+    .tap_awprot_i    (tap_awprot),
+    .tap_awqos_i     (tap_awqos),
+    .tap_wvalid_i    (tap_wvalid),
+    .tap_wready_i    (tap_wready),
+    .tap_wdata_i     (tap_wdata),
+    .tap_wstrb_i     (tap_wstrb),
+    .tap_wlast_i     (tap_wlast),
+    .tap_bvalid_i    (tap_bvalid),
+    .tap_bready_i    (tap_bready),
+    .tap_bid_i       (tap_bid),
+    .tap_bresp_i     (tap_bresp),
+    .tap_arvalid_i   (tap_arvalid),
+    .tap_arready_i   (tap_arready),
+    .tap_arid_i      (tap_arid),
+    .tap_araddr_i    (tap_araddr),
+    .tap_arlen_i     (tap_arlen),
+    .tap_arsize_i    (tap_arsize),
+    .tap_arburst_i   (tap_arburst),
+    .tap_arlock_i    (tap_arlock),
+    .tap_arcache_i   (tap_arcache),
+    .tap_arprot_i    (tap_arprot),
+    .tap_arqos_i     (tap_arqos),
+    .tap_rvalid_i    (tap_rvalid),
+    .tap_rready_i    (tap_rready),
+    .tap_rid_i       (tap_rid),
+    .tap_rdata_i     (tap_rdata),
+    .tap_rresp_i     (tap_rresp),
+    .tap_rlast_i     (tap_rlast),
     // memory-sink AXI4 master
     .m_axi_awvalid_o (m_awvalid),
     .m_axi_awready_i (1'b1),
@@ -427,9 +531,24 @@ module tb_dts #(
         t_slices = new(env, name);
         return t_slices;
       end
-      default:       return null;
+      default: begin
+        // Tests of the other units, one hook per area (dv/tests/*_tests.svh).
+        dts_test #(RW) t;
+        t = make_test_bus(name);
+        if (t == null) t = make_test_msink(name);
+        if (t == null) t = make_test_trig(name);
+        if (t == null) t = make_test_ctm(name);
+        if (t == null) t = make_test_jtag(name);
+        return t;
+      end
     endcase
   endfunction
+
+  `include "bus_tests.svh"
+  `include "msink_tests.svh"
+  `include "trig_tests.svh"
+  `include "ctm_tests.svh"
+  `include "jtag_tests.svh"
 
   bit mon_on;  // the environment's core monitors run (set before the first reset)
 

@@ -21,11 +21,20 @@ package idl_pkg;
   localparam int unsigned AXI_ADDR_W   = 40;  // tap and memory-sink address width
   localparam int unsigned AXI_ID_W     = 8;   // tap and memory-sink ID width
   localparam int unsigned AXI_STRB_W   = AXI_DATA_W / 8;
+  localparam int unsigned AXI_LEN_W    = 8;   // AxLEN (AXI4: 1 to 256 beats)
+  localparam int unsigned AXI_SIZE_W   = 3;   // AxSIZE
+  localparam int unsigned AXI_BURST_W  = 2;   // AxBURST
+  localparam int unsigned AXI_CACHE_W  = 4;   // AxCACHE
+  localparam int unsigned AXI_PROT_W   = 3;   // AxPROT
+  localparam int unsigned AXI_QOS_W    = 4;   // AxQOS
+  localparam int unsigned AXI_RESP_W   = 2;   // BRESP, RRESP
   localparam int unsigned REG_DATA_W   = 32;  // APB and internal register bus data width
   localparam int unsigned REG_STRB_W   = REG_DATA_W / 8;
   localparam int unsigned APB_ADDR_W   = 17;  // 32 frames of 4 KiB
   localparam int unsigned FRAME_OFS_W  = 12;  // offset inside one 4 KiB frame
   localparam int unsigned FRAME_IDX_W  = APB_ADDR_W - FRAME_OFS_W;
+  localparam int unsigned REG_TMO_W    = 16;  // BRIDGE_TIMEOUT: bridged-access time-out
+  localparam int unsigned PKTZ_FREE_W  = 8;   // free-word count a packetizer is given
   localparam int unsigned NUM_CMP      = 8;   // trigger comparators
   localparam int unsigned NUM_CNT      = 4;   // trigger counters
   localparam int unsigned NUM_SEQ      = 4;   // sequencer states
@@ -133,6 +142,34 @@ package idl_pkg;
   } bmode_e;
 
   // ---------------------------------------------------------------------------------------
+  // AXI4 encodings and the transaction record of the outstanding tracker (doc/axi_tracker.rst)
+  // ---------------------------------------------------------------------------------------
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR  = 2'b01;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_WRAP  = 2'b10;
+  localparam logic [AXI_RESP_W-1:0]  AXI_RESP_OKAY   = 2'b00;
+  localparam logic [AXI_RESP_W-1:0]  AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [AXI_RESP_W-1:0]  AXI_RESP_SLVERR = 2'b10;
+  localparam logic [AXI_RESP_W-1:0]  AXI_RESP_DECERR = 2'b11;
+
+  localparam int unsigned TXN_BYTES_W = 12;  // bytes of one burst: 256 beats x 8 bytes = 2048
+  localparam int unsigned TXN_LAT_W   = 16;  // latency in system cycles, saturating
+  localparam int unsigned TXN_OCC_W   = 5;   // outstanding count per direction, 0..16
+
+  // Address-channel payload of one AXI4 transaction (AW or AR).
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]    id;
+    logic [AXI_ADDR_W-1:0]  addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    logic [AXI_BURST_W-1:0] burst;
+    logic                   lock;
+    logic [AXI_CACHE_W-1:0] cache;
+    logic [AXI_PROT_W-1:0]  prot;
+    logic [AXI_QOS_W-1:0]   qos;
+  } axi_txn_t;
+
+  // ---------------------------------------------------------------------------------------
   // Q-Channel interface states (device side), as in the low-power interface specification
   // ---------------------------------------------------------------------------------------
   typedef enum logic [1:0] {
@@ -159,6 +196,18 @@ package idl_pkg;
   localparam int unsigned FRAME_BTE0    = 20;  // bus encoder of tap j: 20 + j
   localparam int unsigned FRAME_PMU0    = 24;  // performance monitor of tap j: 24 + j
 
+  // Frames of the system domain reach their units directly (no bridge): the register top
+  // carries them as one array, indexed as below.
+  localparam int unsigned SYSF_MSINK     = 0;   // frame 4
+  localparam int unsigned SYSF_TRIG      = 1;   // frame 5
+  localparam int unsigned SYSF_CTM       = 2;   // frame 6
+  localparam int unsigned SYSF_PWR       = 3;   // frame 7
+  localparam int unsigned SYSF_SYSSRC    = 4;   // frame 8
+  localparam int unsigned SYSF_DAP       = 5;   // frame 9
+  localparam int unsigned SYSF_BTE0      = 6;   // frame 20 + j: index 6 + j
+  localparam int unsigned SYSF_PMU0      = 10;  // frame 24 + j: index 10 + j
+  localparam int unsigned NUM_SYS_FRAMES = 14;
+
   localparam logic [31:0] ID_VALUE      = 32'h4944_5453;  // "IDTS"
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;  // 1.0
 
@@ -167,6 +216,13 @@ package idl_pkg;
   // ---------------------------------------------------------------------------------------
   // Helper functions (constant or combinational; no division on signals)
   // ---------------------------------------------------------------------------------------
+  // Frame number of system-frame index k (SYSF_*).
+  function automatic int unsigned sys_frame(input int unsigned k);
+    if (k < SYSF_BTE0) return FRAME_MSINK + k;
+    if (k < SYSF_PMU0) return FRAME_BTE0 + (k - SYSF_BTE0);
+    return FRAME_PMU0 + (k - SYSF_PMU0);
+  endfunction
+
   // Funnel ID byte for funnel input k of a configuration with num_cores and num_taps.
   function automatic logic [7:0] src_id_byte(input int unsigned k, input int unsigned num_cores,
                                              input int unsigned num_taps);

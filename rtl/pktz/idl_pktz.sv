@@ -14,8 +14,8 @@
 //   fifo_free_i is the FIFO's free word count seen from its write side; it must not count
 //   the word written in the same cycle as free (it is a registered count).
 module idl_pktz #(
-  parameter int unsigned  W      = 64,  // word width in bits (FUNNEL_W)
-  localparam int unsigned FREE_W = 8    // width of fifo_free_i
+  parameter int unsigned  W      = 64,                   // word width in bits (FUNNEL_W)
+  localparam int unsigned FREE_W = idl_pkg::PKTZ_FREE_W  // width of fifo_free_i
 ) (
   // clock and reset (source domain)
   input  logic              clk_i,        // source clock

@@ -21,8 +21,7 @@ module idl_id_regs
   parameter int unsigned DICT_ENTRIES    = 16,     // dictionary entries
   parameter int unsigned FUNNEL_W        = 64,     // funnel width in bits
   parameter int unsigned SINK_BYTES      = 32768,  // on-chip sink size
-  parameter int unsigned HIST_BINS       = 16,     // latency histogram bins
-  localparam int unsigned TMO_W          = 16      // BRIDGE_TIMEOUT width
+  parameter int unsigned HIST_BINS       = 16      // latency histogram bins
 ) (
   // clock and reset (system domain)
   input  logic             clk_i,             // system clock
@@ -40,7 +39,7 @@ module idl_id_regs
   output logic             irq_sink_o,        // IRQ_STATUS[1] & IRQ_ENABLE[1]
   output logic             irq_error_o,       // IRQ_STATUS[2] & IRQ_ENABLE[2]
   // configuration
-  output logic [TMO_W-1:0] bridge_timeout_o   // register-bridge time-out, at least 16
+  output logic [REG_TMO_W-1:0] bridge_timeout_o   // register-bridge time-out, at least 16
 );
 
   // ---- register map -------------------------------------------------------------------------
@@ -63,8 +62,8 @@ module idl_id_regs
   localparam int unsigned ERR_BRIDGE = 0;
   localparam int unsigned ERR_MSINK = 1;
   localparam int unsigned ERR_TAP = 2;
-  localparam logic [TMO_W-1:0] TMO_RESET = 16'd1024;
-  localparam logic [TMO_W-1:0] TMO_MIN = 16'd16;
+  localparam logic [REG_TMO_W-1:0] TMO_RESET = 16'd1024;
+  localparam logic [REG_TMO_W-1:0] TMO_MIN = 16'd16;
 
   localparam int unsigned NUM_SOURCES = NUM_CORES + NUM_TAPS + 1;
   localparam logic [31:0] CFG0_VALUE = {
@@ -131,12 +130,12 @@ module idl_id_regs
   logic [NUM_IRQ-1:0]    irq_enable_d;
   logic [NUM_ERR-1:0]    err_status_q;
   logic [NUM_ERR-1:0]    err_status_d;
-  logic [TMO_W-1:0]      tmo_q;       // BRIDGE_TIMEOUT as written
-  logic [TMO_W-1:0]      tmo_d;
+  logic [REG_TMO_W-1:0]      tmo_q;       // BRIDGE_TIMEOUT as written
+  logic [REG_TMO_W-1:0]      tmo_d;
   logic [NUM_IRQ-1:0]    irq_q;       // interrupt output registers
   logic [NUM_IRQ-1:0]    irq_d;
-  logic [TMO_W-1:0]      tmo_out_q;   // BRIDGE_TIMEOUT raised to the minimum
-  logic [TMO_W-1:0]      tmo_out_d;
+  logic [REG_TMO_W-1:0]      tmo_out_q;   // BRIDGE_TIMEOUT raised to the minimum
+  logic [REG_TMO_W-1:0]      tmo_out_d;
 
   // ---- access decode ------------------------------------------------------------------------
   // regs.req is still high in the ack cycle: a new access starts only after it.
@@ -203,7 +202,7 @@ module idl_id_regs
   always_comb begin
     tmo_d = tmo_q;
     if (wr && regs.addr == OFS_BRIDGE_TIMEOUT) begin
-      tmo_d = (tmo_q & ~wmask[TMO_W-1:0]) | wbits[TMO_W-1:0];
+      tmo_d = (tmo_q & ~wmask[REG_TMO_W-1:0]) | wbits[REG_TMO_W-1:0];
     end
   end
 

@@ -20,7 +20,7 @@
 module idl_reg_bridge
   import idl_pkg::*;
 #(
-  localparam int unsigned TIMER_W = 16  // width of timeout_i (BRIDGE_TIMEOUT)
+  localparam int unsigned TIMER_W = REG_TMO_W  // width of timeout_i (BRIDGE_TIMEOUT)
 ) (
   // system domain
   input  logic               clk_i,       // system clock

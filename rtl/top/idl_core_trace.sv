@@ -59,7 +59,7 @@ module idl_core_trace
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH) + 1;
   localparam int unsigned FIFO_W = W + NB_W + 2;  // {data, nbytes, eop, marker}
   localparam int unsigned FLUSH_DELAY = 2;  // extra core cycles on the request
-  localparam int unsigned FREE_W = 8;  // free-word count of the packetizer (fifo_free_i)
+  localparam int unsigned FREE_W = PKTZ_FREE_W;  // free-word count of the packetizer
 
   idl_retire_if #(.RETIRE_WIDTH(RETIRE_WIDTH)) retire ();
   idl_msg_if msg ();

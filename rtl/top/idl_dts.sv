@@ -28,16 +28,9 @@ module idl_dts
   localparam int unsigned NC             = NUM_CORES,
   localparam int unsigned RW             = RETIRE_WIDTH,
   localparam int unsigned NT             = NUM_TAPS,
-  // protocol field widths of the flat ports
+  // protocol field widths of the flat ports (AXI widths: idl_pkg)
   localparam int unsigned APB_PROT_W     = 3,               // PPROT (APB4)
-  localparam int unsigned ITYPE_W        = $bits(itype_e),  // retirement instruction type
-  localparam int unsigned AXI_LEN_W      = 8,               // AxLEN (AXI4)
-  localparam int unsigned AXI_SIZE_W     = 3,               // AxSIZE
-  localparam int unsigned AXI_BURST_W    = 2,               // AxBURST
-  localparam int unsigned AXI_CACHE_W    = 4,               // AxCACHE
-  localparam int unsigned AXI_PROT_W     = 3,               // AxPROT
-  localparam int unsigned AXI_QOS_W      = 4,               // AxQOS
-  localparam int unsigned AXI_RESP_W     = 2                // BRESP, RRESP
+  localparam int unsigned ITYPE_W        = $bits(itype_e)   // retirement instruction type
 ) (
   // clocks, reset, DFT
   input  logic [NC-1:0]                      core_clk_i,       // core clock per core
@@ -236,9 +229,20 @@ module idl_dts
   end
 
   // ---- register path (system domain) ---------------------------------------------------
+  // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
+  // here in the change that builds it; the other entries are tied off below.
+  localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT = '0;
+
   idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
   idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
+  idl_reg_if #(.AW(FRAME_OFS_W)) sys_regs[NUM_SYS_FRAMES] ();  // system frames (SYSF_*)
+  idl_reg_if #(.AW(APB_ADDR_W)) dap_bus ();  // debug-access host into the arbiter
   logic sink_thresh;  // trace domain level
+  // frame-0 events of system-domain units
+  logic evt_trigger;
+  logic evt_msink;
+  logic err_msink;
+  logic err_tap;
 
   idl_reg_top #(
     .NUM_CORES      (NUM_CORES),
@@ -248,7 +252,8 @@ module idl_dts
     .DICT_ENTRIES   (DICT_ENTRIES),
     .FUNNEL_W       (FUNNEL_W),
     .SINK_BYTES     (SINK_BYTES),
-    .HIST_BINS      (HIST_BINS)
+    .HIST_BINS      (HIST_BINS),
+    .SYS_PRESENT    (SYS_PRESENT)
   ) u_reg_top (
     .clk_i        (sys_clk_i),
     .rst_ni       (sys_rst_n),
@@ -265,6 +270,12 @@ module idl_dts
     .irq_trigger_o(irq_trigger_o),
     .irq_sink_o   (irq_sink_o),
     .irq_error_o  (irq_error_o),
+    .evt_trigger_i(evt_trigger),
+    .evt_msink_i  (evt_msink),
+    .err_msink_i  (err_msink),
+    .err_tap_i    (err_tap),
+    .dap          (dap_bus),
+    .sys_regs     (sys_regs),
     .trace_clk_i  (trace_clk_i),
     .trace_rst_ni (trace_rst_n),
     .trace_regs   (trace_regs),
@@ -396,6 +407,35 @@ module idl_dts
       .fifo_marker_o(core_fifo_marker[i])
     );
   end
+
+  // ---- system-domain frames of units not built: never requested, tied off ---------------
+  for (genvar k = 0; k < NUM_SYS_FRAMES; k++) begin : g_sys_frame_tie
+    if (!SYS_PRESENT[k]) begin : g_tie
+      assign sys_regs[k].ack   = 1'b0;
+      assign sys_regs[k].rdata = '0;
+      assign sys_regs[k].err   = 1'b0;
+      logic unused_req;
+      assign unused_req = ^{sys_regs[k].req, sys_regs[k].we, sys_regs[k].addr,
+                            sys_regs[k].wdata, sys_regs[k].wstrb};
+    end
+  end
+
+  // ---- bus trace: one tracker, encoder, packetizer and FIFO per tap (not built) ----------
+  // ---- memory sink and replicator (not built) ------------------------------------------
+  // ---- trigger unit and system message source (not built) ------------------------------
+  assign evt_trigger = 1'b0;
+  assign evt_msink   = 1'b0;
+  assign err_msink   = 1'b0;
+  assign err_tap     = 1'b0;
+
+  // ---- debug access (not built): the debug-access host never requests ------------------
+  assign dap_bus.req   = 1'b0;
+  assign dap_bus.we    = 1'b0;
+  assign dap_bus.addr  = '0;
+  assign dap_bus.wdata = '0;
+  assign dap_bus.wstrb = '0;
+  logic unused_dap;
+  assign unused_dap = ^{dap_bus.ack, dap_bus.rdata, dap_bus.err};
 
   // ---- units not yet built: constant outputs -------------------------------------------
   // Run control: no halt, resume or step request.

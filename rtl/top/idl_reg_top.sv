@@ -1,8 +1,9 @@
 // idl_reg_top: register path of idl_dts in the system domain.
-// Function: idl_apb_slave -> idl_reg_arb (the debug-access host is not built and never
-//   requests) -> idl_reg_fabric -> frame 0 (idl_id_regs) directly, frames 1 to 3 through one
-//   idl_reg_bridge each into the trace domain (timestamp, funnel, on-chip sink), frame 16 + i
-//   through an idl_reg_bridge into core i. The sink threshold level crosses from the trace
+// Function: idl_apb_slave and the debug-access host (dap) -> idl_reg_arb -> idl_reg_fabric
+//   -> frame 0 (idl_id_regs) and the system-domain frames (sys_regs, SYSF_* in idl_pkg, those
+//   set in SYS_PRESENT) directly, frames 1 to 3 through one idl_reg_bridge each into the
+//   trace domain (timestamp, funnel, on-chip sink), frame 16 + i through an idl_reg_bridge
+//   into core i. The sink threshold level crosses from the trace
 //   domain through idl_sync_2ff to the sink interrupt event; the bridges' time-outs feed the
 //   error status.
 // Latency: from the APB setup phase to PREADY, 6 system cycles for frame 0, 4 for an absent
@@ -19,10 +20,11 @@ module idl_reg_top
   parameter int unsigned FUNNEL_W        = 64,     // funnel width in bits
   parameter int unsigned SINK_BYTES      = 32768,  // on-chip sink bytes
   parameter int unsigned HIST_BINS       = 16,     // latency histogram bins
+  // system-domain frames whose unit is built (bit k: SYSF_* index k)
+  parameter logic [idl_pkg::NUM_SYS_FRAMES-1:0] SYS_PRESENT = '0,
   localparam int unsigned NC             = NUM_CORES,
   localparam int unsigned NUM_TRACE_FRAMES = 3,    // frames 1, 2, 3
-  localparam int unsigned APB_PROT_W     = 3,      // PPROT width (APB4)
-  localparam int unsigned TMO_W          = 16      // BRIDGE_TIMEOUT width
+  localparam int unsigned APB_PROT_W     = 3       // PPROT width (APB4)
 ) (
   // system domain
   input  logic                  clk_i,          // system clock
@@ -42,6 +44,15 @@ module idl_reg_top
   output logic                  irq_trigger_o,  // trigger
   output logic                  irq_sink_o,     // sink threshold
   output logic                  irq_error_o,    // error
+  // events and errors of system-domain units into frame 0
+  input  logic                  evt_trigger_i,  // trigger fired
+  input  logic                  evt_msink_i,    // memory sink fill at threshold (level)
+  input  logic                  err_msink_i,    // memory sink bus error
+  input  logic                  err_tap_i,      // tap protocol error (any tap)
+  // debug-access host (idl_dap), AW = APB_ADDR_W
+  idl_reg_if.dev                dap,
+  // system-domain frames, AW = FRAME_OFS_W; an entry outside SYS_PRESENT is not requested
+  idl_reg_if.host               sys_regs[NUM_SYS_FRAMES],
   // trace domain frames 1, 2, 3
   input  logic                  trace_clk_i,    // trace clock
   input  logic                  trace_rst_ni,   // trace synchronous reset
@@ -59,12 +70,19 @@ module idl_reg_top
   localparam logic [NUM_FRAMES-1:0] ONE_FRAME = NUM_FRAMES'(1);
   localparam logic [NUM_FRAMES-1:0] CORE_FRAMES = ((ONE_FRAME << NUM_CORES) - ONE_FRAME) <<
       FRAME_ITE0;
+  function automatic logic [NUM_FRAMES-1:0] sys_frames_present();
+    logic [NUM_FRAMES-1:0] m;
+    m = '0;
+    for (int unsigned k = 0; k < NUM_SYS_FRAMES; k++) begin
+      if (SYS_PRESENT[k]) m[sys_frame(k)] = 1'b1;
+    end
+    return m;
+  endfunction
   localparam logic [NUM_FRAMES-1:0] FRAME_PRESENT =
       CORE_FRAMES | (ONE_FRAME << FRAME_ID) | (ONE_FRAME << FRAME_TS) |
-      (ONE_FRAME << FRAME_FUNNEL) | (ONE_FRAME << FRAME_SINK);
+      (ONE_FRAME << FRAME_FUNNEL) | (ONE_FRAME << FRAME_SINK) | sys_frames_present();
 
   idl_reg_if #(.AW(APB_ADDR_W)) apb_bus ();
-  idl_reg_if #(.AW(APB_ADDR_W)) dap_bus ();
   idl_reg_if #(.AW(APB_ADDR_W)) reg_bus ();
   idl_reg_if #(.AW(FRAME_OFS_W)) id_regs ();
 
@@ -80,7 +98,7 @@ module idl_reg_top
   logic [REG_DATA_W-1:0]                 frame_rdata[NUM_FRAMES];
   logic                                  frame_err[NUM_FRAMES];
   logic                                  bridge_timeout[NUM_BRIDGES];
-  logic [TMO_W-1:0]                      bridge_timeout_cycles;
+  logic [REG_TMO_W-1:0]                      bridge_timeout_cycles;
   logic                                  err_bridge;
   logic                                  sink_thresh_sys;          // system domain
 
@@ -100,18 +118,11 @@ module idl_reg_top
     .bus      (apb_bus)
   );
 
-  // The debug-access port is not built: its host side never requests.
-  assign dap_bus.req   = 1'b0;
-  assign dap_bus.we    = 1'b0;
-  assign dap_bus.addr  = '0;
-  assign dap_bus.wdata = '0;
-  assign dap_bus.wstrb = '0;
-
   idl_reg_arb u_reg_arb (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .apb   (apb_bus),
-    .dap   (dap_bus),
+    .dap   (dap),
     .bus   (reg_bus)
   );
 
@@ -148,6 +159,24 @@ module idl_reg_top
   assign frame_ack[FRAME_ID]        = id_regs.ack;
   assign frame_rdata[FRAME_ID]      = id_regs.rdata;
   assign frame_err[FRAME_ID]        = id_regs.err;
+
+  // System-domain frames connect directly.
+  for (genvar k = 0; k < NUM_SYS_FRAMES; k++) begin : g_sys
+    localparam int unsigned FRAME = sys_frame(k);
+    assign sys_regs[k].req    = frm_req[FRAME];
+    assign sys_regs[k].we     = frm_we;
+    assign sys_regs[k].addr   = frm_addr;
+    assign sys_regs[k].wdata  = frm_wdata;
+    assign sys_regs[k].wstrb  = frm_wstrb;
+    if (SYS_PRESENT[k]) begin : g_present
+      assign frame_ack[FRAME]   = sys_regs[k].ack;
+      assign frame_rdata[FRAME] = sys_regs[k].rdata;
+      assign frame_err[FRAME]   = sys_regs[k].err;
+    end else begin : g_absent
+      logic unused_resp;
+      assign unused_resp = ^{sys_regs[k].ack, sys_regs[k].rdata, sys_regs[k].err};
+    end
+  end
 
   // Frames 1 to 3 (trace domain) and 16 + i (core i) each have a bridge.
   for (genvar b = 0; b < NUM_BRIDGES; b++) begin : g_bridge
@@ -215,7 +244,6 @@ module idl_reg_top
     .q_o   (sink_thresh_sys)
   );
 
-  // No trigger unit, memory sink or bus encoder yet: their events are low.
   idl_id_regs #(
     .NUM_CORES      (NUM_CORES),
     .RETIRE_WIDTH   (RETIRE_WIDTH),
@@ -229,19 +257,15 @@ module idl_reg_top
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .regs            (id_regs),
-    .evt_trigger_i   (1'b0),
-    .evt_sink_i      (sink_thresh_sys),
+    .evt_trigger_i   (evt_trigger_i),
+    .evt_sink_i      (sink_thresh_sys | evt_msink_i),
     .err_bridge_i    (err_bridge),
-    .err_msink_i     (1'b0),
-    .err_tap_i       (1'b0),
+    .err_msink_i     (err_msink_i),
+    .err_tap_i       (err_tap_i),
     .irq_trigger_o   (irq_trigger_o),
     .irq_sink_o      (irq_sink_o),
     .irq_error_o     (irq_error_o),
     .bridge_timeout_o(bridge_timeout_cycles)
   );
-
-  // The debug-access host ignores responses: it never requests.
-  logic unused_dap;
-  assign unused_dap = ^{dap_bus.ack, dap_bus.rdata, dap_bus.err};
 
 endmodule

@@ -1,0 +1,1 @@
+// Test classes of the debug access (JTAG TAP and debug-access port) (tb_dts); one class per file.

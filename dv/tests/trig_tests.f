@@ -1,0 +1,1 @@
+// Test classes of the trigger unit, performance monitors and system message source (tb_dts); one class per file.
