@@ -18,6 +18,12 @@
 //     its direction (protocol error); it produces no done event.
 //   rd_occ / wr_occ: outstanding tracked transactions per direction after this cycle's
 //     events, as a level.
+//   rd_burst_open / wr_burst_open: after this cycle's events, some read burst has delivered
+//     at least one R beat but not its last, or some W beat has been seen without the WLAST
+//     that ends its burst (a data burst is partly delivered; the bus encoder's mode change
+//     waits for both low).
+// Latency: every event and level is TRK_LAT (idl_pkg) cycles after the handshake is visible
+//   at the output of the tap capture register that feeds the tracker.
 interface idl_axi_evt_if;
   import idl_pkg::*;
 
@@ -32,6 +38,7 @@ interface idl_axi_evt_if;
   logic [TXN_LAT_W-1:0]   rd_done_lat;       // AR handshake to last R beat, cycles
   logic                   rd_orphan;         // R beat with no matching entry
   logic [TXN_OCC_W-1:0]   rd_occ;            // outstanding reads
+  logic                   rd_burst_open;     // a read burst is partly delivered
   // write direction
   logic                   wr_start_valid;    // AW handshake
   axi_txn_t               wr_start_txn;      // AW payload
@@ -43,6 +50,7 @@ interface idl_axi_evt_if;
   logic [TXN_LAT_W-1:0]   wr_done_lat;       // AW handshake to B handshake, cycles
   logic                   wr_orphan;         // B response with no matching entry
   logic [TXN_OCC_W-1:0]   wr_occ;            // outstanding writes
+  logic                   wr_burst_open;     // a write data burst is partly delivered
 
   modport tracker(
     output rd_start_valid,
@@ -55,6 +63,7 @@ interface idl_axi_evt_if;
     output rd_done_lat,
     output rd_orphan,
     output rd_occ,
+    output rd_burst_open,
     output wr_start_valid,
     output wr_start_txn,
     output wr_start_tracked,
@@ -64,7 +73,8 @@ interface idl_axi_evt_if;
     output wr_done_resp,
     output wr_done_lat,
     output wr_orphan,
-    output wr_occ
+    output wr_occ,
+    output wr_burst_open
   );
   modport sink(
     input rd_start_valid,
@@ -77,6 +87,7 @@ interface idl_axi_evt_if;
     input rd_done_lat,
     input rd_orphan,
     input rd_occ,
+    input rd_burst_open,
     input wr_start_valid,
     input wr_start_txn,
     input wr_start_tracked,
@@ -86,6 +97,7 @@ interface idl_axi_evt_if;
     input wr_done_resp,
     input wr_done_lat,
     input wr_orphan,
-    input wr_occ
+    input wr_occ,
+    input wr_burst_open
   );
 endinterface
