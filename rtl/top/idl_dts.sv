@@ -420,6 +420,16 @@ module idl_dts
     end
   end
 
+  // ---- system-domain timestamp, shared by every system-domain source -------------------
+  logic [TS_W-1:0] sys_ts;  // timestamp in the system domain
+
+  idl_ts_sync u_ts_sync_sys (
+    .clk_i    (sys_clk_i),
+    .rst_ni   (sys_rst_n),
+    .ts_gray_i(ts_gray),
+    .ts_o     (sys_ts)
+  );
+
   // ---- bus trace: one tracker, encoder, packetizer and FIFO per tap (not built) ----------
   // ---- memory sink and replicator (not built) ------------------------------------------
   // ---- trigger unit and system message source (not built) ------------------------------
@@ -509,7 +519,7 @@ module idl_dts
   assign unused_misc = ^{jtag_tck_i, jtag_tms_i, jtag_tdi_i, jtag_trst_ni, rc_halted_i,
                          rc_running_i};
   always_comb begin
-    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle,
+    unused_status = ^{ts, sys_ts, pwr_flush_done, funnel_empty, sink_idle,
                       src_flush_req[NS-1:NC], src_flush_sync[NS-1:NC], fun_in.ready[NS-1:NC]};
     for (int unsigned i = 0; i < NC; i++) begin
       unused_status = unused_status ^ core_idle[i];
