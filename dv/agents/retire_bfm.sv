@@ -6,7 +6,9 @@
 // assignments, so the encoder samples stable values at the next edge. Slot 0 is the oldest
 // event of a cycle; the used slots of a cycle are contiguous from slot 0. With probability
 // bubble_pct a cycle carries no slot; otherwise slot 0 carries the next event and each further
-// slot is used with probability fill_pct, until one is not. Invalid slots carry random junk
+// slot is used with probability fill_pct, until one is not. With probability lead_gap_pct
+// (two or more slots) a non-bubble cycle leaves slot 0 invalid and starts at slot 1, so a
+// valid slot follows an invalid one (doc/stream.rst, "Retirement ingress"). Invalid slots carry random junk
 // unless junk_idle is 0. After the last event the slots stay idle and done is set.
 // retired_pcs holds the pc of every event with itype < ITYPE_EXC, in order, for the checker.
 class retire_bfm #(
@@ -25,6 +27,7 @@ class retire_bfm #(
   // Knobs
   int unsigned bubble_pct = 0;    // probability (0..100) that a cycle carries no slot
   int unsigned fill_pct = 100;    // probability that slot k > 0 is used in a non-bubble cycle
+  int unsigned lead_gap_pct = 0;  // probability that a non-bubble cycle starts at slot 1
   bit          junk_idle = 1;     // drive random pc/itype/priv/cause on invalid slots
 
   // The event stream and what the checker needs from it
@@ -40,6 +43,7 @@ class retire_bfm #(
   // Progress of run()
   int unsigned n_cycles;   // cycles driven, bubbles included
   int unsigned n_bubbles;  // cycles with no valid slot while events remained
+  int unsigned n_lead_gaps;  // cycles whose slot 0 was left invalid ahead of a valid slot
   int unsigned n_driven;   // events driven so far
   bit          done;       // all events driven, slots idle
 
@@ -81,6 +85,7 @@ class retire_bfm #(
     n_priv_chg = 0;
     n_cycles   = 0;
     n_bubbles  = 0;
+    n_lead_gaps = 0;
     n_driven   = 0;
     done       = 0;
   endfunction
@@ -365,8 +370,11 @@ class retire_bfm #(
       if (chance(bubble_pct)) begin
         n_bubbles++;
       end else begin
-        for (int k = 0; k < RW && next < events.size(); k++) begin
-          if (k != 0 && !chance(fill_pct)) break;
+        int first;
+        first = (RW > 1 && chance(lead_gap_pct)) ? 1 : 0;
+        if (first != 0) n_lead_gaps++;
+        for (int k = first; k < RW && next < events.size(); k++) begin
+          if (k != first && !chance(fill_pct)) break;
           valid[k] = 1'b1;
           slots[k] = events[next];
           next++;

@@ -1,5 +1,6 @@
 // test_random: random retirement streams (retire_bfm.gen_random, +N events per core) on the
-// cores of +CORES=<mask> at once, with random bubbles and slot fill per core from the seed;
+// cores of +CORES=<mask> at once, with random bubbles, slot fill and cycles that start at
+// slot 1 (a valid slot behind an invalid one) per core from the seed;
 // +ROUNDS captures in a row, each with new streams; full check of each capture.
 class test_random #(
   int RW = 2
@@ -21,9 +22,17 @@ class test_random #(
         progs[c] = $sformatf("random:%0d", n);
         env.rt[c].bubble_pct = $urandom_range(0, 60);
         env.rt[c].fill_pct   = $urandom_range(20, 100);
+        // A valid slot behind an invalid one in some cycles (two-slot cores only).
+        env.rt[c].lead_gap_pct = $urandom_range(0, 30);
       end
       env.seed = env.seed + 7;
       capture_progs(mask, progs);
+      for (int c = 0; c < env.num_cores; c++) begin
+        if (mask[c]) begin
+          $display("test_random: round %0d core %0d: %0d cycles started at slot 1", r, c,
+                   env.rt[c].n_lead_gaps);
+        end
+      end
       env.disable_cores(mask);
     end
   endtask
