@@ -266,13 +266,15 @@ the clock-gate control and the register slice stay on ``clk_i``. The enable is
 ``quiet`` means no entry in the buffer, no record in stages 2 to 4, no open or offered
 message, no flush completion pulse pending, no valid slot in the ingress register, no
 waiting flush request or open overflow, and no flush request arriving in this cycle (an
-interface pulse, an ``ITE_FLUSH`` write or the registered request of a disable). The idle
+interface pulse, or the registered request of an ``ITE_FLUSH`` write or of a disable). The idle
 counter counts consecutive quiet cycles. The gate therefore opens in the cycle in which the
 first new entry is written (the ingress register is a flop, so the enable meets the gate's
 setup), closes at once when the encoder is disabled and quiet, and after ``ITE_CLKGATE``
 quiet cycles when enabled. After a disable it stays open until the flush of the disable is
-done (the cycle of its completion pulse) and closes in the next cycle; the request of the
-disable is registered, so it drives the enable from a flop. Reset forces the gate open,
+done (the cycle of its completion pulse) and closes in the next cycle; the requests of an
+``ITE_FLUSH`` write and of a disable are registered in the register slice (they reach stage 1
+in the cycle after the write), so they drive the enable from a flop and the register address
+decode never reaches the gate's enable latch. Reset forces the gate open,
 since the gated registers reset synchronously. ``ITE_STATUS[1]`` reads the gate's state;
 ``idle_o`` is ``quiet``. A discontinuity pending in stage 1 does not keep the clock on: it
 lives in ungated flops.
@@ -284,8 +286,9 @@ Registers
 0x000 to 0x01C; a failed access changes nothing. Writes honour the byte strobes. It holds
 ``EN``, ``SYNC_PERIOD`` (reset 1024), ``IDLE_CLOSE`` (reset 64), ``CLKGATE`` (reset 16,
 enable 1), the overflow flag (W1C), the count of register flushes in the pipeline behind
-``ITE_FLUSH[0]`` (see Flush), the registered flush request of a write that clears ``EN``
-(``EN`` was 1 before the write, byte 0 written with bit 0 clear), and the two 32-bit
+``ITE_FLUSH[0]`` (see Flush), the registered flush request of an ``ITE_FLUSH`` write with its SYNC flag, the registered
+flush request of a write that clears ``EN`` (``EN`` was 1 before the write, byte 0 written
+with bit 0 clear), and the two 32-bit
 saturating counters. Writes to read-only
 registers are ignored without error.
 

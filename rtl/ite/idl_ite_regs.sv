@@ -7,8 +7,8 @@
 //   register flush requested so far has completed (overlapping requests: one while another
 //   waits joins it, a later one adds one).
 // Latency: ack one cycle after req rises, with rdata and err; a write takes effect at that
-//   edge; the flush of a write that clears EN is requested in the cycle after that edge, with
-//   the slots retired in the write's cycle (the last ones traced).
+//   edge; the flush of an ITE_FLUSH write, and that of a write that clears EN, is requested
+//   in the cycle after that edge (registered), with the slots retired in the write's cycle.
 // Handshakes: reg_* is the idl_reg_if device side (req held until ack, one access at a
 //   time). On the ungated core clock, so software reaches it while the pipeline is gated.
 module idl_ite_regs
@@ -80,6 +80,8 @@ module idl_ite_regs
   logic                  ovf_flag_q;     // ITE_STATUS[2]
   logic [FLQ_W-1:0]      fl_cnt_q;       // register flushes past stage 1, not completed
   logic                  dis_q;          // the write at the last edge cleared EN while set
+  logic                  flush_q;        // the write at the last edge was an ITE_FLUSH flush
+  logic                  flush_sync_q;   // ITE_FLUSH[1] of that write (datapath)
   logic                  fl_busy;        // ITE_FLUSH[0] read: flush in progress
   logic [STAT_CNT_W-1:0] ovf_cnt_q;      // ITE_OVF_COUNT
   logic [STAT_CNT_W-1:0] drop_cnt_q;     // ITE_DROP_COUNT
@@ -167,6 +169,12 @@ module idl_ite_regs
 
   assign dis_d = wr && (ofs == OFS_CTRL) && reg_wstrb_i[0] && !reg_wdata_i[0] && en_q;
 
+  // An ITE_FLUSH write is registered too: the request opens the pipeline's clock gate, and a
+  // register decode straight into the gate's enable latch would leave no timing margin.
+  logic flush_d;
+
+  assign flush_d = wr && (ofs == OFS_FLUSH) && reg_wstrb_i[0] && reg_wdata_i[0];
+
   always_comb begin
     if (STAT_CNT_W'(drop_num_i) > ~drop_cnt_q) begin
       drop_cnt_d = '1;
@@ -212,11 +220,19 @@ module idl_ite_regs
     end
   end
 
+  // The SYNC flag of a flush write, held for its request pulse.
+  always_ff @(posedge clk_i) begin
+    if (flush_d) begin
+      flush_sync_q <= reg_wdata_i[1];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ovf_flag_q <= 1'b0;
       fl_cnt_q   <= '0;
       dis_q      <= 1'b0;
+      flush_q    <= 1'b0;
       ovf_cnt_q  <= '0;
       drop_cnt_q <= '0;
       ack_q      <= 1'b0;
@@ -226,6 +242,7 @@ module idl_ite_regs
       ovf_flag_q <= ovf_start_i || (ovf_flag_q && !st_clr);
       fl_cnt_q   <= fl_cnt_q + FLQ_W'(flush_wr_i) - FLQ_W'(flush_done_i);
       dis_q      <= dis_d;
+      flush_q    <= flush_d;
       ovf_cnt_q  <= ovf_cnt_d;
       drop_cnt_q <= drop_cnt_d;
       ack_q      <= acc;
@@ -236,13 +253,13 @@ module idl_ite_regs
     end
   end
 
-  // A request is in progress while it waits in stage 1 or its entry is in the pipeline. An
-  // ITE_FLUSH write pulse reaches stage 1 in the same cycle; the request of a write that
-  // clears EN reaches it one cycle later, in the cycle of the ack, in which no access is
-  // accepted; dis_q covers that cycle all the same. So the next read already sees either.
-  assign fl_busy       = flush_wait_i || (fl_cnt_q != '0) || dis_q;
-  assign flush_req_o   = wr && (ofs == OFS_FLUSH) && reg_wstrb_i[0] && reg_wdata_i[0];
-  assign flush_sync_o  = reg_wdata_i[1];
+  // A request is in progress while it waits in stage 1 or its entry is in the pipeline. The
+  // request of an ITE_FLUSH write, and that of a write that clears EN, reaches stage 1 one
+  // cycle after the write, in the cycle of the ack, in which no access is accepted; flush_q
+  // and dis_q cover that cycle all the same. So the next read already sees either.
+  assign fl_busy       = flush_wait_i || (fl_cnt_q != '0) || dis_q || flush_q;
+  assign flush_req_o   = flush_q;
+  assign flush_sync_o  = flush_sync_q;
   assign flush_dis_o   = dis_q;
   assign en_o          = en_q;
   assign sync_period_o = sync_period_q;
