@@ -41,8 +41,9 @@ Checks not yet run
 * Timing: only ``make synth-unit`` was run, on single units before placement
   (:doc:`synthesis`); the whole top level, placement, clock tree, routing and hold after the
   clock tree were not. The other units' timing claims in their pages come from logic depth.
-* The clock-gate wrapper synthesizes to a latch and an AND gate: nothing in the flow swaps in
-  the library's integrated clock-gate cell.
+* ``make synth-unit`` has not been rerun since the clock-gate wrapper got its synthesis body
+  with the library's integrated clock-gate cell (``syn/idl_clk_gate.sv``) and the
+  ``ITE_FLUSH`` request was registered: the figures in :doc:`synthesis` are from before.
 * Verible's lint (as opposed to its format check) is not run.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
 
@@ -64,10 +65,6 @@ Design weaknesses
 * ``syn/idl_dts.sdc``: no clock uncertainty, latency or transition is set, and test mode and
   scan are held at 0 by case analysis, so only functional mode is constrained
   (:doc:`synthesis`).
-* ``idl_ite``: an ``ITE_FLUSH`` write opens the clock gate in its own cycle, so the register
-  address decode reaches the gate's enable latch combinationally; at WC it arrives 12 ps into
-  the latch's transparent phase (slack 0.0 ps with borrowing, ``make synth-unit``).
-  Registering the request first would cost a cycle of flush latency.
 * ``idl_fifo_async`` read side: data leaves a 16- or 32-way flop multiplexer unregistered into
   the funnel's input multiplexer; timed assembled before placement only (``fifo_funnel``,
   +866.2 ps, :doc:`synthesis`).
@@ -86,8 +83,6 @@ Test-bench and tool limits
 * Commit logs come from QEMU 10 (one instruction per translation block), because Spike is not
   packaged here; ``dv/scripts/qemu2commit.py`` depends on QEMU 10's exec and interrupt log
   format and fails, rather than guesses, on lines it cannot parse.
-* The top-level retirement model fills the slots of a cycle from slot 0; a valid slot behind an
-  invalid one is driven only by the encoder's unit bench (``tb_ite``).
 * Metastability is not modelled in the crossings: the timestamp bench's wire delays stand in for
   late resolution, so the top of its lag bound is never reached.
 * ``tb_reg`` exercises the register bridge with dummy frame devices, not the real units.

@@ -23,5 +23,9 @@ endif
 # Package and interface files from the top-level list, then the named units' lists.
 syn_common_files = $(addprefix $(SYN_SRC)/,$(patsubst rtl/%,%,$(shell \
   sed -n -e '/^rtl\/pkg\//p' -e '/^rtl\/if\//p' $(SYN_SRC)/idl_dts.f)))
-syn_unit_files = $(if $(1),$(addprefix $(SYN_SRC)/,$(patsubst rtl/%,%,$(shell \
+# The clock-gate wrapper's behavioural body (a latch and an AND gate) is replaced by
+# syn/idl_clk_gate.sv, which instantiates the library's integrated clock-gate cell.
+syn_list_files = $(if $(1),$(addprefix $(SYN_SRC)/,$(patsubst rtl/%,%,$(shell \
   cat $(SYN_SRC)/$(1)/$(1).f))))
+syn_unit_files = $(if $(filter common,$(1)),$(filter-out %/idl_clk_gate.sv,\
+  $(call syn_list_files,common)) $(SYN_DIR)idl_clk_gate.sv,$(call syn_list_files,$(1)))
