@@ -26,7 +26,7 @@ period, ``T_src`` the source clock period):
   skew below one ``T_src`` (``set_bus_skew`` or the max-delay above), so the destination never
   samples two Gray changes mixed.
 - Payloads held stable by a handshake (``idl_cdc_req_ack`` request and response data, the
-  ``idl_fifo_async`` storage to ``rd_data_o``): ``set_max_delay -datapath_only`` of at most one
+  ``idl_fifo_async`` storage to its read data register): ``set_max_delay -datapath_only`` of at most one
   destination period (they are stable for at least two destination cycles before sampling).
 - ``idl_rst_sync``: ``rst_ni`` is a false path to the asynchronous reset pins of its flops;
   recovery/removal is checked on those flops; ``rst_no`` is an ordinary synchronous signal.
@@ -113,12 +113,17 @@ idl_fifo_async
 Dual-clock FIFO, ``W`` bits (default 8), ``DEPTH`` words (default 16; a power of two, at least
 4). Write ports: ``wr_clk_i``, ``wr_rst_ni``, ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i``,
 ``wr_count_o[$clog2(DEPTH):0]``. Read ports: ``rd_clk_i``, ``rd_rst_ni``, ``rd_valid_o``,
-``rd_ready_i``, ``rd_data_o`` (first word fall through), ``rd_count_o[$clog2(DEPTH):0]``.
+``rd_ready_i``, ``rd_data_o`` (first word fall through, registered), ``rd_count_o[$clog2(DEPTH):0]``.
 Storage is flops written in the write domain. Each side keeps a binary pointer of
 ``$clog2(DEPTH)+1`` bits and a registered Gray copy; each Gray copy crosses through
 ``idl_sync_2ff`` and is converted back to binary on the other side. ``wr_ready_o``,
 ``wr_count_o``, ``rd_valid_o`` and ``rd_count_o`` are registers computed from the local pointer
 and the synchronized remote pointer, so there is no combinational path between the domains.
+``rd_data_o`` is a register too: in every cycle in which a word is known written at the next
+read pointer it loads that word, taken from two storage multiplexers selected by registered
+pointers (the word at the read pointer and the one after it) through a 2:1 select on the pop,
+so the read side's consumer sees a flop and ``rd_ready_i`` meets only that 2:1 select. The
+latency is unchanged and a word can be taken every cycle.
 ``wr_count_o`` is never below the true fill (the read pointer it sees is old); ``rd_count_o`` is
 never above it. Latency: a word written at a write edge is offered 3 read edges later (plus the
 phase); a freed place is seen by the writer 3 write edges after the read. Full throughput needs
@@ -129,8 +134,8 @@ resets assert together, both pointers are 0 at the same time, and a side that le
 first sees an empty FIFO whose other pointer is 0: a writer may fill it before the reader
 leaves reset (the reader then finds the words), and a reader that leaves first just sees it
 empty. A side in reset never moves a word. Resetting one side alone is not supported. SDC:
-Gray pointer max-delay and skew; storage to ``rd_data_o`` max-delay of one read period (a word
-is written at least two read cycles before its pointer is seen). Checker: ready and counts in
+Gray pointer max-delay and skew; storage to the read data register max-delay of one read
+period (a word is written at least two read cycles before its pointer is seen). Checker: ready and counts in
 range, valid held with stable data, each Gray pointer changes in at most one bit per cycle, and,
 from words counted on each side (a simulation-only comparison across the domains), never more
 than ``DEPTH`` words held, no word read that was not written, ``wr_count_o`` never below and

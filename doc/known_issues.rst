@@ -65,9 +65,6 @@ Design weaknesses
 * ``syn/idl_dts.sdc``: no clock uncertainty, latency or transition is set, and test mode and
   scan are held at 0 by case analysis, so only functional mode is constrained
   (:doc:`synthesis`).
-* ``idl_fifo_async`` read side: data leaves a 16- or 32-way flop multiplexer unregistered into
-  the funnel's input multiplexer; timed assembled before placement only (``fifo_funnel``,
-  +866.2 ps, :doc:`synthesis`).
 * ``idl_ts_sync`` converts all 48 Gray bits in one stage at the core clock while
   ``idl_sync_gray`` splits buses over 16 bits for the same clock; one of the two timing
   arguments is pessimistic or wrong, and neither unit was synthesized.

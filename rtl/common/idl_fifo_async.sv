@@ -1,8 +1,10 @@
 // idl_fifo_async: dual-clock FIFO, DEPTH words of W bits, first-word-fall-through.
 // Function: flop storage written in the write domain; binary and registered Gray pointers of
 //   AW+1 bits per side; each Gray pointer crosses through idl_sync_2ff and is converted back
-//   to binary on the other side. wr_ready_o, wr_count_o, rd_valid_o and rd_count_o are
-//   registers; rd_data_o is the storage word at the read pointer.
+//   to binary on the other side. wr_ready_o, wr_count_o, rd_valid_o, rd_count_o and
+//   rd_data_o are registers: the read side registers the word at the next read pointer,
+//   chosen between the words at the read pointer and the one after it (both selected by
+//   registered pointers), so only a 2:1 select on rd_ready_i sits in front of the register.
 // Latency: a word written at a write edge is offered on rd_valid_o 3 read edges later
 //   (3 to 4 read cycles); a word read frees its place for wr_ready_o 3 write edges later.
 // Handshakes: valid/ready on both sides; a word moves when valid and ready are both high.
@@ -13,7 +15,8 @@
 //   FIFO (the other side's pointer is 0) and a side still in reset never moves a word.
 //   Resetting one side alone while the other holds words is not allowed.
 // Timing: each Gray bus needs a max-delay of one destination period and skew below one source
-//   period; storage to rd_data_o is a crossing held stable by the pointer synchronizer.
+//   period; storage to the read data register is a crossing held stable by the pointer
+//   synchronizer (a word is read only once its write pointer has crossed).
 module idl_fifo_async #(
   parameter int unsigned W     = 8,   // word width
   parameter int unsigned DEPTH = 16   // words, a power of two, at least 4
@@ -55,6 +58,9 @@ module idl_fifo_async #(
   // read domain
   logic          rd_pop;
   logic [PW-1:0] rd_ptr_q;         // binary read pointer
+  logic [AW-1:0] rd_ptr_inc_q;     // index after rd_ptr_q, registered for the data select
+  logic [W-1:0]  rd_data_q;        // word at rd_ptr_q (datapath)
+  logic [W-1:0]  rd_data_d;
   logic [PW-1:0] rd_ptr_d;
   logic [PW-1:0] rd_gray_q;        // registered Gray read pointer, crosses to write
   logic [PW-1:0] rd_gray_d;
@@ -142,15 +148,28 @@ module idl_fifo_async #(
 
   always_ff @(posedge rd_clk_i) begin
     if (!rd_rst_ni) begin
-      rd_ptr_q   <= '0;
-      rd_gray_q  <= '0;
-      rd_count_q <= '0;
-      rd_valid_q <= 1'b0;
+      rd_ptr_q     <= '0;
+      rd_ptr_inc_q <= AW'(1);
+      rd_gray_q    <= '0;
+      rd_count_q   <= '0;
+      rd_valid_q   <= 1'b0;
     end else begin
-      rd_ptr_q   <= rd_ptr_d;
-      rd_gray_q  <= rd_gray_d;
-      rd_count_q <= rd_count_d;
-      rd_valid_q <= rd_valid_d;
+      rd_ptr_q     <= rd_ptr_d;
+      rd_ptr_inc_q <= rd_ptr_d[AW-1:0] + AW'(1);
+      rd_gray_q    <= rd_gray_d;
+      rd_count_q   <= rd_count_d;
+      rd_valid_q   <= rd_valid_d;
+    end
+  end
+
+  // The word at rd_ptr_d is loaded whenever one is known written there (rd_valid_d): the one
+  // after the current word when it is taken, else the current word (held while not taken).
+  // Both candidates come through muxes selected by registered pointers.
+  assign rd_data_d = rd_pop ? mem_q[rd_ptr_inc_q] : mem_q[rd_ptr_q[AW-1:0]];
+
+  always_ff @(posedge rd_clk_i) begin
+    if (rd_valid_d) begin
+      rd_data_q <= rd_data_d;
     end
   end
 
@@ -163,9 +182,8 @@ module idl_fifo_async #(
     .q_o   (rd_wgray_sync)
   );
 
-  // A word is offered only after its write pointer has crossed, so it is stable here.
   assign rd_valid_o = rd_valid_q;
-  assign rd_data_o  = mem_q[rd_ptr_q[AW-1:0]];
+  assign rd_data_o  = rd_data_q;
   assign rd_count_o = rd_count_q;
 
 endmodule
