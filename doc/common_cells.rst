@@ -98,11 +98,13 @@ idl_sync_gray
 Gray-code synchronizer for a counter, ``W`` bits (default 8). Ports: ``src_clk_i``,
 ``src_rst_ni``, ``src_bin_i``; ``dst_clk_i``, ``dst_rst_ni``, ``dst_bin_o``. Binary to Gray in a
 source register, ``idl_sync_2ff``, then Gray to binary (XOR prefix, each bit its own reduction
-so synthesis builds balanced trees) into a destination register. For ``W > SPLIT_W``
-(default 16) the conversion is two stages: per-segment prefixes and segment parities, then one
-XOR with the parity of the higher segments; a 48-bit conversion is then at most a 16-input and
-a 3-input XOR per stage, which fits 2.22 ns. Latency: 1 source cycle, then 3 destination edges
-(``W <= SPLIT_W``) or 4. Constraint: ``src_bin_i`` changes by at most one (up or down, with wrap)
+so synthesis builds balanced trees) into a destination register, in one stage at every width
+(2 to 64), as ``idl_ts_sync`` converts the timestamp. ``make synth-unit UNIT="ts_sync
+sync_gray"`` (ASAP7, slow corner, destination on the 2220 ps core clock, before placement) put
+the 48-bit conversion of each at about 550 ps: register to register +1672.7 ps in
+``idl_ts_sync`` (413 cells) and +1689.8 ps in ``idl_sync_gray`` at ``W`` 48 (575 cells), so the
+one-stage timing argument holds and the two-stage split this cell had before was not needed.
+Latency: 1 source cycle, then 3 destination edges. Constraint: ``src_bin_i`` changes by at most one (up or down, with wrap)
 per source cycle, and is 0 when the source leaves reset while the destination is running
 (otherwise the first Gray change is multi-bit). The destination value is always one the counter
 held, lagging by the latency. SDC: max-delay and bus skew on the Gray bus as above.
@@ -208,7 +210,7 @@ What was run
 ------------
 
 ``verilator --lint-only -Wall`` and ``slang`` on each cell (defaults and the corner parameter values
-``idl_sync_gray`` W 2/17/48, ``idl_fifo_sync`` DEPTH 2/3, ``idl_fifo_async`` DEPTH 4, and
+``idl_sync_gray`` W 2/17/48 (then with a two-stage conversion above 16 bits), ``idl_fifo_sync`` DEPTH 2/3, ``idl_fifo_async`` DEPTH 4, and
 ``idl_fifo_async`` DEPTH 6 to see the elaboration check fire); Yosys ``read_slang``, ``proc``,
 ``check -assert`` on each cell, with the latch only in ``idl_clk_gate``; the smoke test
 ``tb_common_smoke`` with its checkers on seeds 1 to 30, and seven one-line faults in copies of the

@@ -41,9 +41,6 @@ Checks not yet run
 * Timing: only ``make synth-unit`` was run, on single units before placement
   (:doc:`synthesis`); the whole top level, placement, clock tree, routing and hold after the
   clock tree were not. The other units' timing claims in their pages come from logic depth.
-* ``make synth-unit`` has not been rerun since the clock-gate wrapper got its synthesis body
-  with the library's integrated clock-gate cell (``syn/idl_clk_gate.sv``) and the
-  ``ITE_FLUSH`` request was registered: the figures in :doc:`synthesis` are from before.
 * Verible's lint (as opposed to its format check) is not run.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
 
@@ -65,9 +62,6 @@ Design weaknesses
 * ``syn/idl_dts.sdc``: no clock uncertainty, latency or transition is set, and test mode and
   scan are held at 0 by case analysis, so only functional mode is constrained
   (:doc:`synthesis`).
-* ``idl_ts_sync`` converts all 48 Gray bits in one stage at the core clock while
-  ``idl_sync_gray`` splits buses over 16 bits for the same clock; one of the two timing
-  arguments is pessimistic or wrong, and neither unit was synthesized.
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+168.8 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.

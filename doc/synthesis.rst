@@ -222,8 +222,10 @@ same.
 Hold with ideal clocks has no violation (worst +37.1 ps in ``idl_ite``, +95.1 ps in
 ``idl_funnel``).
 
-``idl_ite``: the worst path runs from ``reg_addr_i`` through the register slice's decode of an
-``ITE_FLUSH`` write (the request opens the clock gate in its own cycle) and the gate-enable
+``idl_ite`` (figures of the table above; the path described here is gone since the
+``ITE_FLUSH`` request is registered, see "Reruns" below): the worst path ran from
+``reg_addr_i`` through the register slice's decode of an ``ITE_FLUSH`` write (the request
+opened the clock gate in its own cycle) and the gate-enable
 logic into the enable latch of ``idl_clk_gate``. It arrives 12 ps after the latch opens (the
 falling edge at 1110 ps) and borrows those 12 ps out of the 1088 ps the latch allows; the
 clock-gating check behind the latch has +1049.5 ps. So the enable meets, with about 1.07 ns in
@@ -351,6 +353,31 @@ storage.
 The BC figures of these runs carry the same caveat as above (OpenSTA's warning STA-1111 on the
 XOR2, XNOR2 and HA arcs appears in every one of them).
 
+Reruns
+^^^^^^
+
+After the ``ITE_FLUSH`` request was registered, the clock-gate wrapper got its synthesis body
+with the library's integrated clock-gate cell (``syn/idl_clk_gate.sv``), the dual-clock FIFO's
+read data was registered and ``idl_sync_gray`` was made a one-stage conversion, these runs were
+repeated (``make synth-unit``, ``CONFIG=main``, WC, same settings as above):
+
+* ``UNIT=ite`` on commit ``34d53662c1cd734e59d92d8e0c686e479c5dbf81``: 42,791 cells,
+  5,966.1 um2; worst slack +511.7 ps (register to register, the record buffer's count into an
+  entry of ``idl_ite_recbuf.mem_q``); input to register +893.9 ps; BC +806.5 ps; hold with
+  ideal clocks +97.1 ps (WC), +48.3 ps (BC). The netlist holds one ``ICGx1_ASAP7_75t_R`` and no
+  latch cell, so synthesis now sees a real clock gate.
+* ``UNIT="fifo_async fifo_funnel"`` on commit ``34d53662c1cd734e59d92d8e0c686e479c5dbf81`` with
+  the registered read side of ``rtl/common/idl_fifo_async.sv`` (committed as the next change
+  to that file): ``idl_fifo_async`` 8,674 cells, +1129.9 ps (register to register +1645.0);
+  ``fifo_funnel`` 90,769 cells, +930.8 ps (input ``reg_addr_i`` into the funnel's flush state),
+  register to register +956.3 ps inside the funnel's formatter (``half_q`` to ``bcnt_q``); the
+  storage-to-funnel crossing that was the worst path before (+866.2 ps) no longer is: the
+  funnel's input multiplexer now starts at the FIFOs' read-data registers.
+* ``UNIT="ts_sync sync_gray"`` on the same commit: ``idl_ts_sync`` 413 cells, register to
+  register +1672.7 ps at 2220 ps; ``idl_sync_gray`` at ``W`` 48 with the conversion in one stage,
+  575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion takes about 550 ps at the slow
+  corner, so both cells convert in one stage (:doc:`common_cells`).
+
 Not run
 ^^^^^^^
 
@@ -360,6 +387,7 @@ Not run
   core-domain assembly ``idl_core_trace``: the encoder's message output into the packetizer's
   ``msg_ready_o``, and the FIFO count into ``fifo_free_i``, were not timed together).
 * Timing of the reset (false path here) and of test mode.
-* The library clock-gate cell: the flow keeps ASAP7's ICG cells out of mapping, so the
-  behavioural ``idl_clk_gate`` was synthesized as a latch (``DLLx1``) and an AND gate.
+* The units whose tables above predate the reruns (``idl_funnel``, ``idl_pktz``,
+  ``idl_sink_sram``, the smallest configuration) were not synthesized again with the clock-gate
+  cell body; their figures are from the earlier runs.
 * Gate-level simulation and equivalence checks of the netlists.

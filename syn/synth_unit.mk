@@ -1,6 +1,7 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
-#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel  units to run (default all)
+#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|ts_sync|sync_gray  units to run
+#                         (default: the first six)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -32,6 +33,10 @@ params_fifo_async = FUNNEL_W $(call cfg_param,FUNNEL_W)
 params_sink_sram  = W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES)
 # The FIFOs' read sides on the funnel, as assembled (every funnel input built).
 params_fifo_funnel = $(params_funnel)
+# The timestamp receiver has no parameter; the Gray synchronizer at the timestamp's width,
+# to compare with idl_ts_sync (both convert 48 bits in one stage).
+params_ts_sync   =
+params_sync_gray = W 48
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \
@@ -59,7 +64,7 @@ else
 endif
 
 $(addprefix unit-,$(UNIT)): unit-%: snapshot
-	@test -n "$(params_$*)" || { echo "synth-unit: unknown unit $*"; exit 1; }
+	@test "$(origin params_$*)" != undefined || { echo "synth-unit: unknown unit $*"; exit 1; }
 	$(call orfs,$*) synth
 	$(call orfs,$*) synth-report
 	$(call orfs,$*) floorplan

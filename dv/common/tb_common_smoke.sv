@@ -287,7 +287,7 @@ module tb_common_smoke #(
     .dst_bin_o (g48_dst)
   );
 
-  // 48-bit counter starts near a carry across the segment boundaries; each destination
+  // 48-bit counter starts near a carry across many bits; each destination
   // sample must be at or above the previous one (no wrap in this run) and at most the source.
   always_ff @(posedge clk_b) begin
     g48_dst_prev <= g48_dst;

@@ -3,9 +3,8 @@
 //   crosses through idl_sync_2ff, and the destination converts it back to binary (XOR
 //   prefix: bin[i] = XOR of gray[W-1:i]) into a register. Because the Gray register changes
 //   in at most one bit per source cycle, every destination sample is a value the counter held.
-// Latency: 1 source cycle, then 3 destination cycles (W <= SPLIT_W) or 4 (W > SPLIT_W, where
-//   the conversion is split into per-segment prefixes and a segment-parity stage so that a
-//   48-bit conversion fits one 2.22 ns cycle per stage).
+// Latency: 1 source cycle, then 3 destination cycles, at every width (the conversion is one
+//   stage, as in idl_ts_sync: a 48-bit conversion takes about 550 ps at the slow corner).
 // Handshakes: none. Constraint: src_bin_i changes by at most one (up or down, with wrap)
 //   per source cycle; otherwise the destination may see a value the counter never held
 //   (bound checker).
@@ -15,8 +14,7 @@
 //   leaves reset is loaded in one multi-bit step: the destination must then still be in reset
 //   or ignore its first samples.
 module idl_sync_gray #(
-  parameter int unsigned W       = 8,   // counter width
-  parameter int unsigned SPLIT_W = 16   // widest conversion done in one stage
+  parameter int unsigned W = 8  // counter width, 2 to 64
 ) (
   // source domain
   input  logic         src_clk_i,   // source clock
@@ -28,19 +26,14 @@ module idl_sync_gray #(
   output logic [W-1:0] dst_bin_o    // binary counter value, delayed
 );
 
-  localparam int unsigned NSEG = (W + SPLIT_W - 1) / SPLIT_W;  // conversion segments
-
   logic [W-1:0] src_gray_q;  // registered Gray code, the only net that crosses
   logic [W-1:0] src_gray_d;
   logic [W-1:0] dst_gray;    // synchronized Gray code
   logic [W-1:0] dst_bin_q;   // converted binary value
   logic [W-1:0] dst_bin_d;
 
-  if (W < 2) begin : g_param_check_w
-    $error("idl_sync_gray: W must be at least 2");
-  end
-  if (SPLIT_W < 2) begin : g_param_check_split
-    $error("idl_sync_gray: SPLIT_W must be at least 2");
+  if (W < 2 || W > 64) begin : g_param_check_w
+    $error("idl_sync_gray: W must be 2 to 64");
   end
 
   // ---- source domain -------------------------------------------------------------------
@@ -64,64 +57,12 @@ module idl_sync_gray #(
   );
 
   // ---- destination domain: Gray to binary ---------------------------------------------
-  if (NSEG == 1) begin : g_one_stage
-    // Each bit is its own XOR reduction, so synthesis builds a balanced tree per bit.
-    always_comb begin
-      for (int unsigned i = 0; i < W; i++) begin
-        dst_bin_d[i] = ^(dst_gray >> i);
-      end
-    end
-  end else begin : g_two_stage
-    logic [W-1:0]    seg_pfx_d;  // XOR prefix inside each segment
-    logic [W-1:0]    seg_pfx_q;
-    logic [NSEG-1:0] seg_par_d;  // XOR of each whole segment
-    logic [NSEG-1:0] seg_par_q;
-    logic [NSEG-1:0] hi_par;     // XOR of all segments above segment s
-
-    // Loop indices are constants: segment s, bit j inside it, i = s * SPLIT_W + j.
-    always_comb begin
-      seg_pfx_d = '0;
-      for (int unsigned s = 0; s < NSEG; s++) begin
-        for (int unsigned j = 0; j < SPLIT_W; j++) begin
-          if (s * SPLIT_W + j < W) begin
-            seg_pfx_d[s*SPLIT_W+j] = ^((dst_gray >> (s * SPLIT_W + j))
-                                       & ~({W{1'b1}} << (SPLIT_W - j)));
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      for (int unsigned s = 0; s < NSEG; s++) begin
-        seg_par_d[s] = ^((dst_gray >> (s * SPLIT_W)) & ~({W{1'b1}} << SPLIT_W));
-      end
-    end
-
-    always_ff @(posedge dst_clk_i) begin
-      if (!dst_rst_ni) begin
-        seg_pfx_q <= '0;
-        seg_par_q <= '0;
-      end else begin
-        seg_pfx_q <= seg_pfx_d;
-        seg_par_q <= seg_par_d;
-      end
-    end
-
-    always_comb begin
-      for (int unsigned s = 0; s < NSEG; s++) begin
-        hi_par[s] = ^(seg_par_q >> (s + 1));
-      end
-    end
-
-    always_comb begin
-      dst_bin_d = '0;
-      for (int unsigned s = 0; s < NSEG; s++) begin
-        for (int unsigned j = 0; j < SPLIT_W; j++) begin
-          if (s * SPLIT_W + j < W) begin
-            dst_bin_d[s*SPLIT_W+j] = seg_pfx_q[s*SPLIT_W+j] ^ hi_par[s];
-          end
-        end
-      end
+  // Each bit is its own XOR reduction, so synthesis builds a balanced tree per bit: a 48-bit
+  // conversion is a tree of depth log2(48) and fits one core-clock cycle with margin
+  // (doc/common_cells.rst, idl_sync_gray).
+  always_comb begin
+    for (int unsigned i = 0; i < W; i++) begin
+      dst_bin_d[i] = ^(dst_gray >> i);
     end
   end
 

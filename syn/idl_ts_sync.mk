@@ -1,0 +1,11 @@
+# OpenROAD flow configuration of the timestamp receiver idl_ts_sync (make synth-unit), timed
+# at the core clock: the 48-bit Gray-to-binary conversion in one stage. Flat ports: the module
+# is its own top.
+include $(dir $(DESIGN_CONFIG))orfs_asap7.mk
+
+export DESIGN_NAME       = idl_ts_sync
+export DESIGN_NICKNAME   = idl_ts_sync
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
+export SDC_FILE          = $(SYN_DIR)idl_ts_sync.sdc
+export VERILOG_FILES     = $(syn_common_files) $(call syn_unit_files,common) \
+                           $(SYN_SRC)/ts/idl_ts_sync.sv
