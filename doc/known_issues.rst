@@ -65,8 +65,6 @@ Design weaknesses
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+168.8 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
-* Constants defined in more than one module: the register-bridge time-out width, the FIFO
-  free-count width and the AXI field widths are local parameters rather than package names.
 
 Test-bench and tool limits
 --------------------------
