@@ -4,6 +4,8 @@
 #   make test  [CONFIG=...] [FILTER=re] self-checking testbenches in dv/*/tests.list
 #   make cases                          RISC-V test programs and their commit logs (build/cases)
 #   make format                         rewrite the sources in the Verible format
+#   make synth [CONFIG=main]            whole-design OpenROAD synthesis, timing per clock
+#                                       before placement (build/syn_dts)
 #   make synth-unit [UNIT="ite funnel pktz fifo_async sink_sram fifo_funnel"] [CONFIG=...]
 #                                       per-unit OpenROAD synthesis and pre-placement timing
 #                                       on ASAP7 (build/syn; SYN_BUILD= another folder)
@@ -64,7 +66,11 @@ format:
 clean:
 	rm -rf build
 
-.PHONY: synth-unit
+.PHONY: synth synth-unit
+synth:
+	$(MAKE) -f syn/synth_dts.mk CONFIG=$(if $(CONFIG),$(CONFIG),main) \
+	  $(if $(SYN_BUILD),SYN_BUILD='$(SYN_BUILD)')
+
 synth-unit:
 	$(MAKE) -f syn/synth_unit.mk $(if $(UNIT),UNIT='$(UNIT)') CONFIG=$(if $(CONFIG),$(CONFIG),main) \
 	  $(if $(SYN_BUILD),SYN_BUILD='$(SYN_BUILD)')
