@@ -55,7 +55,7 @@ Frame map
      - 0x04000
      - memory sink
      - system
-     - not yet built (PSLVERR)
+     - built
    * - 5
      - 0x05000
      - trigger unit
@@ -147,6 +147,8 @@ Frame 0: ID and discovery
      - ``IRQ_STATUS``
      - W1C
      - [0] trigger, [1] sink threshold, [2] error. Set by the event, cleared by writing 1.
+       [1] is set in every cycle in which either sink's fill is at or above its threshold
+       (``SINK_STATUS[4]`` of the on-chip sink, synchronized, or ``MSINK_STATUS[4]``).
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
@@ -154,7 +156,8 @@ Frame 0: ID and discovery
    * - 0x028
      - ``ERR_STATUS``
      - W1C
-     - [0] register bridge timeout, [1] memory sink bus error, [2] tap protocol error;
+     - [0] register bridge timeout, [1] memory sink bus error (set by the first SLVERR or
+       DECERR response of a capture, :doc:`sink_mem`), [2] tap protocol error;
        ``IRQ_STATUS[2]`` is set in every cycle any bit is set, so software clears
        ``ERR_STATUS`` before ``IRQ_STATUS[2]``
    * - 0x02C
@@ -313,6 +316,13 @@ The trigger position is exact: ``SINK_TRIG_PTR`` is the index of the first word 
 the trigger cycle, and its wrapped flag is the state after that cycle's write, so a trigger on
 the cycle that wraps the pointer reads back ``0`` with the flag set.
 
+Frame 4: memory sink (system domain)
+------------------------------------
+
+The register table of frame 4 (``MSINK_CTRL`` at 0x000 to ``MSINK_ERR_ADDR_HI`` at 0x040),
+with reset values and the start codes, is in :doc:`sink_mem` (Registers). The frame sits in
+the system domain and answers without a bridge; offsets not listed there answer ``PSLVERR``.
+
 Frame 16 + i: instruction trace encoder (core i domain)
 -------------------------------------------------------
 
@@ -366,6 +376,6 @@ Frame 16 + i: instruction trace encoder (core i domain)
 Frames not yet built
 --------------------
 
-The frames of the memory sink, trigger unit, cross-trigger matrix and run control, power
+The frames of the trigger unit, cross-trigger matrix and run control, power
 controller, system source, debug-access status, bus encoders and performance monitors are
 reserved at the bases above and answer ``PSLVERR`` until their units are built.
