@@ -78,6 +78,7 @@ class dts_env #(
   idl_model_pkg::ite_model   model[4];
   idl_model_pkg::pktz_model  pktz[4];
   idl_model_pkg::pc_decoder  pdec[4];
+  axi_mem_agent              mem;   // slave memory of the memory sink's AXI master (tb_dts)
 
   // Encoder settings the tests program (also told to the model)
   int unsigned sync_period = 1024;
@@ -131,6 +132,11 @@ class dts_env #(
     cvif[c] = cv;
     tvif[c] = tv;
     rt[c]   = new(rv, cv, seed * 16 + c + 1);
+  endfunction
+
+  // Takes the memory sink's slave memory (called by tb_dts at time 0).
+  function void attach_mem(axi_mem_agent m);
+    mem = m;
   endfunction
 
   function void new_models();

@@ -28,6 +28,7 @@ dv/assert/idl_sync_2ff_chk.sv
 dv/assert/idl_sync_gray_chk.sv
 dv/assert/idl_sync_pulse_chk.sv
 dv/assert/idl_ts_gen_chk.sv
+dv/assert/idl_m_axi_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
 dv/assert/bind_reg.sv

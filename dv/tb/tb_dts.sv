@@ -3,8 +3,9 @@
 // (asynchronous to each other), system and trace at 400 MHz (trace 2506 ps by default;
 // +CLK_EQUAL=1 gives trace the system period with a phase that drifts by 1 ps every eight
 // cycles), TCK at 50 MHz. One idl_retire_if per core onto the flat rt_* ports, apb_if onto
-// apb_*, AXI taps idle, the memory-sink master answered by an always-ready OKAY slave (a read
-// request fails the test: reads are never issued), JTAG held in Test-Logic-Reset. An
+// apb_*, AXI taps idle, the memory-sink master answered by axi_mem_agent (a memory with
+// programmable stalls, latency and errors; a read request fails the test) and checked by the
+// bound idl_m_axi_chk, JTAG held in Test-Logic-Reset. An
 // itrace_tap_if per core shows the environment the encoder's timestamp input and message link
 // inside the DUT (timing for the reference model).
 // +TEST=<name> selects the test (dv/tests), +SEED=<n> its stimulus seed, +WATCHDOG=<n> the
@@ -255,61 +256,56 @@ module tb_dts #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Memory-sink AXI slave: always ready, OKAY responses, one B per write burst
+  // Memory-sink AXI slave: axi_mem_agent (dv/agents) on m_axi, the slave side of the DUT's
+  // write master, with the bound master checker idl_m_axi_chk on the DUT's ports
   // ---------------------------------------------------------------------------------------
-  logic                  m_awvalid;
-  logic [AXI_ID_W-1:0]   m_awid;
-  logic [AXI_ADDR_W-1:0] m_awaddr;
-  logic [7:0]            m_awlen;
-  logic [2:0]            m_awsize;
-  logic [1:0]            m_awburst;
-  logic                  m_awlock;
-  logic [3:0]            m_awcache;
-  logic [2:0]            m_awprot;
-  logic [3:0]            m_awqos;
-  logic                  m_wvalid;
-  logic [AXI_DATA_W-1:0] m_wdata;
-  logic [AXI_STRB_W-1:0] m_wstrb;
-  logic                  m_wlast;
-  logic                  m_bvalid;
-  logic                  m_bready;
-  logic [AXI_ID_W-1:0]   m_bid;
-  logic                  m_arvalid;
-  logic [AXI_ID_W-1:0]   m_arid;
-  logic [AXI_ADDR_W-1:0] m_araddr;
-  logic [7:0]            m_arlen;
-  logic [2:0]            m_arsize;
-  logic [1:0]            m_arburst;
-  logic                  m_arlock;
-  logic [3:0]            m_arcache;
-  logic [2:0]            m_arprot;
-  logic [3:0]            m_arqos;
-  logic                  m_rready;
+  idl_axi_if m_axi ();
+  clk_rst_if m_axi_cr (
+    .clk  (sys_clk),
+    .rst_n(ctl.rst_n)
+  );
+  axi_mem_agent mem_agent;
 
-  logic [AXI_ID_W-1:0] b_ids[$];
-  int unsigned         w_lasts;
-
-  always @(posedge sys_clk) begin
-    if (!ctl.rst_n) begin
-      m_bvalid <= 1'b0;
-      m_bid    <= '0;
-      b_ids.delete();
-      w_lasts = 0;
-    end else begin
-      if (m_awvalid === 1'b1) b_ids.push_back(m_awid);
-      if (m_wvalid === 1'b1 && m_wlast === 1'b1) w_lasts++;
-      if (m_bvalid && m_bready === 1'b1) m_bvalid <= 1'b0;
-      if ((!m_bvalid || m_bready === 1'b1) && b_ids.size() != 0 && w_lasts != 0) begin
-        m_bvalid <= 1'b1;
-        m_bid    <= b_ids.pop_front();
-        w_lasts--;
-      end
-      if (m_arvalid === 1'b1) begin
-        $display("TEST FAILED: memory sink issued a read (araddr %010h)", m_araddr);
-        $fatal(1);
-      end
-    end
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    mem_agent = new(m_axi, m_axi_cr, seed * 7 + 3);
+    mem_agent.name = "memory-sink slave";
+    mem_agent.init();
+    wait (env != null);
+    env.attach_mem(mem_agent);
+    mem_agent.run();
   end
+
+  bind idl_dts idl_m_axi_chk #(
+    .MAX_OUT  (4),
+    .MAX_BEATS(16),
+    .SIZE     (3)
+  ) u_idl_m_axi_chk (
+    .clk_i  (sys_clk_i),
+    .rst_ni (rst_ni),
+    .awvalid(m_axi_awvalid_o),
+    .awready(m_axi_awready_i),
+    .awid   (m_axi_awid_o),
+    .awaddr (m_axi_awaddr_o),
+    .awlen  (m_axi_awlen_o),
+    .awsize (m_axi_awsize_o),
+    .awburst(m_axi_awburst_o),
+    .awlock (m_axi_awlock_o),
+    .awcache(m_axi_awcache_o),
+    .awprot (m_axi_awprot_o),
+    .awqos  (m_axi_awqos_o),
+    .wvalid (m_axi_wvalid_o),
+    .wready (m_axi_wready_i),
+    .wdata  (m_axi_wdata_o),
+    .wstrb  (m_axi_wstrb_o),
+    .wlast  (m_axi_wlast_o),
+    .bvalid (m_axi_bvalid_i),
+    .bready (m_axi_bready_o),
+    .bid    (m_axi_bid_i),
+    .bresp  (m_axi_bresp_i),
+    .arvalid(m_axi_arvalid_o)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Design under test
@@ -424,43 +420,43 @@ module tb_dts #(
     .tap_rresp_i     (tap_rresp),
     .tap_rlast_i     (tap_rlast),
     // memory-sink AXI4 master
-    .m_axi_awvalid_o (m_awvalid),
-    .m_axi_awready_i (1'b1),
-    .m_axi_awid_o    (m_awid),
-    .m_axi_awaddr_o  (m_awaddr),
-    .m_axi_awlen_o   (m_awlen),
-    .m_axi_awsize_o  (m_awsize),
-    .m_axi_awburst_o (m_awburst),
-    .m_axi_awlock_o  (m_awlock),
-    .m_axi_awcache_o (m_awcache),
-    .m_axi_awprot_o  (m_awprot),
-    .m_axi_awqos_o   (m_awqos),
-    .m_axi_wvalid_o  (m_wvalid),
-    .m_axi_wready_i  (1'b1),
-    .m_axi_wdata_o   (m_wdata),
-    .m_axi_wstrb_o   (m_wstrb),
-    .m_axi_wlast_o   (m_wlast),
-    .m_axi_bvalid_i  (m_bvalid),
-    .m_axi_bready_o  (m_bready),
-    .m_axi_bid_i     (m_bid),
-    .m_axi_bresp_i   (2'b00),
-    .m_axi_arvalid_o (m_arvalid),
-    .m_axi_arready_i (1'b1),
-    .m_axi_arid_o    (m_arid),
-    .m_axi_araddr_o  (m_araddr),
-    .m_axi_arlen_o   (m_arlen),
-    .m_axi_arsize_o  (m_arsize),
-    .m_axi_arburst_o (m_arburst),
-    .m_axi_arlock_o  (m_arlock),
-    .m_axi_arcache_o (m_arcache),
-    .m_axi_arprot_o  (m_arprot),
-    .m_axi_arqos_o   (m_arqos),
-    .m_axi_rvalid_i  (1'b0),
-    .m_axi_rready_o  (m_rready),
-    .m_axi_rid_i     ('0),
-    .m_axi_rdata_i   ('0),
-    .m_axi_rresp_i   (2'b00),
-    .m_axi_rlast_i   (1'b0),
+    .m_axi_awvalid_o (m_axi.awvalid),
+    .m_axi_awready_i (m_axi.awready),
+    .m_axi_awid_o    (m_axi.awid),
+    .m_axi_awaddr_o  (m_axi.awaddr),
+    .m_axi_awlen_o   (m_axi.awlen),
+    .m_axi_awsize_o  (m_axi.awsize),
+    .m_axi_awburst_o (m_axi.awburst),
+    .m_axi_awlock_o  (m_axi.awlock),
+    .m_axi_awcache_o (m_axi.awcache),
+    .m_axi_awprot_o  (m_axi.awprot),
+    .m_axi_awqos_o   (m_axi.awqos),
+    .m_axi_wvalid_o  (m_axi.wvalid),
+    .m_axi_wready_i  (m_axi.wready),
+    .m_axi_wdata_o   (m_axi.wdata),
+    .m_axi_wstrb_o   (m_axi.wstrb),
+    .m_axi_wlast_o   (m_axi.wlast),
+    .m_axi_bvalid_i  (m_axi.bvalid),
+    .m_axi_bready_o  (m_axi.bready),
+    .m_axi_bid_i     (m_axi.bid),
+    .m_axi_bresp_i   (m_axi.bresp),
+    .m_axi_arvalid_o (m_axi.arvalid),
+    .m_axi_arready_i (m_axi.arready),
+    .m_axi_arid_o    (m_axi.arid),
+    .m_axi_araddr_o  (m_axi.araddr),
+    .m_axi_arlen_o   (m_axi.arlen),
+    .m_axi_arsize_o  (m_axi.arsize),
+    .m_axi_arburst_o (m_axi.arburst),
+    .m_axi_arlock_o  (m_axi.arlock),
+    .m_axi_arcache_o (m_axi.arcache),
+    .m_axi_arprot_o  (m_axi.arprot),
+    .m_axi_arqos_o   (m_axi.arqos),
+    .m_axi_rvalid_i  (m_axi.rvalid),
+    .m_axi_rready_o  (m_axi.rready),
+    .m_axi_rid_i     (m_axi.rid),
+    .m_axi_rdata_i   (m_axi.rdata),
+    .m_axi_rresp_i   (m_axi.rresp),
+    .m_axi_rlast_i   (m_axi.rlast),
     // interrupts
     .irq_trigger_o   (irq_trigger),
     .irq_sink_o      (irq_sink),
