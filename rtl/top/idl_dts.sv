@@ -1,15 +1,16 @@
 // idl_dts: top level of the Idyll-DTS debug and trace subsystem (flat ports, doc/integration.rst).
 // Function: per core an idl_core_trace (timestamp receiver, instruction encoder, packetizer,
-//   dual-clock FIFO); in the trace domain the timestamp generator, the funnel and the on-chip
-//   sink; in the system domain idl_reg_top (APB4 slave, register arbiter and fabric, frame 0,
-//   one register bridge per frame of another domain: frames 1 to 3 trace, 16 + i core i).
+//   dual-clock FIFO); in the trace domain the timestamp generator, the funnel, the replicator
+//   and the on-chip sink; in the system domain idl_reg_top (APB4 slave, register arbiter and
+//   fabric, frame 0, one register bridge per frame of another domain: frames 1 to 3 trace,
+//   16 + i core i) and the memory sink (frame 4, AXI4 write master, fed by a dual-clock FIFO).
 // Reset: one idl_rst_sync per domain (bypassed by dft_test_mode_i); each domain leaves reset
 //   2 cycles of its own clock after rst_ni rises.
 // Units not yet built drive constants: run control idle (no halt, resume or step request),
 //   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
-//   active), AXI master idle (no valid, ready high), TDO low and not driven; the taps, the
+//   active), TDO low and not driven; the taps, the
 //   run-control inputs and the JTAG inputs are not observed; the funnel's bus and system
-//   inputs have no word; the sink has no hardware trigger; the power-controller flush
+//   inputs have no word; the sinks have no hardware trigger; the power-controller flush
 //   requests are low and the timestamp never stops.
 // Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
 //   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
@@ -231,7 +232,7 @@ module idl_dts
   // ---- register path (system domain) ---------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
   // here in the change that builds it; the other entries are tied off below.
-  localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT = '0;
+  localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT = NUM_SYS_FRAMES'(1) << SYSF_MSINK;
 
   idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
   idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
@@ -362,17 +363,26 @@ module idl_dts
     .empty_o          (funnel_empty)
   );
 
+  // The replicator (region "memory sink and replicator" below) sits between the funnel and
+  // both sinks; the on-chip sink takes its words from sram_in.
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(1)
+  ) sram_in ();
+  logic sram_flush_req;   // on-chip sink stop, to the replicator
+  logic sram_flush_done;
+
   idl_sink_sram #(
     .W         (W),
     .SINK_BYTES(SINK_BYTES)
   ) u_sink_sram (
     .clk_i       (trace_clk_i),
     .rst_ni      (trace_rst_n),
-    .in          (fun_out),
+    .in          (sram_in),
     .trig_i      (1'b0),
     .regs        (trace_regs[FRAME_SINK-1]),
-    .flush_req_o (sink_flush_req),
-    .flush_done_i(sink_flush_done),
+    .flush_req_o (sram_flush_req),
+    .flush_done_i(sram_flush_done),
     .thresh_o    (sink_thresh),
     .idle_o      (sink_idle)
   );
@@ -431,11 +441,158 @@ module idl_dts
   );
 
   // ---- bus trace: one tracker, encoder, packetizer and FIFO per tap (not built) ----------
-  // ---- memory sink and replicator (not built) ------------------------------------------
+  // ---- memory sink and replicator -----------------------------------------------------
+  // Trace domain: idl_repl forks the funnel words to the on-chip sink and to the FIFO of the
+  // memory sink and merges the two stop flushes. The FIFO carries {marker, word}; the memory
+  // sink's capture level and stop pulse cross back through idl_sync_2ff and idl_sync_pulse.
+  localparam int unsigned MSINK_FIFO_DEPTH = 16;
+  localparam int unsigned MSINK_FIFO_W = W + 1;  // {marker, data}
+  localparam logic [AXI_ID_W-1:0] MSINK_AXI_ID = '0;  // AWID of the memory sink
+
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(1)
+  ) msink_tx ();  // replicator to the FIFO (trace domain)
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(1)
+  ) msink_rx ();  // FIFO to the memory sink (system domain)
+  idl_axi_if m_axi ();
+
+  logic                      msink_capture;       // system domain level
+  logic                      msink_capture_trace; // synchronized into the trace domain
+  logic                      msink_flush_req;     // system domain pulse
+  logic                      msink_flush_busy;
+  logic                      msink_flush_trace;   // trace domain pulse
+  logic                      msink_idle;
+  logic [MSINK_FIFO_W-1:0]   msink_fifo_rdata;
+  logic [$clog2(MSINK_FIFO_DEPTH):0] msink_fifo_wr_count;
+  logic [$clog2(MSINK_FIFO_DEPTH):0] msink_fifo_rd_count;
+
+  idl_repl #(
+    .W(W)
+  ) u_repl (
+    .clk_i            (trace_clk_i),
+    .rst_ni           (trace_rst_n),
+    .in               (fun_out),
+    .sram_out         (sram_in),
+    .mem_out          (msink_tx),
+    .mem_en_i         (msink_capture_trace),
+    .sram_flush_req_i (sram_flush_req),
+    .sram_flush_done_o(sram_flush_done),
+    .mem_flush_req_i  (msink_flush_trace),
+    .fun_flush_req_o  (sink_flush_req),
+    .fun_flush_done_i (sink_flush_done)
+  );
+
+  idl_fifo_async #(
+    .W    (MSINK_FIFO_W),
+    .DEPTH(MSINK_FIFO_DEPTH)
+  ) u_msink_fifo (
+    .wr_clk_i  (trace_clk_i),
+    .wr_rst_ni (trace_rst_n),
+    .wr_valid_i(msink_tx.valid[0]),
+    .wr_ready_o(msink_tx.ready[0]),
+    .wr_data_i ({msink_tx.marker[0], msink_tx.data[0]}),
+    .wr_count_o(msink_fifo_wr_count),
+    .rd_clk_i  (sys_clk_i),
+    .rd_rst_ni (sys_rst_n),
+    .rd_valid_o(msink_rx.valid[0]),
+    .rd_ready_i(msink_rx.ready[0]),
+    .rd_data_o (msink_fifo_rdata),
+    .rd_count_o(msink_fifo_rd_count)
+  );
+
+  // The memory sink reads data and marker only; the funnel's words are full.
+  assign msink_rx.data[0]   = msink_fifo_rdata[W-1:0];
+  assign msink_rx.marker[0] = msink_fifo_rdata[W];
+  assign msink_rx.eop[0]    = msink_fifo_rdata[W];
+  assign msink_rx.nbytes[0] = msink_fifo_rdata[W] ? '0 : NB_W'(W / 8);
+
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b0)
+  ) u_sync_msink_capture (
+    .clk_i (trace_clk_i),
+    .rst_ni(trace_rst_n),
+    .d_i   (msink_capture),
+    .q_o   (msink_capture_trace)
+  );
+
+  // One stop is pending at a time and the next needs a new capture, so the pulse
+  // synchronizer is never busy at a request (its busy output is checked by its binder).
+  idl_sync_pulse u_sync_msink_flush (
+    .src_clk_i  (sys_clk_i),
+    .src_rst_ni (sys_rst_n),
+    .src_pulse_i(msink_flush_req),
+    .src_busy_o (msink_flush_busy),
+    .dst_clk_i  (trace_clk_i),
+    .dst_rst_ni (trace_rst_n),
+    .dst_pulse_o(msink_flush_trace)
+  );
+
+  idl_sink_mem #(
+    .W     (W),
+    .AXI_ID(MSINK_AXI_ID)
+  ) u_sink_mem (
+    .clk_i      (sys_clk_i),
+    .rst_ni     (sys_rst_n),
+    .in         (msink_rx),
+    .trig_i     (1'b0),
+    .regs       (sys_regs[SYSF_MSINK]),
+    .m_axi      (m_axi),
+    .flush_req_o(msink_flush_req),
+    .capture_o  (msink_capture),
+    .thresh_o   (evt_msink),
+    .err_o      (err_msink),
+    .idle_o     (msink_idle)
+  );
+
+  // AXI4 master ports
+  assign m_axi_awvalid_o = m_axi.awvalid;
+  assign m_axi.awready   = m_axi_awready_i;
+  assign m_axi_awid_o    = m_axi.awid;
+  assign m_axi_awaddr_o  = m_axi.awaddr;
+  assign m_axi_awlen_o   = m_axi.awlen;
+  assign m_axi_awsize_o  = m_axi.awsize;
+  assign m_axi_awburst_o = m_axi.awburst;
+  assign m_axi_awlock_o  = m_axi.awlock;
+  assign m_axi_awcache_o = m_axi.awcache;
+  assign m_axi_awprot_o  = m_axi.awprot;
+  assign m_axi_awqos_o   = m_axi.awqos;
+  assign m_axi_wvalid_o  = m_axi.wvalid;
+  assign m_axi.wready    = m_axi_wready_i;
+  assign m_axi_wdata_o   = m_axi.wdata;
+  assign m_axi_wstrb_o   = m_axi.wstrb;
+  assign m_axi_wlast_o   = m_axi.wlast;
+  assign m_axi.bvalid    = m_axi_bvalid_i;
+  assign m_axi_bready_o  = m_axi.bready;
+  assign m_axi.bid       = m_axi_bid_i;
+  assign m_axi.bresp     = m_axi_bresp_i;
+  assign m_axi_arvalid_o = m_axi.arvalid;
+  assign m_axi.arready   = m_axi_arready_i;
+  assign m_axi_arid_o    = m_axi.arid;
+  assign m_axi_araddr_o  = m_axi.araddr;
+  assign m_axi_arlen_o   = m_axi.arlen;
+  assign m_axi_arsize_o  = m_axi.arsize;
+  assign m_axi_arburst_o = m_axi.arburst;
+  assign m_axi_arlock_o  = m_axi.arlock;
+  assign m_axi_arcache_o = m_axi.arcache;
+  assign m_axi_arprot_o  = m_axi.arprot;
+  assign m_axi_arqos_o   = m_axi.arqos;
+  assign m_axi.rvalid    = m_axi_rvalid_i;
+  assign m_axi_rready_o  = m_axi.rready;
+  assign m_axi.rid       = m_axi_rid_i;
+  assign m_axi.rdata     = m_axi_rdata_i;
+  assign m_axi.rresp     = m_axi_rresp_i;
+  assign m_axi.rlast     = m_axi_rlast_i;
+
+  logic unused_msink;
+  assign unused_msink = ^{msink_flush_busy, msink_idle, msink_fifo_wr_count,
+                          msink_fifo_rd_count};
+
   // ---- trigger unit and system message source (not built) ------------------------------
   assign evt_trigger = 1'b0;
-  assign evt_msink   = 1'b0;
-  assign err_msink   = 1'b0;
   assign err_tap     = 1'b0;
 
   // ---- debug access (not built): the debug-access host never requests ------------------
@@ -468,41 +625,12 @@ module idl_dts
   assign sys_qdeny_o    = 1'b0;
   assign sys_qactive_o  = 1'b0;
 
-  // Memory-sink AXI master: no request, responses always taken.
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awid_o    = '0;
-  assign m_axi_awaddr_o  = '0;
-  assign m_axi_awlen_o   = '0;
-  assign m_axi_awsize_o  = '0;
-  assign m_axi_awburst_o = '0;
-  assign m_axi_awlock_o  = 1'b0;
-  assign m_axi_awcache_o = '0;
-  assign m_axi_awprot_o  = '0;
-  assign m_axi_awqos_o   = '0;
-  assign m_axi_wvalid_o  = 1'b0;
-  assign m_axi_wdata_o   = '0;
-  assign m_axi_wstrb_o   = '0;
-  assign m_axi_wlast_o   = 1'b0;
-  assign m_axi_bready_o  = 1'b1;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_arid_o    = '0;
-  assign m_axi_araddr_o  = '0;
-  assign m_axi_arlen_o   = '0;
-  assign m_axi_arsize_o  = '0;
-  assign m_axi_arburst_o = '0;
-  assign m_axi_arlock_o  = 1'b0;
-  assign m_axi_arcache_o = '0;
-  assign m_axi_arprot_o  = '0;
-  assign m_axi_arqos_o   = '0;
-  assign m_axi_rready_o  = 1'b1;
-
   // JTAG TAP: TDO low and not driven.
   assign jtag_tdo_o    = 1'b0;
   assign jtag_tdo_oe_o = 1'b0;
 
   // Inputs and status of units not yet built are not observed.
   logic unused_tap;
-  logic unused_master;
   logic unused_misc;
   logic unused_status;
   assign unused_tap = ^{tap_awvalid_i, tap_awready_i, tap_awid_i, tap_awaddr_i, tap_awlen_i,
@@ -513,9 +641,6 @@ module idl_dts
                         tap_arsize_i, tap_arburst_i, tap_arlock_i, tap_arcache_i, tap_arprot_i,
                         tap_arqos_i, tap_rvalid_i, tap_rready_i, tap_rid_i, tap_rdata_i,
                         tap_rresp_i, tap_rlast_i};
-  assign unused_master = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bid_i,
-                           m_axi_bresp_i, m_axi_arready_i, m_axi_rvalid_i, m_axi_rid_i,
-                           m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i};
   assign unused_misc = ^{jtag_tck_i, jtag_tms_i, jtag_tdi_i, jtag_trst_ni, rc_halted_i,
                          rc_running_i};
   always_comb begin
