@@ -91,7 +91,10 @@ class test_discovery #(
       env.rd_expect(env.ite_addr(c, 12'h01C), 32'h8000_0010, "ITE_CLKGATE");
     end
     // Frames absent in this configuration or not yet built, reserved frames, bad offsets.
-    for (int f = 4; f < 16; f++) expect_err(17'(f) << 12, 0);
+    // Frame 4 (memory sink) is built: an offset that is not one of its registers.
+    expect_err(17'h04018, 0);
+    expect_err(17'h04100, 0);
+    for (int f = 5; f < 16; f++) expect_err(17'(f) << 12, 0);
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
     for (int f = 20; f < 32; f++) expect_err(17'(f) << 12, 0);
     expect_err(17'h00100, 0);
@@ -100,7 +103,7 @@ class test_discovery #(
     expect_err(env.ite_addr(0, 12'h100), 0);
     // A failing write changes nothing: a write to absent frame 20 must not alias frame 16.
     expect_err(17'h14000, 1);
-    expect_err(17'h04024, 1);
+    expect_err(17'h05024, 1);
     env.rd_expect(env.ite_addr(0, 12'h000), 0, "ITE_CTRL after failing writes");
     env.rd_expect(17'h00024, 0, "IRQ_ENABLE after failing writes");
     // Read-only ID: a write must not change it.
