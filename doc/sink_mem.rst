@@ -175,7 +175,8 @@ offsets in the ring, ``0`` to ``MSINK_SIZE - 1``; ring offset ``o`` is at addres
   times over, so that ``MSINK_THRESHOLD`` and the read pointer are usable, and makes the ring at
   least one 4 KiB page.
 * ``MSINK_BASE + MSINK_SIZE`` is at most 2^40 (the ring ends inside the address space);
-  otherwise start code 3.
+  otherwise start code 3. A ring whose last byte is at address 2^40 - 1 (for example base
+  0xFF80000000 with size 2^31) is valid and starts.
 
 A misconfigured ring refuses to start: capture does not run, ``MSINK_STATUS[11:9]`` gives the
 code, and nothing is written to memory. ``MSINK_BASE_LO``, ``MSINK_BASE_HI`` and ``MSINK_SIZE``
@@ -283,6 +284,15 @@ writes the marker into the FIFO. Capture continues until the marker is read; eve
 of it is stored. Then the partial burst is closed as a short final burst with exact strobes,
 and the stop completes (``MSINK_STATUS[3]``) when every burst's response is back.
 
+**End of the stored stream.** The stream holds each flushed source's packets up to its flush
+(its ``SYNC_END`` where the source is an instruction encoder) and the padded word that closes
+it. The funnel signals completion a few cycles after the last flushed word has left, and a
+source whose flush completed first may have resumed meanwhile, so the words that left the
+funnel in those cycles (at most three: the funnel's done registers and the replicator's
+marker cycle) are stored too and may end inside a packet. A decoder treats a packet cut by
+the end of the data as the end of the stream. The on-chip sink's stop stores the same way
+(:doc:`sink_sram`, Stop: the word accepted with ``flush_done_i`` is still stored).
+
 Writing ``EN`` 0 while a stop is pending ends capture at once and clears stop pending; the
 marker is still outstanding and is discarded when it arrives, and a new start is refused
 (code 5) until it has arrived, so an old marker never ends a later capture. A stop whose
@@ -324,9 +334,10 @@ descriptor queue.
 **Burst buffer** (``idl_sink_mem_buf``). ``idl_rf_1r1w`` of 64 beats x 64 bits (4,096 bits, four
 bursts), written by the packer, read in order into a four-entry output queue that feeds
 ``WDATA``. Beats are read ahead as soon as they are written, so the first beat of a burst is at
-the head of the output queue when its address is issued. The packer reads a word from the FIFO
-only while the buffer holds fewer than 64 beats (the count is a register that includes the
-beats read out), so a word is never refused after it is taken.
+the head of the output queue when its address is issued. A RAM word is free again once its beat
+has moved into the output queue. The packer reads a word from the FIFO only while the RAM holds
+fewer than 64 beats not yet moved (a count register), so a word is never refused after it is
+taken.
 
 **Address channel.** The burst at the head of the descriptor queue is issued when the address
 register is free (``AWVALID`` low or accepted in this cycle), fewer than four bursts are

@@ -1,0 +1,71 @@
+// bind_msink: binds idl_repl_chk and idl_sink_mem_chk to every instance of idl_repl and
+// idl_sink_mem (by module name). Compilation-unit scope, no module: compile after
+// rtl/msink/msink.f and the two checkers. Interface members are connected by name; the
+// buffer counts are reached inside the memory sink's buffer instance.
+
+bind idl_repl idl_repl_chk #(
+  .W(W)
+) u_idl_repl_chk (
+  .clk_i            (clk_i),
+  .rst_ni           (rst_ni),
+  .in_valid         (in.valid[0]),
+  .in_ready         (in.ready[0]),
+  .sram_valid       (sram_out.valid[0]),
+  .sram_ready       (sram_out.ready[0]),
+  .sram_data        (sram_out.data[0]),
+  .mem_valid        (mem_out.valid[0]),
+  .mem_ready        (mem_out.ready[0]),
+  .mem_data         (mem_out.data[0]),
+  .mem_nbytes       (mem_out.nbytes[0]),
+  .mem_eop          (mem_out.eop[0]),
+  .mem_marker       (mem_out.marker[0]),
+  .mem_en_eff       (mem_en_eff),
+  .fun_flush_req_o  (fun_flush_req_o),
+  .fun_flush_done_i (fun_flush_done_i),
+  .sram_flush_done_o(sram_flush_done_o),
+  .marker_pend_q    (marker_pend_q)
+);
+
+bind idl_sink_mem idl_sink_mem_chk #(
+  .AXI_ID(AXI_ID)
+) u_idl_sink_mem_chk (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .awvalid    (m_axi.awvalid),
+  .awready    (m_axi.awready),
+  .awid       (m_axi.awid),
+  .awaddr     (m_axi.awaddr),
+  .awlen      (m_axi.awlen),
+  .awsize     (m_axi.awsize),
+  .awburst    (m_axi.awburst),
+  .awlock     (m_axi.awlock),
+  .wvalid     (m_axi.wvalid),
+  .wready     (m_axi.wready),
+  .wdata      (m_axi.wdata),
+  .wstrb      (m_axi.wstrb),
+  .wlast      (m_axi.wlast),
+  .bvalid     (m_axi.bvalid),
+  .bready     (m_axi.bready),
+  .bresp      (m_axi.bresp),
+  .arvalid    (m_axi.arvalid),
+  .rready     (m_axi.rready),
+  .issue      (issue),
+  .halt       (halt),
+  .outstanding(outstanding),
+  .beat_wr    (beat_wr),
+  .buf_room   (buf_room),
+  .desc_push  (desc_push),
+  .desc_room  (desc_room),
+  .buf_count  (u_buf.count_q),
+  .desc_count (u_buf.desc_cnt_q),
+  .outq_count (u_buf.outq_cnt_q),
+  .in_valid   (in.valid[0]),
+  .in_ready   (in.ready[0]),
+  .capture    (capture),
+  .ended      (ended),
+  .marker_out (marker_out),
+  .flush_req_o(flush_req_o),
+  .err_o      (err_o),
+  .regs_req   (regs.req),
+  .regs_ack   (regs.ack)
+);
