@@ -288,8 +288,9 @@ and the stop completes (``MSINK_STATUS[3]``) when every burst's response is back
 (its ``SYNC_END`` where the source is an instruction encoder) and the padded word that closes
 it. The funnel signals completion a few cycles after the last flushed word has left, and a
 source whose flush completed first may have resumed meanwhile, so the words that left the
-funnel in those cycles (at most three: the funnel's done registers and the replicator's
-marker cycle) are stored too and may end inside a packet. A decoder treats a packet cut by
+funnel in those cycles (a few words: the funnel's completion registers, :doc:`funnel`, Flush
+protocol, and the word taken in the cycle of ``fun_flush_done_i``) are stored too and may end
+inside a packet. A decoder treats a packet cut by
 the end of the data as the end of the stream. The on-chip sink's stop stores the same way
 (:doc:`sink_sram`, Stop: the word accepted with ``flush_done_i`` is still stored).
 
