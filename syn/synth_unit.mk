@@ -1,6 +1,6 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
-#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel  units to run (default all)
+#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|sink_mem  units to run (default all)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -10,7 +10,7 @@ ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME is not set: it must name the OpenROAD flow's flow folder)
 endif
 
-UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel
+UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel sink_mem
 CONFIG    ?= main
 SNAPSHOT  ?= 1
 SYN_BUILD ?= build/syn
@@ -30,6 +30,7 @@ params_pktz   = W $(call cfg_param,FUNNEL_W)
 # The FIFO's word width and depth follow from FUNNEL_W as in idl_core_trace (flat wrapper).
 params_fifo_async = FUNNEL_W $(call cfg_param,FUNNEL_W)
 params_sink_sram  = W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES)
+params_sink_mem   = W $(call cfg_param,FUNNEL_W)
 # The FIFOs' read sides on the funnel, as assembled (every funnel input built).
 params_fifo_funnel = $(params_funnel)
 
