@@ -186,7 +186,8 @@ Ports
      - 
      - system
      - AXI4 master of the memory sink, all five channels with the tap's fields
-       (``m_axi_awvalid_o``, ``m_axi_awready_i``, ...); reads are never issued
+       (``m_axi_awvalid_o``, ``m_axi_awready_i``, ...); reads are never issued (see
+       Memory-sink AXI master below)
    * - ``irq_trigger_o``, ``irq_sink_o``, ``irq_error_o``
      - out
      - 1 each
@@ -196,6 +197,34 @@ Ports
 Port names of the tap follow the pattern ``tap_<channel><field>_i`` (``tap_awaddr_i``,
 ``tap_rlast_i``); those of the master ``m_axi_<channel><field>_o`` for outputs and ``_i`` for
 inputs.
+
+Memory-sink AXI master
+----------------------
+
+``m_axi_*`` is the AXI4 write master of the memory sink (:doc:`sink_mem`), in the system
+domain. What the interconnect and the memory behind it must accept:
+
+* Writes only: ``m_axi_arvalid_o`` is 0 and every AR field 0; ``m_axi_rready_o`` is 1 and the
+  read data channel is not observed.
+* ``AWID`` is fixed: 0 at the top level (parameter ``AXI_ID`` of ``idl_sink_mem``, not a
+  register). The master relies on in-order write responses for that ID, as AXI4 requires.
+* Bursts: INCR (``AWBURST`` 01), 8-byte beats (``AWSIZE`` 3), ``AWLEN`` 0 to 15, ``AWLOCK`` 0.
+  Every burst lies inside one 128-byte-aligned block of the ring, so it never crosses a 4 KiB
+  boundary; all bursts but the last of a capture are 16 beats at a 128-byte-aligned address.
+  ``WSTRB`` is 0xFF on every beat, except 0x0F on the last beat of a final burst in a
+  configuration with ``FUNNEL_W`` 32.
+* ``AWCACHE``, ``AWPROT`` and ``AWQOS`` come from the memory sink's ``MSINK_AXI`` register
+  (reset: 0011 normal non-cacheable bufferable, 010 unprivileged non-secure data, QoS 0).
+* At most four bursts are outstanding. The address of a burst is issued only when all its data
+  is buffered; ``WVALID`` may rise before ``AWREADY`` (write data ahead of its address, as
+  AXI4 allows) and the beats of one burst follow on consecutive cycles while ``WREADY`` is
+  high. ``m_axi_bready_o`` is always 1.
+* The ring (``MSINK_BASE``, ``MSINK_SIZE``) must be a multiple of 128 bytes in base, a power of
+  two from 4 KiB to 2 GiB in size, and end at or below address 2^40; a misconfigured ring does
+  not start. A SLVERR or DECERR response stops capture after the bursts already issued
+  complete and raises ``ERR_STATUS[1]`` in frame 0.
+* ``AWVALID`` and ``WVALID`` are low from the first system clock edge of a reset on (the
+  registers behind them reset synchronously).
 
 Reset and clocks
 ----------------

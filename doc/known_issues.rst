@@ -17,17 +17,18 @@ Features not yet built
   ``rc_running_i`` are not observed.
 * System message source (``idl_sys_src``): not built; the funnel's system input is marked
   absent.
-* Memory sink (``idl_sink_mem``): not built; the AXI4 master is idle (no valid, ``bready`` and
-  ``rready`` high, other outputs 0) and its inputs are not observed.
 * Power and clock controller (``idl_pwr``): not built. Q-Channel requests of the cores and the
   subsystem are accepted as soon as they are synchronized, with no flush and no deny, so trace
   in flight at a quiesce can be lost; ``core_qactive_o`` and ``sys_qactive_o`` are 0; the
   timestamp never stops; per-source clock gating is done inside the instruction encoder only.
 * Debug access (``idl_jtag_tap``, ``idl_dap``): not built; ``jtag_tdo_o`` and ``jtag_tdo_oe_o``
   are 0 and the JTAG inputs are not observed; the arbiter's debug-access host is tied idle.
-* Frame 0 events for the trigger, memory-sink bus errors and tap protocol errors are tied low.
-* The targets that need these units are not measured: memory-sink write-data utilization
-  (95 %), halt latency across a halt group (12 cycles), quiesce latency (32 trace cycles), and
+* Frame 0 events for the trigger and tap protocol errors are tied low (the memory sink's
+  threshold and bus error are connected).
+* Memory sink and on-chip sink hardware triggers: ``trig_i`` of ``idl_sink_mem`` is tied low
+  at the top until the trigger unit is built; only ``MSINK_TRIGGER`` triggers it.
+* The targets that need these units are not measured: halt latency across a halt group (12
+  cycles), quiesce latency (32 trace cycles), and
   the no-overflow target's two bus encoders in transaction mode (the no-overflow figure below
   has instruction trace only).
 
@@ -56,6 +57,19 @@ Targets and measured figures
 
 Design weaknesses
 -----------------
+
+* Memory sink stop: the stored stream may end inside a packet that left the funnel in the few
+  cycles between the last flushed word and the funnel's completion pulse (:doc:`sink_mem`,
+  Stop and flush); the on-chip sink stores the same way. Ending exactly at the flush point
+  would need the funnel to mark the word that closes the last flush.
+* Memory sink, mode 2 (stop on full): the space check is two registers behind the issue
+  pointer, so bursts go out at most one every three cycles in that mode (no effect at 16 data
+  cycles per burst); a stop in a full ring waits for software to move ``MSINK_RPTR``.
+* Memory sink: the write-response ID is not compared with ``AWID``; a response with no burst
+  outstanding is ignored, not reported.
+* Memory sink: the FIFO's unregistered read data (see ``idl_fifo_async`` below) feeds the burst
+  buffer's write port directly.
+* ``idl_dts``: the memory sink's ``idle_o`` is not used until the power controller is built.
 
 * A bridged register write that times out can still take effect when the destination's clock
   returns (:doc:`registers`, Errors); software must read back.
