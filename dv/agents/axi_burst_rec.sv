@@ -14,6 +14,7 @@ class axi_burst_rec;
   logic [idl_pkg::AXI_PROT_W-1:0]  prot;
   logic [idl_pkg::AXI_QOS_W-1:0]   qos;
   longint                          aw_cyc;     // AW handshake
+  longint                          aw_valid_cyc;  // first edge with its AWVALID high
   logic [idl_pkg::AXI_DATA_W-1:0]  data[$];    // one entry per beat
   logic [idl_pkg::AXI_STRB_W-1:0]  strb[$];
   bit                              last[$];    // WLAST of each beat

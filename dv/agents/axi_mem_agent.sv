@@ -81,6 +81,8 @@ class axi_mem_agent;
   protected bit            b_vld;
   protected int unsigned   b_idx;
   protected bit            in_reset;
+  protected bit            aw_seen;    // AWVALID seen high, its handshake not yet
+  protected longint        aw_since;   // first edge at which that AWVALID was seen
   protected bit [31:0]     rng_state;
 
   function new(virtual idl_axi_if vif_i, virtual clk_rst_if cvif_i, int unsigned seed = 1);
@@ -261,6 +263,7 @@ class axi_mem_agent;
     b.prot   = vif.awprot;
     b.qos    = vif.awqos;
     b.aw_cyc = cyc;
+    b.aw_valid_cyc = aw_seen ? aw_since : cyc;
     b.resp   = resp_for(b);
     n_aw++;
     n_out++;
@@ -329,6 +332,7 @@ class axi_mem_agent;
     early_last.delete();
     early_cyc.delete();
     if (!in_reset) n_resets++;
+    aw_seen = 0;
     in_reset = 1;
     aw_rdy = 0;
     w_rdy = 0;
@@ -348,7 +352,14 @@ class axi_mem_agent;
     w_hs  = w_rdy && (vif.wvalid === 1'b1);
     b_hs  = b_vld && (vif.bready === 1'b1);
     if (vif.wvalid === 1'b1) n_wvalid_cycles++;
-    if (aw_hs) take_aw();
+    if (vif.awvalid === 1'b1 && !aw_seen) begin
+      aw_seen  = 1;
+      aw_since = cyc;
+    end
+    if (aw_hs) begin
+      take_aw();
+      aw_seen = 0;
+    end
     if (w_hs) take_w();
     if (b_hs) begin
       axi_burst_rec b;

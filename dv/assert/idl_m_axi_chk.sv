@@ -2,17 +2,20 @@
 // ports, system domain), with the slave's side of the response channel.
 // Checks: AW and W payload stable and valid held until the handshake; B likewise (slave);
 // no read request; every burst INCR, beat size SIZE, AWLEN below MAX_BEATS, address aligned
-// to the beat, no exclusive access, no 4 KiB crossing; WLAST on the last beat of its burst
-// and only there (write data may come before its address); no WVALID bubble inside a burst;
-// strobes never empty, full on every beat but the last of a burst, and on the last beat a
-// run from byte lane 0; at most MAX_OUT bursts issued and not answered; no response without
-// an outstanding burst; AWVALID and WVALID low from the second cycle of a reset on.
+// to the beat, no exclusive access, no 4 KiB crossing, and (BLOCK > 0) starting on a BLOCK
+// boundary and inside that block; WLAST on the last beat of its burst and only there (write
+// data may come before its address); no WVALID bubble inside a burst; WSTRB all ones, or
+// PART_STRB on a last beat; at most MAX_OUT bursts issued and not answered; no response
+// without an outstanding burst; AWVALID and WVALID low from the second cycle of a reset on
+// (resets after the first release).
 module idl_m_axi_chk
   import idl_pkg::*;
 #(
   parameter int unsigned MAX_OUT   = 4,   // bursts outstanding (AW taken, B not yet)
   parameter int unsigned MAX_BEATS = 16,  // beats per burst
-  parameter int unsigned SIZE      = 3    // AWSIZE: log2 of the bytes per beat
+  parameter int unsigned SIZE      = 3,   // AWSIZE: log2 of the bytes per beat
+  parameter int unsigned BLOCK     = 128,  // bursts start on and stay inside BLOCK bytes (0: any)
+  parameter logic [AXI_STRB_W-1:0] PART_STRB = 8'h0F  // the one partial WSTRB of a last beat
 ) (
   input logic                   clk_i,    // system clock
   input logic                   rst_ni,   // reset, active low
@@ -56,12 +59,18 @@ module idl_m_axi_chk
   int unsigned           aw_len_q[$];  // AWLEN of issued bursts whose data is not complete
   int unsigned           w_done_q[$];  // beat counts of W bursts complete before their AW
   logic                  len_known;    // the current W burst's AWLEN is known
+  logic                  armed = 1'b0;  // reset was released once: rst_cycles is meaningful
   int unsigned           cur_len;      // that AWLEN
 
   assign aw_hs  = awvalid && awready;
   assign w_hs   = wvalid && wready;
   assign b_hs   = bvalid && bready;
   assign aw_end = 13'(awaddr[11:0]) + 13'((int'(awlen) + 1) << awsize);
+
+  // The counter starts from random state; a reset is checked from the second one on (a reset
+  // under traffic), once a release has cleared it (not the settling of the reset input at
+  // time 0).
+  always @(posedge rst_ni) if ($time > 0) armed <= 1'b1;
 
   // An AW taken in the same cycle as a beat of a burst with no AW yet is that burst's.
   always_comb begin
@@ -170,9 +179,16 @@ module idl_m_axi_chk
     (wvalid && !wlast) |-> (wstrb == '1))
     else $error("idl_m_axi_chk: WSTRB %02h on a beat that is not the last", wstrb);
 
-  a_strb_low_run: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wvalid |-> (((wstrb + 1'b1) & wstrb) == '0))
-    else $error("idl_m_axi_chk: WSTRB %02h is not a run from byte lane 0", wstrb);
+  a_strb_last: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wvalid |-> (wstrb == '1 || wstrb == PART_STRB))
+    else $error("idl_m_axi_chk: WSTRB %02h, expected %02h or %02h", wstrb, {AXI_STRB_W{1'b1}},
+                PART_STRB);
+
+  a_aw_block: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (awvalid && BLOCK != 0) |-> ((awaddr & AXI_ADDR_W'(BLOCK - 1)) == '0 &&
+                                 ((int'(awlen) + 1) << SIZE) <= BLOCK))
+    else $error("idl_m_axi_chk: burst at %010h, AWLEN %0d, not inside one %0d-byte block",
+                awaddr, awlen, BLOCK);
 
   a_outstanding: assert property (@(posedge clk_i) disable iff (!rst_ni)
     outstanding <= CNT_W'(MAX_OUT))
@@ -183,7 +199,7 @@ module idl_m_axi_chk
     else $error("idl_m_axi_chk: BVALID with no burst outstanding");
 
   a_reset_idle: assert property (@(posedge clk_i)
-    (!rst_ni && rst_cycles >= 4'd2) |-> (!awvalid && !wvalid))
+    (armed && !rst_ni && rst_cycles >= 4'd2) |-> (!awvalid && !wvalid))
     else $error("idl_m_axi_chk: AWVALID or WVALID high during reset");
   // verilog_format: on
 

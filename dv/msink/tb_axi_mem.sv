@@ -1,7 +1,7 @@
 // tb_axi_mem: self-test of the memory-sink slave agent (axi_mem_agent) and of the write-master
 // checker (idl_m_axi_chk), with no design: a write master in this module issues random legal
-// AXI4 bursts (INCR, 8-byte beats, 1 to 16 beats within a 4 KiB page, full strobes but a run
-// from lane 0 on the last beat, no bubble inside a burst, at most four outstanding), with W
+// AXI4 bursts (INCR, 8-byte beats, 1 to 16 beats within a 4 KiB page, full strobes but 0x0F on
+// some last beats, no bubble inside a burst, at most four outstanding), with W
 // data up to one burst ahead of its address when +W_FIRST=1, and random BREADY.
 // Checks: each response's ID and code against the bursts issued and the errors the test chose
 // (same-ID responses in issue order); the agent's memory equal to a reference memory that
@@ -54,7 +54,9 @@ module tb_axi_mem #(
   idl_m_axi_chk #(
     .MAX_OUT  (MAX_OUT),
     .MAX_BEATS(MAX_BEATS),
-    .SIZE     (3)
+    .SIZE     (3),
+    .BLOCK    (0),
+    .PART_STRB(8'h0F)
   ) u_chk (
     .clk_i  (clk),
     .rst_ni (rst_n),
@@ -138,7 +140,7 @@ module tb_axi_mem #(
       while (int'(a[11:0]) + (len + 1) * NB > 4096) len--;
       for (int unsigned k = 0; k <= len; k++) begin
         d.push_back({rnd(0, 32'hFFFF_FFFF), rnd(0, 32'hFFFF_FFFF)});
-        s.push_back(k == len ? NB'((1 << rnd(1, NB)) - 1) : '1);
+        s.push_back((k == len && rnd(0, 1) == 1) ? 8'h0F : 8'hFF);
       end
       p_id.push_back(AXI_ID_W'(rnd(0, n_ids - 1)));
       p_addr.push_back(a);

@@ -37,6 +37,27 @@ class dts_env #(
   localparam logic [16:0] A_SINK_FILL = 17'h03020;
   localparam logic [16:0] A_SINK_TRIGGER = 17'h03024;
   localparam logic [16:0] A_SINK_DEPTH = 17'h03028;
+  localparam logic [16:0] A_IRQ_STATUS = 17'h00020;
+  localparam logic [16:0] A_IRQ_ENABLE = 17'h00024;
+  localparam logic [16:0] A_ERR_STATUS = 17'h00028;
+  localparam logic [16:0] A_SINK_THRESH = 17'h0301C;
+  // Frame 4, memory sink (doc/sink_mem.rst, Registers)
+  localparam logic [16:0] A_MSINK_CTRL = 17'h04000;
+  localparam logic [16:0] A_MSINK_STATUS = 17'h04004;
+  localparam logic [16:0] A_MSINK_WPTR = 17'h04008;
+  localparam logic [16:0] A_MSINK_TRIGPTR = 17'h0400C;
+  localparam logic [16:0] A_MSINK_POST = 17'h04010;
+  localparam logic [16:0] A_MSINK_RPTR = 17'h04014;
+  localparam logic [16:0] A_MSINK_THRESH = 17'h0401C;
+  localparam logic [16:0] A_MSINK_FILL = 17'h04020;
+  localparam logic [16:0] A_MSINK_TRIGGER = 17'h04024;
+  localparam logic [16:0] A_MSINK_BASE_LO = 17'h04028;
+  localparam logic [16:0] A_MSINK_BASE_HI = 17'h0402C;
+  localparam logic [16:0] A_MSINK_SIZE = 17'h04030;
+  localparam logic [16:0] A_MSINK_AXI = 17'h04034;
+  localparam logic [16:0] A_MSINK_ERR = 17'h04038;
+  localparam logic [16:0] A_MSINK_ERR_LO = 17'h0403C;
+  localparam logic [16:0] A_MSINK_ERR_HI = 17'h04040;
   localparam logic [16:0] A_ITE0 = 17'h10000;
   localparam logic [11:0] O_ITE_CTRL = 12'h000;
   localparam logic [11:0] O_ITE_SYNC_PER = 12'h004;
@@ -327,6 +348,40 @@ class dts_env #(
     end
   endtask
 
+  // Memory sink (frame 4): programs the ring and the mode with EN 0 (base a 40-bit address,
+  // size in bytes, threshold in bytes), then starts it; returns MSINK_STATUS after the start
+  // (code in [11:9]). The caller checks the code.
+  task msink_start(input logic [39:0] base, input logic [31:0] size, input int unsigned mode,
+                   input logic [31:0] post, input logic [31:0] thresh, output logic [31:0] status);
+    wr(A_MSINK_CTRL, 0);
+    wr(A_MSINK_BASE_LO, base[31:0]);
+    wr(A_MSINK_BASE_HI, 32'(base[39:32]));
+    wr(A_MSINK_SIZE, size);
+    wr(A_MSINK_POST, post);
+    wr(A_MSINK_THRESH, thresh);
+    wr(A_MSINK_RPTR, 0);
+    wr(A_MSINK_CTRL, (mode << 1) | 1);
+    rd(A_MSINK_STATUS, status);
+  endtask
+
+  // Memory sink stop with SYNC (MSINK_CTRL.STOP; retirement quiet): waits for
+  // MSINK_STATUS.stopped, every burst answered.
+  task msink_stop(input int unsigned mode);
+    logic [31:0] st;
+    int unsigned polls;
+    for (int c = 0; c < num_cores; c++) note_flush(c, 1);
+    wr(A_MSINK_CTRL, (1 << 3) | (mode << 1) | 1);
+    polls = 0;
+    do begin
+      rd(A_MSINK_STATUS, st);
+      polls++;
+      if (polls > 4000) begin
+        report_state();
+        fail($sformatf("MSINK_STATUS %08h: not stopped after MSINK_CTRL.STOP", st));
+      end
+    end while (!st[3]);
+  endtask
+
   // Prints the flush and status registers (diagnosis of a hang).
   task report_state();
     logic [31:0] d0;
@@ -592,7 +647,8 @@ class dts_env #(
     end
   endfunction
 
-  // Reads the sink (the rest of it when the capture was drained while it ran), decodes it
+  // Reads the sink (the rest of it when the capture was drained while it ran; or takes the
+  // memory sink's bytes given to stream_decoder.take_bytes), decodes it
   // and checks every core in mask. first_free: the trace may start anywhere in the driven
   // stream (wrapped buffer); end_at_end: it must end with the SYNC_END of the last driven pc;
   // allow_trunc: capture stopped inside a packet; allow_ovf: OVERFLOW may occur (otherwise
@@ -604,7 +660,10 @@ class dts_env #(
     string e;
     rd(A_SINK_STATUS, st);
     cov.sample_sink(sink_mode, st);
-    if (draining) begin
+    if (sdec.given) begin
+      // Bytes of the memory sink's ring (stream_decoder.take_bytes).
+      sdec.given = 0;
+    end else if (draining) begin
       sdec.drain();
       cov.sample_drain(sdec.n_drains);
       draining = 0;

@@ -8,7 +8,7 @@
 // drain reads the words from the last read position up to SINK_WPTR and appends them, so raw
 // holds the whole stream from the capture start. The caller drains before the writes can
 // overtake the reads; if they did, the data would be corrupt and the decode or the pc
-// comparison would fail.
+// comparison would fail. Or take the bytes from the memory sink's ring (take_bytes).
 // Decoding from anywhere: the first word-aligned run of eight 0xFF bytes that parses without
 // error up to the next sync frame (or the end) is taken as the first sync frame; bytes before
 // it are skipped. Chunks are split by source ID, packets by their length byte, timestamps are
@@ -39,6 +39,7 @@ class stream_decoder;
   int unsigned  start_ptr;   // write pointer the capture started at (set by the caller)
   int unsigned  rptr;        // drained capture: next word to read
   int unsigned  n_drains;    // drained capture: reads of new words during the capture
+  bit           given;       // raw was given by take_bytes, not read from the on-chip sink
 
   // Decode result
   dts_pkt       pkts[NSRC][$];      // packets per source, in stream order
@@ -130,6 +131,17 @@ class stream_decoder;
     oldest = (wptr + depth - fl) % depth;
     if (fl != 0) read_words(oldest, fl, raw);
   endtask
+
+  // Takes the stream from elsewhere (the memory sink's ring, read from the slave memory as
+  // software would read system memory), oldest byte first, instead of the APB readout: the
+  // next check_capture of the environment decodes these bytes.
+  function void take_bytes(const ref byte unsigned b[$], input bit wrapped_i);
+    raw      = b;
+    wrapped  = wrapped_i;
+    wptr     = 0;
+    n_drains = 0;
+    given    = 1;
+  endfunction
 
   // Starts a drained capture at the current write pointer.
   task drain_start();

@@ -277,10 +277,14 @@ module tb_dts #(
     mem_agent.run();
   end
 
+  // The memory sink's rules (doc/sink_mem.rst, Ring and Buffer and AXI master): bursts in one
+  // 128-byte block, a 0x0F strobe only on the last beat of a final burst with FUNNEL_W 32.
   bind idl_dts idl_m_axi_chk #(
     .MAX_OUT  (4),
     .MAX_BEATS(16),
-    .SIZE     (3)
+    .SIZE     (3),
+    .BLOCK    (128),
+    .PART_STRB((FUNNEL_W == 32) ? 8'h0F : 8'hFF)
   ) u_idl_m_axi_chk (
     .clk_i  (sys_clk_i),
     .rst_ni (rst_ni),

@@ -1,0 +1,77 @@
+// test_msink_both: both sinks capture the same funnel stream: the on-chip sink (circular,
+// from word 0) and the memory sink, started before the funnel; +PROGS on +CORES. Both are
+// stopped (MSINK_CTRL.STOP, then SINK_CTRL.STOP; the replicator merges the second request
+// into the first when it is still pending). The on-chip sink, read through APB, and the
+// ring must hold the same bytes up to the shorter of the two, and the shorter must end at
+// the first stop's flush or later (it holds every core's whole trace); the ring then passes
+// the full check. The program must fit the on-chip sink unwrapped.
+class test_msink_both #(
+  int RW = 2
+) extends msink_test #(RW);
+  function new(dts_env#(RW) env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task run();
+    string progs[4];
+    bit [3:0] mask;
+    byte unsigned onchip[$];
+    byte unsigned ring[$];
+    logic [31:0] st;
+    bit wrapped;
+    int unsigned n;
+    int unsigned polls;
+    setup_agent();
+    mask = arg_int("CORES", 15) & all_cores();
+    for (int c = 0; c < env.num_cores; c++) progs[c] = arg_str("PROGS", "trap_timer");
+    mode = 0;
+    env.clear_expect();
+    start_msink(0, 1);
+    env.enable_cores(mask);
+    load_progs(mask, progs);
+    env.run_cores(mask);
+    // Both stops; the model and the expectation are told one flush with SYNC.
+    for (int c = 0; c < env.num_cores; c++) env.note_flush(c, 1);
+    env.wr(env.A_MSINK_CTRL, 32'h9);
+    env.wr(env.A_SINK_CTRL, 32'h9);
+    polls = 0;
+    do begin
+      env.rd(env.A_MSINK_STATUS, st);
+      polls++;
+      if (polls > 4000) env.fail($sformatf("MSINK_STATUS %08h: not stopped", st));
+    end while (!st[3]);
+    polls = 0;
+    do begin
+      env.rd(env.A_SINK_STATUS, st);
+      polls++;
+      if (polls > 4000) env.fail($sformatf("SINK_STATUS %08h: not stopped", st));
+    end while (!st[3]);
+    env.sdec.read_sink();
+    if (env.sdec.wrapped) env.fail("the on-chip sink wrapped: choose a shorter program");
+    onchip = env.sdec.raw;
+    n = check_bursts();
+    read_ring(ring, wrapped, n);
+    if (wrapped) env.fail("the ring wrapped: choose a shorter program");
+    $display("%s: on-chip sink %0d bytes, ring %0d bytes", name, onchip.size(), ring.size());
+    for (int unsigned i = 0; i < onchip.size() && i < ring.size(); i++)
+      if (onchip[i] != ring[i])
+        env.fail($sformatf("byte %0d: on-chip sink %02h, ring %02h", i, onchip[i], ring[i]));
+    // The shorter capture must itself hold every core's whole trace.
+    if (onchip.size() < ring.size()) begin
+      env.sdec.take_bytes(onchip, 0);
+      env.check_capture(mask, 0, 1, 0, 0);
+      check_pcs(mask, progs, 1);
+      env.clear_expect();
+    end
+    env.sdec.take_bytes(ring, 0);
+    if (onchip.size() >= ring.size()) begin
+      env.check_capture(mask, 0, 1, 0, 0);
+      check_pcs(mask, progs, 1);
+    end else begin
+      // The expectation was consumed by the on-chip check; decode the ring alone.
+      string e;
+      e = env.sdec.decode(env.sdec.raw, 0);
+      if (e != "") env.fail({"ring: stream decoder: ", e});
+    end
+  endtask
+endclass
