@@ -125,6 +125,17 @@ Test-bench and tool limits
   common-cell smoke test only: the top level does not use those cells.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
   (the encoder's message link, the funnel's enables and weights); a rename stops their build.
+* Memory-sink tests: the ring is read from the slave agent's memory (as software reads system
+  memory), not through an AXI read path; the slave answers every burst of a capture in issue
+  order with one ID, so reordered responses are exercised only in ``tb_axi_mem``. The
+  reference model is used only in captures stopped with the retirement quiet; the stop, trigger,
+  error and utilization tests check the decoded pcs against the driven stream only.
+* ``idl_m_axi_chk`` checks AWVALID and WVALID low only in resets after the first release (the
+  first reset starts from random state); its rules were each seen to fire by hand in
+  ``tb_axi_mem`` (``+FAULT=``), which is not part of ``make test``.
+* The write-data utilization figure is measured with AWREADY and WREADY always high and a fixed
+  40-cycle response latency only (the requirement's condition); with stalls or longer latency
+  it is not measured.
 
 Known failing tests
 -------------------
@@ -136,3 +147,11 @@ Known failing tests
   wins about 29 % of those picks (75,017 of 256,242 in a seed sweep). Shares, throughput and
   the starvation bound are met either way; the other funnel runs accept both orders and count
   them.
+* ``top_random_fullrate_m`` (``tb_dts``, xfail): ``test_kernel`` with a random stream of 2,400
+  events per core at full rate (every slot filled, no bubbles) on four cores, seed 1: core 1's
+  first rebuilt segment (27 pcs from its first ``SYNC_START``) matches the driven stream only
+  from its fifth pc, with no ``OVERFLOW`` before it, so the first four retirements are missing
+  or misplaced in the trace. Seen with the on-chip sink alone, also on the tree before the
+  memory sink was added, so it lies in the instruction path or its testbench decoder, not in
+  the sinks; not analysed further. The memory-sink tests drive random streams with bubbles,
+  as ``top_random_*`` do.

@@ -211,3 +211,116 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
   padding, sync frames) over the instructions retired on the four cores;
 * OVERFLOW packets with four cores at two retirements per cycle over the 20,000-instruction
   loop kernel (target: none), in the same test.
+
+Memory sink
+-----------
+
+Written from :doc:`sink_mem` and :doc:`registers`, not from the RTL. The memory sink's AXI4
+master is answered in ``tb_dts`` by ``axi_mem_agent`` (``dv/agents``): a byte-addressed
+memory, AWREADY and WREADY stalls (random and fixed windows), write-response latency fixed
+(40 cycles after the later of the last beat and the address, by default) or random,
+out-of-order responses where IDs allow, SLVERR or DECERR on chosen bursts (by burst number or
+address range; failing bursts do not write the memory), and a record of every burst (address,
+attributes, each beat's data, strobes and cycle, the response and its cycle) and of every
+WVALID and WREADY cycle. ``idl_m_axi_chk`` is bound to ``idl_dts`` on the ``m_axi_*`` ports:
+AW, W and B held stable until taken, no read, INCR with 8-byte beats and at most 16, aligned,
+never across 4 KiB and, for this master, inside one 128-byte block; WLAST on the last beat
+only (data before its address allowed); no WVALID bubble inside a burst; WSTRB 0xFF, or 0x0F
+on a last beat with ``FUNNEL_W`` 32; at most four bursts outstanding; no response without an
+outstanding burst; AWVALID and WVALID low during a reset under traffic.
+
+``tb_axi_mem`` (``dv/msink``, no design) tests the agent and the checker: a random legal
+master (bursts of 1 to 16 beats, data before its address, random BREADY) against the agent's
+memory, records, stall windows, exact response cycles, reordering across IDs, errors and reset;
+``+FAULT=wlast|strb|out|4k`` makes the master break one rule, to see the checker fire (by hand;
+those runs fail and are not listed).
+
+Every ``tb_dts`` memory-sink test (``dv/tests/test_msink_*.sv``, ``dv/msink/tests.list``,
+both configurations) checks each capture against the slave's records and the specification
+alone: each burst's address is ``MSINK_BASE`` plus its stream offset modulo ``MSINK_SIZE``,
+``AWID`` 0, ``AWSIZE`` 3, INCR, attributes from ``MSINK_AXI``, 16 beats except the last of a
+capture, strobes full except the 0x0F half beat; every burst answered; ``MSINK_WPTR``,
+``MSINK_FILL`` and the wrapped flag against the bytes answered OKAY; every ring byte against
+the stream the bursts carried; and the ring, read from memory as software reads it, decoded by
+``stream_decoder`` with the full check of the environment (pc sequence of each core against its
+commit log, every packet against the model).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``top_msink_<name>_m`` / ``_s``)
+     - What it checks
+   * - ``kernel``
+     - commit logs on every core at once, memory sink alone: the ring decodes to each commit
+       log exactly, no ``OVERFLOW``; smallest with random response latency and WREADY stalls
+   * - ``both``
+     - both sinks capture one stream: the on-chip sink (APB readout) and the ring hold the
+       same bytes; fixed AW and W stall windows, or random AWREADY
+   * - ``wrap``
+     - a 4 KiB ring overwritten at least one and a half times: addresses restart at the base,
+       every ring byte is the newest stream byte of its offset, ``MSINK_FILL`` is the ring
+       size, decode from the oldest data
+   * - ``full``
+     - mode 2 in a 4 KiB ring under dense streams: the ring fills, no burst is issued into
+       it until the test moves ``MSINK_RPTR``, no burst ends more than ``size - 8`` bytes past
+       the read pointer written before it, ``MSINK_FILL`` is ``WPTR - RPTR``; a stop in a full
+       ring completes as the pointer moves; the bytes software read are the whole stream
+   * - ``flush``
+     - short captures stopped with ``MSINK_CTRL.STOP``: short final burst with exact
+       strobes (0x0F half beat with an odd word count in smallest), ``MSINK_WPTR`` at the
+       stream end, nothing written past it
+   * - ``thresh``
+     - ``MSINK_STATUS[4]`` and ``IRQ_STATUS[1]`` equal ``MSINK_FILL >= MSINK_THRESHOLD``
+       from both sides, ``IRQ_STATUS[1]`` sets again while above after a W1C
+   * - ``ring``
+     - frame 4 reset values, ``PSLVERR`` offsets, ``MSINK_RPTR[2:0]``; start codes 1, 2, 3
+       (the first that applies) for misconfigured rings with nothing written while a core
+       retires, ring registers unchanged while ``EN`` is 1; code 5 while a stop's marker is
+       outstanding; a ring ending exactly at 2^40 works, with non-default ``MSINK_AXI``
+   * - ``stop``
+     - ``MSINK_CTRL.STOP`` and ``EN`` 0 while the cores retire: stopped and idle, no burst
+       after, each core's ``SYNC_END`` of the stop flush in the ring, decode up to a cut end
+   * - ``reset``
+     - reset with bursts in flight: frame 4 at reset values, no burst after, a new capture
+       passes the full check
+   * - ``slverr``, ``decerr``
+     - the error on burst k with later bursts outstanding (the test fails if none is) and a
+       different error on burst k + 2: log (``MSINK_ERR``, ``MSINK_ERR_ADDR``) of burst k
+       only, ``ERR_STATUS[1]`` and ``IRQ_STATUS[2]``; no ``AWVALID`` rising later than the
+       cycle after the failing response; every issued burst sends its data and is answered;
+       ``MSINK_WPTR`` and ``MSINK_FILL`` at burst k, the ring up to it decodes; a start
+       refused with code 4 until ``MSINK_ERR`` is cleared, then a full capture passes
+   * - ``trig``
+     - software trigger during retirement: mode 0 records and goes on, a second trigger is
+       ignored; mode 1 stores exactly ``MSINK_POST_COUNT`` words after the trigger position
+       (``MSINK_TRIG_PTR`` with its wrapped flag, also after a wrap), then stops by itself
+   * - ``util`` (main only)
+     - the write-data utilization figure below
+
+**Utilization figure** (``top_msink_util_m``, ``FIGURE msink_wdata_util``, in percent; target
+at least 95, the test fails below). Load: every core retires a dense-discontinuity stream (a
+jump to a random address in every slot, two slots per cycle), far more trace than the funnel
+drains (every encoder must show an ``OVERFLOW``, else the test fails); the on-chip sink
+discards; the memory sink captures alone in mode 0 into a 256 KiB ring; AWREADY and WREADY
+always high, every response 40 cycles after the burst's last beat; trace and system clocks
+of equal period (``+CLK_EQUAL=1``). Window: 8,000 system cycles starting 1,500 cycles after
+the first write beat, with every core still retiring at its end. The figure is the share of
+window cycles with WVALID and WREADY both high. Measured: 99.91 (7,993 beats in 8,000 cycles,
+four bursts outstanding at most).
+
+**Interpretations.** After a failing response taken at edge t, an address whose AWVALID first
+rose at edge t + 1 counts as already offered (the master registers the response at t); later
+ones fail. A stop under traffic may cut a packet at the end of the ring (:doc:`sink_mem`, Stop
+and flush), so those decodes allow a cut end.
+
+**Cover points** (the tests fail when they are not reached): a full ring in mode 2; a short
+final burst, and in smallest a 0x0F half beat; bursts outstanding at a reset; later bursts
+outstanding at a failing response and a later failing response; both sides of the threshold;
+a trigger after a wrap in mode 1. The checker's cover properties count full and short bursts,
+four outstanding and partial strobes in each run's coverage file.
+
+**Not run or not covered.** The hardware trigger (tied low at the top) and a trigger on the
+ring's wrap cycle; ``MSINK_AXI`` changed during a capture; ``EXOKAY`` responses; reordered
+responses from the design's side (one ID); a register write of ``MSINK_RPTR`` racing a
+burst's issue to within the space check's two-cycle lag is not aimed at; no coverage closure
+of the memory sink's RTL lines.

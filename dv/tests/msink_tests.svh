@@ -12,6 +12,7 @@ function automatic dts_test#(RW) make_test_msink(string name);
   test_msink_reset #(RW) t_reset;
   test_msink_err #(RW) t_err;
   test_msink_util #(RW) t_util;
+  test_msink_trig #(RW) t_trig;
   case (name)
     "msink_kernel": begin
       t_kernel = new(env, name);
@@ -56,6 +57,10 @@ function automatic dts_test#(RW) make_test_msink(string name);
     "msink_util": begin
       t_util = new(env, name);
       return t_util;
+    end
+    "msink_trig": begin
+      t_trig = new(env, name);
+      return t_trig;
     end
     default: return null;
   endcase

@@ -26,9 +26,6 @@ class msink_test #(
   int unsigned wb;                  // bytes per funnel word
 
   function new(dts_env#(RW) env, string name);
-    string s;
-    int unsigned a;
-    int unsigned b;
     super.new(env, name);
     wb = env.funnel_w / 8;
   endfunction

@@ -4,7 +4,7 @@
 // 128-byte block: AWLEN = the beats left, WSTRB 0xFF on every beat but, with FUNNEL_W 32 and
 // an odd number of words, 0x0F on the last (msink_test.check_bursts); MSINK_WPTR at the exact
 // stream length; no byte written past the stream in its last block; the ring decodes whole.
-// Fails when no capture ended with a short burst.
+// Fails when no capture ended with a short burst (with FUNNEL_W 32: with a half beat).
 class test_msink_flush #(
   int RW = 2
 ) extends msink_test #(RW);
@@ -46,5 +46,6 @@ class test_msink_flush #(
     $display("%s: %0d of %0d captures ended with a short burst, %0d with a half beat", name,
              n_short, ncap, n_half);
     if (n_short == 0) env.fail("no capture ended with a short final burst");
+    if (wb == 4 && n_half == 0) env.fail("no capture ended with a half beat (FUNNEL_W 32)");
   endtask
 endclass
