@@ -488,8 +488,38 @@ no response without an outstanding burst, buffer count at most 64, descriptor an
 within their depths, no issue after a logged error within the capture, ``err_o`` and
 ``flush_req_o`` one-cycle pulses, ``capture_o`` low whenever stopped.
 
+Synthesis
+---------
+
+``make synth-unit UNIT=sink_mem`` (:doc:`synthesis`, per-unit synthesis and timing) ran the unit
+under ``syn/idl_sink_mem_flat.sv`` on ASAP7 at the system clock (2500 ps, 30 % of the period
+as delay on every port), before placement. The burst buffer maps to flops (4,096 bits, within
+the flow's array limit). Both configurations meet at both corners:
+
+* main (``W`` 64): 33,725 cells, 4,560 um^2; WC worst slack +781.9 ps (``m_axi_bvalid_i`` to
+  ``err_o``, the one combinational input-to-output path, which ends in frame 0's
+  ``ERR_STATUS`` register at the top); register to register +1522.2 ps (the ring start-code
+  check from ``MSINK_SIZE``); input to register +1214.3 ps; WC hold +94.7 ps with ideal clocks.
+* smallest (``W`` 32): 34,110 cells; WC worst slack +771.6 ps (same path); register to
+  register +1517.8 ps.
+
+The replicator was not synthesized on its own; it adds an AND/OR level on the funnel's
+``out.ready`` and the fork's valid outputs. Placement, routing and the whole top level were not
+run.
+
 What was run
 ------------
 
-See the end of this page after the implementation lands; until then only the specification
-exists.
+* ``make lint`` (Verilator ``-Wall``, slang, Verible format on these files) and ``make elab``
+  in both configurations: clean, no waiver added.
+* ``tb_dts`` with the checkers of this page bound: the existing top-level tests of both
+  configurations (``top_discovery``, ``top_kernels``, ``top_reset``, ``top_random_*``,
+  ``top_wrap``, ``top_trig_*``, ``top_flush*``, ``top_stop_flush``, ``top_readout``,
+  ``top_overflow``, ``top_slices``, ``top_traps``, ``top_multi_*``) pass with the memory sink
+  disabled; the memory-sink tests of ``dv/msink/tests.list`` (written from this page by the
+  verification) pass in both configurations, among them ``top_msink_util_m``:
+  ``FIGURE msink_wdata_util 99.91`` (per cent of window cycles with ``WVALID`` and ``WREADY``,
+  40-cycle responses, equal clock periods, target 95).
+* Not run: formal proofs of the queues and the outstanding counter, coverage closure, and a
+  unit bench of the replicator or of ``idl_sink_mem`` alone (both are exercised only through
+  ``tb_dts``).
