@@ -258,7 +258,7 @@ data cycles).
 **Fill and threshold.** ``MSINK_FILL`` is, in modes 0, 1 and 3, the bytes written with OKAY since
 the start, saturating at ``MSINK_SIZE`` (``MSINK_SIZE`` once wrapped, else ``MSINK_WPTR``); in
 mode 2, ``(MSINK_WPTR - MSINK_RPTR) mod MSINK_SIZE``. ``thresh_o`` and ``MSINK_STATUS[4]`` are
-``MSINK_FILL >= MSINK_THRESHOLD``, registered from the registered fill (two cycles behind a
+``MSINK_FILL >= MSINK_THRESHOLD``, registered from the registered fill (three cycles behind a
 response); the level goes to frame 0 ``IRQ_STATUS[1]`` together with the on-chip sink's.
 
 Trigger position
@@ -377,11 +377,12 @@ channel is not observed.
 Latency
 -------
 
-A word read from the FIFO is in the buffer in the next cycle. A full burst's address is offered
-at the earliest three cycles after the word that completes it is read (descriptor queue, issue
-register); its first data beat at the earliest in the cycle after the address is offered. The
-FIFO adds 3 to 4 system cycles from the replicator. A response updates ``MSINK_WPTR`` in the
-next cycle and ``thresh_o`` two cycles later.
+A word read from the FIFO in cycle ``t`` is in the buffer from ``t + 1``. If it completes a
+burst, the burst's descriptor is at the head of its queue in ``t + 1``, is issued in ``t + 1`` at
+the earliest, and ``AWVALID`` rises in ``t + 2``; ``WVALID`` for its first beat rises at the
+earliest in the same cycle as ``AWVALID`` (the beats are already read ahead). The FIFO adds 3
+to 4 system cycles from the replicator. A response in cycle ``t`` updates ``MSINK_WPTR`` in
+``t + 1``, ``MSINK_FILL`` in ``t + 2`` and ``thresh_o`` in ``t + 3``.
 
 Registers (frame 4, system domain)
 ----------------------------------
