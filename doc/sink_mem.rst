@@ -157,7 +157,8 @@ top level uses 0), checked at elaboration.
      - level, registered: ``MSINK_FILL >= MSINK_THRESHOLD`` (frame 0 ``IRQ_STATUS[1]``)
    * - ``err_o``
      - out
-     - one-cycle pulse at the first bus error of a capture (frame 0 ``ERR_STATUS[1]``)
+     - one-cycle pulse, registered, in the cycle after the first failing response of a capture
+       (frame 0 ``ERR_STATUS[1]``)
    * - ``idle_o``
      - out
      - not busy (``MSINK_STATUS[6]`` low), no stop pending and no register access open

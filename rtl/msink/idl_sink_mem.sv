@@ -8,7 +8,8 @@
 //   ring code, uncleared bus error (4) and busy (5) refuses the start.
 // Latency: as in the submodules; a word read from the FIFO is in the buffer one cycle later.
 // Handshakes: in is valid/ready (in.ready from registers only); m_axi as AXI4; flush_req_o
-//   and err_o are one-cycle pulses; capture_o, thresh_o and idle_o are levels.
+//   and err_o are one-cycle pulses (err_o the cycle after the failing response); capture_o,
+//   thresh_o and idle_o are levels.
 module idl_sink_mem
   import idl_pkg::*;
   import idl_sink_mem_pkg::*;
@@ -57,6 +58,7 @@ module idl_sink_mem
   logic [CODE_W-1:0]      ring_code;
   logic [CODE_W-1:0]      start_code;
   logic                   start_ok_q;   // capture starts in this cycle
+  logic                   err_q;        // err_o, registered: no path from m_axi.bvalid
   logic                   busy;
   // packer
   logic                   buf_room;
@@ -125,8 +127,10 @@ module idl_sink_mem
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       start_ok_q <= 1'b0;
+      err_q      <= 1'b0;
     end else begin
       start_ok_q <= cmd_start && (start_code == CODE_OK);
+      err_q      <= err_log;
     end
   end
 
@@ -291,7 +295,7 @@ module idl_sink_mem
   // ---- outputs -------------------------------------------------------------------------
   assign capture_o = capture;
   assign thresh_o  = thresh;
-  assign err_o     = err_log;
+  assign err_o     = err_q;
   assign idle_o    = !busy && !stop_pend && !capture && !regs_busy;
 
   // nbytes and eop are not used: the funnel delivers full words; the outstanding count is
