@@ -63,9 +63,12 @@ module idl_sink_mem_ring
   logic [REG_DATA_W-1:0] fill_q;
   logic [REG_DATA_W-1:0] fill_d;
   logic                  thresh_q;
+  logic                  thresh_d;
   logic                  mode_full;
   logic [OFS_W-1:0]      issue_end_q;     // end of the last burst issued
+  logic [OFS_W-1:0]      issue_end_d;
   logic [OFS_W-1:0]      used_q;          // (issue_end - rptr) mod size
+  logic [OFS_W-1:0]      used_d;
   logic [FREE_W-1:0]     free_q;          // size - 8 - used, negative if overrun
   logic [FREE_W-1:0]     free_d;
   logic [HOLD_W-1:0]     hold_q;          // cycles until used_q and free_q are current
@@ -120,8 +123,21 @@ module idl_sink_mem_ring
     end
   end
 
+  // The threshold compares the registered fill, so thresh_o trails MSINK_FILL by one cycle.
+  assign thresh_d = (fill_q >= cfg_threshold_i);
+
   // ---- stop-on-full space check --------------------------------------------------------
   always_comb begin
+    issue_end_d = issue_end_q;
+    if (start_i) begin
+      issue_end_d = '0;
+    end else if (issue_i) begin
+      issue_end_d = issue_end_ofs_i;
+    end
+  end
+
+  always_comb begin
+    used_d = (issue_end_q - rptr_m) & mask_q;
     free_d = FREE_W'(cfg_size_i) - FREE_W'(BEAT_BYTES) - FREE_W'(used_q);
     hold_d = (hold_q != '0) ? hold_q - HOLD_W'(1) : hold_q;
     if (start_i || issue_i || cfg_rptr_wr_i) begin
@@ -152,13 +168,9 @@ module idl_sink_mem_ring
       wptr_q      <= wptr_d;
       wrapped_q   <= wrapped_d;
       fill_q      <= fill_d;
-      thresh_q    <= (fill_q >= cfg_threshold_i);
-      if (start_i) begin
-        issue_end_q <= '0;
-      end else if (issue_i) begin
-        issue_end_q <= issue_end_ofs_i;
-      end
-      used_q      <= (issue_end_q - rptr_m) & mask_q;
+      thresh_q    <= thresh_d;
+      issue_end_q <= issue_end_d;
+      used_q      <= used_d;
       free_q      <= free_d;
       hold_q      <= hold_d;
     end
