@@ -136,6 +136,10 @@ Test-bench and tool limits
 * The write-data utilization figure is measured with AWREADY and WREADY always high and a fixed
   40-cycle response latency only (the requirement's condition); with stalls or longer latency
   it is not measured.
+* No memory-sink test triggers on the cycle whose store fills the last bytes of the ring
+  (``MSINK_STATUS[5]``, ``MSINK_TRIG_PTR`` 0 with [31] set): the only trigger is the software
+  register, whose timing the test cannot place on one cycle; a fault in that flag passes every
+  test (tried by hand, :doc:`testplan`, Memory sink).
 
 Known failing tests
 -------------------

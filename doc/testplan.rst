@@ -296,6 +296,10 @@ commit log, every packet against the model).
        (``MSINK_TRIG_PTR`` with its wrapped flag, also after a wrap), then stops by itself
    * - ``util`` (main only)
      - the write-data utilization figure below
+   * - ``util_lat200`` (main only)
+     - the same load with 200-cycle responses: the four-outstanding limit must be reached
+       (``idl_m_axi_chk`` fails a fifth); ``FIGURE msink_wdata_util_lat200``, no target
+       (measured 30.40, about 64 beats per 16 + 200 cycle round trip)
 
 **Utilization figure** (``top_msink_util_m``, ``FIGURE msink_wdata_util``, in percent; target
 at least 95, the test fails below). Load: every core retires a dense-discontinuity stream (a
@@ -324,3 +328,20 @@ ring's wrap cycle; ``MSINK_AXI`` changed during a capture; ``EXOKAY`` responses;
 responses from the design's side (one ID); a register write of ``MSINK_RPTR`` racing a
 burst's issue to within the space check's two-cycle lag is not aimed at; no coverage closure
 of the memory sink's RTL lines.
+
+**What was run.** Every line of ``dv/msink/tests.list`` in both configurations
+(``python3 dv/run_tests.py --lists dv/msink/tests.list``): all pass, and the one xfail line
+(``top_random_fullrate_m``, :doc:`known_issues`) fails as listed; the lines of
+``dv/tb/tests.list`` pass with the agent in place of the former always-ready slave. By hand, on
+copies of the RTL with one line changed each, the memory-sink tests were run against five
+faults (see below); none of this is part of ``make test``.
+
+Faults tried by hand (one RTL line changed in a copy, main configuration, the tests named):
+DECERR taken as OKAY (``top_msink_decerr_m`` fails: an address issued after the error;
+``top_msink_slverr_m`` passes, as it should); the mode 2 margin of 8 bytes removed
+(``top_msink_full_m`` fails: a full ring reads as empty); ``MSINK_FILL`` not saturated once
+wrapped (``top_msink_wrap_m`` fails); a fifth outstanding burst allowed
+(``top_msink_util_m`` and ``top_msink_kernel_m`` pass, since their load never needs a fifth;
+``top_msink_util_lat200_m`` fails, which is why it is listed); the trigger's wrapped flag
+not taken from a trigger on the wrap cycle (``top_msink_trig_m`` passes: that cycle is not
+reached, see above).

@@ -9,6 +9,8 @@
 // still be retiring when it ends. Figure: FIGURE msink_wdata_util, the percentage of window
 // cycles with WVALID and WREADY both high; the test fails below +TARGET=<pct> (95). The
 // capture is then stopped and checked (addresses, ring content, decode from the oldest data).
+// +FIG=<name> renames the figure, +REACH_OUT=<n> fails a run that never had n bursts
+// outstanding (for runs at other latencies, with +TARGET=0).
 class test_msink_util #(
   int RW = 2
 ) extends msink_test #(RW);
@@ -56,7 +58,15 @@ class test_msink_util #(
     $display(
       "%s: %0d write beats in %0d cycles from slave cycle %0d, %0d bursts, most %0d outstanding",
       name, beats, window, ws, env.mem.n_aw, env.mem.max_outstanding);
-    $display("FIGURE msink_wdata_util %.2f", util);
+    $display("FIGURE %s %.2f", arg_str("FIG", "msink_wdata_util"), util);
+    if (env.mem.max_outstanding < arg_int("REACH_OUT", 0))
+      env.fail($sformatf(
+               "at most %0d bursts outstanding, the run must reach %0d",
+               env.mem.max_outstanding,
+               arg_int(
+                 "REACH_OUT", 0
+               )
+               ));
     for (int c = 0; c < env.num_cores; c++) wait (env.rt[c].done);
     env.wait_sys(8);
     for (int c = 0; c < env.num_cores; c++) begin
