@@ -498,12 +498,14 @@ under ``syn/idl_sink_mem_flat.sv`` on ASAP7 at the system clock (2500 ps, 30 % o
 as delay on every port), before placement. The burst buffer maps to flops (4,096 bits, within
 the flow's array limit). Both configurations meet at both corners:
 
-* main (``W`` 64): 33,725 cells, 4,560 um^2; WC worst slack +781.9 ps (``m_axi_bvalid_i`` to
-  ``err_o``, the one combinational input-to-output path, which ends in frame 0's
-  ``ERR_STATUS`` register at the top); register to register +1522.2 ps (the ring start-code
-  check from ``MSINK_SIZE``); input to register +1214.3 ps; WC hold +94.7 ps with ideal clocks.
-* smallest (``W`` 32): 34,110 cells; WC worst slack +771.6 ps (same path); register to
-  register +1517.8 ps.
+* main (``W`` 64): 33,605 cells, 4,551 um^2; WC worst slack +1184.5 ps (input to register:
+  ``reg_req_i`` through the software-trigger decode to the post-trigger counter); register to
+  register +1623.8 ps (accept pointer to the trigger record's wrapped flag); register to
+  output +1260.8 ps (``idle_o``); no input-to-output path; WC hold +94.7 ps with ideal clocks;
+  BC worst slack +1480.2 ps.
+* smallest (``W`` 32), run before ``err_o`` was registered: 34,110 cells; WC worst slack
+  +771.6 ps (then the combinational ``m_axi_bvalid_i`` to ``err_o`` path, now removed);
+  register to register +1517.8 ps.
 
 The replicator was not synthesized on its own; it adds an AND/OR level on the funnel's
 ``out.ready`` and the fork's valid outputs. Placement, routing and the whole top level were not
