@@ -271,7 +271,8 @@ commit log, every packet against the model).
        stream end, nothing written past it
    * - ``thresh``
      - ``MSINK_STATUS[4]`` and ``IRQ_STATUS[1]`` equal ``MSINK_FILL >= MSINK_THRESHOLD``
-       from both sides, ``IRQ_STATUS[1]`` sets again while above after a W1C
+       from both sides, ``IRQ_STATUS[1]`` sets again while above after a W1C; ``MSINK_AXI``
+       rewritten between pieces, carried by every later burst
    * - ``ring``
      - frame 4 reset values, ``PSLVERR`` offsets, ``MSINK_RPTR[2:0]``; start codes 1, 2, 3
        (the first that applies) for misconfigured rings with nothing written while a core
@@ -324,7 +325,8 @@ a trigger after a wrap in mode 1. The checker's cover properties count full and 
 four outstanding and partial strobes in each run's coverage file.
 
 **Not run or not covered.** The hardware trigger (tied low at the top) and a trigger on the
-ring's wrap cycle; ``MSINK_AXI`` changed during a capture; ``EXOKAY`` responses; reordered
+ring's wrap cycle; ``MSINK_AXI`` written while a burst is being issued; ``EXOKAY``
+responses; reordered
 responses from the design's side (one ID); a register write of ``MSINK_RPTR`` racing a
 burst's issue to within the space check's two-cycle lag is not aimed at; no coverage closure
 of the memory sink's RTL lines.

@@ -23,6 +23,8 @@ class msink_test #(
   int unsigned size = 65536;
   int unsigned mode;
   logic [31:0] axi_attr = 32'h023;  // MSINK_AXI at reset
+  logic [31:0] attr_val[$];         // MSINK_AXI values written in this capture
+  longint      attr_cyc[$];         // slave cycle after each of those writes
   int unsigned wb;                  // bytes per funnel word
 
   function new(dts_env#(RW) env, string name);
@@ -68,6 +70,10 @@ class msink_test #(
     env.mem.clear();
     env.wr(env.A_FUN_CTRL, 0);
     env.wr(env.A_MSINK_AXI, axi_attr);
+    attr_val.delete();
+    attr_cyc.delete();
+    attr_val.push_back(axi_attr);
+    attr_cyc.push_back(env.mem.cyc);
     env.msink_start(base, size, m, post, thresh, st);
     if (st[11:9] != 0 || !st[0])
       env.fail($sformatf("MSINK_STATUS %08h after a start on a valid ring (code %0d)", st, st[11:9]
@@ -79,6 +85,24 @@ class msink_test #(
       env.wr(env.A_FUN_CTRL, 1);
     end
   endtask
+
+  // Writes MSINK_AXI during a capture ("used from the next issued burst"): a burst whose
+  // AWVALID rose after the write's completion must carry the new value. Call it only while no
+  // complete burst waits for issue (retirement quiet, the buffer drained), so that no burst
+  // is issued around the write.
+  task set_axi(logic [31:0] v);
+    env.wr(env.A_MSINK_AXI, v);
+    attr_val.push_back(v);
+    attr_cyc.push_back(env.mem.cyc);
+  endtask
+
+  // MSINK_AXI in effect for a burst whose AWVALID first rose at cycle c.
+  function logic [31:0] attr_at(longint c);
+    logic [31:0] v;
+    v = axi_attr;
+    foreach (attr_cyc[i]) if (attr_cyc[i] < c) v = attr_val[i];
+    return v;
+  endfunction
 
   // Waits until MSINK_STATUS.busy is low (at most max_polls reads).
   task wait_not_busy(int unsigned max_polls = 4000);
@@ -112,6 +136,7 @@ class msink_test #(
 
   // Checks every burst of the capture (see the class header). Returns the stream length.
   function int unsigned check_bursts();
+    logic [31:0] attr;
     longint unsigned pos;
     int unsigned nb;
     nb = env.mem.bursts.size();
@@ -133,14 +158,15 @@ class msink_test #(
                  b.burst,
                  b.lock
                  ));
-      if (b.cache != axi_attr[3:0] || b.prot != axi_attr[6:4] || b.qos != axi_attr[11:8])
+      attr = attr_at(b.aw_valid_cyc);
+      if (b.cache != attr[3:0] || b.prot != attr[6:4] || b.qos != attr[11:8])
         env.fail($sformatf(
                  "%s: AWCACHE %0h AWPROT %0h AWQOS %0h, MSINK_AXI %03h",
                  b.sprint(),
                  b.cache,
                  b.prot,
                  b.qos,
-                 axi_attr[11:0]
+                 attr[11:0]
                  ));
       if (i + 1 < nb && b.len != 15)
         env.fail($sformatf("%s: not the last burst of the capture, but AWLEN %0d", b.sprint(), b.len

@@ -4,7 +4,8 @@
 // retirement quiet in between; after each piece, once the responses are back, MSINK_FILL
 // must equal MSINK_WPTR (mode 0, unwrapped), MSINK_STATUS[4] and IRQ_STATUS[1] must equal
 // MSINK_FILL >= MSINK_THRESHOLD, and IRQ_STATUS[1] written 1 must read 1 again while the fill
-// stays at or above it. Both sides of the threshold must be seen; the capture is then stopped
+// stays at or above it. After each piece MSINK_AXI gets new attributes, which the bursts of the
+// next piece must carry. Both sides of the threshold must be seen; the capture is then stopped
 // and checked whole.
 class test_msink_thresh #(
   int RW = 2
@@ -69,6 +70,9 @@ class test_msink_thresh #(
         env.fail($sformatf("MSINK_STATUS[4] %0d with fill %0d, threshold %0d", st[4], fl, thresh));
       if (irq[1] != exp_v)
         env.fail($sformatf("IRQ_STATUS[1] %0d with fill %0d, threshold %0d", irq[1], fl, thresh));
+      // New AXI attributes from the next burst on (the retirement is quiet, every complete
+      // burst issued).
+      set_axi({20'h0, 4'(p), 1'b0, 3'(p + 1), 4'(p + 2)});
       if (exp_v) begin
         env.wr(env.A_IRQ_STATUS, 32'h2);
         env.rd(env.A_IRQ_STATUS, irq);
