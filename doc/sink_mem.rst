@@ -503,9 +503,9 @@ the flow's array limit). Both configurations meet at both corners:
   register +1623.8 ps (accept pointer to the trigger record's wrapped flag); register to
   output +1260.8 ps (``idle_o``); no input-to-output path; WC hold +94.7 ps with ideal clocks;
   BC worst slack +1480.2 ps.
-* smallest (``W`` 32), run before ``err_o`` was registered: 34,110 cells; WC worst slack
-  +771.6 ps (then the combinational ``m_axi_bvalid_i`` to ``err_o`` path, now removed);
-  register to register +1517.8 ps.
+* smallest (``W`` 32): 34,219 cells, 4,616 um^2; WC worst slack +1176.7 ps (the same input
+  path); register to register +1603.9 ps (descriptor-queue read index through the base-plus-
+  offset adder to ``AWADDR``); register to output +1245.9 ps; no input-to-output path.
 
 The replicator was not synthesized on its own; it adds an AND/OR level on the funnel's
 ``out.ready`` and the fork's valid outputs. Placement, routing and the whole top level were not
