@@ -1,7 +1,7 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
-#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|ts_sync|sync_gray  units to run
-#                         (default: the first six)
+#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|sink_mem|ts_sync|sync_gray
+#                         units to run (default: the first seven)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -11,7 +11,7 @@ ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME is not set: it must name the OpenROAD flow's flow folder)
 endif
 
-UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel
+UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel sink_mem
 CONFIG    ?= main
 SNAPSHOT  ?= 1
 SYN_BUILD ?= build/syn
@@ -31,6 +31,7 @@ params_pktz   = W $(call cfg_param,FUNNEL_W)
 # The FIFO's word width and depth follow from FUNNEL_W as in idl_core_trace (flat wrapper).
 params_fifo_async = FUNNEL_W $(call cfg_param,FUNNEL_W)
 params_sink_sram  = W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES)
+params_sink_mem   = W $(call cfg_param,FUNNEL_W)
 # The FIFOs' read sides on the funnel, as assembled (every funnel input built).
 params_fifo_funnel = $(params_funnel)
 # The timestamp receiver has no parameter; the Gray synchronizer at the timestamp's width,
