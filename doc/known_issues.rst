@@ -65,8 +65,6 @@ Design weaknesses
   cycles per burst); a stop in a full ring waits for software to move ``MSINK_RPTR``.
 * Memory sink: the write-response ID is not compared with ``AWID``; a response with no burst
   outstanding is ignored, not reported.
-* Memory sink: the FIFO's unregistered read data (see ``idl_fifo_async`` below) feeds the burst
-  buffer's write port directly.
 * ``idl_dts``: the memory sink's ``idle_o`` is not used until the power controller is built.
 
 * A bridged register write that times out can still take effect when the destination's clock
