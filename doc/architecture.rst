@@ -106,9 +106,27 @@ of another domain.
      - system
      - debug-access register operation (not yet built)
      - ``idl_cdc_req_ack``
+   * - system
+     - core i
+     - trigger comparator slice select (level)
+     - ``idl_sync_2ff``
+   * - system
+     - core i
+     - trigger comparator mode and values (quasi-static, locked while the slice runs)
+     - none (:doc:`trig`, Configuration crossing)
+   * - core i
+     - system
+     - trigger comparator hit counts (4-bit Gray per slot) and slice active flag (level)
+     - ``idl_sync_gray``, ``idl_sync_2ff``
+   * - system
+     - trace
+     - trigger pulse to the on-chip sink
+     - ``idl_sync_pulse``
 
-Configuration registers of a unit live in that unit's domain, so no quasi-static
-configuration crosses a domain.
+Configuration registers of a unit live in that unit's domain, with one exception: the trigger
+comparators' mode and values sit in the system domain and are read by the core-domain slices
+as quasi-static configuration, which the trigger unit locks while a slice uses it
+(:doc:`trig`).
 
 Common cells
 ------------

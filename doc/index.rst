@@ -15,6 +15,8 @@ Idyll-DTS debug and trace subsystem
    timestamp
    funnel
    sink_sram
+   trig
+   sys_src
    synthesis
    software
    testplan

@@ -60,7 +60,7 @@ Frame map
      - 0x05000
      - trigger unit
      - system
-     - not yet built (PSLVERR)
+     - built
    * - 6
      - 0x06000
      - cross-trigger matrix and run control
@@ -75,7 +75,7 @@ Frame map
      - 0x08000
      - system message source
      - system
-     - not yet built (PSLVERR)
+     - built
    * - 9
      - 0x09000
      - debug access port status
@@ -363,9 +363,22 @@ Frame 16 + i: instruction trace encoder (core i domain)
      - [15:0] idle core cycles, with nothing buffered, before the encoder's pipeline clock
        is gated (reset 16); [31] gating enabled (reset 1)
 
+Frame 5: trigger unit (system domain)
+-------------------------------------
+
+Global control and status, sequencer transitions, four counters and eight comparators; the
+register table and the configuration-lock rule (a comparator's configuration answers
+``PSLVERR`` while it is enabled or a slice still runs) are in :doc:`trig` (Registers).
+
+Frame 8: system message source (system domain)
+----------------------------------------------
+
+Enable, SYNC period, status, dropped-event count and the four stimulus registers; the table
+is in :doc:`sys_src` (Registers).
+
 Frames not yet built
 --------------------
 
-The frames of the memory sink, trigger unit, cross-trigger matrix and run control, power
-controller, system source, debug-access status, bus encoders and performance monitors are
-reserved at the bases above and answer ``PSLVERR`` until their units are built.
+The frames of the memory sink, cross-trigger matrix and run control, power controller,
+debug-access status, bus encoders and performance monitors are reserved at the bases above
+and answer ``PSLVERR`` until their units are built.

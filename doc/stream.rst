@@ -226,15 +226,16 @@ reset always carry all six bytes. A packet is at most 40 bytes (``MAX_PKT_BYTES`
    * - ``PKT_SYNC``
      - 0x1
      - all
-     - instruction: as above; bus: 1 byte, current mode; system: 1 byte, sequencer state
+     - instruction: as above; bus: 1 byte, current mode; system: 1 byte, trigger-unit state
+       (System records)
    * - ``PKT_INST``
      - 0x2
      - instruction
      - records
    * - ``PKT_OVERFLOW``
      - 0x3
-     - instruction, bus
-     - 2 bytes, dropped records
+     - instruction, bus, system
+     - 2 bytes, dropped records (system: dropped events)
    * - ``PKT_BUS``
      - 0x4
      - bus
@@ -246,19 +247,63 @@ reset always carry all six bytes. A packet is at most 40 bytes (``MAX_PKT_BYTES`
    * - ``PKT_TRIGGER``
      - 0x6
      - system
-     - 1 byte, trigger cause (not yet built)
+     - 1 byte, trigger cause (System records)
    * - ``PKT_SEQ``
      - 0x7
      - system
-     - 1 byte, new sequencer state (not yet built)
+     - 1 byte, sequencer state change (System records)
    * - ``PKT_RUNCTL``
      - 0x8
      - system
-     - 1 byte ``{event[3:0], core[3:0]}`` (not yet built)
+     - 1 byte ``{event[3:0], core[3:0]}`` (System records)
    * - ``PKT_SWSTIM``
      - 0x9
      - system
-     - 1 to 4 bytes written by software (not yet built)
+     - 1 to 4 bytes written by software (System records)
+
+System records
+--------------
+
+The system message source (:doc:`sys_src`, source number 8) writes these packets. Each
+payload is given byte by byte; reserved bits are 0.
+
+.. list-table:: Payloads of the system source
+   :header-rows: 1
+
+   * - Packet type
+     - Bytes
+     - Payload
+   * - ``PKT_SYNC`` (0x1)
+     - 1
+     - byte 0 ``0000_tass``: ``ss`` sequencer state, ``a`` armed, ``t`` triggered (the trigger
+       unit's state in the cycle of the event). Written when ``SYS_CTRL.EN`` rises, every
+       ``SYS_SYNC_PERIOD`` system cycles, after an ``OVERFLOW``, and as the last message of a
+       flush that asks for a SYNC. Carries all six timestamp bytes (:doc:`pktz`).
+   * - ``PKT_OVERFLOW`` (0x3)
+     - 2
+     - bytes 0..1: number of events dropped, saturating at 65535. Always followed by a
+       ``PKT_SYNC``.
+   * - ``PKT_TRIGGER`` (0x6)
+     - 1
+     - byte 0 ``0000_epss``: ``ss`` sequencer state after the trigger cycle, ``p`` fired on
+       entering the final state, ``e`` fired on the trigger event (both may be set).
+   * - ``PKT_SEQ`` (0x7)
+     - 1
+     - byte 0 ``000r_ppnn``: ``nn`` new state, ``pp`` previous state, ``r`` the change is an arm
+       (new state 0, possibly equal to the previous one).
+   * - ``PKT_RUNCTL`` (0x8)
+     - 1
+     - byte 0 ``eeee_cccc``: ``cccc`` core number, ``eeee`` event: 1 core halted, 2 core
+       resumed; other codes reserved.
+   * - ``PKT_SWSTIM`` (0x9)
+     - 1 to 4
+     - the low n bytes written to ``SYS_STIMn``, byte 0 first.
+
+Within one system cycle the events are written in the order ``OVERFLOW``, ``SYNC``, ``SEQ``,
+``TRIGGER``, ``RUNCTL`` (by core, halted before resumed), ``SWSTIM``, and all carry that
+cycle's timestamp. A flush ends with a ``PKT_SYNC`` (flush with SYNC) or only a flush marker.
+A decoder of the system source ignores its packets before its first ``PKT_SYNC``, like any
+other source.
 
 Word link
 ---------
