@@ -13,6 +13,9 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/ts/ts.f
 -f rtl/funnel/funnel.f
 -f rtl/sink/sink.f
+-f rtl/trig/trig.f
+-f rtl/syssrc/syssrc.f
 rtl/top/idl_core_trace.sv
+rtl/top/idl_sys_trace.sv
 rtl/top/idl_reg_top.sv
 rtl/top/idl_dts.sv

@@ -231,7 +231,8 @@ module idl_dts
   // ---- register path (system domain) ---------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
   // here in the change that builds it; the other entries are tied off below.
-  localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT = '0;
+  localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT = NUM_SYS_FRAMES'((1 << SYSF_TRIG)
+                                                                      | (1 << SYSF_SYSSRC));
 
   idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
   idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
@@ -310,6 +311,12 @@ module idl_dts
   logic            core_fifo_eop[NC];
   logic            core_fifo_marker[NC];
   logic            core_idle[NC];
+  logic            sys_fifo_valid;   // system source into funnel input NS-1
+  logic [W-1:0]    sys_fifo_data;
+  logic [NB_W-1:0] sys_fifo_nbytes;
+  logic            sys_fifo_eop;
+  logic            sys_fifo_marker;
+  logic            sink_trig;        // trigger, trace domain
 
   idl_ts_gen u_ts_gen (
     .clk_i    (trace_clk_i),
@@ -336,11 +343,16 @@ module idl_dts
       fun_in.eop[i]    = core_fifo_eop[i];
       fun_in.marker[i] = core_fifo_marker[i];
     end
+    fun_in.valid[NS-1]  = sys_fifo_valid;
+    fun_in.data[NS-1]   = sys_fifo_data;
+    fun_in.nbytes[NS-1] = sys_fifo_nbytes;
+    fun_in.eop[NS-1]    = sys_fifo_eop;
+    fun_in.marker[NS-1] = sys_fifo_marker;
   end
 
-  // Only the instruction sources are built: the bus and system inputs are marked absent, so
-  // they are never granted and a flush of every source does not wait for their markers.
-  localparam logic [NS-1:0] FUNNEL_SRC_PRESENT = {{(NT + 1) {1'b0}}, {NC{1'b1}}};
+  // The instruction and system sources are built: the bus inputs are marked absent, so they
+  // are never granted and a flush of every source does not wait for their markers.
+  localparam logic [NS-1:0] FUNNEL_SRC_PRESENT = {1'b1, {NT{1'b0}}, {NC{1'b1}}};
 
   idl_funnel #(
     .NUM_CORES  (NUM_CORES),
@@ -369,7 +381,7 @@ module idl_dts
     .clk_i       (trace_clk_i),
     .rst_ni      (trace_rst_n),
     .in          (fun_out),
-    .trig_i      (1'b0),
+    .trig_i      (sink_trig),
     .regs        (trace_regs[FRAME_SINK-1]),
     .flush_req_o (sink_flush_req),
     .flush_done_i(sink_flush_done),
@@ -432,8 +444,89 @@ module idl_dts
 
   // ---- bus trace: one tracker, encoder, packetizer and FIFO per tap (not built) ----------
   // ---- memory sink and replicator (not built) ------------------------------------------
-  // ---- trigger unit and system message source (not built) ------------------------------
-  assign evt_trigger = 1'b0;
+  // ---- trigger unit and system message source -----------------------------------------
+  // The cross-trigger matrix and the performance monitors are not built: their event inputs
+  // are tied low, the comparator hit pulses and trig_o to the memory sink are not consumed.
+  logic [NC-1:0][NUM_CMP-1:0]         trig_cmp_hit_core;  // core i domain, for the matrix
+  logic [NUM_CMP-1:0]                 trig_cmp_hit_sys;   // system domain, for the matrix
+  logic                               trig;               // system-domain trigger pulse
+  logic [7:0]                         trig_cause;
+  logic                               trig_seq_chg;
+  logic [7:0]                         trig_seq_byte;
+  logic [idl_trig_pkg::TSTATE_W-1:0]  trig_state;
+  logic                               sys_src_idle;
+
+  idl_trig #(
+    .NUM_CORES   (NUM_CORES),
+    .RETIRE_WIDTH(RETIRE_WIDTH),
+    .NUM_TAPS    (NUM_TAPS)
+  ) u_trig (
+    .sys_clk_i     (sys_clk_i),
+    .sys_rst_ni    (sys_rst_n),
+    .scan_en_i     (dft_scan_en_i),
+    .regs          (sys_regs[SYSF_TRIG]),
+    .core_clk_i    (core_clk_i),
+    .core_rst_ni   (core_rst_n),
+    .rt_valid_i    (rt_valid_i),
+    .rt_pc_i       (rt_pc_i),
+    .rt_itype_i    (rt_itype_i),
+    .tap_arvalid_i (tap_arvalid_i),
+    .tap_arready_i (tap_arready_i),
+    .tap_araddr_i  (tap_araddr_i),
+    .tap_awvalid_i (tap_awvalid_i),
+    .tap_awready_i (tap_awready_i),
+    .tap_awaddr_i  (tap_awaddr_i),
+    .tap_rvalid_i  (tap_rvalid_i),
+    .tap_rready_i  (tap_rready_i),
+    .tap_rdata_i   (tap_rdata_i),
+    .tap_wvalid_i  (tap_wvalid_i),
+    .tap_wready_i  (tap_wready_i),
+    .tap_wdata_i   (tap_wdata_i),
+    .ext_trig_i    ('0),
+    .mon_evt_i     ('0),
+    .cmp_hit_core_o(trig_cmp_hit_core),
+    .cmp_hit_sys_o (trig_cmp_hit_sys),
+    .trig_o        (trig),
+    .trig_cause_o  (trig_cause),
+    .seq_chg_o     (trig_seq_chg),
+    .seq_byte_o    (trig_seq_byte),
+    .state_o       (trig_state),
+    .trace_clk_i   (trace_clk_i),
+    .trace_rst_ni  (trace_rst_n),
+    .sink_trig_o   (sink_trig)
+  );
+
+  assign evt_trigger = trig;
+
+  idl_sys_trace #(
+    .NUM_CORES(NUM_CORES),
+    .W        (W)
+  ) u_sys_trace (
+    .sys_clk_i    (sys_clk_i),
+    .sys_rst_ni   (sys_rst_n),
+    .regs         (sys_regs[SYSF_SYSSRC]),
+    .ts_i         (sys_ts),
+    .trig_i       (trig),
+    .trig_cause_i (trig_cause),
+    .seq_chg_i    (trig_seq_chg),
+    .seq_byte_i   (trig_seq_byte),
+    .trig_state_i (trig_state),
+    .rc_halted_i  ('0),
+    .rc_resumed_i ('0),
+    .idle_o       (sys_src_idle),
+    .trace_clk_i  (trace_clk_i),
+    .trace_rst_ni (trace_rst_n),
+    .flush_req_i  (src_flush_req[NS-1]),
+    .flush_sync_i (src_flush_sync[NS-1]),
+    .fifo_valid_o (sys_fifo_valid),
+    .fifo_ready_i (fun_in.ready[NS-1]),
+    .fifo_data_o  (sys_fifo_data),
+    .fifo_nbytes_o(sys_fifo_nbytes),
+    .fifo_eop_o   (sys_fifo_eop),
+    .fifo_marker_o(sys_fifo_marker)
+  );
+
+  // ---- memory sink and bus-error events (not built) ------------------------------------
   assign evt_msink   = 1'b0;
   assign err_msink   = 1'b0;
   assign err_tap     = 1'b0;
@@ -505,22 +598,21 @@ module idl_dts
   logic unused_master;
   logic unused_misc;
   logic unused_status;
-  assign unused_tap = ^{tap_awvalid_i, tap_awready_i, tap_awid_i, tap_awaddr_i, tap_awlen_i,
-                        tap_awsize_i, tap_awburst_i, tap_awlock_i, tap_awcache_i, tap_awprot_i,
-                        tap_awqos_i, tap_wvalid_i, tap_wready_i, tap_wdata_i, tap_wstrb_i,
-                        tap_wlast_i, tap_bvalid_i, tap_bready_i, tap_bid_i, tap_bresp_i,
-                        tap_arvalid_i, tap_arready_i, tap_arid_i, tap_araddr_i, tap_arlen_i,
-                        tap_arsize_i, tap_arburst_i, tap_arlock_i, tap_arcache_i, tap_arprot_i,
-                        tap_arqos_i, tap_rvalid_i, tap_rready_i, tap_rid_i, tap_rdata_i,
-                        tap_rresp_i, tap_rlast_i};
+  // The trigger unit observes the address and data handshakes of the taps.
+  assign unused_tap = ^{tap_awid_i, tap_awlen_i, tap_awsize_i, tap_awburst_i, tap_awlock_i,
+                        tap_awcache_i, tap_awprot_i, tap_awqos_i, tap_wstrb_i, tap_wlast_i,
+                        tap_bvalid_i, tap_bready_i, tap_bid_i, tap_bresp_i, tap_arid_i,
+                        tap_arlen_i, tap_arsize_i, tap_arburst_i, tap_arlock_i, tap_arcache_i,
+                        tap_arprot_i, tap_arqos_i, tap_rid_i, tap_rresp_i, tap_rlast_i};
   assign unused_master = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bid_i,
                            m_axi_bresp_i, m_axi_arready_i, m_axi_rvalid_i, m_axi_rid_i,
                            m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i};
   assign unused_misc = ^{jtag_tck_i, jtag_tms_i, jtag_tdi_i, jtag_trst_ni, rc_halted_i,
                          rc_running_i};
   always_comb begin
-    unused_status = ^{ts, sys_ts, pwr_flush_done, funnel_empty, sink_idle,
-                      src_flush_req[NS-1:NC], src_flush_sync[NS-1:NC], fun_in.ready[NS-1:NC]};
+    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, src_flush_req[NS-2:NC],
+                      src_flush_sync[NS-2:NC], fun_in.ready[NS-2:NC], trig_cmp_hit_core,
+                      trig_cmp_hit_sys, sys_src_idle};
     for (int unsigned i = 0; i < NC; i++) begin
       unused_status = unused_status ^ core_idle[i];
     end
