@@ -1,6 +1,7 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
-#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel  units to run (default all)
+#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|trig|trig_cmp  units to run
+#     (default all)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -10,7 +11,7 @@ ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME is not set: it must name the OpenROAD flow's flow folder)
 endif
 
-UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel
+UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel trig trig_cmp
 CONFIG    ?= main
 SNAPSHOT  ?= 1
 SYN_BUILD ?= build/syn
@@ -32,6 +33,10 @@ params_fifo_async = FUNNEL_W $(call cfg_param,FUNNEL_W)
 params_sink_sram  = W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES)
 # The FIFOs' read sides on the funnel, as assembled (every funnel input built).
 params_fifo_funnel = $(params_funnel)
+# The trigger unit with all its slices, and one core-domain comparator slice alone.
+params_trig     = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
+                  RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH)
+params_trig_cmp = LANES $(call cfg_param,RETIRE_WIDTH)
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \
