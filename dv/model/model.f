@@ -1,3 +1,5 @@
-// Reference model of the instruction trace path. Compile rtl/pkg/idl_pkg.sv before this list.
+// Reference models: the instruction trace path (idl_model_pkg) and the trigger unit with the
+// system message source (idl_sys_model_pkg). Compile rtl/pkg/idl_pkg.sv before this list.
 +incdir+dv/model
 dv/model/idl_model_pkg.sv
+dv/model/sys_model.sv
