@@ -10,13 +10,9 @@ Features not yet built
 * Bus trace encoder and outstanding tracker (``idl_bte``, ``idl_axi_tracker``): not built; the
   tap inputs are not observed and the funnel's bus inputs are marked absent.
 * Bus performance monitor (``idl_pmu``): not built; frames 24 to 27 answer ``PSLVERR``.
-* Trigger unit (``idl_trig``, comparator slices): not built; the sink's hardware trigger input
-  is tied low, only ``SINK_TRIGGER`` triggers, ``irq_trigger_o`` never rises.
 * Cross-trigger matrix and run control (``idl_ctm``, ``idl_runctl``): not built;
   ``rc_halt_req_o``, ``rc_resume_req_o`` and ``rc_step_o`` are 0 and ``rc_halted_i``,
   ``rc_running_i`` are not observed.
-* System message source (``idl_sys_src``): not built; the funnel's system input is marked
-  absent.
 * Memory sink (``idl_sink_mem``): not built; the AXI4 master is idle (no valid, ``bready`` and
   ``rready`` high, other outputs 0) and its inputs are not observed.
 * Power and clock controller (``idl_pwr``): not built. Q-Channel requests of the cores and the
@@ -25,7 +21,12 @@ Features not yet built
   timestamp never stops; per-source clock gating is done inside the instruction encoder only.
 * Debug access (``idl_jtag_tap``, ``idl_dap``): not built; ``jtag_tdo_o`` and ``jtag_tdo_oe_o``
   are 0 and the JTAG inputs are not observed; the arbiter's debug-access host is tied idle.
-* Frame 0 events for the trigger, memory-sink bus errors and tap protocol errors are tied low.
+* Frame 0 events for memory-sink bus errors and tap protocol errors are tied low.
+* Trigger-unit and system-source inputs of units not built are tied low at the top: the
+  cross-trigger channels ``ext_trig_i`` (events 12 to 15), the monitor events ``mon_evt_i``
+  (events 16 to 31) and the run-control events of the system source (no ``PKT_RUNCTL`` is
+  ever written); the comparator hit pulses ``cmp_hit_core_o``, ``cmp_hit_sys_o`` and the
+  memory sink's trigger are not consumed.
 * The targets that need these units are not measured: memory-sink write-data utilization
   (95 %), halt latency across a halt group (12 cycles), quiesce latency (32 trace cycles), and
   the no-overflow target's two bus encoders in transaction mode (the no-overflow figure below
@@ -77,6 +78,23 @@ Design weaknesses
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+168.8 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
+* ``idl_trig``: each of the ``NUM_CORES x 8`` core-domain comparator slices registers its own
+  copy of the retirement slots (about 4,100 flops in main, 1,597 cells per slice before
+  placement, ``make synth-unit UNIT=trig_cmp``), so that a slice that is not selected has a
+  stopped clock; one shared input register per core would be smaller but clocked whenever any
+  comparator watches that core.
+* ``idl_trig``: a slice's active flag covers the crossing of its last hit count only with the
+  core clock at most twice the system clock (:doc:`trig`, Crossings); at a faster core clock a
+  late count could be added after ``CMP_STATUS.ACTIVE`` reads 0 (it is still counted).
+* ``idl_trig``: a counter that reaches its terminal count does not carry over further hits of
+  the same cycle (:doc:`trig`, Counters), so a reloading counter fed by a comparator that hits
+  on both slots of a cycle can count fewer periods than hits divided by the period.
+* ``idl_sys_src``, its packetizer and the trigger unit's system-domain logic (registers,
+  counters, sequencer) have no clock gate of their own: only the comparator slices stop
+  their clocks when not selected. Gating a disabled system source is left to the power
+  controller, which is not built.
+* ``idl_sys_src``: a message's timestamp is that of the cycle its event reaches the source
+  (the trigger 1 cycle after it fired), not of the observed bus or retirement event.
 * Constants defined in more than one module: the register-bridge time-out width, the FIFO
   free-count width and the AXI field widths are local parameters rather than package names.
 
@@ -107,13 +125,18 @@ Test-bench and tool limits
 * ``ite_model`` does not model a disable that joins a flush already waiting (it expects two
   flush messages where the encoder writes one entry), and it orders instructions retired while
   an ordinary flush waits after that flush; the tests avoid both cases.
-* The checkers of ``idl_fifo_sync``, ``idl_rf_1r1w`` and ``idl_sync_gray`` are bound in the
-  common-cell smoke test only: the top level does not use those cells.
+* The checker of ``idl_rf_1r1w`` is bound in the common-cell smoke test only: the top level
+  does not use that cell.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
   (the encoder's message link, the funnel's enables and weights); a rename stops their build.
 
 Known failing tests
 -------------------
+
+* ``top_discovery_m``, ``top_discovery_s`` (``tb_dts``, listed pass): the test expects
+  ``PSLVERR`` from frames 5 and 8, which are now built (:doc:`registers`); its loop over the
+  frames not yet built must leave out 5 and 8. The test file is outside the trigger unit's
+  change, so it is not edited there.
 
 * ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
   when the input that holds the grant wins its own second-word (slot 1) pick behind a partial

@@ -87,6 +87,12 @@ Ports of ``idl_trig``
    * - ``state_o[3:0]``
      - system
      - ``{triggered, armed, state[1:0]}``: the system ``PKT_SYNC`` byte
+   * - ``trace_clk_i``, ``trace_rst_ni``
+     - trace
+     - trace clock and synchronous reset (the sink-trigger crossing)
+   * - ``sink_trig_o``
+     - trace
+     - one-cycle pulse: the trigger, for the on-chip sink's ``trig_i``
 
 Parameters ``NUM_CORES`` (1 to 4), ``RETIRE_WIDTH`` (1 or 2) and ``NUM_TAPS`` (1 to 4) are
 checked at elaboration.
