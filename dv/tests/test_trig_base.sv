@@ -350,6 +350,7 @@ class test_trig_base #(
   // in mode with post words after the trigger, and the system source enabled.
   task start_sys_capture(int unsigned mode = 0, int unsigned post = 0, int unsigned period = 0);
     env.clear_expect();
+    mdl.exp_q.delete();
     env.start_capture(mode, post);
     sys_enable(1, period);
   endtask
@@ -372,7 +373,10 @@ class test_trig_base #(
 
   // The system source's packets in the decoded sink against the model's exp_q: exactly,
   // in order; every SYNC with all six timestamp bytes; each packet caused by a group with
-  // its timestamp in the window that the latencies of doc/trig.rst allow after the group.
+  // its timestamp in the window that the latencies of doc/trig.rst allow after the group,
+  // in trace cycles counted by the testbench (which the timestamp trails by its reset offset
+  // of 2 and the system receiver's lag of 3 to 5): a core slot 3 core + 5 to 6 system cycles
+  // before the trigger, -2 to 7; a tap handshake sampled 3 to 4 system cycles before, -6 to 4.
   function void check_sys_pkts(string where);
     int unsigned types[$];
     byte unsigned pays[$][$];
@@ -405,7 +409,7 @@ class test_trig_base #(
         if (d < d_core_min) d_core_min = int'(d);
         if (d > d_core_max) d_core_max = int'(d);
       end
-      if (g.is_tap ? (d < -6 || d > 10) : (d < -2 || d > 16))
+      if (g.is_tap ? (d < -6 || d > 4) : (d < -2 || d > 7))
         env.fail($sformatf(
                  "%s: %s has timestamp %0d, its %s %0d group at trace cycle %0d (%0d apart)",
                  where,
@@ -459,6 +463,27 @@ class test_trig_base #(
   function int unsigned fwd(int unsigned a, int unsigned b);
     return (b >= a) ? b - a : b + env.depth - a;
   endfunction
+
+  // The sink's trigger record against the first TRIGGER packet of the decoded capture: the
+  // packet lies at or after SINK_TRIG_PTR, at most max_words later. Returns the distance.
+  task check_trig_pos(int unsigned max_words, output int unsigned dwords);
+    logic [31:0] st;
+    logic [31:0] tp;
+    dts_pkt pk;
+    int unsigned dtp;
+    int unsigned dw;
+    env.rd(env.A_SINK_STATUS, st);
+    env.rd(env.A_SINK_TRIGPTR, tp);
+    pk = sys_pkt(idl_pkg::PKT_TRIGGER);
+    if (pk == null) env.fail("no TRIGGER packet in the sink");
+    if (!st[2]) env.fail($sformatf("SINK_STATUS %08h: triggered not set", st));
+    dtp = fwd(env.sdec.start_ptr, tp[30:0]);
+    dw  = fwd(env.sdec.start_ptr, word_of(pk.offset));
+    if (dw < dtp || dw > dtp + max_words)
+      env.fail($sformatf("TRIGGER packet in word %0d, SINK_TRIG_PTR %0d: not within %0d words after",
+                         word_of(pk.offset), tp[30:0], max_words));
+    dwords = dw - dtp;
+  endtask
 
   task wait_stopped(output logic [31:0] st);
     int unsigned polls;

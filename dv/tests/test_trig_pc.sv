@@ -1,14 +1,16 @@
 // test_trig_pc: a pc comparator on each core triggers the on-chip sink through the hardware
 // path (doc/trig.rst). Per core c, in turn: a random stream on core c (its encoder enabled),
-// comparator 3c+1 (mod 8) set to equal the pc of an instruction retired once, a quarter into
-// the stream; the trigger armed on that comparator's event; the sink in mode 1 with
+// comparator 3c+1 (mod 8) set to equal the pc of an instruction retired once, +AT events
+// into the stream; the trigger armed on that comparator's event; the sink in mode 1 with
 // POST_COUNT words after the trigger; the system source enabled. Checks: the capture stops
 // at SINK_TRIG_PTR + POST_COUNT; TRIG_STATUS, TRIG_COUNT, CMP_HITS and the counters against
 // sys_model; the system source's packets (SYNC, the arm's SEQ, TRIGGER) exactly as the model
 // predicts, the TRIGGER timestamp in the latency window after the slot that hit; the
 // TRIGGER packet at or after SINK_TRIG_PTR and inside the captured POST_COUNT words; the
-// decoded pc sequence a head of the driven one that reaches the triggering pc.
-//   +N=<n> instructions per core (default 8000), +POST=<words> (default DEPTH / 8)
+// decoded pc sequence a head of the driven one that reaches the triggering pc. The stream has
+// a bubble in half of its cycles, so that the encoder rarely overflows.
+//   +N=<n> events per core (default 12000), +AT=<event> (default 1500), +POST=<words>
+//   (default DEPTH / 32)
 class test_trig_pc #(
   int RW = 2
 ) extends test_trig_base #(RW);
@@ -19,7 +21,7 @@ class test_trig_pc #(
     super.new(env, name);
   endfunction
 
-  task run_core(int c, int unsigned n, int unsigned post);
+  task run_core(int c, int unsigned n, int unsigned at, int unsigned post);
     int          k;
     int          i0;
     int          ri;
@@ -30,17 +32,18 @@ class test_trig_pc #(
     dts_pkt      pk;
     int unsigned dtp;
     int unsigned dw;
+    bit          found;
     idl_sys_model_pkg::cmp_cfg_t off;
     k = (3 * c + 1) % idl_pkg::NUM_CMP;
     env.rt[c].gen_random(n, env.seed * 13 + c + 1);
-    // The first retired instruction at or after a quarter of the stream whose pc no retired
-    // instruction before it has.
+    // The first retired instruction at or after event at whose pc no retired instruction
+    // before it has.
     i0 = -1;
     ri = 0;
     for (int i = 0; i < env.rt[c].events.size() && i0 < 0; i++) begin
       bit seen;
       if (env.rt[c].events[i].itype >= idl_pkg::ITYPE_EXC) continue;
-      if (i >= int'(n / 4)) begin
+      if (i >= int'(at)) begin
         seen = 0;
         for (int r = 0; r < ri; r++) if (env.rt[c].retired_pcs[r] == env.rt[c].events[i].pc) seen = 1;
         if (!seen) i0 = i;
@@ -58,10 +61,18 @@ class test_trig_pc #(
     set_trig(1, k, 0, 3, 1);
     env.enable_cores(4'(1 << c));
     env.rt[c].done = 0;
+    env.rt[c].bubble_pct = 50;
     fork
       env.rt[c].run();
     join_none
-    wait_stopped(st);
+    do begin
+      env.wait_sys(200);
+      env.rd(env.A_SINK_STATUS, st);
+      if (env.rt[c].done && !st[3]) begin
+        dump_trig();
+        env.fail($sformatf("SINK_STATUS %08h: the stream ended before the capture stopped", st));
+      end
+    end while (!st[3]);
     if (env.rt[c].done) env.fail("the stream ended before the capture stopped; raise +N");
     wait (env.rt[c].done);
     env.wait_sys(40);
@@ -95,7 +106,11 @@ class test_trig_pc #(
                ));
     if (dw - dtp < dist_min) dist_min = dw - dtp;
     if (dw - dtp > dist_max) dist_max = dw - dtp;
-    if (env.idec[c].pcs.size() <= ri || env.idec[c].pcs[ri] != target)
+    // The decoded trace (a head of the driven one, checked by check_capture) reaches the pc:
+    // at its index when no OVERFLOW cut a gap into the trace before it.
+    found = 0;
+    foreach (env.idec[c].pcs[i]) if (env.idec[c].pcs[i] == target) found = 1;
+    if (!found || (env.idec[c].n_overflow == 0 && env.idec[c].pcs[ri] != target))
       env.fail($sformatf(
                "core %0d: decoded trace has %0d pcs, does not reach pc %016h at instruction %0d",
                c,
@@ -112,11 +127,13 @@ class test_trig_pc #(
 
   virtual task run();
     int unsigned n;
+    int unsigned at;
     int unsigned post;
-    n = arg_int("N", 8000);
-    post = arg_int("POST", env.depth / 8);
+    n = arg_int("N", 12000);
+    at = arg_int("AT", 1500);
+    post = arg_int("POST", env.depth / 32);
     start_monitors();
-    for (int c = 0; c < env.num_cores; c++) run_core(c, n, post);
+    for (int c = 0; c < env.num_cores; c++) run_core(c, n, at, post);
     $display("FIGURE trig_pkt_words_after_trig_ptr %0d..%0d", dist_min, dist_max);
     print_figures();
   endtask

@@ -2,15 +2,18 @@
 // Function: per core an idl_core_trace (timestamp receiver, instruction encoder, packetizer,
 //   dual-clock FIFO); in the trace domain the timestamp generator, the funnel and the on-chip
 //   sink; in the system domain idl_reg_top (APB4 slave, register arbiter and fabric, frame 0,
-//   one register bridge per frame of another domain: frames 1 to 3 trace, 16 + i core i).
+//   one register bridge per frame of another domain: frames 1 to 3 trace, 16 + i core i),
+//   the trigger unit idl_trig (its comparator slices also in every core domain) and
+//   idl_sys_trace (system message source, packetizer, FIFO into the funnel's last input).
 // Reset: one idl_rst_sync per domain (bypassed by dft_test_mode_i); each domain leaves reset
 //   2 cycles of its own clock after rst_ni rises.
 // Units not yet built drive constants: run control idle (no halt, resume or step request),
 //   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
-//   active), AXI master idle (no valid, ready high), TDO low and not driven; the taps, the
-//   run-control inputs and the JTAG inputs are not observed; the funnel's bus and system
-//   inputs have no word; the sink has no hardware trigger; the power-controller flush
-//   requests are low and the timestamp never stops.
+//   active), AXI master idle (no valid, ready high), TDO low and not driven; the taps are
+//   observed only by the trigger comparators; the run-control and JTAG inputs are not
+//   observed; the funnel's bus inputs have no word; the trigger's cross-trigger and monitor
+//   inputs and the system source's run-control events are tied low; the power-controller
+//   flush requests are low and the timestamp never stops.
 // Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
 //   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
