@@ -172,4 +172,12 @@ of ``idl_sys_src`` are all system-domain signals.
 What was run
 ------------
 
-See the end of this page once the RTL lands.
+* ``make lint`` and ``make elab`` in both configurations: clean.
+* With the source wired (funnel input ``NUM_SOURCES - 1`` present, disabled after reset), the
+  existing top-level tests that flush every source (``top_flush*``, ``top_stop_flush_*``,
+  ``top_trig_*``, ``top_random_*``) pass in both configurations: the source answers every
+  flush with a marker.
+* The source's own tests (system packets against the reference model) are written from this
+  page by another author (``dv/trig/tests.list``).
+* Not synthesized on its own; its packetizer and FIFO are the units timed in
+  :doc:`synthesis`.

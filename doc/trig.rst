@@ -492,4 +492,27 @@ most twice the system clock the last count is summed no later than the cycle in 
 What was run
 ------------
 
-See the end of this page once the RTL lands (lint, elaboration, top-level tests).
+* ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` (Yosys: no
+  latch other than the 40 clock-gate latches, no loop, undriven or multiply driven net) in
+  both configurations: clean.
+* The existing top-level tests ``top_random_*``, ``top_trig_*``, ``top_reset_*``,
+  ``top_flush*``, ``top_stop_flush_*``, ``top_overflow_*``, ``top_readout_*``, ``top_slices_*``
+  pass in both configurations with the unit wired (the sink's ``trig_i`` from ``sink_trig_o``,
+  ``SINK_TRIGGER`` still triggering). ``top_discovery_*`` fails: it still expects frames 5 and
+  8 to answer ``PSLVERR`` (:doc:`known_issues`). The kernel tests were not run with this
+  change (they need ``make cases``).
+* The unit's own tests (``dv/trig/tests.list``) are written from this page by another
+  author; their state is in :doc:`testplan` and :doc:`known_issues`.
+* ``make synth-unit UNIT="trig trig_cmp"`` (main configuration, before placement, ASAP7):
+
+  * ``idl_trig`` (``NUM_CORES`` 4, ``RETIRE_WIDTH`` 2, ``NUM_TAPS`` 4, all 40 slices):
+    77,767 cells (8,429 flip-flops, 40 clock-gate latches), 10,523 um2; WC worst slack
+    +835.3 ps (a register-bus input into a comparator register), register to register
+    +1,319.8 ps (the quasi-static configuration into a core slice's compare and hit count,
+    bounded by one core period), clock-gate enable +879.7 ps; BC setup +1,000.3 ps; hold
+    (ideal clock) +37.1 ps WC, +17.3 ps BC.
+  * ``idl_trig_cmp`` alone (2 lanes, 450 MHz): 1,597 cells, 207.1 um2; WC worst slack
+    +879.5 ps (clock-gate enable), register to register +1,519.2 ps (compare and hit count),
+    input to register +1,382.5 ps.
+
+  Placement, clock tree and routing were not run.
