@@ -291,6 +291,20 @@ module idl_trig
   end
 
   // ---- hit totals and comparator status ------------------------------------------------
+  // The delta of a lane is taken modulo 16 in its own 4-bit variable before it is widened:
+  // inside a wider expression the subtraction would not wrap.
+  logic [NC-1:0][NUM_CMP-1:0][RW-1:0][HCNT_W-1:0] hcnt_delta;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_CMP; k++) begin
+      for (int unsigned i = 0; i < NC; i++) begin
+        for (int unsigned s = 0; s < RW; s++) begin
+          hcnt_delta[i][k][s] = hcnt_sys[i][k][s] - hcnt_prev_q[i][k][s];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned k = 0; k < NUM_CMP; k++) begin
       hits[k]       = HSUM_W'(cmp_hit_sys_o[k]);
@@ -298,7 +312,7 @@ module idl_trig
       for (int unsigned i = 0; i < NC; i++) begin
         cmp_active[k] = cmp_active[k] || core_active[i][k];
         for (int unsigned s = 0; s < RW; s++) begin
-          hits[k] = hits[k] + HSUM_W'(hcnt_sys[i][k][s] - hcnt_prev_q[i][k][s]);
+          hits[k] = hits[k] + HSUM_W'(hcnt_delta[i][k][s]);
         end
       end
     end
