@@ -209,8 +209,12 @@ class test_trig_base #(
     end
     for (int k = 0; k < idl_pkg::NUM_CMP; k++) begin
       trd(cmp_ofs(k, 6), d);
-      if (d != mdl.cmp_hits[k])
+      if (d != mdl.cmp_hits[k]) begin
+        dump_trig();
+        env.wait_sys(1000);
+        dump_trig();
         env.fail($sformatf("%s: CMP_HITS_%0d %0d, model %0d", where, k, d, mdl.cmp_hits[k]));
+      end
     end
   endtask
 
