@@ -79,8 +79,9 @@ Design weaknesses
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
 * ``idl_trig``: each of the ``NUM_CORES x 8`` core-domain comparator slices registers its own
-  copy of the retirement slots (about 4,100 flops in main, 1,597 cells per slice before
-  placement, ``make synth-unit UNIT=trig_cmp``), so that a slice that is not selected has a
+  copy of the retirement slots (about 4,100 flops in main, 1,597 cells per slice and 77,624
+  cells for the whole unit before placement, ``make synth-unit UNIT="trig trig_cmp"``), so
+  that a slice that is not selected has a
   stopped clock; one shared input register per core would be smaller but clocked whenever any
   comparator watches that core.
 * ``idl_trig``: a slice's active flag covers the crossing of its last hit count only with the

@@ -506,11 +506,12 @@ What was run
 * ``make synth-unit UNIT="trig trig_cmp"`` (main configuration, before placement, ASAP7):
 
   * ``idl_trig`` (``NUM_CORES`` 4, ``RETIRE_WIDTH`` 2, ``NUM_TAPS`` 4, all 40 slices):
-    77,767 cells (8,429 flip-flops, 40 clock-gate latches), 10,523 um2; WC worst slack
-    +835.3 ps (a register-bus input into a comparator register), register to register
-    +1,319.8 ps (the quasi-static configuration into a core slice's compare and hit count,
-    bounded by one core period), clock-gate enable +879.7 ps; BC setup +1,000.3 ps; hold
-    (ideal clock) +37.1 ps WC, +17.3 ps BC.
+    77,624 cells (8,429 flip-flops, 40 clock-gate latches), 10,503 um2; WC worst slack
+    +879.7 ps (a slice's synchronized select into its clock-gate latch), register to
+    register +1,341.3 ps (the quasi-static configuration into a core slice's compare and hit
+    count, bounded by one core period), input to register +952.0 ps (register bus into a
+    comparator register); BC setup +1,000.3 ps; hold (ideal clock) +37.1 ps WC, +17.3 ps BC;
+    the same after the floorplan step.
   * ``idl_trig_cmp`` alone (2 lanes, 450 MHz): 1,597 cells, 207.1 um2; WC worst slack
     +879.5 ps (clock-gate enable), register to register +1,519.2 ps (compare and hit count),
     input to register +1,382.5 ps.
