@@ -164,9 +164,8 @@ nothing: the comparator never matches and no slice is enabled.
 
 **Hits.** A *hit* of comparator k is one matching lane in one cycle of its source clock: a
 core cycle with both slots matching gives two hits; a tap channel gives at most one hit per
-system cycle. Every hit reaches the system domain (no loss, at any clock ratio in which the
-core clock is less than 15 times the system clock and at most twice it, see Crossings) and is
-counted: ``CMP_HITS`` adds it, and it is an event of the event vector (below) that counts
+system cycle. Every hit reaches the system domain (no loss while the core clock is less than
+15 times the system clock, see Hit count crossing) and is counted: ``CMP_HITS`` adds it, and it is an event of the event vector (below) that counts
 once per hit. ``cmp_hit_core_o[i][k]`` and ``cmp_hit_sys_o[k]`` pulse once per source cycle
 with at least one hit, two core cycles after the slots are at the pins (see Latency); they
 are meant for the cross-trigger matrix's halt path, which does not pass through the
