@@ -177,7 +177,9 @@ What was run
   existing top-level tests that flush every source (``top_flush*``, ``top_stop_flush_*``,
   ``top_trig_*``, ``top_random_*``) pass in both configurations: the source answers every
   flush with a marker.
-* The source's own tests (system packets against the reference model) are written from this
-  page by another author (``dv/trig/tests.list``).
+* The source's packets are checked against the reference model by the trigger tests
+  (``dv/trig/tests.list``, another author): ``trig_stim`` (stimulus packets and the overflow
+  of the source), ``trig_sync`` (periodic SYNC), ``trig_reset`` (reset under traffic) and the
+  SYNC, SEQ and TRIGGER packets of the other trigger tests pass in both configurations.
 * Not synthesized on its own; its packetizer and FIFO are the units timed in
   :doc:`synthesis`.

@@ -500,8 +500,13 @@ What was run
   ``SINK_TRIGGER`` still triggering). ``top_discovery_*`` fails: it still expects frames 5 and
   8 to answer ``PSLVERR`` (:doc:`known_issues`). The kernel tests were not run with this
   change (they need ``make cases``).
-* The unit's own tests (``dv/trig/tests.list``) are written from this page by another
-  author; their state is in :doc:`testplan` and :doc:`known_issues`.
+* The unit's own tests (``dv/trig/tests.list``, written from this page and
+  :doc:`sys_src` by another author, expected values from ``dv/model/sys_model.sv``):
+  ``trig_pc``, ``trig_tap``, ``trig_modes``, ``trig_seq``, ``trig_irq``, ``trig_stim``,
+  ``trig_sync``, ``trig_reset``, ``trig_wrap`` in both configurations and ``trig_rearm`` in
+  main pass on this RTL with the bound checkers on. They found one fault, fixed: a lane's
+  hit-count delta was widened before its modulo-16 subtraction, so a count that wrapped
+  added a wrong delta.
 * ``make synth-unit UNIT="trig trig_cmp"`` (main configuration, before placement, ASAP7):
 
   * ``idl_trig`` (``NUM_CORES`` 4, ``RETIRE_WIDTH`` 2, ``NUM_TAPS`` 4, all 40 slices):
