@@ -422,18 +422,31 @@ package idl_sys_model_pkg;
       for (int unsigned i = 0; i < n; i++) begin
         bit same;
         same = types[i] == exp_q[i].ptype && payloads[i].size() == exp_q[i].payload.size();
-        if (same)
-          foreach (payloads[i][b]) if (payloads[i][b] != exp_q[i].payload[b]) same = 0;
+        if (same) foreach (payloads[i][b]) if (payloads[i][b] != exp_q[i].payload[b]) same = 0;
         if (!same)
-          return $sformatf("system packet %0d is %s, expected %s (group %0d)", i,
-                           pkt_str(types[i], payloads[i]),
-                           pkt_str(exp_q[i].ptype, exp_q[i].payload), exp_q[i].grp);
+          return $sformatf(
+            "system packet %0d is %s, expected %s (group %0d)",
+            i,
+            pkt_str(
+              types[i], payloads[i]
+            ),
+            pkt_str(
+              exp_q[i].ptype, exp_q[i].payload
+            ),
+            exp_q[i].grp
+          );
       end
       if (types.size() != exp_q.size())
-        return $sformatf("%0d system packets in the sink, %0d expected%s", types.size(),
-                         exp_q.size(),
-                         (types.size() > n) ? {"; first extra: ", pkt_str(types[n], payloads[n])}
-                         : {"; first missing: ", pkt_str(exp_q[n].ptype, exp_q[n].payload)});
+        return $sformatf(
+          "%0d system packets in the sink, %0d expected%s",
+          types.size(),
+          exp_q.size(),
+          (types.size() > n) ? {"; first extra: ", pkt_str(
+            types[n], payloads[n]
+          )} : {"; first missing: ", pkt_str(
+            exp_q[n].ptype, exp_q[n].payload
+          )}
+        );
       return "";
     endfunction
   endclass

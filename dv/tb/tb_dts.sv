@@ -544,6 +544,14 @@ module tb_dts #(
     endcase
   endfunction
 
+  // Hooks of the trigger tests (trig_tests.svh): the taps' virtual interfaces, for the
+  // directed tap driver, and the trigger interrupt pin carried by a clk_if.
+  virtual idl_axi_if trig_tap_vif[4];
+  clk_if trig_irq_if (.clk(irq_trigger));
+  for (genvar j = 0; j < NT; j++) begin : g_trig_tap
+    initial trig_tap_vif[j] = tap_bus[j];
+  end
+
   `include "bus_tests.svh"
   `include "msink_tests.svh"
   `include "trig_tests.svh"

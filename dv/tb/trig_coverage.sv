@@ -9,11 +9,19 @@
 class trig_coverage;
   covergroup cg_cmp with function sample (int unsigned mode, int unsigned src, bit hit);
     cp_mode: coverpoint mode {
-      bins mask = {0}; bins in_range = {1}; bins out_range = {2}; bins gt = {3}; bins lt = {4};
+      bins mask = {0};
+      bins in_range = {1};
+      bins out_range = {2};
+      bins gt = {3};
+      bins lt = {4};
       bins reserved = {[5 : 7]};
     }
     cp_src: coverpoint src {
-      bins pc = {0}; bins ar = {1}; bins aw = {2}; bins r = {3}; bins w = {4};
+      bins pc = {0};
+      bins ar = {1};
+      bins aw = {2};
+      bins r = {3};
+      bins w = {4};
       bins reserved = {[5 : 7]};
     }
     cp_hit: coverpoint hit;
@@ -83,8 +91,9 @@ class trig_coverage;
   function void sample_tc(idl_sys_model_pkg::sys_model m);
     for (int c = 0; c < idl_pkg::NUM_CNT; c++) begin
       if (m.n_tc[c] == 0) continue;
-      cg_tc.sample(c, m.cnt[c].reload, m.cnt[c].evt >= idl_sys_model_pkg::EVT_TC0 &&
-                   m.cnt[c].evt < idl_sys_model_pkg::EVT_EXT0);
+      cg_tc.sample(
+        c, m.cnt[c].reload,
+        m.cnt[c].evt >= idl_sys_model_pkg::EVT_TC0 && m.cnt[c].evt < idl_sys_model_pkg::EVT_EXT0);
     end
   endfunction
 endclass

@@ -389,15 +389,24 @@ class test_trig_base #(
       types.push_back(env.sdec.pkts[8][i].ptype);
       pays.push_back(env.sdec.pkts[8][i].payload);
       if (env.sdec.pkts[8][i].ptype == idl_pkg::PKT_SYNC && env.sdec.pkts[8][i].tsn != 6)
-        env.fail($sformatf("%s: system SYNC with %0d timestamp bytes (%s)", where,
-                           env.sdec.pkts[8][i].tsn, env.sdec.pkts[8][i].sprint()));
+        env.fail($sformatf(
+                 "%s: system SYNC with %0d timestamp bytes (%s)",
+                 where,
+                 env.sdec.pkts[8][i].tsn,
+                 env.sdec.pkts[8][i].sprint()
+                 ));
     end
     e = mdl.compare(types, pays);
     if (e != "") begin
       foreach (env.sdec.pkts[8][i]) $display("  got %s", env.sdec.pkts[8][i].sprint());
       foreach (mdl.exp_q[i])
-      $display("  exp %s group %0d", idl_sys_model_pkg::sys_model::pkt_str(
-               mdl.exp_q[i].ptype, mdl.exp_q[i].payload), mdl.exp_q[i].grp);
+      $display(
+        "  exp %s group %0d",
+        idl_sys_model_pkg::sys_model::pkt_str(
+          mdl.exp_q[i].ptype, mdl.exp_q[i].payload
+        ),
+        mdl.exp_q[i].grp
+      );
       env.fail({where, ": ", e});
     end
     foreach (mdl.exp_q[i]) begin
@@ -484,8 +493,14 @@ class test_trig_base #(
     dtp = fwd(env.sdec.start_ptr, tp[30:0]);
     dw  = fwd(env.sdec.start_ptr, word_of(pk.offset));
     if (dw < dtp || dw > dtp + max_words)
-      env.fail($sformatf("TRIGGER packet in word %0d, SINK_TRIG_PTR %0d: not within %0d words after",
-                         word_of(pk.offset), tp[30:0], max_words));
+      env.fail($sformatf(
+               "TRIGGER packet in word %0d, SINK_TRIG_PTR %0d: not within %0d words after",
+               word_of(
+                 pk.offset
+               ),
+               tp[30:0],
+               max_words
+               ));
     dwords = dw - dtp;
   endtask
 
@@ -509,15 +524,25 @@ class test_trig_base #(
     trd(idl_sys_model_pkg::O_TRIG_STATUS, d[1]);
     trd(idl_sys_model_pkg::O_TRIG_COUNT, d[2]);
     srd(idl_sys_model_pkg::O_SYS_STATUS, d[3]);
-    $display("TRIG_CTRL %08h TRIG_STATUS %08h TRIG_COUNT %0d SYS_STATUS %08h (model: status %08h count %0d)",
-             d[0], d[1], d[2], d[3], mdl.trig_status_word(), mdl.trig_count);
+    $display({"TRIG_CTRL %08h TRIG_STATUS %08h TRIG_COUNT %0d SYS_STATUS %08h ",
+              "(model: status %08h count %0d)"}, d[0], d[1], d[2], d[3], mdl.trig_status_word(),
+               mdl.trig_count);
     for (int k = 0; k < idl_pkg::NUM_CMP; k++) begin
       trd(cmp_ofs(k, 0), d[0]);
       trd(cmp_ofs(k, 5), d[1]);
       trd(cmp_ofs(k, 6), d[2]);
       if (d[0] != 0 || d[2] != 0 || mdl.cmp[k].en)
-        $display("CMP_CTRL_%0d %08h CMP_STATUS %08h CMP_HITS %0d (model: ctrl %08h hits %0d)", k,
-                 d[0], d[1], d[2], mdl.cmp_ctrl_word(k), mdl.cmp_hits[k]);
+        $display(
+          "CMP_CTRL_%0d %08h CMP_STATUS %08h CMP_HITS %0d (model: ctrl %08h hits %0d)",
+          k,
+          d[0],
+          d[1],
+          d[2],
+          mdl.cmp_ctrl_word(
+            k
+          ),
+          mdl.cmp_hits[k]
+        );
     end
   endtask
 endclass

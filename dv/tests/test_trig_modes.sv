@@ -84,14 +84,15 @@ class test_trig_modes #(
     if (!err) env.fail($sformatf("CMP_A_LO_%0d written while locked without PSLVERR", k));
     trd(cmp_ofs(k, 1), d);
     if (d != mdl.cmp[k].a[31:0])
-      env.fail($sformatf("CMP_A_LO_%0d %08h after a locked write, expected %08h", k, d,
-                         mdl.cmp[k].a[31:0]));
+      env.fail($sformatf(
+               "CMP_A_LO_%0d %08h after a locked write, expected %08h", k, d, mdl.cmp[k].a[31:0]));
     env.apb.write(A_TRIG + 17'(cmp_ofs(k, 0)), mdl.cmp_ctrl_word(k) ^ 32'h2, 4'hF, err);
     if (!err) env.fail($sformatf("CMP_CTRL_%0d mode changed while locked without PSLVERR", k));
     trd(cmp_ofs(k, 0), d);
     if (d != mdl.cmp_ctrl_word(k))
-      env.fail($sformatf("CMP_CTRL_%0d %08h after a locked write, expected %08h", k, d,
-                         mdl.cmp_ctrl_word(k)));
+      env.fail($sformatf(
+               "CMP_CTRL_%0d %08h after a locked write, expected %08h", k, d, mdl.cmp_ctrl_word(k)
+               ));
     for (int r = 1; r <= 4; r++) begin
       trd(cmp_ofs(k, r), d);
       if (d != ((r <= 2) ? mdl.cmp[k].a[32*(r-1)+:32] : mdl.cmp[k].b[32*(r-3)+:32]))
@@ -104,20 +105,21 @@ class test_trig_modes #(
     bit [63:0] fill;
     c = r % env.num_cores;
     pick(r, idl_sys_model_pkg::CSRC_PC, c, 0);
-    if (r == 0 && env.num_cores < 4) ncfg[7] = cmp_cfg(idl_sys_model_pkg::CMODE_OUT,
-                                                           idl_sys_model_pkg::CSRC_PC,
-                                                           env.num_cores, 0, 0);
+    if (r == 0 && env.num_cores < 4)
+      ncfg[7] = cmp_cfg(
+        idl_sys_model_pkg::CMODE_OUT, idl_sys_model_pkg::CSRC_PC, env.num_cores, 0, 0
+      );
     program_all();
     check_lock(r % 8);
     env.rt[c].clear();
     foreach (vals[i]) begin
       idl_pkg::itype_e it;
-      it = ($urandom_range(0, 7) == 0) ? idl_pkg::ITYPE_EXC :
-          ($urandom_range(0, 7) == 0) ? idl_pkg::ITYPE_INT :
-          idl_pkg::itype_e'($urandom_range(0, 5));
+      it = ($urandom_range(0, 7) == 0) ? idl_pkg::ITYPE_EXC : ($urandom_range(0, 7) == 0) ?
+        idl_pkg::ITYPE_INT : idl_pkg::itype_e'($urandom_range(0, 5));
       env.rt[c].push(vals[i], it, idl_pkg::PRIV_M, 8'h02);
       // the same value in both slots of a cycle, now and then
-      if ($urandom_range(0, 3) == 0) env.rt[c].push(vals[i], idl_pkg::ITYPE_SEQ, idl_pkg::PRIV_M, 0);
+      if ($urandom_range(0, 3) == 0)
+        env.rt[c].push(vals[i], idl_pkg::ITYPE_SEQ, idl_pkg::PRIV_M, 0);
     end
     env.rt[c].bubble_pct = 30;
     env.rt[c].fill_pct = 70;
@@ -170,6 +172,7 @@ class test_trig_modes #(
       twr(cmp_ofs(k, 0), mdl.cmp_ctrl_word(k));
     end
     check_regs("after EN rose again");
-    for (int k = 0; k < 8; k++) $display("comparator %0d: %0d groups with a hit", k, mdl.n_hit_grp[k]);
+    for (int k = 0; k < 8; k++)
+      $display("comparator %0d: %0d groups with a hit", k, mdl.n_hit_grp[k]);
   endtask
 endclass

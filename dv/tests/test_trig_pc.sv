@@ -45,7 +45,8 @@ class test_trig_pc #(
       if (env.rt[c].events[i].itype >= idl_pkg::ITYPE_EXC) continue;
       if (i >= int'(at)) begin
         seen = 0;
-        for (int r = 0; r < ri; r++) if (env.rt[c].retired_pcs[r] == env.rt[c].events[i].pc) seen = 1;
+        for (int r = 0; r < ri; r++)
+        if (env.rt[c].retired_pcs[r] == env.rt[c].events[i].pc) seen = 1;
         if (!seen) i0 = i;
       end
       if (i0 < 0) ri++;
@@ -82,13 +83,15 @@ class test_trig_pc #(
     check_regs($sformatf("core %0d", c));
     env.rd(env.A_SINK_TRIGPTR, tp);
     env.rd(env.A_SINK_WPTR, wp);
-    $display("core %0d: TRIG_PTR %0d (wrapped %0d), final WPTR %0d, SINK_STATUS %08h", c,
-             tp[30:0], tp[31], wp, st);
+    $display("core %0d: TRIG_PTR %0d (wrapped %0d), final WPTR %0d, SINK_STATUS %08h", c, tp[30:0],
+             tp[31], wp, st);
     if (!st[2]) env.fail($sformatf("SINK_STATUS %08h: triggered not set", st));
     if (st[1]) env.fail("the sink wrapped before the trigger; lower +N or +POST");
     if (wp != (tp[30:0] + post) % env.depth)
-      env.fail($sformatf("stopped at SINK_WPTR %0d, expected SINK_TRIG_PTR %0d + POST_COUNT %0d",
-                         wp, tp[30:0], post));
+      env.fail(
+        $sformatf(
+        "stopped at SINK_WPTR %0d, expected SINK_TRIG_PTR %0d + POST_COUNT %0d", wp, tp[30:0], post
+        ));
     env.check_capture(4'(1 << c), 0, 0, 1);
     check_sys_pkts($sformatf("core %0d", c));
     pk = sys_pkt(idl_pkg::PKT_TRIGGER);
@@ -100,7 +103,9 @@ class test_trig_pc #(
     if (dw < dtp || dw >= dtp + post)
       env.fail($sformatf(
                "TRIGGER packet in word %0d, outside SINK_TRIG_PTR %0d .. + POST_COUNT %0d",
-               word_of(pk.offset),
+               word_of(
+                 pk.offset
+               ),
                tp[30:0],
                post
                ));

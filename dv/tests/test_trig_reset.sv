@@ -68,14 +68,15 @@ class test_trig_reset #(
     check_regs("after reset");
     expect_rd(A_TRIG + 17'(idl_sys_model_pkg::O_TRIG_CTRL), 32'h30, "TRIG_CTRL");
     for (int s = 0; s < 4; s++)
-    expect_rd(A_TRIG + 17'(idl_sys_model_pkg::O_SEQ_TRANS0 + 4 * s), 0, $sformatf("SEQ_TRANS_%0d", s));
+      expect_rd(A_TRIG + 17'(idl_sys_model_pkg::O_SEQ_TRANS0 + 4 * s), 0, $sformatf(
+                "SEQ_TRANS_%0d", s));
     for (int c = 0; c < 4; c++) begin
       expect_rd(A_TRIG + 17'(cnt_ofs(c, 0)), 0, $sformatf("CNT_CTRL_%0d", c));
       expect_rd(A_TRIG + 17'(cnt_ofs(c, 1)), 0, $sformatf("CNT_RELOAD_%0d", c));
     end
     for (int k = 0; k < 8; k++)
-    for (int r = 0; r < 6; r++)
-    expect_rd(A_TRIG + 17'(cmp_ofs(k, r)), 0, $sformatf("comparator %0d register %0d", k, r));
+      for (int r = 0; r < 6; r++)
+        expect_rd(A_TRIG + 17'(cmp_ofs(k, r)), 0, $sformatf("comparator %0d register %0d", k, r));
     expect_rd(A_SYS + 17'(idl_sys_model_pkg::O_SYS_CTRL), 0, "SYS_CTRL");
     expect_rd(A_SYS + 17'(idl_sys_model_pkg::O_SYS_SYNC_PERIOD), 65536, "SYS_SYNC_PERIOD");
     expect_rd(A_SYS + 17'(idl_sys_model_pkg::O_SYS_STATUS), 4, "SYS_STATUS");

@@ -72,10 +72,11 @@ class test_trig_seq #(
 
   task config_random();
     for (int c = 0; c < 4; c++)
-    set_cnt(c, rand_evt(c), $urandom_range(0, 4) != 0, $urandom_range(0, 1), $urandom_range(0, 3));
+      set_cnt(c, rand_evt(c), $urandom_range(0, 4) != 0, $urandom_range(0, 1), $urandom_range(0, 3
+              ));
     for (int s = 0; s < 4; s++)
-    set_seq(s, $urandom_range(0, 3) != 0, rand_evt(4), $urandom_range(0, 3),
-            $urandom_range(0, 3) != 0, rand_evt(4), $urandom_range(0, 3));
+      set_seq(s, $urandom_range(0, 3) != 0, rand_evt(4), $urandom_range(0, 3), $urandom_range(0, 3
+              ) != 0, rand_evt(4), $urandom_range(0, 3));
     set_trig($urandom_range(0, 4) == 0, rand_evt(4), 1, $urandom_range(1, 3), 1);
   endtask
 

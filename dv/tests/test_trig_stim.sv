@@ -60,7 +60,8 @@ class test_trig_stim #(
     srd(idl_sys_model_pkg::O_SYS_DROP_COUNT, d);
     drop = d;
     $display("overflow: SYS_STATUS %08h, SYS_DROP_COUNT %0d after %0d writes", st, drop, m);
-    if (!st[1] || drop == 0) env.fail($sformatf("no overflow after %0d writes (SYS_STATUS %08h)", m, st));
+    if (!st[1] || drop == 0)
+      env.fail($sformatf("no overflow after %0d writes (SYS_STATUS %08h)", m, st));
     env.wr(env.A_FUN_SRC_EN, (1 << nsrc) - 1);
     env.wait_sys(200);
     for (int i = 0; i < 5; i++) begin
@@ -70,7 +71,8 @@ class test_trig_stim #(
       env.wait_sys(10);
     end
     srd(idl_sys_model_pkg::O_SYS_DROP_COUNT, d);
-    if (d != drop) env.fail($sformatf("SYS_DROP_COUNT %0d after the input was enabled, was %0d", d, drop));
+    if (d != drop)
+      env.fail($sformatf("SYS_DROP_COUNT %0d after the input was enabled, was %0d", d, drop));
     swr(idl_sys_model_pkg::O_SYS_STATUS, 2);
     srd(idl_sys_model_pkg::O_SYS_STATUS, st);
     if (st[1]) env.fail($sformatf("SYS_STATUS %08h: OVF not cleared by W1C", st));
@@ -82,7 +84,8 @@ class test_trig_stim #(
     a = 0;
     while (1 + a < p.size() && p[1+a].ptype == idl_pkg::PKT_SWSTIM) begin
       if (p[1+a].len != 1 || p[1+a].payload[0] != w[a])
-        env.fail($sformatf("overflow: stimulus %0d is %s, expected byte %02h", a, p[1+a].sprint(), w[a]));
+        env.fail($sformatf(
+                 "overflow: stimulus %0d is %s, expected byte %02h", a, p[1+a].sprint(), w[a]));
       a++;
     end
     if (p[1+a].ptype != idl_pkg::PKT_OVERFLOW || p[1+a].len != 2)
@@ -90,8 +93,13 @@ class test_trig_stim #(
     ovf_cnt = {p[1+a].payload[1], p[1+a].payload[0]};
     $display("overflow: %0d stimuli kept, OVERFLOW of %0d, SYS_DROP_COUNT %0d", a, ovf_cnt, drop);
     if (ovf_cnt != drop || a + drop != m)
-      env.fail($sformatf("overflow: %0d kept, OVERFLOW count %0d, SYS_DROP_COUNT %0d, %0d written",
-                         a, ovf_cnt, drop, m));
+      env.fail($sformatf(
+               "overflow: %0d kept, OVERFLOW count %0d, SYS_DROP_COUNT %0d, %0d written",
+               a,
+               ovf_cnt,
+               drop,
+               m
+               ));
     if (p[2+a].ptype != idl_pkg::PKT_SYNC || p[2+a].payload[0] != mdl.state_byte())
       env.fail($sformatf("overflow: %s after the OVERFLOW, expected SYNC", p[2+a].sprint()));
     for (int i = 0; i < 5; i++) begin
@@ -100,8 +108,8 @@ class test_trig_stim #(
         env.fail($sformatf("overflow: later stimulus %0d missing or wrong", i));
     end
     if (p.size() != 4 + a + 5 || p[3+a+5].ptype != idl_pkg::PKT_SYNC)
-      env.fail($sformatf("overflow: %0d system packets, expected %0d ending with SYNC", p.size(),
-                         4 + a + 5));
+      env.fail($sformatf(
+               "overflow: %0d system packets, expected %0d ending with SYNC", p.size(), 4 + a + 5));
     tcov.sample_pkts(p);
     $display("FIGURE sys_src_stimuli_before_overflow %0d", a);
   endtask

@@ -63,8 +63,9 @@ class test_trig_sync #(
       longint expect_n;
       expect_n = (t_stop - t_en) / period;
       if (longint'(syncs.size()) < expect_n - 1 || longint'(syncs.size()) > expect_n + 1)
-        env.fail($sformatf("%0d periodic SYNC in %0d cycles, period %0d", syncs.size(),
-                           t_stop - t_en, period));
+        env.fail($sformatf(
+                 "%0d periodic SYNC in %0d cycles, period %0d", syncs.size(), t_stop - t_en, period
+                 ));
       nominal = real'(period) * T_SYS / T_TRACE;
       dmin = 1 << 30;
       dmax = -(1 << 30);
@@ -78,18 +79,25 @@ class test_trig_sync #(
         if (dd < dmin) dmin = dd;
         if (dd > dmax) dmax = dd;
         if (real'(dd) < nominal - 3.0 || real'(dd) > nominal + 3.0)
-          env.fail($sformatf("SYNC %0d: %0d trace cycles after the one before, nominal %0.1f", i,
-                             dd, nominal));
+          env.fail($sformatf(
+                   "SYNC %0d: %0d trace cycles after the one before, nominal %0.1f", i, dd, nominal
+                   ));
         if (syncs[i].tsn != 6) env.fail($sformatf("periodic SYNC with tsn %0d", syncs[i].tsn));
         // the state byte of its time; the timestamp trails the testbench count by 3 to 7
         c = longint'(syncs[i].ts) + 5;
         b = syncs[i].payload[0];
-        ok = (c < c_arm - 10 && b == b_before) || (c > c_arm + 10 && c < c_trig - 10 && b == b_armed)
+        ok = (c < c_arm - 10 && b == b_before) ||
+            (c > c_arm + 10 && c < c_trig - 10 && b == b_armed)
             || (c > c_trig + 10 && b == b_trig) || (c >= c_arm - 10 && c <= c_arm + 10 &&
             (b == b_before || b == b_armed)) || (c >= c_trig - 10 && c <= c_trig + 10 &&
             (b == b_armed || b == b_trig));
-        if (!ok) env.fail($sformatf("%s: state byte wrong for its time (arm at %0d, trigger at %0d)",
-                                    syncs[i].sprint(), c_arm, c_trig));
+        if (!ok)
+          env.fail($sformatf(
+                   "%s: state byte wrong for its time (arm at %0d, trigger at %0d)",
+                   syncs[i].sprint(),
+                   c_arm,
+                   c_trig
+                   ));
       end
       $display("FIGURE sys_sync_interval_trace_cycles %0d..%0d (period %0d system cycles)", dmin,
                dmax, period);

@@ -80,18 +80,26 @@ class test_trig_wrap #(
       env.cov.sample_sink(1, st);
       env.cov.sample_trig_pos(tp[31], st[5]);
       m = fwd(w0, tp[30:0]);
-      $display("attempt %0d: pc index %0d, TRIG_PTR %0d wrapped %0d (%0d words from the start), WPTR %0d, SINK_STATUS %08h",
-               a, i, tp[30:0], tp[31], m, wp, st);
+      $display({"attempt %0d: pc index %0d, TRIG_PTR %0d wrapped %0d (%0d words from the start), ",
+                "WPTR %0d, SINK_STATUS %08h"}, a, i, tp[30:0], tp[31], m, wp, st);
       if (wp != (tp[30:0] + POST) % env.depth)
-        env.fail($sformatf("attempt %0d: stopped at SINK_WPTR %0d, expected SINK_TRIG_PTR %0d + %0d",
-                           a, wp, tp[30:0], POST));
+        env.fail($sformatf(
+                 "attempt %0d: stopped at SINK_WPTR %0d, expected SINK_TRIG_PTR %0d + %0d",
+                 a,
+                 wp,
+                 tp[30:0],
+                 POST
+                 ));
       if (tp[31] != (tp[30:0] < w0))
-        env.fail($sformatf("attempt %0d: SINK_TRIG_PTR %0d with wrapped flag %0d, start %0d", a,
-                           tp[30:0], tp[31], w0));
+        env.fail(
+          $sformatf(
+          "attempt %0d: SINK_TRIG_PTR %0d with wrapped flag %0d, start %0d", a, tp[30:0], tp[31], w0
+          ));
       if (st[5]) begin
         hits++;
         if (tp[30:0] != 0 || !tp[31])
-          env.fail($sformatf("attempt %0d: trigger on the wrap cycle reads SINK_TRIG_PTR %08h", a, tp));
+          env.fail($sformatf(
+                   "attempt %0d: trigger on the wrap cycle reads SINK_TRIG_PTR %08h", a, tp));
         if (!checked) begin
           int unsigned dw;
           env.sdec.start_ptr = w0;
@@ -106,6 +114,7 @@ class test_trig_wrap #(
       if (i >= len - 1) i = len - 2;
     end
     $display("FIGURE trigger_hw_on_wrap_hits %0d of %0d", hits, attempts);
-    if (hits == 0) env.fail($sformatf("no trigger of %0d attempts landed on the wrap cycle", attempts));
+    if (hits == 0)
+      env.fail($sformatf("no trigger of %0d attempts landed on the wrap cycle", attempts));
   endtask
 endclass

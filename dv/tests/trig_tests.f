@@ -1,4 +1,5 @@
-// Test classes of the trigger unit, performance monitors and system message source (tb_dts); one class per file.
+// Test classes of the trigger unit, performance monitors and system message source (tb_dts);
+// one class per file.
 dv/tb/trig_tap_drv.sv
 dv/tb/trig_coverage.sv
 dv/tests/test_trig_base.sv

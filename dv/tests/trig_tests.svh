@@ -1,15 +1,9 @@
-// trig_tests.svh: the tb_dts tests of the trigger unit, performance monitors and system message source, included in tb_dts.
+// trig_tests.svh: the tb_dts tests of the trigger unit, performance monitors and system
+// message source, included in tb_dts.
 // make_test_trig returns the test named by +TEST, or null when the name is not one of them.
 // The trigger tests drive the taps (tap_bus[j]) through trig_tap_drv and watch the trigger
-// interrupt pin: the taps' virtual interfaces and a clk_if carrying irq_trigger_o are made
-// here, in tb_dts's scope, and handed to each test.
-virtual idl_axi_if trig_tap_vif[4];
-clk_if trig_irq_if (.clk(irq_trigger));
-
-for (genvar j = 0; j < NT; j++) begin : g_trig_tap
-  initial trig_tap_vif[j] = tap_bus[j];
-end
-
+// interrupt pin: tb_dts holds the taps' virtual interfaces (trig_tap_vif) and a clk_if
+// carrying irq_trigger_o (trig_irq_if), handed to each test here.
 function automatic dts_test#(RW) make_test_trig(string name);
   test_trig_base #(RW)  t;
   test_trig_pc #(RW)    t_pc;
