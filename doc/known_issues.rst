@@ -130,6 +130,21 @@ Test-bench and tool limits
   does not use that cell.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
   (the encoder's message link, the funnel's enables and weights); a rename stops their build.
+* ``sys_model`` takes one comparator group (a core cycle or a tap handshake) per event-stage
+  cycle, so the ``trig_*`` tests that need an order space their events at least four system
+  cycles apart; hits of different core cycles merged into one system cycle (possible at
+  450 MHz against 400 MHz) are predicted only where order does not matter (``CMP_HITS``), and
+  a counter's terminal count inside such a merged cycle is not tested.
+* Not exercised by the ``trig_*`` tests: ``PKT_RUNCTL`` and events 12 to 31 (inputs tied low),
+  a system-source flush without SYNC, an overflow entry whose own cycle has events, periodic
+  SYNC periods below the packet rate (1 to a few cycles), the hit-count crossing at a core
+  clock above twice the system clock, and the saturation of ``CMP_HITS``, ``TRIG_COUNT`` and
+  ``SYS_DROP_COUNT``. The taps carry only the directed handshakes of ``trig_tap_drv`` (no AXI
+  ordering between channels), as the bus trace is not built in this branch.
+* The timestamp windows of the ``trig_*`` tests (a ``TRIGGER`` or ``SEQ`` packet -2 to 7 trace
+  cycles after its core slot, -6 to 4 after its tap handshake, counted by the testbench) are
+  derived from the latencies of :doc:`trig` and the receiver lag of :doc:`timestamp`; they
+  identify the group that fired (groups are at least 20 cycles apart), not the exact cycle.
 
 Known failing tests
 -------------------

@@ -211,3 +211,108 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
   padding, sync frames) over the instructions retired on the four cores;
 * OVERFLOW packets with four cores at two retirements per cycle over the 20,000-instruction
   loop kernel (target: none), in the same test.
+
+Trigger unit
+------------
+
+Top-level tests in ``tb_dts`` (``dv/tests/test_trig_*.sv``, listed in ``dv/trig/tests.list``),
+written from :doc:`trig`, :doc:`sys_src` and :doc:`stream` (System records). The reference
+model ``idl_sys_model_pkg::sys_model`` (``dv/model/sys_model.sv``) predicts, from the retired
+slots the testbench monitors and the tap handshakes it drives, each comparator's hits, the
+counters, the sequencer path, the trigger and the system source's packets. It takes one
+*group* (one core cycle with a hit, or one tap handshake) per event-stage cycle, in the order
+of their arrival estimated from the latencies of :doc:`trig`; tests that need an order space
+their events so that no two groups can arrive within four system cycles (the bench fails
+otherwise). Taps are driven by ``trig_tap_drv`` (directed AR, AW, R and W handshakes; the taps
+are not traced here).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``trig_pc_m``, ``trig_pc_s``
+     - a pc comparator on each core in turn triggers the on-chip sink in mode 1: capture stops
+       at ``SINK_TRIG_PTR + POST_COUNT``; the ``TRIGGER`` packet lies at or after
+       ``SINK_TRIG_PTR`` and inside the captured words; its timestamp in the latency window
+       after the slot that hit; the decoded pc sequence a head of the driven one reaching that
+       pc; registers and system packets against the model
+   * - ``trig_tap_m``, ``trig_tap_s``
+     - address (AR, AW) and data (R, W) comparators on every tap: handshakes with the value,
+       one bit off, after a stall (valid without ready), ready without valid, the value on
+       another channel, on another tap, or left on the lines after the handshake;
+       ``CMP_HITS``; a trigger per channel with its ``TRIGGER`` packet and timestamp
+   * - ``trig_modes_m``, ``trig_modes_s``
+     - every match mode (mask, inside, outside, greater, less, reserved; inside with A > B;
+       reserved source; core index at ``NUM_CORES`` in the smallest configuration) on pcs and on
+       tap lanes, with values at and next to the bounds, both slots of a cycle, trap slots and
+       invalid slots with junk; ``CMP_HITS`` per comparator; the lock rule (``PSLVERR`` on
+       ``CMP_A_LO`` and on a mode change while enabled, nothing changed, ``CMP_STATUS`` locked,
+       values read back); ``CMP_HITS`` cleared when ``EN`` rises
+   * - ``trig_seq_m``, ``trig_seq_s``
+     - counters, sequencer and trigger: a directed round through all four states (reloading
+       counter, a counter of terminal counts, ``CNT_RELOAD`` 0, a back transition, a self
+       transition, the final state from a chained terminal count), then random rounds
+       (counters, both transitions of every state, final state, event trigger, two hits in one
+       cycle, re-arm while armed); ``CNT_VALUE``, ``TRIG_STATUS``, ``TRIG_COUNT``, ``CMP_HITS``
+       and every ``PKT_SEQ`` and ``PKT_TRIGGER`` with its timestamp
+   * - ``trig_rearm_m``
+     - once per arm: hits after the trigger change no counter or state and fire nothing; arm in
+       state 1 (``PKT_SEQ`` with the arm flag and previous state 1); disarm by clearing
+       ``EN``; ``EN`` without ``ARM``; ``ARM`` while armed; the sink keeps the first trigger
+   * - ``trig_irq_m``, ``trig_irq_s``
+     - ``irq_trigger_o`` with ``IRQ_STATUS[0]`` (W1C, a 0 written keeps it) and
+       ``IRQ_ENABLE[0]`` (status sets while disabled, enabling raises the pin); two triggers,
+       one clear; latency from the handshake
+   * - ``trig_wrap_m``, ``trig_wrap_s``
+     - a pc-comparator trigger on the wrap cycle of the circular buffer (the requirements'
+       corner case): the compared pc is moved along a fixed stream until the trigger lands on
+       the cycle that stores word ``DEPTH - 1``; every attempt's record against the
+       trigger-position rule of :doc:`sink_sram`; on the wrap cycle ``SINK_TRIG_PTR`` 0 with
+       the flag, and the ``TRIGGER`` packet of that capture at or after word 0
+   * - ``trig_reset_m``, ``trig_reset_s``
+     - reset under traffic (every core retiring with its encoder enabled, tap read beats,
+       the trigger armed, the system source running): frames 5 and 8 at their reset values,
+       the interrupt low; then a full trigger round
+
+System message source
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - every ``trig_*`` test
+     - the system source's packets in the sink exactly as the model predicts: ``PKT_SYNC`` at
+       enable and at the stop's flush with the trigger unit's state byte and six timestamp
+       bytes, ``PKT_SEQ``, ``PKT_TRIGGER``, in order
+   * - ``trig_stim_m``, ``trig_stim_s``
+     - ``PKT_SWSTIM`` for ``SYS_STIM1`` to ``SYS_STIM4`` with random data and ``PSTRB`` (a byte
+       with its strobe clear is 0, no strobe no event), writes while disabled ignored,
+       ``SYS_STIMn`` read 0; overflow with the funnel's system input disabled: the first
+       stimuli, ``OVERFLOW`` with the dropped count equal to ``SYS_DROP_COUNT`` and to the
+       stimuli missing, a ``SYNC``, the later stimuli; ``SYS_STATUS.OVF`` W1C
+   * - ``trig_sync_m``, ``trig_sync_ceq_s``
+     - periodic ``SYNC``: intervals of ``SYS_SYNC_PERIOD`` system cycles in timestamp (within 3
+       trace cycles; exact with ``+CLK_EQUAL=1``), their number, the state byte of their time
+       (before the arm, armed, triggered); period 0 gives none
+
+Not tested at the top level: ``PKT_RUNCTL`` and the events of the cross-trigger channels and
+the monitors (their inputs are tied low until those units exist); a flush without SYNC
+(marker only) of the system source; an overflow entry whose cycle has events of its own; the
+hit-count crossing at core clocks above twice the system clock; saturation of ``CMP_HITS``,
+``TRIG_COUNT`` and ``SYS_DROP_COUNT``; two hits of different core cycles in one system cycle
+at a counter's terminal count (the model assumes one group per cycle).
+
+Cover points (``dv/tb/trig_coverage.sv``): match mode x source, mode x hit; sequencer
+transitions previous x next and arms by previous state; terminal counts per counter,
+reloading or stopping, chained; trigger cause (final state, event, both) by state; system
+packet types with the stimulus lengths 1 to 4.
+
+Figures (``FIGURE`` lines of the tests named): ``trig_core_slot_to_packet_ts`` and
+``trig_tap_handshake_to_packet_ts`` (the ``TRIGGER`` and ``SEQ`` timestamps after their slot
+or handshake, in trace cycles counted by the testbench), ``trig_pkt_words_after_trig_ptr``
+(``trig_pc_*``), ``trig_irq_latency_sys_cycles`` (``trig_irq_*``), ``trigger_hw_on_wrap_hits``
+(``trig_wrap_*``), ``sys_sync_interval_trace_cycles`` (``trig_sync_*``),
+``sys_src_stimuli_before_overflow`` (``trig_stim_*``).
