@@ -136,7 +136,7 @@ Test-bench and tool limits
   450 MHz against 400 MHz) are predicted only where order does not matter (``CMP_HITS``), and
   a counter's terminal count inside such a merged cycle is not tested.
 * Not exercised by the ``trig_*`` tests: ``PKT_RUNCTL`` and events 12 to 31 (inputs tied low),
-  a system-source flush without SYNC, an overflow entry whose own cycle has events, periodic
+  an overflow entry whose own cycle has events, periodic
   SYNC periods below the packet rate (1 to a few cycles), the hit-count crossing at a core
   clock above twice the system clock, and the saturation of ``CMP_HITS``, ``TRIG_COUNT`` and
   ``SYS_DROP_COUNT``. The taps carry only the directed handshakes of ``trig_tap_drv`` (no AXI

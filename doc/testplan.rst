@@ -290,7 +290,8 @@ System message source
    * - ``trig_stim_m``, ``trig_stim_s``
      - ``PKT_SWSTIM`` for ``SYS_STIM1`` to ``SYS_STIM4`` with random data and ``PSTRB`` (a byte
        with its strobe clear is 0, no strobe no event), writes while disabled ignored,
-       ``SYS_STIMn`` read 0; overflow with the funnel's system input disabled: the first
+       ``SYS_STIMn`` read 0; funnel flushes of the disabled source (without SYNC no packet,
+       with SYNC a ``PKT_SYNC`` with the state byte); overflow with the funnel's system input disabled: the first
        stimuli, ``OVERFLOW`` with the dropped count equal to ``SYS_DROP_COUNT`` and to the
        stimuli missing, a ``SYNC``, the later stimuli; ``SYS_STATUS.OVF`` W1C
    * - ``trig_sync_m``, ``trig_sync_ceq_s``
@@ -299,8 +300,7 @@ System message source
        (before the arm, armed, triggered); period 0 gives none
 
 Not tested at the top level: ``PKT_RUNCTL`` and the events of the cross-trigger channels and
-the monitors (their inputs are tied low until those units exist); a flush without SYNC
-(marker only) of the system source; an overflow entry whose cycle has events of its own; the
+the monitors (their inputs are tied low until those units exist); an overflow entry whose cycle has events of its own; the
 hit-count crossing at core clocks above twice the system clock; saturation of ``CMP_HITS``,
 ``TRIG_COUNT`` and ``SYS_DROP_COUNT``; two hits of different core cycles in one system cycle
 at a counter's terminal count (the model assumes one group per cycle).

@@ -1,7 +1,9 @@
 // test_trig_stim: software stimulus packets of the system source and its overflow.
 // Capture 1: 40 writes to SYS_STIMn (n, data and PSTRB random; PSTRB 0 makes no event), some
 // while SYS_CTRL.EN is 0 (ignored; re-enabling starts with a SYNC); every SWSTIM payload (the
-// low n bytes, a byte with its strobe clear reads 0) against sys_model; SYS_STIMn read 0.
+// low n bytes, a byte with its strobe clear reads 0) against sys_model; SYS_STIMn read 0;
+// FUN_FLUSH of the system input while it is disabled: without SYNC no packet, with SYNC a
+// PKT_SYNC with the trigger unit's state.
 // Capture 2: the funnel's system input disabled (FUN_SRC_EN), +M stimulus writes fill the
 // FIFO and the event queue; SYS_STATUS.OVF sets, SYS_DROP_COUNT counts; the input enabled
 // again and five more writes. The sink must hold the first writes in order, an OVERFLOW with
@@ -14,6 +16,19 @@ class test_trig_stim #(
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
   endfunction
+
+  // FUN_FLUSH of the system input, with or without SYNC, waiting until it is done.
+  task sys_flush(bit with_sync);
+    logic [31:0] d;
+    int unsigned polls;
+    env.wr(env.A_FUN_FLUSH, (with_sync ? 32'h8000_0000 : 0) | (1 << (env.nsrc - 1)));
+    polls = 0;
+    do begin
+      env.rd(env.A_FUN_FLUSH, d);
+      polls++;
+      if (polls > 2000) env.fail($sformatf("FUN_FLUSH %08h: system input flush not done", d));
+    end while (d[env.nsrc-1]);
+  endtask
 
   task run_stim();
     logic [31:0] d;
@@ -30,6 +45,13 @@ class test_trig_stim #(
       srd(12'(idl_sys_model_pkg::O_SYS_STIM1 + 4 * (n - 1)), d);
       if (d != 0) env.fail($sformatf("SYS_STIM%0d reads %08h", n, d));
     end
+    // Funnel flushes of the system input while it is disabled: without SYNC a marker only
+    // (no packet), with SYNC a PKT_SYNC with the state byte.
+    sys_enable(0);
+    sys_flush(0);
+    sys_flush(1);
+    mdl.flush_sync();
+    sys_enable(1);
     stop_sys_capture();
     read_stream();
     check_sys_pkts("stimulus");
