@@ -256,7 +256,7 @@ are not traced here).
        (counters, both transitions of every state, final state, event trigger, two hits in one
        cycle, re-arm while armed); ``CNT_VALUE``, ``TRIG_STATUS``, ``TRIG_COUNT``, ``CMP_HITS``
        and every ``PKT_SEQ`` and ``PKT_TRIGGER`` with its timestamp
-   * - ``trig_rearm_m``
+   * - ``trig_rearm_m``, ``trig_rearm_s``
      - once per arm: hits after the trigger change no counter or state and fire nothing; arm in
        state 1 (``PKT_SEQ`` with the arm flag and previous state 1); disarm by clearing
        ``EN``; ``EN`` without ``ARM``; ``ARM`` while armed; the sink keeps the first trigger
