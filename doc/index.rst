@@ -16,6 +16,8 @@ Idyll-DTS debug and trace subsystem
    funnel
    sink_sram
    sink_mem
+   trig
+   sys_src
    synthesis
    software
    testplan

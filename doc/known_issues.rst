@@ -10,27 +10,25 @@ Features not yet built
 * Bus trace encoder and outstanding tracker (``idl_bte``, ``idl_axi_tracker``): not built; the
   tap inputs are not observed and the funnel's bus inputs are marked absent.
 * Bus performance monitor (``idl_pmu``): not built; frames 24 to 27 answer ``PSLVERR``.
-* Trigger unit (``idl_trig``, comparator slices): not built; the sink's hardware trigger input
-  is tied low, only ``SINK_TRIGGER`` triggers, ``irq_trigger_o`` never rises.
 * Cross-trigger matrix and run control (``idl_ctm``, ``idl_runctl``): not built;
   ``rc_halt_req_o``, ``rc_resume_req_o`` and ``rc_step_o`` are 0 and ``rc_halted_i``,
   ``rc_running_i`` are not observed.
-* System message source (``idl_sys_src``): not built; the funnel's system input is marked
-  absent.
 * Power and clock controller (``idl_pwr``): not built. Q-Channel requests of the cores and the
   subsystem are accepted as soon as they are synchronized, with no flush and no deny, so trace
   in flight at a quiesce can be lost; ``core_qactive_o`` and ``sys_qactive_o`` are 0; the
   timestamp never stops; per-source clock gating is done inside the instruction encoder only.
 * Debug access (``idl_jtag_tap``, ``idl_dap``): not built; ``jtag_tdo_o`` and ``jtag_tdo_oe_o``
   are 0 and the JTAG inputs are not observed; the arbiter's debug-access host is tied idle.
-* Frame 0 events for the trigger and tap protocol errors are tied low (the memory sink's
-  threshold and bus error are connected).
-* Memory sink and on-chip sink hardware triggers: ``trig_i`` of ``idl_sink_mem`` is tied low
-  at the top until the trigger unit is built; only ``MSINK_TRIGGER`` triggers it.
+* Frame 0 events for tap protocol errors are tied low (the memory sink's threshold and bus
+  error and the trigger are connected).
+* Trigger-unit and system-source inputs of units not built are tied low at the top: the
+  cross-trigger channels ``ext_trig_i`` (events 12 to 15), the monitor events ``mon_evt_i``
+  (events 16 to 31) and the run-control events of the system source (no ``PKT_RUNCTL`` is
+  ever written); the comparator hit pulses ``cmp_hit_core_o`` and ``cmp_hit_sys_o`` are not
+  consumed.
 * The targets that need these units are not measured: halt latency across a halt group (12
-  cycles), quiesce latency (32 trace cycles), and
-  the no-overflow target's two bus encoders in transaction mode (the no-overflow figure below
-  has instruction trace only).
+  cycles), quiesce latency (32 trace cycles), and the no-overflow target's two bus encoders in
+  transaction mode (the no-overflow figure below has instruction trace only).
 
 Checks not yet run
 ------------------
@@ -66,7 +64,6 @@ Design weaknesses
 * Memory sink: the write-response ID is not compared with ``AWID``; a response with no burst
   outstanding is ignored, not reported.
 * ``idl_dts``: the memory sink's ``idle_o`` is not used until the power controller is built.
-
 * A bridged register write that times out can still take effect when the destination's clock
   returns (:doc:`registers`, Errors); software must read back.
 * ``idl_clk_gate``, ``idl_sram_sp`` and ``idl_rf_1r1w`` have no reset input (technology
@@ -77,6 +74,24 @@ Design weaknesses
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+168.8 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
+* ``idl_trig``: each of the ``NUM_CORES x 8`` core-domain comparator slices registers its own
+  copy of the retirement slots (about 4,100 flops in main, 1,597 cells per slice and 77,624
+  cells for the whole unit before placement, ``make synth-unit UNIT="trig trig_cmp"``), so
+  that a slice that is not selected has a
+  stopped clock; one shared input register per core would be smaller but clocked whenever any
+  comparator watches that core.
+* ``idl_trig``: a slice's active flag covers the crossing of its last hit count only with the
+  core clock at most twice the system clock (:doc:`trig`, Crossings); at a faster core clock a
+  late count could be added after ``CMP_STATUS.ACTIVE`` reads 0 (it is still counted).
+* ``idl_trig``: a counter that reaches its terminal count does not carry over further hits of
+  the same cycle (:doc:`trig`, Counters), so a reloading counter fed by a comparator that hits
+  on both slots of a cycle can count fewer periods than hits divided by the period.
+* ``idl_sys_src``, its packetizer and the trigger unit's system-domain logic (registers,
+  counters, sequencer) have no clock gate of their own: only the comparator slices stop
+  their clocks when not selected. Gating a disabled system source is left to the power
+  controller, which is not built.
+* ``idl_sys_src``: a message's timestamp is that of the cycle its event reaches the source
+  (the trigger 1 cycle after it fired), not of the observed bus or retirement event.
 
 Test-bench and tool limits
 --------------------------
@@ -103,41 +118,7 @@ Test-bench and tool limits
 * ``ite_model`` does not model a disable that joins a flush already waiting (it expects two
   flush messages where the encoder writes one entry), and it orders instructions retired while
   an ordinary flush waits after that flush; the tests avoid both cases.
-* The checkers of ``idl_fifo_sync``, ``idl_rf_1r1w`` and ``idl_sync_gray`` are bound in the
-  common-cell smoke test only: the top level does not use those cells.
+* The checker of ``idl_rf_1r1w`` is bound in the common-cell smoke test only: the top level
+  does not use that cell.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
   (the encoder's message link, the funnel's enables and weights); a rename stops their build.
-* Memory-sink tests: the ring is read from the slave agent's memory (as software reads system
-  memory), not through an AXI read path; the slave answers every burst of a capture in issue
-  order with one ID, so reordered responses are exercised only in ``tb_axi_mem``. The
-  reference model is used only in captures stopped with the retirement quiet; the stop, trigger,
-  error and utilization tests check the decoded pcs against the driven stream only.
-* ``idl_m_axi_chk`` checks AWVALID and WVALID low only in resets after the first release (the
-  first reset starts from random state); its rules were each seen to fire by hand in
-  ``tb_axi_mem`` (``+FAULT=``), which is not part of ``make test``.
-* The write-data utilization figure is measured with AWREADY and WREADY always high and a fixed
-  40-cycle response latency only (the requirement's condition); with stalls or longer latency
-  it is not measured.
-* No memory-sink test triggers on the cycle whose store fills the last bytes of the ring
-  (``MSINK_STATUS[5]``, ``MSINK_TRIG_PTR`` 0 with [31] set): the only trigger is the software
-  register, whose timing the test cannot place on one cycle; a fault in that flag passes every
-  test (tried by hand, :doc:`testplan`, Memory sink).
-
-Known failing tests
--------------------
-
-* ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
-  when the input that holds the grant wins its own second-word (slot 1) pick behind a partial
-  last word, :doc:`funnel` (Intake) says its next packet starts in slot 0 of the next cycle;
-  the RTL instead arbitrates again with that last word already charged, so another input
-  wins about 29 % of those picks (75,017 of 256,242 in a seed sweep). Shares, throughput and
-  the starvation bound are met either way; the other funnel runs accept both orders and count
-  them.
-* ``top_random_fullrate_m`` (``tb_dts``, xfail): ``test_kernel`` with a random stream of 2,400
-  events per core at full rate (every slot filled, no bubbles) on four cores, seed 1: core 1's
-  first rebuilt segment (27 pcs from its first ``SYNC_START``) matches the driven stream only
-  from its fifth pc, with no ``OVERFLOW`` before it, so the first four retirements are missing
-  or misplaced in the trace. Seen with the on-chip sink alone, also on the tree before the
-  memory sink was added, so it lies in the instruction path or its testbench decoder, not in
-  the sinks; not analysed further. The memory-sink tests drive random streams with bubbles,
-  as ``top_random_*`` do.

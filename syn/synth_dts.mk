@@ -4,7 +4,7 @@
 #   CONFIG=main|smallest  shipped configuration (default main)
 #   SYN_BUILD=build/syn_dts  build folder, the flow's work folder
 # Steps: the flow's synth, then syn/dts_sta.tcl on its result: the worst path per clock
-# group, the path classes, the cell count (report unit_summary_dts.txt).
+# group, the cell count (report unit_summary_dts.txt); target sta repeats only the timing.
 ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME is not set: it must name the OpenROAD flow's flow folder)
 endif
@@ -25,7 +25,7 @@ orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory 
   UNIT_PARAMS='$(dts_params)'
 reports = $(SYN_WORK)/reports/asap7/idl_dts/$(CONFIG)
 
-.PHONY: all
+.PHONY: all sta
 all:
 	@mkdir -p $(SYN_WORK)
 	rm -rf $(SYN_SRC)
@@ -33,5 +33,10 @@ all:
 	git rev-parse HEAD > $(SYN_SRC).HEAD
 	git status --porcelain -- rtl > $(SYN_SRC).status
 	$(orfs) synth
-	$(orfs) run RUN_SCRIPT=$(abspath syn/dts_sta.tcl) RUN_LOG_NAME_STEM=dts_sta
+	$(MAKE) -f syn/synth_dts.mk sta CONFIG=$(CONFIG) SYN_BUILD=$(SYN_BUILD)
+
+# Timing of an existing synthesis result only. One timer thread: with several, OpenROAD 26Q2
+# crashed in the timing graph on this design.
+sta:
+	$(orfs) run NUM_CORES=1 RUN_SCRIPT=$(abspath syn/dts_sta.tcl) RUN_LOG_NAME_STEM=dts_sta
 	cat $(reports)/unit_summary_dts.txt

@@ -1,7 +1,7 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
-#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|sink_mem|ts_sync|sync_gray
-#                         units to run (default: the first seven)
+#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|sink_mem|trig|trig_cmp|ts_sync|
+#        sync_gray  units to run (default: all but the last two)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -11,7 +11,7 @@ ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME is not set: it must name the OpenROAD flow's flow folder)
 endif
 
-UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel sink_mem
+UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel sink_mem trig trig_cmp
 CONFIG    ?= main
 SNAPSHOT  ?= 1
 SYN_BUILD ?= build/syn
@@ -38,6 +38,10 @@ params_fifo_funnel = $(params_funnel)
 # to compare with idl_ts_sync (both convert 48 bits in one stage).
 params_ts_sync   =
 params_sync_gray = W 48
+# The trigger unit with all its slices, and one core-domain comparator slice alone.
+params_trig     = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
+                  RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH)
+params_trig_cmp = LANES $(call cfg_param,RETIRE_WIDTH)
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \

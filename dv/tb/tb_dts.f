@@ -31,12 +31,15 @@ dv/assert/idl_ts_gen_chk.sv
 dv/assert/idl_repl_chk.sv
 dv/assert/idl_sink_mem_chk.sv
 dv/assert/idl_m_axi_chk.sv
+dv/assert/idl_trig_chk.sv
+dv/assert/idl_sys_src_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
 dv/assert/bind_reg.sv
 dv/assert/bind_sink.sv
 dv/assert/bind_trace.sv
 dv/assert/bind_msink.sv
+dv/assert/bind_trig.sv
 dv/tb/tb_ctrl_if.sv
 dv/tb/itrace_tap_if.sv
 dv/tb/dts_pkt.sv

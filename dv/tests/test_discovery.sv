@@ -94,16 +94,22 @@ class test_discovery #(
     // Frame 4 (memory sink) is built: an offset that is not one of its registers.
     expect_err(17'h04018, 0);
     expect_err(17'h04100, 0);
-    for (int f = 5; f < 16; f++) expect_err(17'(f) << 12, 0);
+    // Frames 5 (trigger unit) and 8 (system source) are built: an offset past their registers.
+    expect_err(17'h05FFC, 0);
+    expect_err(17'h08FFC, 0);
+    for (int f = 6; f < 16; f++) begin
+      if (f != 8) expect_err(17'(f) << 12, 0);
+    end
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
     for (int f = 20; f < 32; f++) expect_err(17'(f) << 12, 0);
     expect_err(17'h00100, 0);
     expect_err(17'h02100, 0);
     expect_err(17'h03100, 0);
     expect_err(env.ite_addr(0, 12'h100), 0);
-    // A failing write changes nothing: a write to absent frame 20 must not alias frame 16.
+    // A failing write changes nothing: a write to absent frame 20 must not alias frame 16, nor
+    // one to reserved frame 10 frame 0.
     expect_err(17'h14000, 1);
-    expect_err(17'h05024, 1);
+    expect_err(17'h0A024, 1);
     env.rd_expect(env.ite_addr(0, 12'h000), 0, "ITE_CTRL after failing writes");
     env.rd_expect(17'h00024, 0, "IRQ_ENABLE after failing writes");
     // Read-only ID: a write must not change it.
