@@ -50,14 +50,17 @@ foreach clk [all_clocks] {
     puts $summary "clock $name: no constrained path"
     continue
   }
-  # Only the slack and the end point are read from the path object: reading its start point
-  # (a path expansion) crashed OpenROAD 26Q2 on this design; the start point is in the report.
+  # The path objects of one find_timing_paths call are freed by the next, so every property
+  # is read before the violator count is taken.
   set p [lindex $paths 0]
   set slack [format "%.1f" [get_property $p slack]]
+  set from [get_full_name [get_property $p startpoint]]
+  set to [get_full_name [get_property $p endpoint]]
   set n [llength [find_timing_paths -path_delay max -scenes $corner -to $clk \
     -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]]
   puts $summary "clock $name: worst setup slack $slack ps, $n violating endpoints"
-  puts $summary "  to   [get_full_name [get_property $p endpoint]]"
+  puts $summary "  from $from"
+  puts $summary "  to   $to"
   set f [open $rpt a]
   puts $f "\n==== clock $name: worst setup path ===="
   close $f

@@ -35,8 +35,7 @@ all:
 	$(orfs) synth
 	$(MAKE) -f syn/synth_dts.mk sta CONFIG=$(CONFIG) SYN_BUILD=$(SYN_BUILD)
 
-# Timing of an existing synthesis result only. One timer thread: with several, OpenROAD 26Q2
-# crashed in the timing graph on this design.
+# Timing of an existing synthesis result only.
 sta:
-	$(orfs) run NUM_CORES=1 RUN_SCRIPT=$(abspath syn/dts_sta.tcl) RUN_LOG_NAME_STEM=dts_sta
+	$(orfs) run RUN_SCRIPT=$(abspath syn/dts_sta.tcl) RUN_LOG_NAME_STEM=dts_sta
 	cat $(reports)/unit_summary_dts.txt

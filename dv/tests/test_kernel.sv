@@ -51,10 +51,20 @@ class test_kernel #(
         $display("core %0d: %s, %.3f bits per retired instruction (its share of the sink)", c,
                  items[p], env.bits_per_instr(c));
       end
-      for (int s = env.num_cores; s < 9; s++)
+      // Only the cores are traced. The system source answers the stop's flush with SYNC by a
+      // PKT_SYNC, also while disabled (doc/sys_src.rst, Flush): that, and nothing else, may be
+      // in its chunks.
+      for (int s = env.num_cores; s < 8; s++)
       if (env.sdec.chunk_bytes[s] != 0)
         env.fail($sformatf(
                  "%0d bytes of source %0d, which is not traced", env.sdec.chunk_bytes[s], s));
+      foreach (env.sdec.pkts[8][k]) begin
+        if (env.sdec.pkts[8][k].ptype != idl_pkg::PKT_SYNC)
+          env.fail($sformatf(
+                   "system source packet %s in a capture that does not enable it",
+                   env.sdec.pkts[8][k].type_name()
+                   ));
+      end
       bits = 8.0 * bytes / real'(n_instr);
       $display("%s: %0d sink bytes, %0d sync frames, %0d instructions on %0d core(s)", items[p],
                env.sdec.raw.size(), env.sdec.sync_frames, n_instr, $countones(mask));
