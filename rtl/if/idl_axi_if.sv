@@ -1,6 +1,7 @@
 // idl_axi_if: AXI4 with all five channels (AXI_DATA_W data, AXI_ADDR_W address, AXI_ID_W
 // ID). Modport tap observes every signal and drives none (passive trace tap); modports
-// master and slave are the two ends of an active link (memory sink write master).
+// master and slave are the two ends of an active link (memory sink write master); modport
+// mon_drv drives every signal (the registered copy of a tap from idl_axi_capture).
 interface idl_axi_if;
   import idl_pkg::*;
 
@@ -159,6 +160,45 @@ interface idl_axi_if;
     input arqos,
     output rvalid,
     input rready,
+    output rid,
+    output rdata,
+    output rresp,
+    output rlast
+  );
+  modport mon_drv(
+    output awvalid,
+    output awready,
+    output awid,
+    output awaddr,
+    output awlen,
+    output awsize,
+    output awburst,
+    output awlock,
+    output awcache,
+    output awprot,
+    output awqos,
+    output wvalid,
+    output wready,
+    output wdata,
+    output wstrb,
+    output wlast,
+    output bvalid,
+    output bready,
+    output bid,
+    output bresp,
+    output arvalid,
+    output arready,
+    output arid,
+    output araddr,
+    output arlen,
+    output arsize,
+    output arburst,
+    output arlock,
+    output arcache,
+    output arprot,
+    output arqos,
+    output rvalid,
+    output rready,
     output rid,
     output rdata,
     output rresp,
