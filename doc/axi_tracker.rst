@@ -1,0 +1,334 @@
+Tap capture register and outstanding tracker
+============================================
+
+Every AXI4 tap is observed by a capture register ``idl_axi_capture`` and an outstanding tracker
+``idl_axi_tracker``, both in the system domain. The capture register takes a registered copy
+of the five channels from the pins. The tracker matches the copy's handshakes into
+transactions and hands transaction events (``idl_axi_evt_if``) to the bus trace encoder and to
+the performance monitor of the tap (:doc:`pmu`). Both modules sit inside the tap's
+``idl_tap_trace``.
+
+.. contents::
+   :local:
+
+Capture register
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - system clock, synchronous reset
+   * - ``en_i``
+     - in
+     - capture enabled
+   * - ``tap`` (``idl_axi_if.tap``)
+     - in
+     - the tap pins: every signal of AW, W, B, AR and R
+   * - ``cap`` (``idl_axi_if.mon_drv``)
+     - out
+     - the registered copy
+   * - ``en_o``
+     - out
+     - ``en_i`` registered: high in the cycles in which ``cap`` can show a handshake
+
+Every signal of the tap is registered once, so the copy is one system cycle behind the pins.
+
+* **Valids** (``awvalid``, ``wvalid``, ``bvalid``, ``arvalid``, ``rvalid``) are control
+  registers, reset to 0, loaded with ``en_i & valid`` in every cycle. While ``en_i`` is low
+  they read 0, so no handshake is seen; the first cycle with ``en_i`` high again loads the
+  pins.
+* **Readys** are control registers, reset to 0, loaded from the pins while ``en_i`` is high
+  and held while it is low.
+* **Payloads** of a channel (IDs, address and control, data, strobes, last, responses) are
+  datapath registers without reset, loaded when ``en_i`` and that channel's valid are both
+  high. While a channel's valid is low its copied payload holds the last payload seen with
+  valid high (AXI4 gives no meaning to a payload without valid; holding it saves the data
+  registers' toggling and gives the differential coder a stable previous value). A consumer
+  reads a payload only in a cycle in which the copied valid is high. Before the first valid
+  cycle after reset the payload copy is unknown.
+
+``en_o`` is the register ``en_q <= en_i`` (reset 0): the capture output shows handshakes exactly
+in the cycles with ``en_o`` high. The tracker's ``en_i`` is connected to ``en_o``.
+
+Tracker ports and parameters
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - system clock, synchronous reset
+   * - ``en_i``
+     - in
+     - tracking enabled (the capture register's ``en_o``); low clears the tracker's state
+   * - ``cap`` (``idl_axi_if.tap``)
+     - in
+     - the capture register's copy
+   * - ``evt`` (``idl_axi_evt_if.tracker``)
+     - out
+     - transaction events and levels, all registered
+   * - ``err_o``
+     - out
+     - one-cycle pulse in the cycle of each orphan event (``rd_orphan | wr_orphan``), for the
+       tap protocol-error bit of frame 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Function
+   * - ``MAX_OUTSTANDING``
+     - 1 to 16
+     - entries of the read table and of the write table
+   * - ``W_EARLY``
+     - 1 to 16, default 4
+     - completed write data bursts held while their AW has not arrived
+
+Both are checked at elaboration. ``TRK_LAT = 3``, ``TXN_BYTES_W = 12``, ``TXN_LAT_W = 16`` and
+``TXN_OCC_W = 5`` are fixed in ``idl_pkg``; the tracker's own widths are in
+``idl_axi_tracker_pkg``.
+
+Definitions
+-----------
+
+A **handshake** of a channel is a cycle at the capture output with that channel's valid and
+ready both high. A read is opened by its AR handshake and ends with the R beat that has
+``rlast`` set; a write is opened by its AW handshake and ends with its B handshake.
+
+**Bytes of a read beat.** Let ``S = 2^AxSIZE`` (``AxSIZE`` above 3, wider than the 64-bit
+bus, counts as ``S = 8``) and ``a = AxADDR mod S``. The first beat of a burst carries the
+``S - a`` byte lanes from the start address to the end of its ``S``-byte container. A later
+beat of an INCR or WRAP burst carries ``S`` bytes; every beat of a FIXED burst carries
+``S - a`` bytes. The reserved burst type ``0b11`` counts as INCR. A read's ``rd_done_bytes``
+is the sum over the beats the tap delivered, saturating at ``2^TXN_BYTES_W - 1``; for a legal
+burst it equals ``S - a + AxLEN * S`` (INCR, WRAP) or ``(AxLEN + 1) * (S - a)`` (FIXED).
+
+**Bytes of a write beat** are the strobe bits set in ``wstrb``. A write's ``wr_done_bytes`` is
+the sum over the beats of its data burst (the beats up to and including the ``wlast`` that
+ends it), saturating at ``2^TXN_BYTES_W - 1``.
+
+**Response of a read**: the response of the first beat with ``SLVERR`` or ``DECERR``, else the
+response of the last beat (``OKAY`` or ``EXOKAY``). **Response of a write**: ``bresp``.
+
+**Latency**: cycles from the address handshake to the last R beat (read) or to the B
+handshake (write), both taken at the capture output, saturating at ``2^TXN_LAT_W - 1``.
+Since a response follows its address handshake by at least one cycle, the latency is at least
+1.
+
+Pipeline and event timing
+-------------------------
+
+A handshake visible at the capture output in cycle ``t`` produces its events in cycle
+``t + TRK_LAT = t + 3``, for every event kind and every level, so the events of one tap
+keep the order of the handshakes. Three register stages:
+
+1. **Compare** (cycle ``t``, combinational from the capture output, registered at its end).
+   The handshakes are qualified; the R beat's ID and the B response's ID are compared in
+   parallel with the ID of every valid entry of their table; the oldest matching entry is
+   selected (one-hot); the popcount of ``wstrb`` is formed.
+2. **Update** (cycle ``t + 1``). Address handshakes allocate entries; the selected entry of an
+   R beat adds the beat's bytes and response; the last R beat and the B response free their
+   entry; the completion of a write data burst writes its bytes into the write it belongs to;
+   the levels are updated. The start and done events are registered.
+3. **Event** (cycle ``t + 2``). The latency of a done event is formed and saturated; the
+   transaction's payload is read from the payload register file; orphans and levels are
+   registered. The ``evt`` outputs in cycle ``t + 3`` are registers (the payload of a done
+   event is the register file's read register).
+
+A read of one beat opened in cycle ``t`` (AR) and answered in cycle ``t + 1`` (R, the earliest
+a slave may answer)::
+
+    cycle            t          t+1         t+2         t+3          t+4
+    capture output   AR id=5    R id=5 last
+    1 compare        -          R: match  (forwarded from the
+                                allocation of AR id=5 in stage 2)
+    2 update                    AR: alloc k R: update k, free k
+    3 event                                 start       done: lat, payload read
+    evt                                                 rd_start     rd_done (lat = 1)
+                                                        occ=1        occ=0
+
+A start and the done of the same transaction are never in the same cycle. In one cycle up to
+one start, one done and one orphan per direction can be valid (the capture output holds at
+most one handshake per channel per cycle).
+
+Tables, compare and age order
+-----------------------------
+
+Each direction has a table of ``MAX_OUTSTANDING`` entries. An entry holds control state (valid,
+first beat seen, data pending, age row, reset) and datapath fields loaded at allocation or
+update (ID, bytes, response, start time, and for reads the byte counts of the first and later
+beats derived from address, size and burst). The address payload (``axi_txn_t``) of each entry
+is written into an ``idl_rf_1r1w`` of ``MAX_OUTSTANDING`` words at allocation and read once,
+for the done event.
+
+**Allocation** takes the free entry of lowest index (a priority encoder on the valid bits of
+the cycle, before that cycle's frees: an entry freed by a done in cycle ``u`` can be allocated
+from cycle ``u + 1``).
+
+**Age order** is an age matrix: ``older[i][j]`` is set when entry ``j`` was allocated before
+entry ``i``. Allocating entry ``k`` sets row ``k`` to the valid bits of the other entries and
+clears column ``k`` in every row. The selected entry of a response is the matching entry with
+no older matching entry: ``sel[i] = m[i] & ~|(m & older[i])``. Since every two valid entries
+are ordered, ``sel`` is one-hot or zero. There is no sequential search: the compare is
+``MAX_OUTSTANDING`` parallel 8-bit equalities per direction.
+
+**In order within an ID, out of order across IDs.** AXI4 returns the responses of one ID in
+the order of its address handshakes; the oldest matching entry is the transaction a response
+belongs to. Read beats of different IDs may interleave: each entry keeps its own byte count
+and response.
+
+**Forwarding.** The compare in cycle ``t`` sees the table as registered at the start of ``t``,
+corrected for what stage 2 does in the same cycle:
+
+* the entry stage 2 allocates for an address handshake of cycle ``t - 1`` matches if its ID
+  equals the response's ID (it is younger than every valid entry, so it is selected only when
+  no valid entry matches);
+* the entry stage 2 frees (last R beat or B of cycle ``t - 1``) does not match.
+
+Stage 2 reads and writes an entry's fields in the same cycle from its registers, so
+back-to-back beats of one entry (a beat in every cycle) need no further bypass.
+
+Reads
+-----
+
+An AR handshake allocates an entry if the read is tracked (see Full table) and emits
+``rd_start`` with ``rd_start_tracked``. Each R beat whose ID selects an entry adds its bytes to
+the entry and folds its response; the beat with ``rlast`` emits ``rd_done`` with the payload
+recorded at the start, the bytes, the response and the latency, and frees the entry.
+An entry that has delivered a beat but not its last keeps the read burst open.
+
+Writes and write data before its address
+----------------------------------------
+
+An AW handshake allocates an entry if the write is tracked and emits ``wr_start``; the B
+handshake whose ID selects an entry emits ``wr_done`` and frees it.
+
+W beats carry no ID: the data bursts belong to the AW handshakes in AW order (AXI4 has no
+write interleaving), the ``n``-th burst ended by ``wlast`` to the ``n``-th AW, untracked ones
+included. A burst's data may start, and end, before its AW, by any number of beats and by
+several bursts. The tracker keeps:
+
+* an accumulator of the bytes of the burst in progress (any length);
+* the count of AWs whose burst has not ended (AW ahead of W), with a sequence number of
+  ``SEQ_W = 5`` bits in each write entry that waits for its burst;
+* a FIFO of ``W_EARLY`` byte counts of bursts that ended before their AW (W ahead of AW), and a
+  count of such bursts past the FIFO's bound.
+
+At most one of the two counts is nonzero. When a burst ends (``wlast``):
+
+* if an AW is waiting for it, its bytes are written into the entry whose sequence number is
+  that of the burst (a parallel compare over the waiting entries); if that AW was untracked,
+  the bytes are dropped;
+* if an AW of the same cycle is the burst's own (no AW waiting, no early burst held), the new
+  entry is allocated with the burst's bytes;
+* otherwise the burst is early: its bytes enter the FIFO, or, with the FIFO full or bursts
+  already past the bound, the past-bound count rises.
+
+When an AW arrives while early bursts are held, it takes the oldest: the FIFO's head while the
+FIFO holds one, else one past-bound burst, whose bytes are unknown: that write's
+``wr_done_bytes`` is 0. Order is kept past the bound because a burst goes into the FIFO only
+while no burst is past the bound, so every held burst is older than every past-bound one.
+**Bound**: ``W_EARLY`` completed bursts ahead of their AWs are counted exactly; from the
+``W_EARLY + 1``-th on, until the AWs catch up, the bursts' writes report 0 bytes. Beats of the
+burst in progress are never lost.
+
+``wr_burst_open`` is high from a W beat without ``wlast`` until the beat with ``wlast``.
+
+A B response that arrives before its data burst ended (an AXI4 protocol violation) completes
+the write with the bytes known so far; the burst's later bytes are dropped.
+
+Full table and untracked transactions
+-------------------------------------
+
+A start is **tracked** when, before the events of its cycle, its direction has a free entry
+and no untracked transaction of that direction is outstanding. Otherwise it is untracked:
+``rd_start_tracked`` / ``wr_start_tracked`` is low, no entry is allocated, no done event follows,
+and the direction's untracked count rises (``UNTRK_W = 8`` bits, saturating at 255).
+
+While the untracked count is nonzero, a response that matches no entry belongs to an untracked
+transaction: it is not an orphan, and the last R beat or the B response lowers the count. The
+rule that no new transaction is tracked while an untracked one is outstanding keeps the
+responses right: an untracked transaction of an ID is always younger than every tracked one of
+that ID, so a response is never taken by a tracked entry that is younger than its own
+transaction. Under continuous overload a direction can stay untracked until its untracked
+transactions drain.
+
+Orphans and protocol errors
+---------------------------
+
+An R beat (any beat of a burst) or a B response that matches no entry while its direction's
+untracked count is zero is an **orphan**: ``rd_orphan`` or ``wr_orphan`` is high for that
+cycle, no done event follows, and ``err_o`` pulses in the same cycle. An orphan changes no
+entry.
+
+Levels
+------
+
+``rd_occ`` / ``wr_occ`` are the tracked entries valid after the update stage's events of the
+handshakes shown in that cycle (a counter per direction, at most ``MAX_OUTSTANDING``).
+``rd_burst_open`` is high while a tracked read has delivered a beat but not its last, or while
+an untracked read has (a flag set by an R beat without ``rlast`` taken for an untracked read,
+cleared by the last beat taken for an untracked read and when the untracked count reaches
+zero; exact while untracked bursts do not interleave with each other).
+
+Latency counter
+---------------
+
+A free-running ``TXN_LAT_W``-bit cycle counter ``T`` runs in stage 2. An entry records ``T`` at
+allocation and a two-bit count of the cycles with ``T`` at its maximum between allocation and
+now (saturating at 2, counting the allocation cycle). At the done, with ``d = T - start`` (as an
+integer): wrap count 0 gives latency ``d``; wrap count 1 with ``T < start`` gives
+``d + 2^TXN_LAT_W``; otherwise the latency saturates at ``2^TXN_LAT_W - 1``. One subtractor
+per direction in stage 3 replaces a counter per entry.
+
+Enable, disable and reset
+-------------------------
+
+Reset clears every control register: valid bits, first-beat and data-pending flags, age
+matrix, counters, sequence numbers, FIFO pointers, the accumulator's burst flag and the
+pipeline's valid bits. In every cycle with ``en_i`` low the same state is cleared (except the
+pipeline, which empties by itself because the capture output shows no handshake): a handshake
+already inside the tracker when ``en_i`` falls still produces its events, against the table as
+it was.
+
+**Enabling during traffic.** The tracker knows nothing of transactions opened before
+``en_i`` rose: their responses are orphans (false protocol errors), and data bursts in progress
+or owed to earlier AWs are given to later AWs, shifting the write byte counts until the write
+direction has no transaction outstanding. Software enables the capture while the port is idle
+or discards the first transactions (:doc:`known_issues`).
+
+Timing
+------
+
+Every stage is sized for 400 MHz (2.5 ns): stage 1 is a register, an 8-bit equality, a mask,
+the age-matrix select (an AND and an OR of ``MAX_OUTSTANDING`` terms) and a register; stage 2
+is a one-hot multiplexer, a 12-bit add and the entry registers; stage 3 is a 16-bit subtract
+and saturation. ``make synth-unit UNIT=axi_tracker`` times the tracker alone
+(:doc:`synthesis`).
+
+Checker
+-------
+
+``dv/assert/idl_axi_tracker_chk.sv`` (bound by ``dv/assert/bind_tap.sv``) checks: allocation and
+selection vectors one-hot or zero; occupancy never above ``MAX_OUTSTANDING`` and equal to the
+number of valid entries; no done event without an outstanding tracked start of its direction
+(a shadow count); a done never in the same cycle as an orphan of its direction; every done
+latency at least 1; the early-burst FIFO never over ``W_EARLY``; at most one of the
+AW-ahead and W-ahead counts nonzero; ``err_o`` equal to the OR of the orphans.
+
+What was run
+------------
+
+Lint and elaboration only (``make lint``, ``make elab``), and a short smoke run; the tracker's
+events are compared with the AXI agent's record by the bus encoder's bench, listed in
+:doc:`testplan` when it runs.
