@@ -1,7 +1,10 @@
 // Bus-functional models of the testbench. Needs rtl/pkg/idl_pkg.sv and rtl/if/idl_retire_if.sv
 // first (rtl file lists); the classes are compiled inside the testbench top module's
-// compilation unit: include this list after the interfaces it uses.
+// compilation unit: include this list after the interfaces it uses. The AXI tap agent also
+// needs rtl/if/idl_axi_if.sv and dv/model/model.f (idl_bte_model_pkg: its per-cycle log type).
 dv/agents/apb_if.sv
 dv/agents/clk_if.sv
 dv/agents/apb_bfm.sv
 dv/agents/retire_bfm.sv
+dv/agents/axi_txn_rec.sv
+dv/agents/axi_tap_agent.sv

@@ -1,3 +1,4 @@
 // Reference model of the instruction trace path. Compile rtl/pkg/idl_pkg.sv before this list.
 +incdir+dv/model
 dv/model/idl_model_pkg.sv
+dv/model/idl_bte_model_pkg.sv
