@@ -79,6 +79,15 @@ class dts_env #(
   idl_model_pkg::pktz_model  pktz[4];
   idl_model_pkg::pc_decoder  pdec[4];
 
+  // Bus trace (tap j is funnel source 4 + j): one AXI agent per tap, the testbench's bus
+  // decoder and scoreboard per tap, the bus coverage. Connected by tb_dts (connect_tap).
+  virtual idl_axi_if         bvif[4];
+  axi_tap_agent              agt[4];
+  bus_decoder                bdec[4];
+  bus_scoreboard             bsb[4];
+  bus_coverage               bcov;
+  bit                        bus_orphan_ok[4];  // tap j's checker accepts orphan responses
+
   // Encoder settings the tests program (also told to the model)
   int unsigned sync_period = 1024;
   int unsigned idle_close = 64;
@@ -115,6 +124,7 @@ class dts_env #(
     sdec = new(apb, funnel_w, depth, num_cores, num_taps);
     sb   = new();
     cov  = new();
+    bcov = new();
     for (int c = 0; c < 4; c++) begin
       idec[c]   = new(dict_entries);
       exp[c]    = new();
@@ -131,6 +141,16 @@ class dts_env #(
     cvif[c] = cv;
     tvif[c] = tv;
     rt[c]   = new(rv, cv, seed * 16 + c + 1);
+  endfunction
+
+  // Connects tap j's AXI port (called by tb_dts for j < NUM_TAPS): the agent drives it on
+  // the system clock.
+  function void connect_tap(int j, virtual idl_axi_if bv, virtual clk_if sys_cv);
+    bvif[j] = bv;
+    agt[j]  = new(bv, sys_cv, seed * 64 + 32 + j, $sformatf("tap%0d", j));
+    agt[j].idle();
+    bdec[j] = new(j, num_taps);
+    bsb[j]  = new();
   endfunction
 
   function void new_models();

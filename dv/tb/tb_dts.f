@@ -28,6 +28,7 @@ dv/assert/idl_sync_2ff_chk.sv
 dv/assert/idl_sync_gray_chk.sv
 dv/assert/idl_sync_pulse_chk.sv
 dv/assert/idl_ts_gen_chk.sv
+dv/assert/idl_axi_tap_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
 dv/assert/bind_reg.sv
@@ -41,6 +42,9 @@ dv/tb/itrace_decoder.sv
 dv/tb/exp_trace.sv
 dv/tb/itrace_scoreboard.sv
 dv/tb/dts_coverage.sv
+dv/tb/bus_decoder.sv
+dv/tb/bus_scoreboard.sv
+dv/tb/bus_coverage.sv
 dv/tb/dts_env.sv
 +incdir+dv/tests
 dv/tests/dts_test.sv

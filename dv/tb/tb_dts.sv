@@ -561,6 +561,71 @@ module tb_dts #(
     always @(negedge core_clk[i]) if (mon_on && env != null) env.sample_core(i);
   end
 
+  // One axi_tap_agent per tap (created by the environment), on the system clock.
+  clk_if sys_cif (.clk(sys_clk));
+  for (genvar j = 0; j < NT; j++) begin : g_connect_tap
+    initial begin
+      wait (env != null);
+      env.connect_tap(j, tap_bus[j], sys_cif);
+    end
+  end
+
+  // AXI4 rules on every tap's pins. The bus is never reset by the tests (a reset of the
+  // subsystem under traffic leaves the bus running), so the checker's reset is released once
+  // after the first cycles. Orphan responses are allowed while a test injects them.
+  logic          bus_rst_n;
+  logic [NT-1:0] tap_orphan_ok;
+  initial begin
+    bus_rst_n = 1'b0;
+    repeat (8) @(posedge sys_clk);
+    bus_rst_n <= 1'b1;
+  end
+  for (genvar j = 0; j < NT; j++) begin : g_tap_chk
+    always @(posedge sys_clk) tap_orphan_ok[j] <= (env != null) && env.bus_orphan_ok[j];
+    idl_axi_tap_chk u_chk (
+      .clk_i      (sys_clk),
+      .rst_ni     (bus_rst_n),
+      .orphan_ok_i(tap_orphan_ok[j]),
+      .awvalid    (tap_awvalid[j]),
+      .awready    (tap_awready[j]),
+      .awid       (tap_awid[j]),
+      .awaddr     (tap_awaddr[j]),
+      .awlen      (tap_awlen[j]),
+      .awsize     (tap_awsize[j]),
+      .awburst    (tap_awburst[j]),
+      .awlock     (tap_awlock[j]),
+      .awcache    (tap_awcache[j]),
+      .awprot     (tap_awprot[j]),
+      .awqos      (tap_awqos[j]),
+      .wvalid     (tap_wvalid[j]),
+      .wready     (tap_wready[j]),
+      .wdata      (tap_wdata[j]),
+      .wstrb      (tap_wstrb[j]),
+      .wlast      (tap_wlast[j]),
+      .bvalid     (tap_bvalid[j]),
+      .bready     (tap_bready[j]),
+      .bid        (tap_bid[j]),
+      .bresp      (tap_bresp[j]),
+      .arvalid    (tap_arvalid[j]),
+      .arready    (tap_arready[j]),
+      .arid       (tap_arid[j]),
+      .araddr     (tap_araddr[j]),
+      .arlen      (tap_arlen[j]),
+      .arsize     (tap_arsize[j]),
+      .arburst    (tap_arburst[j]),
+      .arlock     (tap_arlock[j]),
+      .arcache    (tap_arcache[j]),
+      .arprot     (tap_arprot[j]),
+      .arqos      (tap_arqos[j]),
+      .rvalid     (tap_rvalid[j]),
+      .rready     (tap_rready[j]),
+      .rid        (tap_rid[j]),
+      .rdata      (tap_rdata[j]),
+      .rresp      (tap_rresp[j]),
+      .rlast      (tap_rlast[j])
+    );
+  end
+
   initial begin
     string       name;
     int unsigned seed;
