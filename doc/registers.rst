@@ -95,7 +95,7 @@ Frame map
      - 0x14000 + 0x1000 j
      - bus trace encoder of tap j (j < NUM_TAPS)
      - system
-     - not yet built (PSLVERR)
+     - built
    * - 24 + j
      - 0x18000 + 0x1000 j
      - performance monitor of tap j (j < NUM_TAPS)
@@ -363,9 +363,18 @@ Frame 16 + i: instruction trace encoder (core i domain)
      - [15:0] idle core cycles, with nothing buffered, before the encoder's pipeline clock
        is gated (reset 16); [31] gating enabled (reset 1)
 
+Frame 20 + j: bus trace encoder (system domain)
+-----------------------------------------------
+
+The bus trace encoder of tap ``j`` (``j < NUM_TAPS``) has registers ``BTE_CTRL`` (requested
+mode, data capture, counter clear), ``BTE_MODE_BOUND``, ``BTE_CHAN_EN``, ``BTE_ID_FILTER``,
+``BTE_CLKGATE``, ``BTE_IDLE_CLOSE``, ``BTE_FLUSH``, ``BTE_STATUS`` and six counters at offsets
+0x000 to 0x034; the table with every field and reset value is in :doc:`bte` (Registers). The
+frame is in the system domain and answers without a bridge.
+
 Frames not yet built
 --------------------
 
 The frames of the memory sink, trigger unit, cross-trigger matrix and run control, power
-controller, system source, debug-access status, bus encoders and performance monitors are
+controller, system source, debug-access status and performance monitors are
 reserved at the bases above and answer ``PSLVERR`` until their units are built.

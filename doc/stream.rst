@@ -5,7 +5,7 @@ This page defines every byte that the subsystem writes into a sink: the retireme
 that the instruction encoder observes, the records and messages of each source, the packet
 that the packetizer builds from a message, the word link into the funnel, and the funnel
 stream that the sinks store. The RTL package ``idl_pkg`` holds the same encodings under the
-names used here. Multi-byte fields are little-endian everywhere: the first byte in the stream
+names used here (the bus record layouts are in ``idl_bte_pkg``). Multi-byte fields are little-endian everywhere: the first byte in the stream
 is the least significant.
 
 .. contents::
@@ -201,6 +201,288 @@ project's tests run; a decoder for compressed code takes lengths from the progra
 * ``OVERFLOW``: ``next_pc`` becomes unknown; dictionary and ``R`` are invalid until the next
   SYNC. A reconstructed sequence therefore has one gap per ``OVERFLOW``.
 
+Bus records
+-----------
+
+A bus source (the bus trace encoder of one AXI tap, :doc:`bte`) observes the five AXI4
+channels of its tap without driving any of them. It describes the tap's cycles in one of five
+**resolution modes** (``bmode_e``), after the reference document "SoC tracer architecture
+using AHB bus" (sections on abstraction levels and on the trace modes), adapted to AXI4. The
+mode is set by software and changes on the fly (Bus messages, ``PKT_MODE``).
+
+**Signal groups.** Each channel ``c`` in the order AW, W, B, AR, R has:
+
+* protocol control: ``cVALID`` and ``cREADY``;
+* access control: the control tuple of AW and AR (ID, length, size, burst, lock, cache, prot,
+  QoS), the strobes and ``WLAST`` of W, the ID and response of B, the ID, response and
+  ``RLAST`` of R;
+* address: ``AWADDR`` and ``ARADDR``;
+* data: ``WDATA`` and ``RDATA`` (recorded only while data capture, ``BTE_CTRL.DCAP``, is on).
+
+**Cycles.** The encoder works on *tap cycles*: the values of all channels in one system-clock
+cycle as the tap shows them. It applies the channel filters first (:doc:`bte`, registers
+``BTE_CHAN_EN`` and ``BTE_ID_FILTER``): a channel that is disabled, or an AW, AR, B or R
+channel whose ID does not pass the ID filter, is treated in that cycle as if its ``VALID``
+were low. W has no ID in AXI4 and passes the ID filter. The tracker's marks of a filtered
+handshake are dropped with it.
+
+**Channel codes.** Every channel has a 2-bit code per cycle:
+
+.. list-table:: Channel codes
+   :header-rows: 1
+
+   * - Code
+     - Full signal level (F)
+     - Bus state level (B)
+   * - ``00``
+     - ``VALID`` low, ``READY`` low
+     - IDLE: ``VALID`` low (whatever ``READY``)
+   * - ``01``
+     - ``VALID`` low, ``READY`` high
+     - not used
+   * - ``10``
+     - ``VALID`` high, ``READY`` low
+     - WAIT: ``VALID`` high, ``READY`` low
+   * - ``11``
+     - ``VALID`` high, ``READY`` high (handshake)
+     - XFER: handshake
+
+At the bus state level a ``READY`` without ``VALID`` is IDLE: an AXI slave may hold
+``READY`` high for as long as it likes, and that carries no transfer.
+
+**Recorded cycles.** In each mode some cycles are *recorded*; the others are *unrecorded*.
+``prev`` is the five codes of the previous tap cycle, recorded or not; it is all ``00`` at the
+cycle of a ``SYNC`` or ``PKT_MODE`` message (see Bus messages).
+
+.. list-table:: Modes
+   :header-rows: 1
+
+   * - Mode
+     - A cycle is recorded when
+     - An unrecorded cycle means
+     - Items of a recorded cycle
+   * - ``BMODE_FC`` (1): full signal, cycle timing
+     - some code has ``VALID`` high, or the codes differ from ``prev``
+     - every channel has the code it had in the previous cycle (no ``VALID`` is high)
+     - every channel with ``VALID`` high
+   * - ``BMODE_FT`` (2): full signal, transaction timing
+     - some code is ``11``, or the codes differ from ``prev``
+     - every channel has the code it had in the previous cycle, which is not ``11``
+     - every channel with ``VALID`` high
+   * - ``BMODE_BC`` (3): bus state, cycle timing
+     - some code is not IDLE
+     - every channel is IDLE
+     - every channel in XFER
+   * - ``BMODE_BT`` (4): bus state, transaction timing
+     - some code is XFER, or the codes differ from ``prev``
+     - every channel has the state it had in the previous cycle, which is not XFER
+     - every channel in XFER
+   * - ``BMODE_MT`` (5): master operation, transaction timing
+     - the cycle has an item
+     - nothing happened that this mode records
+     - see Master operation items
+
+Payload changes while a channel waits (``VALID`` high, ``READY`` low) are a protocol error in
+AXI4; ``BMODE_FC`` shows them (the item is repeated every cycle), ``BMODE_FT`` shows the
+payload only at the cycles it records.
+
+**Master operation items.** ``BMODE_MT`` records only the transfers of the masters and their
+completions, no handshake states:
+
+* ``aw``, ``ar``: an AW or AR handshake (an address item);
+* ``w``, ``r``: a W or R handshake, only while data capture is on (a data item);
+* ``b``: a B handshake (the write's completion, or an orphan response; a B item);
+* ``rc``: an R handshake with ``RLAST`` or an orphan R beat (the read's completion; an RC item
+  whose response is the tracker's burst response: the first non-OKAY beat response of the
+  read, else the last beat's response; for an orphan beat, that beat's response).
+
+**Marks.** The outstanding tracker marks, in the cycle of the handshake: an AW or AR handshake
+whose direction's table was full (*untracked*: no completion will be matched), and a B or R
+beat whose ID matches no outstanding transaction of its direction (*orphan*, a protocol
+error). Marks are carried in every mode.
+
+Record encodings
+~~~~~~~~~~~~~~~~
+
+A ``PKT_BUS`` payload is a sequence of records. A recorded cycle is written as, in this
+order: an optional ``TIME`` record, a ``CYC`` record, then one item record for each item of
+the cycle, in the order AW, W, B, AR, R (and RC in ``BMODE_MT``). Item records have no header
+of their own: the ``CYC`` record says which items follow. The messages of one bus source form
+one record stream; a record never spans two messages.
+
+``TIME`` counts the unrecorded cycles since the previous recorded cycle, or since the cycle of
+the last ``SYNC`` or ``PKT_MODE`` message when no cycle has been recorded since; it is omitted
+when that count is 0. In cycle-timing modes it is the run length of idle cycles; in
+transaction-timing modes it is the cycle delta since the previous recorded cycle, minus one.
+The count saturates at 2^30 - 1 (about 2.7 s at 400 MHz); a saturated ``TIME`` means at least
+that many cycles, and the packet timestamps bound the gap.
+
+.. list-table:: Bus record encodings
+   :header-rows: 1
+
+   * - Record
+     - Bytes
+     - Layout
+   * - ``TIME`` short
+     - 1
+     - ``00vv_vvvv``: ``v`` unrecorded cycles, 1 to 63.
+   * - ``TIME`` long
+     - 4
+     - ``01vv_vvvv`` then 3 bytes: ``v = b0[5:0] + (b1 << 6) + (b2 << 14) + (b3 << 22)``,
+       64 to 2^30 - 1. (The encoder uses the long form only from 64 on.)
+   * - ``CYC`` (modes F and B)
+     - 2
+     - byte 0 ``10aa_wwbb``: codes of AW, W, B; byte 1 ``qqrr_mmmm``: codes of AR (``qq``)
+       and R (``rr``), marks ``mmmm``.
+   * - ``CYC`` (``BMODE_MT``)
+     - 2
+     - byte 0 ``10`` then one presence bit each for ``aw``, ``w``, ``b``, ``ar``, ``r``,
+       ``rc`` (bit 5 is ``aw``, bit 0 is ``rc``); byte 1 ``0000_mmmm``: marks.
+   * - address item (AW, AR)
+     - 2 + 5m + n
+     - byte 0 ``h000_iiii``: ``h`` = dictionary hit, ``i`` = entry index (0 on a miss);
+       byte 1 ``s000_0nnn``: address difference, sign ``s``, ``n`` magnitude bytes (0 to 5);
+       on a miss (``m = 1``) the 5-byte control tuple; then ``n`` magnitude bytes.
+   * - W item
+     - 1 + p + n
+     - byte 0 ``slp0_nnnn``: data difference sign ``s``, ``WLAST`` ``l``, ``p`` = a strobe
+       byte follows (``WSTRB`` is not 0xFF), ``n`` magnitude bytes (0 to 8; 0 with data
+       capture off); then ``WSTRB`` if ``p``; then ``n`` magnitude bytes.
+   * - B item
+     - 2
+     - byte 0 ``0000_00ee``: ``BRESP``; byte 1: ``BID``.
+   * - R item
+     - 2 + n
+     - byte 0 ``slee_nnnn``: data difference sign ``s``, ``RLAST`` ``l``, ``RRESP`` ``ee``,
+       ``n`` magnitude bytes (0 to 8; 0 with data capture off); byte 1: ``RID``; then ``n``
+       magnitude bytes.
+   * - RC item (``BMODE_MT``)
+     - 2
+     - byte 0 ``0000_00ee``: response of the read (see Master operation items); byte 1:
+       ``RID``.
+
+Marks ``mmmm`` = ``{read orphan, write orphan, read untracked, write untracked}`` (bit 3 to
+bit 0). An untracked mark belongs to the AW or AR handshake of the cycle, an orphan mark to
+its B or R beat.
+
+In the F level an item follows for every channel whose code has ``VALID`` high; in the B level
+for every channel in XFER. So in ``BMODE_FC`` a waiting channel repeats its item every cycle
+(cheap: a dictionary hit and a zero difference), and a cycle can have up to five items.
+
+**Control tuple** (address item on a miss): 40 bits, little-endian, bits [7:0] ID, [15:8]
+length, [18:16] size, [20:19] burst, [21] lock, [25:22] cache, [28:26] prot, [32:29] QoS,
+[39:33] zero.
+
+**Control dictionary.** AW and AR each have a dictionary of ``DICT_ENTRIES`` control tuples
+with a write index that starts at 0. An address item whose tuple equals a valid entry of its
+channel's dictionary is a hit and carries the index. Otherwise it is a miss: the tuple is
+written at the write index, which advances by one modulo ``DICT_ENTRIES`` (FIFO replacement);
+a hit changes nothing. Items are looked up in stream order, so the second of two consecutive
+misses with the same tuple is a hit.
+
+**Differences.** Four fields keep a reference, the last value recorded in that field:
+``AWADDR`` (40 bits), ``ARADDR`` (40 bits), ``WDATA`` and ``RDATA`` (64 bits each); all four
+are 0 after a ``SYNC``. An item carries the value ``x`` of its field as a difference against
+the reference ``r``: ``s = 1`` when ``x < r`` (unsigned), magnitude ``|x - r|`` in ``n``
+bytes, little-endian, where ``n`` is the position of the highest nonzero byte of the
+magnitude plus one (0 when ``x = r``). A decoder rebuilds ``x = r + mag`` or ``x = r - mag``,
+then sets ``r := x``. A data item with data capture off carries no data and leaves the
+reference unchanged.
+
+Bus messages
+------------
+
+.. list-table:: Messages of a bus source
+   :header-rows: 1
+
+   * - Packet type
+     - Payload
+   * - ``PKT_SYNC`` (0x1)
+     - 1 byte ``0000_0ooo``: mode. Restart point: both dictionaries empty (all entries
+       invalid, write index 0), the four difference references 0, ``prev`` all ``00``, the
+       ``TIME`` count starts at this cycle.
+   * - ``PKT_BUS`` (0x4)
+     - 1 to 32 bytes of records. (A flush with nothing to send hands the packetizer a
+       marker-only message, flagged flush with no payload; it produces no packet.)
+   * - ``PKT_OVERFLOW`` (0x3)
+     - 2 bytes: number of records dropped (``TIME``, ``CYC`` and item records), saturating at
+       65535.
+   * - ``PKT_MODE`` (0x5)
+     - 1 byte ``f000_0ooo``: from this cycle on, mode ``ooo``; ``f`` = forced (no cycle
+       without a partly delivered data burst came within ``BTE_MODE_BOUND`` cycles). ``prev``
+       is all ``00`` and the ``TIME`` count starts at this cycle; dictionaries and references
+       are kept.
+
+Every message belongs to one tap cycle, and the messages of one cycle come in this order:
+``PKT_OVERFLOW``, ``PKT_SYNC``, the end of a flush (see below), ``PKT_MODE``, then the records
+of the cycle in ``PKT_BUS`` messages. A message carries the timestamp of the cycle of its first
+record (or its own cycle for ``PKT_SYNC``, ``PKT_OVERFLOW`` and ``PKT_MODE``): the system-domain
+timestamp when that cycle's handshakes reach the encoder's decode stage, ``TRK_LAT + 1`` system
+cycles after they were on the tap (:doc:`bte`, Pipeline).
+
+**When a SYNC is emitted.**
+
+* when the encoder is enabled (``BTE_CTRL.MODE`` written from ``BMODE_OFF`` to another mode):
+  ``SYNC`` with the new mode, no ``PKT_MODE``;
+* after every ``PKT_OVERFLOW``, with the current mode;
+* on a flush that asks for a SYNC while the mode is not ``BMODE_OFF``, with the current mode;
+* when the encoder is disabled (``BTE_CTRL.MODE`` written to ``BMODE_OFF``): ``SYNC`` with mode
+  ``BMODE_OFF``, flagged flush: it ends the stream of that enable.
+
+**Mode change.** A write of one enabled mode while another is in effect takes effect at the
+first tap cycle, from the cycle after the write (:doc:`bte`, Mode change), that starts with no
+read or write data burst partly delivered (the tracker's ``rd_burst_open`` and
+``wr_burst_open`` after the previous cycle are both low); addresses and responses may still be
+outstanding. When no such cycle comes within ``BTE_MODE_BOUND`` cycles the change is forced.
+``PKT_MODE`` marks the cycle; the records of that cycle use the new mode. A ``SYNC`` in the
+same cycle carries the old mode and comes before the ``PKT_MODE``. Enabling and disabling take
+effect at once (as above) and emit a ``SYNC`` instead.
+
+**Overflow.** The encoder never stalls the tap. A tap cycle whose records do not fit the
+encoder's buffer is dropped whole and its records are counted. As soon as the buffer has room
+again, the encoder writes ``PKT_OVERFLOW`` with the count, then ``SYNC``, then the records of
+that cycle; cycles between are also dropped and counted. A ``PKT_MODE`` of a dropped cycle is
+lost (the ``SYNC`` after the overflow carries the mode in effect).
+
+**Flush.** A flush request (from the funnel, or ``BTE_FLUSH``) belongs to one tap cycle; the
+records of earlier cycles are before it. The last message of the flush is flagged flush: the
+``SYNC`` of that cycle if there is one, else its ``PKT_OVERFLOW`` if there is one, else the open
+``PKT_BUS`` message, closed there, else a marker-only message. A flush asks for a SYNC only
+while the mode is enabled; a flush while the encoder is disabled sends the marker only. A
+flush that would fall in a dropped cycle waits for the ``PKT_OVERFLOW`` and ``SYNC`` that end
+the overflow and flags that ``SYNC``.
+
+Decoding bus records
+~~~~~~~~~~~~~~~~~~~~
+
+A decoder keeps, per bus source, the mode, the two dictionaries, the four references, ``prev``
+and a cycle position. It ignores ``PKT_BUS`` until the first ``SYNC``; at a ``PKT_OVERFLOW``
+it knows that cycles are missing and waits for the ``SYNC`` after it.
+
+* ``SYNC`` and ``PKT_MODE`` set the mode, clear ``prev`` (and, for ``SYNC``, the dictionaries and
+  references) and set the cycle position to that cycle, cycle 0.
+* A ``TIME`` record of ``v`` advances the position by ``v`` unrecorded cycles, each with the
+  meaning the mode gives it (Modes table); a ``CYC`` record without a ``TIME`` before it is the
+  cycle right after the previous recorded cycle (or the marker's cycle itself when it is the
+  first record after the marker). The ``CYC`` record then gives the cycle's codes (or items) and
+  marks; the item records follow.
+* The timestamps of the packets relate the cycles to the other sources.
+
+**Channel activity** (F and B levels): every cycle's codes are known, so a decoder rebuilds
+each channel's handshake timeline: wait states, back-pressure and, at the F level, ready
+without valid. In cycle-timing modes each recorded cycle has its own record; in
+transaction-timing modes the unrecorded cycles repeat the codes before them.
+
+**Transactions** (all modes): an AW item at a handshake opens a write with its ID, address and
+control tuple; W items attach to writes in AW order (AXI4 write data order; write data may
+come before its address); the B item with its ID completes the oldest open write of that ID.
+An AR item opens a read; R items with ``RID`` attach to the oldest open read of that ID, and
+the beat with ``RLAST`` (or the RC item in ``BMODE_MT``) completes it. Completion of different
+IDs in any order is therefore decodable. A write or read marked untracked has no tracker
+entry, but the decoder still sees its completion by ID. An orphan B or R has no open
+transaction. In the F and B levels the handshake items are those of code ``11``; items of a
+code ``10`` (F only) are the payload of a waiting channel, not a transfer.
+
 Packets
 -------
 
@@ -238,11 +520,11 @@ reset always carry all six bytes. A packet is at most 40 bytes (``MAX_PKT_BYTES`
    * - ``PKT_BUS``
      - 0x4
      - bus
-     - bus records (specified with the bus trace encoder, not yet built)
+     - bus records (see Bus records)
    * - ``PKT_MODE``
      - 0x5
      - bus
-     - 1 byte ``{forced, 0000, mode[2:0]}`` (not yet built)
+     - 1 byte ``{forced, 0000, mode[2:0]}`` (see Bus messages)
    * - ``PKT_TRIGGER``
      - 0x6
      - system

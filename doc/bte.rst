@@ -1,0 +1,331 @@
+Bus trace encoder
+=================
+
+``idl_bte`` is the bus trace encoder of one AXI tap (system domain, 400 MHz, 2.5 ns). It
+observes the five AXI4 channels through the tap capture register, takes the outstanding
+tracker's transaction events, and hands ``PKT_SYNC``, ``PKT_BUS``, ``PKT_OVERFLOW`` and
+``PKT_MODE`` messages to the tap's packetizer. Every byte it emits is defined in :doc:`stream`
+(sections Bus records and Bus messages); its registers are frame 20 + j (table below). This
+page describes how the RTL implements that specification and which choices it makes where the
+specification leaves room; the reference model makes the same choices.
+
+.. contents::
+   :local:
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``rtl/bte/idl_bte_pkg.sv``
+     - stage records (tap cycle, coded cycle, record slots, buffer entry), record layouts
+   * - ``rtl/bte/idl_bte.sv``
+     - unit top: interfaces, clock gate and its control, ``idle_o``
+   * - ``rtl/bte/idl_bte_front.sv``
+     - delay stages D1 to D3, decode stage E0 (filters, codes, items, marks), mode control,
+       flush requests, the ``TIME`` count
+   * - ``rtl/bte/idl_bte_dict.sv``
+     - control dictionary of one address channel: compare (C1) and resolve (C2)
+   * - ``rtl/bte/idl_bte_diff.sv``
+     - differential coder of one field: subtract (C1) and size-of (C2)
+   * - ``rtl/bte/idl_bte_coder.sv``
+     - stages C1 and C2: the two dictionaries, the four differential coders, the rest of the
+       cycle carried alongside
+   * - ``rtl/bte/idl_bte_pack.sv``
+     - stage C3 (record bytes of each slot) and stage C4 (the two record groups)
+   * - ``rtl/bte/idl_bte_buf.sv``
+     - buffer writer (drop, overflow, restart request) and the entry buffer
+   * - ``rtl/bte/idl_bte_msg.sv``
+     - message builder: aggregation, control messages, flush, idle close
+   * - ``rtl/bte/idl_bte_regs.sv``
+     - register slice (frame 20 + j)
+   * - ``rtl/top/idl_tap_trace.sv``
+     - one tap's trace path: capture, tracker, encoder, packetizer, dual-clock FIFO
+   * - ``dv/assert/idl_bte_chk.sv``, ``dv/assert/bind_bte.sv``
+     - bound checker
+
+Pipeline
+--------
+
+::
+
+  tap --> [capture] --cap--> [D1] [D2] [D3] --E0 decode--> [C1] --> [C2] --> [C3] --> [C4]
+          (clk_i)             | tracker (clk_i): evt, TRK_LAT after cap  |
+                              +------------- gated clock ------------------------------->
+      --> buffer writer --> entry buffer (8) --> message builder --> [msg reg] --> msg
+
+Capture (``idl_axi_capture``, outside the unit, ungated ``clk_i``)
+  Registers every tap signal while ``cap_en`` is high; its output ``cap`` is one cycle old.
+  The encoder asks for the capture with ``cap_en_o`` (requested or current mode not
+  ``BMODE_OFF``); the tap wrapper ORs in the performance monitor's request and returns the
+  actual enable on ``cap_en_i``. A shift register of ``cap_en_i`` (ungated, four flops) says
+  which stage holds a capture taken while the capture was enabled (*fresh*).
+
+D1 to D3 (gated)
+  ``TRK_LAT`` (3) delay stages of the whole capture (valid, ready and payload of the five
+  channels, about 330 bits each), so that the stage-E0 input holds the tap cycle whose
+  tracker events arrive on ``evt`` in the same clock cycle. A tap cycle at the capture output
+  in cycle ``c`` is decoded at E0 in cycle ``c + 3``.
+
+E0 decode (``idl_bte_front``, combinational, into C1)
+  Applies the mode control of the cycle (below), the channel and ID filters, forms the five
+  channel codes, decides whether the cycle is recorded, which items it has and its marks, and
+  attaches the ``TIME`` count and the control flags (OVERFLOW, SYNC, MODE marker, flush). The
+  mode, the mode-change bound counter, the pending flush requests, the ``TIME`` count and
+  ``prev`` of the codes live here; all of them except ``prev`` are on the ungated clock.
+
+C1 (``idl_bte_coder``)
+  Dictionary compare of the AW and AR tuples (parallel, all entries, with the correction for
+  the C2 write of the same edge, as in ``idl_addr_comp``); differential subtract of the four
+  fields (``x - r`` and ``r - x`` in parallel, and the borrow), reference update. A SYNC on the
+  cycle clears the references before its own subtraction (reference 0) and forces an empty
+  hit vector.
+
+C2 (``idl_bte_coder``)
+  Dictionary resolve: hit and index from the one-hot vector; a miss writes the tuple at the
+  write index and advances it; a SYNC first clears every valid bit and the write index.
+  Differences: sign, magnitude (one of the two C1 results) and size-of (highest nonzero byte
+  plus one).
+
+C3 (``idl_bte_pack``)
+  Builds each record slot at fixed positions: ``TIME`` (0, 1 or 4 bytes), ``CYC`` (2), AW (up
+  to 12), W (up to 10), B (2), AR (up to 12), R (up to 10), RC (2), with its length.
+
+C4 (``idl_bte_pack``)
+  Concatenates the slots into two groups: group A = ``TIME``, ``CYC``, AW, W, B (at most 30
+  bytes) and group B = AR, R, RC (at most 24 bytes), each with its byte count, and forms the
+  control entry of the cycle (OVERFLOW, SYNC with its mode byte, MODE marker, flush flags).
+
+Buffer writer and entry buffer (``idl_bte_buf``)
+  A buffer of ``BUF_DEPTH`` = 8 flop entries; an entry is a control entry or a group (up to
+  30 record bytes and the cycle's timestamp). Up to three entries per cycle are written at
+  consecutive positions (control, group A, group B, the empty ones skipped); one is read per
+  cycle. The drop and overflow rules are below.
+
+Message builder (``idl_bte_msg``)
+  Holds the open ``PKT_BUS`` message (32 bytes, byte count, timestamp of its first group), an
+  idle counter, and the message register that drives ``msg``; the register is loaded only
+  while empty, so ``msg.ready`` drives no pipeline enable. Per cycle it takes the head entry:
+
+  * a group that fits the open message (byte count plus group length at most 32) is appended;
+    otherwise the open message moves to the message register and the group opens the next
+    message (both in one cycle); a group opens a message when none is open;
+  * a control entry takes one cycle per step: close the open message, the ``PKT_OVERFLOW``
+    message, the ``SYNC`` message, a marker-only message, the ``PKT_MODE`` message, each step
+    only when it applies; the flush flag goes on the step :doc:`stream` (Flush) names;
+  * after ``BTE_IDLE_CLOSE`` cycles with no group appended, an open message closes.
+
+  ``flush.done`` pulses in the cycle after a flush-flagged message of an interface flush was
+  accepted; ``BTE_FLUSH[0]`` falls in the cycle after that of a register flush was accepted.
+
+Latency and throughput
+----------------------
+
+Counted from the register stages, not measured: a handshake on the tap at edge 0 is at the
+capture output after edge 0, in D1, D2, D3 after edges 1 to 3, decoded at E0 in cycle 3 and in
+C1 after edge 4, C2 after 5, C3 after 6, C4 after 7, in the buffer after edge 8, appended to the
+open message or loaded into the message register after edge 9 at the earliest.
+
+Every stage takes one tap cycle per clock cycle, whatever it holds: all five channels may
+handshake in every cycle and nothing is ever stalled (the tap has no ready to give). The
+buffer takes up to three entries per cycle; the message builder takes one entry per cycle
+(one control step per cycle for a control entry), so the record rate out of the encoder is at
+most two groups, about 30 bytes, per two cycles, and in practice the packetizer and the funnel
+share set it. Excess fills the buffer and leads to overflow.
+
+Mode change
+-----------
+
+``BTE_CTRL.MODE`` holds the requested mode; the current mode is in E0. A register write is
+accepted at edge ``w``; E0 sees the new request from cycle ``w + 1``. Per cycle ``k >= w + 1``
+(all of this in E0, ungated):
+
+* current ``BMODE_OFF``, requested not ``BMODE_OFF``: the switch waits until stage D3 is fresh
+  (the capture is enabled from cycle ``w + 1`` on, so D3 is fresh at the latest in cycle
+  ``w + 5``); at that cycle
+  the mode becomes the requested one and the cycle gets a ``SYNC`` with the new mode;
+* current not ``BMODE_OFF``, requested ``BMODE_OFF``: in cycle ``w + 1`` the mode becomes
+  ``BMODE_OFF``; the cycle gets ``SYNC`` with mode ``BMODE_OFF`` and a flush (the flush of a
+  disable, like a register flush without ``BTE_FLUSH[0]``); the cycle itself is not recorded;
+* both enabled and different: the change is pending. A bound counter starts at 0 in cycle
+  ``w + 1`` and counts cycles. In cycle ``k`` the change takes effect when both
+  ``evt.rd_burst_open`` and ``evt.wr_burst_open`` were low in cycle ``k - 1`` (no data burst
+  partly delivered after the previous tap cycle), with ``forced = 0``; otherwise, when the
+  counter has reached ``BTE_MODE_BOUND``, with ``forced = 1``. The cycle gets the MODE marker
+  and is decoded in the new mode. ``BTE_MODE_BOUND`` 0 forces at the first cycle unless it is
+  eligible.
+
+A new write while a change is pending replaces it (the counter restarts); writing the current
+mode cancels it. ``BTE_STATUS[2]`` reads 1 while a change is pending. The MODE marker, its
+cycle and the change of mode do not touch the dictionaries or references. ``BTE_FORCED_COUNT``
+counts forced changes.
+
+Filters and data capture (``BTE_CHAN_EN``, ``BTE_ID_FILTER``, ``BTE_CTRL.DCAP``) apply at E0
+from cycle ``w + 1`` too, with no marker: the records say what they carry.
+
+Flush
+-----
+
+A pulse on ``flush.req`` (with ``flush.sync``) or a write of ``BTE_FLUSH`` with [0] set (with
+[1]) sets a pending flush; the next cycle decoded at E0 takes it: the flush belongs to that
+cycle, ahead of its records (:doc:`stream`, Flush). Pending requests from both sources that
+meet join in one flush; a SYNC is asked when either asks for one and the mode (after the
+cycle's mode control) is not ``BMODE_OFF``. The flush of a disable is one more source of the
+same kind. Cycles after the flush cycle are decoded normally behind it. ``BTE_FLUSH[0]`` reads
+1 from the write until the flush-flagged message of that flush has been accepted.
+
+Overflow
+--------
+
+The buffer writer compares the number of entries of the cycle in C4 (0 to 3) with the free
+entries:
+
+* no overflow open: when they fit they are written; otherwise the whole cycle is dropped, an
+  overflow opens (``BTE_STATUS[3]`` sets), and its records are counted;
+* overflow open: every cycle is dropped and its records counted (16 bits, saturating), until
+  the cycle that carries the restart. When at least three entries are free, the writer
+  requests a restart from E0 once; E0 gives the next cycle it decodes the OVERFLOW flag and a
+  SYNC (the restart), so the coders restart exactly at that cycle. When that cycle reaches the
+  writer it is written with the OVERFLOW count in its control entry (the free count can only
+  have grown, since nothing was written meanwhile), the overflow closes and the count clears.
+
+A flush of a dropped cycle is kept by the writer and flags the restart cycle's SYNC (and asks
+for it, which it has anyway). A MODE marker of a dropped cycle is lost; the SYNC of the
+restart carries the mode. ``BTE_DROP_COUNT`` adds the dropped records, ``BTE_OVF_COUNT``
+counts OVERFLOW messages.
+
+Clock gating
+------------
+
+D1 to D3, C1 to C4, ``prev``, the buffer and the message builder run on ``gclk`` from one
+``idl_clk_gate``. The capture, the tracker, the register slice, the mode control, the flush
+requests, the fresh flags and the ``TIME`` count stay on ``clk_i``. The enable is
+``!rst_ni || !BTE_CLKGATE[31] || !quiet || (enabled && idle_count < BTE_CLKGATE[15:0])``,
+where ``quiet`` means: no fresh capture with a ``VALID`` high or a ``READY`` different from
+the previous cycle's (an ungated 5-flop copy of the readies), no such activity in D1 to D3
+and no cycle with records or control in C1 to C4, an empty buffer, no open or offered
+message, no control step in progress, no pending mode change, flush, restart request or
+enable switch, no open overflow, and no ``flush.done`` pending. ``idle_count`` counts
+consecutive quiet cycles. The activity term comes from the capture flops, so the gate opens
+in time for the edge that loads D1 with the first active cycle: no tap cycle is lost.
+
+While the gate is closed the tap cycles are quiet (no ``VALID``, ``READY`` unchanged), which in
+every mode are unrecorded cycles: the ungated ``TIME`` count adds one per cycle in which the
+gate is closed, and in an open cycle it follows E0 (reset when E0 records the cycle, else
+plus one). ``prev`` is unchanged across a closed period and equals the quiet codes.
+``BTE_STATUS[1]`` reads the gate state; ``idle_o`` is ``quiet`` and the mode ``BMODE_OFF``.
+
+Registers (frame 20 + j)
+------------------------
+
+System domain, ``idl_reg_if`` device side with ``AW = FRAME_OFS_W``; ``ack`` one cycle after
+``req``; an offset not in the table answers ``err`` and changes nothing; a write of a reserved
+mode (6 or 7) to ``BTE_CTRL`` answers ``err`` and changes nothing. Writes honour the byte
+strobes; writes to read-only registers are ignored without error. Counters are 32 bits,
+saturating, cleared by reset and by ``BTE_CTRL[31]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset)
+   * - 0x000
+     - ``BTE_CTRL``
+     - RW
+     - [2:0] ``MODE``, the requested mode (0, ``BMODE_OFF``); [8] ``DCAP``, data capture (0);
+       [31] write 1: clear all counters (reads 0)
+   * - 0x004
+     - ``BTE_MODE_BOUND``
+     - RW
+     - [15:0] cycles a mode change may wait for a burst boundary (1024)
+   * - 0x008
+     - ``BTE_CHAN_EN``
+     - RW
+     - [0] AW, [1] W, [2] B, [3] AR, [4] R: channel traced (0x1F)
+   * - 0x00C
+     - ``BTE_ID_FILTER``
+     - RW
+     - [7:0] ID value, [15:8] ID mask, [31] enable (0): when enabled, AW, AR, B and R pass
+       only when ``(ID ^ value) & mask`` is 0
+   * - 0x010
+     - ``BTE_CLKGATE``
+     - RW
+     - [15:0] quiet cycles before the pipeline clock is gated (16); [31] gating enabled (1)
+   * - 0x014
+     - ``BTE_IDLE_CLOSE``
+     - RW
+     - [15:0] cycles without a group before an open message closes (64)
+   * - 0x018
+     - ``BTE_FLUSH``
+     - RW
+     - [0] write 1: flush; reads 1 while a register flush is in progress; [1] with SYNC
+   * - 0x01C
+     - ``BTE_STATUS``
+     - RO, W1C
+     - [0] enabled (current mode not 0); [1] pipeline clock gated; [2] mode change pending;
+       [3] overflow (W1C); [4] protocol error: an orphan response was seen (W1C);
+       [10:8] current mode
+   * - 0x020
+     - ``BTE_REC_COUNT``
+     - RO
+     - records written into the buffer (``TIME``, ``CYC`` and items)
+   * - 0x024
+     - ``BTE_DROP_COUNT``
+     - RO
+     - records dropped
+   * - 0x028
+     - ``BTE_OVF_COUNT``
+     - RO
+     - ``PKT_OVERFLOW`` messages written
+   * - 0x02C
+     - ``BTE_UNTRACKED_COUNT``
+     - RO
+     - AW and AR handshakes the tracker could not track, while enabled
+   * - 0x030
+     - ``BTE_ORPHAN_COUNT``
+     - RO
+     - orphan B and R beats, while enabled
+   * - 0x034
+     - ``BTE_FORCED_COUNT``
+     - RO
+     - forced mode changes
+
+The untracked and orphan counters and ``BTE_STATUS[4]`` count the tracker's events of fresh
+cycles while the current mode is not ``BMODE_OFF``, whatever the filters. ``err_tap_o`` (to
+frame 0's error interrupt) pulses for the same orphan events.
+
+Parameters
+----------
+
+``MAX_OUTSTANDING`` (tracker entries per direction, 1 to 16, reaches the tracker only) and
+``DICT_ENTRIES`` (2 to 16, a power of two: the address item has a 4-bit index) are checked at
+elaboration.
+
+Choices where the specification leaves room
+-------------------------------------------
+
+* The control dictionary covers the AW and AR tuples, one dictionary per channel, one lookup
+  per cycle each. B and R carry ID and response raw (two bytes): a dictionary index would save
+  at most one byte on them.
+* ``READY`` without ``VALID`` is a state of its own at the full signal level (code ``01``) and
+  IDLE at the bus state level.
+* ``BMODE_FT`` and ``BMODE_BT`` compare codes with the previous tap cycle, not payloads:
+  payload changes during a wait (an AXI4 protocol error) are seen in ``BMODE_FC`` only.
+* A group (the records of half a tap cycle) never spans two messages; that is stricter than the
+  record rule of :doc:`stream` and keeps the message builder to one append per cycle.
+* Overflow drops whole tap cycles; the restart cycle is requested when three entries are free.
+* Enabling waits for a fresh capture; disabling takes effect at once and the disable's cycle
+  is not recorded.
+* The message timestamp is the system-domain timestamp in the cycle the tap cycle is decoded
+  at E0, ``TRK_LAT + 1`` cycles after the tap handshake.
+
+What was run
+------------
+
+Nothing yet: this page is the specification from which the RTL, the reference model and the
+unit bench are written.
