@@ -11,6 +11,7 @@ Idyll-DTS debug and trace subsystem
    common_cells
    regs_uarch
    ite
+   bte
    pktz
    timestamp
    funnel
