@@ -166,8 +166,8 @@ Tables, compare and age order
 
 Each direction has a table of ``MAX_OUTSTANDING`` entries. An entry holds control state (valid,
 first beat seen, data pending, age row, reset) and datapath fields loaded at allocation or
-update (ID, bytes, response, start time, and for reads the byte counts of the first and later
-beats derived from address, size and burst). The address payload (``axi_txn_t``) of each entry
+update (ID, skip count, bytes, response, start time, and for reads the byte counts of the
+first and later beats derived from address, size and burst). The address payload (``axi_txn_t``) of each entry
 is written into an ``idl_rf_1r1w`` of ``MAX_OUTSTANDING`` words at allocation and read once,
 for the done event.
 
@@ -224,6 +224,9 @@ several bursts. The tracker keeps:
 * a FIFO of ``W_EARLY`` byte counts of bursts that ended before their AW (W ahead of AW), and a
   count of such bursts past the FIFO's bound.
 
+Both counts saturate at 255, beyond which the byte counts of later writes are wrong until the
+write direction has nothing outstanding.
+
 At most one of the two counts is nonzero. When a burst ends (``wlast``):
 
 * if an AW is waiting for it, its bytes are written into the entry whose sequence number is
@@ -251,25 +254,45 @@ Full table and untracked transactions
 -------------------------------------
 
 A start is **tracked** when, before the events of its cycle, its direction has a free entry
-and no untracked transaction of that direction is outstanding. Otherwise it is untracked:
-``rd_start_tracked`` / ``wr_start_tracked`` is low, no entry is allocated, no done event follows,
-and the direction's untracked count rises (``UNTRK_W = 8`` bits, saturating at 255).
+and no untracked transaction of that direction is outstanding without an ID record (see
+below). Otherwise it is untracked: ``rd_start_tracked`` / ``wr_start_tracked`` is low, no entry
+is allocated and no done event follows.
 
-While the untracked count is nonzero, a response that matches no entry belongs to an untracked
-transaction: it is not an orphan, and the last R beat or the B response lowers the count. The
-rule that no new transaction is tracked while an untracked one is outstanding keeps the
-responses right: an untracked transaction of an ID is always younger than every tracked one of
-that ID, so a response is never taken by a tracked entry that is younger than its own
-transaction. Under continuous overload a direction can stay untracked until its untracked
-transactions drain.
+AXI4 answers the transactions of one ID in order, so a response may belong to an untracked
+transaction that is older than a tracked one of the same ID. Each direction therefore keeps
+an **untracked-ID table** of ``max(MAX_OUTSTANDING, 4)`` entries {ID, count} (the number of
+untracked transactions of that ID outstanding, up to 255), and each tracked entry a **skip
+count**: the untracked transactions of its ID outstanding when it was allocated (after the
+completions of that cycle). A response of ID ``x``:
+
+* selects the oldest tracked entry of ``x``, as above. If its skip count is 0, the response is
+  the entry's (beat update, done). If it is nonzero, the response belongs to an older
+  untracked transaction: the entry is not changed; a last R beat or a B lowers the count of
+  ``x`` in the untracked-ID table and the skip count of every tracked entry of ``x`` by one.
+  (Skip counts do not decrease with age within an ID, so the oldest entry's count is the
+  smallest.)
+* with no tracked entry of ``x``, belongs to an untracked transaction when ``x`` has a count in
+  the table (a last beat or a B lowers it; an entry whose count reaches 0 is freed), or when
+  the overflow count below is nonzero (a last beat or a B lowers that). Otherwise it is an
+  orphan.
+
+An untracked start whose ID has no table entry takes the lowest free one. When the table is
+full (more IDs with untracked transactions than entries), or the ID's count is at 255, the
+start goes to one **overflow count** (255 at most) instead, which records no ID: while it is
+nonzero every start of the direction is untracked, so no tracked entry can be younger than an
+untracked transaction of unknown ID, and a response with neither a tracked entry nor a table
+entry is taken for such a transaction rather than flagged as an orphan. Tracking resumes when
+the overflow count drains. So the tracker follows every transaction it has room for, and
+responses are attributed exactly, as long as no more than ``max(MAX_OUTSTANDING, 4)`` IDs have
+untracked transactions at once.
 
 Orphans and protocol errors
 ---------------------------
 
-An R beat (any beat of a burst) or a B response that matches no entry while its direction's
-untracked count is zero is an **orphan**: ``rd_orphan`` or ``wr_orphan`` is high for that
-cycle, no done event follows, and ``err_o`` pulses in the same cycle. An orphan changes no
-entry.
+An R beat (any beat of a burst) or a B response that matches no tracked entry and no
+untracked-ID entry while its direction's overflow count is zero is an **orphan**:
+``rd_orphan`` or ``wr_orphan`` is high for that cycle, no done event follows, and ``err_o``
+pulses in the same cycle. An orphan changes no state.
 
 Levels
 ------
@@ -278,8 +301,9 @@ Levels
 handshakes shown in that cycle (a counter per direction, at most ``MAX_OUTSTANDING``).
 ``rd_burst_open`` is high while a tracked read has delivered a beat but not its last, or while
 an untracked read has (a flag set by an R beat without ``rlast`` taken for an untracked read,
-cleared by the last beat taken for an untracked read and when the untracked count reaches
-zero; exact while untracked bursts do not interleave with each other).
+cleared by the last beat taken for an untracked read, and cleared in the cycle after no
+untracked read is outstanding; exact while untracked bursts do not interleave with each
+other, conservative otherwise).
 
 Latency counter
 ---------------
@@ -295,8 +319,8 @@ Enable, disable and reset
 -------------------------
 
 Reset clears every control register: valid bits, first-beat and data-pending flags, age
-matrix, counters, sequence numbers, FIFO pointers, the accumulator's burst flag and the
-pipeline's valid bits. In every cycle with ``en_i`` low the same state is cleared (except the
+matrix, untracked-ID table, counters, sequence numbers, FIFO pointers, the data burst
+accumulator and the pipeline's valid bits. In every cycle with ``en_i`` low the same state is cleared (except the
 pipeline, which empties by itself because the capture output shows no handshake): a handshake
 already inside the tracker when ``en_i`` falls still produces its events, against the table as
 it was.
@@ -319,8 +343,8 @@ and saturation. ``make synth-unit UNIT=axi_tracker`` times the tracker alone
 Checker
 -------
 
-``dv/assert/idl_axi_tracker_chk.sv`` (bound by ``dv/assert/bind_tap.sv``) checks: allocation and
-selection vectors one-hot or zero; occupancy never above ``MAX_OUTSTANDING`` and equal to the
+``dv/assert/idl_axi_tracker_chk.sv`` (bound by ``dv/assert/bind_tap.sv``) checks: allocation,
+selection, free and data-burst lookup vectors one-hot or zero; a freed entry valid; occupancy never above ``MAX_OUTSTANDING`` and equal to the
 number of valid entries; no done event without an outstanding tracked start of its direction
 (a shadow count); a done never in the same cycle as an orphan of its direction; every done
 latency at least 1; the early-burst FIFO never over ``W_EARLY``; at most one of the
@@ -329,6 +353,12 @@ AW-ahead and W-ahead counts nonzero; ``err_o`` equal to the OR of the orphans.
 What was run
 ------------
 
-Lint and elaboration only (``make lint``, ``make elab``), and a short smoke run; the tracker's
-events are compared with the AXI agent's record by the bus encoder's bench, listed in
-:doc:`testplan` when it runs.
+Verilator ``-Wall`` and slang lint of the two modules at ``MAX_OUTSTANDING`` 1, 4 and 16, and a
+designer's smoke bench (``dv/tap_smoke``, not in ``make test``): random traffic on the tap
+pins with interleaved read beats, data up to three bursts ahead of its address, narrow,
+unaligned, WRAP and FIXED bursts, random ready, untracked transactions and injected orphans,
+every event and occupancy compared in every cycle with an expectation built from this page,
+with the checker bound, at ``MAX_OUTSTANDING`` 1, 2, 4 and 16. Not exercised there: data more
+than ``W_EARLY`` bursts ahead, the overflow count, enable and reset under traffic, saturation of
+latency and counts. The bus encoder's unit bench compares the events with the AXI agent's
+record (:doc:`testplan`).

@@ -1,0 +1,164 @@
+// idl_axi_tracker: outstanding tracker of one AXI4 tap (system domain, doc/axi_tracker.rst).
+// Function: matches the handshakes of the tap capture register's copy into transactions:
+//   MAX_OUTSTANDING reads and MAX_OUTSTANDING writes, by ID (parallel compare, age order),
+//   out of order across IDs and in order within one; write data before its address; byte
+//   counts of narrow, unaligned, INCR, WRAP and FIXED bursts; latency; untracked starts when
+//   a table is full; orphan responses. Emits the events and levels of idl_axi_evt_if.
+// Latency: every event and level is TRK_LAT = 3 cycles after its handshake at cap; err_o
+//   pulses with each orphan event.
+// Handshakes: none; evt has no ready. en_i low clears the tables; it must be the capture
+//   register's en_o, so that the tables clear exactly while cap shows no handshake.
+module idl_axi_tracker
+  import idl_pkg::*;
+  import idl_axi_tracker_pkg::*;
+#(
+  parameter int unsigned MAX_OUTSTANDING = 16,  // reads and writes outstanding, 1..16
+  parameter int unsigned W_EARLY         = 4    // data bursts held ahead of their AW, 1..16
+) (
+  // clock and reset
+  input  logic clk_i,   // system clock
+  input  logic rst_ni,  // synchronous reset
+  // control
+  input  logic en_i,    // tracking enabled (capture register's en_o)
+  // capture register's copy of the tap
+  idl_axi_if.tap cap,   // registered AXI4 channels
+  // transaction events
+  idl_axi_evt_if.tracker evt,  // to the bus encoder and the performance monitor
+  // status
+  output logic err_o    // pulse: an orphan R beat or B response (protocol error)
+);
+
+  if ((MAX_OUTSTANDING < 1) || (MAX_OUTSTANDING > 16)) begin : g_param_check_n
+    $error("idl_axi_tracker: MAX_OUTSTANDING must be 1 to 16");
+  end
+  if ((W_EARLY < 1) || (W_EARLY > 16)) begin : g_param_check_early
+    $error("idl_axi_tracker: W_EARLY must be 1 to 16");
+  end
+  if ((1 << TXN_OCC_W) <= MAX_OUTSTANDING) begin : g_param_check_occ
+    $error("idl_axi_tracker: TXN_OCC_W too narrow for MAX_OUTSTANDING");
+  end
+  if ((1 << SEQ_W) <= MAX_OUTSTANDING) begin : g_param_check_seq
+    $error("idl_axi_tracker: SEQ_W too narrow for MAX_OUTSTANDING");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Handshakes at the capture output (ignored while tracking is disabled)
+  // ---------------------------------------------------------------------------------------
+  logic     clr;    // tracking disabled
+  logic     ar_hs;
+  logic     r_hs;
+  logic     aw_hs;
+  logic     w_hs;
+  logic     b_hs;
+  axi_txn_t ar_txn;
+  axi_txn_t aw_txn;
+
+  assign clr   = !en_i;
+  assign ar_hs = en_i && cap.arvalid && cap.arready;
+  assign r_hs  = en_i && cap.rvalid && cap.rready;
+  assign aw_hs = en_i && cap.awvalid && cap.awready;
+  assign w_hs  = en_i && cap.wvalid && cap.wready;
+  assign b_hs  = en_i && cap.bvalid && cap.bready;
+
+  assign ar_txn = '{
+    id: cap.arid,
+    addr: cap.araddr,
+    len: cap.arlen,
+    size: cap.arsize,
+    burst: cap.arburst,
+    lock: cap.arlock,
+    cache: cap.arcache,
+    prot: cap.arprot,
+    qos: cap.arqos
+  };
+  assign aw_txn = '{
+    id: cap.awid,
+    addr: cap.awaddr,
+    len: cap.awlen,
+    size: cap.awsize,
+    burst: cap.awburst,
+    lock: cap.awlock,
+    cache: cap.awcache,
+    prot: cap.awprot,
+    qos: cap.awqos
+  };
+
+  // ---------------------------------------------------------------------------------------
+  // Time base of the update stage: free-running cycle counter
+  // ---------------------------------------------------------------------------------------
+  logic [TXN_LAT_W-1:0] time_q;
+  logic                 time_max;
+
+  assign time_max = (time_q == '1);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+    end else begin
+      time_q <= time_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Read and write tables
+  // ---------------------------------------------------------------------------------------
+  idl_axi_tracker_rd #(
+    .MAX_OUTSTANDING(MAX_OUTSTANDING)
+  ) u_rd (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .clr_i          (clr),
+    .ar_hs_i        (ar_hs),
+    .ar_txn_i       (ar_txn),
+    .r_hs_i         (r_hs),
+    .r_id_i         (cap.rid),
+    .r_resp_i       (cap.rresp),
+    .r_last_i       (cap.rlast),
+    .time_i         (time_q),
+    .time_max_i     (time_max),
+    .start_valid_o  (evt.rd_start_valid),
+    .start_txn_o    (evt.rd_start_txn),
+    .start_tracked_o(evt.rd_start_tracked),
+    .done_valid_o   (evt.rd_done_valid),
+    .done_txn_o     (evt.rd_done_txn),
+    .done_bytes_o   (evt.rd_done_bytes),
+    .done_resp_o    (evt.rd_done_resp),
+    .done_lat_o     (evt.rd_done_lat),
+    .orphan_o       (evt.rd_orphan),
+    .occ_o          (evt.rd_occ),
+    .burst_open_o   (evt.rd_burst_open)
+  );
+
+  idl_axi_tracker_wr #(
+    .MAX_OUTSTANDING(MAX_OUTSTANDING),
+    .W_EARLY        (W_EARLY)
+  ) u_wr (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .clr_i          (clr),
+    .aw_hs_i        (aw_hs),
+    .aw_txn_i       (aw_txn),
+    .w_hs_i         (w_hs),
+    .w_strb_i       (cap.wstrb),
+    .w_last_i       (cap.wlast),
+    .b_hs_i         (b_hs),
+    .b_id_i         (cap.bid),
+    .b_resp_i       (cap.bresp),
+    .time_i         (time_q),
+    .time_max_i     (time_max),
+    .start_valid_o  (evt.wr_start_valid),
+    .start_txn_o    (evt.wr_start_txn),
+    .start_tracked_o(evt.wr_start_tracked),
+    .done_valid_o   (evt.wr_done_valid),
+    .done_txn_o     (evt.wr_done_txn),
+    .done_bytes_o   (evt.wr_done_bytes),
+    .done_resp_o    (evt.wr_done_resp),
+    .done_lat_o     (evt.wr_done_lat),
+    .orphan_o       (evt.wr_orphan),
+    .occ_o          (evt.wr_occ),
+    .burst_open_o   (evt.wr_burst_open)
+  );
+
+  assign err_o = evt.rd_orphan || evt.wr_orphan;
+
+endmodule
