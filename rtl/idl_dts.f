@@ -9,10 +9,13 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/common/common.f
 -f rtl/reg/reg.f
 -f rtl/ite/ite.f
+-f rtl/tap/tap.f
+-f rtl/bte/bte.f
 -f rtl/pktz/pktz.f
 -f rtl/ts/ts.f
 -f rtl/funnel/funnel.f
 -f rtl/sink/sink.f
 rtl/top/idl_core_trace.sv
+rtl/top/idl_tap_trace.sv
 rtl/top/idl_reg_top.sv
 rtl/top/idl_dts.sv

@@ -1,16 +1,17 @@
 // idl_dts: top level of the Idyll-DTS debug and trace subsystem (flat ports, doc/integration.rst).
 // Function: per core an idl_core_trace (timestamp receiver, instruction encoder, packetizer,
-//   dual-clock FIFO); in the trace domain the timestamp generator, the funnel and the on-chip
-//   sink; in the system domain idl_reg_top (APB4 slave, register arbiter and fabric, frame 0,
+//   dual-clock FIFO); per tap an idl_tap_trace (capture, tracker, bus encoder, packetizer,
+//   dual-clock FIFO) in the system domain; in the trace domain the timestamp generator, the
+//   funnel and the on-chip sink; in the system domain idl_reg_top (APB4 slave, register arbiter and fabric, frame 0,
 //   one register bridge per frame of another domain: frames 1 to 3 trace, 16 + i core i).
 // Reset: one idl_rst_sync per domain (bypassed by dft_test_mode_i); each domain leaves reset
 //   2 cycles of its own clock after rst_ni rises.
 // Units not yet built drive constants: run control idle (no halt, resume or step request),
 //   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
-//   active), AXI master idle (no valid, ready high), TDO low and not driven; the taps, the
-//   run-control inputs and the JTAG inputs are not observed; the funnel's bus and system
-//   inputs have no word; the sink has no hardware trigger; the power-controller flush
-//   requests are low and the timestamp never stops.
+//   active), AXI master idle (no valid, ready high), TDO low and not driven; the run-control
+//   inputs and the JTAG inputs are not observed; the funnel's system input has no word; the
+//   sink has no hardware trigger; the power-controller flush requests are low and the
+//   timestamp never stops.
 // Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
 //   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
@@ -231,7 +232,8 @@ module idl_dts
   // ---- register path (system domain) ---------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
   // here in the change that builds it; the other entries are tied off below.
-  localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT = '0;
+  localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT =
+      NUM_SYS_FRAMES'(((1 << NT) - 1) << SYSF_BTE0);  // bus encoders of the taps
 
   idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
   idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
@@ -310,6 +312,11 @@ module idl_dts
   logic            core_fifo_eop[NC];
   logic            core_fifo_marker[NC];
   logic            core_idle[NC];
+  logic            tap_fifo_valid[NT];
+  logic [W-1:0]    tap_fifo_data[NT];
+  logic [NB_W-1:0] tap_fifo_nbytes[NT];
+  logic            tap_fifo_eop[NT];
+  logic            tap_fifo_marker[NT];
 
   idl_ts_gen u_ts_gen (
     .clk_i    (trace_clk_i),
@@ -336,11 +343,18 @@ module idl_dts
       fun_in.eop[i]    = core_fifo_eop[i];
       fun_in.marker[i] = core_fifo_marker[i];
     end
+    for (int unsigned j = 0; j < NT; j++) begin
+      fun_in.valid[NC+j]  = tap_fifo_valid[j];
+      fun_in.data[NC+j]   = tap_fifo_data[j];
+      fun_in.nbytes[NC+j] = tap_fifo_nbytes[j];
+      fun_in.eop[NC+j]    = tap_fifo_eop[j];
+      fun_in.marker[NC+j] = tap_fifo_marker[j];
+    end
   end
 
-  // Only the instruction sources are built: the bus and system inputs are marked absent, so
-  // they are never granted and a flush of every source does not wait for their markers.
-  localparam logic [NS-1:0] FUNNEL_SRC_PRESENT = {{(NT + 1) {1'b0}}, {NC{1'b1}}};
+  // The instruction and bus sources are built: the system input is marked absent, so it is
+  // never granted and a flush of every source does not wait for its marker.
+  localparam logic [NS-1:0] FUNNEL_SRC_PRESENT = {1'b0, {NT{1'b1}}, {NC{1'b1}}};
 
   idl_funnel #(
     .NUM_CORES  (NUM_CORES),
@@ -430,13 +444,97 @@ module idl_dts
     .ts_o     (sys_ts)
   );
 
-  // ---- bus trace: one tracker, encoder, packetizer and FIFO per tap (not built) ----------
+  // ---- bus trace: one tracker, encoder, packetizer and FIFO per tap --------------------
+  logic [NT-1:0] tap_err;   // orphan-response pulse per tap (system domain)
+  logic [NT-1:0] tap_idle;  // encoder and packetizer idle per tap
+
+  for (genvar j = 0; j < NT; j++) begin : g_tap
+    idl_axi_if tap_if ();
+    idl_axi_evt_if tap_evt ();
+
+    assign tap_if.awvalid = tap_awvalid_i[j];
+    assign tap_if.awready = tap_awready_i[j];
+    assign tap_if.awid    = tap_awid_i[j];
+    assign tap_if.awaddr  = tap_awaddr_i[j];
+    assign tap_if.awlen   = tap_awlen_i[j];
+    assign tap_if.awsize  = tap_awsize_i[j];
+    assign tap_if.awburst = tap_awburst_i[j];
+    assign tap_if.awlock  = tap_awlock_i[j];
+    assign tap_if.awcache = tap_awcache_i[j];
+    assign tap_if.awprot  = tap_awprot_i[j];
+    assign tap_if.awqos   = tap_awqos_i[j];
+    assign tap_if.wvalid  = tap_wvalid_i[j];
+    assign tap_if.wready  = tap_wready_i[j];
+    assign tap_if.wdata   = tap_wdata_i[j];
+    assign tap_if.wstrb   = tap_wstrb_i[j];
+    assign tap_if.wlast   = tap_wlast_i[j];
+    assign tap_if.bvalid  = tap_bvalid_i[j];
+    assign tap_if.bready  = tap_bready_i[j];
+    assign tap_if.bid     = tap_bid_i[j];
+    assign tap_if.bresp   = tap_bresp_i[j];
+    assign tap_if.arvalid = tap_arvalid_i[j];
+    assign tap_if.arready = tap_arready_i[j];
+    assign tap_if.arid    = tap_arid_i[j];
+    assign tap_if.araddr  = tap_araddr_i[j];
+    assign tap_if.arlen   = tap_arlen_i[j];
+    assign tap_if.arsize  = tap_arsize_i[j];
+    assign tap_if.arburst = tap_arburst_i[j];
+    assign tap_if.arlock  = tap_arlock_i[j];
+    assign tap_if.arcache = tap_arcache_i[j];
+    assign tap_if.arprot  = tap_arprot_i[j];
+    assign tap_if.arqos   = tap_arqos_i[j];
+    assign tap_if.rvalid  = tap_rvalid_i[j];
+    assign tap_if.rready  = tap_rready_i[j];
+    assign tap_if.rid     = tap_rid_i[j];
+    assign tap_if.rdata   = tap_rdata_i[j];
+    assign tap_if.rresp   = tap_rresp_i[j];
+    assign tap_if.rlast   = tap_rlast_i[j];
+
+    idl_tap_trace #(
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .DICT_ENTRIES   (DICT_ENTRIES),
+      .W              (W)
+    ) u_tap_trace (
+      .clk_i        (sys_clk_i),
+      .rst_ni       (sys_rst_n),
+      .scan_en_i    (dft_scan_en_i),
+      .tap          (tap_if),
+      .regs         (sys_regs[SYSF_BTE0+j]),
+      .ts_i         (sys_ts),
+      .evt_o        (tap_evt),
+      .err_tap_o    (tap_err[j]),
+      .idle_o       (tap_idle[j]),
+      .trace_clk_i  (trace_clk_i),
+      .trace_rst_ni (trace_rst_n),
+      .flush_req_i  (src_flush_req[NC+j]),
+      .flush_sync_i (src_flush_sync[NC+j]),
+      .fifo_valid_o (tap_fifo_valid[j]),
+      .fifo_ready_i (fun_in.ready[NC+j]),
+      .fifo_data_o  (tap_fifo_data[j]),
+      .fifo_nbytes_o(tap_fifo_nbytes[j]),
+      .fifo_eop_o   (tap_fifo_eop[j]),
+      .fifo_marker_o(tap_fifo_marker[j])
+    );
+
+    // The events go to the performance monitor and the trigger unit, not built yet.
+    logic unused_evt;
+    assign unused_evt = ^{tap_evt.rd_start_valid, tap_evt.rd_start_txn,
+                          tap_evt.rd_start_tracked, tap_evt.rd_done_valid, tap_evt.rd_done_txn,
+                          tap_evt.rd_done_bytes, tap_evt.rd_done_resp, tap_evt.rd_done_lat,
+                          tap_evt.rd_orphan, tap_evt.rd_occ, tap_evt.rd_burst_open,
+                          tap_evt.wr_start_valid, tap_evt.wr_start_txn,
+                          tap_evt.wr_start_tracked, tap_evt.wr_done_valid, tap_evt.wr_done_txn,
+                          tap_evt.wr_done_bytes, tap_evt.wr_done_resp, tap_evt.wr_done_lat,
+                          tap_evt.wr_orphan, tap_evt.wr_occ, tap_evt.wr_burst_open};
+  end
+
+  assign err_tap = |tap_err;
+
   // ---- memory sink and replicator (not built) ------------------------------------------
   // ---- trigger unit and system message source (not built) ------------------------------
   assign evt_trigger = 1'b0;
   assign evt_msink   = 1'b0;
   assign err_msink   = 1'b0;
-  assign err_tap     = 1'b0;
 
   // ---- debug access (not built): the debug-access host never requests ------------------
   assign dap_bus.req   = 1'b0;
@@ -501,26 +599,17 @@ module idl_dts
   assign jtag_tdo_oe_o = 1'b0;
 
   // Inputs and status of units not yet built are not observed.
-  logic unused_tap;
   logic unused_master;
   logic unused_misc;
   logic unused_status;
-  assign unused_tap = ^{tap_awvalid_i, tap_awready_i, tap_awid_i, tap_awaddr_i, tap_awlen_i,
-                        tap_awsize_i, tap_awburst_i, tap_awlock_i, tap_awcache_i, tap_awprot_i,
-                        tap_awqos_i, tap_wvalid_i, tap_wready_i, tap_wdata_i, tap_wstrb_i,
-                        tap_wlast_i, tap_bvalid_i, tap_bready_i, tap_bid_i, tap_bresp_i,
-                        tap_arvalid_i, tap_arready_i, tap_arid_i, tap_araddr_i, tap_arlen_i,
-                        tap_arsize_i, tap_arburst_i, tap_arlock_i, tap_arcache_i, tap_arprot_i,
-                        tap_arqos_i, tap_rvalid_i, tap_rready_i, tap_rid_i, tap_rdata_i,
-                        tap_rresp_i, tap_rlast_i};
   assign unused_master = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bid_i,
                            m_axi_bresp_i, m_axi_arready_i, m_axi_rvalid_i, m_axi_rid_i,
                            m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i};
   assign unused_misc = ^{jtag_tck_i, jtag_tms_i, jtag_tdi_i, jtag_trst_ni, rc_halted_i,
                          rc_running_i};
   always_comb begin
-    unused_status = ^{ts, sys_ts, pwr_flush_done, funnel_empty, sink_idle,
-                      src_flush_req[NS-1:NC], src_flush_sync[NS-1:NC], fun_in.ready[NS-1:NC]};
+    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, tap_idle,
+                      src_flush_req[NS-1], src_flush_sync[NS-1], fun_in.ready[NS-1]};
     for (int unsigned i = 0; i < NC; i++) begin
       unused_status = unused_status ^ core_idle[i];
     end
