@@ -2,8 +2,9 @@
 // Function: per core an idl_core_trace (timestamp receiver, instruction encoder, packetizer,
 //   dual-clock FIFO); per tap an idl_tap_trace (capture, tracker, bus encoder, packetizer,
 //   dual-clock FIFO) in the system domain; in the trace domain the timestamp generator, the
-//   funnel and the on-chip sink; in the system domain idl_reg_top (APB4 slave, register arbiter and fabric, frame 0,
-//   one register bridge per frame of another domain: frames 1 to 3 trace, 16 + i core i).
+//   funnel and the on-chip sink; in the system domain idl_reg_top (APB4 slave, register
+//   arbiter and fabric, frame 0, one register bridge per frame of another domain: frames 1 to
+//   3 trace, 16 + i core i).
 // Reset: one idl_rst_sync per domain (bypassed by dft_test_mode_i); each domain leaves reset
 //   2 cycles of its own clock after rst_ni rises.
 // Units not yet built drive constants: run control idle (no halt, resume or step request),
