@@ -93,13 +93,14 @@ class test_discovery #(
     // Frames absent in this configuration or not yet built, reserved frames, bad offsets.
     for (int f = 4; f < 16; f++) expect_err(17'(f) << 12, 0);
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
-    for (int f = 20; f < 32; f++) expect_err(17'(f) << 12, 0);
+    for (int f = 20 + env.num_taps; f < 32; f++) expect_err(17'(f) << 12, 0);
+    for (int j = 0; j < env.num_taps; j++) expect_err((17'(20 + j) << 12) | 17'h100, 0);
     expect_err(17'h00100, 0);
     expect_err(17'h02100, 0);
     expect_err(17'h03100, 0);
     expect_err(env.ite_addr(0, 12'h100), 0);
-    // A failing write changes nothing: a write to absent frame 20 must not alias frame 16.
-    expect_err(17'h14000, 1);
+    // A failing write changes nothing: a write to reserved frame 28 must not alias frame 16.
+    expect_err(17'h1C000, 1);
     expect_err(17'h04024, 1);
     env.rd_expect(env.ite_addr(0, 12'h000), 0, "ITE_CTRL after failing writes");
     env.rd_expect(17'h00024, 0, "IRQ_ENABLE after failing writes");
