@@ -166,8 +166,10 @@ Registers (frame 24 + j)
 ------------------------
 
 Offsets not listed, histogram offsets at or above ``HIST_BINS`` and bound offsets at or above
-``HIST_BINS - 1`` answer ``err`` (``PSLVERR``) and change nothing. Writes honour the byte strobes;
-the snapshot registers are read-only (a write answers ``err``).
+``HIST_BINS - 1`` answer ``err`` (``PSLVERR``) and change nothing. Writes honour the byte strobes
+(a command in ``PMU_CMD`` and the fields of ``PMU_CTRL`` need byte 0; the ``_HI`` address fields
+byte 0). A write to a read-only register (``PMU_STATUS``, ``PMU_OVF``, the snapshot registers)
+answers ``err`` and changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -301,5 +303,12 @@ reset; a peak is never below the occupancy counted; ``idle_o`` is low while runn
 What was run
 ------------
 
-Written from this page before the RTL. Lint and elaboration; what else was run is listed in
-:doc:`testplan` when the monitor's tests exist.
+Written from this page before the RTL. Verilator ``-Wall`` and slang lint at ``HIST_BINS`` 2, 4
+and 16, and a designer's smoke bench (``dv/tap_smoke/tb_pmu_smoke``, not in ``make test``):
+random tracker events driven on ``evt``, windows, bounds (one out of order) and thresholds
+programmed through the register port, six ``SNAPSHOT`` commands during traffic (every second
+one with ``CLEAR``), ``STOP``, and a ``SNAPSHOT`` while stopped; every snapshot register is read
+back and compared with counts built from this page, ``win_hit_o`` and ``lat_over_o`` are
+compared in every cycle, with the checker bound, at ``HIST_BINS`` 2, 4 and 16. Not exercised
+there: counter overflow (saturation and wrap), byte strobes below a full word, the monitor
+behind a real tracker. The monitor's tests are listed in :doc:`testplan` when they exist.
