@@ -29,11 +29,15 @@ dv/assert/idl_sync_gray_chk.sv
 dv/assert/idl_sync_pulse_chk.sv
 dv/assert/idl_ts_gen_chk.sv
 dv/assert/idl_axi_tap_chk.sv
+dv/assert/idl_axi_tracker_chk.sv
+dv/assert/idl_bte_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
+dv/assert/bind_bte.sv
 dv/assert/bind_reg.sv
 dv/assert/bind_sink.sv
 dv/assert/bind_trace.sv
+dv/assert/bind_tap.sv
 dv/tb/tb_ctrl_if.sv
 dv/tb/itrace_tap_if.sv
 dv/tb/dts_pkt.sv
