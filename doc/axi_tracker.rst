@@ -117,8 +117,8 @@ burst it equals ``S - a + AxLEN * S`` (INCR, WRAP) or ``(AxLEN + 1) * (S - a)`` 
 the sum over the beats of its data burst (the beats up to and including the ``wlast`` that
 ends it), saturating at ``2^TXN_BYTES_W - 1``.
 
-**Response of a read**: the response of the first beat with ``SLVERR`` or ``DECERR``, else the
-response of the last beat (``OKAY`` or ``EXOKAY``). **Response of a write**: ``bresp``.
+**Response of a read**: the response of its first beat whose response is not ``OKAY``
+(``EXOKAY``, ``SLVERR`` or ``DECERR``), else ``OKAY``. **Response of a write**: ``bresp``.
 
 **Latency**: cycles from the address handshake to the last R beat (read) or to the B
 handshake (write), both taken at the capture output, saturating at ``2^TXN_LAT_W - 1``.

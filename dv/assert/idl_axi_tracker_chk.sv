@@ -154,9 +154,14 @@ module idl_axi_tracker_chk
     !(rd_done_valid && rd_orphan) && !(wr_done_valid && wr_orphan))
   else $error("idl_axi_tracker_chk: done and orphan of one direction in one cycle");
 
+  // a plain expression: Verilator does not evaluate the property operator "and" reliably
+  logic lat_ok;  // no done with latency 0
+
+  assign lat_ok = !(rd_done_valid && (rd_done_lat == '0)) &&
+    !(wr_done_valid && (wr_done_lat == '0));
+
   a_lat_min :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rd_done_valid |-> (rd_done_lat != '0)) and (wr_done_valid |-> (wr_done_lat != '0)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lat_ok)
   else $error("idl_axi_tracker_chk: done latency below 1");
 
   a_err :

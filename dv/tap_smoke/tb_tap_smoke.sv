@@ -155,7 +155,7 @@ module tb_tap_smoke;
       if (rd_id_q.exists(rid) && rd_id_q[rid].size() > 0) begin
         if (rd_id_q[rid][0].tracked) begin
           rd_id_q[rid][0].bytes += lanes(rd_id_q[rid][0].txn, rd_id_q[rid][0].beats);
-          if (rd_id_q[rid][0].resp < 2) rd_id_q[rid][0].resp = rresp;
+          if (rd_id_q[rid][0].resp == 0) rd_id_q[rid][0].resp = rresp;
         end
         rd_id_q[rid][0].beats++;
         if (rlast) begin

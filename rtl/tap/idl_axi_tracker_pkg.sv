@@ -66,9 +66,10 @@ package idl_axi_tracker_pkg;
     return '1;
   endfunction
 
-  // A read response that ends the folding of a burst's response.
-  function automatic logic resp_is_err(input logic [AXI_RESP_W-1:0] resp);
-    return (resp == AXI_RESP_SLVERR) || (resp == AXI_RESP_DECERR);
+  // A read's burst response is its first beat response other than OKAY (EXOKAY included),
+  // else OKAY: once a beat has given one, later beats do not change it.
+  function automatic logic resp_held(input logic [AXI_RESP_W-1:0] resp);
+    return (resp != AXI_RESP_OKAY);
   endfunction
 
 endpackage

@@ -220,7 +220,7 @@ module idl_axi_tracker_rd
 
   assign beat_bytes = (!sel_seen || sel_fixed) ? sel_first : sel_full;
   assign bytes_new  = bytes_add(sel_bytes, beat_bytes);
-  assign resp_new   = resp_is_err(sel_resp) ? sel_resp : s1_resp_q;
+  assign resp_new   = resp_held(sel_resp) ? sel_resp : s1_resp_q;
 
   // fields of a new entry, from the AR payload
   logic [BEAT_BYTES_W-1:0] new_first;
