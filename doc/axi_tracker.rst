@@ -302,8 +302,9 @@ handshakes shown in that cycle (a counter per direction, at most ``MAX_OUTSTANDI
 ``rd_burst_open`` is high while a tracked read has delivered a beat but not its last, or while
 an untracked read has (a flag set by an R beat without ``rlast`` taken for an untracked read,
 cleared by the last beat taken for an untracked read, and cleared in the cycle after no
-untracked read is outstanding; exact while untracked bursts do not interleave with each
-other, conservative otherwise).
+untracked read is outstanding). The flag is exact while untracked read bursts do not
+interleave with each other; when they do, the last beat of one clears it while the other is
+still open, so the level can read low during an untracked burst (:doc:`known_issues`).
 
 Latency counter
 ---------------

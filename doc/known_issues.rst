@@ -9,7 +9,9 @@ Features not yet built
 
 * Bus trace encoder and outstanding tracker (``idl_bte``, ``idl_axi_tracker``): not built; the
   tap inputs are not observed and the funnel's bus inputs are marked absent.
-* Bus performance monitor (``idl_pmu``): not built; frames 24 to 27 answer ``PSLVERR``.
+* Bus performance monitor (``idl_pmu``): built (:doc:`pmu`) but not yet instantiated in the
+  tap's trace path: frames 24 to 27 answer ``PSLVERR`` and its event outputs reach nothing.
+  No CI test of the monitor exists yet; only a designer's smoke bench (``dv/tap_smoke``) ran.
 * Trigger unit (``idl_trig``, comparator slices): not built; the sink's hardware trigger input
   is tied low, only ``SINK_TRIGGER`` triggers, ``irq_trigger_o`` never rises.
 * Cross-trigger matrix and run control (``idl_ctm``, ``idl_runctl``): not built;
@@ -56,6 +58,28 @@ Targets and measured figures
 
 Design weaknesses
 -----------------
+
+* ``idl_axi_tracker``: enabling the tap capture while the port carries traffic leaves the
+  tracker unaware of the transactions already open: their responses are orphans (a false
+  tap protocol error in frame 0), and data bursts owed to earlier AWs are given to later
+  ones, shifting write byte counts until the write direction has nothing outstanding
+  (:doc:`axi_tracker`, Enable, disable and reset). The tracker cannot tell these apart from
+  real errors.
+* ``idl_axi_tracker``: with more IDs carrying untracked transactions at once than the
+  untracked-ID table holds (``max(MAX_OUTSTANDING, 4)``), the direction tracks nothing until
+  the overflow count drains, and an orphan in that time is taken for an untracked response
+  and not flagged.
+* ``idl_axi_tracker``: write data more than ``W_EARLY`` (4) bursts ahead of its address is
+  counted, but those writes report 0 bytes; counts of waiting AWs, early bursts and
+  untracked transactions saturate at 255, past which attributions are wrong until the
+  direction drains.
+* ``idl_axi_tracker``: ``rd_burst_open`` can read low while an untracked read burst is open
+  when two untracked read bursts interleave, so a mode change may take effect inside such a
+  burst.
+* ``idl_axi_tracker``: a B response before the last beat of its write data (an AXI4 protocol
+  violation) completes the write with the bytes seen so far and is not reported as an error.
+* ``idl_pmu``: the snapshot copy is in flip-flops (about 1,650 bits in main next to as many
+  counter bits); a register file would not give an atomic copy with one write port.
 
 * A bridged register write that times out can still take effect when the destination's clock
   returns (:doc:`registers`, Errors); software must read back.

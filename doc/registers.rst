@@ -100,7 +100,7 @@ Frame map
      - 0x18000 + 0x1000 j
      - performance monitor of tap j (j < NUM_TAPS)
      - system
-     - not yet built (PSLVERR)
+     - built; not yet connected at the top level (PSLVERR)
    * - 28-31
      - 0x1C000
      - reserved
@@ -372,9 +372,20 @@ mode, data capture, counter clear), ``BTE_MODE_BOUND``, ``BTE_CHAN_EN``, ``BTE_I
 0x000 to 0x034; the table with every field and reset value is in :doc:`bte` (Registers). The
 frame is in the system domain and answers without a bridge.
 
+Frame 24 + j: performance monitor (system domain)
+-------------------------------------------------
+
+The performance monitor of tap ``j`` (``j < NUM_TAPS``) has registers ``PMU_CTRL``, ``PMU_CMD``
+(start, stop, clear, snapshot), ``PMU_STATUS``, ``PMU_OVF``, two latency thresholds, three
+address windows and the histogram bounds at offsets 0x000 to 0x0FC, and the read-only
+snapshot of every counter at 0x100 to 0x1FC; the table with every field and reset value is
+in :doc:`pmu` (Registers). The frame is in the system domain and answers without a bridge.
+``idl_pmu`` is built but not yet instantiated in the tap's trace path, so the frame answers
+``PSLVERR`` until it is (:doc:`known_issues`).
+
 Frames not yet built
 --------------------
 
 The frames of the memory sink, trigger unit, cross-trigger matrix and run control, power
-controller, system source, debug-access status and performance monitors are
-reserved at the bases above and answer ``PSLVERR`` until their units are built.
+controller, system source and debug-access status are reserved at the bases above and answer
+``PSLVERR`` until their units are built.
