@@ -166,10 +166,10 @@ Tables, compare and age order
 
 Each direction has a table of ``MAX_OUTSTANDING`` entries. An entry holds control state (valid,
 first beat seen, data pending, age row, reset) and datapath fields loaded at allocation or
-update (ID, skip count, bytes, response, start time, and for reads the byte counts of the
-first and later beats derived from address, size and burst). The address payload (``axi_txn_t``) of each entry
-is written into an ``idl_rf_1r1w`` of ``MAX_OUTSTANDING`` words at allocation and read once,
-for the done event.
+update (ID, skip count, bytes, response, start time, and for reads the byte counts of the first
+and later beats derived from address, size and burst). The address payload (``axi_txn_t``) of
+each entry is written into an ``idl_rf_1r1w`` of ``MAX_OUTSTANDING`` words at allocation and
+read once, for the done event.
 
 **Allocation** takes the free entry of lowest index (a priority encoder on the valid bits of
 the cycle, before that cycle's frees: an entry freed by a done in cycle ``u`` can be allocated
@@ -245,8 +245,6 @@ while no burst is past the bound, so every held burst is older than every past-b
 ``W_EARLY + 1``-th on, until the AWs catch up, the bursts' writes report 0 bytes. Beats of the
 burst in progress are never lost.
 
-``wr_burst_open`` is high from a W beat without ``wlast`` until the beat with ``wlast``.
-
 A B response that arrives before its data burst ended (an AXI4 protocol violation) completes
 the write with the bytes known so far; the burst's later bytes are dropped.
 
@@ -300,11 +298,12 @@ Levels
 ``rd_occ`` / ``wr_occ`` are the tracked entries valid after the update stage's events of the
 handshakes shown in that cycle (a counter per direction, at most ``MAX_OUTSTANDING``).
 ``rd_burst_open`` is high while a tracked read has delivered a beat but not its last, or while
-an untracked read has (a flag set by an R beat without ``rlast`` taken for an untracked read,
-cleared by the last beat taken for an untracked read, and cleared in the cycle after no
-untracked read is outstanding). The flag is exact while untracked read bursts do not
-interleave with each other; when they do, the last beat of one clears it while the other is
-still open, so the level can read low during an untracked burst (:doc:`known_issues`).
+an untracked read has. Each untracked-ID table entry has an open flag, set by a beat of its
+ID taken for an untracked read without ``rlast`` and cleared by the last beat; since AXI4 does
+not interleave the beats of one ID, only the oldest read of an ID can be partly delivered and
+the flag is exact. Beats taken for untracked reads counted in the overflow count (no table
+entry) share one flag, exact while such bursts do not interleave (:doc:`known_issues`).
+``wr_burst_open`` is high from a W beat without ``wlast`` until the beat with ``wlast``.
 
 Latency counter
 ---------------
@@ -319,12 +318,12 @@ per direction in stage 3 replaces a counter per entry.
 Enable, disable and reset
 -------------------------
 
-Reset clears every control register: valid bits, first-beat and data-pending flags, age
-matrix, untracked-ID table, counters, sequence numbers, FIFO pointers, the data burst
-accumulator and the pipeline's valid bits. In every cycle with ``en_i`` low the same state is cleared (except the
-pipeline, which empties by itself because the capture output shows no handshake): a handshake
-already inside the tracker when ``en_i`` falls still produces its events, against the table as
-it was.
+Reset clears every control register: valid bits, first-beat and data-pending flags, age matrix,
+untracked-ID table, counters, sequence numbers, FIFO pointers, the data burst accumulator and
+the pipeline's valid bits. In every cycle with ``en_i`` low the same state is cleared (except
+the pipeline, which empties by itself because the capture output shows no handshake): a
+handshake already inside the tracker when ``en_i`` falls still produces its events, against the
+table as it was.
 
 **Enabling during traffic.** The tracker knows nothing of transactions opened before
 ``en_i`` rose: their responses are orphans (false protocol errors), and data bursts in progress
@@ -345,11 +344,12 @@ Checker
 -------
 
 ``dv/assert/idl_axi_tracker_chk.sv`` (bound by ``dv/assert/bind_tap.sv``) checks: allocation,
-selection, free and data-burst lookup vectors one-hot or zero; a freed entry valid; occupancy never above ``MAX_OUTSTANDING`` and equal to the
-number of valid entries; no done event without an outstanding tracked start of its direction
-(a shadow count); a done never in the same cycle as an orphan of its direction; every done
-latency at least 1; the early-burst FIFO never over ``W_EARLY``; at most one of the
-AW-ahead and W-ahead counts nonzero; ``err_o`` equal to the OR of the orphans.
+selection, free and data-burst lookup vectors one-hot or zero; a freed entry valid; occupancy
+never above ``MAX_OUTSTANDING`` and equal to the number of valid entries; no done event without
+an outstanding tracked start of its direction (a shadow count); a done never in the same cycle
+as an orphan of its direction; every done latency at least 1; the early-burst FIFO never over
+``W_EARLY``; at most one of the AW-ahead and W-ahead counts nonzero; ``err_o`` equal to the OR
+of the orphans.
 
 What was run
 ------------
@@ -358,7 +358,8 @@ Verilator ``-Wall`` and slang lint of the two modules at ``MAX_OUTSTANDING`` 1, 
 designer's smoke bench (``dv/tap_smoke``, not in ``make test``): random traffic on the tap
 pins with interleaved read beats, data up to three bursts ahead of its address, narrow,
 unaligned, WRAP and FIXED bursts, random ready, untracked transactions and injected orphans,
-every event and occupancy compared in every cycle with an expectation built from this page,
+every event, occupancy and burst-open level compared in every cycle with an expectation built
+from this page,
 with the checker bound, at ``MAX_OUTSTANDING`` 1, 2, 4 and 16. Not exercised there: data more
 than ``W_EARLY`` bursts ahead, the overflow count, enable and reset under traffic, saturation of
 latency and counts. The bus encoder's unit bench compares the events with the AXI agent's

@@ -73,9 +73,9 @@ Design weaknesses
   counted, but those writes report 0 bytes; counts of waiting AWs, early bursts and
   untracked transactions saturate at 255, past which attributions are wrong until the
   direction drains.
-* ``idl_axi_tracker``: ``rd_burst_open`` can read low while an untracked read burst is open
-  when two untracked read bursts interleave, so a mode change may take effect inside such a
-  burst.
+* ``idl_axi_tracker``: while the untracked-ID table has overflowed, ``rd_burst_open`` can read
+  low during an untracked read burst that interleaves with another one of the overflow, so a
+  mode change may take effect inside such a burst.
 * ``idl_axi_tracker``: a B response before the last beat of its write data (an AXI4 protocol
   violation) completes the write with the bytes seen so far and is not reported as an error.
 * ``idl_pmu``: the snapshot copy is in flip-flops (about 1,650 bits in main next to as many

@@ -120,8 +120,10 @@ module tb_pmu_smoke;
     reg_access(0, ofs, 0, rd, e);
     if (e || rd != int'(exp)) begin
       errors++;
-      if (errors < 30) $display("ERROR: %s (0x%03x) = %0d, expected %0d%s", what, ofs, rd,
-                                int'(exp), e ? " (err)" : "");
+      if (errors < 30)
+        $display(
+          "ERROR: %s (0x%03x) = %0d, expected %0d%s", what, ofs, rd, int'(exp), e ? " (err)" : ""
+        );
     end
   endtask
 
@@ -158,7 +160,7 @@ module tb_pmu_smoke;
         if (int'(evt.wr_occ) > live.wr_peak) live.wr_peak = evt.wr_occ;
         for (int w = 0; w < NUM_WIN; w++) begin
           exp_hit[cyc+1][w] = (evt.rd_start_valid && in_win(evt.rd_start_txn.addr, w)) ||
-                              (evt.wr_start_valid && in_win(evt.wr_start_txn.addr, w));
+            (evt.wr_start_valid && in_win(evt.wr_start_txn.addr, w));
           if (evt.rd_done_valid && in_win(evt.rd_done_txn.addr, w)) begin
             live.rd_count[w]++;
             live.rd_bytes[w] += evt.rd_done_bytes;
@@ -283,7 +285,7 @@ module tb_pmu_smoke;
     wr('h014, wr_thr);
     wr('h000, 'h3F);  // SAT, all windows, latency events, EN
     traffic = 1;
-    wr('h004, 'h1);   // START
+    wr('h004, 'h1);  // START
     for (int r = 0; r < rounds; r++) begin
       repeat ($urandom_range(50, 400)) @(posedge clk);
       wr('h004, (r % 2) ? 'hC : 'h8);  // SNAPSHOT, every second one with CLEAR

@@ -69,6 +69,9 @@ module tb_tap_smoke;
   bit     exp_wo[int];
   int     exp_rocc[int];
   int     exp_wocc[int];
+  bit     exp_ropen[int];
+  bit     exp_wopen[int];
+  bit     w_in_burst = 0;
 
   int cyc = 0;
   int errors = 0;
@@ -140,9 +143,9 @@ module tb_tap_smoke;
   endfunction
 
   // model one capture-output cycle (cycle c at the capture output, events at c + TRK_LAT)
-  task automatic model_cycle(int c, bit ar, axi_txn_t art, bit r, int rid, int rresp,
-                             bit rlast, bit aw, axi_txn_t awt, bit w, int wbytes, bit wlast,
-                             bit b, int bid, int bresp);
+  task automatic model_cycle(int c, bit ar, axi_txn_t art, bit r, int rid, int rresp, bit rlast,
+                             bit aw, axi_txn_t awt, bit w, int wbytes, bit wlast, bit b, int bid,
+                             int bresp);
     int e;
     int occ_r;
     int occ_w;
@@ -160,8 +163,13 @@ module tb_tap_smoke;
         rd_id_q[rid][0].beats++;
         if (rlast) begin
           if (rd_id_q[rid][0].tracked) begin
-            exp_rd[e] = '{1, rd_id_q[rid][0].txn, rd_id_q[rid][0].bytes,
-                          rd_id_q[rid][0].resp, c - rd_id_q[rid][0].t0};
+            exp_rd[e] = '{
+              1,
+              rd_id_q[rid][0].txn,
+              rd_id_q[rid][0].bytes,
+              rd_id_q[rid][0].resp,
+              c - rd_id_q[rid][0].t0
+            };
             rd_occ--;
           end
           void'(rd_id_q[rid].pop_front());
@@ -177,7 +185,11 @@ module tb_tap_smoke;
       if (trk) rd_occ++;
     end
     exp_rocc[e] = rd_occ;
+    exp_ropen[e] = 0;
+    foreach (rd_id_q[id]) if (rd_id_q[id].size() > 0 && rd_id_q[id][0].beats > 0) exp_ropen[e] = 1;
     // W data bursts, in AW order
+    if (w) w_in_burst = !wlast;
+    exp_wopen[e] = w_in_burst;
     if (w) begin
       wacc += wbytes;
       if (wlast) begin
@@ -190,8 +202,13 @@ module tb_tap_smoke;
     if (b) begin
       if (wr_id_q.exists(bid) && wr_id_q[bid].size() > 0) begin
         if (wr_id_q[bid][0].tracked) begin
-          exp_wd[e] = '{1, wr_id_q[bid][0].txn, burst_bytes[wr_id_q[bid][0].seq], bresp,
-                        c - wr_id_q[bid][0].t0};
+          exp_wd[e] = '{
+            1,
+            wr_id_q[bid][0].txn,
+            burst_bytes[wr_id_q[bid][0].seq],
+            bresp,
+            c - wr_id_q[bid][0].t0
+          };
           wr_occ--;
         end
         void'(wr_id_q[bid].pop_front());
@@ -228,8 +245,7 @@ module tb_tap_smoke;
       es = exp_rs.exists(cyc) ? exp_rs[cyc] : '{0, '0, 0};
       if (evt.rd_start_valid !== es.valid) fail("rd_start_valid");
       else if (es.valid && (evt.rd_start_txn !== es.txn || evt.rd_start_tracked !== es.tracked))
-        fail($sformatf("rd_start fields: tracked %0d exp %0d", evt.rd_start_tracked,
-                       es.tracked));
+        fail($sformatf("rd_start fields: tracked %0d exp %0d", evt.rd_start_tracked, es.tracked));
       if (es.valid && !es.tracked) n_untrk++;
       es = exp_ws.exists(cyc) ? exp_ws[cyc] : '{0, '0, 0};
       if (evt.wr_start_valid !== es.valid) fail("wr_start_valid");
@@ -241,9 +257,15 @@ module tb_tap_smoke;
         n_rdone++;
         if (evt.rd_done_txn !== ed.txn) fail("rd_done_txn");
         if (int'(evt.rd_done_bytes) != ed.bytes)
-          fail($sformatf("rd_done_bytes %0d exp %0d (size %0d burst %0d len %0d addr %h)",
-                         evt.rd_done_bytes, ed.bytes, ed.txn.size, ed.txn.burst, ed.txn.len,
-                         ed.txn.addr[5:0]));
+          fail($sformatf(
+               "rd_done_bytes %0d exp %0d (size %0d burst %0d len %0d addr %h)",
+               evt.rd_done_bytes,
+               ed.bytes,
+               ed.txn.size,
+               ed.txn.burst,
+               ed.txn.len,
+               ed.txn.addr[5:0]
+               ));
         if (int'(evt.rd_done_resp) != ed.resp) fail("rd_done_resp");
         if (int'(evt.rd_done_lat) != ed.lat)
           fail($sformatf("rd_done_lat %0d exp %0d", evt.rd_done_lat, ed.lat));
@@ -264,6 +286,10 @@ module tb_tap_smoke;
       if (evt.rd_orphan || evt.wr_orphan) n_orph++;
       if (exp_rocc.exists(cyc) && int'(evt.rd_occ) != exp_rocc[cyc])
         fail($sformatf("rd_occ %0d exp %0d", evt.rd_occ, exp_rocc[cyc]));
+      if (exp_ropen.exists(cyc) && evt.rd_burst_open !== exp_ropen[cyc])
+        fail($sformatf("rd_burst_open %0d", evt.rd_burst_open));
+      if (exp_wopen.exists(cyc) && evt.wr_burst_open !== exp_wopen[cyc])
+        fail($sformatf("wr_burst_open %0d", evt.wr_burst_open));
       if (exp_wocc.exists(cyc) && int'(evt.wr_occ) != exp_wocc[cyc])
         fail($sformatf("wr_occ %0d exp %0d", evt.wr_occ, exp_wocc[cyc]));
     end
@@ -339,11 +365,11 @@ module tb_tap_smoke;
   // per-cycle stimulus and model update, on the falling edge (pins stable at the rising edge)
   int          cur_rd = -1;        // index in rd_out of the read whose beat is on R
   int          cur_b = -1;         // write whose B is on the B channel
-  bit          cap_ar, cap_r, cap_aw, cap_w, cap_b;
-  axi_txn_t    cap_art, cap_awt;
-  int          cap_rid, cap_rresp, cap_bid, cap_bresp, cap_wbytes;
-  bit          cap_rlast, cap_wlast;
-  int          hist_c[$];
+  bit cap_ar, cap_r, cap_aw, cap_w, cap_b;
+  axi_txn_t cap_art, cap_awt;
+  int cap_rid, cap_rresp, cap_bid, cap_bresp, cap_wbytes;
+  bit cap_rlast, cap_wlast;
+  int hist_c[$];
 
   always @(negedge clk) begin
     if (rst_n && en) begin
@@ -354,16 +380,45 @@ module tb_tap_smoke;
       aw = pins.awvalid && pins.awready;
       w  = pins.wvalid && pins.wready;
       b  = pins.bvalid && pins.bready;
-      model_cycle(cyc, ar, axi_txn_t'({pins.arid, pins.araddr, pins.arlen, pins.arsize,
-                  pins.arburst, pins.arlock, pins.arcache, pins.arprot, pins.arqos}),
-                  r, int'(pins.rid), int'(pins.rresp), pins.rlast,
-                  aw, axi_txn_t'({pins.awid, pins.awaddr, pins.awlen, pins.awsize,
-                  pins.awburst, pins.awlock, pins.awcache, pins.awprot, pins.awqos}),
-                  w, $countones(pins.wstrb), pins.wlast, b, int'(pins.bid), int'(pins.bresp));
+      model_cycle(cyc, ar, axi_txn_t'({
+                  pins.arid,
+                  pins.araddr,
+                  pins.arlen,
+                  pins.arsize,
+                  pins.arburst,
+                  pins.arlock,
+                  pins.arcache,
+                  pins.arprot,
+                  pins.arqos
+                  }), r, int'(pins.rid), int'(pins.rresp), pins.rlast, aw, axi_txn_t'({
+                  pins.awid,
+                  pins.awaddr,
+                  pins.awlen,
+                  pins.awsize,
+                  pins.awburst,
+                  pins.awlock,
+                  pins.awcache,
+                  pins.awprot,
+                  pins.awqos
+                  }), w, $countones(pins.wstrb), pins.wlast, b, int'(pins.bid), int'(pins.bresp));
       // slave and master state after the handshakes
-      if (ar) rd_out.push_back('{axi_txn_t'({pins.arid, pins.araddr, pins.arlen, pins.arsize,
-                               pins.arburst, pins.arlock, pins.arcache, pins.arprot,
-                               pins.arqos}), int'(pins.arlen) + 1, 0});
+      if (ar)
+        rd_out.push_back('{
+                         axi_txn_t
+                         '(
+                         {
+                           pins.arid,
+                           pins.araddr,
+                           pins.arlen,
+                           pins.arsize,
+                           pins.arburst,
+                           pins.arlock,
+                           pins.arcache,
+                           pins.arprot,
+                           pins.arqos
+                         }
+                         ),
+                         int'(pins.arlen) + 1, 0});
       if (r && cur_rd >= 0) begin
         rd_out[cur_rd].beats_left--;
         if (rd_out[cur_rd].beats_left == 0) rd_out.delete(cur_rd);
@@ -435,7 +490,9 @@ module tb_tap_smoke;
         pins.awvalid = 0;
         if (wr_aw_idx < wr_list.size() && wr_aw_idx < wr_w_idx + 6 &&
             wr_aw_idx - wr_b_done.size() < max_out &&
-            $urandom_range(0, 3) == 0) begin
+            $urandom_range(
+            0, 3
+          ) == 0) begin
           {pins.awid, pins.awaddr, pins.awlen, pins.awsize, pins.awburst, pins.awlock,
            pins.awcache, pins.awprot, pins.awqos} = wr_list[wr_aw_idx];
           pins.awvalid = 1;
@@ -444,8 +501,9 @@ module tb_tap_smoke;
       pins.awready = 1'($urandom_range(0, 2) != 0);
       if (!pins.wvalid || pins.wready) begin
         pins.wvalid = 0;
-        if (wr_w_idx < wr_list.size() && wr_w_idx < wr_aw_idx + 3 &&
-            $urandom_range(0, 2) != 0) begin
+        if (wr_w_idx < wr_list.size() && wr_w_idx < wr_aw_idx + 3 && $urandom_range(
+            0, 2
+          ) != 0) begin
           pins.wvalid = 1;
           pins.wlast = (wr_w_beat == int'(wr_list[wr_w_idx].len));
           pins.wstrb = AXI_STRB_W'($urandom);

@@ -69,7 +69,6 @@ module idl_axi_tracker_rd
   logic [N-1:0][TXN_LAT_W-1:0]    tstart_q;   // time base at allocation
   logic [N-1:0][WRAPS_W-1:0]      wraps_q;    // time-base wraps since allocation
   logic [N-1:0][UNTRK_W-1:0]      skip_q;     // untracked reads of the ID older than entry
-  logic                           ut_open_q;  // an untracked read burst is partly delivered
   logic [TXN_OCC_W-1:0]           occ_q;      // valid entries
 
   logic                  s1_ar_q;      // stage 1: AR handshake
@@ -94,7 +93,7 @@ module idl_axi_tracker_rd
   logic         r_untrk;    // the R beat belongs to an untracked read
   logic         ut_rsp_hit; // the beat's ID has untracked reads counted
   logic         ut_ovf;     // untracked reads without an ID record are outstanding
-  logic         ut_any;     // untracked reads are outstanding
+  logic         ut_open;    // an untracked read burst is partly delivered
   logic         ut_done;    // the last beat of an untracked read
   logic [UNTRK_W-1:0] ut_start_cnt;  // untracked reads of the AR's ID, older than it
   logic [UNTRK_W-1:0] sel_skip;      // skip count of the beat's entry
@@ -312,22 +311,17 @@ module idl_axi_tracker_rd
     .start_cnt_o(ut_start_cnt),
     .rsp_id_i   (s1_rid_q),
     .rsp_hit_o  (ut_rsp_hit),
+    .beat_i     (r_untrk),
     .done_i     (ut_done),
     .ovf_o      (ut_ovf),
-    .any_o      (ut_any)
+    .open_o     (ut_open)
   );
 
-  // control: untracked burst in progress, occupancy
+  // control: occupancy
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
-      ut_open_q <= 1'b0;
-      occ_q     <= '0;
+      occ_q <= '0;
     end else begin
-      if (r_untrk) begin
-        ut_open_q <= !s1_last_q;
-      end else if (!ut_any) begin
-        ut_open_q <= 1'b0;
-      end
       occ_q <= occ_q + TXN_OCC_W'(alloc_now) - TXN_OCC_W'(done_now);
     end
   end
@@ -412,7 +406,7 @@ module idl_axi_tracker_rd
       out_start_q  <= s2_start_q;
       out_done_q   <= s2_done_q;
       out_orphan_q <= s2_orphan_q;
-      out_open_q   <= (|(valid_q & seen_q)) || ut_open_q;
+      out_open_q   <= (|(valid_q & seen_q)) || ut_open;
       occ_o        <= occ_q;
     end
   end

@@ -5,7 +5,9 @@
 //   untracked completion (last R beat or B) subtracts one from its ID's entry, or from the
 //   overflow count when its ID has no entry. start_cnt_o is the start ID's count after this
 //   cycle's completion: the number of untracked transactions of that ID older than a
-//   tracked start of this cycle.
+//   tracked start of this cycle. An untracked response beat that is not the last opens its
+//   ID's entry (one burst per ID is open at a time: AXI4 does not interleave the beats of
+//   one ID), the last closes it; open_o is high while any is open.
 // Latency: outputs are combinational from the registers and the IDs; updates take effect at
 //   the edge at the end of the cycle.
 // Handshakes: none.
@@ -26,10 +28,11 @@ module idl_axi_tracker_ut
   // response of this cycle
   input  logic [AXI_ID_W-1:0] rsp_id_i,     // ID of the response
   output logic                rsp_hit_o,    // that ID has untracked transactions counted
-  input  logic                done_i,       // an untracked transaction of rsp_id_i completes
+  input  logic                beat_i,       // an untracked response beat of rsp_id_i
+  input  logic                done_i,       // its last beat: the transaction completes
   // status
   output logic                ovf_o,        // untracked transactions without an entry exist
-  output logic                any_o         // untracked transactions outstanding
+  output logic                open_o        // an untracked burst is partly delivered
 );
 
   if (UT_N < 1) begin : g_param_check
@@ -40,6 +43,8 @@ module idl_axi_tracker_ut
   logic [UT_N-1:0][AXI_ID_W-1:0] id_q;     // the ID
   logic [UT_N-1:0][UNTRK_W-1:0]  cnt_q;    // its untracked transactions, nonzero
   logic [UNTRK_W-1:0]            ovf_q;    // untracked transactions without an entry
+  logic [UT_N-1:0]               open_q;   // the ID's oldest burst is partly delivered
+  logic                          ovf_open_q;  // a burst counted in ovf_q is partly delivered
 
   // ---------------------------------------------------------------------------------------
   // Parallel compares
@@ -79,6 +84,28 @@ module idl_axi_tracker_ut
   assign ent_new = untrk_i && !(|a_hit) && (|free_vec);
   assign ovf_inc = untrk_i && !ent_inc && !ent_new && (ovf_q != '1);
 
+  // open bursts: an entry's flag follows its ID's untracked beats; a beat without an entry
+  // goes to the overflow flag, which is exact only while such bursts do not interleave
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      open_q     <= '0;
+      ovf_open_q <= 1'b0;
+    end else begin
+      for (int unsigned i = 0; i < UT_N; i++) begin
+        if (ent_new && new_oh[i]) begin
+          open_q[i] <= 1'b0;
+        end else if (beat_i && r_hit[i]) begin
+          open_q[i] <= !done_i;
+        end
+      end
+      if (beat_i && !(|r_hit)) begin
+        ovf_open_q <= !done_i;
+      end else if (ovf_q == '0) begin
+        ovf_open_q <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
       valid_q <= '0;
@@ -110,6 +137,6 @@ module idl_axi_tracker_ut
   assign start_cnt_o = a_cnt - UNTRK_W'(ent_dec && (start_id_i == rsp_id_i) && (|a_hit));
   assign rsp_hit_o   = |r_hit;
   assign ovf_o       = (ovf_q != '0);
-  assign any_o       = (|valid_q) || (ovf_q != '0);
+  assign open_o      = (|(valid_q & open_q)) || ovf_open_q;
 
 endmodule

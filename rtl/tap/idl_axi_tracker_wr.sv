@@ -3,12 +3,12 @@
 //   entry and no untracked write without an ID record), with the number of older untracked
 //   writes of its ID as skip count; a B goes to the oldest entry of its ID: with skip zero it
 //   frees the entry and emits the done event, else it completes an older untracked write
-//   and lowers the skip counts of the ID. W data bursts belong to the AWs in AW order: a burst whose
-//   AW is waiting writes its byte count (strobe bits set) into that AW's entry, found by its
-//   sequence number; a burst that ends before its AW is held in a W_EARLY-deep FIFO, and past
-//   that bound counted, until its AW takes it (a past-bound burst gives 0 bytes). A B with no
-//   entry belongs to an untracked write when one is counted for its ID (or without an ID
-//   record), else it is an orphan.
+//   and lowers the skip counts of the ID. W data bursts belong to the AWs in AW order: a
+//   burst whose AW waits writes its byte count (strobe bits set) into that AW's entry, found
+//   by sequence number; a burst that ends before its AW is held in a W_EARLY-deep FIFO, and
+//   past that bound counted, until its AW takes it (a past-bound burst gives 0 bytes). A B
+//   with no entry belongs to an untracked write when one is counted for its ID (or without
+//   an ID record), else it is an orphan.
 // Latency: three register stages (compare, update, event), TRK_LAT = 3 cycles from the
 //   handshake at the inputs to every output.
 // Handshakes: none; one AW, one W and one B handshake per cycle at most, each taken in its
@@ -113,8 +113,8 @@ module idl_axi_tracker_wr
   logic         ut_ovf;     // untracked writes without an ID record are outstanding
   logic [UNTRK_W-1:0] ut_start_cnt;  // untracked writes of the AW's ID, older than it
   logic [UNTRK_W-1:0] sel_skip;      // skip count of the B's entry
-  /* verilator lint_off UNUSEDSIGNAL */  // a write data burst needs no untracked-burst flag
-  logic         ut_any;     // untracked writes are outstanding
+  /* verilator lint_off UNUSEDSIGNAL */  // a B is a single beat: no untracked burst opens
+  logic         ut_open;    // an untracked write response is partly delivered (never)
   /* verilator lint_on UNUSEDSIGNAL */
   logic         b_orphan;   // the B is an orphan
   logic         done_now;   // the B of a tracked write
@@ -387,9 +387,10 @@ module idl_axi_tracker_wr
     .start_cnt_o(ut_start_cnt),
     .rsp_id_i   (s1_bid_q),
     .rsp_hit_o  (ut_rsp_hit),
+    .beat_i     (b_untrk),
     .done_i     (b_untrk),
     .ovf_o      (ut_ovf),
-    .any_o      (ut_any)
+    .open_o     (ut_open)
   );
 
   // control: occupancy
