@@ -1,6 +1,7 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
-#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel  units to run (default all)
+#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|axi_tracker|pmu  units to run
+#                         (default all)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -10,7 +11,7 @@ ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME is not set: it must name the OpenROAD flow's flow folder)
 endif
 
-UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel
+UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel axi_tracker pmu
 CONFIG    ?= main
 SNAPSHOT  ?= 1
 SYN_BUILD ?= build/syn
@@ -32,6 +33,9 @@ params_fifo_async = FUNNEL_W $(call cfg_param,FUNNEL_W)
 params_sink_sram  = W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES)
 # The FIFOs' read sides on the funnel, as assembled (every funnel input built).
 params_fifo_funnel = $(params_funnel)
+# The tap capture register with the outstanding tracker; the performance monitor.
+params_axi_tracker = MAX_OUTSTANDING $(call cfg_param,MAX_OUTSTANDING)
+params_pmu         = HIST_BINS $(call cfg_param,HIST_BINS)
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \
