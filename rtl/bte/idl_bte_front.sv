@@ -277,7 +277,7 @@ module idl_bte_front
 
   assign enabled = (new_mode != BMODE_OFF) && e0.fresh;
   assign fv = enabled ? (e0.valid & chan_en_i & id_ok) : '0;
-  assign fr = enabled ? (e0.ready & chan_en_i) : '0;
+  assign fr = enabled ? e0.ready : '0;
   assign hs = fv & fr;
 
   always_comb begin
