@@ -1,6 +1,6 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
-#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|axi_tracker|pmu  units to run
+#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|axi_tracker|pmu|bte  units to run
 #                         (default all)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
@@ -11,7 +11,7 @@ ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME is not set: it must name the OpenROAD flow's flow folder)
 endif
 
-UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel axi_tracker pmu
+UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel axi_tracker pmu bte
 CONFIG    ?= main
 SNAPSHOT  ?= 1
 SYN_BUILD ?= build/syn
@@ -36,6 +36,9 @@ params_fifo_funnel = $(params_funnel)
 # The tap capture register with the outstanding tracker; the performance monitor.
 params_axi_tracker = MAX_OUTSTANDING $(call cfg_param,MAX_OUTSTANDING)
 params_pmu         = HIST_BINS $(call cfg_param,HIST_BINS)
+# The bus trace encoder alone, behind a flat copy of the capture register and the events.
+params_bte         = MAX_OUTSTANDING $(call cfg_param,MAX_OUTSTANDING) \
+                     DICT_ENTRIES $(call cfg_param,DICT_ENTRIES)
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \

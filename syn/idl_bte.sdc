@@ -1,0 +1,15 @@
+# idl_bte.sdc: constraints of idl_bte_flat (idl_bte alone) for the per-unit timing run of
+# make synth-unit UNIT=bte. Times in picoseconds (ASAP7). Clock and port budget as in
+# idl_dts.sdc.
+set clk_period  2500.0  ;# system clock, 400 MHz
+set io_fraction 0.3     ;# share of the period taken outside the unit at each port
+
+create_clock -name sys_clk -period $clk_period [get_ports clk_i]
+set_input_delay  [expr {$clk_period * $io_fraction}] -clock sys_clk [all_inputs -no_clocks]
+set_output_delay [expr {$clk_period * $io_fraction}] -clock sys_clk [all_outputs]
+
+# The synchronous reset fans out to every control register and is buffered only at
+# placement; before placement its unbuffered net says nothing, so it is not timed here.
+set_false_path -from [get_ports rst_ni]
+# Functional mode: the clock gate is not forced open.
+set_case_analysis 0 [get_ports scan_en_i]
