@@ -95,7 +95,8 @@ C3 (``idl_bte_pack``)
   to 12), W (up to 10), B (2), AR (up to 12), R (up to 10), RC (2), with its length.
 
 C4 (``idl_bte_pack``)
-  Concatenates the slots into two groups: group A = ``TIME``, ``CYC``, AW, W, B (at most 30
+  The C4 registers hold the slots; C4 concatenates them into two groups, registered in the
+  group registers that the buffer writer reads: group A = ``TIME``, ``CYC``, AW, W, B (at most 30
   bytes) and group B = AR, R, RC (at most 24 bytes), each with its byte count, and forms the
   control entry of the cycle (OVERFLOW, SYNC with its mode byte, MODE marker, flush flags).
 
@@ -126,8 +127,9 @@ Latency and throughput
 
 Counted from the register stages, not measured: a handshake on the tap at edge 0 is at the
 capture output after edge 0, in D1, D2, D3 after edges 1 to 3, decoded at E0 in cycle 3 and in
-C1 after edge 4, C2 after 5, C3 after 6, C4 after 7, in the buffer after edge 8, appended to the
-open message or loaded into the message register after edge 9 at the earliest.
+C1 after edge 4, C2 after 5, C3 after 6, C4 after 7, in the group registers after 8, in the
+buffer after edge 9, appended to the open message or loaded into the message register after
+edge 10 at the earliest.
 
 Every stage takes one tap cycle per clock cycle, whatever it holds: all five channels may
 handshake in every cycle and nothing is ever stalled (the tap has no ready to give). The
@@ -171,7 +173,9 @@ Flush
 
 A pulse on ``flush.req`` (with ``flush.sync``) or a write of ``BTE_FLUSH`` with [0] set (with
 [1]) sets a pending flush; the next cycle decoded at E0 takes it: the flush belongs to that
-cycle, ahead of its records (:doc:`stream`, Flush). Pending requests from both sources that
+cycle, ahead of its records (:doc:`stream`, Flush). A ``flush.req`` pulse in cycle ``f`` (or a
+``BTE_FLUSH`` write accepted at the edge that ends cycle ``f``) is taken by the tap cycle
+decoded at E0 in cycle ``f + 1``, whose timestamp is ``ts_i`` of cycle ``f + 1``. Pending requests from both sources that
 meet join in one flush; a SYNC is asked when either asks for one and the mode (after the
 cycle's mode control) is not ``BMODE_OFF``. The flush of a disable is one more source of the
 same kind. Cycles after the flush cycle are decoded normally behind it. ``BTE_FLUSH[0]`` reads
@@ -216,7 +220,7 @@ While the gate is closed the tap cycles are quiet (no ``VALID``, ``READY`` uncha
 every mode are unrecorded cycles: the ungated ``TIME`` count adds one per cycle in which the
 gate is closed, and in an open cycle it follows E0 (reset when E0 records the cycle, else
 plus one). ``prev`` is unchanged across a closed period and equals the quiet codes.
-``BTE_STATUS[1]`` reads the gate state; ``idle_o`` is ``quiet`` and the mode ``BMODE_OFF``.
+``BTE_STATUS[1]`` reads the gate state; ``idle_o`` is ``quiet``.
 
 Registers (frame 20 + j)
 ------------------------
@@ -324,8 +328,35 @@ Choices where the specification leaves room
 * The message timestamp is the system-domain timestamp in the cycle the tap cycle is decoded
   at E0, ``TRK_LAT + 1`` cycles after the tap handshake.
 
+Timing
+------
+
+Estimates from logic depth, with the tool notes' 1.1 ns for a 32-bit add at the slow corner,
+unless the synthesis figure below says otherwise:
+
+* E0: filters (8-bit ID compares), codes, the 10-bit compare with ``prev``, the mode
+  multiplexer, the item and recorded decisions and the control flags; the mode control's
+  16-bit bound compare runs in parallel. About 1.2 ns.
+* C1: 40- and 64-bit subtractions in both directions (about 1.3 ns for 64 bits) and the
+  dictionary compare (33-bit equality against 16 entries plus the forwarding correction,
+  about 0.8 ns) in parallel.
+* C2: magnitude multiplexer and byte priority (size-of); dictionary index encode and write.
+* C3: record bytes at fixed positions, with one 2-way shift (miss tuple) in the address items.
+* C4: four dependent 5-bit additions for the slot offsets, then byte shifters of up to 30
+  positions into 30 bytes; the longest of the unit's paths by estimate (about 1.8 ns).
+* Buffer writer: 3-bit entry count against the registered free count, three parallel position
+  compares per entry.
+* Message builder: a 6-bit add and compare for the fit, a 32-byte shifter of a 30-byte group by
+  0 to 31 bytes, the step priority; about 1.6 ns.
+
 What was run
 ------------
 
-Nothing yet: this page is the specification from which the RTL, the reference model and the
-unit bench are written.
+On the RTL as described here:
+
+* ``make lint`` (Verilator ``-Wall`` and slang on both shipped configurations, Verible format
+  check) and ``make elab`` (Yosys, both configurations): clean.
+* ``python3 dv/run_tests.py --filter 'top_(discovery|reset|random_s1)'`` on ``tb_dts`` with the
+  taps idle and the checker of this unit bound: see :doc:`known_issues` for the results.
+* The unit bench ``tb_bte`` was run by the designer against the reference model as it stood
+  (both written by others from this page); the results are in :doc:`known_issues`.

@@ -7,8 +7,6 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* Bus trace encoder and outstanding tracker (``idl_bte``, ``idl_axi_tracker``): not built; the
-  tap inputs are not observed and the funnel's bus inputs are marked absent.
 * Bus performance monitor (``idl_pmu``): built (:doc:`pmu`) but not yet instantiated in the
   tap's trace path: frames 24 to 27 answer ``PSLVERR`` and its event outputs reach nothing.
   No CI test of the monitor exists yet; only a designer's smoke bench (``dv/tap_smoke``) ran.
@@ -27,7 +25,7 @@ Features not yet built
   timestamp never stops; per-source clock gating is done inside the instruction encoder only.
 * Debug access (``idl_jtag_tap``, ``idl_dap``): not built; ``jtag_tdo_o`` and ``jtag_tdo_oe_o``
   are 0 and the JTAG inputs are not observed; the arbiter's debug-access host is tied idle.
-* Frame 0 events for the trigger, memory-sink bus errors and tap protocol errors are tied low.
+* Frame 0 events for the trigger and memory-sink bus errors are tied low.
 * The targets that need these units are not measured: memory-sink write-data utilization
   (95 %), halt latency across a halt group (12 cycles), quiesce latency (32 trace cycles), and
   the no-overflow target's two bus encoders in transaction mode (the no-overflow figure below
@@ -78,6 +76,23 @@ Design weaknesses
   mode change may take effect inside such a burst.
 * ``idl_axi_tracker``: a B response before the last beat of its write data (an AXI4 protocol
   violation) completes the write with the bytes seen so far and is not reported as an error.
+* ``idl_bte``: the message builder takes one buffer entry (or one control step) per cycle and
+  loads its message register only while empty, so it hands over at most one message every two
+  cycles; the sustained output is set by that, the packetizer and the funnel share, and
+  ``BMODE_FC`` under full load overflows by design (:doc:`bte`, Latency and throughput).
+* ``idl_bte``: the ``TIME`` count saturates at 2^30 - 1 cycles; a longer idle gap is known only
+  to that bound and through the packet timestamps (:doc:`stream`, Record encodings).
+* ``idl_bte``: ``BMODE_FT`` records a cycle on a code change or a handshake only, so a payload
+  change while a channel waits (an AXI4 protocol error) is seen in ``BMODE_FC`` only.
+* ``idl_bte``: the ID filter cannot apply to W beats (AXI4 W has no ID): writes filtered out by
+  ID still show their data beats.
+* ``idl_bte``: a ``PKT_MODE`` of a cycle dropped in an overflow is lost; the ``SYNC`` that ends
+  the overflow carries the mode in effect.
+* ``idl_bte``: disabling takes effect at once, so a data burst partly delivered at that moment
+  is cut; the ``SYNC`` with mode ``BMODE_OFF`` marks the end of the stream.
+* ``idl_bte``: the three delay stages that align the tap with the tracker's events copy the
+  whole capture (about 1,000 flip-flops per tap, gated); a tracker with a shorter latency
+  would save them.
 * ``idl_pmu``: the snapshot copy is in flip-flops (about 1,650 bits in main next to as many
   counter bits); a register file would not give an atomic copy with one write port.
 
