@@ -337,8 +337,15 @@ Timing
 Every stage is sized for 400 MHz (2.5 ns): stage 1 is a register, an 8-bit equality, a mask,
 the age-matrix select (an AND and an OR of ``MAX_OUTSTANDING`` terms) and a register; stage 2
 is a one-hot multiplexer, a 12-bit add and the entry registers; stage 3 is a 16-bit subtract
-and saturation. ``make synth-unit UNIT=axi_tracker`` times the tracker alone
-(:doc:`synthesis`).
+and saturation. ``make synth-unit UNIT=axi_tracker`` times the capture register and the
+tracker together, before placement (:doc:`synthesis`, per-unit timing). Measured once in the
+main configuration (``MAX_OUTSTANDING`` 16, copy of ``rtl/`` at commit 332cd5e):
+32,735 cells (6,395 flip-flops), 4,791 um2; WC worst setup slack +1543.1 ps (from the
+``en_i`` port into the capture register's payload enables, with 30 % of the period as port
+delay), +1674.2 ps register to register (from the AR payload in stage 1 to the untracked-ID
+counts in stage 2); BC +1653.9 ps; hold with ideal clocks +94.5 ps (WC), +46.7 ps (BC). The
+payload register files are flip-flops in this run (the wrapper's behavioural body); the smallest
+configuration was not synthesized.
 
 Checker
 -------

@@ -158,9 +158,15 @@ atomic without a second set of counters. The read multiplexer selects one 32-bit
 copy or of the configuration and is registered.
 
 Timing: stage 1 is a 40-bit magnitude compare (about the depth of a 40-bit add) between
-registers; stage 2 is a 48-bit add of a 12-bit increment (a 12-bit add and a 36-bit
-incrementer) with saturation. Both fit 2.5 ns at the slow corner by the per-unit figures of
-:doc:`synthesis` (``make synth-unit UNIT=pmu``).
+registers, and the bin count (``HIST_BINS - 1`` 16-bit compares and their sum); stage 2 is a
+48-bit add of a 12-bit increment (a 12-bit add and a 36-bit incrementer) with saturation.
+``make synth-unit UNIT=pmu`` times the monitor alone before placement (:doc:`synthesis`,
+per-unit timing). Measured once in the main configuration (``HIST_BINS`` 16, copy of ``rtl/``
+at commit eb109b9): 28,794 cells (4,163 flip-flops), 3,841 um2; WC worst setup slack
++799.8 ps (from the ``wr_done_lat`` port through the bin count into stage 1, with 30 % of the
+period as port delay; in the design that port is a tracker output register), +1407.8 ps
+register to register (cycle counter into the snapshot copy); BC +1298.0 ps; hold with ideal
+clocks +95.8 ps (WC).
 
 Registers (frame 24 + j)
 ------------------------
