@@ -11,7 +11,9 @@ Idyll-DTS debug and trace subsystem
    common_cells
    regs_uarch
    ite
+   axi_tracker
    bte
+   pmu
    pktz
    timestamp
    funnel
