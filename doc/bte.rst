@@ -220,7 +220,9 @@ While the gate is closed the tap cycles are quiet (no ``VALID``, ``READY`` uncha
 every mode are unrecorded cycles: the ungated ``TIME`` count adds one per cycle in which the
 gate is closed, and in an open cycle it follows E0 (reset when E0 records the cycle, else
 plus one). ``prev`` is unchanged across a closed period and equals the quiet codes.
-``BTE_STATUS[1]`` reads the gate state; ``idle_o`` is ``quiet``.
+``BTE_STATUS[1]`` reads the gate state; ``idle_o`` is ``quiet`` and no flush request pulse
+in the cycle. A flush request opens the gate from the next cycle (it is pending then), so the
+register decode of a ``BTE_FLUSH`` write does not reach the gate's enable latch.
 
 Registers (frame 20 + j)
 ------------------------

@@ -138,9 +138,10 @@ module idl_bte #(
   logic [CFG16_W-1:0] idle_cnt_q;  // consecutive quiet cycles, saturating
 
   // front_busy covers capture activity, the delay stages, C1 and every pending action
-  // (flush, restart, mode switch); a flush request pulse opens the gate in its own cycle.
-  assign quiet = !front_busy && !coder_busy && !pack_busy && buf_empty && !ovf_open &&
-                 !msg_busy && !flush.req && !reg_flush_req;
+  // (flush, restart, mode switch). A flush request pulse is registered as pending on clk_i
+  // and taken in the next cycle, so the gate need not open in the pulse's own cycle: the
+  // register decode of a BTE_FLUSH write stays off the gate's enable latch.
+  assign quiet = !front_busy && !coder_busy && !pack_busy && buf_empty && !ovf_open && !msg_busy;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -156,7 +157,7 @@ module idl_bte #(
   assign clk_en = !rst_ni || !cfg_cg_en || !quiet ||
                   ((cur_mode != BMODE_OFF) && (idle_cnt_q < cfg_cg_cycles));
   assign gated  = !clk_en;
-  assign idle_o = quiet;
+  assign idle_o = quiet && !flush.req && !reg_flush_req;
 
   idl_clk_gate u_clk_gate (
     .clk_i    (clk_i),
