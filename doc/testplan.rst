@@ -211,3 +211,96 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
   padding, sync frames) over the instructions retired on the four cores;
 * OVERFLOW packets with four cores at two retirements per cycle over the 20,000-instruction
   loop kernel (target: none), in the same test.
+
+Bus trace at the top level
+--------------------------
+
+The bus trace is checked in ``tb_dts`` with every tap's AXI port driven by an ``axi_tap_agent``
+(master and slave on the port the tap observes) and checked by ``idl_axi_tap_chk`` on the pins.
+After a capture the sink is read through APB as for the instruction trace, split by source ID,
+and each bus source's packets (``pkts[4 + j]``) go to the testbench's own decoder
+``dv/tb/bus_decoder.sv``, written from :doc:`stream` (Bus records, Bus messages, Decoding bus
+records) independently of the RTL and of the unit bench's model. ``dv/tb/bus_scoreboard.sv``
+then compares, per tap, what was rebuilt with what the agent drove:
+
+* **Channel activity**, in every mode: each segment of the stream from a ``PKT_SYNC`` or
+  ``PKT_MODE`` on is placed on the agent's cycles by its packet timestamp (window -16 to +8
+  trace cycles, the observed offset is printed); from the mark's cycle to its last recorded
+  cycle each cycle must be recorded exactly when the mode records it, with the channel codes
+  (F and B levels) or item presence bits (``BMODE_MT``), every item's payload (AW and AR tuple
+  and address, W strobes, ``WLAST`` and data, B ID and response, R ID, response, ``RLAST`` and
+  data, RC response) and the marks equal to the driven cycle; the cycles between a segment's
+  last recorded cycle and the next mark must be unrecorded (not checked across an OVERFLOW).
+* **Marks** against an independent model of the tracker rules of :doc:`axi_tracker` (tracked
+  entries with skip counts, the untracked-ID table, the overflow count): untracked AW and AR,
+  orphan B and R.
+* **Transactions**: each rebuilt transaction is the one the agent completed in the cycle of
+  its completing item, every field equal (ID, address, length, size, burst, lock, cache, prot,
+  QoS, response, untracked mark); its data beats are all or none of the driven beats, from one
+  mode's segment (a forced change may split them), with strobes, ``WLAST``, beat responses,
+  ``RLAST`` and, with data capture, data equal to the driven ones.
+* **Mode changes**: each ``PKT_MODE`` is matched to its register write; not forced, it must be
+  at the first cycle after the write that starts with no data burst partly delivered (from the
+  agent's beat cycles); forced, inside a burst, ``BTE_MODE_BOUND`` cycles after the write.
+* **Counters**: ``BTE_OVF_COUNT``, ``BTE_DROP_COUNT``, ``BTE_REC_COUNT`` (without overflow),
+  ``BTE_UNTRACKED_COUNT``, ``BTE_ORPHAN_COUNT``, ``BTE_FORCED_COUNT`` and ``BTE_STATUS`` against
+  the stream and the model.
+* A bus source's stream in a capture starts with the SYNC of the enable.
+
+Tolerated, and nothing else: cycles and transactions in an OVERFLOW gap (after the last cycle
+rebuilt before the ``PKT_OVERFLOW``, before the ``SYNC`` after it); a ``PKT_MODE`` lost in such a
+gap when the ``SYNC`` carries the new mode; after a restart, completions of an ID that still
+had a transaction open from before the restart, and write data owed to an address before it
+(the stream cannot attribute them, :doc:`known_issues`), which are counted and not compared.
+
+**Traffic load dma_half** (the load of the no-overflow target): each traced port is a
+DMA-like master copying memory: reads and writes alike, INCR bursts of 1 to 16 full 64-bit
+beats (uniform), sequential addresses, four IDs, at most four reads and four writes in flight,
+slave responses 4 to 16 cycles after the address (write: after the last data beat), ready
+stalls of 5 to 10 % on each channel, and an idle gap of 8 to 24 cycles after each issued
+transaction, which puts data beats (R and W together) in about half of the port's cycles. Two
+ports (taps 0 and 1) carry it in the target runs; the utilization reached is printed.
+
+.. list-table:: Bus trace tests (``dv/bus/tests.list``)
+   :header-rows: 1
+
+   * - Run
+     - What it does
+   * - ``top_bus_modes_m``, ``top_bus_modes_s``
+     - five captures; in each, tap j runs mode ``((r + j) mod 5) + 1``, so every mode is on
+       every tap and different modes run side by side; data capture in odd rounds; random
+       instruction streams on every core in the same captures
+   * - ``top_bus_mchg_m``, ``top_bus_mchg_dcap_m``, ``top_bus_mchg_s``
+     - mode changes on the fly on every tap while reads and writes with several IDs are in
+       flight (the requirement's corner case), the change point against the burst boundaries
+   * - ``top_bus_forced_m``
+     - 16-beat bursts with interleaved read beats and no idle time, ``BTE_MODE_BOUND`` 12:
+       forced changes inside a burst
+   * - ``top_bus_full_m``, ``top_bus_full_s``
+     - more transactions in flight than the tracker tables hold: untracked marks and
+       completions by ID
+   * - ``top_bus_orphan_m``
+     - B and R responses injected with no request: orphan marks, ``BTE_ORPHAN_COUNT``,
+       ``ERR_STATUS[2]``
+   * - ``top_bus_ovf_m``, ``top_bus_ovf_s``
+     - every tap in ``BMODE_FC`` with data capture under busy traffic: OVERFLOW on every tap,
+       restart at the SYNC, then a light tail traced to its end
+   * - ``top_bus_reset_m``
+     - reset under bus and instruction traffic, register reset values, then a fresh capture
+   * - ``top_bus_itrace_m``
+     - commit-log kernels on every core at full rate with every tap tracing the dma_half load,
+       the sink read during the capture
+   * - ``top_noovf_mt_m``, ``top_noovf_bt_m``
+     - the no-overflow target: ``loop20k`` on four cores at two retirements per cycle, taps 0
+       and 1 in ``BMODE_MT`` (``BMODE_BT``) on dma_half; ``FIGURE noovf_<mt|bt>_overflow_packets``
+       counts the OVERFLOW packets of every source and must be 0
+   * - ``top_noovf_4tap_info_m``
+     - the same with four taps in ``BMODE_MT`` and data capture on, for information (does not
+       fail on OVERFLOW)
+
+Cover points (``dv/tb/bus_coverage.sv``): mode programmed per tap; mode of each bus
+``PKT_SYNC`` per tap; mode transitions seen in ``PKT_MODE`` (from, to) and forced per new
+mode; OVERFLOW per tap and mode; record kinds (``TIME`` short and long, ``CYC``, each item,
+dictionary hit and miss) per mode; transactions by direction, burst length class, response
+and mode; untracked and orphan marks per direction; funnel grants between bus sources and
+between bus and instruction sources.

@@ -1,222 +1,819 @@
 // bus_scoreboard: compares what one tap's bus trace rebuilt from the sink (bus_decoder) with
-// what the tap agent drove (axi_txn_rec records and the per-cycle channel log).
-// Both sides are reduced to items: a key string that holds exactly the fields the mode in
-// force carries (doc/stream.rst, "Bus records"), and, on the driven side, an ordering group
-// (the system cycle in which the encoder sees the event, so events of one cycle may come in
-// any order). The rebuilt items must be the driven items in group order:
-// * a segment of the rebuilt trace is contiguous: it consumes the driven items in order,
-//   with items of one group in any order, and no driven item may be skipped;
-// * a segment may start after a gap only where the decoder restarted after an OVERFLOW (and,
-//   for a trace read from a wrapped buffer, at its first segment); the driven items in the
-//   gap are counted as dropped;
-// * with end_at_end every driven item after the last gap must be rebuilt (the capture was
-//   stopped with a flush after the traffic ended); a trace that ends in an OVERFLOW may lose
-//   its tail.
-// Nothing else is tolerated: an extra item, a changed field or a reordering across groups
-// fails. Each rebuilt item records the driven item it matched, so that mode boundaries can be
-// checked against the driven cycles (check_boundary).
+// what the tap agent drove (its per-cycle log and axi_txn_rec records).
+// Driven side: every tap cycle's channel codes and payloads from the agent's log, and the
+// tracker's marks from an independent model of the rules of doc/axi_tracker.rst (tracked
+// entries with skip counts, the untracked-ID table, the overflow count).
+// Channel activity (check_cycles): each alignment segment of the rebuilt trace (from a
+// PKT_SYNC or PKT_MODE on) is placed on the agent's cycles by its packet timestamp; from the
+// mark's cycle to its last recorded cycle every cycle must be recorded exactly when the mode
+// records it (doc/stream.rst, Modes), each recorded cycle's codes or items, item payloads and
+// marks must equal the driven ones, and the cycles between a segment's last recorded cycle
+// and the next mark must be unrecorded, except across an OVERFLOW.
+// Transactions (check_txns): each rebuilt transaction is the one the agent completed in the
+// cycle of its completing item (B, last R beat, RC), with every field equal; its data beats
+// are all or none of the driven beats and lie in one mode's segment (a forced change may
+// split them). Tolerated, and only these: driven transactions that completed in an OVERFLOW
+// gap (after the last cycle rebuilt before the OVERFLOW, before the SYNC after it), and
+// completions of transactions opened in such a gap, which are rebuilt as partial (ID and
+// response only) and must have started before the restart. Every other driven transaction
+// must be rebuilt.
 class bus_scoreboard;
+  // Channels and marks as in bus_decoder
+  localparam int unsigned CH_AW = 0;
+  localparam int unsigned CH_W = 1;
+  localparam int unsigned CH_B = 2;
+  localparam int unsigned CH_AR = 3;
+  localparam int unsigned CH_R = 4;
+  localparam int unsigned CH_RC = 5;
+  localparam int unsigned MK_WR_UNTRK = 0;
+  localparam int unsigned MK_RD_UNTRK = 1;
+  localparam int unsigned MK_WR_ORPHAN = 2;
+  localparam int unsigned MK_RD_ORPHAN = 3;
+
+  int unsigned n_matched;      // transactions rebuilt and matched
+  int unsigned n_dropped;      // driven transactions completed in an OVERFLOW gap
+  int unsigned n_partial;      // rebuilt completions of transactions opened in a gap
+
+  // =======================================================================================
+  // Tap view and transactions of one tap (doc/stream.rst, Bus records; doc/axi_tracker.rst)
+  // =======================================================================================
+  // The driven side, from the agent: the per-cycle log gives every channel's valid, ready
+  // and payload; an independent model of the tracker's tables (MAX_OUTSTANDING entries per
+  // direction, the untracked count, age order by ID) gives the marks of each cycle and which
+  // transfers are untracked or orphan.
   typedef struct {
-    string  key;     // fields that must match
-    longint grp;     // driven: ordering group; rebuilt: not used
-    int     seg;     // rebuilt: segment number (0, 1, ...)
-    bit     resync;  // rebuilt: first item of a segment that may follow a gap
-    int     tag;     // free for the caller (driven: record index; rebuilt: mode)
-  } item_t;
+    bit [1:0]   fcode[5];  // full-signal codes {valid, ready}: AW, W, B, AR, R
+    bit [3:0]   marks;     // {rd orphan, wr orphan, rd untracked, wr untracked}
+    bit         rc;        // an R transfer that completes a read or is an orphan beat
+    logic [1:0] rc_resp;   // its RC response
+  } ecyc_t;
 
-  item_t       exp_items[$];  // driven, in any order (sorted by grp in compare)
-  item_t       dec_items[$];  // rebuilt, in stream order
-  int          dec_match[$];  // index into exp_sorted matched by each rebuilt item
-  item_t       exp_sorted[$];
-  int unsigned n_matched;
-  int unsigned n_dropped;
-  int unsigned n_checked;     // compare() calls that passed
+  ecyc_t        ecyc[$];
+  longint       e0;            // agent cycle of ecyc[0]
+  axi_tap_agent agt;
+  bit           exp_untrk[axi_txn_rec];
+  int unsigned  n_cycles_checked;
+  int unsigned  n_marks_checked;
+  longint       ts_dmin;
+  longint       ts_dmax;
+  string        mode_seen;      // modes of the alignment segments, for the log
+  longint       mark_at[$];     // agent cycle each mark of the last check_cycles was placed at
 
-  function void clear();
-    exp_items.delete();
-    dec_items.delete();
-    dec_match.delete();
-    exp_sorted.delete();
-    n_matched = 0;
-    n_dropped = 0;
+  protected function bit [1:0] rd_resp_of(axi_txn_rec t);
+    foreach (t.beat_resp[b])
+    if (t.beat_resp[b] == idl_pkg::AXI_RESP_SLVERR || t.beat_resp[b] == idl_pkg::AXI_RESP_DECERR)
+      return t.beat_resp[b];
+    return (t.beat_resp.size() != 0) ? t.beat_resp[t.beat_resp.size()-1] : 2'b00;
   endfunction
 
-  function void add_exp(string key, longint grp, int tag = 0);
-    item_t it;
-    it.key    = key;
-    it.grp    = grp;
-    it.seg    = 0;
-    it.resync = 0;
-    it.tag    = tag;
-    exp_items.push_back(it);
+  // One direction of the tracker model (doc/axi_tracker.rst, Full table and untracked
+  // transactions): tracked entries in age order with their skip counts, the untracked-ID
+  // table {ID, count} of max(MAX_OUTSTANDING, 4) entries, the overflow count.
+  typedef struct {
+    bit [7:0]    tab_id[$];
+    int unsigned tab_skip[$];
+    int unsigned ut[int unsigned];  // ID -> untracked count (entries with count > 0)
+    int unsigned ovf;
+  } trk_dir_t;
+
+  // A response of ID x (last: a B or a last R beat). Returns 1 when it is an orphan.
+  protected function bit trk_resp(ref trk_dir_t t, input bit [7:0] x, input bit last);
+    int k;
+    k = -1;
+    foreach (t.tab_id[i]) if (k < 0 && t.tab_id[i] == x) k = i;
+    if (k >= 0) begin
+      if (t.tab_skip[k] == 0) begin
+        if (last) begin
+          t.tab_id.delete(k);
+          t.tab_skip.delete(k);
+        end
+      end else if (last) begin
+        if (t.ut.exists(x)) begin
+          t.ut[x]--;
+          if (t.ut[x] == 0) t.ut.delete(x);
+        end
+        foreach (t.tab_id[i]) if (t.tab_id[i] == x && t.tab_skip[i] != 0) t.tab_skip[i]--;
+      end
+      return 0;
+    end
+    if (t.ut.exists(x)) begin
+      if (last) begin
+        t.ut[x]--;
+        if (t.ut[x] == 0) t.ut.delete(x);
+      end
+      return 0;
+    end
+    if (t.ovf != 0) begin
+      if (last) t.ovf--;
+      return 0;
+    end
+    return 1;
   endfunction
 
-  function void add_dec(string key, int seg, bit resync, int tag = 0);
-    item_t it;
-    it.key    = key;
-    it.grp    = 0;
-    it.seg    = seg;
-    it.resync = resync;
-    it.tag    = tag;
-    dec_items.push_back(it);
-  endfunction
-
-  // Driven items sorted by group, stable (insertion order inside a group).
-  protected function void sort_exp();
-    longint ord[$];
-    exp_sorted.delete();
-    foreach (exp_items[i]) ord.push_back((exp_items[i].grp << 20) | longint'(i));
-    ord.sort();
-    foreach (ord[k]) begin
-      int idx;
-      idx = int'(ord[k] & 64'hF_FFFF);
-      exp_sorted.push_back(exp_items[idx]);
+  // A start of ID x; tracked was decided on the state before the cycle's events.
+  protected function void trk_start(ref trk_dir_t t, input bit [7:0] x, input bit tracked,
+                                    input int unsigned ut_size);
+    if (tracked) begin
+      t.tab_id.push_back(x);
+      t.tab_skip.push_back(t.ut.exists(x) ? t.ut[x] : 0);
+    end else if (t.ut.exists(x) && t.ut[x] < 255) begin
+      t.ut[x]++;
+    end else if (!t.ut.exists(x) && t.ut.num() < ut_size) begin
+      t.ut[x] = 1;
+    end else if (t.ovf < 255) begin
+      t.ovf++;
     end
   endfunction
 
-  protected function string group_str(int b, int e, const ref bit used[$]);
-    string s;
-    int    n;
-    s = "";
-    n = 0;
-    for (int k = b; k < e && n < 4; k++) begin
-      if (used[k]) continue;
-      s = {s, "\n    ", exp_sorted[k].key, $sformatf(" (cycle %0d)", exp_sorted[k].grp)};
-      n++;
-    end
-    return (s == "") ? " (none)" : s;
-  endfunction
-
-  // Returns "" or the first mismatch. who names the tap; end_at_end: see the header;
-  // tail_gap: the last segment ended in an OVERFLOW.
-  function string compare(string who, bit end_at_end, bit tail_gap);
-    int gb[$];  // first index of each group in exp_sorted
-    int ge[$];  // one past its last
-    bit used[$];
-    int cur;     // current group
-    int lenient;  // group whose unmatched items may have been dropped (-1: none)
-    sort_exp();
-    dec_match.delete();
-    n_matched = 0;
-    n_dropped = 0;
-    for (int k = 0; k < exp_sorted.size(); k++) begin
-      used.push_back(0);
-      if (k == 0 || exp_sorted[k].grp != exp_sorted[k-1].grp) begin
-        if (k != 0) ge.push_back(k);
-        gb.push_back(k);
+  // Builds ecyc from a's per-cycle log (a.log_cycles must have been on from a cycle in which
+  // the port was idle and the tracker empty), with max_out entries per tracker table.
+  function void build_expected(axi_tap_agent a, int unsigned max_out);
+    trk_dir_t rd;
+    trk_dir_t wr;
+    int unsigned ut_size;
+    axi_txn_rec aw_at[longint];
+    axi_txn_rec ar_at[longint];
+    axi_txn_rec rd_done_at[longint];
+    agt = a;
+    ecyc.delete();
+    exp_untrk.delete();
+    ut_size = (max_out > 4) ? max_out : 4;
+    foreach (a.recs[i]) begin
+      if (a.recs[i].cyc_addr < 0) continue;
+      if (a.recs[i].dir == axi_txn_rec::WR) aw_at[a.recs[i].cyc_addr] = a.recs[i];
+      else begin
+        ar_at[a.recs[i].cyc_addr] = a.recs[i];
+        if (a.recs[i].cyc_resp >= 0) rd_done_at[a.recs[i].cyc_resp] = a.recs[i];
       end
     end
-    if (exp_sorted.size() != 0) ge.push_back(exp_sorted.size());
-    cur = 0;
-    lenient = -1;
-    foreach (dec_items[i]) begin
-      bit new_seg;
-      int hit;
-      new_seg = (i == 0) || (dec_items[i].seg != dec_items[i-1].seg);
-      hit = -1;
-      if (new_seg && dec_items[i].resync) begin
-        // After a gap: the first driven item with this key at or after the current group.
-        for (int g = cur; g < gb.size() && hit < 0; g++) begin
-          for (int k = gb[g]; k < ge[g] && hit < 0; k++)
-          if (!used[k] && exp_sorted[k].key == dec_items[i].key) hit = k;
-          if (hit < 0) begin
-            for (int k = gb[g]; k < ge[g]; k++) if (!used[k]) n_dropped++;
-            for (int k = gb[g]; k < ge[g]; k++) used[k] = 1;
-          end else begin
-            cur = g;
-            lenient = g;
-          end
-        end
-        if (hit < 0)
-          return $sformatf(
-            "%s: rebuilt item %0d (segment %0d, after a restart) matches no driven item left: %s",
-            who,
-            i,
-            dec_items[i].seg,
-            dec_items[i].key
-          );
-      end else begin
-        // Contiguous: in the current group, else the current group must be complete and the
-        // item must be in the next one.
-        if (cur < gb.size())
-          for (int k = gb[cur]; k < ge[cur] && hit < 0; k++)
-          if (!used[k] && exp_sorted[k].key == dec_items[i].key) hit = k;
-        if (hit < 0) begin
-          if (cur >= gb.size())
-            return $sformatf(
-              "%s: rebuilt item %0d (segment %0d) after every driven item: %s",
-              who,
-              i,
-              dec_items[i].seg,
-              dec_items[i].key
-            );
-          for (int k = gb[cur]; k < ge[cur]; k++) begin
-            if (used[k]) continue;
-            if (lenient != cur)
-              return $sformatf(
-                "%s: rebuilt item %0d (segment %0d) is %s;\n  driven and not rebuilt:%s",
-                who,
-                i,
-                dec_items[i].seg,
-                dec_items[i].key,
-                group_str(
-                  gb[cur], ge[cur], used
-                )
-              );
-            used[k] = 1;
-            n_dropped++;
-          end
-          cur++;
-          if (cur < gb.size())
-            for (int k = gb[cur]; k < ge[cur] && hit < 0; k++)
-            if (!used[k] && exp_sorted[k].key == dec_items[i].key) hit = k;
-          if (hit < 0)
-            return $sformatf(
-              "%s: rebuilt item %0d (segment %0d) is %s;\n  driven next:%s",
-              who,
-              i,
-              dec_items[i].seg,
-              dec_items[i].key,
-              (cur < gb.size()) ? group_str(
-                gb[cur], ge[cur], used
-              ) : " (nothing)"
-            );
+    e0 = (a.cyc_log.size() != 0) ? a.cyc_log[0].cycle : 0;
+    rd.ovf = 0;
+    wr.ovf = 0;
+    foreach (a.cyc_log[i]) begin
+      idl_bte_model_pkg::bte_axi_cyc_t l;
+      ecyc_t e;
+      bit aw_hs, b_hs, ar_hs, r_hs;
+      bit rd_trk;
+      bit wr_trk;
+      l = a.cyc_log[i];
+      e.fcode[CH_AW] = {l.awvalid, l.awready};
+      e.fcode[CH_W]  = {l.wvalid, l.wready};
+      e.fcode[CH_B]  = {l.bvalid, l.bready};
+      e.fcode[CH_AR] = {l.arvalid, l.arready};
+      e.fcode[CH_R]  = {l.rvalid, l.rready};
+      e.marks = '0;
+      e.rc = 0;
+      e.rc_resp = '0;
+      aw_hs = l.awvalid && l.awready;
+      b_hs  = l.bvalid && l.bready;
+      ar_hs = l.arvalid && l.arready;
+      r_hs  = l.rvalid && l.rready;
+      // Tracking is decided on the state before the events of the cycle.
+      rd_trk = (rd.tab_id.size() < max_out) && (rd.ovf == 0);
+      wr_trk = (wr.tab_id.size() < max_out) && (wr.ovf == 0);
+      if (b_hs) e.marks[MK_WR_ORPHAN] = trk_resp(wr, l.bid, 1);
+      if (r_hs) begin
+        e.marks[MK_RD_ORPHAN] = trk_resp(rd, l.rid, l.rlast);
+        if (e.marks[MK_RD_ORPHAN]) begin
+          e.rc = 1;
+          e.rc_resp = l.rresp;
+        end else if (l.rlast) begin
+          e.rc = 1;
+          if (rd_done_at.exists(l.cycle)) e.rc_resp = rd_resp_of(rd_done_at[l.cycle]);
+          else e.rc_resp = l.rresp;
         end
       end
-      used[hit] = 1;
-      dec_match.push_back(hit);
-      n_matched++;
-    end
-    // What is left after the last rebuilt item.
-    for (int k = 0; k < exp_sorted.size(); k++) begin
-      int g;
-      if (used[k]) continue;
-      g = 0;
-      while (g + 1 < gb.size() && gb[g+1] <= k) g++;
-      if (g < cur) begin
-        n_dropped++;
-        continue;
+      if (aw_hs) begin
+        e.marks[MK_WR_UNTRK] = !wr_trk;
+        trk_start(wr, l.aw.id, wr_trk, ut_size);
+        if (aw_at.exists(l.cycle)) exp_untrk[aw_at[l.cycle]] = !wr_trk;
       end
-      if (end_at_end && !tail_gap && !(g == lenient))
-        return $sformatf(
-          "%s: driven item not rebuilt (after %0d rebuilt): %s (cycle %0d)",
-          who,
-          n_matched,
-          exp_sorted[k].key,
-          exp_sorted[k].grp
-        );
-      n_dropped++;
+      if (ar_hs) begin
+        e.marks[MK_RD_UNTRK] = !rd_trk;
+        trk_start(rd, l.ar.id, rd_trk, ut_size);
+        if (ar_at.exists(l.cycle)) exp_untrk[ar_at[l.cycle]] = !rd_trk;
+      end
+      ecyc.push_back(e);
     end
-    n_checked++;
+  endfunction
+
+  protected function bit have(longint k);
+    return k >= e0 && k - e0 < ecyc.size();
+  endfunction
+
+  // Code of channel ch at agent cycle k in mode m's level.
+  protected function bit [1:0] code_at(longint k, int ch, int m);
+    bit [1:0] f;
+    f = ecyc[k-e0].fcode[ch];
+    if (m == 1 || m == 2) return f;
+    return f[1] ? f : 2'b00;
+  endfunction
+
+  // The BMODE_MT items of cycle k: aw, w, b, ar, r, rc (bit 5 .. bit 0).
+  protected function bit [5:0] mt_items(longint k, bit dcap);
+    bit [5:0] p;
+    ecyc_t e;
+    e = ecyc[k-e0];
+    p[5] = e.fcode[CH_AW] == 2'b11;
+    p[4] = dcap && e.fcode[CH_W] == 2'b11;
+    p[3] = e.fcode[CH_B] == 2'b11;
+    p[2] = e.fcode[CH_AR] == 2'b11;
+    p[1] = dcap && e.fcode[CH_R] == 2'b11;
+    p[0] = e.rc;
+    return p;
+  endfunction
+
+  // Whether cycle k is recorded in mode m; at_mark: the cycle of a SYNC or PKT_MODE (prev is
+  // all 00 there).
+  protected function bit recorded(longint k, int m, bit at_mark, bit dcap);
+    bit any_v;
+    bit any_x;
+    bit diff;
+    if (m == 5) return mt_items(k, dcap) != 0;
+    any_v = 0;
+    any_x = 0;
+    diff  = 0;
+    for (int ch = 0; ch < 5; ch++) begin
+      bit [1:0] c;
+      bit [1:0] p;
+      c = code_at(k, ch, m);
+      p = (at_mark || !have(k - 1)) ? 2'b00 : code_at(k - 1, ch, m);
+      if (c[1]) any_v = 1;
+      if (c == 2'b11) any_x = 1;
+      if (c != p) diff = 1;
+    end
+    case (m)
+      1: return any_v || diff;
+      2: return any_x || diff;
+      3: return any_v;
+      4: return any_x || diff;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Compares rebuilt cycle c (with its items) with agent cycle k. Returns "" or the mismatch.
+  protected function string cmp_cycle(bus_decoder d, int ci, longint k, bit dcap);
+    bus_decoder::dcyc_t c;
+    idl_bte_model_pkg::bte_axi_cyc_t l;
+    int order[$];
+    c = d.cycs[ci];
+    l = agt.cyc_log[k-e0];
+    if (c.marks != ecyc[k-e0].marks)
+      return $sformatf("marks %04b, expected %04b", c.marks, ecyc[k-e0].marks);
+    if (c.mode == 5) begin
+      bit [5:0] p;
+      p = mt_items(k, dcap);
+      if (c.pres != p) return $sformatf("MT items %06b, expected %06b", c.pres, p);
+      for (int i = 0; i < 6; i++) if (p[5-i]) order.push_back(i);
+    end else begin
+      for (int ch = 0; ch < 5; ch++) begin
+        bit [1:0] e;
+        e = code_at(k, ch, c.mode);
+        if (c.code[ch] != e)
+          return $sformatf("channel %0d code %02b, expected %02b", ch, c.code[ch], e);
+        if ((c.mode <= 2) ? e[1] : (e == 2'b11)) order.push_back(ch);
+      end
+    end
+    if (order.size() != c.nitems)
+      return $sformatf("%0d items, expected %0d", c.nitems, order.size());
+    foreach (order[i]) begin
+      bus_decoder::ditem_t it;
+      idl_pkg::axi_txn_t a;
+      it = d.items[c.item0+i];
+      case (order[i])
+        CH_AW, CH_AR: begin
+          a = (order[i] == CH_AW) ? l.aw : l.ar;
+          if (it.a != a)
+            return $sformatf(
+              {
+                "%s item id %02h addr %010h len %0d size %0d burst %0d ctl %h/%h/%h/%h; ",
+                "driven id %02h addr %010h len %0d size %0d burst %0d ctl %h/%h/%h/%h"
+              },
+              (order[i] == CH_AW) ? "AW" : "AR",
+              it.a.id,
+              it.a.addr,
+              it.a.len,
+              it.a.size,
+              it.a.burst,
+              it.a.lock,
+              it.a.cache,
+              it.a.prot,
+              it.a.qos,
+              a.id,
+              a.addr,
+              a.len,
+              a.size,
+              a.burst,
+              a.lock,
+              a.cache,
+              a.prot,
+              a.qos
+            );
+        end
+        CH_W: begin
+          if (it.strb != l.wstrb || it.last != l.wlast || (dcap && it.data != l.wdata))
+            return $sformatf(
+              "W item strb %02h last %0b data %016h; driven strb %02h last %0b data %016h",
+              it.strb,
+              it.last,
+              it.data,
+              l.wstrb,
+              l.wlast,
+              l.wdata
+            );
+        end
+        CH_B: begin
+          if (it.id != l.bid || it.resp != l.bresp)
+            return $sformatf(
+              "B item id %02h resp %0d; driven id %02h resp %0d", it.id, it.resp, l.bid, l.bresp
+            );
+        end
+        CH_R: begin
+          if (it.id != l.rid || it.resp != l.rresp || it.last != l.rlast ||
+              (dcap && it.data != l.rdata))
+            return $sformatf(
+              {
+                "R item id %02h resp %0d last %0b data %016h; ",
+                "driven id %02h resp %0d last %0b data %016h"
+              },
+              it.id,
+              it.resp,
+              it.last,
+              it.data,
+              l.rid,
+              l.rresp,
+              l.rlast,
+              l.rdata
+            );
+        end
+        default: begin
+          if (it.id != l.rid || it.resp != ecyc[k-e0].rc_resp)
+            return $sformatf(
+              "RC item id %02h resp %0d; expected id %02h resp %0d",
+              it.id,
+              it.resp,
+              l.rid,
+              ecyc[k-e0].rc_resp
+            );
+        end
+      endcase
+    end
     return "";
   endfunction
 
-  // Driven group (cycle) of the item that rebuilt item i matched.
-  function longint matched_grp(int i);
-    return exp_sorted[dec_match[i]].grp;
+  // Checks alignment segment a of d placed with its mark at agent cycle m: every cycle from
+  // m to its last recorded cycle is recorded exactly when the mode says so, and each
+  // recorded cycle equals the driven one. Returns "" or the first mismatch; last_k gives the
+  // agent cycle of its last recorded cycle.
+  protected function string check_seg(bus_decoder d, int a, longint m, bit dcap,
+                                      output longint last_k);
+    int ci;
+    longint q;
+    int md;
+    md = d.marks[a].mode;
+    ci = d.marks[a].first_cyc;
+    q = 0;
+    last_k = m - 1;
+    while (ci >= 0 && ci < d.cycs.size() && d.cycs[ci].mark == a) begin
+      longint k;
+      string e;
+      k = m + d.cycs[ci].pos;
+      if (!have(k)) return $sformatf("cycle %0d is outside the agent's log", k);
+      for (; q < d.cycs[ci].pos; q++)
+      if (recorded(m + q, md, q == 0, dcap))
+        return $sformatf(
+          "cycle %0d (position %0d) should have been recorded in %s", m + q, q, d.mode_name(md)
+        );
+      if (!recorded(k, md, d.cycs[ci].pos == 0, dcap))
+        return $sformatf(
+          "cycle %0d (position %0d) recorded, but %s does not record it",
+          k,
+          d.cycs[ci].pos,
+          d.mode_name(
+            md
+          )
+        );
+      e = cmp_cycle(d, ci, k, dcap);
+      if (e != "") return $sformatf("cycle %0d (position %0d): %s", k, d.cycs[ci].pos, e);
+      q = d.cycs[ci].pos + 1;
+      last_k = k;
+      ci++;
+    end
+    return "";
   endfunction
 
-  function int matched_tag(int i);
-    return exp_sorted[dec_match[i]].tag;
+  // Cycles from k0 to k1 (inclusive) are unrecorded in mode md (none of them a mark cycle).
+  protected function string check_gap(longint k0, longint k1, int md, bit dcap);
+    for (longint k = k0; k <= k1; k++) begin
+      if (!have(k)) return $sformatf("cycle %0d is outside the agent's log", k);
+      if (recorded(k, md, 0, dcap))
+        return $sformatf(
+          "cycle %0d should have been recorded in mode %0d before the next mark", k, md
+        );
+    end
+    return "";
+  endfunction
+
+  // Channel activity: places every alignment segment (from a PKT_SYNC or PKT_MODE on) of d on
+  // the agent's cycles and checks it (check_seg) and the gap before the next mark
+  // (check_gap, not across an OVERFLOW). A mark is placed by its packet timestamp: tr_map
+  // gives the trace-cycle count at each agent cycle (index k - tr_off); the mark's cycle m
+  // must have ts - tr_map within [-16, 8] (the message timestamp is taken TRK_LAT + 1 cycles
+  // after the tap cycle through the timestamp synchronizer). Of the candidates the one that
+  // checks is taken; none checking is a failure. Each recorded cycle that opens a packet has
+  // that packet's timestamp, checked the same way.
+  function string check_cycles(string who, bus_decoder d, const ref longint tr_map[$],
+                               input longint tr_off, input bit dcap);
+    longint prev_last;
+    int     prev_mode;
+    bit     prev_valid;
+    n_cycles_checked = 0;
+    n_marks_checked = 0;
+    ts_dmin = 1 << 30;
+    ts_dmax = -(1 << 30);
+    mode_seen = "";
+    mark_at.delete();
+    prev_valid = 0;
+    prev_last = e0 - 1;
+    prev_mode = 0;
+    foreach (d.marks[a]) begin
+      longint lo;
+      longint hi;
+      longint best_m;
+      string  best_e;
+      bit     placed;
+      longint last_k;
+      bus_decoder::dmark_t mk;
+      mk = d.marks[a];
+      mode_seen = {
+        mode_seen, " ", mk.is_sync ? "S" : (mk.forced ? "F" : "M"), d.mode_name(mk.mode)
+      };
+      lo = prev_valid ? prev_last + 1 : e0;
+      placed = 0;
+      best_e = "no candidate cycle in the timestamp window";
+      best_m = -1;
+      for (longint m = lo; m < e0 + ecyc.size(); m++) begin
+        longint dt;
+        string e;
+        if (m - tr_off < 0 || m - tr_off >= tr_map.size()) continue;
+        dt = longint'(mk.ts) - tr_map[m-tr_off];
+        if (dt > 8) continue;
+        if (dt < -16) break;
+        e = "";
+        if (prev_valid && !mk.after_ovf && m > prev_last + 1)
+          e = check_gap(prev_last + 1, m - 1, prev_mode, dcap);
+        if (e == "" && mk.mode != 0) e = check_seg(d, a, m, dcap, last_k);
+        if (e == "") begin
+          placed = 1;
+          best_m = m;
+          // A mark with no recorded cycle is only known to lie in its window: the latest
+          // candidate is taken (a restart there leaves the most cycles to the gap before it).
+          if (mk.first_cyc >= 0 || mk.mode == 0) break;
+          continue;
+        end
+        if (best_m < 0 && !placed) begin
+          best_m = m;
+          best_e = e;
+        end
+      end
+      if (!placed)
+        return $sformatf(
+          "%s: %s %s (mark %0d, ts %0d) does not fit the driven cycles: at cycle %0d: %s",
+          who,
+          mk.is_sync ? "SYNC" : "MODE",
+          d.mode_name(
+            mk.mode
+          ),
+          a,
+          mk.ts,
+          best_m,
+          best_e
+        );
+      n_marks_checked++;
+      mark_at.push_back(best_m);
+      // Timestamps of the packets that start at a cycle of this segment.
+      for (int ci = mk.first_cyc; ci >= 0 && ci < d.cycs.size() && d.cycs[ci].mark == a; ci++) begin
+        longint k;
+        longint dt;
+        n_cycles_checked++;
+        if (!d.cycs[ci].has_ts) continue;
+        k = best_m + d.cycs[ci].pos;
+        if (k - tr_off < 0 || k - tr_off >= tr_map.size()) continue;
+        dt = longint'(d.cycs[ci].ts) - tr_map[k-tr_off];
+        if (dt < ts_dmin) ts_dmin = dt;
+        if (dt > ts_dmax) ts_dmax = dt;
+        if (dt < -16 || dt > 8)
+          return $sformatf(
+            "%s: packet timestamp %0d of cycle %0d is %0d trace cycles from the trace count there",
+            who,
+            d.cycs[ci].ts,
+            k,
+            dt
+          );
+      end
+      // A mark with no recorded cycle after it is placed only within its timestamp window, so
+      // the gap before the next mark is not checked from it.
+      prev_valid = (mk.mode != 0) && (mk.first_cyc >= 0);
+      prev_last  = (mk.mode != 0) ? last_k : best_m;
+      prev_mode  = mk.mode;
+    end
+    // A mark with no recorded cycle lies at or before the next mark (a SYNC and a PKT_MODE of
+    // one cycle carry the same timestamp).
+    for (int a = mark_at.size() - 2; a >= 0; a--)
+    if (d.marks[a].first_cyc < 0 && mark_at[a] > mark_at[a+1]) mark_at[a] = mark_at[a+1];
+    return "";
+  endfunction
+
+  // drv: t is a driven record (the read response is formed from its beats); else a rebuilt
+  // one (its response is the one the stream gave).
+  function string txn_key(axi_txn_rec t, bit untrk, bit drv = 0);
+    bit [1:0] r;
+    r = (t.dir == axi_txn_rec::RD && drv) ? rd_resp_of(t) : t.resp;
+    return $sformatf(
+      {
+        "%s id %02h addr %010h len %0d size %0d burst %0d lock %0b cache %h prot %h qos %h ",
+        "resp %0d%s"
+      },
+      (t.dir == axi_txn_rec::WR) ? "WR" : "RD",
+      t.id,
+      t.addr,
+      t.len,
+      t.size,
+      t.burst,
+      t.lock,
+      t.cache,
+      t.prot,
+      t.qos,
+      r,
+      untrk ? " untracked" : ""
+    );
+  endfunction
+
+  // Agent cycle of rebuilt cycle ci (after check_cycles).
+  function longint cyc_of(bus_decoder d, int ci);
+    return mark_at[d.cycs[ci].mark] + d.cycs[ci].pos;
+  endfunction
+
+  int unsigned n_ambig;  // completions after a restart that the stream cannot attribute
+
+  // Some transaction of direction dir and ID id opened before cycle r and completed in r..k.
+  protected function bit crossed(axi_txn_rec::dir_e dir, bit [7:0] id, longint r, longint k);
+    foreach (agt.recs[i]) begin
+      axi_txn_rec y;
+      y = agt.recs[i];
+      if (y.orphan || y.dir != dir || y.id != id) continue;
+      if (y.cyc_addr < r && y.cyc_resp >= r && y.cyc_resp <= k) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Some write opened before cycle r had write data at or after r, up to cycle k.
+  protected function bit wr_crossed(longint r, longint k);
+    foreach (agt.recs[i]) begin
+      axi_txn_rec y;
+      y = agt.recs[i];
+      if (y.orphan || y.dir != axi_txn_rec::WR || y.cyc_beat.size() == 0) continue;
+      if (y.cyc_addr < r && y.cyc_beat[y.cyc_beat.size()-1] >= r && y.cyc_beat[0] <= k) return 1;
+      if (y.cyc_addr >= r && y.cyc_beat[0] < r) return 1;
+    end
+    return 0;
+  endfunction
+
+  function string check_txns(string who, bus_decoder d, bit dcap);
+    axi_txn_rec done_at[2][longint];  // [dir][completion cycle]
+    bit         used[axi_txn_rec];
+    longint     restart[$];   // agent cycle of the restart of each transaction segment
+    longint     last_of[$];   // agent cycle of the last rebuilt cycle of each segment
+    n_matched = 0;
+    n_dropped = 0;
+    n_partial = 0;
+    n_ambig = 0;
+    foreach (agt.recs[i]) begin
+      axi_txn_rec t;
+      t = agt.recs[i];
+      if (t.orphan || t.cyc_resp < 0) continue;
+      done_at[t.dir][t.cyc_resp] = t;
+    end
+    // Segment bounds: the SYNC marks after an OVERFLOW start segments 1, 2, ...
+    restart.push_back(-1);
+    foreach (d.marks[a])
+    if (d.marks[a].is_sync && d.marks[a].after_ovf) restart.push_back(mark_at[a]);
+    foreach (restart[s]) last_of.push_back(-1);
+    foreach (d.cycs[ci]) last_of[d.cycs[ci].tseg] = cyc_of(d, ci);
+    for (int s = 0; s < last_of.size(); s++)
+    if (last_of[s] < 0) last_of[s] = (s == 0) ? e0 : restart[s];
+    foreach (d.txns[i]) begin
+      axi_txn_rec t;
+      axi_txn_rec x;
+      longint k;
+      string kd;
+      string kx;
+      t = d.txns[i];
+      k = cyc_of(d, d.txn_cyc[i]);
+      if (!done_at[t.dir].exists(k))
+        return $sformatf(
+          "%s: rebuilt %s completes at cycle %0d, where the agent completed none",
+          who,
+          txn_key(
+            t, d.txn_untrk[i]
+          ),
+          k
+        );
+      x = done_at[t.dir][k];
+      used[x] = 1;
+      if (t.id != x.id || t.resp != ((x.dir == axi_txn_rec::WR) ? x.resp : rd_resp_of(x)))
+        return $sformatf(
+          "%s: rebuilt completion id %02h resp %0d at cycle %0d; driven %s",
+          who,
+          t.id,
+          t.resp,
+          k,
+          txn_key(
+            x, 0, 1
+          )
+        );
+      // After a restart the decoder cannot tell a response of a transaction opened before the
+      // restart from one of a later transaction of the same ID (nor write data owed to an
+      // address before the restart): such completions are not compared further.
+      if (d.txn_tseg[i] > 0 && crossed(x.dir, x.id, restart[d.txn_tseg[i]], k)) begin
+        n_ambig++;
+        continue;
+      end
+      if (d.txn_partial[i]) begin
+        n_partial++;
+        return $sformatf(
+          "%s: %s started at cycle %0d, after the restart at %0d, but was not rebuilt whole",
+          who,
+          txn_key(
+            x, 0, 1
+          ),
+          x.cyc_addr,
+          restart[d.txn_tseg[i]]
+        );
+      end
+      kd = txn_key(t, d.txn_untrk[i]);
+      kx = txn_key(x, exp_untrk.exists(x) ? exp_untrk[x] : 0, 1);
+      if (kd != kx) return $sformatf("%s: rebuilt %s at cycle %0d; driven %s", who, kd, k, kx);
+      n_matched++;
+      // Write data after a restart may belong to an address before it.
+      if (d.txn_tseg[i] > 0 && x.dir == axi_txn_rec::WR && wr_crossed(
+          restart[d.txn_tseg[i]], k
+        )) begin
+        n_ambig++;
+        continue;
+      end
+      if (d.txn_dmixed[i])
+        return $sformatf("%s: transaction %s has data beats in two alignment segments", who, kd);
+      if (d.txn_ndata[i] == 0 || d.txn_fsplit[i]) continue;
+      if (d.txn_ndata[i] != x.nbeats())
+        return $sformatf(
+          "%s: transaction %s rebuilt with %0d of its %0d beats",
+          who,
+          kd,
+          d.txn_ndata[i],
+          x.nbeats()
+        );
+      for (int b = 0; b < x.nbeats(); b++) begin
+        bit lx;
+        lx = (b < x.beat_last.size()) ? x.beat_last[b] : (b == x.nbeats() - 1);
+        if (t.beat_last[b] != lx)
+          return $sformatf("%s: %s beat %0d last %0b, driven %0b", who, kd, b, t.beat_last[b], lx);
+        if (x.dir == axi_txn_rec::WR && t.strb[b] != x.strb[b])
+          return $sformatf(
+            "%s: %s beat %0d strobes %02h, driven %02h", who, kd, b, t.strb[b], x.strb[b]
+          );
+        if (x.dir == axi_txn_rec::RD && t.beat_resp[b] != x.beat_resp[b])
+          return $sformatf(
+            "%s: %s beat %0d response %0d, driven %0d", who, kd, b, t.beat_resp[b], x.beat_resp[b]
+          );
+        if (dcap && t.data[b] != x.data[b])
+          return $sformatf(
+            "%s: %s beat %0d data %016h, driven %016h", who, kd, b, t.data[b], x.data[b]
+          );
+      end
+    end
+    // Every driven completion is rebuilt unless it fell in a gap.
+    for (int dir = 0; dir < 2; dir++) begin
+      foreach (done_at[dir][k]) begin
+        bit in_gap;
+        if (used.exists(done_at[dir][k])) continue;
+        in_gap = 0;
+        for (int s = 1; s < restart.size(); s++) if (k > last_of[s-1] && k < restart[s]) in_gap = 1;
+        if (d.tail_ovf && k > last_of[last_of.size()-1]) in_gap = 1;
+        if (!in_gap)
+          return $sformatf(
+            "%s: driven %s completed at cycle %0d, not rebuilt",
+            who,
+            txn_key(
+              done_at[dir][k], 0, 1
+            ),
+            k
+          );
+        n_dropped++;
+      end
+    end
+    return "";
+  endfunction
+
+  // Agent cycle k starts with no data burst partly delivered: no read burst and no write data
+  // burst has a beat at or before k - 1 and its last beat after it (the tracker's
+  // rd_burst_open and wr_burst_open after cycle k - 1).
+  function bit eligible(longint k);
+    foreach (agt.recs[i]) begin
+      axi_txn_rec t;
+      t = agt.recs[i];
+      if (t.cyc_beat.size() < 2) continue;
+      if (t.cyc_beat[0] <= k - 1 && t.cyc_beat[t.cyc_beat.size()-1] > k - 1) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Mode changes: the i-th PKT_MODE mark of the last check_cycles belongs to the i-th mode
+  // write of the test, which returned at agent cycle wr_at[i]. A change takes effect at the
+  // first cycle after the write that starts with no data burst partly delivered; forced, at
+  // bound cycles after the write when none came. So: the mark's cycle m is eligible unless
+  // forced, no cycle between the write's return and m is eligible, and a forced m lies
+  // bound + 1 cycles after the write's acceptance (which is at most 16 cycles before the
+  // return). Returns "" or the first violation; n_forced counts the forced marks.
+  int unsigned n_forced;
+  int unsigned n_eligible;
+  int unsigned n_lost;  // mode writes whose PKT_MODE fell in an OVERFLOW gap
+  function string check_boundary(string who, bus_decoder d, const ref longint wr_at[$],
+                                 const ref int unsigned wr_mode[$], input int unsigned bound);
+    int w;
+    bit ovf_since;  // an OVERFLOW since the last matched mark (its PKT_MODE may be lost)
+    w = 0;
+    n_forced = 0;
+    n_eligible = 0;
+    n_lost = 0;
+    ovf_since = 0;
+    foreach (d.marks[a]) begin
+      longint m;
+      if (d.marks[a].is_sync) begin
+        if (d.marks[a].after_ovf) ovf_since = 1;
+        // A change lost with a dropped cycle: the SYNC after the OVERFLOW carries its mode.
+        while (d.marks[a].after_ovf && w < wr_mode.size() && wr_mode[w] == d.marks[a].mode &&
+               (w + 1 >= wr_mode.size() || mark_at[a] < wr_at[w+1])) begin
+          w++;
+          n_lost++;
+        end
+        continue;
+      end
+      if (w >= wr_at.size())
+        return $sformatf("%s: MODE mark %0d with no mode write left to match it", who, a);
+      while (ovf_since && w + 1 < wr_mode.size() && wr_mode[w] != d.marks[a].mode) begin
+        w++;
+        n_lost++;
+      end
+      if (wr_mode[w] != d.marks[a].mode)
+        return $sformatf(
+          "%s: MODE %s at mark %0d, but the write was mode %0d",
+          who,
+          d.mode_name(
+            d.marks[a].mode
+          ),
+          a,
+          wr_mode[w]
+        );
+      ovf_since = 0;
+      m = mark_at[a];
+      if (m < wr_at[w] - 16)
+        return $sformatf(
+          "%s: MODE mark at cycle %0d, but its write returned at cycle %0d", who, m, wr_at[w]
+        );
+      for (longint k = wr_at[w] + 1; k < m; k++)
+      if (eligible(k))
+        return $sformatf(
+          {
+            "%s: MODE %s (forced %0b) at cycle %0d; cycle %0d after the write (returned %0d) ",
+            "had no burst open"
+          },
+          who,
+          d.mode_name(
+            d.marks[a].mode
+          ),
+          d.marks[a].forced,
+          m,
+          k,
+          wr_at[w]
+        );
+      if (d.marks[a].forced) begin
+        n_forced++;
+        if (eligible(m))
+          return $sformatf("%s: forced MODE at cycle %0d, which has no burst open", who, m);
+        if (m > wr_at[w] + bound + 2 || m < wr_at[w] + bound - 16)
+          return $sformatf(
+            "%s: forced MODE at cycle %0d, write returned %0d, bound %0d", who, m, wr_at[w], bound
+          );
+      end else begin
+        n_eligible++;
+        if (!eligible(m))
+          return $sformatf("%s: MODE (not forced) at cycle %0d, inside a data burst", who, m);
+      end
+      w++;
+    end
+    if (w != wr_at.size() && !(ovf_since && w + 1 == wr_at.size()))
+      return $sformatf("%s: %0d mode writes, %0d matched to MODE marks", who, wr_at.size(), w);
+    return "";
   endfunction
 endclass

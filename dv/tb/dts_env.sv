@@ -87,6 +87,7 @@ class dts_env #(
   bus_scoreboard             bsb[4];
   bus_coverage               bcov;
   bit                        bus_orphan_ok[4];  // tap j's checker accepts orphan responses
+  longint                    tr_map[$];  // trace-cycle count at each cycle of agt[0]
 
   // Encoder settings the tests program (also told to the model)
   int unsigned sync_period = 1024;
@@ -149,8 +150,28 @@ class dts_env #(
     bvif[j] = bv;
     agt[j]  = new(bv, sys_cv, seed * 64 + 32 + j, $sformatf("tap%0d", j));
     agt[j].idle();
-    bdec[j] = new(j, num_taps);
+    bdec[j] = new(j, dict_entries);
     bsb[j]  = new();
+    if (j == 0)
+      fork
+        map_trace_cycles();
+      join_none
+  endfunction
+
+  // tr_map[k]: ctl.trace_cycles in system cycle k of agt[0] (sampled at the falling edge, after
+  // the agent counted the rising edge), so that a bus packet's timestamp can be placed on the
+  // agent's cycles.
+  protected task map_trace_cycles();
+    forever begin
+      @(negedge ctl.sys_clk);
+      while (tr_map.size() < agt[0].cycle) tr_map.push_back(ctl.trace_cycles);
+      if (tr_map.size() == agt[0].cycle) tr_map.push_back(ctl.trace_cycles);
+    end
+  endtask
+
+  // Register address in the frame of tap j's bus trace encoder (frame 20 + j).
+  function logic [16:0] bte_addr(int j, logic [11:0] ofs);
+    return 17'h14000 + 17'(j) * 17'h01000 + 17'(ofs);
   endfunction
 
   function void new_models();
