@@ -344,8 +344,10 @@ main configuration (``MAX_OUTSTANDING`` 16, copy of ``rtl/`` at commit 332cd5e):
 ``en_i`` port into the capture register's payload enables, with 30 % of the period as port
 delay), +1674.2 ps register to register (from the AR payload in stage 1 to the untracked-ID
 counts in stage 2); BC +1653.9 ps; hold with ideal clocks +94.5 ps (WC), +46.7 ps (BC). The
-payload register files are flip-flops in this run (the wrapper's behavioural body); the smallest
-configuration was not synthesized.
+payload register files are flip-flops in this run (the wrapper's behavioural body). Smallest
+configuration (``MAX_OUTSTANDING`` 4, copy at commit 9c05c09): 10,738 cells (2,347 flip-flops),
+1,639 um2; WC +1543.1 ps (the same input path), +1796.1 ps register to register; BC
++1653.9 ps; hold +94.7 ps (WC), +46.8 ps (BC).
 
 Checker
 -------

@@ -166,7 +166,10 @@ at commit eb109b9): 28,794 cells (4,163 flip-flops), 3,841 um2; WC worst setup s
 +799.8 ps (from the ``wr_done_lat`` port through the bin count into stage 1, with 30 % of the
 period as port delay; in the design that port is a tracker output register), +1407.8 ps
 register to register (cycle counter into the snapshot copy); BC +1298.0 ps; hold with ideal
-clocks +95.8 ps (WC).
+clocks +95.8 ps (WC), +47.5 ps (BC). Smallest configuration (``HIST_BINS`` 4, copy at commit
+9c05c09): 16,329 cells (2,219 flip-flops), 2,197 um2; WC +1107.9 ps (register address port
+into a window limit), +1696.9 ps register to register; BC +1444.3 ps; hold +95.7 ps (WC),
++47.5 ps (BC).
 
 Registers (frame 24 + j)
 ------------------------
