@@ -95,6 +95,7 @@ class axi_tap_agent;
   // ---------------------------------------------------------------------------------------
   axi_txn_rec                        recs[$];     // address-handshake order
   axi_txn_rec                        orphans[$];  // injected responses, in driving order
+  axi_txn_rec                        wgen[$];     // every write generated: AW and W order
   idl_bte_model_pkg::bte_axi_cyc_t   cyc_log[$];
   longint                            cycle;       // rising edges of cif.clk since new()
   int unsigned                       n_rd;        // completed reads
@@ -344,6 +345,7 @@ class axi_tap_agent;
     end else begin
       aw_q.push_back(t);
       w_q.push_back(t);
+      wgen.push_back(t);
       wr_live++;
     end
     if (chance(idle_pct)) gap = rand_range(idle_min, idle_max);

@@ -36,4 +36,53 @@ package idl_bte_model_pkg;
     bit                    rlast;
   } bte_axi_cyc_t;
 
+  // One message on the encoder-to-packetizer link (idl_msg_if), as a monitor takes it.
+  typedef struct {
+    bit [3:0]          mtype;
+    int unsigned       nbytes;
+    bit [7:0]          payload[MSG_BYTES];
+    bit [TS_W-1:0]     ts;
+    bit                flush;
+  } bte_msg_t;
+
+  // Channel numbers in record order.
+  localparam int unsigned BCH_AW = 0;
+  localparam int unsigned BCH_W = 1;
+  localparam int unsigned BCH_B = 2;
+  localparam int unsigned BCH_AR = 3;
+  localparam int unsigned BCH_R = 4;
+  localparam int unsigned BCH_NUM = 5;
+
+  // Register-frame offsets of frame 20 + j (doc/bte.rst, Registers).
+  localparam logic [FRAME_OFS_W-1:0] BTE_CTRL = 12'h000;
+  localparam logic [FRAME_OFS_W-1:0] BTE_MODE_BOUND = 12'h004;
+  localparam logic [FRAME_OFS_W-1:0] BTE_CHAN_EN = 12'h008;
+  localparam logic [FRAME_OFS_W-1:0] BTE_ID_FILTER = 12'h00C;
+  localparam logic [FRAME_OFS_W-1:0] BTE_CLKGATE = 12'h010;
+  localparam logic [FRAME_OFS_W-1:0] BTE_IDLE_CLOSE = 12'h014;
+  localparam logic [FRAME_OFS_W-1:0] BTE_FLUSH = 12'h018;
+  localparam logic [FRAME_OFS_W-1:0] BTE_STATUS = 12'h01C;
+  localparam logic [FRAME_OFS_W-1:0] BTE_REC_COUNT = 12'h020;
+  localparam logic [FRAME_OFS_W-1:0] BTE_DROP_COUNT = 12'h024;
+  localparam logic [FRAME_OFS_W-1:0] BTE_OVF_COUNT = 12'h028;
+  localparam logic [FRAME_OFS_W-1:0] BTE_UNTRACKED_COUNT = 12'h02C;
+  localparam logic [FRAME_OFS_W-1:0] BTE_ORPHAN_COUNT = 12'h030;
+  localparam logic [FRAME_OFS_W-1:0] BTE_FORCED_COUNT = 12'h034;
+
+  // Control tuple of an address item (doc/stream.rst, Record encodings), 40 bits.
+  function automatic bit [39:0] bte_tuple(axi_txn_t t);
+    return {7'd0, t.qos, t.prot, t.cache, t.lock, t.burst, t.size, t.len, t.id};
+  endfunction
+
+  // Magnitude bytes: position of the highest nonzero byte plus one.
+  function automatic int unsigned bte_nbytes(bit [63:0] m);
+    for (int i = 7; i >= 0; i--) if (m[8*i+:8] != 8'd0) return i + 1;
+    return 0;
+  endfunction
+
+  `include "bte_item.sv"
+  `include "bte_model.sv"
+  `include "bte_dec_txn.sv"
+  `include "bte_decoder.sv"
+
 endpackage

@@ -1,0 +1,903 @@
+// bte_model: reference model of one bus trace encoder (idl_bte), from doc/stream.rst (Bus
+// records, Bus messages) and doc/bte.rst (Mode change, Flush, Overflow), with its own copy of
+// the tracker rules it needs (doc/axi_tracker.rst: untracked and orphan marks, burst-open
+// levels, read burst response).
+// Inputs, all in system cycles:
+//   push_tap(c)      the tap pins of cycle c.cycle (as the agent numbers them: the edge at
+//                    which the capture register takes them); decoded at E0 cycle c.cycle + 4
+//   push_ts(e, ts)   the encoder's timestamp input during cycle e
+//   write_*(e, ...)  a register write that E0 sees from cycle e (accepted at edge e - 1)
+//   flush(e, sync)   a flush request that E0 takes in cycle e
+// E0 cycle e decodes tap cycle e - 4 (TRK_LAT delay stages after the capture register).
+// Cycles are encoded lazily, in order, as check_msg needs them, so that an overflow restart
+// (whose cycle the encoder chooses) is applied before the cycles it affects: a PKT_OVERFLOW
+// message is checked once the SYNC after it gives the restart cycle (its timestamp, or
+// restart_at() told by the bench); the cycles between the last one written and the restart
+// are dropped and their records counted.
+// check_msg compares every message: record bytes group by group, group boundaries,
+// timestamps, control messages and their order, flush flags; a PKT_BUS message that closes
+// while the next group would fit needs a flush, a control message or an idle gap.
+class bte_model;
+  localparam int unsigned RD = 0;
+  localparam int unsigned WR = 1;
+  localparam int unsigned E0_LAG = 4;  // tap cycle k is decoded at E0 in cycle k + 4
+  localparam int unsigned TIME_MAX = (1 << 30) - 1;
+  localparam int unsigned TIME_SHORT_MAX = 63;
+  localparam int unsigned OVF_MAX = 65535;
+  localparam int unsigned IDLE_SLACK = 12;  // E0-to-builder delay spread allowed on idle close
+
+  typedef enum int {
+    RE_CTRL,
+    RE_BOUND,
+    RE_CHAN,
+    RE_IDF,
+    RE_CLOSE,
+    RE_FLUSH
+  } reg_ev_e;
+
+  typedef struct {
+    longint  e;
+    reg_ev_e kind;
+    bit [31:0] v;
+  } reg_ev_t;
+
+  typedef struct {
+    bit [idl_pkg::AXI_ID_W-1:0] id;
+    int unsigned                beats;
+    bit [1:0]                   resp;   // first SLVERR / DECERR so far, else last beat's
+    bit                         err;
+  } rd_ent_t;
+
+  int unsigned dict_entries;
+  int unsigned max_out;
+  string       name;
+  bit          verbose;
+
+  // results
+  int unsigned n_err;
+  string       err;
+  int unsigned n_msgs;
+  int unsigned n_groups;
+  int unsigned n_ovf;
+  int unsigned n_sync;
+  int unsigned n_mode;
+  int unsigned n_forced;
+  int unsigned n_flush;
+  int unsigned n_rec_cycles;
+  int unsigned n_drop_cycles;
+  int unsigned n_hit[2];        // address items: dictionary hits per channel (0 AW, 1 AR)
+  int unsigned n_miss[2];
+  int unsigned n_untracked[2];
+  int unsigned n_orphan[2];
+  int unsigned n_idle_close;
+  int unsigned sizeof_hist[4][9];  // magnitude bytes per field: AWADDR, ARADDR, WDATA, RDATA
+  int unsigned mode_trans[6][6];   // mode changes taken: from, to
+  int unsigned mode_forced[6][6];
+
+  // inputs
+  protected idl_bte_model_pkg::bte_axi_cyc_t taps[longint];
+  protected bit [idl_pkg::TS_W-1:0]          tss[longint];
+  protected reg_ev_t                         ev_q[$];
+  protected longint                          ts_cycle[bit [idl_pkg::TS_W-1:0]];
+
+  // register state as E0 sees it
+  protected bit [2:0]  req_mode;
+  protected bit        dcap;
+  protected bit [4:0]  chan_en;
+  protected bit [31:0] id_filter;
+  protected int unsigned bound;
+  protected int unsigned idle_close;
+
+  // E0 state
+  protected longint    next_e;        // next E0 cycle to encode
+  protected bit        started;
+  protected bit [2:0]  cur_mode;
+  protected bit        pend;
+  protected int unsigned pend_cnt;
+  protected bit        fl_pend;
+  protected bit        fl_pend_sync;
+  protected bit        cap_hist[longint];
+  protected bit [1:0]  prev[5];
+  protected int unsigned time_cnt;
+  protected bit [39:0] dict[2][$];
+  protected bit        dict_v[2][$];
+  protected int unsigned widx[2];
+  protected bit [63:0] ref_v[4];      // AWADDR, ARADDR, WDATA, RDATA
+  protected longint    restart_e;     // overflow restart cycle (-1 none)
+  protected bit        kept_flush;    // a flush of a dropped cycle flags the restart SYNC
+  protected bit [4:0]  rdy_hold;      // readies as the capture holds them while disabled
+
+  // tracker copy
+  protected bit [idl_pkg::AXI_ID_W-1:0] wr_tab[$];
+  protected rd_ent_t   rd_tab[$];
+  protected rd_ent_t   rd_untrk_q[$];
+  protected int unsigned untrk[2];
+  protected bit        untrk_flag;
+  protected bit        w_open;
+  protected bit        lvl_rd;
+  protected bit        lvl_wr;
+
+  // expected items and checker state
+  bte_item             exp_q[$];
+  protected int unsigned drop_count;
+  protected longint    last_taken_e;   // cycle of the last item a message matched
+  protected bit        have_ovf;
+  protected bte_msg_t  ovf_msg;
+  protected bit        last_bus;       // previous message was PKT_BUS with records, no flush
+  protected int unsigned last_nbytes;
+  protected longint    last_group_e;
+
+  function new(int unsigned dict_entries_i, int unsigned max_out_i, string name_i);
+    dict_entries = dict_entries_i;
+    max_out = max_out_i;
+    name = name_i;
+    reset();
+  endfunction
+
+  // Register reset values and an empty pipeline, from E0 cycle e on (the cycle after the
+  // reset is released).
+  function void reset(longint e = 0);
+    req_mode = idl_pkg::BMODE_OFF;
+    dcap = 0;
+    chan_en = 5'h1F;
+    id_filter = 32'h0;
+    bound = 1024;
+    idle_close = 64;
+    cur_mode = idl_pkg::BMODE_OFF;
+    pend = 0;
+    pend_cnt = 0;
+    fl_pend = 0;
+    fl_pend_sync = 0;
+    cap_hist.delete();
+    restart_e = -1;
+    kept_flush = 0;
+    rdy_hold = '0;
+    ev_q.delete();
+    exp_q.delete();
+    have_ovf = 0;
+    last_bus = 0;
+    next_e = e;
+    last_taken_e = -1;
+    started = 0;
+    trk_clear();
+    coder_restart();
+  endfunction
+
+  protected function void error(string s);
+    n_err++;
+    if (n_err == 1) err = {name, ": ", s};
+    if (n_err <= 5) $display("bte_model %s: %s", name, s);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Inputs
+  // ---------------------------------------------------------------------------------------
+  function void push_tap(idl_bte_model_pkg::bte_axi_cyc_t c);
+    taps[c.cycle] = c;
+  endfunction
+
+  function void push_ts(longint e, bit [idl_pkg::TS_W-1:0] ts);
+    tss[e] = ts;
+    if (!ts_cycle.exists(ts)) ts_cycle[ts] = e;
+  endfunction
+
+  protected function void add_ev(longint e, reg_ev_e kind, bit [31:0] v);
+    reg_ev_t r;
+    r.e = e;
+    r.kind = kind;
+    r.v = v;
+    if (e < next_e)
+      error($sformatf("register event for cycle %0d after encoding reached %0d", e, next_e));
+    ev_q.push_back(r);
+  endfunction
+
+  function void write_ctrl(longint e, bit [2:0] mode, bit dcap_i);
+    add_ev(e, RE_CTRL, {23'd0, dcap_i, 5'd0, mode});
+  endfunction
+
+  function void write_bound(longint e, int unsigned v);
+    add_ev(e, RE_BOUND, v);
+  endfunction
+
+  function void write_chan_en(longint e, bit [4:0] v);
+    add_ev(e, RE_CHAN, {27'd0, v});
+  endfunction
+
+  function void write_id_filter(longint e, bit [31:0] v);
+    add_ev(e, RE_IDF, v);
+  endfunction
+
+  function void write_idle_close(longint e, int unsigned v);
+    add_ev(e, RE_CLOSE, v);
+  endfunction
+
+  function void flush(longint e, bit sync);
+    add_ev(e, RE_FLUSH, {31'd0, sync});
+  endfunction
+
+  // The overflow that the next PKT_OVERFLOW announces restarts in E0 cycle e.
+  function void restart_at(longint e);
+    restart_e = e;
+  endfunction
+
+  function bit [2:0] mode();
+    return cur_mode;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Tracker copy (doc/axi_tracker.rst)
+  // ---------------------------------------------------------------------------------------
+  protected function void trk_clear();
+    wr_tab.delete();
+    rd_tab.delete();
+    rd_untrk_q.delete();
+    untrk = '{0, 0};
+    untrk_flag = 0;
+    w_open = 0;
+    lvl_rd = 0;
+    lvl_wr = 0;
+  endfunction
+
+  // Marks {rd orphan, wr orphan, rd untracked, wr untracked} of the tap cycle and the read
+  // response of an R beat with RLAST or an orphan beat.
+  protected function void trk_cycle(idl_bte_model_pkg::bte_axi_cyc_t c, output bit [3:0] marks,
+                                    output bit [1:0] rc_resp);
+    marks = '0;
+    rc_resp = c.rresp;
+    if (c.awvalid && c.awready) begin
+      if (wr_tab.size() < max_out && untrk[WR] == 0) wr_tab.push_back(c.aw.id);
+      else begin
+        untrk[WR]++;
+        marks[0] = 1;
+      end
+    end
+    if (c.arvalid && c.arready) begin
+      rd_ent_t r;
+      r.id = c.ar.id;
+      r.beats = 0;
+      r.resp = idl_pkg::AXI_RESP_OKAY;
+      r.err = 0;
+      if (rd_tab.size() < max_out && untrk[RD] == 0) rd_tab.push_back(r);
+      else begin
+        untrk[RD]++;
+        rd_untrk_q.push_back(r);
+        marks[1] = 1;
+      end
+    end
+    if (c.wvalid && c.wready) w_open = !c.wlast;
+    if (c.bvalid && c.bready) begin
+      int k = -1;
+      foreach (wr_tab[i])
+      if (wr_tab[i] == c.bid) begin
+        k = i;
+        break;
+      end
+      if (k >= 0) wr_tab.delete(k);
+      else if (untrk[WR] > 0) untrk[WR]--;
+      else marks[2] = 1;
+    end
+    if (c.rvalid && c.rready) begin
+      int k = -1;
+      foreach (rd_tab[i])
+      if (rd_tab[i].id == c.rid) begin
+        k = i;
+        break;
+      end
+      if (k >= 0) begin
+        fold_resp(rd_tab[k], c.rresp);
+        rd_tab[k].beats++;
+        rc_resp = rd_tab[k].resp;
+        if (c.rlast) rd_tab.delete(k);
+      end else if (untrk[RD] > 0) begin
+        int u = -1;
+        foreach (rd_untrk_q[i])
+        if (rd_untrk_q[i].id == c.rid) begin
+          u = i;
+          break;
+        end
+        if (u >= 0) begin
+          fold_resp(rd_untrk_q[u], c.rresp);
+          rc_resp = rd_untrk_q[u].resp;
+          if (c.rlast) rd_untrk_q.delete(u);
+        end
+        if (c.rlast) begin
+          untrk[RD]--;
+          untrk_flag = 0;
+        end else begin
+          untrk_flag = 1;
+        end
+      end else begin
+        marks[3] = 1;
+      end
+    end
+    if (untrk[RD] == 0) untrk_flag = 0;
+    lvl_rd = untrk_flag;
+    foreach (rd_tab[i]) if (rd_tab[i].beats > 0) lvl_rd = 1;
+    lvl_wr = w_open;
+  endfunction
+
+  protected function void fold_resp(ref rd_ent_t r, input bit [1:0] beat);
+    if (!r.err) begin
+      r.resp = beat;
+      if (beat == idl_pkg::AXI_RESP_SLVERR || beat == idl_pkg::AXI_RESP_DECERR) r.err = 1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Coders
+  // ---------------------------------------------------------------------------------------
+  protected function void coder_restart();
+    for (int d = 0; d < 2; d++) begin
+      dict[d].delete();
+      dict_v[d].delete();
+      for (int i = 0; i < int'(dict_entries); i++) begin
+        dict[d].push_back('0);
+        dict_v[d].push_back(0);
+      end
+      widx[d] = 0;
+    end
+    ref_v = '{0, 0, 0, 0};
+    prev = '{0, 0, 0, 0, 0};
+    time_cnt = 0;
+  endfunction
+
+  protected function void push_mag(ref bit [7:0] b[$], input bit [63:0] mag, int unsigned n);
+    for (int i = 0; i < int'(n); i++) b.push_back(mag[8*i+:8]);
+  endfunction
+
+  // Difference of x against reference f; returns {s, n} and the magnitude.
+  protected function void diff(int unsigned f, bit [63:0] x, output bit s, output bit [63:0] mag,
+                               output int unsigned n);
+    s = x < ref_v[f];
+    mag = s ? ref_v[f] - x : x - ref_v[f];
+    n = bte_nbytes(mag);
+    sizeof_hist[f][n]++;
+    ref_v[f] = x;
+  endfunction
+
+  protected function void addr_item(ref bit [7:0] b[$], input int unsigned d, idl_pkg::axi_txn_t t);
+    bit [39:0] tup = bte_tuple(t);
+    int        hit = -1;
+    bit        s;
+    bit [63:0] mag;
+    int unsigned n;
+    for (int i = 0; i < int'(dict_entries); i++) if (dict_v[d][i] && dict[d][i] == tup) hit = i;
+    diff(d, 64'(t.addr), s, mag, n);
+    b.push_back((hit >= 0) ? {1'b1, 3'b000, 4'(hit)} : 8'h00);
+    b.push_back({s, 4'b0000, 3'(n)});
+    if (hit < 0) begin
+      for (int i = 0; i < 5; i++) b.push_back(tup[8*i+:8]);
+      dict[d][widx[d]] = tup;
+      dict_v[d][widx[d]] = 1;
+      widx[d] = (widx[d] + 1) % dict_entries;
+      n_miss[d]++;
+    end else begin
+      n_hit[d]++;
+    end
+    push_mag(b, mag, n);
+  endfunction
+
+  protected function void w_item(ref bit [7:0] b[$], input bit [63:0] data, bit [7:0] strb,
+                                 bit last);
+    bit s = 0;
+    bit [63:0] mag = '0;
+    int unsigned n = 0;
+    bit p = (strb != 8'hFF);
+    if (dcap) diff(2, data, s, mag, n);
+    b.push_back({s, last, p, 1'b0, 4'(n)});
+    if (p) b.push_back(strb);
+    push_mag(b, mag, n);
+  endfunction
+
+  protected function void r_item(ref bit [7:0] b[$], input bit [63:0] data, bit [1:0] resp,
+                                 bit last, bit [7:0] id);
+    bit s = 0;
+    bit [63:0] mag = '0;
+    int unsigned n = 0;
+    if (dcap) diff(3, data, s, mag, n);
+    b.push_back({s, last, resp, 4'(n)});
+    b.push_back(id);
+    push_mag(b, mag, n);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // E0: one cycle
+  // ---------------------------------------------------------------------------------------
+  protected function bit id_pass(bit [7:0] id);
+    if (!id_filter[31]) return 1;
+    return ((id ^ id_filter[7:0]) & id_filter[15:8]) == 8'd0;
+  endfunction
+
+  protected function bte_item new_item(bte_item::kind_e k, longint e);
+    bte_item it = new();
+    it.kind = k;
+    it.cycle = e;
+    it.ts = tss.exists(e) ? tss[e] : '0;
+    return it;
+  endfunction
+
+  protected function void apply_events(longint e);
+    while (ev_q.size() > 0 && ev_q[0].e <= e) begin
+      reg_ev_t r = ev_q.pop_front();
+      case (r.kind)
+        RE_CTRL: begin
+          req_mode = r.v[2:0];
+          dcap = r.v[8];
+          if (cur_mode != idl_pkg::BMODE_OFF && req_mode != idl_pkg::BMODE_OFF) begin
+            pend = (req_mode != cur_mode);
+            pend_cnt = 0;
+          end else begin
+            pend = 0;
+          end
+        end
+        RE_BOUND: bound = r.v[15:0];
+        RE_CHAN: chan_en = r.v[4:0];
+        RE_IDF: id_filter = r.v;
+        RE_CLOSE: idle_close = r.v[15:0];
+        default: begin
+          fl_pend = 1;
+          fl_pend_sync |= r.v[0];
+        end
+      endcase
+    end
+  endfunction
+
+  // Encodes E0 cycle next_e; returns 0 when its inputs are not there yet.
+  protected function bit step_e0(bit dropped = 0);
+    longint e = next_e;
+    idl_bte_model_pkg::bte_axi_cyc_t c;
+    bit        fresh;
+    bit        prev_lvl_rd = lvl_rd;
+    bit        prev_lvl_wr = lvl_wr;
+    bit [3:0]  marks;
+    bit [1:0]  rc_resp;
+    bit [2:0]  old_mode;
+    bit        do_sync = 0;
+    bit [2:0]  sync_mode;
+    bit        switched = 0;
+    bit        forced = 0;
+    bit        dis = 0;
+    bit        fl;
+    bit        fl_sync;
+    bit        ovf = 0;
+    if (!tss.exists(e)) return 0;
+    if (taps.exists(e - E0_LAG)) c = taps[e-E0_LAG];
+    else begin
+      longint first;
+      // before the first cycle pushed the tap counts as idle
+      if (taps.first(first) && first < e - E0_LAG) return 0;
+      c = '{default: 0};
+    end
+    apply_events(e);
+    cap_hist[e] = (req_mode != idl_pkg::BMODE_OFF) || (cur_mode != idl_pkg::BMODE_OFF);
+    fresh = cap_hist.exists(e - E0_LAG) && cap_hist[e-E0_LAG];
+    if (cap_hist.exists(e - 2 * E0_LAG)) cap_hist.delete(e - 2 * E0_LAG);
+    if (!fresh) begin
+      c.awvalid = 0;
+      c.wvalid = 0;
+      c.bvalid = 0;
+      c.arvalid = 0;
+      c.rvalid = 0;
+      {c.awready, c.wready, c.bready, c.arready, c.rready} = rdy_hold;
+      trk_clear();
+      marks = '0;
+      rc_resp = '0;
+    end else begin
+      rdy_hold = {c.awready, c.wready, c.bready, c.arready, c.rready};
+      trk_cycle(c, marks, rc_resp);
+    end
+    // mode control
+    old_mode = cur_mode;
+    if (cur_mode == idl_pkg::BMODE_OFF && req_mode != idl_pkg::BMODE_OFF) begin
+      if (fresh) begin
+        cur_mode = req_mode;
+        do_sync = 1;
+        sync_mode = cur_mode;
+        pend = 0;
+        mode_trans[old_mode][cur_mode]++;
+      end
+    end else if (cur_mode != idl_pkg::BMODE_OFF && req_mode == idl_pkg::BMODE_OFF) begin
+      cur_mode = idl_pkg::BMODE_OFF;
+      dis = 1;
+      do_sync = 1;
+      sync_mode = idl_pkg::BMODE_OFF;
+      pend = 0;
+      mode_trans[old_mode][cur_mode]++;
+    end else if (pend) begin
+      if (!prev_lvl_rd && !prev_lvl_wr) begin
+        switched = 1;
+      end else if (pend_cnt >= bound) begin
+        switched = 1;
+        forced = 1;
+      end else begin
+        pend_cnt++;
+      end
+      if (switched) begin
+        cur_mode = req_mode;
+        pend = 0;
+        mode_trans[old_mode][cur_mode]++;
+        if (forced) mode_forced[old_mode][cur_mode]++;
+      end
+    end
+    // flush requests taken by this cycle, overflow restart
+    fl = fl_pend || dis;
+    fl_sync = fl_pend_sync;
+    fl_pend = 0;
+    fl_pend_sync = 0;
+    if (restart_e == e) begin
+      ovf = 1;
+      restart_e = -1;
+      // a SYNC after every PKT_OVERFLOW, with the mode in effect (mode off when the
+      // disable's own cycle was dropped: this SYNC then ends the stream)
+      if (!do_sync) sync_mode = switched ? old_mode : cur_mode;
+      do_sync = 1;
+      if (kept_flush) fl = 1;
+      kept_flush = 0;
+    end
+    if (fl && fl_sync && cur_mode != idl_pkg::BMODE_OFF && !do_sync) begin
+      do_sync = 1;
+      sync_mode = switched ? old_mode : cur_mode;
+    end
+    if (do_sync && !dis && switched) sync_mode = old_mode;
+    // control items
+    if (!dropped) begin
+      if (ovf) begin
+        bte_item it = new_item(bte_item::BI_OVF, e);
+        exp_q.push_back(it);
+      end
+      if (do_sync) begin
+        bte_item it = new_item(bte_item::BI_SYNC, e);
+        it.mode = sync_mode;
+        it.flush = fl;
+        exp_q.push_back(it);
+      end else if (fl) begin
+        bte_item it = new_item(bte_item::BI_FLUSH, e);
+        exp_q.push_back(it);
+      end
+      if (switched) begin
+        bte_item it = new_item(bte_item::BI_MODE, e);
+        it.mode = cur_mode;
+        it.forced = forced;
+        exp_q.push_back(it);
+      end
+    end else if (fl) begin
+      kept_flush = 1;
+    end
+    if (do_sync && !dis) coder_restart();
+    if (switched) begin
+      prev = '{0, 0, 0, 0, 0};
+      time_cnt = 0;
+    end
+    if (cur_mode != idl_pkg::BMODE_OFF && !dis) encode(e, c, marks, rc_resp, dropped);
+    next_e++;
+    return 1;
+  endfunction
+
+  protected function void encode(longint e, idl_bte_model_pkg::bte_axi_cyc_t c, bit [3:0] marks_i,
+                                 bit [1:0] rc_resp, bit dropped);
+    bit [4:0] v;
+    bit [4:0] r;
+    bit [1:0] code[5];
+    bit       rec;
+    bit       differ = 0;
+    bit       any = 0;
+    bit [4:0] item;   // AW, W, B, AR, R
+    bit       rc = 0;
+    bit [3:0] marks = marks_i;
+    bit       f_level = (cur_mode == idl_pkg::BMODE_FC || cur_mode == idl_pkg::BMODE_FT);
+    bte_item  ga;
+    bte_item  gb;
+    int unsigned nitems = 0;
+    v = {c.rvalid, c.arvalid, c.bvalid, c.wvalid, c.awvalid};
+    r = {c.rready, c.arready, c.bready, c.wready, c.awready};
+    // filters: a filtered channel counts as VALID low, its marks go with it
+    v &= chan_en;
+    if (!id_pass(c.aw.id)) v[BCH_AW] = 0;
+    if (!id_pass(c.bid)) v[BCH_B] = 0;
+    if (!id_pass(c.ar.id)) v[BCH_AR] = 0;
+    if (!id_pass(c.rid)) v[BCH_R] = 0;
+    if (!(v[BCH_AW] && r[BCH_AW])) marks[0] = 0;
+    if (!(v[BCH_AR] && r[BCH_AR])) marks[1] = 0;
+    if (!(v[BCH_B] && r[BCH_B])) marks[2] = 0;
+    if (!(v[BCH_R] && r[BCH_R])) marks[3] = 0;
+    for (int ch = 0; ch < 5; ch++) begin
+      if (f_level) code[ch] = {v[ch], r[ch]};
+      else code[ch] = v[ch] ? {1'b1, r[ch]} : 2'b00;
+      if (code[ch] != prev[ch]) differ = 1;
+    end
+    case (cur_mode)
+      idl_pkg::BMODE_FC: begin
+        rec = (v != 0) || differ;
+        item = v;
+      end
+      idl_pkg::BMODE_FT: begin
+        rec = ((v & r) != 0) || differ;
+        item = v;
+      end
+      idl_pkg::BMODE_BC: begin
+        rec = (v != 0);
+        item = v & r;
+      end
+      idl_pkg::BMODE_BT: begin
+        rec = ((v & r) != 0) || differ;
+        item = v & r;
+      end
+      default: begin
+        item = v & r;
+        if (!dcap) begin
+          item[BCH_W] = 0;
+          item[BCH_R] = 0;
+        end
+        rc = v[BCH_R] && r[BCH_R] && (c.rlast || marks_i[3]);
+        rec = (item != 0) || rc;
+      end
+    endcase
+    for (int ch = 0; ch < 5; ch++) prev[ch] = code[ch];
+    if (!rec) begin
+      if (time_cnt < TIME_MAX) time_cnt++;
+      return;
+    end
+    ga = new_item(bte_item::BI_GROUP, e);
+    gb = new_item(bte_item::BI_GROUP, e);
+    gb.group_b = 1;
+    if (time_cnt > 0) begin
+      if (time_cnt <= TIME_SHORT_MAX) ga.bytes.push_back({2'b00, 6'(time_cnt)});
+      else begin
+        ga.bytes.push_back({2'b01, time_cnt[5:0]});
+        ga.bytes.push_back(8'(time_cnt >> 6));
+        ga.bytes.push_back(8'(time_cnt >> 14));
+        ga.bytes.push_back(8'(time_cnt >> 22));
+      end
+      nitems++;
+    end
+    time_cnt = 0;
+    if (cur_mode == idl_pkg::BMODE_MT) begin
+      ga.bytes.push_back(
+        {2'b10, item[BCH_AW], item[BCH_W], item[BCH_B], item[BCH_AR], item[BCH_R], rc});
+      ga.bytes.push_back({4'b0000, marks});
+    end else begin
+      ga.bytes.push_back({2'b10, code[BCH_AW], code[BCH_W], code[BCH_B]});
+      ga.bytes.push_back({code[BCH_AR], code[BCH_R], marks});
+    end
+    nitems++;
+    if (item[BCH_AW]) addr_item(ga.bytes, 0, c.aw);
+    if (item[BCH_W]) w_item(ga.bytes, 64'(c.wdata), c.wstrb, c.wlast);
+    if (item[BCH_B]) begin
+      ga.bytes.push_back({6'd0, c.bresp});
+      ga.bytes.push_back(c.bid);
+    end
+    if (item[BCH_AR]) addr_item(gb.bytes, 1, c.ar);
+    if (item[BCH_R]) r_item(gb.bytes, 64'(c.rdata), c.rresp, c.rlast, c.rid);
+    if (rc) begin
+      gb.bytes.push_back({6'd0, rc_resp});
+      gb.bytes.push_back(c.rid);
+    end
+    nitems += $countones(item) + int'(rc);
+    ga.nrec = nitems;
+    n_rec_cycles++;
+    if (marks[0]) n_untracked[WR]++;
+    if (marks[1]) n_untracked[RD]++;
+    if (marks[2]) n_orphan[WR]++;
+    if (marks[3]) n_orphan[RD]++;
+    if (dropped) begin
+      drop_count += nitems;
+      n_drop_cycles++;
+      return;
+    end
+    exp_q.push_back(ga);
+    if (gb.bytes.size() > 0) exp_q.push_back(gb);
+  endfunction
+
+  // Next expected item, encoding cycles as needed; null when the inputs are not there yet.
+  protected function bte_item peek();
+    int guard = 0;
+    while (exp_q.size() == 0) begin
+      if (!step_e0()) return null;
+      guard++;
+      if (guard > 10_000_000) return null;
+    end
+    return exp_q[0];
+  endfunction
+
+  // Encodes every cycle before e (the caller knows they are all in): what remains expected.
+  function int unsigned outstanding(longint e);
+    while (next_e < e) if (!step_e0()) break;
+    return exp_q.size();
+  endfunction
+
+  function string dump(int n = 6);
+    string s = "";
+    for (int i = 0; i < n && i < exp_q.size(); i++) s = {s, "  ", exp_q[i].str(), "\n"};
+    return s;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Message checker
+  // ---------------------------------------------------------------------------------------
+  protected function string msg_str(bte_msg_t m);
+    string s = $sformatf(
+      "type %0h, %0d bytes, ts %0h, flush %0b:", m.mtype, m.nbytes, m.ts, m.flush
+    );
+    for (int i = 0; i < int'(m.nbytes) && i < 32; i++) s = {s, $sformatf(" %02h", m.payload[i])};
+    return s;
+  endfunction
+
+  protected function bit take(bte_item::kind_e k, bte_msg_t m, output bte_item it);
+    it = peek();
+    if (it == null) begin
+      error($sformatf(
+            "message ahead of the model's inputs (model at cycle %0d): %s", next_e, msg_str(m)));
+      return 0;
+    end
+    if (it.kind != k) begin
+      error($sformatf("message %s, expected %s\n%s", msg_str(m), it.str(), dump()));
+      return 0;
+    end
+    void'(exp_q.pop_front());
+    last_taken_e = it.cycle;
+    return 1;
+  endfunction
+
+  // The overflow's restart is the SYNC message m: drop the cycles before it.
+  protected function void settle_overflow(bte_msg_t m);
+    longint s;
+    if (restart_e < 0) begin
+      if (!ts_cycle.exists(m.ts)) begin
+        error($sformatf("SYNC after OVERFLOW at unknown timestamp %0h", m.ts));
+        return;
+      end
+      s = ts_cycle[m.ts];
+    end else begin
+      s = restart_e;
+    end
+    drop_count = 0;
+    // items already encoded and not taken belong to dropped cycles: whole cycles only
+    if (exp_q.size() > 0 && exp_q[0].cycle == last_taken_e)
+      error($sformatf("cycle %0d dropped after part of it was written", last_taken_e));
+    while (exp_q.size() > 0) begin
+      bte_item it = exp_q.pop_front();
+      if (it.cycle >= s) begin
+        error($sformatf("overflow restart at %0d after cycles encoded up to %0d", s, it.cycle));
+        break;
+      end
+      if (it.kind == bte_item::BI_GROUP && !it.group_b) drop_count += it.nrec;
+      if (it.kind == bte_item::BI_FLUSH || (it.kind == bte_item::BI_SYNC && it.flush))
+        kept_flush = 1;
+      n_drop_cycles += (it.kind == bte_item::BI_GROUP && !it.group_b);
+    end
+    if (s < next_e) begin
+      error($sformatf("overflow restart at %0d, model already at %0d", s, next_e));
+      return;
+    end
+    while (next_e < s)
+    if (!step_e0(1)) begin
+      error("inputs missing while dropping cycles");
+      return;
+    end
+    restart_e = s;
+    begin
+      bte_item it;
+      int unsigned cnt = (drop_count > OVF_MAX) ? OVF_MAX : drop_count;
+      if (!take(bte_item::BI_OVF, ovf_msg, it)) return;
+      if (ovf_msg.payload[0] != cnt[7:0] || ovf_msg.payload[1] != cnt[15:8])
+        error($sformatf(
+              "OVERFLOW count %0d, expected %0d (restart at %0d)",
+              {
+                ovf_msg.payload[1], ovf_msg.payload[0]
+              },
+              cnt,
+              s
+              ));
+      if (ovf_msg.ts != it.ts)
+        error($sformatf("OVERFLOW timestamp %0h, expected %0h", ovf_msg.ts, it.ts));
+      if (ovf_msg.flush) error("OVERFLOW flagged flush while a SYNC follows");
+    end
+    n_ovf++;
+    restart_e = -1;
+  endfunction
+
+  // Checks one message the encoder handed its packetizer; returns 0 on a mismatch.
+  function bit check_msg(bte_msg_t m);
+    bte_item it;
+    int unsigned errs = n_err;
+    n_msgs++;
+    if (verbose) $display("bte_model %s: message %s", name, msg_str(m));
+    if (have_ovf && m.mtype != idl_pkg::PKT_SYNC) error("PKT_OVERFLOW not followed by PKT_SYNC");
+    case (m.mtype)
+      idl_pkg::PKT_OVERFLOW: begin
+        if (m.nbytes != 2) error($sformatf("OVERFLOW of %0d bytes", m.nbytes));
+        have_ovf = 1;
+        ovf_msg = m;
+        last_bus = 0;
+        return n_err == errs;
+      end
+      idl_pkg::PKT_SYNC: begin
+        if (have_ovf) begin
+          have_ovf = 0;
+          settle_overflow(m);
+        end
+        if (take(bte_item::BI_SYNC, m, it)) begin
+          if (m.nbytes != 1 || m.payload[0] != {5'd0, it.mode})
+            error($sformatf("SYNC %s, expected %s", msg_str(m), it.str()));
+          if (m.flush != it.flush)
+            error($sformatf("SYNC flush flag %0b, expected %0b", m.flush, it.flush));
+          if (m.ts != it.ts) error($sformatf("SYNC timestamp %0h, expected %0h", m.ts, it.ts));
+          n_sync++;
+          if (it.flush) n_flush++;
+        end
+        last_bus = 0;
+      end
+      idl_pkg::PKT_MODE: begin
+        if (take(bte_item::BI_MODE, m, it)) begin
+          if (m.nbytes != 1 || m.payload[0] != {it.forced, 4'd0, it.mode})
+            error($sformatf("MODE %s, expected %s", msg_str(m), it.str()));
+          if (m.ts != it.ts) error($sformatf("MODE timestamp %0h, expected %0h", m.ts, it.ts));
+          if (m.flush) error("MODE flagged flush");
+          n_mode++;
+          if (it.forced) n_forced++;
+        end
+        last_bus = 0;
+      end
+      idl_pkg::PKT_BUS: begin
+        int unsigned pos = 0;
+        bit first = 1;
+        while (pos < m.nbytes) begin
+          if (!take(bte_item::BI_GROUP, m, it)) break;
+          if (first) begin
+            if (m.ts != it.ts)
+              error($sformatf(
+                    "PKT_BUS timestamp %0h, expected %0h (cycle %0d)", m.ts, it.ts, it.cycle));
+            if (last_bus && last_nbytes + it.bytes.size() <= 32 &&
+                it.cycle - last_group_e + IDLE_SLACK < idle_close)
+              error($sformatf(
+                    {
+                      "PKT_BUS message closed at %0d bytes while the next group ",
+                      "(%0d bytes, %0d cycles later) fits"
+                    },
+                    last_nbytes,
+                    it.bytes.size(),
+                    it.cycle - last_group_e
+                    ));
+            else if (last_bus && last_nbytes + it.bytes.size() <= 32) n_idle_close++;
+            first = 0;
+          end
+          foreach (it.bytes[i]) begin
+            if (pos + i >= m.nbytes || m.payload[pos+i] != it.bytes[i]) begin
+              error($sformatf(
+                    "PKT_BUS %s\n  differs from %s at byte %0d\n%s",
+                    msg_str(
+                      m
+                    ),
+                    it.str(),
+                    pos + i,
+                    dump()
+                    ));
+              break;
+            end
+          end
+          pos += it.bytes.size();
+          last_group_e = it.cycle;
+          n_groups++;
+          if (n_err != errs) break;
+        end
+        if (m.nbytes == 0) begin
+          if (!m.flush) error("PKT_BUS message with no payload and no flush");
+          else if (take(bte_item::BI_FLUSH, m, it)) begin
+            if (m.ts != it.ts)
+              error($sformatf("marker-only timestamp %0h, expected %0h", m.ts, it.ts));
+            n_flush++;
+          end
+          last_bus = 0;
+        end else begin
+          if (m.flush) begin
+            if (take(bte_item::BI_FLUSH, m, it)) n_flush++;
+          end
+          last_bus = !m.flush;
+          last_nbytes = m.nbytes;
+        end
+      end
+      default: error($sformatf("message type %0h is not a bus source type", m.mtype));
+    endcase
+    return n_err == errs;
+  endfunction
+endclass
