@@ -363,13 +363,16 @@ of the orphans.
 What was run
 ------------
 
-Verilator ``-Wall`` and slang lint of the two modules at ``MAX_OUTSTANDING`` 1, 4 and 16, and a
-designer's smoke bench (``dv/tap_smoke``, not in ``make test``): random traffic on the tap
-pins with interleaved read beats, data up to three bursts ahead of its address, narrow,
-unaligned, WRAP and FIXED bursts, random ready, untracked transactions and injected orphans,
-every event, occupancy and burst-open level compared in every cycle with an expectation built
-from this page,
-with the checker bound, at ``MAX_OUTSTANDING`` 1, 2, 4 and 16. Not exercised there: data more
-than ``W_EARLY`` bursts ahead, the overflow count, enable and reset under traffic, saturation of
-latency and counts. The bus encoder's unit bench compares the events with the AXI agent's
-record (:doc:`testplan`).
+Verilator ``-Wall`` and slang lint of the two modules at ``MAX_OUTSTANDING`` 1, 4 and 16, the
+top-level ``make lint`` (Verilator and slang) and ``make elab`` with the tracker in both
+configurations, and a designer's smoke bench (``dv/tap_smoke/tb_tap_smoke``, not in ``make
+test``): random traffic on the tap pins with interleaved read beats, write data ahead of its
+address (up to 3 bursts, and with ``+wlead=8 +aw_div=10`` well past ``W_EARLY``), narrow,
+unaligned, WRAP and FIXED bursts, random ready, untracked transactions (up to 20 outstanding
+against 1 to 16 entries) and injected orphans; every event, occupancy and burst-open level
+is compared in every cycle with an expectation built from this page, from random initial
+state, with the checker bound, at ``MAX_OUTSTANDING`` 1, 2, 4 and 16. Not exercised there:
+the overflow count of the untracked-ID table, enable and reset under traffic, saturation of
+latency and counts. The top-level runs ``top_discovery_s`` and ``top_bus_full_s`` passed with
+the checker bound. The bus encoder's unit bench (``tb_bte``) compares the events with the AXI
+agent's record (:doc:`testplan`).

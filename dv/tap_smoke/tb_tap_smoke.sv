@@ -130,6 +130,9 @@ module tb_tap_smoke;
   int   aw_n = 0;
   int   wb_n = 0;
   int   wacc = 0;         // bytes of the data burst in progress
+  int   e_fifo = 0;       // early bursts held (doc/axi_tracker.rst, W_EARLY bound)
+  int   e_lost = 0;       // early bursts past the bound
+  int   n_lost = 0;       // writes that report 0 bytes for it
 
   // number of IDs with untracked transactions outstanding
   function automatic int ut_ids(ref ent_t q[int][$]);
@@ -150,6 +153,9 @@ module tb_tap_smoke;
     int occ_r;
     int occ_w;
     bit trk;
+    bit early_before;
+    int push_fifo;
+    int push_lost;
     e = c + TRK_LAT;
     occ_r = rd_occ;  // tables before this cycle's events
     occ_w = wr_occ;
@@ -190,14 +196,35 @@ module tb_tap_smoke;
     // W data bursts, in AW order
     if (w) w_in_burst = !wlast;
     exp_wopen[e] = w_in_burst;
+    // a burst that ends before its AW is held while the bound allows (an AW of the same
+    // cycle that takes a held burst makes room), else it is past the bound and its write
+    // reports 0 bytes; an AW takes the oldest early burst
+    early_before = (wb_n > aw_n);
+    push_fifo = 0;
+    push_lost = 0;
     if (w) begin
       wacc += wbytes;
       if (wlast) begin
         burst_bytes[wb_n] = wacc;
+        if ((aw_n < wb_n) || (aw_n == wb_n && !aw)) begin
+          if (e_lost == 0 && (e_fifo < W_EARLY || (aw && early_before && e_fifo > 0))) begin
+            push_fifo = 1;
+          end else begin
+            push_lost = 1;
+            burst_bytes[wb_n] = 0;
+            n_lost++;
+          end
+        end
         wb_n++;
         wacc = 0;
       end
     end
+    if (aw && early_before) begin
+      if (e_fifo > 0) e_fifo--;
+      else e_lost--;
+    end
+    e_fifo += push_fifo;
+    e_lost += push_lost;
     // B: the oldest outstanding write of its ID
     if (b) begin
       if (wr_id_q.exists(bid) && wr_id_q[bid].size() > 0) begin
@@ -339,12 +366,16 @@ module tb_tap_smoke;
 
   int cycles = 4000;
   int max_out = 6;  // reads and writes the master keeps outstanding (beyond MAX: untracked)
+  int wlead = 3;    // data bursts the master may send ahead of their AW
+  int aw_div = 3;   // the master offers an AW in one cycle out of aw_div + 1
 
   initial begin
     int seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("max_out=%d", max_out));
+    void'($value$plusargs("wlead=%d", wlead));
+    void'($value$plusargs("aw_div=%d", aw_div));
     void'($urandom(seed));
     pins.arvalid = 0;
     pins.awvalid = 0;
@@ -491,7 +522,7 @@ module tb_tap_smoke;
         if (wr_aw_idx < wr_list.size() && wr_aw_idx < wr_w_idx + 6 &&
             wr_aw_idx - wr_b_done.size() < max_out &&
             $urandom_range(
-            0, 3
+            0, aw_div
           ) == 0) begin
           {pins.awid, pins.awaddr, pins.awlen, pins.awsize, pins.awburst, pins.awlock,
            pins.awcache, pins.awprot, pins.awqos} = wr_list[wr_aw_idx];
@@ -501,7 +532,7 @@ module tb_tap_smoke;
       pins.awready = 1'($urandom_range(0, 2) != 0);
       if (!pins.wvalid || pins.wready) begin
         pins.wvalid = 0;
-        if (wr_w_idx < wr_list.size() && wr_w_idx < wr_aw_idx + 3 && $urandom_range(
+        if (wr_w_idx < wr_list.size() && wr_w_idx < wr_aw_idx + wlead && $urandom_range(
             0, 2
           ) != 0) begin
           pins.wvalid = 1;
@@ -548,8 +579,8 @@ module tb_tap_smoke;
     wait (rst_n);
     repeat (cycles) @(posedge clk);
     repeat (20) @(posedge clk);
-    $display("FIGURE tap_smoke reads done %0d, writes done %0d, untracked reads %0d, orphans %0d",
-             n_rdone, n_wdone, n_untrk, n_orph);
+    $display("FIGURE tap_smoke reads %0d writes %0d untracked %0d orphans %0d past-bound %0d",
+             n_rdone, n_wdone, n_untrk, n_orph, n_lost);
     if (errors == 0 && n_rdone > 50 && n_wdone > 50) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
