@@ -318,6 +318,10 @@ random tracker events driven on ``evt``, windows, bounds (one out of order) and 
 programmed through the register port, six ``SNAPSHOT`` commands during traffic (every second
 one with ``CLEAR``), ``STOP``, and a ``SNAPSHOT`` while stopped; every snapshot register is read
 back and compared with counts built from this page, ``win_hit_o`` and ``lat_over_o`` are
-compared in every cycle, with the checker bound, at ``HIST_BINS`` 2, 4 and 16. Not exercised
-there: counter overflow (saturation and wrap), byte strobes below a full word, the monitor
-behind a real tracker. The monitor's tests are listed in :doc:`testplan` when they exist.
+compared in every cycle, with the checker bound, at ``HIST_BINS`` 2, 4 and 16, from random
+initial state. Overflow was run on ``CYCLE`` only (the bench forces it to four below its
+largest value while stopped): with ``SAT`` it stays at the largest value and ``cnt_ovf_o``
+pulses in each of the 10 running cycles that overflow; without, it wraps to 9 with one
+pulse; both with the flag in ``PMU_OVF`` and ``PMU_SNAP_OVF``. Not exercised: overflow of the
+other counters, byte strobes below a full word, the monitor behind a real tracker. The
+monitor's tests are listed in :doc:`testplan` when they exist.

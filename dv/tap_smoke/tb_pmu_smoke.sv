@@ -44,6 +44,12 @@ module tb_pmu_smoke;
   int              rd_thr;
   int              wr_thr;
   bit              running = 0;
+  bit              sat = 1;          // PMU_CTRL.SAT
+  bit              ovf_cycle = 0;    // overflow flag of CYCLE
+  bit              snap_ovf_cycle = 0;
+  bit              ovf_phase = 0;    // cnt_ovf_o pulses are expected
+  int              n_cnt_ovf = 0;
+  localparam longint unsigned CYC_MAX = 48'hFFFF_FFFF_FFFF;
 
   typedef struct {
     longint unsigned rd_count[NUM_WIN];
@@ -153,7 +159,12 @@ module tb_pmu_smoke;
       evt.wr_occ = TXN_OCC_W'($urandom_range(0, 16));
       // count them
       if (running) begin
-        live.cycle++;
+        if (live.cycle == CYC_MAX) begin
+          ovf_cycle = 1;
+          if (!sat) live.cycle = 0;
+        end else begin
+          live.cycle++;
+        end
         if (evt.rd_start_valid && !evt.rd_start_tracked) live.rd_untrk++;
         if (evt.wr_start_valid && !evt.wr_start_tracked) live.wr_untrk++;
         if (int'(evt.rd_occ) > live.rd_peak) live.rd_peak = evt.rd_occ;
@@ -177,8 +188,14 @@ module tb_pmu_smoke;
       end
       // then the command accepted in this cycle
       if (cmd_pending) begin
-        if (cmd_bits[3]) snap = live;
-        if (cmd_bits[2]) live = '{default: 0};
+        if (cmd_bits[3]) begin
+          snap = live;
+          snap_ovf_cycle = ovf_cycle;
+        end
+        if (cmd_bits[2]) begin
+          live = '{default: 0};
+          ovf_cycle = 0;
+        end
         if (cmd_bits[1]) running = 0;
         else if (cmd_bits[0]) running = 1;
         cmd_pending = 0;
@@ -200,7 +217,8 @@ module tb_pmu_smoke;
         errors++;
         if (errors < 30) $display("ERROR cycle %0d: lat_over = %0d", cyc, lat_over);
       end
-      if (cnt_ovf !== 1'b0) begin
+      if (cnt_ovf === 1'b1) n_cnt_ovf++;
+      if (cnt_ovf !== 1'b0 && !ovf_phase) begin
         errors++;
         $display("ERROR cycle %0d: cnt_ovf", cyc);
       end
@@ -215,7 +233,7 @@ module tb_pmu_smoke;
     rd_chk('h100, snap.cycle & 'hFFFF_FFFF, "CYCLE_LO");
     rd_chk('h104, snap.cycle >> 32, "CYCLE_HI");
     rd_chk('h108, snap.rd_peak | (snap.wr_peak << 16), "PEAK");
-    rd_chk('h10C, 0, "SNAP_OVF");
+    rd_chk('h10C, snap_ovf_cycle << 14, "SNAP_OVF");
     rd_chk('h110, snap.rd_untrk, "RD_UNTRK");
     rd_chk('h114, snap.wr_untrk, "WR_UNTRK");
     for (int w = 0; w < NUM_WIN; w++) begin
@@ -296,6 +314,33 @@ module tb_pmu_smoke;
     wr('h004, 'h8);  // SNAPSHOT while stopped: no change
     check_snapshot();
     traffic = 0;
+    // overflow of CYCLE, saturating then wrapping: the counter is forced near its largest
+    // value while stopped (no increment then), so the model starts from the same value
+    ovf_phase = 1;
+    for (int pass = 0; pass < 2; pass++) begin
+      sat = (pass == 0);
+      wr('h000, sat ? 'h3F : 'h3E);
+      wr('h004, 'h4);  // CLEAR
+      @(negedge clk);
+      force u_pmu.u_count.u_cycle.cnt_q = CYC_MAX - 4;
+      @(negedge clk);
+      release u_pmu.u_count.u_cycle.cnt_q;
+      live.cycle = CYC_MAX - 4;
+      n_cnt_ovf = 0;
+      wr('h004, 'h1);  // START
+      repeat (12) @(posedge clk);
+      wr('h004, 'hA);  // STOP and SNAPSHOT
+      repeat (4) @(posedge clk);
+      check_snapshot();
+      rd_chk('h00C, 1 << 14, "PMU_OVF live");
+      // every running cycle at the largest value overflows: with SAT the counter stays there
+      if (n_cnt_ovf == 0) begin
+        errors++;
+        $display("ERROR: no cnt_ovf_o pulse in overflow pass %0d", pass);
+      end
+      $display("FIGURE pmu_smoke overflow pass %0d (%s): CYCLE %0h, cnt_ovf_o pulses %0d", pass,
+               sat ? "saturate" : "wrap", snap.cycle, n_cnt_ovf);
+    end
     if (idle !== 1'b0) begin
       errors++;
       $display("ERROR: idle_o high while enabled");
