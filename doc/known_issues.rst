@@ -154,6 +154,15 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
+* ``bte_tablefull_main``, ``bte_tablefull_smallest`` (``tb_bte``, xfail): the tracker
+  scoreboard (``dv/bte/trk_sb.sv``) still expects the first version of :doc:`axi_tracker`, in
+  which no start is tracked while an untracked transaction of its direction is outstanding.
+  The specification now tracks every start that finds a free entry, and keeps responses
+  attributed through the untracked-ID table and skip counts (Full table and untracked
+  transactions); the tracker follows it (the designer's smoke bench checks it against that
+  rule in every cycle). The scoreboard needs the new rule; the other ``tb_bte`` runs compare
+  the tracker's events and pass.
+
 * ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
   when the input that holds the grant wins its own second-word (slot 1) pick behind a partial
   last word, :doc:`funnel` (Intake) says its next packet starts in slot 0 of the next cycle;
