@@ -361,6 +361,8 @@ class bus_scoreboard;
     return "";
   endfunction
 
+  int seg_progress;  // recorded cycles check_seg verified before it stopped
+
   // Checks alignment segment a of d placed with its mark at agent cycle m: every cycle from
   // m to its last recorded cycle is recorded exactly when the mode says so, and each
   // recorded cycle equals the driven one. Returns "" or the first mismatch; last_k gives the
@@ -374,6 +376,7 @@ class bus_scoreboard;
     ci = d.marks[a].first_cyc;
     q = 0;
     last_k = m - 1;
+    seg_progress = 0;
     while (ci >= 0 && ci < d.cycs.size() && d.cycs[ci].mark == a) begin
       longint k;
       string e;
@@ -398,6 +401,7 @@ class bus_scoreboard;
       q = d.cycs[ci].pos + 1;
       last_k = k;
       ci++;
+      seg_progress++;
     end
     return "";
   endfunction
@@ -441,6 +445,7 @@ class bus_scoreboard;
       longint hi;
       longint best_m;
       string  best_e;
+      int     best_p;
       bit     placed;
       longint last_k;
       bus_decoder::dmark_t mk;
@@ -452,6 +457,7 @@ class bus_scoreboard;
       placed = 0;
       best_e = "no candidate cycle in the timestamp window";
       best_m = -1;
+      best_p = -1;
       for (longint m = lo; m < e0 + ecyc.size(); m++) begin
         longint dt;
         string e;
@@ -460,6 +466,7 @@ class bus_scoreboard;
         if (dt > 8) continue;
         if (dt < -16) break;
         e = "";
+        seg_progress = 0;
         if (prev_valid && !mk.after_ovf && m > prev_last + 1)
           e = check_gap(prev_last + 1, m - 1, prev_mode, dcap);
         if (e == "" && mk.mode != 0) e = check_seg(d, a, m, dcap, last_k);
@@ -471,9 +478,11 @@ class bus_scoreboard;
           if (mk.first_cyc >= 0 || mk.mode == 0) break;
           continue;
         end
-        if (best_m < 0 && !placed) begin
+        // For the report: the candidate that verified the most recorded cycles.
+        if (!placed && (best_m < 0 || seg_progress > best_p)) begin
           best_m = m;
           best_e = e;
+          best_p = seg_progress;
         end
       end
       if (!placed)

@@ -317,6 +317,9 @@ class test_bus_base #(
   // clear an OVERFLOW fails; with check_writes the mode-change writes are matched to the
   // MODE marks (check_boundary).
   task check_bus(bit [3:0] mask, bit allow_ovf, bit check_writes = 0);
+    // The checks need each stream from the enable on: a capture larger than the sink (read
+    // after the stop) would have lost its start.
+    if (env.sdec.wrapped) env.fail("the capture wrapped the sink: the bus trace lost its start");
     for (int j = 0; j < env.num_taps; j++) begin
       string e;
       string who;
@@ -518,6 +521,11 @@ class test_bus_base #(
     if (cmask != 0) env.run_cores(cmask);
     traffic_wait(tmask);
     env.stop_capture();
+    begin
+      logic [31:0] st;
+      env.rd(env.A_SINK_STATUS, st);
+      if (st[1]) env.fail("the capture wrapped the sink: the test's traffic is too large for it");
+    end
     env.check_capture(cmask, 0, 1, 0, 1);
     check_bus(tmask, allow_ovf);
     bus_disable(tmask);

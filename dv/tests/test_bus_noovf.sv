@@ -60,7 +60,6 @@ class test_bus_noovf #(
     cyc1 = env.agt[0].cycle;
     env.stop_capture();
     env.check_capture(cmask, 0, 1, 0, 1);
-    check_bus(tmask, 1);
     novf = 0;
     n_instr = 0;
     ibytes = 0.0;
@@ -79,10 +78,10 @@ class test_bus_noovf #(
     end
     for (int j = 0; j < env.num_taps; j++) begin
       if (!tmask[j]) continue;
+      if (env.bdec[j].decode(env.sdec.pkts[4+j]) != "") continue;
       novf += env.bdec[j].n_overflow;
       bbytes += env.sdec.share_of(4 + j);
       $display("FIGURE noovf_%s_data_util_tap%0d %.3f", tag, j, data_util(j, busy_cycles));
-      $display("FIGURE noovf_%s_txn_tap%0d %0d", tag, j, env.bsb[j].n_matched);
     end
     $display({"noovf %s: %0d instructions on %0d cores, %0d cycles with traffic (%0d in all), ",
               "%0d sink bytes"}, tag, n_instr, env.num_cores, busy_cycles, cyc1 - cyc0,
@@ -90,6 +89,10 @@ class test_bus_noovf #(
     $display("FIGURE noovf_%s_bus_bytes_per_cycle %.3f", tag, bbytes / real'(busy_cycles));
     $display("FIGURE noovf_%s_bits_per_instr %.3f", tag, 8.0 * ibytes / real'(n_instr));
     $display("FIGURE noovf_%s_overflow_packets %0d", tag, novf);
+    // Then the full check of each bus source (fails on a decoding or scoreboard mismatch).
+    check_bus(tmask, 1);
+    for (int j = 0; j < env.num_taps; j++)
+      if (tmask[j]) $display("FIGURE noovf_%s_txn_tap%0d %0d", tag, j, env.bsb[j].n_matched);
     if (novf != 0 && !info)
       env.fail($sformatf("%s: %0d OVERFLOW packets (target: none)", tag, novf));
     bus_disable(tmask);

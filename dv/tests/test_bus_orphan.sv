@@ -29,7 +29,7 @@ class test_bus_orphan #(
     env.start_capture(0);
     bus_enable(all_taps(), modes, arg_int("DCAP", 1));
     env.wait_sys(16);
-    traffic(all_taps(), arg_int("N", 80));
+    traffic(all_taps(), arg_int("N", 30));
     for (int unsigned i = 0; i < 2 * k; i++) begin
       env.wait_sys(60 + 37 * i);
       for (int j = 0; j < env.num_taps; j++) env.agt[j].inject_orphan(i % 2);
