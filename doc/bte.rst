@@ -333,8 +333,18 @@ Choices where the specification leaves room
 Timing
 ------
 
-Estimates from logic depth, with the tool notes' 1.1 ns for a 32-bit add at the slow corner,
-unless the synthesis figure below says otherwise:
+``make synth-unit UNIT=bte`` (main configuration, ``syn/idl_bte_flat.sv``, 400 MHz, 30 % of the
+period as delay on every port, before placement): 51,681 cells, 7,127.5 um^2; WC setup worst
+slack +74.1 ps (from the ``cap_rvalid_i`` port through the activity term to the clock-gate
+latch; in the tap wrapper that input is a capture flop, not a port with 750 ps of delay),
+register to register +1,314.0 ps (buffer writer's drop decision into a 32-bit counter of the
+register slice), no violating endpoint at WC or BC, BC hold +17.3 ps with ideal clocks. An
+earlier run, before a flush request was kept off the gate enable, met WC only with 6.8 ps of
+latch borrowing on the path from ``reg_addr_i`` through the ``BTE_FLUSH`` decode to the gate.
+Placement, routing and the smallest configuration were not run.
+
+The stage estimates from logic depth, with the tool notes' 1.1 ns for a 32-bit add at the slow
+corner, that the register-to-register figure bounds:
 
 * E0: filters (8-bit ID compares), codes, the 10-bit compare with ``prev``, the mode
   multiplexer, the item and recorded decisions and the control flags; the mode control's
@@ -359,6 +369,14 @@ On the RTL as described here:
 * ``make lint`` (Verilator ``-Wall`` and slang on both shipped configurations, Verible format
   check) and ``make elab`` (Yosys, both configurations): clean.
 * ``python3 dv/run_tests.py --filter 'top_(discovery|reset|random_s1)'`` on ``tb_dts`` with the
-  taps idle and the checker of this unit bound: see :doc:`known_issues` for the results.
-* The unit bench ``tb_bte`` was run by the designer against the reference model as it stood
-  (both written by others from this page); the results are in :doc:`known_issues`.
+  taps idle and the checker of this unit bound (``dv/assert/idl_bte_chk.sv``), both
+  configurations: all six passed. ``top_discovery`` now expects frames 20 + j of present taps
+  to answer.
+* The unit bench ``tb_bte`` (``dv/bte/tests.list``, written by others from this page with the
+  reference model) as it stood at the designer's last run: 13 passed, 3 listed xfail
+  (``bte_tablefull_*``: the tracker; ``bte_flushlat_main``: see :doc:`known_issues`).
+  Two differences between this RTL and the bench were resolved on the way: a disabled
+  channel keeps its ``READY`` in the codes (the RTL followed the specification), and the cycle
+  that takes a flush is stated in cycles of ``flush.req`` and of ``ts_i`` above (the RTL takes
+  a pulse seen in the cycle with timestamp ``t`` in the cycle with timestamp ``t + 1``).
+* ``make synth-unit UNIT=bte`` (main configuration): figures under Timing.
