@@ -371,8 +371,11 @@ address (up to 3 bursts, and with ``+wlead=8 +aw_div=10`` well past ``W_EARLY``)
 unaligned, WRAP and FIXED bursts, random ready, untracked transactions (up to 20 outstanding
 against 1 to 16 entries) and injected orphans; every event, occupancy and burst-open level
 is compared in every cycle with an expectation built from this page, from random initial
-state, with the checker bound, at ``MAX_OUTSTANDING`` 1, 2, 4 and 16. Not exercised there:
-the overflow count of the untracked-ID table, enable and reset under traffic, saturation of
-latency and counts. The top-level runs ``top_discovery_s`` and ``top_bus_full_s`` passed with
+state, with the checker bound, at ``MAX_OUTSTANDING`` 1, 2, 4 and 16. With 8 and 12 IDs
+against a table of 4 (``+n_ids=8 +max_out=12``, no injected orphans), 650 to 1,500 starts go
+to the overflow count and every event still matches, except ``rd_burst_open`` while the
+overflow count is nonzero (not compared then: :doc:`known_issues`); under that load almost no
+read is tracked (9 of about 2,100 in one run), as the overflow rule says. Not exercised:
+enable and reset under traffic, saturation of latency and counts. The top-level runs ``top_discovery_s`` and ``top_bus_full_s`` passed with
 the checker bound. The bus encoder's unit bench (``tb_bte``) compares the events with the AXI
 agent's record (:doc:`testplan`).

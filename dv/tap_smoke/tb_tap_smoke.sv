@@ -3,8 +3,8 @@
 // on the tap pins (reads with interleaved beats across IDs, writes with data ahead of and
 // behind the address, narrow, unaligned, FIXED and WRAP bursts, random ready, a few orphan
 // responses); the expected events are built from doc/axi_tracker.rst (byte lanes from the
-// AXI4 beat address rules) and compared with evt in every cycle. Plusargs: +seed=N,
-// +cycles=N.
+// AXI4 beat address rules) and compared with evt in every cycle. Plusargs: +seed, +cycles,
+// +max_out, +wlead, +aw_div, +n_ids, +orphans, +min_done.
 module tb_tap_smoke;
   import idl_pkg::*;
 
@@ -70,6 +70,7 @@ module tb_tap_smoke;
   int     exp_rocc[int];
   int     exp_wocc[int];
   bit     exp_ropen[int];
+  bit     ropen_skip[int];
   bit     exp_wopen[int];
   bit     w_in_burst = 0;
 
@@ -134,15 +135,49 @@ module tb_tap_smoke;
   int   e_lost = 0;       // early bursts past the bound
   int   n_lost = 0;       // writes that report 0 bytes for it
 
-  // number of IDs with untracked transactions outstanding
-  function automatic int ut_ids(ref ent_t q[int][$]);
-    int n = 0;
-    foreach (q[id]) begin
-      bit u = 0;
-      foreach (q[id][i]) if (!q[id][i].tracked) u = 1;
-      if (u) n++;
+  // untracked-ID table and overflow count per direction (doc/axi_tracker.rst, Full table
+  // and untracked transactions): the classification of responses without a tracked entry
+  int ut_cnt[2][int];  // ID -> untracked transactions counted for it
+  int ut_ovf[2];       // untracked transactions without an ID entry
+  int n_ovf = 0;       // starts that went to the overflow count
+
+  // decision for an untracked start, on the table as it was before this cycle's events
+  typedef enum int {
+    UT_INC,
+    UT_NEW,
+    UT_OVF
+  } ut_dec_e;
+
+  function automatic ut_dec_e ut_decide(int d, int id);
+    if (ut_cnt[d].exists(id)) return UT_INC;
+    if (ut_cnt[d].num() < UT_N) return UT_NEW;
+    return UT_OVF;
+  endfunction
+
+  function automatic void ut_apply(int d, int id, ut_dec_e dec);
+    if (dec == UT_OVF) begin
+      ut_ovf[d]++;
+      n_ovf++;
+    end else if (ut_cnt[d].exists(id)) ut_cnt[d][id]++;
+    else ut_cnt[d][id] = 1;
+  endfunction
+
+  // an untracked completion of ID id
+  function automatic void ut_done(int d, int id);
+    if (ut_cnt[d].exists(id)) begin
+      ut_cnt[d][id]--;
+      if (ut_cnt[d][id] == 0) ut_cnt[d].delete(id);
+    end else if (ut_ovf[d] > 0) begin
+      ut_ovf[d]--;
     end
-    return n;
+  endfunction
+
+  // a response of ID id with no tracked entry at the head of its ID belongs to an untracked
+  // transaction (else it is an orphan)
+  function automatic bit ut_takes(int d, int id, ref ent_t q[int][$]);
+    bit trk_younger = 0;
+    if (q.exists(id)) foreach (q[id][i]) if (q[id][i].tracked) trk_younger = 1;
+    return trk_younger || ut_cnt[d].exists(id) || (ut_ovf[d] > 0);
   endfunction
 
   // model one capture-output cycle (cycle c at the capture output, events at c + TRK_LAT)
@@ -153,45 +188,61 @@ module tb_tap_smoke;
     int occ_r;
     int occ_w;
     bit trk;
+    bit ovf_r;
+    bit ovf_w;
+    ut_dec_e dec_r;
+    ut_dec_e dec_w;
     bit early_before;
     int push_fifo;
     int push_lost;
     e = c + TRK_LAT;
     occ_r = rd_occ;  // tables before this cycle's events
     occ_w = wr_occ;
+    ovf_r = (ut_ovf[0] > 0);
+    ovf_w = (ut_ovf[1] > 0);
+    if (ar) dec_r = ut_decide(0, int'(art.id));
+    if (aw) dec_w = ut_decide(1, int'(awt.id));
     // R beat: the oldest outstanding read of its ID (an R never answers an AR of its cycle)
     if (r) begin
-      if (rd_id_q.exists(rid) && rd_id_q[rid].size() > 0) begin
-        if (rd_id_q[rid][0].tracked) begin
-          rd_id_q[rid][0].bytes += lanes(rd_id_q[rid][0].txn, rd_id_q[rid][0].beats);
-          if (rd_id_q[rid][0].resp == 0) rd_id_q[rid][0].resp = rresp;
-        end
+      if (rd_id_q.exists(rid) && rd_id_q[rid].size() > 0 && rd_id_q[rid][0].tracked) begin
+        rd_id_q[rid][0].bytes += lanes(rd_id_q[rid][0].txn, rd_id_q[rid][0].beats);
+        if (rd_id_q[rid][0].resp == 0) rd_id_q[rid][0].resp = rresp;
         rd_id_q[rid][0].beats++;
         if (rlast) begin
-          if (rd_id_q[rid][0].tracked) begin
-            exp_rd[e] = '{
-              1,
-              rd_id_q[rid][0].txn,
-              rd_id_q[rid][0].bytes,
-              rd_id_q[rid][0].resp,
-              c - rd_id_q[rid][0].t0
-            };
-            rd_occ--;
-          end
+          exp_rd[e] = '{
+            1,
+            rd_id_q[rid][0].txn,
+            rd_id_q[rid][0].bytes,
+            rd_id_q[rid][0].resp,
+            c - rd_id_q[rid][0].t0
+          };
+          rd_occ--;
           void'(rd_id_q[rid].pop_front());
         end
       end else begin
-        exp_ro[e] = 1;
+        if (ut_takes(0, rid, rd_id_q)) begin
+          if (rlast) ut_done(0, rid);
+        end else begin
+          exp_ro[e] = 1;
+        end
+        if (rd_id_q.exists(rid) && rd_id_q[rid].size() > 0) begin
+          rd_id_q[rid][0].beats++;
+          if (rlast) void'(rd_id_q[rid].pop_front());
+        end
       end
     end
     if (ar) begin
-      trk = (occ_r < MAX_OUTSTANDING);
+      trk = (occ_r < MAX_OUTSTANDING) && !ovf_r;
+      if (!trk) ut_apply(0, int'(art.id), dec_r);
       exp_rs[e] = '{1, art, trk};
       rd_id_q[int'(art.id)].push_back('{trk, art, c, 0, 0, 0, 0});
       if (trk) rd_occ++;
     end
     exp_rocc[e] = rd_occ;
+    // with untracked reads in the overflow count the level is approximate (known issues):
+    // not compared then
     exp_ropen[e] = 0;
+    if (ut_ovf[0] > 0 || ovf_r) ropen_skip[e] = 1;
     foreach (rd_id_q[id]) if (rd_id_q[id].size() > 0 && rd_id_q[id][0].beats > 0) exp_ropen[e] = 1;
     // W data bursts, in AW order
     if (w) w_in_burst = !wlast;
@@ -227,34 +278,31 @@ module tb_tap_smoke;
     e_lost += push_lost;
     // B: the oldest outstanding write of its ID
     if (b) begin
-      if (wr_id_q.exists(bid) && wr_id_q[bid].size() > 0) begin
-        if (wr_id_q[bid][0].tracked) begin
-          exp_wd[e] = '{
-            1,
-            wr_id_q[bid][0].txn,
-            burst_bytes[wr_id_q[bid][0].seq],
-            bresp,
-            c - wr_id_q[bid][0].t0
-          };
-          wr_occ--;
-        end
+      if (wr_id_q.exists(bid) && wr_id_q[bid].size() > 0 && wr_id_q[bid][0].tracked) begin
+        exp_wd[e] = '{
+          1,
+          wr_id_q[bid][0].txn,
+          burst_bytes[wr_id_q[bid][0].seq],
+          bresp,
+          c - wr_id_q[bid][0].t0
+        };
+        wr_occ--;
         void'(wr_id_q[bid].pop_front());
       end else begin
-        exp_wo[e] = 1;
+        if (ut_takes(1, bid, wr_id_q)) ut_done(1, bid);
+        else exp_wo[e] = 1;
+        if (wr_id_q.exists(bid) && wr_id_q[bid].size() > 0) void'(wr_id_q[bid].pop_front());
       end
     end
     if (aw) begin
-      trk = (occ_w < MAX_OUTSTANDING);
+      trk = (occ_w < MAX_OUTSTANDING) && !ovf_w;
+      if (!trk) ut_apply(1, int'(awt.id), dec_w);
       exp_ws[e] = '{1, awt, trk};
       wr_id_q[int'(awt.id)].push_back('{trk, awt, c, 0, 0, 0, aw_n});
       if (trk) wr_occ++;
       aw_n++;
     end
     exp_wocc[e] = wr_occ;
-    if (ut_ids(rd_id_q) > UT_N || ut_ids(wr_id_q) > UT_N) begin
-      $display("ERROR: untracked-ID table overflow not modelled");
-      errors++;
-    end
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -313,7 +361,7 @@ module tb_tap_smoke;
       if (evt.rd_orphan || evt.wr_orphan) n_orph++;
       if (exp_rocc.exists(cyc) && int'(evt.rd_occ) != exp_rocc[cyc])
         fail($sformatf("rd_occ %0d exp %0d", evt.rd_occ, exp_rocc[cyc]));
-      if (exp_ropen.exists(cyc) && evt.rd_burst_open !== exp_ropen[cyc])
+      if (exp_ropen.exists(cyc) && !ropen_skip.exists(cyc) && evt.rd_burst_open !== exp_ropen[cyc])
         fail($sformatf("rd_burst_open %0d", evt.rd_burst_open));
       if (exp_wopen.exists(cyc) && evt.wr_burst_open !== exp_wopen[cyc])
         fail($sformatf("wr_burst_open %0d", evt.wr_burst_open));
@@ -341,9 +389,13 @@ module tb_tap_smoke;
   bit       wr_b_done[int];
   int       wr_total = 0;
 
+  int n_ids = 4;  // IDs the master uses
+  bit orphans = 1;  // inject orphan R beats (+orphans=0: none)
+  int min_done = 50;  // reads and writes that must complete tracked
+
   function automatic axi_txn_t rand_txn();
     axi_txn_t t;
-    t.id    = AXI_ID_W'($urandom_range(0, 3));
+    t.id    = AXI_ID_W'($urandom_range(0, n_ids - 1));
     t.size  = AXI_SIZE_W'($urandom_range(0, 3));
     t.burst = AXI_BURST_W'($urandom_range(0, 2));
     if (t.burst == AXI_BURST_WRAP) begin
@@ -375,6 +427,9 @@ module tb_tap_smoke;
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("max_out=%d", max_out));
     void'($value$plusargs("wlead=%d", wlead));
+    void'($value$plusargs("n_ids=%d", n_ids));
+    void'($value$plusargs("orphans=%d", orphans));
+    void'($value$plusargs("min_done=%d", min_done));
     void'($value$plusargs("aw_div=%d", aw_div));
     void'($urandom(seed));
     pins.arvalid = 0;
@@ -506,7 +561,7 @@ module tb_tap_smoke;
           pins.rlast = (rd_out[pick].beats_left == 1);
           pins.rresp = ($urandom_range(0, 9) == 0) ? AXI_RESP_W'($urandom_range(1, 3)) : '0;
           pins.rdata = {$urandom, $urandom};
-        end else if ($urandom_range(0, 400) == 0) begin
+        end else if (orphans && $urandom_range(0, 400) == 0) begin
           // orphan: an ID with no read outstanding
           pins.rvalid = 1;
           pins.rid = 8'h80;
@@ -581,7 +636,8 @@ module tb_tap_smoke;
     repeat (20) @(posedge clk);
     $display("FIGURE tap_smoke reads %0d writes %0d untracked %0d orphans %0d past-bound %0d",
              n_rdone, n_wdone, n_untrk, n_orph, n_lost);
-    if (errors == 0 && n_rdone > 50 && n_wdone > 50) $display("TEST PASSED");
+    $display("FIGURE tap_smoke starts into the untracked overflow count %0d", n_ovf);
+    if (errors == 0 && n_rdone >= min_done && n_wdone >= min_done) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
