@@ -66,7 +66,10 @@ Design weaknesses
 * ``idl_axi_tracker``: with more IDs carrying untracked transactions at once than the
   untracked-ID table holds (``max(MAX_OUTSTANDING, 4)``), the direction tracks nothing until
   the overflow count drains, and an orphan in that time is taken for an untracked response
-  and not flagged.
+  and not flagged; the count then drains one early, so a tracked entry allocated afterwards
+  can take the response of an older untracked transaction of its ID, and its own response is
+  then reported as an orphan. With 8 IDs and 12 reads outstanding against a table of 4, only
+  9 of about 2,100 reads were tracked in one smoke run.
 * ``idl_axi_tracker``: write data more than ``W_EARLY`` (4) bursts ahead of its address is
   counted, but those writes report 0 bytes; counts of waiting AWs, early bursts and
   untracked transactions saturate at 255, past which attributions are wrong until the
