@@ -419,6 +419,7 @@ module tb_bte #(
       ag.drain();
       wait_cycles(2);
     end
+    agent_defaults();
     model = new(DICT_ENTRIES, MAX_OUTSTANDING, "bte");
     model.verbose = trace_on;
     dec = new(DICT_ENTRIES, "bte");
@@ -440,6 +441,45 @@ module tb_bte #(
     if (d[15:0] !== 16'd64) fail($sformatf("BTE_IDLE_CLOSE reset value %0d", d[15:0]));
     n_epochs++;
   endtask
+
+  // Agent knobs of every epoch before the test sets its own: at most MAX_OUTSTANDING in
+  // flight per direction (only test_tablefull goes beyond).
+  function automatic void agent_defaults();
+    int unsigned mo = (MAX_OUTSTANDING < 8) ? MAX_OUTSTANDING : 8;
+    ag.max_rd = mo;
+    ag.max_wr = mo;
+    ag.len_max = 15;
+    ag.id_bits = 4;
+    ag.interleave = 0;
+    ag.ooo = 1;
+    ag.idle_pct = 0;
+    ag.err_pct = 5;
+    ag.narrow_pct = 20;
+    ag.strb_pct = 20;
+    ag.fixed_pct = 10;
+    ag.wrap_pct = 15;
+    ag.unaligned_pct = 10;
+    ag.w_first_pct = 20;
+    ag.lock_pct = 0;
+    ag.ctrl_pool = 4;
+    ag.aw_stall_pct = 10;
+    ag.w_stall_pct = 10;
+    ag.ar_stall_pct = 10;
+    ag.bready_stall_pct = 10;
+    ag.rready_stall_pct = 10;
+    ag.awready_stall_pct = 20;
+    ag.wready_stall_pct = 20;
+    ag.arready_stall_pct = 20;
+    ag.b_stall_pct = 10;
+    ag.r_stall_pct = 10;
+    ag.resp_dly_min = 1;
+    ag.resp_dly_max = 10;
+    ag.seq_pct = 50;
+    ag.near_pct = 30;
+    ag.pattern = axi_tap_agent::PAT_RANDOM;
+    ag.rd_pct = 50;
+    ag.idle_payload = axi_tap_agent::IDLE_HOLD;
+  endfunction
 
   // Enable mode with the port idle; the tracker scoreboard starts once the capture runs.
   task automatic enable(bit [2:0] mode, bit dcap);
@@ -595,6 +635,7 @@ module tb_bte #(
   `include "tests/test_narrow.svh"
   `include "tests/test_filter.svh"
   `include "tests/test_random.svh"
+  `include "tests/test_flushlat.svh"
 
   initial begin
     int unsigned seed;
@@ -666,6 +707,10 @@ module tb_bte #(
     if (t == "all" || t == "random") begin
       test_name = "random";
       test_random();
+    end
+    if (t == "flushlat") begin
+      test_name = "flushlat";
+      test_flushlat();
     end
     if (n_epochs == 0) fail($sformatf("no test named %s", t));
     test_name = t;

@@ -5,7 +5,9 @@
 // numbering), predicts the events and levels of capture cycle k = e - CAP_LAT - TRK_LAT and
 // compares every field of every event kind in that cycle:
 //   starts: one per address handshake, tracked while the direction has a free entry (entries
-//     freed by completions of earlier cycles) and no untracked transaction outstanding;
+//     freed by completions of earlier cycles) and no untracked transaction without an ID
+//     record (the untracked-ID table of max(MAX_OUTSTANDING, 4) IDs, then one overflow
+//     count) is outstanding;
 //   dones: one per tracked transaction at its last R beat or B, with the start's payload, the
 //     bytes (read: active byte lanes of every beat; write: strobe bits, or 0 for a burst that
 //     ended past the early-burst bound W_EARLY), the response and the latency in cycles;
@@ -50,7 +52,11 @@ class trk_sb;
   protected bit          wzero[int unsigned];    // write burst past the bound: 0 bytes
   protected int unsigned trk_open[2];
   protected int unsigned untrk_open[2];
-  protected bit          untrk_rd_flag;  // untracked read burst partly delivered
+  protected int unsigned ut_cnt[2][int unsigned];  // untracked-ID table: ID -> outstanding
+  protected int unsigned ut_ovf[2];      // untracked with no ID record (table full)
+  protected longint      ovf_seen_k = -10;  // last cycle with reads in the overflow count
+  int unsigned           n_bopen_skip;    // cycles rd_burst_open was not compared
+  protected bit          in_ovf[int unsigned];     // by serial: counted in ut_ovf
   protected int unsigned aw_wait;        // AWs whose burst has not ended
   protected bit          early_q[$];     // bursts ended before their AW: 1 past the bound
   protected int unsigned early_exact;    // of those, counted exactly (in the FIFO)
@@ -81,10 +87,12 @@ class trk_sb;
       open_q[d].delete();
       trk_open[d] = 0;
       untrk_open[d] = 0;
+      ut_cnt[d].delete();
+      ut_ovf[d] = 0;
     end
+    in_ovf.delete();
     tracked.delete();
     wzero.delete();
-    untrk_rd_flag = 0;
     aw_wait = 0;
     early_q.delete();
     early_exact = 0;
@@ -101,6 +109,10 @@ class trk_sb;
   // Transactions started and not yet completed in the scoreboard's view.
   function int unsigned pending();
     return open_q[RD].size() + open_q[WR].size();
+  endfunction
+
+  protected function int unsigned ut_size();
+    return (max_out > 4) ? max_out : 4;
   endfunction
 
   protected function bit beat_at(axi_txn_rec t, longint k);
@@ -142,7 +154,7 @@ class trk_sb;
       if (exp_start[d]) error(e, "internal: two starts of one direction in a cycle");
       exp_start[d] = 1;
       st[d] = t;
-      exp_trk[d] = (trk_open[d] < max_out) && (untrk_open[d] == 0);
+      exp_trk[d] = (trk_open[d] < max_out) && (ut_ovf[d] == 0);
       if (verbose) begin
         int same = 0;
         foreach (open_q[d][i])
@@ -158,8 +170,15 @@ class trk_sb;
       if (exp_start[d]) begin
         if (exp_trk[d]) trk_open[d]++;
         else begin
+          int unsigned id = st[d].id;
           untrk_open[d]++;
           n_untracked[d]++;
+          if (ut_cnt[d].exists(id) && ut_cnt[d][id] < 255) ut_cnt[d][id]++;
+          else if (!ut_cnt[d].exists(id) && ut_cnt[d].num() < ut_size()) ut_cnt[d][id] = 1;
+          else begin
+            ut_ovf[d]++;
+            in_ovf[st[d].serial] = 1;
+          end
         end
         n_start[d]++;
       end
@@ -191,12 +210,6 @@ class trk_sb;
     for (int d = 0; d < 2; d++) begin
       for (int i = 0; i < open_q[d].size(); i++) begin
         axi_txn_rec t = open_q[d][i];
-        if (d == RD && tracked.exists(
-            t.serial
-          ) && !tracked[t.serial] && beat_at(
-            t, k
-          ) && t.cyc_resp != k)
-          untrk_rd_flag = 1;
         if (t.cyc_resp == k) begin
           if (tracked[t.serial]) begin
             if (exp_done[d]) error(e, "internal: two completions of one direction in a cycle");
@@ -205,27 +218,35 @@ class trk_sb;
             trk_open[d]--;
           end else begin
             untrk_open[d]--;
-            if (d == RD) untrk_rd_flag = 0;
+            // the tracker attributes an untracked completion by ID: to the ID's table entry
+            // when there is one, else to the overflow count
+            if (ut_cnt[d].exists(t.id)) begin
+              ut_cnt[d][t.id]--;
+              if (ut_cnt[d][t.id] == 0) ut_cnt[d].delete(t.id);
+            end else if (ut_ovf[d] > 0) begin
+              ut_ovf[d]--;
+            end
           end
           open_q[d].delete(i);
           i--;
         end
       end
     end
-    if (untrk_open[RD] == 0) untrk_rd_flag = 0;
     while (orph_i < ag.orphans.size() && ag.orphans[orph_i].cyc_resp >= 0 &&
            ag.orphans[orph_i].cyc_resp <= k) begin
       axi_txn_rec t = ag.orphans[orph_i];
       int d = (t.dir == axi_txn_rec::WR) ? WR : RD;
-      if (untrk_open[d] != 0) error(e, "test error: orphan injected while untracked open");
+      if (ut_ovf[d] != 0) error(e, "test error: orphan injected while untracked open");
       exp_orph[d] = 1;
       n_orphan[d]++;
       orph_i++;
     end
+    if (ut_ovf[RD] > 0) ovf_seen_k = k;
     // levels after the events of cycle k
-    exp_bopen[RD] = untrk_rd_flag;
-    foreach (open_q[RD][i])
-      if (tracked[open_q[RD][i].serial] && started_beats(open_q[RD][i], k)) exp_bopen[RD] = 1;
+    // any read, tracked or untracked, partly delivered (exact for untracked reads with an ID
+    // record; the test keeps reads of the overflow count from interleaving)
+    exp_bopen[RD] = 0;
+    foreach (open_q[RD][i]) if (started_beats(open_q[RD][i], k)) exp_bopen[RD] = 1;
     exp_bopen[WR] = (wg_i < ag.wgen.size()) && started_beats(ag.wgen[wg_i], k);
     for (int d = 0; d < 2; d++) if (trk_open[d] > peak_occ[d]) peak_occ[d] = trk_open[d];
     compare(e, exp_start, exp_trk, st, exp_done, dn, exp_orph, exp_bopen);
@@ -277,7 +298,10 @@ class trk_sb;
       error(e, $sformatf("rd_orphan %b, expected %0b", evt.rd_orphan, exp_orph[RD]));
     if (evt.rd_occ !== idl_pkg::TXN_OCC_W'(trk_open[RD]))
       error(e, $sformatf("rd_occ %0d, expected %0d", evt.rd_occ, trk_open[RD]));
-    if (evt.rd_burst_open !== exp_bopen[RD])
+    // with reads counted in the overflow count outstanding, the level is specified exact only
+    // for bursts that do not interleave, and a beat of such a read may be taken for the
+    // table entry of its ID: not compared then
+    if (ut_ovf[RD] == 0 && ovf_seen_k < e - EVT_LAT - 1 && evt.rd_burst_open !== exp_bopen[RD])
       error(e, $sformatf("rd_burst_open %b, expected %0b", evt.rd_burst_open, exp_bopen[RD]));
     // write direction
     if (evt.wr_start_valid !== exp_start[WR])

@@ -46,7 +46,13 @@ class bte_model;
     int unsigned                beats;
     bit [1:0]                   resp;   // first SLVERR / DECERR so far, else last beat's
     bit                         err;
+    int unsigned                skip;   // older untracked transactions of the ID
   } rd_ent_t;
+
+  typedef struct {
+    bit [idl_pkg::AXI_ID_W-1:0] id;
+    int unsigned                skip;
+  } wr_ent_t;
 
   int unsigned dict_entries;
   int unsigned max_out;
@@ -108,11 +114,13 @@ class bte_model;
   protected bit [4:0]  rdy_hold;      // readies as the capture holds them while disabled
 
   // tracker copy
-  protected bit [idl_pkg::AXI_ID_W-1:0] wr_tab[$];
+  protected wr_ent_t   wr_tab[$];
   protected rd_ent_t   rd_tab[$];
-  protected rd_ent_t   rd_untrk_q[$];
-  protected int unsigned untrk[2];
-  protected bit        untrk_flag;
+  protected rd_ent_t   rd_untrk_q[$];     // untracked reads (response folding), AR order
+  protected int unsigned ut_cnt[2][int unsigned];  // untracked-ID table: ID -> outstanding
+  protected int unsigned ut_ovf[2];       // untracked with no ID record
+  protected bit        ut_open[int unsigned];  // untracked read of the ID partly delivered
+  protected bit        ovf_open;          // the same for reads of the overflow count
   protected bit        w_open;
   protected bit        lvl_rd;
   protected bit        lvl_wr;
@@ -231,64 +239,96 @@ class bte_model;
     wr_tab.delete();
     rd_tab.delete();
     rd_untrk_q.delete();
-    untrk = '{0, 0};
-    untrk_flag = 0;
+    for (int d = 0; d < 2; d++) begin
+      ut_cnt[d].delete();
+      ut_ovf[d] = 0;
+    end
+    ut_open.delete();
+    ovf_open = 0;
     w_open = 0;
     lvl_rd = 0;
     lvl_wr = 0;
   endfunction
 
+  protected function int unsigned ut_size();
+    return (max_out > 4) ? max_out : 4;
+  endfunction
+
+  // An untracked start of ID id: into the untracked-ID table, else the overflow count.
+  protected function void ut_add(int d, bit [7:0] id);
+    if (ut_cnt[d].exists(id) && ut_cnt[d][id] < 255) ut_cnt[d][id]++;
+    else if (!ut_cnt[d].exists(id) && ut_cnt[d].num() < ut_size()) ut_cnt[d][id] = 1;
+    else if (ut_ovf[d] < 255) ut_ovf[d]++;
+  endfunction
+
+  // The untracked transaction of ID id that a last beat or B completes.
+  protected function void ut_done(int d, bit [7:0] id, bit from_table);
+    if (from_table) begin
+      ut_cnt[d][id]--;
+      if (ut_cnt[d][id] == 0) begin
+        ut_cnt[d].delete(id);
+        if (d == RD) ut_open.delete(id);
+      end
+    end else if (ut_ovf[d] > 0) begin
+      ut_ovf[d]--;
+    end
+  endfunction
+
   // Marks {rd orphan, wr orphan, rd untracked, wr untracked} of the tap cycle and the read
-  // response of an R beat with RLAST or an orphan beat.
+  // response of an R beat with RLAST or an orphan beat (doc/axi_tracker.rst: a start is
+  // tracked with a free entry and no untracked transaction without an ID record; a response
+  // goes to the oldest tracked entry of its ID unless that entry's skip count says an older
+  // untracked one of the ID is first, else to an untracked one of the ID, else to the
+  // overflow count, else it is an orphan).
   protected function void trk_cycle(idl_bte_model_pkg::bte_axi_cyc_t c, output bit [3:0] marks,
                                     output bit [1:0] rc_resp);
+    bit aw_hs = c.awvalid && c.awready;
+    bit ar_hs = c.arvalid && c.arready;
+    bit aw_trk = aw_hs && wr_tab.size() < max_out && ut_ovf[WR] == 0;
+    bit ar_trk = ar_hs && rd_tab.size() < max_out && ut_ovf[RD] == 0;
     marks = '0;
     rc_resp = c.rresp;
-    if (c.awvalid && c.awready) begin
-      if (wr_tab.size() < max_out && untrk[WR] == 0) wr_tab.push_back(c.aw.id);
-      else begin
-        untrk[WR]++;
-        marks[0] = 1;
-      end
-    end
-    if (c.arvalid && c.arready) begin
-      rd_ent_t r;
-      r.id = c.ar.id;
-      r.beats = 0;
-      r.resp = idl_pkg::AXI_RESP_OKAY;
-      r.err = 0;
-      if (rd_tab.size() < max_out && untrk[RD] == 0) rd_tab.push_back(r);
-      else begin
-        untrk[RD]++;
-        rd_untrk_q.push_back(r);
-        marks[1] = 1;
-      end
-    end
     if (c.wvalid && c.wready) w_open = !c.wlast;
+    // responses first: none belongs to a start of the same cycle
     if (c.bvalid && c.bready) begin
       int k = -1;
       foreach (wr_tab[i])
-      if (wr_tab[i] == c.bid) begin
+      if (wr_tab[i].id == c.bid) begin
         k = i;
         break;
       end
-      if (k >= 0) wr_tab.delete(k);
-      else if (untrk[WR] > 0) untrk[WR]--;
+      if (k >= 0 && wr_tab[k].skip == 0) wr_tab.delete(k);
+      else if (k >= 0) begin
+        foreach (wr_tab[i]) if (wr_tab[i].id == c.bid) wr_tab[i].skip--;
+        ut_done(WR, c.bid, 1);
+      end else if (ut_cnt[WR].exists(c.bid)) ut_done(WR, c.bid, 1);
+      else if (ut_ovf[WR] > 0) ut_done(WR, c.bid, 0);
       else marks[2] = 1;
     end
     if (c.rvalid && c.rready) begin
       int k = -1;
+      bit untracked = 0;
+      bit from_table = 0;
       foreach (rd_tab[i])
       if (rd_tab[i].id == c.rid) begin
         k = i;
         break;
       end
-      if (k >= 0) begin
+      if (k >= 0 && rd_tab[k].skip == 0) begin
         fold_resp(rd_tab[k], c.rresp);
         rd_tab[k].beats++;
         rc_resp = rd_tab[k].resp;
         if (c.rlast) rd_tab.delete(k);
-      end else if (untrk[RD] > 0) begin
+      end else if (k >= 0 || ut_cnt[RD].exists(c.rid)) begin
+        untracked = 1;
+        from_table = 1;
+        if (c.rlast && k >= 0) foreach (rd_tab[i]) if (rd_tab[i].id == c.rid) rd_tab[i].skip--;
+      end else if (ut_ovf[RD] > 0) begin
+        untracked = 1;
+      end else begin
+        marks[3] = 1;
+      end
+      if (untracked) begin
         int u = -1;
         foreach (rd_untrk_q[i])
         if (rd_untrk_q[i].id == c.rid) begin
@@ -300,19 +340,41 @@ class bte_model;
           rc_resp = rd_untrk_q[u].resp;
           if (c.rlast) rd_untrk_q.delete(u);
         end
-        if (c.rlast) begin
-          untrk[RD]--;
-          untrk_flag = 0;
-        end else begin
-          untrk_flag = 1;
-        end
-      end else begin
-        marks[3] = 1;
+        if (from_table) ut_open[c.rid] = !c.rlast;
+        else ovf_open = !c.rlast;
+        if (c.rlast) ut_done(RD, c.rid, from_table);
       end
     end
-    if (untrk[RD] == 0) untrk_flag = 0;
-    lvl_rd = untrk_flag;
+    if (ut_ovf[RD] == 0) ovf_open = 0;
+    // starts: tracked decided before this cycle's completions, skip counts after them
+    if (aw_hs) begin
+      if (aw_trk) begin
+        wr_ent_t w;
+        w.id = c.aw.id;
+        w.skip = ut_cnt[WR].exists(c.aw.id) ? ut_cnt[WR][c.aw.id] : 0;
+        wr_tab.push_back(w);
+      end else begin
+        ut_add(WR, c.aw.id);
+        marks[0] = 1;
+      end
+    end
+    if (ar_hs) begin
+      rd_ent_t r;
+      r.id = c.ar.id;
+      r.beats = 0;
+      r.resp = idl_pkg::AXI_RESP_OKAY;
+      r.err = 0;
+      r.skip = ut_cnt[RD].exists(c.ar.id) ? ut_cnt[RD][c.ar.id] : 0;
+      if (ar_trk) rd_tab.push_back(r);
+      else begin
+        ut_add(RD, c.ar.id);
+        rd_untrk_q.push_back(r);
+        marks[1] = 1;
+      end
+    end
+    lvl_rd = ovf_open;
     foreach (rd_tab[i]) if (rd_tab[i].beats > 0) lvl_rd = 1;
+    foreach (ut_open[id]) if (ut_open[id]) lvl_rd = 1;
     lvl_wr = w_open;
   endfunction
 

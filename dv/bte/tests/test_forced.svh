@@ -6,8 +6,6 @@ task automatic test_forced();
   bit [2:0] m;
   start_epoch();
   ag.len_max = 63;
-  ag.max_rd = 8;
-  ag.max_wr = 8;
   ag.interleave = 1;
   ag.w_stall_pct = 30;
   ag.rready_stall_pct = 30;

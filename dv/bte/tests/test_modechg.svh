@@ -6,8 +6,6 @@ task automatic test_modechg();
   bit [2:0] m;
   start_epoch();
   ag.len_max = 31;
-  ag.max_rd = 6;
-  ag.max_wr = 6;
   ag.interleave = 1;
   ag.wready_stall_pct = 40;
   ag.r_stall_pct = 40;
