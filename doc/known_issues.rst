@@ -153,18 +153,32 @@ Test-bench and tool limits
   common-cell smoke test only: the top level does not use those cells.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
   (the encoder's message link, the funnel's enables and weights); a rename stops their build.
+* ``tb_bte`` takes a register write as accepted at the edge at which the host samples ``ack``
+  (as a valid/ready transfer is accepted), so the decode stage sees it from the next cycle:
+  :doc:`bte` names the edge ``w`` without tying it to the ``idl_reg_if`` handshake.
+* ``tb_bte`` compares a decoded transaction's beats and response with the agent only when no
+  older transaction that the decoder lost in an overflow could have taken them (same ID, or
+  for write data any older write, open across the gap): after an overflow a software decoder
+  cannot attribute them either. With no overflow every transaction driven while tracing must
+  decode whole.
+* ``tb_bte`` checks a ``PKT_BUS`` message that closes while the next group would fit only
+  against an idle gap of ``BTE_IDLE_CLOSE`` minus 12 cycles between the two groups' tap
+  cycles (the builder's delay behind the decode stage varies with backpressure).
+* The tracker scoreboard does not compare ``rd_burst_open`` while reads counted in the
+  untracked overflow count (no ID record) are outstanding, the case :doc:`axi_tracker` (Levels)
+  leaves inexact.
+* The RC item's response for an untracked read (no tracker entry, so no tracker burst
+  response) is taken by the model as that read's own burst response (first ``SLVERR`` or
+  ``DECERR`` beat, else the last beat's); :doc:`stream` names the tracker's response only.
 
 Known failing tests
 -------------------
 
-* ``bte_tablefull_main``, ``bte_tablefull_smallest`` (``tb_bte``, xfail): the tracker
-  scoreboard (``dv/bte/trk_sb.sv``) still expects the first version of :doc:`axi_tracker`, in
-  which no start is tracked while an untracked transaction of its direction is outstanding.
-  The specification now tracks every start that finds a free entry, and keeps responses
-  attributed through the untracked-ID table and skip counts (Full table and untracked
-  transactions); the tracker follows it (the designer's smoke bench checks it against that
-  rule in every cycle). The scoreboard needs the new rule; the other ``tb_bte`` runs compare
-  the tracker's events and pass.
+* ``bte_flushlat_main`` (``tb_bte``, xfail): a ``flush.req`` pulse in cycle ``f`` is taken by
+  the tap cycle decoded in cycle ``f + 2``; :doc:`bte` (Flush) says ``f + 1``, so the records of
+  cycle ``f + 1`` come before the flush-flagged message instead of after it, and a flush's
+  ``SYNC`` carries the timestamp of ``f + 2``. The other ``tb_bte`` runs pass ``+FLUSH_LAT=2``
+  (the encoder's latency) so that they check the rest of the stream around every flush.
 
 * ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
   when the input that holds the grant wins its own second-word (slot 1) pick behind a partial
