@@ -304,3 +304,65 @@ mode; OVERFLOW per tap and mode; record kinds (``TIME`` short and long, ``CYC``,
 dictionary hit and miss) per mode; transactions by direction, burst length class, response
 and mode; untracked and orphan marks per direction; funnel grants between bus sources and
 between bus and instruction sources.
+
+Bus trace encoder
+-----------------
+
+The unit bench ``tb_bte`` (``dv/bte``, list ``dv/bte/tests.list``) runs ``idl_bte`` with its
+``idl_axi_capture`` and ``idl_axi_tracker`` as one tap's trace path connects them, driven by
+``axi_tap_agent`` (``dv/agents``: master and slave models on the port, knobs for IDs, bursts,
+stalls, response delays and order, interleaving, errors, write data before its address, idle
+phases, address locality, data patterns; orphan injection), with ``idl_axi_tap_chk`` on the
+pins. Expected values: every message the encoder hands its packetizer is compared by
+``bte_model`` (``dv/model``, from :doc:`stream` and :doc:`bte`: record bytes group by group,
+group boundaries, timestamps, SYNC, MODE, OVERFLOW and flush order and flags, mode-change
+boundary from its own copy of the tracker rules, overflow restart learned from the SYNC's
+timestamp and the dropped records counted); ``bte_decoder`` rebuilds the transactions, which
+are compared with the agent's record; ``dv/bte/trk_sb.sv`` compares every tracker event and
+level in every cycle with the agent's record (:doc:`axi_tracker`). The timestamp input counts
+system cycles, so a message's timestamp names its decode cycle. Each test resets the tracer,
+enables a mode on the idle port and ends with a disable and a drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``+TEST=``)
+     - What it checks
+   * - ``modes`` (``bte_modes_main``, ``bte_modes_smallest``)
+     - every mode alone, data capture on and off, random traffic with idle phases and message
+       backpressure, a flush with and one without SYNC while busy
+   * - ``modechg``
+     - random mode changes between enabled modes while long bursts of several IDs are open
+       (interleaved reads, slow data channels): MODE marker at the first cycle with no data
+       burst partly delivered
+   * - ``forced``
+     - ``BTE_MODE_BOUND`` 0 to 6 against traffic that keeps a burst open: forced changes (the
+       test fails without one), every beat decoded in whichever mode it falls
+   * - ``tablefull``
+     - more transactions in flight than ``MAX_OUTSTANDING``: untracked starts, the untracked-ID
+       table and skip counts, marks in the stream (fails without an untracked start)
+   * - ``orphan``
+     - injected B and R with no request in three modes: tracker orphans, stream marks
+   * - ``overflow``
+     - message link held back under dense ``BMODE_FC`` traffic: dropped cycles, OVERFLOW
+       count, SYNC restart, recovery (fails without an overflow)
+   * - ``reset``
+     - tracer reset under traffic, register reset values, exact trace of the next epoch
+   * - ``narrow``
+     - narrow and unaligned beats, random strobes, FIXED and WRAP bursts, counting and random
+       data
+   * - ``filter``
+     - ``BTE_CHAN_EN`` and ``BTE_ID_FILTER`` changed during traffic
+   * - ``random``
+     - random knobs, mode changes, interface and register flushes, idle close, exclusive
+       accesses, error responses
+   * - ``flushlat`` (``bte_flushlat_main``, xfail)
+     - the cycle that takes a ``flush.req`` pulse, at the latency :doc:`bte` states (the other
+       runs use the encoder's, ``+FLUSH_LAT=2``; :doc:`known_issues`)
+
+Cover points (``dv/bte/bte_cov.sv``, printed as ``COVER`` lines): mode transitions taken (from,
+to, forced), tracker occupancy per direction (0, 1 to 3, 4 to 15, 16), untracked starts and
+orphans per direction, out-of-order completions, size-of of the four difference fields (0 to
+8 bytes), dictionary hits and misses per address channel, messages by type and length.
+Run: ``python3 dv/run_tests.py --filter bte_`` on both configurations (15 runs pass, the
+``flushlat`` run fails as listed); each run takes about a second.
