@@ -27,9 +27,7 @@ Features not yet built
   are 0 and the JTAG inputs are not observed; the arbiter's debug-access host is tied idle.
 * Frame 0 events for the trigger and memory-sink bus errors are tied low.
 * The targets that need these units are not measured: memory-sink write-data utilization
-  (95 %), halt latency across a halt group (12 cycles), quiesce latency (32 trace cycles), and
-  the no-overflow target's two bus encoders in transaction mode (the no-overflow figure below
-  has instruction trace only).
+  (95 %), halt latency across a halt group (12 cycles) and quiesce latency (32 trace cycles).
 
 Checks not yet run
 ------------------
@@ -53,6 +51,13 @@ Targets and measured figures
   (``tb_dts``, ``make test``); the kernels' average meets the target. Its inner loop alternates
   between two dictionary hits (a forward branch and the loop branch), and only identical
   ``HIT`` records fold into a ``REPEAT``, so each iteration costs two record bytes.
+* No-overflow target with bus trace (``top_noovf_mt_m``: ``loop20k`` on four cores at two
+  retirements per cycle, taps 0 and 1 in ``BMODE_MT`` on the dma_half load of :doc:`testplan`,
+  R and W data beats in 0.47 and 0.49 of the cycles with traffic): 0 OVERFLOW packets, met.
+  In ``BMODE_BT`` on the same load (``top_noovf_bt_m``, xfail) the two bus encoders emit 426
+  OVERFLOW packets (5.0 sink bytes per cycle of bus trace): missed in that mode. Four taps in
+  ``BMODE_MT`` with data capture on (``top_noovf_4tap_info_m``, information only): 832
+  OVERFLOW packets.
 
 Design weaknesses
 -----------------
@@ -83,6 +88,25 @@ Design weaknesses
   loads its message register only while empty, so it hands over at most one message every two
   cycles; the sustained output is set by that, the packetizer and the funnel share, and
   ``BMODE_FC`` under full load overflows by design (:doc:`bte`, Latency and throughput).
+* Bus encoder after reset, seen once (``top_bus_orphan_m`` on an earlier build, random
+  initial state): tap 0's stream held 8 packets (``PKT_BUS`` records and a ``PKT_OVERFLOW``)
+  from right after reset, before the encoder was enabled and before the ``SYNC`` of its
+  enable; a disabled encoder emits nothing (:doc:`stream`, When a SYNC is emitted). Not
+  reproduced on the current build; every top-level bus run now checks for it.
+* Bus stream after an OVERFLOW (:doc:`stream`, Bus messages): the ``SYNC`` that restarts a bus
+  source carries only the mode, not what is outstanding on the tap, so a decoder cannot
+  attribute a response of an ID that still has a transaction open from before the restart
+  (AXI4 orders responses per ID), nor W beats owed to addresses before it, which shifts the
+  write-data association of later writes until the write side has drained. The top-level
+  scoreboard counts such completions (``after a restart not attributable``) and compares only
+  their ID and response; its cycle-level check still compares every item.
+* Bus encoder rate: with the light top-level traffic of ``top_bus_modes_m`` (at most two reads
+  and two writes in flight, an idle gap of 20 to 80 cycles after each, four taps and four cores
+  tracing at once) the bus sources overflow in every round: without data capture 17 to 34
+  times per tap in ``BMODE_FC``, 26 in ``BMODE_FT``, 10 to 16 in ``BMODE_BC``, 14 to 16 in
+  ``BMODE_BT`` and none in ``BMODE_MT``; with data capture 21 to 105 in every mode. Most of the
+  traffic of those runs is then only checked as OVERFLOW gaps. The runs do not separate the
+  encoder's one buffer entry per cycle from the funnel share.
 * ``idl_bte``: the ``TIME`` count saturates at 2^30 - 1 cycles; a longer idle gap is known only
   to that bound and through the packet timestamps (:doc:`stream`, Record encodings).
 * ``idl_bte``: ``BMODE_FT`` records a cycle on a code change or a handshake only, so a payload
@@ -151,6 +175,15 @@ Test-bench and tool limits
   an ordinary flush waits after that flush; the tests avoid both cases.
 * The checkers of ``idl_fifo_sync``, ``idl_rf_1r1w`` and ``idl_sync_gray`` are bound in the
   common-cell smoke test only: the top level does not use those cells.
+* ``tb_dts`` bus scoreboard: a mark with no recorded cycle after it (the ``SYNC`` of a stop, a
+  restart followed only by unrecorded cycles) is placed within its timestamp window only (at
+  the latest cycle not after the next mark), and the gap check does not start from it.
+* The top-level bus tests leave ``BTE_CHAN_EN``, ``BTE_ID_FILTER``, ``BTE_FLUSH``,
+  ``BTE_IDLE_CLOSE`` and ``BTE_CLKGATE`` at their reset values (they are exercised by
+  ``tb_bte`` only) and change ``BTE_CTRL.DCAP`` only between captures.
+* The bus traffic pauses while the sink is read during a capture (``top_bus_itrace_m``,
+  ``top_noovf_*``): a word read through APB takes about ten system cycles per 32 bits, slower
+  than the bus trace fills the sink; the target load is applied while the cores retire.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
   (the encoder's message link, the funnel's enables and weights); a rename stops their build.
 * ``tb_bte`` takes a register write as accepted at the edge at which the host samples ``ack``
@@ -187,3 +220,14 @@ Known failing tests
   wins about 29 % of those picks (75,017 of 256,242 in a seed sweep). Shares, throughput and
   the starvation bound are met either way; the other funnel runs accept both orders and count
   them.
+* ``top_bus_mchg_m``, ``top_bus_mchg_dcap_m`` (``tb_dts``, xfail): when a mode change takes
+  effect within a few cycles after the ``SYNC`` that ends an OVERFLOW, the records after the
+  ``PKT_MODE`` do not fit the tap's cycles in any placement of the timestamp window (a cycle
+  that ``BMODE_FC`` must record is missing; in ``BMODE_FT`` the W code of the ``PKT_MODE``
+  cycle is ``00`` where the tap shows ``01``). Not yet traced to the RTL or to the testbench;
+  mode changes away from an OVERFLOW pass the boundary check (first burst-free cycle after
+  the write).
+* ``top_noovf_bt_m`` (``tb_dts``, xfail): the no-overflow target in ``BMODE_BT`` is missed (426
+  OVERFLOW packets, see Targets and measured figures); the run stops first on a write on tap 1
+  rebuilt with 5 of its 4 beats after one of those restarts, which the scoreboard's tolerance
+  for write data owed across a restart does not cover (not yet explained).

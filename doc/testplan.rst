@@ -298,6 +298,17 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
      - the same with four taps in ``BMODE_MT`` and data capture on, for information (does not
        fail on OVERFLOW)
 
+Figures (``FIGURE`` lines): ``noovf_<tag>_overflow_packets`` (OVERFLOW packets of every
+source over the run; target 0), ``noovf_<tag>_data_util_tap<j>`` (R and W data beats per cycle
+with traffic on tap j), ``noovf_<tag>_bus_bytes_per_cycle`` (sink bytes of the bus sources per
+cycle with traffic), ``noovf_<tag>_bits_per_instr`` and ``noovf_<tag>_txn_tap<j>`` (transactions
+matched), from ``top_noovf_mt_m``, ``top_noovf_bt_m`` and ``top_noovf_4tap_info_m``;
+``bus_overflow_packets_tap<j>`` from ``top_bus_ovf_m``. The traffic stops while the sink is
+read between pieces of the kernel (in-flight transactions complete first), so the load is
+applied while the cores retire. Each ``check_bus`` also prints, per tap, the recorded cycles and
+items checked, the transactions matched, dropped in OVERFLOW gaps and not attributable after
+a restart, and the range of packet timestamp minus trace-cycle count.
+
 Cover points (``dv/tb/bus_coverage.sv``): mode programmed per tap; mode of each bus
 ``PKT_SYNC`` per tap; mode transitions seen in ``PKT_MODE`` (from, to) and forced per new
 mode; OVERFLOW per tap and mode; record kinds (``TIME`` short and long, ``CYC``, each item,
