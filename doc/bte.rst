@@ -209,7 +209,8 @@ D1 to D3, C1 to C4, ``prev``, the buffer and the message builder run on ``gclk``
 requests, the fresh flags and the ``TIME`` count stay on ``clk_i``. The enable is
 ``!rst_ni || !BTE_CLKGATE[31] || !quiet || (enabled && idle_count < BTE_CLKGATE[15:0])``,
 where ``quiet`` means: no fresh capture with a ``VALID`` high or a ``READY`` different from
-the previous cycle's (an ungated 5-flop copy of the readies), no such activity in D1 to D3
+the previous cycle's (an ungated 5-flop copy of the readies) while the requested or the
+current mode is not ``BMODE_OFF``, no such activity in D1 to D3
 and no cycle with records or control in C1 to C4, an empty buffer, no open or offered
 message, no control step in progress, no pending mode change, flush, restart request or
 enable switch, no open overflow, and no ``flush.done`` pending. ``idle_count`` counts

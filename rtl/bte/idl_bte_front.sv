@@ -110,8 +110,9 @@ module idl_bte_front
   end
 
   // Activity: a valid, or a ready that changed. Computed from the capture flops, so it
-  // meets the clock gate's setup for the edge that loads D1.
-  assign cap_act = cap_en_i && ((|cap_cyc.valid) || (cap_cyc.ready != rdy_prev_q));
+  // meets the clock gate's setup for the edge that loads D1. While the encoder is off (the
+  // capture may run for the performance monitor) the tap's activity does not open the gate.
+  assign cap_act = cap_en_i && cap_en_o && ((|cap_cyc.valid) || (cap_cyc.ready != rdy_prev_q));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
