@@ -342,7 +342,9 @@ register to register +1,314.0 ps (buffer writer's drop decision into a 32-bit co
 register slice), no violating endpoint at WC or BC, BC hold +17.3 ps with ideal clocks. An
 earlier run, before a flush request was kept off the gate enable, met WC only with 6.8 ps of
 latch borrowing on the path from ``reg_addr_i`` through the ``BTE_FLUSH`` decode to the gate.
-Placement, routing and the smallest configuration were not run.
+Placement, routing and the smallest configuration were not run. The figures are from the RTL
+before the last change to the gate enable (tap activity qualified by the requested or current
+mode, one more AND term on that path); the run was not repeated after it.
 
 The stage estimates from logic depth, with the tool notes' 1.1 ns for a 32-bit add at the slow
 corner, that the register-to-register figure bounds:

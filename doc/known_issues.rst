@@ -212,6 +212,10 @@ Known failing tests
   cycle ``f + 1`` come before the flush-flagged message instead of after it, and a flush's
   ``SYNC`` carries the timestamp of ``f + 2``. The other ``tb_bte`` runs pass ``+FLUSH_LAT=2``
   (the encoder's latency) so that they check the rest of the stream around every flush.
+  Not settled: a trace of the RTL in this test shows ``flush.req`` high in the cycle whose
+  ``ts_i`` is ``t`` and the flush taken by the cycle decoded with ``ts_i = t + 1``; the bench
+  labels that pulse cycle ``t - 1`` (its cycle counter and the task that records the pulse
+  run at the same clock edge), so the difference may be the bench's count rather than the RTL.
 
 * ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
   when the input that holds the grant wins its own second-word (slot 1) pick behind a partial
