@@ -452,7 +452,12 @@ module tb_bte #(
     ag.id_bits = 4;
     ag.interleave = 0;
     ag.ooo = 1;
-    ag.idle_pct = 0;
+    // light load by default (bursts of traffic, then gaps): the encoder's output takes at
+    // most one message every two cycles, so dense traffic overflows in every mode; the
+    // overflow tests raise the load themselves
+    ag.idle_pct = 50;
+    ag.idle_min = 10;
+    ag.idle_max = 50;
     ag.err_pct = 5;
     ag.narrow_pct = 20;
     ag.strb_pct = 20;

@@ -9,7 +9,6 @@ task automatic test_modechg();
   ag.interleave = 1;
   ag.wready_stall_pct = 40;
   ag.r_stall_pct = 40;
-  ag.idle_pct = 10;
   ready_pct = 90;
   enable(BMODE_FT, 1);
   ag.start(400 * scale);
@@ -23,4 +22,5 @@ task automatic test_modechg();
   end
   ag.wait_done();
   finish();
+  if (model.n_mode == 0) fail("no MODE marker");
 endtask

@@ -10,9 +10,6 @@ task automatic test_modes();
     for (int dc = 0; dc < 2; dc++) begin
       start_epoch();
       ag.len_max = 15;
-      ag.idle_pct = 30;
-      ag.idle_min = 10;
-      ag.idle_max = 60;
       ready_pct = 90;
       enable(3'(m), dc[0]);
       ag.start(150 * scale);

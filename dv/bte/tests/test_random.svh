@@ -8,7 +8,7 @@ task automatic test_random();
     ag.id_bits = $urandom_range(1, 8);
     ag.ooo = $urandom_range(0, 1);
     ag.interleave = $urandom_range(0, 1);
-    ag.idle_pct = $urandom_range(0, 20);
+    ag.idle_pct = $urandom_range(20, 80);
     ag.err_pct = $urandom_range(0, 20);
     ag.w_first_pct = $urandom_range(0, 60);
     ag.lock_pct = $urandom_range(0, 10);

@@ -10,6 +10,7 @@ task automatic test_tablefull();
     ag.id_bits = 6;
     ag.resp_dly_min = 20;
     ag.resp_dly_max = 90;
+    ag.idle_pct = 0;
     ag.aw_stall_pct = 0;
     ag.ar_stall_pct = 0;
     ag.awready_stall_pct = 0;
