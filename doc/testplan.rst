@@ -309,6 +309,12 @@ applied while the cores retire. Each ``check_bus`` also prints, per tap, the rec
 items checked, the transactions matched, dropped in OVERFLOW gaps and not attributable after
 a restart, and the range of packet timestamp minus trace-cycle count.
 
+What was run (``python3 dv/run_tests.py --lists dv/bus/tests.list``, on the RTL of this
+branch): every run of the list; all pass except the three listed as xfail in
+:doc:`known_issues` (``top_bus_mchg_m``, ``top_bus_mchg_dcap_m``, ``top_noovf_bt_m``). The
+runs are longer than the other top-level runs (tens of seconds to a few minutes each: every
+tap cycle is logged and checked). Coverage was sampled but not collected into a report.
+
 Cover points (``dv/tb/bus_coverage.sv``): mode programmed per tap; mode of each bus
 ``PKT_SYNC`` per tap; mode transitions seen in ``PKT_MODE`` (from, to) and forced per new
 mode; OVERFLOW per tap and mode; record kinds (``TIME`` short and long, ``CYC``, each item,

@@ -431,6 +431,7 @@ class bus_scoreboard;
     longint prev_last;
     int     prev_mode;
     bit     prev_valid;
+    longint first_ok;  // earliest cycle the last mark fitted at
     n_cycles_checked = 0;
     n_marks_checked = 0;
     ts_dmin = 1 << 30;
@@ -453,7 +454,9 @@ class bus_scoreboard;
       mode_seen = {
         mode_seen, " ", mk.is_sync ? "S" : (mk.forced ? "F" : "M"), d.mode_name(mk.mode)
       };
-      lo = prev_valid ? prev_last + 1 : e0;
+      // Marks come in stream order, so each lies at or after the earliest cycle the one before
+      // it fitted at.
+      lo = prev_valid ? prev_last + 1 : ((a > 0) ? first_ok : e0);
       placed = 0;
       best_e = "no candidate cycle in the timestamp window";
       best_m = -1;
@@ -471,6 +474,7 @@ class bus_scoreboard;
           e = check_gap(prev_last + 1, m - 1, prev_mode, dcap);
         if (e == "" && mk.mode != 0) e = check_seg(d, a, m, dcap, last_k);
         if (e == "") begin
+          if (!placed) first_ok = m;
           placed = 1;
           best_m = m;
           // A mark with no recorded cycle is only known to lie in its window: the latest
