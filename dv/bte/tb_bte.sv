@@ -10,7 +10,7 @@
 // decoded by the decoder. At the end of each epoch the decoded transactions are compared with
 // the agent's record. The AXI4 checker watches the pins (its reset is the bus's, not the
 // tracer's). Registers are written through idl_reg_if; a write acknowledged at edge e is seen
-// by the encoder's decode stage from cycle e + 1.
+// by the encoder's decode stage from cycle e.
 // Tests, one per file in dv/bte/tests, run alone with +TEST=<name> or all with +TEST=all.
 // Plusargs: +SEED=n (default 1), +TEST=name, +SCALE=n (transactions multiplier), +TRACE.
 module tb_bte #(
@@ -269,11 +269,10 @@ module tb_bte #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Register access (idl_reg_if host): returns the edge at which ack was sampled with req
-  // high, the edge at which the access is accepted (as a valid/ready transfer is); the
-  // decode stage sees a write from the cycle after it (doc/bte.rst, Mode change: edge w,
-  // cycle w + 1)
-  // ---------------------------------------------------------------------------------------
+  // Register access (idl_reg_if host): returns the edge at which ack is sampled. The device
+  // takes the access at the edge that raises ack (the edge before), so the decode stage sees
+  // a write from the ack cycle on (doc/bte.rst, Mode change: accepted at edge w, seen from
+  // cycle w + 1).
   task automatic reg_access(bit we, logic [FRAME_OFS_W-1:0] addr, logic [31:0] wdata,
                             output logic [31:0] rdata, output longint e_ack,
                             input logic [3:0] strb = 4'hF);
@@ -290,6 +289,8 @@ module tb_bte #(
       n++;
       if (n > 200) fail($sformatf("register access to %03h not acknowledged", addr));
     end while (reg_if.ack !== 1'b1);
+    // the sampling block counts this edge in the same time step: let it run first
+    #0;
     e_ack = e;
     rdata = reg_if.rdata;
     if (reg_if.err !== 1'b0) fail($sformatf("register access to %03h answered err", addr));
@@ -317,7 +318,7 @@ module tb_bte #(
     reg_write(BTE_CTRL, {23'd0, dcap, 5'd0, mode}, ea);
     if (trace_on)
       $display("TRACE cycle %0d: BTE_CTRL mode %0d dcap %0b acknowledged", ea, mode, dcap);
-    model.write_ctrl(ea + 1, mode, dcap);
+    model.write_ctrl(ea, mode, dcap);
     cov.sample_req(cur_req, mode);
     cur_req = mode;
     cur_dcap = dcap;
@@ -326,31 +327,30 @@ module tb_bte #(
   task automatic set_bound(int unsigned v);
     longint ea;
     reg_write(BTE_MODE_BOUND, v, ea);
-    model.write_bound(ea + 1, v);
+    model.write_bound(ea, v);
   endtask
 
   task automatic set_idle_close(int unsigned v);
     longint ea;
     reg_write(BTE_IDLE_CLOSE, v, ea);
-    model.write_idle_close(ea + 1, v);
+    model.write_idle_close(ea, v);
   endtask
 
   task automatic set_chan_en(bit [4:0] v);
     longint ea;
     reg_write(BTE_CHAN_EN, {27'd0, v}, ea);
-    model.write_chan_en(ea + 1, v);
+    model.write_chan_en(ea, v);
   endtask
 
   task automatic set_id_filter(bit [31:0] v);
     longint ea;
     reg_write(BTE_ID_FILTER, v, ea);
-    model.write_id_filter(ea + 1, v);
+    model.write_id_filter(ea, v);
   endtask
 
   // Flush through idl_flush_if: sync two cycles ahead of the req pulse, held until done. The
   // pulse is on the pins in cycle f; the decode stage takes the flush in cycle f + flush_lat
-  // (doc/bte.rst, Flush: the pulse sets a pending flush, the next cycle decoded takes it:
-  // flush_lat 1; +FLUSH_LAT=n overrides it, see doc/known_issues.rst).
+  // (doc/bte.rst, Flush: f + 1; +FLUSH_LAT=n overrides it for diagnosis).
   task automatic do_flush(bit with_sync);
     int n;
     @(posedge clk);
@@ -358,6 +358,7 @@ module tb_bte #(
     wait_cycles(2);
     fl_if.req <= 1'b1;
     @(posedge clk);
+    #0;  // the sampling block counts this edge first: e is the pulse's cycle
     model.flush(e + flush_lat, with_sync);
     if (trace_on) $display("TRACE cycle %0d: flush.req pulse (sync %0b)", e, with_sync);
     fl_if.req <= 1'b0;
@@ -377,7 +378,7 @@ module tb_bte #(
     logic [31:0] d;
     int n;
     reg_write(BTE_FLUSH, {30'd0, with_sync, 1'b1}, ea);
-    model.flush(ea + 1, with_sync);
+    model.flush(ea, with_sync);
     n = 0;
     do begin
       reg_read(BTE_FLUSH, d);

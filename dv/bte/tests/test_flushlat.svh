@@ -2,7 +2,7 @@
 // sets a pending flush, taken by the next cycle decoded (doc/bte.rst, Flush), so a tap cycle
 // in f + 1 is after the flush and its records follow the flush-flagged message. Every cycle
 // carries a handshake (full-signal cycle timing records each one), flushes with and without
-// SYNC; run with +FLUSH_LAT=1, the latency the specification states.
+// SYNC, at the latency the specification states.
 task automatic test_flushlat();
   start_epoch();
   ag.aw_stall_pct = 0;
