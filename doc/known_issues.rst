@@ -186,9 +186,6 @@ Test-bench and tool limits
   than the bus trace fills the sink; the target load is applied while the cores retire.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
   (the encoder's message link, the funnel's enables and weights); a rename stops their build.
-* ``tb_bte`` takes a register write as accepted at the edge at which the host samples ``ack``
-  (as a valid/ready transfer is accepted), so the decode stage sees it from the next cycle:
-  :doc:`bte` names the edge ``w`` without tying it to the ``idl_reg_if`` handshake.
 * ``tb_bte`` compares a decoded transaction's beats and response with the agent only when no
   older transaction that the decoder lost in an overflow could have taken them (same ID, or
   for write data any older write, open across the gap): after an overflow a software decoder
@@ -206,16 +203,6 @@ Test-bench and tool limits
 
 Known failing tests
 -------------------
-
-* ``bte_flushlat_main`` (``tb_bte``, xfail): a ``flush.req`` pulse in cycle ``f`` is taken by
-  the tap cycle decoded in cycle ``f + 2``; :doc:`bte` (Flush) says ``f + 1``, so the records of
-  cycle ``f + 1`` come before the flush-flagged message instead of after it, and a flush's
-  ``SYNC`` carries the timestamp of ``f + 2``. The other ``tb_bte`` runs pass ``+FLUSH_LAT=2``
-  (the encoder's latency) so that they check the rest of the stream around every flush.
-  Not settled: a trace of the RTL in this test shows ``flush.req`` high in the cycle whose
-  ``ts_i`` is ``t`` and the flush taken by the cycle decoded with ``ts_i = t + 1``; the bench
-  labels that pulse cycle ``t - 1`` (its cycle counter and the task that records the pulse
-  run at the same clock edge), so the difference may be the bench's count rather than the RTL.
 
 * ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
   when the input that holds the grant wins its own second-word (slot 1) pick behind a partial

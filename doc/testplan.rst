@@ -373,13 +373,16 @@ enables a mode on the idle port and ends with a disable and a drain.
    * - ``random``
      - random knobs, mode changes, interface and register flushes, idle close, exclusive
        accesses, error responses
-   * - ``flushlat`` (``bte_flushlat_main``, xfail)
-     - the cycle that takes a ``flush.req`` pulse, at the latency :doc:`bte` states (the other
-       runs use the encoder's, ``+FLUSH_LAT=2``; :doc:`known_issues`)
+   * - ``flushlat`` (``bte_flushlat_main``)
+     - the cycle that takes a ``flush.req`` pulse, at the latency :doc:`bte` (Flush) states,
+       with a handshake in every cycle around it
 
 Cover points (``dv/bte/bte_cov.sv``, printed as ``COVER`` lines): mode transitions taken (from,
 to, forced), tracker occupancy per direction (0, 1 to 3, 4 to 15, 16), untracked starts and
 orphans per direction, out-of-order completions, size-of of the four difference fields (0 to
 8 bytes), dictionary hits and misses per address channel, messages by type and length.
-Run: ``python3 dv/run_tests.py --filter bte_`` on both configurations (15 runs pass, the
-``flushlat`` run fails as listed); each run takes about a second.
+Run: ``python3 dv/run_tests.py --filter bte_`` on both configurations: all 16 runs pass, about
+a second each. At the agent's default load the encoder overflows in every mode except
+``BMODE_MT`` without data capture (its output takes at most one message every two cycles), so
+most epochs are checked through overflow restarts; the whole-transaction comparison with no
+overflow runs in those epochs and in the first ``tablefull`` epoch.
