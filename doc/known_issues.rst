@@ -222,3 +222,8 @@ Known failing tests
   OVERFLOW packets, see Targets and measured figures); the run stops first on a write on tap 1
   rebuilt with 5 of its 4 beats after one of those restarts, which the scoreboard's tolerance
   for write data owed across a restart does not cover (not yet explained).
+* ``top_bus_itrace_fsm_m`` (``tb_dts``, xfail): the ``fsm`` kernel (87,751 instructions per
+  core) with every tap on the dma_half load; every core's trace checks whole, then tap 0
+  (``BMODE_BT``, overflowing) stops on a write rebuilt with 1 of its 16 beats after a restart,
+  the same symptom as ``top_noovf_bt_m`` (not yet explained). The run takes about 7 minutes on
+  a loaded machine; ``top_bus_itrace_m`` runs the same check on ``trap_timer`` and passes.

@@ -287,9 +287,10 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
        restart at the SYNC, then a light tail traced to its end
    * - ``top_bus_reset_m``
      - reset under bus and instruction traffic, register reset values, then a fresh capture
-   * - ``top_bus_itrace_m``
-     - commit-log kernels on every core at full rate with every tap tracing the dma_half load,
-       the sink read during the capture
+   * - ``top_bus_itrace_m``, ``top_bus_itrace_fsm_m``
+     - the ``trap_timer`` commit log (traps, interrupts, 12,000 instructions; ``fsm`` in the
+       second run) on every core at full rate with every tap tracing the dma_half load in ``BMODE_BT``, ``BMODE_MT``,
+       ``BMODE_FT`` and ``BMODE_BC``, the sink read during the capture
    * - ``top_noovf_mt_m``, ``top_noovf_bt_m``
      - the no-overflow target: ``loop20k`` on four cores at two retirements per cycle, taps 0
        and 1 in ``BMODE_MT`` (``BMODE_BT``) on dma_half; ``FIGURE noovf_<mt|bt>_overflow_packets``
@@ -310,10 +311,11 @@ items checked, the transactions matched, dropped in OVERFLOW gaps and not attrib
 a restart, and the range of packet timestamp minus trace-cycle count.
 
 What was run (``python3 dv/run_tests.py --lists dv/bus/tests.list``, on the RTL of this
-branch): every run of the list; all pass except the three listed as xfail in
-:doc:`known_issues` (``top_bus_mchg_m``, ``top_bus_mchg_dcap_m``, ``top_noovf_bt_m``). The
-runs are longer than the other top-level runs (tens of seconds to a few minutes each: every
-tap cycle is logged and checked). Coverage was sampled but not collected into a report.
+branch): every run of the list; all pass except the four listed as xfail in
+:doc:`known_issues` (``top_bus_mchg_m``, ``top_bus_mchg_dcap_m``, ``top_noovf_bt_m``,
+``top_bus_itrace_fsm_m``). The runs are longer than the other top-level runs (on a loaded
+machine 40 s to 3.5 minutes each, ``top_bus_itrace_fsm_m`` about 7 minutes: every tap cycle is
+logged and checked). Coverage was sampled but not collected into a report.
 
 Cover points (``dv/tb/bus_coverage.sv``): mode programmed per tap; mode of each bus
 ``PKT_SYNC`` per tap; mode transitions seen in ``PKT_MODE`` (from, to) and forced per new

@@ -1,5 +1,5 @@
 // test_bus_itrace: bus trace together with instruction trace. Commit-log programs (+PROGS,
-// default fsm) run one after the other on every core at full rate while every tap
+// default trap_timer) run one after the other on every core at full rate while every tap
 // carries the dma profile, taps in BT, MT, FT, BC (+DCAP: data capture). The sink is read
 // while it captures (+PIECE events per core between reads), so the whole trace is checked:
 // each core's pc sequence equals its commit log with every packet against the reference
@@ -20,7 +20,7 @@ class test_bus_itrace #(
     bit [3:0] cmask;
     int unsigned piece;
     read_cfg();
-    split(arg_str("PROGS", "fsm"), items);
+    split(arg_str("PROGS", "trap_timer"), items);
     cmask = all_cores();
     piece = arg_int("PIECE", 2048);
     foreach (items[p]) begin
