@@ -7,9 +7,9 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* Bus trace encoder and outstanding tracker (``idl_bte``, ``idl_axi_tracker``): not built; the
-  tap inputs are not observed and the funnel's bus inputs are marked absent.
-* Bus performance monitor (``idl_pmu``): not built; frames 24 to 27 answer ``PSLVERR``.
+* Bus performance monitor (``idl_pmu``): built (:doc:`pmu`) but not yet instantiated in the
+  tap's trace path: frames 24 to 27 answer ``PSLVERR`` and its event outputs reach nothing.
+  No CI test of the monitor exists yet; only a designer's smoke bench (``dv/tap_smoke``) ran.
 * Cross-trigger matrix and run control (``idl_ctm``, ``idl_runctl``): not built;
   ``rc_halt_req_o``, ``rc_resume_req_o`` and ``rc_step_o`` are 0 and ``rc_halted_i``,
   ``rc_running_i`` are not observed.
@@ -19,16 +19,13 @@ Features not yet built
   timestamp never stops; per-source clock gating is done inside the instruction encoder only.
 * Debug access (``idl_jtag_tap``, ``idl_dap``): not built; ``jtag_tdo_o`` and ``jtag_tdo_oe_o``
   are 0 and the JTAG inputs are not observed; the arbiter's debug-access host is tied idle.
-* Frame 0 events for tap protocol errors are tied low (the memory sink's threshold and bus
-  error and the trigger are connected).
 * Trigger-unit and system-source inputs of units not built are tied low at the top: the
   cross-trigger channels ``ext_trig_i`` (events 12 to 15), the monitor events ``mon_evt_i``
   (events 16 to 31) and the run-control events of the system source (no ``PKT_RUNCTL`` is
   ever written); the comparator hit pulses ``cmp_hit_core_o`` and ``cmp_hit_sys_o`` are not
   consumed.
 * The targets that need these units are not measured: halt latency across a halt group (12
-  cycles), quiesce latency (32 trace cycles), and the no-overflow target's two bus encoders in
-  transaction mode (the no-overflow figure below has instruction trace only).
+  cycles) and quiesce latency (32 trace cycles).
 
 Checks not yet run
 ------------------
@@ -50,6 +47,13 @@ Targets and measured figures
   (``tb_dts``, ``make test``); the kernels' average meets the target. Its inner loop alternates
   between two dictionary hits (a forward branch and the loop branch), and only identical
   ``HIT`` records fold into a ``REPEAT``, so each iteration costs two record bytes.
+* No-overflow target with bus trace (``top_noovf_mt_m``: ``loop20k`` on four cores at two
+  retirements per cycle, taps 0 and 1 in ``BMODE_MT`` on the dma_half load of :doc:`testplan`,
+  R and W data beats in 0.47 and 0.49 of the cycles with traffic): 0 OVERFLOW packets, met.
+  In ``BMODE_BT`` on the same load (``top_noovf_bt_m``, xfail) the two bus encoders emit 426
+  OVERFLOW packets (5.0 sink bytes per cycle of bus trace): missed in that mode. Four taps in
+  ``BMODE_MT`` with data capture on (``top_noovf_4tap_info_m``, information only): 832
+  OVERFLOW packets.
 
 Design weaknesses
 -----------------
@@ -64,6 +68,67 @@ Design weaknesses
 * Memory sink: the write-response ID is not compared with ``AWID``; a response with no burst
   outstanding is ignored, not reported.
 * ``idl_dts``: the memory sink's ``idle_o`` is not used until the power controller is built.
+* ``idl_axi_tracker``: enabling the tap capture while the port carries traffic leaves the
+  tracker unaware of the transactions already open: their responses are orphans (a false
+  tap protocol error in frame 0), and data bursts owed to earlier AWs are given to later
+  ones, shifting write byte counts until the write direction has nothing outstanding
+  (:doc:`axi_tracker`, Enable, disable and reset). The tracker cannot tell these apart from
+  real errors.
+* ``idl_axi_tracker``: with more IDs carrying untracked transactions at once than the
+  untracked-ID table holds (``max(MAX_OUTSTANDING, 4)``), the direction tracks nothing until
+  the overflow count drains, and an orphan in that time is taken for an untracked response
+  and not flagged; the count then drains one early, so a tracked entry allocated afterwards
+  can take the response of an older untracked transaction of its ID, and its own response is
+  then reported as an orphan. With 8 IDs and 12 reads outstanding against a table of 4, only
+  9 of about 2,100 reads were tracked in one smoke run.
+* ``idl_axi_tracker``: write data more than ``W_EARLY`` (4) bursts ahead of its address is
+  counted, but those writes report 0 bytes; counts of waiting AWs, early bursts and
+  untracked transactions saturate at 255, past which attributions are wrong until the
+  direction drains.
+* ``idl_axi_tracker``: while the untracked-ID table has overflowed, ``rd_burst_open`` can read
+  low during an untracked read burst that interleaves with another one of the overflow, so a
+  mode change may take effect inside such a burst.
+* ``idl_axi_tracker``: a B response before the last beat of its write data (an AXI4 protocol
+  violation) completes the write with the bytes seen so far and is not reported as an error.
+* ``idl_bte``: the message builder takes one buffer entry (or one control step) per cycle and
+  loads its message register only while empty, so it hands over at most one message every two
+  cycles; the sustained output is set by that, the packetizer and the funnel share, and
+  ``BMODE_FC`` under full load overflows by design (:doc:`bte`, Latency and throughput).
+* Bus encoder after reset, seen once (``top_bus_orphan_m`` on an earlier build, random
+  initial state): tap 0's stream held 8 packets (``PKT_BUS`` records and a ``PKT_OVERFLOW``)
+  from right after reset, before the encoder was enabled and before the ``SYNC`` of its
+  enable; a disabled encoder emits nothing (:doc:`stream`, When a SYNC is emitted). Not
+  reproduced on the current build; every top-level bus run now checks for it.
+* Bus stream after an OVERFLOW (:doc:`stream`, Bus messages): the ``SYNC`` that restarts a bus
+  source carries only the mode, not what is outstanding on the tap, so a decoder cannot
+  attribute a response of an ID that still has a transaction open from before the restart
+  (AXI4 orders responses per ID), nor W beats owed to addresses before it, which shifts the
+  write-data association of later writes until the write side has drained. The top-level
+  scoreboard counts such completions (``after a restart not attributable``) and compares only
+  their ID and response; its cycle-level check still compares every item.
+* Bus encoder rate: with the light top-level traffic of ``top_bus_modes_m`` (at most two reads
+  and two writes in flight, an idle gap of 20 to 80 cycles after each, four taps and four cores
+  tracing at once) the bus sources overflow in every round: without data capture 17 to 34
+  times per tap in ``BMODE_FC``, 26 in ``BMODE_FT``, 10 to 16 in ``BMODE_BC``, 14 to 16 in
+  ``BMODE_BT`` and none in ``BMODE_MT``; with data capture 21 to 105 in every mode. Most of the
+  traffic of those runs is then only checked as OVERFLOW gaps. The runs do not separate the
+  encoder's one buffer entry per cycle from the funnel share.
+* ``idl_bte``: the ``TIME`` count saturates at 2^30 - 1 cycles; a longer idle gap is known only
+  to that bound and through the packet timestamps (:doc:`stream`, Record encodings).
+* ``idl_bte``: ``BMODE_FT`` records a cycle on a code change or a handshake only, so a payload
+  change while a channel waits (an AXI4 protocol error) is seen in ``BMODE_FC`` only.
+* ``idl_bte``: the ID filter cannot apply to W beats (AXI4 W has no ID): writes filtered out by
+  ID still show their data beats.
+* ``idl_bte``: a ``PKT_MODE`` of a cycle dropped in an overflow is lost; the ``SYNC`` that ends
+  the overflow carries the mode in effect.
+* ``idl_bte``: disabling takes effect at once, so a data burst partly delivered at that moment
+  is cut; the ``SYNC`` with mode ``BMODE_OFF`` marks the end of the stream.
+* ``idl_bte``: the three delay stages that align the tap with the tracker's events copy the
+  whole capture (about 1,000 flip-flops per tap, gated); a tracker with a shorter latency
+  would save them.
+* ``idl_pmu``: the snapshot copy is in flip-flops (about 1,650 bits in main next to as many
+  counter bits); a register file would not give an atomic copy with one write port.
+
 * A bridged register write that times out can still take effect when the destination's clock
   returns (:doc:`registers`, Errors); software must read back.
 * ``idl_clk_gate``, ``idl_sram_sp`` and ``idl_rf_1r1w`` have no reset input (technology
@@ -120,5 +185,63 @@ Test-bench and tool limits
   an ordinary flush waits after that flush; the tests avoid both cases.
 * The checker of ``idl_rf_1r1w`` is bound in the common-cell smoke test only: the top level
   does not use that cell.
+* ``tb_dts`` bus scoreboard: a mark with no recorded cycle after it (the ``SYNC`` of a stop, a
+  restart followed only by unrecorded cycles) is placed within its timestamp window only (at
+  the latest cycle not after the next mark), and the gap check does not start from it.
+* The top-level bus tests leave ``BTE_CHAN_EN``, ``BTE_ID_FILTER``, ``BTE_FLUSH``,
+  ``BTE_IDLE_CLOSE`` and ``BTE_CLKGATE`` at their reset values (they are exercised by
+  ``tb_bte`` only) and change ``BTE_CTRL.DCAP`` only between captures.
+* The bus traffic pauses while the sink is read during a capture (``top_bus_itrace_m``,
+  ``top_noovf_*``): a word read through APB takes about ten system cycles per 32 bits, slower
+  than the bus trace fills the sink; the target load is applied while the cores retire.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
   (the encoder's message link, the funnel's enables and weights); a rename stops their build.
+* ``tb_bte`` compares a decoded transaction's beats and response with the agent only when no
+  older transaction that the decoder lost in an overflow could have taken them (same ID, or
+  for write data any older write, open across the gap): after an overflow a software decoder
+  cannot attribute them either. With no overflow every transaction driven while tracing must
+  decode whole.
+* ``tb_bte`` checks a ``PKT_BUS`` message that closes while the next group would fit only
+  against an idle gap of ``BTE_IDLE_CLOSE`` minus 12 cycles between the two groups' tap
+  cycles (the builder's delay behind the decode stage varies with backpressure).
+* The tracker scoreboard does not compare ``rd_burst_open`` while reads counted in the
+  untracked overflow count (no ID record) are outstanding, the case :doc:`axi_tracker` (Levels)
+  leaves inexact.
+* The RC item's response for an untracked read (no tracker entry, so no tracker burst
+  response) is taken by the model as that read's own burst response (first ``SLVERR`` or
+  ``DECERR`` beat, else the last beat's); :doc:`stream` names the tracker's response only.
+
+Known failing tests
+-------------------
+
+* ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
+  when the input that holds the grant wins its own second-word (slot 1) pick behind a partial
+  last word, :doc:`funnel` (Intake) says its next packet starts in slot 0 of the next cycle;
+  the RTL instead arbitrates again with that last word already charged, so another input
+  wins about 29 % of those picks (75,017 of 256,242 in a seed sweep). Shares, throughput and
+  the starvation bound are met either way; the other funnel runs accept both orders and count
+  them.
+* ``top_bus_mchg_m``, ``top_bus_mchg_dcap_m`` (``tb_dts``, xfail): when a mode change takes
+  effect within a few cycles after the ``SYNC`` that ends an OVERFLOW, the records after the
+  ``PKT_MODE`` do not fit the tap's cycles in any placement of the timestamp window (a cycle
+  that ``BMODE_FC`` must record is missing; in ``BMODE_FT`` the W code of the ``PKT_MODE``
+  cycle is ``00`` where the tap shows ``01``). Not yet traced to the RTL or to the testbench;
+  mode changes away from an OVERFLOW pass the boundary check (first burst-free cycle after
+  the write).
+* ``top_noovf_bt_m`` (``tb_dts``, xfail): the no-overflow target in ``BMODE_BT`` is missed (426
+  OVERFLOW packets, see Targets and measured figures); the run stops first on a write on tap 1
+  rebuilt with 5 of its 4 beats after one of those restarts, which the scoreboard's tolerance
+  for write data owed across a restart does not cover (not yet explained).
+* ``top_bus_itrace_fsm_m`` (``tb_dts``, xfail): the ``fsm`` kernel (87,751 instructions per
+  core) with every tap on the dma_half load; every core's trace checks whole, then tap 0
+  (``BMODE_BT``, overflowing) stops on a write rebuilt with 1 of its 16 beats after a restart,
+  the same symptom as ``top_noovf_bt_m`` (not yet explained). The run takes about 7 minutes on
+  a loaded machine; ``top_bus_itrace_m`` runs the same check on ``trap_timer`` and passes.
+* ``top_random_fullrate_m`` (``tb_dts``, xfail): ``test_kernel`` with a random stream of 2,400
+  events per core at full rate (every slot filled, no bubbles) on four cores, seed 1: core 1's
+  first rebuilt segment (27 pcs from its first ``SYNC_START``) matches the driven stream only
+  from its fifth pc, with no ``OVERFLOW`` before it, so the first four retirements are missing
+  or misplaced in the trace. Seen with the on-chip sink alone, also on the tree before the
+  memory sink was added, so it lies in the instruction path or its testbench decoder, not in
+  the sinks; not analysed further. The memory-sink tests drive random streams with bubbles,
+  as ``top_random_*`` do.

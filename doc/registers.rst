@@ -95,12 +95,12 @@ Frame map
      - 0x14000 + 0x1000 j
      - bus trace encoder of tap j (j < NUM_TAPS)
      - system
-     - not yet built (PSLVERR)
+     - built
    * - 24 + j
      - 0x18000 + 0x1000 j
      - performance monitor of tap j (j < NUM_TAPS)
      - system
-     - not yet built (PSLVERR)
+     - built; not yet connected at the top level (PSLVERR)
    * - 28-31
      - 0x1C000
      - reserved
@@ -386,9 +386,27 @@ Frame 8: system message source (system domain)
 Enable, SYNC period, status, dropped-event count and the four stimulus registers; the table
 is in :doc:`sys_src` (Registers).
 
+Frame 20 + j: bus trace encoder (system domain)
+-----------------------------------------------
+
+The bus trace encoder of tap ``j`` (``j < NUM_TAPS``) has registers ``BTE_CTRL`` (requested
+mode, data capture, counter clear), ``BTE_MODE_BOUND``, ``BTE_CHAN_EN``, ``BTE_ID_FILTER``,
+``BTE_CLKGATE``, ``BTE_IDLE_CLOSE``, ``BTE_FLUSH``, ``BTE_STATUS`` and six counters at offsets
+0x000 to 0x034; the table with every field and reset value is in :doc:`bte` (Registers). The
+frame is in the system domain and answers without a bridge.
+
+Frame 24 + j: performance monitor (system domain)
+-------------------------------------------------
+
+The performance monitor of tap ``j`` (``j < NUM_TAPS``) has registers ``PMU_CTRL``, ``PMU_CMD``
+(start, stop, clear, snapshot), ``PMU_STATUS``, ``PMU_OVF``, two latency thresholds, three
+address windows and the histogram bounds at offsets 0x000 to 0x0FC, and the read-only
+snapshot of every counter at 0x100 to 0x1FC; the table with every field and reset value is
+in :doc:`pmu` (Registers). The frame is in the system domain and answers without a bridge.
+
 Frames not yet built
 --------------------
 
-The frames of the cross-trigger matrix and run control, power controller, debug-access
-status, bus encoders and performance monitors are reserved at the bases above and answer
+The frames of the cross-trigger matrix and run control and of the power controller are
+reserved at the bases above and answer
 ``PSLVERR`` until their units are built.

@@ -257,6 +257,135 @@ of their arrival estimated from the latencies of :doc:`trig`; tests that need an
 their events so that no two groups can arrive within four system cycles (the bench fails
 otherwise). Taps are driven by ``trig_tap_drv`` (directed AR, AW, R and W handshakes; the taps
 are not traced here).
+Bus trace at the top level
+--------------------------
+
+The bus trace is checked in ``tb_dts`` with every tap's AXI port driven by an ``axi_tap_agent``
+(master and slave on the port the tap observes) and checked by ``idl_axi_tap_chk`` on the pins.
+After a capture the sink is read through APB as for the instruction trace, split by source ID,
+and each bus source's packets (``pkts[4 + j]``) go to the testbench's own decoder
+``dv/tb/bus_decoder.sv``, written from :doc:`stream` (Bus records, Bus messages, Decoding bus
+records) independently of the RTL and of the unit bench's model. ``dv/tb/bus_scoreboard.sv``
+then compares, per tap, what was rebuilt with what the agent drove:
+
+* **Channel activity**, in every mode: each segment of the stream from a ``PKT_SYNC`` or
+  ``PKT_MODE`` on is placed on the agent's cycles by its packet timestamp (window -16 to +8
+  trace cycles, the observed offset is printed); from the mark's cycle to its last recorded
+  cycle each cycle must be recorded exactly when the mode records it, with the channel codes
+  (F and B levels) or item presence bits (``BMODE_MT``), every item's payload (AW and AR tuple
+  and address, W strobes, ``WLAST`` and data, B ID and response, R ID, response, ``RLAST`` and
+  data, RC response) and the marks equal to the driven cycle; the cycles between a segment's
+  last recorded cycle and the next mark must be unrecorded (not checked across an OVERFLOW).
+* **Marks** against an independent model of the tracker rules of :doc:`axi_tracker` (tracked
+  entries with skip counts, the untracked-ID table, the overflow count): untracked AW and AR,
+  orphan B and R.
+* **Transactions**: each rebuilt transaction is the one the agent completed in the cycle of
+  its completing item, every field equal (ID, address, length, size, burst, lock, cache, prot,
+  QoS, response, untracked mark); its data beats are all or none of the driven beats, from one
+  mode's segment (a forced change may split them), with strobes, ``WLAST``, beat responses,
+  ``RLAST`` and, with data capture, data equal to the driven ones.
+* **Mode changes**: each ``PKT_MODE`` is matched to its register write; not forced, it must be
+  at the first cycle after the write that starts with no data burst partly delivered (from the
+  agent's beat cycles); forced, inside a burst, ``BTE_MODE_BOUND`` cycles after the write.
+* **Counters**: ``BTE_OVF_COUNT``, ``BTE_DROP_COUNT``, ``BTE_REC_COUNT`` (without overflow),
+  ``BTE_UNTRACKED_COUNT``, ``BTE_ORPHAN_COUNT``, ``BTE_FORCED_COUNT`` and ``BTE_STATUS`` against
+  the stream and the model.
+* A bus source's stream in a capture starts with the SYNC of the enable.
+
+Tolerated, and nothing else: cycles and transactions in an OVERFLOW gap (after the last cycle
+rebuilt before the ``PKT_OVERFLOW``, before the ``SYNC`` after it); a ``PKT_MODE`` lost in such a
+gap when the ``SYNC`` carries the new mode; after a restart, completions of an ID that still
+had a transaction open from before the restart, and write data owed to an address before it
+(the stream cannot attribute them, :doc:`known_issues`), which are counted and not compared.
+
+**Traffic load dma_half** (the load of the no-overflow target): each traced port is a
+DMA-like master copying memory: reads and writes alike, INCR bursts of 1 to 16 full 64-bit
+beats (uniform), sequential addresses, four IDs, at most four reads and four writes in flight,
+slave responses 4 to 16 cycles after the address (write: after the last data beat), ready
+stalls of 5 to 10 % on each channel, and an idle gap of 8 to 24 cycles after each issued
+transaction, which puts data beats (R and W together) in about half of the port's cycles. Two
+ports (taps 0 and 1) carry it in the target runs; the utilization reached is printed.
+
+.. list-table:: Bus trace tests (``dv/bus/tests.list``)
+   :header-rows: 1
+
+   * - Run
+     - What it does
+   * - ``top_bus_modes_m``, ``top_bus_modes_s``
+     - five captures; in each, tap j runs mode ``((r + j) mod 5) + 1``, so every mode is on
+       every tap and different modes run side by side; data capture in odd rounds; random
+       instruction streams on every core in the same captures
+   * - ``top_bus_mchg_m``, ``top_bus_mchg_dcap_m``, ``top_bus_mchg_s``
+     - mode changes on the fly on every tap while reads and writes with several IDs are in
+       flight (the requirement's corner case), the change point against the burst boundaries
+   * - ``top_bus_forced_m``
+     - 16-beat bursts with interleaved read beats and no idle time, ``BTE_MODE_BOUND`` 12:
+       forced changes inside a burst
+   * - ``top_bus_full_m``, ``top_bus_full_s``
+     - more transactions in flight than the tracker tables hold: untracked marks and
+       completions by ID
+   * - ``top_bus_orphan_m``
+     - B and R responses injected with no request: orphan marks, ``BTE_ORPHAN_COUNT``,
+       ``ERR_STATUS[2]``
+   * - ``top_bus_ovf_m``, ``top_bus_ovf_s``
+     - every tap in ``BMODE_FC`` with data capture under busy traffic: OVERFLOW on every tap,
+       restart at the SYNC, then a light tail traced to its end
+   * - ``top_bus_reset_m``
+     - reset under bus and instruction traffic, register reset values, then a fresh capture
+   * - ``top_bus_itrace_m``, ``top_bus_itrace_fsm_m``
+     - the ``trap_timer`` commit log (traps, interrupts, 12,000 instructions; ``fsm`` in the
+       second run) on every core at full rate with every tap tracing the dma_half load in ``BMODE_BT``, ``BMODE_MT``,
+       ``BMODE_FT`` and ``BMODE_BC``, the sink read during the capture
+   * - ``top_noovf_mt_m``, ``top_noovf_bt_m``
+     - the no-overflow target: ``loop20k`` on four cores at two retirements per cycle, taps 0
+       and 1 in ``BMODE_MT`` (``BMODE_BT``) on dma_half; ``FIGURE noovf_<mt|bt>_overflow_packets``
+       counts the OVERFLOW packets of every source and must be 0
+   * - ``top_noovf_4tap_info_m``
+     - the same with four taps in ``BMODE_MT`` and data capture on, for information (does not
+       fail on OVERFLOW)
+
+Figures (``FIGURE`` lines): ``noovf_<tag>_overflow_packets`` (OVERFLOW packets of every
+source over the run; target 0), ``noovf_<tag>_data_util_tap<j>`` (R and W data beats per cycle
+with traffic on tap j), ``noovf_<tag>_bus_bytes_per_cycle`` (sink bytes of the bus sources per
+cycle with traffic), ``noovf_<tag>_bits_per_instr`` and ``noovf_<tag>_txn_tap<j>`` (transactions
+matched), from ``top_noovf_mt_m``, ``top_noovf_bt_m`` and ``top_noovf_4tap_info_m``;
+``bus_overflow_packets_tap<j>`` from ``top_bus_ovf_m``. The traffic stops while the sink is
+read between pieces of the kernel (in-flight transactions complete first), so the load is
+applied while the cores retire. Each ``check_bus`` also prints, per tap, the recorded cycles and
+items checked, the transactions matched, dropped in OVERFLOW gaps and not attributable after
+a restart, and the range of packet timestamp minus trace-cycle count.
+
+What was run (``python3 dv/run_tests.py --lists dv/bus/tests.list``, on the RTL of this
+branch): every run of the list; all pass except the four listed as xfail in
+:doc:`known_issues` (``top_bus_mchg_m``, ``top_bus_mchg_dcap_m``, ``top_noovf_bt_m``,
+``top_bus_itrace_fsm_m``). The runs are longer than the other top-level runs (on a loaded
+machine 40 s to 3.5 minutes each, ``top_bus_itrace_fsm_m`` about 7 minutes: every tap cycle is
+logged and checked). Coverage was sampled but not collected into a report.
+
+Cover points (``dv/tb/bus_coverage.sv``): mode programmed per tap; mode of each bus
+``PKT_SYNC`` per tap; mode transitions seen in ``PKT_MODE`` (from, to) and forced per new
+mode; OVERFLOW per tap and mode; record kinds (``TIME`` short and long, ``CYC``, each item,
+dictionary hit and miss) per mode; transactions by direction, burst length class, response
+and mode; untracked and orphan marks per direction; funnel grants between bus sources and
+between bus and instruction sources.
+
+Bus trace encoder
+-----------------
+
+The unit bench ``tb_bte`` (``dv/bte``, list ``dv/bte/tests.list``) runs ``idl_bte`` with its
+``idl_axi_capture`` and ``idl_axi_tracker`` as one tap's trace path connects them, driven by
+``axi_tap_agent`` (``dv/agents``: master and slave models on the port, knobs for IDs, bursts,
+stalls, response delays and order, interleaving, errors, write data before its address, idle
+phases, address locality, data patterns; orphan injection), with ``idl_axi_tap_chk`` on the
+pins. Expected values: every message the encoder hands its packetizer is compared by
+``bte_model`` (``dv/model``, from :doc:`stream` and :doc:`bte`: record bytes group by group,
+group boundaries, timestamps, SYNC, MODE, OVERFLOW and flush order and flags, mode-change
+boundary from its own copy of the tracker rules, overflow restart learned from the SYNC's
+timestamp and the dropped records counted); ``bte_decoder`` rebuilds the transactions, which
+are compared with the agent's record; ``dv/bte/trk_sb.sv`` compares every tracker event and
+level in every cycle with the agent's record (:doc:`axi_tracker`). The timestamp input counts
+system cycles, so a message's timestamp names its decode cycle. Each test resets the tracer,
+enables a mode on the idle port and ends with a disable and a drain.
 
 .. list-table::
    :header-rows: 1
@@ -447,3 +576,46 @@ or handshake, in trace cycles counted by the testbench), ``trig_pkt_words_after_
 (``trig_pc_*``), ``trig_irq_latency_sys_cycles`` (``trig_irq_*``), ``trigger_hw_on_wrap_hits``
 (``trig_wrap_*``), ``sys_sync_interval_trace_cycles`` (``trig_sync_*``),
 ``sys_src_stimuli_before_overflow`` (``trig_stim_*``).
+   * - Test (``+TEST=``)
+     - What it checks
+   * - ``modes`` (``bte_modes_main``, ``bte_modes_smallest``)
+     - every mode alone, data capture on and off, random traffic with idle phases and message
+       backpressure, a flush with and one without SYNC while busy
+   * - ``modechg``
+     - random mode changes between enabled modes while long bursts of several IDs are open
+       (interleaved reads, slow data channels): MODE marker at the first cycle with no data
+       burst partly delivered
+   * - ``forced``
+     - ``BTE_MODE_BOUND`` 0 to 6 against traffic that keeps a burst open: forced changes (the
+       test fails without one), every beat decoded in whichever mode it falls
+   * - ``tablefull``
+     - more transactions in flight than ``MAX_OUTSTANDING``: untracked starts, the untracked-ID
+       table and skip counts, marks in the stream (fails without an untracked start)
+   * - ``orphan``
+     - injected B and R with no request in three modes: tracker orphans, stream marks
+   * - ``overflow``
+     - message link held back under dense ``BMODE_FC`` traffic: dropped cycles, OVERFLOW
+       count, SYNC restart, recovery (fails without an overflow)
+   * - ``reset``
+     - tracer reset under traffic, register reset values, exact trace of the next epoch
+   * - ``narrow``
+     - narrow and unaligned beats, random strobes, FIXED and WRAP bursts, counting and random
+       data
+   * - ``filter``
+     - ``BTE_CHAN_EN`` and ``BTE_ID_FILTER`` changed during traffic
+   * - ``random``
+     - random knobs, mode changes, interface and register flushes, idle close, exclusive
+       accesses, error responses
+   * - ``flushlat`` (``bte_flushlat_main``)
+     - the cycle that takes a ``flush.req`` pulse, at the latency :doc:`bte` (Flush) states,
+       with a handshake in every cycle around it
+
+Cover points (``dv/bte/bte_cov.sv``, printed as ``COVER`` lines): mode transitions taken (from,
+to, forced), tracker occupancy per direction (0, 1 to 3, 4 to 15, 16), untracked starts and
+orphans per direction, out-of-order completions, size-of of the four difference fields (0 to
+8 bytes), dictionary hits and misses per address channel, messages by type and length.
+Run: ``python3 dv/run_tests.py --filter bte_`` on both configurations: all 16 runs pass, about
+a second each. At the agent's default load the encoder overflows in every mode except
+``BMODE_MT`` without data capture (its output takes at most one message every two cycles), so
+most epochs are checked through overflow restarts; the whole-transaction comparison with no
+overflow runs in those epochs and in the first ``tablefull`` epoch.

@@ -9,6 +9,8 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/common/common.f
 -f rtl/reg/reg.f
 -f rtl/ite/ite.f
+-f rtl/tap/tap.f
+-f rtl/bte/bte.f
 -f rtl/pktz/pktz.f
 -f rtl/ts/ts.f
 -f rtl/funnel/funnel.f
@@ -18,5 +20,6 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/syssrc/syssrc.f
 rtl/top/idl_core_trace.sv
 rtl/top/idl_sys_trace.sv
+rtl/top/idl_tap_trace.sv
 rtl/top/idl_reg_top.sv
 rtl/top/idl_dts.sv

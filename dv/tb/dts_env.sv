@@ -101,6 +101,16 @@ class dts_env #(
   idl_model_pkg::pc_decoder  pdec[4];
   axi_mem_agent              mem;   // slave memory of the memory sink's AXI master (tb_dts)
 
+  // Bus trace (tap j is funnel source 4 + j): one AXI agent per tap, the testbench's bus
+  // decoder and scoreboard per tap, the bus coverage. Connected by tb_dts (connect_tap).
+  virtual idl_axi_if         bvif[4];
+  axi_tap_agent              agt[4];
+  bus_decoder                bdec[4];
+  bus_scoreboard             bsb[4];
+  bus_coverage               bcov;
+  bit                        bus_orphan_ok[4];  // tap j's checker accepts orphan responses
+  longint                    tr_map[$];  // trace-cycle count at each cycle of agt[0]
+
   // Encoder settings the tests program (also told to the model)
   int unsigned sync_period = 1024;
   int unsigned idle_close = 64;
@@ -137,6 +147,7 @@ class dts_env #(
     sdec = new(apb, funnel_w, depth, num_cores, num_taps);
     sb   = new();
     cov  = new();
+    bcov = new();
     for (int c = 0; c < 4; c++) begin
       idec[c]   = new(dict_entries);
       exp[c]    = new();
@@ -158,6 +169,36 @@ class dts_env #(
   // Takes the memory sink's slave memory (called by tb_dts at time 0).
   function void attach_mem(axi_mem_agent m);
     mem = m;
+  endfunction
+
+  // Connects tap j's AXI port (called by tb_dts for j < NUM_TAPS): the agent drives it on
+  // the system clock.
+  function void connect_tap(int j, virtual idl_axi_if bv, virtual clk_if sys_cv);
+    bvif[j] = bv;
+    agt[j]  = new(bv, sys_cv, seed * 64 + 32 + j, $sformatf("tap%0d", j));
+    agt[j].idle();
+    bdec[j] = new(j, dict_entries);
+    bsb[j]  = new();
+    if (j == 0)
+      fork
+        map_trace_cycles();
+      join_none
+  endfunction
+
+  // tr_map[k]: ctl.trace_cycles in system cycle k of agt[0] (sampled at the falling edge, after
+  // the agent counted the rising edge), so that a bus packet's timestamp can be placed on the
+  // agent's cycles.
+  protected task map_trace_cycles();
+    forever begin
+      @(negedge ctl.sys_clk);
+      while (tr_map.size() < agt[0].cycle) tr_map.push_back(ctl.trace_cycles);
+      if (tr_map.size() == agt[0].cycle) tr_map.push_back(ctl.trace_cycles);
+    end
+  endtask
+
+  // Register address in the frame of tap j's bus trace encoder (frame 20 + j).
+  function logic [16:0] bte_addr(int j, logic [11:0] ofs);
+    return 17'h14000 + 17'(j) * 17'h01000 + 17'(ofs);
   endfunction
 
   function void new_models();

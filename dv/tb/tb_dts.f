@@ -33,13 +33,18 @@ dv/assert/idl_sink_mem_chk.sv
 dv/assert/idl_m_axi_chk.sv
 dv/assert/idl_trig_chk.sv
 dv/assert/idl_sys_src_chk.sv
+dv/assert/idl_axi_tap_chk.sv
+dv/assert/idl_axi_tracker_chk.sv
+dv/assert/idl_bte_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
+dv/assert/bind_bte.sv
 dv/assert/bind_reg.sv
 dv/assert/bind_sink.sv
 dv/assert/bind_trace.sv
 dv/assert/bind_msink.sv
 dv/assert/bind_trig.sv
+dv/assert/bind_tap.sv
 dv/tb/tb_ctrl_if.sv
 dv/tb/itrace_tap_if.sv
 dv/tb/dts_pkt.sv
@@ -48,6 +53,9 @@ dv/tb/itrace_decoder.sv
 dv/tb/exp_trace.sv
 dv/tb/itrace_scoreboard.sv
 dv/tb/dts_coverage.sv
+dv/tb/bus_decoder.sv
+dv/tb/bus_scoreboard.sv
+dv/tb/bus_coverage.sv
 dv/tb/dts_env.sv
 +incdir+dv/tests
 dv/tests/dts_test.sv
