@@ -7,9 +7,11 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* Bus performance monitor (``idl_pmu``): built (:doc:`pmu`) but not yet instantiated in the
-  tap's trace path: frames 24 to 27 answer ``PSLVERR`` and its event outputs reach nothing.
-  No CI test of the monitor exists yet; only a designer's smoke bench (``dv/tap_smoke``) ran.
+* Bus performance monitor (``idl_pmu``): built (:doc:`pmu`) and instantiated in each tap's
+  trace path (frames 24 + j; window-hit and latency events into the trigger unit's
+  ``mon_evt_i``); its counter-overflow pulse has no consumer (the cross-trigger matrix is not
+  built). No top-level test of the monitor is in the suite yet; only a designer's smoke bench
+  (``dv/tap_smoke``, not in ``make test``) ran.
 * Cross-trigger matrix and run control (``idl_ctm``, ``idl_runctl``): not built;
   ``rc_halt_req_o``, ``rc_resume_req_o`` and ``rc_step_o`` are 0 and ``rc_halted_i``,
   ``rc_running_i`` are not observed.
@@ -20,9 +22,8 @@ Features not yet built
 * Debug access (``idl_jtag_tap``, ``idl_dap``): not built; ``jtag_tdo_o`` and ``jtag_tdo_oe_o``
   are 0 and the JTAG inputs are not observed; the arbiter's debug-access host is tied idle.
 * Trigger-unit and system-source inputs of units not built are tied low at the top: the
-  cross-trigger channels ``ext_trig_i`` (events 12 to 15), the monitor events ``mon_evt_i``
-  (events 16 to 31) and the run-control events of the system source (no ``PKT_RUNCTL`` is
-  ever written); the comparator hit pulses ``cmp_hit_core_o`` and ``cmp_hit_sys_o`` are not
+  cross-trigger channels ``ext_trig_i`` (events 12 to 15) and the run-control events of the
+  system source (no ``PKT_RUNCTL`` is ever written); the comparator hit pulses ``cmp_hit_core_o`` and ``cmp_hit_sys_o`` are not
   consumed.
 * The targets that need these units are not measured: halt latency across a halt group (12
   cycles) and quiesce latency (32 trace cycles).

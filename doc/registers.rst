@@ -100,7 +100,7 @@ Frame map
      - 0x18000 + 0x1000 j
      - performance monitor of tap j (j < NUM_TAPS)
      - system
-     - built; not yet connected at the top level (PSLVERR)
+     - built
    * - 28-31
      - 0x1C000
      - reserved

@@ -11,6 +11,7 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/ite/ite.f
 -f rtl/tap/tap.f
 -f rtl/bte/bte.f
+-f rtl/pmu/pmu.f
 -f rtl/pktz/pktz.f
 -f rtl/ts/ts.f
 -f rtl/funnel/funnel.f

@@ -36,6 +36,7 @@ dv/assert/idl_sys_src_chk.sv
 dv/assert/idl_axi_tap_chk.sv
 dv/assert/idl_axi_tracker_chk.sv
 dv/assert/idl_bte_chk.sv
+dv/assert/idl_pmu_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
 dv/assert/bind_bte.sv
@@ -45,6 +46,7 @@ dv/assert/bind_trace.sv
 dv/assert/bind_msink.sv
 dv/assert/bind_trig.sv
 dv/assert/bind_tap.sv
+dv/assert/bind_pmu.sv
 dv/tb/tb_ctrl_if.sv
 dv/tb/itrace_tap_if.sv
 dv/tb/dts_pkt.sv

@@ -101,8 +101,12 @@ class test_discovery #(
       if (f != 8) expect_err(17'(f) << 12, 0);
     end
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
-    for (int f = 20 + env.num_taps; f < 32; f++) expect_err(17'(f) << 12, 0);
-    for (int j = 0; j < env.num_taps; j++) expect_err((17'(20 + j) << 12) | 17'h100, 0);
+    for (int f = 20 + env.num_taps; f < 24; f++) expect_err(17'(f) << 12, 0);
+    for (int f = 24 + env.num_taps; f < 32; f++) expect_err(17'(f) << 12, 0);
+    for (int j = 0; j < env.num_taps; j++) begin
+      expect_err((17'(20 + j) << 12) | 17'h100, 0);  // bus encoder: past its registers
+      expect_err((17'(24 + j) << 12) | 17'hFFC, 0);  // monitor: past its snapshot registers
+    end
     expect_err(17'h00100, 0);
     expect_err(17'h02100, 0);
     expect_err(17'h03100, 0);

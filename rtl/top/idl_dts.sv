@@ -13,8 +13,7 @@
 // Units not yet built drive constants: run control idle (no halt, resume or step request),
 //   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
 //   active), TDO low and not driven; the run-control and JTAG inputs are not observed; the
-//   trigger's cross-trigger and monitor inputs and the system source's run-control events are
-//   tied low; the power-controller flush requests are low and the timestamp never stops.
+//   trigger's cross-trigger inputs and the system source's run-control events are tied low; the power-controller flush requests are low and the timestamp never stops.
 // Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
 //   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
@@ -237,7 +236,8 @@ module idl_dts
   // here in the change that builds it; the other entries are tied off below.
   localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT =
       NUM_SYS_FRAMES'((1 << SYSF_MSINK) | (1 << SYSF_TRIG) | (1 << SYSF_SYSSRC)
-                      | (((1 << NT) - 1) << SYSF_BTE0));  // bus encoders of the taps
+                      | (((1 << NT) - 1) << SYSF_BTE0)    // bus encoders of the taps
+  | (((1 << NT) - 1) << SYSF_PMU0));  // monitors of the taps
 
   idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
   idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
@@ -470,7 +470,11 @@ module idl_dts
 
   // ---- bus trace: one tracker, encoder, packetizer and FIFO per tap --------------------
   logic [NT-1:0] tap_err;   // orphan-response pulse per tap (system domain)
-  logic [NT-1:0] tap_idle;  // encoder and packetizer idle per tap
+  logic [NT-1:0] tap_idle;  // encoder, packetizer and monitor idle per tap
+  // Monitor events per tap, in the trigger unit's order (doc/trig.rst): bit 4j + w window w
+  // hit, bit 4j + 3 latency above its threshold.
+  logic [4*NT-1:0] mon_evt;
+  logic [NT-1:0]   mon_cnt_ovf;  // counter overflow pulse per tap (no consumer yet)
 
   for (genvar j = 0; j < NT; j++) begin : g_tap
     idl_axi_if tap_if ();
@@ -517,16 +521,21 @@ module idl_dts
     idl_tap_trace #(
       .MAX_OUTSTANDING(MAX_OUTSTANDING),
       .DICT_ENTRIES   (DICT_ENTRIES),
-      .W              (W)
+      .W              (W),
+      .HIST_BINS      (HIST_BINS)
     ) u_tap_trace (
       .clk_i        (sys_clk_i),
       .rst_ni       (sys_rst_n),
       .scan_en_i    (dft_scan_en_i),
       .tap          (tap_if),
-      .regs         (sys_regs[SYSF_BTE0+j]),
-      .ts_i         (sys_ts),
-      .evt_o        (tap_evt),
-      .err_tap_o    (tap_err[j]),
+      .regs          (sys_regs[SYSF_BTE0+j]),
+      .pmu_regs      (sys_regs[SYSF_PMU0+j]),
+      .ts_i          (sys_ts),
+      .evt_o         (tap_evt),
+      .err_tap_o     (tap_err[j]),
+      .mon_win_hit_o (mon_evt[4*j+:NUM_WIN]),
+      .mon_lat_over_o(mon_evt[4*j+3]),
+      .mon_cnt_ovf_o (mon_cnt_ovf[j]),
       .idle_o       (tap_idle[j]),
       .trace_clk_i  (trace_clk_i),
       .trace_rst_ni (trace_rst_n),
@@ -540,7 +549,7 @@ module idl_dts
       .fifo_marker_o(tap_fifo_marker[j])
     );
 
-    // The events go to the performance monitor and the trigger unit, not built yet.
+    // The monitor inside idl_tap_trace takes the events; this copy has no other user.
     logic unused_evt;
     assign unused_evt = ^{tap_evt.rd_start_valid, tap_evt.rd_start_txn,
                           tap_evt.rd_start_tracked, tap_evt.rd_done_valid, tap_evt.rd_done_txn,
@@ -704,8 +713,8 @@ module idl_dts
   assign unused_msink = ^{msink_flush_busy, msink_idle, msink_fifo_wr_count, msink_fifo_rd_count};
 
   // ---- trigger unit and system message source -----------------------------------------
-  // The cross-trigger matrix and the performance monitors are not built: their event inputs
-  // are tied low and the comparator hit pulses are not consumed.
+  // The cross-trigger matrix is not built: its channel inputs are tied low and the comparator
+  // hit pulses are not consumed.
   logic [NC-1:0][NUM_CMP-1:0]         trig_cmp_hit_core;  // core i domain, for the matrix
   logic [NUM_CMP-1:0]                 trig_cmp_hit_sys;   // system domain, for the matrix
   logic [7:0]                         trig_cause;
@@ -741,7 +750,7 @@ module idl_dts
     .tap_wready_i  (tap_wready_i),
     .tap_wdata_i   (tap_wdata_i),
     .ext_trig_i    ('0),
-    .mon_evt_i     ('0),
+    .mon_evt_i     (mon_evt),
     .cmp_hit_core_o(trig_cmp_hit_core),
     .cmp_hit_sys_o (trig_cmp_hit_sys),
     .trig_o        (trig),
@@ -824,7 +833,8 @@ module idl_dts
   assign unused_misc = ^{jtag_tck_i, jtag_tms_i, jtag_tdi_i, jtag_trst_ni, rc_halted_i,
                          rc_running_i};
   always_comb begin
-    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, tap_idle, trig_cmp_hit_core,
+    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, tap_idle, mon_cnt_ovf,
+                      trig_cmp_hit_core,
                       trig_cmp_hit_sys, sys_src_idle};
     for (int unsigned i = 0; i < NC; i++) begin
       unused_status = unused_status ^ core_idle[i];

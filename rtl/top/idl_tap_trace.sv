@@ -1,8 +1,10 @@
 // idl_tap_trace: the trace path of one AXI tap, from its pins to the funnel.
 // Function: system domain: idl_axi_capture registers the tap, idl_axi_tracker matches its
 //   handshakes into transactions (events also brought out on evt_o), idl_bte encodes the
-//   tap cycles into messages, idl_pktz turns them into words, and idl_fifo_async carries the
-//   words {data, nbytes, eop, marker} into the trace domain. The funnel's flush request
+//   tap cycles into messages, idl_pmu counts the transactions (frame 24 + j; its event
+//   pulses go out to the trigger unit), idl_pktz turns the messages into words, and
+//   idl_fifo_async carries the words {data, nbytes, eop, marker} into the trace domain. The
+//   capture runs while the encoder or the monitor needs it. The funnel's flush request
 //   (trace pulse) crosses through idl_sync_pulse and its SYNC flag (trace level) through
 //   idl_sync_2ff. The timestamp is the system-domain copy shared by every system source.
 // Latency: capture 1 cycle, tracker TRK_LAT, encoder and packetizer as in their units; FIFO
@@ -20,6 +22,7 @@ module idl_tap_trace
   parameter int unsigned  MAX_OUTSTANDING = 16,                 // tracker entries per direction
   parameter int unsigned  DICT_ENTRIES    = 16,                 // bus control dictionary entries
   parameter int unsigned  W               = 64,                 // funnel word width (FUNNEL_W)
+  parameter int unsigned  HIST_BINS       = 16,                 // monitor histogram bins
   localparam int unsigned NB_W            = $clog2(W / 8) + 1   // byte count width of a word
 ) (
   // system domain
@@ -30,12 +33,16 @@ module idl_tap_trace
   idl_axi_if.tap                tap,            // the tap's pins
   // register frame of the encoder (system domain)
   idl_reg_if.dev                regs,           // frame 20 + j, AW = FRAME_OFS_W
+  idl_reg_if.dev                pmu_regs,       // frame 24 + j, AW = FRAME_OFS_W
   // timestamp (system domain)
   input  logic [TS_W-1:0]       ts_i,           // system-domain timestamp, binary
   // transaction events and status (system domain)
   idl_axi_evt_if.tracker        evt_o,          // copy of the tracker's events
   output logic                  err_tap_o,      // pulse: orphan response (protocol error)
-  output logic                  idle_o,         // encoder and packetizer idle
+  output logic [NUM_WIN-1:0]    mon_win_hit_o,  // monitor pulse: address handshake in window
+  output logic                  mon_lat_over_o, // monitor pulse: latency above its threshold
+  output logic                  mon_cnt_ovf_o,  // monitor pulse: a counter overflowed
+  output logic                  idle_o,         // encoder, packetizer and monitor idle
   // trace domain
   input  logic                  trace_clk_i,    // trace clock
   input  logic                  trace_rst_ni,   // trace synchronous reset
@@ -77,6 +84,7 @@ module idl_tap_trace
   logic                   cap_en;         // capture enable
   logic                   cap_en_q;       // capture enable aligned with cap
   logic                   bte_idle;
+  logic                   pmu_idle;       // monitor neither enabled nor running
   logic                   pktz_idle;
   logic [FIFO_CNT_W-1:0]  fifo_wr_count;
   logic [FIFO_CNT_W-1:0]  fifo_rd_count;
@@ -88,8 +96,9 @@ module idl_tap_trace
   logic                   flush_busy;     // pulse synchronizer still busy (trace domain)
 
   // ---- capture and tracker -------------------------------------------------------------
-  // The performance monitor, when added here, ORs its enable into cap_en and takes evt.
-  assign cap_en = cap_req;
+  // The capture runs while the encoder asks for it or the monitor is enabled or running
+  // (software enables the monitor before starting it, so the capture settles first).
+  assign cap_en = cap_req || !pmu_idle;
 
   idl_axi_capture u_capture (
     .clk_i (clk_i),
@@ -111,7 +120,19 @@ module idl_tap_trace
     .err_o (err_tap_o)
   );
 
-  // ---- performance monitor: to be instantiated here, on cap_en_q, cap and evt ----------
+  // ---- performance monitor --------------------------------------------------------------
+  idl_pmu #(
+    .HIST_BINS(HIST_BINS)
+  ) u_pmu (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .evt       (evt),
+    .regs      (pmu_regs),
+    .win_hit_o (mon_win_hit_o),
+    .lat_over_o(mon_lat_over_o),
+    .cnt_ovf_o (mon_cnt_ovf_o),
+    .idle_o    (pmu_idle)
+  );
 
   // ---- encoder and packetizer ----------------------------------------------------------
   idl_bte #(
@@ -143,7 +164,7 @@ module idl_tap_trace
     .idle_o     (pktz_idle)
   );
 
-  assign idle_o = bte_idle && pktz_idle;
+  assign idle_o = bte_idle && pktz_idle && pmu_idle;
 
   // ---- events out ----------------------------------------------------------------------
   assign evt_o.rd_start_valid   = evt.rd_start_valid;
