@@ -711,6 +711,7 @@ module tb_ite #(
   `include "tests/test_disreen.svh"
   `include "tests/test_disovf.svh"
   `include "tests/test_dis2slot.svh"
+  `include "tests/test_fullrate.svh"
 
   initial begin
     int unsigned seed;
@@ -814,6 +815,10 @@ module tb_ite #(
       if (t == "all" || t == "dis2slot") begin
         test_name = "dis2slot";
         test_dis2slot();
+      end
+      if (t == "all" || t == "fullrate") begin
+        test_name = "fullrate";
+        test_fullrate();
       end
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;
