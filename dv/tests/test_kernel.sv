@@ -3,6 +3,11 @@
 // capture each. The sink is read while it captures (+PIECE events per core between reads), so
 // the whole trace is checked whatever its size: each core's rebuilt pc sequence must equal
 // its commit log exactly, with no OVERFLOW, and every packet must match the reference model.
+// A program named random:<n> is a synthetic stream (retire_bfm.gen_random): its
+// one-instruction loops of taken branches complete an event in every slot, more records per
+// cycle than the compressor takes (doc/ite.rst, Latency and throughput), so at full rate it
+// may overflow; its segments are then checked around each OVERFLOW and its counts by the
+// model, and only commit logs must be traced without OVERFLOW.
 // Figures, per program: FIGURE bits_per_instr_<prog><+FIG_SUFFIX>, all bytes the sink stored
 // in that capture (chunk ID bytes, packets with the SYNC packets, padding, sync frames) times
 // eight over the instructions retired on all its cores; with +AVG=1 also
@@ -62,7 +67,7 @@ class test_kernel #(
       sum += bits;
       if (items[p] == "loop20k" && env.num_cores == 4 && mask == 4'hF && RW == 2)
         $display("FIGURE no_overflow_packets %0d", novf);
-      if (novf != 0)
+      if (novf != 0 && items[p].substr(0, 6) != "random:")
         env.fail($sformatf(
                  "%s: %0d OVERFLOW packets; a commit log must be traced whole", items[p], novf));
       env.disable_cores(mask);
