@@ -430,6 +430,15 @@ On the RTL as described here (with the flush of a disable), in build folders of 
   checker assertion was seen to fire on a deliberately broken copy of the RTL (disable
   request missing from the gate enable, no ingress block while the flush waits, flush of a
   disable without SYNC).
+* Later, with the RTL unchanged: the whole ``dv/ite/tests.list`` (43 runs, with
+  ``ite_fullrate``, a one-instruction loop of taken branches at full rate from the enable,
+  which overflows the buffer at ``RETIRE_WIDTH`` 2 with the output ready): all passed;
+  ``ite_fullrate`` also with seeds 2 to 8 in both configurations. Every ``top_`` run of
+  ``dv/tb/tests.list`` and ``dv/msink/tests.list`` in both configurations passed, except
+  ``top_random_fullrate_m`` (xfail, a scoreboard fault, :doc:`known_issues`). A broken copy
+  of stage 1 that drops the slots of the first cycle after ``EN`` rises failed
+  ``ite_disreen`` and ``ite_disovf`` in both configurations; ``ite_fullrate`` does not
+  catch it, since the bench keeps retirement quiet around the enable write.
 
 Synthesis and timing of the unit were not run for this page; the figures under Timing are
 logic-depth estimates. The flush of a disable adds one flop in the register slice, one in

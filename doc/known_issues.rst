@@ -133,11 +133,20 @@ Known failing tests
   wins about 29 % of those picks (75,017 of 256,242 in a seed sweep). Shares, throughput and
   the starvation bound are met either way; the other funnel runs accept both orders and count
   them.
-* ``top_random_fullrate_m`` (``tb_dts``, xfail): ``test_kernel`` with a random stream of 2,400
-  events per core at full rate (every slot filled, no bubbles) on four cores, seed 1: core 1's
-  first rebuilt segment (27 pcs from its first ``SYNC_START``) matches the driven stream only
-  from its fifth pc, with no ``OVERFLOW`` before it, so the first four retirements are missing
-  or misplaced in the trace. Seen with the on-chip sink alone, also on the tree before the
-  memory sink was added, so it lies in the instruction path or its testbench decoder, not in
-  the sinks; not analysed further. The memory-sink tests drive random streams with bubbles,
-  as ``top_random_*`` do.
+* ``top_random_fullrate_m`` (``tb_dts``, xfail): a fault of the testbench's scoreboard, not
+  of the trace. ``test_kernel`` with a random stream of 2,400 events per core at full rate on
+  four cores, seed 1. Core 1's stream opens with 30 taken branches and a not-taken branch at
+  one pc, which overflow the record buffer (two records per cycle, :doc:`ite`, Latency and
+  throughput). The trace holds the first 27 of those pcs from the first ``SYNC_START``, then
+  an ``OVERFLOW`` counting the 3 dropped events. ``itrace_scoreboard`` places a segment that
+  ends at an ``OVERFLOW`` at the latest run of driven pcs that matches, also the first
+  segment of a capture read from its start, which :doc:`stream` (When a SYNC is emitted) puts
+  at the first retired pc; so it puts the 27 equal pcs at driven pc 4 and reports them
+  misplaced. Not fixed yet: the scoreboard must place the segments up to the first
+  ``OVERFLOW`` from driven pc 0 when the trace is read from its start, and search the later
+  ones only after them. With that change applied to a copy of the tree the run passed: the
+  model checked all 33 messages of core 1 (7 ``OVERFLOW``, each count as predicted) and its
+  ``pc_decoder``, which places the first segment at pc 0, rebuilt the same pcs.
+  ``ite_fullrate`` (``tb_ite``) drives the same pattern at unit level and passes. Any
+  capture read from its start whose first segment ends at an ``OVERFLOW`` and also matches a
+  later run of the driven pcs is misplaced the same way.
