@@ -238,11 +238,3 @@ Known failing tests
   (``BMODE_BT``, overflowing) stops on a write rebuilt with 1 of its 16 beats after a restart,
   the same symptom as ``top_noovf_bt_m`` (not yet explained). The run takes about 7 minutes on
   a loaded machine; ``top_bus_itrace_m`` runs the same check on ``trap_timer`` and passes.
-* ``top_random_fullrate_m`` (``tb_dts``, xfail): ``test_kernel`` with a random stream of 2,400
-  events per core at full rate (every slot filled, no bubbles) on four cores, seed 1: core 1's
-  first rebuilt segment (27 pcs from its first ``SYNC_START``) matches the driven stream only
-  from its fifth pc, with no ``OVERFLOW`` before it, so the first four retirements are missing
-  or misplaced in the trace. Seen with the on-chip sink alone, also on the tree before the
-  memory sink was added, so it lies in the instruction path or its testbench decoder, not in
-  the sinks; not analysed further. The memory-sink tests drive random streams with bubbles,
-  as ``top_random_*`` do.

@@ -24,13 +24,28 @@ class itrace_scoreboard;
   // With end_at_end, places the segments from the last one backwards: the last ends at the
   // last driven pc, each earlier one ends where the next starts unless an OVERFLOW lies
   // between them, where the latest matching run is taken. A stream that repeats itself is
-  // placed at its last repetition. place[s] is -1 where no run matched.
-  protected function void place_backward(itrace_decoder d, exp_trace x, ref int place[$]);
+  // placed at its last repetition. Unless first_free, the segments up to the first OVERFLOW
+  // are placed from driven pc 0 (the trace starts at the first retired pc, doc/stream.rst,
+  // When a SYNC is emitted) and the later ones are searched only after them. place[s] is -1
+  // where no run matched.
+  protected function void place_backward(itrace_decoder d, exp_trace x, bit first_free,
+                                         ref int place[$]);
     int  stop;
     bit  gap;
+    int  nfix;  // segments up to the first OVERFLOW: placed from driven pc 0
+    int  lo;    // first driven pc after them
+    nfix = 0;
+    lo   = 0;
+    if (!first_free) begin
+      nfix = d.seg_start.size();
+      for (int s = 0; s < d.seg_start.size() && nfix == d.seg_start.size(); s++)
+      if (d.seg_end[s] == itrace_decoder::SEG_END_OVERFLOW) nfix = s + 1;
+      lo = (nfix < d.seg_start.size()) ? d.seg_start[nfix] : d.pcs.size();
+      for (int s = 0; s < nfix; s++) place[s] = d.seg_start[s];
+    end
     stop = x.pcs.size();
     gap  = 0;
-    for (int s = d.seg_start.size() - 1; s >= 0; s--) begin
+    for (int s = d.seg_start.size() - 1; s >= nfix; s--) begin
       int m;
       int at;
       m = ((s + 1 < d.seg_start.size()) ? d.seg_start[s+1] : d.pcs.size()) - d.seg_start[s];
@@ -40,7 +55,7 @@ class itrace_scoreboard;
       if (!gap) begin
         at = stop - m;
       end else begin
-        for (int j = stop - m; j >= 0 && at < 0; j--) begin
+        for (int j = stop - m; j >= lo && at < 0; j--) begin
           bit same;
           same = 1;
           for (int k = 0; k < m && same; k++) same = (x.pcs[j+k] == d.pcs[d.seg_start[s]+k]);
@@ -73,7 +88,7 @@ class itrace_scoreboard;
     end
     place.delete();
     for (int k = 0; k < nseg; k++) place.push_back(-1);
-    if (end_at_end && d.n_overflow != 0) place_backward(d, x, place);
+    if (end_at_end && d.n_overflow != 0) place_backward(d, x, first_free, place);
     n_checked++;
     if (nseg == 0) begin
       if (x.pcs.size() == 0) return "";
