@@ -104,8 +104,18 @@ of another domain.
      - ``idl_sync_2ff``
    * - JTAG
      - system
-     - debug-access register operation (not yet built)
-     - ``idl_cdc_req_ack``
+     - debug-access register operation and its response (:doc:`jtag`)
+     - ``idl_cdc_req_ack`` inside ``idl_dap``; its TCK side reset by ``rst_ni`` through an
+       ``idl_rst_sync`` on TCK
+   * - JTAG
+     - system
+     - power-up request (level) and, back to TCK, its acknowledge; the TCK side of the
+       crossing out of reset (level)
+     - ``idl_sync_2ff`` inside ``idl_dap``
+   * - async
+     - JTAG
+     - TRST* deassertion
+     - ``idl_rst_sync`` on TCK
 
 Configuration registers of a unit live in that unit's domain, so no quasi-static
 configuration crosses a domain.

@@ -15,6 +15,7 @@ Idyll-DTS debug and trace subsystem
    timestamp
    funnel
    sink_sram
+   jtag
    synthesis
    software
    testplan

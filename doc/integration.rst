@@ -78,12 +78,14 @@ Ports
      - in
      - 1 each
      - JTAG
-     - IEEE 1149.1 test access port
+     - IEEE 1149.1 test access port: TCK (up to 50 MHz), TMS and TDI (sampled on the rising
+       edge), TRST* (asynchronous, active low; see JTAG below)
    * - ``jtag_tdo_o``, ``jtag_tdo_oe_o``
      - out
      - 1 each
      - JTAG
-     - test data out and its output enable (changes on the falling edge of TCK)
+     - test data out and its output enable, both registers on the falling edge of TCK;
+       enable high only in Shift-DR and Shift-IR
    * - ``rt_valid_i``
      - in
      - NC x RW
@@ -203,3 +205,26 @@ Reset and clocks
 Assert ``rst_ni`` for at least four cycles of the slowest running clock. All clocks must run
 while reset is released. Each domain leaves reset two cycles of its own clock after
 ``rst_ni`` rises.
+
+JTAG
+----
+
+The TAP (:doc:`jtag`) is a debug-access TAP without boundary scan: on a chip with
+boundary-scan pins it sits behind the chip-level TAP or a JTAG router; alone, it can drive
+dedicated debug pins.
+
+* ``jtag_trst_ni`` must be low at power-up: connect the AND of the board's TRST* and the
+  power-on reset. Its deassertion is synchronized to TCK inside (two rising edges). If the
+  board has no TRST*, connect the power-on reset alone.
+* TMS and TDI need the pull-ups the standard asks for in the pad ring; the block has none.
+* ``jtag_tdo_o`` drives the pad's data and ``jtag_tdo_oe_o`` its output enable (high-Z
+  otherwise).
+* Timing at the pins (``syn/idl_jtag.sdc``): TCK period 20 ns or more; TMS and TDI are
+  captured by the rising edge; TDO is launched by the falling edge, leaving the debugger half
+  a period, less pad and board delays, to sample it on the next rising edge.
+* TCK is asynchronous to every other clock; it may stop at any time (the system side then
+  keeps any access it holds until TCK returns) and it may run while the rest of the block is
+  idle or in reset.
+* ``JTAG_IDCODE`` (parameter of ``idl_dts``): set the manufacturer field [11:1] to the
+  company's JEDEC identity and the part number and version as the chip needs; bit 0 must
+  stay 1.

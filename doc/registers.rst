@@ -78,9 +78,9 @@ Frame map
      - not yet built (PSLVERR)
    * - 9
      - 0x09000
-     - debug access port status
+     - debug access port status (:doc:`jtag`, Register frame 9)
      - system
-     - not yet built (PSLVERR)
+     - built
    * - 10-15
      - 0x0A000
      - reserved
@@ -367,5 +367,5 @@ Frames not yet built
 --------------------
 
 The frames of the memory sink, trigger unit, cross-trigger matrix and run control, power
-controller, system source, debug-access status, bus encoders and performance monitors are
+controller, system source, bus encoders and performance monitors are
 reserved at the bases above and answer ``PSLVERR`` until their units are built.
