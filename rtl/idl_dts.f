@@ -13,6 +13,7 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/ts/ts.f
 -f rtl/funnel/funnel.f
 -f rtl/sink/sink.f
+-f rtl/jtag/jtag.f
 rtl/top/idl_core_trace.sv
 rtl/top/idl_reg_top.sv
 rtl/top/idl_dts.sv

@@ -2,15 +2,16 @@
 // Function: per core an idl_core_trace (timestamp receiver, instruction encoder, packetizer,
 //   dual-clock FIFO); in the trace domain the timestamp generator, the funnel and the on-chip
 //   sink; in the system domain idl_reg_top (APB4 slave, register arbiter and fabric, frame 0,
-//   one register bridge per frame of another domain: frames 1 to 3 trace, 16 + i core i).
+//   one register bridge per frame of another domain: frames 1 to 3 trace, 16 + i core i);
+//   the debug-access port idl_dap (JTAG TAP in TCK, host of the register arbiter) and its
+//   frame 9 (idl_dap_regs).
 // Reset: one idl_rst_sync per domain (bypassed by dft_test_mode_i); each domain leaves reset
 //   2 cycles of its own clock after rst_ni rises.
 // Units not yet built drive constants: run control idle (no halt, resume or step request),
 //   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
-//   active), AXI master idle (no valid, ready high), TDO low and not driven; the taps, the
-//   run-control inputs and the JTAG inputs are not observed; the funnel's bus and system
-//   inputs have no word; the sink has no hardware trigger; the power-controller flush
-//   requests are low and the timestamp never stops.
+//   active), AXI master idle (no valid, ready high); the taps and the run-control inputs are
+//   not observed; the funnel's bus and system inputs have no word; the sink has no hardware
+//   trigger; the power-controller flush requests are low and the timestamp never stops.
 // Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
 //   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
@@ -25,6 +26,8 @@ module idl_dts
   parameter int unsigned FUNNEL_W        = 64,    // funnel width in bits, 32 or 64
   parameter int unsigned SINK_BYTES      = 32768, // on-chip sink bytes, power of two
   parameter int unsigned HIST_BINS       = 16,    // latency histogram bins
+  // JTAG IDCODE: manufacturer [11:1] is a placeholder for the integrator's JEDEC code
+  parameter logic [31:0] JTAG_IDCODE     = idl_jtag_pkg::IDCODE_DEFAULT,
   localparam int unsigned NC             = NUM_CORES,
   localparam int unsigned RW             = RETIRE_WIDTH,
   localparam int unsigned NT             = NUM_TAPS,
@@ -219,6 +222,25 @@ module idl_dts
     .rst_no     (trace_rst_n)
   );
 
+  // TCK domain: TRST* resets the TAP and the port's TCK side; rst_ni resets the TCK side of
+  // the debug-access crossing (both sides of the cell reset together).
+  logic tck_rst_n;
+  logic tck_sys_rst_n;
+
+  idl_rst_sync u_rst_sync_tck (
+    .clk_i      (jtag_tck_i),
+    .rst_ni     (jtag_trst_ni),
+    .test_mode_i(dft_test_mode_i),
+    .rst_no     (tck_rst_n)
+  );
+
+  idl_rst_sync u_rst_sync_tck_sys (
+    .clk_i      (jtag_tck_i),
+    .rst_ni     (rst_ni),
+    .test_mode_i(dft_test_mode_i),
+    .rst_no     (tck_sys_rst_n)
+  );
+
   for (genvar i = 0; i < NC; i++) begin : g_rst_sync_core
     idl_rst_sync u_rst_sync (
       .clk_i      (core_clk_i[i]),
@@ -231,7 +253,7 @@ module idl_dts
   // ---- register path (system domain) ---------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
   // here in the change that builds it; the other entries are tied off below.
-  localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT = '0;
+  localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT = NUM_SYS_FRAMES'(1) << SYSF_DAP;
 
   idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
   idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
@@ -438,14 +460,51 @@ module idl_dts
   assign err_msink   = 1'b0;
   assign err_tap     = 1'b0;
 
-  // ---- debug access (not built): the debug-access host never requests ------------------
-  assign dap_bus.req   = 1'b0;
-  assign dap_bus.we    = 1'b0;
-  assign dap_bus.addr  = '0;
-  assign dap_bus.wdata = '0;
-  assign dap_bus.wstrb = '0;
-  logic unused_dap;
-  assign unused_dap = ^{dap_bus.ack, dap_bus.rdata, dap_bus.err};
+  // ---- debug access: TAP and port (TCK, system), frame 9 (system) ---------------------
+  logic                  jtag_active;    // TCK level: operation pending or power-up request
+  logic                  dap_pwrup_req;  // power-up request, system domain
+  logic                  dap_en;
+  logic                  dap_access;
+  logic                  dap_err_bus;
+  logic                  dap_err_refused;
+  logic [APB_ADDR_W-1:0] dap_err_addr;
+  logic                  dap_err_we;
+
+  idl_dap #(
+    .IDCODE(JTAG_IDCODE)
+  ) u_dap (
+    .tck_i         (jtag_tck_i),
+    .tck_rst_ni    (tck_rst_n),
+    .tck_sys_rst_ni(tck_sys_rst_n),
+    .tms_i         (jtag_tms_i),
+    .tdi_i         (jtag_tdi_i),
+    .tdo_o         (jtag_tdo_o),
+    .tdo_oe_o      (jtag_tdo_oe_o),
+    .active_o      (jtag_active),
+    .sys_clk_i     (sys_clk_i),
+    .sys_rst_ni    (sys_rst_n),
+    .bus           (dap_bus),
+    .dap_en_i      (dap_en),
+    .pwrup_req_o   (dap_pwrup_req),
+    .access_o      (dap_access),
+    .err_bus_o     (dap_err_bus),
+    .err_refused_o (dap_err_refused),
+    .err_addr_o    (dap_err_addr),
+    .err_we_o      (dap_err_we)
+  );
+
+  idl_dap_regs u_dap_regs (
+    .clk_i        (sys_clk_i),
+    .rst_ni       (sys_rst_n),
+    .regs         (sys_regs[SYSF_DAP]),
+    .dap_en_o     (dap_en),
+    .pwrup_req_i  (dap_pwrup_req),
+    .access_i     (dap_access),
+    .err_bus_i    (dap_err_bus),
+    .err_refused_i(dap_err_refused),
+    .err_addr_i   (dap_err_addr),
+    .err_we_i     (dap_err_we)
+  );
 
   // ---- units not yet built: constant outputs -------------------------------------------
   // Run control: no halt, resume or step request.
@@ -496,10 +555,6 @@ module idl_dts
   assign m_axi_arqos_o   = '0;
   assign m_axi_rready_o  = 1'b1;
 
-  // JTAG TAP: TDO low and not driven.
-  assign jtag_tdo_o    = 1'b0;
-  assign jtag_tdo_oe_o = 1'b0;
-
   // Inputs and status of units not yet built are not observed.
   logic unused_tap;
   logic unused_master;
@@ -516,11 +571,13 @@ module idl_dts
   assign unused_master = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bid_i,
                            m_axi_bresp_i, m_axi_arready_i, m_axi_rvalid_i, m_axi_rid_i,
                            m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i};
-  assign unused_misc = ^{jtag_tck_i, jtag_tms_i, jtag_tdi_i, jtag_trst_ni, rc_halted_i,
-                         rc_running_i};
+  assign unused_misc = ^{rc_halted_i, rc_running_i};
   always_comb begin
-    unused_status = ^{ts, sys_ts, pwr_flush_done, funnel_empty, sink_idle,
-                      src_flush_req[NS-1:NC], src_flush_sync[NS-1:NC], fun_in.ready[NS-1:NC]};
+    // jtag_active and dap_pwrup_req are the power controller's wake and keep-awake sources
+    // once it is built.
+    unused_status = ^{ts, sys_ts, pwr_flush_done, funnel_empty, sink_idle, jtag_active,
+                      dap_pwrup_req, src_flush_req[NS-1:NC], src_flush_sync[NS-1:NC],
+                      fun_in.ready[NS-1:NC]};
     for (int unsigned i = 0; i < NC; i++) begin
       unused_status = unused_status ^ core_idle[i];
     end
