@@ -1,6 +1,6 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
-#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|ts_sync|sync_gray  units to run
+#   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|ts_sync|sync_gray|jtag  units to run
 #                         (default: the first six)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
@@ -37,6 +37,8 @@ params_fifo_funnel = $(params_funnel)
 # to compare with idl_ts_sync (both convert 48 bits in one stage).
 params_ts_sync   =
 params_sync_gray = W 48
+# The debug-access unit (TAP, port, frame 9) has no configuration parameter.
+params_jtag      =
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \

@@ -28,11 +28,13 @@ dv/assert/idl_sync_2ff_chk.sv
 dv/assert/idl_sync_gray_chk.sv
 dv/assert/idl_sync_pulse_chk.sv
 dv/assert/idl_ts_gen_chk.sv
+dv/assert/idl_jtag_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
 dv/assert/bind_reg.sv
 dv/assert/bind_sink.sv
 dv/assert/bind_trace.sv
+dv/assert/bind_jtag.sv
 dv/tb/tb_ctrl_if.sv
 dv/tb/itrace_tap_if.sv
 dv/tb/dts_pkt.sv

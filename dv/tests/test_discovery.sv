@@ -91,7 +91,10 @@ class test_discovery #(
       env.rd_expect(env.ite_addr(c, 12'h01C), 32'h8000_0010, "ITE_CLKGATE");
     end
     // Frames absent in this configuration or not yet built, reserved frames, bad offsets.
-    for (int f = 4; f < 16; f++) expect_err(17'(f) << 12, 0);
+    // Frame 9 (debug-access port status) is built: offsets that are not its registers.
+    for (int f = 4; f < 16; f++) if (f != 9) expect_err(17'(f) << 12, 0);
+    expect_err(17'h09010, 0);
+    expect_err(17'h09100, 0);
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
     for (int f = 20; f < 32; f++) expect_err(17'(f) << 12, 0);
     expect_err(17'h00100, 0);
