@@ -23,8 +23,8 @@ Features not yet built
   subsystem are accepted as soon as they are synchronized, with no flush and no deny, so trace
   in flight at a quiesce can be lost; ``core_qactive_o`` and ``sys_qactive_o`` are 0; the
   timestamp never stops; per-source clock gating is done inside the instruction encoder only.
-* Debug access (``idl_jtag_tap``, ``idl_dap``): not built; ``jtag_tdo_o`` and ``jtag_tdo_oe_o``
-  are 0 and the JTAG inputs are not observed; the arbiter's debug-access host is tied idle.
+  The debug-access port's wake source ``jtag_active`` and its power-up request are not
+  consumed: a debugger's power-up request keeps nothing awake yet (:doc:`jtag`).
 * Frame 0 events for the trigger, memory-sink bus errors and tap protocol errors are tied low.
 * The targets that need these units are not measured: memory-sink write-data utilization
   (95 %), halt latency across a halt group (12 cycles), quiesce latency (32 trace cycles), and
@@ -62,6 +62,17 @@ Design weaknesses
 * ``syn/idl_dts.sdc``: no clock uncertainty, latency or transition is set, and test mode and
   scan are held at 0 by case analysis, so only functional mode is constrained
   (:doc:`synthesis`).
+* The TAP has no boundary-scan register: ``EXTEST`` and ``SAMPLE/PRELOAD``, mandatory in
+  IEEE 1149.1, select BYPASS, so the TAP is a debug-access TAP for use behind a chip-level TAP
+  or JTAG router, not a chip's compliant boundary-scan TAP (:doc:`jtag`).
+* TRST* deassertion is synchronized to TCK: the TAP stays in Test-Logic-Reset for the first two
+  TCK rising edges after TRST* rises, whatever TMS is (the standard would follow TMS).
+* A debug-access operation that the system domain had already performed when ``rst_ni``
+  asserted is performed again after the reset (the reset cleared its first effect); an
+  operation handed to the crossing before TRST* or Test-Logic-Reset is still performed, but its
+  result is discarded (:doc:`jtag`, Reset behaviour).
+* Test-Logic-Reset clears the debugger's power-up request as well as the pending operation.
+* Frame 9's ``DAP_ERR`` is not collected into frame 0's ``ERR_STATUS`` or the error interrupt.
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+168.8 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.

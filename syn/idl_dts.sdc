@@ -89,14 +89,14 @@ foreach c $core_clocks {
 }
 idl_cross sys_clk $sys_period trace_clk $trace_period  ;# register bridge request
 idl_cross trace_clk $trace_period sys_clk $sys_period  ;# bridge response, sink threshold
-idl_cross sys_clk $sys_period tck $tck_period          ;# debug access (not yet built)
-idl_cross tck $tck_period sys_clk $sys_period          ;# debug access (not yet built)
+idl_cross sys_clk $sys_period tck $tck_period          ;# debug-access response, ack
+idl_cross tck $tck_period sys_clk $sys_period          ;# debug-access request
 
 # ---- resets and DFT ----------------------------------------------------------------------
 # rst_ni asserts asynchronously at the idl_rst_sync flops and is released through their
 # two-flop synchronizer, so no timing relation to any clock exists; recovery and removal on
-# those flops are checked by the library arcs. jtag_trst_ni resets the TAP asynchronously
-# in the same way (TAP not yet built).
+# those flops are checked by the library arcs. jtag_trst_ni resets the TCK domain through
+# its own idl_rst_sync in the same way, and also forces jtag_tdo_oe_o low directly.
 set_false_path -from [get_ports rst_ni]
 set_false_path -from [get_ports jtag_trst_ni]
 
