@@ -5,3 +5,6 @@ dv/agents/apb_if.sv
 dv/agents/clk_if.sv
 dv/agents/apb_bfm.sv
 dv/agents/retire_bfm.sv
+dv/agents/jtag_if.sv
+dv/agents/jtag_tap_model.sv
+dv/agents/jtag_bfm.sv

@@ -69,6 +69,7 @@ class dts_env #(
   } tap_msg_t;
 
   apb_bfm                    apb;
+  jtag_bfm                   jtag;  // JTAG debugger (set by tb_dts)
   retire_bfm #(RW)           rt[4];
   stream_decoder             sdec;
   itrace_decoder             idec[4];

@@ -2,9 +2,11 @@
 // Clocks: core i at 450 MHz, each with its own phase and a slightly different period
 // (asynchronous to each other), system and trace at 400 MHz (trace 2506 ps by default;
 // +CLK_EQUAL=1 gives trace the system period with a phase that drifts by 1 ps every eight
-// cycles), TCK at 50 MHz. One idl_retire_if per core onto the flat rt_* ports, apb_if onto
+// cycles). One idl_retire_if per core onto the flat rt_* ports, apb_if onto
 // apb_*, AXI taps idle, the memory-sink master answered by an always-ready OKAY slave (a read
-// request fails the test: reads are never issued), JTAG held in Test-Logic-Reset. An
+// request fails the test: reads are never issued), jtag_if onto jtag_* driven by jtag_bfm
+// (TRST* low at power-up until the first reset ends, then TCK free-running at 50 MHz in
+// Test-Logic-Reset unless a test drives it; +TCK_PERIOD_PS=<n> sets its period). An
 // itrace_tap_if per core shows the environment the encoder's timestamp input and message link
 // inside the DUT (timing for the reference model).
 // +TEST=<name> selects the test (dv/tests), +SEED=<n> its stimulus seed, +WATCHDOG=<n> the
@@ -31,6 +33,7 @@ module tb_dts #(
   localparam int unsigned SYS_HALF = 1250;
   localparam int unsigned TRACE_HALF = 1253;
   localparam int unsigned TCK_HALF = 10000;
+  localparam logic [31:0] JTAG_IDCODE = 32'h11D7_5001;  // default of doc/jtag.rst, IDCODE
 
   // ---------------------------------------------------------------------------------------
   // Clocks and reset
@@ -38,7 +41,6 @@ module tb_dts #(
   logic [NC-1:0] core_clk;
   logic          sys_clk;
   logic          trace_clk;
-  logic          tck;
 
   for (genvar i = 0; i < NC; i++) begin : g_core_clk
     initial begin
@@ -72,12 +74,6 @@ module tb_dts #(
       end
       n++;
     end
-  end
-
-  initial begin
-    tck = 1'b0;
-    #(4321);
-    forever #(TCK_HALF) tck = ~tck;
   end
 
   tb_ctrl_if ctl (
@@ -117,6 +113,8 @@ module tb_dts #(
     .pclk   (sys_clk),
     .presetn(ctl.rst_n)
   );
+
+  jtag_if jif ();
 
   logic [NC-1:0][RW-1:0]              rt_valid;
   logic [NC-1:0][RW-1:0][PC_W-1:0]    rt_pc;
@@ -323,8 +321,6 @@ module tb_dts #(
   logic          sys_qaccept_n;
   logic          sys_qdeny;
   logic          sys_qactive;
-  logic          jtag_tdo;
-  logic          jtag_tdo_oe;
   logic          irq_trigger;
   logic          irq_sink;
   logic          irq_error;
@@ -358,12 +354,12 @@ module tb_dts #(
     .apb_pready_o    (apb.pready),
     .apb_pslverr_o   (apb.pslverr),
     // JTAG
-    .jtag_tck_i      (tck),
-    .jtag_tms_i      (1'b1),
-    .jtag_tdi_i      (1'b0),
-    .jtag_trst_ni    (ctl.rst_n),
-    .jtag_tdo_o      (jtag_tdo),
-    .jtag_tdo_oe_o   (jtag_tdo_oe),
+    .jtag_tck_i      (jif.tck),
+    .jtag_tms_i      (jif.tms),
+    .jtag_tdi_i      (jif.tdi),
+    .jtag_trst_ni    (jif.trst_n),
+    .jtag_tdo_o      (jif.tdo),
+    .jtag_tdo_oe_o   (jif.tdo_oe),
     // retirement ingress
     .rt_valid_i      (rt_valid),
     .rt_pc_i         (rt_pc),
@@ -473,6 +469,7 @@ module tb_dts #(
   dts_env #(RW)  env;
   dts_test #(RW) test;
   apb_bfm        apbm;
+  jtag_bfm       jtagm;
 
   function automatic dts_test#(RW) make_test(string name);
     test_kernel #(RW)      t_kernel;
@@ -564,13 +561,19 @@ module tb_dts #(
   initial begin
     string       name;
     int unsigned seed;
+    int unsigned tck_period;
     mon_on = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $urandom(seed);
     apbm = new(apb, seed);
     apbm.init();
+    jtagm = new(jif, JTAG_IDCODE, seed);
+    if ($value$plusargs("TCK_PERIOD_PS=%d", tck_period)) jtagm.half_ps = tck_period / 2;
+    else jtagm.half_ps = TCK_HALF;
+    jtagm.init();
     env = new(NUM_CORES, NUM_TAPS, FUNNEL_W, SINK_BYTES, DICT_ENTRIES, ctl, apbm, seed);
+    env.jtag = jtagm;
     // Let the connect blocks run, then reset with every clock running.
     #2;
     test = make_test(name);
@@ -582,6 +585,10 @@ module tb_dts #(
     ctl.rst_n <= 1'b0;
     repeat (64) @(posedge sys_clk);
     ctl.rst_n <= 1'b1;
+    // TRST* is the power-on reset here (doc/integration.rst): it ends with the first reset.
+    fork
+      jtagm.release_trst();
+    join_none
     repeat (16) @(posedge sys_clk);
     $display("tb_dts: test %s, seed %0d, %0d cores x %0d slots, FUNNEL_W %0d, SINK_BYTES %0d",
              name, seed, NC, RW, FUNNEL_W, SINK_BYTES);
