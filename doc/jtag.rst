@@ -229,7 +229,7 @@ result of the previous one.
      - Shifted in (operation, taken at Update-DR)
      - Captured (at Capture-DR)
    * - [2:0]
-     - ``op``: ``3'b000`` NOP, ``3'b001`` READ, ``3'b010`` WRITE; other codes act as NOP
+     - ``op``: ``3'b000`` NOP, ``3'b101`` READ, ``3'b110`` WRITE; other codes act as NOP
      - ``status``: ``3'b001`` OK, ``3'b010`` BUSY, ``3'b100`` ERROR (one-hot, so a TDO stuck
        at 0 or 1 never reads as a valid status)
    * - [17:3]
@@ -251,7 +251,10 @@ Status of the captured scan:
   captured OK issues its operation at Update-DR.
 
 So the status a scan captures also tells the debugger whether that scan's own operation was
-taken: taken exactly when the capture was OK. Operations are pipelined one deep: a scan
+taken: taken exactly when the capture was OK. No operation code equals a status code: a scan
+that reaches Update-DR without shifting all 50 bits leaves a status code in [2:0] (or a
+partly shifted one) and, unless those bits happen to read ``3'b101`` or ``3'b110``, starts
+nothing; in particular a scan that shifted no bit at all never starts an operation. Operations are pipelined one deep: a scan
 issues operation n and returns the result of operation n - 1; a NOP scan reads the result of
 the last operation without starting another.
 

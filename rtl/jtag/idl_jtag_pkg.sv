@@ -64,8 +64,10 @@ package idl_jtag_pkg;
   // verilator lint_off UNUSEDPARAM
   localparam logic [DP_OP_W-1:0] DP_OP_NOP   = 3'b000;  // documented; every other code acts so
   // verilator lint_on UNUSEDPARAM
-  localparam logic [DP_OP_W-1:0] DP_OP_READ  = 3'b001;
-  localparam logic [DP_OP_W-1:0] DP_OP_WRITE = 3'b010;
+  // No operation code equals a status code, so an Update-DR of a scan that shifted too few
+  // bits (the captured status still in [2:0]) starts nothing.
+  localparam logic [DP_OP_W-1:0] DP_OP_READ  = 3'b101;
+  localparam logic [DP_OP_W-1:0] DP_OP_WRITE = 3'b110;
 
   localparam logic [DP_OP_W-1:0] DP_ST_OK    = 3'b001;  // one-hot: 000 and 111 never read
   localparam logic [DP_OP_W-1:0] DP_ST_BUSY  = 3'b010;
