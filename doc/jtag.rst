@@ -411,7 +411,26 @@ most one operation is open; the system-side ``req`` is held until ``ack`` and dr
 the cell's response reaches the register bus only answering a request; an operation refused
 only with EN low.
 
+Synthesis
+^^^^^^^^^
+
+``make synth-unit UNIT=jtag`` (``idl_dap`` with its TAP and ``idl_dap_regs`` under
+``syn/idl_jtag_flat.sv``, ``syn/idl_jtag.sdc``; ASAP7, before placement, ideal clocks): 1679
+cells, 266 um^2. Worst setup slack at the slow corner: +1494.1 ps on the system clock (frame 9
+offset input to its read-data register, with 30 % of the period taken outside at each port),
++3866.1 ps on TCK (``tdo_oe_o``, launched by the falling edge, half a period with 6 ns taken
+outside), +2238.6 ps on the crossing paths against their 2500 ps datapath bound; hold +94.7 ps
+(slow) and +47.0 ps (fast corner) with ideal clocks. The synthesized TAP state register is
+one-hot (the tool's re-encoding of the enum).
+
 What was run
 ------------
 
-Nothing yet: this page is the specification; the RTL and its tests follow.
+* ``make lint elab``: clean in both configurations.
+* ``make synth-unit UNIT=jtag``: figures above.
+* ``top_discovery``, ``top_reset``, ``top_random_s1`` (both configurations) pass with the port
+  built and frame 9 present.
+* The JTAG tests (``dv/jtag/tests.list``, ``dv/tests/test_jtag_*.sv``) are written from this
+  page by the verifier; the runs and their figures are listed in :doc:`testplan`.
+* Not run: formal proofs of the TAP or the port, gate-level simulation, test-mode (scan)
+  timing of the falling-edge TDO registers.
