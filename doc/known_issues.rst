@@ -88,6 +88,13 @@ Test-bench and tool limits
 * ``tb_reg`` exercises the register bridge with dummy frame devices, not the real units.
 * Idle close is checked against its earliest allowed cycle only (``tb_ite``, ``tb_dts``); no
   test bounds how late an idle message may close.
+* Debug access (``dv/jtag/tests.list``): the bridge time-out as an error cause and a stopped
+  system clock are not tested (the bench's clocks never stop; the system domain held in reset
+  stands in for a stopped clock), nor ``jtag_active``; TDO is checked at the debugger's
+  sampling point and 1 ps after each rising edge, not against pad delays. The DPACC and DPCSR
+  contents are checked through what their scans return, not bit by bit on TDO. The early
+  system-reset window of ``jtag_reset`` (0 to 16 system cycles after the issuing scan) relies
+  on the latency stated in :doc:`jtag` (Timing) at 50 MHz TCK.
 * ``TRAP`` with the handler unknown (``nh = 7``) is produced only by the directed
   ``ite_flushtrap`` runs; random streams never flush right after a trap slot.
 * What ``ITE_FLUSH`` [0] and ``FUN_FLUSH`` read during a flush requested only through the flush
@@ -117,3 +124,18 @@ Known failing tests
   wins about 29 % of those picks (75,017 of 256,242 in a seed sweep). Shares, throughput and
   the starvation bound are met either way; the other funnel runs accept both orders and count
   them.
+* ``jtag_busy_data_m`` (``tb_dts``, xfail): a DPACC scan that captures BUSY returns, in its
+  data field, the read data of the operation before the one in flight (``49445453`` after a
+  READ of ``ID``), while its address field is that of the operation in flight. :doc:`jtag`
+  (Debug-access register) says the data is that of the last operation if it was a READ that
+  completed OK, else 0, and the operation in flight has not completed. A debugger ignores the
+  fields of a BUSY capture, so no access goes wrong; either the page or the port needs to
+  change. The other debug-access runs do not check the data of BUSY captures
+  (``+BUSY_DATA_CHECK=1`` turns it on).
+* ``jtag_concurrent_access_m`` (``tb_dts``, xfail): an APB read of ``DAP_STATUS`` can return
+  ``ACCESS`` set while the debugger also accesses the register space, although that APB access
+  itself holds the register bus; frame 9 of :doc:`jtag` says ``ACCESS`` means that a
+  debug-access operation holds the bus. The port appears to report its pending request rather
+  than the grant; the page's words allow both readings. ``jtag_concurrent_m`` runs the same
+  seed with the check off (``+ACCESS_CHECK=0``) and counts those reads
+  (``jtag_concurrent_apb_access_set``).

@@ -211,3 +211,114 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
   padding, sync frames) over the instructions retired on the four cores;
 * OVERFLOW packets with four cores at two retirements per cycle over the 20,000-instruction
   loop kernel (target: none), in the same test.
+
+Debug access
+------------
+
+Written from :doc:`jtag`, :doc:`registers` and :doc:`regs_uarch` by someone other than the
+designer. The runs are ``tb_dts`` lines of ``dv/jtag/tests.list`` (tests in
+``dv/tests/test_jtag_*.sv``), in both configurations, at TCK 50 MHz unless the line gives
+``+TCK_PERIOD_PS``.
+
+The debugger ``jtag_bfm`` (``dv/agents``) drives TCK itself, free-running between operations
+or stopped (``+TCK_GATED=1``); it changes TMS and TDI while TCK is low and samples TDO at the
+rising edge. Every rising edge goes through ``jtag_tap_model``, a pin-level TAP written from
+IEEE 1149.1 and :doc:`jtag`: it follows the sixteen states from the driven TMS (TRST* and its
+two synchronizing edges, five TMS ones), the instruction register and the IDCODE and BYPASS
+shift registers, and checks on every edge that ``jtag_tdo_oe_o`` is high exactly in Shift-DR
+and Shift-IR and that ``jtag_tdo_o`` is 0 outside them and the expected bit inside them (not
+predicted for DPACC and DPCSR, whose scans the tests check), and 1 ps after the rising edge
+that neither has moved (registers on the falling edge). Every DPACC capture is checked: status
+one-hot, the address of the last operation issued (0 after Test-Logic-Reset), data 0 unless the
+last operation was a READ that completed OK. Register values are checked against the APB view
+of the same register or against the value the specification gives; no expected value comes
+from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (runs)
+     - Checks
+   * - ``jtag_idcode`` (``_m``, ``_s``)
+     - IDCODE ``32'h11D7_5001`` selected without an IR scan after the power-up TRST*, after
+       TRST* with TCK running and with TCK stopped (``jtag_tdo_oe_o`` low 1 ps after TRST*
+       falls in Shift-DR), after five TMS ones from each of the sixteen states, and after
+       Test-Logic-Reset held; TMS ignored on the two edges after TRST* rises; IDCODE shifts the
+       TDI bits out after its 32 bits; Capture-IR gives ``00001``; a system reset neither
+       changes the instruction register nor disturbs an IDCODE scan in progress
+   * - ``jtag_bypass`` (``_s``)
+     - each of the 29 codes other than IDCODE, DPCSR and DPACC (``EXTEST`` ``00000`` among
+       them) selects the one-bit bypass register: captures 0, delays TDI by one cycle, also
+       through Pause-DR; a 12-bit IR scan returns ``00001`` and then the bits shifted in
+   * - ``jtag_states`` (``_m``; ``_gated_s`` with TCK stopped between operations)
+     - random TMS walk of 3,000 edges: all 16 states and all 32 arcs (state, TMS) reached, the
+       test fails on one missed; TDO and TDO_OE checked on every edge; IDCODE afterwards
+   * - ``jtag_regs`` (``_m``; ``_s`` with TCK stopped between operations;
+       ``_tck20010_m`` at 20.01 ns, near the 50 MHz limit with a drifting phase;
+       ``_tck1mhz_s`` at 1 MHz with 3 cycles in Run-Test/Idle)
+     - JTAG reads equal to APB reads: ``ID`` (``0x49445453``), ``CFG0``, ``VERSION``,
+       ``CFG1``, ``BRIDGE_TIMEOUT``; frame 9 reset values, ``DAP_STATUS.ACCESS`` 1 through
+       JTAG and 0 through APB, ``PWRUPREQ`` in ``DAP_STATUS`` and ``PWRUPACK`` in ``DPCSR``,
+       both ways; ``IRQ_ENABLE``, timestamp, funnel and sink registers, and the encoder
+       registers of every core, each written through one host and read through both, then in
+       random order; a JTAG write sets all 32 bits. No BUSY capture for frames 0 and 9 with 4
+       cycles in Run-Test/Idle up to 50 MHz, none for any frame at 1 MHz with 3 (the claims of
+       :doc:`jtag`, Timing)
+   * - ``jtag_busy`` (``_m``, ``_s``)
+     - with no cycle in Run-Test/Idle the scan after an issue captures BUSY and its WRITE is
+       discarded (register unchanged); with the system domain held in reset an operation stays
+       BUSY with ``DPCSR.BUSY`` set, READ and WRITE scans meanwhile are discarded, and it
+       completes after the reset; a DPACC Update-DR with no bit shifted starts nothing; least
+       cycles in Run-Test/Idle for an OK capture (frame 0: at most 4 at 50 MHz); random
+       accesses with no idle cycle and retries, each equal to the APB view
+   * - ``jtag_busy_data_m`` (xfail)
+     - as ``jtag_busy``, also checking that a BUSY capture carries data 0
+   * - ``jtag_error`` (``_m``, ``_s``)
+     - PSLVERR of an unmapped frame, of unmapped offsets of frames 0, 2 and 9 and of a reserved
+       frame becomes ERROR: ``DPCSR`` STICKYERR with cause 1, ``DAP_ERR.BUSERR``,
+       ``DAP_ERR_ADDR`` with the write flag; READ and WRITE scans discarded while the sticky
+       error is set; ERRCLR returns OK and keeps the address; ``DAP_ERR`` W1C; ``DAP_CTRL.EN``
+       0: operations refused with cause 2 and no access, also a WRITE of ``DAP_CTRL``;
+       ``DAP_CTRL.LOCK`` through APB and JTAG, kept by TRST* and Test-Logic-Reset, cleared by
+       the system reset; Test-Logic-Reset clears the sticky error
+   * - ``jtag_concurrent`` (``_m``, ``_s`` with random NOP fields)
+     - APB back to back on its registers (write, read back, ``DAP_STATUS.ACCESS`` 0) while
+       the debugger runs random READ, WRITE, NOP and undefined-code scans (aimed at mirrored
+       registers, so one taken as a write is caught) with 0 to 4 cycles in Run-Test/Idle; every
+       value checked on both hosts; each APB access waits at most its solo latency plus the
+       debugger's longest solo access plus 4 cycles; no debug operation sees more than 2 BUSY
+       captures in a row
+   * - ``jtag_reset`` (``_m``; ``_s`` with TCK stopped between operations)
+     - system reset 0 to 16 system cycles after the issuing scan: the operation completes OK
+       after the reset, a WRITE holds its value, a READ returns the reset value; system reset
+       0 to 400 cycles after: status OK, value either written or reset; with nothing pending
+       the captured address is kept and ``PWRUPACK`` falls during the reset and rises after
+       it; Test-Logic-Reset and TRST* with an operation in flight: status OK, address 0, the
+       next operation completes and both hosts read the same value
+
+Cover points of the debug access:
+
+* TAP states and arcs: ``cg_tap`` in ``jtag_tap_model`` (16 states crossed with TMS); the
+  test counts the same arcs and fails on one missed (``jtag_states``).
+* Instruction codes: all 32 (``jtag_bypass``, ``jtag_idcode``); IR scans of 5 and 12 bits.
+* DPACC captures OK, BUSY and ERROR; BUSY from a short idle, from the system domain in reset
+  and under APB traffic; ERROR from PSLVERR (unmapped frame, unmapped offset in a system,
+  trace-domain and frame-9 register block) and from refusal; undefined operation codes; an
+  Update-DR with no bit shifted.
+* Resets: TRST* with TCK running and stopped, five TMS ones from every state, system reset
+  before and after the response, with nothing pending, during an IDCODE scan.
+* TCK at 50 MHz (exact 8:1 ratio), 20.01 ns (drifting phase), 1 MHz; TCK free-running and
+  stopped between operations.
+
+Figures (``FIGURE`` lines of the runs above): ``jtag_min_rti_frame0`` and
+``jtag_min_rti_trace_frame`` (least cycles in Run-Test/Idle for an OK capture, ``jtag_busy``),
+``jtag_busy_per_access_local_<period>ps`` and ``jtag_busy_per_access_bridged_<period>ps``
+(``jtag_regs``), ``jtag_concurrent_apb_accesses``, ``jtag_concurrent_jtag_ops``,
+``jtag_concurrent_max_busy_run`` (``jtag_concurrent``), ``jtag_reset_write_kept`` and
+``jtag_reset_write_reset_value`` (``jtag_reset``), ``jtag_tap_states_missed``,
+``jtag_tap_arcs_missed`` (``jtag_states``).
+
+Not tested here: the bridge time-out as an error cause (the bench's trace and core clocks
+never stop), a stopped system clock (the bench's system clock always runs; the system domain
+held in reset stands in for it), the ``jtag_active`` level (internal, not consumed), and TCK
+faster than 50 MHz.

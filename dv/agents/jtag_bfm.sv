@@ -11,15 +11,17 @@
 // dpcsr, read_status, clear_error, set_pwrup. After each DPACC Update-DR the TAP spends
 // rti_cycles TCK cycles in Run-Test/Idle. Each DPACC capture is checked against the port's
 // rules: a one-hot status, the address of the last operation issued (0 after Test-Logic-Reset)
-// and data 0 unless the last operation was a READ that completed OK.
+// and data 0 unless the last operation was a READ that completed OK (checked after each DPACC
+// scan: an ERROR capture marks the last operation failed; in a BUSY capture, the operation in
+// flight has not completed, so its data must be 0 too unless check_busy_data is cleared).
 // One caller at a time: the tasks do not arbitrate between callers.
 class jtag_bfm;
   typedef jtag_tap_model::state_e state_e;
 
   localparam int unsigned MAX_SCAN = 128;  // longest scan_ir or scan_dr
   localparam logic [2:0] OP_NOP = 3'b000;
-  localparam logic [2:0] OP_READ = 3'b001;
-  localparam logic [2:0] OP_WRITE = 3'b010;
+  localparam logic [2:0] OP_READ = 3'b101;
+  localparam logic [2:0] OP_WRITE = 3'b110;
   localparam logic [2:0] ST_OK = 3'b001;
   localparam logic [2:0] ST_BUSY = 3'b010;
   localparam logic [2:0] ST_ERROR = 3'b100;
@@ -51,6 +53,7 @@ class jtag_bfm;
   int unsigned max_retries = 4000;   // BUSY scans of one operation before TEST FAILED
   bit          nop_junk = 0;         // NOP scans carry random address and data
   bit          check_capture = 1;    // check each DPACC capture against the port's rules
+  bit          check_busy_data = 1;  // ... also data 0 in a BUSY capture
   bit          verbose = 0;
 
   // State of the port as this debugger drove it
@@ -59,6 +62,7 @@ class jtag_bfm;
   bit          last_known;           // last_addr and last_read are known
   logic [16:0] last_addr;            // address of the last operation issued
   bit          last_read;            // the last operation issued was a READ
+  bit          last_failed;          // an ERROR was captured since it was issued
 
   // Statistics
   int unsigned n_edges;              // rising edges of TCK
@@ -84,6 +88,7 @@ class jtag_bfm;
     last_known = 0;
     last_addr = '0;
     last_read = 0;
+    last_failed = 0;
   endfunction
 
   function void fail(string why);
@@ -119,11 +124,11 @@ class jtag_bfm;
     join_none
   endtask
 
-  task release_trst();
-    begin_op();
+  // Ends the power-up reset at once (call where no TCK edge falls in the same time step; the
+  // next two rising edges still reset the TAP, see goto).
+  function void release_trst();
     vif.trst_n = 1'b1;
-    end_op();
-  endtask
+  endfunction
 
   function void set_free_run(bit on);
     free_run = on;
@@ -166,19 +171,29 @@ class jtag_bfm;
   // One TCK period from TCK low: drive TMS and TDI, half a period, sample TDO and TDO_OE at
   // the rising edge (checked by the model), TCK high for half a period, TCK low (the TAP's
   // falling-edge registers update).
+  // TDO and TDO_OE are checked again 1 ps after the rising edge: registers on the falling edge
+  // keep their value through the high phase.
   protected task tck_cycle(input logic tms, input logic tdi, output logic tdo);
     string err;
+    logic  oe;
     vif.tms = tms;
     vif.tdi = tdi;
     #(half_ps);
     tdo = vif.tdo;
+    oe = vif.tdo_oe;
     err = tap.check(vif.tdo, vif.tdo_oe);
     if (err != "") fail(err);
     tap.clock_edge(vif.trst_n, tms, tdi);
     if (tap.known && tap.state == jtag_tap_model::TLR) port_reset();
     vif.tck = 1'b1;
     n_edges++;
-    #(half_ps);
+    #1;
+    if (tap.known && vif.trst_n === 1'b1 && (vif.tdo !== tdo || vif.tdo_oe !== oe))
+      fail(
+        $sformatf(
+        "TDO/TDO_OE changed from %b/%b to %b/%b after the rising edge", tdo, oe, vif.tdo, vif.tdo_oe
+        ));
+    #(half_ps - 1);
     vif.tck = 1'b0;
   endtask
 
@@ -235,6 +250,7 @@ class jtag_bfm;
     last_known = 1;
     last_addr = '0;
     last_read = 0;
+    last_failed = 0;
   endfunction
 
   // TMS sequence of the shortest path from the current state to target (breadth first).
@@ -247,8 +263,16 @@ class jtag_bfm;
     state_e s;
     logic   unused_tdo;
     if (!tap.known) fail("goto with the TAP state unknown");
-    if (tap.state == target) return;
     begin_op();
+    // The edges that still reset the TAP after TRST* rose come first.
+    while (tap.in_reset) begin
+      if (vif.trst_n !== 1'b1) fail("goto with TRST* low");
+      cycle(1'b1, 1'b0, unused_tdo);
+    end
+    if (tap.state == target) begin
+      end_op();
+      return;
+    end
     foreach (seen[i]) seen[i] = 0;
     seen[tap.state] = 1;
     q.push_back(tap.state);
@@ -371,6 +395,9 @@ class jtag_bfm;
       last_known = 1;
       last_addr = {addr[16:2], 2'b00};
       last_read = (op == OP_READ);
+      last_failed = 0;
+    end else if (cap.status == ST_ERROR) begin
+      last_failed = 1;
     end
   endtask
 
@@ -381,7 +408,8 @@ class jtag_bfm;
     if (cap.addr !== last_addr)
       fail($sformatf(
            "DPACC captured address %05h, last operation issued at %05h", cap.addr, last_addr));
-    if ((cap.status != ST_OK || !last_read) && cap.data !== 32'h0)
+    if (cap.status == ST_BUSY && !check_busy_data) return;
+    if ((cap.status != ST_OK || !last_read || last_failed) && cap.data !== 32'h0)
       fail($sformatf(
            "DPACC captured data %08h with status %03b after a %s",
            cap.data,

@@ -586,9 +586,7 @@ module tb_dts #(
     repeat (64) @(posedge sys_clk);
     ctl.rst_n <= 1'b1;
     // TRST* is the power-on reset here (doc/integration.rst): it ends with the first reset.
-    fork
-      jtagm.release_trst();
-    join_none
+    jtagm.release_trst();
     repeat (16) @(posedge sys_clk);
     $display("tb_dts: test %s, seed %0d, %0d cores x %0d slots, FUNNEL_W %0d, SINK_BYTES %0d",
              name, seed, NC, RW, FUNNEL_W, SINK_BYTES);
