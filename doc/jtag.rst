@@ -237,7 +237,8 @@ result of the previous one.
      - address of the last operation issued (0 after reset)
    * - [49:18]
      - ``data``: write data (ignored for READ and NOP)
-     - read data of the last operation if it was a READ that completed OK, else 0
+     - read data of the last operation if it was a READ that completed OK, else 0 (also 0 in
+       a BUSY capture: the operation in flight has no result yet)
 
 Status of the captured scan:
 
@@ -362,8 +363,10 @@ Register frame 9: ``idl_dap_regs`` (system domain)
      - ``DAP_STATUS``
      - RO
      - [0] PWRUPREQ: the debugger's power-up request, synchronized into the system domain;
-       [1] ACCESS: a debug-access operation holds the register bus (a debugger reading this
-       register sees 1)
+       [1] ACCESS: a debug-access operation has raised its request on the register bus and
+       not yet been answered, whether it is being served or waits for the arbiter's grant
+       behind an APB access (so an APB read of this register can see 1 while the debugger
+       also accesses; a debugger reading this register always sees 1)
    * - 0x008
      - ``DAP_ERR``
      - W1C

@@ -144,7 +144,9 @@ module idl_dap
     end
   end
 
-  assign dpacc_cap = {rdata_q, cmd_addr_q, status};
+  // The operation in flight has no result yet: a BUSY capture returns data 0, while the
+  // address field already names that operation.
+  assign dpacc_cap = {pend_q ? '0 : rdata_q, cmd_addr_q, status};
 
   always_comb begin
     dpcsr_cap                           = '0;
