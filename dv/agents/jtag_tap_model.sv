@@ -56,9 +56,10 @@ class jtag_tap_model;
   int unsigned       n_checked;  // edges whose TDO_OE was checked
   int unsigned       n_tdo_checked;  // edges whose TDO value was checked
 
+  // One bin per state (explicit: Verilator's automatic bins of an enum span its base type).
   covergroup cg_tap with function sample (state_e s, bit tms);
-    cp_state: coverpoint s;
-    cp_tms: coverpoint tms;
+    cp_state: coverpoint s {bins st[] = {[TLR : UPD_IR]};}
+    cp_tms: coverpoint tms {bins v[] = {0, 1};}
     cx_arc: cross cp_state, cp_tms;
   endgroup
 
