@@ -397,11 +397,13 @@ path's latency (about 5 system cycles for frames 0 and 9, plus the bridge crossi
 trace-domain and core-domain frames, :doc:`regs_uarch`); the response level is seen by TCK after
 2 to 3 TCK edges, registered in the cell on the next and recorded by the port on the one after.
 At 50 MHz TCK and 400 MHz system clock a frame-0 or frame-9 access is recorded within about 6
-TCK edges, so a debugger that spends at least 4 TCK cycles in Run-Test/Idle between Update-DR
-and the next Capture-DR reads OK; with fewer, or for a bridged frame, it may read BUSY and
-retries. With a much slower TCK the system side is a fraction of one TCK period, and 3 cycles
-in Run-Test/Idle suffice; any TCK frequency and any ratio to the system clock is correct
-(BUSY covers the difference).
+TCK edges. Counting the TCK cycles spent in Run-Test/Idle after the cycle that enters it from
+Update-DR (TMS 0 on each), a debugger that waits 3 such cycles before the next Select-DR-Scan
+reads OK for frame 0, and 5 for a trace-domain frame (measured by ``jtag_busy``: figures
+``jtag_min_rti_frame0`` 3 and ``jtag_min_rti_trace_frame`` 5); with fewer it may read BUSY and
+retries. With a much slower TCK the system side is a fraction of one TCK period, and 3 such
+cycles suffice for every frame (``jtag_regs_tck1mhz_s`` at 1 MHz). Any TCK frequency and any
+ratio to the system clock is correct (BUSY covers the difference).
 
 Assertions
 ----------
@@ -433,7 +435,10 @@ What was run
 * ``make synth-unit UNIT=jtag``: figures above.
 * ``top_discovery``, ``top_reset``, ``top_random_s1`` (both configurations) pass with the port
   built and frame 9 present.
-* The JTAG tests (``dv/jtag/tests.list``, ``dv/tests/test_jtag_*.sv``) are written from this
-  page by the verifier; the runs and their figures are listed in :doc:`testplan`.
+* The JTAG tests of ``dv/jtag/tests.list`` (``dv/tests/test_jtag_*.sv``, written from this
+  page by someone other than the designer; :doc:`testplan`): every ``pass`` run passes in both
+  configurations; ``jtag_busy_data_m`` passes since the port returns data 0 in a BUSY capture;
+  ``jtag_concurrent_access_m`` fails, as it expects ``DAP_STATUS.ACCESS`` to be 0 in an APB
+  read while a debug access waits behind it, which the page now says can read 1.
 * Not run: formal proofs of the TAP or the port, gate-level simulation, test-mode (scan)
   timing of the falling-edge TDO registers.
