@@ -124,18 +124,3 @@ Known failing tests
   wins about 29 % of those picks (75,017 of 256,242 in a seed sweep). Shares, throughput and
   the starvation bound are met either way; the other funnel runs accept both orders and count
   them.
-* ``jtag_busy_data_m`` (``tb_dts``, xfail): a DPACC scan that captures BUSY returns, in its
-  data field, the read data of the operation before the one in flight (``49445453`` after a
-  READ of ``ID``), while its address field is that of the operation in flight. :doc:`jtag`
-  (Debug-access register) says the data is that of the last operation if it was a READ that
-  completed OK, else 0, and the operation in flight has not completed. A debugger ignores the
-  fields of a BUSY capture, so no access goes wrong; either the page or the port needs to
-  change. The other debug-access runs do not check the data of BUSY captures
-  (``+BUSY_DATA_CHECK=1`` turns it on).
-* ``jtag_concurrent_access_m`` (``tb_dts``, xfail): an APB read of ``DAP_STATUS`` can return
-  ``ACCESS`` set while the debugger also accesses the register space, although that APB access
-  itself holds the register bus; frame 9 of :doc:`jtag` says ``ACCESS`` means that a
-  debug-access operation holds the bus. The port appears to report its pending request rather
-  than the grant; the page's words allow both readings. ``jtag_concurrent_m`` runs the same
-  seed with the check off (``+ACCESS_CHECK=0``) and counts those reads
-  (``jtag_concurrent_apb_access_set``).

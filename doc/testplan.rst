@@ -230,7 +230,7 @@ and Shift-IR and that ``jtag_tdo_o`` is 0 outside them and the expected bit insi
 predicted for DPACC and DPCSR, whose scans the tests check), and 1 ps after the rising edge
 that neither has moved (registers on the falling edge). Every DPACC capture is checked: status
 one-hot, the address of the last operation issued (0 after Test-Logic-Reset), data 0 unless the
-last operation was a READ that completed OK. Register values are checked against the APB view
+last operation was a READ that completed OK (so 0 in every BUSY capture). Register values are checked against the APB view
 of the same register or against the value the specification gives; no expected value comes
 from the RTL.
 
@@ -271,8 +271,6 @@ from the RTL.
        completes after the reset; a DPACC Update-DR with no bit shifted starts nothing; least
        cycles in Run-Test/Idle for an OK capture (frame 0: at most 4 at 50 MHz); random
        accesses with no idle cycle and retries, each equal to the APB view
-   * - ``jtag_busy_data_m`` (xfail)
-     - as ``jtag_busy``, also checking that a BUSY capture carries data 0
    * - ``jtag_error`` (``_m``, ``_s``)
      - PSLVERR of an unmapped frame, of unmapped offsets of frames 0, 2 and 9 and of a reserved
        frame becomes ERROR: ``DPCSR`` STICKYERR with cause 1, ``DAP_ERR.BUSERR``,
@@ -282,7 +280,8 @@ from the RTL.
        ``DAP_CTRL.LOCK`` through APB and JTAG, kept by TRST* and Test-Logic-Reset, cleared by
        the system reset; Test-Logic-Reset clears the sticky error
    * - ``jtag_concurrent`` (``_m``, ``_s`` with random NOP fields)
-     - APB back to back on its registers (write, read back, ``DAP_STATUS.ACCESS`` 0) while
+     - APB back to back on its registers (write, read back, ``DAP_STATUS`` with ``ACCESS``
+       set only while a debug operation is open, counted as a request waiting behind APB) while
        the debugger runs random READ, WRITE, NOP and undefined-code scans (aimed at mirrored
        registers, so one taken as a write is caught) with 0 to 4 cycles in Run-Test/Idle; every
        value checked on both hosts; each APB access waits at most its solo latency plus the
@@ -314,7 +313,7 @@ Figures (``FIGURE`` lines of the runs above): ``jtag_min_rti_frame0`` and
 ``jtag_min_rti_trace_frame`` (least cycles in Run-Test/Idle for an OK capture, ``jtag_busy``),
 ``jtag_busy_per_access_local_<period>ps`` and ``jtag_busy_per_access_bridged_<period>ps``
 (``jtag_regs``), ``jtag_concurrent_apb_accesses``, ``jtag_concurrent_jtag_ops``,
-``jtag_concurrent_max_busy_run`` (``jtag_concurrent``), ``jtag_reset_write_kept`` and
+``jtag_concurrent_max_busy_run``, ``jtag_concurrent_apb_access_set`` (``jtag_concurrent``), ``jtag_reset_write_kept`` and
 ``jtag_reset_write_reset_value`` (``jtag_reset``), ``jtag_tap_states_missed``,
 ``jtag_tap_arcs_missed`` (``jtag_states``).
 

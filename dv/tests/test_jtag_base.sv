@@ -5,8 +5,7 @@
 // the tests: +RTI=<n> cycles in Run-Test/Idle after each DPACC update (default 4),
 // +TCK_GATED=1 stops TCK between operations, +NOP_JUNK=1 gives NOP scans random fields,
 // +JTAG_VERBOSE=1 prints every DPACC scan, +JTAG_CHECK_CAPTURE=0 (debug only) stops the agent's
-// checks of captured address and data. The data field of a BUSY capture is checked (0: the
-// operation in flight has not completed) only with +BUSY_DATA_CHECK=1 (doc/known_issues.rst).
+// checks of captured address and data.
 class test_jtag_base #(
   int RW = 2
 ) extends dts_test #(RW);
@@ -52,7 +51,7 @@ class test_jtag_base #(
     if (arg_int("TCK_GATED", 0) != 0) jt.set_free_run(0);
     jt.verbose = arg_int("JTAG_VERBOSE", 0) != 0;
     jt.check_capture = arg_int("JTAG_CHECK_CAPTURE", 1) != 0;
-    jt.check_busy_data = arg_int("BUSY_DATA_CHECK", 0) != 0;
+
   endfunction
 
   function void fail(string why);

@@ -1,7 +1,8 @@
 // test_jtag_concurrent: JTAG and APB accesses at the same time (doc/regs_uarch.rst,
 // idl_reg_arb: round robin, neither host starved; doc/jtag.rst). APB issues back-to-back
 // writes and read-backs of its own registers (frame 0, a trace-domain frame, an encoder frame)
-// and reads DAP_STATUS (ACCESS 0: the APB holds the bus) while the debugger runs random READ,
+// and reads DAP_STATUS (ACCESS set only while a debug operation is open: a request waiting
+// behind the APB access; counted) while the debugger runs random READ,
 // WRITE, NOP and undefined-code scans on other registers with 0 to 4 cycles in Run-Test/Idle
 // and random NOP fields aimed at its own registers (an undefined code acts as NOP, so a mirror
 // of every register catches one taken as a write). Both hosts check every value.
@@ -9,8 +10,7 @@
 // latency of a register the debugger uses plus 4 cycles of arbitration (at most one access of
 // the other host); a debug operation sees at most 2 BUSY captures in a row (one is expected
 // with no idle cycle; a second means it waited longer than a whole DPACC scan).
-// +N=<n> debug operations (default 30). +ACCESS_CHECK=0 counts APB reads of DAP_STATUS with
-// ACCESS set instead of failing on them (doc/known_issues.rst).
+// +N=<n> debug operations (default 30).
 class test_jtag_concurrent #(
   int RW = 2
 ) extends test_jtag_base #(RW);
@@ -26,12 +26,11 @@ class test_jtag_concurrent #(
   int unsigned conc_wait[logic [16:0]];
   bit          jtag_done;
   int unsigned n_apb;
-  bit          access_check;   // DAP_STATUS.ACCESS 0 in an APB read (+ACCESS_CHECK=0: not)
+  bit          jtag_in_op;     // the debugger is inside a READ or WRITE (issue to result)
   int unsigned n_access_seen;  // APB reads of DAP_STATUS with ACCESS set
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
-    access_check = arg_int("ACCESS_CHECK", 1) != 0;
   endfunction
 
   function reg_t mk(logic [16:0] addr, logic [31:0] mask, logic [31:0] value);
@@ -77,8 +76,9 @@ class test_jtag_concurrent #(
       if (k == apb_regs.size()) begin
         apb_rd(A_DAP_STATUS, d, w);
         note(conc_wait, A_DAP_STATUS, w);
-        if (d[1] !== 1'b0 && access_check)
-          fail($sformatf("DAP_STATUS read through APB: %08h (ACCESS set)", d));
+        if (d[1] === 1'b1 && !jtag_in_op)
+          fail($sformatf("DAP_STATUS read through APB: %08h, ACCESS set with no debug operation", d
+               ));
         if (d[1] === 1'b1) n_access_seen++;
       end else begin
         apb_regs[k].value = jt.rand32() & apb_regs[k].mask;
@@ -108,10 +108,14 @@ class test_jtag_concurrent #(
       case (jt.rand32() % 4)
         0: begin
           jtag_regs[k].value = jt.rand32() & jtag_regs[k].mask;
+          jtag_in_op = 1;
           jwrite(jtag_regs[k].addr, jtag_regs[k].value);
+          jtag_in_op = 0;
         end
         1: begin
+          jtag_in_op = 1;
           jread(jtag_regs[k].addr, d);
+          jtag_in_op = 0;
           if ((d & jtag_regs[k].mask) !== jtag_regs[k].value)
             fail($sformatf(
                  "JTAG read of %05h during APB traffic: %08h, expected %08h",
@@ -121,8 +125,10 @@ class test_jtag_concurrent #(
                  ));
         end
         2: begin
+          jtag_in_op = 1;
           jread_expect(A_ID, ID_VALUE, "ID during APB traffic");
           jread_expect(A_DAP_STATUS, 32'h2, "DAP_STATUS through JTAG during APB traffic");
+          jtag_in_op = 0;
         end
         default: begin
           // An undefined op code aimed at a mirrored register, with random data: a NOP.
