@@ -420,10 +420,10 @@ Synthesis
 ^^^^^^^^^
 
 ``make synth-unit UNIT=jtag`` (``idl_dap`` with its TAP and ``idl_dap_regs`` under
-``syn/idl_jtag_flat.sv``, ``syn/idl_jtag.sdc``; ASAP7, before placement, ideal clocks): 1679
-cells, 266 um^2. Worst setup slack at the slow corner: +1494.1 ps on the system clock (frame 9
-offset input to its read-data register, with 30 % of the period taken outside at each port),
-+3866.1 ps on TCK (``tdo_oe_o``, launched by the falling edge, half a period with 6 ns taken
+``syn/idl_jtag_flat.sv``, ``syn/idl_jtag.sdc``; ASAP7, after the floorplan step, ideal
+clocks): 1651 cells, 263.6 um^2. Worst setup slack at the slow corner: +1409.4 ps on the
+system clock (frame 9 offset input to its error-status register, with 30 % of the period taken
+outside at each port), +3940.0 ps on TCK (``tdo_oe_o``, launched by the falling edge, half a period with 6 ns taken
 outside), +2238.6 ps on the crossing paths against their 2500 ps datapath bound; hold +94.7 ps
 (slow) and +47.0 ps (fast corner) with ideal clocks. The synthesized TAP state register is
 one-hot (the tool's re-encoding of the enum).
