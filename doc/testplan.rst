@@ -264,12 +264,13 @@ from the RTL.
        random order; a JTAG write sets all 32 bits. No BUSY capture for frames 0 and 9 with 4
        cycles in Run-Test/Idle up to 50 MHz, none for any frame at 1 MHz with 3 (the claims of
        :doc:`jtag`, Timing)
-   * - ``jtag_busy`` (``_m``, ``_s``)
+   * - ``jtag_busy`` (``_m``, ``_s``; ``_tck20010_s`` at 20.01 ns, drifting phase)
      - with no cycle in Run-Test/Idle the scan after an issue captures BUSY and its WRITE is
        discarded (register unchanged); with the system domain held in reset an operation stays
        BUSY with ``DPCSR.BUSY`` set, READ and WRITE scans meanwhile are discarded, and it
        completes after the reset; a DPACC Update-DR with no bit shifted starts nothing; least
-       cycles in Run-Test/Idle for an OK capture (frame 0: at most 4 at 50 MHz); random
+       cycles in Run-Test/Idle for an OK capture (at 50 MHz at most 3 for frame 0 and 5 for
+       a trace-domain frame); random
        accesses with no idle cycle and retries, each equal to the APB view
    * - ``jtag_error`` (``_m``, ``_s``)
      - PSLVERR of an unmapped frame, of unmapped offsets of frames 0, 2 and 9 and of a reserved

@@ -5,7 +5,8 @@
 // system domain held in reset an operation stays BUSY (DPCSR.BUSY set), every operation
 // shifted meanwhile is discarded, and it completes after the reset. The least number of
 // cycles in Run-Test/Idle after which the next capture is OK is measured for frame 0 and for a
-// trace-domain frame (at most 4 for frame 0 at 50 MHz, by the spec). A DPACC Update-DR with no
+// trace-domain frame, over 12 reads at each count from 2 to 8 (at 50 MHz at most 3 and 5,
+// doc/jtag.rst Timing; checked for TCK periods of 20 to 20.1 ns). A DPACC Update-DR with no
 // bit shifted starts nothing (the BFM checks the captured address). Random accesses with no
 // idle cycle, each retried until taken, end with the value the APB view reads.
 class test_jtag_busy #(
@@ -15,30 +16,32 @@ class test_jtag_busy #(
     super.new(env, name);
   endfunction
 
-  // Least cycles in Run-Test/Idle after which the NOP scan following a READ of addr captures
-  // OK, in trials reads each.
+  // Cycles in Run-Test/Idle needed so that the NOP scan after a READ of addr captures OK in
+  // every trial: one more than the most cycles after which some trial still captured BUSY
+  // (trials reads at each count from 2 to MAX_RTI, one at 0 and 1). The trace clock drifts
+  // against TCK, so the worst phase is found only with enough trials.
   task min_rti(input logic [16:0] addr, input int unsigned trials, output int unsigned rti);
+    localparam int unsigned MAX_RTI = 8;
     dpacc_cap_t cap;
     int unsigned saved;
     saved = jt.rti_cycles;
-    for (rti = 0; rti <= 16; rti++) begin
-      bit busy;
-      busy = 0;
-      for (int unsigned t = 0; t < trials; t++) begin
-        jt.rti_cycles = rti;
+    rti = 0;
+    for (int unsigned r = 0; r <= MAX_RTI; r++) begin
+      for (int unsigned t = 0; t < ((r < 2) ? 1 : trials); t++) begin
+        jt.rti_cycles = r;
         jt.issue(jtag_bfm::OP_READ, addr, 32'h0, cap);
         jt.rti_cycles = saved;
         jt.nop(cap);
         if (cap.status == jtag_bfm::ST_BUSY) begin
-          busy = 1;
+          rti = r + 1;
           jt.result(cap);
         end
         if (cap.status != jtag_bfm::ST_OK)
           fail($sformatf("read of %05h ended %s", addr, st_name(cap.status)));
       end
-      if (!busy) break;
     end
     jt.rti_cycles = saved;
+    if (rti > MAX_RTI) fail($sformatf("read of %05h BUSY after %0d cycles", addr, MAX_RTI));
   endtask
 
   virtual task run();
@@ -50,6 +53,7 @@ class test_jtag_busy #(
     int unsigned rti_bridged;
     int unsigned busy0;
     int unsigned n_discard;
+    bit near_50mhz;  // TCK period 20 to 20.1 ns: the page's Run-Test/Idle counts apply
     // The scan right after an issue captures BUSY and discards its WRITE.
     env.wr(A_TS_LOAD_LO, 32'h1234_5678);
     n_discard = 0;
@@ -113,12 +117,16 @@ class test_jtag_busy #(
         fail($sformatf("capture after an unshifted DPACC update: %s", st_name(cap.status)));
     end
     // Least cycles in Run-Test/Idle.
-    min_rti(A_ID, 4, rti0);
-    min_rti(A_FUN_SYNC_PERIOD, 4, rti_bridged);
+    near_50mhz = 2 * jt.half_ps >= 20000 && 2 * jt.half_ps <= 20100;
+    min_rti(A_ID, 12, rti0);
+    min_rti(A_FUN_SYNC_PERIOD, 12, rti_bridged);
     $display("FIGURE jtag_min_rti_frame0 %0d", rti0);
     $display("FIGURE jtag_min_rti_trace_frame %0d", rti_bridged);
-    if (jt.half_ps <= 10000 && rti0 > 4)
-      fail($sformatf("frame-0 read needs %0d cycles in Run-Test/Idle, the spec states 4", rti0));
+    if (near_50mhz && rti0 > 3)
+      fail($sformatf("frame-0 read needs %0d cycles in Run-Test/Idle, the spec states 3", rti0));
+    if (near_50mhz && rti_bridged > 5)
+      fail($sformatf(
+           "trace-frame read needs %0d cycles in Run-Test/Idle, the spec states 5", rti_bridged));
     // Random accesses with no idle cycle, retried on BUSY.
     busy0 = jt.n_busy;
     jt.rti_cycles = 0;
