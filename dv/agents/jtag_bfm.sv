@@ -50,7 +50,7 @@ class jtag_bfm;
   int unsigned phase_ps = 4321;      // delay of the first TCK edge after init()
   bit          free_run = 1;         // TCK runs between operations
   int unsigned rti_cycles = 4;       // TCK cycles in Run-Test/Idle after a DPACC Update-DR
-  int unsigned max_retries = 4000;   // BUSY scans of one operation before TEST FAILED
+  int unsigned max_retries = 200;    // BUSY scans of one operation before TEST FAILED
   bit          nop_junk = 0;         // NOP scans carry random address and data
   bit          check_capture = 1;    // check each DPACC capture against the port's rules
   bit          check_busy_data = 1;  // ... also data 0 in a BUSY capture
