@@ -102,10 +102,6 @@ of another domain.
      - system
      - sink threshold status (level)
      - ``idl_sync_2ff``
-   * - JTAG
-     - system
-     - debug-access register operation (not yet built)
-     - ``idl_cdc_req_ack``
    * - system
      - core i
      - trigger comparator slice select (level)
@@ -122,6 +118,28 @@ of another domain.
      - trace
      - trigger pulse to the on-chip sink
      - ``idl_sync_pulse``
+   * - trace
+     - system
+     - funnel words to the memory sink (:doc:`sink_mem`)
+     - ``idl_fifo_async``
+   * - system
+     - trace
+     - memory-sink capture (level) and its stop request (pulse)
+     - ``idl_sync_2ff``, ``idl_sync_pulse``
+   * - JTAG
+     - system
+     - debug-access register operation and its response (:doc:`jtag`)
+     - ``idl_cdc_req_ack`` inside ``idl_dap``; its TCK side reset by ``rst_ni`` through an
+       ``idl_rst_sync`` on TCK
+   * - JTAG
+     - system
+     - power-up request (level) and, back to TCK, its acknowledge; the TCK side of the
+       crossing out of reset (level)
+     - ``idl_sync_2ff`` inside ``idl_dap``
+   * - async
+     - JTAG
+     - TRST* deassertion
+     - ``idl_rst_sync`` on TCK
 
 Configuration registers of a unit live in that unit's domain, with one exception: the trigger
 comparators' mode and values sit in the system domain and are read by the core-domain slices

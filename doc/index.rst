@@ -21,6 +21,7 @@ Idyll-DTS debug and trace subsystem
    sink_mem
    trig
    sys_src
+   jtag
    synthesis
    software
    testplan

@@ -18,13 +18,14 @@ Features not yet built
 * Power and clock controller (``idl_pwr``): not built. Q-Channel requests of the cores and the
   subsystem are accepted as soon as they are synchronized, with no flush and no deny, so trace
   in flight at a quiesce can be lost; ``core_qactive_o`` and ``sys_qactive_o`` are 0; the
-  timestamp never stops; per-source clock gating is done inside the instruction encoder only.
-* Debug access (``idl_jtag_tap``, ``idl_dap``): not built; ``jtag_tdo_o`` and ``jtag_tdo_oe_o``
-  are 0 and the JTAG inputs are not observed; the arbiter's debug-access host is tied idle.
+  timestamp never stops; per-source clock gating is done only inside the units that have their
+  own gate (instruction encoders, bus encoder pipelines, trigger comparator slices).
 * Trigger-unit and system-source inputs of units not built are tied low at the top: the
   cross-trigger channels ``ext_trig_i`` (events 12 to 15) and the run-control events of the
-  system source (no ``PKT_RUNCTL`` is ever written); the comparator hit pulses ``cmp_hit_core_o`` and ``cmp_hit_sys_o`` are not
-  consumed.
+  system source (no ``PKT_RUNCTL`` is ever written); the comparator hit pulses
+  ``cmp_hit_core_o`` and ``cmp_hit_sys_o`` are not consumed. The debug-access port's wake
+  source ``jtag_active`` and its power-up request are not consumed either: a debugger's
+  power-up request keeps nothing awake yet (:doc:`jtag`).
 * The targets that need these units are not measured: halt latency across a halt group (12
   cycles) and quiesce latency (32 trace cycles).
 
@@ -137,6 +138,17 @@ Design weaknesses
 * ``syn/idl_dts.sdc``: no clock uncertainty, latency or transition is set, and test mode and
   scan are held at 0 by case analysis, so only functional mode is constrained
   (:doc:`synthesis`).
+* The TAP has no boundary-scan register: ``EXTEST`` and ``SAMPLE/PRELOAD``, mandatory in
+  IEEE 1149.1, select BYPASS, so the TAP is a debug-access TAP for use behind a chip-level TAP
+  or JTAG router, not a chip's compliant boundary-scan TAP (:doc:`jtag`).
+* TRST* deassertion is synchronized to TCK: the TAP stays in Test-Logic-Reset for the first two
+  TCK rising edges after TRST* rises, whatever TMS is (the standard would follow TMS).
+* A debug-access operation that the system domain had already performed when ``rst_ni``
+  asserted is performed again after the reset (the reset cleared its first effect); an
+  operation handed to the crossing before TRST* or Test-Logic-Reset is still performed, but its
+  result is discarded (:doc:`jtag`, Reset behaviour).
+* Test-Logic-Reset clears the debugger's power-up request as well as the pending operation.
+* Frame 9's ``DAP_ERR`` is not collected into frame 0's ``ERR_STATUS`` or the error interrupt.
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+168.8 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
@@ -170,6 +182,13 @@ Test-bench and tool limits
 * ``tb_reg`` exercises the register bridge with dummy frame devices, not the real units.
 * Idle close is checked against its earliest allowed cycle only (``tb_ite``, ``tb_dts``); no
   test bounds how late an idle message may close.
+* Debug access (``dv/jtag/tests.list``): the bridge time-out as an error cause and a stopped
+  system clock are not tested (the bench's clocks never stop; the system domain held in reset
+  stands in for a stopped clock), nor ``jtag_active``; TDO is checked at the debugger's
+  sampling point and 1 ps after each rising edge, not against pad delays. The DPACC and DPCSR
+  contents are checked through what their scans return, not bit by bit on TDO. The early
+  system-reset window of ``jtag_reset`` (0 to 16 system cycles after the issuing scan) relies
+  on the latency stated in :doc:`jtag` (Timing) at 50 MHz TCK.
 * ``TRAP`` with the handler unknown (``nh = 7``) is produced only by the directed
   ``ite_flushtrap`` runs; random streams never flush right after a trap slot.
 * What ``ITE_FLUSH`` [0] and ``FUN_FLUSH`` read during a flush requested only through the flush

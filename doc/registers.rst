@@ -78,9 +78,9 @@ Frame map
      - built
    * - 9
      - 0x09000
-     - debug access port status
+     - debug access port status (:doc:`jtag`, Register frame 9)
      - system
-     - not yet built (PSLVERR)
+     - built
    * - 10-15
      - 0x0A000
      - reserved

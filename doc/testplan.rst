@@ -212,6 +212,7 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
 * OVERFLOW packets with four cores at two retirements per cycle over the 20,000-instruction
   loop kernel (target: none), in the same test.
 
+
 Memory sink
 -----------
 
@@ -244,6 +245,111 @@ capture, strobes full except the 0x0F half beat; every burst answered; ``MSINK_W
 the stream the bursts carried; and the ring, read from memory as software reads it, decoded by
 ``stream_decoder`` with the full check of the environment (pc sequence of each core against its
 commit log, every packet against the model).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``top_msink_<name>_m`` / ``_s``)
+     - What it checks
+   * - ``kernel``
+     - commit logs on every core at once, memory sink alone: the ring decodes to each commit
+       log exactly, no ``OVERFLOW``; smallest with random response latency and WREADY stalls
+   * - ``both``
+     - both sinks capture one stream: the on-chip sink (APB readout) and the ring hold the
+       same bytes; fixed AW and W stall windows, or random AWREADY
+   * - ``wrap``
+     - a 4 KiB ring overwritten at least one and a half times: addresses restart at the base,
+       every ring byte is the newest stream byte of its offset, ``MSINK_FILL`` is the ring
+       size, decode from the oldest data
+   * - ``full``
+     - mode 2 in a 4 KiB ring under dense streams: the ring fills, no burst is issued into
+       it until the test moves ``MSINK_RPTR``, no burst ends more than ``size - 8`` bytes past
+       the read pointer written before it, ``MSINK_FILL`` is ``WPTR - RPTR``; a stop in a full
+       ring completes as the pointer moves; the bytes software read are the whole stream
+   * - ``flush``
+     - short captures stopped with ``MSINK_CTRL.STOP``: short final burst with exact
+       strobes (0x0F half beat with an odd word count in smallest), ``MSINK_WPTR`` at the
+       stream end, nothing written past it
+   * - ``thresh``
+     - ``MSINK_STATUS[4]`` and ``IRQ_STATUS[1]`` equal ``MSINK_FILL >= MSINK_THRESHOLD``
+       from both sides, ``IRQ_STATUS[1]`` sets again while above after a W1C; ``MSINK_AXI``
+       rewritten between pieces, carried by every later burst
+   * - ``ring``
+     - frame 4 reset values, ``PSLVERR`` offsets, ``MSINK_RPTR[2:0]``; start codes 1, 2, 3
+       (the first that applies) for misconfigured rings with nothing written while a core
+       retires, ring registers unchanged while ``EN`` is 1; code 5 while a stop's marker is
+       outstanding; a ring ending exactly at 2^40 works, with non-default ``MSINK_AXI``
+   * - ``stop``
+     - ``MSINK_CTRL.STOP`` and ``EN`` 0 while the cores retire: stopped and idle, no burst
+       after, each core's ``SYNC_END`` of the stop flush in the ring, decode up to a cut end
+   * - ``reset``
+     - reset with bursts in flight: frame 4 at reset values, no burst after, a new capture
+       passes the full check
+   * - ``slverr``, ``decerr``
+     - the error on burst k with later bursts outstanding (the test fails if none is) and a
+       different error on burst k + 2: log (``MSINK_ERR``, ``MSINK_ERR_ADDR``) of burst k
+       only, ``ERR_STATUS[1]`` and ``IRQ_STATUS[2]``; no ``AWVALID`` rising later than the
+       cycle after the failing response; every issued burst sends its data and is answered;
+       ``MSINK_WPTR`` and ``MSINK_FILL`` at burst k, the ring up to it decodes; a start
+       refused with code 4 until ``MSINK_ERR`` is cleared, then a full capture passes
+   * - ``trig``
+     - software trigger during retirement: mode 0 records and goes on, a second trigger is
+       ignored; mode 1 stores exactly ``MSINK_POST_COUNT`` words after the trigger position
+       (``MSINK_TRIG_PTR`` with its wrapped flag, also after a wrap), then stops by itself
+   * - ``util`` (main only)
+     - the write-data utilization figure below
+   * - ``util_lat200`` (main only)
+     - the same load with 200-cycle responses: the four-outstanding limit must be reached
+       (``idl_m_axi_chk`` fails a fifth); ``FIGURE msink_wdata_util_lat200``, no target
+       (measured 30.40, about 64 beats per 16 + 200 cycle round trip)
+
+**Utilization figure** (``top_msink_util_m``, ``FIGURE msink_wdata_util``, in percent; target
+at least 95, the test fails below). Load: every core retires a dense-discontinuity stream (a
+jump to a random address in every slot, two slots per cycle), far more trace than the funnel
+drains (every encoder must show an ``OVERFLOW``, else the test fails); the on-chip sink
+discards; the memory sink captures alone in mode 0 into a 256 KiB ring; AWREADY and WREADY
+always high, every response 40 cycles after the burst's last beat; trace and system clocks
+of equal period (``+CLK_EQUAL=1``). Window: 8,000 system cycles starting 1,500 cycles after
+the first write beat, with every core still retiring at its end. The figure is the share of
+window cycles with WVALID and WREADY both high. Measured: 99.91 (7,993 beats in 8,000 cycles,
+four bursts outstanding at most).
+
+**Interpretations.** After a failing response taken at edge t, an address whose AWVALID first
+rose at edge t + 1 counts as already offered (the master registers the response at t); later
+ones fail. A stop under traffic may cut a packet at the end of the ring (:doc:`sink_mem`, Stop
+and flush), so those decodes allow a cut end.
+
+**Cover points** (the tests fail when they are not reached): a full ring in mode 2; a short
+final burst, and in smallest a 0x0F half beat; bursts outstanding at a reset; later bursts
+outstanding at a failing response and a later failing response; both sides of the threshold;
+a trigger after a wrap in mode 1. The checker's cover properties count full and short bursts,
+four outstanding and partial strobes in each run's coverage file.
+
+**Not run or not covered.** The hardware trigger (tied low at the top) and a trigger on the
+ring's wrap cycle; ``MSINK_AXI`` written while a burst is being issued; ``EXOKAY``
+responses; reordered
+responses from the design's side (one ID); a register write of ``MSINK_RPTR`` racing a
+burst's issue to within the space check's two-cycle lag is not aimed at; no coverage closure
+of the memory sink's RTL lines.
+
+**What was run.** Every line of ``dv/msink/tests.list`` in both configurations
+(``python3 dv/run_tests.py --lists dv/msink/tests.list``): all pass, and the one xfail line
+(``top_random_fullrate_m``, :doc:`known_issues`) fails as listed; the lines of
+``dv/tb/tests.list`` pass with the agent in place of the former always-ready slave. By hand, on
+copies of the RTL with one line changed each, the memory-sink tests were run against five
+faults (see below); none of this is part of ``make test``.
+
+Faults tried by hand (one RTL line changed in a copy, main configuration, the tests named):
+DECERR taken as OKAY (``top_msink_decerr_m`` fails: an address issued after the error;
+``top_msink_slverr_m`` passes, as it should); the mode 2 margin of 8 bytes removed
+(``top_msink_full_m`` fails: a full ring reads as empty); ``MSINK_FILL`` not saturated once
+wrapped (``top_msink_wrap_m`` fails); a fifth outstanding burst allowed
+(``top_msink_util_m`` and ``top_msink_kernel_m`` pass, since their load never needs a fifth;
+``top_msink_util_lat200_m`` fails, which is why it is listed); the trigger's wrapped flag
+not taken from a trigger on the wrap cycle (``top_msink_trig_m`` passes: that cycle is not
+reached, see above).
+
+
 Trigger unit
 ------------
 
@@ -257,6 +363,99 @@ of their arrival estimated from the latencies of :doc:`trig`; tests that need an
 their events so that no two groups can arrive within four system cycles (the bench fails
 otherwise). Taps are driven by ``trig_tap_drv`` (directed AR, AW, R and W handshakes; the taps
 are not traced here).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``trig_pc_m``, ``trig_pc_s``
+     - a pc comparator on each core in turn triggers the on-chip sink in mode 1: capture stops
+       at ``SINK_TRIG_PTR + POST_COUNT``; the ``TRIGGER`` packet lies at or after
+       ``SINK_TRIG_PTR`` and inside the captured words; its timestamp in the latency window
+       after the slot that hit; the decoded pc sequence a head of the driven one reaching that
+       pc; registers and system packets against the model
+   * - ``trig_tap_m``, ``trig_tap_s``
+     - address (AR, AW) and data (R, W) comparators on every tap: handshakes with the value,
+       one bit off, after a stall (valid without ready), ready without valid, the value on
+       another channel, on another tap, or left on the lines after the handshake;
+       ``CMP_HITS``; a trigger per channel with its ``TRIGGER`` packet and timestamp
+   * - ``trig_modes_m``, ``trig_modes_s``
+     - every match mode (mask, inside, outside, greater, less, reserved; inside with A > B;
+       reserved source; core index at ``NUM_CORES`` in the smallest configuration) on pcs and on
+       tap lanes, with values at and next to the bounds, both slots of a cycle, trap slots and
+       invalid slots with junk; ``CMP_HITS`` per comparator; the lock rule (``PSLVERR`` on
+       ``CMP_A_LO`` and on a mode change while enabled, nothing changed, ``CMP_STATUS`` locked,
+       values read back); ``CMP_HITS`` cleared when ``EN`` rises
+   * - ``trig_seq_m``, ``trig_seq_s``
+     - counters, sequencer and trigger: a directed round through all four states (reloading
+       counter, a counter of terminal counts, ``CNT_RELOAD`` 0, a back transition, a self
+       transition, the final state from a chained terminal count), then random rounds
+       (counters, both transitions of every state, final state, event trigger, two hits in one
+       cycle, re-arm while armed); ``CNT_VALUE``, ``TRIG_STATUS``, ``TRIG_COUNT``, ``CMP_HITS``
+       and every ``PKT_SEQ`` and ``PKT_TRIGGER`` with its timestamp
+   * - ``trig_rearm_m``, ``trig_rearm_s``
+     - once per arm: hits after the trigger change no counter or state and fire nothing; arm in
+       state 1 (``PKT_SEQ`` with the arm flag and previous state 1); disarm by clearing
+       ``EN``; ``EN`` without ``ARM``; ``ARM`` while armed; the sink keeps the first trigger
+   * - ``trig_irq_m``, ``trig_irq_s``
+     - ``irq_trigger_o`` with ``IRQ_STATUS[0]`` (W1C, a 0 written keeps it) and
+       ``IRQ_ENABLE[0]`` (status sets while disabled, enabling raises the pin); two triggers,
+       one clear; latency from the handshake
+   * - ``trig_wrap_m``, ``trig_wrap_s``
+     - a pc-comparator trigger on the wrap cycle of the circular buffer (the requirements'
+       corner case): the compared pc is moved along a fixed stream until the trigger lands on
+       the cycle that stores word ``DEPTH - 1``; every attempt's record against the
+       trigger-position rule of :doc:`sink_sram`; on the wrap cycle ``SINK_TRIG_PTR`` 0 with
+       the flag, and the ``TRIGGER`` packet of that capture at or after word 0
+   * - ``trig_reset_m``, ``trig_reset_s``
+     - reset under traffic (every core retiring with its encoder enabled, tap read beats,
+       the trigger armed, the system source running): frames 5 and 8 at their reset values,
+       the interrupt low; then a full trigger round
+
+System message source
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - every ``trig_*`` test
+     - the system source's packets in the sink exactly as the model predicts: ``PKT_SYNC`` at
+       enable and at the stop's flush with the trigger unit's state byte and six timestamp
+       bytes, ``PKT_SEQ``, ``PKT_TRIGGER``, in order
+   * - ``trig_stim_m``, ``trig_stim_s``
+     - ``PKT_SWSTIM`` for ``SYS_STIM1`` to ``SYS_STIM4`` with random data and ``PSTRB`` (a byte
+       with its strobe clear is 0, no strobe no event), writes while disabled ignored,
+       ``SYS_STIMn`` read 0; funnel flushes of the disabled source (without SYNC no packet,
+       with SYNC a ``PKT_SYNC`` with the state byte); overflow with the funnel's system input disabled: the first
+       stimuli, ``OVERFLOW`` with the dropped count equal to ``SYS_DROP_COUNT`` and to the
+       stimuli missing, a ``SYNC``, the later stimuli; ``SYS_STATUS.OVF`` W1C
+   * - ``trig_sync_m``, ``trig_sync_ceq_s``
+     - periodic ``SYNC``: intervals of ``SYS_SYNC_PERIOD`` system cycles in timestamp (within 3
+       trace cycles; exact with ``+CLK_EQUAL=1``), their number, the state byte of their time
+       (before the arm, armed, triggered); period 0 gives none
+
+Not tested at the top level: ``PKT_RUNCTL`` and the events of the cross-trigger channels and
+the monitors (their inputs are tied low until those units exist); an overflow entry whose cycle has events of its own; the
+hit-count crossing at core clocks above twice the system clock; saturation of ``CMP_HITS``,
+``TRIG_COUNT`` and ``SYS_DROP_COUNT``; two hits of different core cycles in one system cycle
+at a counter's terminal count (the model assumes one group per cycle).
+
+Cover points (``dv/tb/trig_coverage.sv``): match mode x source, mode x hit; sequencer
+transitions previous x next and arms by previous state; terminal counts per counter,
+reloading or stopping, chained; trigger cause (final state, event, both) by state; system
+packet types with the stimulus lengths 1 to 4.
+
+Figures (``FIGURE`` lines of the tests named): ``trig_core_slot_to_packet_ts`` and
+``trig_tap_handshake_to_packet_ts`` (the ``TRIGGER`` and ``SEQ`` timestamps after their slot
+or handshake, in trace cycles counted by the testbench), ``trig_pkt_words_after_trig_ptr``
+(``trig_pc_*``), ``trig_irq_latency_sys_cycles`` (``trig_irq_*``), ``trigger_hw_on_wrap_hits``
+(``trig_wrap_*``), ``sys_sync_interval_trace_cycles`` (``trig_sync_*``),
+``sys_src_stimuli_before_overflow`` (``trig_stim_*``).
+
+
 Bus trace at the top level
 --------------------------
 
@@ -390,192 +589,6 @@ enables a mode on the idle port and ends with a disable and a drain.
 .. list-table::
    :header-rows: 1
 
-   * - Test (``top_msink_<name>_m`` / ``_s``)
-     - What it checks
-   * - ``kernel``
-     - commit logs on every core at once, memory sink alone: the ring decodes to each commit
-       log exactly, no ``OVERFLOW``; smallest with random response latency and WREADY stalls
-   * - ``both``
-     - both sinks capture one stream: the on-chip sink (APB readout) and the ring hold the
-       same bytes; fixed AW and W stall windows, or random AWREADY
-   * - ``wrap``
-     - a 4 KiB ring overwritten at least one and a half times: addresses restart at the base,
-       every ring byte is the newest stream byte of its offset, ``MSINK_FILL`` is the ring
-       size, decode from the oldest data
-   * - ``full``
-     - mode 2 in a 4 KiB ring under dense streams: the ring fills, no burst is issued into
-       it until the test moves ``MSINK_RPTR``, no burst ends more than ``size - 8`` bytes past
-       the read pointer written before it, ``MSINK_FILL`` is ``WPTR - RPTR``; a stop in a full
-       ring completes as the pointer moves; the bytes software read are the whole stream
-   * - ``flush``
-     - short captures stopped with ``MSINK_CTRL.STOP``: short final burst with exact
-       strobes (0x0F half beat with an odd word count in smallest), ``MSINK_WPTR`` at the
-       stream end, nothing written past it
-   * - ``thresh``
-     - ``MSINK_STATUS[4]`` and ``IRQ_STATUS[1]`` equal ``MSINK_FILL >= MSINK_THRESHOLD``
-       from both sides, ``IRQ_STATUS[1]`` sets again while above after a W1C; ``MSINK_AXI``
-       rewritten between pieces, carried by every later burst
-   * - ``ring``
-     - frame 4 reset values, ``PSLVERR`` offsets, ``MSINK_RPTR[2:0]``; start codes 1, 2, 3
-       (the first that applies) for misconfigured rings with nothing written while a core
-       retires, ring registers unchanged while ``EN`` is 1; code 5 while a stop's marker is
-       outstanding; a ring ending exactly at 2^40 works, with non-default ``MSINK_AXI``
-   * - ``stop``
-     - ``MSINK_CTRL.STOP`` and ``EN`` 0 while the cores retire: stopped and idle, no burst
-       after, each core's ``SYNC_END`` of the stop flush in the ring, decode up to a cut end
-   * - ``reset``
-     - reset with bursts in flight: frame 4 at reset values, no burst after, a new capture
-       passes the full check
-   * - ``slverr``, ``decerr``
-     - the error on burst k with later bursts outstanding (the test fails if none is) and a
-       different error on burst k + 2: log (``MSINK_ERR``, ``MSINK_ERR_ADDR``) of burst k
-       only, ``ERR_STATUS[1]`` and ``IRQ_STATUS[2]``; no ``AWVALID`` rising later than the
-       cycle after the failing response; every issued burst sends its data and is answered;
-       ``MSINK_WPTR`` and ``MSINK_FILL`` at burst k, the ring up to it decodes; a start
-       refused with code 4 until ``MSINK_ERR`` is cleared, then a full capture passes
-   * - ``trig``
-     - software trigger during retirement: mode 0 records and goes on, a second trigger is
-       ignored; mode 1 stores exactly ``MSINK_POST_COUNT`` words after the trigger position
-       (``MSINK_TRIG_PTR`` with its wrapped flag, also after a wrap), then stops by itself
-   * - ``util`` (main only)
-     - the write-data utilization figure below
-   * - ``util_lat200`` (main only)
-     - the same load with 200-cycle responses: the four-outstanding limit must be reached
-       (``idl_m_axi_chk`` fails a fifth); ``FIGURE msink_wdata_util_lat200``, no target
-       (measured 30.40, about 64 beats per 16 + 200 cycle round trip)
-
-**Utilization figure** (``top_msink_util_m``, ``FIGURE msink_wdata_util``, in percent; target
-at least 95, the test fails below). Load: every core retires a dense-discontinuity stream (a
-jump to a random address in every slot, two slots per cycle), far more trace than the funnel
-drains (every encoder must show an ``OVERFLOW``, else the test fails); the on-chip sink
-discards; the memory sink captures alone in mode 0 into a 256 KiB ring; AWREADY and WREADY
-always high, every response 40 cycles after the burst's last beat; trace and system clocks
-of equal period (``+CLK_EQUAL=1``). Window: 8,000 system cycles starting 1,500 cycles after
-the first write beat, with every core still retiring at its end. The figure is the share of
-window cycles with WVALID and WREADY both high. Measured: 99.91 (7,993 beats in 8,000 cycles,
-four bursts outstanding at most).
-
-**Interpretations.** After a failing response taken at edge t, an address whose AWVALID first
-rose at edge t + 1 counts as already offered (the master registers the response at t); later
-ones fail. A stop under traffic may cut a packet at the end of the ring (:doc:`sink_mem`, Stop
-and flush), so those decodes allow a cut end.
-
-**Cover points** (the tests fail when they are not reached): a full ring in mode 2; a short
-final burst, and in smallest a 0x0F half beat; bursts outstanding at a reset; later bursts
-outstanding at a failing response and a later failing response; both sides of the threshold;
-a trigger after a wrap in mode 1. The checker's cover properties count full and short bursts,
-four outstanding and partial strobes in each run's coverage file.
-
-**Not run or not covered.** The hardware trigger (tied low at the top) and a trigger on the
-ring's wrap cycle; ``MSINK_AXI`` written while a burst is being issued; ``EXOKAY``
-responses; reordered
-responses from the design's side (one ID); a register write of ``MSINK_RPTR`` racing a
-burst's issue to within the space check's two-cycle lag is not aimed at; no coverage closure
-of the memory sink's RTL lines.
-
-**What was run.** Every line of ``dv/msink/tests.list`` in both configurations
-(``python3 dv/run_tests.py --lists dv/msink/tests.list``): all pass, and the one xfail line
-(``top_random_fullrate_m``, :doc:`known_issues`) fails as listed; the lines of
-``dv/tb/tests.list`` pass with the agent in place of the former always-ready slave. By hand, on
-copies of the RTL with one line changed each, the memory-sink tests were run against five
-faults (see below); none of this is part of ``make test``.
-
-Faults tried by hand (one RTL line changed in a copy, main configuration, the tests named):
-DECERR taken as OKAY (``top_msink_decerr_m`` fails: an address issued after the error;
-``top_msink_slverr_m`` passes, as it should); the mode 2 margin of 8 bytes removed
-(``top_msink_full_m`` fails: a full ring reads as empty); ``MSINK_FILL`` not saturated once
-wrapped (``top_msink_wrap_m`` fails); a fifth outstanding burst allowed
-(``top_msink_util_m`` and ``top_msink_kernel_m`` pass, since their load never needs a fifth;
-``top_msink_util_lat200_m`` fails, which is why it is listed); the trigger's wrapped flag
-not taken from a trigger on the wrap cycle (``top_msink_trig_m`` passes: that cycle is not
-reached, see above).
-   * - Test
-     - What it checks
-   * - ``trig_pc_m``, ``trig_pc_s``
-     - a pc comparator on each core in turn triggers the on-chip sink in mode 1: capture stops
-       at ``SINK_TRIG_PTR + POST_COUNT``; the ``TRIGGER`` packet lies at or after
-       ``SINK_TRIG_PTR`` and inside the captured words; its timestamp in the latency window
-       after the slot that hit; the decoded pc sequence a head of the driven one reaching that
-       pc; registers and system packets against the model
-   * - ``trig_tap_m``, ``trig_tap_s``
-     - address (AR, AW) and data (R, W) comparators on every tap: handshakes with the value,
-       one bit off, after a stall (valid without ready), ready without valid, the value on
-       another channel, on another tap, or left on the lines after the handshake;
-       ``CMP_HITS``; a trigger per channel with its ``TRIGGER`` packet and timestamp
-   * - ``trig_modes_m``, ``trig_modes_s``
-     - every match mode (mask, inside, outside, greater, less, reserved; inside with A > B;
-       reserved source; core index at ``NUM_CORES`` in the smallest configuration) on pcs and on
-       tap lanes, with values at and next to the bounds, both slots of a cycle, trap slots and
-       invalid slots with junk; ``CMP_HITS`` per comparator; the lock rule (``PSLVERR`` on
-       ``CMP_A_LO`` and on a mode change while enabled, nothing changed, ``CMP_STATUS`` locked,
-       values read back); ``CMP_HITS`` cleared when ``EN`` rises
-   * - ``trig_seq_m``, ``trig_seq_s``
-     - counters, sequencer and trigger: a directed round through all four states (reloading
-       counter, a counter of terminal counts, ``CNT_RELOAD`` 0, a back transition, a self
-       transition, the final state from a chained terminal count), then random rounds
-       (counters, both transitions of every state, final state, event trigger, two hits in one
-       cycle, re-arm while armed); ``CNT_VALUE``, ``TRIG_STATUS``, ``TRIG_COUNT``, ``CMP_HITS``
-       and every ``PKT_SEQ`` and ``PKT_TRIGGER`` with its timestamp
-   * - ``trig_rearm_m``, ``trig_rearm_s``
-     - once per arm: hits after the trigger change no counter or state and fire nothing; arm in
-       state 1 (``PKT_SEQ`` with the arm flag and previous state 1); disarm by clearing
-       ``EN``; ``EN`` without ``ARM``; ``ARM`` while armed; the sink keeps the first trigger
-   * - ``trig_irq_m``, ``trig_irq_s``
-     - ``irq_trigger_o`` with ``IRQ_STATUS[0]`` (W1C, a 0 written keeps it) and
-       ``IRQ_ENABLE[0]`` (status sets while disabled, enabling raises the pin); two triggers,
-       one clear; latency from the handshake
-   * - ``trig_wrap_m``, ``trig_wrap_s``
-     - a pc-comparator trigger on the wrap cycle of the circular buffer (the requirements'
-       corner case): the compared pc is moved along a fixed stream until the trigger lands on
-       the cycle that stores word ``DEPTH - 1``; every attempt's record against the
-       trigger-position rule of :doc:`sink_sram`; on the wrap cycle ``SINK_TRIG_PTR`` 0 with
-       the flag, and the ``TRIGGER`` packet of that capture at or after word 0
-   * - ``trig_reset_m``, ``trig_reset_s``
-     - reset under traffic (every core retiring with its encoder enabled, tap read beats,
-       the trigger armed, the system source running): frames 5 and 8 at their reset values,
-       the interrupt low; then a full trigger round
-
-System message source
----------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - What it checks
-   * - every ``trig_*`` test
-     - the system source's packets in the sink exactly as the model predicts: ``PKT_SYNC`` at
-       enable and at the stop's flush with the trigger unit's state byte and six timestamp
-       bytes, ``PKT_SEQ``, ``PKT_TRIGGER``, in order
-   * - ``trig_stim_m``, ``trig_stim_s``
-     - ``PKT_SWSTIM`` for ``SYS_STIM1`` to ``SYS_STIM4`` with random data and ``PSTRB`` (a byte
-       with its strobe clear is 0, no strobe no event), writes while disabled ignored,
-       ``SYS_STIMn`` read 0; funnel flushes of the disabled source (without SYNC no packet,
-       with SYNC a ``PKT_SYNC`` with the state byte); overflow with the funnel's system input disabled: the first
-       stimuli, ``OVERFLOW`` with the dropped count equal to ``SYS_DROP_COUNT`` and to the
-       stimuli missing, a ``SYNC``, the later stimuli; ``SYS_STATUS.OVF`` W1C
-   * - ``trig_sync_m``, ``trig_sync_ceq_s``
-     - periodic ``SYNC``: intervals of ``SYS_SYNC_PERIOD`` system cycles in timestamp (within 3
-       trace cycles; exact with ``+CLK_EQUAL=1``), their number, the state byte of their time
-       (before the arm, armed, triggered); period 0 gives none
-
-Not tested at the top level: ``PKT_RUNCTL`` and the events of the cross-trigger channels and
-the monitors (their inputs are tied low until those units exist); an overflow entry whose cycle has events of its own; the
-hit-count crossing at core clocks above twice the system clock; saturation of ``CMP_HITS``,
-``TRIG_COUNT`` and ``SYS_DROP_COUNT``; two hits of different core cycles in one system cycle
-at a counter's terminal count (the model assumes one group per cycle).
-
-Cover points (``dv/tb/trig_coverage.sv``): match mode x source, mode x hit; sequencer
-transitions previous x next and arms by previous state; terminal counts per counter,
-reloading or stopping, chained; trigger cause (final state, event, both) by state; system
-packet types with the stimulus lengths 1 to 4.
-
-Figures (``FIGURE`` lines of the tests named): ``trig_core_slot_to_packet_ts`` and
-``trig_tap_handshake_to_packet_ts`` (the ``TRIGGER`` and ``SEQ`` timestamps after their slot
-or handshake, in trace cycles counted by the testbench), ``trig_pkt_words_after_trig_ptr``
-(``trig_pc_*``), ``trig_irq_latency_sys_cycles`` (``trig_irq_*``), ``trigger_hw_on_wrap_hits``
-(``trig_wrap_*``), ``sys_sync_interval_trace_cycles`` (``trig_sync_*``),
-``sys_src_stimuli_before_overflow`` (``trig_stim_*``).
    * - Test (``+TEST=``)
      - What it checks
    * - ``modes`` (``bte_modes_main``, ``bte_modes_smallest``)
@@ -619,3 +632,115 @@ a second each. At the agent's default load the encoder overflows in every mode e
 ``BMODE_MT`` without data capture (its output takes at most one message every two cycles), so
 most epochs are checked through overflow restarts; the whole-transaction comparison with no
 overflow runs in those epochs and in the first ``tablefull`` epoch.
+
+
+Debug access
+------------
+
+Written from :doc:`jtag`, :doc:`registers` and :doc:`regs_uarch` by someone other than the
+designer. The runs are ``tb_dts`` lines of ``dv/jtag/tests.list`` (tests in
+``dv/tests/test_jtag_*.sv``), in both configurations, at TCK 50 MHz unless the line gives
+``+TCK_PERIOD_PS``.
+
+The debugger ``jtag_bfm`` (``dv/agents``) drives TCK itself, free-running between operations
+or stopped (``+TCK_GATED=1``); it changes TMS and TDI while TCK is low and samples TDO at the
+rising edge. Every rising edge goes through ``jtag_tap_model``, a pin-level TAP written from
+IEEE 1149.1 and :doc:`jtag`: it follows the sixteen states from the driven TMS (TRST* and its
+two synchronizing edges, five TMS ones), the instruction register and the IDCODE and BYPASS
+shift registers, and checks on every edge that ``jtag_tdo_oe_o`` is high exactly in Shift-DR
+and Shift-IR and that ``jtag_tdo_o`` is 0 outside them and the expected bit inside them (not
+predicted for DPACC and DPCSR, whose scans the tests check), and 1 ps after the rising edge
+that neither has moved (registers on the falling edge). Every DPACC capture is checked: status
+one-hot, the address of the last operation issued (0 after Test-Logic-Reset), data 0 unless the
+last operation was a READ that completed OK (so 0 in every BUSY capture). Register values are checked against the APB view
+of the same register or against the value the specification gives; no expected value comes
+from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (runs)
+     - Checks
+   * - ``jtag_idcode`` (``_m``, ``_s``)
+     - IDCODE ``32'h11D7_5001`` selected without an IR scan after the power-up TRST*, after
+       TRST* with TCK running and with TCK stopped (``jtag_tdo_oe_o`` low 1 ps after TRST*
+       falls in Shift-DR), after five TMS ones from each of the sixteen states, and after
+       Test-Logic-Reset held; TMS ignored on the two edges after TRST* rises; IDCODE shifts the
+       TDI bits out after its 32 bits; Capture-IR gives ``00001``; a system reset neither
+       changes the instruction register nor disturbs an IDCODE scan in progress
+   * - ``jtag_bypass`` (``_s``)
+     - each of the 29 codes other than IDCODE, DPCSR and DPACC (``EXTEST`` ``00000`` among
+       them) selects the one-bit bypass register: captures 0, delays TDI by one cycle, also
+       through Pause-DR; a 12-bit IR scan returns ``00001`` and then the bits shifted in
+   * - ``jtag_states`` (``_m``; ``_gated_s`` with TCK stopped between operations)
+     - random TMS walk of 3,000 edges: all 16 states and all 32 arcs (state, TMS) reached, the
+       test fails on one missed; TDO and TDO_OE checked on every edge; IDCODE afterwards
+   * - ``jtag_regs`` (``_m``; ``_s`` with TCK stopped between operations;
+       ``_tck20010_m`` at 20.01 ns, near the 50 MHz limit with a drifting phase;
+       ``_tck1mhz_s`` at 1 MHz with 3 cycles in Run-Test/Idle)
+     - JTAG reads equal to APB reads: ``ID`` (``0x49445453``), ``CFG0``, ``VERSION``,
+       ``CFG1``, ``BRIDGE_TIMEOUT``; frame 9 reset values, ``DAP_STATUS.ACCESS`` 1 through
+       JTAG and 0 through APB, ``PWRUPREQ`` in ``DAP_STATUS`` and ``PWRUPACK`` in ``DPCSR``,
+       both ways; ``IRQ_ENABLE``, timestamp, funnel and sink registers, and the encoder
+       registers of every core, each written through one host and read through both, then in
+       random order; a JTAG write sets all 32 bits. No BUSY capture for frames 0 and 9 with 4
+       cycles in Run-Test/Idle up to 50 MHz, none for any frame at 1 MHz with 3 (the claims of
+       :doc:`jtag`, Timing)
+   * - ``jtag_busy`` (``_m``, ``_s``; ``_tck20010_s`` at 20.01 ns, drifting phase)
+     - with no cycle in Run-Test/Idle the scan after an issue captures BUSY and its WRITE is
+       discarded (register unchanged); with the system domain held in reset an operation stays
+       BUSY with ``DPCSR.BUSY`` set, READ and WRITE scans meanwhile are discarded, and it
+       completes after the reset; a DPACC Update-DR with no bit shifted starts nothing; least
+       cycles in Run-Test/Idle for an OK capture (at 50 MHz at most 3 for frame 0 and 5 for
+       a trace-domain frame); random
+       accesses with no idle cycle and retries, each equal to the APB view
+   * - ``jtag_error`` (``_m``, ``_s``)
+     - PSLVERR of an unmapped frame, of unmapped offsets of frames 0, 2 and 9 and of a reserved
+       frame becomes ERROR: ``DPCSR`` STICKYERR with cause 1, ``DAP_ERR.BUSERR``,
+       ``DAP_ERR_ADDR`` with the write flag; READ and WRITE scans discarded while the sticky
+       error is set; ERRCLR returns OK and keeps the address; ``DAP_ERR`` W1C; ``DAP_CTRL.EN``
+       0: operations refused with cause 2 and no access, also a WRITE of ``DAP_CTRL``;
+       ``DAP_CTRL.LOCK`` through APB and JTAG, kept by TRST* and Test-Logic-Reset, cleared by
+       the system reset; Test-Logic-Reset clears the sticky error
+   * - ``jtag_concurrent`` (``_m``, ``_s`` with random NOP fields)
+     - APB back to back on its registers (write, read back, ``DAP_STATUS`` with ``ACCESS``
+       set only while a debug operation is open, counted as a request waiting behind APB) while
+       the debugger runs random READ, WRITE, NOP and undefined-code scans (aimed at mirrored
+       registers, so one taken as a write is caught) with 0 to 4 cycles in Run-Test/Idle; every
+       value checked on both hosts; each APB access waits at most its solo latency plus the
+       debugger's longest solo access plus 4 cycles; no debug operation sees more than 2 BUSY
+       captures in a row
+   * - ``jtag_reset`` (``_m``; ``_s`` with TCK stopped between operations)
+     - system reset 0 to 16 system cycles after the issuing scan: the operation completes OK
+       after the reset, a WRITE holds its value, a READ returns the reset value; system reset
+       0 to 400 cycles after: status OK, value either written or reset; with nothing pending
+       the captured address is kept and ``PWRUPACK`` falls during the reset and rises after
+       it; Test-Logic-Reset and TRST* with an operation in flight: status OK, address 0, the
+       next operation completes and both hosts read the same value
+
+Cover points of the debug access:
+
+* TAP states and arcs: ``cg_tap`` in ``jtag_tap_model`` (16 states crossed with TMS); the
+  test counts the same arcs and fails on one missed (``jtag_states``).
+* Instruction codes: all 32 (``jtag_bypass``, ``jtag_idcode``); IR scans of 5 and 12 bits.
+* DPACC captures OK, BUSY and ERROR; BUSY from a short idle, from the system domain in reset
+  and under APB traffic; ERROR from PSLVERR (unmapped frame, unmapped offset in a system,
+  trace-domain and frame-9 register block) and from refusal; undefined operation codes; an
+  Update-DR with no bit shifted.
+* Resets: TRST* with TCK running and stopped, five TMS ones from every state, system reset
+  before and after the response, with nothing pending, during an IDCODE scan.
+* TCK at 50 MHz (exact 8:1 ratio), 20.01 ns (drifting phase), 1 MHz; TCK free-running and
+  stopped between operations.
+
+Figures (``FIGURE`` lines of the runs above): ``jtag_min_rti_frame0`` and
+``jtag_min_rti_trace_frame`` (least cycles in Run-Test/Idle for an OK capture, ``jtag_busy``),
+``jtag_busy_per_access_local_<period>ps`` and ``jtag_busy_per_access_bridged_<period>ps``
+(``jtag_regs``), ``jtag_concurrent_apb_accesses``, ``jtag_concurrent_jtag_ops``,
+``jtag_concurrent_max_busy_run``, ``jtag_concurrent_apb_access_set`` (``jtag_concurrent``), ``jtag_reset_write_kept`` and
+``jtag_reset_write_reset_value`` (``jtag_reset``), ``jtag_tap_states_missed``,
+``jtag_tap_arcs_missed`` (``jtag_states``).
+
+Not tested here: the bridge time-out as an error cause (the bench's trace and core clocks
+never stop), a stopped system clock (the bench's system clock always runs; the system domain
+held in reset stands in for it), the ``jtag_active`` level (internal, not consumed), and TCK
+faster than 50 MHz.

@@ -1,7 +1,7 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
 #   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|sink_mem|trig|trig_cmp|axi_tracker|
-#        pmu|bte|ts_sync|sync_gray  units to run (default: all but the last two)
+#        pmu|bte|jtag|ts_sync|sync_gray  units to run (default: all but the last three)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -49,6 +49,8 @@ params_pmu         = HIST_BINS $(call cfg_param,HIST_BINS)
 # The bus trace encoder alone, behind a flat copy of the capture register and the events.
 params_bte         = MAX_OUTSTANDING $(call cfg_param,MAX_OUTSTANDING) \
                      DICT_ENTRIES $(call cfg_param,DICT_ENTRIES)
+# The debug-access unit (TAP, port, frame 9) has no configuration parameter.
+params_jtag      =
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \

@@ -11,3 +11,6 @@ dv/agents/axi_burst_rec.sv
 dv/agents/axi_mem_agent.sv
 dv/agents/axi_txn_rec.sv
 dv/agents/axi_tap_agent.sv
+dv/agents/jtag_if.sv
+dv/agents/jtag_tap_model.sv
+dv/agents/jtag_bfm.sv

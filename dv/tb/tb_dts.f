@@ -37,6 +37,7 @@ dv/assert/idl_axi_tap_chk.sv
 dv/assert/idl_axi_tracker_chk.sv
 dv/assert/idl_bte_chk.sv
 dv/assert/idl_pmu_chk.sv
+dv/assert/idl_jtag_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
 dv/assert/bind_bte.sv
@@ -47,6 +48,7 @@ dv/assert/bind_msink.sv
 dv/assert/bind_trig.sv
 dv/assert/bind_tap.sv
 dv/assert/bind_pmu.sv
+dv/assert/bind_jtag.sv
 dv/tb/tb_ctrl_if.sv
 dv/tb/itrace_tap_if.sv
 dv/tb/dts_pkt.sv

@@ -97,8 +97,11 @@ class test_discovery #(
     // Frames 5 (trigger unit) and 8 (system source) are built: an offset past their registers.
     expect_err(17'h05FFC, 0);
     expect_err(17'h08FFC, 0);
+    // Frame 9 (debug-access port status) is built: offsets that are not its registers.
+    expect_err(17'h09010, 0);
+    expect_err(17'h09100, 0);
     for (int f = 6; f < 16; f++) begin
-      if (f != 8) expect_err(17'(f) << 12, 0);
+      if (f != 8 && f != 9) expect_err(17'(f) << 12, 0);
     end
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
     for (int f = 20 + env.num_taps; f < 24; f++) expect_err(17'(f) << 12, 0);

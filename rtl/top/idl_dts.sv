@@ -7,13 +7,15 @@
 //   domain: frames 1 to 3 trace, 16 + i core i), the memory sink (frame 4, AXI4 write master,
 //   fed by a dual-clock FIFO), the trigger unit idl_trig (its comparator slices also in every
 //   core domain) and idl_sys_trace (system message source, packetizer, FIFO into the funnel's
-//   last input).
+//   last input), and the debug-access port idl_dap (JTAG TAP in TCK, host of the register
+//   arbiter) with its frame 9 (idl_dap_regs).
 // Reset: one idl_rst_sync per domain (bypassed by dft_test_mode_i); each domain leaves reset
 //   2 cycles of its own clock after rst_ni rises.
 // Units not yet built drive constants: run control idle (no halt, resume or step request),
 //   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
-//   active), TDO low and not driven; the run-control and JTAG inputs are not observed; the
-//   trigger's cross-trigger inputs and the system source's run-control events are tied low; the power-controller flush requests are low and the timestamp never stops.
+//   active); the run-control inputs are not observed; the trigger's cross-trigger inputs and
+//   the system source's run-control events are tied low; the power-controller flush requests
+//   are low and the timestamp never stops.
 // Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
 //   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
@@ -28,6 +30,8 @@ module idl_dts
   parameter int unsigned FUNNEL_W        = 64,    // funnel width in bits, 32 or 64
   parameter int unsigned SINK_BYTES      = 32768, // on-chip sink bytes, power of two
   parameter int unsigned HIST_BINS       = 16,    // latency histogram bins
+  // JTAG IDCODE: manufacturer [11:1] is a placeholder for the integrator's JEDEC code
+  parameter logic [31:0] JTAG_IDCODE     = idl_jtag_pkg::IDCODE_DEFAULT,
   localparam int unsigned NC             = NUM_CORES,
   localparam int unsigned RW             = RETIRE_WIDTH,
   localparam int unsigned NT             = NUM_TAPS,
@@ -222,6 +226,25 @@ module idl_dts
     .rst_no     (trace_rst_n)
   );
 
+  // TCK domain: TRST* resets the TAP and the port's TCK side; rst_ni resets the TCK side of
+  // the debug-access crossing (both sides of the cell reset together).
+  logic tck_rst_n;
+  logic tck_sys_rst_n;
+
+  idl_rst_sync u_rst_sync_tck (
+    .clk_i      (jtag_tck_i),
+    .rst_ni     (jtag_trst_ni),
+    .test_mode_i(dft_test_mode_i),
+    .rst_no     (tck_rst_n)
+  );
+
+  idl_rst_sync u_rst_sync_tck_sys (
+    .clk_i      (jtag_tck_i),
+    .rst_ni     (rst_ni),
+    .test_mode_i(dft_test_mode_i),
+    .rst_no     (tck_sys_rst_n)
+  );
+
   for (genvar i = 0; i < NC; i++) begin : g_rst_sync_core
     idl_rst_sync u_rst_sync (
       .clk_i      (core_clk_i[i]),
@@ -235,7 +258,7 @@ module idl_dts
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
   // here in the change that builds it; the other entries are tied off below.
   localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT =
-      NUM_SYS_FRAMES'((1 << SYSF_MSINK) | (1 << SYSF_TRIG) | (1 << SYSF_SYSSRC)
+      NUM_SYS_FRAMES'((1 << SYSF_MSINK) | (1 << SYSF_TRIG) | (1 << SYSF_SYSSRC) | (1 << SYSF_DAP)
                       | (((1 << NT) - 1) << SYSF_BTE0)    // bus encoders of the taps
   | (((1 << NT) - 1) << SYSF_PMU0));  // monitors of the taps
 
@@ -793,14 +816,51 @@ module idl_dts
     .fifo_marker_o(sys_fifo_marker)
   );
 
-  // ---- debug access (not built): the debug-access host never requests ------------------
-  assign dap_bus.req   = 1'b0;
-  assign dap_bus.we    = 1'b0;
-  assign dap_bus.addr  = '0;
-  assign dap_bus.wdata = '0;
-  assign dap_bus.wstrb = '0;
-  logic unused_dap;
-  assign unused_dap = ^{dap_bus.ack, dap_bus.rdata, dap_bus.err};
+  // ---- debug access: TAP and port (TCK, system), frame 9 (system) ---------------------
+  logic                  jtag_active;    // TCK level: operation pending or power-up request
+  logic                  dap_pwrup_req;  // power-up request, system domain
+  logic                  dap_en;
+  logic                  dap_access;
+  logic                  dap_err_bus;
+  logic                  dap_err_refused;
+  logic [APB_ADDR_W-1:0] dap_err_addr;
+  logic                  dap_err_we;
+
+  idl_dap #(
+    .IDCODE(JTAG_IDCODE)
+  ) u_dap (
+    .tck_i         (jtag_tck_i),
+    .tck_rst_ni    (tck_rst_n),
+    .tck_sys_rst_ni(tck_sys_rst_n),
+    .tms_i         (jtag_tms_i),
+    .tdi_i         (jtag_tdi_i),
+    .tdo_o         (jtag_tdo_o),
+    .tdo_oe_o      (jtag_tdo_oe_o),
+    .active_o      (jtag_active),
+    .sys_clk_i     (sys_clk_i),
+    .sys_rst_ni    (sys_rst_n),
+    .bus           (dap_bus),
+    .dap_en_i      (dap_en),
+    .pwrup_req_o   (dap_pwrup_req),
+    .access_o      (dap_access),
+    .err_bus_o     (dap_err_bus),
+    .err_refused_o (dap_err_refused),
+    .err_addr_o    (dap_err_addr),
+    .err_we_o      (dap_err_we)
+  );
+
+  idl_dap_regs u_dap_regs (
+    .clk_i        (sys_clk_i),
+    .rst_ni       (sys_rst_n),
+    .regs         (sys_regs[SYSF_DAP]),
+    .dap_en_o     (dap_en),
+    .pwrup_req_i  (dap_pwrup_req),
+    .access_i     (dap_access),
+    .err_bus_i    (dap_err_bus),
+    .err_refused_i(dap_err_refused),
+    .err_addr_i   (dap_err_addr),
+    .err_we_i     (dap_err_we)
+  );
 
   // ---- units not yet built: constant outputs -------------------------------------------
   // Run control: no halt, resume or step request.
@@ -823,19 +883,17 @@ module idl_dts
   assign sys_qdeny_o    = 1'b0;
   assign sys_qactive_o  = 1'b0;
 
-  // JTAG TAP: TDO low and not driven.
-  assign jtag_tdo_o    = 1'b0;
-  assign jtag_tdo_oe_o = 1'b0;
 
   // Inputs and status of units not yet built are not observed.
   logic unused_misc;
   logic unused_status;
-  assign unused_misc = ^{jtag_tck_i, jtag_tms_i, jtag_tdi_i, jtag_trst_ni, rc_halted_i,
-                         rc_running_i};
+  assign unused_misc = ^{rc_halted_i, rc_running_i};
   always_comb begin
+    // jtag_active and dap_pwrup_req are the power controller's wake and keep-awake sources
+    // once it is built.
     unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, tap_idle, mon_cnt_ovf,
-                      trig_cmp_hit_core,
-                      trig_cmp_hit_sys, sys_src_idle};
+                      trig_cmp_hit_core, trig_cmp_hit_sys, sys_src_idle, jtag_active,
+                      dap_pwrup_req};
     for (int unsigned i = 0; i < NC; i++) begin
       unused_status = unused_status ^ core_idle[i];
     end
