@@ -132,12 +132,14 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Verilation is single-threaded, so several builds run side by side, each compiling its
-    # C++ with a share of the jobs.
-    builds = sorted({(t["tb"], t["config"]) for t in tests})
+    # Verilation is single-threaded, so several builds run side by side; each may compile its
+    # C++ with all the jobs, so that the largest build (the top level, started first) is not
+    # held to a share once the small ones are done.
+    builds = sorted({(t["tb"], t["config"]) for t in tests},
+                    key=lambda b: (b[0] != "tb_dts", b[1] != "main", b))
     built = {}
     parallel = max(1, min(4, opts.jobs // 2))
-    per_build = max(1, opts.jobs // parallel)
+    per_build = max(1, opts.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
         outcomes = list(pool.map(lambda b: build(b[0], b[1], per_build), builds))
     for (tb, config), (ok, log) in zip(builds, outcomes):
@@ -156,8 +158,15 @@ def main():
             else:
                 failed += 1
                 print("FAIL   %-40s (build failed)" % t["name"])
+    # The top-level runs (tb_dts, main configuration first) are the longest: they start first,
+    # so that the many short unit runs fill the cores around them. Results print in list order.
+    order = sorted(range(len(runnable)),
+                   key=lambda i: (runnable[i]["tb"] != "tb_dts", runnable[i]["config"] != "main"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        results = list(pool.map(run, runnable))
+        done = list(pool.map(run, [runnable[i] for i in order]))
+    results = [None] * len(runnable)
+    for i, r in zip(order, done):
+        results[i] = r
     for t, (ok, secs, log, figures) in zip(runnable, results):
         if t["status"] == "xfail":
             tag = "XPASS" if ok else "XFAIL"
