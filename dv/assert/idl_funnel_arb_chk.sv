@@ -7,7 +7,9 @@
 //   zero and name only requesting inputs, and some input is picked whenever one requests;
 //   an input in flush that requests wins the grant; a pair is pushed only into a skid buffer
 //   with room; inside a packet slot 0 carries the open packet's word; slot 1 follows a
-//   partial last word, belongs to another input and is never a marker.
+//   partial last word, belongs to another input and is never a marker; after the open input
+//   won its own slot-1 pick (grant held), no packet is open and the next grant goes to that
+//   input when it offers a word and may start one, unless an input in flush requests.
 module idl_funnel_arb_chk #(
   parameter  int unsigned NUM_CORES   = 4,
   parameter  int unsigned NUM_TAPS    = 4,
@@ -35,6 +37,7 @@ module idl_funnel_arb_chk #(
   input logic [SRC_W-1:0]                 out_src1_o,
   input logic [NUM_SOURCES-1:0]           start_ok,
   input logic                             locked_q,
+  input logic                             hold_q,
   input logic [SRC_W-1:0]                 cur_q,
   input logic [NUM_SOURCES-1:0]           bl,
   input logic [2:0]                       greq,
@@ -128,6 +131,16 @@ module idl_funnel_arb_chk #(
     out_valid1_o |-> out_valid_o && locked_q && in_eop_i[cur_q] && !out_marker0_o &&
     out_nbytes0_o < NB_W'(WB) && out_src1_o != out_src0_o && !win_marker)
   else $error("idl_funnel_arb_chk: slot 1 not a packet of another input behind a partial word");
+
+  a_hold_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !locked_q)
+  else $error("idl_funnel_arb_chk: grant held while a packet is open");
+
+  a_hold_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold_q && grant && in_valid_i[cur_q] && start_ok[cur_q] && (bl & flush_busy_i) == '0 |->
+    win == (NUM_SOURCES'(1) << cur_q))
+  else $error("idl_funnel_arb_chk: held grant of input %0d not taken", cur_q);
 
   for (genvar k = 0; k < NUM_SOURCES; k++) begin : g_in
     a_in_hold :

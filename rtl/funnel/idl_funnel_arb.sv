@@ -2,12 +2,12 @@
 //   for each group and across the groups) and the multiplexer that takes up to two words a
 //   cycle from the FIFOs into the formatter's skid buffer, in grant order.
 // Slots: slot 0 carries the next word of the open packet, or the first word of a packet
-//   granted in this cycle. When slot 0 is the last word of the open packet and holds fewer
-//   than W/8 bytes, the next packet is granted in the same cycle and, if it belongs to
-//   another input, its first word goes into slot 1 (a second FIFO read), so a partial word
-//   does not cost an input cycle; a packet of the same input starts in the next cycle. One
-//   packet is granted per cycle; a marker is granted only into slot 0; a grant is held to
-//   the packet's eop. Words are read in the order in which they leave the funnel.
+//   granted in this cycle. Behind a partial last word the next packet is granted in the same
+//   cycle: another input's first word goes into slot 1 (a second FIFO read); when the open
+//   input wins, the grant is held for it (hold_q) and its next packet takes the next grant,
+//   in slot 0, with the refills that pick needed, unless an input in flush wins there or it
+//   offers no word then (a fresh arbitration decides). One packet is granted per cycle; a
+//   marker only into slot 0; a grant is held to the packet's eop.
 // Arbitration: an input requests when it offers a word and is enabled or in flush. An input
 //   in flush wins over the others (lowest index first). Otherwise the group level picks a
 //   group and that group's level an input; behind a partial last word neither level lets
@@ -107,6 +107,8 @@ module idl_funnel_arb #(
   logic                             locked_d;
   logic [SRC_W-1:0]                 cur_q;       // input of the open (or last) packet
   logic [SRC_W-1:0]                 cur_d;
+  logic                             hold_q;      // cur_q won its own slot-1 pick: its next
+  logic                             hold_d;      //   packet takes the next grant
   // Arbitration
   logic [NUM_SOURCES-1:0]           start_ok;    // enabled or in flush
   logic [NUM_SOURCES-1:0]           is_cur;      // input of the open packet
@@ -118,6 +120,8 @@ module idl_funnel_arb #(
   logic [NUM_SOURCES-1:0]           flush_cand;
   logic [NUM_SOURCES-1:0]           flush_win;   // lowest input in flush, one-hot
   logic                             use_flush;
+  logic [NUM_SOURCES-1:0]           cur_onehot;  // cur_q as a one-hot vector
+  logic                             hold_ok;     // the held grant's input offers its word
   logic [NUM_SOURCES-1:0]           win;         // winner, one-hot
   logic                             win_valid;
   logic                             win_other;   // winner is not the open packet's input
@@ -133,6 +137,8 @@ module idl_funnel_arb #(
   logic                             slot1_ok;    // slot 0 is a partial last word
   logic                             use0;        // slot 0 carries a new grant
   logic                             use1;        // slot 1 carries a new grant
+  logic                             use_same;    // the open input wins its own slot-1 pick
+  logic                             hold_use;    // the grant is the held one
   logic                             grant;
   logic                             push;
   logic [NUM_SOURCES-1:0]           take0;       // slot 0 takes the open packet's word
@@ -146,11 +152,16 @@ module idl_funnel_arb #(
   // ---------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
-      start_ok[k] = (en_i & src_en_i[k]) | flush_busy_i[k];
-      is_cur[k]   = locked_q && (cur_q == SRC_W'(k));
-      bl[k]       = is_cur[k] | (in_valid_i[k] & start_ok[k]);
+      start_ok[k]   = (en_i & src_en_i[k]) | flush_busy_i[k];
+      cur_onehot[k] = (cur_q == SRC_W'(k));
+      is_cur[k]     = locked_q && cur_onehot[k];
+      bl[k]         = is_cur[k] | (in_valid_i[k] & start_ok[k]);
     end
   end
+
+  // A held grant is taken when its input offers a word and may start one; otherwise the next
+  // grant is decided afresh.
+  assign hold_ok = hold_q & ~locked_q & ((cur_onehot & in_valid_i & start_ok) != '0);
 
   // ---------------------------------------------------------------------------------------
   // Two-level arbitration
@@ -176,6 +187,8 @@ module idl_funnel_arb #(
     .grant_i    (grant),
     .grant_sel_i(win_grp),
     .refill_i   (~use_flush),
+    .hold_set_i (use_same),
+    .hold_use_i (hold_use),
     .charge_i   (gcharge)
   );
 
@@ -195,6 +208,8 @@ module idl_funnel_arb #(
       .grant_i    (grant & win_grp[g]),
       .grant_sel_i(win[GRP_BASE[g]+:GRP_SIZE[g]]),
       .refill_i   (~use_flush),
+      .hold_set_i (use_same),
+      .hold_use_i (hold_use),
       .charge_i   (take[GRP_BASE[g]+:GRP_SIZE[g]])
     );
   end
@@ -206,7 +221,13 @@ module idl_funnel_arb #(
     flush_cand = bl & flush_busy_i;
     flush_win  = flush_cand & ~(flush_cand - NUM_SOURCES'(1));  // lowest index
     use_flush  = (flush_cand != '0);
-    win        = use_flush ? flush_win : drr_win;
+    if (use_flush) begin
+      win = flush_win;
+    end else if (hold_ok) begin
+      win = cur_onehot;
+    end else begin
+      win = drr_win;
+    end
     win_valid  = (win != '0);
     win_other  = ((win & is_cur) == '0);
     win_src    = src_index(win);
@@ -235,8 +256,13 @@ module idl_funnel_arb #(
   assign slot1_ok = cont & in_eop_i[cur_q] & (in_nbytes_i[cur_q] < NB_W'(WB));
   assign use0     = out_ready_i & ~locked_q & win_valid;
   assign use1     = out_ready_i & slot1_ok & win_valid & win_other & ~win_marker;
+  assign use_same = out_ready_i & slot1_ok & win_valid & ~win_other;
   assign grant    = use0 | use1;
   assign push     = out_ready_i & (cont | use0);
+  // A held grant updates the levels when it is taken (the new last winner), with the refills
+  // its pick needed, recorded at the pick; a slot-1 pick of the open input updates nothing
+  // but the record. A pick won by flush priority records no refills.
+  assign hold_use = use0 & hold_ok & ~use_flush;
 
   always_comb begin
     for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
@@ -255,9 +281,14 @@ module idl_funnel_arb #(
   always_comb begin
     locked_d = locked_q;
     cur_d    = cur_q;
+    hold_d   = hold_q;
     if (grant) begin
       locked_d = ~win_eop;
       cur_d    = win_src;
+      hold_d   = 1'b0;
+    end else if (use_same) begin
+      locked_d = 1'b0;  // the open packet's last word leaves in slot 0 now
+      hold_d   = 1'b1;
     end else if (push) begin
       locked_d = ~in_eop_i[cur_q];
     end
@@ -267,9 +298,11 @@ module idl_funnel_arb #(
     if (!rst_ni) begin
       locked_q <= 1'b0;
       cur_q    <= '0;
+      hold_q   <= 1'b0;
     end else begin
       locked_q <= locked_d;
       cur_q    <= cur_d;
+      hold_q   <= hold_d;
     end
   end
 

@@ -13,6 +13,9 @@
 //   a fresh round, used := 0, so at most one round of credit is kept). Then charge_i words
 //   are counted per member of nonzero weight, grant or not: a word that fills the round ends
 //   it (used := 0, debt + 1, saturating at DEBT_MAX).
+// Held pick: hold_set_i records the refills this cycle's pick needs (none without refill_i),
+//   for a pick granted later (the open input won its own slot-1 pick); a grant with
+//   hold_use_i applies the recorded refills instead of the current pick's.
 // Latency: pick_o is combinational from registers and req_i; state changes at the edge.
 // Handshakes: none; grant_sel_i is one-hot when grant_i is high.
 module idl_funnel_drr #(
@@ -30,6 +33,8 @@ module idl_funnel_drr #(
   input  logic                 grant_i,      // a packet of this level is granted this cycle
   input  logic [N-1:0]         grant_sel_i,  // member granted (the pick, or a flush winner)
   input  logic                 refill_i,     // the grant used pick_o: apply its refills
+  input  logic                 hold_set_i,   // record this pick's refills for a later grant
+  input  logic                 hold_use_i,   // this grant applies the recorded refills
   input  logic [N-1:0][1:0]    charge_i      // words taken this cycle per member, 0 to 2
 );
 
@@ -55,6 +60,10 @@ module idl_funnel_drr #(
   logic [N-1:0]             elig;
   logic [LW-1:0]            start;       // first member in cyclic order
   logic [DEBT_W-1:0]        rounds;      // refills the pick needs (the least debt)
+  logic                     hold_refill_q;  // recorded pick needed refills
+  logic [DEBT_W-1:0]        hold_rounds_q;  // and this many
+  logic                     app_refill;     // refills applied by this cycle's grant
+  logic [DEBT_W-1:0]        app_rounds;
 
   // Next member after i in cyclic order.
   function automatic logic [LW-1:0] next_idx(input logic [LW-1:0] i);
@@ -138,15 +147,18 @@ module idl_funnel_drr #(
   // ---------------------------------------------------------------------------------------
   // Update: refills of the grant, then the words charged this cycle
   // ---------------------------------------------------------------------------------------
+  assign app_refill = grant_i && (hold_use_i ? hold_refill_q : (refill_i && refill));
+  assign app_rounds = hold_use_i ? hold_rounds_q : rounds;
+
   always_comb begin
     logic [DEBT_W-1:0] d;
     logic [7:0]        u;
     for (int unsigned i = 0; i < N; i++) begin
       d = debt_q[i];
       u = used_q[i];
-      if (grant_i && refill_i && refill) begin
-        if (debt_q[i] < rounds) u = '0;
-        d = (debt_q[i] > rounds) ? debt_q[i] - rounds : '0;
+      if (app_refill) begin
+        if (debt_q[i] < app_rounds) u = '0;
+        d = (debt_q[i] > app_rounds) ? debt_q[i] - app_rounds : '0;
       end
       if (wnz[i] && charge_i[i] != 2'd0) {d, u} = count_word(d, u, weight_i[i]);
       if (wnz[i] && charge_i[i] == 2'd2) {d, u} = count_word(d, u, weight_i[i]);
@@ -166,13 +178,19 @@ module idl_funnel_drr #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      debt_q <= '0;
-      used_q <= '0;
-      last_q <= '0;
+      debt_q        <= '0;
+      used_q        <= '0;
+      last_q        <= '0;
+      hold_refill_q <= 1'b0;
+      hold_rounds_q <= '0;
     end else begin
       debt_q <= debt_d;
       used_q <= used_d;
       last_q <= last_d;
+      if (hold_set_i) begin
+        hold_refill_q <= refill_i && refill;
+        hold_rounds_q <= rounds;
+      end
     end
   end
 
