@@ -16,7 +16,12 @@
 //     of nonzero weight requests;
 //   - behind a partial last word (slot 1) the last winner keeps no priority at either level;
 //     the next packet of another input is then read in the same cycle unless it is a marker,
-//     and a grant there is an error when the rules name the open input itself.
+//     and a grant there is an error when the rules name the open input itself;
+//   - when they name the open input (its own slot-1 pick), that grant is held: the next
+//     grant goes to that input if it requests then, unless an input in flush requests, with
+//     the rounds its pick needed (none when flush priority won the pick); it becomes the
+//     last winner then. Without its request the next grant is decided afresh (n_same_moved
+//     counts those, n_same_flush the held grants an input in flush took over);
 // Every word taken is then charged to its input and its group (weight 0 not charged): the
 // word that fills the round ends it (used := 0, debt + 1, saturating at 63); the rounds of a
 // grant are added before the words of its cycle are counted.
@@ -25,11 +30,6 @@
 //     any eligible member;
 //   - behind a partial last word, the other groups' input levels may or may not let their
 //     last member keep priority ("at either level" read per level or for the last winner);
-//   - when behind a partial last word the open input itself wins, "its packet starts in
-//     slot 0 of the next cycle": at the next grant that input is accepted as well as the
-//     winner of a fresh arbitration (n_same_moved counts the grants where it did not win,
-//     n_same_flush those taken by an input in flush); with strict_same set, only that input
-//     (or an input in flush), and the rounds are those its pick needed;
 //   - a weight write can leave used at or above the new weight: the next word ends the round.
 // The stream grammar (funnel_stream_chk) checks that a packet continues its chunk without an
 // ID byte exactly when the previous packet on out is of the same source with no padding or
@@ -45,7 +45,6 @@ class funnel_arb_model;
   localparam int unsigned M_ROTATE = 1;  // it keeps none (slot 1)
   localparam int unsigned M_EITHER = 2;  // both readings accepted
 
-  bit          strict_same;  // the input that won its own slot 1 takes the next grant
   int unsigned nc;
   int unsigned nt;
   int unsigned ns;
@@ -55,7 +54,7 @@ class funnel_arb_model;
   int unsigned used[NUM_LEVELS][MAX_MEM];  // words of the current round
   int          last[NUM_LEVELS];  // member granted last, -1 unknown
   int          open_src;  // input of the open packet, -1 none
-  int          pend_same;  // input that won its own slot 1: it may start at the next grant
+  int          pend_same;  // input that won its own slot-1 pick: its grant is held
   bit          pend_refill[NUM_LEVELS];  // the rounds that slot-1 pick needed, per level
   int unsigned pend_n[NUM_LEVELS];
   // Pick of the current cycle, for the update
@@ -80,8 +79,7 @@ class funnel_arb_model;
   localparam int K_FLUSH = 4;
   localparam int K_SAME_NEXT = 5;
 
-  function new(int unsigned nc_i, int unsigned nt_i, bit strict_same_i);
-    strict_same = strict_same_i;
+  function new(int unsigned nc_i, int unsigned nt_i);
     nc = nc_i;
     nt = nt_i;
     ns = nc + nt + 1;
@@ -277,11 +275,10 @@ class funnel_arb_model;
     bit               slot1;
     bit [MAX_SRC-1:0] fc = '0;
     bit [MAX_SRC-1:0] allowed = '0;
-    bit [MAX_SRC-1:0] fresh = '0;
     int               win = -1;
     int               fwin = -1;
     bit               flush_grant = 0;
-    bit               use_pend = 0;
+    bit               held;
     for (int k = 0; k < int'(MAX_SRC); k++) rq[k] = 0;
     for (int k = 0; k < int'(ns); k++) begin
       rq[k] = (open_src == k) || (valid[k] && (en[k] || busy[k]));
@@ -303,22 +300,24 @@ class funnel_arb_model;
            open_src
            ));
     end
-    // Winners the rules allow in this cycle.
+    // Winners the rules allow in this cycle: a requesting input in flush; else the input whose
+    // grant is held, when it requests; else the two-level pick.
+    held = fwin < 0 && !slot1 && pend_same >= 0 && rq[pend_same];
+    for (int l = 0; l < int'(NUM_LEVELS); l++) pk_refill[l] = 0;
     if (fwin >= 0) begin
-      fresh[fwin] = 1'b1;
+      allowed[fwin] = 1'b1;
+    end else if (held) begin
+      allowed[pend_same] = 1'b1;
     end else begin
-      fresh = drr_allowed(rq, slot1, w, gw);
-      if (strict_same && !slot1 && pend_same >= 0 && rq[pend_same]) fresh = '0;
+      allowed = drr_allowed(rq, slot1, w, gw);
     end
-    allowed = fresh;
-    if (!slot1 && pend_same >= 0 && rq[pend_same]) allowed[pend_same] = 1'b1;
     if (win >= 0) begin
       if (!allowed[win]) begin
         string rule;
-        if (strict_same && !slot1 && pend_same >= 0 && rq[pend_same]) begin
+        if (held) begin
           rule = {
             "Intake, slot 1: the open input won its own slot-1 pick, so its next ",
-            "packet starts in slot 0 of the next cycle"
+            "packet takes the next grant"
           };
         end else if (fwin >= 0) begin
           rule = "Arbitration, Flush priority: lowest index first";
@@ -341,13 +340,12 @@ class funnel_arb_model;
              sprint_state(rq, busy)
              });
       end
-      use_pend = !fresh[win];
-      flush_grant = fwin >= 0 && !use_pend;
+      flush_grant = fwin >= 0;
       n_grants++;
       if (flush_grant) begin
         n_flush++;
         last_kind = K_FLUSH;
-      end else if (use_pend) begin
+      end else if (held) begin
         last_kind = K_SAME_NEXT;
       end else if (slot1) begin
         n_slot1++;
@@ -373,10 +371,10 @@ class funnel_arb_model;
       end
       if (!flush_grant) begin
         int unsigned g = group_of(win);
-        bit          rf0 = use_pend ? pend_refill[0] : pk_refill[0];
-        bit          rf1 = use_pend ? pend_refill[1+g] : pk_refill[1+g];
-        int unsigned n0 = use_pend ? pend_n[0] : pk_n[0];
-        int unsigned n1 = use_pend ? pend_n[1+g] : pk_n[1+g];
+        bit          rf0 = held ? pend_refill[0] : pk_refill[0];
+        bit          rf1 = held ? pend_refill[1+g] : pk_refill[1+g];
+        int unsigned n0 = held ? pend_n[0] : pk_n[0];
+        int unsigned n1 = held ? pend_n[1+g] : pk_n[1+g];
         if (rf0) add_rounds(0, n0);
         if (rf1) add_rounds(1 + g, n1);
         if (rf0 || rf1) n_refill++;
@@ -406,7 +404,7 @@ class funnel_arb_model;
              ));
       end
       if (allowed[open_src]) begin
-        // "If the winner is the same input, ... it starts in slot 0 of the next cycle."
+        // The open input won its own slot-1 pick: its grant is held (Intake, slot 1).
         n_same_slot1++;
         pend_same = open_src;
         for (int l = 0; l < int'(NUM_LEVELS); l++) begin

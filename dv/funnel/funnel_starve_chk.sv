@@ -9,8 +9,11 @@
 // A member is granted only with positive credit (no debt, or its debt just cleared by a
 // refill) and the packet takes P words at most; a grant decided behind a partial last word
 // sees the credit before that word is counted (a group's when the word is another member's,
-// an input's when it wins its own slot-1 pick), so a credit stays at -P or above. Flush
-// words are charged but granted whatever the credit; they are not counted here.
+// an input's when it wins its own slot-1 pick and its grant is held), so a credit stays at
+// -P or above. Flush words (the words of a packet whose grant was decided in flush) are
+// charged but granted whatever the credit; they are not counted here. A grant is decided
+// in flush when the input is in flush as it is taken or, behind its own partial last word,
+// when that word was taken (its slot-1 pick, whose grant is held into the next cycle).
 //   in: rounds are added at g's input level only at a grant of g when every requesting
 //     member is in debt; k requests throughout, so each such refill lowers k's debt Dk by
 //     one round or more, and none comes once k has no debt. Between two refills another
@@ -33,7 +36,9 @@
 // new weights nonzero. Weight 0 inputs and groups are served only when no nonzero weight
 // of their level requests, so they are not checked, and during a wait one of g's inputs or
 // a group of weight 0 takes only the rest of a packet open when the wait began (P - 1
-// words); weight 0 inputs of another group are charged to that group.
+// words) or, when the wait began behind its partial last word with no grant since, the
+// packet of a grant held for it (P words); weight 0 inputs of another group are charged
+// to that group.
 class funnel_starve_chk;
   localparam int unsigned MAX_SRC = 9;
   localparam int unsigned NUM_GROUPS = 3;
@@ -52,6 +57,8 @@ class funnel_starve_chk;
   longint      wt_end;                // cycle from which it has
   int          last_src;              // input of the latest grant, -1 none
   bit          last_partial;          // its packet ended with a partial last word
+  bit          last_pick_flush;       // the input was in flush when that word was taken
+  bit          pkt_flush[MAX_SRC];    // the input's latest packet was granted in flush
   int          open_src;              // input of the open packet, -1 none
   // Since the start of the last grant not in flush (or the reset)
   longint      n_in[MAX_SRC];         // words charged to input k
@@ -67,7 +74,8 @@ class funnel_starve_chk;
   longint      wait_out[MAX_SRC];     // words of the other groups not in flush
   longint      wait_dk[MAX_SRC];      // Dk at the start of the wait
   longint      wait_ng[MAX_SRC];      // Ng, counting on during the wait
-  int          wait_open[MAX_SRC];    // input of the packet open when the wait began
+  int          wait_open[MAX_SRC];    // input of the packet open (or held) when the wait began
+  int unsigned wait_rest[MAX_SRC];    // words of that input's packet still to come, at most
   int unsigned wait_gwlo[MAX_SRC];
   int unsigned wait_gchg[MAX_SRC];
   int unsigned wcap[MAX_SRC][MAX_SRC];      // cap weight of input j during k's wait
@@ -141,9 +149,11 @@ class funnel_starve_chk;
     wt_open = 0;
     last_src = -1;
     last_partial = 0;
+    last_pick_flush = 0;
     open_src = -1;
     for (int k = 0; k < MAX_SRC; k++) begin
       waiting[k] = 0;
+      pkt_flush[k] = 0;
       n_in[k] = 0;
       wlo_in[k] = w_new[k];
       chg_in[k] = 0;
@@ -197,7 +207,7 @@ class funnel_starve_chk;
       if (j != k && group_of(j) == group_of(k) && wcap[k][j] != 0) s += wcap[k][j] + p;
     end
     s *= wait_dk[k] + 1;
-    if (o >= 0 && o != k && group_of(o) == group_of(k) && wcap[k][o] == 0) s += p - 1;
+    if (o >= 0 && o != k && group_of(o) == group_of(k) && wcap[k][o] == 0) s += wait_rest[k];
     return s;
   endfunction
 
@@ -216,7 +226,7 @@ class funnel_starve_chk;
       ) && gcap[k][group_of(
         wait_open[k]
       )] == 0) begin
-      s += p - 1;
+      s += wait_rest[k];
     end
     return s;
   endfunction
@@ -231,7 +241,13 @@ class funnel_starve_chk;
     if (wlo_in[k] != 0) dk = ceil_div(n_in[k], wlo_in[k]);
     wait_dk[k] = umin(dk + chg_in[k], DEBT_MAX);
     wait_ng[k] = n_grp[g];
+    // Behind a partial last word with no grant since, the next grant may be held for its input.
     wait_open[k] = open_src;
+    wait_rest[k] = p - 1;
+    if (open_src < 0 && last_partial) begin
+      wait_open[k] = last_src;
+      wait_rest[k] = p;
+    end
     wait_gwlo[k] = wlo_grp[g];
     wait_gchg[k] = chg_grp[g];
     for (int j = 0; j < int'(ns); j++) wcap[k][j] = wt_open ? umax(w_old[j], w_new[j]) : w_new[j];
@@ -269,7 +285,10 @@ class funnel_starve_chk;
     for (int j = 0; j < int'(ns); j++) begin
       int unsigned g = group_of(j);
       bit          behind = last_src == j && last_partial;  // its own partial last word
-      if (!take_first[j] || in_flush[j]) continue;
+      bit          gf = in_flush[j] || (behind && last_pick_flush);  // decided in flush
+      if (!take_first[j]) continue;
+      pkt_flush[j] = gf;
+      if (gf) continue;
       n_in[j] = behind;
       n_grp[g] = behind;
       wlo_in[j] = wt_open ? nz_min(w_old[j], w_new[j]) : w_new[j];
@@ -282,21 +301,26 @@ class funnel_starve_chk;
         last_src = j;
         last_partial = 0;
       end
-      if (take[j] && partial[j] && last_src == j) last_partial = 1;
+      if (take[j] && partial[j] && last_src == j) begin
+        last_partial = 1;
+        last_pick_flush = in_flush[j];
+      end
       if (take[j] && eop[j] && open_src == j) open_src = -1;
     end
     for (int j = 0; j < int'(ns); j++) if (take_first[j] && !eop[j]) open_src = j;
     for (int j = 0; j < int'(ns); j++) begin
       int unsigned g = group_of(j);
+      bit          fw;  // a flush word
       if (!take[j]) continue;
+      fw = in_flush[j] || pkt_flush[j];
       n_in[j]++;
       n_grp[g]++;
       for (int k = 0; k < int'(ns); k++) begin
         if (!waiting[k] || k == j || group_of(k) != g) continue;
         wait_ng[k]++;
-        if (!in_flush[j]) wait_in[k]++;
+        if (!fw) wait_in[k]++;
       end
-      if (!in_flush[j]) begin
+      if (!fw) begin
         for (int k = 0; k < int'(ns); k++) if (waiting[k] && group_of(k) != g) wait_out[k]++;
       end
     end

@@ -22,9 +22,9 @@
 //   boundaries, lowest index first.
 // Handshakes: word links and out are valid/ready; regs holds req until a one-cycle ack.
 // Seeds: +verilator+seed+N and +seed=N; a cycle watchdog ends a hung run. +sync_slack=N
-//   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries,
-//   +arb_same_strict makes funnel_arb_model take the literal reading of a slot-1 pick of the
-//   open input (its packet is the next one granted).
+//   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries.
+//   +arb_same_strict is accepted and changes nothing: funnel_arb_model checks the held grant
+//   of an input that won its own slot-1 pick in every run.
 module tb_funnel #(
   parameter int unsigned NUM_CORES       = 4,      // configuration of idl_dts
   parameter int unsigned RETIRE_WIDTH    = 2,      // unused here
@@ -1571,7 +1571,7 @@ module tb_funnel #(
     chk = new(WB, NUM_CORES, NUM_TAPS);
     wrr = new(NUM_CORES, NUM_TAPS);
     starve = new(NUM_CORES, NUM_TAPS, MAX_PKT_WORDS);
-    arb = new(NUM_CORES, NUM_TAPS, $test$plusargs("arb_same_strict"));
+    arb = new(NUM_CORES, NUM_TAPS);
     cov = new();
     for (int k = 0; k < NS; k++) begin
       gen_on[k] = 0;
