@@ -96,9 +96,16 @@ order in which they leave the funnel, up to two a cycle:
 * **Slot 1.** When slot 0 is the open packet's last word and holds fewer than ``W/8`` bytes,
   the next packet is granted in the same cycle. If the winner is another input, its first
   word is read in the same cycle into slot 1, so a partial word does not cost an input cycle.
-  If the winner is the same input, its next packet is still behind the word being read: it
-  starts in slot 0 of the next cycle; the arbitration avoids that case while another input
-  is eligible (Arbitration, Order). A marker is never put into slot 1; it waits for slot 0.
+  If the winner is the same input, its next packet is still behind the word being read: the
+  grant is held for it, and its next packet starts in slot 0 at the next grant (normally the
+  next cycle). The held grant was decided at the slot-1 pick: it adds the rounds that pick
+  needed (Refill) and makes that input the last winner when it is taken, and a pick that
+  flush priority won stays a flush grant (no rounds) even if the input's flush has
+  completed by then. At the next grant a requesting input in flush still wins over the
+  held grant (Flush priority), and if the held input offers no word then (or is no longer
+  enabled and not in flush), the grant is decided afresh. The arbitration avoids the
+  same-input case while another input is eligible (Arbitration, Order). A marker is never
+  put into slot 1; it waits for slot 0.
 * One packet is granted per cycle. At most two inputs are read per cycle, and two only as
   the open packet's last word and the first word of another input's packet.
 * Bytes above ``nbytes`` are cleared before the skid buffer.
@@ -116,8 +123,9 @@ Two levels of deficit round robin counted in words, in ``idl_funnel_drr``.
 * **Candidates.** Input ``k`` requests when its FIFO offers a word and it is enabled
   (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]``), or when it is being flushed. Inside a packet, the
   open packet's input also requests (its next packet is behind the word being read): if it
-  wins, no slot 1 is read and its packet starts in the next cycle. A group requests when one
-  of its inputs does. Inputs without a word are not candidates, so they cost nothing.
+  wins, no slot 1 is read and the grant is held for its next packet (Intake). A group
+  requests when one of its inputs does. Inputs without a word are not candidates, so they
+  cost nothing.
 * **Credit.** Each input and each group (instruction inputs, bus inputs, system input) of
   weight ``w`` keeps ``used`` (words taken in its current round, 0 to ``w - 1``) and ``debt``
   (whole rounds owed); its credit is ``(w - used) - debt * w``, positive exactly when the debt
@@ -127,8 +135,9 @@ Two levels of deficit round robin counted in words, in ``idl_funnel_drr``.
   level is in debt, with the least debt (below), and is then carried to its end, so the debt
   reaches ``ceil((P - 1) / w)`` rounds at most (``P`` the longest packet in words, 5 at
   ``W = 64``, 10 at ``W = 32``) plus one word, since a grant decided in the cycle of the
-  previous packet's last word sees the credit before that word is counted. The debt is
-  carried into the following rounds.
+  previous packet's last word sees the credit before that word is counted (another input's
+  last word in slot 0, or, for a held grant, the input's own). The debt is carried into the
+  following rounds.
 * **Refill, any weight.** When every candidate of a level (with nonzero weight) is in debt,
   the candidates with the least debt ``n`` are eligible: they are the first to reach
   positive credit when rounds are added. When such a grant is made, ``n`` rounds are added to
@@ -143,13 +152,14 @@ Two levels of deficit round robin counted in words, in ``idl_funnel_drr``.
   winner keeps no priority at either level: the next eligible member in cyclic order wins,
   and the last winner only when it is the only one, so that the next packet comes from
   another input and shares the cycle. This costs an ID byte per packet under contention
-  (FIGURE ``funnel_id_bytes_random_pkt_w16`` 0.0372 and ``funnel_id_bytes_random_pkt``
-  0.0412 of the stream bytes at ``W`` 64, weights of 16 and the reset weights, ``make test``)
+  (FIGURE ``funnel_id_bytes_random_pkt_w16`` 0.0368 and ``funnel_id_bytes_random_pkt``
+  0.0409 of the stream bytes at ``W`` 64, weights of 16 and the reset weights, ``make test``)
   and changes no share: the
   credits are the same. Weights come from ``FUN_WEIGHT0..2`` (input) and ``FUN_GROUP_WEIGHT``
   (group).
 * **Weight 0.** An input or group of weight 0 is served, round robin, only when no member of
-  its level with a nonzero weight requests; it is not charged.
+  its level with a nonzero weight requests; it is not charged. A grant held for it (Intake)
+  was decided so and is taken even if a member with a nonzero weight requests by then.
 * **Flush priority.** A requesting input in flush wins over every other input (lowest index
   first), whatever its credit; it is still charged, so it repays the words in later rounds,
   and no rounds are added for that grant. Debts saturate at 63 rounds.
@@ -180,12 +190,21 @@ rounds. Both bounds are finite, so the input is granted within a bounded number 
 plus the words of flushes (each bounded by the flushed input's FIFO contents) and the cycles
 the output is backpressured.
 
+Held grants (Intake, slot 1) keep both arguments: a held grant is decided at its slot-1 pick
+by the same rules (positive credit, or the least debt with its rounds, which are added when
+it is taken), and the only word counted between the decision and the grant is the open
+packet's own last word, as for any grant decided behind a partial last word; so credits
+stay between ``-P`` and ``w``. A held grant that flush priority won is a flush grant, also
+when it is taken after the input's flush has completed: its packet (at most ``P`` words) is
+flush words, charged and repaid in later rounds like any other. A grant is therefore in
+flush or not according to the cycle it was decided in, not the cycle it is taken in.
+
 Measured by ``make test`` (tests ``funnel_wrr``, ``funnel_wrr_s3``, ``funnel_small_wrr``,
 ``funnel_starve``, ``funnel_small_starve``), with every input saturated by random packets:
 the share of every input equals ``funnel_wrr_model`` within a tolerance derived per member
-from the credit range ``[-P, w]`` at both levels and the run length, for the reset weights, random weights of 1 to 8 (with the system
-group's single input at weight 1) and weights of 1 among weights of 64, in both
-configurations.
+from the credit range ``[-P, w]`` at both levels and the run length, for the reset weights,
+random weights of 1 to 8 (with the system group's single input at weight 1) and weights of 1
+among weights of 64, in both configurations.
 
 Formatter
 ---------
@@ -288,14 +307,14 @@ Latency and throughput
        - 1.0000
        - 1.0000
      * - random packets of 2 to 40 bytes (``funnel_tput_rand``, ``funnel_small_tput_rand``)
-       - 1.0000
-       - 0.9994
+       - 0.9999
+       - 0.9996
      * - 40-byte packets, all weights 16 (``funnel_tput_w16``, ``funnel_small_tput_w16``)
        - 1.0000
        - 1.0000
      * - random packets, all weights 16 (``funnel_tput_rand_w16``,
          ``funnel_small_tput_rand_w16``)
-       - 0.9999
+       - 1.0000
        - 1.0000
 * At ``W = 64`` and 400 MHz one word per cycle is 3.2 GB/s, above the 1.4 GB/s the
   architecture's budget needs for the main configuration.
@@ -304,10 +323,11 @@ Timing
 ------
 
 The arbiter's cycle holds: the requests (from ``in.valid``), per level the pairwise 6-bit
-debt comparisons, a cyclic pick over at most four members and the group pick, the flush
-override, the winner's ``NUM_SOURCES``-way word multiplexer with the byte mask into the skid
-register, and the readies; the credit update adds a 6-bit subtraction and up to two 8-bit
-word counts per member after the pick. The pack stage's cycle holds: the slot 0 / slot 1
+debt comparisons, a cyclic pick over at most four members and the group pick, the flush and
+held-grant overrides, the winner's ``NUM_SOURCES``-way word multiplexer with the byte mask
+into the skid register, and the readies; the credit update adds a 6-bit subtraction and up
+to two 8-bit word counts per member after the pick (the refills of a held grant come from
+registers recorded at its slot-1 pick). The pack stage's cycle holds: the slot 0 / slot 1
 multiplexer, the ID-byte multiplexer, the 17-bit period comparison, a byte shifter of
 ``W/8 + 1`` bytes by 1 to ``W/8`` positions and the vector length adds, into the vector
 register. The accumulator's cycle holds: the one-word shift, a 5-bit fit comparison, a byte
@@ -316,13 +336,13 @@ The output word is a register.
 
 Measured by ``make synth-unit UNIT=funnel`` with ``CONFIG=main`` and ``CONFIG=smallest``
 (ASAP7, top ``idl_funnel_flat``, every input built, 30 % of the period as delay on every
-port). Main configuration: 12,555 cells, 1,508 um2
-after synthesis; at the slow corner the worst setup slack is +169 ps, on the port-to-port
-path ``in_valid_i`` to ``in_ready_o`` (which inside ``idl_dts`` has the whole period from the
-FIFO's register to its read pointer), +403 ps from an input to a register and +953 ps
-register to register (input credit update); the fast corner and hold have positive slack.
-In the smallest configuration: 5,052 cells, 645 um2, worst setup slack +421 ps at the slow
-corner (the same port-to-port path), +1,445 ps register to register. The same figures hold
+port). Main configuration: 12,597 cells, 1,510 um2 after
+synthesis; at the slow corner the worst setup slack is +111 ps, on the port-to-port path
+``in_valid_i`` to ``in_ready_o`` (which inside ``idl_dts`` has the whole period from the
+FIFO's register to its read pointer), +242 ps from an input to a register and +800 ps
+register to register (group credit update); the fast corner and hold have positive slack.
+In the smallest configuration: 5,184 cells, 658 um2, worst setup slack +393 ps at the slow
+corner (the same port-to-port path), +1,342 ps register to register. The same figures hold
 after floorplan (sizing repair) in both.
 
 Assertions
@@ -337,7 +357,9 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
   two-level pick and winner one-hot or zero, naming only requesting inputs, and some input
   picked whenever one requests; a requesting input in flush wins the grant; pairs pushed only
   into a skid buffer with room; inside a packet slot 0 is the open packet's word; slot 1 only
-  behind a partial last word, of another input, never a marker.
+  behind a partial last word, of another input, never a marker; while a grant is held no
+  packet is open, and the next grant goes to the held input when it offers a word and may
+  start a packet, unless an input in flush requests.
 * ``idl_funnel_fmt_chk``: output word stable until taken and offered exactly when a full
   word is held; accumulator count within capacity, reduced by one word per word out and
   increased by exactly the vector appended; bytes above the count zero in the accumulator
@@ -361,14 +383,21 @@ What was run
 The runner ``dv/run_tests.py`` (as ``make test`` calls it) ran the funnel's test list
 (``dv/funnel/tests.list``, 33 runs in both configurations: throughput, weighted round
 robin, starvation, chunk continuation, flush, overlapping flushes, source enable, reset and
-strict sync-frame runs) with the checkers of this page bound; all passed except the two
-``slot1_same_strict`` runs listed in :doc:`known_issues`. So did the top-level runs
-``top_multi_a``, ``top_random_s1``, ``top_flush``, ``top_flush_live``, ``top_stop_flush``,
-``top_flush_s3``, ``top_wrap`` and ``top_readout`` in both configurations. Verilator
+strict sync-frame runs) with the checkers of this page bound; all passed, with the
+grant-order model checking held grants (Intake, slot 1) in every run (the two
+``slot1_same_strict`` runs repeat ``funnel_tput_rand`` and ``funnel_small_tput_rand``). The
+same bench with seeds 11 to 25 of the random, overlap, flush, reset, srcen, chunk,
+tput_rand, tput_rand_w16, wrr and starve tests (300 runs, both configurations, not in the
+list) passed too. So did the top-level runs ``top_kernels``, ``top_multi_a``,
+``top_random_s1``, ``top_flush``, ``top_flush_live``, ``top_stop_flush``, ``top_flush_s3``,
+``top_wrap`` and ``top_readout`` in the configurations the list gives them. Verilator
 ``-Wall`` and slang lint, the Verible format check and ``make elab`` are clean for both
 configurations. Five one-line faults (slot 1 read from the open packet's own FIFO, no ID
 byte before slot 1, no refills, a marker completed at once, slot 1 not held for a sync frame
 due within slot 0) were each caught, by a checker of this page or by the funnel testbench;
 a sixth (the last granted input never keeping priority), which changes chunk lengths and
 not shares, is caught by the bench's grant-order model (``funnel_arb_model``) and by the
-ID-byte bound of ``funnel_tput_w16``.
+ID-byte bound of ``funnel_tput_w16``. Two faults of the held grant were caught the same way:
+the refills of the current pick applied instead of those recorded at the slot-1 pick
+(``funnel_arb_model`` in every run tried), and the held grant taken over a requesting input
+in flush (``idl_funnel_arb_chk`` and the model).

@@ -74,7 +74,7 @@ Design weaknesses
 * ``syn/idl_dts.sdc``: no clock uncertainty, latency or transition is set, and test mode and
   scan are held at 0 by case analysis, so only functional mode is constrained
   (:doc:`synthesis`).
-* ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+168.8 ps with 30 % of
+* ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+110.9 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
 
@@ -126,13 +126,6 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
-* ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
-  when the input that holds the grant wins its own second-word (slot 1) pick behind a partial
-  last word, :doc:`funnel` (Intake) says its next packet starts in slot 0 of the next cycle;
-  the RTL instead arbitrates again with that last word already charged, so another input
-  wins about 29 % of those picks (75,017 of 256,242 in a seed sweep). Shares, throughput and
-  the starvation bound are met either way; the other funnel runs accept both orders and count
-  them.
 * ``top_random_fullrate_m`` (``tb_dts``, xfail): ``test_kernel`` with a random stream of 2,400
   events per core at full rate (every slot filled, no bubbles) on four cores, seed 1: core 1's
   first rebuilt segment (27 pcs from its first ``SYNC_START``) matches the driven stream only
