@@ -149,7 +149,7 @@ Design weaknesses
   result is discarded (:doc:`jtag`, Reset behaviour).
 * Test-Logic-Reset clears the debugger's power-up request as well as the pending operation.
 * Frame 9's ``DAP_ERR`` is not collected into frame 0's ``ERR_STATUS`` or the error interrupt.
-* ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+168.8 ps with 30 % of
+* ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+110.9 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
 * ``idl_trig``: each of the ``NUM_CORES x 8`` core-domain comparator slices registers its own
@@ -234,13 +234,6 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
-* ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
-  when the input that holds the grant wins its own second-word (slot 1) pick behind a partial
-  last word, :doc:`funnel` (Intake) says its next packet starts in slot 0 of the next cycle;
-  the RTL instead arbitrates again with that last word already charged, so another input
-  wins about 29 % of those picks (75,017 of 256,242 in a seed sweep). Shares, throughput and
-  the starvation bound are met either way; the other funnel runs accept both orders and count
-  them.
 * ``top_bus_mchg_m``, ``top_bus_mchg_dcap_m`` (``tb_dts``, xfail): when a mode change takes
   effect within a few cycles after the ``SYNC`` that ends an OVERFLOW, the records after the
   ``PKT_MODE`` do not fit the tap's cycles in any placement of the timestamp window (a cycle
