@@ -373,6 +373,14 @@ repeated (``make synth-unit``, ``CONFIG=main``, WC, same settings as above):
   register to register +956.3 ps inside the funnel's formatter (``half_q`` to ``bcnt_q``); the
   storage-to-funnel crossing that was the worst path before (+866.2 ps) no longer is: the
   funnel's input multiplexer now starts at the FIFOs' read-data registers.
+* ``UNIT=funnel`` and ``UNIT=fifo_funnel`` after the funnel's held grant (the open input that
+  wins its own slot-1 pick takes the next grant, :doc:`funnel`), both configurations for the
+  funnel: main 12,597 cells, 1,510 um2, worst slack +110.9 ps (``in_valid_i`` to
+  ``in_ready_o``, port to port with 30 % of the period at each end), input to register
+  +242 ps, register to register +800 ps (the group credit update); smallest 5,184 cells,
+  658 um2, +393 ps, register to register +1,342 ps. ``fifo_funnel`` (main, registered FIFO
+  read data): 91,172 cells, 11,417.5 um2, +864.5 ps, register to register in the trace domain
+  (``cur_q`` into a group debt); BC +1,331.6 ps.
 * ``UNIT="ts_sync sync_gray"`` on the same commit: ``idl_ts_sync`` 413 cells, register to
   register +1672.7 ps at 2220 ps; ``idl_sync_gray`` at ``W`` 48 with the conversion in one stage,
   575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion takes about 550 ps at the slow
