@@ -105,9 +105,9 @@ handler.
      - ``00ii_iiii``: dictionary index ``i``.
    * - ``REPEAT``
      - 1 or 2
-     - ``010c_cccc``: the previous ``HIT`` occurs ``c+1`` more times (1 to 32);
-       ``011c_cccc cccc_cccc``: ``{c[12:8] from byte 0, c[7:0] from byte 1} + 1`` more times
-       (1 to 8192). A ``REPEAT`` may follow a ``REPEAT``; each adds to the same run.
+     - Period 1: ``010c_cccc``: ``c+1`` more records (1 to 32), each a copy of the record
+       before it; ``011c_cccc cccc_cccc``: ``{c[12:8] from byte 0, c[7:0] from byte 1} + 1``
+       more records (1 to 8192). See Repeat folding.
    * - ``MISS``
      - 1 + 2(nb + nt)
      - ``10bb_bttt`` with ``nb = bbb`` and ``nt = ttt`` (0 to 4 each), then ``nb`` branch
@@ -121,13 +121,88 @@ handler.
    * - ``PRIV``
      - 1
      - ``1110_00pp``: the privilege level is ``pp`` from the next instruction on.
+   * - ``SEQ_REPEAT``
+     - 2
+     - ``1111_ppcc cccc_cccc``: period ``P = pp + 1`` (2 to 4; ``pp = 00`` is reserved),
+       ``{c[9:8] from byte 0, c[7:0] from byte 1} + 1`` more records (1 to 1024), each a copy
+       of the record ``P`` positions before it. See Repeat folding.
 
-Codes ``1110_01xx`` to ``1111_1111`` are reserved. Only identical ``HIT`` records fold into a
-``REPEAT``; the encoder keeps the run open until a different record arrives, the count reaches
-8192, or the message closes. After a run of 8192 the encoder emits the ``REPEAT`` at once and
-an identical ``HIT`` starts a new ``HIT`` record; a decoder also accepts a ``REPEAT`` after a
-``REPEAT``. A ``HIT`` that would grow the open run's ``REPEAT`` from one byte to two when only
-one payload byte is free closes the message, and the ``HIT`` opens the next one.
+Codes ``1110_01xx``, ``1110_1xxx`` and ``1111_00xx`` are reserved. The RTL package
+``idl_ite_pkg`` holds the ``SEQ_REPEAT`` encoding (the other records are in ``idl_pkg``).
+
+Repeat folding
+~~~~~~~~~~~~~~
+
+A loop whose discontinuities all hit the dictionary produces the same short sequence of
+``HIT`` records on every iteration. The encoder folds a sequence of period 1 to 4 records
+into one repeat record: ``REPEAT`` for period 1, ``SEQ_REPEAT`` for periods 2 to 4. Folding
+of identical ``HIT`` records into a ``REPEAT`` is the period-1 case of the rules below; the
+``REPEAT`` encoding and its meaning are unchanged (the last paragraph says where the
+encoder's choices differ from the earlier rule).
+
+**Repeat history.** Encoder and decoder keep the same history of ``HIT`` records, in the
+order of the expanded stream (every record a repeat record stands for counts as a ``HIT``);
+only the last four matter. ``H[1]`` is the most recent ``HIT``, ``H[4]`` the fourth most
+recent. The history holds only ``HIT`` records of the current ``PKT_INST`` message that follow its
+last ``MISS``, ``TRAP`` or ``PRIV`` record: every message starts with an empty history, and a
+``MISS``, ``TRAP`` or ``PRIV`` record empties it. It never spans two messages.
+
+**Expansion.** A repeat record of period ``P`` and count ``C`` stands for ``C`` ``HIT``
+records, produced one after another: each is a copy of ``H[P]`` at the moment it is produced,
+and then enters the history as ``H[1]``. So ``A B SEQ_REPEAT(P=2, C=3)`` is ``A B A B A``,
+``A B C SEQ_REPEAT(P=3, C=6)`` is ``A B C A B C A B C``, and ``A REPEAT(C=2)`` is
+``A A A``. The count is in records, so a sequence may end inside its period. A repeat record
+whose ``P`` exceeds the number of records in the history (for instance one that opens a
+message or follows a ``MISS``) is a decoding error. Consecutive repeat records expand one
+after the other, each against the history the previous one left (a ``REPEAT`` after a
+``REPEAT`` adds to the same run).
+
+**Which sequences fold.** The encoder holds at most one open **run** ``{P, C}``: the last
+``C`` ``HIT`` records of the open message, folded at period ``P`` and not yet written. For
+each ``HIT`` record ``X``, with ``H`` the history before ``X``:
+
+1. If a run is open and ``X`` equals ``H[P]``, ``X`` joins the run: ``C := C + 1``.
+2. Otherwise the open run, if any, is written (below). Then ``X`` opens the run ``{Q, 1}``,
+   where ``Q`` is the smallest of 1 to 4 for which ``H`` holds at least ``Q`` records and
+   ``X`` equals ``H[Q]``; when there is no such ``Q``, ``X`` is written as a ``HIT`` record.
+3. ``X`` enters the history.
+
+A ``MISS``, ``TRAP`` or ``PRIV`` record writes the open run first, then itself, and empties
+the history.
+
+**Writing a run.** A run of period 1 is written as a ``REPEAT`` of count ``C`` (one byte up
+to 32, two bytes from 33). A run of period 2 to 4 is written as a ``SEQ_REPEAT`` of ``P`` and
+``C`` when ``C`` is 2 or more; with ``C = 1`` it is written as the one ``HIT`` record it
+stands for (``H[1]``: one byte instead of two; the decoder's history is the same either way).
+
+**When a run closes.** The open run is written, and ends, when
+
+* a ``HIT`` arrives that does not join it (rule 2), or a ``MISS``, ``TRAP`` or ``PRIV``
+  record arrives;
+* its count reaches its limit, 8192 for period 1 and 1024 for periods 2 to 4: it is written
+  at once, and the next ``HIT`` goes by rule 2 against the history (so it may open a new run
+  of any period at once);
+* the message closes, for any of the reasons in Instruction messages (the next record does
+  not fit, before a ``SYNC`` or ``OVERFLOW`` message, ``IDLE_CLOSE``, a flush): the run is
+  written as the last record of the closing message. The next message starts with an empty
+  history and no run.
+
+**Room in the message.** The open message always has room for its open run as it would be
+written at that moment. A record arriving under rule 2, or a record that is not a ``HIT``,
+is placed with the written run in front of it, and both must fit; a ``HIT`` under rule 2
+counts as one byte whether it is written or opens a run (a run ``{Q, 1}`` is written as one
+byte). When they do not fit, the message closes with the run written, and the record opens
+the next message (a ``HIT`` there is written as a ``HIT``: the history is empty). A ``HIT``
+that joins the run under rule 1 but would make the written run longer than the bytes free
+(period 1 from count 32 to 33, periods 2 to 4 from count 1 to 2) closes the message with the
+run as it stands, and opens the next message as a ``HIT`` record.
+
+**Period 1 against the earlier rule.** The ``REPEAT`` record is kept and subsumed: a decoder
+that knows only ``REPEAT`` reads every stream without ``SEQ_REPEAT`` as before. Where rule 2
+never opens a run of period 2 to 4 (no ``HIT`` equal to ``H[2]``, ``H[3]`` or ``H[4]`` and
+not to ``H[1]``), the encoder writes the bytes that the earlier identical-``HIT`` rule wrote,
+with one exception: after a run that closed at its limit of 8192, the next identical ``HIT``
+opens a new period-1 run (a ``REPEAT``) instead of being written as a ``HIT``.
 
 Privilege changes are detected at retired instructions only (not at trap slots), against the
 last retired instruction. After a restart (enable, ``OVERFLOW``, ``SYNC_END``) no event and no
@@ -196,6 +271,8 @@ project's tests run; a decoder for compressed code takes lengths from the progra
   ``next_pc := pc``.
 * ``SYNC_END{pc}``: if known, emit ``next_pc`` through ``pc``; ``next_pc`` becomes unknown.
 * ``HIT``/``MISS{b, t}``: if known, emit ``next_pc`` through ``b``; ``next_pc := t``.
+* ``REPEAT``/``SEQ_REPEAT``: expanded into ``HIT`` records (Repeat folding), each decoded as
+  a ``HIT``.
 * ``TRAP{epc, h}``: if known, emit ``next_pc`` up to but excluding ``epc``; ``next_pc := h``,
   or unknown when the handler is unknown (``nh = 7``).
 * ``OVERFLOW``: ``next_pc`` becomes unknown; dictionary and ``R`` are invalid until the next
