@@ -123,12 +123,14 @@ handler.
      - ``1110_00pp``: the privilege level is ``pp`` from the next instruction on.
    * - ``SEQ_REPEAT``
      - 2
-     - ``1111_ppcc cccc_cccc``: period ``P = pp + 1`` (2 to 4; ``pp = 00`` is reserved),
+     - ``1111_ppcc cccc_cccc``: period ``P = pp + 2`` (2 to 4; ``pp = 11`` is reserved),
        ``{c[9:8] from byte 0, c[7:0] from byte 1} + 1`` more records (1 to 1024), each a copy
        of the record ``P`` positions before it. See Repeat folding.
 
-Codes ``1110_01xx``, ``1110_1xxx`` and ``1111_00xx`` are reserved. The RTL package
-``idl_ite_pkg`` holds the ``SEQ_REPEAT`` encoding (the other records are in ``idl_pkg``).
+Codes ``1110_01xx``, ``1110_1xxx`` and ``1111_11xx`` are reserved, so the first byte of a
+record is never 0xFF: a long loop of period 4 writes ``1111_1011 1111_1111`` pairs, not the
+eight 0xFF bytes of a sync frame (Funnel stream). The RTL package ``idl_ite_pkg`` holds the
+``SEQ_REPEAT`` encoding (the other records are in ``idl_pkg``).
 
 Repeat folding
 ~~~~~~~~~~~~~~
