@@ -55,6 +55,17 @@ package idl_ite_pkg;
   localparam int unsigned ENC_LEN_W = 5;  // 0..19
   localparam int unsigned HIT_IDX_W = 6;  // HIT record index field
 
+  // Repeat folding in stage 4 (doc/stream.rst, Repeat folding). Period 1 is the REPEAT
+  // record of idl_pkg; periods 2 to REP_HIST are SEQ_REPEAT records, 1111_ppcc cccc_cccc
+  // with pp = period - 2 (11 reserved, so no record byte 0 is 0xFF) and {cc, byte 1} =
+  // count - 1.
+  localparam int unsigned REP_HIST = 4;  // repeat history depth: largest period
+  localparam int unsigned REP_PER_W = 2;  // period - 1
+  localparam int unsigned REP_RUN_W = 14;  // run count 0..8192
+  localparam logic [3:0] IREC_SEQREP_PFX = 4'b1111;  // SEQ_REPEAT byte 0 [7:4]
+  localparam int unsigned IREC_SEQREP_CNT_W = 10;  // count - 1 field, {byte 0 [1:0], byte 1}
+  localparam int unsigned IREC_SEQREP_MAX = 1024;  // largest SEQ_REPEAT count
+
   typedef enum logic [1:0] {
     ENC_INST  = 2'd0,  // a PKT_INST record (HIT, MISS, TRAP, PRIV)
     ENC_SYNC  = 2'd1,  // a PKT_SYNC message (SYNC_START), bytes hold its payload
