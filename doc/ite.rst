@@ -22,7 +22,8 @@ Files
    * - ``rtl/ite/idl_ite.sv``
      - unit top: interfaces, clock gate and its control, ``idle_o``
    * - ``rtl/ite/idl_ite_pkg.sv``
-     - record formats between the stages (buffer entry, record, encoded record)
+     - record formats between the stages (buffer entry, record, encoded record); repeat
+       history depth and the ``SEQ_REPEAT`` encoding
    * - ``rtl/ite/idl_ite_filter.sv``
      - stage 1: ingress register (slots and ``EN``), pairing, privilege changes, SYNC points,
        overflow, flush requests (also the one of a disable)
@@ -31,7 +32,8 @@ Files
    * - ``rtl/ite/idl_addr_comp.sv``
      - stages 2 and 3: dictionary compare, resolve, FIFO replacement, slicing, record bytes
    * - ``rtl/ite/idl_ite_enc.sv``
-     - stage 4: REPEAT folding, message aggregation, SYNC / OVERFLOW / flush messages
+     - stage 4: repeat folding (REPEAT and SEQ_REPEAT), message aggregation, SYNC /
+       OVERFLOW / flush messages
    * - ``rtl/ite/idl_ite_regs.sv``
      - register slice; detects a write that clears ``EN`` and requests its flush
    * - ``dv/assert/idl_ite_chk.sv``, ``idl_ite_filter_chk.sv``, ``idl_ite_recbuf_chk.sv``,
@@ -121,22 +123,50 @@ Stage 3: resolve, replace, slice, pack (``idl_addr_comp``)
 
 Stage 4: messages (``idl_ite_enc``)
   Holds the open ``PKT_INST`` message (32-byte payload, byte count, timestamp of its first
-  record), the REPEAT run (index of the last HIT, repeats not yet emitted), an idle counter
-  and the message register that drives ``msg``. The message register is loaded only while
-  empty, so ``msg.ready`` drives no pipeline enable; a message accepted in one cycle lets the
-  next one load in the following cycle.
+  record), the repeat history, the open run, an idle counter and the message register that
+  drives ``msg``. The message register is loaded only while empty, so ``msg.ready`` drives
+  no pipeline enable; a message accepted in one cycle lets the next one load in the
+  following cycle.
 
-  * A HIT equal to the last HIT of the open message adds one to the run. The run count is
-    emitted as a REPEAT (one byte up to 32, two bytes up to 8192) when a different record
-    arrives, when the message closes, or, at a count of 8192, at once (the run then ends and
-    the next equal HIT is a new HIT record).
-  * A record is appended with the pending REPEAT when both fit in 32 bytes; otherwise the
-    message closes with the REPEAT and the record opens the next message. The pending
-    REPEAT always fits: a HIT whose count would need a second REPEAT byte that does not fit
-    closes the message instead, and is emitted as a HIT at the start of the next one.
+  Repeat folding (:doc:`stream`, Repeat folding) keeps two small structures in flops:
+
+  * the **history**: four entries of the 6-bit ``HIT`` index, each with a valid bit; entry 0
+    is ``H[1]``. A ``HIT`` taken into the open message shifts in at entry 0, whether it is
+    written, joins the run or opens one; the valid bits therefore fill from entry 0, and
+    "the history holds at least ``Q`` records" is valid bit ``Q - 1``. A ``MISS``, ``TRAP``
+    or ``PRIV`` record and every close of the message clear the valid bits; a ``HIT`` that
+    opens a message sets entry 0 alone. The indices are datapath registers with an enable,
+    the valid bits are reset.
+  * the **run**: period minus one (2 bits) and count (14 bits, 0 when no run is open). The
+    last record of a run is always ``H[1]``, so a run of period 2 to 4 and count 1 is written
+    from entry 0 as a ``HIT``.
+
+  In every cycle the record in the stage-4 register is compared with the four entries at
+  once (four 6-bit equalities gated by the valid bits and the record's ``HIT`` flag). The
+  open run's period selects one of the four results (the record joins the run), and a
+  four-input priority encoder gives the smallest matching period for a new run. Nothing is
+  searched: the history is four entries wide and all of them are compared in the same
+  cycle. Everything else the decision needs comes from registers and is computed beside the
+  compares: the written form of the open run (0 to 2 bytes, from its period, count and
+  entry 0), the count plus one with its written length and the limit compare (8192 for
+  period 1, 1024 otherwise), and the two sums ``used + grown run <= 32`` and
+  ``used + written run + record length <= 32``. The compares only steer the final selects:
+
+  * a ``HIT`` that joins the run while the grown run fits adds one to the count; at the
+    count limit the run is written at once (two bytes) and closes;
+  * with no message open, the record opens one (a ``HIT`` sets history entry 0);
+  * when the written run and the record fit, the run is appended, then the record; a ``HIT``
+    that opens a run ``{Q, 1}`` appends nothing (it was counted as one byte, which that run
+    takes when it is written), and the run register takes ``{Q - 1, 1}``;
+  * otherwise, with the message register free, the message closes with its run written and
+    the record opens the next message; this is also the path of a ``HIT`` that joins the
+    run but whose grown run does not fit.
   * A SYNC_START or OVERFLOW record first closes an open message (one cycle), then loads its
     own message. An OVERFLOW record that ends a flush is loaded with ``msg.flush`` set.
   * After ``ITE_IDLE_CLOSE`` cycles in which no record arrives, an open message closes.
+
+  Closing a message appends the written run to the payload and clears the run and the
+  history, in the same cycle in which the message register is loaded.
 
 Latency and throughput
 ----------------------
@@ -154,7 +184,8 @@ are unchanged by the overflow and flush handling below.
 Stage 1 takes ``RETIRE_WIDTH`` slots every cycle. The compressor (stages 2 and 3) moves one
 record per cycle; stage 4 takes one record per cycle except in a cycle where it closes a
 message and the message register is still full, and except for the extra cycle that a
-SYNC or OVERFLOW takes to close the open message. A record stream with more than one
+SYNC or OVERFLOW takes to close the open message; repeat folding adds no cycle (a record
+that joins or opens a run is taken in the cycle it is offered). A record stream with more than one
 record per cycle on average (more than half of the instructions being discontinuities at
 ``RETIRE_WIDTH`` 2), or a packetizer that accepts messages slower than they close, fills
 the buffer and leads to overflow.
@@ -312,9 +343,14 @@ about 1.1 ns for a 32-bit add at the slow corner as the scale.
 * Stage 3: 16-bit slice compares, a 4-to-3 priority, the target placement multiplexer
   (five positions) and the record-byte OR. About 0.8 ns. ``R`` loops through a three-input
   multiplexer only (hold, target or handler, epc of a trap with unknown handler).
-* Stage 4: two 7-bit additions and compares decide the action, in parallel with a
-  five-level byte shifter (0 to 31 bytes) of the record and REPEAT bytes into the 32-byte
-  payload, then a four-input multiplexer. About 1.2 ns.
+* Stage 4: the history compares (four 6-bit equalities in parallel, about three gate
+  levels) and the four-to-one select of the run's period decide join, new run and take;
+  the 7-bit sums, the fit compares, the run's written bytes (a 13-bit decrement of the
+  count) and the growth and limit checks come from registers and run beside the compares.
+  The five-level byte shifter (0 to 31 bytes) of the run and record bytes into the 32-byte
+  payload sees the compares only through the mask that drops a ``HIT`` opening a run, one
+  gate level before the shifter, then the final multiplexer. About 1.3 ns estimated; see
+  What was run for the synthesized figure.
 * Flow control: stage 4's take decision feeds the stage-3 and stage-2 move signals, the
   buffer pop, and about 600 register enables; ``msg.ready`` is kept out of this path.
 * Clock gate enable: the buffer count, busy flags and a 16-bit compare of the idle
@@ -330,10 +366,15 @@ interface flush outstanding and for one cycle, register ack only with a request
 in an overflow, OVERFLOW and flush entries never in one cycle (``idl_ite_filter_chk``); no
 write beyond the free space and a held read record (``idl_ite_recbuf_chk``); a one-hot hit
 vector set only for a discontinuity and naming an entry that holds the pair, pairwise
-distinct valid entries, a held stage-4 register (``idl_addr_comp_chk``); a pending REPEAT
-only inside an open HIT run, the open message with its REPEAT within 32 bytes, the message
-register loaded only when empty, flush completion only after an accepted flush message
-(``idl_ite_enc_chk``). ``idl_ite_filter_chk`` also drops whole cycles only (a cycle that
+distinct valid entries, a held stage-4 register (``idl_addr_comp_chk``); the repeat history
+equal to a shadow built from the records taken (the ``HIT`` indices since the message
+opened or since its last non-``HIT`` record) and present only in an open message, a run
+only in an open message with at least its period of records in the history and a count
+below its limit, a ``HIT`` joining the run only when equal to the entry one period back and
+never leaving a run it matches, a ``HIT`` in the history opening a run of the smallest
+matching period and one outside it opening none, the open message with its written run
+within 32 bytes, the message register loaded only when empty, flush completion only after
+an accepted flush message (``idl_ite_enc_chk``). ``idl_ite_filter_chk`` also drops whole cycles only (a cycle that
 drops writes nothing) and replays the entries written in stream order: no event or
 privilege change between a restart (enable, OVERFLOW marker, SYNC_END) and the next
 SYNC_START, no SYNC_END without a SYNC_START since the restart, and a trap with unknown
@@ -378,10 +419,12 @@ These choices are the encoder's; the reference model must make the same ones.
   cycles are written before it, and its SYNC_END carries the last pc retired by then.
 * A trap with unknown handler (pending at a SYNC_END) takes the timestamp of the flush
   entry's cycle, like the SYNC_END.
-* A REPEAT run ends at a count of 8192 (the REPEAT is emitted at once); an identical HIT
-  after it starts a new HIT record.
-* A HIT that would grow the pending REPEAT to two bytes when only one byte is free closes
-  the message; the HIT opens the next one.
+* Repeat folding (:doc:`stream`, Repeat folding) fixes every choice: a ``HIT`` that matches
+  the open run's period joins it even if it also matches a shorter period; otherwise the
+  smallest matching period opens a new run; a run of period 2 to 4 and count 1 is written as
+  its ``HIT``; a run is written at once at its limit (8192 for period 1, 1024 otherwise) and
+  the next ``HIT`` may open a new run at once; a ``HIT`` whose grown run does not fit closes
+  the message and opens the next one as a ``HIT``; the history never spans two messages.
 * SYNC_END is emitted only if a SYNC_START was written since the last enable, OVERFLOW or
   SYNC_END. A disable is not a restart for this rule; its own flush with SYNC ends the
   stream, so a later flush while disabled finds no SYNC_START to close.
@@ -398,7 +441,30 @@ These choices are the encoder's; the reference model must make the same ones.
 What was run
 ------------
 
-On the RTL as described here (with the flush of a disable), in build folders of its own:
+Repeat folding (stage 4 with the history and ``SEQ_REPEAT``), on the RTL as described here:
+
+* ``make lint`` and ``make elab`` in both configurations: clean for the unit's files
+  (Verilator ``-Wall``, slang, Verible format, Yosys ``check -assert``).
+* ``make synth-unit UNIT=ite CONFIG=main`` (flow and constraints of :doc:`synthesis`, commit
+  of the encoder change): 43,323 cells, 6,014 um2; worst setup slack at the slow corner
+  +612.2 ps (register to register, record buffer count into a buffer entry, outside
+  stage 4), hold +97.1 ps. The worst path into a stage-4 register, queried by hand with
+  OpenSTA on the same netlist, has +1036.7 ps (run count into the open-message payload); the
+  worst through the history registers +1105.2 ps. Stage 4 meets 2220 ps with about 1.0 ns in
+  hand.
+* A designer's directed simulation outside the repository: ``idl_ite_enc`` alone with its
+  checker bound, random record streams (HIT patterns of period 1 to 4 that change at random,
+  random HITs, MISS and PRIV records, SYNC and flush records, idle gaps, a packetizer that
+  accepts at random), about 300,000 records in all. Every ``PKT_INST`` payload was decoded by
+  an independent script written from :doc:`stream` (expansion rules) and compared with the
+  records driven, and re-encoded by the same script from its records (folding rules); with
+  no gaps the whole stream, message boundaries included (room rules), was compared with the
+  script's encoder. No difference and no checker failure; runs of 8192 and 1024 were reached.
+
+The unit tests of ``tb_ite`` and the top-level tests with the reference model and decoders
+that read ``SEQ_REPEAT``: see below once run.
+
+Before repeat folding, on the RTL with the flush of a disable, in build folders of its own:
 
 * ``verilator --lint-only -Wall lint/verilator.vlt -f rtl/idl_dts.f --top-module idl_dts``
   and ``slang -f rtl/idl_dts.f --top idl_dts`` with the parameters of both shipped
