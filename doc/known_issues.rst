@@ -48,10 +48,13 @@ Checks not yet run
 Targets and measured figures
 ----------------------------
 
-* The 20,000-instruction loop kernel ``loop20k`` alone costs 2.26 bits per retired instruction
-  (``tb_dts``, ``make test``); the kernels' average meets the target. Its inner loop alternates
-  between two dictionary hits (a forward branch and the loop branch), and only identical
-  ``HIT`` records fold into a ``REPEAT``, so each iteration costs two record bytes.
+* Repeat folding (:doc:`stream`, Repeat folding) covers loop bodies of at most four
+  dictionary hits with no ``MISS``, ``TRAP`` or ``PRIV`` record inside; a longer body, or
+  one whose branches miss the dictionary every iteration, still costs about a byte per
+  discontinuity, and the history starts afresh in every message. ``loop20k``, whose inner
+  loop alternates between two hits, costs 0.204 bits per retired instruction
+  (``top_kernels_m``; 0.198 in ``top_kernels_s``), the kernels' average 0.308 (0.540 in
+  ``top_kernels_s``).
 
 Design weaknesses
 -----------------
