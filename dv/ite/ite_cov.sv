@@ -1,6 +1,9 @@
 // ite_cov: functional coverage of the instruction encoder unit test (doc/testplan.rst, cover
 // points). The testbench samples every expected item the model matched (record kind, slice
-// counts, dictionary hit or miss, forwarding distances), every REPEAT record, every message
+// counts, dictionary hit or miss, forwarding distances), every repeat record (REPEAT by form
+// and count, SEQ_REPEAT by period and count), the period of the run left open at every
+// message close by close reason, growth closes and runs continued past their count limit
+// by period, every message
 // (type, SYNC kind, flush flag, marker only), every close reason and the model's rule events
 // (REPEAT growth close, HIT after a run of 8192, TRAP with nh = 7, suppressed SYNC_END, flush
 // during an overflow, a re-enable that waited for the flush of the disable, a disable ended
@@ -27,6 +30,8 @@ class ite_cov;
   bit            mflush;
   int            close_reason;
   int            ev;
+  int            period;
+  int            run_period;
 
   covergroup cg_rec;
     cp_kind: coverpoint rk {
@@ -109,6 +114,38 @@ class ite_cov;
     }
   endgroup
 
+  // SEQ_REPEAT records: period 2 to 4 against the count (a count of 1 is written as a HIT).
+  covergroup cg_seqrep;
+    cp_period: coverpoint period {bins p2 = {2}; bins p3 = {3}; bins p4 = {4};}
+    cp_cnt: coverpoint rep_cnt {bins two = {2}; bins mid = {[3 : 1023]}; bins max_ = {1024};}
+    x_period_cnt: cross cp_period, cp_cnt;
+  endgroup
+
+  // Repeat records of every period, and the period of the run open when a message closed,
+  // against the close reason (0: no run open).
+  covergroup cg_fold_period;
+    cp_period: coverpoint period {bins p[] = {[1 : 4]};}
+  endgroup
+
+  covergroup cg_close_run;
+    cp_reason: coverpoint close_reason {
+      bins full = {0}; bins idle = {1}; bins flush = {2}; bins sync = {3}; bins ovf = {4};
+    }
+    cp_run: coverpoint run_period {bins none = {0}; bins p[] = {[1 : 4]};}
+    x_reason_run: cross cp_reason, cp_run;
+  endgroup
+
+  // A message closed because a HIT joining the open run would grow it past the free bytes
+  // (period 1: count 32 to 33; 2 to 4: count 1 to 2), and a HIT that continues a run closed at
+  // its count limit (it opens the next run at once), by period.
+  covergroup cg_grow;
+    cp_period: coverpoint period {bins p[] = {[1 : 4]};}
+  endgroup
+
+  covergroup cg_after_limit;
+    cp_period: coverpoint period {bins p[] = {[1 : 4]};}
+  endgroup
+
   covergroup cg_msg;
     cp_type: coverpoint mtype {bins sync = {1}; bins inst = {2}; bins ovf = {3};}
     cp_sync_kind: coverpoint sync_end iff (mtype == 1) {bins start = {0}; bins end_ = {1};}
@@ -148,6 +185,11 @@ class ite_cov;
     cg_pair = new();
     cg_evict = new();
     cg_repeat = new();
+    cg_seqrep = new();
+    cg_fold_period = new();
+    cg_close_run = new();
+    cg_grow = new();
+    cg_after_limit = new();
     cg_msg = new();
     cg_close = new();
     cg_event = new();
@@ -188,11 +230,31 @@ class ite_cov;
     end
   endfunction
 
-  // r: REPEAT count, plus 1 << 20 for the two-byte form (ite_model.rep_q)
+  // r: (period << 24) | (two-byte form << 20) | count (ite_model.fold_q)
   function void sample_repeat(int r);
     rep_cnt = r & 32'hF_FFFF;
-    rep_len = (r >= (1 << 20)) ? 2 : 1;
-    cg_repeat.sample();
+    rep_len = r[20] ? 2 : 1;
+    period = r >> 24;
+    cg_fold_period.sample();
+    if (period == 1) cg_repeat.sample();
+    else cg_seqrep.sample();
+  endfunction
+
+  // r: (close reason << 4) | period of the run open at the close (ite_model.close_run_q)
+  function void sample_close_run(int r);
+    close_reason = r >> 4;
+    run_period = r & 15;
+    cg_close_run.sample();
+  endfunction
+
+  function void sample_grow(int p);
+    period = p;
+    cg_grow.sample();
+  endfunction
+
+  function void sample_after_limit(int p);
+    period = p;
+    cg_after_limit.sample();
   endfunction
 
   function void sample_msg(mdl_msg_t m);

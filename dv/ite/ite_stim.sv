@@ -34,6 +34,8 @@ class ite_stim;
   bit              stop_at_trap;  // directed: after the next trap slot, hold (the trap waits
                                   // for its handler)
   bit              hold;          // no valid slot until cleared
+  bit [PC_W-1:0]   stop_pc;       // directed: hold when the next pc is stop_pc for the
+  int              stop_visits;   // stop_visits-th time (0: off)
   // program state
   blk_t            blk[bit [PC_W-1:0]];
   bit [PC_W-1:0]   starts[$];
@@ -65,6 +67,7 @@ class ite_stim;
     stop_at_xret = 0;
     stop_at_trap = 0;
     hold = 0;
+    stop_visits = 0;
     priv = PRIV_U;
     h_left = 0;
     after_disc = 0;
@@ -128,8 +131,19 @@ class ite_stim;
     cur_idx = 0;
   endfunction
 
-  // One slot: an instruction or a trap slot.
+  // One slot; holds once the next pc reaches stop_pc for the stop_visits-th time.
   function mdl_slot_t next_slot();
+    mdl_slot_t s;
+    s = gen_slot();
+    if (stop_visits > 0 && pc == stop_pc) begin
+      stop_visits--;
+      if (stop_visits == 0) hold = 1;
+    end
+    return s;
+  endfunction
+
+  // One slot: an instruction or a trap slot.
+  local function mdl_slot_t gen_slot();
     mdl_slot_t s;
     s.valid = 1;
     s.cause = 0;

@@ -131,6 +131,12 @@ module tb_ite #(
   int              st_rep_8192;
   int              st_hit_after_8192;
   int              st_rep_grow;
+  int              fold_log[$];   // repeat records seen, (P << 24) | count (test_seqrep)
+  int              st_fold_recs[5];
+  int              st_fold_limit[5];
+  int              st_fold_after_limit[5];
+  int              st_fold_grow[5];
+  int              st_close_run[5][5];
 
   function automatic void fail(string s);
     $display("TEST FAILED: [%s] cycle %0d: %s", test_name, cyc, s);
@@ -268,7 +274,15 @@ module tb_ite #(
       cov.sample_close(r);
       st_close[r]++;
     end
-    while (model.rep_q.size() > 0) cov.sample_repeat(model.rep_q.pop_front());
+    while (model.fold_q.size() > 0) begin
+      int r;
+      r = model.fold_q.pop_front();
+      cov.sample_repeat(r);
+      fold_log.push_back(r & ~(1 << 20));
+    end
+    while (model.close_run_q.size() > 0) cov.sample_close_run(model.close_run_q.pop_front());
+    while (model.grow_q.size() > 0) cov.sample_grow(model.grow_q.pop_front());
+    while (model.lim_q.size() > 0) cov.sample_after_limit(model.lim_q.pop_front());
     while (model.ev_q.size() > 0) cov.sample_event(model.ev_q.pop_front());
     if (m.flush) n_flush_msgs++;
     n_accepted++;
@@ -613,6 +627,13 @@ module tb_ite #(
     st_rep_8192 += model.n_rep_8192;
     st_hit_after_8192 += model.n_hit_after_8192;
     st_rep_grow += model.n_rep_grow;
+    for (int p = 1; p <= 4; p++) begin
+      st_fold_recs[p] += model.n_fold_recs[p];
+      st_fold_limit[p] += model.n_fold_limit[p];
+      st_fold_after_limit[p] += model.n_fold_after_limit[p];
+      st_fold_grow[p] += model.n_fold_grow[p];
+      for (int r = 0; r < 5; r++) st_close_run[r][p] += model.n_close_run[r][p];
+    end
     $display("[%s] epoch: %0d retired pcs rebuilt in %0d segments, %0d messages, %0d OVERFLOW",
              test_name, drv.size(), dec.seg_start.size(), model.n_msgs[0], model.n_ovf_msgs);
   endtask
@@ -711,6 +732,7 @@ module tb_ite #(
   `include "tests/test_disreen.svh"
   `include "tests/test_disovf.svh"
   `include "tests/test_dis2slot.svh"
+  `include "tests/test_seqrep.svh"
 
   initial begin
     int unsigned seed;
@@ -815,6 +837,10 @@ module tb_ite #(
         test_name = "dis2slot";
         test_dis2slot();
       end
+      if (t == "all" || t == "seqrep") begin
+        test_name = "seqrep";
+        test_seqrep();
+      end
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;
     end
@@ -834,6 +860,14 @@ module tb_ite #(
              st_sync_end, st_trap_unknown, st_marker, st_ovf_flush);
     $display("COVER REPEAT of 8192 %0d, HIT after a run of 8192 %0d, REPEAT growth closes %0d",
              st_rep_8192, st_hit_after_8192, st_rep_grow);
+    for (int p = 1; p <= 4; p++) begin
+      $display("COVER period %0d: %0d repeat records, %0d at the limit, %0d continued past it,", p,
+               st_fold_recs[p], st_fold_limit[p], st_fold_after_limit[p]);
+      $display(
+        "COVER period %0d: %0d growth closes; closes with the run open %s %0d %0d %0d %0d %0d", p,
+        st_fold_grow[p], "(full idle flush sync overflow)", st_close_run[0][p], st_close_run[1][p],
+        st_close_run[2][p], st_close_run[3][p], st_close_run[4][p]);
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -23,9 +23,13 @@
 // The model expands every discontinuity, trap and privilege change into expected items
 // (IT_REC with the exact record bytes, one per HIT occurrence; IT_SYNC_START; IT_SYNC_END) in
 // exp_q. Message boundaries depend on timing, so check_msg compares records, not messages: it
-// parses each payload, expands REPEAT into HIT occurrences and consumes exp_q item by item.
-// It also checks the message rules: length, no record split, reserved codes, REPEAT only
-// inside a HIT run of at most 8192 more occurrences, identical HITs folded, message ts = ts
+// parses each payload, expands REPEAT and SEQ_REPEAT against the message's repeat history
+// into HIT occurrences and consumes exp_q item by item. Once a message's records are known,
+// their folding is predicted exactly (stream.rst, Repeat folding: rules 1 to 3, the count
+// limits, the run written at the message end) and must give the payload byte for byte; the
+// run left open at the close decides whether the next record fitted (Room in the message).
+// It also checks the message rules: length, no record split, reserved codes, a repeat
+// record only with its period's records in the history, message ts = ts
 // of its first record's retirement cycle, idle close not before IDLE_CLOSE cycles, no record
 // and no SYNC_END between an OVERFLOW and its SYNC_START, flush message only after everything
 // before the flush. Timestamps that depend on when an entry is written (SYNC_END, a TRAP with
@@ -196,8 +200,12 @@ class ite_model;
   local int    c_ovf_dropped;
   local bit [TS_W-1:0] c_ovf_ts;
   local int    c_ovf_flush_max;  // last flush completed between OVERFLOW and SYNC_START
-  local bit    c_grow_ok;        // the last message ended full with a REPEAT of 32
-  local bit [7:0] c_grow_byte;   // and the HIT of that run
+  // the previous PKT_INST message at its close (Room in the message): the bytes before its
+  // open run, that run {P, C} (P = 0: none) and the repeat history, most recent last
+  local int    c_prev_commit;
+  local int    c_prev_run_p;
+  local int    c_prev_run_c;
+  local bit [7:0] c_prev_hist[$];
   local int    c_last_pos;
   local int    c_flush_pos[$];
   local bit    c_prev_ok;
@@ -210,7 +218,6 @@ class ite_model;
   bit          cov_en;
   mdl_item_t   cov_q[$];
   int          close_q[$];
-  int          rep_q[$];         // REPEAT records: count, plus 1 << 20 for the two-byte form
   mdl_event_e  ev_q[$];
   int          n_items;
   int          n_msgs[16];
@@ -225,8 +232,23 @@ class ite_model;
   int          n_marker;         // marker-only flush messages
   int          n_ovf_flush;      // flushes completed between an OVERFLOW and its SYNC_START
   int          n_rep_8192;       // REPEAT records of 8192
-  int          n_hit_after_8192; // identical HIT after a run of 8192 (a new HIT record)
+  int          n_hit_after_8192; // HIT after a run closed at 8192 that continues it (it opens
+                                 // a new run at once)
   int          n_rep_grow;       // message closed because a HIT would grow the REPEAT
+  // repeat folding per period P (index 1 to 4): repeat records (REPEAT for 1, SEQ_REPEAT for
+  // 2 to 4), those at the count limit, HITs that continue a run closed at its limit, closes
+  // because a joining HIT would grow the written run
+  int          n_fold_recs[5];
+  int          n_fold_limit[5];
+  int          n_fold_after_limit[5];
+  int          n_fold_grow[5];
+  int          n_close_run[5][5];  // PKT_INST closes by reason (close_e) and open run's P
+  int          fold_q[$];        // coverage: (P << 24) | (two-byte form << 20) | count, per
+                                 // repeat record
+  int          grow_q[$];        // coverage: P of each growth close
+  int          lim_q[$];         // coverage: P of each HIT after a run closed at its limit
+  int          close_run_q[$];   // coverage: (close reason << 4) | P of the run open at the
+                                 // close (0: none), per PKT_INST message closed
   int          n_entries;        // history entries that produced items when first generated
                                  // (one record-buffer entry each), not counting regeneration
   int          n_en_skip;        // re-enables that took effect after untraced retirements
@@ -263,6 +285,10 @@ class ite_model;
   local bit       sn_prev_ok;
   local bit       sn_prev_flush;
   local int       sn_prev_nbytes;
+  local int       sn_prev_commit;
+  local int       sn_prev_run_p;
+  local int       sn_prev_run_c;
+  local bit [7:0] sn_prev_hist[$];
   local longint   sn_prev_last_cyc;
   local longint   sn_prev_valid_cyc;
 
@@ -1260,16 +1286,170 @@ class ite_model;
     for (int j = k; j < hist.size(); j++) gen_entry(j);
   endfunction
 
-  // Close reason of the previous PKT_INST message, known once the next message is seen.
-  local function bit classify_prev(bit [3:0] mtype, int first_len);
+  // -------------------------------------------------------------------------------------
+  // Repeat folding (stream.rst, Record encodings and Repeat folding)
+  // -------------------------------------------------------------------------------------
+  localparam int REP_PMAX = 4;  // largest period
+  localparam int SEQREP_MAX = 1024;  // largest SEQ_REPEAT count
+
+  // Record length from its first byte, SEQ_REPEAT (1111_ppcc, pp not 11) included; 0 for a
+  // reserved or malformed code.
+  static function int rec_len(bit [7:0] b0, bit [7:0] b2);
+    if (b0[7:4] == 4'b1111) return (b0[3:2] == 2'b11) ? 0 : 2;
+    return mdl_rec_len(b0, b2);
+  endfunction
+
+  // Period of a repeat record (REPEAT 1, SEQ_REPEAT pp + 2), 0 for any other record.
+  static function int rep_period(bit [7:0] b0);
+    if (b0[7:6] == 2'b01) return 1;
+    if (b0[7:4] == 4'b1111 && b0[3:2] != 2'b11) return int'(b0[3:2]) + 2;
+    return 0;
+  endfunction
+
+  // Count of a repeat record (b1: its second byte, if it has one).
+  static function int rep_count(bit [7:0] b0, bit [7:0] b1);
+    if (b0[7:5] == 3'b010) return int'(b0[4:0]) + 1;
+    if (b0[7:5] == 3'b011) return int'({b0[4:0], b1}) + 1;
+    return int'({b0[1:0], b1}) + 1;
+  endfunction
+
+  // Count limit of a run of period p: 8192 for period 1, 1024 for 2 to 4.
+  static function int rep_limit(int p);
+    return (p == 1) ? int'(IREC_REPEAT_LONG_MAX) : SEQREP_MAX;
+  endfunction
+
+  // Bytes of a run {p, c} as written at this moment (p = 0: no run).
+  static function int run_len(int p, int c);
+    if (p == 0) return 0;
+    if (p == 1) return (c <= int'(IREC_REPEAT_SHORT_MAX)) ? 1 : 2;
+    return (c >= 2) ? 2 : 1;
+  endfunction
+
+  // Writes the run {p, c}: REPEAT of c for period 1; SEQ_REPEAT of p and c for 2 to 4 when c
+  // is 2 or more, else the one HIT it stands for (H[1]). h is the history before the record
+  // that closes the run, most recent last.
+  local function void fold_write(ref bit [7:0] out[$], input bit [7:0] h[$], input int p,
+                                 input int c);
+    bit [12:0] f;
+    f = 13'(c - 1);
+    if (p == 1 && c <= int'(IREC_REPEAT_SHORT_MAX)) out.push_back({3'b010, f[4:0]});
+    else if (p == 1) begin
+      out.push_back({3'b011, f[12:8]});
+      out.push_back(f[7:0]);
+    end else if (c >= 2) begin
+      out.push_back({4'b1111, 2'(p - 2), f[9:8]});
+      out.push_back(f[7:0]);
+    end else out.push_back(h[h.size()-1]);
+  endfunction
+
+  // The payload that the folding rules give for the records of one message, the message
+  // closing after the last of them, must equal the payload received. Leaves the state at
+  // the close (bytes before the open run, the run, the history) for classify_prev.
+  local function bit fold_check(mdl_msg_t m, mdl_item_t recs[$], string where);
+    bit [7:0] out[$];
+    bit [7:0] h[$];
+    int p;
+    int c;
+    int lim_p;
+    string sg;
+    string se;
+    p = 0;
+    c = 0;
+    lim_p = 0;
+    foreach (recs[i]) begin
+      if (recs[i].rkind == RK_HIT) begin
+        bit [7:0] x;
+        x = recs[i].bytes[0];
+        if (p > 0 && x == h[h.size()-p]) begin
+          // rule 1: X joins the run; at its limit the run is written at once
+          c++;
+          if (c == rep_limit(p)) begin
+            fold_write(out, h, p, c);
+            lim_p = p;
+            p = 0;
+          end
+        end else begin
+          // a HIT that continues a run just closed at its limit opens the next run at once
+          if (lim_p > 0 && h.size() >= lim_p && x == h[h.size()-lim_p]) begin
+            n_fold_after_limit[lim_p]++;
+            if (cov_en) lim_q.push_back(lim_p);
+            if (lim_p == 1) begin
+              n_hit_after_8192++;
+              push_event(EV_HIT_AFTER_8192);
+            end
+          end
+          lim_p = 0;
+          // rule 2: write the run, open {Q, 1} at the smallest Q with X = H[Q], or write X
+          if (p > 0) fold_write(out, h, p, c);
+          p = 0;
+          for (int q = 1; q <= REP_PMAX && p == 0; q++)
+          if (h.size() >= q && x == h[h.size()-q]) p = q;
+          if (p > 0) c = 1;
+          else out.push_back(x);
+        end
+        // rule 3
+        h.push_back(x);
+        if (h.size() > REP_PMAX) void'(h.pop_front());
+      end else begin
+        // MISS, TRAP, PRIV: the run first, then the record; the history empties
+        if (p > 0) fold_write(out, h, p, c);
+        p = 0;
+        lim_p = 0;
+        for (int k = 0; k < int'(recs[i].len); k++) out.push_back(recs[i].bytes[k]);
+        h.delete();
+      end
+    end
+    c_prev_commit = out.size();
+    c_prev_run_p = p;
+    c_prev_run_c = c;
+    c_prev_hist = h;
+    // the message closes: its open run is its last record
+    if (p > 0) fold_write(out, h, p, c);
+    sg = "";
+    se = "";
+    for (int i = 0; i < int'(m.nbytes); i++) sg = {sg, $sformatf("%02h", m.payload[i])};
+    foreach (out[i]) se = {se, $sformatf("%02h", out[i])};
+    if (sg != se)
+      return fail(
+        {
+          $sformatf("%s: payload %s, the folding rules give %s for its records ", where, sg, se),
+          "(stream.rst, Repeat folding: rules 1 to 3, count limits, the open run written at ",
+          "the message's close)"
+        }
+      );
+    return 1;
+  endfunction
+
+  // Close reason of the previous PKT_INST message, known once the next message is seen
+  // (first_len and first_b0: the next message's first record). Room in the message: a HIT
+  // that joins the run left open needs only the run's growth; any other record needs its
+  // own bytes (a HIT one) behind the written run.
+  local function bit classify_prev(bit [3:0] mtype, int first_len, bit [7:0] first_b0);
     close_e r;
+    bit joins;
+    bit fits;
+    int p;
     if (!c_prev_ok) return 1;
     c_prev_ok = 0;
+    p = c_prev_run_p;
+    joins = (mtype == PKT_INST) && (mdl_rec_kind(first_b0) == RK_HIT) && (p > 0) &&
+           (c_prev_hist.size() >= p) && (first_b0 == c_prev_hist[c_prev_hist.size()-p]);
+    if (joins) fits = c_prev_commit + run_len(p, c_prev_run_c + 1) <= int'(MSG_BYTES);
+    else fits = first_len <= int'(MSG_BYTES) - c_prev_nbytes;
     if (c_prev_flush) r = CL_FLUSH;
     else if (mtype == PKT_SYNC) r = CL_SYNC;
     else if (mtype == PKT_OVERFLOW) r = CL_OVF;
-    else if (first_len > int'(MSG_BYTES) - c_prev_nbytes) r = CL_FULL;
-    else begin
+    else if (!fits) begin
+      r = CL_FULL;
+      if (joins) begin
+        n_fold_grow[p]++;
+        if (cov_en) grow_q.push_back(p);
+        if (p == 1) begin
+          n_rep_grow++;
+          push_event(EV_REP_GROW);
+        end
+      end
+    end else begin
       r = CL_IDLE;
       if (c_prev_valid_cyc - c_prev_last_cyc < longint'(idle_close))
         return fail(
@@ -1282,11 +1462,20 @@ class ite_model;
               c_prev_valid_cyc - c_prev_last_cyc,
               c_prev_last_cyc
             ),
-            "the next record fits, no SYNC/OVERFLOW/flush follows, ",
-            $sformatf("and IDLE_CLOSE is %0d (stream.rst, Instruction messages)", idle_close)
+            joins ? $sformatf(
+              "the next record, a HIT, joins its open run {P=%0d, C=%0d} in the free bytes, ",
+              p,
+              c_prev_run_c
+            ) : "the next record fits, ",
+            "no SYNC/OVERFLOW/flush follows, ",
+            $sformatf(
+              "and IDLE_CLOSE is %0d (stream.rst, Instruction messages, Repeat folding)", idle_close
+            )
           }
         );
     end
+    n_close_run[r][p]++;
+    if (cov_en) close_run_q.push_back((int'(r) << 4) | p);
     n_close[r]++;
     if (cov_en) close_q.push_back(int'(r));
     return 1;
@@ -1302,6 +1491,10 @@ class ite_model;
     sn_prev_ok = c_prev_ok;
     sn_prev_flush = c_prev_flush;
     sn_prev_nbytes = c_prev_nbytes;
+    sn_prev_commit = c_prev_commit;
+    sn_prev_run_p = c_prev_run_p;
+    sn_prev_run_c = c_prev_run_c;
+    sn_prev_hist = c_prev_hist;
     sn_prev_last_cyc = c_prev_last_cyc;
     sn_prev_valid_cyc = c_prev_valid_cyc;
   endfunction
@@ -1316,6 +1509,10 @@ class ite_model;
     c_prev_ok = sn_prev_ok;
     c_prev_flush = sn_prev_flush;
     c_prev_nbytes = sn_prev_nbytes;
+    c_prev_commit = sn_prev_commit;
+    c_prev_run_p = sn_prev_run_p;
+    c_prev_run_c = sn_prev_run_c;
+    c_prev_hist = sn_prev_hist;
     c_prev_last_cyc = sn_prev_last_cyc;
     c_prev_valid_cyc = sn_prev_valid_cyc;
   endfunction
@@ -1372,8 +1569,7 @@ class ite_model;
     got = '{kind: IT_REC, rkind: RK_BAD, default: 0};
     case (m.mtype)
       PKT_OVERFLOW: begin
-        if (!classify_prev(m.mtype, 0)) return 0;
-        c_grow_ok = 0;
+        if (!classify_prev(m.mtype, 0, 8'h00)) return 0;
         if (m.nbytes != OVF_BYTES) return fail({where, ": OVERFLOW payload is not 2 bytes"});
         if (c_ovf_wait) c_ovf_dropped += int'({m.payload[1], m.payload[0]});
         else begin
@@ -1389,7 +1585,7 @@ class ite_model;
       end
       PKT_SYNC: begin
         bit kind_end;
-        if (!classify_prev(m.mtype, 0)) return 0;
+        if (!classify_prev(m.mtype, 0, 8'h00)) return 0;
         if (m.nbytes != ISYNC_BYTES) return fail({where, ": SYNC payload is not 9 bytes"});
         if (m.payload[0][7:3] != 5'd0) return fail({where, ": SYNC byte 0 bits 7:3 not zero"});
         kind_end = m.payload[0][2];
@@ -1397,7 +1593,6 @@ class ite_model;
         got.priv = m.payload[0][1:0];
         for (int i = 0; i < 8; i++) got.pc[8*i+:8] = m.payload[1+i];
         got.ts = m.ts;
-        c_grow_ok = 0;
         if (c_ovf_wait) begin
           if (kind_end)
             return fail(
@@ -1443,11 +1638,10 @@ class ite_model;
       end
       PKT_INST: begin
         int pos;
-        bit run_ok;
-        bit [7:0] run_byte;
-        int run_total;
         longint last_cyc;
         int first_len;
+        bit [7:0] h[$];     // repeat history of the message as decoded, most recent last
+        mdl_item_t recs[$]; // the expected records the payload stands for, in order
         if (c_ovf_wait && m.nbytes > 0)
           return fail(
             {
@@ -1458,29 +1652,23 @@ class ite_model;
           );
         if (m.nbytes == 0 && !m.flush)
           return fail({where, ": empty PKT_INST message without flush"});
-        first_len = (m.nbytes > 0) ? mdl_rec_len(m.payload[0], m.payload[(m.nbytes>2)?2 : 0]) : 0;
-        if (!classify_prev(m.mtype, first_len)) return 0;
-        // the last message ended full with a one-byte REPEAT of 32 and this one opens with the
-        // identical HIT: the HIT would have grown the REPEAT to two bytes with one byte free
-        if (c_grow_ok && m.nbytes > 0 && m.payload[0] == c_grow_byte) begin
-          n_rep_grow++;
-          push_event(EV_REP_GROW);
-        end
-        c_grow_ok = 0;
+        first_len = (m.nbytes > 0) ? rec_len(m.payload[0], m.payload[(m.nbytes>2)?2 : 0]) : 0;
+        if (!classify_prev(m.mtype, first_len, (m.nbytes > 0) ? m.payload[0] : 8'h00)) return 0;
         pos = 0;
-        run_ok = 0;
-        run_byte = 0;
-        run_total = 0;
         last_cyc = 0;
         while (pos < int'(m.nbytes)) begin
           bit [7:0] b0;
+          bit [7:0] b1;
           bit [7:0] b2;
           int len;
+          int per;
           mdl_rec_kind_e rk;
           b0 = m.payload[pos];
+          b1 = (pos + 1 < int'(m.nbytes)) ? m.payload[pos+1] : 8'h00;
           b2 = (pos + 2 < int'(m.nbytes)) ? m.payload[pos+2] : 8'h00;
           rk = mdl_rec_kind(b0);
-          len = mdl_rec_len(b0, b2);
+          len = rec_len(b0, b2);
+          per = rep_period(b0);
           if (len == 0)
             return fail(
               {
@@ -1496,52 +1684,50 @@ class ite_model;
                 "spans the message end (a record never spans two messages)"
               }
             );
-          if (rk == RK_REPEAT) begin
+          if (per > 0) begin
             int cnt;
-            if (!run_ok)
+            cnt = rep_count(b0, b1);
+            if (h.size() < per)
               return fail(
                 {
-                  $sformatf("%s: REPEAT at byte %0d ", where, pos),
-                  "does not follow a HIT in the same message"
+                  $sformatf("%s: repeat record %02h", where, b0),
+                  (len == 2) ? $sformatf("%02h", b1) : "",
+                  $sformatf(" (period %0d) at byte %0d with %0d ", per, pos, h.size()),
+                  "HIT records in the message's repeat history (stream.rst, Repeat folding: ",
+                  "a decoding error; the history starts empty in every message and after a ",
+                  "MISS, TRAP or PRIV)"
                 }
               );
-            cnt = (len == 1) ? int'(b0[4:0]) + 1 : int'({b0[4:0], m.payload[pos+1]}) + 1;
-            run_total += cnt;
-            if (run_total > int'(IREC_REPEAT_LONG_MAX))
-              return fail(
-                {
-                  $sformatf("%s: REPEAT at byte %0d takes its run to %0d ", where, pos, run_total),
-                  "more occurrences, past 8192 (the run closes at 8192)"
-                }
-              );
-            n_repeat_recs++;
+            n_fold_recs[per]++;
+            if (per == 1) n_repeat_recs++;
+            if (cnt == rep_limit(per)) n_fold_limit[per]++;
             if (cnt == int'(IREC_REPEAT_LONG_MAX)) n_rep_8192++;
-            if (cov_en) rep_q.push_back(cnt + ((len == 2) ? (1 << 20) : 0));
+            if (cov_en) fold_q.push_back((per << 24) | ((len == 2) ? (1 << 20) : 0) | cnt);
             for (int i = 0; i < cnt; i++) begin
               got.kind = IT_REC;
               got.rkind = RK_HIT;
               got.len = 1;
-              got.bytes[0] = run_byte;
-              if (!take(got, $sformatf("%s REPEAT at byte %0d occurrence %0d", where, pos, i), exp))
+              got.bytes[0] = h[h.size()-per];
+              if (!take(
+                  got,
+                  $sformatf(
+                    "%s repeat record (period %0d) at byte %0d occurrence %0d", where, per, pos, i
+                  ),
+                  exp
+                ))
                 return 0;
+              h.push_back(got.bytes[0]);
+              recs.push_back(exp);
               last_cyc = exp.cycle;
             end
           end else begin
-            if (rk == RK_HIT && run_ok && run_byte == b0 && run_total < int'(IREC_REPEAT_LONG_MAX))
-              return fail(
-                $sformatf(
-                  "%s: identical HIT %02h at byte %0d not folded into REPEAT", where, b0, pos)
-              );
-            if (rk == RK_HIT && run_ok && run_byte == b0) begin
-              n_hit_after_8192++;
-              push_event(EV_HIT_AFTER_8192);
-            end
             got.kind = IT_REC;
             got.rkind = rk;
             got.len = len;
             for (int i = 0; i < int'(IREC_MAX_BYTES); i++)
             got.bytes[i] = (i < len) ? m.payload[pos+i] : 8'h00;
             if (!take(got, $sformatf("%s record at byte %0d", where, pos), exp)) return 0;
+            recs.push_back(exp);
             if (rk == RK_TRAP && exp.nt == 7) begin
               n_trap_unknown++;
               push_event(EV_TRAP_UNKNOWN);
@@ -1563,16 +1749,13 @@ class ite_model;
                 }
               );
             last_cyc = exp.cycle;
-            run_ok = (rk == RK_HIT);
-            run_byte = b0;
-            run_total = 0;
+            if (rk == RK_HIT) h.push_back(b0);
+            else h.delete();
           end
           pos += len;
         end
-        // full, ending with a one-byte REPEAT of 32 that is the whole run after its HIT
-        c_grow_ok = (m.nbytes == MSG_BYTES) && run_ok && (run_total == 32) &&
-                    (m.payload[m.nbytes-1] == 8'h5F);
-        c_grow_byte = run_byte;
+        // the folding of these records by the rules, with the run written at the close
+        if (!fold_check(m, recs, where)) return 0;
         if (m.nbytes == 0) begin
           n_marker++;
           push_event(EV_MARKER);

@@ -12,8 +12,12 @@
 //                            contiguous run of drv, in order, after the previous one; with
 //                            exact_end the last one ends at the end of drv (unless the stream
 //                            ends inside an overflow). Returns "" or the reason.
-//   err, n_err               decode errors (HIT on an invalid entry, REPEAT without HIT,
-//                            branch behind next_pc, reserved code, ...)
+//   err, n_err               decode errors (HIT on an invalid entry, a repeat record whose
+//                            period exceeds the HITs in the repeat history, branch behind
+//                            next_pc, reserved code, ...)
+// REPEAT (period 1) and SEQ_REPEAT (periods 2 to 4) expand per doc/stream.rst, Repeat folding:
+// each of the count HITs is a copy of H[P], the P-th most recent HIT of the message since its
+// last MISS, TRAP or PRIV, and then enters that history.
 // A TRAP with nh = 7 (handler unknown) emits up to its epc and leaves next_pc unknown; the
 // SYNC_END after it then emits nothing and the next SYNC_START restarts.
 class pc_decoder;
@@ -102,8 +106,7 @@ class pc_decoder;
 
   function void put(mdl_msg_t m);
     bit [PC_W-1:0] pc;
-    bit [7:0] last_hit;
-    bit last_hit_ok;
+    bit [5:0] hh[$];  // repeat history: HIT indices of this message, most recent last
     case (m.mtype)
       PKT_OVERFLOW: begin
         known = 0;
@@ -131,7 +134,7 @@ class pc_decoder;
       PKT_INST: begin
         int at;
         at = 0;
-        last_hit_ok = 0;
+        hh.delete();
         if (!state_ok) begin
           n_ignored++;
           return;
@@ -140,10 +143,30 @@ class pc_decoder;
           bit [7:0] b0;
           int len;
           b0 = m.payload[at];
-          len = mdl_rec_len(b0, (at + 2 < MSG_BYTES) ? m.payload[at+2] : 8'h00);
+          len = ite_model::rec_len(b0, (at + 2 < MSG_BYTES) ? m.payload[at+2] : 8'h00);
           if (len == 0 || at + len > int'(m.nbytes)) begin
             fail($sformatf("bad record %02h at byte %0d", b0, at));
             return;
+          end
+          if (ite_model::rep_period(b0) > 0) begin
+            int per;
+            int cnt;
+            per = ite_model::rep_period(b0);
+            cnt = ite_model::rep_count(b0, (at + 1 < MSG_BYTES) ? m.payload[at+1] : 8'h00);
+            if (hh.size() < per) begin
+              fail($sformatf("repeat record %02h of period %0d after %0d HITs", b0, per, hh.size()
+                   ));
+              return;
+            end
+            for (int k = 0; k < cnt; k++) begin
+              int i;
+              i = int'(hh[hh.size()-per]);
+              do_disc(d_br[i], d_tg[i]);
+              hh.push_back(6'(i));
+              if (hh.size() > 4) void'(hh.pop_front());
+            end
+            at += len;
+            continue;
           end
           case (mdl_rec_kind(
             b0
@@ -156,19 +179,8 @@ class pc_decoder;
                 return;
               end
               do_disc(d_br[i], d_tg[i]);
-              last_hit = b0;
-              last_hit_ok = 1;
-            end
-            RK_REPEAT: begin
-              int cnt;
-              int i;
-              if (!last_hit_ok) begin
-                fail("REPEAT without HIT");
-                return;
-              end
-              cnt = (len == 1) ? int'(b0[4:0]) + 1 : int'({b0[4:0], m.payload[at+1]}) + 1;
-              i = int'(last_hit[5:0]);
-              for (int k = 0; k < cnt; k++) do_disc(d_br[i], d_tg[i]);
+              hh.push_back(b0[5:0]);
+              if (hh.size() > 4) void'(hh.pop_front());
             end
             RK_MISS: begin
               bit [PC_W-1:0] b;
@@ -180,7 +192,7 @@ class pc_decoder;
               d_tg[d_widx] = t;
               d_widx = (d_widx + 1) % dict_entries;
               do_disc(b, t);
-              last_hit_ok = 0;
+              hh.delete();
             end
             RK_TRAP: begin
               bit [PC_W-1:0] e;
@@ -200,11 +212,11 @@ class pc_decoder;
                 next_pc = h;
                 known = 1;
               end
-              last_hit_ok = 0;
+              hh.delete();
             end
             RK_PRIV: begin
               priv = b0[1:0];
-              last_hit_ok = 0;
+              hh.delete();
             end
             default: begin
               fail($sformatf("reserved record code %02h", b0));

@@ -1,6 +1,7 @@
 // tb_model_selftest: self-consistency test of the instruction-path reference model, with no
 // RTL. A random retirement stream (ite_stim) feeds model A; a behavioural packer turns A's
-// expected items into messages (random closes, REPEAT folding, flushes with and without
+// expected items into messages (random closes, REPEAT and SEQ_REPEAT folding of doc/stream.rst,
+// Repeat folding, written here from the rules, flushes with and without
 // SYNC, emulated overflows that drop items and restart at a later instruction). Model B, fed
 // the same inputs, checks every message with check_msg; pc_decoder rebuilds the pc sequence
 // from the messages and it must equal the driven retired pcs (segment-wise around
@@ -30,9 +31,9 @@ module tb_model_selftest #(
   longint unsigned drv[$];
   mdl_msg_t        cur;
   bit              cur_open;
-  bit              run_open;
-  bit [7:0]        run_byte;
+  int              run_p;      // open run {run_p, run_cnt} of the open message (0: none)
   int              run_cnt;
+  bit [7:0]        rhist[$];   // repeat history of the open message, most recent last
   longint          cyc;
   int              n_msgs;
   int              n_ovf;
@@ -109,29 +110,40 @@ module tb_model_selftest #(
     cur.nbytes += b.size();
   endfunction
 
-  // Emit the REPEAT of the open run (room for it was kept when its HIT was placed).
-  function automatic void emit_repeat();
-    int c;
-    c = run_cnt;
-    if (c == 0) return;
-    if (c <= IREC_REPEAT_SHORT_MAX) begin
-      cur.payload[cur.nbytes] = {3'b010, 5'(c - 1)};
+  // Bytes of the open run as written now.
+  function automatic int run_bytes(int p, int c);
+    if (p == 0) return 0;
+    if (p == 1) return (c <= int'(IREC_REPEAT_SHORT_MAX)) ? 1 : 2;
+    return (c >= 2) ? 2 : 1;
+  endfunction
+
+  // Write the open run: REPEAT for period 1, SEQ_REPEAT (1111_ppcc, pp = period - 2) for 2 to
+  // 4 from a count of 2, else the one HIT it stands for (room for it was kept).
+  function automatic void close_run();
+    bit [12:0] f;
+    f = 13'(run_cnt - 1);
+    if (run_p == 1 && run_cnt <= int'(IREC_REPEAT_SHORT_MAX)) begin
+      cur.payload[cur.nbytes] = {3'b010, f[4:0]};
       cur.nbytes += 1;
-    end else begin
-      cur.payload[cur.nbytes] = {3'b011, 5'((c - 1) >> 8)};
-      cur.payload[cur.nbytes + 1] = 8'(c - 1);
+    end else if (run_p == 1) begin
+      cur.payload[cur.nbytes] = {3'b011, f[12:8]};
+      cur.payload[cur.nbytes+1] = f[7:0];
       cur.nbytes += 2;
+    end else if (run_p > 1 && run_cnt >= 2) begin
+      cur.payload[cur.nbytes] = {4'b1111, 2'(run_p - 2), f[9:8]};
+      cur.payload[cur.nbytes+1] = f[7:0];
+      cur.nbytes += 2;
+    end else if (run_p > 1) begin
+      cur.payload[cur.nbytes] = rhist[rhist.size()-1];
+      cur.nbytes += 1;
     end
+    run_p = 0;
     run_cnt = 0;
   endfunction
 
-  function automatic void close_run();
-    emit_repeat();
-    run_open = 0;
-  endfunction
-
   function automatic void close_msg(bit flush);
-    if (run_open) close_run();
+    close_run();
+    rhist.delete();
     if (!cur_open && !flush) return;
     if (!cur_open) begin
       // a marker-only message takes the timestamp of its flush
@@ -158,22 +170,41 @@ module tb_model_selftest #(
         m.ts = it.ts;
         deliver(m);
         if (it.kind == IT_SYNC_START) ovf_open = 0;
-      end else if (it.rkind == RK_HIT && run_open && run_byte == it.bytes[0] &&
-                   run_cnt < IREC_REPEAT_LONG_MAX) begin
-        run_cnt++;
+      end else if (it.rkind == RK_HIT && run_p > 0 && it.bytes[0] == rhist[rhist.size()-run_p])
+      begin
+        // joins the run, unless its growth does not fit: then it opens the next message
+        if (cur.nbytes + run_bytes(run_p, run_cnt + 1) > MSG_BYTES) begin
+          close_msg(0);
+          put_bytes('{it.bytes[0]}, it.ts);
+        end else begin
+          run_cnt++;
+          if (run_cnt == ((run_p == 1) ? int'(IREC_REPEAT_LONG_MAX) : 1024)) close_run();
+        end
+        rhist.push_back(it.bytes[0]);
       end else begin
         bit [7:0] b[$];
-        if (run_open) close_run();
-        if (cur_open && cur.nbytes + it.len + (it.rkind == RK_HIT ? 2 : 0) > MSG_BYTES)
+        int q;
+        // the record goes behind the written run; a HIT counts one byte
+        if (cur_open && cur.nbytes + run_bytes(
+            run_p, run_cnt
+          ) + ((it.rkind == RK_HIT) ? 1 : int'(it.len)) > MSG_BYTES)
           close_msg(0);
-        for (int i = 0; i < int'(it.len); i++) b.push_back(it.bytes[i]);
-        put_bytes(b, it.ts);
-        if (it.rkind == RK_HIT) begin
-          run_open = 1;
-          run_byte = it.bytes[0];
-          run_cnt = 0;
+        close_run();
+        q = 0;
+        if (it.rkind == RK_HIT)
+          for (int i = 1; i <= 4 && q == 0; i++)
+          if (rhist.size() >= i && rhist[rhist.size()-i] == it.bytes[0]) q = i;
+        if (q > 0) begin
+          run_p = q;
+          run_cnt = 1;
+        end else begin
+          for (int i = 0; i < int'(it.len); i++) b.push_back(it.bytes[i]);
+          put_bytes(b, it.ts);
         end
+        if (it.rkind == RK_HIT) rhist.push_back(it.bytes[0]);
+        else rhist.delete();
       end
+      if (rhist.size() > 4) void'(rhist.pop_front());
       if ($urandom_range(99) < 3) close_msg(0);
     end
   endfunction

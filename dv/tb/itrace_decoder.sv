@@ -4,7 +4,10 @@
 // index) and the slice reference R, steps sequential code by 4 bytes, and splits the output
 // into segments: a segment starts at a SYNC_START with next_pc unknown and ends at SYNC_END,
 // OVERFLOW or the end of the data. Each emitted pc is tagged with the privilege level in
-// force. Traps and record statistics are kept for the scoreboard and coverage.
+// force. Traps and record statistics are kept for the scoreboard and coverage. REPEAT and
+// SEQ_REPEAT expand against the repeat history (doc/stream.rst, Repeat folding): the HITs of
+// the current PKT_INST packet since its last MISS, TRAP or PRIV, every expanded HIT included;
+// a record of period P and count C stands for C HITs, each a copy of the P-th most recent.
 // Written from the specification only; independent of the RTL and of the reference model.
 class itrace_decoder;
   typedef enum int {
@@ -17,8 +20,10 @@ class itrace_decoder;
     R_REPEAT,
     R_MISS,
     R_TRAP,
-    R_PRIV
+    R_PRIV,
+    R_SEQ_REPEAT
   } rec_e;
+  localparam int unsigned HIST_DEPTH = 4;  // largest repeat period
 
   int unsigned   dict_entries;
   longint unsigned max_pcs;          // bound on emitted pcs (guards a run-away step)
@@ -42,8 +47,10 @@ class itrace_decoder;
   rec_e            rec_kind[$];
   byte unsigned    rec_n0[$];
   byte unsigned    rec_n1[$];
-  int unsigned     n_rec[5];
+  int unsigned     n_rec[6];
   int unsigned     repeat_total;     // HITs folded into REPEATs
+  int unsigned     seq_repeat_total; // HITs folded into SEQ_REPEATs
+  int unsigned     n_period[HIST_DEPTH+1];  // repeat records by period (1: REPEAT)
 
   // Decoder state
   protected bit              known;
@@ -54,7 +61,7 @@ class itrace_decoder;
   protected longint unsigned dict_t[];
   protected bit              dict_v[];
   protected int unsigned     widx;
-  protected int              last_hit;      // index of the previous HIT, -1 if none
+  protected int unsigned     rhist[$];      // repeat history, most recent last
   protected byte unsigned    priv_cur;
   protected bit              in_seg;
 
@@ -71,7 +78,30 @@ class itrace_decoder;
     widx        = 0;
     r_ref       = pc;
     state_valid = 1;
-    last_hit    = -1;
+    rhist.delete();
+  endfunction
+
+  protected function void hist_push(int unsigned i);
+    rhist.push_back(i);
+    if (rhist.size() > HIST_DEPTH) void'(rhist.pop_front());
+  endfunction
+
+  // Expands a repeat record of period per and count cnt: each HIT is a copy of H[per].
+  protected function string expand(int unsigned per, int unsigned cnt);
+    string e;
+    if (rhist.size() < per)
+      return $sformatf(
+        "repeat record of period %0d with %0d HITs in the repeat history", per, rhist.size()
+      );
+    for (int unsigned k = 0; k < cnt; k++) begin
+      int unsigned i;
+      i = rhist[rhist.size()-per];
+      e = discontinuity(dict_b[i], dict_t[i]);
+      if (e != "") return e;
+      hist_push(i);
+    end
+    n_period[per]++;
+    return "";
   endfunction
 
   protected function void open_seg();
@@ -132,6 +162,8 @@ class itrace_decoder;
     n = pk.payload.size();
     if (n == 0) return "empty PKT_INST";
     if (!state_valid) return "PKT_INST while decoder state is invalid (after OVERFLOW)";
+    // every message starts with an empty repeat history
+    rhist.delete();
     while (p < n) begin
       byte unsigned c;
       c = pk.payload[p];
@@ -142,7 +174,7 @@ class itrace_decoder;
           return $sformatf("HIT of index %0d, entry not valid", i);
         e = discontinuity(dict_b[i], dict_t[i]);
         if (e != "") return e;
-        last_hit = i;
+        hist_push(i);
         rec_kind.push_back(R_HIT);
         rec_n0.push_back(0);
         rec_n1.push_back(0);
@@ -150,7 +182,6 @@ class itrace_decoder;
         p += 1;
       end else if ((c >> 6) == 2'b01) begin
         int unsigned cnt;
-        if (last_hit < 0) return "REPEAT not after a HIT";
         if ((c & 8'h20) == 0) begin
           cnt = (c & 8'h1F) + 1;
           p += 1;
@@ -159,13 +190,11 @@ class itrace_decoder;
           cnt = {c[4:0], pk.payload[p+1]} + 1;
           p += 2;
         end
-        for (int unsigned k = 0; k < cnt; k++) begin
-          e = discontinuity(dict_b[last_hit], dict_t[last_hit]);
-          if (e != "") return e;
-        end
+        e = expand(1, cnt);
+        if (e != "") return e;
         repeat_total += cnt;
         rec_kind.push_back(R_REPEAT);
-        rec_n0.push_back(0);
+        rec_n0.push_back(1);
         rec_n1.push_back(0);
         n_rec[R_REPEAT]++;
       end else if ((c >> 6) == 2'b10) begin
@@ -185,7 +214,7 @@ class itrace_decoder;
         widx = (widx + 1 == dict_entries) ? 0 : widx + 1;
         e = discontinuity(br, tg);
         if (e != "") return e;
-        last_hit = -1;
+        rhist.delete();
         rec_kind.push_back(R_MISS);
         rec_n0.push_back(nb);
         rec_n1.push_back(nt);
@@ -198,6 +227,7 @@ class itrace_decoder;
         byte unsigned cause;
         longint unsigned epc;
         longint unsigned hnd;
+        bit unknown;
         if ((c & 8'h08) != 0) return $sformatf("TRAP byte 0 %02h has bit 3 set", c);
         if (p + 3 > n) return "TRAP cut by the end of the payload";
         irq   = c[4];
@@ -205,31 +235,55 @@ class itrace_decoder;
         cause = pk.payload[p + 1];
         if ((pk.payload[p+2] & 8'hF8) != 0) return $sformatf("TRAP byte 2 %02h", pk.payload[p+2]);
         nh = pk.payload[p+2] & 7;
+        // nh = 7: the handler is unknown (the trap was pending at a SYNC_END): no handler
+        // slices, R stays at the epc, next_pc becomes unknown; the trap is not listed, as
+        // the driven trap without a handler is not
+        unknown = (nh == 7);
+        if (unknown) nh = 0;
         if (ne > 4 || nh > 4) return $sformatf("TRAP with slice counts %0d, %0d", ne, nh);
         if (p + 3 + 2 * (ne + nh) > n) return "TRAP cut by the end of the payload";
         epc = unslice(pk.payload, p + 3, ne);
-        hnd = unslice(pk.payload, p + 3 + 2 * ne, nh);
+        if (!unknown) hnd = unslice(pk.payload, p + 3 + 2 * ne, nh);
         e = emit_to(epc, 0);
         if (e != "") return e;
-        if (known) next_pc = hnd;
-        trap_epc.push_back(epc);
-        trap_handler.push_back(hnd);
-        trap_cause.push_back(cause);
-        trap_int.push_back(irq);
-        last_hit = -1;
+        if (unknown) known = 0;
+        else begin
+          if (known) next_pc = hnd;
+          trap_epc.push_back(epc);
+          trap_handler.push_back(hnd);
+          trap_cause.push_back(cause);
+          trap_int.push_back(irq);
+        end
+        rhist.delete();
         rec_kind.push_back(R_TRAP);
         rec_n0.push_back(ne);
-        rec_n1.push_back(nh);
+        rec_n1.push_back(unknown ? 7 : nh);
         n_rec[R_TRAP]++;
         p += 3 + 2 * (ne + nh);
       end else if ((c & 8'hFC) == 8'hE0) begin
         priv_cur = c & 3;
-        last_hit = -1;
+        rhist.delete();
         rec_kind.push_back(R_PRIV);
         rec_n0.push_back(0);
         rec_n1.push_back(0);
         n_rec[R_PRIV]++;
         p += 1;
+      end else if ((c >> 4) == 4'hF && (c & 8'h0C) != 8'h0C) begin
+        // SEQ_REPEAT 1111_ppcc cccc_cccc: period pp + 2 (pp = 11 reserved), count
+        // {cc, byte 1} + 1
+        int unsigned per;
+        int unsigned cnt;
+        if (p + 1 >= n) return "SEQ_REPEAT cut by the end of the payload";
+        per = ((c >> 2) & 3) + 2;
+        cnt = {c[1:0], pk.payload[p+1]} + 1;
+        e = expand(per, cnt);
+        if (e != "") return e;
+        seq_repeat_total += cnt;
+        rec_kind.push_back(R_SEQ_REPEAT);
+        rec_n0.push_back(per);
+        rec_n1.push_back(0);
+        n_rec[R_SEQ_REPEAT]++;
+        p += 2;
       end else begin
         return $sformatf("reserved record byte %02h", c);
       end
@@ -260,6 +314,8 @@ class itrace_decoder;
     n_inst_pkts  = 0;
     n_ignored    = 0;
     repeat_total = 0;
+    seq_repeat_total = 0;
+    foreach (n_period[i]) n_period[i] = 0;
     known        = 0;
     state_valid  = 0;
     in_seg       = 0;

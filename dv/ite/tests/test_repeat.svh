@@ -1,7 +1,8 @@
 // test_repeat: REPEAT limits. Self loops whose branch is taken 8194, 8195, 8196, 8227, 8228
 // and 16387 times give HIT runs that reach 8192 more occurrences exactly, pass it by one, by
-// a short and by a long REPEAT, and twice: the REPEAT of 8192 is emitted and the next
-// identical HIT is a new HIT record. Then 400 loops of 34 to 40 iterations behind jumps of
+// a short and by a long REPEAT, and twice: the REPEAT of 8192 is emitted at once and the next
+// identical HIT opens a new period-1 run (doc/stream.rst, Repeat folding: When a run closes;
+// a REPEAT follows the REPEAT of 8192). Then 400 loops of 34 to 40 iterations behind jumps of
 // varied length (MISS records of 1 to 17 bytes), so that some runs meet a message with one
 // payload byte free when their REPEAT must grow from one byte to two: the message closes and
 // the HIT opens the next one. One iteration per cycle (the compressor's rate), no periodic
@@ -46,6 +47,6 @@ task automatic test_repeat();
     fail($sformatf("%0d REPEAT records of 8192, expected at least 7", model.n_rep_8192));
   if (model.n_hit_after_8192 < 5)
     fail($sformatf(
-         "%0d HIT records after a run of 8192, expected at least 5", model.n_hit_after_8192));
+         "%0d HITs continuing a run closed at 8192, expected at least 5", model.n_hit_after_8192));
   if (model.n_rep_grow < 1) fail("no message closed by the REPEAT growth rule");
 endtask
