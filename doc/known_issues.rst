@@ -129,6 +129,13 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
+* ``top_wrap_s`` (``tb_dts``, xfail): since ``SEQ_REPEAT`` folds ``loop20k``'s inner loop, the
+  program's whole trace in the smallest configuration is 496 bytes and no longer wraps the
+  4 KiB sink, so the test stops at its own check that the sink wrapped; the 20,039 pcs
+  rebuilt from the sink equal the commit log. Wrapped-buffer decoding in the smallest
+  configuration is left to ``top_trig_start_wrap_s`` and ``top_trig_wrap_s`` until the test
+  gets a stream that wraps: ``+PROG=fsm`` wraps it but leaves no ``SYNC_START`` in the 4 KiB
+  at the default ``ITE_SYNC_PERIOD`` (tried by hand, fails with no decoded segment).
 * ``funnel_slot1_same_strict``, ``funnel_small_slot1_same_strict`` (``tb_funnel``, xfail):
   when the input that holds the grant wins its own second-word (slot 1) pick behind a partial
   last word, :doc:`funnel` (Intake) says its next packet starts in slot 0 of the next cycle;
