@@ -30,7 +30,9 @@ Testbenches
        unmapped frames and offsets; bridge time-out with a stopped clock and recovery
    * - ``tb_ite``
      - instruction trace encoder
-     - every message against ``ite_model`` (records, REPEAT folding and limits, message rules,
+     - every message against ``ite_model`` (records; ``REPEAT`` and ``SEQ_REPEAT`` expanded
+       against the repeat history and each payload predicted byte for byte by the folding
+       rules; count limits; full closes by the room rules; message rules,
        timestamps, the ``OVERFLOW`` count and restart, flush completion); pc sequence rebuilt by
        ``pc_decoder`` against the driven retirements; register counters and ``ITE_FLUSH``
        busy flag; the encoder's bound checkers and those of the common cells it uses
@@ -83,9 +85,18 @@ Features and their tests
        core at once
    * - Dictionary hit/miss, FIFO replacement, forwarding, thrash past ``DICT_ENTRIES``
      - ``tb_ite`` directed (thrash, back-to-back repeats) and random
-   * - REPEAT limits: a run reaching 8192 (emitted, then a new HIT), the growth from one to two
-       bytes with one payload byte free
+   * - REPEAT limits: a run reaching 8192 (emitted, the next identical HIT opening a new run),
+       the growth from one to two bytes with one payload byte free
      - ``tb_ite`` repeat (runs of 8192 exactly, one past, twice; 400 runs of 33 to 39)
+   * - Repeat folding of periods 1 to 4 (``REPEAT``, ``SEQ_REPEAT``): smallest period, a run
+       of one written as its ``HIT``, broken sequences, the limit of 1024, closes inside a run
+     - ``tb_ite`` seqrep: loops of 1 to 4 blocks alone in a message against records derived
+       by hand from :doc:`stream` (short runs, runs of one, 1024 and 8192 splitting a run, a
+       period-4 growth close); loops with inner branches, traps and privilege changes; a
+       hold, a flush without and with SYNC, periodic SYNC and ``OVERFLOW`` inside a run; 1,600
+       short loops of every period behind varied ``MISS`` lengths for full closes by growth
+       and by room. The decoders (``pc_decoder``, ``itrace_decoder``) expand both records in
+       every ``tb_ite`` and ``tb_dts`` test
    * - Slicing against the last address
      - ``tb_ite``; decode in every ``tb_dts`` test
    * - Periodic SYNC, SYNC after enable, overflow and resynchronization
@@ -148,12 +159,15 @@ Cover points
 ------------
 
 * Instruction records: ``HIT``, ``REPEAT`` (one- and two-byte; counts 1, 32 and 8192),
+  ``SEQ_REPEAT`` (periods 2 to 4 against counts 2, 3 to 1023 and 1024), repeat records of
+  every period; the period of the run open at each message close (none, 1 to 4) against
+  the close reason; growth closes and runs continued past their count limit, by period,
   ``MISS`` with branch and target slice counts 0 to 4 each, ``TRAP`` (exception, interrupt;
   handler slices 0 to 4 and unknown), ``PRIV``; dictionary hit and miss per branch and per
   target slice count 0 to 4 (``tb_ite``, ``ite_cov``).
 * Messages: ``PKT_SYNC`` start and end, ``PKT_INST`` with records and marker only,
   ``PKT_OVERFLOW``, each with and without the flush flag; close reasons (full, before SYNC or
-  OVERFLOW, idle, flush); a close by the REPEAT growth rule, a HIT after a run of 8192, a
+  OVERFLOW, idle, flush); a close by the REPEAT growth rule, a HIT continuing a run of 8192, a
   flush with SYNC that emits no ``SYNC_END``, a flush completed inside an overflow.
 * Forwarding: hit on the entry written by the record just ahead, from the same, the next or a
   later cycle; two discontinuities in one cycle (hit or miss each); the pair just inserted
