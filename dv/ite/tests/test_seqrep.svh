@@ -7,7 +7,9 @@
 //     (run count N P - 1 - P for N taken back branches, N - 2 for period 1; a run of period 2
 //     to 4 and count 1 written as a HIT; the count limits 1024 and 8192 splitting a run, the
 //     next HIT opening the next run at once; for period 4 past the limit, the growth of the
-//     new run from one to two bytes with the message full closing it).
+//     new run from one to two bytes with the message full closing it; one loop of each of
+//     periods 1 to 3 behind a chain of 3- and 5-byte MISS records so that its run opens in
+//     the last byte and the next HIT closes the message by growth).
 //  2. Broken sequences: loops with inner branches taken in patterns, traps (with privilege
 //     changes) inside loops, bubbles and backpressure; the model checks every byte.
 //  3. Message close inside a run: a hold in the middle of a loop (idle close), a flush
@@ -15,9 +17,9 @@
 //     SYNC_END).
 //  4. SYNC and OVERFLOW inside a run: periodic SYNC every 60 events, the output held in
 //     bursts so that the SYNC's close stalls stage 4 and the buffer overflows.
-//  5. Full closes: many short loops of every period behind jumps of varied MISS length, so
-//     that runs meet a full message when they grow (period 1 from 32 to 33, periods 2 to 4
-//     from 1 to 2) or when the next record does not fit behind them.
+//  5. Full closes at random places: many short loops of every period behind jumps of varied
+//     MISS length, so that runs meet a full message when they grow (period 1 from 32 to 33,
+//     periods 2 to 4 from 1 to 2) or when the next record does not fit behind them.
 // Expected bytes come from ite_model (rules 1 to 3, limits, room) and pc_decoder; step 1 also
 // compares against the hand-derived records, step 3 to 5 require the closes they aim at.
 
@@ -87,9 +89,17 @@ task automatic test_seqrep();
   int ln[$];
   int e[$];
   int idle;
+  bit [PC_W-1:0] gl[$];
+  int ga[3];
+  int gb[3];
+  int gn[3];
   // 1. clean periods, one loop per message ----------------------------------------------
   lp = '{1, 1, 2, 2, 3, 3, 4, 4, 2, 3, 4, 1};
   ln = '{4, 40, 2, 3, 2, 400, 2, 100, 600, 5, 300, 8300};
+  // 12 + 6 (P - 1) + 3 ga + 5 gb = 32 bytes when the run {P, 1} of the growth loops opens
+  ga = '{0, 3, 1};
+  gb = '{4, 1, 1};
+  gn = '{60, 20, 20};
   a = 64'h0000_0061_0000_0000;
   idle = $urandom_range(32, 8);
   start_epoch(0, idle, a, 0, 1);
@@ -97,10 +107,27 @@ task automatic test_seqrep();
   stim.p_hole = 0;
   stim.p_bubble = 0;
   foreach (lp[k]) base.push_back(a + 64'(k + 1) * 64'h1000);
+  // then one loop of period 1, 2 and 3 behind a chain of gb[g] jumps from two-instruction
+  // blocks (5-byte MISS) and ga[g] from one-instruction blocks (3-byte MISS: the branch is
+  // the last target): with the 5-byte MISS that enters the chain, the loop's P MISS and P
+  // HIT, the run {P, 1} opens in the 32nd byte, and the next HIT closes the message by
+  // growth (period 1: REPEAT from 32 to 33)
+  for (int g = 0; g < 3; g++) begin
+    bit [PC_W-1:0] c;
+    gl.push_back(a + 64'hD000 + 64'(g) * 64'h800);
+    c = gl[g] + 64'h400;
+    base.push_back(c);
+    for (int i = 0; i < gb[g] + ga[g]; i++) begin
+      stim.def_block(c, (i < gb[g]) ? 2 : 1, ITYPE_JUMP,
+                     (i == gb[g] + ga[g] - 1) ? gl[g] : c + 64'h40, 100, -1);
+      c += 64'h40;
+    end
+  end
   base.push_back(a + 64'hF000);
   stim.def_block(a, 3, ITYPE_JUMP, base[0], 100, -1);
   foreach (lp[k]) void'(seqrep_loop(base[k], lp[k], ln[k], base[k+1]));
-  stim.def_block(base[lp.size()], int'(RETIRE_WIDTH), ITYPE_JUMP, a, 100, -1);
+  for (int g = 0; g < 3; g++) void'(seqrep_loop(gl[g], g + 1, gn[g], base[lp.size()+g+1]));
+  stim.def_block(base[lp.size()+3], int'(RETIRE_WIDTH), ITYPE_JUMP, a, 100, -1);
   ready_pct = 100;
   // the preamble up to the first loop
   seqrep_run_to(base[0], 1);
@@ -129,6 +156,33 @@ task automatic test_seqrep();
            $sformatf("loop of period %0d with %0d back branches: repeat records", lp[k], ln[k]),
            seqrep_str(fold_log),
            ", derived from doc/stream.rst (Repeat folding)",
+           seqrep_str(e)
+           });
+  end
+  for (int g = 0; g < 3; g++) begin
+    int p;
+    int n0;
+    p = g + 1;
+    n0 = model.n_fold_grow[p];
+    fold_log.delete();
+    seqrep_run_to(base[lp.size()+g+1], 1);
+    // the joining HIT opens the next message; there P HITs are written, then the run
+    e.delete();
+    if (p == 1) begin
+      e.push_back((1 << 24) | 32);
+      e.push_back((1 << 24) | (gn[g] - 35));
+    end else e.push_back((p << 24) | (gn[g] * p - 2 * p - 2));
+    if (model.n_fold_grow[p] != n0 + 1)
+      fail($sformatf(
+           "loop of period %0d with the run opening in the last byte: %0d growth closes",
+           p,
+           model.n_fold_grow[p] - n0
+           ));
+    if (!seqrep_same(fold_log, e))
+      fail({
+           $sformatf("loop of period %0d with a growth close: repeat records", p),
+           seqrep_str(fold_log),
+           ", derived from doc/stream.rst (Repeat folding, Room in the message)",
            seqrep_str(e)
            });
   end
@@ -294,8 +348,8 @@ task automatic test_seqrep();
       model.n_close_run[0][p],
       "full closes with the run open"
     );
-  for (int p = 1; p <= 4; p++)
-    if (model.n_fold_grow[p] < 1) fail($sformatf("no growth close at period %0d", p));
+  if (model.n_fold_grow[1] + model.n_fold_grow[2] + model.n_fold_grow[3] + model.n_fold_grow[4] < 1)
+    fail("no growth close in the full-close step");
   if (model.n_close_run[0][2] + model.n_close_run[0][3] + model.n_close_run[0][4] < 1)
     fail("no full close with a run of period 2 to 4 open");
 endtask
