@@ -94,6 +94,11 @@ Test-bench and tool limits
   test bounds how late an idle message may close.
 * ``TRAP`` with the handler unknown (``nh = 7``) is produced only by the directed
   ``ite_flushtrap`` runs; random streams never flush right after a trap slot.
+* ``SEQ_REPEAT`` is read by ``ite_model``, ``pc_decoder`` and ``itrace_decoder``, but the
+  package helpers ``mdl_rec_len`` and ``mdl_rec_kind`` of ``idl_model_pkg`` still treat
+  ``1111_xxxx`` as reserved (the classes call ``ite_model::rec_len`` and
+  ``ite_model::rep_period`` instead), and the top-level record covergroup (``dts_coverage``,
+  ``cg_rec``) has no bin for ``SEQ_REPEAT``; its periods are covered in ``tb_ite`` only.
 * What ``ITE_FLUSH`` [0] and ``FUN_FLUSH`` read during a flush requested only through the flush
   interface, or queued behind another, is not specified, so it is not checked.
 * In ``tb_dts`` the model is not used for flushes issued while the cores retire (the pc
