@@ -443,15 +443,16 @@ What was run
 
 Repeat folding (stage 4 with the history and ``SEQ_REPEAT``), on the RTL as described here:
 
-* ``make lint`` and ``make elab`` in both configurations: clean for the unit's files
+* ``make lint`` and ``make elab`` in both configurations: clean
   (Verilator ``-Wall``, slang, Verible format, Yosys ``check -assert``).
-* ``make synth-unit UNIT=ite CONFIG=main`` (flow and constraints of :doc:`synthesis`, commit
-  of the encoder change): 43,323 cells, 6,014 um2; worst setup slack at the slow corner
-  +612.2 ps (register to register, record buffer count into a buffer entry, outside
-  stage 4), hold +97.1 ps. The worst path into a stage-4 register, queried by hand with
-  OpenSTA on the same netlist, has +1036.7 ps (run count into the open-message payload); the
-  worst through the history registers +1105.2 ps. Stage 4 meets 2220 ps with about 1.0 ns in
-  hand.
+* ``make synth-unit UNIT=ite`` (flow and constraints of :doc:`synthesis`, on the commit of
+  the encoder change), slow corner, before placement: main, 43,323 cells, 6,014 um2, worst
+  setup slack +612.2 ps (register to register, record buffer count into a buffer entry,
+  outside stage 4), hold +97.1 ps; smallest, 23,871 cells, 3,340 um2, worst +719.7 ps
+  (``flush_req_i`` to ``idle_o``). The worst path into a stage-4 register, queried by hand
+  with OpenSTA on the same netlists, has +1036.7 ps at main and +1272.2 ps at smallest (run
+  count into the open-message payload); the worst through the history registers +1105.2 ps
+  and +1358.6 ps. Stage 4 meets 2220 ps with about 1.0 ns in hand.
 * A designer's directed simulation outside the repository: ``idl_ite_enc`` alone with its
   checker bound, random record streams (HIT patterns of period 1 to 4 that change at random,
   random HITs, MISS and PRIV records, SYNC and flush records, idle gaps, a packetizer that
@@ -460,9 +461,23 @@ Repeat folding (stage 4 with the history and ``SEQ_REPEAT``), on the RTL as desc
   records driven, and re-encoded by the same script from its records (folding rules); with
   no gaps the whole stream, message boundaries included (room rules), was compared with the
   script's encoder. No difference and no checker failure; runs of 8192 and 1024 were reached.
-
-The unit tests of ``tb_ite`` and the top-level tests with the reference model and decoders
-that read ``SEQ_REPEAT``: see below once run.
+  Each of five deliberate faults in a copy of the RTL made a checker assertion fire: the
+  largest matching period instead of the smallest (``a_open_smallest``), the history kept
+  across a MISS (``a_hist_shadow_v``), no growth check (``a_fits``), a period-2 limit of 1025
+  (``a_run_limit``), a join compared against ``H[1]`` only (``a_join_taken``).
+* ``tb_ite`` (``dv/ite/tests.list``, 43 tests over both configurations, with the reference
+  model and decoders that read ``SEQ_REPEAT``, including ``ite_seqrep``): all passed.
+* ``top_kernels_m``, ``top_kernels_s``, ``top_random_s1_m`` and ``top_random_s1_s``: all
+  passed. Bits per retired instruction at main (four cores per kernel): crc32 0.272, fir
+  0.253, matmul 0.290, sort 0.252, fsm 0.814, memcpy 0.069, loop20k 0.204 (2.327 before),
+  average 0.308 (0.627 before); at smallest the average is 0.540 (0.840 before), loop20k
+  0.198. With the encoder before this change and the same bench, run from a copy of the tree
+  on the kernels its model still accepts, crc32, fir, matmul and memcpy give the same sink
+  bytes as with repeat folding (the matmul and memcpy figures above differ from the earlier
+  ones by other changes to the tree, not by the encoder).
+* Every test of ``dv/tb/tests.list`` (68, both configurations): 66 passed; ``top_wrap_s``
+  and ``top_random_fullrate_m`` failed as listed in :doc:`known_issues` (``top_wrap_s``
+  because ``loop20k``'s folded trace no longer fills the 4 KiB sink).
 
 Before repeat folding, on the RTL with the flush of a disable, in build folders of its own:
 
