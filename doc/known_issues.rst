@@ -45,10 +45,13 @@ Checks not yet run
 Targets and measured figures
 ----------------------------
 
-* The 20,000-instruction loop kernel ``loop20k`` alone costs 2.26 bits per retired instruction
-  (``tb_dts``, ``make test``); the kernels' average meets the target. Its inner loop alternates
-  between two dictionary hits (a forward branch and the loop branch), and only identical
-  ``HIT`` records fold into a ``REPEAT``, so each iteration costs two record bytes.
+* Repeat folding (:doc:`stream`, Repeat folding) covers loop bodies of at most four
+  dictionary hits with no ``MISS``, ``TRAP`` or ``PRIV`` record inside; a longer body, or
+  one whose branches miss the dictionary every iteration, still costs about a byte per
+  discontinuity, and the history starts afresh in every message. ``loop20k``, whose inner
+  loop alternates between two hits, costs 0.204 bits per retired instruction
+  (``top_kernels_m``; 0.198 in ``top_kernels_s``), the kernels' average 0.308 (0.540 in
+  ``top_kernels_s``).
 * No-overflow target with bus trace (``top_noovf_mt_m``: ``loop20k`` on four cores at two
   retirements per cycle, taps 0 and 1 in ``BMODE_MT`` on the dma_half load of :doc:`testplan`,
   R and W data beats in 0.47 and 0.49 of the cycles with traffic): 0 OVERFLOW packets, met.
@@ -191,6 +194,11 @@ Test-bench and tool limits
   on the latency stated in :doc:`jtag` (Timing) at 50 MHz TCK.
 * ``TRAP`` with the handler unknown (``nh = 7``) is produced only by the directed
   ``ite_flushtrap`` runs; random streams never flush right after a trap slot.
+* ``SEQ_REPEAT`` is read by ``ite_model``, ``pc_decoder`` and ``itrace_decoder``, but the
+  package helpers ``mdl_rec_len`` and ``mdl_rec_kind`` of ``idl_model_pkg`` still treat
+  ``1111_xxxx`` as reserved (the classes call ``ite_model::rec_len`` and
+  ``ite_model::rep_period`` instead), and the top-level record covergroup (``dts_coverage``,
+  ``cg_rec``) has no bin for ``SEQ_REPEAT``; its periods are covered in ``tb_ite`` only.
 * What ``ITE_FLUSH`` [0] and ``FUN_FLUSH`` read during a flush requested only through the flush
   interface, or queued behind another, is not specified, so it is not checked.
 * In ``tb_dts`` the model is not used for flushes issued while the cores retire (the pc
