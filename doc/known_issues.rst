@@ -242,6 +242,13 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
+* ``top_wrap_s`` (``tb_dts``, xfail): since ``SEQ_REPEAT`` folds ``loop20k``'s inner loop, the
+  program's whole trace in the smallest configuration is 496 bytes and no longer wraps the
+  4 KiB sink, so the test stops at its own check that the sink wrapped; the 20,039 pcs
+  rebuilt from the sink equal the commit log. The run stays in the list with that reason;
+  ``top_wrap_s_fsm`` runs the same test on ``fsm`` with ``ITE_SYNC_PERIOD`` 64, which wraps
+  the sink with ``SYNC_START`` packets inside it, and passes (``+PROG=fsm`` at the default
+  period leaves no ``SYNC_START`` in the 4 KiB).
 * ``top_bus_mchg_m``, ``top_bus_mchg_dcap_m`` (``tb_dts``, xfail): when a mode change takes
   effect within a few cycles after the ``SYNC`` that ends an OVERFLOW, the records after the
   ``PKT_MODE`` do not fit the tap's cycles in any placement of the timestamp window (a cycle
