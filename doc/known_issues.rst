@@ -33,12 +33,14 @@ Checks not yet run
 ------------------
 
 * Coverage closure (90 % of lines and branches), formal proofs (SymbiYosys), the mutant
-  campaign, ``make synth`` of the whole main configuration and ``make pnr``: no make targets
-  yet; none was run. Covergroups are sampled and written to each run's coverage file, but no
+  campaign and ``make pnr``: no make targets yet; none was run. ``make synth`` of the whole
+  main configuration was run once, before the bus trace, monitors, trigger unit, system
+  source, memory sink and debug access were merged (:doc:`synthesis`, Whole design); it has
+  not been rerun on the complete tree. Covergroups are sampled and written to each run's coverage file, but no
   line or branch coverage is collected and no coverage figure is gated.
-* Timing: only ``make synth-unit`` was run, on single units before placement
-  (:doc:`synthesis`); the whole top level, placement, clock tree, routing and hold after the
-  clock tree were not. The other units' timing claims in their pages come from logic depth.
+* Timing: ``make synth-unit`` on single units and ``make synth`` on the earlier top level,
+  before placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
+  clock tree were not run. The other units' timing claims in their pages come from logic depth.
 * Verible's lint (as opposed to its format check) is not run.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
 

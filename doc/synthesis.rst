@@ -386,6 +386,45 @@ repeated (``make synth-unit``, ``CONFIG=main``, WC, same settings as above):
   575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion takes about 550 ps at the slow
   corner, so both cells convert in one stage (:doc:`common_cells`).
 
+Whole design (make synth)
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make synth`` (``syn/synth_dts.mk``, ``syn/idl_dts.mk``, ``syn/dts_sta.tcl``) synthesizes
+``idl_dts`` itself (its ports are flat) in the main configuration with the OpenROAD flow on
+ASAP7, with the synthesis bodies of the SRAM wrapper (16 ``fakeram_256x64`` macros for the
+32 KiB sink) and of the clock-gate wrapper (``ICGx1_ASAP7_75t_R``), and times the netlist
+before placement at the slow corner with ``syn/idl_dts.sdc``: the worst setup path into each
+clock group, its violating endpoints, and hold with ideal clocks
+(``build/syn_dts/reports/asap7/idl_dts/main/unit_summary_dts.txt``).
+
+It was run once on commit ``4c4b5f250cfa0b40b843ca24fda947172d6909b1``, which holds the
+instruction trace path, the funnel, the on-chip sink and the register path only (the bus
+trace, monitors, trigger unit, system source, memory sink and debug access were merged
+after it): 249,912 cells (4 integrated clock gates) and 16 macros; no violating endpoint in
+any clock group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock group
+     - Worst setup slack
+     - Path
+   * - ``core_clk_0`` to ``core_clk_3`` (2220 ps)
+     - +406.2 to +419.4 ps
+     - record buffer count into an entry of ``idl_ite_recbuf.mem_q`` (or the drop counter)
+   * - ``sys_clk`` (2500 ps)
+     - +1426.9 ps
+     - register arbiter's owner into ``apb_prdata_o`` (port with 30 % output delay)
+   * - ``trace_clk`` (2500 ps)
+     - +878.1 ps
+     - funnel formatter ``half_q`` into ``bcnt_q``
+   * - ``tck`` (20000 ps)
+     - no constrained path
+     - (no TAP in that commit)
+
+Hold with ideal clocks: worst +67.2 ps. The run on the complete tree of this page's commit is
+listed in :doc:`known_issues` if it has not been recorded here.
+
 Not run
 ^^^^^^^
 

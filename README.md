@@ -1,52 +1,79 @@
 # Idyll-DTS
 
 A debug and trace subsystem IP in SystemVerilog for SoCs with up to four cores: compressed
-instruction trace at up to two retirements per core per cycle, a funnel, and an on-chip SRAM
-trace sink, with APB4 register access. Bus trace, performance monitors, triggers,
-cross-triggering and run control, the memory sink, power control and JTAG are specified and
-have their ports on the top level, but are not built yet (`doc/known_issues.rst` lists each).
+instruction trace at up to two retirements per core per cycle, multi-resolution trace of up to
+four passive AXI4 taps with outstanding trackers and performance monitors, a trigger unit, a
+nine-source funnel, an on-chip SRAM sink and an AXI4 memory sink, with APB4 and JTAG register
+access. The cross-trigger matrix with run control and the power and clock controller are
+specified in the requirements, have their ports on the top level, and are not built yet
+(`doc/known_issues.rst` lists each gap).
 
 ```
- core i : retire slots -> idl_ite (filter, dictionary + slicing compressor, encoder)
-                       -> idl_pktz -> idl_fifo_async ---------------------------+
- trace  : idl_ts_gen --Gray--> idl_ts_sync (every source domain)                |
-          idl_funnel (ID bytes, weighted round robin, sync frames, flush) <-----+
-             -> idl_sink_sram (circular SRAM buffer, trigger, APB readout)
- system : APB4 -> idl_apb_slave -> idl_reg_arb -> idl_reg_fabric -> frames
-                                                  (idl_reg_bridge into trace and core domains)
+ core i : retire slots -> idl_ite (filter, dictionary + slicing compressor, repeat folding)
+                       -> idl_pktz -> idl_fifo_async ---------------------------------+
+ system : AXI tap j -> idl_axi_capture -> idl_axi_tracker -> idl_bte (FC/FT/BC/BT/MT)  |
+                                              |         -> idl_pktz -> idl_fifo_async -+
+                                              +-> idl_pmu (windows, histograms) --+    |
+          idl_trig (comparator slices in every core domain and the system domain) |    |
+             <- monitor events --------------------------------------------------+    |
+             -> idl_sys_src (TRIGGER, SEQ, SWSTIM, SYNC) -> idl_pktz -> idl_fifo_async-+
+ trace  : idl_ts_gen --Gray--> idl_ts_sync (every source domain)                       |
+          idl_funnel (ID bytes, two-level weighted round robin, sync frames, flush) <--+
+             -> idl_repl -+-> idl_sink_sram (circular SRAM buffer, trigger, APB readout)
+                          +-> idl_fifo_async -> idl_sink_mem (system: AXI4 write master ring)
+ system : APB4 -> idl_apb_slave -+-> idl_reg_arb -> idl_reg_fabric -> frames
+ TCK    : JTAG -> idl_jtag_tap -> idl_dap -+          (idl_reg_bridge into trace and core domains)
 ```
 
 ## What works today
 
-- `idl_dts`, the top level with its final flat ports for the whole first release (per-core
-  clocks, system, trace and JTAG clocks, reset, DFT scan-enable and test-mode, APB4, JTAG,
-  retirement slots, run control, Q-channels, four AXI4 taps, the AXI4 write master, three
-  interrupts). Ports of units not built yet drive constant safe values
+- `idl_dts`, the top level with its final flat ports for the whole first release. Ports of
+  the units not built (run control, Q-Channel) drive constant safe values
   (`doc/integration.rst`, `doc/known_issues.rst`).
-- Instruction trace encoder `idl_ite`, one per core in its core's clock domain: two-wide (or
-  one-wide) retirement ingress, branch/target filter, `DICT_ENTRIES`-entry target dictionary
-  with pipelined match, FIFO replacement and forwarding, four-slice address compression,
-  trap, privilege-change, periodic SYNC and OVERFLOW messages, repeat folding, idle close,
-  flush with SYNC, overflow without ever stalling the core, clock gating when disabled or
-  idle (`doc/ite.rst`).
+- Instruction trace encoder `idl_ite`, one per core: two-wide (or one-wide) retirement
+  ingress, branch/target filter, `DICT_ENTRIES`-entry target dictionary with pipelined match,
+  FIFO replacement and forwarding, four-slice address compression, trap, privilege-change,
+  periodic SYNC and OVERFLOW messages, folding of repeated sequences of up to four dictionary
+  hits, idle close, flush with SYNC, overflow without ever stalling the core, clock gating
+  (`doc/ite.rst`).
+- Bus trace per AXI tap: capture register, outstanding tracker `idl_axi_tracker`
+  (`MAX_OUTSTANDING` reads and writes, parallel ID compare with age order, write data ahead of
+  its address, byte counts of narrow, WRAP and FIXED bursts, untracked and orphan marks,
+  `doc/axi_tracker.rst`), and bus trace encoder `idl_bte` with the five resolution modes
+  (full signal, bus state, master operation; cycle or transaction timing), differential
+  coding of addresses and data, a control-tuple dictionary, mode change at a burst boundary
+  with a MODE marker (forced after a programmed bound), OVERFLOW and SYNC (`doc/bte.rst`).
+- Performance monitor `idl_pmu` per tap: three address windows with transfer and byte
+  counts, read and write latency histograms with `HIST_BINS` programmable bounds, peak
+  occupancy, cycle counter, start, stop, clear and an atomic snapshot; window-hit and latency
+  events into the trigger unit (`doc/pmu.rst`).
+- Trigger unit `idl_trig`: eight comparators (a core's retired pc, a tap's read or write
+  address or data; mask, range and inequality modes) whose match logic sits in the source's
+  clock domain, four counters, a four-state sequencer, the trigger to both sinks, the
+  trigger interrupt and a TRIGGER packet (`doc/trig.rst`). System message source
+  `idl_sys_src`: TRIGGER, sequencer-state, software stimulus and periodic SYNC packets
+  (`doc/sys_src.rst`).
 - Packetizer `idl_pktz` with the changed-bytes timestamp field, one per source; 48-bit
-  timestamp generator `idl_ts_gen` with Gray-coded receivers `idl_ts_sync` in every core
+  timestamp generator `idl_ts_gen` with Gray-coded receivers `idl_ts_sync` in every source
   domain (`doc/pktz.rst`, `doc/timestamp.rst`).
 - Funnel `idl_funnel`: nine inputs in main (three in smallest), two-level weighted round robin
   with deficit, source-ID chunks, alignment sync frames, padding, backpressure, flush per
-  source or all (`doc/funnel.rst`). Only the instruction inputs carry data today: the bus and
-  system sources are not built, and their funnel inputs are marked absent and carry nothing.
-- On-chip sink `idl_sink_sram`: circular buffer in the single-port SRAM wrapper, modes
-  circular-until-stopped, stop after a count past the trigger, start on trigger; exact trigger
-  position (also on the wrap cycle); APB readout during capture through a write buffer;
-  fill-level threshold (`doc/sink_sram.rst`). Its trigger comes from the software trigger
-  register today.
-- Register access: APB4 slave with `PSTRB` and `PSLVERR`, arbiter (debug-access host tied
-  idle), frame decoder, request/acknowledge register bridge with a time-out into the trace and
-  core domains, frame 0 ID and configuration discovery (`doc/registers.rst`).
-- Common cells and technology wrappers (`doc/common_cells.rst`), each with a bound checker.
+  source or all (`doc/funnel.rst`).
+- On-chip sink `idl_sink_sram` (circular buffer, stop a count past the trigger, start on
+  trigger, exact trigger position also on the wrap cycle, APB readout during capture) and,
+  through the replicator `idl_repl`, the memory sink `idl_sink_mem`: AXI4 64-bit write master
+  into a ring, INCR bursts of 16 beats never across 4 KiB, four outstanding, circular and
+  stop-on-full modes, threshold interrupt, a short final burst with exact strobes at stop,
+  SLVERR/DECERR stopping capture with the failing burst logged (`doc/sink_sram.rst`,
+  `doc/sink_mem.rst`).
+- Register access: APB4 slave with `PSTRB` and `PSLVERR` and the IEEE 1149.1 TAP with
+  IDCODE, BYPASS and a debug-access data register, arbitrated into one register space;
+  register bridges with a time-out into the trace and core domains; frame 0 ID, discovery,
+  interrupts and error status (`doc/registers.rst`, `doc/jtag.rst`).
+- Common cells and technology wrappers (`doc/common_cells.rst`), each with a bound checker;
+  the clock-gate wrapper has a synthesis body with the library's integrated clock-gate cell.
 - C register header and a small driver in `sw/` (`doc/software.rst`), compile-checked by
-  `make sw-check`.
+  `make sw-check` (not yet run against the RTL).
 
 ## Configurations
 
@@ -81,6 +108,9 @@ make lint elab test
   on fixed seeds. Tests listed as known issues (`xfail`) run but do not count as failures. It
   ends with `N passed, N failed`.
 - `make sw-check`: compiles `sw/` with warnings as errors.
+- `make synth-unit UNIT=...` and `make synth`: OpenROAD flow synthesis on ASAP7 and timing
+  before placement, per unit or of the whole design (`doc/synthesis.rst`); not part of the
+  test command.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc-riscv64-unknown-elf,
 QEMU (qemu-system-misc), Python 3. `.ci/run` installs the Debian packages and runs the above.
@@ -95,28 +125,33 @@ test time under `build/cases` and never committed.
 ## Measured results
 
 Every figure below is printed as a `FIGURE` line by the named test of `make test`, main
-configuration unless said otherwise; `doc/known_issues.rst` lists what is not measured yet.
+configuration unless said otherwise; `doc/known_issues.rst` lists what is not measured yet
+and the targets missed.
 
 | figure | value | test |
 |---|---|---|
-| bits per retired instruction, all sink bytes counted (ID bytes, sync frames, SYNC packets, padding), four cores running each kernel at once | crc32 0.272, fir 0.253, matmul 0.289, sort 0.254, fsm 0.928, memcpy 0.068, loop20k 2.327; **average 0.627** (target: under 2) | `top_kernels_m` |
-| same, smallest configuration, one core | average 0.840 | `top_kernels_s` |
-| OVERFLOW packets, four cores at two retirements per cycle, 20,000-instruction loop kernel (instruction trace only: the bus encoders are not built) | **0** (target: 0) | `top_kernels_m` |
-| funnel output, full load, random packet lengths | 1.0000 words per cycle at `FUNNEL_W` 64, 0.9994 at 32 (requirement: one word per cycle) | `funnel_tput_rand`, `funnel_small_tput_rand` |
+| bits per retired instruction, all sink bytes counted (ID bytes, sync frames, SYNC packets, padding), four cores running each kernel at once | crc32 0.272, fir 0.253, matmul 0.290, sort 0.252, fsm 0.814, memcpy 0.069, loop20k 0.204; **average 0.308** (target: under 2) | `top_kernels_m` |
+| same, smallest configuration, one core | average 0.540 | `top_kernels_s` |
+| OVERFLOW packets, four cores at two retirements per cycle on the 20,000-instruction loop kernel, two bus encoders in master-operation transaction mode (MT) on the test plan's `dma_half` load | **0** (target: 0) | `top_noovf_mt_m` |
+| same with the two bus encoders in bus-state transaction mode (BT) | 426: **target missed** (known issue) | `top_noovf_bt_m` (xfail) |
+| memory sink: write-data beats busy under full funnel load, 40-cycle write responses, equal trace and system clocks | **99.91 %** (target: 95 %) | `top_msink_util_m` |
+| funnel output, full load, random packet lengths | 0.9999 words per cycle at `FUNNEL_W` 64, 0.9996 at 32 | `funnel_tput_rand`, `funnel_small_tput_rand` |
 | packetizer output | 1.000 words per cycle, 2 cycles from message to first word | `pktz_tput_*`, `pktz_latency_*` |
 | dual-clock FIFO | 1.000 words per cycle, 3 read cycles from write to read valid | `fifo_async_s*` |
 | timestamp skew between a 450 MHz core domain and the 400 MHz trace domain | at most 5 ns | `ts_all_s5` |
 
-Per-unit synthesis on ASAP7 before placement (`make synth-unit`, worst-case corner, 30 % of the
-period as port delay; `doc/synthesis.rst`): `idl_ite` meets 450 MHz (42,982 cells; its worst
-path, into the clock-gate latch, meets by borrowing 12 ps), `idl_funnel` meets 400 MHz
-(+168.8 ps), and so do the packetizer, the dual-clock FIFO, the on-chip sink and the nine
-FIFOs read by the funnel. Placement, routing and the whole top level were not run.
+Not measured yet (units not built): halt latency across a halt group (target 12 cycles of
+the slower clock) and quiesce latency (target 32 trace cycles).
+
+Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every unit timed by
+`make synth-unit` meets its clock (450 MHz core, 400 MHz system and trace), and `make synth`
+of the whole main configuration met every clock group on the RTL it was run on (cell count and
+slack per clock group in `doc/synthesis.rst`). Placement, routing and `make pnr` were not run.
 
 ## Layout
 
 `rtl/` (a folder per unit, `rtl/pkg` shared package, `rtl/if` interfaces, `rtl/common` common
-cells and technology wrappers, `rtl/idl_dts.f` file list), `dv/` (agents, model, testbenches,
-bound checkers in `dv/assert`, tests, test programs in `dv/tests/cases`), `doc/`
-(reStructuredText specification, starting at `doc/index.rst`), `syn/` (SDC), `lint/`, `cfg/`,
-`sw/`.
+cells and technology wrappers, `rtl/top` the top level and the per-source trace paths,
+`rtl/idl_dts.f` file list), `dv/` (agents, model, testbenches, bound checkers in `dv/assert`,
+tests, test programs in `dv/tests/cases`), `doc/` (reStructuredText specification, starting
+at `doc/index.rst`), `syn/` (SDC, flow settings), `lint/`, `cfg/`, `sw/`.
