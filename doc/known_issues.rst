@@ -43,6 +43,9 @@ Checks not yet run
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
 * Verible's lint (as opposed to its format check) is not run.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
+  Its register header gives the frame of every unit but the register offsets only of the
+  frames 0 to 3 and 16 + i; the memory sink, trigger unit, system source, debug-access port,
+  bus encoder and monitor frames are described in their pages only.
 
 Targets and measured figures
 ----------------------------

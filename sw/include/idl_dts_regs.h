@@ -35,15 +35,15 @@
 #define IDL_FRAME_TS          1u    /* timestamp generator (trace) */
 #define IDL_FRAME_FUNNEL      2u    /* funnel (trace) */
 #define IDL_FRAME_SINK        3u    /* on-chip sink (trace) */
-#define IDL_FRAME_MSINK       4u    /* memory sink: not yet built, PSLVERR */
-#define IDL_FRAME_TRIG        5u    /* trigger unit: not yet built, PSLVERR */
+#define IDL_FRAME_MSINK       4u    /* memory sink (system) */
+#define IDL_FRAME_TRIG        5u    /* trigger unit (system) */
 #define IDL_FRAME_CTM         6u    /* cross-trigger matrix and run control: not yet built */
 #define IDL_FRAME_PWR         7u    /* power and clock controller: not yet built */
-#define IDL_FRAME_SYSSRC      8u    /* system message source: not yet built */
-#define IDL_FRAME_DAP         9u    /* debug access port status: not yet built */
+#define IDL_FRAME_SYSSRC      8u    /* system message source (system) */
+#define IDL_FRAME_DAP         9u    /* debug access port status (system) */
 #define IDL_FRAME_ITE0        16u   /* instruction trace encoder of core i: 16 + i */
-#define IDL_FRAME_BTE0        20u   /* bus trace encoder of tap j: 20 + j (not yet built) */
-#define IDL_FRAME_PMU0        24u   /* performance monitor of tap j: 24 + j (not yet built) */
+#define IDL_FRAME_BTE0        20u   /* bus trace encoder of tap j: 20 + j */
+#define IDL_FRAME_PMU0        24u   /* performance monitor of tap j: 24 + j */
 
 #define IDL_FRAME_ITE(i)      (IDL_FRAME_ITE0 + (unsigned)(i))
 #define IDL_FRAME_BTE(j)      (IDL_FRAME_BTE0 + (unsigned)(j))
