@@ -77,4 +77,5 @@ dv/tests/test_slices.sv
 -f dv/tests/trig_tests.f
 -f dv/tests/ctm_tests.f
 -f dv/tests/jtag_tests.f
+-f dv/tests/pmu_tests.f
 dv/tb/tb_dts.sv

@@ -539,6 +539,7 @@ module tb_dts #(
         if (t == null) t = make_test_trig(name);
         if (t == null) t = make_test_ctm(name);
         if (t == null) t = make_test_jtag(name);
+        if (t == null) t = make_test_pmu(name);
         return t;
       end
     endcase
@@ -557,6 +558,7 @@ module tb_dts #(
   `include "trig_tests.svh"
   `include "ctm_tests.svh"
   `include "jtag_tests.svh"
+  `include "pmu_tests.svh"
 
   bit mon_on;  // the environment's core monitors run (set before the first reset)
 
