@@ -93,7 +93,7 @@ class pmu_model;
     longint     k;  // evt cycle
     axi_txn_rec t;
   } ev_t;
-  protected ev_t evs[$];                           // start and done events of count_events
+  protected ev_t evs[$];  // start and done events of count_events
 
   function new(axi_tap_agent a, int unsigned hist_bins, pmu_coverage cov = null);
     agt = a;
@@ -157,7 +157,8 @@ class pmu_model;
     if (inc > mx - v) begin
       live.ovf[flag] = 1'b1;
       ovf_cyc[k] = 1;
-      if (verbose) $display("pmu_model: flag %0d overflows at evt cycle %0d (+%0d from %0h)", flag, k, inc, v);
+      if (verbose)
+        $display("pmu_model: flag %0d overflows at evt cycle %0d (+%0d from %0h)", flag, k, inc, v);
       v = sat ? mx : ((v + inc) & mx);
     end else begin
       v += inc;
@@ -265,7 +266,8 @@ class pmu_model;
   endfunction
 
   function bit on_bound(bit rd, longint unsigned lat);
-    for (int i = 0; i < int'(hist_bins) - 1; i++) if ((rd ? rd_bound[i] : wr_bound[i]) == lat) return 1;
+    for (int i = 0; i < int'(hist_bins) - 1; i++)
+    if ((rd ? rd_bound[i] : wr_bound[i]) == lat) return 1;
     return 0;
   endfunction
 
@@ -333,7 +335,7 @@ class pmu_model;
         if (rd) add(live.rd_hist[k], 1, CNT_W, OVF_RD_HIST, kd);
         else add(live.wr_hist[k], 1, CNT_W, OVF_WR_HIST, kd);
         if (cov != null) cov.sample_bin(!rd, k);
-        if (on_bound(rd, lat)) n_on_bound[rd ? 0 : 1]++;
+        if (on_bound(rd, lat)) n_on_bound[rd?0 : 1]++;
         if (lat_ev_en && lat > longint'(rd ? rd_thresh : wr_thresh)) lat_cyc[kd] = 1;
       end
     end
@@ -395,8 +397,10 @@ class pmu_model;
       if (got.wr_hist[k] != e.wr_hist[k])
         s = {s, $sformatf(" WR_HIST[%0d] %0d/%0d", k, got.wr_hist[k], e.wr_hist[k])};
     end
-    if (got.rd_untrk != e.rd_untrk) s = {s, $sformatf(" RD_UNTRK %0d/%0d", got.rd_untrk, e.rd_untrk)};
-    if (got.wr_untrk != e.wr_untrk) s = {s, $sformatf(" WR_UNTRK %0d/%0d", got.wr_untrk, e.wr_untrk)};
+    if (got.rd_untrk != e.rd_untrk)
+      s = {s, $sformatf(" RD_UNTRK %0d/%0d", got.rd_untrk, e.rd_untrk)};
+    if (got.wr_untrk != e.wr_untrk)
+      s = {s, $sformatf(" WR_UNTRK %0d/%0d", got.wr_untrk, e.wr_untrk)};
     if (got.rd_peak != e.rd_peak) s = {s, $sformatf(" RD_PEAK %0d/%0d", got.rd_peak, e.rd_peak)};
     if (got.wr_peak != e.wr_peak) s = {s, $sformatf(" WR_PEAK %0d/%0d", got.wr_peak, e.wr_peak)};
     if (got.cycle != e.cycle) s = {s, $sformatf(" CYCLE %0d/%0d", got.cycle, e.cycle)};

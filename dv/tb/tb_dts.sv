@@ -560,6 +560,15 @@ module tb_dts #(
   `include "jtag_tests.svh"
   `include "pmu_tests.svh"
 
+  // Hooks of the performance-monitor tests (test_pmu_hooks): overflow pulses, counter preload.
+  tb_pmu_hooks #(
+    .NUM_TAPS(NT)
+  ) u_pmu_hooks (
+    .clk_i       (sys_clk),
+    .sys_cycles_i(ctl.sys_cycles),
+    .cnt_ovf_i   (dut.mon_cnt_ovf)
+  );
+
   bit mon_on;  // the environment's core monitors run (set before the first reset)
 
   for (genvar i = 0; i < NC; i++) begin : g_connect

@@ -10,3 +10,4 @@ dv/tests/test_pmu_peak.sv
 dv/tests/test_pmu_ovf.sv
 dv/tests/test_pmu_trig.sv
 dv/tests/test_pmu_reset.sv
+dv/tb/tb_pmu_hooks.sv

@@ -83,7 +83,8 @@ class test_pmu_base #(
     max_out = d[23:16];
     env.rd(A_CFG1, d);
     hist_bins = d[15:8];
-    if (hist_bins < 2 || hist_bins > 16) env.fail($sformatf("CFG1 %08h: HIST_BINS %0d", d, hist_bins));
+    if (hist_bins < 2 || hist_bins > 16)
+      env.fail($sformatf("CFG1 %08h: HIST_BINS %0d", d, hist_bins));
     for (int j = 0; j < env.num_taps; j++) begin
       mdl[j] = new(env.agt[j], hist_bins, cov);
       mdl[j].verbose = $test$plusargs("PMU_VERBOSE");
@@ -128,8 +129,10 @@ class test_pmu_base #(
     if (acc_addr != addr)
       env.fail($sformatf("APB monitor: last access %05h, expected %05h", acc_addr, addr));
     if (acc_lat != APB_FRAME_LAT)
-      env.fail($sformatf("access to %05h took %0d cycles from setup to PREADY, not %0d", addr,
-                         acc_lat, APB_FRAME_LAT));
+      env.fail(
+        $sformatf(
+        "access to %05h took %0d cycles from setup to PREADY, not %0d", addr, acc_lat, APB_FRAME_LAT
+        ));
     c = acc_c;
   endtask
 
@@ -202,8 +205,9 @@ class test_pmu_base #(
     for (int d = 0; d < 2; d++) begin
       int unsigned v = 0;
       for (int i = 0; i < int'(hist_bins) - 1; i++) begin
-        int unsigned step = $urandom_range(1, (span / (hist_bins - 1) < 2) ? 2 :
-                                           span / (hist_bins - 1));
+        int unsigned step = $urandom_range(
+          1, (span / (hist_bins - 1) < 2) ? 2 : span / (hist_bins - 1)
+        );
         v += step;
         if (d == 0) mdl[j].rd_bound[i] = 16'(v);
         else mdl[j].wr_bound[i] = 16'(v);

@@ -46,7 +46,8 @@ class test_pmu_count #(
     traffic(all_taps(), n);
     for (int s = 0; s < snaps; s++) begin
       env.wait_sys($urandom_range(150, 500));
-      for (int j = 0; j < env.num_taps; j++) pmu_cmd(j, (s % 2 == 1) ? CMD_SNAP | CMD_CLEAR : CMD_SNAP);
+      for (int j = 0; j < env.num_taps; j++)
+      pmu_cmd(j, (s % 2 == 1) ? CMD_SNAP | CMD_CLEAR : CMD_SNAP);
       for (int j = 0; j < env.num_taps; j++) begin
         check_snap(j, $sformatf("snapshot %0d during traffic", s));
         report(j);
@@ -78,8 +79,9 @@ class test_pmu_count #(
       $display("tap %0d event %0d (%s): %0d counted by the trigger unit, %0d expected", tsel,
                evts[c], (c < 3) ? $sformatf("window %0d hit", c) : "latency over", got, e);
       if (got != e)
-        env.fail($sformatf("trigger counter %0d (event %0d): %0d events, the model gives %0d", c,
-                           evts[c], got, e));
+        env.fail(
+          $sformatf(
+          "trigger counter %0d (event %0d): %0d events, the model gives %0d", c, evts[c], got, e));
       if (e == 0) env.fail($sformatf("event %0d never occurred: the test checks nothing", evts[c]));
     end
     for (int j = 0; j < env.num_taps; j++)

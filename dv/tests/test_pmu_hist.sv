@@ -74,8 +74,8 @@ class test_pmu_hist #(
       if (env.agt[j].recs[i].dir == axi_txn_rec::RD) nr++;
       else nw++;
       $display("tap %0d window edges: %0d reads, %0d writes; RD_COUNT[0] %0d, WR_COUNT[1] %0d, ",
-               j, nr, nw, mdl[j].snap.rd_count[0], mdl[j].snap.wr_count[1],
-               "RD_COUNT[2] %0d", mdl[j].snap.rd_count[2]);
+               j, nr, nw, mdl[j].snap.rd_count[0], mdl[j].snap.wr_count[1], "RD_COUNT[2] %0d",
+               mdl[j].snap.rd_count[2]);
       if (nr < 11 || nw < 11) env.fail($sformatf("tap %0d: too few transactions for the edges", j));
       if (mdl[j].snap.rd_count[0] != 6 || mdl[j].snap.wr_count[1] != 6 ||
           mdl[j].snap.rd_count[2] != 4)
@@ -151,8 +151,9 @@ class test_pmu_hist #(
       $display("tap %0d event %0d: %0d counted by the trigger unit, %0d expected", tsel, evts[c],
                got, e);
       if (got != e)
-        env.fail($sformatf("trigger counter %0d (event %0d): %0d events, the model gives %0d", c,
-                           evts[c], got, e));
+        env.fail(
+          $sformatf(
+          "trigger counter %0d (event %0d): %0d events, the model gives %0d", c, evts[c], got, e));
     end
     if (mdl[tsel].n_lat_pulse == 0) env.fail("no latency event: the test checks nothing");
   endtask

@@ -35,7 +35,11 @@ class test_pmu_ovf #(
 
   virtual task run();
     logic [31:0] v;
+    longint sys_ofs;
     setup();
+    // agt[0].cycle - ctl.sys_cycles, both settled at a falling edge
+    @(negedge env.ctl.sys_clk);
+    sys_ofs = env.agt[0].cycle - env.ctl.sys_cycles;
     profile_mixed(0, 8);
     for (int w = 0; w < 3; w++) begin
       mdl[0].win_base[w] = 40'h0;
@@ -80,7 +84,7 @@ class test_pmu_ovf #(
       begin
         longint e[$];
         string s;
-        foreach (mdl[0].ovf_cyc[k]) e.push_back(k + PULSE_LAT);
+        foreach (mdl[0].ovf_cyc[k]) e.push_back(k + PULSE_LAT - sys_ofs);
         s = "";
         if (e.size() != test_pmu_hooks::ovf_at[0].size()) s = "counts differ";
         else foreach (e[i]) if (e[i] != test_pmu_hooks::ovf_at[0][i]) s = "cycles differ";

@@ -58,8 +58,13 @@ class test_pmu_peak #(
       check_snap(j, "phase 1, STOP with SNAPSHOT");
       report(j);
       if (mdl[j].snap.rd_peak != max_out || mdl[j].snap.wr_peak != max_out)
-        env.fail($sformatf("tap %0d: peaks %0d/%0d: the stimulus did not fill the tables (%0d)",
-                           j, mdl[j].snap.rd_peak, mdl[j].snap.wr_peak, max_out));
+        env.fail($sformatf(
+                 "tap %0d: peaks %0d/%0d: the stimulus did not fill the tables (%0d)",
+                 j,
+                 mdl[j].snap.rd_peak,
+                 mdl[j].snap.wr_peak,
+                 max_out
+                 ));
     end
     // phase 2: more in flight than the tables hold
     for (int j = 0; j < env.num_taps; j++) begin
@@ -77,8 +82,7 @@ class test_pmu_peak #(
       mdl[j].untrk = sb.exp_untrk;
       nu = '{0, 0};
       foreach (env.agt[j].recs[i])
-      if (!mdl[j].tracked(env.agt[j].recs[i]))
-        nu[env.agt[j].recs[i].dir == axi_txn_rec::WR]++;
+      if (!mdl[j].tracked(env.agt[j].recs[i])) nu[env.agt[j].recs[i].dir==axi_txn_rec::WR]++;
       $display("tap %0d: %0d reads and %0d writes untracked by the tracker rules", j, nu[0], nu[1]);
       if (nu[0] == 0 || nu[1] == 0) env.fail($sformatf("tap %0d: the tables never filled", j));
       pmu_cmd(j, CMD_STOP | CMD_SNAP);

@@ -21,8 +21,9 @@ class test_pmu_reset #(
     logic [31:0] d;
     if (wr) env.apb.write(addr, 32'h0000_001F, 4'hF, err);
     else env.apb.read(addr, d, err);
-    if (!err) env.fail($sformatf("%s %s (%05h) answered without PSLVERR", wr ? "write to" : "read of",
-                                 what, addr));
+    if (!err)
+      env.fail($sformatf(
+               "%s %s (%05h) answered without PSLVERR", wr ? "write to" : "read of", what, addr));
   endtask
 
   task check_reset_values(string where);
@@ -38,15 +39,15 @@ class test_pmu_reset #(
         logic [11:0] o = O_WIN + 12'(16 * w);
         env.rd_expect(pmu_addr(j, o), 32'h0, {s, $sformatf("PMU_WIN_BASE_LO[%0d]", w)});
         env.rd_expect(pmu_addr(j, o + 12'h4), 32'h0, {s, $sformatf("PMU_WIN_BASE_HI[%0d]", w)});
-        env.rd_expect(pmu_addr(j, o + 12'h8), 32'hFFFF_FFFF,
-                      {s, $sformatf("PMU_WIN_LIMIT_LO[%0d]", w)});
+        env.rd_expect(pmu_addr(j, o + 12'h8), 32'hFFFF_FFFF, {
+                      s, $sformatf("PMU_WIN_LIMIT_LO[%0d]", w)});
         env.rd_expect(pmu_addr(j, o + 12'hC), 32'hFF, {s, $sformatf("PMU_WIN_LIMIT_HI[%0d]", w)});
       end
       for (int i = 0; i < int'(hist_bins) - 1; i++) begin
-        env.rd_expect(pmu_addr(j, O_RD_BOUND + 12'(4 * i)), 32'(16 * (i + 1)),
-                      {s, $sformatf("PMU_RD_BOUND[%0d]", i)});
-        env.rd_expect(pmu_addr(j, O_WR_BOUND + 12'(4 * i)), 32'(16 * (i + 1)),
-                      {s, $sformatf("PMU_WR_BOUND[%0d]", i)});
+        env.rd_expect(pmu_addr(j, O_RD_BOUND + 12'(4 * i)), 32'(16 * (i + 1)), {
+                      s, $sformatf("PMU_RD_BOUND[%0d]", i)});
+        env.rd_expect(pmu_addr(j, O_WR_BOUND + 12'(4 * i)), 32'(16 * (i + 1)), {
+                      s, $sformatf("PMU_WR_BOUND[%0d]", i)});
       end
       mdl[j].reset();
       check_snap(j, {where, ", snapshot registers"});
@@ -82,11 +83,15 @@ class test_pmu_reset #(
       expect_err(1, pmu_addr(j, O_OVF), "PMU_OVF");
       expect_err(1, pmu_addr(j, O_SNAP_CYCLE_LO), "PMU_SNAP_CYCLE_LO");
       expect_err(1, pmu_addr(j, O_SNAP_RD_HIST), "PMU_SNAP_RD_HIST[0]");
-      expect_err(0, pmu_addr(j, O_RD_BOUND + 12'(4 * (hist_bins - 1))), "PMU_RD_BOUND[HIST_BINS-1]");
-      expect_err(1, pmu_addr(j, O_WR_BOUND + 12'(4 * (hist_bins - 1))), "PMU_WR_BOUND[HIST_BINS-1]");
+      expect_err(0, pmu_addr(j, O_RD_BOUND + 12'(4 * (hist_bins - 1))),
+                 "PMU_RD_BOUND[HIST_BINS-1]");
+      expect_err(1, pmu_addr(j, O_WR_BOUND + 12'(4 * (hist_bins - 1))),
+                 "PMU_WR_BOUND[HIST_BINS-1]");
       if (hist_bins < 16) begin
-        expect_err(0, pmu_addr(j, O_SNAP_RD_HIST + 12'(4 * hist_bins)), "PMU_SNAP_RD_HIST[HIST_BINS]");
-        expect_err(0, pmu_addr(j, O_SNAP_WR_HIST + 12'(4 * hist_bins)), "PMU_SNAP_WR_HIST[HIST_BINS]");
+        expect_err(0, pmu_addr(j, O_SNAP_RD_HIST + 12'(4 * hist_bins)),
+                   "PMU_SNAP_RD_HIST[HIST_BINS]");
+        expect_err(0, pmu_addr(j, O_SNAP_WR_HIST + 12'(4 * hist_bins)),
+                   "PMU_SNAP_WR_HIST[HIST_BINS]");
       end
       expect_err(0, pmu_addr(j, 12'h018), "offset 0x018");
       expect_err(1, pmu_addr(j, 12'h01C), "offset 0x01C");
