@@ -10,8 +10,8 @@ Features not yet built
 * Bus performance monitor (``idl_pmu``): built (:doc:`pmu`) and instantiated in each tap's
   trace path (frames 24 + j; window-hit and latency events into the trigger unit's
   ``mon_evt_i``); its counter-overflow pulse has no consumer (the cross-trigger matrix is not
-  built). No top-level test of the monitor is in the suite yet; only a designer's smoke bench
-  (``dv/tap_smoke``, not in ``make test``) ran.
+  built). Its top-level tests are ``dv/pmu/tests.list`` (:doc:`testplan`, Performance
+  monitor).
 * Cross-trigger matrix and run control (``idl_ctm``, ``idl_runctl``): not built;
   ``rc_halt_req_o``, ``rc_resume_req_o`` and ``rc_step_o`` are 0 and ``rc_halted_i``,
   ``rc_running_i`` are not observed.
@@ -211,6 +211,24 @@ Test-bench and tool limits
 * The RC item's response for an untracked read (no tracker entry, so no tracker burst
   response) is taken by the model as that read's own burst response (first ``SLVERR`` or
   ``DECERR`` beat, else the last beat's); :doc:`stream` names the tracker's response only.
+
+* Performance-monitor tests (``dv/pmu/tests.list``): the overflow test sets counters of tap 0
+  through a hierarchical force of the design's counter registers (``dv/tb/tb_pmu_hooks.sv``),
+  so renaming those registers breaks the build of ``tb_dts``; no other test depends on RTL
+  names. Not exercised: overflow of a histogram bin and of ``RD_UNTRK`` / ``WR_UNTRK`` (no
+  hook reaches them), configuration written while the monitor runs, enabling the monitor
+  during traffic, latency and byte counts at their saturation. The cycle in which the
+  monitor accepts a command is taken from the APB timing of :doc:`regs_uarch` (``PREADY``
+  cycle minus 2); every monitor access is checked to take the 6 cycles stated there, so a
+  change of that path fails the tests rather than shifting their expectations. For an AW and
+  the end of a write data burst in one cycle while ``W_EARLY`` early bursts are held,
+  :doc:`axi_tracker` does not say whether the AW's take makes room for that burst; the model
+  lets the AW take first. The runs never reached that bound (each prints how often it did).
+  An error in the model's command cycle was tried on ``pmu_count`` in the smallest
+  configuration (a temporary change of the test base, not committed): one cycle late and
+  three cycles early fail at the second snapshot; one cycle early passed with 4 snapshots
+  over 150 transactions and fails (seventh snapshot) with the 10 snapshots over 900 of the
+  listed run.
 
 Known failing tests
 -------------------

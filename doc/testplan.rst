@@ -619,3 +619,78 @@ a second each. At the agent's default load the encoder overflows in every mode e
 ``BMODE_MT`` without data capture (its output takes at most one message every two cycles), so
 most epochs are checked through overflow restarts; the whole-transaction comparison with no
 overflow runs in those epochs and in the first ``tablefull`` epoch.
+
+Performance monitor
+-------------------
+
+Top-level runs of ``tb_dts`` (``dv/pmu/tests.list``, tests ``dv/tests/test_pmu_*.sv``), written
+from :doc:`pmu`, :doc:`axi_tracker` and :doc:`registers` (frame 24 + j), not from the RTL.
+Expected counters come from ``dv/tb/pmu_model.sv``, which computes them from each tap agent's
+own record of what it drove (``axi_tap_agent.recs``, with the cycle of every handshake): the
+window by start address, read bytes from address, size, length and burst type, write bytes
+from the strobes of the data burst given to each AW (with the tracker's bound on bursts ahead
+of their AW), latency from the address handshake to the last R beat or the B handshake, the
+bin by counting the bounds passed, occupancy from the open tracked transactions, ``CYCLE``
+from the running cycles, saturation or wrap with the overflow flags, and the events in the
+order of their cycles. A command counts the events up to the cycle in which the monitor
+accepted it: an APB monitor in the test base stamps every access with the agents' cycle
+numbers and takes the accept cycle as the ``PREADY`` cycle minus 2 (:doc:`regs_uarch`, Access
+flow and latency); every access to a monitor frame is checked to take 6 cycles. Each snapshot
+is read whole and compared counter by counter with the model at that cycle, so a snapshot
+taken during traffic is checked for atomicity. Transactions untracked for a full table come
+from ``bus_scoreboard``'s independent model of the tracker's tables. The overflow test sets
+counters of tap 0 near their largest value through a testbench hook (``dv/tb/tb_pmu_hooks.sv``,
+a one-cycle force of the counter register while the monitor is stopped).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - What they check
+   * - ``top_pmu_count_m``, ``top_pmu_count_s``
+     - random traffic on every tap at once (narrow, unaligned, WRAP and FIXED bursts, random
+       strobes, write data before its address, errors, stalls, out-of-order and interleaved
+       responses), random overlapping windows (one across bit 39), ascending bounds,
+       thresholds; 8 or 10 snapshots during traffic (SNAPSHOT, SNAPSHOT with CLEAR, and CLEAR
+       then START while running then SNAPSHOT, in turn); after the traffic START with STOP
+       (STOP wins), STOP and STOP with SNAPSHOT while stopped, traffic while stopped and a
+       SNAPSHOT that must not change; ``PMU_STATUS``;
+       the window-hit and latency events of one tap counted by the trigger unit's four
+       counters (``EVT_MON0 + 4j + w``) against the model
+   * - ``top_pmu_hist_m``, ``top_pmu_hist_s``
+     - short latencies against bounds one cycle apart (many latencies on a bound; fails
+       without one per direction), bounds out of order, thresholds and latency events through
+       the trigger unit, SNAPSHOT with CLEAR during traffic, START with STOP (STOP wins), and
+       window edges: sequential single beats with windows whose base and limit are exact
+       transaction addresses and one byte inside them (counts 6, 6 and 4)
+   * - ``top_pmu_peak_m``, ``top_pmu_peak_s``
+     - occupancy up to ``MAX_OUTSTANDING`` per direction (the peak must reach it), a snapshot
+       during the ramp; then more in flight than the tables hold: ``RD_UNTRK``, ``WR_UNTRK``,
+       peaks and counts of the tracked transactions (fails without an untracked start)
+   * - ``top_pmu_ovf_m``, ``top_pmu_ovf_s``
+     - ``RD_COUNT[0]``, ``WR_COUNT[2]``, ``RD_BYTES[1]``, ``WR_BYTES[0]`` and ``CYCLE`` of tap 0
+       past their largest value, saturating and wrapping: snapshot, ``PMU_SNAP_OVF``,
+       ``PMU_OVF``, ``PMU_STATUS[2]``, the cycle of every ``cnt_ovf_o`` pulse (two cycles after
+       the overflowing event), flags cleared by ``CLEAR``
+   * - ``top_pmu_trig_m``, ``top_pmu_trig_s``
+     - per tap, the trigger armed on that tap's window-hit event (frame 5, ``TRIG_CTRL.EVT``):
+       not fired by traffic outside the window, fired (``TRIG_STATUS``, ``TRIG_COUNT``) once a
+       start in the window is counted
+   * - ``top_pmu_reset_m``, ``top_pmu_reset_s``
+     - reset values of every monitor register and zero snapshot; ``PSLVERR`` for writes to
+       read-only registers and for offsets that are not registers (bounds at
+       ``HIST_BINS - 1``, bins at ``HIST_BINS``, unlisted), changing nothing; byte strobes
+       (``PMU_CTRL`` and ``PMU_CMD`` need byte 0); reset under traffic with every monitor
+       running, reset values again, then a fresh run checked whole (SNAPSHOT with CLEAR
+       during traffic, STOP, SNAPSHOT)
+
+Cover points (``dv/tb/pmu_coverage.sv``, sampled by the model for every counted done):
+histogram bin x direction, window x direction; commands written (``START``, ``STOP``,
+``CLEAR``, ``SNAPSHOT``, ``STOP`` with ``SNAPSHOT``, ``SNAPSHOT`` with ``CLEAR``, ``START``
+with ``STOP``) x running.
+
+Not tested: counters other than the five named overflowing (histogram bins, untracked
+counts), configuration written while the monitor runs, enabling the monitor during traffic
+(the tracker's false orphans), tracked latencies or byte counts at their saturation, and a
+write burst beyond the tracker's bound of early bursts (the model has the rule; the runs
+print how often the bound was reached).

@@ -2,10 +2,12 @@
 // traffic on every tap at once (every burst type, narrow and unaligned beats, random strobes,
 // write data before its address, errors, stalls, out-of-order responses). Each tap's monitor
 // gets random overlapping windows, random ascending bounds and thresholds with latency
-// events on; START, then +SNAPS snapshots during traffic at random instants (every second one
-// with CLEAR), each compared whole with the model at the cycle the command was accepted (an
-// atomic snapshot: every counter consistent with that one cycle); STOP with SNAPSHOT after
-// the traffic; traffic while stopped and a SNAPSHOT that must not change. The window-hit and
+// events on; START, then +SNAPS snapshots during traffic at random instants (of every three:
+// SNAPSHOT; SNAPSHOT with CLEAR; CLEAR, START while running, SNAPSHOT), each compared whole
+// with the model at the cycle the command was accepted (an atomic snapshot: every counter
+// consistent with that one cycle); after the traffic START with STOP (STOP wins), SNAPSHOT,
+// STOP and STOP with SNAPSHOT while stopped; traffic while stopped and a SNAPSHOT that must
+// not change. The window-hit and
 // latency events of tap +TAP reach the trigger unit: its four counters count events
 // EVT_MON0 + 4 TAP + w (w = 0..2) and EVT_MON0 + 4 TAP + 3 against the model's pulses.
 class test_pmu_count #(
@@ -46,17 +48,30 @@ class test_pmu_count #(
     traffic(all_taps(), n);
     for (int s = 0; s < snaps; s++) begin
       env.wait_sys($urandom_range(150, 500));
+      if (s % 3 == 2) begin
+        // CLEAR alone, then a START while running (no change), then the snapshot
+        for (int j = 0; j < env.num_taps; j++) pmu_cmd(j, CMD_CLEAR);
+        for (int j = 0; j < env.num_taps; j++) pmu_cmd(j, CMD_START);
+        env.wait_sys($urandom_range(20, 150));
+      end
       for (int j = 0; j < env.num_taps; j++)
-      pmu_cmd(j, (s % 2 == 1) ? CMD_SNAP | CMD_CLEAR : CMD_SNAP);
+      pmu_cmd(j, (s % 3 == 1) ? CMD_SNAP | CMD_CLEAR : CMD_SNAP);
       for (int j = 0; j < env.num_taps; j++) begin
         check_snap(j, $sformatf("snapshot %0d during traffic", s));
         report(j);
       end
     end
     traffic_wait(all_taps());
-    for (int j = 0; j < env.num_taps; j++) pmu_cmd(j, CMD_STOP | CMD_SNAP);
+    // START with STOP while running: STOP wins; then the snapshot, a STOP while stopped and
+    // STOP with SNAPSHOT while stopped change nothing
+    for (int j = 0; j < env.num_taps; j++) pmu_cmd(j, CMD_START | CMD_STOP);
     for (int j = 0; j < env.num_taps; j++) begin
-      check_snap(j, "STOP with SNAPSHOT");
+      pmu_cmd(j, CMD_SNAP);
+      check_snap(j, "START with STOP, then SNAPSHOT");
+      check_status(j, 1, "stopped");
+      pmu_cmd(j, CMD_STOP);
+      pmu_cmd(j, CMD_STOP | CMD_SNAP);
+      check_snap(j, "STOP, STOP with SNAPSHOT while stopped");
       check_status(j, 1, "stopped");
       report(j);
       keep[j] = mdl[j].snap;

@@ -8,7 +8,7 @@
 // subsystem is reset in the middle of the traffic (the ports keep running). After reset the
 // registers read their reset values again (configuration, STATUS, OVF, snapshot 0). Once the
 // ports are idle a fresh run (program, START, traffic, SNAPSHOT with CLEAR during traffic,
-// STOP with SNAPSHOT) matches the model.
+// STOP, SNAPSHOT) matches the model.
 class test_pmu_reset #(
   int RW = 2
 ) extends test_pmu_base #(RW);
@@ -138,9 +138,10 @@ class test_pmu_reset #(
     for (int j = 0; j < env.num_taps; j++) pmu_cmd(j, CMD_SNAP | CMD_CLEAR);
     for (int j = 0; j < env.num_taps; j++) check_snap(j, "after reset, SNAPSHOT with CLEAR");
     traffic_wait(all_taps());
-    for (int j = 0; j < env.num_taps; j++) pmu_cmd(j, CMD_STOP | CMD_SNAP);
+    for (int j = 0; j < env.num_taps; j++) pmu_cmd(j, CMD_STOP);
+    for (int j = 0; j < env.num_taps; j++) pmu_cmd(j, CMD_SNAP);
     for (int j = 0; j < env.num_taps; j++) begin
-      check_snap(j, "after reset, STOP with SNAPSHOT");
+      check_snap(j, "after reset, STOP, SNAPSHOT");
       report(j);
     end
   endtask
