@@ -536,6 +536,7 @@ module tb_dts #(
         if (t == null) t = make_test_trig(name);
         if (t == null) t = make_test_ctm(name);
         if (t == null) t = make_test_jtag(name);
+        if (t == null) t = make_test_pmu(name);
         return t;
       end
     endcase
@@ -554,6 +555,16 @@ module tb_dts #(
   `include "trig_tests.svh"
   `include "ctm_tests.svh"
   `include "jtag_tests.svh"
+  `include "pmu_tests.svh"
+
+  // Hooks of the performance-monitor tests (test_pmu_hooks): overflow pulses, counter preload.
+  tb_pmu_hooks #(
+    .NUM_TAPS(NT)
+  ) u_pmu_hooks (
+    .clk_i       (sys_clk),
+    .sys_cycles_i(ctl.sys_cycles),
+    .cnt_ovf_i   (dut.mon_cnt_ovf)
+  );
 
   bit mon_on;  // the environment's core monitors run (set before the first reset)
 
