@@ -7,14 +7,10 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* Bus performance monitor (``idl_pmu``): built (:doc:`pmu`) and instantiated in each tap's
-  trace path (frames 24 + j; window-hit and latency events into the trigger unit's
-  ``mon_evt_i``); its counter-overflow pulse has no consumer (the cross-trigger matrix is not
-  built). Its top-level tests are ``dv/pmu/tests.list`` (:doc:`testplan`, Performance
-  monitor).
 * Cross-trigger matrix and run control (``idl_ctm``, ``idl_runctl``): not built;
   ``rc_halt_req_o``, ``rc_resume_req_o`` and ``rc_step_o`` are 0 and ``rc_halted_i``,
-  ``rc_running_i`` are not observed.
+  ``rc_running_i`` are not observed; the performance monitors' counter-overflow pulses, meant
+  for the matrix, have no consumer.
 * Power and clock controller (``idl_pwr``): not built. Q-Channel requests of the cores and the
   subsystem are accepted as soon as they are synchronized, with no flush and no deny, so trace
   in flight at a quiesce can be lost; ``core_qactive_o`` and ``sys_qactive_o`` are 0; the
