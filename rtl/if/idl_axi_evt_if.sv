@@ -1,29 +1,22 @@
-// idl_axi_evt_if: transaction events of one AXI tap, from the outstanding tracker
-// (idl_axi_tracker) to the bus trace encoder and the performance monitor (system domain).
-// Every field is valid in the cycle its valid bit is high; there is no ready: consumers take
-// every event in the cycle it is offered. All events of one tap leave the tracker with the
-// same fixed latency from the tap handshake that caused them (doc/axi_tracker.rst), so
-// their order across the four event kinds is the order of the handshakes. In one cycle up to
-// one event of each kind can be valid; a start and the completion of the same transaction
-// are never in the same cycle.
-//   rd_start / wr_start: an AR or AW handshake. tracked is low when the direction's table
-//     was full: the transaction is counted as untracked and will have no done event.
-//   rd_done / wr_done: the last R beat or the B handshake of a tracked transaction, with the
-//     transaction's address payload as its start recorded it, the bytes transferred (read:
-//     bytes of the active byte lanes of each beat; write: strobe bits set in each beat), the
-//     response (the first non-OKAY beat response of a read, else OKAY or EXOKAY as given;
-//     the B response of a write), and the latency in system cycles from the address
-//     handshake to the last R beat or to the B handshake (saturating).
-//   rd_orphan / wr_orphan: an R beat or a B response whose ID matches no tracked entry of
-//     its direction (protocol error); it produces no done event.
-//   rd_occ / wr_occ: outstanding tracked transactions per direction after this cycle's
-//     events, as a level.
-//   rd_burst_open / wr_burst_open: after this cycle's events, some read burst has delivered
-//     at least one R beat but not its last, or some W beat has been seen without the WLAST
-//     that ends its burst (a data burst is partly delivered; the bus encoder's mode change
-//     waits for both low).
+// idl_axi_evt_if: transaction events of one AXI tap, from the outstanding tracker to the bus
+// trace encoder and the performance monitor (system domain; doc/axi_tracker.rst).
+// Handshakes: none; a field is valid in the cycle its valid bit is high and consumers take
+//   every event in the cycle it is offered. Up to one event of each kind per cycle; a start
+//   and the completion of one transaction are never in the same cycle.
 // Latency: every event and level is TRK_LAT (idl_pkg) cycles after the handshake is visible
-//   at the output of the tap capture register that feeds the tracker.
+//   at the tap capture register's output, so events keep the order of the handshakes.
+//   rd_start / wr_start: AR or AW handshake; tracked low: the table was full (untracked, no
+//     done event).
+//   rd_done / wr_done: last R beat or B handshake of a tracked transaction, with its address
+//     payload, bytes (read: active byte lanes; write: strobe bits set), response (read: first
+//     non-OKAY beat response, else OKAY or EXOKAY; write: BRESP) and latency in system cycles
+//     from the address handshake (saturating).
+//   rd_orphan / wr_orphan: R beat or B response with no tracked entry of its ID (protocol
+//     error), no done event.
+//   rd_occ / wr_occ: outstanding tracked transactions after this cycle's events.
+//   rd_burst_open / wr_burst_open: some read burst has delivered a beat but not its last, or a
+//     W beat was seen without its burst's WLAST (the bus encoder's mode change waits for both
+//     low).
 interface idl_axi_evt_if;
   import idl_pkg::*;
 

@@ -9,8 +9,7 @@
 //   core domain) and idl_sys_trace (system message source, packetizer, FIFO into the funnel's
 //   last input), and the debug-access port idl_dap (JTAG TAP in TCK, host of the register
 //   arbiter) with its frame 9 (idl_dap_regs).
-// Reset: one idl_rst_sync per domain (bypassed by dft_test_mode_i); each domain leaves reset
-//   2 cycles of its own clock after rst_ni rises.
+// Reset: one idl_rst_sync per domain (test-mode bypass), 2 cycles of its clock to leave.
 // Units not yet built drive constants: run control idle (no halt, resume or step request),
 //   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
 //   active); the run-control inputs are not observed; the trigger's cross-trigger inputs and
