@@ -217,6 +217,13 @@ Test-bench and tool limits
 * ``tb_dts`` bus scoreboard: a mark with no recorded cycle after it (the ``SYNC`` of a stop, a
   restart followed only by unrecorded cycles) is placed within its timestamp window only (at
   the latest cycle not after the next mark), and the gap check does not start from it.
+* ``tb_dts`` bus scoreboard: a mark is placed at the earliest candidate of its timestamp window
+  where its segment checks; when the next mark then fits nowhere, only the mark just before
+  it is placed again (at its later candidates), not marks further back. A short segment after
+  an OVERFLOW (a ``SYNC`` with two recorded cycles followed within a few cycles by a
+  ``PKT_MODE``) fits at more than one cycle; before this backtracking it was placed too
+  early, the cycles between it and the ``PKT_MODE`` looked unrecorded, and
+  ``top_bus_mchg_m`` failed (the encoder's output was right).
 * The top-level bus tests leave ``BTE_CHAN_EN``, ``BTE_ID_FILTER``, ``BTE_FLUSH``,
   ``BTE_IDLE_CLOSE`` and ``BTE_CLKGATE`` at their reset values (they are exercised by
   ``tb_bte`` only) and change ``BTE_CTRL.DCAP`` only between captures.
@@ -268,13 +275,6 @@ Known failing tests
   ``top_wrap_s_fsm`` runs the same test on ``fsm`` with ``ITE_SYNC_PERIOD`` 64, which wraps
   the sink with ``SYNC_START`` packets inside it, and passes (``+PROG=fsm`` at the default
   period leaves no ``SYNC_START`` in the 4 KiB).
-* ``top_bus_mchg_m``, ``top_bus_mchg_dcap_m`` (``tb_dts``, xfail): when a mode change takes
-  effect within a few cycles after the ``SYNC`` that ends an OVERFLOW, the records after the
-  ``PKT_MODE`` do not fit the tap's cycles in any placement of the timestamp window (a cycle
-  that ``BMODE_FC`` must record is missing; in ``BMODE_FT`` the W code of the ``PKT_MODE``
-  cycle is ``00`` where the tap shows ``01``). Not yet traced to the RTL or to the testbench;
-  mode changes away from an OVERFLOW pass the boundary check (first burst-free cycle after
-  the write).
 * ``top_noovf_bt_m`` (``tb_dts``, xfail): the no-overflow target in ``BMODE_BT`` is missed (426
   OVERFLOW packets, see Targets and measured figures); the run stops first on a write on tap 1
   rebuilt with 5 of its 4 beats after one of those restarts, which the scoreboard's tolerance

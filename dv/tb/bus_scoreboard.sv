@@ -8,7 +8,9 @@
 // mark's cycle to its last recorded cycle every cycle must be recorded exactly when the mode
 // records it (doc/stream.rst, Modes), each recorded cycle's codes or items, item payloads and
 // marks must equal the driven ones, and the cycles between a segment's last recorded cycle
-// and the next mark must be unrecorded, except across an OVERFLOW.
+// and the next mark must be unrecorded, except across an OVERFLOW. A short segment can fit
+// at more than one cycle of its window; when the next mark then fits nowhere, the mark
+// before it is placed again at its next candidate (one level of backtracking).
 // Transactions (check_txns): each rebuilt transaction is the one the agent completed in the
 // cycle of its completing item (B, last R beat, RC), with every field equal; its data beats
 // are all or none of the driven beats and lie in one mode's segment (a forced change may
@@ -432,6 +434,23 @@ class bus_scoreboard;
     int     prev_mode;
     bit     prev_valid;
     longint first_ok;  // earliest cycle the last mark fitted at
+    // Backtracking: a mark that fits nowhere may follow a short segment placed too early (a
+    // SYNC after an OVERFLOW has no gap check before it, so its few cycles can fit at more
+    // than one cycle of its window). The mark before it is then placed again at its next
+    // candidate; the state before each mark is kept to restore it.
+    int          bt_tgt;                // mark whose failure caused the backtrack, or -1
+    string       bt_msg;                // that failure
+    longint      bt_lo;                 // first candidate of the mark placed again
+    bit          sv_valid[int];
+    longint      sv_last[int];
+    int          sv_mode[int];
+    longint      sv_fok[int];
+    string       sv_seen[int];
+    int unsigned sv_nm[int];
+    int unsigned sv_nc[int];
+    longint      sv_dmin[int];
+    longint      sv_dmax[int];
+    int          a;
     n_cycles_checked = 0;
     n_marks_checked = 0;
     ts_dmin = 1 << 30;
@@ -441,7 +460,11 @@ class bus_scoreboard;
     prev_valid = 0;
     prev_last = e0 - 1;
     prev_mode = 0;
-    foreach (d.marks[a]) begin
+    first_ok = e0;
+    bt_tgt = -1;
+    bt_lo = -1;
+    a = 0;
+    while (a < d.marks.size()) begin
       longint lo;
       longint hi;
       longint best_m;
@@ -451,12 +474,22 @@ class bus_scoreboard;
       longint last_k;
       bus_decoder::dmark_t mk;
       mk = d.marks[a];
+      sv_valid[a] = prev_valid;
+      sv_last[a]  = prev_last;
+      sv_mode[a]  = prev_mode;
+      sv_fok[a]   = first_ok;
+      sv_seen[a]  = mode_seen;
+      sv_nm[a]    = n_marks_checked;
+      sv_nc[a]    = n_cycles_checked;
+      sv_dmin[a]  = ts_dmin;
+      sv_dmax[a]  = ts_dmax;
       mode_seen = {
         mode_seen, " ", mk.is_sync ? "S" : (mk.forced ? "F" : "M"), d.mode_name(mk.mode)
       };
       // Marks come in stream order, so each lies at or after the earliest cycle the one before
       // it fitted at.
       lo = prev_valid ? prev_last + 1 : ((a > 0) ? first_ok : e0);
+      if (a == bt_tgt - 1) lo = bt_lo;
       placed = 0;
       best_e = "no candidate cycle in the timestamp window";
       best_m = -1;
@@ -489,6 +522,36 @@ class bus_scoreboard;
           best_p = seg_progress;
         end
       end
+      if (!placed && a == bt_tgt - 1) return bt_msg;
+      if (!placed && a > 0 && d.marks[a-1].first_cyc >= 0 && d.marks[a-1].mode != 0) begin
+        if (bt_tgt != a)
+          bt_msg = $sformatf(
+          "%s: %s %s (mark %0d, ts %0d) does not fit the driven cycles: at cycle %0d: %s",
+          who,
+          mk.is_sync ? "SYNC" : "MODE",
+          d.mode_name(
+            mk.mode
+          ),
+          a,
+          mk.ts,
+          best_m,
+          best_e
+        );
+        bt_tgt = a;
+        a--;
+        bt_lo = mark_at[a] + 1;
+        mark_at.pop_back();
+        prev_valid = sv_valid[a];
+        prev_last = sv_last[a];
+        prev_mode = sv_mode[a];
+        first_ok = sv_fok[a];
+        mode_seen = sv_seen[a];
+        n_marks_checked = sv_nm[a];
+        n_cycles_checked = sv_nc[a];
+        ts_dmin = sv_dmin[a];
+        ts_dmax = sv_dmax[a];
+        continue;
+      end
       if (!placed)
         return $sformatf(
           "%s: %s %s (mark %0d, ts %0d) does not fit the driven cycles: at cycle %0d: %s",
@@ -502,6 +565,7 @@ class bus_scoreboard;
           best_m,
           best_e
         );
+      if (a == bt_tgt) bt_tgt = -1;
       n_marks_checked++;
       mark_at.push_back(best_m);
       // Timestamps of the packets that start at a cycle of this segment.
@@ -529,6 +593,7 @@ class bus_scoreboard;
       prev_valid = (mk.mode != 0) && (mk.first_cyc >= 0);
       prev_last  = (mk.mode != 0) ? last_k : best_m;
       prev_mode  = mk.mode;
+      a++;
     end
     // A mark with no recorded cycle lies at or before the next mark (a SYNC and a PKT_MODE of
     // one cycle carry the same timestamp).
