@@ -526,17 +526,17 @@ class bus_scoreboard;
       if (!placed && a > 0 && d.marks[a-1].first_cyc >= 0 && d.marks[a-1].mode != 0) begin
         if (bt_tgt != a)
           bt_msg = $sformatf(
-          "%s: %s %s (mark %0d, ts %0d) does not fit the driven cycles: at cycle %0d: %s",
-          who,
-          mk.is_sync ? "SYNC" : "MODE",
-          d.mode_name(
-            mk.mode
-          ),
-          a,
-          mk.ts,
-          best_m,
-          best_e
-        );
+            "%s: %s %s (mark %0d, ts %0d) does not fit the driven cycles: at cycle %0d: %s",
+            who,
+            mk.is_sync ? "SYNC" : "MODE",
+            d.mode_name(
+              mk.mode
+            ),
+            a,
+            mk.ts,
+            best_m,
+            best_e
+          );
         bt_tgt = a;
         a--;
         bt_lo = mark_at[a] + 1;
