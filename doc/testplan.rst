@@ -568,10 +568,11 @@ applied while the cores retire. Each ``check_bus`` also prints, per tap, the rec
 items checked, the transactions matched, dropped in OVERFLOW gaps and not attributable after
 a restart, and the range of packet timestamp minus trace-cycle count.
 
-What was run (``python3 dv/run_tests.py --lists dv/bus/tests.list``, on the RTL of this
-branch): every run of the list; all pass except the four listed as xfail in
-:doc:`known_issues` (``top_bus_mchg_m``, ``top_bus_mchg_dcap_m``, ``top_noovf_bt_m``,
-``top_bus_itrace_fsm_m``). The runs are longer than the other top-level runs (on a loaded
+What was run (``python3 dv/run_tests.py --lists dv/bus/tests.list``): every run of the list;
+all pass except the two listed as xfail in :doc:`known_issues` (``top_noovf_bt_m``,
+``top_bus_itrace_fsm_m``). ``top_bus_mchg_m`` and ``top_bus_mchg_dcap_m`` failed until the
+scoreboard placed a mark again at its later candidates when the mark after it fitted nowhere
+(a ``SYNC`` after an overflow restart that matched two cycles of its timestamp window). The runs are longer than the other top-level runs (on a loaded
 machine 40 s to 3.5 minutes each, ``top_bus_itrace_fsm_m`` about 7 minutes: every tap cycle is
 logged and checked). Coverage was sampled but not collected into a report.
 
