@@ -422,8 +422,9 @@ any clock group.
      - no constrained path
      - (no TAP in that commit)
 
-Hold with ideal clocks: worst +67.2 ps. The run on the complete tree of this page's commit is
-listed in :doc:`known_issues` if it has not been recorded here.
+Hold with ideal clocks: worst +67.2 ps. A run on the complete tree (all the units above) was
+started and stopped unfinished: its synthesis step had not finished mapping after more than
+30 minutes on a machine shared with other builds. No figure of the complete tree exists yet.
 
 Not run
 ^^^^^^^

@@ -145,8 +145,10 @@ the slower clock) and quiesce latency (target 32 trace cycles).
 
 Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every unit timed by
 `make synth-unit` meets its clock (450 MHz core, 400 MHz system and trace), and `make synth`
-of the whole main configuration met every clock group on the RTL it was run on (cell count and
-slack per clock group in `doc/synthesis.rst`). Placement, routing and `make pnr` were not run.
+of the whole main configuration met every clock group on an earlier tree that held the
+instruction trace path, the funnel, the on-chip sink and the register path only (249,912
+cells; `doc/synthesis.rst`). It has not been run on the complete tree. Placement, routing and
+`make pnr` were not run.
 
 ## Layout
 
