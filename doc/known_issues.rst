@@ -38,10 +38,10 @@ Checks not yet run
   before placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
 * Verible's lint (as opposed to its format check) is not run.
-* CI time: ``.ci/run`` on a clean clone took 18.5 minutes on the 8-core build machine, against
-  the ten-minute aim; the builds of ``tb_dts`` take about 4 minutes and the longest run,
-  ``top_bus_itrace_fsm_m`` (xfail, the ``fsm`` kernel with bus trace on every tap), about
-  10.6 minutes. A 2-core machine would take several times as long.
+* CI time: ``.ci/run`` on a clean clone took 14 minutes 16 seconds on the 8-core build machine
+  (280 checks passed), against the ten-minute aim; the builds of ``tb_dts`` take about 4
+  minutes and the longest run, ``top_bus_itrace_fsm_m`` (xfail, the ``fsm`` kernel with bus
+  trace on every tap), about 8 minutes. A 2-core machine would take several times as long.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the frame of every unit but the register offsets only of the
   frames 0 to 3 and 16 + i; the memory sink, trigger unit, system source, debug-access port,
