@@ -78,6 +78,7 @@ dv/tests/test_slices.sv
 -f dv/tests/msink_tests.f
 -f dv/tests/trig_tests.f
 -f dv/tests/ctm_tests.f
+-f dv/tests/pwr_tests.f
 -f dv/tests/jtag_tests.f
 -f dv/tests/pmu_tests.f
 dv/tb/tb_dts.sv

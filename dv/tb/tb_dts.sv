@@ -535,6 +535,7 @@ module tb_dts #(
         if (t == null) t = make_test_msink(name);
         if (t == null) t = make_test_trig(name);
         if (t == null) t = make_test_ctm(name);
+        if (t == null) t = make_test_pwr(name);
         if (t == null) t = make_test_jtag(name);
         if (t == null) t = make_test_pmu(name);
         return t;
@@ -554,6 +555,7 @@ module tb_dts #(
   `include "msink_tests.svh"
   `include "trig_tests.svh"
   `include "ctm_tests.svh"
+  `include "pwr_tests.svh"
   `include "jtag_tests.svh"
   `include "pmu_tests.svh"
 

@@ -1,1 +1,1 @@
-// Test classes of the cross-trigger matrix, run control and power controller (tb_dts); one class per file.
+// Test classes of the cross-trigger matrix and run control (tb_dts); one class per file.

@@ -253,6 +253,13 @@ module idl_dts
     );
   end
 
+  // ---- clocks of the units (region "power and clock controller" drives them) ----------
+  // Every unit runs on these; the reset synchronizers, the TAP and the always-on part of the
+  // power controller run on the input clocks.
+  logic [NC-1:0] core_gclk;   // core clock per core, after the subsystem root gate
+  logic          sys_gclk;    // system clock, after the subsystem root gate
+  logic          trace_gclk;  // trace clock, after the subsystem root gate
+
   // ---- register path (system domain) ---------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
   // here in the change that builds it; the other entries are tied off below.
@@ -284,7 +291,7 @@ module idl_dts
     .HIST_BINS      (HIST_BINS),
     .SYS_PRESENT    (SYS_PRESENT)
   ) u_reg_top (
-    .clk_i        (sys_clk_i),
+    .clk_i        (sys_gclk),
     .rst_ni       (sys_rst_n),
     .apb_psel_i   (apb_psel_i),
     .apb_penable_i(apb_penable_i),
@@ -305,11 +312,11 @@ module idl_dts
     .err_tap_i    (err_tap),
     .dap          (dap_bus),
     .sys_regs     (sys_regs),
-    .trace_clk_i  (trace_clk_i),
+    .trace_clk_i  (trace_gclk),
     .trace_rst_ni (trace_rst_n),
     .trace_regs   (trace_regs),
     .sink_thresh_i(sink_thresh),
-    .core_clk_i   (core_clk_i),
+    .core_clk_i   (core_gclk),
     .core_rst_ni  (core_rst_n),
     .core_regs    (core_regs)
   );
@@ -352,7 +359,7 @@ module idl_dts
   logic            sink_trig;        // trigger, trace domain
 
   idl_ts_gen u_ts_gen (
-    .clk_i    (trace_clk_i),
+    .clk_i    (trace_gclk),
     .rst_ni   (trace_rst_n),
     .regs     (trace_regs[FRAME_TS-1]),
     .stop_i   (1'b0),
@@ -399,7 +406,7 @@ module idl_dts
     .W          (W),
     .SRC_PRESENT(FUNNEL_SRC_PRESENT)
   ) u_funnel (
-    .clk_i            (trace_clk_i),
+    .clk_i            (trace_gclk),
     .rst_ni           (trace_rst_n),
     .in               (fun_in),
     .out              (fun_out),
@@ -426,7 +433,7 @@ module idl_dts
     .W         (W),
     .SINK_BYTES(SINK_BYTES)
   ) u_sink_sram (
-    .clk_i       (trace_clk_i),
+    .clk_i       (trace_gclk),
     .rst_ni      (trace_rst_n),
     .in          (sram_in),
     .trig_i      (sink_trig),
@@ -444,7 +451,7 @@ module idl_dts
       .DICT_ENTRIES(DICT_ENTRIES),
       .W           (W)
     ) u_core_trace (
-      .clk_i        (core_clk_i[i]),
+      .clk_i        (core_gclk[i]),
       .rst_ni       (core_rst_n[i]),
       .scan_en_i    (dft_scan_en_i),
       .rt_valid_i   (rt_valid_i[i]),
@@ -454,7 +461,7 @@ module idl_dts
       .rt_cause_i   (rt_cause_i[i]),
       .regs         (core_regs[i]),
       .idle_o       (core_idle[i]),
-      .trace_clk_i  (trace_clk_i),
+      .trace_clk_i  (trace_gclk),
       .trace_rst_ni (trace_rst_n),
       .ts_gray_i    (ts_gray),
       .flush_req_i  (src_flush_req[i]),
@@ -484,7 +491,7 @@ module idl_dts
   logic [TS_W-1:0] sys_ts;  // timestamp in the system domain
 
   idl_ts_sync u_ts_sync_sys (
-    .clk_i    (sys_clk_i),
+    .clk_i    (sys_gclk),
     .rst_ni   (sys_rst_n),
     .ts_gray_i(ts_gray),
     .ts_o     (sys_ts)
@@ -546,7 +553,7 @@ module idl_dts
       .W              (W),
       .HIST_BINS      (HIST_BINS)
     ) u_tap_trace (
-      .clk_i        (sys_clk_i),
+      .clk_i        (sys_gclk),
       .rst_ni       (sys_rst_n),
       .scan_en_i    (dft_scan_en_i),
       .tap          (tap_if),
@@ -559,7 +566,7 @@ module idl_dts
       .mon_lat_over_o(mon_evt[4*j+3]),
       .mon_cnt_ovf_o (mon_cnt_ovf[j]),
       .idle_o       (tap_idle[j]),
-      .trace_clk_i  (trace_clk_i),
+      .trace_clk_i  (trace_gclk),
       .trace_rst_ni (trace_rst_n),
       .flush_req_i  (src_flush_req[NC+j]),
       .flush_sync_i (src_flush_sync[NC+j]),
@@ -616,7 +623,7 @@ module idl_dts
   idl_repl #(
     .W(W)
   ) u_repl (
-    .clk_i            (trace_clk_i),
+    .clk_i            (trace_gclk),
     .rst_ni           (trace_rst_n),
     .in               (fun_out),
     .sram_out         (sram_in),
@@ -633,13 +640,13 @@ module idl_dts
     .W    (MSINK_FIFO_W),
     .DEPTH(MSINK_FIFO_DEPTH)
   ) u_msink_fifo (
-    .wr_clk_i  (trace_clk_i),
+    .wr_clk_i  (trace_gclk),
     .wr_rst_ni (trace_rst_n),
     .wr_valid_i(msink_tx.valid[0]),
     .wr_ready_o(msink_tx.ready[0]),
     .wr_data_i ({msink_tx.marker[0], msink_tx.data[0]}),
     .wr_count_o(msink_fifo_wr_count),
-    .rd_clk_i  (sys_clk_i),
+    .rd_clk_i  (sys_gclk),
     .rd_rst_ni (sys_rst_n),
     .rd_valid_o(msink_rx.valid[0]),
     .rd_ready_i(msink_rx.ready[0]),
@@ -657,7 +664,7 @@ module idl_dts
     .W        (1),
     .RESET_VAL(1'b0)
   ) u_sync_msink_capture (
-    .clk_i (trace_clk_i),
+    .clk_i (trace_gclk),
     .rst_ni(trace_rst_n),
     .d_i   (msink_capture),
     .q_o   (msink_capture_trace)
@@ -666,11 +673,11 @@ module idl_dts
   // One stop is pending at a time and the next needs a new capture, so the pulse
   // synchronizer is never busy at a request (its busy output is checked by its binder).
   idl_sync_pulse u_sync_msink_flush (
-    .src_clk_i  (sys_clk_i),
+    .src_clk_i  (sys_gclk),
     .src_rst_ni (sys_rst_n),
     .src_pulse_i(msink_flush_req),
     .src_busy_o (msink_flush_busy),
-    .dst_clk_i  (trace_clk_i),
+    .dst_clk_i  (trace_gclk),
     .dst_rst_ni (trace_rst_n),
     .dst_pulse_o(msink_flush_trace)
   );
@@ -679,7 +686,7 @@ module idl_dts
     .W     (W),
     .AXI_ID(MSINK_AXI_ID)
   ) u_sink_mem (
-    .clk_i      (sys_clk_i),
+    .clk_i      (sys_gclk),
     .rst_ni     (sys_rst_n),
     .in         (msink_rx),
     .trig_i     (trig),
@@ -750,11 +757,11 @@ module idl_dts
     .RETIRE_WIDTH(RETIRE_WIDTH),
     .NUM_TAPS    (NUM_TAPS)
   ) u_trig (
-    .sys_clk_i     (sys_clk_i),
+    .sys_clk_i     (sys_gclk),
     .sys_rst_ni    (sys_rst_n),
     .scan_en_i     (dft_scan_en_i),
     .regs          (sys_regs[SYSF_TRIG]),
-    .core_clk_i    (core_clk_i),
+    .core_clk_i    (core_gclk),
     .core_rst_ni   (core_rst_n),
     .rt_valid_i    (rt_valid_i),
     .rt_pc_i       (rt_pc_i),
@@ -780,7 +787,7 @@ module idl_dts
     .seq_chg_o     (trig_seq_chg),
     .seq_byte_o    (trig_seq_byte),
     .state_o       (trig_state),
-    .trace_clk_i   (trace_clk_i),
+    .trace_clk_i   (trace_gclk),
     .trace_rst_ni  (trace_rst_n),
     .sink_trig_o   (sink_trig)
   );
@@ -791,7 +798,7 @@ module idl_dts
     .NUM_CORES(NUM_CORES),
     .W        (W)
   ) u_sys_trace (
-    .sys_clk_i    (sys_clk_i),
+    .sys_clk_i    (sys_gclk),
     .sys_rst_ni   (sys_rst_n),
     .regs         (sys_regs[SYSF_SYSSRC]),
     .ts_i         (sys_ts),
@@ -803,7 +810,7 @@ module idl_dts
     .rc_halted_i  ('0),
     .rc_resumed_i ('0),
     .idle_o       (sys_src_idle),
-    .trace_clk_i  (trace_clk_i),
+    .trace_clk_i  (trace_gclk),
     .trace_rst_ni (trace_rst_n),
     .flush_req_i  (src_flush_req[NS-1]),
     .flush_sync_i (src_flush_sync[NS-1]),
@@ -836,7 +843,7 @@ module idl_dts
     .tdo_o         (jtag_tdo_o),
     .tdo_oe_o      (jtag_tdo_oe_o),
     .active_o      (jtag_active),
-    .sys_clk_i     (sys_clk_i),
+    .sys_clk_i     (sys_gclk),
     .sys_rst_ni    (sys_rst_n),
     .bus           (dap_bus),
     .dap_en_i      (dap_en),
@@ -849,7 +856,7 @@ module idl_dts
   );
 
   idl_dap_regs u_dap_regs (
-    .clk_i        (sys_clk_i),
+    .clk_i        (sys_gclk),
     .rst_ni       (sys_rst_n),
     .regs         (sys_regs[SYSF_DAP]),
     .dap_en_o     (dap_en),
@@ -861,13 +868,34 @@ module idl_dts
     .err_we_i     (dap_err_we)
   );
 
-  // ---- units not yet built: constant outputs -------------------------------------------
-  // Run control: no halt, resume or step request.
+  // ---- interface between the cross-trigger hub and the power controller (system) ------
+  // Per core i: the hub is the single arbiter between a halt and a quiesce of that core.
+  logic [NC-1:0] pwr_q_req;     // power controller wants to quiesce core i (level, held)
+  logic [NC-1:0] ctm_q_grant;   // hub: no halt handshake open, none starts while granted
+  logic [NC-1:0] ctm_q_deny;    // hub: a halt handshake is open or pending for core i
+  logic [NC-1:0] pwr_q_active;  // core i is quiesced
+  logic [NC-1:0] ctm_wake;      // hub: halt request for quiesced core i (raise its QACTIVE)
+  logic          ctm_busy;      // hub: a halt, resume or step handshake is open on any core
+
+  // ---- cross-trigger matrix and run control --------------------------------------------
+  // Not built: no halt, resume or step request; a quiesce is always granted.
   assign rc_halt_req_o   = '0;
   assign rc_resume_req_o = '0;
   assign rc_step_o       = '0;
+  assign ctm_q_grant     = pwr_q_req;
+  assign ctm_q_deny      = '0;
+  assign ctm_wake        = '0;
+  assign ctm_busy        = 1'b0;
 
-  // Q-Channel: every request is accepted once synchronized; never denied, never active.
+  // ---- power and clock controller ------------------------------------------------------
+  // Not built: clocks run ungated; every Q-Channel request is accepted once synchronized,
+  // never denied, never active.
+  assign core_gclk  = core_clk_i;
+  assign sys_gclk   = sys_clk_i;
+  assign trace_gclk = trace_clk_i;
+  assign pwr_q_req    = '0;
+  assign pwr_q_active = '0;
+
   idl_sync_2ff #(
     .W        (NC + 1),
     .RESET_VAL('1)
@@ -882,7 +910,6 @@ module idl_dts
   assign sys_qdeny_o    = 1'b0;
   assign sys_qactive_o  = 1'b0;
 
-
   // Inputs and status of units not yet built are not observed.
   logic unused_misc;
   logic unused_status;
@@ -891,6 +918,7 @@ module idl_dts
     // jtag_active and dap_pwrup_req are the power controller's wake and keep-awake sources
     // once it is built.
     unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, tap_idle, mon_cnt_ovf,
+                      ctm_q_grant, ctm_q_deny, ctm_wake, ctm_busy, pwr_q_active,
                       trig_cmp_hit_core, trig_cmp_hit_sys, sys_src_idle, jtag_active,
                       dap_pwrup_req};
     for (int unsigned i = 0; i < NC; i++) begin

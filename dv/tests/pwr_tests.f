@@ -1,0 +1,1 @@
+// Test classes of the power and clock controller (tb_dts); one class per file.
