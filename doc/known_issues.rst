@@ -43,9 +43,8 @@ Checks not yet run
   minutes and the longest run, ``top_bus_itrace_fsm_m`` (xfail, the ``fsm`` kernel with bus
   trace on every tap), about 8 minutes. A 2-core machine would take several times as long.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
-  Its register header gives the frame of every unit but the register offsets only of the
-  frames 0 to 3 and 16 + i; the memory sink, trigger unit, system source, debug-access port,
-  bus encoder and monitor frames are described in their pages only.
+  Its register header gives the offsets and fields of every built frame, typed from the
+  register tables of the unit pages; it is not generated from, or checked against, the RTL.
 
 Targets and measured figures
 ----------------------------

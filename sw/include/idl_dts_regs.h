@@ -260,6 +260,229 @@
 #define IDL_SINK_DEPTH        0x028u   /* RO: DEPTH */
 
 /* ------------------------------------------------------------------------------------------
+ * Frame 4: memory sink (system domain). Offsets not listed (also 0x018) answer PSLVERR.
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_MSINK_CTRL        0x000u   /* RW */
+#define IDL_MSINK_CTRL_EN_SHIFT         0u      /* capture; a 0 to 1 write starts */
+#define IDL_MSINK_CTRL_EN_MASK          0x00000001u
+#define IDL_MSINK_CTRL_MODE_SHIFT       1u
+#define IDL_MSINK_CTRL_MODE_MASK        0x00000006u
+#define IDL_MSINK_CTRL_STOP_SHIFT       3u      /* write 1 with EN 1: flush with SYNC, stop */
+#define IDL_MSINK_CTRL_STOP_MASK        0x00000008u
+
+/* MSINK_CTRL.MODE values (3 is reserved and acts as 0) */
+#define IDL_MSINK_MODE_CIRCULAR         0u
+#define IDL_MSINK_MODE_POST_TRIGGER     1u      /* stop MSINK_POST_COUNT words past trigger */
+#define IDL_MSINK_MODE_STOP_ON_FULL     2u
+
+#define IDL_MSINK_STATUS      0x004u   /* RO */
+#define IDL_MSINK_STATUS_CAPTURING_SHIFT    0u
+#define IDL_MSINK_STATUS_CAPTURING_MASK     0x00000001u
+#define IDL_MSINK_STATUS_WRAPPED_SHIFT      1u
+#define IDL_MSINK_STATUS_WRAPPED_MASK       0x00000002u
+#define IDL_MSINK_STATUS_TRIGGERED_SHIFT    2u
+#define IDL_MSINK_STATUS_TRIGGERED_MASK     0x00000004u
+#define IDL_MSINK_STATUS_STOPPED_SHIFT      3u
+#define IDL_MSINK_STATUS_STOPPED_MASK       0x00000008u
+#define IDL_MSINK_STATUS_THRESHOLD_SHIFT    4u
+#define IDL_MSINK_STATUS_THRESHOLD_MASK     0x00000010u
+#define IDL_MSINK_STATUS_TRIG_WRAP_SHIFT    5u
+#define IDL_MSINK_STATUS_TRIG_WRAP_MASK     0x00000020u
+#define IDL_MSINK_STATUS_BUSY_SHIFT         6u      /* data or a burst or a marker in flight */
+#define IDL_MSINK_STATUS_BUSY_MASK          0x00000040u
+#define IDL_MSINK_STATUS_STOP_PENDING_SHIFT 7u
+#define IDL_MSINK_STATUS_STOP_PENDING_MASK  0x00000080u
+#define IDL_MSINK_STATUS_BUS_ERROR_SHIFT    8u      /* MSINK_ERR[0] */
+#define IDL_MSINK_STATUS_BUS_ERROR_MASK     0x00000100u
+#define IDL_MSINK_STATUS_START_CODE_SHIFT   9u      /* result of the last start */
+#define IDL_MSINK_STATUS_START_CODE_MASK    0x00000E00u
+
+/* MSINK_STATUS.START_CODE values */
+#define IDL_MSINK_START_OK              0u
+#define IDL_MSINK_START_BAD_BASE        1u      /* base not a multiple of 128 */
+#define IDL_MSINK_START_BAD_SIZE        2u      /* size not a power of two, 4096 to 2^31 */
+#define IDL_MSINK_START_BAD_END         3u      /* ring past the 40-bit address space */
+#define IDL_MSINK_START_BUS_ERROR       4u      /* bus error not cleared */
+#define IDL_MSINK_START_BUSY            5u
+
+#define IDL_MSINK_WPTR        0x008u   /* RO: [30:0] ring offset after the last OKAY burst */
+#define IDL_MSINK_TRIG_PTR    0x00Cu   /* RO */
+#define IDL_MSINK_TRIG_PTR_PTR_SHIFT        0u      /* accept pointer after the trigger */
+#define IDL_MSINK_TRIG_PTR_PTR_MASK         0x7FFFFFFFu
+#define IDL_MSINK_TRIG_PTR_WRAPPED_SHIFT    31u
+#define IDL_MSINK_TRIG_PTR_WRAPPED_MASK     0x80000000u
+#define IDL_MSINK_POST_COUNT  0x010u   /* RW: FUNNEL_W words to store after the trigger */
+#define IDL_MSINK_RPTR        0x014u   /* RW: [30:3] software read offset; [2:0] read 0 */
+#define IDL_MSINK_THRESHOLD   0x01Cu   /* RW: fill in bytes (reset 0xFFFFFFFF, never) */
+#define IDL_MSINK_FILL        0x020u   /* RO: fill in bytes */
+#define IDL_MSINK_TRIGGER     0x024u   /* WO: write 1 for a software trigger */
+#define IDL_MSINK_TRIGGER_SW_SHIFT          0u
+#define IDL_MSINK_TRIGGER_SW_MASK           0x00000001u
+#define IDL_MSINK_BASE_LO     0x028u   /* RW: ring base [31:0], multiple of 128; EN 0 only */
+#define IDL_MSINK_BASE_HI     0x02Cu   /* RW: [7:0] ring base [39:32]; EN 0 only */
+#define IDL_MSINK_SIZE        0x030u   /* RW: ring bytes, power of two 4096..2^31; EN 0 only */
+#define IDL_MSINK_AXI         0x034u   /* RW: reset 0x023; used from the next burst */
+#define IDL_MSINK_AXI_AWCACHE_SHIFT         0u
+#define IDL_MSINK_AXI_AWCACHE_MASK          0x0000000Fu
+#define IDL_MSINK_AXI_AWPROT_SHIFT          4u
+#define IDL_MSINK_AXI_AWPROT_MASK           0x00000070u
+#define IDL_MSINK_AXI_AWQOS_SHIFT           8u
+#define IDL_MSINK_AXI_AWQOS_MASK            0x00000F00u
+#define IDL_MSINK_ERR         0x038u   /* RO/W1C */
+#define IDL_MSINK_ERR_BUS_SHIFT             0u      /* W1C; writing 1 also clears BRESP */
+#define IDL_MSINK_ERR_BUS_MASK              0x00000001u
+#define IDL_MSINK_ERR_BRESP_SHIFT           1u      /* BRESP of the first failing burst */
+#define IDL_MSINK_ERR_BRESP_MASK            0x00000006u
+#define IDL_MSINK_ERR_ADDR_LO 0x03Cu   /* RO: AWADDR[31:0] of the first failing burst */
+#define IDL_MSINK_ERR_ADDR_HI 0x040u   /* RO: [7:0] AWADDR[39:32] of the first failing burst */
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 5: trigger unit (system domain). Counter c at 0x040 + 0x10 c, comparator k at
+ * 0x100 + 0x20 k.
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_TRIG_NUM_CMP      8u
+#define IDL_TRIG_NUM_CNT      4u
+#define IDL_TRIG_NUM_SEQ      4u
+
+#define IDL_TRIG_CTRL         0x000u   /* RW */
+#define IDL_TRIG_CTRL_EN_SHIFT          0u      /* counters and sequencer may be armed */
+#define IDL_TRIG_CTRL_EN_MASK           0x00000001u
+#define IDL_TRIG_CTRL_ARM_SHIFT         1u      /* write 1 arms (reads 0) */
+#define IDL_TRIG_CTRL_ARM_MASK          0x00000002u
+#define IDL_TRIG_CTRL_EVT_EN_SHIFT      2u      /* trigger on event EVT */
+#define IDL_TRIG_CTRL_EVT_EN_MASK       0x00000004u
+#define IDL_TRIG_CTRL_SEQ_EN_SHIFT      3u      /* trigger on entering state FINAL */
+#define IDL_TRIG_CTRL_SEQ_EN_MASK       0x00000008u
+#define IDL_TRIG_CTRL_FINAL_SHIFT       4u      /* reset 3 */
+#define IDL_TRIG_CTRL_FINAL_MASK        0x00000030u
+#define IDL_TRIG_CTRL_EVT_SHIFT         8u
+#define IDL_TRIG_CTRL_EVT_MASK          0x00001F00u
+
+#define IDL_TRIG_STATUS       0x004u   /* RO */
+#define IDL_TRIG_STATUS_ARMED_SHIFT     0u
+#define IDL_TRIG_STATUS_ARMED_MASK      0x00000001u
+#define IDL_TRIG_STATUS_TRIGGERED_SHIFT 1u
+#define IDL_TRIG_STATUS_TRIGGERED_MASK  0x00000002u
+#define IDL_TRIG_STATUS_STATE_SHIFT     2u      /* sequencer state */
+#define IDL_TRIG_STATUS_STATE_MASK      0x0000000Cu
+#define IDL_TRIG_STATUS_BY_SEQ_SHIFT    4u      /* last trigger fired on the final state */
+#define IDL_TRIG_STATUS_BY_SEQ_MASK     0x00000010u
+#define IDL_TRIG_STATUS_BY_EVT_SHIFT    5u      /* last trigger fired on EVT */
+#define IDL_TRIG_STATUS_BY_EVT_MASK     0x00000020u
+
+#define IDL_TRIG_COUNT        0x008u   /* RO: triggers fired since reset, saturating */
+
+#define IDL_SEQ_TRANS(s)      (0x010u + 4u * (unsigned)(s))   /* RW, s = 0..3 */
+#define IDL_SEQ_TRANS_EVT0_SHIFT        0u
+#define IDL_SEQ_TRANS_EVT0_MASK         0x0000001Fu
+#define IDL_SEQ_TRANS_NEXT0_SHIFT       5u
+#define IDL_SEQ_TRANS_NEXT0_MASK        0x00000060u
+#define IDL_SEQ_TRANS_EN0_SHIFT         7u
+#define IDL_SEQ_TRANS_EN0_MASK          0x00000080u
+#define IDL_SEQ_TRANS_EVT1_SHIFT        8u
+#define IDL_SEQ_TRANS_EVT1_MASK         0x00001F00u
+#define IDL_SEQ_TRANS_NEXT1_SHIFT       13u
+#define IDL_SEQ_TRANS_NEXT1_MASK        0x00006000u
+#define IDL_SEQ_TRANS_EN1_SHIFT         15u
+#define IDL_SEQ_TRANS_EN1_MASK          0x00008000u
+
+#define IDL_CNT_CTRL(c)       (0x040u + 0x10u * (unsigned)(c))   /* RW, c = 0..3 */
+#define IDL_CNT_CTRL_EVT_SHIFT          0u
+#define IDL_CNT_CTRL_EVT_MASK           0x0000001Fu
+#define IDL_CNT_CTRL_EN_SHIFT           8u
+#define IDL_CNT_CTRL_EN_MASK            0x00000100u
+#define IDL_CNT_CTRL_RELOAD_SHIFT       9u      /* reload at terminal count, else stop */
+#define IDL_CNT_CTRL_RELOAD_MASK        0x00000200u
+#define IDL_CNT_RELOAD(c)     (0x044u + 0x10u * (unsigned)(c))   /* RW */
+#define IDL_CNT_VALUE(c)      (0x048u + 0x10u * (unsigned)(c))   /* RO */
+
+#define IDL_CMP_CTRL(k)       (0x100u + 0x20u * (unsigned)(k))   /* RW, k = 0..7 */
+#define IDL_CMP_CTRL_EN_SHIFT           0u      /* setting EN from 0 clears CMP_HITS */
+#define IDL_CMP_CTRL_EN_MASK            0x00000001u
+#define IDL_CMP_CTRL_MODE_SHIFT         1u
+#define IDL_CMP_CTRL_MODE_MASK          0x0000000Eu
+#define IDL_CMP_CTRL_SRC_SHIFT          4u
+#define IDL_CMP_CTRL_SRC_MASK           0x00000070u
+#define IDL_CMP_CTRL_IDX_SHIFT          8u      /* core or tap index */
+#define IDL_CMP_CTRL_IDX_MASK           0x00000300u
+#define IDL_CMP_A_LO(k)       (0x104u + 0x20u * (unsigned)(k))   /* RW; PSLVERR while locked */
+#define IDL_CMP_A_HI(k)       (0x108u + 0x20u * (unsigned)(k))   /* RW */
+#define IDL_CMP_B_LO(k)       (0x10Cu + 0x20u * (unsigned)(k))   /* RW */
+#define IDL_CMP_B_HI(k)       (0x110u + 0x20u * (unsigned)(k))   /* RW */
+#define IDL_CMP_STATUS(k)     (0x114u + 0x20u * (unsigned)(k))   /* RO */
+#define IDL_CMP_STATUS_ACTIVE_SHIFT     0u      /* a slice runs or drains */
+#define IDL_CMP_STATUS_ACTIVE_MASK      0x00000001u
+#define IDL_CMP_STATUS_LOCKED_SHIFT     1u      /* EN or ACTIVE */
+#define IDL_CMP_STATUS_LOCKED_MASK      0x00000002u
+#define IDL_CMP_HITS(k)       (0x118u + 0x20u * (unsigned)(k))   /* RO: hits since EN rose */
+
+/* CMP_CTRL.SRC values (5 to 7 reserved: never match) */
+#define IDL_CSRC_PC           0u       /* core IDX: retired pc of a non-trap slot */
+#define IDL_CSRC_AR           1u       /* tap IDX: read address */
+#define IDL_CSRC_AW           2u       /* tap IDX: write address */
+#define IDL_CSRC_R            3u       /* tap IDX: read data */
+#define IDL_CSRC_W            4u       /* tap IDX: write data */
+
+/* CMP_CTRL.MODE values, unsigned compares of x */
+#define IDL_CMODE_MASK        0u       /* (x & B) == (A & B) */
+#define IDL_CMODE_IN          1u       /* A <= x <= B */
+#define IDL_CMODE_OUT         2u       /* x < A || x > B */
+#define IDL_CMODE_GT          3u       /* x > A */
+#define IDL_CMODE_LT          4u       /* x < A */
+
+/* Event numbers of the counters, the sequencer and TRIG_CTRL.EVT */
+#define IDL_EVT_CMP(k)        (0u + (unsigned)(k))    /* comparator k hit */
+#define IDL_EVT_TC(c)         (8u + (unsigned)(c))    /* counter c terminal count */
+#define IDL_EVT_EXT(ch)       (12u + (unsigned)(ch))  /* cross-trigger channel ch */
+#define IDL_EVT_MON(j, w)     (16u + 4u * (unsigned)(j) + (unsigned)(w))   /* monitor event */
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 8: system message source (system domain)
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_SYS_CTRL          0x000u   /* RW */
+#define IDL_SYS_CTRL_EN_SHIFT           0u      /* capture events; rising raises a SYNC */
+#define IDL_SYS_CTRL_EN_MASK            0x00000001u
+#define IDL_SYS_SYNC_PERIOD   0x004u   /* RW */
+#define IDL_SYS_SYNC_PERIOD_CYCLES_SHIFT 0u     /* system cycles (reset 65536; 0 off) */
+#define IDL_SYS_SYNC_PERIOD_CYCLES_MASK  0x00FFFFFFu
+#define IDL_SYS_STATUS        0x008u   /* RO/W1C */
+#define IDL_SYS_STATUS_ENABLED_SHIFT    0u
+#define IDL_SYS_STATUS_ENABLED_MASK     0x00000001u
+#define IDL_SYS_STATUS_OVF_SHIFT        1u      /* events were dropped (W1C) */
+#define IDL_SYS_STATUS_OVF_MASK         0x00000002u
+#define IDL_SYS_STATUS_EMPTY_SHIFT      2u      /* queue empty, nothing pending */
+#define IDL_SYS_STATUS_EMPTY_MASK       0x00000004u
+#define IDL_SYS_DROP_COUNT    0x00Cu   /* RO: events dropped since reset, saturating */
+#define IDL_SYS_STIM1         0x010u   /* WO: PKT_SWSTIM with byte [7:0] */
+#define IDL_SYS_STIM2         0x014u   /* WO: PKT_SWSTIM with bytes [15:0] */
+#define IDL_SYS_STIM3         0x018u   /* WO: PKT_SWSTIM with bytes [23:0] */
+#define IDL_SYS_STIM4         0x01Cu   /* WO: PKT_SWSTIM with bytes [31:0] */
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 9: debug access port status (system domain)
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_DAP_CTRL          0x000u   /* RW */
+#define IDL_DAP_CTRL_EN_SHIFT           0u      /* debug accesses allowed (reset 1) */
+#define IDL_DAP_CTRL_EN_MASK            0x00000001u
+#define IDL_DAP_CTRL_LOCK_SHIFT         1u      /* write 1 sets; then DAP_CTRL is read-only */
+#define IDL_DAP_CTRL_LOCK_MASK          0x00000002u
+#define IDL_DAP_STATUS        0x004u   /* RO */
+#define IDL_DAP_STATUS_PWRUPREQ_SHIFT   0u      /* debugger's power-up request */
+#define IDL_DAP_STATUS_PWRUPREQ_MASK    0x00000001u
+#define IDL_DAP_STATUS_ACCESS_SHIFT     1u      /* a debug access is open */
+#define IDL_DAP_STATUS_ACCESS_MASK      0x00000002u
+#define IDL_DAP_ERR           0x008u   /* W1C */
+#define IDL_DAP_ERR_BUSERR_SHIFT        0u      /* an operation ended with PSLVERR */
+#define IDL_DAP_ERR_BUSERR_MASK         0x00000001u
+#define IDL_DAP_ERR_REFUSED_SHIFT       1u      /* an operation was refused (EN 0) */
+#define IDL_DAP_ERR_REFUSED_MASK        0x00000002u
+#define IDL_DAP_ERR_ADDR      0x00Cu   /* RO */
+#define IDL_DAP_ERR_ADDR_ADDR_SHIFT     0u      /* byte address of the last failed access */
+#define IDL_DAP_ERR_ADDR_ADDR_MASK      0x0001FFFFu
+#define IDL_DAP_ERR_ADDR_WRITE_SHIFT    31u
+#define IDL_DAP_ERR_ADDR_WRITE_MASK     0x80000000u
+
+/* ------------------------------------------------------------------------------------------
  * Frame 16 + i: instruction trace encoder of core i (core i domain)
  * ---------------------------------------------------------------------------------------- */
 #define IDL_ITE_CTRL          0x000u   /* RW */
@@ -296,6 +519,147 @@
 #define IDL_ITE_CLKGATE_IDLE_MASK       0x0000FFFFu
 #define IDL_ITE_CLKGATE_EN_SHIFT        31u     /* gating enabled (reset 1) */
 #define IDL_ITE_CLKGATE_EN_MASK         0x80000000u
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 20 + j: bus trace encoder of tap j (system domain). Counters are 32 bits,
+ * saturating, cleared by reset and by BTE_CTRL.CLEAR.
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_BTE_CTRL          0x000u   /* RW; a reserved MODE (6, 7) answers PSLVERR */
+#define IDL_BTE_CTRL_MODE_SHIFT         0u      /* requested mode, IDL_BMODE_* (reset OFF) */
+#define IDL_BTE_CTRL_MODE_MASK          0x00000007u
+#define IDL_BTE_CTRL_DCAP_SHIFT         8u      /* data capture */
+#define IDL_BTE_CTRL_DCAP_MASK          0x00000100u
+#define IDL_BTE_CTRL_CLEAR_SHIFT        31u     /* write 1: clear the counters (reads 0) */
+#define IDL_BTE_CTRL_CLEAR_MASK         0x80000000u
+
+#define IDL_BTE_MODE_BOUND    0x004u   /* RW */
+#define IDL_BTE_MODE_BOUND_CYCLES_SHIFT 0u      /* wait for a burst boundary (reset 1024) */
+#define IDL_BTE_MODE_BOUND_CYCLES_MASK  0x0000FFFFu
+
+#define IDL_BTE_CHAN_EN       0x008u   /* RW: channels traced (reset 0x1F) */
+#define IDL_BTE_CHAN_EN_AW_MASK         0x00000001u
+#define IDL_BTE_CHAN_EN_W_MASK          0x00000002u
+#define IDL_BTE_CHAN_EN_B_MASK          0x00000004u
+#define IDL_BTE_CHAN_EN_AR_MASK         0x00000008u
+#define IDL_BTE_CHAN_EN_R_MASK          0x00000010u
+
+#define IDL_BTE_ID_FILTER     0x00Cu   /* RW: pass when ((ID ^ VALUE) & MASK) == 0 */
+#define IDL_BTE_ID_FILTER_VALUE_SHIFT   0u
+#define IDL_BTE_ID_FILTER_VALUE_MASK    0x000000FFu
+#define IDL_BTE_ID_FILTER_IDMASK_SHIFT  8u
+#define IDL_BTE_ID_FILTER_IDMASK_MASK   0x0000FF00u
+#define IDL_BTE_ID_FILTER_EN_SHIFT      31u
+#define IDL_BTE_ID_FILTER_EN_MASK       0x80000000u
+
+#define IDL_BTE_CLKGATE       0x010u   /* RW */
+#define IDL_BTE_CLKGATE_IDLE_SHIFT      0u      /* quiet cycles before gating (reset 16) */
+#define IDL_BTE_CLKGATE_IDLE_MASK       0x0000FFFFu
+#define IDL_BTE_CLKGATE_EN_SHIFT        31u     /* gating enabled (reset 1) */
+#define IDL_BTE_CLKGATE_EN_MASK         0x80000000u
+
+#define IDL_BTE_IDLE_CLOSE    0x014u   /* RW */
+#define IDL_BTE_IDLE_CLOSE_CYCLES_SHIFT 0u      /* cycles before a message closes (64) */
+#define IDL_BTE_IDLE_CLOSE_CYCLES_MASK  0x0000FFFFu
+
+#define IDL_BTE_FLUSH         0x018u   /* RW */
+#define IDL_BTE_FLUSH_FLUSH_SHIFT       0u      /* write 1: flush; read: in progress */
+#define IDL_BTE_FLUSH_FLUSH_MASK        0x00000001u
+#define IDL_BTE_FLUSH_SYNC_SHIFT        1u      /* with SYNC */
+#define IDL_BTE_FLUSH_SYNC_MASK         0x00000002u
+
+#define IDL_BTE_STATUS        0x01Cu   /* RO, W1C */
+#define IDL_BTE_STATUS_ENABLED_SHIFT    0u      /* current mode not OFF */
+#define IDL_BTE_STATUS_ENABLED_MASK     0x00000001u
+#define IDL_BTE_STATUS_GATED_SHIFT      1u      /* pipeline clock gated */
+#define IDL_BTE_STATUS_GATED_MASK       0x00000002u
+#define IDL_BTE_STATUS_PENDING_SHIFT    2u      /* mode change pending */
+#define IDL_BTE_STATUS_PENDING_MASK     0x00000004u
+#define IDL_BTE_STATUS_OVERFLOW_SHIFT   3u      /* W1C */
+#define IDL_BTE_STATUS_OVERFLOW_MASK    0x00000008u
+#define IDL_BTE_STATUS_PROTOCOL_SHIFT   4u      /* orphan response seen (W1C) */
+#define IDL_BTE_STATUS_PROTOCOL_MASK    0x00000010u
+#define IDL_BTE_STATUS_MODE_SHIFT       8u      /* current mode */
+#define IDL_BTE_STATUS_MODE_MASK        0x00000700u
+
+#define IDL_BTE_REC_COUNT       0x020u   /* RO: records written into the buffer */
+#define IDL_BTE_DROP_COUNT      0x024u   /* RO: records dropped */
+#define IDL_BTE_OVF_COUNT       0x028u   /* RO: PKT_OVERFLOW messages written */
+#define IDL_BTE_UNTRACKED_COUNT 0x02Cu   /* RO: AW and AR not tracked, while enabled */
+#define IDL_BTE_ORPHAN_COUNT    0x030u   /* RO: orphan B and R beats, while enabled */
+#define IDL_BTE_FORCED_COUNT    0x034u   /* RO: forced mode changes */
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 24 + j: performance monitor of tap j (system domain). Window w = 0..2; histogram
+ * bins k < HIST_BINS; bounds i < HIST_BINS - 1 (IDL_CFG1_HIST_BINS gives HIST_BINS).
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_PMU_NUM_WIN       3u
+
+#define IDL_PMU_CTRL          0x000u   /* RW */
+#define IDL_PMU_CTRL_SAT_SHIFT          0u      /* counters saturate (1, reset) or wrap */
+#define IDL_PMU_CTRL_SAT_MASK           0x00000001u
+#define IDL_PMU_CTRL_WIN_EN_SHIFT       1u      /* window enables */
+#define IDL_PMU_CTRL_WIN_EN_MASK        0x0000000Eu
+#define IDL_PMU_CTRL_LAT_EV_EN_SHIFT    4u      /* latency events */
+#define IDL_PMU_CTRL_LAT_EV_EN_MASK     0x00000010u
+#define IDL_PMU_CTRL_EN_SHIFT           5u      /* monitor enabled */
+#define IDL_PMU_CTRL_EN_MASK            0x00000020u
+
+#define IDL_PMU_CMD           0x004u   /* WO: write 1 to a bit; reads 0 */
+#define IDL_PMU_CMD_START_MASK          0x00000001u
+#define IDL_PMU_CMD_STOP_MASK           0x00000002u
+#define IDL_PMU_CMD_CLEAR_MASK          0x00000004u
+#define IDL_PMU_CMD_SNAPSHOT_MASK       0x00000008u
+
+#define IDL_PMU_STATUS        0x008u   /* RO */
+#define IDL_PMU_STATUS_RUNNING_MASK     0x00000001u
+#define IDL_PMU_STATUS_EN_MASK          0x00000002u
+#define IDL_PMU_STATUS_OVF_MASK         0x00000004u   /* some overflow flag set */
+#define IDL_PMU_STATUS_SNAPPED_MASK     0x00000008u   /* a snapshot since reset */
+
+#define IDL_PMU_OVF           0x00Cu   /* RO: live overflow flags; cleared by CLEAR */
+#define IDL_PMU_OVF_RD_COUNT_SHIFT      0u      /* per window */
+#define IDL_PMU_OVF_RD_COUNT_MASK       0x00000007u
+#define IDL_PMU_OVF_WR_COUNT_SHIFT      3u
+#define IDL_PMU_OVF_WR_COUNT_MASK       0x00000038u
+#define IDL_PMU_OVF_RD_BYTES_SHIFT      6u
+#define IDL_PMU_OVF_RD_BYTES_MASK       0x000001C0u
+#define IDL_PMU_OVF_WR_BYTES_SHIFT      9u
+#define IDL_PMU_OVF_WR_BYTES_MASK       0x00000E00u
+#define IDL_PMU_OVF_RD_HIST_MASK        0x00001000u
+#define IDL_PMU_OVF_WR_HIST_MASK        0x00002000u
+#define IDL_PMU_OVF_CYCLE_MASK          0x00004000u
+#define IDL_PMU_OVF_RD_UNTRK_MASK       0x00008000u
+#define IDL_PMU_OVF_WR_UNTRK_MASK       0x00010000u
+
+#define IDL_PMU_RD_LAT_THRESH 0x010u   /* RW: [15:0] cycles (reset 0xFFFF) */
+#define IDL_PMU_WR_LAT_THRESH 0x014u   /* RW: [15:0] cycles (reset 0xFFFF) */
+
+#define IDL_PMU_WIN_BASE_LO(w)   (0x020u + 0x10u * (unsigned)(w))   /* RW: base [31:0] */
+#define IDL_PMU_WIN_BASE_HI(w)   (0x024u + 0x10u * (unsigned)(w))   /* RW: [7:0] base [39:32] */
+#define IDL_PMU_WIN_LIMIT_LO(w)  (0x028u + 0x10u * (unsigned)(w))   /* RW: limit, inclusive */
+#define IDL_PMU_WIN_LIMIT_HI(w)  (0x02Cu + 0x10u * (unsigned)(w))   /* RW: [7:0] [39:32] */
+#define IDL_PMU_RD_BOUND(i)      (0x080u + 4u * (unsigned)(i))      /* RW: reset 16 (i + 1) */
+#define IDL_PMU_WR_BOUND(i)      (0x0C0u + 4u * (unsigned)(i))      /* RW: reset 16 (i + 1) */
+
+/* Snapshot registers (RO; 0 before the first SNAPSHOT) */
+#define IDL_PMU_SNAP_CYCLE_LO    0x100u
+#define IDL_PMU_SNAP_CYCLE_HI    0x104u   /* [15:0] CYCLE [47:32] */
+#define IDL_PMU_SNAP_PEAK        0x108u
+#define IDL_PMU_SNAP_PEAK_RD_SHIFT      0u
+#define IDL_PMU_SNAP_PEAK_RD_MASK       0x0000001Fu
+#define IDL_PMU_SNAP_PEAK_WR_SHIFT      16u
+#define IDL_PMU_SNAP_PEAK_WR_MASK       0x001F0000u
+#define IDL_PMU_SNAP_OVF         0x10Cu   /* fields as IDL_PMU_OVF */
+#define IDL_PMU_SNAP_RD_UNTRK    0x110u
+#define IDL_PMU_SNAP_WR_UNTRK    0x114u
+#define IDL_PMU_SNAP_RD_COUNT(w)    (0x120u + 0x18u * (unsigned)(w))
+#define IDL_PMU_SNAP_WR_COUNT(w)    (0x124u + 0x18u * (unsigned)(w))
+#define IDL_PMU_SNAP_RD_BYTES_LO(w) (0x128u + 0x18u * (unsigned)(w))
+#define IDL_PMU_SNAP_RD_BYTES_HI(w) (0x12Cu + 0x18u * (unsigned)(w))   /* [15:0] [47:32] */
+#define IDL_PMU_SNAP_WR_BYTES_LO(w) (0x130u + 0x18u * (unsigned)(w))
+#define IDL_PMU_SNAP_WR_BYTES_HI(w) (0x134u + 0x18u * (unsigned)(w))   /* [15:0] [47:32] */
+#define IDL_PMU_SNAP_RD_HIST(k)     (0x180u + 4u * (unsigned)(k))
+#define IDL_PMU_SNAP_WR_HIST(k)     (0x1C0u + 4u * (unsigned)(k))
 
 /* ==========================================================================================
  * Trace stream (doc/stream.rst); names as in idl_pkg with the IDL_ prefix
