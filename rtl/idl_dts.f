@@ -20,6 +20,7 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/trig/trig.f
 -f rtl/syssrc/syssrc.f
 -f rtl/jtag/jtag.f
+rtl/top/idl_src_link.sv
 rtl/top/idl_core_trace.sv
 rtl/top/idl_sys_trace.sv
 rtl/top/idl_tap_trace.sv

@@ -1,16 +1,9 @@
 // idl_sys_trace: the trace path of the system message source, from its events to the funnel.
 // Function: system domain: idl_sys_src turns trigger, run-control, stimulus and SYNC events
-//   into messages, idl_pktz turns them into words, and idl_fifo_async carries the words
-//   {data, nbytes, eop, marker} into the trace domain. The funnel's flush request (trace
-//   pulse) crosses through idl_sync_pulse and its SYNC flag (trace level) through
-//   idl_sync_2ff, exactly as in idl_core_trace.
-// Latency: source and packetizer as in their units; FIFO 3 to 4 trace cycles from a word
-//   written to fifo_valid_o. Flush request: 3 to 4 system cycles through the pulse
-//   synchronizer plus FLUSH_DELAY system cycles.
-// Ordering hazard: the SYNC flag and the request pulse cross through separate synchronizers;
-//   the pulse is delayed FLUSH_DELAY more cycles so that the flag is stable two cycles before
-//   it at any clock ratio (as in idl_core_trace). flush.done is not used: completion returns
-//   to the funnel as the flush marker.
+//   into messages, and idl_src_link packetizes them and carries the words {data, nbytes,
+//   eop, marker} into the trace domain, with the funnel's flush request and SYNC flag
+//   crossing the other way (the same link as every other source).
+// Latency: source as in its unit; packetizer, FIFO and flush crossings as in idl_src_link.
 // Handshakes: fifo_valid_o / fifo_ready_i is the FIFO read side (valid/ready, trace clock).
 module idl_sys_trace
   import idl_pkg::*;
@@ -46,39 +39,13 @@ module idl_sys_trace
   output logic                  fifo_marker_o   // flush marker
 );
 
-  // Two largest packets (12 bytes) plus a marker fit easily; the depth matches the cores'.
-  localparam int unsigned FIFO_DEPTH = (W == 64) ? 16 : 32;
-  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH) + 1;
-  localparam int unsigned FIFO_W = W + NB_W + 2;  // {data, nbytes, eop, marker}
-  localparam int unsigned FLUSH_DELAY = 2;  // extra system cycles on the request
-  localparam int unsigned FREE_W = PKTZ_FREE_W;
-
   idl_msg_if msg ();
   idl_flush_if flush ();
-  idl_word_if #(
-    .W        (W),
-    .NUM_LINKS(1)
-  ) pkt_out ();
 
-  logic                   src_idle;
-  logic                   pktz_idle;
-  logic [FIFO_CNT_W-1:0]  fifo_wr_count;
-  logic [FIFO_CNT_W-1:0]  fifo_rd_count;
-  logic [FIFO_W-1:0]      fifo_wr_data;
-  logic [FIFO_W-1:0]      fifo_rd_data;
-  logic [FREE_W-1:0]      fifo_free;
-  logic                   flush_pulse;
-  logic [FLUSH_DELAY-1:0] flush_dly_q;
-  logic                   flush_busy;
+  logic src_idle;
+  logic pktz_idle;  // packetizer of the source link idle
 
-  if (W != 32 && W != 64) begin : g_param_check_w
-    $error("idl_sys_trace: W must be 32 or 64");
-  end
-  if (FIFO_CNT_W > FREE_W) begin : g_param_check_free
-    $error("idl_sys_trace: the FIFO count does not fit the packetizer's free-word input");
-  end
-
-  // ---- source and packetizer -----------------------------------------------------------
+  // ---- source and source link ----------------------------------------------------------
   idl_sys_src #(
     .NUM_CORES(NUM_CORES)
   ) u_sys_src (
@@ -98,77 +65,26 @@ module idl_sys_trace
     .idle_o      (src_idle)
   );
 
-  idl_pktz #(
+  idl_src_link #(
     .W(W)
-  ) u_pktz (
-    .clk_i      (sys_clk_i),
-    .rst_ni     (sys_rst_ni),
-    .msg        (msg),
-    .out        (pkt_out),
-    .fifo_free_i(fifo_free),
-    .idle_o     (pktz_idle)
+  ) u_link (
+    .clk_i        (sys_clk_i),
+    .rst_ni       (sys_rst_ni),
+    .msg          (msg),
+    .flush        (flush),
+    .idle_o       (pktz_idle),
+    .trace_clk_i  (trace_clk_i),
+    .trace_rst_ni (trace_rst_ni),
+    .flush_req_i  (flush_req_i),
+    .flush_sync_i (flush_sync_i),
+    .fifo_valid_o (fifo_valid_o),
+    .fifo_ready_i (fifo_ready_i),
+    .fifo_data_o  (fifo_data_o),
+    .fifo_nbytes_o(fifo_nbytes_o),
+    .fifo_eop_o   (fifo_eop_o),
+    .fifo_marker_o(fifo_marker_o)
   );
 
   assign idle_o = src_idle && pktz_idle;
-
-  // ---- dual-clock FIFO into the trace domain -------------------------------------------
-  assign fifo_wr_data = {pkt_out.data[0], pkt_out.nbytes[0], pkt_out.eop[0], pkt_out.marker[0]};
-  assign fifo_free    = FREE_W'(FIFO_DEPTH) - FREE_W'(fifo_wr_count);
-
-  idl_fifo_async #(
-    .W    (FIFO_W),
-    .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-    .wr_clk_i  (sys_clk_i),
-    .wr_rst_ni (sys_rst_ni),
-    .wr_valid_i(pkt_out.valid[0]),
-    .wr_ready_o(pkt_out.ready[0]),
-    .wr_data_i (fifo_wr_data),
-    .wr_count_o(fifo_wr_count),
-    .rd_clk_i  (trace_clk_i),
-    .rd_rst_ni (trace_rst_ni),
-    .rd_valid_o(fifo_valid_o),
-    .rd_ready_i(fifo_ready_i),
-    .rd_data_o (fifo_rd_data),
-    .rd_count_o(fifo_rd_count)
-  );
-
-  assign {fifo_data_o, fifo_nbytes_o, fifo_eop_o, fifo_marker_o} = fifo_rd_data;
-
-  // ---- flush request from the funnel ---------------------------------------------------
-  idl_sync_pulse u_flush_pulse (
-    .src_clk_i  (trace_clk_i),
-    .src_rst_ni (trace_rst_ni),
-    .src_pulse_i(flush_req_i),
-    .src_busy_o (flush_busy),
-    .dst_clk_i  (sys_clk_i),
-    .dst_rst_ni (sys_rst_ni),
-    .dst_pulse_o(flush_pulse)
-  );
-
-  idl_sync_2ff #(
-    .W        (1),
-    .RESET_VAL(1'b0)
-  ) u_flush_sync (
-    .clk_i (sys_clk_i),
-    .rst_ni(sys_rst_ni),
-    .d_i   (flush_sync_i),
-    .q_o   (flush.sync)
-  );
-
-  always_ff @(posedge sys_clk_i) begin
-    if (!sys_rst_ni) begin
-      flush_dly_q <= '0;
-    end else begin
-      flush_dly_q <= {flush_dly_q[FLUSH_DELAY-2:0], flush_pulse};
-    end
-  end
-
-  assign flush.req = flush_dly_q[FLUSH_DELAY-1];
-
-  // The funnel issues the next flush only after the previous marker has returned, so busy is
-  // not needed; the read-side count is not used (the funnel uses fifo_valid_o).
-  logic unused_fifo_status;
-  assign unused_fifo_status = ^{flush_busy, fifo_rd_count, flush.done};
 
 endmodule
