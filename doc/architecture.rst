@@ -84,12 +84,12 @@ of another domain.
    * - source (core i, system)
      - trace
      - packet words
-     - ``idl_fifo_async`` (Gray pointers through ``idl_sync_gray``)
+     - ``idl_fifo_async`` (Gray pointers through ``idl_sync_gray``), inside ``idl_src_link``
    * - trace
      - source
      - flush request (pulse) and its SYNC flag (quasi-static, stable from before the pulse
        until the flush completes)
-     - ``idl_sync_pulse``, ``idl_sync_2ff``
+     - ``idl_sync_pulse``, ``idl_sync_2ff``, inside ``idl_src_link``
    * - system
      - trace, core i
      - register access and its response
@@ -145,6 +145,18 @@ Configuration registers of a unit live in that unit's domain, with one exception
 comparators' mode and values sit in the system domain and are read by the core-domain slices
 as quasi-static configuration, which the trigger unit locks while a slice uses it
 (:doc:`trig`).
+
+Every trace source, core, tap and system source alike, reaches the trace domain through one
+source link, ``idl_src_link`` (``rtl/top``), instantiated by ``idl_core_trace``,
+``idl_tap_trace`` and ``idl_sys_trace``. It holds the source's ``idl_pktz``, its
+``idl_fifo_async`` of ``{data, nbytes, eop, marker}`` words (16 deep at ``FUNNEL_W`` 64, 32
+at 32, the same for every source), the packetizer's free-word count taken from the FIFO's
+registered write-side count, and the two flush crossings from the funnel: the request pulse
+through ``idl_sync_pulse`` and two more source cycles (``FLUSH_DELAY``), the SYNC flag through
+``idl_sync_2ff``. The two crossings have separate synchronizers, so at some clock ratios the
+flag alone would not lead the pulse by the two source cycles the flush interface requires;
+the delay keeps that lead at any ratio. The source side is ``idl_msg_if`` and
+``idl_flush_if``; the trace side is the FIFO's flat read port to the funnel.
 
 Common cells
 ------------

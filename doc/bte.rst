@@ -43,7 +43,8 @@ Files
    * - ``rtl/bte/idl_bte_regs.sv``
      - register slice (frame 20 + j)
    * - ``rtl/top/idl_tap_trace.sv``
-     - one tap's trace path: capture, tracker, encoder, packetizer, dual-clock FIFO
+     - one tap's trace path: capture, tracker, encoder, monitor, and the source link
+       ``idl_src_link`` (packetizer, dual-clock FIFO, flush crossings) shared by every source
    * - ``dv/assert/idl_bte_chk.sv``, ``dv/assert/bind_bte.sv``
      - bound checker
 

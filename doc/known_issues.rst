@@ -78,10 +78,6 @@ Design weaknesses
 * Memory sink: the write-response ID is not compared with ``AWID``; a response with no burst
   outstanding is ignored, not reported.
 * ``idl_dts``: the memory sink's ``idle_o`` is not used until the power controller is built.
-* ``idl_core_trace``, ``idl_tap_trace`` and ``idl_sys_trace`` each repeat the same source link
-  (packetizer, dual-clock FIFO sized from ``W``, flush pulse and SYNC-flag crossings with
-  ``FLUSH_DELAY``); one shared module should serve all three. Left as it is this time: the
-  change touches every source's path and needs a full top-level run.
 * ``idl_axi_tracker``: enabling the tap capture while the port carries traffic leaves the
   tracker unaware of the transactions already open: their responses are orphans (a false
   tap protocol error in frame 0), and data bursts owed to earlier AWs are given to later

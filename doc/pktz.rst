@@ -4,7 +4,9 @@ Packetizer
 ``idl_pktz`` (one per source, in the source's clock domain) turns each message of its encoder
 into one packet (:doc:`stream`, Packets) and writes the packet as ``W``-bit words into the
 source's dual-clock FIFO (:doc:`stream`, Word link). It sits between the encoder's message
-link (``idl_msg_if``) and the write side of ``idl_fifo_async``.
+link (``idl_msg_if``) and the write side of ``idl_fifo_async``; the two sit together in the
+source link ``idl_src_link`` that every source uses (:doc:`architecture`, Clock-domain
+crossings).
 
 .. contents::
    :local:

@@ -121,7 +121,8 @@ The units:
 * ``pktz``: the packetizer ``idl_pktz``;
 * ``fifo_async``: ``idl_fifo_async`` with the word width (``FUNNEL_W`` plus byte count, ``eop``
   and ``marker``) and depth (16 at ``FUNNEL_W`` 64, 32 at 32) of the packetizer FIFO in
-  ``idl_core_trace``, write side on the core clock and read side on the trace clock;
+  ``idl_src_link`` (every source's link), write side on the core clock and read side on the
+  trace clock;
 * ``sink_sram``: the on-chip sink ``idl_sink_sram`` with its SRAM (below);
 * ``fifo_funnel``: one such FIFO per funnel input, read by ``idl_funnel``, so that the read-side
   paths through the funnel are timed as they are assembled (every input built, one write clock

@@ -25,8 +25,8 @@ Files
    * - ``rtl/syssrc/idl_sys_src_regs.sv``
      - frame 8 registers, stimulus writes
    * - ``rtl/top/idl_sys_trace.sv``
-     - ``idl_sys_src``, its ``idl_pktz``, its ``idl_fifo_async`` into the trace domain and the
-       flush crossings (as ``idl_core_trace`` for a core)
+     - ``idl_sys_src`` and its source link ``idl_src_link`` (packetizer, dual-clock FIFO into
+       the trace domain and the flush crossings, the same module as for a core or a tap)
    * - ``dv/assert/idl_sys_src_chk.sv``, ``bind_trig.sv``
      - bound checker
 
@@ -164,10 +164,11 @@ edge, so its entry carries that cycle's timestamp.
 Crossings
 ---------
 
-Through ``idl_sys_trace``: packet words into the trace domain through ``idl_fifo_async``; the
-funnel's flush request through ``idl_sync_pulse`` plus ``FLUSH_DELAY`` system cycles and its
-SYNC flag through ``idl_sync_2ff``, exactly as ``idl_core_trace`` does for a core. The inputs
-of ``idl_sys_src`` are all system-domain signals.
+Through the source link ``idl_src_link`` in ``idl_sys_trace``, the module every source uses
+(:doc:`architecture`, Clock-domain crossings): packet words into the trace domain through
+``idl_fifo_async``; the funnel's flush request through ``idl_sync_pulse`` plus ``FLUSH_DELAY``
+system cycles and its SYNC flag through ``idl_sync_2ff``. The inputs of ``idl_sys_src`` are
+all system-domain signals.
 
 What was run
 ------------
