@@ -1,6 +1,6 @@
 # OpenROAD flow configuration of idl_fifo_async (make synth-unit).
 # The top syn/idl_fifo_async_flat.sv sets the word width and depth of the FIFO in
-# idl_core_trace from UNIT_PARAMS (FUNNEL_W of the shipped configuration).
+# idl_src_link from UNIT_PARAMS (FUNNEL_W of the shipped configuration).
 include $(dir $(DESIGN_CONFIG))orfs_asap7.mk
 
 export DESIGN_NAME       = idl_fifo_async_flat

@@ -1,7 +1,7 @@
 // idl_fifo_async_flat: synthesis top of idl_fifo_async for the per-unit timing run (make
 //   synth-unit), with the word width and depth of the packetizer-to-funnel FIFO in
-//   idl_core_trace: W = FUNNEL_W + byte count + eop + marker, DEPTH 16 at FUNNEL_W 64 and 32
-//   at FUNNEL_W 32 (the same formulas; keep them in step with idl_core_trace).
+//   idl_src_link: W = FUNNEL_W + byte count + eop + marker, DEPTH 16 at FUNNEL_W 64 and 32
+//   at FUNNEL_W 32 (the same formulas; keep them in step with idl_src_link).
 // Function: wiring only; idl_fifo_async's function, latency and handshakes apply unchanged.
 // Latency: none added. Handshakes: valid/ready on both sides; write side in the core clock,
 //   read side in the trace clock.

@@ -1,6 +1,6 @@
 // idl_fifo_funnel_flat: synthesis top of the trace-domain input of the block for the per-unit
 //   timing run (make synth-unit): one idl_fifo_async per funnel input (word width and depth
-//   as in idl_core_trace) with its read side on idl_funnel, so that the paths from the FIFO
+//   as in idl_src_link) with its read side on idl_funnel, so that the paths from the FIFO
 //   read registers through the funnel's arbitration back to the FIFO read pointers, and from
 //   the FIFO storage through the funnel's input multiplexer, are timed as assembled. Every
 //   input is built (SRC_PRESENT all ones). All write sides share one core clock port.
@@ -16,7 +16,7 @@ module idl_fifo_funnel_flat
   localparam int unsigned NUM_SOURCES = NUM_CORES + NUM_TAPS + 1,   // funnel inputs
   localparam int unsigned NB_W        = $clog2(W / 8) + 1,          // byte count width
   localparam int unsigned FIFO_W      = W + NB_W + 2,               // {data, nbytes, eop, marker}
-  localparam int unsigned FIFO_DEPTH  = (W == 64) ? 16 : 32,        // as in idl_core_trace
+  localparam int unsigned FIFO_DEPTH  = (W == 64) ? 16 : 32,        // as in idl_src_link
   localparam int unsigned CNT_W       = $clog2(FIFO_DEPTH) + 1      // FIFO count width
 ) (
   // clocks and resets

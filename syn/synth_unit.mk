@@ -29,7 +29,7 @@ params_ite    = RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH) \
 params_funnel = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
                 W $(call cfg_param,FUNNEL_W)
 params_pktz   = W $(call cfg_param,FUNNEL_W)
-# The FIFO's word width and depth follow from FUNNEL_W as in idl_core_trace (flat wrapper).
+# The FIFO's word width and depth follow from FUNNEL_W as in idl_src_link (flat wrapper).
 params_fifo_async = FUNNEL_W $(call cfg_param,FUNNEL_W)
 params_sink_sram  = W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES)
 params_sink_mem   = W $(call cfg_param,FUNNEL_W)
