@@ -6,6 +6,8 @@
 #   make format                         rewrite the sources in the Verible format
 #   make synth [CONFIG=main]            whole-design OpenROAD synthesis, timing per clock
 #                                       before placement (build/syn_dts)
+#   make formal [FORMAL_BUILD=dir]      SymbiYosys proofs of the small control blocks in
+#                                       dv/formal (doc/formal.rst); formal-<block> runs one
 #   make synth-unit [UNIT="ite funnel pktz fifo_async sink_sram fifo_funnel"] [CONFIG=...]
 #                                       per-unit OpenROAD synthesis and pre-placement timing
 #                                       on ASAP7 (build/syn; SYN_BUILD= another folder)
@@ -65,6 +67,27 @@ format:
 
 clean:
 	rm -rf build
+
+# Formal: every task of dv/formal/<block>/<block>.sby must end with the status PASS (a proof
+# closed, or every cover reached); FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status fails.
+FORMAL_BLOCKS := fifo_sync skid reg_arb sink_mem_axi funnel_arb sync_pulse
+FORMAL_BUILD  ?= build/formal
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL_BLOCKS))
+
+formal-%:
+	@test -f dv/formal/$*/$*.sby || { echo "formal: no dv/formal/$*/$*.sby"; exit 1; }
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -rf $(abspath $(FORMAL_BUILD))/$*_*
+	@echo "formal: $* (log $(FORMAL_BUILD)/$*.log)"
+	@cd dv/formal/$* && sby -f -j $(JOBS) --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby \
+	  > $(abspath $(FORMAL_BUILD))/$*.log 2>&1; \
+	tasks=$$(sby --dumptasks $*.sby); test -n "$$tasks" || { echo "formal: $* has no tasks"; exit 1; }; \
+	bad=0; for t in $$tasks; do \
+	  st=$$(cat $(abspath $(FORMAL_BUILD))/$*_$$t/status 2>/dev/null | cut -d' ' -f1); \
+	  echo "formal: $*/$$t $${st:-NO STATUS}"; test "$$st" = PASS || bad=1; \
+	done; test $$bad -eq 0
 
 .PHONY: synth synth-unit
 synth:
