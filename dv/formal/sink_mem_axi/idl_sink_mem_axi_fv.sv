@@ -1,0 +1,207 @@
+// idl_sink_mem_axi_fv: formal harness and properties of the memory sink's AXI write master
+//   idl_sink_mem_axi (SymbiYosys, sink_mem_axi.sby): its outstanding-burst credit counter,
+//   address channel and error halt.
+// Environment: every input is free in every cycle (descriptor, beats, space check, start,
+//   configuration and the slave's AWREADY, WREADY, BVALID, BRESP, BID and read channels),
+//   except that the slave keeps AXI4's write response dependency: while a burst is
+//   outstanding, BVALID only in a cycle after that burst's AW and WLAST handshakes. With no
+//   burst outstanding BVALID is free. rst_ni is low in the first cycle and free afterwards
+//   (reset under traffic).
+// Properties (doc/sink_mem.rst, Buffer and AXI master; Errors): at most MAX_OUTSTANDING
+//   bursts outstanding, and the count equals bursts issued minus responses taken (a response
+//   with no burst outstanding is ignored); a burst is issued only with fewer than
+//   MAX_OUTSTANDING outstanding and then finds room in the write-data and response queues;
+//   nothing is issued after a logged bus error of the capture, nor in a failing response's
+//   cycle, and the halt holds until the next start; AWVALID is held with a stable AW payload
+//   until AWREADY; busy_o is high while a burst is outstanding.
+// Form: clocked assert property of one expression (sampled values, as in SVA), $past kept in
+//   explicit registers. The harness relies on initial values of its own registers only.
+module idl_sink_mem_axi_fv
+  import idl_pkg::*;
+  import idl_sink_mem_pkg::*;
+(
+  // clock and reset
+  input logic                   clk_i,          // system clock
+  input logic                   rst_ni,         // synchronous reset, active low
+  // master inputs (free)
+  input logic [AXI_ADDR_W-1:0]  cfg_base_i,     // MSINK_BASE
+  input logic [AXI_CACHE_W-1:0] cfg_cache_i,    // AWCACHE
+  input logic [AXI_PROT_W-1:0]  cfg_prot_i,     // AWPROT
+  input logic [AXI_QOS_W-1:0]   cfg_qos_i,      // AWQOS
+  input logic                   start_i,        // capture starts
+  input logic                   desc_valid_i,   // a closed burst waits
+  input burst_desc_t            desc_i,         // the oldest one
+  input logic                   beat_valid_i,   // a beat is buffered
+  input logic [AXI_DATA_W-1:0]  beat_data_i,    // its data
+  input logic                   space_ok_i,     // the head burst fits
+  // AXI slave (free)
+  input logic                   awready_i,
+  input logic                   wready_i,
+  input logic                   bvalid_i,
+  input logic [AXI_ID_W-1:0]    bid_i,
+  input logic [AXI_RESP_W-1:0]  bresp_i,
+  input logic                   arready_i,
+  input logic                   rvalid_i,
+  input logic [AXI_ID_W-1:0]    rid_i,
+  input logic [AXI_DATA_W-1:0]  rdata_i,
+  input logic [AXI_RESP_W-1:0]  rresp_i,
+  input logic                   rlast_i
+);
+
+  localparam int unsigned RW = OUTST_W + 1;  // reference width: room to see a fifth burst
+  localparam int unsigned AW_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + AXI_LEN_W + AXI_SIZE_W +
+    AXI_BURST_W + 1 + AXI_CACHE_W + AXI_PROT_W + AXI_QOS_W;
+
+  idl_axi_if m_axi ();
+
+  logic                  desc_pop_o;
+  logic                  beat_pop_o;
+  logic                  issue_o;
+  logic [OFS_W-1:0]      issue_end_o;
+  logic                  commit_o;
+  logic [OFS_W-1:0]      commit_end_o;
+  logic                  commit_wraps_o;
+  logic                  err_log_o;
+  logic [AXI_RESP_W-1:0] err_resp_o;
+  logic [AXI_ADDR_W-1:0] err_addr_o;
+  logic                  halt_o;
+  logic                  busy_o;
+  logic [OUTST_W-1:0]    outstanding_o;
+
+  assign m_axi.awready = awready_i;
+  assign m_axi.wready  = wready_i;
+  assign m_axi.bvalid  = bvalid_i;
+  assign m_axi.bid     = bid_i;
+  assign m_axi.bresp   = bresp_i;
+  assign m_axi.arready = arready_i;
+  assign m_axi.rvalid  = rvalid_i;
+  assign m_axi.rid     = rid_i;
+  assign m_axi.rdata   = rdata_i;
+  assign m_axi.rresp   = rresp_i;
+  assign m_axi.rlast   = rlast_i;
+
+  idl_sink_mem_axi u_dut (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_base_i    (cfg_base_i),
+    .cfg_cache_i   (cfg_cache_i),
+    .cfg_prot_i    (cfg_prot_i),
+    .cfg_qos_i     (cfg_qos_i),
+    .start_i       (start_i),
+    .desc_valid_i  (desc_valid_i),
+    .desc_i        (desc_i),
+    .desc_pop_o    (desc_pop_o),
+    .beat_valid_i  (beat_valid_i),
+    .beat_data_i   (beat_data_i),
+    .beat_pop_o    (beat_pop_o),
+    .space_ok_i    (space_ok_i),
+    .issue_o       (issue_o),
+    .issue_end_o   (issue_end_o),
+    .commit_o      (commit_o),
+    .commit_end_o  (commit_end_o),
+    .commit_wraps_o(commit_wraps_o),
+    .err_log_o     (err_log_o),
+    .err_resp_o    (err_resp_o),
+    .err_addr_o    (err_addr_o),
+    .halt_o        (halt_o),
+    .m_axi         (m_axi),
+    .busy_o        (busy_o),
+    .outstanding_o (outstanding_o)
+  );
+
+  logic [AW_PAYLOAD_W-1:0] aw_payload;
+  logic                    b_take;    // a response taken: one is outstanding
+  logic                    b_fail;    // it is SLVERR or DECERR
+  logic                    queues_ok; // both queues of the master have room
+
+  assign aw_payload = {m_axi.awid, m_axi.awaddr, m_axi.awlen, m_axi.awsize, m_axi.awburst,
+                       m_axi.awlock, m_axi.awcache, m_axi.awprot, m_axi.awqos};
+  assign queues_ok  = u_dut.wq_in_ready && u_dut.bq_in_ready;
+
+  // ---- reset in the first cycle --------------------------------------------------------
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+  end
+
+  // ---- reference counter and previous cycle --------------------------------------------
+  logic [RW-1:0]           issued_q;   // bursts issued minus responses taken
+  logic                    run_q = 1'b0;
+  logic                    aw_stall_q;  // AWVALID without AWREADY in the previous cycle
+  logic [AW_PAYLOAD_W-1:0] aw_payload_q;
+  logic                    halt_hold_q; // halted or failing response, and no start
+  logic [RW-1:0]           aw_done_q;   // AW handshakes minus responses taken
+  logic [RW-1:0]           w_done_q;    // WLAST handshakes minus responses taken
+  logic                    aw_fire;
+  logic                    wlast_fire;
+
+  assign b_take = m_axi.bvalid && m_axi.bready && issued_q != '0;
+  assign b_fail = b_take && m_axi.bresp[1];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= issued_q + RW'(issue_o) - RW'(b_take);
+    end
+  end
+
+  assign aw_fire    = m_axi.awvalid && m_axi.awready;
+  assign wlast_fire = m_axi.wvalid && m_axi.wready && m_axi.wlast;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_done_q <= '0;
+      w_done_q  <= '0;
+    end else begin
+      aw_done_q <= aw_done_q + RW'(aw_fire) - RW'(b_take);
+      w_done_q  <= w_done_q + RW'(wlast_fire) - RW'(b_take);
+    end
+  end
+
+  // AXI4 write response dependency (in the slave): a response follows its burst's address
+  // and last data handshakes, in a later cycle.
+  always_comb begin
+    if (rst_ni && issued_q != '0 && m_axi.bvalid) assume (aw_done_q != '0 && w_done_q != '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    run_q        <= rst_ni;
+    aw_stall_q   <= rst_ni && m_axi.awvalid && !m_axi.awready;
+    aw_payload_q <= aw_payload;
+    halt_hold_q  <= rst_ni && (halt_o || b_fail) && !start_i;
+  end
+
+  // ---- properties ----------------------------------------------------------------------
+  // verilog_format: off
+  a_outst_limit: assert property (@(posedge clk_i) !rst_ni ||
+    outstanding_o <= OUTST_W'(MAX_OUTSTANDING));
+  a_outst_count: assert property (@(posedge clk_i) !rst_ni || RW'(outstanding_o) == issued_q);
+  a_issue_credit: assert property (@(posedge clk_i) !rst_ni || !issue_o ||
+    outstanding_o < OUTST_W'(MAX_OUTSTANDING));
+  a_issue_room: assert property (@(posedge clk_i) !rst_ni || !issue_o || queues_ok);
+  a_no_issue_err: assert property (@(posedge clk_i) !rst_ni || !issue_o || (!halt_o && !b_fail));
+  a_halt_held: assert property (@(posedge clk_i) !rst_ni || !halt_hold_q || halt_o);
+  a_aw_held: assert property (@(posedge clk_i) !rst_ni || !aw_stall_q ||
+    (m_axi.awvalid && aw_payload == aw_payload_q));
+  a_busy: assert property (@(posedge clk_i) !rst_ni || outstanding_o == '0 || busy_o);
+
+  // ---- covers --------------------------------------------------------------------------
+  c_fourth: cover property (@(posedge clk_i) rst_ni &&
+    outstanding_o == OUTST_W'(MAX_OUTSTANDING - 1) && issue_o && !b_take);
+  c_four_retire: cover property (@(posedge clk_i) rst_ni &&
+    outstanding_o == OUTST_W'(MAX_OUTSTANDING) && b_take && !m_axi.bresp[1]);
+  c_blocked: cover property (@(posedge clk_i) rst_ni &&
+    outstanding_o == OUTST_W'(MAX_OUTSTANDING) && desc_valid_i && !b_take);
+  c_err_with_out: cover property (@(posedge clk_i) rst_ni && b_fail && !halt_o &&
+    outstanding_o == OUTST_W'(3));
+  c_restart: cover property (@(posedge clk_i) rst_ni && halt_o && start_i && issued_q != '0);
+  c_stray_b: cover property (@(posedge clk_i) rst_ni && m_axi.bvalid && issued_q == '0);
+  // verilog_format: on
+
+endmodule
