@@ -4,8 +4,9 @@
 #           a round-robin choice at both levels); packets of up to 3 words.
 #   credit  the credit bound of every member at both levels with a constant configuration,
 #           no flush and weights of 0 to 2; the same inputs and packets.
-#   starve  the wait bound of input 0: NUM_CORES 1, NUM_TAPS 1 (three groups of one input),
-#           packets of up to 2 words, weights of 0 or 1, WAIT_MAX 24 (doc/formal.rst).
+#   starve  the wait bound of input 0 with a constant configuration, no flush, weights of
+#           0 or 1 and packets of up to 2 words; the same inputs; WAIT_MAX 108 (from the
+#           funnel page's no-starvation argument, doc/formal.rst).
 #   cover, cover_starve: the properties are reached in both environments.
 [tasks]
 prove
@@ -34,8 +35,8 @@ cover_starve: smtbmc yices
 prove: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=0
 cover: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=0
 credit: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=1
-starve: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=1 -G NUM_CORES=1 -G PKT_MAX=2 -G W_MAX=1 -G WAIT_MAX=24
-cover_starve: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=1 -G NUM_CORES=1 -G PKT_MAX=2 -G W_MAX=1 -G WAIT_MAX=24
+starve: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=1 -G PKT_MAX=2 -G W_MAX=1 -G WAIT_MAX=108
+cover_starve: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=1 -G PKT_MAX=2 -G W_MAX=1 -G WAIT_MAX=108
 prep -top idl_funnel_arb_fv
 
 [files]

@@ -330,11 +330,16 @@ module idl_funnel_arb_fv #(
 
   // ---- covers --------------------------------------------------------------------------
   c_slot1: cover property (@(posedge clk_i) rst_ni && out_valid1_o && mid_q[out_src0_o]);
-  c_flush_start: cover property (@(posedge clk_i) rst_ni && !STARVE &&
-    (start & flush_busy_i) != '0 && (in_valid_i & ~flush_busy_i & ~mid_q & start_ok) != '0);
   c_held_grant: cover property (@(posedge clk_i) rst_ni && (start & partial_q) != '0 &&
     (in_valid_i & ~take & start_ok & ~mid_q) != '0);
   // verilog_format: on
+
+  // A flush start over another offered start (flush is off with STARVE).
+  if (!STARVE) begin : g_cover_flush
+    c_flush_start :
+    cover property (@(posedge clk_i) rst_ni && (start & flush_busy_i) != '0 &&
+                    (in_valid_i & ~flush_busy_i & ~mid_q & start_ok) != '0);
+  end
 
   // The wait is not vacuous: input 0 is taken after several packet starts of the others.
   if (STARVE && WAIT_MAX != 0) begin : g_cover_wait
