@@ -2,7 +2,8 @@
 // Checks: count_o within 0..DEPTH and equal to a shadow count of words moved; in_ready_o
 //   low exactly when full, out_valid_o high exactly when not empty; in_valid_i held with
 //   stable in_data_i until taken (input rule); out_valid_o held with stable out_data_o until
-//   taken; indices stay below DEPTH.
+//   taken; indices stay below DEPTH; every output word is the oldest word pushed and not yet
+//   taken (a reference queue: order and values, no loss, no duplication).
 module idl_fifo_sync_chk #(
   parameter int unsigned W     = 8,  // word width
   parameter int unsigned DEPTH = 4   // words
@@ -23,6 +24,23 @@ module idl_fifo_sync_chk #(
   localparam int unsigned CW = $clog2(DEPTH + 1);
 
   int unsigned shadow_q;  // words written minus words read
+  logic [W-1:0] ref_q[$];  // words pushed and not yet taken, oldest first
+  logic         ref_any;   // the reference holds a word
+  logic [W-1:0] ref_head;  // its oldest word
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ref_q.delete();
+    end else begin
+      if (out_valid_o && out_ready_i && ref_q.size() != 0) void'(ref_q.pop_front());
+      if (in_valid_i && in_ready_o) ref_q.push_back(in_data_i);
+    end
+  end
+
+  always_comb begin
+    ref_any  = ref_q.size() != 0;
+    ref_head = ref_any ? ref_q[0] : '0;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -57,6 +75,10 @@ module idl_fifo_sync_chk #(
   a_out_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_data_o)))
     else $error("idl_fifo_sync_chk: out_valid_o dropped or out_data_o changed before taken");
+
+  a_out_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> (ref_any && out_data_o == ref_head))
+    else $error("idl_fifo_sync_chk: output word is not the oldest word pushed");
 
   a_idx_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (32'(wr_idx_q) < DEPTH) && (32'(rd_idx_q) < DEPTH))

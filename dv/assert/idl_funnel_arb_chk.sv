@@ -9,7 +9,11 @@
 //   with room; inside a packet slot 0 carries the open packet's word; slot 1 follows a
 //   partial last word, belongs to another input and is never a marker; after the open input
 //   won its own slot-1 pick (grant held), no packet is open and the next grant goes to that
-//   input when it offers a word and may start one, unless an input in flush requests.
+//   input when it offers a word and may start one, unless an input in flush requests. At the
+//   ports: every word taken is in a slot of the pushed pair and every slot names a word taken;
+//   slot 0 and slot 1 carry their input's word with the bytes above nbytes cleared, its byte
+//   count and flags; one packet start a cycle; a packet start passes over an input in flush
+//   offering one only for a lower input in flush; locked_o exactly while a packet is open.
 module idl_funnel_arb_chk #(
   parameter  int unsigned NUM_CORES   = 4,
   parameter  int unsigned NUM_TAPS    = 4,
@@ -35,6 +39,10 @@ module idl_funnel_arb_chk #(
   input logic [SRC_W-1:0]                 out_src0_o,
   input logic                             out_valid1_o,
   input logic [SRC_W-1:0]                 out_src1_o,
+  input logic [W-1:0]                     out_data0_o,
+  input logic [W-1:0]                     out_data1_o,
+  input logic [NB_W-1:0]                  out_nbytes1_o,
+  input logic                             locked_o,
   input logic [NUM_SOURCES-1:0]           start_ok,
   input logic                             locked_q,
   input logic                             hold_q,
@@ -55,6 +63,36 @@ module idl_funnel_arb_chk #(
   logic [NUM_SOURCES-1:0] owner_q;  // input of the open packet, one-hot
 
   assign take = in_valid_i & in_ready_o;
+
+  // Word with the bytes above nbytes cleared (Intake).
+  function automatic logic [W-1:0] masked(input logic [W-1:0] data, input logic [NB_W-1:0] nb);
+    logic [W-1:0] m;
+    for (int unsigned b = 0; b < WB; b++) begin
+      m[8*b+:8] = (b < 32'(nb)) ? data[8*b+:8] : 8'h00;
+    end
+    return m;
+  endfunction
+
+  logic [NUM_SOURCES-1:0] slots;      // inputs named by the pushed slots
+  logic [NUM_SOURCES-1:0] pkt_start;  // a packet's first word (or a marker) taken
+  logic                   flush_ok;   // the packet start taken respects flush priority
+
+  assign pkt_start = take & ~mid_q;
+
+  always_comb begin
+    slots = '0;
+    if (out_valid_o) slots[out_src0_o] = 1'b1;
+    if (out_valid1_o) slots[out_src1_o] = 1'b1;
+    flush_ok = 1'b1;
+    for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
+      for (int unsigned j = 0; j < NUM_SOURCES; j++) begin
+        if (pkt_start[k] && j != k && flush_busy_i[j] && in_valid_i[j] && !mid_q[j] &&
+            !(flush_busy_i[k] && k < j)) begin
+          flush_ok = 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -131,6 +169,38 @@ module idl_funnel_arb_chk #(
     out_valid1_o |-> out_valid_o && locked_q && in_eop_i[cur_q] && !out_marker0_o &&
     out_nbytes0_o < NB_W'(WB) && out_src1_o != out_src0_o && !win_marker)
   else $error("idl_funnel_arb_chk: slot 1 not a packet of another input behind a partial word");
+
+  // The formatter breaks property expressions apart; the properties are kept as written.
+  // verilog_format: off
+  a_take_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take == slots)
+  else $error("idl_funnel_arb_chk: words taken %b, slots name %b", take, slots);
+
+  a_slot0_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> out_data0_o == masked(in_data_i[out_src0_o], in_nbytes_i[out_src0_o]) &&
+    out_nbytes0_o == in_nbytes_i[out_src0_o] && out_marker0_o == in_marker_i[out_src0_o] &&
+    out_sop0_o == !mid_q[out_src0_o])
+  else $error("idl_funnel_arb_chk: slot 0 is not the word of input %0d", out_src0_o);
+
+  a_slot1_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid1_o |-> out_data1_o == masked(in_data_i[out_src1_o], in_nbytes_i[out_src1_o]) &&
+    out_nbytes1_o == in_nbytes_i[out_src1_o] && !mid_q[out_src1_o] && !in_marker_i[out_src1_o])
+  else $error("idl_funnel_arb_chk: slot 1 is not the packet start of input %0d", out_src1_o);
+
+  a_one_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pkt_start))
+  else $error("idl_funnel_arb_chk: more than one packet start in a cycle");
+
+  a_flush_lowest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_ok)
+  else $error("idl_funnel_arb_chk: packet start passed over an input in flush");
+
+  a_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) locked_o == held_q)
+  else $error("idl_funnel_arb_chk: locked_o disagrees with the open packet");
+  // verilog_format: on
 
   a_hold_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !locked_q)

@@ -1,9 +1,11 @@
 // idl_sync_pulse_chk: bound checker of idl_sync_pulse.
 // Checks (source domain): no src_pulse_i while src_busy_o; busy is high the cycle after an
 //   accepted pulse. (Destination domain): dst_pulse_o never high two cycles in a row.
-// Cross-domain: events delivered never exceed events accepted (counted on each side; the
-//   comparison is made in the destination domain on the counters, which is safe in
-//   simulation only).
+// Cross-domain: events delivered never exceed events accepted and at most one is in flight;
+//   while src_busy_o is low every accepted event has been delivered; an accepted event is
+//   delivered within 3 destination edges out of reset, and src_busy_o falls within 2 source
+//   edges of the delivery (counted on each side; comparing the counters of the other domain
+//   is safe in simulation only).
 module idl_sync_pulse_chk (
   input logic src_clk_i,    // source clock
   input logic src_rst_ni,   // source reset
@@ -33,6 +35,32 @@ module idl_sync_pulse_chk (
     end
   end
 
+  int unsigned delivered;       // delivered, the current pulse included
+  int unsigned dst_wait_q;      // destination edges out of reset with an event in flight
+  int unsigned dst_wait_id_q;   // the event they were counted for (its number)
+  int unsigned src_wait_q;      // source edges with src_busy_o after the delivery
+
+  assign delivered = dst_events_q + 32'(dst_pulse_o);
+
+  always_ff @(posedge dst_clk_i) begin
+    if (src_events_q == delivered) begin
+      dst_wait_q <= 0;
+    end else if (dst_wait_id_q != src_events_q) begin
+      dst_wait_id_q <= src_events_q;
+      dst_wait_q    <= 32'(dst_rst_ni);
+    end else if (dst_rst_ni) begin
+      dst_wait_q <= dst_wait_q + 1;
+    end
+  end
+
+  always_ff @(posedge src_clk_i) begin
+    if (src_rst_ni && src_busy_o && src_events_q == delivered) begin
+      src_wait_q <= src_wait_q + 1;
+    end else begin
+      src_wait_q <= 0;
+    end
+  end
+
   // The formatter breaks property expressions apart; the properties are kept as written.
   // verilog_format: off
   a_no_pulse_while_busy: assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
@@ -51,6 +79,24 @@ module idl_sync_pulse_chk (
                                                                       || !src_rst_ni)
     dst_events_q <= src_events_q)
     else $error("idl_sync_pulse_chk: more events delivered than accepted");
+
+  a_one_in_flight: assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni
+                                                                     || !src_rst_ni)
+    src_events_q <= delivered + 1)
+    else $error("idl_sync_pulse_chk: more than one event in flight");
+
+  a_idle_delivered: assert property (@(posedge src_clk_i) disable iff (!src_rst_ni
+                                                                      || !dst_rst_ni)
+    !src_busy_o |-> src_events_q == delivered)
+    else $error("idl_sync_pulse_chk: src_busy_o low with an event not delivered");
+
+  a_dst_latency: assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !src_rst_ni)
+    dst_wait_q <= 3)
+    else $error("idl_sync_pulse_chk: event not delivered within 3 destination edges");
+
+  a_busy_latency: assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+    src_wait_q <= 2)
+    else $error("idl_sync_pulse_chk: src_busy_o high 2 source edges after the delivery");
   // verilog_format: on
 
 endmodule
