@@ -83,7 +83,8 @@ formal-%:
 	@echo "formal: $* (log $(FORMAL_BUILD)/$*.log)"
 	@cd dv/formal/$* && sby -f -j $(JOBS) --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby \
 	  > $(abspath $(FORMAL_BUILD))/$*.log 2>&1; \
-	tasks=$$(sby --dumptasks $*.sby); test -n "$$tasks" || { echo "formal: $* has no tasks"; exit 1; }; \
+	tasks=$$(sby --dumptasks $*.sby); \
+	test -n "$$tasks" || { echo "formal: $* has no tasks"; exit 1; }; \
 	bad=0; for t in $$tasks; do \
 	  st=$$(cat $(abspath $(FORMAL_BUILD))/$*_$$t/status 2>/dev/null | cut -d' ' -f1); \
 	  echo "formal: $*/$$t $${st:-NO STATUS}"; test "$$st" = PASS || bad=1; \

@@ -9,11 +9,11 @@
 #           funnel page's no-starvation argument, doc/formal.rst).
 #   cover, cover_starve: the properties are reached in both environments.
 [tasks]
-prove
-credit
-starve
-cover
-cover_starve
+prove free
+credit constant
+starve wait
+cover free
+cover_starve wait
 
 [options]
 prove: mode prove
@@ -32,14 +32,23 @@ cover: smtbmc yices
 cover_starve: smtbmc yices
 
 [script]
-prove: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=0
-cover: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=0
-credit: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=1
-starve: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=1 -G PKT_MAX=2 -G W_MAX=1 -G WAIT_MAX=108
-cover_starve: read_slang idl_funnel_drr.sv idl_funnel_arb.sv idl_funnel_arb_fv.sv --top idl_funnel_arb_fv -G STARVE=1 -G PKT_MAX=2 -G W_MAX=1 -G WAIT_MAX=108
+free: read_slang -f files.f --top idl_funnel_arb_fv -G STARVE=0
+constant: read_slang -f files.f --top idl_funnel_arb_fv -G STARVE=1
+wait: read_slang -f files.f -f wait.f --top idl_funnel_arb_fv
 prep -top idl_funnel_arb_fv
 
 [files]
 ../../../rtl/funnel/idl_funnel_drr.sv
 ../../../rtl/funnel/idl_funnel_arb.sv
 idl_funnel_arb_fv.sv
+
+[file files.f]
+idl_funnel_drr.sv
+idl_funnel_arb.sv
+idl_funnel_arb_fv.sv
+
+[file wait.f]
+-G STARVE=1
+-G PKT_MAX=2
+-G W_MAX=1
+-G WAIT_MAX=108

@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang idl_pkg.sv idl_sink_mem_pkg.sv idl_axi_if.sv idl_fifo_sync.sv idl_sink_mem_axi.sv idl_sink_mem_axi_fv.sv --top idl_sink_mem_axi_fv
+read_slang -f files.f --top idl_sink_mem_axi_fv
 prep -top idl_sink_mem_axi_fv
 
 [files]
@@ -24,4 +24,12 @@ prep -top idl_sink_mem_axi_fv
 ../../../rtl/if/idl_axi_if.sv
 ../../../rtl/common/idl_fifo_sync.sv
 ../../../rtl/msink/idl_sink_mem_axi.sv
+idl_sink_mem_axi_fv.sv
+
+[file files.f]
+idl_pkg.sv
+idl_sink_mem_pkg.sv
+idl_axi_if.sv
+idl_fifo_sync.sv
+idl_sink_mem_axi.sv
 idl_sink_mem_axi_fv.sv
