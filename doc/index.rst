@@ -25,4 +25,5 @@ Idyll-DTS debug and trace subsystem
    synthesis
    software
    testplan
+   formal
    known_issues

@@ -28,8 +28,11 @@ Features not yet built
 Checks not yet run
 ------------------
 
-* Coverage closure (90 % of lines and branches), formal proofs (SymbiYosys), the mutant
-  campaign and ``make pnr``: no make targets yet; none was run. ``make synth`` of the whole
+* Coverage closure (90 % of lines and branches), the mutant campaign and ``make pnr``: no
+  make targets yet; none was run. ``make formal`` proves six small control blocks only
+  (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
+  flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
+  larger weights did not converge and are not in the target (:doc:`formal`, Not proved). ``make synth`` of the whole
   main configuration was run once, before the bus trace, monitors, trigger unit, system
   source, memory sink and debug access were merged (:doc:`synthesis`, Whole design); it has
   not been rerun on the complete tree. Covergroups are sampled and written to each run's coverage file, but no
@@ -77,6 +80,12 @@ Design weaknesses
   cycles per burst); a stop in a full ring waits for software to move ``MSINK_RPTR``.
 * Memory sink: the write-response ID is not compared with ``AWID``; a response with no burst
   outstanding is ignored, not reported.
+* Memory sink write master: its write-data queue has room at every issue only while the slave
+  keeps AXI4's write-response dependency. A slave that answers a burst before its ``WLAST``
+  frees a response-queue place early, so a fifth burst can be issued into the full write-data
+  queue, which refuses it; the W channel then loses that burst's length. Not a fault with an
+  AXI4 slave (found by ``make formal``, task ``sink_mem_axi`` run without that assumption:
+  :doc:`formal`).
 * ``idl_dts``: the memory sink's ``idle_o`` is not used until the power controller is built.
 * ``idl_core_trace``, ``idl_tap_trace`` and ``idl_sys_trace`` each repeat the same source link
   (packetizer, dual-clock FIFO sized from ``W``, flush pulse and SYNC-flag crossings with
