@@ -14,10 +14,10 @@
 //   start and never a marker; every word taken is in a slot; one packet start per cycle;
 //   inside a packet only its input is taken, slot 1 aside; a packet starts only from an
 //   input that is enabled or in flush; an input in flush offering a packet start is passed
-//   over only for a lower input in flush. STARVE 1: while input 0 offers a packet start,
-//   other inputs start at most WAIT_MAX packets before it is taken (no starvation).
-// Form: clocked assert property of one expression (sampled values, as in SVA), $past kept in
-//   explicit registers. The harness relies on initial values of its own registers only.
+//   over only for a lower input in flush. STARVE 1: every member's credit stays at -PKT_MAX
+//   or above; with WAIT_MAX, while input 0 offers a packet start, other inputs start at most
+//   WAIT_MAX packets before it is taken (no starvation).
+// Form: clocked assert property of one expression, $past in explicit harness registers.
 module idl_funnel_arb_fv #(
   parameter  int unsigned NUM_CORES   = 2,   // instruction inputs
   parameter  int unsigned NUM_TAPS    = 1,   // bus inputs
