@@ -32,10 +32,10 @@ Checks not yet run
   make targets yet; none was run. ``make formal`` proves six small control blocks only
   (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
   flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
-  larger weights did not converge and are not in the target (:doc:`formal`, Not proved). ``make synth`` of the whole
-  main configuration was run once, before the bus trace, monitors, trigger unit, system
-  source, memory sink and debug access were merged (:doc:`synthesis`, Whole design); it has
-  not been rerun on the complete tree. Covergroups are sampled and written to each run's coverage file, but no
+  larger weights did not converge and are not in the target (:doc:`formal`, Not proved).
+  ``make synth`` of the whole main configuration was run once, before the bus trace, monitors,
+  trigger unit, system source, memory sink and debug access were merged (:doc:`synthesis`,
+  Whole design); it has not been rerun on the complete tree. Covergroups are sampled and written to each run's coverage file, but no
   line or branch coverage is collected and no coverage figure is gated.
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the earlier top level,
   before placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
