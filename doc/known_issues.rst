@@ -36,7 +36,8 @@ Checks not yet run
   ``make synth`` of the whole main configuration was run once, before the bus trace, monitors,
   trigger unit, system source, memory sink and debug access were merged (:doc:`synthesis`,
   Whole design); it has not been rerun on the complete tree. Covergroups are sampled and
-  written to each run's coverage file, but no line or branch coverage is collected and no coverage figure is gated.
+  written to each run's coverage file, but no line or branch coverage is collected and no
+  coverage figure is gated.
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the earlier top level,
   before placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
