@@ -3,11 +3,14 @@
 //   AWLEN at most 15, inside one 128-byte block (so never across 4 KiB), AWLOCK 0, fixed
 //   AWID; WLAST bursts never ahead of the bursts issued; the read channels idle; at most
 //   MAX_OUTSTANDING bursts outstanding (credit counter), equal to issues minus responses
-//   taken; BREADY high; no issue after a bus error of the capture, nor in a failing
-//   response's cycle; no beat written into a full buffer, no descriptor pushed into a full
-//   queue, buffer and queue counts within their depths; in.ready high whenever capture does
-//   not run; capture never runs after it ended; err_o and flush_req_o one-cycle pulses; no
-//   stop flush while one is outstanding; regs.ack a one-cycle pulse within req.
+//   taken; a burst issued only with fewer than MAX_OUTSTANDING outstanding, into write-data
+//   and response queues with room; BREADY high; no issue after a bus error of the capture,
+//   nor in a failing response's cycle, and the halt held until the next start; the write
+//   master busy while a burst is outstanding; no beat written into a full buffer, no
+//   descriptor pushed into a full queue, buffer and queue counts within their depths;
+//   in.ready high whenever capture does not run; capture never runs after it ended; err_o and
+//   flush_req_o one-cycle pulses; no stop flush while one is outstanding; regs.ack a one-cycle
+//   pulse within req.
 module idl_sink_mem_chk
   import idl_pkg::*;
   import idl_sink_mem_pkg::*;
@@ -39,6 +42,9 @@ module idl_sink_mem_chk
   input logic                   issue,        // a burst is issued
   input logic                   halt,         // a bus error was logged in this capture
   input logic [OUTST_W-1:0]     outstanding,  // bursts outstanding
+  input logic                   queue_room,   // the master's write-data and response queues
+  input logic                   start,        // capture starts (clears the halt)
+  input logic                   axi_busy,     // the write master's busy
   input logic                   beat_wr,      // a beat is written into the buffer
   input logic                   buf_room,     // the buffer has room
   input logic                   desc_push,    // a descriptor is pushed
@@ -103,6 +109,19 @@ module idl_sink_mem_chk
     outstanding <= OUTST_W'(MAX_OUTSTANDING) && 32'(outstanding) == outst_ref_q)
     else $error("idl_sink_mem_chk: %0d outstanding, reference %0d, limit %0d", outstanding,
                 outst_ref_q, MAX_OUTSTANDING);
+
+  a_issue_credit: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> (outstanding < OUTST_W'(MAX_OUTSTANDING) && queue_room))
+    else $error("idl_sink_mem_chk: burst issued with %0d outstanding or a queue full",
+                outstanding);
+
+  a_halt_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((halt || (bvalid && bresp[1] && outstanding != '0)) && !start) |=> halt)
+    else $error("idl_sink_mem_chk: error halt cleared without a start");
+
+  a_busy_outstanding: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    outstanding != '0 |-> axi_busy)
+    else $error("idl_sink_mem_chk: write master idle with a burst outstanding");
 
   a_no_issue_halted: assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue |-> (!halt && !(bvalid && bresp[1] && outstanding != '0)))
