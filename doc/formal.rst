@@ -360,14 +360,28 @@ Not proved
 What was run
 ------------
 
-``make formal`` (every task PASS), ``make lint`` and the Verible format check on the new
-files, and the Verilator runs that bind the extended checkers: ``common_smoke_s1`` and
-``common_smoke_s2`` (FIFO, skid, pulse synchronizer), the ``tb_reg`` runs of
-``dv/reg/tests.list``, the funnel runs ``funnel_random_s1``, ``funnel_flush``,
-``funnel_overlap``, ``funnel_reset_s1``, ``funnel_small_random_s1``, ``funnel_small_flush``
-and ``funnel_small_reset_s1``, and the memory-sink runs named in the known-issues entry. All
-of these passed. For each block, a one-line fault was put into a copy of the RTL (the
-FIFO's read index wrapping to 1, the skid buffer's output loaded from the input over a held
-skid word, the register arbiter always picking the APB host, the outstanding limit compared
-with ``<=``, a funnel member in debt eligible while another has credit, and the pulse
-synchronizer's busy as ``tgl & ~ack``). Each fault made its prove task fail.
+* ``make formal``, with ``JOBS`` 1 and 2: every task ``PASS``. ``make lint`` passed too; the
+  new property modules pass the Verible format check.
+* The Verilator runs that bind the extended checkers all passed: ``common_smoke_s1`` and
+  ``common_smoke_s2`` (FIFO, skid buffer, pulse synchronizer); ``reg_main_s1``,
+  ``reg_main_s2``, ``reg_smallest_s1`` and ``reg_smallest_s2``; ``funnel_random_s1``,
+  ``funnel_flush``, ``funnel_overlap``, ``funnel_reset_s1``, ``funnel_small_random_s1``,
+  ``funnel_small_flush`` and ``funnel_small_reset_s1``. In ``tb_dts`` (memory-sink checker,
+  FIFOs and pulse synchronizers of the top level) they were ``top_msink_kernel``, ``_full``,
+  ``_stop``, ``_reset``, ``_slverr``, ``_decerr``, ``_both`` and ``_trig`` in both
+  configurations, ``top_msink_util_m`` (``FIGURE msink_wdata_util`` 99.80), ``top_flush_m``,
+  ``top_reset_s`` and ``top_kernels_s``. The rest of ``make test`` was not rerun.
+* Faults. Six one-line faults were each put into a copy of a block's RTL, and each made that
+  block's prove task fail:
+
+  * the FIFO's read index wrapping to 1;
+  * the skid buffer's output loaded from the input over a held skid word;
+  * the register arbiter always picking the APB host;
+  * the outstanding limit compared with ``<=``;
+  * a funnel member in debt eligible while another member has credit (caught by
+    ``a_credit``);
+  * the pulse synchronizer's busy computed as ``tgl & ~ack``.
+
+  Two of the faults were also run in Verilator. The FIFO fault in ``tb_common_smoke``, with
+  the bench's own check made non-fatal in a copy, was reported by ``a_out_order``. The
+  arbiter fault in ``tb_reg`` was reported by ``a_rr_alternate``.
