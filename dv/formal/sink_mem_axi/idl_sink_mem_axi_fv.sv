@@ -177,6 +177,62 @@ module idl_sink_mem_axi_fv
     halt_hold_q  <= rst_ni && (halt_o || b_fail) && !start_i;
   end
 
+  // ---- write data: reference queue of the bursts issued ---------------------------------
+  // Entry {AWLEN, half}, pushed at issue, popped at the WLAST handshake; the beat count of
+  // the oldest burst. The buffer's output queue holds its head beat until it is popped.
+  localparam int unsigned QLEN_W = NBEATS_W - 1;
+  localparam int unsigned WQ_REF = 8;  // more than the bursts that can be open
+
+  logic [WQ_REF-1:0][QLEN_W:0] wref_q;
+  logic [2:0]                  wref_wr_q;
+  logic [2:0]                  wref_rd_q;
+  logic [3:0]                  wref_cnt_q;  // bursts issued whose WLAST has not been sent
+  logic [QLEN_W-1:0]           wbeat_q;     // beats of the oldest one sent
+  logic [QLEN_W-1:0]           head_len;
+  logic                        head_half;
+  logic                        w_fire;
+  logic                        beat_wait_q;  // head beat offered and not popped last cycle
+  logic [AXI_DATA_W-1:0]       beat_data_q;
+  logic                        w_stall_q;    // WVALID without WREADY in the previous cycle
+  logic [AXI_DATA_W+AXI_STRB_W:0] w_payload_q;
+
+  assign w_fire                = m_axi.wvalid && m_axi.wready;
+  assign {head_len, head_half} = wref_q[wref_rd_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wref_wr_q  <= '0;
+      wref_rd_q  <= '0;
+      wref_cnt_q <= '0;
+      wbeat_q    <= '0;
+    end else begin
+      if (issue_o) begin
+        wref_q[wref_wr_q] <= {QLEN_W'(desc_i.nbeats - NBEATS_W'(1)), desc_i.half};
+        wref_wr_q         <= wref_wr_q + 1'b1;
+      end
+      if (w_fire && m_axi.wlast) begin
+        wref_rd_q <= wref_rd_q + 1'b1;
+        wbeat_q   <= '0;
+      end else if (w_fire) begin
+        wbeat_q <= wbeat_q + 1'b1;
+      end
+      wref_cnt_q <= wref_cnt_q + 4'(issue_o) - 4'(w_fire && m_axi.wlast);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    beat_wait_q <= rst_ni && beat_valid_i && !beat_pop_o;
+    beat_data_q <= beat_data_i;
+    w_stall_q   <= rst_ni && m_axi.wvalid && !m_axi.wready;
+    w_payload_q <= {m_axi.wdata, m_axi.wstrb, m_axi.wlast};
+  end
+
+  // The descriptor queue holds bursts of 1 to 16 beats; the output queue keeps its head.
+  always_comb begin
+    if (desc_valid_i) assume (desc_i.nbeats != '0 && 32'(desc_i.nbeats) <= BURST_BEATS);
+    if (run_q && rst_ni && beat_wait_q) assume (beat_valid_i && beat_data_i == beat_data_q);
+  end
+
   // ---- properties ----------------------------------------------------------------------
   // verilog_format: off
   a_outst_limit: assert property (@(posedge clk_i) !rst_ni ||
@@ -190,6 +246,15 @@ module idl_sink_mem_axi_fv
   a_aw_held: assert property (@(posedge clk_i) !rst_ni || !aw_stall_q ||
     (m_axi.awvalid && aw_payload == aw_payload_q));
   a_busy: assert property (@(posedge clk_i) !rst_ni || outstanding_o == '0 || busy_o);
+  a_w_issued: assert property (@(posedge clk_i) !rst_ni || !m_axi.wvalid || wref_cnt_q != '0);
+  a_w_last: assert property (@(posedge clk_i) !rst_ni || !m_axi.wvalid ||
+    m_axi.wlast == (wbeat_q == head_len));
+  a_w_strb: assert property (@(posedge clk_i) !rst_ni || !m_axi.wvalid ||
+    m_axi.wstrb == ((m_axi.wlast && head_half) ? STRB_HALF : STRB_FULL));
+  a_w_beat: assert property (@(posedge clk_i) !rst_ni ||
+    (beat_pop_o == w_fire && (!m_axi.wvalid || (beat_valid_i && m_axi.wdata == beat_data_i))));
+  a_w_held: assert property (@(posedge clk_i) !rst_ni || !w_stall_q ||
+    (m_axi.wvalid && {m_axi.wdata, m_axi.wstrb, m_axi.wlast} == w_payload_q));
 
   // ---- covers --------------------------------------------------------------------------
   c_fourth: cover property (@(posedge clk_i) rst_ni &&
@@ -201,6 +266,10 @@ module idl_sink_mem_axi_fv
   c_err_with_out: cover property (@(posedge clk_i) rst_ni && b_fail && !halt_o &&
     outstanding_o == OUTST_W'(3));
   c_restart: cover property (@(posedge clk_i) rst_ni && halt_o && start_i && issued_q != '0);
+  c_w_before_aw: cover property (@(posedge clk_i) rst_ni && w_fire && m_axi.awvalid &&
+    !m_axi.awready);
+  c_half_last: cover property (@(posedge clk_i) rst_ni && w_fire && m_axi.wlast &&
+    m_axi.wstrb == STRB_HALF && wbeat_q != '0);
   c_stray_b: cover property (@(posedge clk_i) rst_ni && m_axi.bvalid && issued_q == '0);
   // verilog_format: on
 
