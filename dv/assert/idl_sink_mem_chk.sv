@@ -1,9 +1,11 @@
 // idl_sink_mem_chk: bound checker of idl_sink_mem (system domain).
 // Checks: AW and W hold valid and payload until accepted; every burst INCR of 8-byte beats,
 //   AWLEN at most 15, inside one 128-byte block (so never across 4 KiB), AWLOCK 0, fixed
-//   AWID; WLAST bursts never ahead of the bursts issued; the read channels idle; at most
-//   MAX_OUTSTANDING bursts outstanding (credit counter), equal to issues minus responses
-//   taken; a burst issued only with fewer than MAX_OUTSTANDING outstanding, into write-data
+//   AWID; WLAST bursts never ahead of the bursts issued; WVALID only for an issued burst whose
+//   WLAST has not been sent, WLAST exactly at its beat AWLEN, WSTRB full but on the last beat
+//   of a half burst, each beat the buffer's head beat, popped exactly when sent; the read
+//   channels idle; at most MAX_OUTSTANDING bursts outstanding (credit counter), equal to
+//   issues minus responses taken; a burst issued only with fewer than MAX_OUTSTANDING outstanding, into write-data
 //   and response queues with room; BREADY high; no issue after a bus error of the capture,
 //   nor in a failing response's cycle, and the halt held until the next start; the write
 //   master busy while a burst is outstanding; no beat written into a full buffer, no
@@ -45,6 +47,11 @@ module idl_sink_mem_chk
   input logic                   queue_room,   // the master's write-data and response queues
   input logic                   start,        // capture starts (clears the halt)
   input logic                   axi_busy,     // the write master's busy
+  input logic [NBEATS_W-1:0]    issue_nbeats, // beats of the burst issued
+  input logic                   issue_half,   // its last beat holds only its low half
+  input logic                   beat_valid,   // the buffer's head beat
+  input logic [AXI_DATA_W-1:0]  beat_data,
+  input logic                   beat_pop,     // it is sent
   input logic                   beat_wr,      // a beat is written into the buffer
   input logic                   buf_room,     // the buffer has room
   input logic                   desc_push,    // a descriptor is pushed
@@ -79,7 +86,43 @@ module idl_sink_mem_chk
     end
   end
 
+  // Bursts issued whose WLAST has not been sent, oldest first: {beats - 1, half}.
+  logic [NBEATS_W:0] wref_q[$];
+  int unsigned       wbeat_q;    // beats of the oldest one sent
+  logic              wref_any;
+  logic [NBEATS_W:0] wref_head;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wref_q.delete();
+      wbeat_q <= 0;
+    end else begin
+      if (issue) wref_q.push_back({issue_nbeats - NBEATS_W'(1), issue_half});
+      if (wvalid && wready && wlast) begin
+        if (wref_q.size() != 0) void'(wref_q.pop_front());
+        wbeat_q <= 0;
+      end else if (wvalid && wready) begin
+        wbeat_q <= wbeat_q + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    wref_any  = wref_q.size() != 0;
+    wref_head = wref_any ? wref_q[0] : '0;
+  end
+
   // verilog_format: off
+  a_w_burst: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wvalid |-> (wref_any && wlast == (wbeat_q == 32'(wref_head[NBEATS_W:1])) &&
+                wstrb == ((wlast && wref_head[0]) ? STRB_HALF : STRB_FULL)))
+    else $error("idl_sink_mem_chk: W beat %0d of a burst of %0d beats, WLAST %0d, WSTRB %02h",
+                wbeat_q, 32'(wref_head[NBEATS_W:1]) + 1, wlast, wstrb);
+
+  a_w_beat: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_pop == (wvalid && wready) && (!wvalid || (beat_valid && wdata == beat_data)))
+    else $error("idl_sink_mem_chk: W beat is not the buffer's head beat, or popped unsent");
+
   a_aw_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (awvalid && !awready) |=> (awvalid && $stable({awid, awaddr, awlen, awsize, awburst})))
     else $error("idl_sink_mem_chk: AW dropped or changed before accepted");
