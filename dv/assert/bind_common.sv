@@ -28,6 +28,7 @@ bind idl_cdc_req_ack idl_cdc_req_ack_chk #(
   .src_clk_i     (src_clk_i),
   .src_rst_ni    (src_rst_ni),
   .src_req_i     (src_req_i),
+  .src_req_data_i(src_req_data_i),
   .src_busy_o    (src_busy_o),
   .src_rsp_o     (src_rsp_o),
   .src_rsp_data_o(src_rsp_data_o),
@@ -38,6 +39,7 @@ bind idl_cdc_req_ack idl_cdc_req_ack_chk #(
   .dst_req_o     (dst_req_o),
   .dst_req_data_o(dst_req_data_o),
   .dst_rsp_i     (dst_rsp_i),
+  .dst_rsp_data_i(dst_rsp_data_i),
   .dst_pend_q    (dst_pend_q),
   .dst_ack_q     (dst_ack_q),
   .dst_req_sync  (dst_req_sync)

@@ -61,6 +61,35 @@ module idl_sync_pulse_chk (
     end
   end
 
+  // A side reset alone while the other runs (not supported by the cell; the register bridge
+  // recovers from it on its own) leaves the two sides' counts apart: the cross-domain checks
+  // below are off from such a reset until both sides are in reset together again.
+  logic src_rst_seen_q;  // src_rst_ni at the previous source edge
+  logic dst_rst_seen_q;  // dst_rst_ni at the previous destination edge
+  logic src_lone_q;      // the source entered reset while the destination ran
+  logic dst_lone_q;      // the destination entered reset while the source ran
+  logic lone_rst;
+
+  always_ff @(posedge src_clk_i) begin
+    src_rst_seen_q <= src_rst_ni;
+    if (!src_rst_ni && !dst_rst_ni) begin
+      src_lone_q <= 1'b0;
+    end else if (src_rst_seen_q && !src_rst_ni && dst_rst_ni) begin
+      src_lone_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge dst_clk_i) begin
+    dst_rst_seen_q <= dst_rst_ni;
+    if (!src_rst_ni && !dst_rst_ni) begin
+      dst_lone_q <= 1'b0;
+    end else if (dst_rst_seen_q && !dst_rst_ni && src_rst_ni) begin
+      dst_lone_q <= 1'b1;
+    end
+  end
+
+  assign lone_rst = src_lone_q || dst_lone_q;
+
   // The formatter breaks property expressions apart; the properties are kept as written.
   // verilog_format: off
   a_no_pulse_while_busy: assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
@@ -80,21 +109,23 @@ module idl_sync_pulse_chk (
     dst_events_q <= src_events_q)
     else $error("idl_sync_pulse_chk: more events delivered than accepted");
 
-  a_one_in_flight: assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni
-                                                                     || !src_rst_ni)
+  a_one_in_flight: assert property (@(posedge dst_clk_i)
+    disable iff (!dst_rst_ni || !src_rst_ni || lone_rst)
     src_events_q <= delivered + 1)
     else $error("idl_sync_pulse_chk: more than one event in flight");
 
-  a_idle_delivered: assert property (@(posedge src_clk_i) disable iff (!src_rst_ni
-                                                                      || !dst_rst_ni)
+  a_idle_delivered: assert property (@(posedge src_clk_i)
+    disable iff (!src_rst_ni || !dst_rst_ni || lone_rst)
     !src_busy_o |-> src_events_q == delivered)
     else $error("idl_sync_pulse_chk: src_busy_o low with an event not delivered");
 
-  a_dst_latency: assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !src_rst_ni)
+  a_dst_latency: assert property (@(posedge dst_clk_i)
+    disable iff (!dst_rst_ni || !src_rst_ni || lone_rst)
     dst_wait_q <= 3)
     else $error("idl_sync_pulse_chk: event not delivered within 3 destination edges");
 
-  a_busy_latency: assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+  a_busy_latency: assert property (@(posedge src_clk_i)
+    disable iff (!src_rst_ni || !dst_rst_ni || lone_rst)
     src_wait_q <= 2)
     else $error("idl_sync_pulse_chk: src_busy_o high 2 source edges after the delivery");
   // verilog_format: on
