@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-``make formal`` proves properties of six small control blocks with SymbiYosys. Each block has
+``make formal`` proves properties of seven small control blocks with SymbiYosys. Each block has
 a property module ``dv/formal/<block>/idl_<block>_fv.sv`` and one ``.sby`` file of the same
 name. Every property but one (the funnel's credit bound) is also a concurrent assertion,
 in the block's bound checker in ``dv/assert`` or, for the funnel's wait bound, in the funnel
@@ -14,7 +14,7 @@ How a proof runs
 ----------------
 
 ``make formal`` runs ``make formal-<block>`` for ``fifo_sync``, ``skid``, ``reg_arb``,
-``sink_mem_axi``, ``funnel_arb`` and ``sync_pulse``. Each one runs every task of
+``sink_mem_axi``, ``funnel_arb``, ``sync_pulse`` and ``cdc_req_ack``. Each one runs every task of
 ``dv/formal/<block>/<block>.sby`` (``sby -f``, ``JOBS`` tasks in parallel, work folders and
 a log under ``FORMAL_BUILD``, default ``build/formal``). The target fails unless every task's
 status file says ``PASS``. ``FAIL``, ``UNKNOWN``, ``TIMEOUT``, ``ERROR``, no status at all or a
@@ -52,12 +52,12 @@ not from the RTL. The RTL was not changed.
 Results
 -------
 
-Each proof below was run with ``make formal`` on this tree; every task returned ``PASS``. The
-whole target took 1 min 25 s of CPU time (``time make formal JOBS=1``, user plus system). The
-machine was shared with other builds, so its wall-clock time (3 min 51 s) means little. PDR's
-own times, in the same run: ``fifo_sync`` 2.0 s and 3.2 s, ``skid`` 0.2 s, ``reg_arb`` 1.8 s,
-``sink_mem_axi`` 1.6 s, ``funnel_arb`` prove 0.9 s, credit 38.9 s, starve 91.5 s (wall clock on
-the loaded machine), ``sync_pulse`` 6.6 s. Each cover task takes a few seconds.
+Each proof below was run with ``make formal`` on this tree, and every task returned ``PASS``.
+The whole target took 1 min 45 s of CPU time (``time make formal JOBS=1``, user plus system).
+The machine was shared with other builds, so the wall-clock times mean little: 4 min 2 s for
+the whole target, and PDR's own (wall-clock) times in the same run were ``fifo_sync`` 0.9 s
+and 2.0 s, ``skid`` 0.1 s, ``reg_arb`` 0.8 s, ``sink_mem_axi`` 39.8 s, ``funnel_arb`` prove
+0.8 s, credit 35.2 s and starve 67.4 s, ``sync_pulse`` 5.2 s and ``cdc_req_ack`` 25.0 s.
 
 .. list-table::
    :header-rows: 1
@@ -91,6 +91,9 @@ the loaded machine), ``sync_pulse`` 6.6 s. Each cover task takes a few seconds.
      - abc pdr; smtbmc yices, depth 14
    * - ``sync_pulse`` prove, cover
      - two free clocks (``multiclock on``)
+     - abc pdr; smtbmc yices, depth 40
+   * - ``cdc_req_ack`` prove, cover
+     - two free clocks (``multiclock on``), ``REQ_W`` 1, ``RSP_W`` 1
      - abc pdr; smtbmc yices, depth 40
 
 Blocks and properties
@@ -158,10 +161,11 @@ idl_sink_mem_axi
 The memory sink's AXI write master, with its outstanding-burst credit counter. Environment:
 every input is free (descriptor queue head, beats, ring space check, start, configuration,
 and the slave's ``AWREADY``, ``WREADY``, ``BVALID``, ``BRESP``, ``BID`` and read channels),
-except that the slave keeps AXI4's write-response dependency (AMBA AXI protocol
+with three exceptions. The slave keeps AXI4's write-response dependency (AMBA AXI protocol
 specification, write response dependencies): while a burst is outstanding, ``BVALID`` comes
 only in a cycle after that burst's AW and ``WLAST`` handshakes. With no burst outstanding,
-``BVALID`` is free (a stray response).
+``BVALID`` is free (a stray response). A descriptor has 1 to 16 beats. The buffer's head beat
+stays offered, with its data, until it is popped.
 
 * ``a_outst_limit``, ``a_outst_count``: at most ``MAX_OUTSTANDING`` (4) bursts are
   outstanding, and ``outstanding_o`` equals bursts issued minus responses taken. A response
@@ -173,6 +177,13 @@ only in a cycle after that burst's AW and ``WLAST`` handshakes. With no burst ou
   logged, nor in a failing response's cycle. The halt holds until the next start.
 * ``a_aw_held``: ``AWVALID`` stays high with a stable AW payload until ``AWREADY``.
 * ``a_busy``: ``busy_o`` is high while a burst is outstanding.
+* ``a_w_issued``, ``a_w_last``, ``a_w_strb``: ``WVALID`` comes only for an issued burst whose
+  ``WLAST`` has not been sent. ``WLAST`` is on exactly its beat ``AWLEN``, in issue order,
+  and ``WSTRB`` is full except on the last beat of a burst whose last beat holds only its low
+  half (``STRB_HALF``). The harness checks this against a reference queue of the issued
+  descriptors.
+* ``a_w_beat``, ``a_w_held``: every W beat is the buffer's head beat, popped exactly when it
+  is sent, and ``WVALID`` stays high with a stable beat until ``WREADY``.
 
 The first run, without the write-response assumption, failed ``a_issue_room``. The trace has
 a slave that answers two bursts before their write data was sent. The response queue frees
@@ -256,11 +267,36 @@ registers clocked by each domain, checked at every step of the formal time base.
 * ``a_dst_latency``: an accepted event is delivered within 3 destination edges out of reset.
 * ``a_busy_latency``: ``src_busy_o`` falls within 2 source edges after the delivery.
 
+idl_cdc_req_ack
+^^^^^^^^^^^^^^^
+
+The clocks and resets are as for ``idl_sync_pulse``. ``src_req_i`` and both payloads are
+free; a request while busy is ignored by the cell, so it is allowed. The destination answers
+with ``dst_rsp_i`` only for a delivered request, once, in the cycle of ``dst_req_o`` or later
+(the cell's handshake rule). ``idl_cdc_req_ack_chk`` ``a_dst_rsp_answers`` asserts this rule
+in simulation.
+
+* ``a_in_flight``, ``a_rsp_count``, ``a_ans_count``: requests delivered never exceed
+  requests accepted, and at most one is in flight. Every delivered request gets one answer and
+  every answer one ``src_rsp_o``.
+* ``a_idle_done``: while ``src_busy_o`` is low, every accepted request has had its response.
+* ``a_req_data``: while a request is open, ``dst_req_data_o`` is the payload accepted with
+  it (stable from ``dst_req_o`` to the end of the handshake).
+* ``a_rsp_data``, ``a_rsp_held``: ``src_rsp_o`` carries the payload given with ``dst_rsp_i``,
+  and ``src_rsp_data_o`` holds it until the next response.
+* ``a_busy_after_req``: ``src_busy_o`` is high after an accepted request.
+* ``a_dst_latency``, ``a_rsp_latency``: ``dst_req_o`` comes within 2 destination edges of the
+  request (out of reset), and ``src_rsp_o`` within 3 source edges of the answer.
+
 Concurrent twins
 ----------------
 
 Each formal property and the concurrent assertion in the bound checker that states it for
-Verilator (``dv/assert``, bound by module name). Some environment assumptions of the proofs
+Verilator (``dv/assert``, bound by module name). The cross-domain twins of ``idl_sync_pulse``
+and ``idl_cdc_req_ack`` compare counters of the two domains, which is sound in simulation
+only. After one side is reset alone while the other runs, they are off until both sides are in
+reset together again. The cell does not support such a reset, but ``tb_reg`` does it on
+purpose to test the register bridge's recovery. Some environment assumptions of the proofs
 are assertions in the checkers as well (``idl_reg_arb_chk`` ``a_*_req_held``,
 ``a_*_req_drop``, ``a_bus_ack_with_req``; ``idl_funnel_arb_chk`` ``a_in_hold``). In every
 simulation that binds the checkers, the design's neighbours are checked against those
@@ -306,6 +342,10 @@ assumptions.
      - ``idl_sink_mem_chk`` ``a_no_issue_halted``, ``a_halt_held``
    * - ``idl_sink_mem_axi_fv`` ``a_aw_held``, ``a_busy``
      - ``idl_sink_mem_chk`` ``a_aw_held``, ``a_busy_outstanding``
+   * - ``idl_sink_mem_axi_fv`` ``a_w_issued``, ``a_w_last``, ``a_w_strb``
+     - ``idl_sink_mem_chk`` ``a_w_burst`` (and ``a_wlast_order``)
+   * - ``idl_sink_mem_axi_fv`` ``a_w_beat``, ``a_w_held``
+     - ``idl_sink_mem_chk`` ``a_w_beat``, ``a_w_held``
    * - ``idl_funnel_arb_fv`` ``a_ready_valid``, ``a_push_room``
      - ``idl_funnel_arb_chk`` ``a_ready_valid``, ``a_out_room``
    * - ``idl_funnel_arb_fv`` ``a_take_slots``, ``a_slot0``, ``a_slot1``
@@ -330,6 +370,17 @@ assumptions.
      - ``idl_sync_pulse_chk`` ``a_dst_single_cycle``
    * - ``idl_sync_pulse_fv`` ``a_dst_latency``, ``a_busy_latency``
      - ``idl_sync_pulse_chk`` ``a_dst_latency``, ``a_busy_latency``
+   * - ``idl_cdc_req_ack_fv`` ``a_in_flight``, ``a_rsp_count``, ``a_ans_count``,
+       ``a_idle_done``
+     - ``idl_cdc_req_ack_chk`` ``a_in_flight``, ``a_rsp_count`` (and ``a_dst_req_once``,
+       ``a_src_rsp_single``)
+   * - ``idl_cdc_req_ack_fv`` ``a_req_data``, ``a_rsp_data``, ``a_rsp_held``
+     - ``idl_cdc_req_ack_chk`` ``a_req_data``, ``a_dst_data_stable``, ``a_rsp_data``,
+       ``a_src_rsp_data_held``
+   * - ``idl_cdc_req_ack_fv`` ``a_busy_after_req``
+     - ``idl_cdc_req_ack_chk`` ``a_src_busy_after_req``
+   * - ``idl_cdc_req_ack_fv`` ``a_dst_latency``, ``a_rsp_latency``
+     - ``idl_cdc_req_ack_chk`` ``a_dst_latency``, ``a_rsp_latency``
 
 Not proved
 ----------
@@ -346,11 +397,13 @@ Not proved
   not part of ``make formal``. The formatter, the flush controller and the registers of the
   funnel are not proved.
 * The memory sink: only the write master is proved. Its properties rely on the slave
-  keeping AXI4's write-response dependency. The W channel (beats per burst, ``WLAST``), the
-  packer, the burst buffer, the descriptor queue and the ring pointers are not proved.
-* ``idl_sync_pulse``: one reset at power-up only (no reset of the crossing under traffic), and
-  no metastability model: the latencies are those of ideal flops. ``idl_cdc_req_ack``,
-  ``idl_fifo_async`` and ``idl_sync_gray`` are not proved.
+  keeping AXI4's write-response dependency. That a burst's beats follow without a bubble once
+  its address is issued depends on the buffer and is not proved. Nor are the packer, the
+  burst buffer, the descriptor queue and the ring pointers.
+* ``idl_sync_pulse`` and ``idl_cdc_req_ack``: one reset at power-up only (no reset of the
+  crossing under traffic), and no metastability model, so the latencies are those of ideal
+  flops. ``idl_cdc_req_ack`` is proved with 1-bit payloads. ``idl_fifo_async`` and
+  ``idl_sync_gray`` are not proved.
 * Liveness in the strict sense (an eventual grant without a counted bound) is not proved. The
   wait bounds are safety properties over counted events: accesses of the other host for the
   register arbiter, packet starts of other inputs for the funnel. A fabric that never acks,
@@ -360,19 +413,24 @@ Not proved
 What was run
 ------------
 
-* ``make formal``, with ``JOBS`` 1 and 2: every task ``PASS``. ``make lint`` passed too; the
-  new property modules pass the Verible format check.
-* The Verilator runs that bind the extended checkers all passed: ``common_smoke_s1`` and
-  ``common_smoke_s2`` (FIFO, skid buffer, pulse synchronizer); ``reg_main_s1``,
-  ``reg_main_s2``, ``reg_smallest_s1`` and ``reg_smallest_s2``; ``funnel_random_s1``,
-  ``funnel_flush``, ``funnel_overlap``, ``funnel_reset_s1``, ``funnel_small_random_s1``,
-  ``funnel_small_flush`` and ``funnel_small_reset_s1``. In ``tb_dts`` (memory-sink checker,
-  FIFOs and pulse synchronizers of the top level) they were ``top_msink_kernel``, ``_full``,
-  ``_stop``, ``_reset``, ``_slverr``, ``_decerr``, ``_both`` and ``_trig`` in both
-  configurations, ``top_msink_util_m`` (``FIGURE msink_wdata_util`` 99.80), ``top_flush_m``,
-  ``top_reset_s`` and ``top_kernels_s``. The rest of ``make test`` was not rerun.
-* Faults. Six one-line faults were each put into a copy of a block's RTL, and each made that
-  block's prove task fail:
+* ``make formal`` (``JOBS`` 1): every task ``PASS``. ``make lint`` passed too, and with it
+  the Verible format check of the new property modules and checkers.
+* The Verilator runs with the checkers as committed all passed. They were
+  ``common_smoke_s1`` and ``common_smoke_s2`` (FIFO, skid buffer, both crossings) and
+  ``reg_main_s1``, ``reg_main_s2``, ``reg_smallest_s1`` and ``reg_smallest_s2`` (register
+  arbiter, request crossing). The funnel ran ``funnel_random_s1``, ``funnel_flush``,
+  ``funnel_overlap``, ``funnel_reset_s1``, ``funnel_small_random_s1``, ``funnel_small_flush``
+  and ``funnel_small_reset_s1``. ``tb_dts`` ran ``top_msink_kernel_m``,
+  ``top_msink_slverr_s``, ``top_msink_util_m`` (``FIGURE msink_wdata_util`` 99.80),
+  ``top_discovery_m``, ``top_discovery_s``, ``top_random_s1_m``, ``top_random_s1_s``,
+  ``top_flush_m`` and ``top_reset_s``. Other runs passed with earlier states of the checkers
+  (the memory-sink checker before its W-channel twin, or the crossing checkers before their
+  additions) and were not rerun: ``top_msink_both``, ``_full``, ``_stop``, ``_trig`` and
+  ``_decerr`` in both configurations, ``top_msink_kernel_s``, ``top_msink_slverr_m``,
+  ``top_msink_reset_m``, ``top_msink_reset_s`` and ``top_kernels_s``. The rest of
+  ``make test`` was not rerun.
+* Faults. Eight one-line faults were each put into a copy of a block's RTL, and each made
+  that block's prove task fail:
 
   * the FIFO's read index wrapping to 1;
   * the skid buffer's output loaded from the input over a held skid word;
@@ -380,7 +438,10 @@ What was run
   * the outstanding limit compared with ``<=``;
   * a funnel member in debt eligible while another member has credit (caught by
     ``a_credit``);
-  * the pulse synchronizer's busy computed as ``tgl & ~ack``.
+  * the pulse synchronizer's busy computed as ``tgl & ~ack``;
+  * the write master's ``WLAST`` also at beat 14 (caught by ``a_w_last``);
+  * the request crossing delivering again while its acknowledge is high (caught by
+    ``a_in_flight``).
 
   Two of the faults were also run in Verilator. The FIFO fault in ``tb_common_smoke``, with
   the bench's own check made non-fatal in a copy, was reported by ``a_out_order``. The

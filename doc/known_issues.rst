@@ -29,7 +29,7 @@ Checks not yet run
 ------------------
 
 * Coverage closure (90 % of lines and branches), the mutant campaign and ``make pnr``: no
-  make targets yet; none was run. ``make formal`` proves six small control blocks only
+  make targets yet; none was run. ``make formal`` proves seven small control blocks only
   (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
   flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
   larger weights did not converge and are not in the target (:doc:`formal`, Not proved).
