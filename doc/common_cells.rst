@@ -216,8 +216,9 @@ What was run
 ``tb_common_smoke`` with its checkers on seeds 1 to 30, and seven one-line faults in copies of the
 cells, six of which the smoke test or a checker caught (the seventh, letting ``idl_sync_pulse``
 toggle on a pulse while busy, only differs under illegal input, which the checker flags). The smoke
-test is not a thorough unit test: ``idl_fifo_async`` gets its own testbench in ``dv/fifo``, and no
-cell has been proved formally yet.
+test is not a thorough unit test: ``idl_fifo_async`` gets its own testbench in ``dv/fifo``.
+``idl_fifo_sync``, ``idl_skid``, ``idl_sync_pulse`` and ``idl_cdc_req_ack`` are proved by
+``make formal`` (:doc:`formal`); ``idl_fifo_async`` and ``idl_sync_gray`` are not.
 
 ``idl_fifo_async`` was synthesized on ASAP7 by ``make synth-unit`` (``UNIT="fifo_async
 fifo_funnel"``; :doc:`synthesis`, per-unit synthesis and timing) with the word width and depth of

@@ -524,6 +524,7 @@ What was run
   verification) pass in both configurations, among them ``top_msink_util_m``:
   ``FIGURE msink_wdata_util 99.91`` (per cent of window cycles with ``WVALID`` and ``WREADY``,
   40-cycle responses, equal clock periods, target 95).
-* Not run: formal proofs of the queues and the outstanding counter, coverage closure, and a
-  unit bench of the replicator or of ``idl_sink_mem`` alone (both are exercised only through
-  ``tb_dts``).
+* ``make formal`` proves the write master ``idl_sink_mem_axi`` (outstanding-burst count, queue
+  room, error halt, W channel) under the AXI4 write-response rule (:doc:`formal`).
+* Not run: coverage closure, and a unit bench of the replicator or of ``idl_sink_mem`` alone
+  (both are exercised only through ``tb_dts``).
