@@ -53,6 +53,11 @@ Checks not yet run
 Targets and measured figures
 ----------------------------
 
+* Core clock in the whole-design synthesis (``make synth``, main configuration, slow corner,
+  before placement, on the tree before the cross-trigger matrix, run control and power
+  controller): worst setup slack -73.5 ps at 450 MHz (2,900 violating endpoints on core 1),
+  on the instruction encoder's record-buffer count into its entries and into the drop
+  counter (:doc:`synthesis`, Whole design). The system, trace and TCK clocks are met.
 * Repeat folding (:doc:`stream`, Repeat folding) covers loop bodies of at most four
   dictionary hits with no ``MISS``, ``TRAP`` or ``PRIV`` record inside; a longer body, or
   one whose branches miss the dictionary every iteration, still costs about a byte per

@@ -423,9 +423,53 @@ any clock group.
      - no constrained path
      - (no TAP in that commit)
 
-Hold with ideal clocks: worst +67.2 ps. A run on the complete tree (all the units above) was
-started and stopped unfinished: its synthesis step had not finished mapping after more than
-30 minutes on a machine shared with other builds. No figure of the complete tree exists yet.
+Hold with ideal clocks: worst +67.2 ps.
+
+It was run again on commit ``60c594f4af9072bb6af662bf8c1377ee9620edfc``, which holds every
+unit of the first release except the cross-trigger matrix, the run control and the power
+controller (the bus trace with trackers and monitors on four taps, the trigger unit, the
+system source, the memory sink and the debug access are in): 852,154 cells (48 integrated
+clock gates) and 16 macros, 128,597 um^2 of cells and macros; about 45 minutes on a machine
+shared with other builds. The core clock is missed on all four cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock group
+     - Worst setup slack
+     - Violating endpoints
+     - Path
+   * - ``core_clk_0`` (2220 ps)
+     - -57.4 ps
+     - 31
+     - ``u_ite.u_recbuf.count_o`` into ``u_ite.u_regs.drop_cnt_q``
+   * - ``core_clk_1``
+     - -73.5 ps
+     - 2,900
+     - ``u_ite.u_recbuf.count_o`` into an entry of ``u_ite.u_recbuf.mem_q``
+   * - ``core_clk_2``
+     - -18.2 ps
+     - 31
+     - ``u_ite.u_recbuf.count_o`` into ``u_ite.u_regs.drop_cnt_q``
+   * - ``core_clk_3``
+     - -23.9 ps
+     - 560
+     - ``u_ite.u_recbuf.count_o`` into an entry of ``u_ite.u_recbuf.mem_q``
+   * - ``sys_clk`` (2500 ps)
+     - +244.3 ps
+     - 0
+     - system-domain timestamp receiver ``u_ts_sync_sys``, Gray to binary
+   * - ``trace_clk`` (2500 ps)
+     - +331.5 ps
+     - 0
+     - funnel weight register into a group deficit counter ``u_drr.debt_q``
+   * - ``tck`` (20000 ps)
+     - +2321.3 ps
+     - 0
+     - debug-access response data into its TCK register
+
+Hold with ideal clocks: worst +67.2 ps. The same record-buffer path had +406 ps in the first
+run and +612.2 ps in ``make synth-unit UNIT=ite``; the miss is listed in :doc:`known_issues`.
 
 Not run
 ^^^^^^^
