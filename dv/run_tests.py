@@ -10,24 +10,34 @@ time-out or missing output is a failure. xfail runs are reported but do not coun
 an xfail run that passes is reported as XPASS. The last line is 'N passed, N failed'.
 """
 import argparse
-import concurrent.futures
 import glob
 import os
 import re
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
+    "--main", "--exe", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-lint", "-Wno-style", "-Wno-fatal", "--coverage-user",
-    # -O1 on the code that runs every cycle, -O0 on the constructors and initial code that
-    # runs once (about a tenth less compile time for tb_dts, no measurable run-time cost).
-    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
+    # The C++ of a testbench (one file per class and per module part, each reading the
+    # precompiled header) is compiled as a few files: about a fifth of the compile time of
+    # one file each, and still enough files to compile in parallel.
+    "--output-groups", "4",
 ]
+# C++ compile of the verilated model (the runner calls make itself, so that verilation and
+# compile are measured apart): -O1 on the code that runs every cycle, -O0 on the constructors
+# and initial code that runs once (about a tenth less compile time for tb_dts, no measurable
+# run-time cost). With ccache on PATH, the Verilator run-time library, the same in every
+# build, is compiled once (cache in the build folder).
+MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 RUN_TIMEOUT_S = 900
 BUILD_DIR = "build"
+# CPU seconds of each run as last recorded (--record), so that the longest runs start first.
+COST_FILE = os.path.join("dv", "run_cost.txt")
 
 
 def cfg_params(config):
@@ -65,23 +75,52 @@ def find_filelist(tb):
     return os.path.relpath(hits[0], ROOT)
 
 
+def call(cmd, out, timeout=None):
+    """Run cmd with its output to the open file out. Returns the exit status (-1 on a
+    time-out) and the CPU seconds (user + system) of the process and of its children."""
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        proc.kill()
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(proc.pid, 0)
+    if timer:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (-1 if expired.is_set() else proc.returncode), cpu
+
+
 def build(tb, config, jobs):
+    """Verilate, then compile. Returns ok, the log, and the CPU seconds of each step."""
     mdir = os.path.join(BUILD_DIR, config, tb)
     os.makedirs(os.path.join(ROOT, mdir), exist_ok=True)
     flist = find_filelist(tb)
     log = os.path.join(ROOT, mdir, "build.log")
     if flist is None:
         open(log, "w").write("no unique file list dv/*/%s.f\n" % tb)
-        return False, log
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs), "-Mdir", mdir, "-f", flist,
-                                             "--top-module", tb]
-    cmd += ["-G" + p for p in cfg_params(config)]
+        return False, log, 0.0, 0.0
+    vcmd = ["verilator"] + VERILATOR_FLAGS + ["-Mdir", mdir, "-f", flist, "--top-module", tb]
+    vcmd += ["-G" + p for p in cfg_params(config)]
+    ccmd = ["make", "-C", mdir, "-f", "V%s.mk" % tb, "-j", str(jobs)] + MAKE_FLAGS
+    if shutil.which("ccache"):
+        ccmd.append("OBJCACHE=ccache")
     with open(log, "w") as out:
-        out.write(" ".join(cmd) + "\n")
+        out.write(" ".join(vcmd) + "\n")
         out.flush()
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        rc, vcpu = call(vcmd, out)
+        ccpu = 0.0
+        if rc == 0:
+            out.write(" ".join(ccmd) + "\n")
+            out.flush()
+            rc, ccpu = call(ccmd, out)
     ok = rc == 0 and os.path.exists(os.path.join(ROOT, mdir, "V" + tb))
-    return ok, log
+    return ok, log, vcpu, ccpu
 
 
 def run(test):
@@ -95,20 +134,114 @@ def run(test):
            "+verilator+coverage+file+" + os.path.join(covdir, test["name"] + ".dat")]
     cmd += test["args"]
     start = time.time()
-    try:
-        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=RUN_TIMEOUT_S)
-        text = proc.stdout.decode(errors="replace")
-        rc = proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        text = (exc.stdout or b"").decode(errors="replace") + "\nrunner: wall-clock time-out\n"
-        rc = -1
-    open(log, "w").write(" ".join(cmd) + "\n" + text)
-    lines = text.splitlines()
+    with open(log, "w") as out:
+        out.write(" ".join(cmd) + "\n")
+        out.flush()
+        rc, cpu = call(cmd, out, RUN_TIMEOUT_S)
+        if rc == -1:
+            out.write("\nrunner: wall-clock time-out\n")
+    lines = open(log, errors="replace").read().splitlines()[1:]
     passed = rc == 0 and "TEST PASSED" in lines and not any(
         l.startswith("TEST FAILED") for l in lines)
     figures = [l for l in lines if l.startswith("FIGURE ")]
-    return passed, time.time() - start, log, figures
+    return passed, time.time() - start, cpu, log, figures
+
+
+def rel(log):
+    return os.path.relpath(log, ROOT) if os.path.isabs(log) else log
+
+
+def read_costs(tests):
+    """Cost of each test: its recorded CPU seconds, else the median of the recorded runs of the
+    same testbench and configuration, else a guess that puts the top level first."""
+    cost = {}
+    path = os.path.join(ROOT, COST_FILE)
+    if os.path.exists(path):
+        for line in open(path):
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2:
+                cost[fields[0]] = float(fields[1])
+    known = {}
+    for t in tests:
+        if t["name"] in cost:
+            known.setdefault((t["tb"], t["config"]), []).append(cost[t["name"]])
+    for t in tests:
+        if t["name"] not in cost:
+            same = sorted(known.get((t["tb"], t["config"]), []))
+            cost[t["name"]] = same[len(same) // 2] if same else (
+                30.0 if t["tb"] == "tb_dts" else 3.0)
+    return cost
+
+
+def write_costs(cost, measured):
+    cost.update(measured)
+    with open(os.path.join(ROOT, COST_FILE), "w") as out:
+        out.write("# CPU seconds of each run of dv/*/tests.list, written by dv/run_tests.py "
+                  "--record;\n# used only to start the longest runs first.\n")
+        for name in sorted(cost):
+            out.write("%s %.1f\n" % (name, cost[name]))
+
+
+def schedule(tests, cost, jobs):
+    """One thread builds the testbenches one after the other, the costliest first (its longest
+    run plus the sum of its runs over the jobs); jobs threads run the tests of each finished
+    build, the costliest first. The first build compiles with all the jobs, a later one with
+    the jobs that no run holds (verilation is single-threaded)."""
+    runs_of = {}
+    for t in tests:
+        runs_of.setdefault((t["tb"], t["config"]), []).append(t)
+    builds = sorted(runs_of, key=lambda key: -(
+        max(cost[t["name"]] for t in runs_of[key]) +
+        sum(cost[t["name"]] for t in runs_of[key]) / jobs))
+    results = {"builds": {}, "runs": {}}
+    ready = []
+    state = {"building": True, "running": 0}
+    cond = threading.Condition()
+
+    def builder():
+        try:
+            for key in builds:
+                with cond:
+                    free = max(1, jobs - state["running"])
+                try:
+                    outcome = build(key[0], key[1], free)
+                except OSError as exc:
+                    outcome = (False, "runner: %s" % exc, 0.0, 0.0)
+                with cond:
+                    results["builds"][key] = outcome
+                    if outcome[0]:
+                        ready.extend(runs_of[key])
+                        ready.sort(key=lambda t: cost[t["name"]])
+                    cond.notify_all()
+        finally:
+            with cond:
+                state["building"] = False
+                cond.notify_all()
+
+    def runner():
+        while True:
+            with cond:
+                while not ready and state["building"]:
+                    cond.wait()
+                if not ready:
+                    return
+                test = ready.pop()
+                state["running"] += 1
+            try:
+                outcome = run(test)
+            except OSError as exc:
+                outcome = (False, 0.0, 0.0, "runner: %s" % exc, [])
+            with cond:
+                results["runs"][test["name"]] = outcome
+                state["running"] -= 1
+
+    threads = [threading.Thread(target=builder)]
+    threads += [threading.Thread(target=runner) for _ in range(max(1, jobs))]
+    for th in threads:
+        th.start()
+    for th in threads:
+        th.join()
+    return results
 
 
 def main():
@@ -116,12 +249,16 @@ def main():
     ap.add_argument("--lists", default="dv/*/tests.list", help="comma-separated globs")
     ap.add_argument("--config", choices=["main", "smallest", "all"], default="all")
     ap.add_argument("--filter", default="", help="regular expression on test names")
-    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     ap.add_argument("--build", default="build", help="build folder, relative to the root")
+    ap.add_argument("--record", action="store_true",
+                    help="write the measured CPU seconds of the runs into " + COST_FILE)
     opts = ap.parse_args()
     global BUILD_DIR
     BUILD_DIR = opts.build
+    os.environ["CCACHE_DIR"] = os.path.join(ROOT, BUILD_DIR, "ccache")
 
+    start = time.time()
     tests = read_lists(opts.lists)
     if opts.config != "all":
         tests = [t for t in tests if t["config"] == opts.config]
@@ -132,42 +269,29 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Verilation is single-threaded, so several builds run side by side; each may compile its
-    # C++ with all the jobs, so that the largest build (the top level, started first) is not
-    # held to a share once the small ones are done.
-    builds = sorted({(t["tb"], t["config"]) for t in tests},
-                    key=lambda b: (b[0] != "tb_dts", b[1] != "main", b))
-    built = {}
-    parallel = max(1, min(4, opts.jobs // 2))
-    per_build = max(1, opts.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        outcomes = list(pool.map(lambda b: build(b[0], b[1], per_build), builds))
-    for (tb, config), (ok, log) in zip(builds, outcomes):
-        built[(tb, config)] = ok
-        print("BUILD %-6s %-24s %s" % ("ok" if ok else "FAILED", tb + "/" + config,
-                                      "" if ok else os.path.relpath(log, ROOT)))
-    sys.stdout.flush()
+    cost = read_costs(tests)
+    results = schedule(tests, cost, opts.jobs)
 
     passed = failed = xfailed = xpassed = 0
-    runnable = [t for t in tests if built[(t["tb"], t["config"])]]
+    vcpu_total = ccpu_total = 0.0
+    for (tb, config), (ok, log, vcpu, ccpu) in sorted(results["builds"].items()):
+        vcpu_total += vcpu
+        ccpu_total += ccpu
+        print("BUILD %-6s %-24s verilate %6.1fs compile %6.1fs CPU %s" % (
+            "ok" if ok else "FAILED", tb + "/" + config, vcpu, ccpu, "" if ok else rel(log)))
     for t in tests:
-        if not built[(t["tb"], t["config"])]:
+        if t["name"] not in results["runs"]:
             if t["status"] == "xfail":
                 xfailed += 1
                 print("XFAIL  %-40s (build failed)" % t["name"])
             else:
                 failed += 1
                 print("FAIL   %-40s (build failed)" % t["name"])
-    # The top-level runs (tb_dts, main configuration first) are the longest: they start first,
-    # so that the many short unit runs fill the cores around them. Results print in list order.
-    order = sorted(range(len(runnable)),
-                   key=lambda i: (runnable[i]["tb"] != "tb_dts", runnable[i]["config"] != "main"))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        done = list(pool.map(run, [runnable[i] for i in order]))
-    results = [None] * len(runnable)
-    for i, r in zip(order, done):
-        results[i] = r
-    for t, (ok, secs, log, figures) in zip(runnable, results):
+    runnable = [t for t in tests if t["name"] in results["runs"]]
+    run_cpu_total = 0.0
+    for t in runnable:
+        ok, secs, cpu, log, figures = results["runs"][t["name"]]
+        run_cpu_total += cpu
         if t["status"] == "xfail":
             tag = "XPASS" if ok else "XFAIL"
             xpassed += ok
@@ -176,12 +300,18 @@ def main():
             tag = "PASS" if ok else "FAIL"
             passed += ok
             failed += not ok
-        print("%-6s %-40s %-9s %6.1fs %s" % (tag, t["name"], t["config"], secs,
-                                            "" if ok else os.path.relpath(log, ROOT)))
+        print("%-6s %-40s %-9s %6.1fs %6.1fs CPU %s" % (
+            tag, t["name"], t["config"], secs, cpu, "" if ok else rel(log)))
         for f in figures:
             print("       " + f)
     print("known issues: %d listed test(s) failed as expected, %d passed unexpectedly"
           % (xfailed, xpassed))
+    total = vcpu_total + ccpu_total + run_cpu_total
+    print("CPU seconds: verilate %.0f, compile %.0f, runs %.0f, total %.0f (%.1f min on 2 cores);"
+          " wall %.0f s with -j %d" % (vcpu_total, ccpu_total, run_cpu_total, total,
+                                        total / 2 / 60, time.time() - start, opts.jobs))
+    if opts.record:
+        write_costs(cost, {n: r[2] for n, r in results["runs"].items()})
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 
