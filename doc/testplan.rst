@@ -527,7 +527,11 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
    * - ``top_bus_modes_m``, ``top_bus_modes_s``
      - five captures; in each, tap j runs mode ``((r + j) mod 5) + 1``, so every mode is on
        every tap and different modes run side by side; data capture in odd rounds; random
-       instruction streams on every core in the same captures
+       instruction streams on every core in the same captures. ``top_bus_modes_m`` is
+       shortened to 30 light-profile transactions per tap and 750 instructions per core in
+       each capture (``+N=30 +NCORE=750``, half the test's defaults, the same ratio of bus to
+       instruction traffic): the five mode pairings, data capture on and off and the
+       concurrent instruction trace are kept, at half the CPU time
    * - ``top_bus_mchg_m``, ``top_bus_mchg_dcap_m``, ``top_bus_mchg_s``
      - mode changes on the fly on every tap while reads and writes with several IDs are in
        flight (the requirement's corner case), the change point against the burst boundaries

@@ -185,8 +185,8 @@ def write_costs(cost, measured):
 def schedule(tests, cost, jobs):
     """One thread builds the testbenches one after the other, the costliest first (its longest
     run plus the sum of its runs over the jobs); jobs threads run the tests of each finished
-    build, the costliest first. The first build compiles with all the jobs, a later one with
-    the jobs that no run holds (verilation is single-threaded)."""
+    build, the costliest first. While a build is under way the runs hold at most jobs - 1
+    cores and the build compiles with the rest (all of them when nothing is ready to run)."""
     runs_of = {}
     for t in tests:
         runs_of.setdefault((t["tb"], t["config"]), []).append(t)
@@ -202,7 +202,7 @@ def schedule(tests, cost, jobs):
         try:
             for key in builds:
                 with cond:
-                    free = max(1, jobs - state["running"])
+                    free = max(1, jobs - min(jobs - 1, state["running"] + len(ready)))
                 try:
                     outcome = build(key[0], key[1], free)
                 except OSError as exc:
@@ -221,7 +221,8 @@ def schedule(tests, cost, jobs):
     def runner():
         while True:
             with cond:
-                while not ready and state["building"]:
+                while state["building"] and (
+                        not ready or state["running"] >= max(1, jobs - 1)):
                     cond.wait()
                 if not ready:
                     return
@@ -234,6 +235,7 @@ def schedule(tests, cost, jobs):
             with cond:
                 results["runs"][test["name"]] = outcome
                 state["running"] -= 1
+                cond.notify_all()
 
     threads = [threading.Thread(target=builder)]
     threads += [threading.Thread(target=runner) for _ in range(max(1, jobs))]
