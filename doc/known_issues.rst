@@ -38,10 +38,18 @@ Checks not yet run
   before placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
 * Verible's lint (as opposed to its format check) is not run.
-* CI time: ``.ci/run`` on a clean clone took 14 minutes 16 seconds on the 8-core build machine
-  (280 checks passed), against the ten-minute aim; the builds of ``tb_dts`` take about 4
-  minutes and the longest run, ``top_bus_itrace_fsm_m`` (xfail, the ``fsm`` kernel with bus
-  trace on every tap), about 8 minutes. A 2-core machine would take several times as long.
+* CI time: the ten-minute aim on a 2-core machine is not met. CPU seconds (user + system of
+  every child) of ``python3 dv/run_tests.py -j 3`` on a clean build folder, both
+  configurations, on the shared 8-core build machine (loaded by other jobs, so the figures
+  run high and vary by about a fifth): before, verilation 71, C++ compile 4,348, runs about
+  2,216; after, verilation 96, compile 1,861, runs 2,134, total 4,091. ``make lint``,
+  ``make elab``, ``make sw-check`` and ``make cases`` add 79. 2-core estimate (CPU seconds / 2):
+  about 56 minutes before, 35 minutes after, with 300 to 1,000 CPU seconds (3 to 8 minutes)
+  more for 40 further top-level runs (the top-level runs' median is 7.5 s, their mean 24 s).
+  The runs are now half of it, led by ``top_bus_itrace_fsm_m`` (xfail; cut by the runner's
+  15-minute wall-clock time-out after 216 CPU seconds on the loaded machine),
+  ``top_kernels_m`` (200 s) and ``top_noovf_4tap_info_m`` (132 s), and the unit benches'
+  compiles (``tb_ite``, ``tb_bte``, ``tb_funnel``: 130 to 190 s each per configuration).
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the frame of every unit but the register offsets only of the
   frames 0 to 3 and 16 + i; the memory sink, trigger unit, system source, debug-access port,

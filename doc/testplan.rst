@@ -226,6 +226,27 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
 * OVERFLOW packets with four cores at two retirements per cycle over the 20,000-instruction
   loop kernel (target: none), in the same test.
 
+CI time
+-------
+
+``dv/run_tests.py`` prints the CPU seconds (user + system of the process and its children) of
+each verilation, C++ compile and run, and their total with the 2-core estimate (total / 2),
+before its closing line. It builds the testbenches one after the other, the costliest first,
+and runs the tests of each finished build alongside, the longest first by the CPU seconds in
+``dv/run_cost.txt`` (written by ``--record``). Each testbench's C++ is compiled as four
+output groups instead of one file per class and module part, and the Verilator run-time
+library once for all builds through ccache. Measured with ``python3 dv/run_tests.py -j 3`` on
+a clean build folder on the shared 8-core build machine, loaded by other jobs (figures run
+high and vary by about a fifth): before, verilation 71 s, compile 4,348 s, runs about 2,216 s
+(the simulation flags did not change: the after figure with ``top_bus_modes_m`` at its
+measured 193 s; the before run was stopped after 57 runs, which matched the after run within
+the noise); after, verilation 96 s, compile 1,861 s, runs 2,134 s, total 4,091 s;
+``make lint``, ``make elab``, ``make sw-check`` and ``make cases`` 79 s. 2-core estimate:
+about 56 minutes before, 35 minutes after; the ten-minute aim is not met
+(:doc:`known_issues`). Shortened: ``top_bus_modes_m`` (Bus trace at the top level). No run
+was merged: the few runs that differ only in seed draw other random traffic, at under 25 CPU
+seconds each.
+
 
 Memory sink
 -----------
