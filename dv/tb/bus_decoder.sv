@@ -9,8 +9,12 @@
 // transactions it never saw open are kept as partial completions (id and response only).
 // Transactions: an AW or AR transfer opens one; W beats go to writes in AW order (data may
 // come first); B completes the oldest open write of its ID; R beats go to the oldest open
-// read of their ID, RLAST (or the RC item in BMODE_MT) completes it. Every rule violation of
-// the format is returned as an error string ("" when clean). dcap says whether data capture
+// read of their ID, RLAST (or the RC item in BMODE_MT) completes it. After a restart, a B
+// whose ID's oldest open write is still owed data beats that the mode records belongs to a
+// write opened before the restart (AXI4 gives a write response only after the write's last
+// data beat): it is kept as a partial completion, and the open write keeps its place in the
+// write-data order. Every rule violation of the format is returned as an error string ("" when
+// clean). dcap says whether data capture
 // (BTE_CTRL.DCAP) was on for the capture: it decides whether a data item with no magnitude
 // carries the reference value or no data.
 class bus_decoder;
@@ -100,6 +104,7 @@ class bus_decoder;
   int          txn_ndata[$];    // data items (beats) rebuilt
   int unsigned n_orphan[2];     // orphan responses rebuilt: [0] read beats, [1] writes
   int unsigned n_overflow;
+  int unsigned n_owed;          // B after a restart while its ID's oldest open write owed data
   int unsigned dropped;
   int unsigned n_ignored;       // packets before the first SYNC or after a disable
   int unsigned n_pre;           // PKT_BUS, PKT_OVERFLOW or PKT_MODE before the first SYNC
@@ -137,6 +142,8 @@ class bus_decoder;
   protected int          rec_dmode[axi_txn_rec];
   protected int          rec_amode[axi_txn_rec];
   protected bit          rec_untrk[axi_txn_rec];
+  protected bit          rec_wvis[axi_txn_rec];  // open write: every W beat since its AW is
+                                                 // recorded (the mode records W transfers)
 
   function new(int unsigned tap, int unsigned dict_entries);
     this.tap = tap;
@@ -196,6 +203,7 @@ class bus_decoder;
     txn_ndata.delete();
     n_orphan   = '{0, 0};
     n_overflow = 0;
+    n_owed     = 0;
     dropped    = 0;
     n_ignored  = 0;
     n_pre      = 0;
@@ -216,6 +224,7 @@ class bus_decoder;
     rec_dmode.delete();
     rec_amode.delete();
     rec_untrk.delete();
+    rec_wvis.delete();
     clear_state();
   endfunction
 
@@ -354,6 +363,7 @@ class bus_decoder;
         t.qos   = it.a.qos;
         rec_amode[t] = mode;
         rec_untrk[t] = (it.ch == CH_AW) ? mk[MK_WR_UNTRK] : mk[MK_RD_UNTRK];
+        if (it.ch == CH_AW) rec_wvis[t] = w_recorded(mode);
         if (it.ch == CH_AR) begin
           rd_open.push_back(t);
         end else begin
@@ -417,6 +427,19 @@ class bus_decoder;
           return "";
         end
         t = wr_open[k];
+        // After a restart the oldest open write of this ID may be owed data beats: then the
+        // response is that of an earlier write of the same ID opened before the restart.
+        // Completing the open write here would take it out of the write-data order and shift
+        // the data of every later write onto the wrong address.
+        if (tseg > 0 && owes_data(t)) begin
+          n_owed++;
+          t = new();
+          t.dir  = axi_txn_rec::WR;
+          t.id   = it.id;
+          t.resp = it.resp;
+          finish(t, 1);
+          return "";
+        end
         wr_open.delete(k);
         foreach (w_wait[i])
         if (w_wait[i] == t) begin
@@ -462,6 +485,19 @@ class bus_decoder;
       default: ;
     endcase
     return "";
+  endfunction
+
+  // The mode records every W transfer (all modes but BMODE_MT without data capture).
+  protected function bit w_recorded(int m);
+    return m != M_MT || dcap;
+  endfunction
+
+  // Open write t has not had its last data beat, and every beat since its address was
+  // recorded, so its response cannot have come yet.
+  protected function bit owes_data(axi_txn_rec t);
+    if (!rec_wvis.exists(t) || !rec_wvis[t]) return 0;
+    foreach (w_wait[i]) if (w_wait[i] == t) return 1;
+    return 0;
   endfunction
 
   // A transaction's data items in more than one alignment segment: allowed only across forced
@@ -703,6 +739,8 @@ class bus_decoder;
             if ((pk.payload[0] & 7) == mode)
               return $sformatf("packet %0d: MODE to the mode already in force", i);
             new_mark(0, pk.payload[0] & 7, pk.payload[0][7], pk.ts);
+            // Into a mode that does not record W: the open writes' beats are no longer seen.
+            if (!w_recorded(mode)) foreach (w_wait[w]) rec_wvis[w_wait[w]] = 0;
           end
         end
         idl_pkg::PKT_OVERFLOW: begin
