@@ -25,6 +25,7 @@ class bte_model;
   localparam int unsigned TIME_SHORT_MAX = 63;
   localparam int unsigned OVF_MAX = 65535;
   localparam int unsigned IDLE_SLACK = 12;  // E0-to-builder delay spread allowed on idle close
+  localparam int unsigned GROUP_BYTES = 30;  // a tap cycle's records as one group (doc/bte.rst)
 
   typedef enum int {
     RE_CTRL,
@@ -745,6 +746,12 @@ class bte_model;
       drop_count += nitems;
       n_drop_cycles++;
       return;
+    end
+    // One group when both fit GROUP_BYTES together, else group A and group B (doc/bte.rst,
+    // Buffer writer and entry buffer).
+    if (gb.bytes.size() > 0 && ga.bytes.size() + gb.bytes.size() <= GROUP_BYTES) begin
+      foreach (gb.bytes[i]) ga.bytes.push_back(gb.bytes[i]);
+      gb.bytes.delete();
     end
     exp_q.push_back(ga);
     if (gb.bytes.size() > 0) exp_q.push_back(gb);

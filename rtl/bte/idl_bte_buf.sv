@@ -1,6 +1,7 @@
 // idl_bte_buf: buffer writer and entry buffer of the bus trace encoder.
 // Function: takes the entries of one tap cycle per clock from the group registers (control
-//   entry, group A, group B; 0 to 3) and writes them at consecutive positions of a buffer of
+//   entry, group A, group B; groups A and B are merged into one entry when together they fit
+//   GRP_MAXB bytes; 0 to 3 entries) and writes them at consecutive positions of a buffer of
 //   BUF_DEPTH flop entries when they all fit; otherwise drops the whole cycle and opens an
 //   overflow. While an overflow is open every cycle is dropped and its records counted; once
 //   ENT_MAX entries are free the writer asks idl_bte_front for a restart cycle (rst_req_o
@@ -67,6 +68,10 @@ module idl_bte_buf
   // Write decision
   // ---------------------------------------------------------------------------------------
   logic [BUF_CNT_W-1:0] free;
+  logic [GLEN_W:0]      ab_len;    // bytes of groups A and B together
+  logic                 merge;     // group B is appended to group A in one entry
+  logic                 b_ent;     // group B is an entry of its own
+  bte_grp_t             grp_ab;    // group A, with group B appended when merged
   logic [BUF_CNT_W-1:0] n_ent;     // entries of the offered cycle
   logic                 restart;   // the offered cycle is the restart cycle
   logic                 wr;        // the cycle is written
@@ -74,7 +79,22 @@ module idl_bte_buf
   logic [BUF_CNT_W-1:0] n_wr;
 
   assign free = BUF_CNT_W'(BUF_DEPTH) - cnt_q;
-  assign n_ent = BUF_CNT_W'(g_ctrl_v_i) + BUF_CNT_W'(g_a_v_i) + BUF_CNT_W'(g_b_v_i);
+
+  // The message builder appends one entry per cycle; a tap cycle whose records fit one group
+  // costs it one cycle instead of two. Group B never comes without group A (the CYC record).
+  assign ab_len = {1'b0, g_a_i.len} + {1'b0, g_b_i.len};
+  assign merge  = g_a_v_i && g_b_v_i && (ab_len <= (GLEN_W + 1)'(GRP_MAXB));
+  assign b_ent  = g_b_v_i && !merge;
+
+  always_comb begin
+    grp_ab = g_a_i;
+    if (merge) begin
+      grp_ab.len   = ab_len[GLEN_W-1:0];
+      grp_ab.bytes = g_a_i.bytes | (g_b_i.bytes << (g_a_i.len * 8));
+    end
+  end
+
+  assign n_ent = BUF_CNT_W'(g_ctrl_v_i) + BUF_CNT_W'(g_a_v_i) + BUF_CNT_W'(b_ent);
   assign restart = g_act_i && g_ctrl_v_i && g_ctrl_i.ovf;
   assign wr = g_act_i && (ovf_q ? restart : (n_ent <= free));
   assign drop = g_act_i && !wr;
@@ -106,10 +126,10 @@ module idl_bte_buf
     slot[0].is_ctrl = 1'b1;
     slot[0].grp     = '0;
     slot[1].is_ctrl = 1'b0;
-    slot[1].grp     = g_a_i;
+    slot[1].grp     = grp_ab;
     slot[2].is_ctrl = 1'b0;
     slot[2].grp     = g_b_i;
-    slot_v          = {g_b_v_i, g_a_v_i, g_ctrl_v_i};
+    slot_v          = {b_ent, g_a_v_i, g_ctrl_v_i};
     slot_pos[0]     = wptr_q;
     slot_pos[1]     = wptr_q + PTR_W'(g_ctrl_v_i);
     slot_pos[2]     = wptr_q + PTR_W'(g_ctrl_v_i) + PTR_W'(g_a_v_i);
