@@ -55,7 +55,7 @@ Pipeline
   tap --> [capture] --cap--> [D1] [D2] [D3] --E0 decode--> [C1] --> [C2] --> [C3] --> [C4]
           (clk_i)             | tracker (clk_i): evt, TRK_LAT after cap  |
                               +------------- gated clock ------------------------------->
-      --> buffer writer --> entry buffer (8) --> message builder --> [msg reg] --> msg
+      --> buffer writer --> entry buffer (8) --> message builder --> [msg queue (2)] --> msg
 
 Capture (``idl_axi_capture``, outside the unit, ungated ``clk_i``)
   Registers every tap signal while ``cap_en`` is high; its output ``cap`` is one cycle old.
@@ -102,17 +102,24 @@ C4 (``idl_bte_pack``)
 
 Buffer writer and entry buffer (``idl_bte_buf``)
   A buffer of ``BUF_DEPTH`` = 8 flop entries; an entry is a control entry or a group (up to
-  30 record bytes and the cycle's timestamp). Up to three entries per cycle are written at
-  consecutive positions (control, group A, group B, the empty ones skipped); one is read per
-  cycle. The drop and overflow rules are below.
+  30 record bytes and the cycle's timestamp). When group A and group B of a cycle together
+  hold at most 30 bytes, the writer appends group B to group A and writes them as one group
+  (one entry); otherwise they are two entries. Up to three entries per cycle are written at
+  consecutive positions (control, group A or the merged group, group B, the empty ones
+  skipped); one is read per cycle. The drop and overflow rules are below.
 
 Message builder (``idl_bte_msg``)
   Holds the open ``PKT_BUS`` message (32 bytes, byte count, timestamp of its first group), an
-  idle counter, and the message register that drives ``msg``; the register is loaded only
-  while empty, so ``msg.ready`` drives no pipeline enable. Per cycle it takes the head entry:
+  idle counter, and a message queue of two registers: the head register drives ``msg``, the
+  tail register holds the next message while the head waits for the packetizer. The builder
+  loads the queue in any cycle in which it held at most one message after the previous edge
+  (a registered condition), so one message per cycle goes through while the packetizer takes
+  one per cycle, and ``msg.ready`` only selects the queue registers' inputs (the head takes
+  the loaded message or the tail's) and drives no decision of the builder. Per cycle it takes
+  the head entry:
 
   * a group that fits the open message (byte count plus group length at most 32) is appended;
-    otherwise the open message moves to the message register and the group opens the next
+    otherwise the open message moves to the message queue and the group opens the next
     message (both in one cycle); a group opens a message when none is open;
   * a control entry takes one cycle per step: close the open message, the ``PKT_OVERFLOW``
     message, the ``SYNC`` message, a marker-only message, the ``PKT_MODE`` message, each step
@@ -128,14 +135,15 @@ Latency and throughput
 Counted from the register stages, not measured: a handshake on the tap at edge 0 is at the
 capture output after edge 0, in D1, D2, D3 after edges 1 to 3, decoded at E0 in cycle 3 and in
 C1 after edge 4, C2 after 5, C3 after 6, C4 after 7, in the group registers after 8, in the
-buffer after edge 9, appended to the open message or loaded into the message register after
-edge 10 at the earliest.
+buffer after edge 9, appended to the open message or loaded into the message queue after
+edge 10 at the earliest (on ``msg`` from that edge when the queue was empty).
 
 Every stage takes one tap cycle per clock cycle, whatever it holds: all five channels may
 handshake in every cycle and nothing is ever stalled (the tap has no ready to give). The
 buffer takes up to three entries per cycle; the message builder takes one entry per cycle
-(one control step per cycle for a control entry), so the record rate out of the encoder is at
-most two groups, about 30 bytes, per two cycles, and in practice the packetizer and the funnel
+(one control step per cycle for a control entry) and hands over up to one message per cycle,
+so the record rate out of the encoder is at most one group, up to 30 bytes, per cycle: one tap
+cycle per clock whenever its records fit one group. In practice the packetizer and the funnel
 share set it. Excess fills the buffer and leads to overflow.
 
 Mode change
@@ -323,8 +331,9 @@ Choices where the specification leaves room
   IDLE at the bus state level.
 * ``BMODE_FT`` and ``BMODE_BT`` compare codes with the previous tap cycle, not payloads:
   payload changes during a wait (an AXI4 protocol error) are seen in ``BMODE_FC`` only.
-* A group (the records of half a tap cycle) never spans two messages; that is stricter than the
-  record rule of :doc:`stream` and keeps the message builder to one append per cycle.
+* A group (the records of a tap cycle when they fit 30 bytes, else either half of them: group
+  A or group B) never spans two messages; that is stricter than the record rule of
+  :doc:`stream` and keeps the message builder to one append per cycle.
 * Overflow drops whole tap cycles; the restart cycle is requested when three entries are free.
 * Enabling waits for a fresh capture; disabling takes effect at once and the disable's cycle
   is not recorded.
@@ -359,10 +368,13 @@ corner, that the register-to-register figure bounds:
 * C3: record bytes at fixed positions, with one 2-way shift (miss tuple) in the address items.
 * C4: four dependent 5-bit additions for the slot offsets, then byte shifters of up to 30
   positions into 30 bytes; the longest of the unit's paths by estimate (about 1.8 ns).
-* Buffer writer: 3-bit entry count against the registered free count, three parallel position
-  compares per entry.
+* Buffer writer: the merge decision (a 5-bit add and compare of the two group lengths) ahead
+  of the 3-bit entry count against the registered free count, three parallel position compares
+  per entry; in parallel, the 24-byte shifter that places group B behind group A (0 to 30
+  bytes).
 * Message builder: a 6-bit add and compare for the fit, a 32-byte shifter of a 30-byte group by
-  0 to 31 bytes, the step priority; about 1.6 ns.
+  0 to 31 bytes, the step priority; about 1.6 ns. The queue's load decision is the registered
+  full flag; ``msg.ready`` drives only the enables and the head's input select (load or tail).
 
 What was run
 ------------
