@@ -159,6 +159,7 @@ module tb_bte #(
   int unsigned  tot_cyc_cmp;  // decoded recorded cycles compared with the pins
   longint       sb_first_k;   // agent cycle after which the epoch's transactions count
   int unsigned  n_ambiguous;  // decoded after an overflow behind a lost transaction
+  longint       filt_at[$];   // decode-stage cycles of the epoch's filter writes
   // monitor state
   bit           prev_valid;
   bit           prev_ready;
@@ -340,12 +341,14 @@ module tb_bte #(
     longint ea;
     reg_write(BTE_CHAN_EN, {27'd0, v}, ea);
     model.write_chan_en(ea, v);
+    filt_at.push_back(ea);
   endtask
 
   task automatic set_id_filter(bit [31:0] v);
     longint ea;
     reg_write(BTE_ID_FILTER, v, ea);
     model.write_id_filter(ea, v);
+    filt_at.push_back(ea);
   endtask
 
   // Flush through idl_flush_if: sync two cycles ahead of the req pulse, held until done. The
@@ -421,6 +424,7 @@ module tb_bte #(
       wait_cycles(2);
     end
     agent_defaults();
+    filt_at.delete();
     model = new(DICT_ENTRIES, MAX_OUTSTANDING, "bte");
     model.verbose = trace_on;
     dec = new(DICT_ENTRIES, "bte");
@@ -571,6 +575,21 @@ module tb_bte #(
             o.cyc_beat[o.cyc_beat.size()-1] >= gap_end)
           ambiguous = 1;
       end
+      // filters in effect (from the epoch's first filter write to its last, which restores
+      // them) while this transaction, or an older one of its ID (for write data, any older
+      // write), was open: the stream may show only part of it, so a decoder cannot attribute
+      // the later beats and responses either (doc/stream.rst, Cycles); the model has checked
+      // every record
+      if (filt_at.size() > 0) begin
+        longint fa = filt_at[0] - 4;
+        longint fz = filt_at[filt_at.size()-1] - 4;
+        foreach (ag.recs[j]) begin
+          axi_txn_rec o = ag.recs[j];
+          if (o.cyc_addr > r.cyc_addr) break;
+          if (o.dir != r.dir || (o.id != r.id && o.dir != axi_txn_rec::WR)) continue;
+          if (o.cyc_addr < fz && (o.cyc_resp < 0 || o.cyc_resp >= fa)) ambiguous = 1;
+        end
+      end
       if (ambiguous) begin
         n_ambiguous++;
         continue;
@@ -642,6 +661,7 @@ module tb_bte #(
   `include "tests/test_filter.svh"
   `include "tests/test_random.svh"
   `include "tests/test_flushlat.svh"
+  `include "tests/test_rate.svh"
 
   initial begin
     int unsigned seed;
@@ -713,6 +733,10 @@ module tb_bte #(
     if (t == "all" || t == "random") begin
       test_name = "random";
       test_random();
+    end
+    if (t == "all" || t == "rate") begin
+      test_name = "rate";
+      test_rate();
     end
     if (t == "flushlat") begin
       test_name = "flushlat";
