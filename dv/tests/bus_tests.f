@@ -1,4 +1,7 @@
 // Test classes of the bus trace (bus trace encoders, outstanding trackers) (tb_dts); one class per file.
+dv/bus/bus_rate_pkg.sv
+dv/bus/bus_rate_mon.sv
+dv/bus/bind_bus_rate.sv
 dv/tests/test_bus_base.sv
 dv/tests/test_bus_modes.sv
 dv/tests/test_bus_mchg.sv

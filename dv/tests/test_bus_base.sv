@@ -364,11 +364,11 @@ class test_bus_base #(
                  {"%s: %0d packets (%0d before the first SYNC), marks%s; %0d recorded cycles and ",
                   "%0d items checked on ",
                   "%0d driven cycles, %0d transactions (%0d dropped, %0d after a restart ",
-                  "not attributable), %0d partial, ",
+                  "not attributable), %0d partial, %0d B owed to a write before a restart, ",
                   "%0d OVERFLOW (%0d records dropped), packet ts - trace count %0d..%0d"}, who,
                    env.sdec.pkts[4+j].size(), d.n_pre, sb.mode_seen, sb.n_cycles_checked,
                    d.items.size(), sb.ecyc.size(), sb.n_matched, sb.n_dropped, sb.n_ambig,
-                   sb.n_partial, d.n_overflow, d.dropped, sb.ts_dmin, sb.ts_dmax));
+                   sb.n_partial, d.n_owed, d.n_overflow, d.dropped, sb.ts_dmin, sb.ts_dmax));
     end
     env.bcov.sample_switches(env.sdec);
   endtask
@@ -476,6 +476,7 @@ class test_bus_base #(
     bit left;
     longint t0;
     busy_cycles = 0;
+    bus_rate_pkg::clear();
     for (int c = 0; c < env.num_cores; c++) begin
       full[c] = env.rt[c].events;
       at[c]   = 0;
@@ -491,16 +492,46 @@ class test_bus_base #(
         if (at[c] < full[c].size()) left = 1;
       end
       t0 = env.agt[0].cycle;
+      bus_rate_pkg::on = 1;
       traffic(tmask, 1000000);
       env.run_cores(cmask);
       for (int j = 0; j < env.num_taps; j++) if (tmask[j]) env.agt[j].drain();
       busy_cycles += env.agt[0].cycle - t0;
+      bus_rate_pkg::on = 0;
       for (int j = 0; j < env.num_taps; j++) if (tmask[j]) env.agt[j].idle();
       env.wait_sys(32);
       env.drain(env.depth / 4);
     end while (left);
     for (int c = 0; c < env.num_cores; c++) env.rt[c].events = full[c];
   endtask
+
+  // Figures of the rate monitor (bus_rate_pkg) over the traffic of the last capture, per tap
+  // of tmask: what the tap asks of the encoder's message builder and where the path held it
+  // back; brief: only the entries asked, the funnel's words and the dropped cycles.
+  function void rate_figures(string tag, bit [3:0] tmask, bit brief = 0);
+    real c;
+    real tc;
+    c  = (bus_rate_pkg::cyc == 0) ? 1.0 : real'(bus_rate_pkg::cyc);
+    tc = (bus_rate_pkg::tcyc == 0) ? 1.0 : real'(bus_rate_pkg::tcyc);
+    for (int j = 0; j < env.num_taps; j++) begin
+      if (!tmask[j]) continue;
+      $display("FIGURE %s_buf_entries_per_cycle_tap%0d %.3f", tag, j, bus_rate_pkg::ent[j] / c);
+      if (!brief) begin
+        $display("FIGURE %s_builder_entries_per_cycle_tap%0d %.3f", tag, j,
+                 bus_rate_pkg::pop[j] / c);
+        $display("FIGURE %s_messages_per_cycle_tap%0d %.3f", tag, j, bus_rate_pkg::msgs[j] / c);
+        $display("FIGURE %s_pktz_stall_tap%0d %.3f", tag, j, bus_rate_pkg::msg_stall[j] / c);
+        $display("FIGURE %s_pktz_words_per_cycle_tap%0d %.3f", tag, j, bus_rate_pkg::words[j] / c);
+        $display("FIGURE %s_pktz_fifo_wait_tap%0d %.3f", tag, j, bus_rate_pkg::fifo_wait[j] / c);
+        $display("FIGURE %s_funnel_wait_tap%0d %.3f", tag, j, bus_rate_pkg::fun_wait[j] / tc);
+      end
+      $display("FIGURE %s_funnel_words_per_cycle_tap%0d %.3f", tag, j,
+               bus_rate_pkg::fun_words[j] / tc);
+      $display("FIGURE %s_dropped_cycles_tap%0d %0d (builder %0d, packetizer %0d, funnel %0d)",
+               tag, j, bus_rate_pkg::drop[j], bus_rate_pkg::drop_bld[j],
+               bus_rate_pkg::drop_pktz[j], bus_rate_pkg::drop_fun[j]);
+    end
+  endfunction
 
   // One capture of bus traffic on the taps of tmask in modes[j] (n transactions each), with
   // the cores of cmask running random streams of ncore events at the same time, then the
@@ -517,9 +548,12 @@ class test_bus_base #(
       env.rt[c].gen_random(ncore, env.seed * 29 + c + 1);
       env.rt[c].bubble_pct = 30;
     end
+    bus_rate_pkg::clear();
+    bus_rate_pkg::on = 1;
     traffic(tmask, n);
     if (cmask != 0) env.run_cores(cmask);
     traffic_wait(tmask);
+    bus_rate_pkg::on = 0;
     env.stop_capture();
     begin
       logic [31:0] st;

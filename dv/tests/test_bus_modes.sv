@@ -7,6 +7,8 @@
 // round: each core's trace (as in every tb_dts capture) and each tap's cycles, items, marks,
 // transactions and counters (test_bus_base.check_bus); OVERFLOW is tolerated where the
 // specification allows it (gaps at OVERFLOW, restart at the SYNC after it) and counted.
+// The rate monitor's figures of each round are printed as modes_r<r>_... (test_bus_base,
+// rate_figures).
 class test_bus_modes #(
   int RW = 2
 ) extends test_bus_base #(RW);
@@ -34,6 +36,7 @@ class test_bus_modes #(
                modes[2], modes[3], r % 2);
       env.seed = env.seed + 1;
       capture_bus(all_taps(), modes, r % 2, n, cmask, ncore, 1);
+      rate_figures($sformatf("modes_r%0d", r), all_taps(), 1);
     end
     $display("bus: %0d transactions compared, %0d OVERFLOW", n_txn_total, n_ovf_total);
   endtask

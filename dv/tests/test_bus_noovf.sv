@@ -83,12 +83,15 @@ class test_bus_noovf #(
       bbytes += env.sdec.share_of(4 + j);
       $display("FIGURE noovf_%s_data_util_tap%0d %.3f", tag, j, data_util(j, busy_cycles));
     end
-    $display({"noovf %s: %0d instructions on %0d cores, %0d cycles with traffic (%0d in all), ",
-              "%0d sink bytes"}, tag, n_instr, env.num_cores, busy_cycles, cyc1 - cyc0,
-               env.sdec.raw.size());
+    $display("%s",
+             $sformatf(
+               {"noovf %s: %0d instructions on %0d cores, %0d cycles with traffic (%0d in all), ",
+                "%0d sink bytes"}, tag, n_instr, env.num_cores, busy_cycles, cyc1 - cyc0,
+                 env.sdec.raw.size()));
     $display("FIGURE noovf_%s_bus_bytes_per_cycle %.3f", tag, bbytes / real'(busy_cycles));
     $display("FIGURE noovf_%s_bits_per_instr %.3f", tag, 8.0 * ibytes / real'(n_instr));
     $display("FIGURE noovf_%s_overflow_packets %0d", tag, novf);
+    rate_figures({"noovf_", tag}, tmask);
     // Then the full check of each bus source (fails on a decoding or scoreboard mismatch).
     check_bus(tmask, 1);
     for (int j = 0; j < env.num_taps; j++)
