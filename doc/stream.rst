@@ -555,6 +555,13 @@ transaction-timing modes the unrecorded cycles repeat the codes before them.
 **Transactions** (all modes): an AW item at a handshake opens a write with its ID, address and
 control tuple; W items attach to writes in AW order (AXI4 write data order; write data may
 come before its address); the B item with its ID completes the oldest open write of that ID.
+After a restart (``SYNC`` after ``PKT_OVERFLOW``) a B may belong to a write opened before the
+restart, which the decoder never saw: when the oldest open write of the B's ID has had some of
+its data beats but not its last one, and every W transfer since its address is recorded (all
+modes but ``BMODE_MT`` without data capture), the B is that earlier write's (AXI4 gives a write
+response only after the write's last data beat), and the open write stays open in the
+write-data order. (A write with no data beat seen may have had its data before its address,
+inside the gap; its B is taken as its own.)
 An AR item opens a read; R items with ``RID`` attach to the oldest open read of that ID, and
 the beat with ``RLAST`` (or the RC item in ``BMODE_MT``) completes it. Completion of different
 IDs in any order is therefore decodable. A write or read marked untracked has no tracker

@@ -10,13 +10,13 @@
 // Transactions: an AW or AR transfer opens one; W beats go to writes in AW order (data may
 // come first); B completes the oldest open write of its ID; R beats go to the oldest open
 // read of their ID, RLAST (or the RC item in BMODE_MT) completes it. After a restart, a B
-// whose ID's oldest open write is still owed data beats that the mode records belongs to a
-// write opened before the restart (AXI4 gives a write response only after the write's last
-// data beat): it is kept as a partial completion, and the open write keeps its place in the
-// write-data order. Every rule violation of the format is returned as an error string ("" when
-// clean). dcap says whether data capture
-// (BTE_CTRL.DCAP) was on for the capture: it decides whether a data item with no magnitude
-// carries the reference value or no data.
+// whose ID's oldest open write has had some data beats but not its last one, while the mode
+// records W, belongs to a write opened before the restart (AXI4 gives a write response only
+// after the write's last data beat): it is kept as a partial completion, and the open write
+// keeps its place in the write-data order. Every rule violation of the format is returned as
+// an error string ("" when clean). dcap says whether data capture (BTE_CTRL.DCAP) was on for
+// the capture: it decides whether a data item with no magnitude carries the reference value
+// or no data.
 class bus_decoder;
   // Channels and items
   localparam int unsigned CH_AW = 0;
@@ -492,10 +492,12 @@ class bus_decoder;
     return m != M_MT || dcap;
   endfunction
 
-  // Open write t has not had its last data beat, and every beat since its address was
-  // recorded, so its response cannot have come yet.
+  // Open write t has had some of its data beats but not the last one, and the mode records
+  // every W transfer since its address, so its response cannot have come yet. A write with no
+  // beat yet is not known to owe any: after a restart its data may have come before its
+  // address, inside the gap.
   protected function bit owes_data(axi_txn_rec t);
-    if (!rec_wvis.exists(t) || !rec_wvis[t]) return 0;
+    if (!rec_wvis.exists(t) || !rec_wvis[t] || t.beat_last.size() == 0) return 0;
     foreach (w_wait[i]) if (w_wait[i] == t) return 1;
     return 0;
   endfunction
