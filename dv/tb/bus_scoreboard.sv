@@ -657,11 +657,28 @@ class bus_scoreboard;
     return 0;
   endfunction
 
+  // Some write opened before cycle m was still open at m (its response at or after m) and had
+  // its address at or before cycle k.
+  protected function bit wr_open_at(longint m, longint k);
+    foreach (agt.recs[i]) begin
+      axi_txn_rec y;
+      y = agt.recs[i];
+      if (y.orphan || y.dir != axi_txn_rec::WR) continue;
+      if (y.cyc_addr >= 0 && y.cyc_addr < m && (y.cyc_resp < 0 || y.cyc_resp >= m) &&
+          y.cyc_addr <= k)
+        return 1;
+    end
+    return 0;
+  endfunction
+
   function string check_txns(string who, bus_decoder d, bit dcap);
     axi_txn_rec done_at[2][longint];  // [dir][completion cycle]
     bit         used[axi_txn_rec];
     longint     restart[$];   // agent cycle of the restart of each transaction segment
     longint     last_of[$];   // agent cycle of the last rebuilt cycle of each segment
+    longint     wchg_at[$];   // PKT_MODE out of BMODE_MT without data capture (W unrecorded)
+    longint     wchg_end[$];  // and the next restart after it
+    longint     vis_at[$];    // PKT_MODE into or out of BMODE_MT without data capture
     n_matched = 0;
     n_dropped = 0;
     n_partial = 0;
@@ -678,6 +695,23 @@ class bus_scoreboard;
     if (d.marks[a].is_sync && d.marks[a].after_ovf) restart.push_back(mark_at[a]);
     foreach (restart[s]) last_of.push_back(-1);
     foreach (d.cycs[ci]) last_of[d.cycs[ci].tseg] = cyc_of(d, ci);
+    // BMODE_MT without data capture records no W or R transfer: a transaction open across a
+    // change into or out of it may have beats that no record shows, and after a change out of
+    // it the data of the writes cannot be attributed until the next restart.
+    foreach (d.marks[a])
+    if (!d.marks[a].is_sync && !dcap &&
+        (d.marks[a].from_mode == bus_decoder::M_MT || d.marks[a].mode == bus_decoder::M_MT))
+      vis_at.push_back(mark_at[a]);
+    foreach (d.marks[a]) begin
+      if (d.marks[a].is_sync || d.marks[a].from_mode != bus_decoder::M_MT || dcap) continue;
+      wchg_at.push_back(mark_at[a]);
+      wchg_end.push_back(-1);
+      for (int b = a + 1; b < d.marks.size(); b++)
+      if (d.marks[b].is_sync) begin
+        wchg_end[wchg_end.size()-1] = mark_at[b];
+        break;
+      end
+    end
     for (int s = 0; s < last_of.size(); s++)
     if (last_of[s] < 0) last_of[s] = (s == 0) ? e0 : restart[s];
     foreach (d.txns[i]) begin
@@ -717,6 +751,26 @@ class bus_scoreboard;
         n_ambig++;
         continue;
       end
+      if (x.dir == axi_txn_rec::WR) begin
+        bit amb;
+        amb = 0;
+        foreach (wchg_at[c])
+        if (k >= wchg_at[c] && (wchg_end[c] < 0 || k < wchg_end[c]) && wr_open_at(wchg_at[c], k))
+          amb = 1;
+        if (amb) begin
+          n_ambig++;
+          continue;
+        end
+      end
+      // A write response the decoder gave to an unseen earlier write, in a segment where write
+      // data may belong to an address before the restart (or come before its address, in the
+      // gap): the association cannot be checked.
+      if (d.txn_partial[i] && x.dir == axi_txn_rec::WR && d.txn_tseg[i] > 0 && wr_crossed(
+          restart[d.txn_tseg[i]], k
+        )) begin
+        n_ambig++;
+        continue;
+      end
       if (d.txn_partial[i]) begin
         n_partial++;
         return $sformatf(
@@ -733,6 +787,17 @@ class bus_scoreboard;
       kx = txn_key(x, exp_untrk.exists(x) ? exp_untrk[x] : 0, 1);
       if (kd != kx) return $sformatf("%s: rebuilt %s at cycle %0d; driven %s", who, kd, k, kx);
       n_matched++;
+      // A transaction open across a change into or out of BMODE_MT without data capture had
+      // data beats on the side of BMODE_MT that no record shows.
+      begin
+        bit amb;
+        amb = 0;
+        foreach (vis_at[c]) if (x.cyc_addr < vis_at[c] && x.cyc_resp >= vis_at[c]) amb = 1;
+        if (amb) begin
+          n_ambig++;
+          continue;
+        end
+      end
       // Write data after a restart may belong to an address before it.
       if (d.txn_tseg[i] > 0 && x.dir == axi_txn_rec::WR && wr_crossed(
           restart[d.txn_tseg[i]], k
@@ -859,6 +924,14 @@ class bus_scoreboard;
         return $sformatf(
           "%s: MODE mark at cycle %0d, but its write returned at cycle %0d", who, m, wr_at[w]
         );
+      // A mark with no recorded cycle after it is placed within its timestamp window only
+      // (check_cycles), so its cycle is not known well enough to check the boundary rule.
+      if (d.marks[a].first_cyc < 0) begin
+        if (d.marks[a].forced) n_forced++;
+        else n_eligible++;
+        w++;
+        continue;
+      end
       for (longint k = wr_at[w] + 1; k < m; k++)
       if (eligible(k))
         return $sformatf(
