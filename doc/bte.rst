@@ -344,16 +344,16 @@ Timing
 ------
 
 ``make synth-unit UNIT=bte`` (main configuration, ``syn/idl_bte_flat.sv``, 400 MHz, 30 % of the
-period as delay on every port, before placement): 51,681 cells, 7,127.5 um^2; WC setup worst
-slack +74.1 ps (from the ``cap_rvalid_i`` port through the activity term to the clock-gate
-latch; in the tap wrapper that input is a capture flop, not a port with 750 ps of delay),
-register to register +1,314.0 ps (buffer writer's drop decision into a 32-bit counter of the
-register slice), no violating endpoint at WC or BC, BC hold +17.3 ps with ideal clocks. An
-earlier run, before a flush request was kept off the gate enable, met WC only with 6.8 ps of
-latch borrowing on the path from ``reg_addr_i`` through the ``BTE_FLUSH`` decode to the gate.
-Placement, routing and the smallest configuration were not run. The figures are from the RTL
-before the last change to the gate enable (tap activity qualified by the requested or current
-mode, one more AND term on that path); the run was not repeated after it.
+period as delay on every port, before placement), on the RTL with the two-register message
+queue and the group merge: 49,262 cells, 7,195.3 um^2; WC setup worst slack +488.1 ps (from
+the ``reg_addr_i`` port to the ``idle_o`` port, port to port), register to register
++1,432.5 ps (from the mode-change bound counter into a 32-bit counter of the register slice;
+the message builder's and the buffer writer's paths, the merge shifter and the queue's
+``msg.ready`` select included, have more), input to register +925.5 ps (``cap_rvalid_i`` into
+a register-slice counter), no violating endpoint at WC or BC, hold +95.8 ps at WC and +47.5 ps
+at BC with ideal clocks. The run before these changes gave 51,681 cells, 7,127.5 um^2, WC
++74.1 ps (``cap_rvalid_i`` through the activity term to the clock-gate latch) and +1,314.0 ps
+register to register. Placement, routing and the smallest configuration were not run.
 
 The stage estimates from logic depth, with the tool notes' 1.1 ns for a 32-bit add at the slow
 corner, that the register-to-register figure bounds:
@@ -379,19 +379,24 @@ corner, that the register-to-register figure bounds:
 What was run
 ------------
 
-On the RTL as described here:
+On the RTL as described here (two-register message queue, groups merged when they fit,
+control entry popped with its last step):
 
 * ``make lint`` (Verilator ``-Wall`` and slang on both shipped configurations, Verible format
   check) and ``make elab`` (Yosys, both configurations): clean.
-* ``python3 dv/run_tests.py --filter 'top_(discovery|reset|random_s1)'`` on ``tb_dts`` with the
-  taps idle and the checker of this unit bound (``dv/assert/idl_bte_chk.sv``), both
-  configurations: all six passed. ``top_discovery`` now expects frames 20 + j of present taps
-  to answer.
-* The unit bench ``tb_bte`` (``dv/bte/tests.list``, written by others from this page with the
-  reference model) as it stood at the designer's last run: 13 passed, 3 listed xfail
-  (``bte_tablefull_*``: the tracker; ``bte_flushlat_main``: see :doc:`known_issues`).
-  Two differences between this RTL and the bench were resolved on the way: a disabled
-  channel keeps its ``READY`` in the codes (the RTL followed the specification), and the cycle
-  that takes a flush is stated in cycles of ``flush.req`` and of ``ts_i`` above (the RTL takes
-  a pulse seen in the cycle with timestamp ``t`` in the cycle with timestamp ``t + 1``).
+* The unit bench ``tb_bte`` (``dv/bte/tests.list``), both configurations: 17 of 18 runs pass;
+  ``bte_tablefull_smallest`` is listed in :doc:`known_issues` (the reference model's copy of
+  the tracker rules, exposed once the earlier builder's overflows no longer dropped the cycles
+  in question). The new ``bte_rate_*`` runs check the rate with the message link always ready;
+  the earlier builder overflowed 179 times on ``bte_rate_main``.
+* The top-level bus runs (``dv/bus/tests.list``, both configurations) and
+  ``top_(discovery|reset|random_s1)``: all pass; ``top_noovf_bt_m`` meets the no-overflow
+  target (0 OVERFLOW packets, 426 before). Figures in :doc:`known_issues` (Targets and measured
+  figures, Bus encoder rate).
 * ``make synth-unit UNIT=bte`` (main configuration): figures under Timing.
+
+Earlier, on the RTL before the rate change: ``top_(discovery|reset|random_s1)`` with the taps
+idle passed, and two differences between the RTL and the unit bench were resolved on the way:
+a disabled channel keeps its ``READY`` in the codes (the RTL followed the specification), and
+the cycle that takes a flush is stated in cycles of ``flush.req`` and of ``ts_i`` above (the RTL
+takes a pulse seen in the cycle with timestamp ``t`` in the cycle with timestamp ``t + 1``).

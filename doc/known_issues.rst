@@ -40,8 +40,11 @@ Checks not yet run
 * Verible's lint (as opposed to its format check) is not run.
 * CI time: ``.ci/run`` on a clean clone took 14 minutes 16 seconds on the 8-core build machine
   (280 checks passed), against the ten-minute aim; the builds of ``tb_dts`` take about 4
-  minutes and the longest run, ``top_bus_itrace_fsm_m`` (xfail, the ``fsm`` kernel with bus
-  trace on every tap), about 8 minutes. A 2-core machine would take several times as long.
+  minutes and the longest run was then ``top_bus_itrace_fsm_m`` (the ``fsm`` kernel with bus
+  trace on every tap, about 8 minutes, 3,560 us simulated). That run now carries ``loop20k``
+  on the same seed, which reproduced the same decoder fault: 831 us simulated, 143 s of CPU
+  (measured on a loaded machine; the whole suite was not timed again). A 2-core machine would
+  take several times as long.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the frame of every unit but the register offsets only of the
   frames 0 to 3 and 16 + i; the memory sink, trigger unit, system source, debug-access port,
@@ -59,11 +62,23 @@ Targets and measured figures
   ``top_kernels_s``).
 * No-overflow target with bus trace (``top_noovf_mt_m``: ``loop20k`` on four cores at two
   retirements per cycle, taps 0 and 1 in ``BMODE_MT`` on the dma_half load of :doc:`testplan`,
-  R and W data beats in 0.47 and 0.49 of the cycles with traffic): 0 OVERFLOW packets, met.
-  In ``BMODE_BT`` on the same load (``top_noovf_bt_m``, xfail) the two bus encoders emit 426
-  OVERFLOW packets (5.0 sink bytes per cycle of bus trace): missed in that mode. Four taps in
-  ``BMODE_MT`` with data capture on (``top_noovf_4tap_info_m``, information only): 832
-  OVERFLOW packets.
+  R and W data beats in 0.47 and 0.49 of the cycles with traffic): 0 OVERFLOW packets, met
+  (2.04 sink bytes per cycle of bus trace). In ``BMODE_BT`` on the same load
+  (``top_noovf_bt_m``): 0 OVERFLOW packets, met since the message builder takes one group and
+  hands over up to one message per cycle (before: 426, with the builder's own rate behind 98 %
+  of the dropped cycles); 5.71 sink bytes per cycle of bus trace; per tap 0.60 and 0.61
+  buffer entries per cycle asked and taken, 0.08 messages per cycle, the packetizer never
+  holding a message back (``noovf_bt_pktz_stall_tap<j>`` 0.000) and waiting for FIFO room in
+  at most 0.1 % of the cycles (``noovf_bt_pktz_fifo_wait_tap<j>``), the funnel taking 0.39 and
+  0.40 words per trace cycle from each tap's FIFO and leaving a word waiting in 11 % and 10 % of
+  the trace cycles (``noovf_bt_funnel_wait_tap<j>``). Four taps in ``BMODE_MT`` with data capture
+  on (``top_noovf_4tap_info_m``, information only): 1,022 OVERFLOW packets (832 before the
+  builder change) with the funnel saturated (8.10 sink bytes per cycle of bus trace, each
+  tap's packetizer waiting for FIFO room in 70 % of the cycles); of the dropped tap cycles
+  70 % fall while the packetizer waits for the funnel, 18 % while a message waits for the
+  packetizer and 12 % on the builder itself. More, shorter overflows than before: each
+  restart costs a ``PKT_OVERFLOW`` and a ``SYNC``, and the restart is requested as soon as
+  three entries are free.
 
 Design weaknesses
 -----------------
@@ -104,10 +119,12 @@ Design weaknesses
   mode change may take effect inside such a burst.
 * ``idl_axi_tracker``: a B response before the last beat of its write data (an AXI4 protocol
   violation) completes the write with the bytes seen so far and is not reported as an error.
-* ``idl_bte``: the message builder takes one buffer entry (or one control step) per cycle and
-  loads its message register only while empty, so it hands over at most one message every two
-  cycles; the sustained output is set by that, the packetizer and the funnel share, and
-  ``BMODE_FC`` under full load overflows by design (:doc:`bte`, Latency and throughput).
+* ``idl_bte``: the message builder takes one buffer entry (or one control step) per cycle. A
+  tap cycle whose records fit 30 bytes is one entry, so up to one such cycle per clock is
+  followed; a cycle with more (an AW and an AR miss with data, for instance) is two entries,
+  and a control entry takes one cycle per step (close, ``PKT_OVERFLOW``, ``SYNC``, ``PKT_MODE``),
+  so a long run of such cycles at full rate fills the buffer, and ``BMODE_FC`` under full load
+  overflows by design (:doc:`bte`, Latency and throughput).
 * Bus encoder after reset, seen once (``top_bus_orphan_m`` on an earlier build, random
   initial state): tap 0's stream held 8 packets (``PKT_BUS`` records and a ``PKT_OVERFLOW``)
   from right after reset, before the encoder was enabled and before the ``SYNC`` of its
@@ -116,17 +133,29 @@ Design weaknesses
 * Bus stream after an OVERFLOW (:doc:`stream`, Bus messages): the ``SYNC`` that restarts a bus
   source carries only the mode, not what is outstanding on the tap, so a decoder cannot
   attribute a response of an ID that still has a transaction open from before the restart
-  (AXI4 orders responses per ID), nor W beats owed to addresses before it, which shifts the
-  write-data association of later writes until the write side has drained. The top-level
-  scoreboard counts such completions (``after a restart not attributable``) and compares only
-  their ID and response; its cycle-level check still compares every item.
+  (AXI4 orders responses per ID), nor W beats owed to addresses before it (or those of a
+  write whose data came before its address, inside the gap), which shifts the write-data
+  association of later writes until the write side has drained. The top-level scoreboard
+  counts such completions (``after a restart not attributable``) and compares only their ID
+  and response; its cycle-level check still compares every item. A B whose ID's oldest open
+  write has had some of its data beats but not the last one is an earlier write's
+  (:doc:`stream`, Decoding bus records); ``bus_decoder`` keeps it as a partial completion.
+  Before that rule it completed the open write and so shifted the data of every later write
+  of the segment (the write rebuilt with the wrong beat count in ``top_noovf_bt_m`` and
+  ``top_bus_itrace_fsm_m``; the stream was right).
 * Bus encoder rate: with the light top-level traffic of ``top_bus_modes_m`` (at most two reads
   and two writes in flight, an idle gap of 20 to 80 cycles after each, four taps and four cores
-  tracing at once) the bus sources overflow in every round: without data capture 17 to 34
-  times per tap in ``BMODE_FC``, 26 in ``BMODE_FT``, 10 to 16 in ``BMODE_BC``, 14 to 16 in
-  ``BMODE_BT`` and none in ``BMODE_MT``; with data capture 21 to 105 in every mode. Most of the
-  traffic of those runs is then only checked as OVERFLOW gaps. The runs do not separate the
-  encoder's one buffer entry per cycle from the funnel share.
+  tracing at once), without data capture no bus source overflows except tap 1 in ``BMODE_FT``
+  in the first round (4 OVERFLOW packets); before the message builder handed over one message
+  per cycle it was 17 to 34 per tap in ``BMODE_FC``, 26 in ``BMODE_FT``, 10 to 16 in
+  ``BMODE_BC`` and 14 to 16 in ``BMODE_BT``. With data capture (every W and R item carries up to
+  8 data bytes) all four taps still overflow: 98 and 95 OVERFLOW packets in ``BMODE_FT``, 102 in
+  ``BMODE_FC``, 20 in ``BMODE_BC``, 38 and 33 in ``BMODE_BT``, 14 and 31 in ``BMODE_MT``. The
+  rate monitor splits the dropped tap cycles of those rounds by what held the buffer back:
+  70 % the funnel share (the packetizer waiting for room in its FIFO, four taps and
+  four cores sharing the funnel), 17 % the packetizer (a message waiting while it writes
+  the previous packet, one word per cycle) and 13 % the message builder itself (tap
+  cycles of two groups or control entries); ``FIGURE modes_r<r>_dropped_cycles_tap<j>``.
 * ``idl_bte``: the ``TIME`` count saturates at 2^30 - 1 cycles; a longer idle gap is known only
   to that bound and through the packet timestamps (:doc:`stream`, Record encodings).
 * ``idl_bte``: ``BMODE_FT`` records a cycle on a code change or a handshake only, so a payload
@@ -224,7 +253,16 @@ Test-bench and tool limits
   does not use that cell.
 * ``tb_dts`` bus scoreboard: a mark with no recorded cycle after it (the ``SYNC`` of a stop, a
   restart followed only by unrecorded cycles) is placed within its timestamp window only (at
-  the latest cycle not after the next mark), and the gap check does not start from it.
+  the latest cycle not after the next mark), and the gap check does not start from it. A
+  ``PKT_MODE`` placed that way is matched to its write and mode, but the cycle at which it took
+  effect is not checked (``top_bus_mchg_m`` has such marks, placed up to a few cycles off the
+  first cycle at which the change may take effect).
+* ``tb_dts`` bus scoreboard: ``BMODE_MT`` without data capture records no W or R transfer, so
+  the beats of a transaction open across a ``PKT_MODE`` into or out of it are only partly in
+  the stream, and after a change out of it the write-data association of every write until
+  the next restart cannot be checked; those completions are counted as not attributable
+  (``top_bus_forced_m``: forced changes between ``BMODE_MT`` and ``BMODE_BT`` or ``BMODE_BC``
+  inside bursts). A decoder has the same limit.
 * ``tb_dts`` bus scoreboard: a mark is placed at the earliest candidate of its timestamp window
   where its segment checks; when the next mark then fits nowhere, only the mark just before
   it is placed again (at its later candidates), not marks further back. A short segment after
@@ -239,12 +277,22 @@ Test-bench and tool limits
   ``top_noovf_*``): a word read through APB takes about ten system cycles per 32 bits, slower
   than the bus trace fills the sink; the target load is applied while the cores retire.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
-  (the encoder's message link, the funnel's enables and weights); a rename stops their build.
+  (the encoder's message link, the funnel's enables and weights, and, for the bus trace rate
+  figures, each tap's buffer writer, message link, packetizer stage 2 and FIFO ports through
+  ``dv/bus/bus_rate_mon.sv``); a rename stops their build.
 * ``tb_bte`` compares a decoded transaction's beats and response with the agent only when no
   older transaction that the decoder lost in an overflow could have taken them (same ID, or
   for write data any older write, open across the gap): after an overflow a software decoder
   cannot attribute them either. With no overflow every transaction driven while tracing must
-  decode whole.
+  decode whole. In ``bte_filter_main`` the transactions open while the channel or ID filters
+  differ from their reset values (and the later ones of their ID, or later writes) are
+  compared by the model's record check only, not as transactions: a filtered beat or response
+  leaves the decoder's transaction open.
+* The message builder's hand-over of one message per cycle is not measured over a long
+  stretch: ``bte_rate_main`` (message link always ready) averages 0.42 messages and 0.76
+  groups per cycle (``FIGURE bte_rate_msgs_per_cycle``, ``bte_rate_groups_per_cycle``) with no
+  overflow, where the earlier builder overflowed 179 times; denser traffic with no idle phase
+  also brings tap cycles of two groups, which overflow the buffer by design.
 * ``tb_bte`` checks a ``PKT_BUS`` message that closes while the next group would fit only
   against an idle gap of ``BTE_IDLE_CLOSE`` minus 12 cycles between the two groups' tap
   cycles (the builder's delay behind the decode stage varies with backpressure).
@@ -283,12 +331,9 @@ Known failing tests
   ``top_wrap_s_fsm`` runs the same test on ``fsm`` with ``ITE_SYNC_PERIOD`` 64, which wraps
   the sink with ``SYNC_START`` packets inside it, and passes (``+PROG=fsm`` at the default
   period leaves no ``SYNC_START`` in the 4 KiB).
-* ``top_noovf_bt_m`` (``tb_dts``, xfail): the no-overflow target in ``BMODE_BT`` is missed (426
-  OVERFLOW packets, see Targets and measured figures); the run stops first on a write on tap 1
-  rebuilt with 5 of its 4 beats after one of those restarts, which the scoreboard's tolerance
-  for write data owed across a restart does not cover (not yet explained).
-* ``top_bus_itrace_fsm_m`` (``tb_dts``, xfail): the ``fsm`` kernel (87,751 instructions per
-  core) with every tap on the dma_half load; every core's trace checks whole, then tap 0
-  (``BMODE_BT``, overflowing) stops on a write rebuilt with 1 of its 16 beats after a restart,
-  the same symptom as ``top_noovf_bt_m`` (not yet explained). The run takes about 7 minutes on
-  a loaded machine; ``top_bus_itrace_m`` runs the same check on ``trap_timer`` and passes.
+* ``bte_tablefull_smallest`` (``tb_bte``, xfail): the reference model's copy of the tracker
+  rules (``bte_model``) takes a write start as tracked where the tracker, and the tracker
+  scoreboard ``trk_sb`` that checks its events every cycle, take it as untracked (four
+  entries, untracked-ID table overflowed), so the model expects a ``CYC`` record without the
+  write-untracked mark. The run passed while the earlier message builder's overflows dropped
+  those cycles; not yet explained.

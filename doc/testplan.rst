@@ -509,7 +509,11 @@ Tolerated, and nothing else: cycles and transactions in an OVERFLOW gap (after t
 rebuilt before the ``PKT_OVERFLOW``, before the ``SYNC`` after it); a ``PKT_MODE`` lost in such a
 gap when the ``SYNC`` carries the new mode; after a restart, completions of an ID that still
 had a transaction open from before the restart, and write data owed to an address before it
-(the stream cannot attribute them, :doc:`known_issues`), which are counted and not compared.
+or come before its address inside the gap (the stream cannot attribute them,
+:doc:`known_issues`), which are counted and not compared. The decoder follows :doc:`stream`
+(Decoding bus records) for a B after a restart whose ID's oldest open write is still owed data
+beats: it is the completion of an earlier write, not of the open one, so the later writes keep
+their data.
 
 **Traffic load dma_half** (the load of the no-overflow target): each traced port is a
 DMA-like master copying memory: reads and writes alike, INCR bursts of 1 to 16 full 64-bit
@@ -546,9 +550,14 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
    * - ``top_bus_reset_m``
      - reset under bus and instruction traffic, register reset values, then a fresh capture
    * - ``top_bus_itrace_m``, ``top_bus_itrace_fsm_m``
-     - the ``trap_timer`` commit log (traps, interrupts, 12,000 instructions; ``fsm`` in the
-       second run) on every core at full rate with every tap tracing the dma_half load in ``BMODE_BT``, ``BMODE_MT``,
-       ``BMODE_FT`` and ``BMODE_BC``, the sink read during the capture
+     - the ``trap_timer`` commit log (traps, interrupts, 12,000 instructions; ``loop20k``,
+       20,039 instructions, in the second run) on every core at full rate with every tap
+       tracing the dma_half load in ``BMODE_BT``, ``BMODE_MT``, ``BMODE_FT`` and ``BMODE_BC``,
+       the sink read during the capture. The second run carried the ``fsm`` kernel (87,751
+       instructions per core, about 8 minutes) until it was shortened: ``loop20k`` on the
+       same seed reproduces the same fault of the earlier decoder (a write rebuilt with the
+       wrong beat count after a restart, tap 0 in ``BMODE_BT``) in about a quarter of the
+       simulated time
    * - ``top_noovf_mt_m``, ``top_noovf_bt_m``
      - the no-overflow target: ``loop20k`` on four cores at two retirements per cycle, taps 0
        and 1 in ``BMODE_MT`` (``BMODE_BT``) on dma_half; ``FIGURE noovf_<mt|bt>_overflow_packets``
@@ -562,19 +571,43 @@ source over the run; target 0), ``noovf_<tag>_data_util_tap<j>`` (R and W data b
 with traffic on tap j), ``noovf_<tag>_bus_bytes_per_cycle`` (sink bytes of the bus sources per
 cycle with traffic), ``noovf_<tag>_bits_per_instr`` and ``noovf_<tag>_txn_tap<j>`` (transactions
 matched), from ``top_noovf_mt_m``, ``top_noovf_bt_m`` and ``top_noovf_4tap_info_m``;
-``bus_overflow_packets_tap<j>`` from ``top_bus_ovf_m``. The traffic stops while the sink is
+``bus_overflow_packets_tap<j>`` from ``top_bus_ovf_m``. The rate monitor
+(``dv/bus/bus_rate_mon.sv``, bound into ``tb_dts``; it reaches each tap's buffer writer, message
+link, packetizer and FIFO by hierarchical name) adds, per traced tap of the ``top_noovf_*``
+runs, over the cycles with traffic: ``noovf_<tag>_buf_entries_per_cycle_tap<j>`` (entries the
+tap cycles ask of the buffer, written or dropped), ``..._builder_entries_per_cycle_tap<j>``
+(entries the message builder took), ``..._messages_per_cycle_tap<j>``,
+``..._pktz_stall_tap<j>`` (cycles with a message offered and not taken: packetizer rate),
+``..._pktz_words_per_cycle_tap<j>``, ``..._pktz_fifo_wait_tap<j>`` (cycles the packetizer
+holds a packet without FIFO room: funnel share), ``..._funnel_words_per_cycle_tap<j>`` and
+``..._funnel_wait_tap<j>`` (trace cycles with a word offered and not taken), and
+``..._dropped_cycles_tap<j>`` with the dropped tap cycles split by what held the buffer back
+in that cycle (builder, packetizer, funnel). The traffic stops while the sink is
 read between pieces of the kernel (in-flight transactions complete first), so the load is
 applied while the cores retire. Each ``check_bus`` also prints, per tap, the recorded cycles and
 items checked, the transactions matched, dropped in OVERFLOW gaps and not attributable after
 a restart, and the range of packet timestamp minus trace-cycle count.
 
-What was run (``python3 dv/run_tests.py --lists dv/bus/tests.list``): every run of the list;
-all pass except the two listed as xfail in :doc:`known_issues` (``top_noovf_bt_m``,
-``top_bus_itrace_fsm_m``). ``top_bus_mchg_m`` and ``top_bus_mchg_dcap_m`` failed until the
-scoreboard placed a mark again at its later candidates when the mark after it fitted nowhere
-(a ``SYNC`` after an overflow restart that matched two cycles of its timestamp window). The runs are longer than the other top-level runs (on a loaded
-machine 40 s to 3.5 minutes each, ``top_bus_itrace_fsm_m`` about 7 minutes: every tap cycle is
-logged and checked). Coverage was sampled but not collected into a report.
+What was run (``python3 dv/run_tests.py --filter 'top_(bus_|noovf_)'``, both configurations,
+after the message builder's rate change and the decoder's rule for a B after a restart):
+every run of the list passes. ``top_noovf_bt_m`` and ``top_bus_itrace_fsm_m`` had failed on a
+write rebuilt with the wrong beat count after an overflow restart: the stream was right, the
+decoder had completed an open write that was still owed data beats with the B of an earlier
+write of its ID and so shifted every later write's data; with the rule of :doc:`stream`
+(Decoding bus records) both pass, and ``top_noovf_bt_m`` now meets the no-overflow target.
+The runs that went from heavy overflow to little or none then showed three weaknesses of the
+scoreboard, fixed on the way: a partial write completion where write data may belong to an
+address before the restart is not attributable either; a ``PKT_MODE`` with no recorded cycle
+after it is not checked against the first eligible cycle (``top_bus_mchg_m``); transactions
+open across a change into or out of ``BMODE_MT`` without data capture, and the writes after a
+change out of it, are not compared beat by beat (``top_bus_forced_m``). ``top_bus_ovf_s``
+wrapped the 4 KiB sink once the light tail was traced whole, so its tail is now 10
+transactions (it still overflows 19 times in the busy phase). ``top_bus_mchg_m`` and
+``top_bus_mchg_dcap_m`` failed earlier until the scoreboard placed a mark again at its later
+candidates when the mark after it fitted nowhere. The runs are longer than the other
+top-level runs (on a heavily loaded machine 1 to 12 minutes each; ``top_bus_itrace_fsm_m``
+143 s of CPU for 831 us simulated where the ``fsm`` run needed about 3,560 us): every tap cycle
+is logged and checked. Coverage was sampled but not collected into a report.
 
 Cover points (``dv/tb/bus_coverage.sv``): mode programmed per tap; mode of each bus
 ``PKT_SYNC`` per tap; mode transitions seen in ``PKT_MODE`` (from, to) and forced per new
@@ -637,16 +670,26 @@ enables a mode on the idle port and ends with a disable and a drain.
    * - ``flushlat`` (``bte_flushlat_main``)
      - the cycle that takes a ``flush.req`` pulse, at the latency :doc:`bte` (Flush) states,
        with a handshake in every cycle around it
+   * - ``rate`` (``bte_rate_main``, ``bte_rate_smallest``)
+     - the message link always ready, dense reads and writes in ``BMODE_MT`` with data capture,
+       an idle phase of 4 to 12 cycles after each transaction: most tap cycles' records close
+       the open message, so the builder must hand over one message per cycle; fails on any
+       OVERFLOW (``FIGURE bte_rate_msgs_per_cycle``, ``bte_rate_groups_per_cycle``)
 
 Cover points (``dv/bte/bte_cov.sv``, printed as ``COVER`` lines): mode transitions taken (from,
 to, forced), tracker occupancy per direction (0, 1 to 3, 4 to 15, 16), untracked starts and
 orphans per direction, out-of-order completions, size-of of the four difference fields (0 to
 8 bytes), dictionary hits and misses per address channel, messages by type and length.
-Run: ``python3 dv/run_tests.py --filter bte_`` on both configurations: all 16 runs pass, about
-a second each. At the agent's default load the encoder overflows in every mode except
-``BMODE_MT`` without data capture (its output takes at most one message every two cycles), so
-most epochs are checked through overflow restarts; the whole-transaction comparison with no
-overflow runs in those epochs and in the first ``tablefull`` epoch.
+Run: ``python3 dv/run_tests.py --filter bte_`` on both configurations: 18 runs, 17 pass and
+``bte_tablefull_smallest`` fails as listed in :doc:`known_issues`, about a second each. With
+the message builder taking one group and handing over up to one message per cycle, the
+agent's default load overflows in 2 of the 10 ``modes`` epochs (before: in every mode except
+``BMODE_MT`` without data capture), so most epochs are now checked with no overflow, every
+transaction whole; ``rate`` overflowed 179 times with the earlier builder. ``filter`` and
+``tablefull`` (smallest) passed only while those overflows dropped the cycles that expose
+them: ``filter`` now compares the transactions open while a filter is in effect by the
+model's record check only; ``tablefull`` in the smallest configuration fails on an untracked
+mark that the model's copy of the tracker rules does not expect.
 
 
 Debug access

@@ -133,7 +133,7 @@ and the targets missed.
 | bits per retired instruction, all sink bytes counted (ID bytes, sync frames, SYNC packets, padding), four cores running each kernel at once | crc32 0.272, fir 0.253, matmul 0.290, sort 0.252, fsm 0.814, memcpy 0.069, loop20k 0.204; **average 0.308** (target: under 2) | `top_kernels_m` |
 | same, smallest configuration, one core | average 0.540 | `top_kernels_s` |
 | OVERFLOW packets, four cores at two retirements per cycle on the 20,000-instruction loop kernel, two bus encoders in master-operation transaction mode (MT) on the test plan's `dma_half` load | **0** (target: 0) | `top_noovf_mt_m` |
-| same with the two bus encoders in bus-state transaction mode (BT) | 426: **target missed** (known issue) | `top_noovf_bt_m` (xfail) |
+| same with the two bus encoders in bus-state transaction mode (BT) | **0** (target: 0) | `top_noovf_bt_m` |
 | memory sink: write-data beats busy under full funnel load, 40-cycle write responses, equal trace and system clocks | **99.91 %** (target: 95 %) | `top_msink_util_m` |
 | funnel output, full load, random packet lengths | 0.9999 words per cycle at `FUNNEL_W` 64, 0.9996 at 32 | `funnel_tput_rand`, `funnel_small_tput_rand` |
 | packetizer output | 1.000 words per cycle, 2 cycles from message to first word | `pktz_tput_*`, `pktz_latency_*` |
