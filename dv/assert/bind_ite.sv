@@ -28,8 +28,7 @@ bind idl_ite idl_ite_chk #(
 
 bind idl_ite_filter idl_ite_filter_chk #(
   .RETIRE_WIDTH(RETIRE_WIDTH),
-  .NW          (NW),
-  .FREE_W      (FREE_W)
+  .NW          (NW)
 ) u_idl_ite_filter_chk (.*);
 
 bind idl_ite_recbuf idl_ite_recbuf_chk #(

@@ -16,14 +16,13 @@ module idl_ite_filter_chk
   import idl_ite_pkg::*;
 #(
   parameter int unsigned RETIRE_WIDTH = 2,  // slots per cycle
-  parameter int unsigned NW           = 3,  // writes per cycle
-  parameter int unsigned FREE_W       = 5   // width of free_i
+  parameter int unsigned NW           = 3   // writes per cycle
 ) (
   input logic                                clk_i,            // ungated clock
   input logic                                rst_ni,           // reset
   input logic [$clog2(NW+1)-1:0]             wr_num_o,         // entries written
   input ite_entry_t [NW-1:0]                 wr_entry_o,       // entries, packed
-  input logic [FREE_W-1:0]                   free_i,           // free entries
+  input logic [NW:0]                         free_ge_i,        // bit k: k entries free
   input logic                                en_rise,          // first slots after enable
   input logic                                ovf_q,            // overflow open
   input logic                                ovf_exit,         // OVERFLOW written now
@@ -60,7 +59,7 @@ module idl_ite_filter_chk
   else $error("idl_ite_filter_chk: part of a dropping cycle's entries written");
 
   a_exit_space :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ovf_exit |-> (free_i >= FREE_W'(NW)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ovf_exit |-> free_ge_i[NW])
   else $error("idl_ite_filter_chk: OVERFLOW marker written without NW entries free");
 
   // Restart rules, replayed over the entries in stream order. restarted_q: no SYNC_START
@@ -153,7 +152,7 @@ module idl_ite_filter_chk
 
   a_dis_wait_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (dis_open && !dis_end) |-> (ovf_q || (FREE_W'(need_num) >= free_i)))
+    (dis_open && !dis_end) |-> (ovf_q || !free_ge_i[need_num+1'b1]))
   else $error("idl_ite_filter_chk: flush of a disable waits with room and no overflow");
 
   a_dis_no_slot :

@@ -108,7 +108,7 @@ module idl_ite #(
   // ---------------------------------------------------------------------------------------
   // Stage 1 (ungated)
   // ---------------------------------------------------------------------------------------
-  logic [CNT_W-1:0]        buf_free;
+  logic [NW:0]             buf_free_ge;  // bit k: k or more entries free
   logic [CNT_W-1:0]        buf_count;
   logic [$clog2(NW+1)-1:0] wr_num;
   ite_entry_t [NW-1:0]     wr_entry;
@@ -116,8 +116,7 @@ module idl_ite #(
 
   idl_ite_filter #(
     .RETIRE_WIDTH(RETIRE_WIDTH),
-    .NW          (NW),
-    .FREE_W      (CNT_W)
+    .NW          (NW)
   ) u_filter (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -134,7 +133,7 @@ module idl_ite #(
     .flush_reg_req_i (reg_flush_req),
     .flush_reg_sync_i(reg_flush_sync),
     .flush_dis_req_i (reg_flush_dis),
-    .free_i          (buf_free),
+    .free_ge_i       (buf_free_ge),
     .wr_num_o        (wr_num),
     .wr_entry_o      (wr_entry),
     .active_o        (s1_active),
@@ -204,7 +203,7 @@ module idl_ite #(
     .rst_ni     (rst_ni),
     .wr_num_i   (wr_num),
     .wr_entry_i (wr_entry),
-    .free_o     (buf_free),
+    .free_ge_o  (buf_free_ge),
     .count_o    (buf_count),
     .rec_valid_o(rec_valid),
     .rec_o      (rec),

@@ -13,15 +13,14 @@
 // Latency: slots are registered at the clock edge after retirement; their entries are
 //   written into the record buffer at the next edge (one cycle in the ingress register).
 // Handshakes: none toward the core (no ready). Toward the record buffer, wr_num_o entries
-//   (0..NW, packed from index 0) are written per cycle; free_i is the buffer's registered
-//   free count, so a write never exceeds the space.
+//   (0..NW, packed from index 0) are written per cycle; free_ge_i are the buffer's registered
+//   free-space flags (bit k: k or more entries free), so a write never exceeds the space.
 module idl_ite_filter
   import idl_pkg::*;
   import idl_ite_pkg::*;
 #(
-  parameter int unsigned RETIRE_WIDTH = 2,                 // slots per cycle
-  parameter int unsigned NW           = RETIRE_WIDTH + 1,  // buffer writes per cycle
-  parameter int unsigned FREE_W       = 5                  // width of free_i
+  parameter int unsigned RETIRE_WIDTH = 2,                // slots per cycle
+  parameter int unsigned NW           = RETIRE_WIDTH + 1  // buffer writes per cycle
 ) (
   // clock and reset
   input  logic                                clk_i,             // ungated core clock
@@ -43,7 +42,7 @@ module idl_ite_filter
   input  logic                                flush_reg_sync_i,  // with SYNC_END
   input  logic                                flush_dis_req_i,   // EN cleared: with SYNC_END
   // record buffer write
-  input  logic [FREE_W-1:0]                   free_i,            // free entries
+  input  logic [NW:0]                         free_ge_i,         // bit k: k entries free
   output logic [$clog2(NW+1)-1:0]             wr_num_o,          // entries written
   output ite_entry_t [NW-1:0]                 wr_entry_o,        // entries, packed
   // status
@@ -62,12 +61,10 @@ module idl_ite_filter
   // reaches it (a trap slot defers the SYNC point to the next retired instruction), a slot
   // adds at most 2, so it never wraps; it is held at 0 while periodic SYNC is off.
   localparam int unsigned CNT_W = CFG16_W + 1;
+  localparam int unsigned NADD = 2 * RETIRE_WIDTH;  // events a cycle adds at most
 
   if (NW != RETIRE_WIDTH + 1) begin : g_nw_chk
     $error("idl_ite_filter: NW must be RETIRE_WIDTH + 1");
-  end
-  if ((1 << FREE_W) <= NW) begin : g_free_chk
-    $error("idl_ite_filter: FREE_W too small for NW");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -168,8 +165,45 @@ module idl_ite_filter
   logic restart;    // pending event discarded and a SYNC_START due, from this cycle on
 
   assign en_rise  = in_en_q && !en_q;
-  assign ovf_exit = ovf_q && (free_i >= FREE_W'(NW));
+  assign ovf_exit = ovf_q && free_ge_i[NW];
   assign restart  = ovf_exit || en_rise;
+
+  // ---------------------------------------------------------------------------------------
+  // Periodic SYNC count, precomputed: the slots of a cycle add at most NADD events to the
+  // registered count, so every sum the slot chain can reach, and its compare with
+  // ITE_SYNC_PERIOD, is formed from registers beside the chain, which only selects among
+  // them. The chain carries the count as a base (evcnt_q, 0 after a SYNC point, or the
+  // period once reached) and the events added since.
+  // ---------------------------------------------------------------------------------------
+  logic                     per_on;    // periodic SYNC enabled (ITE_SYNC_PERIOD != 0)
+  logic [NADD:0][CNT_W-1:0] ev_sum;    // evcnt_q + j
+  logic [NADD:0]            ev_reach;  // evcnt_q + j reaches the period
+  logic [NADD:0]            per_le;    // the period is at most j (count restarted from 0)
+
+  assign per_on = (sync_period_i != '0);
+
+  for (genvar j = 0; j <= NADD; j++) begin : g_ev_pre
+    assign ev_sum[j]   = evcnt_q + CNT_W'(j);
+    assign ev_reach[j] = (ev_sum[j] >= CNT_W'(sync_period_i));
+    assign per_le[j]   = (sync_period_i <= CFG16_W'(j));
+  end
+
+  // Bit idx of vec (idx never exceeds NADD here), as an AND-OR select.
+  function automatic logic pick(input logic [NADD:0] vec, input logic [DROP_W-1:0] idx);
+    pick = 1'b0;
+    for (int unsigned j = 0; j <= NADD; j++) begin
+      pick = pick | (vec[j] && (32'(idx) == j));
+    end
+  endfunction
+
+  // Entry j of ev_sum (j never exceeds NADD here), as an AND-OR select.
+  function automatic logic [CNT_W-1:0] pick_sum(input logic [NADD:0][CNT_W-1:0] sums,
+                                                input logic [DROP_W-1:0] idx);
+    pick_sum = '0;
+    for (int unsigned j = 0; j <= NADD; j++) begin
+      pick_sum = pick_sum | (sums[j] & {CNT_W{32'(idx) == j}});
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Slot chain: each slot sees the state left by the slots before it in the same cycle
@@ -191,11 +225,14 @@ module idl_ite_filter
   priv_e                c_lpriv;
   logic [PC_W-1:0]      c_lpc;
   logic                 c_start;
-  logic [CNT_W-1:0]     c_evcnt;
-  logic [CNT_W-1:0]     c_cnt_after;
+  logic                 c_cnt_zero;  // event count restarted from 0 at a slot this cycle
+  logic                 c_cnt_held;  // event count held at the period
+  logic [DROP_W-1:0]    c_cnt_add;   // events added to the base since
+  logic [DROP_W-1:0]    c_cnt_sum;   // the same, including this slot's
   logic                 c_reach;
   logic                 c_is_trap;
   logic                 c_is_disc;
+  logic [DROP_W-1:0]    ev_num;      // events (completions and privilege changes) this cycle
 
   always_comb begin
     c_pend       = pend_q && !restart;
@@ -207,11 +244,14 @@ module idl_ite_filter
     c_lpriv      = lpriv_q;
     c_lpc        = lpc_q;
     c_start      = start_q || restart;
-    c_evcnt      = evcnt_q;
-    c_cnt_after  = '0;
+    c_cnt_zero   = 1'b0;
+    c_cnt_held   = 1'b0;
+    c_cnt_add    = '0;
+    c_cnt_sum    = '0;
     c_reach      = 1'b0;
     c_is_trap    = 1'b0;
     c_is_disc    = 1'b0;
+    ev_num       = '0;
     slot_v       = in_valid_q;
     slot_ev      = '0;
     slot_pchg    = '0;
@@ -226,8 +266,11 @@ module idl_ite_filter
         // SYNC_START is due (also at its own slot), since the decoder has no state for them
         slot_ev[k]   = c_pend && !c_start;
         slot_pchg[k] = !c_is_trap && c_lpriv_vld && !c_start && (in_priv_q[k] != c_lpriv);
-        c_cnt_after  = c_evcnt + CNT_W'(slot_ev[k]) + CNT_W'(slot_pchg[k]);
-        c_reach      = (sync_period_i != '0) && (c_cnt_after >= CNT_W'(sync_period_i));
+        ev_num       = ev_num + DROP_W'(slot_ev[k]) + DROP_W'(slot_pchg[k]);
+        // the event count including this slot's events reaches the period
+        c_cnt_sum    = c_cnt_add + DROP_W'(slot_ev[k]) + DROP_W'(slot_pchg[k]);
+        c_reach      = per_on && (c_cnt_held || (c_cnt_zero ? pick(per_le, c_cnt_sum) :
+                                                 pick(ev_reach, c_cnt_sum)));
         // SYNC point: a restart, or SYNC_PERIOD events counted including this slot's; a trap
         // slot passes it on to the next retired instruction
         slot_sync[k] = !c_is_trap && (c_start || c_reach);
@@ -241,17 +284,20 @@ module idl_ite_filter
         slot_entry[k].priv_chg = slot_pchg[k];
         slot_entry[k].sync     = slot_sync[k];
         slot_entry[k].ts       = in_ts_q;
-        // state after the slot
-        if (slot_sync[k] || (sync_period_i == '0)) begin
-          c_evcnt = '0;
+        // state after the slot: the count restarts at a SYNC point (and stays 0 while
+        // periodic SYNC is off), is held at the period once reached, else adds the events
+        if (slot_sync[k] || !per_on) begin
+          c_cnt_zero = 1'b1;
+          c_cnt_held = 1'b0;
+          c_cnt_add  = '0;
         end else if (c_reach) begin
-          c_evcnt = CNT_W'(sync_period_i);
+          c_cnt_held = 1'b1;
+          c_cnt_add  = '0;
         end else begin
-          c_evcnt = c_cnt_after;
+          c_cnt_add = c_cnt_sum;
         end
-        if (slot_sync[k]) begin
-          c_start = 1'b0;
-        end
+        // a SYNC point clears a due restart; while one is due every non-trap slot is one
+        c_start = c_start && c_is_trap;
         if (!c_is_trap) begin
           c_lpriv     = in_priv_q[k];
           c_lpriv_vld = 1'b1;
@@ -267,6 +313,19 @@ module idl_ite_filter
       end
     end
     slot_need = slot_ev | slot_pchg | slot_sync;
+  end
+
+  // event count after the cycle's slots
+  logic [CNT_W-1:0] c_evcnt;
+
+  always_comb begin
+    if (c_cnt_held) begin
+      c_evcnt = CNT_W'(sync_period_i);
+    end else if (c_cnt_zero) begin
+      c_evcnt = CNT_W'(c_cnt_add);
+    end else begin
+      c_evcnt = pick_sum(ev_sum, c_cnt_add);
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -286,20 +345,13 @@ module idl_ite_filter
   end
 
   // In the exit cycle the marker and at most RETIRE_WIDTH entries fit in the NW free ones.
-  assign cyc_fit   = (!ovf_q || ovf_exit) && (FREE_W'(need_num) <= free_i);
+  assign cyc_fit   = (!ovf_q || ovf_exit) && free_ge_i[need_num];
   assign cyc_drop  = (need_num != '0) && !cyc_fit;
   assign ovf_begin = !ovf_q && cyc_drop;
   assign slot_wr   = slot_need & {RETIRE_WIDTH{cyc_fit}};
 
   // events lost with the dropped entries (SYNC points are not counted)
-  always_comb begin
-    drop_num_o = '0;
-    for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
-      if (cyc_drop) begin
-        drop_num_o = drop_num_o + DROP_W'(slot_ev[k]) + DROP_W'(slot_pchg[k]);
-      end
-    end
-  end
+  assign drop_num_o = cyc_drop ? ev_num : '0;
 
   // ---------------------------------------------------------------------------------------
   // Flush: an entry behind the cycle's slots when it fits; while an overflow is open the
@@ -323,31 +375,33 @@ module idl_ite_filter
   assign fl_sync     = fl_sync_q || (flush_if_req_i && flush_if_sync_i) ||
                        (flush_reg_req_i && flush_reg_sync_i) || flush_dis_req_i;
   assign fl_with_ovf = fl_want && ovf_exit;
-  assign fl_write    = fl_want && !ovf_q && (FREE_W'(need_num) < free_i);
-  assign fl_started  = (started_q && !en_rise) || (|(slot_sync & slot_wr));
+  assign fl_write    = fl_want && !ovf_q && free_ge_i[need_num+1'b1];
+  // Read only with fl_write, which implies that the cycle's slot entries are written.
+  assign fl_started  = (started_q && !en_rise) || (|slot_sync);
   assign fl_end      = fl_sync && fl_started;
   assign fl_trap     = fl_end && c_pend && c_pend_trap && !c_start;
 
   // ---------------------------------------------------------------------------------------
-  // Entries: candidates in order {OVERFLOW, slot 0..RW-1, flush}
+  // Entries: candidates in order {OVERFLOW, slot 0..RW-1, flush}. A cycle writes all of its
+  // slot entries or none, so the position of each candidate follows from the slots' needs
+  // and ovf_q alone: the marker at 0, slot k behind the marker (written with slots only in
+  // the exit cycle) and the earlier slots that need an entry, the flush entry (never with
+  // ovf_q) behind all slots. The free-space flags then only decide wr_num_o.
   // ---------------------------------------------------------------------------------------
-  logic [NC-1:0]       cand_v;  // candidate written
-  ite_entry_t [NC-1:0] cand;    // candidate entries
+  logic [NC-1:0]                  cand_on;   // candidate present (written if wr_num_o covers it)
+  ite_entry_t [NC-1:0]            cand;      // candidate entries
+  logic [NC-1:0][NUM_W-1:0]       cand_pos;  // its position among the entries written
 
   always_comb begin
     cand                  = '0;
-    cand_v                = '0;
-    cand_v[0]             = ovf_exit;
     cand[0].ovf           = 1'b1;
     cand[0].flush_if      = fl_with_ovf && fl_if_any;
     cand[0].flush_reg     = fl_with_ovf && fl_reg_any;
     cand[0].a0            = PC_W'(ovf_cnt_q);
     cand[0].ts            = ts_i;
     for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
-      cand_v[k+1] = slot_wr[k];
-      cand[k+1]   = slot_entry[k];
+      cand[k+1] = slot_entry[k];
     end
-    cand_v[NC-1]          = fl_write;
     cand[NC-1].flush      = 1'b1;
     cand[NC-1].flush_sync = fl_end;
     cand[NC-1].flush_if   = fl_if_any;
@@ -362,19 +416,33 @@ module idl_ite_filter
     cand[NC-1].ts         = ts_i;
   end
 
-  // Pack the written candidates to positions 0.. (the OVERFLOW marker and a flush entry never
-  // share a cycle, so at most NW are written).
   always_comb begin
     logic [NUM_W-1:0] pos;
-    pos        = '0;
+    pos         = NUM_W'(ovf_q);
+    cand_on     = '0;
+    cand_pos    = '0;
+    cand_on[0]  = ovf_q;
+    for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
+      cand_on[k+1]  = slot_need[k];
+      cand_pos[k+1] = pos;
+      pos           = pos + NUM_W'(slot_need[k]);
+    end
+    cand_on[NC-1]  = fl_want && !ovf_q;
+    cand_pos[NC-1] = pos;
+  end
+
+  // Place the candidates (at most one per position) and count the entries written: the
+  // marker and the slots in the exit cycle, else the slots when they fit and the flush entry
+  // when it fits behind them (the marker and a flush entry never share a cycle).
+  always_comb begin
     wr_entry_o = '0;
-    for (int unsigned j = 0; j < NC; j++) begin
-      if (cand_v[j] && (pos < NUM_W'(NW))) begin
-        wr_entry_o[pos[$clog2(NW)-1:0]] = cand[j];
-        pos = pos + 1'b1;
+    for (int unsigned p = 0; p < NW; p++) begin
+      for (int unsigned j = 0; j < NC; j++) begin
+        wr_entry_o[p] = wr_entry_o[p] |
+          (cand[j] & {$bits(ite_entry_t) {cand_on[j] && (32'(cand_pos[j]) == p)}});
       end
     end
-    wr_num_o = pos;
+    wr_num_o = cyc_fit ? (NUM_W'(ovf_exit) + need_num + NUM_W'(fl_write)) : '0;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -403,14 +471,25 @@ module idl_ite_filter
     end
   end
 
-  // overflow episode and its dropped-event count
+  // Overflow episode and its dropped-event count, saturating. The sums ovf_cnt_q + j are
+  // formed from the register beside the slot chain and selected by the late drop number.
+  // A cycle that writes the marker drops nothing (the marker needs NW free entries, more
+  // than the slots need), so the count restarts at 0 there.
+  logic [NADD:0][OVF_CNT_W-1:0] ovf_cnt_inc;  // ovf_cnt_q + j, saturating
+
+  assign ovf_cnt_inc[0] = ovf_cnt_q;
+
+  for (genvar j = 1; j <= NADD; j++) begin : g_ovf_inc
+    assign ovf_cnt_inc[j] = (ovf_cnt_q > ~OVF_CNT_W'(j)) ? '1 : ovf_cnt_q + OVF_CNT_W'(j);
+  end
+
   always_comb begin
     ovf_d     = (ovf_q && !ovf_exit) || ovf_begin;
-    ovf_cnt_d = ovf_exit ? '0 : ovf_cnt_q;
-    if (OVF_CNT_W'(drop_num_o) > ~ovf_cnt_d) begin
-      ovf_cnt_d = '1;
-    end else begin
-      ovf_cnt_d = ovf_cnt_d + OVF_CNT_W'(drop_num_o);
+    ovf_cnt_d = '0;
+    if (!ovf_exit) begin
+      for (int unsigned j = 0; j <= NADD; j++) begin
+        ovf_cnt_d = ovf_cnt_d | (ovf_cnt_inc[j] & {OVF_CNT_W{32'(drop_num_o) == j}});
+      end
     end
   end
 

@@ -6,9 +6,9 @@
 //   the entry with its last record.
 // Latency: an entry written at one edge is readable in the next cycle (first word falls
 //   through from the flops).
-// Handshakes: wr_num_i entries are written per cycle; the writer never exceeds free_o
-//   (checked by an assertion). rec_valid_o / rec_take_i is valid/ready: the record is held
-//   stable until taken.
+// Handshakes: wr_num_i entries are written per cycle; the writer never exceeds the free
+//   space that free_ge_o flags (registered, checked by an assertion). rec_valid_o /
+//   rec_take_i is valid/ready: the record is held stable until taken.
 module idl_ite_recbuf
   import idl_pkg::*;
   import idl_ite_pkg::*;
@@ -23,7 +23,7 @@ module idl_ite_recbuf
   // write side (stage 1)
   input  logic [$clog2(NW+1)-1:0]  wr_num_i,     // entries written this cycle
   input  ite_entry_t [NW-1:0]      wr_entry_i,   // entries, packed from index 0
-  output logic [CNT_W-1:0]         free_o,       // free entries (registered)
+  output logic [NW:0]              free_ge_o,    // bit k: k or more entries free (registered)
   output logic [CNT_W-1:0]         count_o,      // entries held (registered)
   // read side (stage 2)
   output logic                     rec_valid_o,  // a record is offered
@@ -44,17 +44,41 @@ module idl_ite_recbuf
   logic [AW-1:0]          wptr_q;   // next position to write
   logic [AW-1:0]          rptr_q;   // head entry
   logic [CNT_W-1:0]       count_q;  // entries held
+  logic [NW:1]            free_ge_q;  // bit k: DEPTH - count_q >= k
   logic                   ev_done_q;    // head: event record already taken
   logic                   pchg_done_q;  // head: privilege record already taken
 
   // ---------------------------------------------------------------------------------------
-  // Write: position i takes entry (i - wptr) when that is below wr_num_i
+  // Write: position i takes entry j = i - wptr (mod DEPTH) when j < wr_num_i. The distance
+  // and its one-hot decode come from the write pointer register alone, so the late wr_num_i
+  // of stage 1 only gates the enables (an AND-OR of NW terms), and the late entries pass one
+  // multiplexer whose select is settled early.
   // ---------------------------------------------------------------------------------------
+  logic [NW-1:0] wr_lt;  // bit j: entry j is written this cycle (j < wr_num_i)
+
+  always_comb begin
+    for (int unsigned j = 0; j < NW; j++) begin
+      wr_lt[j] = (wr_num_i > ($clog2(NW + 1))'(j));
+    end
+  end
+
   for (genvar i = 0; i < DEPTH; i++) begin : g_mem
     logic [AW-1:0] ofs;  // distance from the write pointer
+    logic [NW-1:0] at;   // one-hot0: bit j when ofs = j
+    logic          we;   // position i is written
+
     assign ofs = AW'(i) - wptr_q;
+
+    always_comb begin
+      for (int unsigned j = 0; j < NW; j++) begin
+        at[j] = (ofs == AW'(j));
+      end
+    end
+
+    assign we = |(at & wr_lt);
+
     always_ff @(posedge clk_i) begin
-      if (CNT_W'(ofs) < CNT_W'(wr_num_i)) begin
+      if (we) begin
         mem_q[i] <= wr_entry_i[ofs[$clog2(NW)-1:0]];
       end
     end
@@ -122,23 +146,42 @@ module idl_ite_recbuf
   assign pop         = head_valid && rec_take_i && last;
 
   // ---------------------------------------------------------------------------------------
-  // Pointers and counts
+  // Pointers and counts. Stage 1 reads the free space as registered flags: for every write
+  // number w and pop p the flags of count_q + w - p are compared from count_q alone, and the
+  // late wr_num_i and pop only select among them.
   // ---------------------------------------------------------------------------------------
   logic [CNT_W-1:0] count_d;
+  logic [NW:1]      free_ge_d;
 
   assign count_d = count_q + CNT_W'(wr_num_i) - CNT_W'(pop);
+
+  always_comb begin
+    free_ge_d = '0;
+    for (int unsigned w = 0; w <= NW; w++) begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        if ((32'(wr_num_i) == w) && (32'(pop) == p)) begin
+          for (int unsigned k = 1; k <= NW; k++) begin
+            // DEPTH - (count_q + w - p) >= k, in a form that cannot wrap
+            free_ge_d[k] = (32'(count_q) + w + k <= DEPTH + p);
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       wptr_q      <= '0;
       rptr_q      <= '0;
       count_q     <= '0;
+      free_ge_q   <= '1;
       ev_done_q   <= 1'b0;
       pchg_done_q <= 1'b0;
     end else begin
-      wptr_q  <= wptr_q + AW'(wr_num_i);
-      rptr_q  <= rptr_q + AW'(pop);
-      count_q <= count_d;
+      wptr_q    <= wptr_q + AW'(wr_num_i);
+      rptr_q    <= rptr_q + AW'(pop);
+      count_q   <= count_d;
+      free_ge_q <= free_ge_d;
       if (pop) begin
         ev_done_q   <= 1'b0;
         pchg_done_q <= 1'b0;
@@ -149,7 +192,7 @@ module idl_ite_recbuf
     end
   end
 
-  assign count_o = count_q;
-  assign free_o  = CNT_W'(DEPTH) - count_q;
+  assign count_o   = count_q;
+  assign free_ge_o = {free_ge_q, 1'b1};
 
 endmodule

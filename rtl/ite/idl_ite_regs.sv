@@ -9,6 +9,8 @@
 // Latency: ack one cycle after req rises, with rdata and err; a write takes effect at that
 //   edge; the flush of an ITE_FLUSH write, and that of a write that clears EN, is requested
 //   in the cycle after that edge (registered), with the slots retired in the write's cycle.
+//   ITE_DROP_COUNT adds the events dropped in a cycle one edge later than the other counters
+//   (the drop number is registered before the 32-bit saturating add).
 // Handshakes: reg_* is the idl_reg_if device side (req held until ack, one access at a
 //   time). On the ungated core clock, so software reaches it while the pipeline is gated.
 module idl_ite_regs
@@ -85,6 +87,7 @@ module idl_ite_regs
   logic                  fl_busy;        // ITE_FLUSH[0] read: flush in progress
   logic [STAT_CNT_W-1:0] ovf_cnt_q;      // ITE_OVF_COUNT
   logic [STAT_CNT_W-1:0] drop_cnt_q;     // ITE_DROP_COUNT
+  logic [DROP_W-1:0]     drop_num_q;     // events dropped in the previous cycle
   logic                  ack_q;
   logic [REG_DATA_W-1:0] rdata_q;
   logic                  err_q;
@@ -175,11 +178,13 @@ module idl_ite_regs
 
   assign flush_d = wr && (ofs == OFS_FLUSH) && reg_wstrb_i[0] && reg_wdata_i[0];
 
+  // The drop number arrives late in the cycle (after stage 1's space check); it is
+  // registered first, so the 32-bit saturating add starts from flops.
   always_comb begin
-    if (STAT_CNT_W'(drop_num_i) > ~drop_cnt_q) begin
+    if (STAT_CNT_W'(drop_num_q) > ~drop_cnt_q) begin
       drop_cnt_d = '1;
     end else begin
-      drop_cnt_d = drop_cnt_q + STAT_CNT_W'(drop_num_i);
+      drop_cnt_d = drop_cnt_q + STAT_CNT_W'(drop_num_q);
     end
     ovf_cnt_d = ovf_cnt_q;
     if (ovf_msg_i && (ovf_cnt_q != '1)) begin
@@ -235,6 +240,7 @@ module idl_ite_regs
       flush_q    <= 1'b0;
       ovf_cnt_q  <= '0;
       drop_cnt_q <= '0;
+      drop_num_q <= '0;
       ack_q      <= 1'b0;
       rdata_q    <= '0;
       err_q      <= 1'b0;
@@ -245,6 +251,7 @@ module idl_ite_regs
       flush_q    <= flush_d;
       ovf_cnt_q  <= ovf_cnt_d;
       drop_cnt_q <= drop_cnt_d;
+      drop_num_q <= drop_num_i;
       ack_q      <= acc;
       if (acc) begin
         rdata_q <= reg_we_i ? '0 : rdata_d;
