@@ -207,8 +207,8 @@ entry.
 Overflow
 --------
 
-Stage 1 checks the buffer's registered free count every cycle. A cycle's slot entries are
-written together when they all fit; otherwise the cycle opens an overflow and all its
+Stage 1 checks the buffer's registered free-space flags every cycle. A cycle's slot entries
+are written together when they all fit; otherwise the cycle opens an overflow and all its
 entries are dropped (:doc:`stream`, Overflow). Every cycle after that drops its entries
 until the overflow closes. The events of the dropped entries (completed discontinuities and
 traps, and privilege changes; not SYNC points) are counted in 16 bits, saturating. Pairing,
@@ -220,8 +220,8 @@ moment (not counted) and gives the next retired instruction a SYNC_START. Events
 after the marker and at or before that SYNC_START (by trap slots before the first retired
 instruction, and by that instruction itself) are discarded by the restart rule and not
 counted either: the buffer had room for them, so they were not dropped. ``ITE_STATUS[2]``
-sets when an overflow opens, ``ITE_DROP_COUNT`` adds every dropped event, ``ITE_OVF_COUNT``
-counts OVERFLOW markers. The core is never stalled; ``msg.ready`` low only fills the
+sets when an overflow opens, ``ITE_DROP_COUNT`` adds every dropped event (one cycle after
+the cycle that dropped it, see Timing), ``ITE_OVF_COUNT`` counts OVERFLOW markers. The core is never stalled; ``msg.ready`` low only fills the
 pipeline and then the buffer.
 
 Flush
@@ -326,16 +326,31 @@ registers are ignored without error.
 Timing
 ------
 
-Not yet synthesized; the estimates below are logic depths, with the tool notes' figure of
-about 1.1 ns for a 32-bit add at the slow corner as the scale.
+The bullets below are logic-depth estimates, with the tool notes' figure of about 1.1 ns for
+a 32-bit add at the slow corner as the scale; the synthesized figures are under What was run
+and in :doc:`synthesis`. Inside the whole design a path comes out slower than in the unit's
+own run, since the mapper sizes the whole netlist at once (:doc:`synthesis`, Instruction
+encoder in the whole design): stage 1 is therefore kept well inside the period in the unit.
 
-* Stage 1 (longest): ingress register, itype decode, the slot chain for two slots (a 17-bit
-  add of 0 to 2, a 17-bit compare with ``ITE_SYNC_PERIOD`` and the hold multiplexer per
-  slot, slot 1 after slot 0), the space check (a 2-bit count of the cycle's entries against
-  the registered free count, one compare for the whole cycle), the packing multiplexer and
-  the buffer write multiplexer. Estimated at about 1.5 to 1.8 ns. If synthesis shows it too
-  long, the period compare can be precomputed from the registered count (count + 1 and
-  count + 2 against the period) without changing behaviour.
+* Stage 1 (longest): ingress register, itype decode, the slot chain, the space check, the
+  placement of the entries and the buffer's write enables. No arithmetic wider than three
+  bits is in the chain: every sum of the periodic-SYNC count that a cycle can reach
+  (``evcnt + 0`` to ``evcnt + 2 * RETIRE_WIDTH``) and its compare with ``ITE_SYNC_PERIOD``,
+  and the compare of the period with 0 to ``2 * RETIRE_WIDTH`` for a count restarted at a
+  slot of the cycle, are formed from registers beside the chain; the chain carries the count
+  as a base (the register, 0, or the period once reached) and a number of events added, and
+  selects. The buffer's free space arrives as registered flags (``k`` or more entries free,
+  ``k`` = 1 to ``NW``) that the record buffer selects by the cycle's write number and pop
+  among compares of its registered count; stage 1 takes the flag of the cycle's need (one
+  multiplexer) for the fit, the flush entry and the overflow exit. A cycle writes all its
+  slot entries or none, so the entries' positions follow from the slots' needs and the
+  overflow state alone, and the flags decide only the number of entries written, which
+  gates the buffer's write enables (their position decode comes from the write pointer
+  register). The OVERFLOW count is selected among its saturated sums ``count + j`` by the
+  drop number, so the marker's count is exact. ``ITE_DROP_COUNT`` registers the drop number
+  before its 32-bit saturating add: the register shows a dropped event one cycle after the
+  cycle that dropped it (``ITE_OVF_COUNT`` and ``ITE_STATUS[2]`` are not delayed, and no
+  message changes).
 * Stage 2: 64-bit XOR and a 129-input AND per entry (about eight gate levels), the
   correction mask (stage-3 hit OR of 16 bits, a decode), into the stage-3 hit vector. About
   0.7 ns; the fan-in of the stage-2 register into 16 comparators (``2 x 64`` loads per bit)
@@ -364,7 +379,8 @@ most 32 payload bytes, empty messages only as flush markers, ``flush.done`` only
 interface flush outstanding and for one cycle, register ack only with a request
 (``idl_ite_chk``); at most ``NW`` entries a cycle, no writes during an overflow, drops only
 in an overflow, OVERFLOW and flush entries never in one cycle (``idl_ite_filter_chk``); no
-write beyond the free space and a held read record (``idl_ite_recbuf_chk``); a one-hot hit
+write beyond the free space, free-space flags equal to the compares of the count they stand
+for, and a held read record (``idl_ite_recbuf_chk``); a one-hot hit
 vector set only for a discontinuity and naming an entry that holds the pair, pairwise
 distinct valid entries, a held stage-4 register (``idl_addr_comp_chk``); the repeat history
 equal to a shadow built from the records taken (the ``HIT`` indices since the message
@@ -440,6 +456,30 @@ These choices are the encoder's; the reference model must make the same ones.
 
 What was run
 ------------
+
+Timing of the core-clock paths of stage 1 (registered free-space flags, precomputed sums of
+the periodic-SYNC and OVERFLOW counts, entry placement from the slots' needs, registered
+drop number), on the RTL as described here:
+
+* ``make lint`` and ``make elab`` in both configurations: clean.
+* ``make synth-unit UNIT=ite`` (main, slow corner, before placement), before and after the
+  change: register to register from +612.2 ps (record buffer count into a buffer entry) to
+  +983.8 ps (``evcnt_q`` into a buffer entry), into ``drop_cnt_q`` from +644.1 ps to
+  +1437.3 ps, 43,323 to 43,822 cells; the worst path of the unit is now the port-to-port
+  ``flush_req_i`` to ``idle_o`` (+699.4 ps). The figures, and what they leave open for the
+  whole design, are in :doc:`synthesis` (Instruction encoder in the whole design).
+* ``tb_ite`` (``dv/ite/tests.list``, 46 runs over both configurations, checkers bound): all
+  passed. The bench checks every message against the reference model, so the stream is the
+  one specified, as before the change.
+* ``top_discovery``, ``top_kernels``, ``top_multi_a``, ``top_multi_b``, ``top_random_*``,
+  ``top_overflow``, ``top_flush*`` and ``top_reset`` (25 runs of ``dv/tb/tests.list`` over both
+  configurations, after ``make cases``): all passed. ``top_kernels_m``, ``top_kernels_s``,
+  ``top_overflow_m``, ``top_overflow_s`` and ``top_random_fullrate_m`` were also run from a
+  copy of the tree before the change, with the same bench: every figure they print is the
+  same in both (bits per retired instruction of each kernel, average 0.307 at main and 0.540
+  at smallest, OVERFLOW packets 111, 111, 110 and 111 per core at main and 40 at smallest,
+  1.706 bits per instruction in the full-rate run), so the overflow points, and with them
+  the drop counts, did not move.
 
 Repeat folding (stage 4 with the history and ``SEQ_REPEAT``), on the RTL as described here:
 

@@ -423,9 +423,160 @@ any clock group.
      - no constrained path
      - (no TAP in that commit)
 
-Hold with ideal clocks: worst +67.2 ps. A run on the complete tree (all the units above) was
-started and stopped unfinished: its synthesis step had not finished mapping after more than
-30 minutes on a machine shared with other builds. No figure of the complete tree exists yet.
+Hold with ideal clocks: worst +67.2 ps. A first run on the complete tree (all the units
+above) was stopped unfinished: its synthesis step had not finished mapping after more than
+30 minutes on a machine shared with other builds. A later run on the complete tree, before
+the encoder change of the next section (that run is not repeated for this page), gave
+852,154 cells (48 integrated clock gates) and 16 macros, and missed the core clocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock group
+     - Worst setup slack
+     - Violating endpoints
+     - Path
+   * - ``core_clk_0``
+     - -57.4 ps
+     - 31
+     - record buffer count (``idl_ite_recbuf``) into the drop counter ``drop_cnt_q``
+   * - ``core_clk_1``
+     - -73.5 ps
+     - 2900
+     - record buffer count into an entry of ``idl_ite_recbuf.mem_q``
+   * - ``core_clk_2``
+     - -18.2 ps
+     - 31
+     - record buffer count into ``drop_cnt_q``
+   * - ``core_clk_3``
+     - -23.9 ps
+     - 560
+     - record buffer count into ``mem_q``
+   * - ``sys_clk``, ``trace_clk``, ``tck``
+     - +244.3, +331.5, +2321.3 ps
+     - 0
+     - (not read for this page)
+
+Hold with ideal clocks: worst +67.2 ps.
+
+Instruction encoder in the whole design
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The per-unit run of ``idl_ite`` (main, same RTL) had put the same path, the record buffer's
+count into a buffer entry, at +612.2 ps. What was compared between the two runs:
+
+* Constraints: none of them enters these paths. Both SDC files time them as core-clock
+  register-to-register paths at 2220 ps with ideal clocks and no uncertainty; port delays
+  and the crossing exceptions do not apply to them.
+* Parameters: the same. ``idl_core_trace`` passes ``RETIRE_WIDTH`` 2 and ``DICT_ENTRIES`` 16
+  as the unit run does, so both record buffers have ``8 * RETIRE_WIDTH`` = 16 entries of 196
+  bits and three writes a cycle.
+* Flow settings: the same ``syn/orfs_asap7.mk`` (flattened synthesis, the flow's ABC speed
+  script, the slow-corner libraries, driving cell and load).
+* ABC's clock period: the flow takes it from the SDC file with a text pattern (the value of a
+  ``set clk_period`` line, else the first ``-period`` argument). ``idl_ite.sdc`` gives
+  2220.0; ``idl_dts.sdc`` gives the text ``$core_period``, which the shell expands to nothing,
+  so the whole-design run calls ABC without ``-D`` (read from the flow's make variables and
+  the generated ``clock_period.txt``). With the flow's speed script this changes nothing:
+  Yosys hands ``-D`` to ABC only through the ``{D}`` placeholder of its built-in scripts, and
+  the flow's script file has none; a registered 32-bit adder mapped with that script with
+  and without ``-D 2220`` gave the same netlist. It is not the cause, but the setting is
+  wrong for the whole design.
+* The cause: ABC maps the whole flattened netlist in one call and knows no clocks. Every flop
+  and port is a path end with the same required time, and the delay-driven mapping and the
+  buffering, upsizing and downsizing steps of its script serve the longest paths of the
+  netlist; a path that is not among them is mapped and sized for area. The same RTL path
+  therefore comes out slower in a larger netlist whose other clock domains (2500 ps, and
+  20000 ps for TCK) hold longer logic. Measured with the flow and settings of
+  ``make synth-unit`` on ``idl_ite_flat`` beside an unrelated register-to-register multiplier
+  on a 2500 ps clock of its own (a wrapper outside the repository), with nothing in the
+  encoder changed: with a 32 x 32 multiply (1662 ps) the encoder's worst path grew from
+  1588.8 ps to 1825.1 ps (+612.2 ps to +375.9 ps); with a chained multiply of about 2.7 ns
+  the same path, record buffer count into a buffer entry, failed by 335.8 ps with 3217
+  violating endpoints, the failure of the whole-design run.
+
+So the unit figure was no margin the whole design could rely on: the path had about 1.6 ns
+of logic (32 cells from the count through the free count, the overflow exit and restart, the
+slot chain, the space check, the packing and the write select) and no longer met 2220 ps
+once mapped as one non-critical path among many. The remedy is in the RTL (:doc:`ite`,
+Timing), with the stream unchanged: the record buffer registers free-space flags selected
+from compares of its count, stage 1 compares the periodic-SYNC count and the OVERFLOW count
+against every sum a cycle can reach beside the slot chain and places its entries from the
+slots' needs alone, and the register slice registers the drop number before the 32-bit
+saturating add of ``ITE_DROP_COUNT``.
+
+Measured by ``make synth-unit UNIT=ite`` (``CONFIG=main``, WC; floorplan figures equal to
+the synthesis ones) on commit ``99e6850d7ceed61cb00783b89e15430e193ad6aa`` (before) and on
+commit ``c6cb356c6b8f7235a6f500bc0bfadaaa88417285`` (after), with no uncommitted change under
+``rtl/``; the paths into given registers were read with OpenSTA on the same netlists:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, area
+     - 43,323, 6,014.2 um2
+     - 43,822, 6,044.6 um2
+   * - Worst setup slack
+     - +612.2 (count into ``mem_q``)
+     - +699.4 (``flush_req_i`` to ``idle_o``, port to port)
+   * - Register to register
+     - +612.2 (count into ``mem_q``)
+     - +983.8 (``evcnt_q`` into ``mem_q``)
+   * - From the buffer count or flags
+     - +612.2
+     - +1096.5 (flags into ``mem_q``), +1285.5 (count)
+   * - Into ``drop_cnt_q``
+     - +644.1
+     - +1437.3
+   * - Into the OVERFLOW count ``ovf_cnt_q``
+     - +732.5
+     - +1013.1
+   * - Input to register
+     - +993.6
+     - +936.7
+   * - Hold (ideal clocks), BC setup
+     - +97.1, +821.7
+     - +97.1, +800.6
+
+The worst path into stage 2 to 4 registers (stage 4's take decision into the compressor) has
++1045.1 ps after the change.
+
+The unit figures do not show how the paths fare inside the whole design, so the wrapper with
+the multiplier was run again on the changed RTL (same flow, outside the repository, WC after
+synthesis):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beside the encoder
+     - Before
+     - After
+   * - nothing (``make synth-unit``)
+     - +612.2 ps
+     - +983.8 ps (register to register)
+   * - 32 x 32 multiply, 1662 ps
+     - +375.9 ps (count into ``mem_q``)
+     - +733.0 ps (``evcnt_q`` into ``mem_q``)
+   * - chained multiply, about 2.7 ns
+     - -335.8 ps, 3217 endpoints (count into ``mem_q``)
+     - -85.6 ps, 2823 endpoints (``evcnt_q`` into ``mem_q``)
+
+With the longer neighbour the changed encoder still fails: the path from the periodic-SYNC
+count through the slot chain into a buffer entry comes out at 2297 ps in 55 cells, since,
+mapped for area, the precomputed sums and compares of the count are built as ripple logic in
+series with the chain. That neighbour is harsher than the whole design (the path before the
+change reached 2536 ps there against about 2290 ps in the whole design), so whether the
+whole design now meets 2220 ps on the core clocks is open until ``make synth`` runs again on
+this RTL. If it does not, the next steps are a registered compare of the periodic-SYNC count
+(it has to follow a write of ``ITE_SYNC_PERIOD`` in the same cycle as now, so the register
+slice would hand over the next period), and, in the flow, timing the whole design after a
+setup repair by sizing against the SDC's clocks, as the floorplan step of ``make
+synth-unit`` does, rather than straight after ABC's clock-blind mapping.
+
+The whole-design run was not repeated for this change.
 
 Not run
 ^^^^^^^
