@@ -542,7 +542,10 @@ commit ``c6cb356c6b8f7235a6f500bc0bfadaaa88417285`` (after), with no uncommitted
      - +97.1, +800.6
 
 The worst path into stage 2 to 4 registers (stage 4's take decision into the compressor) has
-+1045.1 ps after the change.
++1045.1 ps after the change. In the smallest configuration (``RETIRE_WIDTH`` 1,
+``DICT_ENTRIES`` 4), after the change only: 23,811 cells, 3,329.8 um2, worst setup slack
++763.2 ps (``flush_req_i`` to ``idle_o``), register to register +1182.6 ps (``evcnt_q`` into
+a buffer entry), input to register +1096.1 ps.
 
 The unit figures do not show how the paths fare inside the whole design, so the wrapper with
 the multiplier was run again on the changed RTL (same flow, outside the repository, WC after
