@@ -16,6 +16,9 @@ export VERILOG_FILES     = $(addprefix $(SYN_SRC)/,$(filter-out common/idl_sram_
                            $(SYN_DIR)idl_sram_sp.sv $(SYN_DIR)idl_clk_gate.sv
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
 export SDC_FILE          = $(SYN_DIR)idl_dts.sdc
+# The flow reads ABC's period from the SDC by a text pattern, which finds only the Tcl
+# variable name in idl_dts.sdc: give it the tightest clock, the core clock.
+export ABC_CLOCK_PERIOD_IN_PS = 2220
 sink_macro = $(if $(findstring FUNNEL_W 64,$(UNIT_PARAMS)),fakeram_256x64,fakeram7_256x32)
 export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/$(sink_macro).lef
 export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/$(sink_macro).lib
