@@ -20,6 +20,7 @@ Idyll-DTS debug and trace subsystem
    sink_sram
    sink_mem
    trig
+   ctm
    sys_src
    jtag
    synthesis

@@ -228,6 +228,32 @@ domain. What the interconnect and the memory behind it must accept:
 * ``AWVALID`` and ``WVALID`` are low from the first system clock edge of a reset on (the
   registers behind them reset synchronously).
 
+Run control
+-----------
+
+``rc_*`` connect each core's debug run-control interface, in that core's clock domain
+(``core_clk_i[i]``); the subsystem drives its outputs from registers and samples
+``rc_halted_i`` and ``rc_running_i`` at ``core_clk_i[i]`` (input and output delays as for the
+retirement ports). What the core must do (:doc:`ctm`, Run control of one core):
+
+* ``rc_halted_i`` and ``rc_running_i`` are never both high; both low is allowed (reset or
+  changing state).
+* Halt: when ``rc_halt_req_o`` is high, halt and raise ``rc_halted_i``; the request falls in
+  the cycle after the first cycle with ``rc_halted_i`` high. Keep ``rc_halted_i`` high until a
+  resume request.
+* Resume: ``rc_resume_req_o`` rises only while ``rc_halted_i`` is high; leave the halt, lower
+  ``rc_halted_i`` and raise ``rc_running_i``; the request falls in the cycle after the first
+  cycle with ``rc_running_i`` high.
+* Step: ``rc_step_o`` is high exactly while ``rc_resume_req_o`` is high for a single step:
+  execute one instruction and halt. The subsystem also requests the halt itself after it sees
+  one retirement on ``rt_valid_i``, so a core that ignores ``rc_step_o`` stops within its halt
+  latency after one instruction.
+* The retirement ports must show every retired instruction of the core (the step count and
+  the comparators use them).
+* A comparator hit on one core raises ``rc_halt_req_o`` at every core of its halt group within
+  10 cycles of the slower of the core and system clocks after the slot is at the retirement
+  pins, 12 with late-resolving synchronizers (:doc:`ctm`, Halt latency).
+
 Reset and clocks
 ----------------
 

@@ -63,9 +63,9 @@ Frame map
      - built
    * - 6
      - 0x06000
-     - cross-trigger matrix and run control
+     - cross-trigger matrix and run control (:doc:`ctm`, Registers)
      - system
-     - not yet built (PSLVERR)
+     - built
    * - 7
      - 0x07000
      - power and clock controller
@@ -146,7 +146,9 @@ Frame 0: ID and discovery
    * - 0x020
      - ``IRQ_STATUS``
      - W1C
-     - [0] trigger, [1] sink threshold, [2] error. Set by the event, cleared by writing 1.
+     - [0] trigger (the trigger fired, or a cross-trigger channel routed to the interrupt:
+       ``CTM_INT_STATUS`` in frame 6 says which), [1] sink threshold, [2] error. Set by the
+       event, cleared by writing 1.
        [1] is set in every cycle in which either sink's fill is at or above its threshold
        (``SINK_STATUS[4]`` of the on-chip sink, synchronized, or ``MSINK_STATUS[4]``).
    * - 0x024
@@ -380,6 +382,17 @@ Global control and status, sequencer transitions, four counters and eight compar
 register table and the configuration-lock rule (a comparator's configuration answers
 ``PSLVERR`` while it is enabled or a slice still runs) are in :doc:`trig` (Registers).
 
+Frame 6: cross-trigger matrix and run control (system domain)
+-------------------------------------------------------------
+
+Channel gates, software pulses, channel and interrupt status, the input and output masks of
+the four channels at 0x000 to 0x02C, and per core i at ``0x100 + 0x10 i`` the groups
+(``RC_CTRL_i``), the halt, resume and step command (``RC_CMD_i``), the status and the sticky
+events; the table with every field and reset value is in :doc:`ctm` (Registers). The frame is
+in the system domain and answers without a bridge. A channel routed to the interrupt sets
+``IRQ_STATUS[0]`` of frame 0 (the cross-trigger hub's interrupt pulse enters frame 0 beside the
+trigger, ``idl_reg_top``).
+
 Frame 8: system message source (system domain)
 ----------------------------------------------
 
@@ -407,6 +420,5 @@ in :doc:`pmu` (Registers). The frame is in the system domain and answers without
 Frames not yet built
 --------------------
 
-The frames of the cross-trigger matrix and run control and of the power controller are
-reserved at the bases above and answer
-``PSLVERR`` until their units are built.
+The frame of the power controller is reserved at the base above and answers ``PSLVERR``
+until its unit is built.
