@@ -7,6 +7,10 @@ dv/agents/clk_if.sv
 dv/agents/clk_rst_if.sv
 dv/agents/apb_bfm.sv
 dv/agents/retire_bfm.sv
+dv/agents/qch_if.sv
+dv/agents/qch_ctrl_model.sv
+dv/agents/rc_if.sv
+dv/agents/rc_core_model.sv
 dv/agents/axi_burst_rec.sv
 dv/agents/axi_mem_agent.sv
 dv/agents/axi_txn_rec.sv

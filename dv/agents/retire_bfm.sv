@@ -9,7 +9,9 @@
 // slot is used with probability fill_pct, until one is not. With probability lead_gap_pct
 // (two or more slots) a non-bubble cycle leaves slot 0 invalid and starts at slot 1, so a
 // valid slot follows an invalid one (doc/stream.rst, "Retirement ingress"). Invalid slots carry random junk
-// unless junk_idle is 0. After the last event the slots stay idle and done is set.
+// unless junk_idle is 0. After the last event the slots stay idle and done is set. While
+// hold is set (the core is halted, rc_core_model) no slot is driven and nothing is drawn;
+// each of hold_pass cycles then carries one event in slot 0 (a single step).
 // retired_pcs holds the pc of every event with itype < ITYPE_EXC, in order, for the checker.
 class retire_bfm #(
   int RW = 2  // retirement slots per cycle
@@ -29,6 +31,10 @@ class retire_bfm #(
   int unsigned fill_pct = 100;    // probability that slot k > 0 is used in a non-bubble cycle
   int unsigned lead_gap_pct = 0;  // probability that a non-bubble cycle starts at slot 1
   bit          junk_idle = 1;     // drive random pc/itype/priv/cause on invalid slots
+  // Run control (rc_core_model): while hold is set the core is halted and run() drives no
+  // slot; hold_pass > 0 lets that many cycles each carry one event in slot 0 (single step).
+  bit          hold = 0;
+  int unsigned hold_pass = 0;
 
   // The event stream and what the checker needs from it
   slot_t       events[$];
@@ -45,6 +51,7 @@ class retire_bfm #(
   int unsigned n_bubbles;  // cycles with no valid slot while events remained
   int unsigned n_lead_gaps;  // cycles whose slot 0 was left invalid ahead of a valid slot
   int unsigned n_driven;   // events driven so far
+  int unsigned n_held;     // cycles with no slot because the core was halted (hold)
   bit          done;       // all events driven, slots idle
 
   protected bit [31:0]      rng_state;
@@ -87,6 +94,7 @@ class retire_bfm #(
     n_bubbles  = 0;
     n_lead_gaps = 0;
     n_driven   = 0;
+    n_held     = 0;
     done       = 0;
   endfunction
 
@@ -367,7 +375,14 @@ class retire_bfm #(
       @(posedge cvif.clk);
       n_cycles++;
       for (int k = 0; k < RW; k++) slots[k] = junk_idle ? junk() : slot_t'(0);
-      if (chance(bubble_pct)) begin
+      if (hold && hold_pass == 0) begin
+        n_held++;
+      end else if (hold) begin
+        valid[0] = 1'b1;
+        slots[0] = events[next];
+        next++;
+        hold_pass--;
+      end else if (chance(bubble_pct)) begin
         n_bubbles++;
       end else begin
         int first;

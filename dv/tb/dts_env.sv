@@ -101,6 +101,10 @@ class dts_env #(
   idl_model_pkg::pktz_model  pktz[4];
   idl_model_pkg::pc_decoder  pdec[4];
   axi_mem_agent              mem;   // slave memory of the memory sink's AXI master (tb_dts)
+  qch_ctrl_model             qcore[4];  // SoC Q-Channel controller of core domain i (tb_dts)
+  qch_ctrl_model             qsys;      // SoC Q-Channel controller of the subsystem (tb_dts)
+  virtual clk_mon            cmon;      // clock monitor (tb_dts)
+  rc_core_model #(RW)        rc[4]; // run-control side of each core (tb_dts, connect_rc)
 
   // Bus trace (tap j is funnel source 4 + j): one AXI agent per tap, the testbench's bus
   // decoder and scoreboard per tap, the bus coverage. Connected by tb_dts (connect_tap).
@@ -165,6 +169,13 @@ class dts_env #(
     cvif[c] = cv;
     tvif[c] = tv;
     rt[c]   = new(rv, cv, seed * 16 + c + 1);
+  endfunction
+
+  // Makes core c's run-control model on its rc_if and retire_bfm (called by tb_dts at time
+  // 0, after connect_core); tb_dts then runs it.
+  function void connect_rc(int c, virtual rc_if v);
+    rc[c] = new(c, v, rt[c], seed * 16 + c + 9);
+    rc[c].init();
   endfunction
 
   // Takes the memory sink's slave memory (called by tb_dts at time 0).
