@@ -21,6 +21,7 @@ Idyll-DTS debug and trace subsystem
    sink_mem
    trig
    ctm
+   pwr
    sys_src
    jtag
    synthesis

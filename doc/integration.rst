@@ -144,8 +144,9 @@ Ports
    * - ``core_qaccept_no``, ``core_qdeny_o``, ``core_qactive_o``
      - out
      - NC each
-     - system
-     - Q-Channel accept (active low), deny, active
+     - trace
+     - Q-Channel accept (active low) and deny: registers of ``trace_clk_i``; active:
+       combinational (Q-Channel and clock control below)
    * - ``sys_qreq_ni``
      - in
      - 1
@@ -154,8 +155,9 @@ Ports
    * - ``sys_qaccept_no``, ``sys_qdeny_o``, ``sys_qactive_o``
      - out
      - 1 each
-     - system
-     - subsystem Q-Channel accept, deny, active
+     - trace
+     - subsystem Q-Channel accept and deny (registers of ``trace_clk_i``), active
+       (combinational)
    * - ``tap_aw*_i``
      - in
      - NT x
@@ -253,6 +255,37 @@ retirement ports). What the core must do (:doc:`ctm`, Run control of one core):
 * A comparator hit on one core raises ``rc_halt_req_o`` at every core of its halt group within
   10 cycles of the slower of the core and system clocks after the slot is at the retirement
   pins, 12 with late-resolving synchronizers (:doc:`ctm`, Halt latency).
+
+Q-Channel and clock control
+---------------------------
+
+The block has one Q-Channel per core domain and one for the whole subsystem (:doc:`pwr`). What
+the SoC's power and clock controller must do:
+
+* ``core_qreq_ni`` and ``sys_qreq_ni`` are asynchronous (two flops on ``trace_clk_i`` inside).
+  Follow the Q-Channel rules of the low-power interface specification: hold ``QREQn`` low
+  until ``QACCEPTn`` falls or ``QDENY`` rises, and high until ``QACCEPTn`` rises or ``QDENY``
+  falls. ``QACCEPTn`` and ``QDENY`` are registers of ``trace_clk_i``; synchronize them.
+* Keep ``trace_clk_i``, ``sys_clk_i`` and the clock of every core domain that is not quiesced
+  running from a ``QREQn`` change until the block has answered (a core channel also needs
+  its own core clock). After an accept, any input clock that the channel covers may be
+  stopped (a core's clock after its core accept; every input clock after the subsystem
+  accept, TCK excepted); restart it before raising ``QREQn``.
+* Lower a core's ``QREQn`` only once the core retires nothing more, and let it retire again
+  only after its ``QACCEPTn`` has risen: instructions retired in between are not traced (the
+  trace closes with ``SYNC_END`` at the quiesce and restarts with ``SYNC_START``, never with a
+  wrong record). The core's retirement and run-control outputs are isolated inside the block
+  while its channel is quiesced, so the core may be powered off then.
+* ``QACTIVE`` is combinational from wake sources (TAP activity, a core's halted input or
+  Q-Channel request changing, ``apb_psel_i``, and per core the run-control hub's halt for a
+  quiesced core) and from registered busy hints; it needs no clock. Synchronize it; a short
+  pulse while the block runs has no meaning. Raise ``QREQn`` when it rises while the channel
+  is quiesced.
+* An APB access while the subsystem is stopped waits with ``PREADY`` low until the subsystem
+  has left the stop; the APB master must keep its select (as APB4 requires).
+* Latencies (counted, :doc:`pwr`): a core quiesce is accepted about 27 to 38 trace cycles
+  after ``QREQn`` falls when the sinks drain; a request is denied at the latest
+  ``PWR_TIMEOUT`` trace cycles (reset 1024) after it starts.
 
 Reset and clocks
 ----------------

@@ -68,9 +68,9 @@ Frame map
      - built
    * - 7
      - 0x07000
-     - power and clock controller
+     - power and clock controller (:doc:`pwr`, Registers)
      - system
-     - not yet built (PSLVERR)
+     - built
    * - 8
      - 0x08000
      - system message source
@@ -393,6 +393,15 @@ in the system domain and answers without a bridge. A channel routed to the inter
 ``IRQ_STATUS[0]`` of frame 0 (the cross-trigger hub's interrupt pulse enters frame 0 beside the
 trigger, ``idl_reg_top``).
 
+Frame 7: power and clock controller (system domain)
+---------------------------------------------------
+
+``PWR_CTRL`` (core and subsystem channels served, per-source idle gating), ``PWR_WAKE_EN``,
+``PWR_TIMEOUT``, ``PWR_SRC_IDLE``, ``PWR_STATUS``, ``PWR_QREQ`` and the accept and deny counters
+of every channel at offsets 0x000 to 0x030; the table with every field and reset value is in
+:doc:`pwr` (Registers). The frame is in the system domain and answers without a bridge; it is
+not reachable while the subsystem is stopped (an access then waits for the wake).
+
 Frame 8: system message source (system domain)
 ----------------------------------------------
 
@@ -416,9 +425,3 @@ The performance monitor of tap ``j`` (``j < NUM_TAPS``) has registers ``PMU_CTRL
 address windows and the histogram bounds at offsets 0x000 to 0x0FC, and the read-only
 snapshot of every counter at 0x100 to 0x1FC; the table with every field and reset value is
 in :doc:`pmu` (Registers). The frame is in the system domain and answers without a bridge.
-
-Frames not yet built
---------------------
-
-The frame of the power controller is reserved at the base above and answers ``PSLVERR``
-until its unit is built.

@@ -104,7 +104,12 @@ Stop and load
 -------------
 
 While ``stop_i`` is high (the subsystem is idle) the count holds; receivers see a constant
-value. The encoders send a SYNC packet after wake, which carries all six timestamp bytes.
+value. The power controller raises ``stop_i`` at the edge at which it decides to stop the
+subsystem and lowers it at the edge at which the subsystem's exit starts; the trace clock is
+gated over the same span (:doc:`pwr`, Subsystem quiesce). So the count resumes from the value
+it held at the stop, and stopped time is not counted: timestamps compare packets of different
+sources exactly, but the time base does not measure the length of an idle period. The
+encoders send a SYNC packet after wake, which carries all six timestamp bytes.
 
 A load changes many bits at once: in the destination cycles around a load, a receiver may
 sample a mix of the old and new value, so one packet may carry a wrong timestamp. Load the

@@ -1,0 +1,595 @@
+Power and clock controller
+==========================
+
+``idl_pwr`` gates the clocks of the block, detects idle sources, and serves the Q-Channel
+quiesce handshakes of every core domain and of the whole subsystem. Its state machines run on
+the ungated input clocks (the always-on part); everything else in the block runs on the
+clocks that it gates. Registers are frame 7 (this page, Registers).
+
+.. contents::
+   :local:
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``rtl/pwr/idl_pwr_pkg.sv``
+     - channel states, register offsets, fields and reset values
+   * - ``rtl/pwr/idl_pwr.sv``
+     - unit top: synchronizers, the core and subsystem sequences, the root clock gates, the
+       core-domain and system-domain always-on slices, the wake sources (``QACTIVE``)
+   * - ``rtl/pwr/idl_pwr_qch.sv``
+     - one Q-Channel device-side state machine with its time-out; one per core, one for the
+       subsystem
+   * - ``rtl/pwr/idl_pwr_cg.sv``
+     - one per-source idle clock gate (idle counter and ``idl_clk_gate``)
+   * - ``rtl/pwr/idl_pwr_regs.sv``
+     - frame 7
+   * - ``dv/assert/idl_qch_chk.sv``, ``dv/assert/idl_pwr_chk.sv``, ``dv/assert/bind_pwr.sv``
+     - bound checkers: the Q-Channel device rules on every channel, the sequencing rules
+
+Where it departs from the architecture
+---------------------------------------
+
+The architecture places ``idl_pwr`` in the system domain. Its register frame and its
+interface to the cross-trigger hub are there, but the Q-Channel state machines run on the
+trace clock ``trace_clk_i``: the funnel's flush interface (``pwr_flush_req_i``,
+``pwr_flush_done_o``) is in the trace domain, and so is the quiesce-latency target (32 trace
+cycles). A machine in the system domain would add a pulse crossing into the trace domain and
+one back (about 7 cycles) to every core quiesce.
+
+Clock domains and the always-on part
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Clock
+     - Content
+   * - trace always-on
+     - ``trace_clk_i``
+     - the ``NUM_CORES + 1`` Q-Channel state machines, the request synchronizers, the flush
+       bookkeeping, the Q-Channel output registers, the event counters, the wake-source
+       reference copies
+   * - system always-on
+     - ``sys_clk_i``
+     - the system-domain stop (exact APB and AXI idle at the closing edge), the outstanding
+       write count of the memory-sink master, the hub interface registers
+   * - core *i* always-on
+     - ``core_clk_i[i]``
+     - the isolation and gate-request synchronizers of core *i*, the core root gate
+   * - frame 7
+     - ``sys_gclk``
+     - the registers (configuration is held while the clock is stopped)
+
+The flip-flop count of the always-on part (the three slices above, frame 7 excluded) is in
+What was run. Nothing in it needs a clock for ``QACTIVE``.
+
+Clock-gate map
+--------------
+
+Every gate is an ``idl_clk_gate`` (latch and AND; the ICG cell in synthesis), forced open by
+``dft_scan_en_i`` and open while its domain's reset is asserted (the gated registers reset
+synchronously). Hierarchical names are below ``idl_dts`` (the top-level instance); the gated
+clock is the gate's ``clk_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gated clock (``clk_o`` of)
+     - Net in ``idl_dts``
+     - From
+     - Closed while
+   * - ``u_pwr.g_core[i].u_cg_core``
+     - ``core_gclk[i]``
+     - ``core_clk_i[i]``
+     - core *i* is quiesced (Core quiesce), or the subsystem is stopped
+   * - ``u_pwr.u_cg_sys``
+     - ``sys_gclk``
+     - ``sys_clk_i``
+     - the subsystem is stopped
+   * - ``u_pwr.u_cg_trace``
+     - ``trace_gclk``
+     - ``trace_clk_i``
+     - the subsystem is stopped
+   * - ``u_pwr.u_cg_sink.u_cg``
+     - ``sink_gclk``
+     - ``trace_gclk``
+     - the on-chip sink is idle for ``PWR_SRC_IDLE`` cycles (Idle gating)
+   * - ``u_pwr.u_cg_msink.u_cg``
+     - ``msink_gclk``
+     - ``sys_gclk``
+     - the memory sink is idle for ``PWR_SRC_IDLE`` cycles (Idle gating)
+   * - ``g_core[i].u_core_trace.u_ite.u_clk_gate``
+     - (inside)
+     - ``core_gclk[i]``
+     - the encoder's own gate (:doc:`ite`, Clock gating): buffer and stages 2 to 4
+   * - ``g_tap[j].u_tap_trace.u_bte.u_clk_gate``
+     - (inside)
+     - ``sys_gclk``
+     - the bus encoder's own gate (:doc:`bte`, Clock gating): pipeline behind the capture
+   * - ``u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate``, ``u_trig.g_sys[k].u_cmp.u_clk_gate``
+     - (inside)
+     - ``core_gclk[i]``, ``sys_gclk``
+     - the comparator slice is not selected (:doc:`trig`)
+
+What stays on: ``jtag_tck_i`` (the TAP and the TCK side of the debug-access port are never
+gated by the block), and the always-on slices above, which run on the input clocks. What the
+SoC may stop: any input clock after the channel that covers it has accepted (``core_clk_i[i]``
+after core *i* accepted; all of them after the subsystem accepted), as long as it runs again
+before it raises ``QREQn`` (Q-Channel timing below).
+
+Idle gating of sources
+^^^^^^^^^^^^^^^^^^^^^^
+
+Units that have no gate of their own and hold many flops behind an input that a front end can
+present: the on-chip sink (``idl_sink_sram``, behind the replicator's output register) and the
+memory sink (``idl_sink_mem``, behind the read side of its dual-clock FIFO). Each has an
+``idl_pwr_cg`` on its domain's gated clock:
+
+* ``idle`` is the unit's ``idle_o``; ``wake`` is the OR of what can arrive while it is gated:
+  its input word valid (``sram_in.valid`` / ``msink_rx.valid``), its frame's ``req``, and its
+  trigger pulse (``sink_trig`` / ``trig``). All are registers of the parent domain.
+* A counter (16 bits, saturating, on the parent clock) counts consecutive cycles with
+  ``idle && !wake`` and clears otherwise.
+* Enable: ``!rst_n || !SRC_CG_EN || wake || !idle || count < PWR_SRC_IDLE[15:0]``. So the
+  gate closes after ``PWR_SRC_IDLE`` idle cycles (at once with 0) and opens in the cycle in
+  which ``wake`` rises: the unit sees that edge, so the first word, access or trigger is
+  taken. ``SRC_CG_EN`` is ``PWR_CTRL[2]`` through ``idl_sync_2ff`` into the parent domain.
+* The memory sink's ``idle_o`` is low while it captures, so a capturing memory sink is never
+  gated; the on-chip sink is idle between words also while it captures.
+
+The encoders' own gates (instruction encoder, bus encoder) take ``PWR_CTRL[2]`` as a policy
+input: with it clear they stay open whatever their own ``CLKGATE`` register says. This input is
+wired through the per-source trace paths (``idl_core_trace``, ``idl_tap_trace``); see
+:doc:`known_issues` for its state.
+
+Interface
+---------
+
+Flat signals at ``idl_dts`` (region "power and clock controller"):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Domain
+     - Use
+   * - ``core_qreq_ni``, ``sys_qreq_ni``
+     - async
+     - quiesce requests, each through ``idl_sync_2ff`` (reset value 1) on ``trace_clk_i``
+   * - ``core_qaccept_no``, ``core_qdeny_o``, ``sys_qaccept_no``, ``sys_qdeny_o``
+     - trace (always-on)
+     - registers on ``trace_clk_i``; reset: ``QACCEPTn`` 1, ``QDENY`` 0
+   * - ``core_qactive_o``, ``sys_qactive_o``
+     - none
+     - combinational OR of wake sources (Wake) and a registered busy hint
+   * - ``pwr_q_req[i]``, ``pwr_q_active[i]``
+     - system
+     - to the hub: registers of ``sys_clk_i`` (synchronized from the trace machine)
+   * - ``ctm_q_grant[i]``, ``ctm_q_deny[i]``, ``ctm_busy``
+     - system
+     - from the hub, through ``idl_sync_2ff`` into the trace domain
+   * - ``ctm_wake[i]``
+     - system
+     - ORed into ``core_qactive_o[i]`` (no clock needed)
+   * - ``pwr_flush_req[k]``, ``pwr_flush_done[k]``
+     - trace
+     - funnel input *k* (cores, taps, system source): flush with SYNC and its completion
+   * - ``ts_stop``
+     - trace
+     - ``stop_i`` of ``idl_ts_gen``
+   * - ``rt_valid_iso[i]``, ``rc_halted_iso[i]``, ``rc_running_iso[i]``
+     - core *i*
+     - the core's retirement valid bits and run-control status after isolation (Isolation)
+   * - idle inputs
+     - each unit's
+     - ``core_idle[i]`` (core), ``tap_idle[j]``, ``sys_src_idle``, ``msink_idle`` (system),
+       ``funnel_empty``, ``sink_idle``, the memory-sink FIFO write count (trace); each
+       synchronized into the trace domain where it is not already there
+   * - ``jtag_active``, ``dap_pwrup_req``, ``dap_access``
+     - TCK, system, system
+     - wake and keep-awake sources of the debug-access port (:doc:`jtag`)
+   * - ``m_axi_awvalid/awready/wvalid/wready/wlast/bvalid/bready``
+     - system
+     - observed for the memory sink's outstanding writes (System stop)
+
+Q-Channel state machine (``idl_pwr_qch``)
+-----------------------------------------
+
+One machine per channel, on ``trace_clk_i``, driven by the synchronized ``QREQn``
+(``qreq_s``). States (``pwr_qstate_e`` in ``idl_pwr_pkg``; the names of the low-power
+interface specification's device states):
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - ``QACCEPTn``
+     - ``QDENY``
+     - Leaves
+   * - ``Q_RUN``
+     - 0
+     - 1
+     - 0
+     - to ``Q_REQUEST`` at the edge at which ``qreq_s`` is 0
+   * - ``Q_REQUEST``
+     - 1
+     - 1
+     - 0
+     - to ``Q_DENIED`` when not served, on a deny or on the time-out; to ``Q_STOPPED`` when
+       the accept condition holds
+   * - ``Q_STOPPED``
+     - 2
+     - 0
+     - 0
+     - to ``Q_EXIT`` at the edge at which ``qreq_s`` is 1
+   * - ``Q_EXIT``
+     - 3
+     - 0
+     - 0
+     - to ``Q_RUN`` when the exit condition holds (clocks open, isolation removed)
+   * - ``Q_DENIED``
+     - 4
+     - 1
+     - 1
+     - to ``Q_RUN`` (with ``QDENY`` 0) at the edge at which ``qreq_s`` is 1
+
+``Q_CONTINUE`` of the specification (``QREQn`` high, ``QDENY`` still high) is the time between
+``QREQn`` rising and the edge that leaves ``Q_DENIED``; it has no state of its own. The output
+registers change at the edge of the state change: ``QACCEPTn`` falls at the edge entering
+``Q_STOPPED`` and rises at the edge entering ``Q_RUN`` from ``Q_EXIT``; ``QDENY`` rises at the
+edge entering ``Q_DENIED`` and falls at the edge leaving it.
+
+Inside ``Q_REQUEST`` the machine has a ``started`` flag:
+
+* **Served.** At the first ``Q_REQUEST`` edge, a channel whose enable is clear
+  (``PWR_CTRL.CORE_Q_EN`` for a core, ``PWR_CTRL.SYS_Q_EN`` for the subsystem, each through
+  ``idl_sync_2ff``) goes to ``Q_DENIED``.
+* **Start.** The machine starts at the first edge in ``Q_REQUEST`` at which it is not held
+  (below) and, for a core, the hub's grant and deny (synchronized) are both low, so the hub
+  has finished the previous handshake. Start sets ``started`` and clears the time-out count.
+* **Hold.** A core machine is held while the subsystem machine is started, in
+  ``Q_STOPPED`` or in ``Q_EXIT``. The subsystem machine is held while any core machine is in
+  ``Q_REQUEST`` or ``Q_EXIT``. A core request and a subsystem request that arrive together:
+  the core starts first (cores are never held by a subsystem machine that has not started);
+  the subsystem starts once no core machine is in ``Q_REQUEST`` or ``Q_EXIT``.
+* **Time-out.** While started, a counter counts trace cycles. At the edge at which it reaches
+  ``PWR_TIMEOUT[15:0]`` (not 0) without the accept condition, the channel denies. With
+  ``PWR_TIMEOUT`` 0 there is no time-out. A hold before the start does not count.
+* **Priority** at one edge: not served, then deny, then accept, then time-out.
+
+Core quiesce
+------------
+
+Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
+
+#. ``QREQn`` falls; ``qreq_s`` is 0 two or three edges later; the machine enters
+   ``Q_REQUEST`` at that edge (edge R).
+#. **Start**: in the first cycle in ``Q_REQUEST`` in which the machine may start (the cycle
+   after R when nothing holds it), ``pwr_flush_req[i]`` is high for that cycle only
+   (combinational from the machine's registers; the funnel takes it at the edge that ends the
+   cycle, edge S = R + 1 at the earliest). At edge S ``started`` is set and the isolation
+   request ``iso_core`` of core *i* rises (a register); ``pwr_q_req[i]`` rises in the system
+   domain two or three system edges later. If a flush of input *i* that an earlier, denied
+   request started is still pending, the new flush request is made in the cycle after that
+   flush's completion instead (the machine is started meanwhile).
+#. **Isolation** takes effect in the core domain two or three ``core_clk_i`` edges after S
+   (``idl_sync_2ff``): from then on the core's retirement valid bits reach neither the
+   encoder nor the trigger's comparator slice. The flush pulse reaches the encoder only after
+   the funnel's three-cycle lead and the pulse crossing (at least 4 trace plus 5 core cycles
+   after S), so every slot the encoder sampled before the isolation is ahead of the flush
+   entry, and nothing is sampled after it.
+#. The funnel flushes input *i* with SYNC (:doc:`funnel`, Flush protocol): the encoder closes
+   its open message and emits ``SYNC_END`` with the last traced pc, the packetizer writes the
+   marker, the funnel gives the input priority and pulses ``pwr_flush_done[i]`` once the last
+   word left the funnel.
+#. **Accept** at the first edge at which all of these hold: the flush of input *i* issued at
+   this request has completed (its done pulse is taken in the same edge), the hub's grant is
+   high (synchronized), and the core domain returns ``iso_core`` (synchronized back). At that
+   edge the state becomes ``Q_STOPPED``, ``core_qaccept_no[i]`` falls and the gate request of
+   core *i* rises. The core root gate closes two or three ``core_clk_i`` edges later:
+   ``core_gclk[i]`` has no rising edge after the third ``core_clk_i`` edge that follows the
+   fall of ``core_qaccept_no[i]``. ``pwr_q_active[i]`` rises in the system domain two or three
+   system edges after the accept.
+#. **Deny**: the hub's deny (synchronized) or the time-out. At that edge the state becomes
+   ``Q_DENIED``, ``core_qdeny_o[i]`` rises, ``iso_core`` falls (the core is traced again from
+   two or three core edges later) and ``pwr_q_req[i]`` falls (system domain, two or three
+   edges later). A flush in progress completes on its own; its completion is remembered
+   (Start).
+#. **Exit**: ``QREQn`` rises; at the edge at which ``qreq_s`` is 1 the state becomes
+   ``Q_EXIT``; ``iso_core`` and the gate request fall together. ``core_qaccept_no[i]`` rises
+   at the first edge at which the core domain returns ``iso_core`` low and (unless the
+   subsystem is stopped) its gate request low: two or three core edges there plus two or
+   three trace edges back. ``pwr_q_req[i]`` and ``pwr_q_active[i]`` fall two or three system
+   edges after the exit starts; ``pwr_q_active[i]`` never stays high after ``pwr_q_req[i]``
+   fell.
+#. **Restart**: the flush's ``SYNC_END`` set the encoder's restart flag, so the first
+   retirement traced after the exit carries a ``SYNC_START`` with its pc (:doc:`ite`,
+   Flush).
+
+What the core may do (integration rule): retire nothing after it lowers ``QREQn`` and nothing
+before ``QACCEPTn`` rises again. Slots retired after the isolation point (two or three core
+edges after S) until the isolation is removed at the exit are not traced; the stream shows
+the ``SYNC_END`` of the flush and the ``SYNC_START`` of the first slot traced after the
+exit, and no record is ever wrong. The same holds after a deny (trace resumes with a
+``SYNC_START`` two or three core edges after the deny).
+
+Timing, core channel (edges of ``trace_clk_i``; C = ``core_clk_i`` edges)::
+
+   QREQn            ~~~~\_______________________________________________/~~~~~~~~~~~~~~~~~
+   qreq_s           ~~~~~~~~~\_______________________________________________/~~~~~~~~~~~~
+   state            RUN     |REQ|started ..................|STOPPED ........|EXIT ..|RUN
+                            R   S
+   pwr_flush_req    ____________/~\____________________________________________________
+   iso_core (trace) ____________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\__________
+   iso in core dom. ______________________/~~~~(S + 2..3 C)~~~~~~~~~~~~~~~~~~~~~~~~\____
+   pwr_q_req (sys)  ____________________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\___
+   grant (synced)   __________________________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\_
+   pwr_flush_done   ___________________________________________/~\______________________
+   QACCEPTn         ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\______________________/~
+   core_gclk[i]     runs .......................................... stops (+2..3 C) ... runs
+
+Latency counted for the target (main configuration, ``FUNNEL_W`` 64; ``t`` trace cycles,
+``c`` core cycles; counted from the RTL structure, measured by the verifier's test): ``QREQn``
+to ``qreq_s`` 2 to 3 t; start 1 t; funnel request to source pulse 3 t; pulse crossing 3 to
+4 c and the source's ``FLUSH_DELAY`` 2 c; encoder flush entry to the ``SYNC_END`` message 5 c
+(6 with an open message closed first); packetizer 2 c to the first word, then one word a
+cycle (``SYNC_END`` packet 3 words, marker 1; an open instruction message up to 5 more);
+dual-clock FIFO 3 t; funnel marker path 5 to 8 t with the output ready; accept 0 t (the done
+pulse is taken at the accept edge). Total about 14 to 18 t plus 15 to 22 c (20 more with an
+open message at ``FUNNEL_W`` 32), about 27 to 38 trace cycles at 450 MHz cores, counted from
+``QREQn`` falling. Against the 32-cycle target this is
+tight: see :doc:`known_issues` for the measured figure.
+
+Subsystem quiesce
+-----------------
+
+Sequence (``sys_qreq_ni``, machine ``sys``):
+
+#. ``Q_REQUEST`` as for a core. Not served, or the debugger's power-up request
+   (``dap_pwrup_req``, synchronized) set at an edge in ``Q_REQUEST``: deny at that edge
+   (``DPCSR.PWRUPREQ`` is a keep-awake request, :doc:`jtag`).
+#. **Start** once no core machine is in ``Q_REQUEST`` or ``Q_EXIT``: every core that is not
+   quiesced is isolated (``iso_sys``, as ``iso_core`` above), and every funnel input whose
+   source can run is flushed with SYNC (``pwr_flush_req[k]`` pulses in the cycle after the
+   start, as for a core): the taps, the system source and every core not in ``Q_STOPPED`` or
+   ``Q_EXIT`` of its own channel (a quiesced core was flushed by its own quiesce and its clock
+   is gated). Inputs whose source is disabled complete at once in the funnel.
+#. **Stop decision** at the first edge at which all of these hold, each synchronized into the
+   trace domain where it is not already there: every flush issued at this request has
+   completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap;
+   ``sys_src_idle``; ``funnel_empty``; ``sink_idle``; the memory-sink FIFO write count 0;
+   ``ctm_busy`` low (no halt, resume or step handshake open); ``dap_access`` and
+   ``jtag_active`` low (no debug-access operation pending); every isolation returned. At that
+   edge ``ts_stop`` and the trace gate request rise (``trace_gclk`` has no rising edge after
+   it), the gate request of every core rises, and the system stop request rises.
+#. **System stop** (system always-on, ``sys_clk_i``): with the request synchronized
+   (``stop_s``), the system root gate's enable is
+   ``!rst_n || !stop_s || axi_busy || (apb_psel_i && !ack)`` and
+   ``ack`` (a register) sets at the first edge at which ``stop_s`` is high and
+   ``axi_busy || apb_psel_i`` is low, and stays set while ``stop_s`` is high.
+   ``axi_busy`` is ``m_axi_awvalid_o || m_axi_wvalid_o || outstanding != 0``, where
+   ``outstanding`` counts write-address handshakes minus write-response handshakes. So the
+   system clock stops only at an edge where no APB access is open and no AXI write is issued
+   or outstanding, an access or burst that the memory sink starts at the last edge keeps the
+   gate open until it ends, and a select that rises after the ack waits with ``PREADY`` low
+   (the APB slave's state is frozen with no access open). Nothing else in the system domain
+   talks to the SoC by handshake.
+#. **Accept** at the first trace edge at which the system ``ack`` (synchronized) is high and
+   every core that is not quiesced returns its gate request: ``sys_qaccept_no`` falls. At
+   that point no clock inside the block toggles except TCK and the always-on slices.
+#. **Deny** on the time-out, which counts from the start through the stop decision to the
+   accept: all requests fall (the gates reopen: trace at once, system and cores two or three
+   edges of their clocks later), ``sys_qdeny_o`` rises.
+#. **Exit**: ``qreq_s`` 1 enters ``Q_EXIT``: ``ts_stop``, the trace gate request, the system
+   stop request, the subsystem's core gate requests and ``iso_sys`` fall at that edge.
+   ``sys_qaccept_no`` rises at the first edge at which the system ``ack`` is low and every
+   core not quiesced returns its gate request and ``iso_sys`` low.
+
+Races during the stop decision are safe by construction: the state of every crossing is held
+while both sides are stopped (levels, toggles, Gray pointers), so a register access, halt or
+bus word that starts while the conditions cross is delayed, not lost; the only handshakes
+with the SoC that a stopped clock could break (APB, the AXI master) are decided exactly in
+their own domain (System stop). A condition that turns busy after the stop decision shows as
+a wake source (``QACTIVE``) if it is one.
+
+What stops: every clock inside the block except TCK: ``trace_gclk`` (funnel, sinks,
+replicator, timestamp generator), ``sys_gclk`` (registers, bus trace, monitors, trigger,
+hub, memory sink, system source), ``core_gclk[i]`` (encoders, run control). Retirement slots
+and tap traffic during the stop are not traced. The bus trackers keep their state: a
+transaction that starts during the stop and ends after it is seen as an orphan response and
+marked (:doc:`axi_tracker`); one that starts and ends during the stop is not traced at all.
+After the exit every instruction source restarts with ``SYNC_START`` (restart flag of the
+flush's ``SYNC_END``); the bus encoders and the system source restart as after any flush
+with SYNC (:doc:`bte`, :doc:`sys_src`).
+
+Timestamp: ``ts_stop`` (``stop_i`` of ``idl_ts_gen``) is high from the stop decision edge to
+the exit edge, and the trace gate is closed over the same span, so the count holds at the
+value it had at the stop decision and continues from it (plus one per trace cycle) after the
+exit; the time base does not count stopped time. Every packet's timestamp stays exact; the
+first ``SYNC`` of a source after the wake carries the full value (:doc:`timestamp`, Stop and
+load).
+
+Timing, subsystem channel::
+
+   sys_qreq_ni      ~~~\____________________________________________________/~~~~~~~~~~~~~
+   state            RUN |REQ|started (flush all) ..|decision .......|STOPPED |EXIT ..|RUN
+   pwr_flush_req[*] _________/~\___________________________________________________________
+   flushes done     ____________________________/~~ (all)
+   ts_stop, trace gate req _____________________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~\____________
+   trace_gclk       runs ......................| stopped ...................| runs
+   sys stop ack (synced) _____________________________/~~~~~~~~~~~~~~~~~~~~~~~~~~\_______
+   sys_gclk         runs ...........................| stopped ..............| runs
+   sys_qaccept_no   ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\_______________________________/~
+   sys_qactive_o    (busy hint) ....\______________________/~~ wake source ~~~~~~~~~~~~~~
+
+Wake and QACTIVE
+----------------
+
+``QACTIVE`` needs no clock. ``sys_qactive_o`` is the OR of:
+
+* the busy hint, a trace always-on register: high while the machine is not in ``Q_STOPPED``
+  or ``Q_EXIT`` and one of the subsystem's idle conditions (Subsystem quiesce, step 3, without
+  the flush terms) is false;
+* each wake source enabled in ``PWR_WAKE_EN`` (held while the block is stopped):
+
+  * [0] TAP activity: ``jtag_active`` (a TCK register: a debug-access operation pending or the
+    power-up request set);
+  * [1] a core's halted input changed: ``rc_halted_iso[i] ^ halted_ref[i]`` for any core;
+  * [2] a core Q-Channel request changed: ``core_qreq_ni[i] ^ qreq_ref[i]`` for any core;
+  * [3] APB select: ``apb_psel_i``.
+
+  ``halted_ref`` and ``qreq_ref`` are trace always-on registers that follow the synchronized
+  input while the subsystem machine is not in ``Q_STOPPED``, and hold in ``Q_STOPPED``. So a
+  change during the stop keeps ``QACTIVE`` high until the exit, also while every clock is
+  stopped; in run the XOR is a pulse of two to four trace cycles after a change, which has no
+  effect.
+
+``core_qactive_o[i]`` is the OR of ``ctm_wake[i]`` (the hub's halt request for quiesced core
+*i*) and the core's busy hint (a trace register: ``core_idle[i]``, synchronized, low and the
+channel not in ``Q_STOPPED`` or ``Q_EXIT``).
+
+Why a combinational ``QACTIVE`` is safe: it has no role in the handshake; the SoC's controller
+synchronizes it and uses it only to decide when to raise ``QREQn``. A glitch can at most cause
+a spurious wake (the block exits and can be quiesced again). Every term that matters while
+stopped is a level that holds until the exit: ``jtag_active`` holds while the operation waits
+for the system clock; the XOR terms hold by their frozen references; ``apb_psel_i`` holds
+while ``PREADY`` is low (APB4); ``ctm_wake`` holds while the hub waits for the core.
+
+APB access while stopped: the select raises ``QACTIVE``; ``PREADY`` stays low (the slave's
+state is frozen with no access open, System stop) until the controller raises
+``sys_qreq_ni``, the exit reopens ``sys_gclk`` and the access completes, as in run, from the
+first ``sys_gclk`` edge after the exit.
+
+Isolation
+---------
+
+In core domain *i* (always-on slice), ``rt_valid_iso[i] = rt_valid_i[i] & ~(iso_core | iso_sys)``
+feeds the encoder and the trigger comparator slices of the core, and
+``rc_halted_iso[i] = rc_halted_i[i] & ~iso_core``, ``rc_running_iso[i] = rc_running_i[i] &
+~iso_core`` are what the rest of the block (run control, the wake source) sees of the core.
+``iso_core`` and ``iso_sys`` are the synchronized requests (``idl_sync_2ff`` on
+``core_clk_i[i]``). The other retirement fields (pc, type, privilege, cause) pass unchanged:
+the encoder and the comparators use them only with a valid bit.
+
+Registers (frame 7)
+-------------------
+
+System domain, on ``sys_gclk``; ``ack`` one cycle after ``req``, with ``err`` for offsets not
+listed; byte strobes honoured; writes to read-only registers ignored without error. Fields of
+cores at or above ``NUM_CORES`` read 0. Status registers are synchronized copies of trace
+always-on registers (two or three system cycles behind).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``PWR_CTRL``
+     - RW
+     - 0x00000007
+     - [0] ``CORE_Q_EN``: core channels served (0: every core request is denied); [1]
+       ``SYS_Q_EN``: subsystem channel served; [2] ``SRC_CG_EN``: per-source idle gating
+       allowed (0: the sink gates and the encoders' gates stay open)
+   * - 0x004
+     - ``PWR_WAKE_EN``
+     - RW
+     - 0x0000000F
+     - [0] TAP activity, [1] core halted change, [2] core Q-Channel change, [3] APB select
+   * - 0x008
+     - ``PWR_TIMEOUT``
+     - RW
+     - 0x00000400
+     - [15:0] quiesce time-out in trace cycles from the start of a channel's preparation; 0:
+       none
+   * - 0x00C
+     - ``PWR_SRC_IDLE``
+     - RW
+     - 0x00000010
+     - [15:0] idle cycles before a per-source gate closes
+   * - 0x010
+     - ``PWR_STATUS``
+     - RO
+     - 0x00000000
+     - [3:0] core *i* ``QACCEPTn`` low (``Q_STOPPED`` or ``Q_EXIT``); [7:4] core *i*
+       ``QDENY``; [8] subsystem ``QACCEPTn`` low; [9] subsystem ``QDENY``; [11:10] 0; [15:12]
+       core *i* last deny was a time-out; [16] subsystem last deny was a time-out; [17]
+       on-chip sink gate closed; [18] memory sink gate closed; [23:20] core *i* root gate
+       request; [31:24] 0
+   * - 0x014
+     - ``PWR_QREQ``
+     - RO
+     - 0x0000010F (all requests high)
+     - [3:0] core *i* ``QREQn`` as synchronized; [8] subsystem ``QREQn`` as synchronized
+       (cores at or above ``NUM_CORES`` read 1)
+   * - 0x020 + 4 *i*
+     - ``PWR_CORE_CNT[i]``
+     - RO
+     - 0
+     - [7:0] accepts of core *i*, [15:8] denies of core *i*, both counting modulo 256
+   * - 0x030
+     - ``PWR_SYS_CNT``
+     - RO
+     - 0
+     - [7:0] accepts of the subsystem, [15:8] denies of the subsystem, modulo 256
+
+The counters count in the trace always-on part (so the subsystem's own accept is counted) and
+cross into the system domain through ``idl_sync_gray``; a read returns a value the counter held
+at most four system cycles earlier. ``PWR_TIMEOUT``, ``PWR_SRC_IDLE`` and ``PWR_WAKE_EN`` are
+read by the always-on parts as quasi-static values: write them only while every channel is in
+``Q_RUN`` (``PWR_STATUS`` [9:0] 0) and no channel is being requested; the single-bit enables of
+``PWR_CTRL`` cross through ``idl_sync_2ff`` and may be written at any time (a channel samples
+its enable at its first ``Q_REQUEST`` edge).
+
+Q-Channel timing for the SoC
+----------------------------
+
+* Requests are asynchronous; hold ``QREQn`` low until ``QACCEPTn`` falls or ``QDENY`` rises,
+  and high until ``QACCEPTn`` rises or ``QDENY`` falls (the standard's rules).
+* During a handshake (from ``QREQn`` changing until the block answers), ``trace_clk_i``,
+  ``sys_clk_i`` and the clock of every core domain that is not quiesced must run; the core
+  channel also needs its own core clock. After an accept the SoC may stop the clocks that
+  the channel covers, and must restart them before raising ``QREQn``.
+* Response times: deny by the hub or time-out, accept and exit as counted above (a few tens of
+  trace cycles); the time-out bounds a request's wait (``PWR_TIMEOUT``, reset 1024 trace
+  cycles).
+* A core whose channel is quiesced may be powered off: its retirement and run-control outputs
+  are isolated inside the block (Isolation).
+
+Reset
+-----
+
+All always-on registers reset with their domain's synchronized reset (``sys_rst_n``,
+``trace_rst_n``, ``core_rst_n[i]``): every machine in ``Q_RUN``, ``QACCEPTn`` 1, ``QDENY`` 0, no
+isolation, no gate request, counters 0. Every gate is open while its domain's reset is
+asserted. A ``QREQn`` that is low when reset is released is served as a request after reset.
+
+Assertions
+----------
+
+``dv/assert/idl_qch_chk.sv``, bound to every ``idl_pwr_qch``, checks the device rules on its
+channel: ``QACCEPTn`` low and ``QDENY`` high never together; ``QACCEPTn`` falls only while the
+synchronized ``QREQn`` is low and rises only while it is high; ``QDENY`` rises only in response
+to a request (synchronized ``QREQn`` low) and falls only after it rose; accept only with the
+accept condition (for a core: its flush completed and the grant high); no return to ``Q_RUN``
+from ``Q_STOPPED`` except through ``Q_EXIT`` after ``QREQn`` rose. ``dv/assert/idl_pwr_chk.sv``
+checks the sequencing: a flush request only for an input with no flush pending, isolation in
+place before every core accept, no core started while the subsystem is started and the
+reverse, the system stop ``ack`` only with no AXI write outstanding and no APB select, and the
+outstanding count within 0 to 4.
+
+What was run
+------------
+
+Nothing yet: this page is the specification written before the RTL.
