@@ -14,6 +14,11 @@
 // +SYS_HALF_PS=<n> the system clock's (default 1111 and 1250). One rc_if per core carries the
 // run-control pins to a core model (rc_core_model, env.rc[i]), which holds the core's
 // retire_bfm while the core is halted.
+// Q-Channels: an SoC power-controller model (qch_ctrl_model, env.qcore[i], env.qsys) per core
+// domain and for the subsystem, on the free-running clock of its domain, with the Q-Channel
+// rules (qch_rules_chk) on its pins; a model may stop its domain's input clocks after an
+// accept (core_clk[i]; sys_clk and trace_clk), through a clock gate here. A clock monitor
+// (clk_mon, env.cmon) counts the edges of the root clocks and of the block's gated clocks.
 // +TEST=<name> selects the test (dv/tests), +SEED=<n> its stimulus seed, +WATCHDOG=<n> the
 // system-cycle limit. Prints TEST PASSED as the last line before $finish.
 
@@ -43,44 +48,47 @@ module tb_dts #(
   // ---------------------------------------------------------------------------------------
   // Clocks and reset
   // ---------------------------------------------------------------------------------------
-  logic [NC-1:0] core_clk;
-  logic          sys_clk;
-  logic          trace_clk;
+  logic [NC-1:0] core_clk;       // core clocks into the DUT (after the SoC's clock gate)
+  logic          sys_clk;        // system clock into the DUT (after the SoC's clock gate)
+  logic          trace_clk;      // trace clock into the DUT (after the SoC's clock gate)
+  logic [NC-1:0] core_clk_src;   // free-running sources of the clocks above
+  logic          sys_clk_src;
+  logic          trace_clk_src;
 
   for (genvar i = 0; i < NC; i++) begin : g_core_clk
     initial begin
       int unsigned half;
       if (!$value$plusargs("CORE_HALF_PS=%d", half)) half = CORE_HALF[0];
       half = half + CORE_HALF[i] - CORE_HALF[0];
-      core_clk[i] = 1'b0;
+      core_clk_src[i] = 1'b0;
       #(CORE_PHASE[i]);
-      forever #(half) core_clk[i] = ~core_clk[i];
+      forever #(half) core_clk_src[i] = ~core_clk_src[i];
     end
   end
 
   initial begin
     int unsigned half;
     if (!$value$plusargs("SYS_HALF_PS=%d", half)) half = SYS_HALF;
-    sys_clk = 1'b0;
+    sys_clk_src = 1'b0;
     #(100);
-    forever #(half) sys_clk = ~sys_clk;
+    forever #(half) sys_clk_src = ~sys_clk_src;
   end
 
   initial begin
     int unsigned equal;
     int unsigned n;
     if (!$value$plusargs("CLK_EQUAL=%d", equal)) equal = 0;
-    trace_clk = 1'b0;
+    trace_clk_src = 1'b0;
     #(613);
     n = 0;
     forever begin
       if (equal != 0) begin
         // Same period as sys_clk; one extra ps every eighth cycle makes the phase drift.
-        #(SYS_HALF) trace_clk = 1'b1;
-        #(SYS_HALF + ((n % 8 == 0) ? 1 : 0)) trace_clk = 1'b0;
+        #(SYS_HALF) trace_clk_src = 1'b1;
+        #(SYS_HALF + ((n % 8 == 0) ? 1 : 0)) trace_clk_src = 1'b0;
       end else begin
-        #(TRACE_HALF) trace_clk = 1'b1;
-        #(TRACE_HALF) trace_clk = 1'b0;
+        #(TRACE_HALF) trace_clk_src = 1'b1;
+        #(TRACE_HALF) trace_clk_src = 1'b0;
       end
       n++;
     end
@@ -101,7 +109,7 @@ module tb_dts #(
     ctl.rst_n = 1'b0;
   end
 
-  always @(posedge sys_clk) ctl.sys_cycles <= ctl.sys_cycles + 1;
+  always @(posedge sys_clk_src) ctl.sys_cycles <= ctl.sys_cycles + 1;
   always @(posedge trace_clk) ctl.trace_cycles <= ctl.rst_n ? ctl.trace_cycles + 1 : 0;
 
   // Watchdog: a hung test fails.
@@ -109,7 +117,7 @@ module tb_dts #(
   initial begin
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 2_000_000;
   end
-  always @(posedge sys_clk) begin
+  always @(posedge sys_clk_src) begin
     if (ctl.sys_cycles > watchdog_limit) begin
       $display("TEST FAILED: watchdog: %0d system cycles", ctl.sys_cycles);
       $fatal(1);
@@ -335,9 +343,11 @@ module tb_dts #(
   // ---------------------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------------------
+  logic [NC-1:0] core_qreq_n;
   logic [NC-1:0] core_qaccept_n;
   logic [NC-1:0] core_qdeny;
   logic [NC-1:0] core_qactive;
+  logic          sys_qreq_n;
   logic          sys_qaccept_n;
   logic          sys_qdeny;
   logic          sys_qactive;
@@ -393,11 +403,11 @@ module tb_dts #(
     .rc_running_i    (rc_running),
     .rc_step_o       (rc_step),
     // Q-Channels
-    .core_qreq_ni    ({NC{1'b1}}),
+    .core_qreq_ni    (core_qreq_n),
     .core_qaccept_no (core_qaccept_n),
     .core_qdeny_o    (core_qdeny),
     .core_qactive_o  (core_qactive),
-    .sys_qreq_ni     (1'b1),
+    .sys_qreq_ni     (sys_qreq_n),
     .sys_qaccept_no  (sys_qaccept_n),
     .sys_qdeny_o     (sys_qdeny),
     .sys_qactive_o   (sys_qactive),
@@ -482,6 +492,137 @@ module tb_dts #(
     .irq_sink_o      (irq_sink),
     .irq_error_o     (irq_error)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Q-Channels and the SoC's clock gates. Core i's controller runs on core_clk_src[i], the
+  // subsystem's on sys_clk_src; each gates its domain's input clocks with a latch that takes
+  // the model's clk_en while the source clock is low (no glitch), open until a model stops it.
+  // The rules checker samples each channel on the controller's free-running clock.
+  // ---------------------------------------------------------------------------------------
+  for (genvar i = 0; i < NC; i++) begin : g_qch
+    qch_if qif (
+      .clk  (core_clk_src[i]),
+      .rst_n(ctl.rst_n)
+    );
+    logic clk_run;  // the SoC gate's latch
+
+    always_latch begin
+      if (!core_clk_src[i]) clk_run = (qif.clk_en !== 1'b0);
+    end
+    assign core_clk[i]    = core_clk_src[i] & clk_run;
+    assign core_qreq_n[i] = qif.qreq_n;
+    assign qif.qaccept_n  = core_qaccept_n[i];
+    assign qif.qdeny      = core_qdeny[i];
+    assign qif.qactive    = core_qactive[i];
+
+    qch_rules_chk #(
+      .NAME("core")
+    ) u_qch_chk (
+      .clk_i    (core_clk_src[i]),
+      .rst_ni   (ctl.rst_n),
+      .qreq_n   (qif.qreq_n),
+      .qaccept_n(qif.qaccept_n),
+      .qdeny    (qif.qdeny),
+      .qactive  (qif.qactive)
+    );
+
+    initial begin
+      qch_ctrl_model m;
+      int unsigned   seed;
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      m = new(qif, $sformatf("core%0d", i), seed * 8 + i + 5);
+      m.init();
+      wait (env != null);
+      env.qcore[i] = m;
+    end
+  end
+
+  qch_if sys_qif (
+    .clk  (sys_clk_src),
+    .rst_n(ctl.rst_n)
+  );
+  logic sys_clk_run;    // the SoC gates' latches of the subsystem's clocks
+  logic trace_clk_run;
+
+  always_latch begin
+    if (!sys_clk_src) sys_clk_run = (sys_qif.clk_en !== 1'b0);
+  end
+  always_latch begin
+    if (!trace_clk_src) trace_clk_run = (sys_qif.clk_en !== 1'b0);
+  end
+  assign sys_clk           = sys_clk_src & sys_clk_run;
+  assign trace_clk         = trace_clk_src & trace_clk_run;
+  assign sys_qreq_n        = sys_qif.qreq_n;
+  assign sys_qif.qaccept_n = sys_qaccept_n;
+  assign sys_qif.qdeny     = sys_qdeny;
+  assign sys_qif.qactive   = sys_qactive;
+
+  qch_rules_chk #(
+    .NAME("subsystem")
+  ) u_sys_qch_chk (
+    .clk_i    (sys_clk_src),
+    .rst_ni   (ctl.rst_n),
+    .qreq_n   (sys_qif.qreq_n),
+    .qaccept_n(sys_qif.qaccept_n),
+    .qdeny    (sys_qif.qdeny),
+    .qactive  (sys_qif.qactive)
+  );
+
+  initial begin
+    qch_ctrl_model m;
+    int unsigned   seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    m = new(sys_qif, "subsystem", seed * 8 + 4);
+    m.init();
+    wait (env != null);
+    env.qsys = m;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Clock monitor: the root clocks at the DUT's pins and TCK, the root gates' outputs
+  // (core_gclk, sys_gclk, trace_gclk) and the gated clocks inside the units. Each clock has a
+  // fixed index; a gated clock's high pulse must be a whole high phase of its root (at most
+  // 20 ps shorter than the root's nominal half period, +CORE_HALF_PS and +SYS_HALF_PS).
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned MON_CORE = 0;  // core_clk_i[i]: 0 + i
+  localparam int unsigned MON_SYS = 4;  // sys_clk_i
+  localparam int unsigned MON_TRACE = 5;  // trace_clk_i
+  localparam int unsigned MON_TCK = 6;  // jtag_tck_i
+  localparam int unsigned MON_CGCLK = 8;  // core_gclk[i]: 8 + i
+  localparam int unsigned MON_SGCLK = 12;  // sys_gclk
+  localparam int unsigned MON_TGCLK = 13;  // trace_gclk
+  wire [127:0] mon_clks;
+  clk_mon u_clk_mon (.clks(mon_clks));
+
+  for (genvar i = 0; i < NC; i++) begin : g_mon_core
+    assign mon_clks[MON_CORE+i]  = core_clk[i];
+    assign mon_clks[MON_CGCLK+i] = dut.core_gclk[i];
+    initial begin
+      int unsigned half;
+      u_clk_mon.set_name(MON_CORE + i, $sformatf("core_clk_i[%0d]", i));
+      u_clk_mon.set_name(MON_CGCLK + i, $sformatf("core_gclk[%0d]", i));
+      if (!$value$plusargs("CORE_HALF_PS=%d", half)) half = CORE_HALF[0];
+      u_clk_mon.set_min_high(MON_CGCLK + i, half - 20);
+    end
+  end
+  assign mon_clks[MON_SYS]   = sys_clk;
+  assign mon_clks[MON_TRACE] = trace_clk;
+  assign mon_clks[MON_TCK]   = jif.tck;
+  assign mon_clks[MON_SGCLK] = dut.sys_gclk;
+  assign mon_clks[MON_TGCLK] = dut.trace_gclk;
+  initial begin
+    int unsigned half;
+    u_clk_mon.set_name(MON_SYS, "sys_clk_i");
+    u_clk_mon.set_name(MON_TRACE, "trace_clk_i");
+    u_clk_mon.set_name(MON_TCK, "jtag_tck_i");
+    u_clk_mon.set_name(MON_SGCLK, "sys_gclk");
+    u_clk_mon.set_name(MON_TGCLK, "trace_gclk");
+    if (!$value$plusargs("SYS_HALF_PS=%d", half)) half = SYS_HALF;
+    u_clk_mon.set_min_high(MON_SGCLK, half - 20);
+    u_clk_mon.set_min_high(MON_TGCLK, ((half < TRACE_HALF) ? half : TRACE_HALF) - 20);
+    wait (env != null);
+    env.cmon = u_clk_mon;
+  end
 
   // ---------------------------------------------------------------------------------------
   // Test selection and run
