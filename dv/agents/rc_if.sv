@@ -1,20 +1,17 @@
 // rc_if: one core's run-control pins between idl_dts (rc_halt_req_o, rc_resume_req_o,
-// rc_step_o, outputs of the core domain) and the core model rc_core_model (rc_halted_i,
-// rc_running_i), with a checker of the handshake rules on the block's outputs, sampled at the
-// rising edge of the core clock (the values the core sees):
-// * a halt request is held until the core reports halted, a resume request until it reports
-//   running (four-phase: request, acknowledge, request released, acknowledge released);
+// rc_step_o: registers of the core domain) and the core model rc_core_model (rc_halted_i,
+// rc_running_i), with a checker of the pin protocol of doc/ctm.rst (Run control of one core),
+// sampled at the rising edge of the core clock, the values the core sees:
+// * halt: the request rises only when the core was not halted in the cycle before; it is
+//   held while halted is low and falls in the cycle after the first cycle with halted high;
+// * resume: the request rises only when the core was halted in the cycle before; it is held
+//   while running is low and falls in the cycle after the first cycle with running high;
 // * halt and resume are never requested together; step is high only with a resume request
-//   and stable while it is held;
-// * once the acknowledge has come the request falls within REL_MAX cycles;
-// * a request does not rise again while the acknowledge of the same request is still high
-//   after its release (halt: the core is still halted; resume: it is still running).
-// rst_n is the subsystem's reset input: while it is low the rules are off and the history
-// is cleared (a reset may withdraw an open request). retiring is high in a core cycle with a
-// valid retirement slot; the core model checks that none comes while it reports halted.
-interface rc_if #(
-  parameter int unsigned REL_MAX = 8  // cycles from the acknowledge to the request's release
-) (
+//   and does not change while that request is held;
+// * the core side: halted and running are never both high.
+// rst_n is the subsystem's reset input: while it is low the rules are off and the history is
+// cleared (a reset may withdraw an open request; the core model completes what it started).
+interface rc_if (
   input logic clk,   // core clock
   input logic rst_n  // subsystem reset input, active low
 );
@@ -23,49 +20,53 @@ interface rc_if #(
   logic resume_req;  // block: resume request
   logic running;     // core: running
   logic step;        // block: with resume_req, execute one instruction, then halt
-  logic retiring;    // a retirement slot of this core is valid in this cycle
 
-  logic        halt_rel_q;    // halt request released, core still halted
-  logic        resume_rel_q;  // resume request released, core still running
-  int unsigned halt_ack_q;    // cycles the halt request stayed high after halted
-  int unsigned resume_ack_q;  // cycles the resume request stayed high after running
-  logic        halt_req_q;    // halt_req at the previous edge
-  logic        resume_req_q;  // resume_req at the previous edge
-  logic        step_q;        // step at the previous edge
-  logic        valid_q;       // the previous edge was out of reset
+  logic halt_req_q;    // the samples of the previous edge
+  logic resume_req_q;
+  logic step_q;
+  logic halted_q;
+  logic valid_q;       // the previous edge was out of reset
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      halt_rel_q   <= 1'b0;
-      resume_rel_q <= 1'b0;
-      halt_ack_q   <= 0;
-      resume_ack_q <= 0;
       halt_req_q   <= 1'b0;
       resume_req_q <= 1'b0;
       step_q       <= 1'b0;
+      halted_q     <= 1'b0;
       valid_q      <= 1'b0;
     end else begin
       halt_req_q   <= halt_req;
       resume_req_q <= resume_req;
       step_q       <= step;
+      halted_q     <= halted;
       valid_q      <= 1'b1;
-      if (halt_req_q && !halt_req && halted) halt_rel_q <= 1'b1;
-      else if (!halted) halt_rel_q <= 1'b0;
-      if (resume_req_q && !resume_req && running) resume_rel_q <= 1'b1;
-      else if (!running) resume_rel_q <= 1'b0;
-      halt_ack_q   <= (halt_req && halted) ? halt_ack_q + 1 : 0;
-      resume_ack_q <= (resume_req && running) ? resume_ack_q + 1 : 0;
     end
   end
 
   // verilog_format: off
+  a_halt_rise: assert property (@(posedge clk) disable iff (!rst_n)
+    valid_q && !halt_req_q && halt_req |-> !halted_q)
+    else $error("rc_if: halt request rose while the core was halted");
+
   a_halt_held: assert property (@(posedge clk) disable iff (!rst_n)
-    valid_q && halt_req_q && !halt_req |-> halted)
-    else $error("rc_if: halt request released before the core reported halted");
+    halt_req && !halted |=> halt_req)
+    else $error("rc_if: halt request fell before the core reported halted");
+
+  a_halt_release: assert property (@(posedge clk) disable iff (!rst_n)
+    halt_req && halted |=> !halt_req)
+    else $error("rc_if: halt request still high in the cycle after halted");
+
+  a_resume_rise: assert property (@(posedge clk) disable iff (!rst_n)
+    valid_q && !resume_req_q && resume_req |-> halted_q)
+    else $error("rc_if: resume request rose while the core was not halted");
 
   a_resume_held: assert property (@(posedge clk) disable iff (!rst_n)
-    valid_q && resume_req_q && !resume_req |-> running)
-    else $error("rc_if: resume request released before the core reported running");
+    resume_req && !running |=> resume_req)
+    else $error("rc_if: resume request fell before the core reported running");
+
+  a_resume_release: assert property (@(posedge clk) disable iff (!rst_n)
+    resume_req && running |=> !resume_req)
+    else $error("rc_if: resume request still high in the cycle after running");
 
   a_exclusive: assert property (@(posedge clk) disable iff (!rst_n)
     !(halt_req && resume_req))
@@ -73,26 +74,14 @@ interface rc_if #(
 
   a_step_with_resume: assert property (@(posedge clk) disable iff (!rst_n)
     step |-> resume_req)
-    else $error("rc_if: step without a resume request");
+    else $error("rc_if: step high without a resume request");
 
   a_step_stable: assert property (@(posedge clk) disable iff (!rst_n)
     valid_q && resume_req_q && resume_req |-> step == step_q)
     else $error("rc_if: step changed while the resume request was held");
 
-  a_halt_release: assert property (@(posedge clk) disable iff (!rst_n)
-    halt_ack_q <= REL_MAX)
-    else $error("rc_if: halt request held %0d cycles after halted", halt_ack_q);
-
-  a_resume_release: assert property (@(posedge clk) disable iff (!rst_n)
-    resume_ack_q <= REL_MAX)
-    else $error("rc_if: resume request held %0d cycles after running", resume_ack_q);
-
-  a_halt_four_phase: assert property (@(posedge clk) disable iff (!rst_n)
-    valid_q && !halt_req_q && halt_req |-> !halt_rel_q)
-    else $error("rc_if: halt requested again while the core is still halted from the last");
-
-  a_resume_four_phase: assert property (@(posedge clk) disable iff (!rst_n)
-    valid_q && !resume_req_q && resume_req |-> !resume_rel_q)
-    else $error("rc_if: resume requested again while the core still runs from the last");
+  a_core_pins: assert property (@(posedge clk)
+    !(halted && running))
+    else $error("rc_if: the core model drives halted and running together");
   // verilog_format: on
 endinterface
