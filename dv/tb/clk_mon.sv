@@ -3,15 +3,18 @@
 // tb_dts through hierarchical references to the gate outputs) over a window that a test opens
 // and closes, and measures every high pulse inside the window: a pulse shorter than
 // min_high_ps of its clock (a glitch of a gate) is counted and kept as the shortest seen.
-// Window API for the classes (virtual clk_mon): set_name and set_min_high (tb_dts, at time
-// 0), start, stop, count, count_of, index_of, short_pulses, n_clocks, report. The counters
-// only move between start and stop. Clock k is named names[k]; unused inputs are tied low.
+// Window API for the classes (virtual clk_mon): set_name, set_root and set_min_high (tb_dts,
+// at time 0), start, stop, count, count_of, index_of, short_pulses, n_clocks, is_root,
+// gated_edges, report. The counters only move between start and stop. Clock k is named
+// names[k]; a root clock (an input clock of the block, or TCK) is marked; every other named
+// clock is a clock the block gates. Inputs with no name are not used.
 interface clk_mon #(
   parameter int unsigned MAX_CLKS = 64  // clocks watched, at most
 ) (
   input logic [MAX_CLKS-1:0] clks  // clocks watched
 );
   string       names[MAX_CLKS];
+  bit          root[MAX_CLKS];       // an input clock of the block (not gated inside)
   longint      cnt[MAX_CLKS];        // rising edges in the window
   longint      n_short[MAX_CLKS];    // high pulses shorter than min_high_ps[k]
   time         shortest[MAX_CLKS];   // shortest high pulse in the window
@@ -45,6 +48,14 @@ interface clk_mon #(
   function automatic void set_name(int k, string name);
     names[k] = name;
     if (k + 1 > int'(n_used)) n_used = k + 1;
+  endfunction
+
+  function automatic void set_root(int k);
+    root[k] = 1;
+  endfunction
+
+  function automatic bit is_root(int k);
+    return root[k];
   endfunction
 
   function automatic void set_min_high(int k, time ps);
@@ -95,12 +106,35 @@ interface clk_mon #(
     return cnt[k];
   endfunction
 
+  // Edges of every gated (not root) clock in the window, summed; names lists those with edges.
+  function automatic longint gated_edges(output string names_seen);
+    longint n;
+    n = 0;
+    names_seen = "";
+    for (int k = 0; k < int'(n_used); k++) begin
+      if (root[k] || names[k] == "" || cnt[k] == 0) continue;
+      n += cnt[k];
+      names_seen = {names_seen, " ", names[k], $sformatf("(%0d)", cnt[k])};
+    end
+    return n;
+  endfunction
+
   // One line per clock: name, edges, short pulses.
   function automatic string report();
     string s;
     s = $sformatf("clk_mon window %0t .. %0t:", t_start, t_stop);
     for (int k = 0; k < int'(n_used); k++)
-    s = {s, $sformatf("\n  %-40s %0d edges, %0d short pulses", names[k], cnt[k], n_short[k])};
+    if (names[k] != "")
+      s = {
+        s,
+        $sformatf(
+          "\n  %-40s %0d edges, %0d short pulses%s",
+          names[k],
+          cnt[k],
+          n_short[k],
+          root[k] ? " (root)" : ""
+        )
+      };
     return s;
   endfunction
 endinterface

@@ -104,6 +104,8 @@ class dts_env #(
   qch_ctrl_model             qcore[4];  // SoC Q-Channel controller of core domain i (tb_dts)
   qch_ctrl_model             qsys;      // SoC Q-Channel controller of the subsystem (tb_dts)
   virtual clk_mon            cmon;      // clock monitor (tb_dts)
+  bit                        fun_rec;         // record the funnel output handshakes
+  time                       fun_word_t[$];  // time of each word taken from the funnel
   rc_core_model #(RW)        rc[4]; // run-control side of each core (tb_dts, connect_rc)
 
   // Bus trace (tap j is funnel source 4 + j): one AXI agent per tap, the testbench's bus

@@ -600,6 +600,7 @@ module tb_dts #(
     initial begin
       int unsigned half;
       u_clk_mon.set_name(MON_CORE + i, $sformatf("core_clk_i[%0d]", i));
+      u_clk_mon.set_root(MON_CORE + i);
       u_clk_mon.set_name(MON_CGCLK + i, $sformatf("core_gclk[%0d]", i));
       if (!$value$plusargs("CORE_HALF_PS=%d", half)) half = CORE_HALF[0];
       u_clk_mon.set_min_high(MON_CGCLK + i, half - 20);
@@ -615,6 +616,9 @@ module tb_dts #(
     u_clk_mon.set_name(MON_SYS, "sys_clk_i");
     u_clk_mon.set_name(MON_TRACE, "trace_clk_i");
     u_clk_mon.set_name(MON_TCK, "jtag_tck_i");
+    u_clk_mon.set_root(MON_SYS);
+    u_clk_mon.set_root(MON_TRACE);
+    u_clk_mon.set_root(MON_TCK);
     u_clk_mon.set_name(MON_SGCLK, "sys_gclk");
     u_clk_mon.set_name(MON_TGCLK, "trace_gclk");
     if (!$value$plusargs("SYS_HALF_PS=%d", half)) half = SYS_HALF;
@@ -622,6 +626,14 @@ module tb_dts #(
     u_clk_mon.set_min_high(MON_TGCLK, ((half < TRACE_HALF) ? half : TRACE_HALF) - 20);
     wait (env != null);
     env.cmon = u_clk_mon;
+  end
+
+  // Funnel output handshakes (the words the sinks take), timed for the power tests while
+  // env.fun_rec is set: a quiesce is accepted only after its core's last word was taken.
+  always @(posedge dut.trace_gclk) begin
+    if (env != null && env.fun_rec && dut.fun_out.valid[0] === 1'b1 &&
+        dut.fun_out.ready[0] === 1'b1)
+      env.fun_word_t.push_back($time);
   end
 
   // ---------------------------------------------------------------------------------------
