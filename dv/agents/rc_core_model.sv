@@ -14,8 +14,8 @@
 //     stall                while 1 nothing progresses (an open handshake stays open)
 //     step_wait_max        cycles a step may wait for an event to retire (then the test fails)
 //   Actions:
-//     halt_self()          the core halts on its own (a breakpoint): taken when running, like
-//                          a halt request, with a halt delay
+//     halt_self()          the core halts on its own (a breakpoint), with a halt delay; taken
+//                          at the next cycle in RC_RUNNING, ignored when called in RC_HALTED
 //     set_state(h)         halted (h = 1) or running (h = 0) from the next rising edge with no
 //                          handshake (a core out of its own reset); cancels an answer
 //   State and waits:
@@ -153,7 +153,7 @@ class rc_core_model #(
   endfunction
 
   function void halt_self();
-    self_pend = 1'b1;
+    if (state != RC_HALTED) self_pend = 1'b1;
   endfunction
 
   function void set_state(bit h);

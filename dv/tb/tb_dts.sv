@@ -741,6 +741,13 @@ module tb_dts #(
     .cnt_ovf_i   (dut.mon_cnt_ovf)
   );
 
+  // Hooks of the cross-trigger tests (test_ctm_hooks): the trigger unit's cross-trigger
+  // inputs, the matrix's channel pulses into it.
+  tb_ctm_hooks u_ctm_hooks (
+    .clk_i     (sys_clk),
+    .ext_trig_i(dut.u_trig.ext_trig_i)
+  );
+
   bit mon_on;  // the environment's core monitors run (set before the first reset)
 
   for (genvar i = 0; i < NC; i++) begin : g_connect
