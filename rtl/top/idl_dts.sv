@@ -10,11 +10,10 @@
 //   last input), and the debug-access port idl_dap (JTAG TAP in TCK, host of the register
 //   arbiter) with its frame 9 (idl_dap_regs).
 // Reset: one idl_rst_sync per domain (test-mode bypass), 2 cycles of its clock to leave.
-// Units not yet built drive constants: run control idle (no halt, resume or step request),
-//   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
-//   active); the run-control inputs are not observed; the trigger's cross-trigger inputs and
-//   the system source's run-control events are tied low; the power-controller flush requests
-//   are low and the timestamp never stops.
+// Run control: the cross-trigger hub idl_ctm (frame 6, system) and one idl_runctl per core.
+// Units not yet built drive constants: Q-Channel requests accepted at once (QACCEPTn follows
+//   the synchronized QREQn, no deny, no active); the power-controller flush requests are low
+//   and the timestamp never stops.
 // Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
 //   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
@@ -265,6 +264,7 @@ module idl_dts
   // here in the change that builds it; the other entries are tied off below.
   localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT =
       NUM_SYS_FRAMES'((1 << SYSF_MSINK) | (1 << SYSF_TRIG) | (1 << SYSF_SYSSRC) | (1 << SYSF_DAP)
+                      | (1 << SYSF_CTM)
                       | (((1 << NT) - 1) << SYSF_BTE0)    // bus encoders of the taps
   | (((1 << NT) - 1) << SYSF_PMU0));  // monitors of the taps
 
@@ -275,6 +275,7 @@ module idl_dts
   logic sink_thresh;  // trace domain level
   // frame-0 events of system-domain units
   logic evt_trigger;
+  logic evt_ctm;  // cross-trigger channel routed to the interrupt (pulse)
   logic trig;  // system-domain trigger pulse of idl_trig, to the memory sink and frame 0
   logic evt_msink;
   logic err_msink;
@@ -307,6 +308,7 @@ module idl_dts
     .irq_sink_o   (irq_sink_o),
     .irq_error_o  (irq_error_o),
     .evt_trigger_i(evt_trigger),
+    .evt_ctm_i    (evt_ctm),
     .evt_msink_i  (evt_msink),
     .err_msink_i  (err_msink),
     .err_tap_i    (err_tap),
@@ -742,8 +744,11 @@ module idl_dts
   assign unused_msink = ^{msink_flush_busy, msink_idle, msink_fifo_wr_count, msink_fifo_rd_count};
 
   // ---- trigger unit and system message source -----------------------------------------
-  // The cross-trigger matrix is not built: its channel inputs are tied low and the comparator
-  // hit pulses are not consumed.
+  // The comparator hit pulses and the trigger feed the cross-trigger matrix (region below),
+  // whose channels come back as ext_trig_i; its run-control events go to the system source.
+  logic [NUM_CTI_CH-1:0]              ctm_ext_trig;       // channel pulses to the trigger
+  logic [NC-1:0]                      ctm_halted_evt;     // core i halted, to the source
+  logic [NC-1:0]                      ctm_resumed_evt;    // core i resumed, to the source
   logic [NC-1:0][NUM_CMP-1:0]         trig_cmp_hit_core;  // core i domain, for the matrix
   logic [NUM_CMP-1:0]                 trig_cmp_hit_sys;   // system domain, for the matrix
   logic [7:0]                         trig_cause;
@@ -778,7 +783,7 @@ module idl_dts
     .tap_wvalid_i  (tap_wvalid_i),
     .tap_wready_i  (tap_wready_i),
     .tap_wdata_i   (tap_wdata_i),
-    .ext_trig_i    ('0),
+    .ext_trig_i    (ctm_ext_trig),
     .mon_evt_i     (mon_evt),
     .cmp_hit_core_o(trig_cmp_hit_core),
     .cmp_hit_sys_o (trig_cmp_hit_sys),
@@ -807,8 +812,8 @@ module idl_dts
     .seq_chg_i    (trig_seq_chg),
     .seq_byte_i   (trig_seq_byte),
     .trig_state_i (trig_state),
-    .rc_halted_i  ('0),
-    .rc_resumed_i ('0),
+    .rc_halted_i  (ctm_halted_evt),
+    .rc_resumed_i (ctm_resumed_evt),
     .idle_o       (sys_src_idle),
     .trace_clk_i  (trace_gclk),
     .trace_rst_ni (trace_rst_n),
@@ -878,14 +883,73 @@ module idl_dts
   logic          ctm_busy;      // hub: a halt, resume or step handshake is open on any core
 
   // ---- cross-trigger matrix and run control --------------------------------------------
-  // Not built: no halt, resume or step request; a quiesce is always granted.
-  assign rc_halt_req_o   = '0;
-  assign rc_resume_req_o = '0;
-  assign rc_step_o       = '0;
-  assign ctm_q_grant     = pwr_q_req;
-  assign ctm_q_deny      = '0;
-  assign ctm_wake        = '0;
-  assign ctm_busy        = 1'b0;
+  // The hub (system domain, frame 6) and one run control per core (core domain i, with the
+  // crossings of its hits, events, status and commands); doc/ctm.rst.
+  logic [NC-1:0][NUM_CMP-1:0]  rc_hit;        // comparator hits of core i, system domain
+  logic [NC-1:0]               rc_cmd_valid;  // hub command to core i
+  idl_ctm_pkg::rc_cmd_e [NC-1:0] rc_cmd;
+  logic [NC-1:0]               rc_cmd_busy;
+  logic [NC-1:0]               rc_evt_halted;
+  logic [NC-1:0]               rc_evt_step;
+  logic [NC-1:0]               rc_evt_resumed;
+  idl_ctm_pkg::rc_status_t [NC-1:0] rc_status;
+
+  for (genvar i = 0; i < NC; i++) begin : g_runctl
+    idl_runctl #(
+      .RETIRE_WIDTH(RETIRE_WIDTH)
+    ) u_runctl (
+      .clk_i          (core_gclk[i]),
+      .rst_ni         (core_rst_n[i]),
+      .rt_valid_i     (rt_valid_i[i]),
+      .rt_itype_i     (rt_itype_i[i]),
+      .cmp_hit_i      (trig_cmp_hit_core[i]),
+      .rc_halt_req_o  (rc_halt_req_o[i]),
+      .rc_halted_i    (rc_halted_i[i]),
+      .rc_resume_req_o(rc_resume_req_o[i]),
+      .rc_running_i   (rc_running_i[i]),
+      .rc_step_o      (rc_step_o[i]),
+      .sys_clk_i      (sys_gclk),
+      .sys_rst_ni     (sys_rst_n),
+      .cmd_valid_i    (rc_cmd_valid[i]),
+      .cmd_i          (rc_cmd[i]),
+      .cmd_busy_o     (rc_cmd_busy[i]),
+      .hit_o          (rc_hit[i]),
+      .evt_halted_o   (rc_evt_halted[i]),
+      .evt_step_o     (rc_evt_step[i]),
+      .evt_resumed_o  (rc_evt_resumed[i]),
+      .status_o       (rc_status[i])
+    );
+  end
+
+  idl_ctm #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_TAPS (NUM_TAPS)
+  ) u_ctm (
+    .clk_i         (sys_gclk),
+    .rst_ni        (sys_rst_n),
+    .regs          (sys_regs[SYSF_CTM]),
+    .cmp_hit_core_i(rc_hit),
+    .cmp_hit_sys_i (trig_cmp_hit_sys),
+    .trig_i        (trig),
+    .mon_ovf_i     (mon_cnt_ovf),
+    .cmd_valid_o   (rc_cmd_valid),
+    .cmd_o         (rc_cmd),
+    .cmd_busy_i    (rc_cmd_busy),
+    .evt_halted_i  (rc_evt_halted),
+    .evt_step_i    (rc_evt_step),
+    .evt_resumed_i (rc_evt_resumed),
+    .status_i      (rc_status),
+    .halted_evt_o  (ctm_halted_evt),
+    .resumed_evt_o (ctm_resumed_evt),
+    .ext_trig_o    (ctm_ext_trig),
+    .irq_o         (evt_ctm),
+    .pwr_q_req_i   (pwr_q_req),
+    .pwr_q_active_i(pwr_q_active),
+    .q_grant_o     (ctm_q_grant),
+    .q_deny_o      (ctm_q_deny),
+    .wake_o        (ctm_wake),
+    .busy_o        (ctm_busy)
+  );
 
   // ---- power and clock controller ------------------------------------------------------
   // Not built: clocks run ungated; every Q-Channel request is accepted once synchronized,
@@ -911,16 +975,12 @@ module idl_dts
   assign sys_qactive_o  = 1'b0;
 
   // Inputs and status of units not yet built are not observed.
-  logic unused_misc;
   logic unused_status;
-  assign unused_misc = ^{rc_halted_i, rc_running_i};
   always_comb begin
     // jtag_active and dap_pwrup_req are the power controller's wake and keep-awake sources
     // once it is built.
-    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, tap_idle, mon_cnt_ovf,
-                      ctm_q_grant, ctm_q_deny, ctm_wake, ctm_busy, pwr_q_active,
-                      trig_cmp_hit_core, trig_cmp_hit_sys, sys_src_idle, jtag_active,
-                      dap_pwrup_req};
+    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, tap_idle, ctm_q_grant,
+                      ctm_q_deny, ctm_wake, ctm_busy, sys_src_idle, jtag_active, dap_pwrup_req};
     for (int unsigned i = 0; i < NC; i++) begin
       unused_status = unused_status ^ core_idle[i];
     end

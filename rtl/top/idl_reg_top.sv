@@ -46,6 +46,7 @@ module idl_reg_top
   output logic                  irq_error_o,    // error
   // events and errors of system-domain units into frame 0
   input  logic                  evt_trigger_i,  // trigger fired
+  input  logic                  evt_ctm_i,      // cross-trigger channel to the interrupt
   input  logic                  evt_msink_i,    // memory sink fill at threshold (level)
   input  logic                  err_msink_i,    // memory sink bus error
   input  logic                  err_tap_i,      // tap protocol error (any tap)
@@ -257,7 +258,7 @@ module idl_reg_top
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .regs            (id_regs),
-    .evt_trigger_i   (evt_trigger_i),
+    .evt_trigger_i   (evt_trigger_i | evt_ctm_i),
     .evt_sink_i      (sink_thresh_sys | evt_msink_i),
     .err_bridge_i    (err_bridge),
     .err_msink_i     (err_msink_i),
