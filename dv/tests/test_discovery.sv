@@ -100,8 +100,12 @@ class test_discovery #(
     // Frame 9 (debug-access port status) is built: offsets that are not its registers.
     expect_err(17'h09010, 0);
     expect_err(17'h09100, 0);
+    // Frame 6 (cross-trigger matrix) is built: an offset past its registers, and a per-core
+    // block of an absent core.
+    expect_err(17'h06FFC, 0);
+    if (env.num_cores < 4) expect_err(17'h06100 | (17'(env.num_cores) << 4), 0);
     for (int f = 6; f < 16; f++) begin
-      if (f != 8 && f != 9) expect_err(17'(f) << 12, 0);
+      if (f != 6 && f != 8 && f != 9) expect_err(17'(f) << 12, 0);
     end
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
     for (int f = 20 + env.num_taps; f < 24; f++) expect_err(17'(f) << 12, 0);
