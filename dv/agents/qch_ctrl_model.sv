@@ -102,11 +102,23 @@ class qch_ctrl_model;
     if (verbose) $display("%0t qch %s: %s", $time, name, what);
   endfunction
 
-  // Drive Q_RUN with the clock running (call at time 0).
+  // Drive Q_RUN with the clock running (call at time 0); from then on every reset restarts
+  // the clock and (reset_drops_req) raises QREQn, also while no task of the model runs.
   function void init();
     vif.qreq_n <= 1'b1;
     vif.clk_en <= 1'b1;
+    fork
+      watch_reset();
+    join_none
   endfunction
+
+  protected task watch_reset();
+    forever begin
+      @(negedge vif.rst_n);
+      vif.clk_en <= 1'b1;
+      if (reset_drops_req) vif.qreq_n <= 1'b1;
+    end
+  endtask
 
   // The interface state on the pins now.
   function qstate_e state();

@@ -3,3 +3,10 @@ dv/tests/test_pwr_base.sv
 dv/tests/test_pwr_regs.sv
 dv/tests/test_pwr_core.sv
 dv/tests/test_pwr_latency.sv
+dv/tests/test_pwr_idle.sv
+dv/tests/test_pwr_cg.sv
+dv/tests/test_pwr_timeout.sv
+dv/tests/test_pwr_reset.sv
+dv/tests/test_pwr_bp.sv
+dv/tests/test_pwr_halt.sv
+dv/tests/test_pwr_race.sv

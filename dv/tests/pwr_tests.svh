@@ -4,6 +4,13 @@ function automatic dts_test#(RW) make_test_pwr(string name);
   test_pwr_regs #(RW) t_regs;
   test_pwr_core #(RW) t_core;
   test_pwr_latency #(RW) t_latency;
+  test_pwr_idle #(RW) t_idle;
+  test_pwr_cg #(RW) t_cg;
+  test_pwr_timeout #(RW) t_timeout;
+  test_pwr_reset #(RW) t_reset;
+  test_pwr_bp #(RW) t_bp;
+  test_pwr_halt #(RW) t_halt;
+  test_pwr_race #(RW) t_race;
   case (name)
     "pwr_regs": begin
       t_regs = new(env, name);
@@ -16,6 +23,34 @@ function automatic dts_test#(RW) make_test_pwr(string name);
     "pwr_latency": begin
       t_latency = new(env, name);
       return t_latency;
+    end
+    "pwr_idle": begin
+      t_idle = new(env, name);
+      return t_idle;
+    end
+    "pwr_cg": begin
+      t_cg = new(env, name);
+      return t_cg;
+    end
+    "pwr_timeout": begin
+      t_timeout = new(env, name);
+      return t_timeout;
+    end
+    "pwr_reset": begin
+      t_reset = new(env, name);
+      return t_reset;
+    end
+    "pwr_bp": begin
+      t_bp = new(env, name);
+      return t_bp;
+    end
+    "pwr_halt": begin
+      t_halt = new(env, name);
+      return t_halt;
+    end
+    "pwr_race": begin
+      t_race = new(env, name);
+      return t_race;
     end
     default: return null;
   endcase
