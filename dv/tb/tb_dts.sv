@@ -591,20 +591,40 @@ module tb_dts #(
   localparam int unsigned MON_CGCLK = 8;  // core_gclk[i]: 8 + i
   localparam int unsigned MON_SGCLK = 12;  // sys_gclk
   localparam int unsigned MON_TGCLK = 13;  // trace_gclk
+  localparam int unsigned MON_SINK = 14;  // on-chip sink's idle gate
+  localparam int unsigned MON_MSINK = 15;  // memory sink's idle gate
+  localparam int unsigned MON_ITE = 16;  // encoder i's gate: 16 + i
+  localparam int unsigned MON_BTE = 20;  // bus encoder j's gate: 20 + j
+  localparam int unsigned MON_TRIGC = 32;  // comparator k of core i: 32 + 8 i + k
+  localparam int unsigned MON_TRIGS = 64;  // comparator k of the system domain: 64 + k
   wire [127:0] mon_clks;
   clk_mon u_clk_mon (.clks(mon_clks));
 
   for (genvar i = 0; i < NC; i++) begin : g_mon_core
     assign mon_clks[MON_CORE+i]  = core_clk[i];
     assign mon_clks[MON_CGCLK+i] = dut.core_gclk[i];
+    assign mon_clks[MON_ITE+i]   = dut.g_core[i].u_core_trace.u_ite.u_clk_gate.clk_o;
+    for (genvar k = 0; k < NUM_CMP; k++) begin : g_cmp
+      assign mon_clks[MON_TRIGC+8*i+k] = dut.u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate.clk_o;
+      initial u_clk_mon.set_name(MON_TRIGC + 8 * i + k, $sformatf("trig_core%0d_cmp%0d", i, k));
+    end
     initial begin
       int unsigned half;
+      u_clk_mon.set_name(MON_ITE + i, $sformatf("ite[%0d]", i));
       u_clk_mon.set_name(MON_CORE + i, $sformatf("core_clk_i[%0d]", i));
       u_clk_mon.set_root(MON_CORE + i);
       u_clk_mon.set_name(MON_CGCLK + i, $sformatf("core_gclk[%0d]", i));
       if (!$value$plusargs("CORE_HALF_PS=%d", half)) half = CORE_HALF[0];
       u_clk_mon.set_min_high(MON_CGCLK + i, half - 20);
     end
+  end
+  for (genvar j = 0; j < NT; j++) begin : g_mon_tap
+    assign mon_clks[MON_BTE+j] = dut.g_tap[j].u_tap_trace.u_bte.u_clk_gate.clk_o;
+    initial u_clk_mon.set_name(MON_BTE + j, $sformatf("bte[%0d]", j));
+  end
+  for (genvar k = 0; k < NUM_CMP; k++) begin : g_mon_cmp
+    assign mon_clks[MON_TRIGS+k] = dut.u_trig.g_sys[k].u_cmp.u_clk_gate.clk_o;
+    initial u_clk_mon.set_name(MON_TRIGS + k, $sformatf("trig_sys_cmp%0d", k));
   end
   assign mon_clks[MON_SYS]   = sys_clk;
   assign mon_clks[MON_TRACE] = trace_clk;
