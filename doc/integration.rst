@@ -274,8 +274,9 @@ the SoC's power and clock controller must do:
 * Lower a core's ``QREQn`` only once the core retires nothing more, and let it retire again
   only after its ``QACCEPTn`` has risen: instructions retired in between are not traced (the
   trace closes with ``SYNC_END`` at the quiesce and restarts with ``SYNC_START``, never with a
-  wrong record). The core's retirement and run-control outputs are isolated inside the block
-  while its channel is quiesced, so the core may be powered off then.
+  wrong record). While its channel is quiesced the core's retirement outputs are isolated
+  inside the block and its run-control outputs are sampled by clock-gated logic only, so the
+  core may be powered off then.
 * ``QACTIVE`` is combinational from wake sources (TAP activity, a core's halted input or
   Q-Channel request changing, ``apb_psel_i``, and per core the run-control hub's halt for a
   quiesced core) and from registered busy hints; it needs no clock. Synchronize it; a short

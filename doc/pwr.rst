@@ -184,9 +184,9 @@ Flat signals at ``idl_dts`` (region "power and clock controller"):
    * - ``ts_stop``
      - trace
      - ``stop_i`` of ``idl_ts_gen``
-   * - ``rt_valid_iso[i]``, ``rc_halted_iso[i]``, ``rc_running_iso[i]``
+   * - ``rt_valid_iso[i]``
      - core *i*
-     - the core's retirement valid bits and run-control status after isolation (Isolation)
+     - the core's retirement valid bits after isolation (Isolation)
    * - idle inputs
      - each unit's
      - ``core_idle[i]`` (core), ``tap_idle[j]``, ``sys_src_idle``, ``msink_idle`` (system),
@@ -442,7 +442,8 @@ Wake and QACTIVE
 
   * [0] TAP activity: ``jtag_active`` (a TCK register: a debug-access operation pending or the
     power-up request set);
-  * [1] a core's halted input changed: ``rc_halted_iso[i] ^ halted_ref[i]`` for any core;
+  * [1] a core's halted input changed: ``(rc_halted_i[i] & ~iso_core) ^ halted_ref[i]`` for
+    any core;
   * [2] a core Q-Channel request changed: ``core_qreq_ni[i] ^ qreq_ref[i]`` for any core;
   * [3] APB select: ``apb_psel_i``.
 
@@ -472,12 +473,14 @@ Isolation
 ---------
 
 In core domain *i* (always-on slice), ``rt_valid_iso[i] = rt_valid_i[i] & ~(iso_core | iso_sys)``
-feeds the encoder and the trigger comparator slices of the core, and
-``rc_halted_iso[i] = rc_halted_i[i] & ~iso_core``, ``rc_running_iso[i] = rc_running_i[i] &
-~iso_core`` are what the rest of the block (run control, the wake source) sees of the core.
-``iso_core`` and ``iso_sys`` are the synchronized requests (``idl_sync_2ff`` on
-``core_clk_i[i]``). The other retirement fields (pc, type, privilege, cause) pass unchanged:
-the encoder and the comparators use them only with a valid bit.
+feeds the encoder and the trigger comparator slices of the core. ``iso_core`` and ``iso_sys``
+are the synchronized requests (``idl_sync_2ff`` on ``core_clk_i[i]``). The other retirement
+fields (pc, type, privilege, cause) pass unchanged: the encoder and the comparators use them
+only with a valid bit. The wake source sees ``rc_halted_i[i] & ~iso_core``. The run control
+of the core (``idl_runctl``) takes ``rc_halted_i`` and ``rc_running_i`` as they are: it runs
+on ``core_gclk[i]``, which is closed from two or three core edges after the accept until the
+exit, so it samples nothing from a core that may be off; forcing those inputs low instead
+would show it a false resume while its clock still runs.
 
 Registers (frame 7)
 -------------------
@@ -564,8 +567,9 @@ Q-Channel timing for the SoC
 * Response times: deny by the hub or time-out, accept and exit as counted above (a few tens of
   trace cycles); the time-out bounds a request's wait (``PWR_TIMEOUT``, reset 1024 trace
   cycles).
-* A core whose channel is quiesced may be powered off: its retirement and run-control outputs
-  are isolated inside the block (Isolation).
+* A core whose channel is quiesced may be powered off: its retirement outputs are isolated
+  inside the block and the logic that samples its run-control outputs is clock-gated
+  (Isolation).
 
 Reset
 -----

@@ -19,6 +19,7 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/msink/msink.f
 -f rtl/trig/trig.f
 -f rtl/ctm/ctm.f
+-f rtl/pwr/pwr.f
 -f rtl/syssrc/syssrc.f
 -f rtl/jtag/jtag.f
 rtl/top/idl_core_trace.sv

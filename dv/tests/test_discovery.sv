@@ -104,8 +104,11 @@ class test_discovery #(
     // block of an absent core.
     expect_err(17'h06FFC, 0);
     if (env.num_cores < 4) expect_err(17'h06100 | (17'(env.num_cores) << 4), 0);
+    // Frame 7 (power controller) is built: offsets that are not its registers.
+    expect_err(17'h07018, 0);
+    expect_err(17'h07FFC, 0);
     for (int f = 6; f < 16; f++) begin
-      if (f != 6 && f != 8 && f != 9) expect_err(17'(f) << 12, 0);
+      if (f != 6 && f != 7 && f != 8 && f != 9) expect_err(17'(f) << 12, 0);
     end
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
     for (int f = 20 + env.num_taps; f < 24; f++) expect_err(17'(f) << 12, 0);

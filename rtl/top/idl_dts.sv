@@ -258,12 +258,19 @@ module idl_dts
   logic [NC-1:0] core_gclk;   // core clock per core, after the subsystem root gate
   logic          sys_gclk;    // system clock, after the subsystem root gate
   logic          trace_gclk;  // trace clock, after the subsystem root gate
+  logic          sink_gclk;   // on-chip sink clock, after its idle gate (from trace_gclk)
+  logic          msink_gclk;  // memory sink clock, after its idle gate (from sys_gclk)
+  // Power-controller outputs used by the units above its region.
+  logic [NC-1:0][RW-1:0] rt_valid_iso;    // retirement valid, isolated while quiesced
+  logic [NS-1:0]         pwr_flush_req;   // flush of funnel input k with SYNC (trace pulse)
+  logic                  ts_stop;         // timestamp holds while the subsystem is stopped
 
   // ---- register path (system domain) ---------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
   // here in the change that builds it; the other entries are tied off below.
   localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT =
       NUM_SYS_FRAMES'((1 << SYSF_MSINK) | (1 << SYSF_TRIG) | (1 << SYSF_SYSSRC) | (1 << SYSF_DAP)
+                      | (1 << SYSF_PWR)
                       | (1 << SYSF_CTM)
                       | (((1 << NT) - 1) << SYSF_BTE0)    // bus encoders of the taps
   | (((1 << NT) - 1) << SYSF_PMU0));  // monitors of the taps
@@ -364,7 +371,7 @@ module idl_dts
     .clk_i    (trace_gclk),
     .rst_ni   (trace_rst_n),
     .regs     (trace_regs[FRAME_TS-1]),
-    .stop_i   (1'b0),
+    .stop_i   (ts_stop),
     .ts_o     (ts),
     .ts_gray_o(ts_gray)
   );
@@ -417,7 +424,7 @@ module idl_dts
     .src_flush_sync_o (src_flush_sync),
     .sink_flush_req_i (sink_flush_req),
     .sink_flush_done_o(sink_flush_done),
-    .pwr_flush_req_i  ('0),
+    .pwr_flush_req_i  (pwr_flush_req),
     .pwr_flush_done_o (pwr_flush_done),
     .empty_o          (funnel_empty)
   );
@@ -435,7 +442,7 @@ module idl_dts
     .W         (W),
     .SINK_BYTES(SINK_BYTES)
   ) u_sink_sram (
-    .clk_i       (trace_gclk),
+    .clk_i       (sink_gclk),
     .rst_ni      (trace_rst_n),
     .in          (sram_in),
     .trig_i      (sink_trig),
@@ -456,7 +463,7 @@ module idl_dts
       .clk_i        (core_gclk[i]),
       .rst_ni       (core_rst_n[i]),
       .scan_en_i    (dft_scan_en_i),
-      .rt_valid_i   (rt_valid_i[i]),
+      .rt_valid_i   (rt_valid_iso[i]),
       .rt_pc_i      (rt_pc_i[i]),
       .rt_itype_i   (rt_itype_i[i]),
       .rt_priv_i    (rt_priv_i[i]),
@@ -688,7 +695,7 @@ module idl_dts
     .W     (W),
     .AXI_ID(MSINK_AXI_ID)
   ) u_sink_mem (
-    .clk_i      (sys_gclk),
+    .clk_i      (msink_gclk),
     .rst_ni     (sys_rst_n),
     .in         (msink_rx),
     .trig_i     (trig),
@@ -768,7 +775,7 @@ module idl_dts
     .regs          (sys_regs[SYSF_TRIG]),
     .core_clk_i    (core_gclk),
     .core_rst_ni   (core_rst_n),
-    .rt_valid_i    (rt_valid_i),
+    .rt_valid_i    (rt_valid_iso),
     .rt_pc_i       (rt_pc_i),
     .rt_itype_i    (rt_itype_i),
     .tap_arvalid_i (tap_arvalid_i),
@@ -952,27 +959,85 @@ module idl_dts
   );
 
   // ---- power and clock controller ------------------------------------------------------
-  // Not built: clocks run ungated; every Q-Channel request is accepted once synchronized,
-  // never denied, never active.
-  assign core_gclk  = core_clk_i;
-  assign sys_gclk   = sys_clk_i;
-  assign trace_gclk = trace_clk_i;
-  assign pwr_q_req    = '0;
-  assign pwr_q_active = '0;
+  // idl_pwr (doc/pwr.rst): root gates of every domain and idle gates of the two sinks, the
+  // Q-Channels of the cores and the subsystem (state machines on trace_clk_i), isolation of
+  // the core inputs, frame 7. Its always-on parts run on the input clocks.
+  logic [NC-1:0] core_idle_v;   // core_idle as a vector
+  logic          sink_wake;     // on-chip sink: word, frame access or trigger arriving
+  logic          msink_wake;    // memory sink: word, frame access or trigger arriving
+  logic          src_cg_en;     // PWR_CTRL.SRC_CG_EN, policy for the encoders' own gates
 
-  idl_sync_2ff #(
-    .W        (NC + 1),
-    .RESET_VAL('1)
-  ) u_sync_qreq (
-    .clk_i (sys_clk_i),
-    .rst_ni(sys_rst_n),
-    .d_i   ({sys_qreq_ni, core_qreq_ni}),
-    .q_o   ({sys_qaccept_no, core_qaccept_no})
+  always_comb begin
+    for (int unsigned i = 0; i < NC; i++) begin
+      core_idle_v[i] = core_idle[i];
+    end
+  end
+  assign sink_wake  = sram_in.valid[0] || trace_regs[FRAME_SINK-1].req || sink_trig;
+  assign msink_wake = msink_rx.valid[0] || sys_regs[SYSF_MSINK].req || trig;
+
+  idl_pwr #(
+    .NUM_CORES   (NUM_CORES),
+    .RETIRE_WIDTH(RETIRE_WIDTH),
+    .NUM_TAPS    (NUM_TAPS)
+  ) u_pwr (
+    .core_clk_i        (core_clk_i),
+    .core_rst_ni       (core_rst_n),
+    .sys_clk_i         (sys_clk_i),
+    .sys_rst_ni        (sys_rst_n),
+    .trace_clk_i       (trace_clk_i),
+    .trace_rst_ni      (trace_rst_n),
+    .scan_en_i         (dft_scan_en_i),
+    .core_gclk_o       (core_gclk),
+    .sys_gclk_o        (sys_gclk),
+    .trace_gclk_o      (trace_gclk),
+    .sink_gclk_o       (sink_gclk),
+    .msink_gclk_o      (msink_gclk),
+    .core_qreq_ni      (core_qreq_ni),
+    .core_qaccept_no   (core_qaccept_no),
+    .core_qdeny_o      (core_qdeny_o),
+    .core_qactive_o    (core_qactive_o),
+    .sys_qreq_ni       (sys_qreq_ni),
+    .sys_qaccept_no    (sys_qaccept_no),
+    .sys_qdeny_o       (sys_qdeny_o),
+    .sys_qactive_o     (sys_qactive_o),
+    .q_req_o           (pwr_q_req),
+    .q_active_o        (pwr_q_active),
+    .q_grant_i         (ctm_q_grant),
+    .q_deny_i          (ctm_q_deny),
+    .wake_i            (ctm_wake),
+    .ctm_busy_i        (ctm_busy),
+    .flush_req_o       (pwr_flush_req),
+    .flush_done_i      (pwr_flush_done),
+    .ts_stop_o         (ts_stop),
+    .rt_valid_i        (rt_valid_i),
+    .rt_valid_o        (rt_valid_iso),
+    .rc_halted_i       (rc_halted_i),
+    .core_idle_i       (core_idle_v),
+    .tap_idle_i        (tap_idle),
+    .sys_src_idle_i    (sys_src_idle),
+    .msink_idle_i      (msink_idle),
+    .funnel_empty_i    (funnel_empty),
+    .sink_idle_i       (sink_idle),
+    .msink_fifo_empty_i(msink_fifo_wr_count == '0),
+    .sink_wake_i       (sink_wake),
+    .msink_wake_i      (msink_wake),
+    .jtag_active_i     (jtag_active),
+    .dap_pwrup_req_i   (dap_pwrup_req),
+    .dap_access_i      (dap_access),
+    .apb_psel_i        (apb_psel_i),
+    .m_awvalid_i       (m_axi.awvalid),
+    .m_awready_i       (m_axi.awready),
+    .m_wvalid_i        (m_axi.wvalid),
+    .m_bvalid_i        (m_axi.bvalid),
+    .m_bready_i        (m_axi.bready),
+    .src_cg_en_o       (src_cg_en),
+    .regs              (sys_regs[SYSF_PWR])
   );
-  assign core_qdeny_o   = '0;
-  assign core_qactive_o = '0;
-  assign sys_qdeny_o    = 1'b0;
-  assign sys_qactive_o  = 1'b0;
+
+  // src_cg_en is the policy input of the encoders' own gates, not connected yet
+  // (doc/known_issues.rst).
+  logic unused_pwr;
+  assign unused_pwr = src_cg_en;
 
   // Inputs and status of units not yet built are not observed.
   logic unused_status;
