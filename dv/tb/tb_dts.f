@@ -38,6 +38,8 @@ dv/assert/idl_axi_tracker_chk.sv
 dv/assert/idl_bte_chk.sv
 dv/assert/idl_pmu_chk.sv
 dv/assert/idl_jtag_chk.sv
+dv/assert/idl_ctm_chk.sv
+dv/assert/idl_runctl_chk.sv
 dv/assert/qch_rules_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
@@ -50,6 +52,7 @@ dv/assert/bind_trig.sv
 dv/assert/bind_tap.sv
 dv/assert/bind_pmu.sv
 dv/assert/bind_jtag.sv
+dv/assert/bind_ctm.sv
 dv/tb/tb_ctrl_if.sv
 dv/tb/clk_mon.sv
 dv/tb/itrace_tap_if.sv
