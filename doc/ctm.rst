@@ -258,6 +258,14 @@ In each system cycle, with ``same_h(i, m)`` (i = m, or i and m in one halt group
 * **step event of core i**: ``sw_step[i]`` (a write of ``RC_CMD_i.STEP``); a step is never
   extended to a group.
 
+The expansion is one level, in one cycle: the group of a core is applied once to the halt
+and resume requests of that cycle, and a *core m halted* event makes halt events for the
+other members of m's group only, never for m itself (a halted event is not a request to be
+expanded again). So in the cycle of core m's halted event, m has a halt event only if a
+channel or software asks to halt m or a member of its group in that same cycle; a resume
+event for m in that cycle (for example through a channel whose input is *core m halted*) is
+then not dropped, and m is resumed again.
+
 The halt that ends a single step is not a group event and not the matrix's *core halted*
 input, so stepping one member of a halt group leaves the others running.
 
