@@ -7,23 +7,34 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* Cross-trigger matrix and run control (``idl_ctm``, ``idl_runctl``): not built;
-  ``rc_halt_req_o``, ``rc_resume_req_o`` and ``rc_step_o`` are 0 and ``rc_halted_i``,
-  ``rc_running_i`` are not observed; the performance monitors' counter-overflow pulses, meant
-  for the matrix, have no consumer.
 * Power and clock controller (``idl_pwr``): not built. Q-Channel requests of the cores and the
   subsystem are accepted as soon as they are synchronized, with no flush and no deny, so trace
   in flight at a quiesce can be lost; ``core_qactive_o`` and ``sys_qactive_o`` are 0; the
   timestamp never stops; per-source clock gating is done only inside the units that have their
   own gate (instruction encoders, bus encoder pipelines, trigger comparator slices).
-* Trigger-unit and system-source inputs of units not built are tied low at the top: the
-  cross-trigger channels ``ext_trig_i`` (events 12 to 15) and the run-control events of the
-  system source (no ``PKT_RUNCTL`` is ever written); the comparator hit pulses
-  ``cmp_hit_core_o`` and ``cmp_hit_sys_o`` are not consumed. The debug-access port's wake
-  source ``jtag_active`` and its power-up request are not consumed either: a debugger's
-  power-up request keeps nothing awake yet (:doc:`jtag`).
-* The targets that need these units are not measured: halt latency across a halt group (12
-  cycles) and quiesce latency (32 trace cycles).
+* The debug-access port's wake source ``jtag_active`` and its power-up request are not
+  consumed: a debugger's power-up request keeps nothing awake yet (:doc:`jtag`).
+* The quiesce-latency target (32 trace cycles) is not measured. The halt latency across a
+  halt group (12 cycles) is measured by the ``ctm_latency_*`` tests (:doc:`ctm`, What was
+  run).
+
+Cross-trigger matrix and run control: limits by design
+-------------------------------------------------------
+
+* Hits of one comparator closer together than its hit synchronizer's busy time (about 3
+  system plus 3 core cycles) reach the matrix as one event, so channel pulses derived from
+  them (``ext_trig``, the interrupt) undercount; the trigger unit's own counts are exact
+  (:doc:`ctm`, Event inputs).
+* The halt-latency bound (:doc:`ctm`, Halt latency) holds only when the target core's command
+  crossing is free: a halt that follows another command to the same core (a resume, for
+  example, then a breakpoint hit at once) within about 12 system cycles waits for the
+  crossing and can exceed it by that wait.
+* The bound is 10 cycles of the slower clock in simulation; on silicon each of the two
+  crossings can take one more cycle when its first flop resolves late, so at equal clock
+  periods the worst case is exactly the 12-cycle target, with no margin.
+* A core that halts and resumes by itself faster than the event crossings (a few cycles) has
+  its halted and resumed events merged; with the core protocol of :doc:`integration` (Run
+  control) none is lost.
 
 Checks not yet run
 ------------------
