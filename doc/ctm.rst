@@ -646,5 +646,47 @@ Performance and cost
 What was run
 ------------
 
-This page is the specification; the RTL follows it. What was run on the RTL is listed here
-once it is built.
+On the RTL as first wired at the top (both shipped configurations unless named):
+
+* ``make lint`` (Verilator ``-Wall``, slang, Verible format) and Yosys elaboration
+  (``lint/elab.ys``): clean.
+* ``top_discovery``, ``top_reset``, ``top_random_s1`` (``_m`` and ``_s``): pass, with the
+  checkers ``idl_ctm_chk`` and ``idl_runctl_chk`` bound.
+* The run-control tests of ``dv/ctm/tests.list`` as they stood then: ``ctm_regs``,
+  ``ctm_step``, ``ctm_xtrig`` (``_m``, ``_s``), ``ctm_reset_m`` and the four ``ctm_latency``
+  runs pass; ``ctm_groups_m`` failed in a random round whose configuration resumes a core
+  through a channel fed by that core's own halted event (its reference applied the halt group
+  twice; the one-level expansion is now stated under Halt and resume groups).
+* Halt latency, comparator hit on one core to ``rc_halt_req_o`` at every core of its group,
+  worst case over the trials (the tests' ``FIGURE halt_latency_<ratio>`` lines): 8.92 cycles
+  of the slower clock at 450/400 MHz (``ctm_latency_450_400_m``), 7.95 with 200 MHz cores
+  (``ctm_latency_200_400_m``), 6.78 with 800 MHz cores (``ctm_latency_800_400_m``), 8.89 in
+  the smallest configuration (``ctm_latency_450_400_s``); target 12, bound 10 (Halt latency).
+* ``make synth-unit UNIT="ctm runctl"`` (main configuration, ASAP7, before placement;
+  figures after synthesis and after floorplan are equal):
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Unit
+       - Cells
+       - Area
+       - Worst setup slack, slow corner
+       - Worst path
+     * - ``ctm`` (``idl_ctm_flat``, 4 cores, 4 taps)
+       - 1552
+       - 206.8 um^2
+       - 424 ps at 400 MHz
+       - hit input through the matrix, group and queue to ``cmd_valid_o`` (both ports with
+         30 % of the period outside); register to register 1852 ps
+     * - ``runctl`` (``idl_runctl``, 2 slots)
+       - 434
+       - 76.2 um^2
+       - 1229 ps at 450 MHz
+       - ``rt_itype_i`` to the step count; register to register 1796 ps
+
+  Hold before clock-tree synthesis (ideal clocks) is met at both corners. Placement, routing
+  and the whole-design synthesis with this unit were not run.
+
+Not run: a unit testbench of the hub or of ``idl_runctl`` alone, formal proofs of the
+arbitration, coverage.
