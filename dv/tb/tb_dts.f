@@ -41,6 +41,8 @@ dv/assert/idl_jtag_chk.sv
 dv/assert/idl_ctm_chk.sv
 dv/assert/idl_runctl_chk.sv
 dv/assert/qch_rules_chk.sv
+dv/assert/idl_qch_chk.sv
+dv/assert/idl_pwr_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
 dv/assert/bind_bte.sv
@@ -53,6 +55,7 @@ dv/assert/bind_tap.sv
 dv/assert/bind_pmu.sv
 dv/assert/bind_jtag.sv
 dv/assert/bind_ctm.sv
+dv/assert/bind_pwr.sv
 dv/tb/tb_ctrl_if.sv
 dv/tb/clk_mon.sv
 dv/tb/itrace_tap_if.sv

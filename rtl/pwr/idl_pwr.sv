@@ -81,6 +81,8 @@ module idl_pwr
   input  logic                  dap_pwrup_req_i,   // power-up request (system)
   input  logic                  dap_access_i,      // debug access on the bus (system)
   input  logic                  apb_psel_i,        // APB select (system, pin)
+  input  logic                  apb_penable_i,     // APB enable (system, pin)
+  output logic                  apb_penable_o,     // to the APB slave (see System stop)
   // memory-sink AXI write master, observed (system)
   input  logic                  m_awvalid_i,       // AWVALID
   input  logic                  m_awready_i,       // AWREADY
@@ -256,6 +258,7 @@ module idl_pwr
   logic [NS-1:0] flushed;     // completed, or completing in this cycle
   logic [NS-1:0] flush_start; // a channel that wants input k starts in this cycle
   logic [NS-1:0] issued;      // issued_q of the current preparation
+  logic [NS-1:0] pend_d;
 
   assign core_run = ch_qaccept_n[NC-1:0];
   assign sys_prep = ch_start[CH_SYS] || (ch_started[CH_SYS] && ch_state[CH_SYS] == Q_REQUEST);
@@ -285,6 +288,7 @@ module idl_pwr
   assign issued      = issued_q & ~flush_start;
   assign flush_req_o = flush_want & ~issued & ~pend_q;
   assign flushed     = (done_q & ~flush_start) | (flush_done_i & issued);
+  assign pend_d      = (pend_q & ~flush_done_i) | flush_req_o;
 
   always_ff @(posedge trace_clk_i) begin
     if (!trace_rst_ni) begin
@@ -293,7 +297,7 @@ module idl_pwr
       done_q   <= '0;
     end else begin
       issued_q <= flush_want & (issued | flush_req_o);
-      pend_q   <= (pend_q & ~flush_done_i) | flush_req_o;
+      pend_q   <= pend_d;
       done_q   <= flush_want & flushed;
     end
   end
@@ -335,7 +339,8 @@ module idl_pwr
     ch_serve[CH_SYS]     = sys_q_en_s;
     ch_hold[CH_SYS]      = 1'b0;
     for (int unsigned i = 0; i < NC; i++) begin
-      if (ch_state[i] == Q_REQUEST || ch_state[i] == Q_EXIT) begin
+      if (ch_state[i] == Q_REQUEST || ch_state[i] == Q_EXIT ||
+          (ch_state[i] == Q_RUN && !qreq_s[i])) begin
         ch_hold[CH_SYS] = 1'b1;
       end
     end
@@ -347,15 +352,22 @@ module idl_pwr
 
   // ---- isolation, gate and stop requests -----------------------------------------------------
   // Each request is a register of its own, so no decode glitch reaches a synchronizer.
+  // The isolation of a preparation that ends with a deny stays until the flush it requested
+  // has completed: the encoder must see no slot between the isolation and its flush entry.
   logic [NC-1:0] gate_off_q;  // core i root gate request: core quiesced or subsystem stop
-
+  logic [NC-1:0] iso_core_q;  // core i isolation request
+  logic          iso_sys_q;   // isolation request of every core, for the subsystem
   always_ff @(posedge trace_clk_i) begin
     if (!trace_rst_ni) begin
       gate_off_q <= '0;
       sys_stop_q <= 1'b0;
+      iso_core_q <= '0;
+      iso_sys_q  <= 1'b0;
     end else begin
       gate_off_q <= ch_stopped_d[NC-1:0] | {NC{sys_stop_d}};
       sys_stop_q <= sys_stop_d;
+      iso_core_q <= ch_quiesce_d[NC-1:0] | (iso_core_q & pend_d[NC-1:0]);
+      iso_sys_q  <= ch_quiesce_d[CH_SYS] || (iso_sys_q && (pend_d != '0));
     end
   end
 
@@ -473,6 +485,23 @@ module idl_pwr
   end
 
   assign sys_ack = sys_ack_q;
+
+  // An APB transfer whose setup phase came while the system clock was stopped is in its
+  // access phase when the clock returns: the slave would never see the setup. PENABLE is
+  // passed only once the current select has been taken at an edge that reached the gated
+  // clock, so the first gated edge after the wake presents a setup phase; in run the select
+  // is always one cycle ahead of PENABLE (APB4), so nothing changes.
+  logic apb_sel_seen_q;  // the slave has seen this select (PSEL high since then)
+
+  always_ff @(posedge sys_clk_i) begin
+    if (!sys_rst_ni) begin
+      apb_sel_seen_q <= 1'b0;
+    end else begin
+      apb_sel_seen_q <= apb_psel_i && (apb_sel_seen_q || sys_en);
+    end
+  end
+
+  assign apb_penable_o = apb_penable_i && apb_sel_seen_q;
   assign sys_en  = !sys_rst_ni || !stop_s || axi_busy || (apb_psel_i && !sys_ack_q);
 
   idl_clk_gate u_cg_sys (
@@ -492,7 +521,7 @@ module idl_pwr
     ) u_sync_t2c (
       .clk_i (core_clk_i[i]),
       .rst_ni(core_rst_ni[i]),
-      .d_i   ({gate_off_q[i], ch_quiesce[CH_SYS], ch_quiesce[i]}),
+      .d_i   ({gate_off_q[i], iso_sys_q, iso_core_q[i]}),
       .q_o   ({gate_off_c[i], iso_sys_c[i], iso_core_c[i]})
     );
 

@@ -1,8 +1,9 @@
 // idl_pwr_qch: one device-side Q-Channel state machine with its time-out (doc/pwr.rst,
 //   Q-Channel state machine); one per core domain and one for the subsystem, on the
 //   always-on trace clock.
-// Function: Q_RUN -> Q_REQUEST when the synchronized QREQn is low; in Q_REQUEST the machine
-//   starts its preparation (start_o) once it is served, not held and start_ok_i; it goes to
+// Function: Q_RUN -> Q_REQUEST when the synchronized QREQn is low; the machine starts its
+//   preparation (start_o) at that edge, or later in Q_REQUEST, once it is served, not held
+//   and start_ok_i; it goes to
 //   Q_STOPPED on accept_i, to Q_DENIED when not served, on deny_i or at the time-out; Q_STOPPED
 //   -> Q_EXIT when QREQn is high again, Q_EXIT -> Q_RUN on exit_done_i; Q_DENIED -> Q_RUN when
 //   QREQn is high. Priority in Q_REQUEST: not served, deny, accept, time-out.
@@ -58,18 +59,21 @@ module idl_pwr_qch
   logic             qdeny_d;
   logic             tmo_last_q;
   logic             in_req;
+  logic             req_new;    // Q_RUN and QREQn low: Q_REQUEST at this edge
   logic             no_serve;   // not served: deny at this edge
   logic             tmo_hit;    // the time-out count is reached
   logic             exit_go;    // Q_STOPPED and QREQn high
 
   // ---- decisions in Q_REQUEST ------------------------------------------------------------
   assign in_req   = (state_q == Q_REQUEST);
+  assign req_new  = (state_q == Q_RUN) && !qreq_ni;
   assign no_serve = in_req && !started_q && !serve_i;
   assign tmo_hit  = started_q && (timeout_i != '0) && (cnt_q == timeout_i);
   assign accept_o = in_req && started_q && !no_serve && !deny_i && accept_i;
   assign deny_o   = in_req && (no_serve || deny_i || (started_q && !accept_i && tmo_hit));
   assign tmo_o    = in_req && !no_serve && !deny_i && started_q && !accept_i && tmo_hit;
-  assign start_o  = in_req && !started_q && serve_i && !deny_i && !hold_i && start_ok_i;
+  assign start_o  = ((in_req && !started_q) || req_new) && serve_i && !deny_i && !hold_i &&
+                    start_ok_i;
   assign exit_go  = (state_q == Q_STOPPED) && qreq_ni;
   assign leave_o  = deny_o || exit_go;
 

@@ -264,6 +264,7 @@ module idl_dts
   logic [NC-1:0][RW-1:0] rt_valid_iso;    // retirement valid, isolated while quiesced
   logic [NS-1:0]         pwr_flush_req;   // flush of funnel input k with SYNC (trace pulse)
   logic                  ts_stop;         // timestamp holds while the subsystem is stopped
+  logic                  apb_penable_pwr; // PENABLE to the APB slave (setup after a wake)
 
   // ---- register path (system domain) ---------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
@@ -302,7 +303,7 @@ module idl_dts
     .clk_i        (sys_gclk),
     .rst_ni       (sys_rst_n),
     .apb_psel_i   (apb_psel_i),
-    .apb_penable_i(apb_penable_i),
+    .apb_penable_i(apb_penable_pwr),
     .apb_pwrite_i (apb_pwrite_i),
     .apb_paddr_i  (apb_paddr_i),
     .apb_pwdata_i (apb_pwdata_i),
@@ -1025,6 +1026,8 @@ module idl_dts
     .dap_pwrup_req_i   (dap_pwrup_req),
     .dap_access_i      (dap_access),
     .apb_psel_i        (apb_psel_i),
+    .apb_penable_i     (apb_penable_i),
+    .apb_penable_o     (apb_penable_pwr),
     .m_awvalid_i       (m_axi.awvalid),
     .m_awready_i       (m_axi.awready),
     .m_wvalid_i        (m_axi.wvalid),
