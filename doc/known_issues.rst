@@ -7,16 +7,39 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* Power and clock controller (``idl_pwr``): not built. Q-Channel requests of the cores and the
-  subsystem are accepted as soon as they are synchronized, with no flush and no deny, so trace
-  in flight at a quiesce can be lost; ``core_qactive_o`` and ``sys_qactive_o`` are 0; the
-  timestamp never stops; per-source clock gating is done only inside the units that have their
-  own gate (instruction encoders, bus encoder pipelines, trigger comparator slices).
-* The debug-access port's wake source ``jtag_active`` and its power-up request are not
-  consumed: a debugger's power-up request keeps nothing awake yet (:doc:`jtag`).
-* The quiesce-latency target (32 trace cycles) is not measured. The halt latency across a
-  halt group (12 cycles) is measured by the ``ctm_latency_*`` tests (:doc:`ctm`, What was
-  run).
+* Power controller: the policy input of the encoders' own clock gates (``PWR_CTRL.SRC_CG_EN``
+  forcing the instruction and bus encoders' gates open, :doc:`pwr`, Idle gating) is not wired:
+  it passes through ``idl_core_trace`` and ``idl_tap_trace``, whose ports change with the
+  shared source link; until then those gates follow only their own ``CLKGATE`` registers.
+* The halt latency across a halt group (12 cycles) is measured by the ``ctm_latency_*`` tests
+  (:doc:`ctm`, What was run); the quiesce latency by the power tests (:doc:`testplan`).
+
+Power and clock controller: limits by design
+--------------------------------------------
+
+* Quiesce latency: counted from the structure, a core quiesce is accepted 26 to 37 trace
+  cycles after ``QREQn`` falls with the sinks draining (:doc:`pwr`, Core quiesce), so the
+  32-cycle target can be missed at the upper end; the controller's own share is its
+  synchronizer, the rest is the encoder's flush, the packetizer, the crossing (pulse
+  synchronizer and ``FLUSH_DELAY``) and the funnel's three-cycle lead and marker path. A
+  first measurement on the designer's run of ``pwr_latency`` (main, seed 1): worst 35, mean
+  31.4, best 28 trace cycles.
+* A funnel flush of the same input already in progress with SYNC (a register ``FUN_FLUSH`` or a
+  sink stop) absorbs the power controller's request (:doc:`funnel`, Flush protocol), so its
+  completion covers only what the encoder held at that earlier request: slots traced between
+  it and the isolation can still be in the encoder at the accept. They are not lost (the
+  encoder keeps them while its clock is stopped and they leave after the exit), but they
+  leave after the accept.
+* Slots a core retires after its ``QREQn`` fell (after the isolation point) are not traced;
+  after a deny, tracing resumes once the request's flush has completed, with a
+  ``SYNC_START``. A core that keeps retiring while its quiesce is requested loses that trace
+  (marked by ``SYNC_END`` and ``SYNC_START``, never a wrong record).
+* Subsystem stop: bus traffic and retirements while the block is stopped are not traced; a
+  transaction that starts during the stop and ends after it shows as an orphan response. The
+  memory sink keeps a partial burst in its buffer across the stop (it is written after the
+  wake, or by a sink stop).
+* A core quiesce requested while the subsystem is stopped waits (``Q_REQUEST``, held) until the
+  subsystem wakes; the core Q-Channel change raises ``sys_qactive_o`` to ask for that wake.
 
 Cross-trigger matrix and run control: limits by design
 -------------------------------------------------------
@@ -88,7 +111,6 @@ Design weaknesses
   cycles per burst); a stop in a full ring waits for software to move ``MSINK_RPTR``.
 * Memory sink: the write-response ID is not compared with ``AWID``; a response with no burst
   outstanding is ignored, not reported.
-* ``idl_dts``: the memory sink's ``idle_o`` is not used until the power controller is built.
 * ``idl_core_trace``, ``idl_tap_trace`` and ``idl_sys_trace`` each repeat the same source link
   (packetizer, dual-clock FIFO sized from ``W``, flush pulse and SYNC-flag crossings with
   ``FLUSH_DELAY``); one shared module should serve all three. Left as it is this time: the
@@ -189,8 +211,8 @@ Design weaknesses
   on both slots of a cycle can count fewer periods than hits divided by the period.
 * ``idl_sys_src``, its packetizer and the trigger unit's system-domain logic (registers,
   counters, sequencer) have no clock gate of their own: only the comparator slices stop
-  their clocks when not selected. Gating a disabled system source is left to the power
-  controller, which is not built.
+  their clocks when not selected. The power controller gates them only with the whole system
+  domain (subsystem stop); its idle gates cover the two sinks (:doc:`pwr`).
 * ``idl_sys_src``: a message's timestamp is that of the cycle its event reaches the source
   (the trigger 1 cycle after it fired), not of the observed bus or retirement event.
 

@@ -252,17 +252,20 @@ Inside ``Q_REQUEST`` the machine has a ``started`` flag:
 * **Served.** At the first ``Q_REQUEST`` edge, a channel whose enable is clear
   (``PWR_CTRL.CORE_Q_EN`` for a core, ``PWR_CTRL.SYS_Q_EN`` for the subsystem, each through
   ``idl_sync_2ff``) goes to ``Q_DENIED``.
-* **Start.** The machine starts at the first edge in ``Q_REQUEST`` at which it is not held
-  (below) and, for a core, the hub's grant and deny (synchronized) are both low, so the hub
-  has finished the previous handshake. Start sets ``started`` and clears the time-out count.
+* **Start.** The machine starts at the edge that enters ``Q_REQUEST`` (or at a later edge in
+  ``Q_REQUEST``) when it is served, not held (below) and, for a core, the hub's grant and
+  deny (synchronized) are both low, so the hub has finished the previous handshake. Start
+  sets ``started`` and sets the time-out count to 1.
 * **Hold.** A core machine is held while the subsystem machine is started, in
   ``Q_STOPPED`` or in ``Q_EXIT``. The subsystem machine is held while any core machine is in
-  ``Q_REQUEST`` or ``Q_EXIT``. A core request and a subsystem request that arrive together:
-  the core starts first (cores are never held by a subsystem machine that has not started);
-  the subsystem starts once no core machine is in ``Q_REQUEST`` or ``Q_EXIT``.
-* **Time-out.** While started, a counter counts trace cycles. At the edge at which it reaches
-  ``PWR_TIMEOUT[15:0]`` (not 0) without the accept condition, the channel denies. With
-  ``PWR_TIMEOUT`` 0 there is no time-out. A hold before the start does not count.
+  ``Q_REQUEST`` or ``Q_EXIT``, or in ``Q_RUN`` with its synchronized ``QREQn`` low. A core
+  request and a subsystem request that arrive together: the core starts first (cores are
+  never held by a subsystem machine that has not started); the subsystem starts once no core
+  machine is requesting or exiting.
+* **Time-out.** The count is 1 after the start edge and counts trace cycles. The channel
+  denies at the edge that ends the cycle in which the count equals ``PWR_TIMEOUT[15:0]``
+  (not 0) without the accept condition, that is ``PWR_TIMEOUT`` edges after the start edge.
+  With ``PWR_TIMEOUT`` 0 there is no time-out. A hold before the start does not count.
 * **Priority** at one edge: not served, then deny, then accept, then time-out.
 
 Core quiesce
@@ -270,16 +273,16 @@ Core quiesce
 
 Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
 
-#. ``QREQn`` falls; ``qreq_s`` is 0 two or three edges later; the machine enters
-   ``Q_REQUEST`` at that edge (edge R).
-#. **Start**: in the first cycle in ``Q_REQUEST`` in which the machine may start (the cycle
-   after R when nothing holds it), ``pwr_flush_req[i]`` is high for that cycle only
-   (combinational from the machine's registers; the funnel takes it at the edge that ends the
-   cycle, edge S = R + 1 at the earliest). At edge S ``started`` is set and the isolation
-   request ``iso_core`` of core *i* rises (a register); ``pwr_q_req[i]`` rises in the system
-   domain two or three system edges later. If a flush of input *i* that an earlier, denied
-   request started is still pending, the new flush request is made in the cycle after that
-   flush's completion instead (the machine is started meanwhile).
+#. ``QREQn`` falls; ``qreq_s`` is 0 two or three edges later.
+#. **Start**: in the first cycle in which ``qreq_s`` is 0 (state ``Q_RUN``) or, when the
+   machine could not start then, in the first cycle in ``Q_REQUEST`` in which it may start,
+   ``pwr_flush_req[i]`` is high for that cycle only (combinational from the machine's
+   registers; the funnel takes it at the edge that ends the cycle, edge S). Edge S enters
+   ``Q_REQUEST`` with ``started`` set, and the isolation request ``iso_core`` of core *i*
+   rises (a register); ``pwr_q_req[i]`` rises in the system domain two or three system edges
+   later. If a flush of input *i* that an earlier, denied request started is still pending,
+   the new flush request is made in the cycle after that flush's completion instead (the
+   machine is started meanwhile).
 #. **Isolation** takes effect in the core domain two or three ``core_clk_i`` edges after S
    (``idl_sync_2ff``): from then on the core's retirement valid bits reach neither the
    encoder nor the trigger's comparator slice. The flush pulse reaches the encoder only after
@@ -299,10 +302,11 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
    fall of ``core_qaccept_no[i]``. ``pwr_q_active[i]`` rises in the system domain two or three
    system edges after the accept.
 #. **Deny**: the hub's deny (synchronized) or the time-out. At that edge the state becomes
-   ``Q_DENIED``, ``core_qdeny_o[i]`` rises, ``iso_core`` falls (the core is traced again from
-   two or three core edges later) and ``pwr_q_req[i]`` falls (system domain, two or three
-   edges later). A flush in progress completes on its own; its completion is remembered
-   (Start).
+   ``Q_DENIED``, ``core_qdeny_o[i]`` rises and ``pwr_q_req[i]`` falls (system domain, two or
+   three edges later). ``iso_core`` stays high until the flush this request made has
+   completed (``pwr_flush_done[i]``), then falls: the encoder never sees a slot between the
+   isolation and its flush entry, so the trace after the deny restarts with ``SYNC_START``
+   and never pairs an event across the gap. A flush still pending is remembered (Start).
 #. **Exit**: ``QREQn`` rises; at the edge at which ``qreq_s`` is 1 the state becomes
    ``Q_EXIT``; ``iso_core`` and the gate request fall together. ``core_qaccept_no[i]`` rises
    at the first edge at which the core domain returns ``iso_core`` low and (unless the
@@ -319,7 +323,7 @@ before ``QACCEPTn`` rises again. Slots retired after the isolation point (two or
 edges after S) until the isolation is removed at the exit are not traced; the stream shows
 the ``SYNC_END`` of the flush and the ``SYNC_START`` of the first slot traced after the
 exit, and no record is ever wrong. The same holds after a deny (trace resumes with a
-``SYNC_START`` two or three core edges after the deny).
+``SYNC_START`` two or three core edges after the flush of the denied request completed).
 
 Timing, core channel (edges of ``trace_clk_i``; C = ``core_clk_i`` edges)::
 
@@ -338,14 +342,16 @@ Timing, core channel (edges of ``trace_clk_i``; C = ``core_clk_i`` edges)::
 
 Latency counted for the target (main configuration, ``FUNNEL_W`` 64; ``t`` trace cycles,
 ``c`` core cycles; counted from the RTL structure, measured by the verifier's test): ``QREQn``
-to ``qreq_s`` 2 to 3 t; start 1 t; funnel request to source pulse 3 t; pulse crossing 3 to
+to ``qreq_s`` 2 to 3 t; start 0 t (the request leaves in the cycle ``qreq_s`` is low); funnel
+request to source pulse 3 t; pulse crossing 3 to
 4 c and the source's ``FLUSH_DELAY`` 2 c; encoder flush entry to the ``SYNC_END`` message 5 c
 (6 with an open message closed first); packetizer 2 c to the first word, then one word a
 cycle (``SYNC_END`` packet 3 words, marker 1; an open instruction message up to 5 more);
 dual-clock FIFO 3 t; funnel marker path 5 to 8 t with the output ready; accept 0 t (the done
-pulse is taken at the accept edge). Total about 14 to 18 t plus 15 to 22 c (20 more with an
-open message at ``FUNNEL_W`` 32), about 27 to 38 trace cycles at 450 MHz cores, counted from
-``QREQn`` falling. Against the 32-cycle target this is
+pulse is taken at the accept edge). Total about 13 to 17 t plus 15 to 22 c (20 more with an
+open message at ``FUNNEL_W`` 32), about 26 to 37 trace cycles at 450 MHz cores, counted from
+``QREQn`` falling; the power controller's own share is the synchronizer (2 to 3 t), the rest
+is the flush path of the encoder, packetizer, crossing and funnel. Against the 32-cycle target this is
 tight: see :doc:`known_issues` for the measured figure.
 
 Subsystem quiesce
@@ -382,12 +388,21 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    gate open until it ends, and a select that rises after the ack waits with ``PREADY`` low
    (the APB slave's state is frozen with no access open). Nothing else in the system domain
    talks to the SoC by handshake.
+
+   Such a select reaches its access phase (``PENABLE`` high) while the slave is stopped, so
+   the slave would never see its setup phase. The APB slave therefore takes ``PENABLE`` through
+   ``idl_pwr``: ``apb_penable_pwr = apb_penable_i && seen``, where ``seen`` (a register of
+   ``sys_clk_i``) is ``apb_psel_i && (seen || system gate enabled)``: high once the current
+   select has been sampled at an edge that reached ``sys_gclk``. The first ``sys_gclk`` edge
+   after the wake thus presents a setup phase, the next one the access phase; in run the
+   select is always a cycle ahead of ``PENABLE`` (APB4), so nothing changes.
 #. **Accept** at the first trace edge at which the system ``ack`` (synchronized) is high and
    every core that is not quiesced returns its gate request: ``sys_qaccept_no`` falls. At
    that point no clock inside the block toggles except TCK and the always-on slices.
 #. **Deny** on the time-out, which counts from the start through the stop decision to the
    accept: all requests fall (the gates reopen: trace at once, system and cores two or three
-   edges of their clocks later), ``sys_qdeny_o`` rises.
+   edges of their clocks later), ``sys_qdeny_o`` rises; ``iso_sys`` falls once no flush that
+   the power controller requested is pending (as for a core).
 #. **Exit**: ``qreq_s`` 1 enters ``Q_EXIT``: ``ts_stop``, the trace gate request, the system
    stop request, the subsystem's core gate requests and ``iso_sys`` fall at that edge.
    ``sys_qaccept_no`` rises at the first edge at which the system ``ack`` is low and every
@@ -466,8 +481,8 @@ while ``PREADY`` is low (APB4); ``ctm_wake`` holds while the hub waits for the c
 
 APB access while stopped: the select raises ``QACTIVE``; ``PREADY`` stays low (the slave's
 state is frozen with no access open, System stop) until the controller raises
-``sys_qreq_ni``, the exit reopens ``sys_gclk`` and the access completes, as in run, from the
-first ``sys_gclk`` edge after the exit.
+``sys_qreq_ni``, the exit reopens ``sys_gclk`` and the access completes as in run, with its
+setup phase at the first ``sys_gclk`` edge after the exit (System stop).
 
 Isolation
 ---------
