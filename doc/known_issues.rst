@@ -77,9 +77,8 @@ Checks not yet run
   minutes and the longest run, ``top_bus_itrace_fsm_m`` (xfail, the ``fsm`` kernel with bus
   trace on every tap), about 8 minutes. A 2-core machine would take several times as long.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
-  Its register header gives the frame of every unit but the register offsets only of the
-  frames 0 to 3 and 16 + i; the memory sink, trigger unit, system source, debug-access port,
-  bus encoder and monitor frames are described in their pages only.
+  Its register header gives the offsets and fields of every built frame, typed from the
+  register tables of the unit pages; it is not generated from, or checked against, the RTL.
 
 Targets and measured figures
 ----------------------------
@@ -111,10 +110,6 @@ Design weaknesses
   cycles per burst); a stop in a full ring waits for software to move ``MSINK_RPTR``.
 * Memory sink: the write-response ID is not compared with ``AWID``; a response with no burst
   outstanding is ignored, not reported.
-* ``idl_core_trace``, ``idl_tap_trace`` and ``idl_sys_trace`` each repeat the same source link
-  (packetizer, dual-clock FIFO sized from ``W``, flush pulse and SYNC-flag crossings with
-  ``FLUSH_DELAY``); one shared module should serve all three. Left as it is this time: the
-  change touches every source's path and needs a full top-level run.
 * ``idl_axi_tracker``: enabling the tap capture while the port carries traffic leaves the
   tracker unaware of the transactions already open: their responses are orphans (a false
   tap protocol error in frame 0), and data bursts owed to earlier AWs are given to later
