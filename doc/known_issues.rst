@@ -97,6 +97,13 @@ Targets and measured figures
   OVERFLOW packets (5.0 sink bytes per cycle of bus trace): missed in that mode. Four taps in
   ``BMODE_MT`` with data capture on (``top_noovf_4tap_info_m``, information only): 832
   OVERFLOW packets.
+* Halt latency (requirements: a comparator hit on one core asserts the halt request at every
+  core of its halt group within 12 cycles of the slower clock): worst 8.92 cycles at 450/400
+  MHz (``ctm_latency_450_400_m``), 7.95 with 200 MHz cores (``ctm_latency_200_400_m``), 6.78
+  with 800 MHz cores (``ctm_latency_800_400_m``) and 8.89 in the smallest configuration
+  (``ctm_latency_450_400_s``): met, each trial within the path's bounds of :doc:`ctm` (Halt
+  latency). Simulation has no metastability, so the extra cycle per crossing that the
+  specification allows on silicon (up to 12) is not exercised.
 
 Design weaknesses
 -----------------
@@ -300,6 +307,21 @@ Test-bench and tool limits
   three cycles early fail at the second snapshot; one cycle early passed with 4 snapshots
   over 150 transactions and fails (seventh snapshot) with the 10 snapshots over 900 of the
   listed run.
+
+* Cross-trigger and run-control tests (``dv/ctm/tests.list``): each round is checked after the
+  block has settled, so the cycle at which a channel event, a command or a run-control event
+  arrives is not checked, except the halt latency from a comparator hit; the merging of
+  comparator hits closer together than the hit synchronizer's busy time, and of the events of
+  a core that halts and resumes faster than the crossings, is not tested; the trigger as a
+  matrix input is fired only by a comparator event. Stimuli whose outcome depends on crossing
+  timing (a core both halted and resumed in one round, other than by its own halted event)
+  are drawn again, not checked. The pulses into the trigger unit are counted through a
+  hierarchical hook on its ``ext_trig_i`` port (``dv/tb/tb_ctm_hooks.sv``). Halt against
+  quiesce is tested by the power tests (``dv/pwr/tests.list``), which use the same core model.
+* :doc:`ctm` (Reset) says that a core halted when its domain leaves reset gives a *halted*
+  event; it does not say whether a running core gives a *resumed* event from the reset value of
+  its registered ``rc_running_i``. ``ctm_regs`` accepts ``RC_EVENT.resumed`` either way after
+  reset.
 
 Known failing tests
 -------------------

@@ -835,3 +835,106 @@ counts), configuration written while the monitor runs, enabling the monitor duri
 (the tracker's false orphans), tracked latencies or byte counts at their saturation, and a
 write burst beyond the tracker's bound of early bursts (the model has the rule; the runs
 print how often the bound was reached).
+
+Cross-trigger and run control
+-----------------------------
+
+Top-level runs of ``tb_dts`` (``dv/ctm/tests.list``, tests ``dv/tests/test_ctm_*.sv``), written
+from :doc:`ctm` and :doc:`registers` by someone other than the designer; no expected value
+comes from the RTL.
+
+**Core model.** One ``rc_core_model`` per core (``dv/agents``, ``env.rc[i]``) on an ``rc_if``
+plays the core side of the run-control pins: a halt request answered with ``rc_halted_i``
+after a random delay (the core retires meanwhile), a resume answered with ``rc_running_i``
+after a random delay, optional cycles with both pins low on each change, a core halting by
+itself (a breakpoint), and single step: the core retires exactly one event through its
+``retire_bfm`` (held while the core is halted: no slot is driven from the edge at which
+``rc_running_i`` falls to the edge at which it rises) and halts by itself, or, as a core
+that treats ``rc_step_o`` as a hint, runs until the block's halt request. Delays of 0 are
+allowed and used. The model fails the test on a valid slot while it reports halted.
+``rc_if`` checks the pin protocol of :doc:`ctm` (Run control of one core) on the block's
+outputs at every core edge: a halt request rises only when the core was not halted, is held
+while ``rc_halted_i`` is low and falls in the cycle after the first cycle with it high; a
+resume request rises only when the core was halted, is held and falls likewise on
+``rc_running_i``; halt and resume never together; ``rc_step_o`` only with a resume request
+and stable while it is held. The rules are off while the subsystem reset is asserted.
+
+**Reference of the matrix** (``test_ctm_base``). For one stimulus (event inputs in one
+cycle, software pulses, ``RC_CMD`` halts or resumes, cores halting by themselves) and the
+cores' present states it computes, from :doc:`ctm` (Channels and outputs, Halt and resume
+groups, Command queue), the channels that fire after their gates, the halt and resume
+events with the groups, the cores that halt and resume, and follows every core-halted event
+through its group and the input masks until nothing changes; it predicts
+``CTM_CH_STATUS``, ``CTM_INT_STATUS``, ``IRQ_STATUS[0]``, the pulses into the trigger unit's
+``ext_trig_i`` (counted by ``tb_ctm_hooks``, the one hook into the design: an observation of a
+documented port), each core's state, the number of halt and resume handshakes per core,
+``RC_STATUS`` and ``RC_EVENT``. The group expansion is one level (a core-halted event halts
+the other members of its group, never the core itself), so a channel whose input is a core's
+halted event may resume that core again. A stimulus whose outcome depends on crossing timing
+(a core both halted and resumed in one round other than that way) is drawn again. A round is checked after the block has
+settled: every ``RC_STATUS`` idle (``BUSY``, ``HALT_OPEN``, ``RESUME_OPEN``, ``STEP_OPEN``
+clear) in two polls 40 system cycles apart, with no core model in the middle of an answer.
+Every core retires random streams in the background (40 % bubbles), so halts stop real
+retirement; a comparator's pc is injected between stream chunks at an address no stream
+uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - What they check
+   * - ``ctm_regs_m``, ``ctm_regs_s``
+     - frame 6 reset values; ``PSLVERR`` with nothing changed for offsets that are not
+       registers and for the per-core registers of absent cores (cores 1 to 3 in smallest);
+       random writes with random ``PSTRB`` read back through each RW register's fields
+       (reserved inputs 9 to 11 and 20 to 31 of ``CTM_IN_CH``, reserved bits of ``CTM_OUT_CH``
+       and ``RC_CTRL`` read 0); write-only registers read 0; a software pulse through a closed
+       gate or without byte 0 sets nothing; ``CTM_CH_STATUS`` and ``CTM_INT_STATUS`` set by
+       pulses and cleared bit by bit by W1C, ``IRQ_STATUS[0]`` with the channel interrupt;
+       ``RC_CMD`` with more than one command bit answers ``PSLVERR`` and issues nothing;
+       ``RC_STATUS`` ignores writes; ``RC_STATUS`` and ``RC_EVENT`` of each core halted and
+       resumed by ``RC_CMD``
+   * - ``ctm_groups_m``
+     - halt groups and resume groups of every shape: each core alone, pairs, all cores, two
+       disjoint groups, a core in no group beside a group, a core alone in its group number;
+       reached by ``RC_CMD``, by a software pulse on a channel routed to halt or resume one
+       member, and by a member halting by itself (its group follows one crossing later); a
+       halt for a member already halted still halts the rest of its group; a core that leaves
+       the halt by itself (no resume request) reads ``RUNNING`` and halts again; then 40
+       random rounds (random groups, gates, masks with core-halted inputs so that halts
+       cascade, random starting states, random stimulus), delays 0 to 6 and gaps 0 to 2
+   * - ``ctm_step_m``, ``ctm_step_s``
+     - single step on each core from ``HALTED``: a self-stopping core retires exactly one
+       event; a hint-only core is stopped by the block's own halt request; ``STEP_RET``
+       against the model's count of non-trap slots in the step, saturated at 3 (one slot
+       event in ten is a trap slot, so 0 occurs); ``RC_EVENT`` resumed and step done, not
+       halted; the core is in a halt group with every other core and its core-halted input
+       routed to halt them and to the interrupt: the halt that ends a step fires nothing; a
+       step written to a running core is ignored
+   * - ``ctm_xtrig_m``, ``ctm_xtrig_s``
+     - every input class (comparator hit on a core's pc or on a tap address, the trigger
+       armed on that comparator, a core halting by itself, tap 0's monitor counter overflow,
+       a software pulse) to every output class (halt of random cores, resume of random halted
+       cores, the trigger unit's input, the interrupt), each with its gate closed (nothing
+       fires) and open; in smallest the core-halted input to a resume of another core does
+       not exist and is left out
+   * - ``ctm_reset_m``
+     - reset with cores in random states (a halted core reads ``HALTED`` and resumes); then
+       four rounds of reset under retirement with a random matrix and, per core, a halt,
+       resume or step request held open by the model, a command just written (in its
+       crossing) or nothing; the models answer before or after the reset ends; after it the
+       outputs low, frame 6 at reset values, ``RC_STATUS`` matching each core, then every core
+       halted and resumed by ``RC_CMD``
+   * - ``ctm_latency_450_400_m``, ``ctm_latency_200_400_m``, ``ctm_latency_800_400_m``,
+       ``ctm_latency_450_400_s``
+     - the halt-latency target: every core in one halt group, a comparator on core A's pc,
+       its channel routed to halt A; from the rising edge that starts A's cycle with the
+       slot at its pins to the edge at which ``rc_halt_req_o`` rises at each core, in periods
+       of the slower clock; fails above 12 and outside the path's bounds of :doc:`ctm` (Halt
+       latency), ``3 T_A + 3 T_s + 2 T_B`` to ``3 T_A + 4 T_s + 3 T_B``; four trials per source
+       core (eight in smallest). Ratios: cores 450 MHz and system 400 MHz (tb_dts default);
+       cores 200 MHz, slower than the system (``+CORE_HALF_PS=2500``); cores 800 MHz, twice the
+       system clock (``+CORE_HALF_PS=625``)
+
+Figures (``FIGURE`` lines): ``halt_latency_<ratio>``, the worst latency over every trial and
+core of the run, in cycles of the slower clock (``ctm_latency_*``).

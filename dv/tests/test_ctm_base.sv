@@ -8,8 +8,8 @@
 //   cores halting by themselves) it predicts the channels that fire, the cores that halt and
 //   resume, the interrupt and trigger-unit pulses, following every core-halted event through
 //   its group and the input masks until nothing changes; a stimulus whose outcome depends
-//   on timing (a resume reached from a core-halted event, a core both halted and resumed) is
-//   flagged and the tests draw another;
+//   on timing (a core both halted and resumed, other than resumed by its own halted event
+//   with no other halt for it) is flagged and the tests draw another;
 // * the check of a round after the block has settled (every RC_STATUS idle twice in a row,
 //   40 system cycles apart, no core model in the middle of an answer): core states and
 //   handshake counts from the core models, RC_STATUS, RC_EVENT, CTM_CH_STATUS,
@@ -232,31 +232,42 @@ class test_ctm_base #(
     typedef struct {
       bit [31:0] evts;
       bit [3:0]  sw;
-      bit [3:0]  halt;     // halt events before the group expansion
+      bit [3:0]  halt;     // halt events before the group expansion (commands)
+      bit [3:0]  grp;      // halt events of a core-halted event's group (not expanded again)
       bit [3:0]  res;      // resume events before the group expansion
       bit        cascade;  // caused by a core-halted event (arrives later, may merge)
+      int        owner;    // the core whose halted event this is (-1: the stimulus)
     } item_t;
     item_t q[$];
     item_t it;
     exp_t e;
     bit [3:0] h;
+    int unsigned n_hev[4];  // halt events for core i (or its own halt by itself)
+    bit [3:0] res_other;    // a resume of core i not from its own halted event
+    int unsigned n_items;
     e = '{default: 0};
+    n_hev = '{default: 0};
+    res_other = '0;
+    n_items = 0;
     h = cur_halted();
     it.evts = s.evts;
     it.sw = s.sw;
     it.halt = s.cmd_halt & cores();
     it.res = s.cmd_res & cores();
     it.cascade = 0;
+    it.owner = -1;
     q.push_back(it);
     // Cores halting by themselves: their halted event goes to their group and the inputs.
     for (int i = 0; i < env.num_cores; i++) begin
       if (!s.self_halt[i] || h[i]) continue;
       h[i] = 1'b1;
       e.new_halt[i] = 1'b1;
+      n_hev[i]++;
       it = '{default: 0};
       it.evts = 32'(1) << (EVT_HALT0 + i);
-      it.halt = grp_h(4'(1 << i)) & ~4'(1 << i);
+      it.grp = grp_h(4'(1 << i)) & ~4'(1 << i);
       it.cascade = 1;
+      it.owner = i;
       q.push_back(it);
     end
     while (q.size() != 0) begin
@@ -265,6 +276,11 @@ class test_ctm_base #(
       bit [3:0] rd;
       bit [3:0] hev;
       bit [3:0] rev;
+      // A core resumed by a cascade and halted again can loop (so does the hardware).
+      if (++n_items > 32) begin
+        e.ambiguous = 1'b1;
+        break;
+      end
       it = q.pop_front();
       for (int ch = 0; ch < 4; ch++)
       if (((|(it.evts & in_ch[ch])) || it.sw[ch]) && gate[ch]) chan[ch] = 1'b1;
@@ -281,29 +297,35 @@ class test_ctm_base #(
         end
         if (out_ch[ch][OUT_IRQ]) e.irq[ch] = 1'b1;
       end
-      hev = grp_h(hd & cores());
+      // Channels and commands halt whole groups; a core-halted event halts the other
+      // members of its group directly.
+      hev = grp_h(hd & cores()) | it.grp;
       rev = grp_r(rd & cores()) & ~hev;  // a resume with a halt in one cycle is dropped
       for (int i = 0; i < env.num_cores; i++) begin
+        if (rev[i] && it.owner != i) res_other[i] = 1'b1;
+        if (hev[i]) n_hev[i]++;
         if (rev[i] && h[i]) begin
-          if (e.new_halt[i]) e.ambiguous = 1'b1;
           h[i] = 1'b0;
           e.resumed[i] = 1'b1;
         end
       end
       for (int i = 0; i < env.num_cores; i++) begin
         if (!hev[i] || h[i]) continue;
-        if (e.resumed[i]) e.ambiguous = 1'b1;
         h[i] = 1'b1;
         e.new_halt[i] = 1'b1;
         it = '{default: 0};
         it.evts = 32'(1) << (EVT_HALT0 + i);
-        it.halt = grp_h(4'(1 << i)) & ~4'(1 << i);
+        it.grp = grp_h(4'(1 << i)) & ~4'(1 << i);
         it.cascade = 1;
+        it.owner = i;
         q.push_back(it);
       end
     end
-    // A core both halted and resumed: the order of the two depends on the crossings.
-    if ((e.resumed & e.new_halt) != 0) e.ambiguous = 1'b1;
+    // A core both halted and resumed: the order of the two depends on the crossings, unless
+    // the resume comes from the core's own halted event (after its halt, in one cycle with no
+    // halt request for it, doc/ctm.rst) and nothing else asks to halt it.
+    for (int i = 0; i < env.num_cores; i++)
+    if (e.resumed[i] && e.new_halt[i] && (res_other[i] || n_hev[i] != 1)) e.ambiguous = 1'b1;
     e.halted = h;
     return e;
   endfunction

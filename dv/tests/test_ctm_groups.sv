@@ -3,12 +3,13 @@
 // (main; with one core only the single-core shape exists): a core alone, pairs, all cores,
 // two disjoint groups, a core in no group beside a group, for halt groups and for resume
 // groups, reached by RC_CMD and by a software pulse on a channel routed to halt or resume
-// one member; a member halting by itself halts its group one crossing later. Then +ROUNDS
-// random rounds: random groups, gates, input masks (core-halted inputs, so halts cascade
-// through channels), output masks (halt, resume, trigger unit, interrupt), random starting
-// states and a random stimulus (RC_CMD halt or resume of one core, software pulses, a core
-// halting by itself); every outcome is predicted by the base's reference and checked after
-// the block settles. The core models answer with random delays from 0 to 6 cycles and gaps
+// one member; a member halting by itself halts its group one crossing later; a halt for a
+// member already halted still halts the rest of its group; a core that leaves the halt by
+// itself reads RUNNING and halts again. Then +ROUNDS random rounds: random groups, gates,
+// input masks (core-halted inputs, so halts cascade through channels), output masks (halt,
+// resume, trigger unit, interrupt), random starting states and a random stimulus (RC_CMD
+// halt or resume of one core, software pulses, a core halting by itself); every outcome is
+// predicted by the base's reference and checked after the block settles. The core models answer with random delays from 0 to 6 cycles and gaps
 // of 0 to 2 cycles with both pins low.
 //   +ROUNDS=<n> random rounds (default 40)
 class test_ctm_groups #(
@@ -88,6 +89,42 @@ class test_ctm_groups #(
           ));
   endtask
 
+  // A halt requested for a member that is already halted still halts the rest of its group
+  // (the group expansion does not depend on the member's state): RC_CMD (how 0) or a channel
+  // routed to halt it (how 1).
+  task halt_halted_member(string nm, int g[4], int via, int how);
+    stim_t s;
+    set_states(4'(1 << via), {nm, " start"});
+    hgroups(g);
+    s = '{default: 0};
+    if (how == 0) s.cmd_halt[via] = 1'b1;
+    else begin
+      set_out(3, 10'(1 << (OUT_HALT0 + via)));
+      set_gate(4'b1000);
+      s.sw = 4'b1000;
+    end
+    round(s, $sformatf(
+          "halt shape %s via halted core %0d (%s)", nm, via, how == 0 ? "RC_CMD" : "channel"));
+  endtask
+
+  // A core that leaves the halt by itself (no resume request, a core reset) reads RUNNING
+  // and can be halted again.
+  task leave_halt(int c);
+    stim_t s;
+    logic [31:0] st;
+    string where = $sformatf("core %0d leaves the halt by itself", c);
+    set_states(4'(1 << c), {where, ": start"});
+    env.rc[c].set_state(0);
+    settle(where);
+    crd(rc_ofs(c, O_RC_STATUS), st);
+    if ({st[11:8], st[5:0]} != 10'h002)
+      env.fail($sformatf("%s: RC_STATUS %03h, expected running", where, st[11:0]));
+    clear_status();
+    s = '{default: 0};
+    s.cmd_halt[c] = 1'b1;
+    round(s, {where, ": halted again"});
+  endtask
+
   task directed();
     int alone[4] = '{-1, -1, -1, -1};
     int pairs[4] = '{0, 0, 1, 1};
@@ -98,7 +135,10 @@ class test_ctm_groups #(
       halt_shape("single", alone, c, c % 3);
       resume_shape("single", alone, c, c % 2);
     end
+    leave_halt(env.num_cores - 1);
     if (env.num_cores < 4) return;
+    halt_halted_member("pairs", pairs, 1, 0);
+    halt_halted_member("all", all, 2, 1);
     halt_shape("pairs", pairs, 0, 0);
     halt_shape("pairs", pairs, 3, 1);
     halt_shape("pairs", pairs, 2, 2);
@@ -121,6 +161,27 @@ class test_ctm_groups #(
     resume_shape("one in none", none, 2, 0);
     resume_shape("alone in a group", none, 3, 0);
   endtask
+
+  function void show_config(string where);
+    string g = "";
+    for (int i = 0; i < env.num_cores; i++)
+    g = {
+      g,
+      $sformatf(
+        " core %0d: halt %s, resume %s;",
+        i,
+        hgrp_en[i] ? $sformatf(
+          "%0d", hgrp[i]
+        ) : "-",
+        rgrp_en[i] ? $sformatf(
+          "%0d", rgrp[i]
+        ) : "-"
+      )
+    };
+    $display("%s: groups%s gates %01h", where, g, gate);
+    for (int ch = 0; ch < 4; ch++)
+    $display("%s: channel %0d in %08h out %03h", where, ch, in_ch[ch], out_ch[ch]);
+  endfunction
 
   function bit chance(int unsigned pct);
     return $urandom_range(99) < pct;
@@ -182,6 +243,7 @@ class test_ctm_groups #(
     $display("round %0d: halted %04b; pulses %01h, halt %04b, resume %04b, self %04b", r, h, s.sw,
              s.cmd_halt, s.cmd_res, s.self_halt);
     $display("round %0d: expected halted %04b, channels %01h", r, e.halted, e.fired);
+    show_config($sformatf("round %0d", r));
     mark();
     apply(s);
     settle($sformatf("random round %0d", r));

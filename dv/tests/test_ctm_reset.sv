@@ -118,25 +118,27 @@ class test_ctm_reset #(
       set_out(ch, 10'($urandom) & 10'h30F);
     end
     set_gate(4'($urandom));
+    // Running cores: a halt held open (half), a halt command sent just before the reset, or
+    // nothing; halted cores: a resume or a step held open, a resume command, or nothing.
     for (int i = 0; i < env.num_cores; i++) begin
-      kind[i] = $urandom_range(4);
+      int unsigned p = $urandom_range(99);
+      if (!env.rc[i].is_halted()) kind[i] = (p < 50) ? 0 : ((p < 80) ? 3 : 4);
+      else kind[i] = (p < 35) ? 1 : ((p < 70) ? 2 : ((p < 85) ? 3 : 4));
+      if (kind[i] <= 2) begin
+        env.rc[i].stall = 1;
+        rc_cmd(i, (kind[i] == 0) ? CMD_HALT : ((kind[i] == 1) ? CMD_RESUME : CMD_STEP));
+      end
+    end
+    env.wait_sys(40);
+    for (int i = 0; i < env.num_cores; i++) begin
+      bit open;
       case (kind[i])
-        0: begin  // halt request held open
-          if (env.rc[i].is_halted()) kind[i] = 4;
-          else begin
-            env.rc[i].stall = 1;
-            rc_cmd(i, CMD_HALT);
-          end
-        end
-        1, 2: begin  // resume or step request held open
-          if (!env.rc[i].is_halted()) kind[i] = 4;
-          else begin
-            env.rc[i].stall = 1;
-            rc_cmd(i, (kind[i] == 1) ? CMD_RESUME : CMD_STEP);
-          end
-        end
-        default: ;
+        0: open = env.rc[i].vif.halt_req === 1'b1;
+        1: open = env.rc[i].vif.resume_req === 1'b1 && env.rc[i].vif.step === 1'b0;
+        2: open = env.rc[i].vif.resume_req === 1'b1 && env.rc[i].vif.step === 1'b1;
+        default: open = 1;
       endcase
+      if (!open) env.fail($sformatf("%s: core %0d: handshake %0d not open", where, i, kind[i]));
     end
     // Software pulses for a while (stopped before the reset: an APB access is not cut).
     pulse_stop = 0;
@@ -146,7 +148,8 @@ class test_ctm_reset #(
     env.wait_sys($urandom_range(20, 60));
     pulse_stop = 1;
     wait (!pulse_on);
-    for (int i = 0; i < env.num_cores; i++) if (kind[i] == 3) rc_cmd(i, CMD_HALT);
+    for (int i = 0; i < env.num_cores; i++)
+      if (kind[i] == 3) rc_cmd(i, env.rc[i].is_halted() ? CMD_RESUME : CMD_HALT);
     env.wait_sys($urandom_range(8));
     $display("%s: handshakes %0d %0d %0d %0d (0 halt, 1 resume, 2 step open, 3 command sent)",
              where, kind[0], kind[1], kind[2], kind[3]);

@@ -1,17 +1,18 @@
 // test_ctm_step: single step on each core (doc/ctm.rst, Run control of one core: Step, Step
 // counting; Halt and resume groups: a step is never extended to a group). Each core retires
-// random streams in the background (one slot event in ten a trap slot). Per core, +STEPS
-// steps from the halted state by RC_CMD_i.STEP: the first half on a core that stops by itself
-// after one event (the core model retires exactly one event in slot 0, then halts after 0 to
-// 3 cycles), the second half on a core that treats rc_step_o as a hint and stops only on the
-// block's halt request (it retires meanwhile, so STEP_RET may be 2 or 3). Meanwhile the core
-// is in a halt group with every other core, and channel 0 maps the core-halted input of the
-// stepped core to halt the others and to the interrupt: the halt that ends a step must fire
-// nothing. Checks after each step: the core halted again, one step answered, exactly one
-// event retired on the self-stopping core; RC_STATUS.STEP_RET equal to the model's count of
-// non-trap slots in the step (saturated at 3), HALTED set, STEP_OPEN and BUSY clear;
-// RC_EVENT resumed and step done set, halted clear; no other core halted, CTM_CH_STATUS 0.
-// A step written to a running core is ignored (no handshake, no event). +STEPS=<n> (default 8)
+// random streams in the background (a trap at 30 % of the generator's steps, so a step's one
+// event is sometimes a trap slot). Per core, +STEPS steps from the halted state by
+// RC_CMD_i.STEP: the first half on a core that stops by itself after one event (the core
+// model retires exactly one event in slot 0, then halts after 0 to 3 cycles), the second half
+// on a core that treats rc_step_o as a hint and stops only on the block's halt request (it
+// retires meanwhile, so STEP_RET may be 2 or 3). Meanwhile the core is in a halt group with
+// every other core, and channel 0 maps the core-halted input of the stepped core to halt the
+// others and to the interrupt: the halt that ends a step must fire nothing. Checks after each
+// step: the core halted again, one step answered, exactly one event retired on the
+// self-stopping core; RC_STATUS.STEP_RET equal to the model's count of non-trap slots in the
+// step (saturated at 3), HALTED set, STEP_OPEN and BUSY clear; RC_EVENT resumed and step
+// done set, halted clear; no other core halted, CTM_CH_STATUS 0. A step written to a running
+// core is ignored (no handshake, no event). +STEPS=<n> (default 8)
 class test_ctm_step #(
   int RW = 2
 ) extends test_ctm_base #(RW);
@@ -84,7 +85,7 @@ class test_ctm_step #(
 
   virtual task run();
     int unsigned steps = arg_int("STEPS", 8);
-    bg_trap_pct = 10;
+    bg_trap_pct = 30;
     start_bg();
     clear_matrix();
     clear_status();

@@ -54,6 +54,7 @@ class test_ctm_xtrig #(
     stim_t s;
     exp_t e;
     string where;
+    string src;
     where = $sformatf("%s to %s, channel %0d, gate %s", ic.name(), oc.name(), ch,
                       open ? "open" : "closed");
     // A comparator on a core's pc needs that core running.
@@ -125,8 +126,11 @@ class test_ctm_xtrig #(
       default: sw_pulse(4'(1 << ch));
     endcase
     settle(where);
-    $display("%s (%s): halted %04b -> %04b, channels %01h", where,
-             use_tap ? "tap comparator" : $sformatf("core %0d", sc), start, e.halted, e.fired);
+    if (ic inside {IC_CMP, IC_TRIG})
+      src = use_tap ? " (tap comparator)" : $sformatf(" (comparator on core %0d)", sc);
+    else if (ic == IC_HALT) src = $sformatf(" (core %0d)", sc);
+    else src = "";
+    $display("%s%s: halted %04b -> %04b, channels %01h", where, src, start, e.halted, e.fired);
     check_round(e, where, ic == IC_TRIG);
     if (ic inside {IC_CMP, IC_TRIG}) cmp_off(k);
     if (ic == IC_TRIG) twr(12'h000, 32'h0);
