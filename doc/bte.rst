@@ -208,7 +208,9 @@ Clock gating
 D1 to D3, C1 to C4, ``prev``, the buffer and the message builder run on ``gclk`` from one
 ``idl_clk_gate``. The capture, the tracker, the register slice, the mode control, the flush
 requests, the fresh flags and the ``TIME`` count stay on ``clk_i``. The enable is
-``!rst_ni || !BTE_CLKGATE[31] || !quiet || (enabled && idle_count < BTE_CLKGATE[15:0])``,
+``!rst_ni || cg_force_i || !BTE_CLKGATE[31] || !quiet || (enabled && idle_count <
+BTE_CLKGATE[15:0])`` (``cg_force_i``: the power controller's policy input, high while
+``PWR_CTRL.SRC_CG_EN`` is clear, :doc:`pwr`),
 where ``quiet`` means: no fresh capture with a ``VALID`` high or a ``READY`` different from
 the previous cycle's (an ungated 5-flop copy of the readies) while the requested or the
 current mode is not ``BMODE_OFF``, no such activity in D1 to D3

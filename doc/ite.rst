@@ -293,7 +293,9 @@ Clock gating
 
 The record buffer and stages 2 to 4 run on ``gclk`` from one ``idl_clk_gate``. Stage 1,
 the clock-gate control and the register slice stay on ``clk_i``. The enable is
-``!rst_ni || !ITE_CLKGATE[31] || !quiet || (EN && idle_count < ITE_CLKGATE[15:0])``, where
+``!rst_ni || cg_force_i || !ITE_CLKGATE[31] || !quiet || (EN && idle_count < ITE_CLKGATE[15:0])``
+(``cg_force_i`` is the power controller's policy input, high while ``PWR_CTRL.SRC_CG_EN`` is
+clear, :doc:`pwr`), where
 ``quiet`` means no entry in the buffer, no record in stages 2 to 4, no open or offered
 message, no flush completion pulse pending, no valid slot in the ingress register, no
 waiting flush request or open overflow, and no flush request arriving in this cycle (an

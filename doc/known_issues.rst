@@ -7,10 +7,6 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* Power controller: the policy input of the encoders' own clock gates (``PWR_CTRL.SRC_CG_EN``
-  forcing the instruction and bus encoders' gates open, :doc:`pwr`, Idle gating) is not wired:
-  it passes through ``idl_core_trace`` and ``idl_tap_trace``, whose ports change with the
-  shared source link; until then those gates follow only their own ``CLKGATE`` registers.
 * The halt latency across a halt group (12 cycles) is measured by the ``ctm_latency_*`` tests
   (:doc:`ctm`, What was run); the quiesce latency by the power tests (:doc:`testplan`).
 

@@ -145,9 +145,12 @@ memory sink (``idl_sink_mem``, behind the read side of its dual-clock FIFO). Eac
   gated; the on-chip sink is idle between words also while it captures.
 
 The encoders' own gates (instruction encoder, bus encoder) take ``PWR_CTRL[2]`` as a policy
-input: with it clear they stay open whatever their own ``CLKGATE`` register says. This input is
-wired through the per-source trace paths (``idl_core_trace``, ``idl_tap_trace``); see
-:doc:`known_issues` for its state.
+input ``cg_force_i`` (``idl_ite``, ``idl_bte``, through ``idl_core_trace`` and
+``idl_tap_trace``): with ``SRC_CG_EN`` clear their enable is forced high, whatever their own
+``CLKGATE`` register says. Instruction encoder *i* gets it through ``idl_sync_2ff`` in core
+domain *i* (``core_cg_force[i]``, two or three core edges after the write); the bus encoders
+are in the system domain and take the register directly (``sys_cg_force``). The trigger's
+comparator slices keep their own rule (a slice that is not selected is gated).
 
 Interface
 ---------

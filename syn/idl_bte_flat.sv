@@ -16,6 +16,7 @@ module idl_bte_flat
   input  logic                   clk_i,             // system clock
   input  logic                   rst_ni,            // synchronous reset
   input  logic                   scan_en_i,         // DFT: clock gate open
+  input  logic                   cg_force_i,        // power policy: gate open
   // capture register copy of the tap
   input  logic                   cap_awvalid_i,
   input  logic                   cap_awready_i,
@@ -170,18 +171,19 @@ module idl_bte_flat
     .MAX_OUTSTANDING(MAX_OUTSTANDING),
     .DICT_ENTRIES   (DICT_ENTRIES)
   ) u_bte (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .scan_en_i(scan_en_i),
-    .cap      (cap),
-    .cap_en_i (cap_en_i),
-    .cap_en_o (cap_en_o),
-    .evt      (evt),
-    .ts_i     (ts_i),
-    .msg      (msg),
-    .flush    (flush),
-    .regs     (regs),
-    .idle_o   (idle_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .scan_en_i (scan_en_i),
+    .cg_force_i(cg_force_i),
+    .cap       (cap),
+    .cap_en_i  (cap_en_i),
+    .cap_en_o  (cap_en_o),
+    .evt       (evt),
+    .ts_i      (ts_i),
+    .msg       (msg),
+    .flush     (flush),
+    .regs      (regs),
+    .idle_o    (idle_o)
   );
 
   assign msg_valid_o   = msg.valid;

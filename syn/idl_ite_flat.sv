@@ -14,6 +14,7 @@ module idl_ite_flat
   input  logic                                 clk_i,          // core clock
   input  logic                                 rst_ni,         // synchronous reset
   input  logic                                 scan_en_i,      // DFT: clock gate open
+  input  logic                                 cg_force_i,     // power policy: gate open
   // retirement ingress
   input  logic [RETIRE_WIDTH-1:0]              rt_valid_i,     // slot valid
   input  logic [RETIRE_WIDTH-1:0][PC_W-1:0]    rt_pc_i,        // pc or epc
@@ -87,15 +88,16 @@ module idl_ite_flat
     .RETIRE_WIDTH(RETIRE_WIDTH),
     .DICT_ENTRIES(DICT_ENTRIES)
   ) u_ite (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .scan_en_i(scan_en_i),
-    .retire   (retire),
-    .ts_i     (ts_i),
-    .msg      (msg),
-    .flush    (flush),
-    .regs     (regs),
-    .idle_o   (idle_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .scan_en_i (scan_en_i),
+    .cg_force_i(cg_force_i),
+    .retire    (retire),
+    .ts_i      (ts_i),
+    .msg       (msg),
+    .flush     (flush),
+    .regs      (regs),
+    .idle_o    (idle_o)
   );
 
 endmodule

@@ -1,7 +1,8 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
 #   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|sink_mem|trig|trig_cmp|axi_tracker|
-#        pmu|bte|ctm|runctl|jtag|ts_sync|sync_gray  units to run (default: all but the last three)
+#        pmu|bte|ctm|runctl|pwr|jtag|ts_sync|sync_gray  units to run (default: all but the last
+#        three)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -12,7 +13,7 @@ ifeq ($(strip $(FLOW_HOME)),)
 endif
 
 UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel sink_mem trig trig_cmp \
-             axi_tracker pmu bte ctm runctl
+             axi_tracker pmu bte ctm runctl pwr
 CONFIG    ?= main
 SNAPSHOT  ?= 1
 SYN_BUILD ?= build/syn
@@ -52,6 +53,9 @@ params_bte         = MAX_OUTSTANDING $(call cfg_param,MAX_OUTSTANDING) \
 # The cross-trigger hub; the run control of one core with its crossings.
 params_ctm       = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS)
 params_runctl    = RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH)
+# The power and clock controller, alone behind its flat-port top.
+params_pwr       = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
+                   RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH)
 # The debug-access unit (TAP, port, frame 9) has no configuration parameter.
 params_jtag      =
 

@@ -21,6 +21,7 @@ module idl_bte #(
   input  logic                      clk_i,      // ungated system clock
   input  logic                      rst_ni,     // synchronous reset, active low
   input  logic                      scan_en_i,  // DFT: forces the clock gate open
+  input  logic                      cg_force_i, // power policy: keep the gate open
   // capture register and tracker
   idl_axi_if.tap                    cap,        // registered tap channels
   input  logic                      cap_en_i,   // capture enabled, aligned with cap
@@ -154,7 +155,7 @@ module idl_bte #(
   end
 
   // Reset needs the clock (synchronous reset of the gated registers).
-  assign clk_en = !rst_ni || !cfg_cg_en || !quiet ||
+  assign clk_en = !rst_ni || cg_force_i || !cfg_cg_en || !quiet ||
                   ((cur_mode != BMODE_OFF) && (idle_cnt_q < cfg_cg_cycles));
   assign gated  = !clk_en;
   assign idle_o = quiet && !flush.req && !reg_flush_req;

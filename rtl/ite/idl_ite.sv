@@ -22,6 +22,7 @@ module idl_ite #(
   input  logic                      clk_i,      // ungated core clock
   input  logic                      rst_ni,     // synchronous reset, active low
   input  logic                      scan_en_i,  // DFT: forces the clock gate open
+  input  logic                      cg_force_i, // power policy: keep the gate open
   // retirement ingress
   idl_retire_if.enc                 retire,     // RETIRE_WIDTH slots per cycle
   // timestamp
@@ -174,7 +175,8 @@ module idl_ite #(
   end
 
   // Reset needs the clock (synchronous reset of the gated registers).
-  assign clk_en = !rst_ni || !cfg_cg_en || !quiet || (cfg_en && (idle_cnt_q < cfg_cg_cycles));
+  assign clk_en = !rst_ni || cg_force_i || !cfg_cg_en || !quiet ||
+                  (cfg_en && (idle_cnt_q < cfg_cg_cycles));
   assign gated  = !clk_en;
   assign idle_o = quiet;
 

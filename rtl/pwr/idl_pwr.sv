@@ -89,8 +89,9 @@ module idl_pwr
   input  logic                  m_wvalid_i,        // WVALID
   input  logic                  m_bvalid_i,        // BVALID
   input  logic                  m_bready_i,        // BREADY
-  // policy for the encoders' own gates (system domain, gated clock)
-  output logic                  src_cg_en_o,       // PWR_CTRL.SRC_CG_EN
+  // policy for the encoders' own gates: keep them open (PWR_CTRL.SRC_CG_EN clear)
+  output logic [NC-1:0]         core_cg_force_o,   // instruction encoder i (core i domain)
+  output logic                  sys_cg_force_o,    // bus encoders (system domain)
   // register frame 7 (system domain, gated clock)
   idl_reg_if.dev                regs               // AW = FRAME_OFS_W
 );
@@ -515,15 +516,19 @@ module idl_pwr
   // Core always-on parts (core_clk_i[i])
   // =========================================================================================
   for (genvar i = 0; i < NC; i++) begin : g_core
+    logic cg_en_c;  // PWR_CTRL.SRC_CG_EN in core domain i
+
     idl_sync_2ff #(
-      .W        (3),
-      .RESET_VAL(3'b0)
+      .W        (4),
+      .RESET_VAL({CTRL_RESET[CTRL_SRC_CG_EN], 3'b0})
     ) u_sync_t2c (
       .clk_i (core_clk_i[i]),
       .rst_ni(core_rst_ni[i]),
-      .d_i   ({gate_off_q[i], iso_sys_q, iso_core_q[i]}),
-      .q_o   ({gate_off_c[i], iso_sys_c[i], iso_core_c[i]})
+      .d_i   ({cfg_ctrl[CTRL_SRC_CG_EN], gate_off_q[i], iso_sys_q, iso_core_q[i]}),
+      .q_o   ({cg_en_c, gate_off_c[i], iso_sys_c[i], iso_core_c[i]})
     );
+
+    assign core_cg_force_o[i] = !cg_en_c;
 
     // The run control needs no isolation: it runs on core_gclk_o[i], which is closed while
     // the core is quiesced, so it samples nothing from the core then.
@@ -568,7 +573,7 @@ module idl_pwr
     .gated_o      (msink_gated)
   );
 
-  assign src_cg_en_o = cfg_ctrl[CTRL_SRC_CG_EN];
+  assign sys_cg_force_o = !cfg_ctrl[CTRL_SRC_CG_EN];
 
   // =========================================================================================
   // Frame 7 and its status (gated system clock)

@@ -19,6 +19,7 @@ module idl_core_trace
   input  logic                                  clk_i,          // core clock
   input  logic                                  rst_ni,         // core synchronous reset
   input  logic                                  scan_en_i,      // DFT: clock gates open
+  input  logic                                  cg_force_i,     // power policy: gate open
   // retirement ingress (core domain)
   input  logic [RETIRE_WIDTH-1:0]               rt_valid_i,     // slot valid
   input  logic [RETIRE_WIDTH-1:0][PC_W-1:0]     rt_pc_i,        // pc or epc
@@ -75,15 +76,16 @@ module idl_core_trace
     .RETIRE_WIDTH(RETIRE_WIDTH),
     .DICT_ENTRIES(DICT_ENTRIES)
   ) u_ite (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .scan_en_i(scan_en_i),
-    .retire   (retire),
-    .ts_i     (ts),
-    .msg      (msg),
-    .flush    (flush),
-    .regs     (regs),
-    .idle_o   (ite_idle)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .scan_en_i (scan_en_i),
+    .cg_force_i(cg_force_i),
+    .retire    (retire),
+    .ts_i      (ts),
+    .msg       (msg),
+    .flush     (flush),
+    .regs      (regs),
+    .idle_o    (ite_idle)
   );
 
   idl_src_link #(

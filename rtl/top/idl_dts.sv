@@ -265,6 +265,8 @@ module idl_dts
   logic [NS-1:0]         pwr_flush_req;   // flush of funnel input k with SYNC (trace pulse)
   logic                  ts_stop;         // timestamp holds while the subsystem is stopped
   logic                  apb_penable_pwr; // PENABLE to the APB slave (setup after a wake)
+  logic [NC-1:0]         core_cg_force;   // keep instruction encoder i's gate open (core i)
+  logic                  sys_cg_force;    // keep the bus encoders' gates open (system)
 
   // ---- register path (system domain) ---------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
@@ -464,6 +466,7 @@ module idl_dts
       .clk_i        (core_gclk[i]),
       .rst_ni       (core_rst_n[i]),
       .scan_en_i    (dft_scan_en_i),
+      .cg_force_i   (core_cg_force[i]),
       .rt_valid_i   (rt_valid_iso[i]),
       .rt_pc_i      (rt_pc_i[i]),
       .rt_itype_i   (rt_itype_i[i]),
@@ -566,6 +569,7 @@ module idl_dts
       .clk_i        (sys_gclk),
       .rst_ni       (sys_rst_n),
       .scan_en_i    (dft_scan_en_i),
+      .cg_force_i   (sys_cg_force),
       .tap          (tap_if),
       .regs          (sys_regs[SYSF_BTE0+j]),
       .pmu_regs      (sys_regs[SYSF_PMU0+j]),
@@ -966,7 +970,6 @@ module idl_dts
   logic [NC-1:0] core_idle_v;   // core_idle as a vector
   logic          sink_wake;     // on-chip sink: word, frame access or trigger arriving
   logic          msink_wake;    // memory sink: word, frame access or trigger arriving
-  logic          src_cg_en;     // PWR_CTRL.SRC_CG_EN, policy for the encoders' own gates
 
   always_comb begin
     for (int unsigned i = 0; i < NC; i++) begin
@@ -1033,14 +1036,10 @@ module idl_dts
     .m_wvalid_i        (m_axi.wvalid),
     .m_bvalid_i        (m_axi.bvalid),
     .m_bready_i        (m_axi.bready),
-    .src_cg_en_o       (src_cg_en),
+    .core_cg_force_o   (core_cg_force),
+    .sys_cg_force_o    (sys_cg_force),
     .regs              (sys_regs[SYSF_PWR])
   );
-
-  // src_cg_en is the policy input of the encoders' own gates, not connected yet
-  // (doc/known_issues.rst).
-  logic unused_pwr;
-  assign unused_pwr = src_cg_en;
 
   // Inputs and status of units not yet built are not observed.
   logic unused_status;

@@ -23,6 +23,7 @@ module idl_tap_trace
   input  logic                  clk_i,          // system clock
   input  logic                  rst_ni,         // system synchronous reset
   input  logic                  scan_en_i,      // DFT: clock gates open
+  input  logic                  cg_force_i,     // power policy: encoder gate open
   // passive AXI4 tap (system domain)
   idl_axi_if.tap                tap,            // the tap's pins
   // register frame of the encoder (system domain)
@@ -106,18 +107,19 @@ module idl_tap_trace
     .MAX_OUTSTANDING(MAX_OUTSTANDING),
     .DICT_ENTRIES   (DICT_ENTRIES)
   ) u_bte (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .scan_en_i(scan_en_i),
-    .cap      (cap),
-    .cap_en_i (cap_en_q),
-    .cap_en_o (cap_req),
-    .evt      (evt),
-    .ts_i     (ts_i),
-    .msg      (msg),
-    .flush    (flush),
-    .regs     (regs),
-    .idle_o   (bte_idle)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .scan_en_i (scan_en_i),
+    .cg_force_i(cg_force_i),
+    .cap       (cap),
+    .cap_en_i  (cap_en_q),
+    .cap_en_o  (cap_req),
+    .evt       (evt),
+    .ts_i      (ts_i),
+    .msg       (msg),
+    .flush     (flush),
+    .regs      (regs),
+    .idle_o    (bte_idle)
   );
 
   idl_src_link #(

@@ -1,0 +1,11 @@
+# OpenROAD flow configuration of the power and clock controller idl_pwr (make synth-unit
+# UNIT=pwr). The flat-port top syn/idl_pwr_flat.sv carries the register interface to ports.
+# UNIT_PARAMS (from the shipped configuration) gives NUM_CORES, RETIRE_WIDTH and NUM_TAPS.
+include $(dir $(DESIGN_CONFIG))orfs_asap7.mk
+
+export DESIGN_NAME       = idl_pwr_flat
+export DESIGN_NICKNAME   = idl_pwr
+export VERILOG_FILES     = $(syn_common_files) $(call syn_unit_files,common) \
+                           $(call syn_unit_files,pwr) $(SYN_DIR)idl_pwr_flat.sv
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
+export SDC_FILE          = $(SYN_DIR)idl_pwr.sdc
