@@ -11,9 +11,8 @@
 //   arbiter) with its frame 9 (idl_dap_regs).
 // Reset: one idl_rst_sync per domain (test-mode bypass), 2 cycles of its clock to leave.
 // Run control: the cross-trigger hub idl_ctm (frame 6, system) and one idl_runctl per core.
-// Units not yet built drive constants: Q-Channel requests accepted at once (QACCEPTn follows
-//   the synchronized QREQn, no deny, no active); the power-controller flush requests are low
-//   and the timestamp never stops.
+// Power: idl_pwr (frame 7) gates every domain's clock and the sinks' clocks and serves the
+//   Q-Channels; its always-on parts run on the input clocks (doc/pwr.rst).
 // Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
 //   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
@@ -1041,16 +1040,9 @@ module idl_dts
     .regs              (sys_regs[SYSF_PWR])
   );
 
-  // Inputs and status of units not yet built are not observed.
-  logic unused_status;
-  always_comb begin
-    // jtag_active and dap_pwrup_req are the power controller's wake and keep-awake sources
-    // once it is built.
-    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, tap_idle, ctm_q_grant,
-                      ctm_q_deny, ctm_wake, ctm_busy, sys_src_idle, jtag_active, dap_pwrup_req};
-    for (int unsigned i = 0; i < NC; i++) begin
-      unused_status = unused_status ^ core_idle[i];
-    end
-  end
+  // The trace-domain binary count of the timestamp generator has no consumer (every domain
+  // takes the Gray code).
+  logic unused_ts;
+  assign unused_ts = ^ts;
 
 endmodule
