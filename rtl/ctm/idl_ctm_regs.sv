@@ -59,6 +59,7 @@ module idl_ctm_regs
   localparam int unsigned CHI_W = $clog2(NUM_CTI_CH);  // channel index
   localparam int unsigned CI_W = $clog2(MAX_CORES);  // core index
   localparam int unsigned NCMD = 3;  // RC_CMD command bits
+  localparam int unsigned RCC_W = RCC_RGRP_EN + 1;  // RC_CTRL bits stored
 
   if (RCE_W > NUM_CTI_CH) begin : g_check_w1c
     $error("idl_ctm_regs: RC_EVENT must fit the W1C field width");
@@ -124,7 +125,8 @@ module idl_ctm_regs
   logic [NUM_CTI_CH-1:0]                  gate_new;  // CTM_GATE after the write
   logic [NUM_CTI_CH-1:0][CTM_NUM_EVT-1:0] in_q;
   logic [NUM_CTI_CH-1:0][CTM_OUT_W-1:0]   out_q;
-  logic [NC-1:0][REG_DATA_W-1:0]          rc_ctrl_q;  // RC_CTRL_i, implemented bits only
+  logic [NC-1:0][RCC_W-1:0]               rc_ctrl_q;  // RC_CTRL_i [6:0]
+  logic [RCC_W-1:0]                       rc_ctrl_new;  // RC_CTRL addressed, after the write
   localparam logic [REG_DATA_W-1:0] RC_CTRL_BITS =
       REG_DATA_W'((((1 << GRP_W) - 1) << RCC_HGRP) | (1 << RCC_HGRP_EN)
                   | (((1 << GRP_W) - 1) << RCC_RGRP) | (1 << RCC_RGRP_EN));
@@ -162,13 +164,23 @@ module idl_ctm_regs
     end
   end
 
+  // The core addressed, by parallel compare (no index wider than the array).
+  always_comb begin
+    rc_ctrl_new = '0;
+    for (int unsigned i = 0; i < NC; i++) begin
+      if (32'(core_i) == i) begin
+        rc_ctrl_new = RCC_W'(wr32(REG_DATA_W'(rc_ctrl_q[i]), reg_wdata_i, bmask) & RC_CTRL_BITS);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rc_ctrl_q <= '0;
     end else if (wr && is_rc && (rc_w == RCW_CTRL)) begin
       for (int unsigned i = 0; i < NC; i++) begin
         if (32'(core_i) == i) begin
-          rc_ctrl_q[i] <= wr32(rc_ctrl_q[i], reg_wdata_i, bmask) & RC_CTRL_BITS;
+          rc_ctrl_q[i] <= rc_ctrl_new;
         end
       end
     end
@@ -269,7 +281,7 @@ module idl_ctm_regs
         rd_status[RCS_Q_ACT]       = q_active_i[i];
         rd_status[RCS_WAKE]        = wake_i[i];
         unique case (rc_w)
-          RCW_CTRL:   rd_rc = rc_ctrl_q[i];
+          RCW_CTRL:   rd_rc = REG_DATA_W'(rc_ctrl_q[i]);
           RCW_STATUS: rd_rc = rd_status;
           RCW_EVENT:  rd_rc = REG_DATA_W'(rc_event_q[i]);
           default:    rd_rc = '0;  // RC_CMD is write-only
