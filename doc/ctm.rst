@@ -663,7 +663,8 @@ On the RTL as first wired at the top (both shipped configurations unless named):
   (``ctm_latency_200_400_m``), 6.78 with 800 MHz cores (``ctm_latency_800_400_m``), 8.89 in
   the smallest configuration (``ctm_latency_450_400_s``); target 12, bound 10 (Halt latency).
 * ``make synth-unit UNIT="ctm runctl"`` (main configuration, ASAP7, before placement;
-  figures after synthesis and after floorplan are equal):
+  figures after synthesis and after floorplan are equal; ``ctm`` rerun on the final frame 6
+  registers):
 
   .. list-table::
      :header-rows: 1
@@ -674,11 +675,11 @@ On the RTL as first wired at the top (both shipped configurations unless named):
        - Worst setup slack, slow corner
        - Worst path
      * - ``ctm`` (``idl_ctm_flat``, 4 cores, 4 taps)
-       - 1552
-       - 206.8 um^2
+       - 1595
+       - 211.0 um^2
        - 424 ps at 400 MHz
        - hit input through the matrix, group and queue to ``cmd_valid_o`` (both ports with
-         30 % of the period outside); register to register 1852 ps
+         30 % of the period outside); register to register 1847 ps
      * - ``runctl`` (``idl_runctl``, 2 slots)
        - 434
        - 76.2 um^2
