@@ -50,7 +50,7 @@ set_output_delay [expr {$trace_period * $io_fraction}] -clock trace_clk $trace_o
 # handshakes, frame 7.
 set sys_in [get_ports {q_grant_i* q_deny_i* wake_i* ctm_busy_i tap_idle_i* sys_src_idle_i \
   msink_idle_i msink_wake_i dap_pwrup_req_i dap_access_i apb_psel_i apb_penable_i m_* reg_*}]
-set sys_out [get_ports {q_req_o* q_active_o* src_cg_en_o apb_penable_o reg_ack_o \
+set sys_out [get_ports {q_req_o* q_active_o* sys_cg_force_o apb_penable_o reg_ack_o \
   reg_rdata_o* reg_err_o}]
 set_input_delay  [expr {$sys_period * $io_fraction}] -clock sys_clk $sys_in
 set_output_delay [expr {$sys_period * $io_fraction}] -clock sys_clk $sys_out
@@ -61,7 +61,7 @@ foreach c $core_clks {
   set_input_delay [expr {$core_period * $io_fraction}] -clock $c -add_delay \
     [get_ports {rt_valid_i* rc_halted_i* core_idle_i*}]
   set_output_delay [expr {$core_period * $io_fraction}] -clock $c -add_delay \
-    [get_ports rt_valid_o*]
+    [get_ports {rt_valid_o* core_cg_force_o*}]
 }
 
 # Asynchronous by specification: the Q-Channel requests and the TCK-domain activity level go

@@ -76,8 +76,9 @@ module idl_pwr_flat
   input  logic                   m_wvalid_i,          // WVALID
   input  logic                   m_bvalid_i,          // BVALID
   input  logic                   m_bready_i,          // BREADY
-  // policy
-  output logic                   src_cg_en_o,         // PWR_CTRL.SRC_CG_EN
+  // policy of the encoders' own gates
+  output logic [NC-1:0]          core_cg_force_o,     // instruction encoder i (core i)
+  output logic                   sys_cg_force_o,      // bus encoders (system)
   // register frame 7
   input  logic                   reg_req_i,           // access request
   input  logic                   reg_we_i,            // write access
@@ -157,7 +158,8 @@ module idl_pwr_flat
     .m_wvalid_i        (m_wvalid_i),
     .m_bvalid_i        (m_bvalid_i),
     .m_bready_i        (m_bready_i),
-    .src_cg_en_o       (src_cg_en_o),
+    .core_cg_force_o   (core_cg_force_o),
+    .sys_cg_force_o    (sys_cg_force_o),
     .regs              (regs)
   );
 
