@@ -55,22 +55,22 @@ class qch_ctrl_model;
   bit          verbose = 0;             // print every transition the model makes
 
   // Statistics
-  int unsigned n_req;          // requests made
-  int unsigned n_accept;       // accepted
-  int unsigned n_deny;         // denied
-  int unsigned n_wake;         // Q_STOPPED left because QACTIVE was high
-  int unsigned n_self_exit;    // Q_STOPPED left after the model's own residency
-  int unsigned n_clk_stop;     // accepts after which the clock was stopped
-  int unsigned n_reset;        // handshakes ended by a reset
+  int unsigned n_req = 0;          // requests made
+  int unsigned n_accept = 0;       // accepted
+  int unsigned n_deny = 0;         // denied
+  int unsigned n_wake = 0;         // Q_STOPPED left because QACTIVE was high
+  int unsigned n_self_exit = 0;    // Q_STOPPED left after the model's own residency
+  int unsigned n_clk_stop = 0;     // accepts after which the clock was stopped
+  int unsigned n_reset = 0;        // handshakes ended by a reset
   int unsigned resp_cycles[$]; // cycles from QREQn low to the accept or deny, per request
   qres_e       res_log[$];     // result of every request, in order
   time         t_req;          // time QREQn was driven low, last request
   time         t_resp;         // time the accept or deny was seen, last request
   time         t_exit;         // time QREQn was driven high, last exit
   time         t_run;          // time Q_RUN was seen again, last exit
-  bit          busy;           // a handshake is in progress
-  bit          stop_req;       // ends run_random after the handshake in progress
-  bit          rnd_running;    // run_random is active
+  bit          busy = 0;           // a handshake is in progress
+  bit          stop_req = 0;       // ends run_random after the handshake in progress
+  bit          rnd_running = 0;    // run_random is active
 
   protected bit [31:0] rng_state;
 

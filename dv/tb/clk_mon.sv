@@ -9,20 +9,21 @@
 // names[k]; a root clock (an input clock of the block, or TCK) is marked; every other named
 // clock is a clock the block gates. Inputs with no name are not used.
 interface clk_mon #(
-  parameter int unsigned MAX_CLKS = 64  // clocks watched, at most
+  parameter int unsigned MAX_CLKS = 128  // clocks watched, at most
 ) (
   input logic [MAX_CLKS-1:0] clks  // clocks watched
 );
+  // Initialized at declaration (before any initial block, and not randomized at start).
   string       names[MAX_CLKS];
-  bit          root[MAX_CLKS];       // an input clock of the block (not gated inside)
+  bit          root[MAX_CLKS] = '{default: 1'b0};  // an input clock of the block
   longint      cnt[MAX_CLKS];        // rising edges in the window
   longint      n_short[MAX_CLKS];    // high pulses shorter than min_high_ps[k]
   time         shortest[MAX_CLKS];   // shortest high pulse in the window
-  time         min_high_ps[MAX_CLKS];  // shortest legal high pulse (0: not checked)
+  time         min_high_ps[MAX_CLKS] = '{default: 0};  // shortest legal high pulse (0: none)
   time         rise_t[MAX_CLKS];
-  bit          rise_seen[MAX_CLKS];  // a rising edge was seen in the window
-  int unsigned n_used;                // clocks named (indices 0 .. n_used - 1)
-  bit          armed;                 // the window is open
+  bit          rise_seen[MAX_CLKS] = '{default: 1'b0};  // a rising edge in the window
+  int unsigned n_used = 0;            // clocks named (indices 0 .. n_used - 1)
+  bit          armed = 1'b0;          // the window is open
   time         t_start;
   time         t_stop;
 

@@ -631,6 +631,8 @@ module tb_dts #(
   assign mon_clks[MON_TCK]   = jif.tck;
   assign mon_clks[MON_SGCLK] = dut.sys_gclk;
   assign mon_clks[MON_TGCLK] = dut.trace_gclk;
+  assign mon_clks[MON_SINK]  = dut.u_pwr.u_cg_sink.u_cg.clk_o;
+  assign mon_clks[MON_MSINK] = dut.u_pwr.u_cg_msink.u_cg.clk_o;
   initial begin
     int unsigned half;
     u_clk_mon.set_name(MON_SYS, "sys_clk_i");
@@ -641,6 +643,8 @@ module tb_dts #(
     u_clk_mon.set_root(MON_TCK);
     u_clk_mon.set_name(MON_SGCLK, "sys_gclk");
     u_clk_mon.set_name(MON_TGCLK, "trace_gclk");
+    u_clk_mon.set_name(MON_SINK, "sink_gclk");
+    u_clk_mon.set_name(MON_MSINK, "msink_gclk");
     if (!$value$plusargs("SYS_HALF_PS=%d", half)) half = SYS_HALF;
     u_clk_mon.set_min_high(MON_SGCLK, half - 20);
     u_clk_mon.set_min_high(MON_TGCLK, ((half < TRACE_HALF) ? half : TRACE_HALF) - 20);

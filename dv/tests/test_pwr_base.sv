@@ -39,7 +39,7 @@ class test_pwr_base #(
   int unsigned   acc_words[5][$];  // funnel words taken before each accept
   int unsigned   acc_pkts[5][$];   // packets the core had handed over at each accept
   time           deny_t[5][$];     // QDENY rises
-  bit            watching;
+  bit            watching = 0;
   int unsigned   n_ch;             // channels: cores, then the subsystem at SYS
   string         cfg_name;
 
@@ -137,6 +137,55 @@ class test_pwr_base #(
   endfunction
 
   // ---------------------------------------------------------------------------------------
+  // Stimulus: one stream per core, driven in slices, so that consecutive pieces stay a
+  // legal retirement sequence without a flush between them.
+  // ---------------------------------------------------------------------------------------
+  typedef retire_bfm#(RW)::slot_t slot_t;
+  slot_t       full_q[4][$];
+  int unsigned full_at[4];
+
+  function void gen_full(int c, int unsigned n, int unsigned seed, int unsigned bubble_pct = 20);
+    env.rt[c].gen_random(n, seed);
+    env.rt[c].bubble_pct = bubble_pct;
+    full_q[c] = env.rt[c].events;
+    full_at[c] = 0;
+  endfunction
+
+  // Loads the next n events of core c's stream into its BFM (fewer at the end).
+  function void next_slice(int c, int unsigned n);
+    env.rt[c].events.delete();
+    for (int unsigned i = full_at[c]; i < full_at[c] + n && i < full_q[c].size(); i++)
+    env.rt[c].events.push_back(full_q[c][i]);
+    full_at[c] += env.rt[c].events.size();
+    env.rt[c].done = 0;
+  endfunction
+
+  // Drives the next slice of n events on every core of mask, all at once.
+  task run_slices(bit [3:0] mask, int unsigned n);
+    for (int c = 0; c < env.num_cores; c++) if (mask[c]) next_slice(c, n);
+    env.run_cores(mask);
+  endtask
+
+  // Traffic of dense discontinuities (every slot a jump, so that pieces concatenate legally)
+  // on the cores of mask, n events each at a time, until the funnel output has taken no word
+  // for 100 trace cycles, with the memory-sink slave stopped by the caller.
+  task fill_until_stalled(int unsigned seed, bit [3:0] mask, int unsigned n = 40);
+    int unsigned n0;
+    for (int k = 0; k < 400; k++) begin
+      for (int c = 0; c < env.num_cores; c++) begin
+        if (!mask[c]) continue;
+        gen_dense(c, n, seed * 97 + k * 4 + c + 1);
+        env.rt[c].bubble_pct = 30;
+      end
+      env.run_cores(mask);
+      n0 = env.fun_word_t.size();
+      repeat (100) @(posedge env.ctl.trace_clk);
+      if (env.fun_word_t.size() == n0) return;
+    end
+    env.fail("the funnel output never stalled with the memory-sink slave stopped");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------
   function logic [16:0] core_cnt_addr(int c);
@@ -180,7 +229,10 @@ class test_pwr_base #(
   function longint edges_of(string nm);
     longint n;
     n = env.cmon.count_of(nm);
-    if (n < 0) env.fail({"clock monitor: no clock named ", nm});
+    if (n < 0) begin
+      $display("%s", env.cmon.report());
+      env.fail({"clock monitor: no clock named ", nm});
+    end
     return n;
   endfunction
 

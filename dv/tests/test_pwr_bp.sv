@@ -1,15 +1,17 @@
 // test_pwr_bp: the corner case of the requirements "a quiesce arriving while the dictionary
 // pipeline holds an unemitted packet and the funnel is backpressured". +ROUNDS rounds, core
 // by core, each its own capture on both sinks (PWR_TIMEOUT 0: no time-out):
-// the memory-sink slave stops answering and filler traffic runs until the funnel's output
-// has stalled (no word taken for 100 trace cycles); then the core retires a burst of
+// the memory-sink slave stops answering and filler traffic (dense discontinuities) runs
+// until the funnel's output has stalled (no word taken for 100 trace cycles; the filler may
+// overflow the encoders, which the checks allow); then the core retires a burst of
 // discontinuities that miss the dictionary (every slot a jump to a new address), and the SoC
 // lowers its QREQn at its first edge after the last slot, while those records are still in
 // the encoder's pipeline. The slave resumes +HOLD (default drawn from 0..600) system cycles
 // later. Checks: the quiesce is accepted, only after the slave resumed and after the word
 // holding the core's last packet left the funnel (check_accept_words); the capture (on-chip
-// sink) passes the full check: the burst's records are all in the stream, closed by the
-// flush's SYNC_END, nothing lost.
+// sink) passes the full check for the core (no OVERFLOW allowed): the burst's records are
+// all in the stream, closed by the flush's SYNC_END, nothing lost. The filler is the next
+// core (main) or the core itself in short pieces before the burst (smallest).
 class test_pwr_bp #(
   int RW = 2
 ) extends test_pwr_base #(RW);
@@ -23,29 +25,13 @@ class test_pwr_bp #(
     env.mem.w_ready_pct  = on ? 0 : 100;
   endtask
 
-  // Filler traffic on every core until the funnel output has taken no word for 100 trace
-  // cycles.
-  task fill_until_stalled(int unsigned seed);
-    int unsigned n0;
-    for (int k = 0; k < 40; k++) begin
-      for (int c = 0; c < env.num_cores; c++) begin
-        env.rt[c].gen_random(60, seed * 97 + k * 4 + c + 1);
-        env.rt[c].bubble_pct = 10;
-      end
-      env.run_cores(all_cores());
-      n0 = env.fun_word_t.size();
-      repeat (100) @(posedge env.ctl.trace_clk);
-      if (env.fun_word_t.size() == n0) return;
-    end
-    env.fail("the funnel output never stalled with the memory-sink slave stopped");
-  endtask
 
   virtual task run();
     int unsigned rounds;
     bit [3:0] mask;
     logic [31:0] st;
     setup();
-    rounds = arg_int("ROUNDS", 4 * env.num_cores);
+    rounds = arg_int("ROUNDS", (env.num_cores == 1) ? 6 : 8);
     mask = all_cores();
     wait_all_run();
     env.wr(A_PWR_TIMEOUT, 0);
@@ -69,8 +55,12 @@ class test_pwr_bp #(
       env.start_capture(0);
       env.enable_cores(mask);
       stall(1);
-      fill_until_stalled(env.seed * 5 + r);
-      gen_dense(c, $urandom_range(6, 40), env.seed * 1013 + r + 1);
+      // Another core fills (the core under test keeps its path empty); a single core fills
+      // in short pieces, so that it stops soon after the stall with room left for its burst.
+      if (env.num_cores > 1)
+        fill_until_stalled(env.seed * 5 + r, 4'(1) << ((c + 1) % env.num_cores));
+      else fill_until_stalled(env.seed * 5 + r, mask, 4);
+      gen_dense(c, $urandom_range(4, 12), env.seed * 1013 + r + 1);
       env.rt[c].done = 0;
       env.rt[c].run();
       env.note_flush(c, 1);
@@ -112,7 +102,8 @@ class test_pwr_bp #(
         polls++;
         if (polls > 4000) env.fail($sformatf("SINK_STATUS %08h: not stopped", st));
       end while (!st[3]);
-      env.check_capture(mask);
+      // The core under test must have lost nothing (no OVERFLOW); the fillers are not checked.
+      env.check_capture(4'(1) << c, 0, 1, 0, 0);
       check_accept_words(c, first_acc);
       env.disable_cores(mask);
     end

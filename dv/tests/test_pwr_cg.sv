@@ -43,6 +43,7 @@ class test_pwr_cg #(
     env.fun_rec = 1;
     env.start_capture(0);
     env.enable_cores(mask);
+    for (int c = 0; c < env.num_cores; c++) gen_full(c, 2000, env.seed * 31 + c + 1, 10);
     // On-chip sink: bursts, then a window after the last word.
     worst_over = 0;
     for (int b = 0; b < 12; b++) begin
@@ -52,9 +53,7 @@ class test_pwr_cg #(
       int unsigned n_before;
       longint e;
       c = b % env.num_cores;
-      env.rt[c].gen_random($urandom_range(4, 60), env.seed * 31 + b);
-      env.rt[c].bubble_pct = 10;
-      env.rt[c].done = 0;
+      next_slice(c, $urandom_range(4, 60));
       env.rt[c].run();
       // Let the encoder's message out (idle close) and the funnel drain: the sink then idles.
       env.ite_flush(c, 0);
@@ -84,11 +83,7 @@ class test_pwr_cg #(
     end
     // Bursts with gaps around the closing cycle on every core at once.
     for (int b = 0; b < 8; b++) begin
-      for (int c = 0; c < env.num_cores; c++) begin
-        env.rt[c].gen_random($urandom_range(2, 30), env.seed * 57 + b * 4 + c);
-        env.rt[c].bubble_pct = 50;
-      end
-      env.run_cores(mask);
+      run_slices(mask, $urandom_range(2, 30));
       repeat ($urandom_range(idle / 2, 2 * idle + 4)) @(posedge env.ctl.trace_clk);
     end
     // Memory sink: idle (not capturing); its frame's accesses wake its gate.

@@ -1,5 +1,5 @@
 // test_pwr_idle: subsystem idle and every wake source (doc/pwr.rst, Subsystem quiesce, Wake
-// and QACTIVE). For each wake in +WAKES (default tap,halt,qch,apb,tap_off,self): random
+// and QACTIVE). For each wake in +WAKES (default all of those below): random
 // traffic on every core, retirement quiet, the SoC requests the subsystem quiesce, which must
 // be accepted; over an idle window no clock the block gates may have an edge (clock monitor)
 // while the input clocks and TCK run, and QACTIVE stays low. Then the wake:
@@ -13,7 +13,10 @@
 //   raised QREQn (PREADY low meanwhile), with the right data;
 // - tap_off: the TAP wake disabled in PWR_WAKE_EN: a JTAG read during the stop leaves QACTIVE
 //   low over a second idle window; the SoC exits by itself and the read completes;
-// - self: no wake source; the SoC exits after the window.
+// - self: no wake source; the SoC exits after the window;
+// - tap_stop, halt_stop: tap and halt with the system and trace input clocks stopped by the
+//   SoC after the accept (QACTIVE needs no clock; the SoC restarts the clocks before it raises
+//   QREQn).
 // The timestamp must not count the stopped time (TS_VALUE before and after each stop). At the
 // end the whole capture gets the full check (each stop flushes every core with SYNC).
 class test_pwr_idle #(
@@ -55,7 +58,7 @@ class test_pwr_idle #(
     int unsigned window;
     int unsigned k;
     setup();
-    split(arg_str("WAKES", "tap,halt,qch,apb,tap_off,self"), wakes);
+    split(arg_str("WAKES", "tap,halt,qch,apb,tap_off,self,tap_stop,halt_stop"), wakes);
     window = arg_int("WINDOW", 400);
     mask = all_cores();
     env.clear_expect();
@@ -74,7 +77,13 @@ class test_pwr_idle #(
       int unsigned stopped;
       int unsigned elapsed;
       string wk;
+      bit stopclk;
       wk = wakes[w];
+      stopclk = 0;
+      if (wk.len() > 5 && wk.substr(wk.len() - 5, wk.len() - 1) == "_stop") begin
+        stopclk = 1;
+        wk = wk.substr(0, wk.len() - 6);
+      end
       traffic(300, env.seed * 101 + k);
       k++;
       if (wk == "tap_off") begin
@@ -86,6 +95,7 @@ class test_pwr_idle #(
       request_sys(res);
       if (res != qch_ctrl_model::QRES_ACCEPT)
         env.fail($sformatf("%s: subsystem quiesce not accepted (%s)", wk, res.name()));
+      if (stopclk) q[SYS].stop_clock();
       idle_window(window);
       case (wk)
         "tap": begin
@@ -181,8 +191,9 @@ class test_pwr_idle #(
       t1 = $time;
       stopped = trace_edges(acc_t[SYS][$], q[SYS].t_exit);
       elapsed = trace_edges(t0, t1);
-      $display("%s: wake by %s; timestamp advanced %0d over %0d trace cycles, %0d of them stopped",
-               name, wk, ts1 - ts0, elapsed, stopped);
+      $display(
+        "%s: wake by %s%s; timestamp advanced %0d over %0d trace cycles, %0d of them stopped",
+        name, wk, stopclk ? " (input clocks stopped)" : "", ts1 - ts0, elapsed, stopped);
       if (ts1 - ts0 > elapsed - stopped + 16)
         env.fail($sformatf(
                  "timestamp advanced %0d over %0d trace cycles with %0d stopped",

@@ -4,13 +4,16 @@
 // APB write of RC_CMD.HALT starts d system cycles after the SoC starts its QREQn fall (before
 // it when d < 0), so that the halt event and the quiesce meet in the hub at every relative
 // cycle across the window. Exactly one wins, and neither hangs:
+// - halt done first (the halt handshake closed before the quiesce was decided): the quiesce
+//   of the halted core is accepted with no wake;
 // - halt first: the quiesce is denied, the core halts, software resumes it;
 // - quiesce first: the quiesce is accepted, the hub holds the halt and raises QACTIVE, the SoC
 //   exits, the halt reaches the core only after QACCEPTn rose, the core halts, software
 //   resumes it.
-// Between offsets the core retires a short piece; the capture gets the full check (no trace
-// lost). Both winners must appear in the sweep (the window was crossed). Prints
-// FIGURE race_window with the offsets of each outcome.
+// Between offsets the core retires a short piece, from +PIECE_DELAY system cycles (default 0)
+// after the core runs again; the capture gets the full check (no trace lost). The deny and
+// the held halt must both appear in the sweep (the window was crossed).
+// Prints FIGURE race_window with the offsets of each outcome.
 class test_pwr_race #(
   int RW = 2
 ) extends test_pwr_base #(RW);
@@ -28,11 +31,13 @@ class test_pwr_race #(
     bit [3:0] rcores;
     int d_lo;
     int d_hi;
+    int unsigned piece_delay;
     setup();
     mask = all_cores();
     rcores = 4'(arg_int("RCORES", 1)) & mask;
     d_lo = -int'(arg_int("D_NEG", 12));
     d_hi = arg_int("D_HI", 24);
+    piece_delay = arg_int("PIECE_DELAY", 0);
     env.clear_expect();
     env.fun_word_t.delete();
     env.fun_rec = 1;
@@ -41,17 +46,22 @@ class test_pwr_race #(
     for (int c = 0; c < env.num_cores; c++) begin
       int n_halt_first;
       int n_q_first;
+      int n_done_first;
       string s_halt;
       string s_q;
+      string s_done;
       if (!rcores[c]) continue;
       n_halt_first = 0;
       n_q_first = 0;
+      n_done_first = 0;
       s_halt = "";
       s_q = "";
+      s_done = "";
       for (int d = d_lo; d <= d_hi; d++) begin
         qres_e res;
         qres_e r2;
         int unsigned nh;
+        env.wait_sys(piece_delay);
         env.rt[c].gen_random($urandom_range(5, 40), env.seed * 211 + c * 64 + d + 32);
         env.rt[c].bubble_pct = 20;
         env.rt[c].done = 0;
@@ -71,6 +81,20 @@ class test_pwr_race #(
         if (res == qch_ctrl_model::QRES_DENY) begin
           n_halt_first++;
           s_halt = {s_halt, $sformatf(" %0d", d)};
+          q[c].wait_cycles($urandom_range(1, 10));
+          q[c].exit(r2);
+          env.rc[c].wait_halted();
+        end else if (res == qch_ctrl_model::QRES_ACCEPT && env.rc[c].hs_q.size() > nh) begin
+          // The core saw the halt before the accept: its handshake must have closed first.
+          n_done_first++;
+          s_done = {s_done, $sformatf(" %0d", d)};
+          if (env.rc[c].hs_q[nh].t_rel == 0 || env.rc[c].hs_q[nh].t_rel > acc_t[c][$])
+            env.fail($sformatf(
+                     "core %0d, offset %0d: accepted at %0t with the halt handshake open",
+                     c,
+                     d,
+                     acc_t[c][$]
+                     ));
           q[c].wait_cycles($urandom_range(1, 10));
           q[c].exit(r2);
           env.rc[c].wait_halted();
@@ -107,9 +131,16 @@ class test_pwr_race #(
                    ));
         env.wr(rc_addr(c, A_RC_CMD0), 32'h2);
         env.rc[c].wait_running();
+        if ($test$plusargs("VERBOSE")) begin
+          $display("core %0d offset %0d %s: QREQn low %0t, answer %0t, QREQn high %0t, Q_RUN %0t",
+                   c, d, res.name(), q[c].t_req, q[c].t_resp, q[c].t_exit, q[c].t_run);
+          $display("  halted %0t, running %0t, next piece from %0t", time'(env.rc[c].t_halted),
+                   time'(env.rc[c].t_running), $time);
+        end
       end
-      $display("FIGURE race_window core %0d (%s): halt won at offsets%s; quiesce won at offsets%s",
-               c, cfg_name, s_halt, s_q);
+      $display("FIGURE race_window core %0d (%s): halt done first at offsets%s; %s%s; %s%s", c,
+               cfg_name, s_done, "halt won (deny) at offsets", s_halt,
+               "quiesce won (halt held) at offsets", s_q);
       if (n_halt_first == 0 || n_q_first == 0)
         env.fail($sformatf(
                  "core %0d: the sweep %0d..%0d did not cross the race (%0d halt, %0d quiesce)",

@@ -56,6 +56,7 @@ class test_pwr_reset #(
     bit [3:0] mask;
     int unsigned base_acc[5];
     int unsigned base_deny[5];
+    int unsigned first_acc[4];
     setup();
     mask = all_cores();
     for (int r = 0; r < 4; r++) begin
@@ -124,20 +125,20 @@ class test_pwr_reset #(
     env.fun_rec = 1;
     env.start_capture(0);
     env.enable_cores(mask);
+    for (int k = 0; k < env.num_cores; k++) begin
+      gen_full(k, 200 * env.num_cores, env.seed * 71 + k);
+      first_acc[k] = acc_t[k].size();
+    end
     for (int c = 0; c < env.num_cores; c++) begin
       qres_e res;
-      for (int k = 0; k < env.num_cores; k++) begin
-        env.rt[k].gen_random(200, env.seed * 71 + c * 4 + k);
-        env.rt[k].bubble_pct = 20;
-      end
-      env.run_cores(mask);
+      run_slices(mask, 200);
       quiesce_core(c, 1, 50, res);
       if (res != qch_ctrl_model::QRES_ACCEPT)
         env.fail($sformatf("core %0d: quiesce after the resets: %s", c, res.name()));
     end
     env.stop_capture();
     env.check_capture(mask);
-    for (int c = 0; c < env.num_cores; c++) check_accept_words(c);
+    for (int c = 0; c < env.num_cores; c++) check_accept_words(c, first_acc[c]);
     check_counters(base_acc, base_deny);
   endtask
 endclass

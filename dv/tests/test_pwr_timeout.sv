@@ -2,12 +2,13 @@
 // with a sink that does not drain. Both sinks capture (the memory sink from an empty ring,
 // the on-chip sink from word 0); PWR_TIMEOUT = +TIMEOUT (default drawn from 64..400).
 // For each core, then for the subsystem: the memory-sink slave stops answering (AWREADY and
-// WREADY low), traffic on every core fills the memory sink's buffers so that the funnel's
-// output stalls, and the SoC requests the quiesce. The flush cannot complete: the request
-// must be denied by the time-out, PWR_TIMEOUT trace cycles after the start, which is 3 to 4
-// trace edges after QREQn falls (synchronizer, request edge, start): the deny edge is taken
-// within PWR_TIMEOUT + 2 to PWR_TIMEOUT + 6 edges of the request, with the time-out
-// flag of PWR_STATUS set and the deny counted. The slave then answers again; every flush
+// WREADY low), traffic on the core (core 0 for the subsystem; dense discontinuities, the
+// encoder may overflow) fills the memory sink's buffers until the funnel's output stalls, and
+// the SoC requests the quiesce (+TCORES, default all, selects the cores). The flush cannot
+// complete: the request must be denied by the time-out, PWR_TIMEOUT trace cycles after the
+// start, which is 3 to 4 trace edges after QREQn falls (synchronizer, request edge, start):
+// the deny edge is taken within PWR_TIMEOUT + 2 to PWR_TIMEOUT + 6 edges of the request, with
+// the time-out flag of PWR_STATUS set and the deny counted. The slave then answers again; every flush
 // completes; a last quiesce of each core is accepted. Both sinks are stopped and the on-chip
 // sink gets the full check (nothing lost behind the stall; the denied quiesces' flushes are
 // in the stream).
@@ -22,16 +23,6 @@ class test_pwr_timeout #(
   task stall(bit on);
     env.mem.aw_ready_pct = on ? 0 : 100;
     env.mem.w_ready_pct  = on ? 0 : 100;
-  endtask
-
-  // Traffic with the slave stalled: every core retires a piece.
-  task fill(int unsigned seed);
-    for (int c = 0; c < env.num_cores; c++) begin
-      env.rt[c].gen_random($urandom_range(150, 250), seed * 8 + c + 1);
-      env.rt[c].bubble_pct = 10;
-    end
-    env.run_cores(all_cores());
-    env.wait_sys(200);
   endtask
 
   task check_deny(int ch, int unsigned tmo);
@@ -56,7 +47,9 @@ class test_pwr_timeout #(
     logic [31:0] st;
     int unsigned z[5];
     int unsigned polls;
+    bit [3:0] tcores;
     setup();
+    tcores = 4'(arg_int("TCORES", 15));
     for (int i = 0; i < 5; i++) z[i] = 0;
     tmo = arg_int("TIMEOUT", $urandom_range(64, 400));
     mask = all_cores();
@@ -64,6 +57,8 @@ class test_pwr_timeout #(
     env.wr(A_PWR_TIMEOUT, tmo);
     env.mem.clear();
     env.clear_expect();
+    env.fun_word_t.delete();
+    env.fun_rec = 1;
     env.wr(env.A_FUN_CTRL, 0);
     env.msink_start(40'h80_0000_0000, 32'h0004_0000, 0, 0, 32'hFFFF_FFFF, st);
     if (st[11:9] != 0 || !st[0]) env.fail($sformatf("MSINK_STATUS %08h after the start", st));
@@ -74,8 +69,9 @@ class test_pwr_timeout #(
       qres_e r2;
       int c;
       c = (ch == int'(env.num_cores)) ? SYS : ch;
+      if (c != SYS && !tcores[c]) continue;
       stall(1);
-      fill(env.seed * 61 + ch);
+      fill_until_stalled(env.seed * 61 + ch, (c == SYS) ? 4'b0001 : 4'(1) << c);
       if (c == SYS) request_sys(res);
       else begin
         env.note_flush(c, 1);
@@ -89,6 +85,13 @@ class test_pwr_timeout #(
       stall(0);
       env.wait_sys(400);
     end
+    // Retirement again (after the fillers' jumps any pc follows), then a quiesce of each core
+    // with the slave answering: accepted, and its SYNC_END closes the trace.
+    for (int c = 0; c < env.num_cores; c++) begin
+      env.rt[c].gen_random(60, env.seed * 89 + c);
+      env.rt[c].bubble_pct = 20;
+    end
+    env.run_cores(mask);
     for (int c = 0; c < env.num_cores; c++) begin
       qres_e res;
       quiesce_core(c, 0, 40, res);
