@@ -8,10 +8,10 @@
 // complete: the request must be denied by the time-out, PWR_TIMEOUT trace cycles after the
 // start, which is 3 to 4 trace edges after QREQn falls (synchronizer, request edge, start):
 // the deny edge is taken within PWR_TIMEOUT + 2 to PWR_TIMEOUT + 6 edges of the request, with
-// the time-out flag of PWR_STATUS set and the deny counted. The slave then answers again; every flush
-// completes; a last quiesce of each core is accepted. Both sinks are stopped and the on-chip
-// sink gets the full check (nothing lost behind the stall; the denied quiesces' flushes are
-// in the stream).
+// the time-out flag of PWR_STATUS set and the deny counted. The slave then answers again;
+// every flush completes; each core retires again and a last quiesce of each core is accepted.
+// Both sinks are stopped and the on-chip sink gets the full check (nothing lost behind the
+// stall; the denied quiesces' flushes are in the stream).
 class test_pwr_timeout #(
   int RW = 2
 ) extends test_pwr_base #(RW);
