@@ -938,3 +938,118 @@ uses.
 
 Figures (``FIGURE`` lines): ``halt_latency_<ratio>``, the worst latency over every trial and
 core of the run, in cycles of the slower clock (``ctm_latency_*``).
+
+Power control
+-------------
+
+Written from :doc:`pwr` (and, for the run-control side, :doc:`ctm`, Halt against quiesce), not
+from the RTL. Agents (``dv/agents``): ``qch_if`` and ``qch_ctrl_model``, the SoC side of a
+Q-Channel, one per core domain and one for the subsystem (``env.qcore[i]``, ``env.qsys``), each
+on the free-running clock of its domain: it lowers ``QREQn`` in ``Q_RUN`` and holds it until
+the accept or the deny, may stop the domain's input clocks after an accept (``core_clk_i[i]``;
+``sys_clk_i`` and ``trace_clk_i`` for the subsystem, through a glitch-free gate in ``tb_dts``)
+and restarts them before it raises ``QREQn``, leaves ``Q_STOPPED`` on ``QACTIVE`` or after a
+residency of its own, and ends the test on any wait past its limit (a hang). It is reset with
+the block (``QREQn`` high, clocks running). ``dv/assert/qch_rules_chk.sv``, instantiated on
+every channel in ``tb_dts`` and sampled on the controller's clock, checks both sides:
+``QACCEPTn`` low with ``QDENY`` high never; ``QREQn`` falls only in ``Q_RUN`` and rises only in
+``Q_STOPPED`` or ``Q_DENIED``; ``QACCEPTn`` falls only in ``Q_REQUEST`` and rises only in
+``Q_EXIT``; ``QDENY`` rises only in ``Q_REQUEST`` and falls only in ``Q_CONTINUE``; one signal
+changes at a time; ``Q_RUN`` or ``Q_STOPPED`` out of reset; no unknown value; ``Q_EXIT`` and
+``Q_CONTINUE`` left within 4096 samples. ``dv/tb/clk_mon.sv`` counts, over a window a test
+opens and closes, the rising edges of the root clocks at the pins and TCK and of every gated
+clock of the gate map (the root gates, the two sink gates, each encoder's, bus encoder's and
+comparator slice's gate, by hierarchical reference to the gate outputs) and counts high
+pulses shorter than the root's half period (glitches). ``tb_dts`` also times every word the
+funnel output hands to the sinks, so that a test can prove that an accept came after the
+word holding the core's last packet (``check_accept_words``: the packets the encoder had
+handed over at the accept, located in the decoded sink).
+
+Every test runs the environment's full capture check (the model, the pc scoreboard, the
+packetizer model) on what it traced, the rules checker on every channel and every bound
+checker of the block (``idl_qch_chk``, ``idl_pwr_chk`` and the rest), from random initial
+state, with a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests (``dv/pwr/tests.list``)
+     - What they check
+   * - ``pwr_regs_m``, ``pwr_regs_s``
+     - frame 7: reset values (``PWR_QREQ`` 0x10F in both configurations, counters 0); read/write
+       registers with random values and byte strobes under their masks; read-only registers
+       ignore writes without ``PSLVERR``; unlisted offsets answer ``PSLVERR`` and change
+       nothing; ``PWR_QREQ`` and ``PWR_STATUS`` (accept, root gate request, deny) while each
+       core and the subsystem hold a handshake; ``CORE_Q_EN`` and ``SYS_Q_EN`` clear deny (not
+       served); the counters against the controllers' counts; both idle sink gates closed
+       with ``SRC_CG_EN`` set and open with it clear
+   * - ``pwr_core_m``, ``pwr_core_s``
+     - quiesce and wake of each core under traffic: random streams cut into rounds; in each
+       round one core is quiesced as soon as its piece is done while the others retire; half
+       the accepts stop the core's input clock; while quiesced no edge of ``core_gclk[i]``,
+       the encoder's gate or the core's comparator slices; every request accepted; the trace
+       ends each piece with ``SYNC_END`` at its last pc and restarts with ``SYNC_START`` (full
+       check, nothing lost); each accept after the core's last word left the funnel; counters
+   * - ``pwr_latency_m``, ``pwr_latency_s`` (xfail)
+     - the quiesce-latency target: short random streams (open message or not), ``QREQn`` at
+       the controller's first edge after the last slot, on-chip sink draining; trace-clock
+       edges from the edge that took the last slot to the edge of the accept;
+       ``FIGURE quiesce_latency``, fails above 32
+   * - ``pwr_idle_m``, ``pwr_idle_s``
+     - subsystem idle: after traffic, the subsystem quiesce is accepted; over a 400-cycle idle
+       window no gated clock has an edge while the input clocks and TCK run and ``QACTIVE``
+       stays low; then each wake: a debug-access read through JTAG, a core halting by itself,
+       a core's ``QREQn`` falling (the core quiesce completes after the subsystem wakes), an
+       APB read (completes after ``QREQn`` rose, ``PREADY`` low until then, right data), the TAP
+       wake disabled in ``PWR_WAKE_EN`` (``QACTIVE`` stays low over a second window), no wake,
+       and the JTAG and halt wakes with the system and trace input clocks stopped by the SoC;
+       the timestamp does not count the stopped time (``TS_VALUE`` before and after); the main
+       run takes four of the wakes, the smallest all eight
+   * - ``pwr_cg_m``, ``pwr_cg_s``
+     - idle gating with a random ``PWR_SRC_IDLE``: ``sink_gclk`` runs at most that many cycles
+       (plus six) after the last word and stops (``PWR_STATUS[17]``); slices of one stream with
+       idle gaps around the closing cycle, nothing lost; the idle memory sink's gate stops
+       (``PWR_STATUS[18]``) and frame 4 accesses after idle times around the closing cycle
+       return the last value written; with ``SRC_CG_EN`` clear both sink gates and the
+       encoders' gates have as many edges as their parents
+   * - ``pwr_timeout_m``, ``pwr_timeout_s``
+     - deny on the time-out: both sinks capture, the memory-sink slave stops answering, dense
+       traffic until the funnel output stalls; each core's quiesce (cores 0 and 3 in main) and
+       the subsystem's are denied ``PWR_TIMEOUT + 2`` to ``+ 6`` trace edges after ``QREQn``
+       fell, with the time-out flag; the slave answers again, every core quiesces (accepted);
+       full check of the on-chip sink
+   * - ``pwr_reset_m``, ``pwr_reset_s``
+     - reset under traffic with a handshake open: in ``Q_REQUEST``, in ``Q_STOPPED`` with the
+       core's clock stopped, with the subsystem stopped and its clocks stopped, in ``Q_EXIT``;
+       afterwards every channel in ``Q_RUN``, frame 7 at reset values, root gates running; then
+       a capture with a quiesce of each core passes the full check and the counters match
+   * - ``pwr_bp_m``, ``pwr_bp_s``
+     - corner case of the requirements: quiesce while the dictionary pipeline holds records
+       and the funnel is backpressured (memory-sink slave stopped, filler until the funnel
+       output stalls, then 4 to 12 dictionary-missing jumps and ``QREQn`` at once; the slave
+       resumes 0 to 600 cycles later, no time-out); accepted only after the slave resumed and
+       after the core's last word left the funnel; the core's trace whole, no ``OVERFLOW``
+   * - ``pwr_halt_m``, ``pwr_halt_s``
+     - with the run-control core model: the quiesce is denied while a halt handshake is open
+       (the core takes 150 to 250 cycles to halt); a halt written while the core is quiesced is
+       held, raises the core's ``QACTIVE``, and reaches the core only after ``QACCEPTn`` rose
+   * - ``pwr_race_m``, ``pwr_race_s`` (xfail); ``pwr_race_late_m``, ``pwr_race_late_s``
+     - corner case of the requirements: the ``RC_CMD.HALT`` write and ``QREQn`` swept from 12
+       system cycles before to 8 after each other, cycle by cycle (cores 0 and 3 in main):
+       a halt that completed first (quiesce accepted, no wake), the halt winning (deny) or the
+       quiesce winning (halt held, ``QACTIVE``, halt after the exit); exactly one handshake per
+       halt, no hang, both deny and hold seen; ``FIGURE race_window`` lists the offsets of each
+       outcome. The xfail runs retire at once after the resume and lose slots after a deny
+       (:doc:`known_issues`); the ``_late`` runs retire 300 cycles later and pass
+
+Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 34 trace cycles worst
+of 40 quiesces (best 28, mean 31.2), smallest 40 worst of 24 (best 31, mean 34.9), target 32,
+missed; ``race_window`` (``pwr_race_*``): the halt wins up to offset 0 or 1, the quiesce from 1
+or 2 on.
+
+Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker samples it), a
+``QREQn`` held low across a reset of the block (the controller model is reset with it), the
+SoC stopping the core clocks after a subsystem accept, tap traffic during a stop (orphan
+marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared,
+``dap_pwrup_req`` denying the subsystem quiesce, a deny by the hub on the subsystem channel
+(``ctm_busy``), the accept and deny counters past 255, and metastability in the crossings.
