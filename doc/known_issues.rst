@@ -100,6 +100,12 @@ Targets and measured figures
   (``ctm_latency_450_400_s``): met, each trial within the path's bounds of :doc:`ctm` (Halt
   latency). Simulation has no metastability, so the extra cycle per crossing that the
   specification allows on silicon (up to 12) is not exercised.
+* Quiesce latency (requirements: a quiesce is accepted within 32 trace-clock cycles of the last
+  retirement when the sink is draining): worst 34 trace cycles over 40 quiesces in main (best
+  28, mean 31.2; ``pwr_latency_m``, xfail) and 40 over 24 in the smallest configuration (best
+  31, mean 34.9; ``pwr_latency_s``, xfail), counted from the edge that took the last slot to
+  the accept with ``QREQn`` lowered at the next controller edge: missed, as the structure
+  count of :doc:`pwr` (Core quiesce) foresaw at its upper end.
 
 Design weaknesses
 -----------------
@@ -217,6 +223,12 @@ Design weaknesses
 Test-bench and tool limits
 --------------------------
 
+* The Q-Channel rules checker (``qch_rules_chk``) requires every channel to leave reset in
+  ``Q_RUN`` or ``Q_STOPPED``, the low-power interface's reset rule, while :doc:`pwr` (Reset)
+  serves a ``QREQn`` that is low when reset is released as a request (the block leaves reset in
+  ``Q_REQUEST``). The tests reset the SoC's controller model with the block, so that case is
+  not run.
+
 * Commit logs come from QEMU 10 (one instruction per translation block), because Spike is not
   packaged here; ``dv/scripts/qemu2commit.py`` depends on QEMU 10's exec and interrupt log
   format and fails, rather than guesses, on lines it cannot parse.
@@ -321,6 +333,18 @@ Test-bench and tool limits
 
 Known failing tests
 -------------------
+
+* ``pwr_latency_m``, ``pwr_latency_s`` (``tb_dts``, xfail): the quiesce-latency target is
+  missed (34 and 40 trace cycles against 32, see Targets and measured figures); every
+  capture of the runs checks whole.
+* ``pwr_race_m``, ``pwr_race_s`` (``tb_dts``, xfail): after a quiesce denied because a halt was
+  open, the halt's completion and a resume, a core that retires at once loses its first
+  slots: the trace shows ``SYNC_END`` and ``SYNC_START`` with slots missing between them,
+  although the channel was back in ``Q_RUN`` (``QDENY`` low) some 30 ns before the first of
+  them. :doc:`pwr` (Core quiesce, deny) has the core traced again two or three core edges
+  after the deny. With the first retirement 30 system cycles or more after the resume the
+  sweep passes (``pwr_race_late_*``; 10 cycles still fail in the smallest configuration).
+  Not yet explained; the decision itself (one winner, no hang) passes in every run.
 
 * ``top_wrap_s`` (``tb_dts``, xfail): since ``SEQ_REPEAT`` folds ``loop20k``'s inner loop, the
   program's whole trace in the smallest configuration is 496 bytes and no longer wraps the
