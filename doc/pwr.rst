@@ -614,4 +614,32 @@ outstanding count within 0 to 4.
 What was run
 ------------
 
-Nothing yet: this page is the specification written before the RTL.
+* ``make lint`` and ``make elab`` in both configurations: clean.
+* The existing top-level runs ``top_discovery``, ``top_reset``, ``top_random_s1``,
+  ``top_flush``, ``top_flush_live``, ``top_flush_s3``, ``top_stop_flush`` (``_m`` and ``_s``)
+  and ``ite_loop_main``, ``ite_disc_main``: all pass with the controller in place and its
+  checkers bound (``top_discovery`` now expects frame 7 to answer); ``top_stop_flush`` was run
+  before the encoders' gate-policy input was added, the others after it.
+* The verifier's power tests as committed when the RTL was wired (``pwr_*`` of tb_dts, seed 1,
+  both configurations, run by the designer only to find design faults): ``pwr_regs``,
+  ``pwr_idle`` (idle window with no gated edge, wake by TAP, halt, core Q-Channel and APB
+  select) and ``pwr_halt`` pass; ``pwr_latency`` measures ``FIGURE quiesce_latency`` 35 trace
+  cycles worst (mean 31.4, best 28) in main and 40 in smallest, against the 32-cycle target of
+  the main configuration (:doc:`known_issues`). The other runs failed on testbench or
+  neighbouring-unit points that the verifier and the run-control designer own (a clock-monitor
+  name, a stall too short to block the funnel, a software halt that the hub does not hold as a
+  pending halt); two (``pwr_bp``, ``pwr_reset``) fail in the capture check with an
+  instruction-trace decoder error that stays the same with the isolation removed, the sink
+  gates forced open and the core root gates forced open, so it is not caused by those parts.
+  The verifier's own results and the test plan are in :doc:`testplan`.
+* ``make synth-unit UNIT=pwr`` (ASAP7, before placement, slow corner; ``syn/idl_pwr.sdc``):
+  main 3,597 cells, 595.8 um^2, 889 flip-flops, 8 clock-gate cells, worst setup slack
+  +864.6 ps (input to output, the retirement isolation), register to register +1,576.6 ps,
+  hold +93.7 ps (ideal clocks); smallest 1,778 cells, 284.5 um^2, 406 flip-flops, 5 clock-gate
+  cells, worst setup slack +860.9 ps, hold +93.7 ps. Every clock (core 450 MHz, system and trace
+  400 MHz) is met.
+* Always-on flip-flops (counted from the RTL, frame 7, its status receivers and the two sink
+  gates excluded): main 480 (trace 425: 125 in the five state machines with their 16-bit
+  time-out counters, 160 in the accept and deny counters with their Gray registers, 90 in
+  synchronizers, 50 in the flush bookkeeping, requests, hints and references; system 23;
+  8 per core), smallest 186.
