@@ -911,6 +911,14 @@ uses.
        halted; the core is in a halt group with every other core and its core-halted input
        routed to halt them and to the interrupt: the halt that ends a step fires nothing; a
        step written to a running core is ignored
+   * - ``ctm_order_m``
+     - order of commands on each core, the first handshake held open by the core model: a
+       halt while a resume is open waits for the resume, a resume while a halt is open waits
+       for the halt (the later request must not reach the pins meanwhile); a step replaces a
+       resume not yet acted on; a halt cancels one; a halt while a step is open ends the step
+       (step done, not halted); back-to-back halt and resume are delivered in order; checked
+       by the sequence of handshakes the core answered, its state, ``RC_STATUS`` and
+       ``RC_EVENT``
    * - ``ctm_xtrig_m``, ``ctm_xtrig_s``
      - every input class (comparator hit on a core's pc or on a tap address, the trigger
        armed on that comparator, a core halting by itself, tap 0's monitor counter overflow,
@@ -936,8 +944,19 @@ uses.
        cores 200 MHz, slower than the system (``+CORE_HALF_PS=2500``); cores 800 MHz, twice the
        system clock (``+CORE_HALF_PS=625``)
 
+Cover points (``dv/tests/test_ctm_cov.sv``, sampled for every checked round and step): input
+class of the stimulus x output class of its outcome, input class x gate closed, cores halted
+and resumed per round, halt-group shape (groups of two or more cores, cores in no group);
+``STEP_RET`` x self-stopping or hint-only core.
+
 Figures (``FIGURE`` lines): ``halt_latency_<ratio>``, the worst latency over every trial and
 core of the run, in cycles of the slower clock (``ctm_latency_*``).
+
+Not tested here: the cycle at which each channel event, command or run-control event arrives
+(rounds are checked once the block has settled; only the halt latency is timed), merging of
+comparator hits closer than the hit synchronizer's busy time and of events of a core faster
+than the crossings, metastability in the crossings, and halt against quiesce (the power
+tests, which use the same core model).
 
 Power control
 -------------

@@ -2,6 +2,7 @@
 // They extend the trigger tests' base (trig_tests.f) and use the monitor tests' preload hook
 // (pmu_tests.f).
 dv/tests/test_ctm_hooks.sv
+dv/tests/test_ctm_cov.sv
 dv/tests/test_ctm_base.sv
 dv/tests/test_ctm_regs.sv
 dv/tests/test_ctm_groups.sv
@@ -9,4 +10,5 @@ dv/tests/test_ctm_step.sv
 dv/tests/test_ctm_xtrig.sv
 dv/tests/test_ctm_reset.sv
 dv/tests/test_ctm_latency.sv
+dv/tests/test_ctm_order.sv
 dv/tb/tb_ctm_hooks.sv

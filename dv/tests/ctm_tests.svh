@@ -11,6 +11,7 @@ function automatic dts_test#(RW) make_test_ctm(string name);
   test_ctm_xtrig #(RW)   t_xtrig;
   test_ctm_reset #(RW)   t_reset;
   test_ctm_latency #(RW) t_latency;
+  test_ctm_order #(RW)   t_order;
   t = null;
   case (name)
     "ctm_regs": begin
@@ -36,6 +37,10 @@ function automatic dts_test#(RW) make_test_ctm(string name);
     "ctm_latency": begin
       t_latency = new(env, name);
       t = t_latency;
+    end
+    "ctm_order": begin
+      t_order = new(env, name);
+      t = t_order;
     end
     default: t = null;
   endcase

@@ -96,6 +96,7 @@ class test_ctm_base #(
     int unsigned n_ext[4];  // channel events routed to the trigger unit
     bit [3:0]    ext_min;   // the count of n_ext[ch] is a lower bound (merging possible)
     bit          ambiguous; // the outcome depends on timing
+    bit [3:0]    blocked;   // channels of the stimulus itself that a closed gate blocks
   } exp_t;
 
   // Counters at the start of a round
@@ -114,12 +115,15 @@ class test_ctm_base #(
   retire_bfm#(RW)::slot_t inj_q[4][$];  // directed slots, driven before the next chunk
   realtime     inj_t[4][$];             // rising edge starting the cycle of each injected pc
 
-  // Round statistics
+  // Round statistics and cover points
   int unsigned n_rounds;
   int unsigned n_redraws;
+  stim_t       cur;  // the stimulus of the last prediction
+  test_ctm_cov ccov;
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
+    ccov = new();
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -245,7 +249,10 @@ class test_ctm_base #(
     int unsigned n_hev[4];  // halt events for core i (or its own halt by itself)
     bit [3:0] res_other;    // a resume of core i not from its own halted event
     int unsigned n_items;
+    cur = s;
     e = '{default: 0};
+    for (int ch = 0; ch < 4; ch++)
+    if (((|(s.evts & in_ch[ch])) || s.sw[ch]) && !gate[ch]) e.blocked[ch] = 1'b1;
     n_hev = '{default: 0};
     res_other = '0;
     n_items = 0;
@@ -448,7 +455,31 @@ class test_ctm_base #(
     end
     clear_status();
     n_rounds++;
+    sample_cov(e);
   endtask
+
+  function void sample_cov(exp_t e);
+    test_ctm_cov::in_e in_cls;
+    int unsigned big = 0;
+    int unsigned alone = 0;
+    bit [3:0] ext;
+    if (cur.cmd_halt != 0) in_cls = test_ctm_cov::IN_CMD_HALT;
+    else if (cur.cmd_res != 0) in_cls = test_ctm_cov::IN_CMD_RESUME;
+    else if (cur.self_halt != 0) in_cls = test_ctm_cov::IN_SELF_HALT;
+    else if (cur.evts[EVT_TRIG]) in_cls = test_ctm_cov::IN_TRIG;
+    else if (cur.evts[7:0] != 0) in_cls = test_ctm_cov::IN_CMP;
+    else if (cur.evts[EVT_MON0+:4] != 0) in_cls = test_ctm_cov::IN_MON;
+    else if (cur.sw != 0) in_cls = test_ctm_cov::IN_SWPULSE;
+    else in_cls = test_ctm_cov::IN_NONE;
+    for (int g = 0; g < 4; g++) begin
+      int unsigned n = 0;
+      for (int i = 0; i < env.num_cores; i++) if (hgrp_en[i] && hgrp[i] == 2'(g)) n++;
+      if (n >= 2) big++;
+    end
+    for (int i = 0; i < env.num_cores; i++) if (!hgrp_en[i]) alone++;
+    for (int ch = 0; ch < 4; ch++) ext[ch] = (e.n_ext[ch] != 0);
+    ccov.sample_round(in_cls, e.new_halt, e.resumed, ext, e.irq, e.blocked != 0, big, alone);
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Background retirement and injected slots

@@ -9,8 +9,8 @@
 // input masks (core-halted inputs, so halts cascade through channels), output masks (halt,
 // resume, trigger unit, interrupt), random starting states and a random stimulus (RC_CMD
 // halt or resume of one core, software pulses, a core halting by itself); every outcome is
-// predicted by the base's reference and checked after the block settles. The core models answer with random delays from 0 to 6 cycles and gaps
-// of 0 to 2 cycles with both pins low.
+// predicted by the base's reference and checked after the block settles. The core models
+// answer with random delays from 0 to 6 cycles and gaps of 0 to 2 cycles with both pins low.
 //   +ROUNDS=<n> random rounds (default 40)
 class test_ctm_groups #(
   int RW = 2

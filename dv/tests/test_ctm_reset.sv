@@ -109,15 +109,6 @@ class test_ctm_reset #(
     int kind[4];
     string where = $sformatf("round %0d", r);
     set_states(want, {where, ": start"});
-    // A random matrix: no software pulse reaches a resume of a running core's group, it only
-    // has to be reset.
-    for (int i = 0; i < env.num_cores; i++)
-      set_grp(i, 1'($urandom), 2'($urandom), 1'($urandom), 2'($urandom));
-    for (int ch = 0; ch < 4; ch++) begin
-      set_in(ch, $urandom);
-      set_out(ch, 10'($urandom) & 10'h30F);
-    end
-    set_gate(4'($urandom));
     // Running cores: a halt held open (half), a halt command sent just before the reset, or
     // nothing; halted cores: a resume or a step held open, a resume command, or nothing.
     for (int i = 0; i < env.num_cores; i++) begin
@@ -140,6 +131,15 @@ class test_ctm_reset #(
       endcase
       if (!open) env.fail($sformatf("%s: core %0d: handshake %0d not open", where, i, kind[i]));
     end
+    // Then a random matrix (after the handshakes are open: a group halt would cancel a step
+    // or resume not yet sent); its outputs halt cores, it only has to be reset.
+    for (int i = 0; i < env.num_cores; i++)
+      set_grp(i, 1'($urandom), 2'($urandom), 1'($urandom), 2'($urandom));
+    for (int ch = 0; ch < 4; ch++) begin
+      set_in(ch, $urandom);
+      set_out(ch, 10'($urandom) & 10'h30F);
+    end
+    set_gate(4'($urandom));
     // Software pulses for a while (stopped before the reset: an APB access is not cut).
     pulse_stop = 0;
     fork

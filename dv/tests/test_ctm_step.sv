@@ -54,6 +54,7 @@ class test_ctm_step #(
     if ({st[11:8], st[5:0]} != 10'h001)
       env.fail($sformatf("%s: RC_STATUS %03h, expected halted and idle", where, st[11:0]));
     n_ret[exp_ret]++;
+    ccov.sample_step(exp_ret, env.rc[c].step_hint);
     crd(rc_ofs(c, O_RC_EVENT), ev);
     if (ev[2:0] != 3'b110)
       env.fail($sformatf("%s: RC_EVENT %01h, expected resumed and step done", where, ev[2:0]));
