@@ -17,19 +17,24 @@ Power and clock controller: limits by design
   cycles after ``QREQn`` falls with the sinks draining (:doc:`pwr`, Core quiesce), so the
   32-cycle target can be missed at the upper end; the controller's own share is its
   synchronizer, the rest is the encoder's flush, the packetizer, the crossing (pulse
-  synchronizer and ``FLUSH_DELAY``) and the funnel's three-cycle lead and marker path. A
-  first measurement on the designer's run of ``pwr_latency`` (main, seed 1): worst 35, mean
-  31.4, best 28 trace cycles.
+  synchronizer and ``FLUSH_DELAY``) and the funnel's three-cycle lead and marker path
+  (measured: Targets and measured figures). Carrying the SYNC flag with the flush pulse, so
+  that neither the funnel's lead nor ``FLUSH_DELAY`` is needed, would save about four cycles.
 * A funnel flush of the same input already in progress with SYNC (a register ``FUN_FLUSH`` or a
-  sink stop) absorbs the power controller's request (:doc:`funnel`, Flush protocol), so its
-  completion covers only what the encoder held at that earlier request: slots traced between
-  it and the isolation can still be in the encoder at the accept. They are not lost (the
-  encoder keeps them while its clock is stopped and they leave after the exit), but they
-  leave after the accept.
+  sink stop) absorbs the power controller's request (:doc:`funnel`, Flush protocol). The
+  controller detects it (no flush pulse to the source after its request) and requests again,
+  except when that earlier flush completes in the very cycle after the request, which the
+  controller cannot tell from an input that completes at once: then the accept can come while
+  slots traced between that earlier flush and the isolation are still in the encoder (they
+  leave after the exit, not lost), and an event pending across the isolation can be paired
+  with the first slot after the exit (one wrong record). Found by reasoning; not run.
 * Slots a core retires after its ``QREQn`` fell (after the isolation point) are not traced;
   after a deny, tracing resumes once the request's flush has completed, with a
-  ``SYNC_START``. A core that keeps retiring while its quiesce is requested loses that trace
-  (marked by ``SYNC_END`` and ``SYNC_START``, never a wrong record).
+  ``SYNC_START`` (a few tens of trace cycles with the sinks draining, longer with a stalled
+  sink). A core that keeps retiring while its quiesce is requested, or that retires at once
+  after a denied quiesce (``pwr_race_*``), loses that trace (marked by ``SYNC_END`` and
+  ``SYNC_START``, never a wrong record). Releasing the isolation earlier needs the encoder's
+  own flush completion, which ``idl_core_trace`` does not bring out.
 * Subsystem stop: bus traffic and retirements while the block is stopped are not traced; a
   transaction that starts during the stop and ends after it shows as an orphan response. The
   memory sink keeps a partial burst in its buffer across the stop (it is written after the

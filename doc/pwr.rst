@@ -181,9 +181,10 @@ Flat signals at ``idl_dts`` (region "power and clock controller"):
    * - ``ctm_wake[i]``
      - system
      - ORed into ``core_qactive_o[i]`` (no clock needed)
-   * - ``pwr_flush_req[k]``, ``pwr_flush_done[k]``
+   * - ``pwr_flush_req[k]``, ``pwr_flush_done[k]``, ``src_flush_req[k]``
      - trace
-     - funnel input *k* (cores, taps, system source): flush with SYNC and its completion
+     - funnel input *k* (cores, taps, system source): flush with SYNC, its completion, and
+       the funnel's flush pulse to the source (observed, Core quiesce)
    * - ``ts_stop``
      - trace
      - ``stop_i`` of ``idl_ts_gen``
@@ -298,7 +299,12 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
    word left the funnel.
 #. **Accept** at the first edge at which all of these hold: the flush of input *i* issued at
    this request has completed (its done pulse is taken in the same edge), the hub's grant is
-   high (synchronized), and the core domain returns ``iso_core`` (synchronized back). At that
+   high (synchronized), and the core domain returns ``iso_core`` (synchronized back).
+   A completion counts only if the funnel pulsed the source (``src_flush_req_o[i]``) after
+   the request, or if it came in the cycle after the request (an input the funnel does not
+   read completes at once, :doc:`funnel`, Flush protocol). Otherwise the request joined a
+   flush with SYNC that was already in progress, whose flush entry in the encoder can be
+   older than the isolation: the controller requests the flush again in the next cycle. At that
    edge the state becomes ``Q_STOPPED``, ``core_qaccept_no[i]`` falls and the gate request of
    core *i* rises. The core root gate closes two or three ``core_clk_i`` edges later:
    ``core_gclk[i]`` has no rising edge after the third ``core_clk_i`` edge that follows the
@@ -306,10 +312,11 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
    system edges after the accept.
 #. **Deny**: the hub's deny (synchronized) or the time-out. At that edge the state becomes
    ``Q_DENIED``, ``core_qdeny_o[i]`` rises and ``pwr_q_req[i]`` falls (system domain, two or
-   three edges later). ``iso_core`` stays high until the flush this request made has
-   completed (``pwr_flush_done[i]``), then falls: the encoder never sees a slot between the
-   isolation and its flush entry, so the trace after the deny restarts with ``SYNC_START``
-   and never pairs an event across the gap. A flush still pending is remembered (Start).
+   three edges later). ``iso_core`` stays high until a flush made after the isolation has
+   completed as above (requested again if needed, also after the deny), then falls: the
+   encoder never sees a slot between the isolation and its flush entry, so the trace after
+   the deny restarts with ``SYNC_START`` and never pairs an event across the gap. A flush
+   still pending is remembered (Start).
 #. **Exit**: ``QREQn`` rises; at the edge at which ``qreq_s`` is 1 the state becomes
    ``Q_EXIT``; ``iso_core`` and the gate request fall together. ``core_qaccept_no[i]`` rises
    at the first edge at which the core domain returns ``iso_core`` low and (unless the
@@ -620,18 +627,13 @@ What was run
   and ``ite_loop_main``, ``ite_disc_main``: all pass with the controller in place and its
   checkers bound (``top_discovery`` now expects frame 7 to answer); ``top_stop_flush`` was run
   before the encoders' gate-policy input was added, the others after it.
-* The verifier's power tests as committed when the RTL was wired (``pwr_*`` of tb_dts, seed 1,
-  both configurations, run by the designer only to find design faults): ``pwr_regs``,
-  ``pwr_idle`` (idle window with no gated edge, wake by TAP, halt, core Q-Channel and APB
-  select) and ``pwr_halt`` pass; ``pwr_latency`` measures ``FIGURE quiesce_latency`` 35 trace
-  cycles worst (mean 31.4, best 28) in main and 40 in smallest, against the 32-cycle target of
-  the main configuration (:doc:`known_issues`). The other runs failed on testbench or
-  neighbouring-unit points that the verifier and the run-control designer own (a clock-monitor
-  name, a stall too short to block the funnel, a software halt that the hub does not hold as a
-  pending halt); two (``pwr_bp``, ``pwr_reset``) fail in the capture check with an
-  instruction-trace decoder error that stays the same with the isolation removed, the sink
-  gates forced open and the core root gates forced open, so it is not caused by those parts.
-  The verifier's own results and the test plan are in :doc:`testplan`.
+* The verifier's power tests (``dv/pwr/tests.list``, both configurations, run by the designer
+  on the final RTL with its checkers bound): ``pwr_regs``, ``pwr_core``, ``pwr_idle``,
+  ``pwr_cg``, ``pwr_timeout``, ``pwr_reset``, ``pwr_bp``, ``pwr_halt`` and ``pwr_race_late``
+  pass; ``pwr_latency`` (xfail) measures ``FIGURE quiesce_latency`` 34 trace cycles worst
+  (mean 31.2, best 28) in main and 40 in smallest against the 32-cycle target of the main
+  configuration, and ``pwr_race`` (xfail) loses the first slots of a core that retires at once
+  after a denied quiesce (:doc:`known_issues`). The test plan is in :doc:`testplan`.
 * ``make synth-unit UNIT=pwr`` (ASAP7, before placement, slow corner; ``syn/idl_pwr.sdc``):
   main 3,597 cells, 595.8 um^2, 889 flip-flops, 8 clock-gate cells, worst setup slack
   +864.6 ps (input to output, the retirement isolation), register to register +1,576.6 ps,

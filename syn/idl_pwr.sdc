@@ -39,8 +39,8 @@ foreach a $all_clks {
 
 # Ports of the trace domain: the funnel's flush interface and status, the sink's wake and
 # idle, the Q-Channel accept and deny registers.
-set trace_in [get_ports {flush_done_i* funnel_empty_i sink_idle_i msink_fifo_empty_i \
-  sink_wake_i}]
+set trace_in [get_ports {flush_done_i* src_flush_i* funnel_empty_i sink_idle_i \
+  msink_fifo_empty_i sink_wake_i}]
 set trace_out [get_ports {flush_req_o* ts_stop_o core_qaccept_no* core_qdeny_o* \
   sys_qaccept_no sys_qdeny_o}]
 set_input_delay  [expr {$trace_period * $io_fraction}] -clock trace_clk $trace_in

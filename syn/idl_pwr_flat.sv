@@ -48,6 +48,7 @@ module idl_pwr_flat
   // funnel flush and timestamp (trace domain)
   output logic [NS-1:0]          flush_req_o,         // flush requests
   input  logic [NS-1:0]          flush_done_i,        // flush completions
+  input  logic [NS-1:0]          src_flush_i,         // funnel's flush pulses to the sources
   output logic                   ts_stop_o,           // timestamp stop
   // core inputs (core i domain)
   input  logic [NC-1:0][RW-1:0]  rt_valid_i,          // retirement slot valid
@@ -134,6 +135,7 @@ module idl_pwr_flat
     .ctm_busy_i        (ctm_busy_i),
     .flush_req_o       (flush_req_o),
     .flush_done_i      (flush_done_i),
+    .src_flush_i       (src_flush_i),
     .ts_stop_o         (ts_stop_o),
     .rt_valid_i        (rt_valid_i),
     .rt_valid_o        (rt_valid_o),

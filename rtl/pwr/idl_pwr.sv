@@ -60,6 +60,7 @@ module idl_pwr
   // funnel flush and timestamp (trace domain)
   output logic [NS-1:0]         flush_req_o,       // pulse: flush input k with SYNC
   input  logic [NS-1:0]         flush_done_i,      // pulse: that flush left the funnel
+  input  logic [NS-1:0]         src_flush_i,       // pulse: the funnel asks source k to flush
   output logic                  ts_stop_o,         // idl_ts_gen stop_i
   // core inputs and their isolated copies (core i domain)
   input  logic [NC-1:0][RW-1:0] rt_valid_i,        // retirement slot valid
@@ -249,6 +250,11 @@ module idl_pwr
   // A core (or the subsystem) wants input k flushed from its start cycle until it leaves
   // Q_REQUEST. A request is made once per preparation, and only while no earlier flush of that
   // input is pending (a flush left behind by a denied request completes on its own first).
+  // A completion counts only if the funnel pulsed the source after the request, or came in the
+  // cycle after it (a disabled input completes at once, with nothing to flush): the funnel
+  // lets a request join a flush with SYNC already in progress, whose entry in the encoder can
+  // be older than the isolation. Another completion is requested again, and the isolation
+  // stays while such a flush entry is owed.
   logic [NC-1:0] core_run;    // core channel not quiesced (QACCEPTn high)
   logic          sys_prep;    // subsystem started in Q_REQUEST, or starting
   logic [NS-1:0] flush_want;
@@ -260,6 +266,11 @@ module idl_pwr
   logic [NS-1:0] flush_start; // a channel that wants input k starts in this cycle
   logic [NS-1:0] issued;      // issued_q of the current preparation
   logic [NS-1:0] pend_d;
+  logic [NS-1:0] owe_q;       // a flush entry behind the isolation is still owed
+  logic [NS-1:0] owe_d;
+  logic [NS-1:0] pulsed_q;    // the funnel pulsed the source since the request
+  logic [NS-1:0] req_last_q;  // the request was made in the previous cycle
+  logic [NS-1:0] good_done;   // completion of a flush that the source received
 
   assign core_run = ch_qaccept_n[NC-1:0];
   assign sys_prep = ch_start[CH_SYS] || (ch_started[CH_SYS] && ch_state[CH_SYS] == Q_REQUEST);
@@ -287,19 +298,27 @@ module idl_pwr
   end
 
   assign issued      = issued_q & ~flush_start;
-  assign flush_req_o = flush_want & ~issued & ~pend_q;
-  assign flushed     = (done_q & ~flush_start) | (flush_done_i & issued);
+  assign flush_req_o = ~pend_q & ((flush_want & ~issued) | owe_q);
+  assign good_done   = flush_done_i & (pulsed_q | req_last_q);
+  assign flushed     = (done_q & ~flush_start) | (good_done & issued);
   assign pend_d      = (pend_q & ~flush_done_i) | flush_req_o;
+  assign owe_d       = (owe_q | flush_req_o) & ~good_done;
 
   always_ff @(posedge trace_clk_i) begin
     if (!trace_rst_ni) begin
-      issued_q <= '0;
-      pend_q   <= '0;
-      done_q   <= '0;
+      issued_q   <= '0;
+      pend_q     <= '0;
+      done_q     <= '0;
+      owe_q      <= '0;
+      pulsed_q   <= '0;
+      req_last_q <= '0;
     end else begin
-      issued_q <= flush_want & (issued | flush_req_o);
-      pend_q   <= pend_d;
-      done_q   <= flush_want & flushed;
+      issued_q   <= flush_want & (issued | flush_req_o);
+      pend_q     <= pend_d;
+      done_q     <= flush_want & flushed;
+      owe_q      <= owe_d;
+      pulsed_q   <= ~flush_done_i & ~flush_req_o & (pulsed_q | (src_flush_i & pend_q));
+      req_last_q <= flush_req_o;
     end
   end
 
@@ -354,7 +373,8 @@ module idl_pwr
   // ---- isolation, gate and stop requests -----------------------------------------------------
   // Each request is a register of its own, so no decode glitch reaches a synchronizer.
   // The isolation of a preparation that ends with a deny stays until the flush it requested
-  // has completed: the encoder must see no slot between the isolation and its flush entry.
+  // has completed with a pulse to the source: the encoder must see no slot between the
+  // isolation and its flush entry.
   logic [NC-1:0] gate_off_q;  // core i root gate request: core quiesced or subsystem stop
   logic [NC-1:0] iso_core_q;  // core i isolation request
   logic          iso_sys_q;   // isolation request of every core, for the subsystem
@@ -367,8 +387,8 @@ module idl_pwr
     end else begin
       gate_off_q <= ch_stopped_d[NC-1:0] | {NC{sys_stop_d}};
       sys_stop_q <= sys_stop_d;
-      iso_core_q <= ch_quiesce_d[NC-1:0] | (iso_core_q & pend_d[NC-1:0]);
-      iso_sys_q  <= ch_quiesce_d[CH_SYS] || (iso_sys_q && (pend_d != '0));
+      iso_core_q <= ch_quiesce_d[NC-1:0] | (iso_core_q & owe_d[NC-1:0]);
+      iso_sys_q  <= ch_quiesce_d[CH_SYS] || (iso_sys_q && (owe_d != '0));
     end
   end
 

@@ -1011,6 +1011,7 @@ module idl_dts
     .ctm_busy_i        (ctm_busy),
     .flush_req_o       (pwr_flush_req),
     .flush_done_i      (pwr_flush_done),
+    .src_flush_i       (src_flush_req),
     .ts_stop_o         (ts_stop),
     .rt_valid_i        (rt_valid_i),
     .rt_valid_o        (rt_valid_iso),
