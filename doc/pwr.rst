@@ -635,13 +635,13 @@ What was run
   configuration, and ``pwr_race`` (xfail) loses the first slots of a core that retires at once
   after a denied quiesce (:doc:`known_issues`). The test plan is in :doc:`testplan`.
 * ``make synth-unit UNIT=pwr`` (ASAP7, before placement, slow corner; ``syn/idl_pwr.sdc``):
-  main 3,597 cells, 595.8 um^2, 889 flip-flops, 8 clock-gate cells, worst setup slack
-  +864.6 ps (input to output, the retirement isolation), register to register +1,576.6 ps,
-  hold +93.7 ps (ideal clocks); smallest 1,778 cells, 284.5 um^2, 406 flip-flops, 5 clock-gate
+  main 3,722 cells, 615.2 um^2, 916 flip-flops, 8 clock-gate cells, worst setup slack
+  +864.6 ps (input to output, the retirement isolation), register to register +1,615.2 ps,
+  hold +93.7 ps (ideal clocks); smallest 1,741 cells, 284.3 um^2, 415 flip-flops, 5 clock-gate
   cells, worst setup slack +860.9 ps, hold +93.7 ps. Every clock (core 450 MHz, system and trace
   400 MHz) is met.
 * Always-on flip-flops (counted from the RTL, frame 7, its status receivers and the two sink
-  gates excluded): main 480 (trace 425: 125 in the five state machines with their 16-bit
+  gates excluded): main 507 (trace 452: 125 in the five state machines with their 16-bit
   time-out counters, 160 in the accept and deny counters with their Gray registers, 90 in
-  synchronizers, 50 in the flush bookkeeping, requests, hints and references; system 23;
-  8 per core), smallest 186.
+  synchronizers, 77 in the flush bookkeeping, requests, hints and references; system 23;
+  8 per core), smallest 195.
