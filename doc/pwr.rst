@@ -625,8 +625,11 @@ What was run
 * The existing top-level runs ``top_discovery``, ``top_reset``, ``top_random_s1``,
   ``top_flush``, ``top_flush_live``, ``top_flush_s3``, ``top_stop_flush`` (``_m`` and ``_s``)
   and ``ite_loop_main``, ``ite_disc_main``: all pass with the controller in place and its
-  checkers bound (``top_discovery`` now expects frame 7 to answer); ``top_stop_flush`` was run
-  before the encoders' gate-policy input was added, the others after it.
+  checkers bound (``top_discovery`` now expects frame 7 to answer); the ``top_`` runs on the
+  final RTL, the two encoder runs on the RTL before the last flush-bookkeeping change, which
+  does not touch the encoder. The bus encoder's unit bench was not rerun after its
+  gate-policy input was added (the input is left unconnected there, which leaves the gate as
+  it was).
 * The verifier's power tests (``dv/pwr/tests.list``, both configurations, run by the designer
   on the final RTL with its checkers bound): ``pwr_regs``, ``pwr_core``, ``pwr_idle``,
   ``pwr_cg``, ``pwr_timeout``, ``pwr_reset``, ``pwr_bp``, ``pwr_halt`` and ``pwr_race_late``
