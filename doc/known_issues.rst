@@ -350,6 +350,10 @@ Known failing tests
   after the deny. With the first retirement 30 system cycles or more after the resume the
   sweep passes (``pwr_race_late_*``; 10 cycles still fail in the smallest configuration).
   Not yet explained; the decision itself (one winner, no hang) passes in every run.
+* ``pwr_regs_pwrup_s`` (``tb_dts``, xfail): the check that the debugger's power-up request
+  denies the subsystem quiesce (:doc:`pwr`, Subsystem quiesce) stops before the quiesce:
+  after ``set_pwrup`` the test reads ``DPCSR`` as 0, without ``PWRUPACK``, in 20 scans. Not yet
+  explained (the same sequence passes in the JTAG tests); the deny itself is not checked.
 
 * ``top_wrap_s`` (``tb_dts``, xfail): since ``SEQ_REPEAT`` folds ``loop20k``'s inner loop, the
   program's whole trace in the smallest configuration is 496 bytes and no longer wraps the

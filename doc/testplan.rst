@@ -1000,8 +1000,9 @@ state, with a cycle watchdog.
        ignore writes without ``PSLVERR``; unlisted offsets answer ``PSLVERR`` and change
        nothing; ``PWR_QREQ`` and ``PWR_STATUS`` (accept, root gate request, deny) while each
        core and the subsystem hold a handshake; ``CORE_Q_EN`` and ``SYS_Q_EN`` clear deny (not
-       served); the counters against the controllers' counts; both idle sink gates closed
-       with ``SRC_CG_EN`` set and open with it clear
+       served); a subsystem quiesce with nothing open accepted; the counters against the
+       controllers' counts; both idle sink gates closed with ``SRC_CG_EN`` set and open with it
+       clear. ``pwr_regs_pwrup_s`` (xfail) adds the deny by the debugger's power-up request
    * - ``pwr_core_m``, ``pwr_core_s``
      - quiesce and wake of each core under traffic: random streams cut into rounds; in each
        round one core is quiesced as soon as its piece is done while the others retire; half
@@ -1022,8 +1023,9 @@ state, with a cycle watchdog.
        APB read (completes after ``QREQn`` rose, ``PREADY`` low until then, right data), the TAP
        wake disabled in ``PWR_WAKE_EN`` (``QACTIVE`` stays low over a second window), no wake,
        and the JTAG and halt wakes with the system and trace input clocks stopped by the SoC;
+       a halt handshake open on core 0 when the SoC requests (accept only after it closed);
        the timestamp does not count the stopped time (``TS_VALUE`` before and after); the main
-       run takes four of the wakes, the smallest all eight
+       run takes five of the items, the smallest all nine
    * - ``pwr_cg_m``, ``pwr_cg_s``
      - idle gating with a random ``PWR_SRC_IDLE``: ``sink_gclk`` runs at most that many cycles
        (plus six) after the last word and stops (``PWR_STATUS[17]``); slices of one stream with
@@ -1070,5 +1072,5 @@ Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker sa
 ``QREQn`` held low across a reset of the block (the controller model is reset with it), the
 SoC stopping the core clocks after a subsystem accept, tap traffic during a stop (orphan
 marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared,
-``dap_pwrup_req`` denying the subsystem quiesce, a deny by the hub on the subsystem channel
-(``ctm_busy``), the accept and deny counters past 255, and metastability in the crossings.
+``dap_pwrup_req`` denying the subsystem quiesce (the xfail run stops before it), the accept
+and deny counters past 255, and metastability in the crossings.

@@ -16,7 +16,9 @@
 // - self: no wake source; the SoC exits after the window;
 // - tap_stop, halt_stop: tap and halt with the system and trace input clocks stopped by the
 //   SoC after the accept (QACTIVE needs no clock; the SoC restarts the clocks before it raises
-//   QREQn).
+//   QREQn);
+// - busy: a halt handshake open on core 0 when the SoC requests: the accept comes only after
+//   the handshake closed; core 0 is resumed after the exit.
 // The timestamp must not count the stopped time (TS_VALUE before and after each stop). At the
 // end the whole capture gets the full check (each stop flushes every core with SYNC).
 class test_pwr_idle #(
@@ -58,7 +60,7 @@ class test_pwr_idle #(
     int unsigned window;
     int unsigned k;
     setup();
-    split(arg_str("WAKES", "tap,halt,qch,apb,tap_off,self,tap_stop,halt_stop"), wakes);
+    split(arg_str("WAKES", "tap,halt,qch,apb,tap_off,self,tap_stop,halt_stop,busy"), wakes);
     window = arg_int("WINDOW", 400);
     mask = all_cores();
     env.clear_expect();
@@ -90,11 +92,29 @@ class test_pwr_idle #(
         env.wr(A_PWR_WAKE_EN, 32'hE);
         env.wait_sys(8);
       end
+      if (wk == "busy") begin
+        // A halt handshake open on core 0 (the core takes 200 to 300 cycles to halt): the stop
+        // waits for it, the accept comes after the handshake closed.
+        env.rc[0].halt_dly_min = 200;
+        env.rc[0].halt_dly_max = 300;
+        env.wr(A_RC_CMD0, 32'h1);
+        env.wait_sys(20);
+      end
       read_ts(ts0);
       t0 = $time;
       request_sys(res);
       if (res != qch_ctrl_model::QRES_ACCEPT)
         env.fail($sformatf("%s: subsystem quiesce not accepted (%s)", wk, res.name()));
+      if (wk == "busy") begin
+        int unsigned nh;
+        nh = env.rc[0].hs_q.size();
+        if (nh == 0 || env.rc[0].hs_q[nh-1].t_rel == 0 ||
+            env.rc[0].hs_q[nh-1].t_rel > acc_t[SYS][$])
+          env.fail($sformatf(
+                   "subsystem accepted at %0t with core 0's halt handshake open", acc_t[SYS][$]));
+        env.rc[0].halt_dly_min = 0;
+        env.rc[0].halt_dly_max = 4;
+      end
       if (stopclk) q[SYS].stop_clock();
       idle_window(window);
       case (wk)
@@ -182,6 +202,11 @@ class test_pwr_idle #(
             env.fail($sformatf("JTAG read after the exit: status %0b data %08h", jst, d));
           wait_all_run();
           env.wr(A_PWR_WAKE_EN, 32'hF);
+        end
+        "busy": begin
+          q[SYS].exit(r2);
+          env.wr(A_RC_CMD0, 32'h2);
+          env.rc[0].wait_running();
         end
         default: begin
           q[SYS].exit(r2);

@@ -7,7 +7,8 @@
 // - Live fields: PWR_QREQ while a core and the subsystem hold QREQn low; PWR_STATUS in
 //   Q_STOPPED (QACCEPTn low, the core's root gate request) and in Q_DENIED (QDENY, not a
 //   time-out) with CORE_Q_EN or SYS_Q_EN clear ("not served": denied); the accept and deny
-//   counters against the controllers' counts.
+//   counters against the controllers' counts; the debugger's power-up request denies the
+//   subsystem quiesce, which is accepted once it is cleared.
 class test_pwr_regs #(
   int RW = 2
 ) extends test_pwr_base #(RW);
@@ -73,6 +74,24 @@ class test_pwr_regs #(
     if ((d & ~SINK_GATES) != exp_v) env.fail($sformatf("PWR_STATUS %08h %s", d, why));
   endtask
 
+  // The debugger's power-up request set: the subsystem quiesce is denied; then cleared.
+  task pwrup_deny(output logic [7:0] csr);
+    qres_e res;
+    qres_e r2;
+    env.jtag.set_pwrup(1, csr);
+    for (int n = 0; !csr[jtag_bfm::CSR_PWRUPACK]; n++) begin
+      if (n > 20) env.fail($sformatf("DPCSR %08b: no PWRUPACK", csr));
+      env.jtag.read_status(csr);
+    end
+    env.wait_sys(16);
+    q[SYS].request(res);
+    if (res != qch_ctrl_model::QRES_DENY)
+      env.fail($sformatf("subsystem quiesce with DPCSR.PWRUPREQ set: %s", res.name()));
+    q[SYS].exit(r2);
+    env.jtag.set_pwrup(0, csr);
+    env.wait_sys(64);
+  endtask
+
   virtual task run();
     logic [31:0] d;
     logic [31:0] qreq_idle;
@@ -81,6 +100,7 @@ class test_pwr_regs #(
     qres_e r2;
     int unsigned z[5];
     logic [11:0] ofs[8];
+    logic [7:0] csr;
     setup();
     for (int i = 0; i < 5; i++) z[i] = 0;
     core_mask = 32'((1 << env.num_cores) - 1);
@@ -140,6 +160,17 @@ class test_pwr_regs #(
     q[SYS].exit(r2);
     env.wr(A_PWR_CTRL, 32'h7);
     env.wait_sys(8);
+    // +PWRUP=1: the debugger's power-up request (DPCSR.PWRUPREQ) denies the subsystem
+    // quiesce; without it the quiesce is accepted.
+    if (arg_int("PWRUP", 0) != 0) pwrup_deny(csr);
+    q[SYS].request(res);
+    if (res != qch_ctrl_model::QRES_ACCEPT)
+      env.fail($sformatf("subsystem quiesce with nothing open: %s", res.name()));
+    q[SYS].wait_cycles(20);
+    q[SYS].exit(r2);
+    env.wait_sys(8);
+    env.rd(A_PWR_STATUS, d);
+    if ((d & ~SINK_GATES) != 0) env.fail($sformatf("PWR_STATUS %08h after the exit", d));
     wait_all_run();
     check_counters(z, z);
     // Read-only fields after the traffic, writes still ignored.
