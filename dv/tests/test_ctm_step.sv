@@ -1,25 +1,38 @@
 // test_ctm_step: single step on each core (doc/ctm.rst, Run control of one core: Step, Step
 // counting; Halt and resume groups: a step is never extended to a group). Each core retires
-// random streams in the background (a trap at 30 % of the generator's steps, so a step's one
-// event is sometimes a trap slot). Per core, +STEPS steps from the halted state by
-// RC_CMD_i.STEP: the first half on a core that stops by itself after one event (the core
-// model retires exactly one event in slot 0, then halts after 0 to 3 cycles), the second half
-// on a core that treats rc_step_o as a hint and stops only on the block's halt request (it
-// retires meanwhile, so STEP_RET may be 2 or 3). Meanwhile the core is in a halt group with
-// every other core, and channel 0 maps the core-halted input of the stepped core to halt the
-// others and to the interrupt: the halt that ends a step must fire nothing. Checks after each
-// step: the core halted again, one step answered, exactly one event retired on the
-// self-stopping core; RC_STATUS.STEP_RET equal to the model's count of non-trap slots in the
-// step (saturated at 3), HALTED set, STEP_OPEN and BUSY clear; RC_EVENT resumed and step
-// done set, halted clear; no other core halted, CTM_CH_STATUS 0. A step written to a running
-// core is ignored (no handshake, no event). +STEPS=<n> (default 8)
+// random streams in the background (a trap at 30 % of the generator's steps); every fourth
+// step's event is made a trap slot in the held stream, so that step retires no instruction.
+// Per core, +STEPS steps from the halted state by RC_CMD_i.STEP: the first half on a core
+// that stops by itself after one event (the core model retires exactly one event in slot 0,
+// then halts after 0 to 3 cycles), the second half on a core that treats rc_step_o as a hint
+// and stops only on the block's halt request (it retires meanwhile, so STEP_RET may be 2 or
+// 3). Meanwhile the core is in a halt group with every other core, and channel 0 maps the
+// core-halted input of the stepped core to halt the others and to the interrupt: the halt
+// that ends a step must fire nothing. Checks after each step: the core halted again, one
+// step answered, exactly one event retired on the self-stopping core; RC_STATUS.STEP_RET
+// equal to the model's count of non-trap slots in the step (saturated at 3), HALTED set,
+// STEP_OPEN and BUSY clear; RC_EVENT resumed and step done set, halted clear; no other core
+// halted, CTM_CH_STATUS 0. A step written to a running core is ignored (no handshake, no
+// event). +STEPS=<n> (default 8)
 class test_ctm_step #(
   int RW = 2
 ) extends test_ctm_base #(RW);
   int unsigned n_ret[4];  // steps per STEP_RET value
+  int unsigned n_trap;    // steps made to retire a trap slot
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
+  endfunction
+
+  // Makes the next event the halted core c will retire a trap slot (its retire_bfm is held
+  // with events left): the step then retires no instruction. Returns 0 when the core is
+  // between stream chunks.
+  function bit trap_next(int c);
+    int unsigned n = env.rt[c].n_driven;
+    if (!bg_busy[c] || n >= env.rt[c].events.size()) return 0;
+    env.rt[c].events[n].itype = idl_pkg::ITYPE_EXC;
+    env.rt[c].events[n].cause = 8'd2;
+    return 1;
   endfunction
 
   task one_step(int c, string where);
@@ -104,6 +117,8 @@ class test_ctm_step #(
         env.rc[c].resume_dly_max = s % 4;
         env.rc[c].halt_dly_max = 2 * (s % 4);
         env.rc[c].gap_max = s % 3;
+        // Every fourth step retires a trap slot (STEP_RET 0).
+        if (s % 4 == 1 && trap_next(c)) n_trap++;
         one_step(
           c, $sformatf(
           "core %0d step %0d (%s)", c, s, env.rc[c].step_hint ? "step as a hint" : "stops by itself"
@@ -115,5 +130,6 @@ class test_ctm_step #(
     $display("ctm_step: STEP_RET 0: %0d, 1: %0d, 2: %0d, 3: %0d", n_ret[0], n_ret[1], n_ret[2],
              n_ret[3]);
     if (n_ret[1] == 0) env.fail("no step with STEP_RET 1");
+    if (n_trap == 0 || n_ret[0] == 0) env.fail("no step that retired only a trap slot");
   endtask
 endclass
