@@ -952,6 +952,20 @@ and resumed per round, halt-group shape (groups of two or more cores, cores in n
 Figures (``FIGURE`` lines): ``halt_latency_<ratio>``, the worst latency over every trial and
 core of the run, in cycles of the slower clock (``ctm_latency_*``).
 
+What was run: ``python3 dv/run_tests.py --lists dv/ctm/tests.list`` in both configurations,
+all 13 runs pass (about 105 s of simulator CPU time together); further seeds, not listed
+(``ctm_groups_m`` 2 to 7, ``ctm_xtrig_m`` 11 to 16, ``ctm_reset_m`` 11 to 16, ``ctm_order_m``
+13 to 16, ``ctm_step_m`` and ``ctm_regs_m`` 11 to 13), pass.
+
+Faults tried by hand (one RTL line changed in a copy of the branch, main configuration, the
+runs named): a closed gate not blocking software pulses (``ctm_regs_m`` and ``ctm_xtrig_m``
+fail); halt requests not expanded to the halt group, members halted only by the core-halted
+cascade (``ctm_groups_m`` fails on a halt for a halted member, ``ctm_latency_450_400_m`` at
+17.73 cycles); a halt event not cancelling a pending resume (``ctm_groups_m`` fails,
+``ctm_order_m`` passes: the run-control side's own command replacement hides it); trap slots
+counted in ``STEP_RET`` (``ctm_step_m`` passed until every fourth step was made to retire a
+trap slot; it now fails at the first such step).
+
 Not tested here: the cycle at which each channel event, command or run-control event arrives
 (rounds are checked once the block has settled; only the halt latency is timed), merging of
 comparator hits closer than the hit synchronizer's busy time and of events of a core faster
