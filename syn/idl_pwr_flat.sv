@@ -48,7 +48,8 @@ module idl_pwr_flat
   // funnel flush and timestamp (trace domain)
   output logic [NS-1:0]          flush_req_o,         // flush requests
   input  logic [NS-1:0]          flush_done_i,        // flush completions
-  input  logic [NS-1:0]          src_flush_i,         // funnel's flush pulses to the sources
+  input  logic [NS-1:0]          src_flush_i,         // funnel's SYNC flush pulses to sources
+  input  logic [NS-1:0]          src_flush_busy_i,    // those pulses still crossing
   output logic                   ts_stop_o,           // timestamp stop
   // core inputs (core i domain)
   input  logic [NC-1:0][RW-1:0]  rt_valid_i,          // retirement slot valid
@@ -136,6 +137,7 @@ module idl_pwr_flat
     .flush_req_o       (flush_req_o),
     .flush_done_i      (flush_done_i),
     .src_flush_i       (src_flush_i),
+    .src_flush_busy_i  (src_flush_busy_i),
     .ts_stop_o         (ts_stop_o),
     .rt_valid_i        (rt_valid_i),
     .rt_valid_o        (rt_valid_o),

@@ -1,17 +1,18 @@
 // idl_funnel_flush: flush controller of the funnel, one small state machine per input.
 // Function: collects flush requests (FUN_FLUSH write, sink stop for every enabled input,
-//   power controller per input), raises src_flush_sync_o, then ARM_CYCLES later pulses
-//   src_flush_req_o (so the SYNC level, synchronized with fewer flops than the pulse, is
-//   stable in the source domain before the pulse arrives), and waits until the formatter
+//   power controller per input), raises src_flush_sync_o (the SYNC choice) and pulses
+//   src_flush_req_o one cycle later, so the flag is stable from before the pulse until the
+//   marker returns (the top samples it with the pulse), and waits until the formatter
 //   reports that input's flush marker written out (marker_done_i). busy_o gives the input
-//   priority in the arbiter from the request until then.
+//   priority in the arbiter from the request on.
 // A request for an input already in flush joins it when it asks for no SYNC or the flush
-//   in progress has one; otherwise it is queued and started after the current one, so a
-//   second pulse never reaches a source before its marker came back.
+//   in progress has one; otherwise (and in the cycle in which the marker completes) it is
+//   queued and started right after the current one, so a second pulse never reaches a source
+//   before its marker came back.
 // A request for an input that is disabled (FUN_CTRL.EN or FUN_SRC_EN low) or absent
 //   (SRC_PRESENT) and not in flush completes at once: no marker of it would be read.
-// Latency: pulse ARM_CYCLES + 1 cycles after the request; done pulses one cycle after
-//   marker_done_i. sink_flush_done_o pulses when every input flushed for the sink is done.
+// Latency: pulse 2 cycles after the request; done pulses one cycle after marker_done_i.
+//   sink_flush_done_o pulses when every input flushed for the sink is done.
 module idl_funnel_flush #(
   parameter int unsigned NUM_SOURCES = 9,  // funnel inputs
   // Inputs whose source is built; an absent input never returns a marker.
@@ -35,17 +36,15 @@ module idl_funnel_flush #(
   output logic [NUM_SOURCES-1:0] pwr_done_o,        // pulses
   // to the sources (pulse synchronized by the top into each source domain)
   output logic [NUM_SOURCES-1:0] src_flush_req_o,   // one-cycle pulses
-  output logic [NUM_SOURCES-1:0] src_flush_sync_o,  // level, stable around the pulse
+  output logic [NUM_SOURCES-1:0] src_flush_sync_o,  // SYNC, from before the pulse to marker
   // funnel datapath
   input  logic [NUM_SOURCES-1:0] marker_done_i,     // pulse: marker of input written out
   output logic [NUM_SOURCES-1:0] busy_o             // flush in progress (arbiter priority)
 );
 
-  localparam int unsigned ARM_CYCLES = 2;  // SYNC level lead over the request pulse
-
   typedef enum logic [1:0] {
     FL_IDLE,  // no flush
-    FL_ARM,   // SYNC level set, pulse not yet sent
+    FL_ARM,   // SYNC flag set, pulse in the next cycle
     FL_WAIT   // pulse sent, waiting for the flush marker
   } fl_state_e;
 
@@ -64,16 +63,16 @@ module idl_funnel_flush #(
   for (genvar k = 0; k < NUM_SOURCES; k++) begin : g_src
     fl_state_e state_q;
     fl_state_e state_d;
-    logic      arm_cnt_q;     // cycles spent in FL_ARM
-    logic      arm_cnt_d;
     logic      sync_q;        // flush in progress asks for SYNC
     logic      sync_d;
     logic      own_sink_q;    // requested by the sink
     logic      own_sink_d;
     logic      own_pwr_q;     // requested by the power controller
     logic      own_pwr_d;
-    logic      pend_q;        // a further flush with SYNC is queued
+    logic      pend_q;        // a further flush is queued
     logic      pend_d;
+    logic      pend_sync_q;   // ... and asks for SYNC
+    logic      pend_sync_d;
     logic      pend_sink_q;
     logic      pend_sink_d;
     logic      pend_pwr_q;
@@ -82,6 +81,7 @@ module idl_funnel_flush #(
     logic      rq_sync;       // a request that asks for SYNC
     logic      rq_sink;
     logic      rq_pwr;
+    logic      rq_join;       // the request joins the flush in progress
     logic      usable;        // the input is enabled, so its marker will be read
 
     assign usable  = en_i & src_en_i[k] & SRC_PRESENT[k];
@@ -89,14 +89,17 @@ module idl_funnel_flush #(
     assign rq_pwr  = pwr_req_i[k];
     assign rq      = (reg_req_i & reg_mask_i[k]) | rq_sink | rq_pwr;
     assign rq_sync = (reg_req_i & reg_mask_i[k] & reg_sync_i) | rq_sink | rq_pwr;
+    // In the marker's cycle the flush in progress is complete: nothing joins it.
+    assign rq_join = rq && (!rq_sync || sync_q) && !pend_q &&
+                     !(state_q == FL_WAIT && marker_done_i[k]);
 
     always_comb begin
       state_d       = state_q;
-      arm_cnt_d     = arm_cnt_q;
       sync_d        = sync_q;
       own_sink_d    = own_sink_q;
       own_pwr_d     = own_pwr_q;
       pend_d        = pend_q;
+      pend_sync_d   = pend_sync_q;
       pend_sink_d   = pend_sink_q;
       pend_pwr_d    = pend_pwr_q;
       pwr_done_d[k] = 1'b0;
@@ -105,7 +108,6 @@ module idl_funnel_flush #(
         FL_IDLE: begin
           if (rq && usable) begin
             state_d    = FL_ARM;
-            arm_cnt_d  = 1'b0;
             sync_d     = rq_sync;
             own_sink_d = rq_sink;
             own_pwr_d  = rq_pwr;
@@ -114,21 +116,19 @@ module idl_funnel_flush #(
           end
         end
         FL_ARM, FL_WAIT: begin
-          // Join the flush in progress, or queue one with SYNC behind it.
-          if (rq && (!rq_sync || sync_q) && !pend_q) begin
+          // Join the flush in progress, or queue one behind it.
+          if (rq_join) begin
             own_sink_d = own_sink_q | rq_sink;
             own_pwr_d  = own_pwr_q | rq_pwr;
           end else if (rq) begin
             pend_d      = 1'b1;
+            pend_sync_d = pend_sync_q | rq_sync;
             pend_sink_d = pend_sink_q | rq_sink;
             pend_pwr_d  = pend_pwr_q | rq_pwr;
           end
           if (state_q == FL_ARM) begin
-            arm_cnt_d = 1'b1;
-            if (arm_cnt_q == 1'(ARM_CYCLES - 1)) begin
-              state_d      = FL_WAIT;
-              src_req_d[k] = 1'b1;
-            end
+            state_d      = FL_WAIT;
+            src_req_d[k] = 1'b1;
           end else if (marker_done_i[k]) begin
             pwr_done_d[k] = own_pwr_q;
             own_sink_d    = 1'b0;
@@ -136,11 +136,11 @@ module idl_funnel_flush #(
             state_d       = FL_IDLE;
             if (pend_d) begin
               state_d     = FL_ARM;
-              arm_cnt_d   = 1'b0;
-              sync_d      = 1'b1;
+              sync_d      = pend_sync_d;
               own_sink_d  = pend_sink_d;
               own_pwr_d   = pend_pwr_d;
               pend_d      = 1'b0;
+              pend_sync_d = 1'b0;
               pend_sink_d = 1'b0;
               pend_pwr_d  = 1'b0;
             end
@@ -153,20 +153,20 @@ module idl_funnel_flush #(
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         state_q     <= FL_IDLE;
-        arm_cnt_q   <= 1'b0;
         sync_q      <= 1'b0;
         own_sink_q  <= 1'b0;
         own_pwr_q   <= 1'b0;
         pend_q      <= 1'b0;
+        pend_sync_q <= 1'b0;
         pend_sink_q <= 1'b0;
         pend_pwr_q  <= 1'b0;
       end else begin
         state_q     <= state_d;
-        arm_cnt_q   <= arm_cnt_d;
         sync_q      <= sync_d;
         own_sink_q  <= own_sink_d;
         own_pwr_q   <= own_pwr_d;
         pend_q      <= pend_d;
+        pend_sync_q <= pend_sync_d;
         pend_sink_q <= pend_sink_d;
         pend_pwr_q  <= pend_pwr_d;
       end

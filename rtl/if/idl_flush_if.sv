@@ -1,6 +1,6 @@
 // idl_flush_if: flush request into one source, in the source's clock domain.
-// req is a one-cycle pulse (from a pulse synchronizer); sync is quasi-static, stable from
-// two cycles before req until done. The source closes its open message, emits a SYNC of
+// req is a one-cycle pulse (from a pulse synchronizer); sync is valid in the cycle of req
+// (the source samples it only with req). The source closes its open message, emits a SYNC of
 // kind end when sync is set, hands everything to its packetizer with the last message
 // flagged flush, and pulses done once that message has been accepted.
 interface idl_flush_if;

@@ -60,7 +60,8 @@ module idl_pwr
   // funnel flush and timestamp (trace domain)
   output logic [NS-1:0]         flush_req_o,       // pulse: flush input k with SYNC
   input  logic [NS-1:0]         flush_done_i,      // pulse: that flush left the funnel
-  input  logic [NS-1:0]         src_flush_i,       // pulse: the funnel asks source k to flush
+  input  logic [NS-1:0]         src_flush_i,       // pulse: the funnel flushes source k, SYNC
+  input  logic [NS-1:0]         src_flush_busy_i,  // that pulse still crossing to source k
   output logic                  ts_stop_o,         // idl_ts_gen stop_i
   // core inputs and their isolated copies (core i domain)
   input  logic [NC-1:0][RW-1:0] rt_valid_i,        // retirement slot valid
@@ -216,6 +217,7 @@ module idl_pwr
   logic [NCH-1:0]        ch_deny_in;
   logic [NCH-1:0]        ch_accept_in;
   logic [NCH-1:0]        ch_exit_done;
+  logic [NCH-1:0]        ch_deny_done;   // isolation of a denied preparation removed
 
   for (genvar c = 0; c < NCH; c++) begin : g_ch
     idl_pwr_qch u_qch (
@@ -228,6 +230,7 @@ module idl_pwr
       .deny_i     (ch_deny_in[c]),
       .accept_i   (ch_accept_in[c]),
       .exit_done_i(ch_exit_done[c]),
+      .deny_done_i(ch_deny_done[c]),
       .timeout_i  (cfg_timeout),
       .state_o    (ch_state[c]),
       .started_o  (ch_started[c]),
@@ -250,11 +253,13 @@ module idl_pwr
   // A core (or the subsystem) wants input k flushed from its start cycle until it leaves
   // Q_REQUEST. A request is made once per preparation, and only while no earlier flush of that
   // input is pending (a flush left behind by a denied request completes on its own first).
-  // A completion counts only if the funnel pulsed the source after the request, or came in the
-  // cycle after it (a disabled input completes at once, with nothing to flush): the funnel
-  // lets a request join a flush with SYNC already in progress, whose entry in the encoder can
-  // be older than the isolation. Another completion is requested again, and the isolation
-  // stays while such a flush entry is owed.
+  // A completion counts only if the funnel pulsed the source with SYNC after the start, or came
+  // in the cycle after the request (a disabled input completes at once, with nothing to
+  // flush): the funnel lets a request join a flush with SYNC already in progress, whose entry
+  // in the encoder can be older than the isolation. Such a flush is requested again.
+  // From the start edge a flush entry behind the isolation is owed (owe_q); it is paid when a
+  // SYNC pulse sent after the start has crossed into the source domain (its busy fell), which
+  // is long before that flush completes. Only then may the isolation end after a deny.
   logic [NC-1:0] core_run;    // core channel not quiesced (QACCEPTn high)
   logic          sys_prep;    // subsystem started in Q_REQUEST, or starting
   logic [NS-1:0] flush_want;
@@ -267,8 +272,10 @@ module idl_pwr
   logic [NS-1:0] issued;      // issued_q of the current preparation
   logic [NS-1:0] pend_d;
   logic [NS-1:0] owe_q;       // a flush entry behind the isolation is still owed
+  logic [NS-1:0] owe_set;     // a preparation that isolates input k starts in this cycle
+  logic [NS-1:0] delivered;   // a SYNC pulse sent after the start reached the source domain
   logic [NS-1:0] owe_d;
-  logic [NS-1:0] pulsed_q;    // the funnel pulsed the source since the request
+  logic [NS-1:0] pulsed_q;    // the funnel pulsed the source with SYNC since the start
   logic [NS-1:0] req_last_q;  // the request was made in the previous cycle
   logic [NS-1:0] good_done;   // completion of a flush that the source received
 
@@ -297,12 +304,14 @@ module idl_pwr
     end
   end
 
+  assign owe_set     = flush_start & flush_want;
   assign issued      = issued_q & ~flush_start;
   assign flush_req_o = ~pend_q & ((flush_want & ~issued) | owe_q);
   assign good_done   = flush_done_i & (pulsed_q | req_last_q);
+  assign delivered   = pulsed_q & ~src_flush_busy_i;
   assign flushed     = (done_q & ~flush_start) | (good_done & issued);
   assign pend_d      = (pend_q & ~flush_done_i) | flush_req_o;
-  assign owe_d       = (owe_q | flush_req_o) & ~good_done;
+  assign owe_d       = (owe_q | owe_set) & ~(good_done | delivered);
 
   always_ff @(posedge trace_clk_i) begin
     if (!trace_rst_ni) begin
@@ -317,7 +326,8 @@ module idl_pwr
       pend_q     <= pend_d;
       done_q     <= flush_want & flushed;
       owe_q      <= owe_d;
-      pulsed_q   <= ~flush_done_i & ~flush_req_o & (pulsed_q | (src_flush_i & pend_q));
+      pulsed_q   <= ~flush_done_i & ~flush_req_o & ~owe_set &
+                    (pulsed_q | (src_flush_i & pend_q));
       req_last_q <= flush_req_o;
     end
   end
@@ -372,9 +382,11 @@ module idl_pwr
 
   // ---- isolation, gate and stop requests -----------------------------------------------------
   // Each request is a register of its own, so no decode glitch reaches a synchronizer.
-  // The isolation of a preparation that ends with a deny stays until the flush it requested
-  // has completed with a pulse to the source: the encoder must see no slot between the
-  // isolation and its flush entry.
+  // The isolation of a preparation that ends with a deny stays until a flush with SYNC sent
+  // after its start has crossed into the source domain (owe_d clear) and the core domain has
+  // returned the isolation: the encoder must see no slot between the isolation and its flush
+  // entry (doc/pwr.rst, Isolation). QDENY falls only once the core domain has returned the
+  // removal, so every slot retired after QDENY falls is traced.
   logic [NC-1:0] gate_off_q;  // core i root gate request: core quiesced or subsystem stop
   logic [NC-1:0] iso_core_q;  // core i isolation request
   logic          iso_sys_q;   // isolation request of every core, for the subsystem
@@ -387,9 +399,18 @@ module idl_pwr
     end else begin
       gate_off_q <= ch_stopped_d[NC-1:0] | {NC{sys_stop_d}};
       sys_stop_q <= sys_stop_d;
-      iso_core_q <= ch_quiesce_d[NC-1:0] | (iso_core_q & owe_d[NC-1:0]);
-      iso_sys_q  <= ch_quiesce_d[CH_SYS] || (iso_sys_q && (owe_d != '0));
+      iso_core_q <= ch_quiesce_d[NC-1:0] | (iso_core_q & (owe_d[NC-1:0] | ~iso_core_ack));
+      iso_sys_q  <= ch_quiesce_d[CH_SYS] ||
+                    (iso_sys_q && (((owe_d[NC-1:0] & core_run) != '0) || !sys_iso_done));
     end
+  end
+
+  // Q_DENIED is left (QDENY falls) only with the isolation removed in every core it covers.
+  always_comb begin
+    for (int unsigned i = 0; i < NC; i++) begin
+      ch_deny_done[i] = !iso_core_q[i] && !iso_core_ack[i];
+    end
+    ch_deny_done[CH_SYS] = !iso_sys_q && ((iso_sys_ack & core_run) == '0);
   end
 
   assign ts_stop_o = sys_stop_q;

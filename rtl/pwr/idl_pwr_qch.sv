@@ -6,7 +6,7 @@
 //   and start_ok_i; it goes to
 //   Q_STOPPED on accept_i, to Q_DENIED when not served, on deny_i or at the time-out; Q_STOPPED
 //   -> Q_EXIT when QREQn is high again, Q_EXIT -> Q_RUN on exit_done_i; Q_DENIED -> Q_RUN when
-//   QREQn is high. Priority in Q_REQUEST: not served, deny, accept, time-out.
+//   QREQn is high and deny_done_i. Priority in Q_REQUEST: not served, deny, accept, time-out.
 // Latency: every output register changes at the edge of the state change; start_o, accept_o,
 //   deny_o and leave_o are combinational, high in the cycle that ends with that edge.
 // Handshakes: qaccept_no and qdeny_o are registers (never both active); quiesce_o (started in
@@ -26,6 +26,7 @@ module idl_pwr_qch
   input  logic             deny_i,         // deny now (while in Q_REQUEST)
   input  logic             accept_i,       // accept condition (while started)
   input  logic             exit_done_i,    // exit condition (in Q_EXIT)
+  input  logic             deny_done_i,    // QDENY may fall (in Q_DENIED)
   input  logic [TMO_W-1:0] timeout_i,      // PWR_TIMEOUT, quasi-static; 0: no time-out
   // state
   output pwr_qstate_e      state_o,        // state register
@@ -91,7 +92,7 @@ module idl_pwr_qch
       end
       Q_STOPPED: if (exit_go) state_d = Q_EXIT;
       Q_EXIT:    if (exit_done_i) state_d = Q_RUN;
-      Q_DENIED:  if (qreq_ni) state_d = Q_RUN;
+      Q_DENIED:  if (qreq_ni && deny_done_i) state_d = Q_RUN;
       default:   state_d = Q_RUN;
     endcase
   end

@@ -346,6 +346,7 @@ module idl_dts
   logic [TS_W-1:0] ts_gray;          // Gray register, crosses to every source domain
   logic [NS-1:0]   src_flush_req;    // flush pulse per funnel input
   logic [NS-1:0]   src_flush_sync;   // flush SYNC flag per funnel input
+  logic [NS-1:0]   src_flush_busy;   // flush with SYNC not yet in the source domain
   logic [NS-1:0]   pwr_flush_done;
   logic            sink_flush_req;
   logic            sink_flush_done;
@@ -478,6 +479,7 @@ module idl_dts
       .ts_gray_i    (ts_gray),
       .flush_req_i  (src_flush_req[i]),
       .flush_sync_i (src_flush_sync[i]),
+      .flush_sync_busy_o(src_flush_busy[i]),
       .fifo_valid_o (core_fifo_valid[i]),
       .fifo_ready_i (fun_in.ready[i]),
       .fifo_data_o  (core_fifo_data[i]),
@@ -583,6 +585,7 @@ module idl_dts
       .trace_rst_ni (trace_rst_n),
       .flush_req_i  (src_flush_req[NC+j]),
       .flush_sync_i (src_flush_sync[NC+j]),
+      .flush_sync_busy_o(src_flush_busy[NC+j]),
       .fifo_valid_o (tap_fifo_valid[j]),
       .fifo_ready_i (fun_in.ready[NC+j]),
       .fifo_data_o  (tap_fifo_data[j]),
@@ -830,6 +833,7 @@ module idl_dts
     .trace_rst_ni (trace_rst_n),
     .flush_req_i  (src_flush_req[NS-1]),
     .flush_sync_i (src_flush_sync[NS-1]),
+    .flush_sync_busy_o(src_flush_busy[NS-1]),
     .fifo_valid_o (sys_fifo_valid),
     .fifo_ready_i (fun_in.ready[NS-1]),
     .fifo_data_o  (sys_fifo_data),
@@ -1011,7 +1015,8 @@ module idl_dts
     .ctm_busy_i        (ctm_busy),
     .flush_req_o       (pwr_flush_req),
     .flush_done_i      (pwr_flush_done),
-    .src_flush_i       (src_flush_req),
+    .src_flush_i       (src_flush_req & src_flush_sync),
+    .src_flush_busy_i  (src_flush_busy),
     .ts_stop_o         (ts_stop),
     .rt_valid_i        (rt_valid_i),
     .rt_valid_o        (rt_valid_iso),

@@ -2,21 +2,22 @@
 // Function: source domain: idl_pktz turns the source's messages into W-bit words and
 //   idl_fifo_async carries {data, nbytes, eop, marker} to the funnel in the trace domain;
 //   the packetizer's free count is the FIFO's registered write-side count taken from DEPTH.
-//   The funnel's flush request (trace pulse) crosses through idl_sync_pulse and a FLUSH_DELAY
-//   delay line, its SYNC flag (trace level) through idl_sync_2ff, onto the source's flush.
+//   The funnel's flush request (trace pulse) is split by its SYNC flag, sampled with the
+//   pulse in the trace domain, into two idl_sync_pulse crossings (flush with SYNC, flush
+//   without); flush.req is the OR of their outputs and flush.sync the first one, so the
+//   source sees the SYNC choice in the cycle of the request with no lead and no delay line.
 // Latency: packetizer 2 source cycles to the first word; FIFO 3 to 4 trace cycles from a word
-//   written to fifo_valid_o. Flush request: 3 to 4 source cycles through the pulse
-//   synchronizer plus FLUSH_DELAY source cycles.
-// Ordering hazard: the SYNC flag and the request pulse cross through separate synchronizers.
-//   The flush interface needs the flag stable two source cycles before the request. The
-//   funnel raises the flag two trace cycles before the pulse, but in source cycles that lead
-//   depends on the clock ratio; the flag takes 2 to 3 source cycles and the pulse 3 to 4, so
-//   the pulse is delayed FLUSH_DELAY more source cycles, which keeps two cycles of margin at
-//   any ratio. flush.done is not used: completion returns to the funnel as the flush marker.
+//   written to fifo_valid_o. Flush request: flush.req 3 to 4 source cycles after the pulse.
+// Ordering: flush_sync_busy_o is the SYNC crossing's busy: from the cycle after the pulse
+//   until the source domain's copy of its toggle has come back. That copy changes at the
+//   source edge that raises flush.req, so any trace-domain decision taken after the busy
+//   falls reaches the source domain (through a further two-flop crossing) only after the
+//   source has taken the request (doc/pwr.rst, Isolation).
 // Handshakes: msg valid/ready (source clock); fifo_valid_o / fifo_ready_i is the FIFO read
 //   side (valid/ready, trace clock). The packetizer's fifo_free includes every word written
 //   before the current cycle. The funnel issues a source's next flush only after the previous
-//   marker has returned, so the pulse synchronizer is always free when a request comes.
+//   marker has returned, so both pulse synchronizers are free when a request comes.
+//   flush.done is not used: completion returns to the funnel as the flush marker.
 module idl_src_link
   import idl_pkg::*;
 #(
@@ -33,7 +34,8 @@ module idl_src_link
   input  logic            trace_clk_i,    // trace clock
   input  logic            trace_rst_ni,   // trace synchronous reset
   input  logic            flush_req_i,    // pulse: flush this source
-  input  logic            flush_sync_i,   // level: flush with SYNC
+  input  logic            flush_sync_i,   // with SYNC (sampled with the pulse)
+  output logic            flush_sync_busy_o,  // flush with SYNC not yet in the source domain
   output logic            fifo_valid_o,   // word for the funnel
   input  logic            fifo_ready_i,   // funnel takes it
   output logic [W-1:0]    fifo_data_o,    // word bytes
@@ -47,7 +49,6 @@ module idl_src_link
   localparam int unsigned FIFO_DEPTH = (W == 64) ? 16 : 32;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH) + 1;
   localparam int unsigned FIFO_W = W + NB_W + 2;  // {data, nbytes, eop, marker}
-  localparam int unsigned FLUSH_DELAY = 2;  // extra source cycles on the request
   localparam int unsigned FREE_W = PKTZ_FREE_W;  // free-word count of the packetizer
 
   if (W != 32 && W != 64) begin : g_param_check_w
@@ -67,9 +68,9 @@ module idl_src_link
   logic [FIFO_W-1:0]      fifo_wr_data;
   logic [FIFO_W-1:0]      fifo_rd_data;
   logic [FREE_W-1:0]      fifo_free;
-  logic                   flush_pulse;    // request pulse after the pulse synchronizer
-  logic [FLUSH_DELAY-1:0] flush_dly_q;    // request delay line (control, reset)
-  logic                   flush_busy;     // pulse synchronizer still busy (trace domain)
+  logic                   sync_pulse;     // flush with SYNC, source domain pulse
+  logic                   plain_pulse;    // flush without SYNC, source domain pulse
+  logic                   plain_busy;     // its synchronizer still busy (trace domain)
 
   // ---- packetizer ----------------------------------------------------------------------
   idl_pktz #(
@@ -108,39 +109,34 @@ module idl_src_link
   assign {fifo_data_o, fifo_nbytes_o, fifo_eop_o, fifo_marker_o} = fifo_rd_data;
 
   // ---- flush request from the funnel ---------------------------------------------------
-  idl_sync_pulse u_flush_pulse (
+  // The SYNC choice travels with the pulse: one crossing per kind, so no level has to be
+  // stable in the source domain before the pulse arrives.
+  idl_sync_pulse u_flush_sync_pulse (
     .src_clk_i  (trace_clk_i),
     .src_rst_ni (trace_rst_ni),
-    .src_pulse_i(flush_req_i),
-    .src_busy_o (flush_busy),
+    .src_pulse_i(flush_req_i && flush_sync_i),
+    .src_busy_o (flush_sync_busy_o),
     .dst_clk_i  (clk_i),
     .dst_rst_ni (rst_ni),
-    .dst_pulse_o(flush_pulse)
+    .dst_pulse_o(sync_pulse)
   );
 
-  idl_sync_2ff #(
-    .W        (1),
-    .RESET_VAL(1'b0)
-  ) u_flush_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (flush_sync_i),
-    .q_o   (flush.sync)
+  idl_sync_pulse u_flush_plain_pulse (
+    .src_clk_i  (trace_clk_i),
+    .src_rst_ni (trace_rst_ni),
+    .src_pulse_i(flush_req_i && !flush_sync_i),
+    .src_busy_o (plain_busy),
+    .dst_clk_i  (clk_i),
+    .dst_rst_ni (rst_ni),
+    .dst_pulse_o(plain_pulse)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      flush_dly_q <= '0;
-    end else begin
-      flush_dly_q <= {flush_dly_q[FLUSH_DELAY-2:0], flush_pulse};
-    end
-  end
+  assign flush.req  = sync_pulse || plain_pulse;
+  assign flush.sync = sync_pulse;
 
-  assign flush.req = flush_dly_q[FLUSH_DELAY-1];
-
-  // The synchronizer's busy is not needed (header, Handshakes); the read-side count is not
+  // The plain crossing's busy is not needed (header, Handshakes); the read-side count is not
   // used either (the funnel uses fifo_valid_o).
   logic unused_fifo_status;
-  assign unused_fifo_status = ^{flush_busy, fifo_rd_count, flush.done};
+  assign unused_fifo_status = ^{plain_busy, fifo_rd_count, flush.done};
 
 endmodule

@@ -42,7 +42,8 @@ module idl_tap_trace
   input  logic                  trace_clk_i,    // trace clock
   input  logic                  trace_rst_ni,   // trace synchronous reset
   input  logic                  flush_req_i,    // pulse: flush this source
-  input  logic                  flush_sync_i,   // level: flush with SYNC
+  input  logic                  flush_sync_i,   // with SYNC, valid with the pulse
+  output logic                  flush_sync_busy_o,  // SYNC flush in flight
   output logic                  fifo_valid_o,   // word for the funnel
   input  logic                  fifo_ready_i,   // funnel takes it
   output logic [W-1:0]          fifo_data_o,    // word bytes
@@ -134,6 +135,7 @@ module idl_tap_trace
     .trace_rst_ni (trace_rst_ni),
     .flush_req_i  (flush_req_i),
     .flush_sync_i (flush_sync_i),
+    .flush_sync_busy_o(flush_sync_busy_o),
     .fifo_valid_o (fifo_valid_o),
     .fifo_ready_i (fifo_ready_i),
     .fifo_data_o  (fifo_data_o),
