@@ -87,9 +87,8 @@ of another domain.
      - ``idl_fifo_async`` (Gray pointers through ``idl_sync_gray``), inside ``idl_src_link``
    * - trace
      - source
-     - flush request (pulse) and its SYNC flag (quasi-static, stable from before the pulse
-       until the flush completes)
-     - ``idl_sync_pulse``, ``idl_sync_2ff``, inside ``idl_src_link``
+     - flush request (pulse) with its SYNC flag, sampled with the pulse
+     - two ``idl_sync_pulse`` (flush with SYNC, flush without), inside ``idl_src_link``
    * - system
      - trace, core i
      - register access and its response
@@ -151,11 +150,12 @@ source link, ``idl_src_link`` (``rtl/top``), instantiated by ``idl_core_trace``,
 ``idl_tap_trace`` and ``idl_sys_trace``. It holds the source's ``idl_pktz``, its
 ``idl_fifo_async`` of ``{data, nbytes, eop, marker}`` words (16 deep at ``FUNNEL_W`` 64, 32
 at 32, the same for every source), the packetizer's free-word count taken from the FIFO's
-registered write-side count, and the two flush crossings from the funnel: the request pulse
-through ``idl_sync_pulse`` and two more source cycles (``FLUSH_DELAY``), the SYNC flag through
-``idl_sync_2ff``. The two crossings have separate synchronizers, so at some clock ratios the
-flag alone would not lead the pulse by the two source cycles the flush interface requires;
-the delay keeps that lead at any ratio. The source side is ``idl_msg_if`` and
+registered write-side count, and the two flush crossings from the funnel: the request pulse,
+split in the trace domain by its SYNC flag, goes through one of two ``idl_sync_pulse``
+(flush with SYNC, flush without); ``flush.req`` is the OR of their outputs and ``flush.sync``
+the first, so the SYNC choice arrives with the request and needs no lead or delay line.
+The SYNC crossing's busy (``flush_sync_busy_o``, trace domain) tells the power controller
+when the request has reached the source domain (:doc:`pwr`, Isolation). The source side is ``idl_msg_if`` and
 ``idl_flush_if``; the trace side is the FIFO's flat read port to the funnel.
 
 Common cells

@@ -37,7 +37,7 @@ Ports
      - one-cycle flush pulse per input, synchronized by the top into the source domain
    * - ``src_flush_sync_o[NUM_SOURCES-1:0]``
      - out
-     - SYNC flag per input: set two cycles before the pulse, stable until the marker returns
+     - SYNC flag per input: set one cycle before the pulse, stable until the marker returns
    * - ``sink_flush_req_i``, ``sink_flush_done_o``
      - in, out
      - pulses: flush every enabled input with SYNC (sink stop), and its completion
@@ -256,10 +256,14 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
 (``sink_flush_req_i``: every enabled input, with SYNC) and from the power controller
 (``pwr_flush_req_i[k]``, with SYNC). Per input:
 
-#. Idle input, request: ``src_flush_sync_o[k]`` takes the request's SYNC flag; two cycles
-   later ``src_flush_req_o[k]`` pulses. The lead keeps the level, which the top synchronizes
-   with ``idl_sync_2ff`` (2 cycles), ahead of the pulse, which ``idl_sync_pulse`` delivers in
-   3 cycles, so the source sees a stable flag when the pulse arrives.
+#. Idle input, request: ``src_flush_sync_o[k]`` takes the request's SYNC flag at the edge
+   that takes the request; one cycle later ``src_flush_req_o[k]`` pulses. The source link
+   samples the flag with the pulse in the trace domain and sends the pulse through one of two
+   pulse synchronizers, flush with SYNC or flush without (:doc:`architecture`, Clock-domain
+   crossings), so the SYNC choice reaches the source in the cycle of the request and no lead
+   over a separate level crossing is needed. The one-cycle lead that remains keeps the
+   output contract (flag stable from before the pulse) that the funnel's checks hold; it
+   costs one trace cycle per flush.
 #. From the request on, the input has arbitration priority.
 #. The source closes its message (with ``SYNC_END`` when asked), the packetizer writes the
    flush marker; when the marker reaches the formatter, the word is padded, and once every
@@ -267,14 +271,16 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
    pulses if the power controller asked, ``FUN_FLUSH`` reads the bit clear, and
    ``sink_flush_done_o`` pulses once every input flushed for the sink has completed.
 #. A request for an input already in flush joins it when it needs no SYNC or the flush in
-   progress has one; otherwise it is queued and started right after, so a source never gets
-   a second pulse before its marker came back.
+   progress has one; otherwise it is queued and started right after (its pulse in the cycle
+   after the marker's completion), so a source never gets a second pulse before its marker
+   came back. A request in the cycle in which the marker completes is queued too: the flush
+   it would join is already complete, and its SYNC flag is kept with it.
 #. A request for an input that is disabled (``FUN_CTRL.EN`` or ``FUN_SRC_EN[k]`` low) or
    absent (``SRC_PRESENT[k]`` clear) and not in flush completes at once (power done in the
    next cycle), because no marker of it would be read. A sink flush with no enabled input
    completes at once.
 
-Latency from a power request to the pulse: 3 cycles. From the marker taken by the arbiter to
+Latency from a power request to the pulse: 2 cycles. From the marker taken by the arbiter to
 ``pwr_flush_done_o``: skid register 1, pack stage 1, accumulator 1, the words ahead of the
 marker (0 to 3), done registers 2: 5 to 8 cycles with ``out.ready`` high.
 
@@ -371,8 +377,8 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
   word count reaches the words that were ahead of its marker point (counted in the checker
   from the output words).
 * ``idl_funnel_flush_chk``: flush pulses of one cycle; no second pulse to an input before
-  its marker returned; the SYNC level stable for two cycles before the pulse and until the
-  marker returns; a power done only for an open power request; sink done of one cycle.
+  its marker returned; the SYNC level stable from the cycle before the pulse until the marker
+  returns; a power done only for an open power request; sink done of one cycle.
 
 No liveness (starvation) property is asserted in the checkers; the funnel testbench checks
 the wait of every input against a bound (``funnel_starve_chk``).

@@ -13,28 +13,26 @@ Features not yet built
 Power and clock controller: limits by design
 --------------------------------------------
 
-* Quiesce latency: counted from the structure, a core quiesce is accepted 26 to 37 trace
-  cycles after ``QREQn`` falls with the sinks draining (:doc:`pwr`, Core quiesce), so the
-  32-cycle target can be missed at the upper end; the controller's own share is its
-  synchronizer, the rest is the encoder's flush, the packetizer, the crossing (pulse
-  synchronizer and ``FLUSH_DELAY``) and the funnel's three-cycle lead and marker path
-  (measured: Targets and measured figures). Carrying the SYNC flag with the flush pulse, so
-  that neither the funnel's lead nor ``FLUSH_DELAY`` is needed, would save about four cycles.
+* Quiesce latency: counted from the structure, a core quiesce is accepted 24 to 34 trace
+  cycles after ``QREQn`` falls with the sinks draining (:doc:`pwr`, Core quiesce); measured
+  within the 32-cycle target in main (Targets and measured figures), not in the smallest
+  configuration, for which the requirements state no target. The funnel keeps a one-cycle
+  lead of its SYNC flag over the flush pulse (:doc:`funnel`, Flush protocol), which the source
+  link no longer needs: removing it saves one more trace cycle but changes the funnel's output
+  contract that ``tb_funnel`` checks (the flag one cycle before the pulse).
 * A funnel flush of the same input already in progress with SYNC (a register ``FUN_FLUSH`` or a
   sink stop) absorbs the power controller's request (:doc:`funnel`, Flush protocol). The
-  controller detects it (no flush pulse to the source after its request) and requests again,
-  except when that earlier flush completes in the very cycle after the request, which the
-  controller cannot tell from an input that completes at once: then the accept can come while
-  slots traced between that earlier flush and the isolation are still in the encoder (they
-  leave after the exit, not lost), and an event pending across the isolation can be paired
-  with the first slot after the exit (one wrong record). Found by reasoning; not run.
-* Slots a core retires after its ``QREQn`` fell (after the isolation point) are not traced;
-  after a deny, tracing resumes once the request's flush has completed, with a
-  ``SYNC_START`` (a few tens of trace cycles with the sinks draining, longer with a stalled
-  sink). A core that keeps retiring while its quiesce is requested, or that retires at once
-  after a denied quiesce (``pwr_race_*``), loses that trace (marked by ``SYNC_END`` and
-  ``SYNC_START``, never a wrong record). Releasing the isolation earlier needs the encoder's
-  own flush completion, which ``idl_core_trace`` does not bring out.
+  controller detects it (no flush pulse with SYNC to the source after its start) and requests
+  again; the accept, and after a deny the end of the isolation and the fall of ``QDENY``, wait
+  for that second flush (longer with a stalled sink).
+* Slots a core retires after its ``QREQn`` fell (after the isolation point) are not traced,
+  up to ``QACCEPTn`` rising again or, after a deny, up to ``QDENY`` falling (marked by
+  ``SYNC_END`` and ``SYNC_START``, never a wrong record). After a deny ``QDENY`` stays high
+  until the isolation is removed in the core domain, which needs a flush pulse with SYNC sent
+  after the start to have crossed into the core domain (about 7 to 9 trace plus 5 to 7 core
+  cycles after the start with an idle funnel input, :doc:`pwr`, Core quiesce, Deny), not the
+  flush's completion; a core that retires as soon as ``QDENY`` falls loses nothing
+  (``pwr_race_*``).
 * Subsystem stop: bus traffic and retirements while the block is stopped are not traced; a
   transaction that starts during the stop and ends after it shows as an orphan response. The
   memory sink keeps a partial burst in its buffer across the stop (it is written after the
@@ -106,11 +104,13 @@ Targets and measured figures
   latency). Simulation has no metastability, so the extra cycle per crossing that the
   specification allows on silicon (up to 12) is not exercised.
 * Quiesce latency (requirements: a quiesce is accepted within 32 trace-clock cycles of the last
-  retirement when the sink is draining): worst 34 trace cycles over 40 quiesces in main (best
-  28, mean 31.2; ``pwr_latency_m``, xfail) and 40 over 24 in the smallest configuration (best
-  31, mean 34.9; ``pwr_latency_s``, xfail), counted from the edge that took the last slot to
-  the accept with ``QREQn`` lowered at the next controller edge: missed, as the structure
-  count of :doc:`pwr` (Core quiesce) foresaw at its upper end.
+  retirement when the sink is draining): worst 31 trace cycles over 40 quiesces in main (best
+  27, mean 28.5; ``pwr_latency_m``): met, with one cycle of margin; worst 36 over 24 in the
+  smallest configuration (best 29, mean 32.2; ``pwr_latency_s``, xfail; the target is stated
+  for main only), counted
+  from the edge that took the last slot to the accept with ``QREQn`` lowered at the next
+  controller edge. The flag and the pulse of the flush crossing travel together
+  (:doc:`pwr`, Core quiesce, latency count).
 
 Design weaknesses
 -----------------
@@ -339,17 +339,17 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
-* ``pwr_latency_m``, ``pwr_latency_s`` (``tb_dts``, xfail): the quiesce-latency target is
-  missed (34 and 40 trace cycles against 32, see Targets and measured figures); every
-  capture of the runs checks whole.
-* ``pwr_race_m``, ``pwr_race_s`` (``tb_dts``, xfail): after a quiesce denied because a halt was
-  open, the halt's completion and a resume, a core that retires at once loses its first
-  slots: the trace shows ``SYNC_END`` and ``SYNC_START`` with slots missing between them,
-  although the channel was back in ``Q_RUN`` (``QDENY`` low) some 30 ns before the first of
-  them. :doc:`pwr` (Core quiesce, deny) has the core traced again two or three core edges
-  after the deny. With the first retirement 30 system cycles or more after the resume the
-  sweep passes (``pwr_race_late_*``; 10 cycles still fail in the smallest configuration).
-  Not yet explained; the decision itself (one winner, no hang) passes in every run.
+* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
+  against the 32 that the test applies (the requirements state the target for main only; see
+  Targets and measured figures); every capture of the run checks whole.
+* ``pwr_latency_m``, ``pwr_race_m``, ``pwr_race_s`` (``tb_dts``, still xfail in
+  ``dv/pwr/tests.list``): pass with the current RTL (reported as XPASS). The race runs lost
+  the first slots of a core that retired at once after a denied quiesce, because the
+  isolation stayed until the denied request's flush had completed in the funnel while
+  ``QDENY`` had already fallen; the isolation now ends once the flush pulse has reached the
+  core domain and ``QDENY`` falls only after that (:doc:`pwr`, Core quiesce, Deny). The
+  latency run met its target once the SYNC flag travelled with the flush pulse. Their
+  status in the list is the verifier's to change.
 * ``pwr_regs_pwrup_s`` (``tb_dts``, xfail): the check that the debugger's power-up request
   denies the subsystem quiesce (:doc:`pwr`, Subsystem quiesce) stops before the quiesce:
   after ``set_pwrup`` the test reads ``DPCSR`` as 0, without ``PWRUPACK``, in 20 scans. Not yet

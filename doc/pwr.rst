@@ -181,10 +181,14 @@ Flat signals at ``idl_dts`` (region "power and clock controller"):
    * - ``ctm_wake[i]``
      - system
      - ORed into ``core_qactive_o[i]`` (no clock needed)
-   * - ``pwr_flush_req[k]``, ``pwr_flush_done[k]``, ``src_flush_req[k]``
+   * - ``pwr_flush_req[k]``, ``pwr_flush_done[k]``
      - trace
-     - funnel input *k* (cores, taps, system source): flush with SYNC, its completion, and
-       the funnel's flush pulse to the source (observed, Core quiesce)
+     - funnel input *k* (cores, taps, system source): flush with SYNC and its completion
+   * - ``src_flush_req[k] & src_flush_sync[k]``, ``src_flush_busy[k]``
+     - trace
+     - observed (Core quiesce): the funnel's flush pulse with SYNC to source *k*, and the busy
+       of the source link's SYNC pulse crossing (``flush_sync_busy_o`` of ``idl_src_link``:
+       high from the cycle after the pulse until the source domain's copy came back)
    * - ``ts_stop``
      - trace
      - ``stop_i`` of ``idl_ts_gen``
@@ -243,10 +247,13 @@ interface specification's device states):
      - 4
      - 1
      - 1
-     - to ``Q_RUN`` (with ``QDENY`` 0) at the edge at which ``qreq_s`` is 1
+     - to ``Q_RUN`` (with ``QDENY`` 0) at the first edge at which ``qreq_s`` is 1 and the
+       isolation of the denied preparation is removed (Core quiesce, Deny)
 
 ``Q_CONTINUE`` of the specification (``QREQn`` high, ``QDENY`` still high) is the time between
-``QREQn`` rising and the edge that leaves ``Q_DENIED``; it has no state of its own. The output
+``QREQn`` rising and the edge that leaves ``Q_DENIED``; it has no state of its own. The device
+may hold ``QDENY`` in ``Q_CONTINUE``; this one does until the core domain has removed the
+isolation, so that the SoC may let the core retire as soon as ``QDENY`` falls. The output
 registers change at the edge of the state change: ``QACCEPTn`` falls at the edge entering
 ``Q_STOPPED`` and rises at the edge entering ``Q_RUN`` from ``Q_EXIT``; ``QDENY`` rises at the
 edge entering ``Q_DENIED`` and falls at the edge leaving it.
@@ -289,10 +296,14 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
    machine is started meanwhile).
 #. **Isolation** takes effect in the core domain two or three ``core_clk_i`` edges after S
    (``idl_sync_2ff``): from then on the core's retirement valid bits reach neither the
-   encoder nor the trigger's comparator slice. The flush pulse reaches the encoder only after
-   the funnel's three-cycle lead and the pulse crossing (at least 4 trace plus 5 core cycles
-   after S), so every slot the encoder sampled before the isolation is ahead of the flush
-   entry, and nothing is sampled after it.
+   encoder nor the trigger's comparator slice. The flush pulse cannot overtake it: the
+   funnel's pulse register is high after edge S + 1 and the crossing's toggle flips at
+   S + 2; the toggle's two-flop crossing and the destination register raise ``flush.req`` at
+   core edge Ec, the third or fourth core edge after S + 2, so never before the third core
+   edge after S, whatever the clock ratio; the encoder writes its flush entry at Ec + 1
+   behind the slots it sampled at Ec. The last slot sampled without isolation is sampled at
+   the second or third core edge after S, at or before Ec, so every slot the encoder sampled
+   before the isolation is ahead of the flush entry, and nothing is sampled after it.
 #. The funnel flushes input *i* with SYNC (:doc:`funnel`, Flush protocol): the encoder closes
    its open message and emits ``SYNC_END`` with the last traced pc, the packetizer writes the
    marker, the funnel gives the input priority and pulses ``pwr_flush_done[i]`` once the last
@@ -300,11 +311,13 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
 #. **Accept** at the first edge at which all of these hold: the flush of input *i* issued at
    this request has completed (its done pulse is taken in the same edge), the hub's grant is
    high (synchronized), and the core domain returns ``iso_core`` (synchronized back).
-   A completion counts only if the funnel pulsed the source (``src_flush_req_o[i]``) after
-   the request, or if it came in the cycle after the request (an input the funnel does not
-   read completes at once, :doc:`funnel`, Flush protocol). Otherwise the request joined a
-   flush with SYNC that was already in progress, whose flush entry in the encoder can be
-   older than the isolation: the controller requests the flush again in the next cycle. At that
+   A completion counts only if the funnel pulsed the source with SYNC after S, or if it came
+   in the cycle after the request (an input the funnel does not read completes at once,
+   :doc:`funnel`, Flush protocol; a request in the cycle in which a flush in progress
+   completes is queued by the funnel, not joined, so no other completion can come in that
+   cycle). Otherwise the request joined a flush with SYNC that was already in progress,
+   whose flush entry in the encoder can be older than the isolation: the controller requests
+   the flush again in the next cycle. At that
    edge the state becomes ``Q_STOPPED``, ``core_qaccept_no[i]`` falls and the gate request of
    core *i* rises. The core root gate closes two or three ``core_clk_i`` edges later:
    ``core_gclk[i]`` has no rising edge after the third ``core_clk_i`` edge that follows the
@@ -312,11 +325,25 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
    system edges after the accept.
 #. **Deny**: the hub's deny (synchronized) or the time-out. At that edge the state becomes
    ``Q_DENIED``, ``core_qdeny_o[i]`` rises and ``pwr_q_req[i]`` falls (system domain, two or
-   three edges later). ``iso_core`` stays high until a flush made after the isolation has
-   completed as above (requested again if needed, also after the deny), then falls: the
-   encoder never sees a slot between the isolation and its flush entry, so the trace after
-   the deny restarts with ``SYNC_START`` and never pairs an event across the gap. A flush
-   still pending is remembered (Start).
+   three edges later). ``iso_core`` stays high until a flush with SYNC sent after S has
+   reached the core domain, and no longer (it does not wait for that flush to complete in
+   the funnel): the funnel pulsed the source with SYNC in a cycle after S (``pulsed``) and
+   the busy of the link's SYNC crossing has fallen since, and the core domain has returned
+   the isolation (``iso_core_ack``). A request that joined an older flush is made again
+   (Accept), also after the deny. Ordering: the source domain's copy of the crossing's
+   toggle changes at Ec, the core edge that raises ``flush.req``; the busy falls at a trace
+   edge after Ec, ``iso_core`` at the next one, and the core domain drops the isolation at
+   the second or third core edge after that, at Ec + 2 or later. The first slot traced again
+   is sampled one core edge after that, after the flush entry (Ec + 1). So the encoder never
+   sees a slot between the isolation and its flush entry, and the trace after the deny
+   restarts with ``SYNC_START`` and never pairs an event across the gap. ``core_qdeny_o[i]``
+   falls at the first edge at which ``qreq_s`` is 1, ``iso_core`` is low and the core domain
+   returns it low (``iso_core_ack`` 0): every slot retired after ``QDENY`` falls is traced.
+   Counted from S with an idle funnel input: pulse 2 t, crossing 3 to 4 c, busy back 2 to 3 t,
+   release 1 t, isolation off 2 to 3 c and back 2 to 3 t: ``QDENY`` can fall about 7 to 9 t
+   plus 5 to 7 c after S, or when ``qreq_s`` rises if that is later. A flush of input *i*
+   already in progress in the funnel (a ``FUN_FLUSH`` or a sink stop) delays this until it
+   completes and the next pulse is sent.
 #. **Exit**: ``QREQn`` rises; at the edge at which ``qreq_s`` is 1 the state becomes
    ``Q_EXIT``; ``iso_core`` and the gate request fall together. ``core_qaccept_no[i]`` rises
    at the first edge at which the core domain returns ``iso_core`` low and (unless the
@@ -332,8 +359,9 @@ What the core may do (integration rule): retire nothing after it lowers ``QREQn`
 before ``QACCEPTn`` rises again. Slots retired after the isolation point (two or three core
 edges after S) until the isolation is removed at the exit are not traced; the stream shows
 the ``SYNC_END`` of the flush and the ``SYNC_START`` of the first slot traced after the
-exit, and no record is ever wrong. The same holds after a deny (trace resumes with a
-``SYNC_START`` two or three core edges after the flush of the denied request completed).
+exit, and no record is ever wrong. After a deny the core may retire again as soon as
+``QDENY`` falls: the isolation is then removed in the core domain (Deny), and the first slot
+retired is traced with a ``SYNC_START`` behind the flush's ``SYNC_END``.
 
 Timing, core channel (edges of ``trace_clk_i``; C = ``core_clk_i`` edges)::
 
@@ -352,17 +380,20 @@ Timing, core channel (edges of ``trace_clk_i``; C = ``core_clk_i`` edges)::
 
 Latency counted for the target (main configuration, ``FUNNEL_W`` 64; ``t`` trace cycles,
 ``c`` core cycles; counted from the RTL structure, measured by the verifier's test): ``QREQn``
-to ``qreq_s`` 2 to 3 t; start 0 t (the request leaves in the cycle ``qreq_s`` is low); funnel
-request to source pulse 3 t; pulse crossing 3 to
-4 c and the source's ``FLUSH_DELAY`` 2 c; encoder flush entry to the ``SYNC_END`` message 5 c
-(6 with an open message closed first); packetizer 2 c to the first word, then one word a
-cycle (``SYNC_END`` packet 3 words, marker 1; an open instruction message up to 5 more);
-dual-clock FIFO 3 t; funnel marker path 5 to 8 t with the output ready; accept 0 t (the done
-pulse is taken at the accept edge). Total about 13 to 17 t plus 15 to 22 c (20 more with an
-open message at ``FUNNEL_W`` 32), about 26 to 37 trace cycles at 450 MHz cores, counted from
+to ``qreq_s`` 2 to 3 t; start 0 t (the request leaves in the cycle ``qreq_s`` is low, in
+parallel with the hub's grant, which arrives long before the flush completes); funnel request
+to the source pulse 2 t (the SYNC flag travels with the pulse through its own pulse
+synchronizer, so the flag needs no lead over a separate crossing and the source no delay
+line); the pulse crossing (toggle, two flops, destination register) 3 to 4 c, the encoder
+taking ``flush.req`` at the next edge; encoder flush entry to the ``SYNC_END`` message 5 c (6
+with an open message closed first); packetizer 2 c to the first word, then one word a cycle
+(``SYNC_END`` packet 3 words, marker 1; an open instruction message up to 5 more); dual-clock
+FIFO 3 t; funnel marker path 5 to 8 t with the output ready; accept 0 t (the done pulse is
+taken at the accept edge). Total about 12 to 16 t plus 13 to 20 c (20 more with an open
+message at ``FUNNEL_W`` 32), about 24 to 34 trace cycles at 450 MHz cores, counted from
 ``QREQn`` falling; the power controller's own share is the synchronizer (2 to 3 t), the rest
-is the flush path of the encoder, packetizer, crossing and funnel. Against the 32-cycle target this is
-tight: see :doc:`known_issues` for the measured figure.
+is the flush path of the encoder, packetizer, crossing and funnel. The measured figures are in
+What was run.
 
 Subsystem quiesce
 -----------------
@@ -411,8 +442,10 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    that point no clock inside the block toggles except TCK and the always-on slices.
 #. **Deny** on the time-out, which counts from the start through the stop decision to the
    accept: all requests fall (the gates reopen: trace at once, system and cores two or three
-   edges of their clocks later), ``sys_qdeny_o`` rises; ``iso_sys`` falls once no flush that
-   the power controller requested is pending (as for a core).
+   edges of their clocks later), ``sys_qdeny_o`` rises; ``iso_sys`` falls once the flush with
+   SYNC of every running core has reached its core domain and every running core returns
+   ``iso_sys`` (as for a core, Core quiesce, Deny); ``sys_qdeny_o`` falls once ``qreq_s`` is 1,
+   ``iso_sys`` is low and every running core returns it low.
 #. **Exit**: ``qreq_s`` 1 enters ``Q_EXIT``: ``ts_stop``, the trace gate request, the system
    stop request, the subsystem's core gate requests and ``iso_sys`` fall at that edge.
    ``sys_qaccept_no`` rises at the first edge at which the system ``ack`` is low and every
@@ -499,7 +532,11 @@ Isolation
 
 In core domain *i* (always-on slice), ``rt_valid_iso[i] = rt_valid_i[i] & ~(iso_core | iso_sys)``
 feeds the encoder and the trigger comparator slices of the core. ``iso_core`` and ``iso_sys``
-are the synchronized requests (``idl_sync_2ff`` on ``core_clk_i[i]``). The other retirement
+are the synchronized requests (``idl_sync_2ff`` on ``core_clk_i[i]``). The trace-domain
+requests rise at the start of a preparation and fall at its exit, or, after a deny, once a
+flush with SYNC sent after the start has reached the core domain (Core quiesce, Deny): a
+request is never removed before the core domain has returned it, so every fall of the
+returned copy follows a removal in the core domain. The other retirement
 fields (pc, type, privilege, cause) pass unchanged: the encoder and the comparators use them
 only with a valid bit. The wake source sees ``rc_halted_i[i] & ~iso_core``. The run control
 of the core (``idl_runctl``) takes ``rc_halted_i`` and ``rc_running_i`` as they are: it runs
@@ -621,22 +658,29 @@ outstanding count within 0 to 4.
 What was run
 ------------
 
-* ``make lint`` and ``make elab`` in both configurations: clean.
-* The existing top-level runs ``top_discovery``, ``top_reset``, ``top_random_s1``,
-  ``top_flush``, ``top_flush_live``, ``top_flush_s3``, ``top_stop_flush`` (``_m`` and ``_s``)
-  and ``ite_loop_main``, ``ite_disc_main``: all pass with the controller in place and its
-  checkers bound (``top_discovery`` now expects frame 7 to answer); the ``top_`` runs on the
-  final RTL, the two encoder runs on the RTL before the last flush-bookkeeping change, which
-  does not touch the encoder. The bus encoder's unit bench was not rerun after its
-  gate-policy input was added (the input is left unconnected there, which leaves the gate as
-  it was).
-* The verifier's power tests (``dv/pwr/tests.list``, both configurations, run by the designer
-  on the final RTL with its checkers bound): ``pwr_regs``, ``pwr_core``, ``pwr_idle``,
-  ``pwr_cg``, ``pwr_timeout``, ``pwr_reset``, ``pwr_bp``, ``pwr_halt`` and ``pwr_race_late``
-  pass; ``pwr_latency`` (xfail) measures ``FIGURE quiesce_latency`` 34 trace cycles worst
-  (mean 31.2, best 28) in main and 40 in smallest against the 32-cycle target of the main
-  configuration, and ``pwr_race`` (xfail) loses the first slots of a core that retires at once
-  after a denied quiesce (:doc:`known_issues`). The test plan is in :doc:`testplan`.
+On the RTL with the SYNC flag carried with the flush pulse and the isolation released at the
+flush pulse's arrival (checkers bound in every ``tb_dts`` run):
+
+* ``make lint`` (Verilator ``-Wall`` and slang in both configurations, Verible format) and the
+  Yosys elaboration of ``make elab`` in both configurations: clean.
+* The power tests of ``dv/pwr/tests.list`` in both configurations: ``pwr_regs``,
+  ``pwr_core``, ``pwr_idle``, ``pwr_cg``, ``pwr_timeout``, ``pwr_reset``, ``pwr_bp``,
+  ``pwr_halt``, ``pwr_race_late`` pass; ``pwr_race_m``, ``pwr_race_s`` and ``pwr_latency_m``,
+  still marked xfail in the list, pass (XPASS); ``pwr_latency_s`` fails its 32-cycle check
+  (xfail; the target is stated for main only) and ``pwr_regs_pwrup_s`` fails as listed
+  (:doc:`known_issues`). ``FIGURE quiesce_latency``: main 31 trace cycles worst of 40
+  quiesces (best 27, mean 28.5) against the 32-cycle target; smallest 36 worst of 24 (best 29,
+  mean 32.2). ``FIGURE race_window`` in main: deny at offsets -10 to 0 (core 0) and -9 to 0
+  (core 3), halt held by the quiesce at 1 to 8, with the capture checked whole.
+* A directed run of the same test (``+TEST=pwr_race +RCORES=2 +D_NEG=0 +D_HI=6 +VERBOSE``,
+  seed 5) for a software halt written to frame 6 while the quiesce is granted: at offsets 2
+  to 6 the hub held the halt, ``QACTIVE`` rose once the core was quiesced, and the halt
+  reached the core after ``QACCEPTn`` rose (:doc:`ctm`, Halt against quiesce).
+* The top-level runs ``top_discovery``, ``top_reset``, ``top_random_s1`` (``_m``, ``_s``),
+  ``top_flush``, ``top_flush_live``, ``top_flush_s3``, ``top_stop_flush``,
+  ``top_msink_flush`` (``_m``, ``_s``), every ``funnel_*`` run of the funnel bench and every
+  ``ctm_*`` run: pass.
+
 * ``make synth-unit UNIT=pwr`` (ASAP7, before placement, slow corner; ``syn/idl_pwr.sdc``):
   main 3,722 cells, 615.2 um^2, 916 flip-flops, 8 clock-gate cells, worst setup slack
   +864.6 ps (input to output, the retirement isolation), register to register +1,615.2 ps,

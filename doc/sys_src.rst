@@ -166,8 +166,8 @@ Crossings
 
 Through the source link ``idl_src_link`` in ``idl_sys_trace``, the module every source uses
 (:doc:`architecture`, Clock-domain crossings): packet words into the trace domain through
-``idl_fifo_async``; the funnel's flush request through ``idl_sync_pulse`` plus ``FLUSH_DELAY``
-system cycles and its SYNC flag through ``idl_sync_2ff``. The inputs of ``idl_sys_src`` are
+``idl_fifo_async``; the funnel's flush request through one of two ``idl_sync_pulse`` (flush
+with SYNC, flush without), so the SYNC flag arrives with the request. The inputs of ``idl_sys_src`` are
 all system-domain signals.
 
 What was run
