@@ -681,14 +681,16 @@ flush pulse's arrival (checkers bound in every ``tb_dts`` run):
   ``top_msink_flush`` (``_m``, ``_s``), every ``funnel_*`` run of the funnel bench and every
   ``ctm_*`` run: pass.
 
-* ``make synth-unit UNIT=pwr`` (ASAP7, before placement, slow corner; ``syn/idl_pwr.sdc``):
-  main 3,722 cells, 615.2 um^2, 916 flip-flops, 8 clock-gate cells, worst setup slack
-  +864.6 ps (input to output, the retirement isolation), register to register +1,615.2 ps,
-  hold +93.7 ps (ideal clocks); smallest 1,741 cells, 284.3 um^2, 415 flip-flops, 5 clock-gate
-  cells, worst setup slack +860.9 ps, hold +93.7 ps. Every clock (core 450 MHz, system and trace
-  400 MHz) is met.
+* ``make synth-unit UNIT=pwr`` with ``CONFIG=main`` and ``CONFIG=smallest`` on this RTL (ASAP7,
+  before placement, slow corner; ``syn/idl_pwr.sdc``): main 3,763 cells, 615.7 um^2, 916
+  flip-flops, 8 clock-gate cells, worst setup slack +864.6 ps (input to output, the
+  retirement isolation), register to register +1,576.0 ps, hold +93.7 ps (ideal clocks;
+  fast corner +46.3 ps); smallest 1,777 cells, 285.5 um^2, 415 flip-flops, 5 clock-gate
+  cells, worst setup slack +860.9 ps, register to register +1,611.8 ps, hold +93.7 ps (fast
+  corner +46.3 ps). Every clock (core 450 MHz, system and trace 400 MHz) is met; the figures
+  after floorplan are the same.
 * Always-on flip-flops (counted from the RTL, frame 7, its status receivers and the two sink
-  gates excluded): main 507 (trace 452: 125 in the five state machines with their 16-bit
+  gates excluded; no register was added or removed by the release at the flush pulse): main 507 (trace 452: 125 in the five state machines with their 16-bit
   time-out counters, 160 in the accept and deny counters with their Gray registers, 90 in
   synchronizers, 77 in the flush bookkeeping, requests, hints and references; system 23;
   8 per core), smallest 195.

@@ -15,6 +15,8 @@
 //   flush_done_i pulses (trace domain).
 // Crossings: every level through idl_sync_2ff, the counters through idl_sync_gray;
 //   PWR_TIMEOUT and PWR_SRC_IDLE are quasi-static (written while every channel is in Q_RUN).
+// Ordering: after a deny the isolation ends once a SYNC flush pulse sent after the start has
+//   crossed into the core domain (src_flush_busy_i fell); QDENY falls once the core returns it.
 module idl_pwr
   import idl_pkg::*;
   import idl_pwr_pkg::*;
