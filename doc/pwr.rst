@@ -690,7 +690,7 @@ flush pulse's arrival (checkers bound in every ``tb_dts`` run):
   corner +46.3 ps). Every clock (core 450 MHz, system and trace 400 MHz) is met; the figures
   after floorplan are the same.
 * Always-on flip-flops (counted from the RTL, frame 7, its status receivers and the two sink
-  gates excluded; no register was added or removed by the release at the flush pulse): main 507 (trace 452: 125 in the five state machines with their 16-bit
+  gates excluded): main 507 (trace 452: 125 in the five state machines with their 16-bit
   time-out counters, 160 in the accept and deny counters with their Gray registers, 90 in
-  synchronizers, 77 in the flush bookkeeping, requests, hints and references; system 23;
-  8 per core), smallest 195.
+  synchronizers, 77 in the flush bookkeeping, requests, hints and references; system 23; 8 per
+  core), smallest 195.
