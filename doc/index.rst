@@ -20,6 +20,8 @@ Idyll-DTS debug and trace subsystem
    sink_sram
    sink_mem
    trig
+   ctm
+   pwr
    sys_src
    jtag
    synthesis

@@ -7,23 +7,55 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* Cross-trigger matrix and run control (``idl_ctm``, ``idl_runctl``): not built;
-  ``rc_halt_req_o``, ``rc_resume_req_o`` and ``rc_step_o`` are 0 and ``rc_halted_i``,
-  ``rc_running_i`` are not observed; the performance monitors' counter-overflow pulses, meant
-  for the matrix, have no consumer.
-* Power and clock controller (``idl_pwr``): not built. Q-Channel requests of the cores and the
-  subsystem are accepted as soon as they are synchronized, with no flush and no deny, so trace
-  in flight at a quiesce can be lost; ``core_qactive_o`` and ``sys_qactive_o`` are 0; the
-  timestamp never stops; per-source clock gating is done only inside the units that have their
-  own gate (instruction encoders, bus encoder pipelines, trigger comparator slices).
-* Trigger-unit and system-source inputs of units not built are tied low at the top: the
-  cross-trigger channels ``ext_trig_i`` (events 12 to 15) and the run-control events of the
-  system source (no ``PKT_RUNCTL`` is ever written); the comparator hit pulses
-  ``cmp_hit_core_o`` and ``cmp_hit_sys_o`` are not consumed. The debug-access port's wake
-  source ``jtag_active`` and its power-up request are not consumed either: a debugger's
-  power-up request keeps nothing awake yet (:doc:`jtag`).
-* The targets that need these units are not measured: halt latency across a halt group (12
-  cycles) and quiesce latency (32 trace cycles).
+* None: every unit of the first release is built and wired at the top level.
+
+Power and clock controller: limits by design
+--------------------------------------------
+
+* Quiesce latency: counted from the structure, a core quiesce is accepted 24 to 34 trace
+  cycles after ``QREQn`` falls with the sinks draining (:doc:`pwr`, Core quiesce); measured
+  within the 32-cycle target in main (Targets and measured figures), not in the smallest
+  configuration, for which the requirements state no target. The funnel keeps a one-cycle
+  lead of its SYNC flag over the flush pulse (:doc:`funnel`, Flush protocol), which the source
+  link no longer needs: removing it saves one more trace cycle but changes the funnel's output
+  contract that ``tb_funnel`` checks (the flag one cycle before the pulse).
+* A funnel flush of the same input already in progress with SYNC (a register ``FUN_FLUSH`` or a
+  sink stop) absorbs the power controller's request (:doc:`funnel`, Flush protocol). The
+  controller detects it (no flush pulse with SYNC to the source after its start) and requests
+  again; the accept, and after a deny the end of the isolation and the fall of ``QDENY``, wait
+  for that second flush (longer with a stalled sink).
+* Slots a core retires after its ``QREQn`` fell (after the isolation point) are not traced,
+  up to ``QACCEPTn`` rising again or, after a deny, up to ``QDENY`` falling (marked by
+  ``SYNC_END`` and ``SYNC_START``, never a wrong record). After a deny ``QDENY`` stays high
+  until the isolation is removed in the core domain, which needs a flush pulse with SYNC sent
+  after the start to have crossed into the core domain (about 7 to 9 trace plus 5 to 7 core
+  cycles after the start with an idle funnel input, :doc:`pwr`, Core quiesce, Deny), not the
+  flush's completion; a core that retires as soon as ``QDENY`` falls loses nothing
+  (``pwr_race_*``).
+* Subsystem stop: bus traffic and retirements while the block is stopped are not traced; a
+  transaction that starts during the stop and ends after it shows as an orphan response. The
+  memory sink keeps a partial burst in its buffer across the stop (it is written after the
+  wake, or by a sink stop).
+* A core quiesce requested while the subsystem is stopped waits (``Q_REQUEST``, held) until the
+  subsystem wakes; the core Q-Channel change raises ``sys_qactive_o`` to ask for that wake.
+
+Cross-trigger matrix and run control: limits by design
+-------------------------------------------------------
+
+* Hits of one comparator closer together than its hit synchronizer's busy time (about 3
+  system plus 3 core cycles) reach the matrix as one event, so channel pulses derived from
+  them (``ext_trig``, the interrupt) undercount; the trigger unit's own counts are exact
+  (:doc:`ctm`, Event inputs).
+* The halt-latency bound (:doc:`ctm`, Halt latency) holds only when the target core's command
+  crossing is free: a halt that follows another command to the same core (a resume, for
+  example, then a breakpoint hit at once) within about 12 system cycles waits for the
+  crossing and can exceed it by that wait.
+* The bound is 10 cycles of the slower clock in simulation; on silicon each of the two
+  crossings can take one more cycle when its first flop resolves late, so at equal clock
+  periods the worst case is exactly the 12-cycle target, with no margin.
+* A core that halts and resumes by itself faster than the event crossings (a few cycles) has
+  its halted and resumed events merged; with the core protocol of :doc:`integration` (Run
+  control) none is lost.
 
 Checks not yet run
 ------------------
@@ -91,6 +123,21 @@ Targets and measured figures
   packetizer and 12 % on the builder itself. More, shorter overflows than before: each
   restart costs a ``PKT_OVERFLOW`` and a ``SYNC``, and the restart is requested as soon as
   three entries are free.
+* Halt latency (requirements: a comparator hit on one core asserts the halt request at every
+  core of its halt group within 12 cycles of the slower clock): worst 8.92 cycles at 450/400
+  MHz (``ctm_latency_450_400_m``), 7.95 with 200 MHz cores (``ctm_latency_200_400_m``), 6.78
+  with 800 MHz cores (``ctm_latency_800_400_m``) and 8.89 in the smallest configuration
+  (``ctm_latency_450_400_s``): met, each trial within the path's bounds of :doc:`ctm` (Halt
+  latency). Simulation has no metastability, so the extra cycle per crossing that the
+  specification allows on silicon (up to 12) is not exercised.
+* Quiesce latency (requirements: a quiesce is accepted within 32 trace-clock cycles of the last
+  retirement when the sink is draining): worst 31 trace cycles over 40 quiesces in main (best
+  27, mean 28.5; ``pwr_latency_m``): met, with one cycle of margin; worst 36 over 24 in the
+  smallest configuration (best 29, mean 32.2; ``pwr_latency_s``, xfail; the target is stated
+  for main only), counted
+  from the edge that took the last slot to the accept with ``QREQn`` lowered at the next
+  controller edge. The flag and the pulse of the flush crossing travel together
+  (:doc:`pwr`, Core quiesce, latency count).
 
 Design weaknesses
 -----------------
@@ -110,7 +157,6 @@ Design weaknesses
   queue, which refuses it; the W channel then loses that burst's length. Not a fault with an
   AXI4 slave (found by ``make formal``, task ``sink_mem_axi`` run without that assumption:
   :doc:`formal`).
-* ``idl_dts``: the memory sink's ``idle_o`` is not used until the power controller is built.
 * ``idl_axi_tracker``: enabling the tap capture while the port carries traffic leaves the
   tracker unaware of the transactions already open: their responses are orphans (a false
   tap protocol error in frame 0), and data bursts owed to earlier AWs are given to later
@@ -221,13 +267,19 @@ Design weaknesses
   on both slots of a cycle can count fewer periods than hits divided by the period.
 * ``idl_sys_src``, its packetizer and the trigger unit's system-domain logic (registers,
   counters, sequencer) have no clock gate of their own: only the comparator slices stop
-  their clocks when not selected. Gating a disabled system source is left to the power
-  controller, which is not built.
+  their clocks when not selected. The power controller gates them only with the whole system
+  domain (subsystem stop); its idle gates cover the two sinks (:doc:`pwr`).
 * ``idl_sys_src``: a message's timestamp is that of the cycle its event reaches the source
   (the trigger 1 cycle after it fired), not of the observed bus or retirement event.
 
 Test-bench and tool limits
 --------------------------
+
+* The Q-Channel rules checker (``qch_rules_chk``) requires every channel to leave reset in
+  ``Q_RUN`` or ``Q_STOPPED``, the low-power interface's reset rule, while :doc:`pwr` (Reset)
+  serves a ``QREQn`` that is low when reset is released as a request (the block leaves reset in
+  ``Q_REQUEST``). The tests reset the SoC's controller model with the block, so that case is
+  not run.
 
 * Commit logs come from QEMU 10 (one instruction per translation block), because Spike is not
   packaged here; ``dv/scripts/qemu2commit.py`` depends on QEMU 10's exec and interrupt log
@@ -335,8 +387,31 @@ Test-bench and tool limits
   over 150 transactions and fails (seventh snapshot) with the 10 snapshots over 900 of the
   listed run.
 
+* Cross-trigger and run-control tests (``dv/ctm/tests.list``): each round is checked after the
+  block has settled, so the cycle at which a channel event, a command or a run-control event
+  arrives is not checked, except the halt latency from a comparator hit; the merging of
+  comparator hits closer together than the hit synchronizer's busy time, and of the events of
+  a core that halts and resumes faster than the crossings, is not tested; the trigger as a
+  matrix input is fired only by a comparator event. Stimuli whose outcome depends on crossing
+  timing (a core both halted and resumed in one round, other than by its own halted event)
+  are drawn again, not checked. The pulses into the trigger unit are counted through a
+  hierarchical hook on its ``ext_trig_i`` port (``dv/tb/tb_ctm_hooks.sv``). Halt against
+  quiesce is tested by the power tests (``dv/pwr/tests.list``), which use the same core model.
+* :doc:`ctm` (Reset) says that a core halted when its domain leaves reset gives a *halted*
+  event; it does not say whether a running core gives a *resumed* event from the reset value of
+  its registered ``rc_running_i``. ``ctm_regs`` accepts ``RC_EVENT.resumed`` either way after
+  reset.
+
 Known failing tests
 -------------------
+
+* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
+  against the 32 that the test applies (the requirements state the target for main only; see
+  Targets and measured figures); every capture of the run checks whole.
+* ``pwr_regs_pwrup_s`` (``tb_dts``, xfail): the check that the debugger's power-up request
+  denies the subsystem quiesce (:doc:`pwr`, Subsystem quiesce) stops before the quiesce:
+  after ``set_pwrup`` the test reads ``DPCSR`` as 0, without ``PWRUPACK``, in 20 scans. Not yet
+  explained (the same sequence passes in the JTAG tests); the deny itself is not checked.
 
 * ``top_wrap_s`` (``tb_dts``, xfail): since ``SEQ_REPEAT`` folds ``loop20k``'s inner loop, the
   program's whole trace in the smallest configuration is 496 bytes and no longer wraps the

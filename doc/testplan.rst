@@ -903,3 +903,256 @@ counts), configuration written while the monitor runs, enabling the monitor duri
 (the tracker's false orphans), tracked latencies or byte counts at their saturation, and a
 write burst beyond the tracker's bound of early bursts (the model has the rule; the runs
 print how often the bound was reached).
+
+Cross-trigger and run control
+-----------------------------
+
+Top-level runs of ``tb_dts`` (``dv/ctm/tests.list``, tests ``dv/tests/test_ctm_*.sv``), written
+from :doc:`ctm` and :doc:`registers` by someone other than the designer; no expected value
+comes from the RTL.
+
+**Core model.** One ``rc_core_model`` per core (``dv/agents``, ``env.rc[i]``) on an ``rc_if``
+plays the core side of the run-control pins: a halt request answered with ``rc_halted_i``
+after a random delay (the core retires meanwhile), a resume answered with ``rc_running_i``
+after a random delay, optional cycles with both pins low on each change, a core halting by
+itself (a breakpoint), and single step: the core retires exactly one event through its
+``retire_bfm`` (held while the core is halted: no slot is driven from the edge at which
+``rc_running_i`` falls to the edge at which it rises) and halts by itself, or, as a core
+that treats ``rc_step_o`` as a hint, runs until the block's halt request. Delays of 0 are
+allowed and used. The model fails the test on a valid slot while it reports halted.
+``rc_if`` checks the pin protocol of :doc:`ctm` (Run control of one core) on the block's
+outputs at every core edge: a halt request rises only when the core was not halted, is held
+while ``rc_halted_i`` is low and falls in the cycle after the first cycle with it high; a
+resume request rises only when the core was halted, is held and falls likewise on
+``rc_running_i``; halt and resume never together; ``rc_step_o`` only with a resume request
+and stable while it is held. The rules are off while the subsystem reset is asserted.
+
+**Reference of the matrix** (``test_ctm_base``). For one stimulus (event inputs in one
+cycle, software pulses, ``RC_CMD`` halts or resumes, cores halting by themselves) and the
+cores' present states it computes, from :doc:`ctm` (Channels and outputs, Halt and resume
+groups, Command queue), the channels that fire after their gates, the halt and resume
+events with the groups, the cores that halt and resume, and follows every core-halted event
+through its group and the input masks until nothing changes; it predicts
+``CTM_CH_STATUS``, ``CTM_INT_STATUS``, ``IRQ_STATUS[0]``, the pulses into the trigger unit's
+``ext_trig_i`` (counted by ``tb_ctm_hooks``, the one hook into the design: an observation of a
+documented port), each core's state, the number of halt and resume handshakes per core,
+``RC_STATUS`` and ``RC_EVENT``. The group expansion is one level (a core-halted event halts
+the other members of its group, never the core itself), so a channel whose input is a core's
+halted event may resume that core again. A stimulus whose outcome depends on crossing timing
+(a core both halted and resumed in one round other than that way) is drawn again. A round is checked after the block has
+settled: every ``RC_STATUS`` idle (``BUSY``, ``HALT_OPEN``, ``RESUME_OPEN``, ``STEP_OPEN``
+clear) in two polls 40 system cycles apart, with no core model in the middle of an answer.
+Every core retires random streams in the background (40 % bubbles), so halts stop real
+retirement; a comparator's pc is injected between stream chunks at an address no stream
+uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - What they check
+   * - ``ctm_regs_m``, ``ctm_regs_s``
+     - frame 6 reset values; ``PSLVERR`` with nothing changed for offsets that are not
+       registers and for the per-core registers of absent cores (cores 1 to 3 in smallest);
+       random writes with random ``PSTRB`` read back through each RW register's fields
+       (reserved inputs 9 to 11 and 20 to 31 of ``CTM_IN_CH``, reserved bits of ``CTM_OUT_CH``
+       and ``RC_CTRL`` read 0); write-only registers read 0; a software pulse through a closed
+       gate or without byte 0 sets nothing; ``CTM_CH_STATUS`` and ``CTM_INT_STATUS`` set by
+       pulses and cleared bit by bit by W1C, ``IRQ_STATUS[0]`` with the channel interrupt;
+       ``RC_CMD`` with more than one command bit answers ``PSLVERR`` and issues nothing;
+       ``RC_STATUS`` ignores writes; ``RC_STATUS`` and ``RC_EVENT`` of each core halted and
+       resumed by ``RC_CMD``
+   * - ``ctm_groups_m``
+     - halt groups and resume groups of every shape: each core alone, pairs, all cores, two
+       disjoint groups, a core in no group beside a group, a core alone in its group number;
+       reached by ``RC_CMD``, by a software pulse on a channel routed to halt or resume one
+       member, and by a member halting by itself (its group follows one crossing later); a
+       halt for a member already halted still halts the rest of its group; a core that leaves
+       the halt by itself (no resume request) reads ``RUNNING`` and halts again; then 40
+       random rounds (random groups, gates, masks with core-halted inputs so that halts
+       cascade, random starting states, random stimulus), delays 0 to 6 and gaps 0 to 2
+   * - ``ctm_step_m``, ``ctm_step_s``
+     - single step on each core from ``HALTED``: a self-stopping core retires exactly one
+       event; a hint-only core is stopped by the block's own halt request; ``STEP_RET``
+       against the model's count of non-trap slots in the step, saturated at 3 (one slot
+       event in ten is a trap slot, so 0 occurs); ``RC_EVENT`` resumed and step done, not
+       halted; the core is in a halt group with every other core and its core-halted input
+       routed to halt them and to the interrupt: the halt that ends a step fires nothing; a
+       step written to a running core is ignored
+   * - ``ctm_order_m``
+     - order of commands on each core, the first handshake held open by the core model: a
+       halt while a resume is open waits for the resume, a resume while a halt is open waits
+       for the halt (the later request must not reach the pins meanwhile); a step replaces a
+       resume not yet acted on; a halt cancels one; a halt while a step is open ends the step
+       (step done, not halted); back-to-back halt and resume are delivered in order; checked
+       by the sequence of handshakes the core answered, its state, ``RC_STATUS`` and
+       ``RC_EVENT``
+   * - ``ctm_xtrig_m``, ``ctm_xtrig_s``
+     - every input class (comparator hit on a core's pc or on a tap address, the trigger
+       armed on that comparator, a core halting by itself, tap 0's monitor counter overflow,
+       a software pulse) to every output class (halt of random cores, resume of random halted
+       cores, the trigger unit's input, the interrupt), each with its gate closed (nothing
+       fires) and open; in smallest the core-halted input to a resume of another core does
+       not exist and is left out
+   * - ``ctm_reset_m``
+     - reset with cores in random states (a halted core reads ``HALTED`` and resumes); then
+       four rounds of reset under retirement with a random matrix and, per core, a halt,
+       resume or step request held open by the model, a command just written (in its
+       crossing) or nothing; the models answer before or after the reset ends; after it the
+       outputs low, frame 6 at reset values, ``RC_STATUS`` matching each core, then every core
+       halted and resumed by ``RC_CMD``
+   * - ``ctm_latency_450_400_m``, ``ctm_latency_200_400_m``, ``ctm_latency_800_400_m``,
+       ``ctm_latency_450_400_s``
+     - the halt-latency target: every core in one halt group, a comparator on core A's pc,
+       its channel routed to halt A; from the rising edge that starts A's cycle with the
+       slot at its pins to the edge at which ``rc_halt_req_o`` rises at each core, in periods
+       of the slower clock; fails above 12 and outside the path's bounds of :doc:`ctm` (Halt
+       latency), ``3 T_A + 3 T_s + 2 T_B`` to ``3 T_A + 4 T_s + 3 T_B``; four trials per source
+       core (eight in smallest). Ratios: cores 450 MHz and system 400 MHz (tb_dts default);
+       cores 200 MHz, slower than the system (``+CORE_HALF_PS=2500``); cores 800 MHz, twice the
+       system clock (``+CORE_HALF_PS=625``)
+
+Cover points (``dv/tests/test_ctm_cov.sv``, sampled for every checked round and step): input
+class of the stimulus x output class of its outcome, input class x gate closed, cores halted
+and resumed per round, halt-group shape (groups of two or more cores, cores in no group);
+``STEP_RET`` x self-stopping or hint-only core.
+
+Figures (``FIGURE`` lines): ``halt_latency_<ratio>``, the worst latency over every trial and
+core of the run, in cycles of the slower clock (``ctm_latency_*``).
+
+What was run: ``python3 dv/run_tests.py --lists dv/ctm/tests.list`` in both configurations,
+all 13 runs pass (about 105 s of simulator CPU time together); further seeds, not listed
+(``ctm_groups_m`` 2 to 7, ``ctm_xtrig_m`` 11 to 16, ``ctm_reset_m`` 11 to 16, ``ctm_order_m``
+13 to 16, ``ctm_step_m`` and ``ctm_regs_m`` 11 to 13), pass.
+
+Faults tried by hand (one RTL line changed in a copy of the branch, main configuration, the
+runs named): a closed gate not blocking software pulses (``ctm_regs_m`` and ``ctm_xtrig_m``
+fail); halt requests not expanded to the halt group, members halted only by the core-halted
+cascade (``ctm_groups_m`` fails on a halt for a halted member, ``ctm_latency_450_400_m`` at
+17.73 cycles); a halt event not cancelling a pending resume (``ctm_groups_m`` fails,
+``ctm_order_m`` passes: the run-control side's own command replacement hides it); trap slots
+counted in ``STEP_RET`` (``ctm_step_m`` passed until every fourth step was made to retire a
+trap slot; it now fails at the first such step).
+
+Not tested here: the cycle at which each channel event, command or run-control event arrives
+(rounds are checked once the block has settled; only the halt latency is timed), merging of
+comparator hits closer than the hit synchronizer's busy time and of events of a core faster
+than the crossings, metastability in the crossings, and halt against quiesce (the power
+tests, which use the same core model).
+
+Power control
+-------------
+
+Written from :doc:`pwr` (and, for the run-control side, :doc:`ctm`, Halt against quiesce), not
+from the RTL. Agents (``dv/agents``): ``qch_if`` and ``qch_ctrl_model``, the SoC side of a
+Q-Channel, one per core domain and one for the subsystem (``env.qcore[i]``, ``env.qsys``), each
+on the free-running clock of its domain: it lowers ``QREQn`` in ``Q_RUN`` and holds it until
+the accept or the deny, may stop the domain's input clocks after an accept (``core_clk_i[i]``;
+``sys_clk_i`` and ``trace_clk_i`` for the subsystem, through a glitch-free gate in ``tb_dts``)
+and restarts them before it raises ``QREQn``, leaves ``Q_STOPPED`` on ``QACTIVE`` or after a
+residency of its own, and ends the test on any wait past its limit (a hang). It is reset with
+the block (``QREQn`` high, clocks running). ``dv/assert/qch_rules_chk.sv``, instantiated on
+every channel in ``tb_dts`` and sampled on the controller's clock, checks both sides:
+``QACCEPTn`` low with ``QDENY`` high never; ``QREQn`` falls only in ``Q_RUN`` and rises only in
+``Q_STOPPED`` or ``Q_DENIED``; ``QACCEPTn`` falls only in ``Q_REQUEST`` and rises only in
+``Q_EXIT``; ``QDENY`` rises only in ``Q_REQUEST`` and falls only in ``Q_CONTINUE``; one signal
+changes at a time; ``Q_RUN`` or ``Q_STOPPED`` out of reset; no unknown value; ``Q_EXIT`` and
+``Q_CONTINUE`` left within 4096 samples. ``dv/tb/clk_mon.sv`` counts, over a window a test
+opens and closes, the rising edges of the root clocks at the pins and TCK and of every gated
+clock of the gate map (the root gates, the two sink gates, each encoder's, bus encoder's and
+comparator slice's gate, by hierarchical reference to the gate outputs) and counts high
+pulses shorter than the root's half period (glitches). ``tb_dts`` also times every word the
+funnel output hands to the sinks, so that a test can prove that an accept came after the
+word holding the core's last packet (``check_accept_words``: the packets the encoder had
+handed over at the accept, located in the decoded sink).
+
+Every test runs the environment's full capture check (the model, the pc scoreboard, the
+packetizer model) on what it traced, the rules checker on every channel and every bound
+checker of the block (``idl_qch_chk``, ``idl_pwr_chk`` and the rest), from random initial
+state, with a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests (``dv/pwr/tests.list``)
+     - What they check
+   * - ``pwr_regs_m``, ``pwr_regs_s``
+     - frame 7: reset values (``PWR_QREQ`` 0x10F in both configurations, counters 0); read/write
+       registers with random values and byte strobes under their masks; read-only registers
+       ignore writes without ``PSLVERR``; unlisted offsets answer ``PSLVERR`` and change
+       nothing; ``PWR_QREQ`` and ``PWR_STATUS`` (accept, root gate request, deny) while each
+       core and the subsystem hold a handshake; ``CORE_Q_EN`` and ``SYS_Q_EN`` clear deny (not
+       served); a subsystem quiesce with nothing open accepted; the counters against the
+       controllers' counts; both idle sink gates closed with ``SRC_CG_EN`` set and open with it
+       clear. ``pwr_regs_pwrup_s`` (xfail) adds the deny by the debugger's power-up request
+   * - ``pwr_core_m``, ``pwr_core_s``
+     - quiesce and wake of each core under traffic: random streams cut into rounds; in each
+       round one core is quiesced as soon as its piece is done while the others retire; half
+       the accepts stop the core's input clock; while quiesced no edge of ``core_gclk[i]``,
+       the encoder's gate or the core's comparator slices; every request accepted; the trace
+       ends each piece with ``SYNC_END`` at its last pc and restarts with ``SYNC_START`` (full
+       check, nothing lost); each accept after the core's last word left the funnel; counters
+   * - ``pwr_latency_m``, ``pwr_latency_s`` (xfail)
+     - the quiesce-latency target: short random streams (open message or not), ``QREQn`` at
+       the controller's first edge after the last slot, on-chip sink draining; trace-clock
+       edges from the edge that took the last slot to the edge of the accept;
+       ``FIGURE quiesce_latency``, fails above 32
+   * - ``pwr_idle_m``, ``pwr_idle_s``
+     - subsystem idle: after traffic, the subsystem quiesce is accepted; over a 400-cycle idle
+       window no gated clock has an edge while the input clocks and TCK run and ``QACTIVE``
+       stays low; then each wake: a debug-access read through JTAG, a core halting by itself,
+       a core's ``QREQn`` falling (the core quiesce completes after the subsystem wakes), an
+       APB read (completes after ``QREQn`` rose, ``PREADY`` low until then, right data), the TAP
+       wake disabled in ``PWR_WAKE_EN`` (``QACTIVE`` stays low over a second window), no wake,
+       and the JTAG and halt wakes with the system and trace input clocks stopped by the SoC;
+       a halt handshake open on core 0 when the SoC requests (accept only after it closed);
+       the timestamp does not count the stopped time (``TS_VALUE`` before and after); the main
+       run takes five of the items, the smallest all nine
+   * - ``pwr_cg_m``, ``pwr_cg_s``
+     - idle gating with a random ``PWR_SRC_IDLE``: ``sink_gclk`` runs at most that many cycles
+       (plus six) after the last word and stops (``PWR_STATUS[17]``); slices of one stream with
+       idle gaps around the closing cycle, nothing lost; the idle memory sink's gate stops
+       (``PWR_STATUS[18]``) and frame 4 accesses after idle times around the closing cycle
+       return the last value written; with ``SRC_CG_EN`` clear both sink gates and the
+       encoders' gates have as many edges as their parents
+   * - ``pwr_timeout_m``, ``pwr_timeout_s``
+     - deny on the time-out: both sinks capture, the memory-sink slave stops answering, dense
+       traffic until the funnel output stalls; each core's quiesce (cores 0 and 3 in main) and
+       the subsystem's are denied ``PWR_TIMEOUT + 2`` to ``+ 6`` trace edges after ``QREQn``
+       fell, with the time-out flag; the slave answers again, every core quiesces (accepted);
+       full check of the on-chip sink
+   * - ``pwr_reset_m``, ``pwr_reset_s``
+     - reset under traffic with a handshake open: in ``Q_REQUEST``, in ``Q_STOPPED`` with the
+       core's clock stopped, with the subsystem stopped and its clocks stopped, in ``Q_EXIT``;
+       afterwards every channel in ``Q_RUN``, frame 7 at reset values, root gates running; then
+       a capture with a quiesce of each core passes the full check and the counters match
+   * - ``pwr_bp_m``, ``pwr_bp_s``
+     - corner case of the requirements: quiesce while the dictionary pipeline holds records
+       and the funnel is backpressured (memory-sink slave stopped, filler until the funnel
+       output stalls, then 4 to 12 dictionary-missing jumps and ``QREQn`` at once; the slave
+       resumes 0 to 600 cycles later, no time-out); accepted only after the slave resumed and
+       after the core's last word left the funnel; the core's trace whole, no ``OVERFLOW``
+   * - ``pwr_halt_m``, ``pwr_halt_s``
+     - with the run-control core model: the quiesce is denied while a halt handshake is open
+       (the core takes 150 to 250 cycles to halt); a halt written while the core is quiesced is
+       held, raises the core's ``QACTIVE``, and reaches the core only after ``QACCEPTn`` rose
+   * - ``pwr_race_m``, ``pwr_race_s`` (xfail); ``pwr_race_late_m``, ``pwr_race_late_s``
+     - corner case of the requirements: the ``RC_CMD.HALT`` write and ``QREQn`` swept from 12
+       system cycles before to 8 after each other, cycle by cycle (cores 0 and 3 in main):
+       a halt that completed first (quiesce accepted, no wake), the halt winning (deny) or the
+       quiesce winning (halt held, ``QACTIVE``, halt after the exit); exactly one handshake per
+       halt, no hang, both deny and hold seen; ``FIGURE race_window`` lists the offsets of each
+       outcome. The xfail runs retire at once after the resume and lose slots after a deny
+       (:doc:`known_issues`); the ``_late`` runs retire 300 cycles later and pass
+
+Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 34 trace cycles worst
+of 40 quiesces (best 28, mean 31.2), smallest 40 worst of 24 (best 31, mean 34.9), target 32,
+missed; ``race_window`` (``pwr_race_*``): the halt wins up to offset 0 or 1, the quiesce from 1
+or 2 on.
+
+Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker samples it), a
+``QREQn`` held low across a reset of the block (the controller model is reset with it), the
+SoC stopping the core clocks after a subsystem accept, tap traffic during a stop (orphan
+marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared,
+``dap_pwrup_req`` denying the subsystem quiesce (the xfail run stops before it), the accept
+and deny counters past 255, and metastability in the crossings.

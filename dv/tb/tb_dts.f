@@ -38,6 +38,11 @@ dv/assert/idl_axi_tracker_chk.sv
 dv/assert/idl_bte_chk.sv
 dv/assert/idl_pmu_chk.sv
 dv/assert/idl_jtag_chk.sv
+dv/assert/idl_ctm_chk.sv
+dv/assert/idl_runctl_chk.sv
+dv/assert/qch_rules_chk.sv
+dv/assert/idl_qch_chk.sv
+dv/assert/idl_pwr_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
 dv/assert/bind_bte.sv
@@ -49,7 +54,10 @@ dv/assert/bind_trig.sv
 dv/assert/bind_tap.sv
 dv/assert/bind_pmu.sv
 dv/assert/bind_jtag.sv
+dv/assert/bind_ctm.sv
+dv/assert/bind_pwr.sv
 dv/tb/tb_ctrl_if.sv
+dv/tb/clk_mon.sv
 dv/tb/itrace_tap_if.sv
 dv/tb/dts_pkt.sv
 dv/tb/stream_decoder.sv

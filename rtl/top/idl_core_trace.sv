@@ -19,6 +19,7 @@ module idl_core_trace
   input  logic                                  clk_i,          // core clock
   input  logic                                  rst_ni,         // core synchronous reset
   input  logic                                  scan_en_i,      // DFT: clock gates open
+  input  logic                                  cg_force_i,     // power policy: gate open
   // retirement ingress (core domain)
   input  logic [RETIRE_WIDTH-1:0]               rt_valid_i,     // slot valid
   input  logic [RETIRE_WIDTH-1:0][PC_W-1:0]     rt_pc_i,        // pc or epc
@@ -34,7 +35,8 @@ module idl_core_trace
   input  logic                                  trace_rst_ni,   // trace synchronous reset
   input  logic [TS_W-1:0]                       ts_gray_i,      // Gray timestamp register
   input  logic                                  flush_req_i,    // pulse: flush this source
-  input  logic                                  flush_sync_i,   // level: flush with SYNC
+  input  logic                                  flush_sync_i,   // with SYNC (with the pulse)
+  output logic                                  flush_sync_busy_o,  // SYNC flush in flight
   output logic                                  fifo_valid_o,   // word for the funnel
   input  logic                                  fifo_ready_i,   // funnel takes it
   output logic [W-1:0]                          fifo_data_o,    // word bytes
@@ -75,15 +77,16 @@ module idl_core_trace
     .RETIRE_WIDTH(RETIRE_WIDTH),
     .DICT_ENTRIES(DICT_ENTRIES)
   ) u_ite (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .scan_en_i(scan_en_i),
-    .retire   (retire),
-    .ts_i     (ts),
-    .msg      (msg),
-    .flush    (flush),
-    .regs     (regs),
-    .idle_o   (ite_idle)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .scan_en_i (scan_en_i),
+    .cg_force_i(cg_force_i),
+    .retire    (retire),
+    .ts_i      (ts),
+    .msg       (msg),
+    .flush     (flush),
+    .regs      (regs),
+    .idle_o    (ite_idle)
   );
 
   idl_src_link #(
@@ -98,6 +101,7 @@ module idl_core_trace
     .trace_rst_ni (trace_rst_ni),
     .flush_req_i  (flush_req_i),
     .flush_sync_i (flush_sync_i),
+    .flush_sync_busy_o(flush_sync_busy_o),
     .fifo_valid_o (fifo_valid_o),
     .fifo_ready_i (fifo_ready_i),
     .fifo_data_o  (fifo_data_o),

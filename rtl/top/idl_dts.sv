@@ -10,11 +10,9 @@
 //   last input), and the debug-access port idl_dap (JTAG TAP in TCK, host of the register
 //   arbiter) with its frame 9 (idl_dap_regs).
 // Reset: one idl_rst_sync per domain (test-mode bypass), 2 cycles of its clock to leave.
-// Units not yet built drive constants: run control idle (no halt, resume or step request),
-//   Q-Channel requests accepted at once (QACCEPTn follows the synchronized QREQn, no deny, no
-//   active); the run-control inputs are not observed; the trigger's cross-trigger inputs and
-//   the system source's run-control events are tied low; the power-controller flush requests
-//   are low and the timestamp never stops.
+// Run control: the cross-trigger hub idl_ctm (frame 6, system) and one idl_runctl per core.
+// Power: idl_pwr (frame 7) gates every domain's clock and the sinks' clocks and serves the
+//   Q-Channels; its always-on parts run on the input clocks (doc/pwr.rst).
 // Latency: as in the units; an APB access to frame 0 takes 6 system cycles from the setup
 //   phase to PREADY, a bridged frame 6 plus the crossing (doc/regs_uarch.rst).
 // Handshakes: APB4 with PREADY and PSLVERR; everything else as in the units.
@@ -259,12 +257,23 @@ module idl_dts
   logic [NC-1:0] core_gclk;   // core clock per core, after the subsystem root gate
   logic          sys_gclk;    // system clock, after the subsystem root gate
   logic          trace_gclk;  // trace clock, after the subsystem root gate
+  logic          sink_gclk;   // on-chip sink clock, after its idle gate (from trace_gclk)
+  logic          msink_gclk;  // memory sink clock, after its idle gate (from sys_gclk)
+  // Power-controller outputs used by the units above its region.
+  logic [NC-1:0][RW-1:0] rt_valid_iso;    // retirement valid, isolated while quiesced
+  logic [NS-1:0]         pwr_flush_req;   // flush of funnel input k with SYNC (trace pulse)
+  logic                  ts_stop;         // timestamp holds while the subsystem is stopped
+  logic                  apb_penable_pwr; // PENABLE to the APB slave (setup after a wake)
+  logic [NC-1:0]         core_cg_force;   // keep instruction encoder i's gate open (core i)
+  logic                  sys_cg_force;    // keep the bus encoders' gates open (system)
 
   // ---- register path (system domain) ---------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
   // here in the change that builds it; the other entries are tied off below.
   localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT =
       NUM_SYS_FRAMES'((1 << SYSF_MSINK) | (1 << SYSF_TRIG) | (1 << SYSF_SYSSRC) | (1 << SYSF_DAP)
+                      | (1 << SYSF_PWR)
+                      | (1 << SYSF_CTM)
                       | (((1 << NT) - 1) << SYSF_BTE0)    // bus encoders of the taps
   | (((1 << NT) - 1) << SYSF_PMU0));  // monitors of the taps
 
@@ -275,6 +284,7 @@ module idl_dts
   logic sink_thresh;  // trace domain level
   // frame-0 events of system-domain units
   logic evt_trigger;
+  logic evt_ctm;  // cross-trigger channel routed to the interrupt (pulse)
   logic trig;  // system-domain trigger pulse of idl_trig, to the memory sink and frame 0
   logic evt_msink;
   logic err_msink;
@@ -294,7 +304,7 @@ module idl_dts
     .clk_i        (sys_gclk),
     .rst_ni       (sys_rst_n),
     .apb_psel_i   (apb_psel_i),
-    .apb_penable_i(apb_penable_i),
+    .apb_penable_i(apb_penable_pwr),
     .apb_pwrite_i (apb_pwrite_i),
     .apb_paddr_i  (apb_paddr_i),
     .apb_pwdata_i (apb_pwdata_i),
@@ -307,6 +317,7 @@ module idl_dts
     .irq_sink_o   (irq_sink_o),
     .irq_error_o  (irq_error_o),
     .evt_trigger_i(evt_trigger),
+    .evt_ctm_i    (evt_ctm),
     .evt_msink_i  (evt_msink),
     .err_msink_i  (err_msink),
     .err_tap_i    (err_tap),
@@ -335,6 +346,7 @@ module idl_dts
   logic [TS_W-1:0] ts_gray;          // Gray register, crosses to every source domain
   logic [NS-1:0]   src_flush_req;    // flush pulse per funnel input
   logic [NS-1:0]   src_flush_sync;   // flush SYNC flag per funnel input
+  logic [NS-1:0]   src_flush_busy;   // flush with SYNC not yet in the source domain
   logic [NS-1:0]   pwr_flush_done;
   logic            sink_flush_req;
   logic            sink_flush_done;
@@ -362,7 +374,7 @@ module idl_dts
     .clk_i    (trace_gclk),
     .rst_ni   (trace_rst_n),
     .regs     (trace_regs[FRAME_TS-1]),
-    .stop_i   (1'b0),
+    .stop_i   (ts_stop),
     .ts_o     (ts),
     .ts_gray_o(ts_gray)
   );
@@ -415,7 +427,7 @@ module idl_dts
     .src_flush_sync_o (src_flush_sync),
     .sink_flush_req_i (sink_flush_req),
     .sink_flush_done_o(sink_flush_done),
-    .pwr_flush_req_i  ('0),
+    .pwr_flush_req_i  (pwr_flush_req),
     .pwr_flush_done_o (pwr_flush_done),
     .empty_o          (funnel_empty)
   );
@@ -433,7 +445,7 @@ module idl_dts
     .W         (W),
     .SINK_BYTES(SINK_BYTES)
   ) u_sink_sram (
-    .clk_i       (trace_gclk),
+    .clk_i       (sink_gclk),
     .rst_ni      (trace_rst_n),
     .in          (sram_in),
     .trig_i      (sink_trig),
@@ -454,7 +466,8 @@ module idl_dts
       .clk_i        (core_gclk[i]),
       .rst_ni       (core_rst_n[i]),
       .scan_en_i    (dft_scan_en_i),
-      .rt_valid_i   (rt_valid_i[i]),
+      .cg_force_i   (core_cg_force[i]),
+      .rt_valid_i   (rt_valid_iso[i]),
       .rt_pc_i      (rt_pc_i[i]),
       .rt_itype_i   (rt_itype_i[i]),
       .rt_priv_i    (rt_priv_i[i]),
@@ -466,6 +479,7 @@ module idl_dts
       .ts_gray_i    (ts_gray),
       .flush_req_i  (src_flush_req[i]),
       .flush_sync_i (src_flush_sync[i]),
+      .flush_sync_busy_o(src_flush_busy[i]),
       .fifo_valid_o (core_fifo_valid[i]),
       .fifo_ready_i (fun_in.ready[i]),
       .fifo_data_o  (core_fifo_data[i]),
@@ -556,6 +570,7 @@ module idl_dts
       .clk_i        (sys_gclk),
       .rst_ni       (sys_rst_n),
       .scan_en_i    (dft_scan_en_i),
+      .cg_force_i   (sys_cg_force),
       .tap          (tap_if),
       .regs          (sys_regs[SYSF_BTE0+j]),
       .pmu_regs      (sys_regs[SYSF_PMU0+j]),
@@ -570,6 +585,7 @@ module idl_dts
       .trace_rst_ni (trace_rst_n),
       .flush_req_i  (src_flush_req[NC+j]),
       .flush_sync_i (src_flush_sync[NC+j]),
+      .flush_sync_busy_o(src_flush_busy[NC+j]),
       .fifo_valid_o (tap_fifo_valid[j]),
       .fifo_ready_i (fun_in.ready[NC+j]),
       .fifo_data_o  (tap_fifo_data[j]),
@@ -686,7 +702,7 @@ module idl_dts
     .W     (W),
     .AXI_ID(MSINK_AXI_ID)
   ) u_sink_mem (
-    .clk_i      (sys_gclk),
+    .clk_i      (msink_gclk),
     .rst_ni     (sys_rst_n),
     .in         (msink_rx),
     .trig_i     (trig),
@@ -742,8 +758,11 @@ module idl_dts
   assign unused_msink = ^{msink_flush_busy, msink_idle, msink_fifo_wr_count, msink_fifo_rd_count};
 
   // ---- trigger unit and system message source -----------------------------------------
-  // The cross-trigger matrix is not built: its channel inputs are tied low and the comparator
-  // hit pulses are not consumed.
+  // The comparator hit pulses and the trigger feed the cross-trigger matrix (region below),
+  // whose channels come back as ext_trig_i; its run-control events go to the system source.
+  logic [NUM_CTI_CH-1:0]              ctm_ext_trig;       // channel pulses to the trigger
+  logic [NC-1:0]                      ctm_halted_evt;     // core i halted, to the source
+  logic [NC-1:0]                      ctm_resumed_evt;    // core i resumed, to the source
   logic [NC-1:0][NUM_CMP-1:0]         trig_cmp_hit_core;  // core i domain, for the matrix
   logic [NUM_CMP-1:0]                 trig_cmp_hit_sys;   // system domain, for the matrix
   logic [7:0]                         trig_cause;
@@ -763,7 +782,7 @@ module idl_dts
     .regs          (sys_regs[SYSF_TRIG]),
     .core_clk_i    (core_gclk),
     .core_rst_ni   (core_rst_n),
-    .rt_valid_i    (rt_valid_i),
+    .rt_valid_i    (rt_valid_iso),
     .rt_pc_i       (rt_pc_i),
     .rt_itype_i    (rt_itype_i),
     .tap_arvalid_i (tap_arvalid_i),
@@ -778,7 +797,7 @@ module idl_dts
     .tap_wvalid_i  (tap_wvalid_i),
     .tap_wready_i  (tap_wready_i),
     .tap_wdata_i   (tap_wdata_i),
-    .ext_trig_i    ('0),
+    .ext_trig_i    (ctm_ext_trig),
     .mon_evt_i     (mon_evt),
     .cmp_hit_core_o(trig_cmp_hit_core),
     .cmp_hit_sys_o (trig_cmp_hit_sys),
@@ -807,13 +826,14 @@ module idl_dts
     .seq_chg_i    (trig_seq_chg),
     .seq_byte_i   (trig_seq_byte),
     .trig_state_i (trig_state),
-    .rc_halted_i  ('0),
-    .rc_resumed_i ('0),
+    .rc_halted_i  (ctm_halted_evt),
+    .rc_resumed_i (ctm_resumed_evt),
     .idle_o       (sys_src_idle),
     .trace_clk_i  (trace_gclk),
     .trace_rst_ni (trace_rst_n),
     .flush_req_i  (src_flush_req[NS-1]),
     .flush_sync_i (src_flush_sync[NS-1]),
+    .flush_sync_busy_o(src_flush_busy[NS-1]),
     .fifo_valid_o (sys_fifo_valid),
     .fifo_ready_i (fun_in.ready[NS-1]),
     .fifo_data_o  (sys_fifo_data),
@@ -878,52 +898,157 @@ module idl_dts
   logic          ctm_busy;      // hub: a halt, resume or step handshake is open on any core
 
   // ---- cross-trigger matrix and run control --------------------------------------------
-  // Not built: no halt, resume or step request; a quiesce is always granted.
-  assign rc_halt_req_o   = '0;
-  assign rc_resume_req_o = '0;
-  assign rc_step_o       = '0;
-  assign ctm_q_grant     = pwr_q_req;
-  assign ctm_q_deny      = '0;
-  assign ctm_wake        = '0;
-  assign ctm_busy        = 1'b0;
+  // The hub (system domain, frame 6) and one run control per core (core domain i, with the
+  // crossings of its hits, events, status and commands); doc/ctm.rst.
+  logic [NC-1:0][NUM_CMP-1:0]  rc_hit;        // comparator hits of core i, system domain
+  logic [NC-1:0]               rc_cmd_valid;  // hub command to core i
+  idl_ctm_pkg::rc_cmd_e [NC-1:0] rc_cmd;
+  logic [NC-1:0]               rc_cmd_busy;
+  logic [NC-1:0]               rc_evt_halted;
+  logic [NC-1:0]               rc_evt_step;
+  logic [NC-1:0]               rc_evt_resumed;
+  idl_ctm_pkg::rc_status_t [NC-1:0] rc_status;
+
+  for (genvar i = 0; i < NC; i++) begin : g_runctl
+    idl_runctl #(
+      .RETIRE_WIDTH(RETIRE_WIDTH)
+    ) u_runctl (
+      .clk_i          (core_gclk[i]),
+      .rst_ni         (core_rst_n[i]),
+      .rt_valid_i     (rt_valid_i[i]),
+      .rt_itype_i     (rt_itype_i[i]),
+      .cmp_hit_i      (trig_cmp_hit_core[i]),
+      .rc_halt_req_o  (rc_halt_req_o[i]),
+      .rc_halted_i    (rc_halted_i[i]),
+      .rc_resume_req_o(rc_resume_req_o[i]),
+      .rc_running_i   (rc_running_i[i]),
+      .rc_step_o      (rc_step_o[i]),
+      .sys_clk_i      (sys_gclk),
+      .sys_rst_ni     (sys_rst_n),
+      .cmd_valid_i    (rc_cmd_valid[i]),
+      .cmd_i          (rc_cmd[i]),
+      .cmd_busy_o     (rc_cmd_busy[i]),
+      .hit_o          (rc_hit[i]),
+      .evt_halted_o   (rc_evt_halted[i]),
+      .evt_step_o     (rc_evt_step[i]),
+      .evt_resumed_o  (rc_evt_resumed[i]),
+      .status_o       (rc_status[i])
+    );
+  end
+
+  idl_ctm #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_TAPS (NUM_TAPS)
+  ) u_ctm (
+    .clk_i         (sys_gclk),
+    .rst_ni        (sys_rst_n),
+    .regs          (sys_regs[SYSF_CTM]),
+    .cmp_hit_core_i(rc_hit),
+    .cmp_hit_sys_i (trig_cmp_hit_sys),
+    .trig_i        (trig),
+    .mon_ovf_i     (mon_cnt_ovf),
+    .cmd_valid_o   (rc_cmd_valid),
+    .cmd_o         (rc_cmd),
+    .cmd_busy_i    (rc_cmd_busy),
+    .evt_halted_i  (rc_evt_halted),
+    .evt_step_i    (rc_evt_step),
+    .evt_resumed_i (rc_evt_resumed),
+    .status_i      (rc_status),
+    .halted_evt_o  (ctm_halted_evt),
+    .resumed_evt_o (ctm_resumed_evt),
+    .ext_trig_o    (ctm_ext_trig),
+    .irq_o         (evt_ctm),
+    .pwr_q_req_i   (pwr_q_req),
+    .pwr_q_active_i(pwr_q_active),
+    .q_grant_o     (ctm_q_grant),
+    .q_deny_o      (ctm_q_deny),
+    .wake_o        (ctm_wake),
+    .busy_o        (ctm_busy)
+  );
 
   // ---- power and clock controller ------------------------------------------------------
-  // Not built: clocks run ungated; every Q-Channel request is accepted once synchronized,
-  // never denied, never active.
-  assign core_gclk  = core_clk_i;
-  assign sys_gclk   = sys_clk_i;
-  assign trace_gclk = trace_clk_i;
-  assign pwr_q_req    = '0;
-  assign pwr_q_active = '0;
+  // idl_pwr (doc/pwr.rst): root gates of every domain and idle gates of the two sinks, the
+  // Q-Channels of the cores and the subsystem (state machines on trace_clk_i), isolation of
+  // the core inputs, frame 7. Its always-on parts run on the input clocks.
+  logic [NC-1:0] core_idle_v;   // core_idle as a vector
+  logic          sink_wake;     // on-chip sink: word, frame access or trigger arriving
+  logic          msink_wake;    // memory sink: word, frame access or trigger arriving
 
-  idl_sync_2ff #(
-    .W        (NC + 1),
-    .RESET_VAL('1)
-  ) u_sync_qreq (
-    .clk_i (sys_clk_i),
-    .rst_ni(sys_rst_n),
-    .d_i   ({sys_qreq_ni, core_qreq_ni}),
-    .q_o   ({sys_qaccept_no, core_qaccept_no})
-  );
-  assign core_qdeny_o   = '0;
-  assign core_qactive_o = '0;
-  assign sys_qdeny_o    = 1'b0;
-  assign sys_qactive_o  = 1'b0;
-
-  // Inputs and status of units not yet built are not observed.
-  logic unused_misc;
-  logic unused_status;
-  assign unused_misc = ^{rc_halted_i, rc_running_i};
   always_comb begin
-    // jtag_active and dap_pwrup_req are the power controller's wake and keep-awake sources
-    // once it is built.
-    unused_status = ^{ts, pwr_flush_done, funnel_empty, sink_idle, tap_idle, mon_cnt_ovf,
-                      ctm_q_grant, ctm_q_deny, ctm_wake, ctm_busy, pwr_q_active,
-                      trig_cmp_hit_core, trig_cmp_hit_sys, sys_src_idle, jtag_active,
-                      dap_pwrup_req};
     for (int unsigned i = 0; i < NC; i++) begin
-      unused_status = unused_status ^ core_idle[i];
+      core_idle_v[i] = core_idle[i];
     end
   end
+  assign sink_wake  = sram_in.valid[0] || trace_regs[FRAME_SINK-1].req || sink_trig;
+  assign msink_wake = msink_rx.valid[0] || sys_regs[SYSF_MSINK].req || trig;
+
+  idl_pwr #(
+    .NUM_CORES   (NUM_CORES),
+    .RETIRE_WIDTH(RETIRE_WIDTH),
+    .NUM_TAPS    (NUM_TAPS)
+  ) u_pwr (
+    .core_clk_i        (core_clk_i),
+    .core_rst_ni       (core_rst_n),
+    .sys_clk_i         (sys_clk_i),
+    .sys_rst_ni        (sys_rst_n),
+    .trace_clk_i       (trace_clk_i),
+    .trace_rst_ni      (trace_rst_n),
+    .scan_en_i         (dft_scan_en_i),
+    .core_gclk_o       (core_gclk),
+    .sys_gclk_o        (sys_gclk),
+    .trace_gclk_o      (trace_gclk),
+    .sink_gclk_o       (sink_gclk),
+    .msink_gclk_o      (msink_gclk),
+    .core_qreq_ni      (core_qreq_ni),
+    .core_qaccept_no   (core_qaccept_no),
+    .core_qdeny_o      (core_qdeny_o),
+    .core_qactive_o    (core_qactive_o),
+    .sys_qreq_ni       (sys_qreq_ni),
+    .sys_qaccept_no    (sys_qaccept_no),
+    .sys_qdeny_o       (sys_qdeny_o),
+    .sys_qactive_o     (sys_qactive_o),
+    .q_req_o           (pwr_q_req),
+    .q_active_o        (pwr_q_active),
+    .q_grant_i         (ctm_q_grant),
+    .q_deny_i          (ctm_q_deny),
+    .wake_i            (ctm_wake),
+    .ctm_busy_i        (ctm_busy),
+    .flush_req_o       (pwr_flush_req),
+    .flush_done_i      (pwr_flush_done),
+    .src_flush_i       (src_flush_req & src_flush_sync),
+    .src_flush_busy_i  (src_flush_busy),
+    .ts_stop_o         (ts_stop),
+    .rt_valid_i        (rt_valid_i),
+    .rt_valid_o        (rt_valid_iso),
+    .rc_halted_i       (rc_halted_i),
+    .core_idle_i       (core_idle_v),
+    .tap_idle_i        (tap_idle),
+    .sys_src_idle_i    (sys_src_idle),
+    .msink_idle_i      (msink_idle),
+    .funnel_empty_i    (funnel_empty),
+    .sink_idle_i       (sink_idle),
+    .msink_fifo_empty_i(msink_fifo_wr_count == '0),
+    .sink_wake_i       (sink_wake),
+    .msink_wake_i      (msink_wake),
+    .jtag_active_i     (jtag_active),
+    .dap_pwrup_req_i   (dap_pwrup_req),
+    .dap_access_i      (dap_access),
+    .apb_psel_i        (apb_psel_i),
+    .apb_penable_i     (apb_penable_i),
+    .apb_penable_o     (apb_penable_pwr),
+    .m_awvalid_i       (m_axi.awvalid),
+    .m_awready_i       (m_axi.awready),
+    .m_wvalid_i        (m_axi.wvalid),
+    .m_bvalid_i        (m_axi.bvalid),
+    .m_bready_i        (m_axi.bready),
+    .core_cg_force_o   (core_cg_force),
+    .sys_cg_force_o    (sys_cg_force),
+    .regs              (sys_regs[SYSF_PWR])
+  );
+
+  // The trace-domain binary count of the timestamp generator has no consumer (every domain
+  // takes the Gray code).
+  logic unused_ts;
+  assign unused_ts = ^ts;
 
 endmodule

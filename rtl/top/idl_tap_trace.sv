@@ -23,6 +23,7 @@ module idl_tap_trace
   input  logic                  clk_i,          // system clock
   input  logic                  rst_ni,         // system synchronous reset
   input  logic                  scan_en_i,      // DFT: clock gates open
+  input  logic                  cg_force_i,     // power policy: encoder gate open
   // passive AXI4 tap (system domain)
   idl_axi_if.tap                tap,            // the tap's pins
   // register frame of the encoder (system domain)
@@ -41,7 +42,8 @@ module idl_tap_trace
   input  logic                  trace_clk_i,    // trace clock
   input  logic                  trace_rst_ni,   // trace synchronous reset
   input  logic                  flush_req_i,    // pulse: flush this source
-  input  logic                  flush_sync_i,   // level: flush with SYNC
+  input  logic                  flush_sync_i,   // with SYNC, valid with the pulse
+  output logic                  flush_sync_busy_o,  // SYNC flush in flight
   output logic                  fifo_valid_o,   // word for the funnel
   input  logic                  fifo_ready_i,   // funnel takes it
   output logic [W-1:0]          fifo_data_o,    // word bytes
@@ -106,18 +108,19 @@ module idl_tap_trace
     .MAX_OUTSTANDING(MAX_OUTSTANDING),
     .DICT_ENTRIES   (DICT_ENTRIES)
   ) u_bte (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .scan_en_i(scan_en_i),
-    .cap      (cap),
-    .cap_en_i (cap_en_q),
-    .cap_en_o (cap_req),
-    .evt      (evt),
-    .ts_i     (ts_i),
-    .msg      (msg),
-    .flush    (flush),
-    .regs     (regs),
-    .idle_o   (bte_idle)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .scan_en_i (scan_en_i),
+    .cg_force_i(cg_force_i),
+    .cap       (cap),
+    .cap_en_i  (cap_en_q),
+    .cap_en_o  (cap_req),
+    .evt       (evt),
+    .ts_i      (ts_i),
+    .msg       (msg),
+    .flush     (flush),
+    .regs      (regs),
+    .idle_o    (bte_idle)
   );
 
   idl_src_link #(
@@ -132,6 +135,7 @@ module idl_tap_trace
     .trace_rst_ni (trace_rst_ni),
     .flush_req_i  (flush_req_i),
     .flush_sync_i (flush_sync_i),
+    .flush_sync_busy_o(flush_sync_busy_o),
     .fifo_valid_o (fifo_valid_o),
     .fifo_ready_i (fifo_ready_i),
     .fifo_data_o  (fifo_data_o),
