@@ -9,6 +9,12 @@ Features not yet built
 
 * None: every unit of the first release is built and wired at the top level.
 
+Checks missing
+--------------
+
+* No test checks the system source's ``PKT_RUNCTL`` packets (core halted and resumed events
+  from the cross-trigger matrix, :doc:`sys_src`).
+
 Power and clock controller: limits by design
 --------------------------------------------
 

@@ -115,8 +115,8 @@ it, so the funnel's ``sink_flush_done_o`` comes no earlier than the cycle in whi
 flushed word is accepted by the on-chip sink, as :doc:`sink_sram` (Stop) requires.
 
 The trigger does not pass through the replicator: each sink has its own trigger input in its
-own domain (both tied low at the top level until the trigger unit is built; each sink also
-has a software trigger register).
+own domain (both from the trigger unit, :doc:`trig`; each sink also has a software trigger
+register).
 
 Memory sink ports
 -----------------
@@ -138,7 +138,7 @@ top level uses 0), checked at elaboration.
      - words from the FIFO's read side: ``data`` and ``marker``; ``nbytes`` and ``eop`` unused
    * - ``trig_i``
      - in
-     - trigger pulse (system domain); tied low at the top until the trigger unit is built
+     - trigger pulse (system domain), from the trigger unit
    * - ``regs`` (``idl_reg_if.dev``, ``AW = FRAME_OFS_W``)
      - in/out
      - frame 4

@@ -26,7 +26,7 @@ Ports
      - full words from the funnel, valid/ready; ``nbytes``, ``eop`` and ``marker`` are unused
    * - ``trig_i``
      - in
-     - trigger pulse (trace domain); tied low at the top until the trigger unit is built
+     - trigger pulse (trace domain), from the trigger unit
    * - ``regs`` (``idl_reg_if.dev``, ``AW = 12``)
      - in/out
      - frame 3, reached through a register bridge from the system domain

@@ -58,7 +58,7 @@ shorter of the two periods, which is at most one source period:
 
 The pairs are core ``i`` to and from trace (FIFO words and pointers, timestamp, flush), system
 to and from core ``i`` (register bridge), system to and from trace (register bridge, sink
-threshold), and system to and from TCK (reserved for the debug-access port, not yet built).
+threshold), and system to and from TCK (the debug-access port).
 
 Resets, asynchronous inputs and DFT
 -----------------------------------

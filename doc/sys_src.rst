@@ -48,7 +48,7 @@ All in the system domain; every pulse is one cycle long and is one event.
      - ``{triggered, armed, state}`` for the ``PKT_SYNC`` byte
    * - ``rc_halted_i[NC]``, ``rc_resumed_i[NC]``
      - run-control events: core i halted, core i resumed (from the cross-trigger matrix and
-       run control; tied 0 at the top until that unit exists)
+       run control, :doc:`ctm`)
    * - ``ts_i[47:0]``
      - the system-domain timestamp (``idl_ts_sync`` of the system domain)
    * - ``flush`` (``idl_flush_if.source``)

@@ -472,8 +472,10 @@ System message source
        trace cycles; exact with ``+CLK_EQUAL=1``), their number, the state byte of their time
        (before the arm, armed, triggered); period 0 gives none
 
-Not tested at the top level: ``PKT_RUNCTL`` and the events of the cross-trigger channels and
-the monitors (their inputs are tied low until those units exist); an overflow entry whose cycle has events of its own; the
+Not tested at the top level: ``PKT_RUNCTL`` (the system source's run-control packets: no test
+checks them, although the cross-trigger matrix now drives their inputs); the trigger tests
+do not drive the cross-trigger channels or the monitor events (the cross-trigger tests count
+the channels' pulses into the trigger unit, section Cross-trigger and run control); an overflow entry whose cycle has events of its own; the
 hit-count crossing at core clocks above twice the system clock; saturation of ``CMP_HITS``,
 ``TRIG_COUNT`` and ``SYS_DROP_COUNT``; two hits of different core cycles in one system cycle
 at a counter's terminal count (the model assumes one group per cycle).

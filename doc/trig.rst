@@ -63,12 +63,12 @@ Ports of ``idl_trig``
    * - ``ext_trig_i[NUM_CTI_CH]``
      - system
      - cross-trigger channel pulses from the cross-trigger matrix (one-cycle pulse = one
-       event); tied 0 at the top until that unit exists
+       event), from the channels of :doc:`ctm`
    * - ``mon_evt_i[4 NT]``
      - system
      - performance-monitor event pulses: bit ``4j + w`` (w = 0, 1, 2) is a transfer that hit
        address window w of tap j, bit ``4j + 3`` a latency above the threshold of tap j; a
-       one-cycle pulse is one event; tied 0 at the top until the monitors exist
+       one-cycle pulse is one event
    * - ``cmp_hit_core_o[NC][NUM_CMP]``
      - core i
      - one-cycle pulse: comparator k's slice in core i matched at least one slot

@@ -37,8 +37,8 @@
 #define IDL_FRAME_SINK        3u    /* on-chip sink (trace) */
 #define IDL_FRAME_MSINK       4u    /* memory sink (system) */
 #define IDL_FRAME_TRIG        5u    /* trigger unit (system) */
-#define IDL_FRAME_CTM         6u    /* cross-trigger matrix and run control: not yet built */
-#define IDL_FRAME_PWR         7u    /* power and clock controller: not yet built */
+#define IDL_FRAME_CTM         6u    /* cross-trigger matrix and run control (system) */
+#define IDL_FRAME_PWR         7u    /* power and clock controller (system) */
 #define IDL_FRAME_SYSSRC      8u    /* system message source (system) */
 #define IDL_FRAME_DAP         9u    /* debug access port status (system) */
 #define IDL_FRAME_ITE0        16u   /* instruction trace encoder of core i: 16 + i */
@@ -435,6 +435,113 @@
 #define IDL_EVT_TC(c)         (8u + (unsigned)(c))    /* counter c terminal count */
 #define IDL_EVT_EXT(ch)       (12u + (unsigned)(ch))  /* cross-trigger channel ch */
 #define IDL_EVT_MON(j, w)     (16u + 4u * (unsigned)(j) + (unsigned)(w))   /* monitor event */
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 6: cross-trigger matrix and run control (system domain). Channel ch = 0..3; the
+ * per-core registers of core i sit at 0x100 + 0x10 i.
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_CTM_NUM_CH        4u
+
+#define IDL_CTM_GATE          0x000u   /* RW: [3:0] channel ch lets events through */
+#define IDL_CTM_SWPULSE       0x004u   /* WO: [3:0] write 1: one event on channel ch */
+#define IDL_CTM_CH_STATUS     0x008u   /* W1C: [3:0] channel ch had an event (after its gate) */
+#define IDL_CTM_INT_STATUS    0x00Cu   /* W1C: [3:0] channel ch raised the interrupt */
+#define IDL_CTM_CH_MASK(ch)   (1u << (unsigned)(ch))
+
+#define IDL_CTM_IN_CH(ch)     (0x010u + 4u * (unsigned)(ch))   /* RW: bit e maps input e */
+#define IDL_CTM_OUT_CH(ch)    (0x020u + 4u * (unsigned)(ch))   /* RW */
+#define IDL_CTM_OUT_CH_HALT_SHIFT       0u      /* [3:0] halt core i */
+#define IDL_CTM_OUT_CH_HALT_MASK        0x0000000Fu
+#define IDL_CTM_OUT_CH_RESUME_SHIFT     4u      /* [7:4] resume core i */
+#define IDL_CTM_OUT_CH_RESUME_MASK      0x000000F0u
+#define IDL_CTM_OUT_CH_TRIG_SHIFT       8u      /* trigger unit ext_trig_i[ch] */
+#define IDL_CTM_OUT_CH_TRIG_MASK        0x00000100u
+#define IDL_CTM_OUT_CH_IRQ_SHIFT        9u      /* interrupt (IRQ_STATUS[0]) */
+#define IDL_CTM_OUT_CH_IRQ_MASK         0x00000200u
+
+/* Event inputs of CTM_IN_CH (bit numbers; 9-11 and 20-31 reserved) */
+#define IDL_CTM_EVT_CMP(k)    (0u + (unsigned)(k))    /* comparator k direct hit */
+#define IDL_CTM_EVT_TRIG      8u                      /* trigger unit output */
+#define IDL_CTM_EVT_HALT(i)   (12u + (unsigned)(i))   /* core i halted */
+#define IDL_CTM_EVT_MON(j)    (16u + (unsigned)(j))   /* monitor j counter overflow */
+
+#define IDL_RC_CTRL(i)        (0x100u + 0x10u * (unsigned)(i))   /* RW */
+#define IDL_RC_CTRL_HGRP_SHIFT          0u      /* halt group */
+#define IDL_RC_CTRL_HGRP_MASK           0x00000003u
+#define IDL_RC_CTRL_HGRP_EN_SHIFT       2u
+#define IDL_RC_CTRL_HGRP_EN_MASK        0x00000004u
+#define IDL_RC_CTRL_RGRP_SHIFT          4u      /* resume group */
+#define IDL_RC_CTRL_RGRP_MASK           0x00000030u
+#define IDL_RC_CTRL_RGRP_EN_SHIFT       6u
+#define IDL_RC_CTRL_RGRP_EN_MASK        0x00000040u
+
+#define IDL_RC_CMD(i)         (0x104u + 0x10u * (unsigned)(i))   /* WO: one bit per write */
+#define IDL_RC_CMD_HALT_MASK            0x00000001u
+#define IDL_RC_CMD_RESUME_MASK          0x00000002u
+#define IDL_RC_CMD_STEP_MASK            0x00000004u
+
+#define IDL_RC_STATUS(i)      (0x108u + 0x10u * (unsigned)(i))   /* RO */
+#define IDL_RC_STATUS_HALTED_MASK       0x00000001u
+#define IDL_RC_STATUS_RUNNING_MASK      0x00000002u
+#define IDL_RC_STATUS_HALT_OPEN_MASK    0x00000004u
+#define IDL_RC_STATUS_RESUME_OPEN_MASK  0x00000008u
+#define IDL_RC_STATUS_STEP_OPEN_MASK    0x00000010u
+#define IDL_RC_STATUS_BUSY_MASK         0x00000020u
+#define IDL_RC_STATUS_STEP_RET_SHIFT    6u      /* instructions retired by the last step */
+#define IDL_RC_STATUS_STEP_RET_MASK     0x000000C0u
+#define IDL_RC_STATUS_Q_GRANT_MASK      0x00000100u
+#define IDL_RC_STATUS_Q_DENY_MASK       0x00000200u
+#define IDL_RC_STATUS_Q_ACTIVE_MASK     0x00000400u
+#define IDL_RC_STATUS_WAKE_MASK         0x00000800u
+
+#define IDL_RC_EVENT(i)       (0x10Cu + 0x10u * (unsigned)(i))   /* W1C */
+#define IDL_RC_EVENT_HALTED_MASK        0x00000001u
+#define IDL_RC_EVENT_STEP_DONE_MASK     0x00000002u
+#define IDL_RC_EVENT_RESUMED_MASK       0x00000004u
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 7: power and clock controller (system domain)
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_PWR_CTRL          0x000u   /* RW (reset 0x7) */
+#define IDL_PWR_CTRL_CORE_Q_EN_MASK     0x00000001u   /* core channels served */
+#define IDL_PWR_CTRL_SYS_Q_EN_MASK      0x00000002u   /* subsystem channel served */
+#define IDL_PWR_CTRL_SRC_CG_EN_MASK     0x00000004u   /* per-source idle gating allowed */
+
+#define IDL_PWR_WAKE_EN       0x004u   /* RW (reset 0xF) */
+#define IDL_PWR_WAKE_EN_TAP_MASK        0x00000001u   /* TAP activity */
+#define IDL_PWR_WAKE_EN_HALTED_MASK     0x00000002u   /* core halted change */
+#define IDL_PWR_WAKE_EN_CORE_Q_MASK     0x00000004u   /* core Q-Channel change */
+#define IDL_PWR_WAKE_EN_APB_MASK        0x00000008u   /* APB select */
+
+#define IDL_PWR_TIMEOUT       0x008u   /* RW: [15:0] trace cycles (reset 1024; 0 none) */
+#define IDL_PWR_SRC_IDLE      0x00Cu   /* RW: [15:0] idle cycles before a gate closes (16) */
+
+#define IDL_PWR_STATUS        0x010u   /* RO */
+#define IDL_PWR_STATUS_CORE_ACCEPT_SHIFT    0u      /* core i QACCEPTn low */
+#define IDL_PWR_STATUS_CORE_ACCEPT_MASK     0x0000000Fu
+#define IDL_PWR_STATUS_CORE_DENY_SHIFT      4u      /* core i QDENY */
+#define IDL_PWR_STATUS_CORE_DENY_MASK       0x000000F0u
+#define IDL_PWR_STATUS_SYS_ACCEPT_MASK      0x00000100u
+#define IDL_PWR_STATUS_SYS_DENY_MASK        0x00000200u
+#define IDL_PWR_STATUS_CORE_TMO_SHIFT       12u     /* core i last deny was a time-out */
+#define IDL_PWR_STATUS_CORE_TMO_MASK        0x0000F000u
+#define IDL_PWR_STATUS_SYS_TMO_MASK         0x00010000u
+#define IDL_PWR_STATUS_SINK_GATED_MASK      0x00020000u
+#define IDL_PWR_STATUS_MSINK_GATED_MASK     0x00040000u
+#define IDL_PWR_STATUS_CORE_GATE_SHIFT      20u     /* core i root gate request */
+#define IDL_PWR_STATUS_CORE_GATE_MASK       0x00F00000u
+
+#define IDL_PWR_QREQ          0x014u   /* RO: synchronized QREQn (reset 0x10F) */
+#define IDL_PWR_QREQ_CORE_SHIFT         0u
+#define IDL_PWR_QREQ_CORE_MASK          0x0000000Fu
+#define IDL_PWR_QREQ_SYS_MASK           0x00000100u
+
+#define IDL_PWR_CORE_CNT(i)   (0x020u + 4u * (unsigned)(i))   /* RO, modulo 256 each */
+#define IDL_PWR_SYS_CNT       0x030u                          /* RO, modulo 256 each */
+#define IDL_PWR_CNT_ACCEPTS_SHIFT       0u
+#define IDL_PWR_CNT_ACCEPTS_MASK        0x000000FFu
+#define IDL_PWR_CNT_DENIES_SHIFT        8u
+#define IDL_PWR_CNT_DENIES_MASK         0x0000FF00u
 
 /* ------------------------------------------------------------------------------------------
  * Frame 8: system message source (system domain)

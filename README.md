@@ -3,10 +3,9 @@
 A debug and trace subsystem IP in SystemVerilog for SoCs with up to four cores: compressed
 instruction trace at up to two retirements per core per cycle, multi-resolution trace of up to
 four passive AXI4 taps with outstanding trackers and performance monitors, a trigger unit, a
-nine-source funnel, an on-chip SRAM sink and an AXI4 memory sink, with APB4 and JTAG register
-access. The cross-trigger matrix with run control and the power and clock controller are
-specified in the requirements, have their ports on the top level, and are not built yet
-(`doc/known_issues.rst` lists each gap).
+nine-source funnel, an on-chip SRAM sink and an AXI4 memory sink, a cross-trigger matrix with
+per-core run control, and a power and clock controller with Q-Channel quiesce handshakes, with
+APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and missed targets.
 
 ```
  core i : retire slots -> idl_ite (filter, dictionary + slicing compressor, repeat folding)
@@ -23,13 +22,14 @@ specified in the requirements, have their ports on the top level, and are not bu
                           +-> idl_fifo_async -> idl_sink_mem (system: AXI4 write master ring)
  system : APB4 -> idl_apb_slave -+-> idl_reg_arb -> idl_reg_fabric -> frames
  TCK    : JTAG -> idl_jtag_tap -> idl_dap -+          (idl_reg_bridge into trace and core domains)
+ system : idl_ctm (channels, halt and resume groups) <-> idl_runctl per core (halt, resume, step)
+ always-on : idl_pwr (Q-Channel per core and subsystem, root and idle clock gates, flush, wake)
 ```
 
 ## What works today
 
-- `idl_dts`, the top level with its final flat ports for the whole first release. Ports of
-  the units not built (run control, Q-Channel) drive constant safe values
-  (`doc/integration.rst`, `doc/known_issues.rst`).
+- `idl_dts`, the top level with its flat ports for the whole first release
+  (`doc/integration.rst`).
 - Instruction trace encoder `idl_ite`, one per core: two-wide (or one-wide) retirement
   ingress, branch/target filter, `DICT_ENTRIES`-entry target dictionary with pipelined match,
   FIFO replacement and forwarding, four-slice address compression, trap, privilege-change,
@@ -70,6 +70,20 @@ specified in the requirements, have their ports on the top level, and are not bu
   IDCODE, BYPASS and a debug-access data register, arbitrated into one register space;
   register bridges with a time-out into the trace and core domains; frame 0 ID, discovery,
   interrupts and error status (`doc/registers.rst`, `doc/jtag.rst`).
+- Cross-trigger matrix `idl_ctm` (system domain) and run control `idl_runctl` (one per core,
+  in its core domain): four gated channels fed by the comparators' direct hits, the trigger,
+  each core's halted state, the monitors' events and software pulses, routed to per-core halt
+  and resume requests, the trigger unit's inputs and an interrupt; halt and resume groups;
+  four-phase halt and resume handshakes and single step counted from the retirement view; the
+  single arbiter between a halt and a quiesce of the same core (`doc/ctm.rst`).
+- Power and clock controller `idl_pwr`: root clock gates of every domain, idle gates of the two
+  sinks, a gating policy over the encoders' own gates, Q-Channel device state machines per
+  core and for the subsystem on always-on clocks; a core quiesce flushes the core's encoder
+  with its partial packet and a SYNC and accepts after the funnel has passed the last word,
+  denies while a halt handshake is open or on a time-out, and isolates the core's inputs; the
+  subsystem quiesce stops every internal clock but TCK, the timestamp included, and QACTIVE
+  wakes it on TAP activity, a core's halted input, a core Q-Channel change or an APB select
+  (`doc/pwr.rst`).
 - Common cells and technology wrappers (`doc/common_cells.rst`), each with a bound checker;
   the clock-gate wrapper has a synthesis body with the library's integrated clock-gate cell.
 - C register header and a small driver in `sw/` (`doc/software.rst`), compile-checked by
@@ -108,6 +122,11 @@ make lint elab test
   on fixed seeds. Tests listed as known issues (`xfail`) run but do not count as failures. It
   ends with `N passed, N failed`.
 - `make sw-check`: compiles `sw/` with warnings as errors.
+- `make formal`: SymbiYosys proofs (abc pdr, unbounded) of seven small control blocks: the
+  FIFO, the skid buffer, the register arbiter, the memory sink's write master and its
+  outstanding-burst count, the funnel arbiter, the pulse synchronizer and the request and
+  acknowledge crossing; each property also as concurrent SVA in the bound checkers
+  (`doc/formal.rst`).
 - `make synth-unit UNIT=...` and `make synth`: OpenROAD flow synthesis on ASAP7 and timing
   before placement, per unit or of the whole design (`doc/synthesis.rst`); not part of the
   test command.
@@ -147,9 +166,8 @@ and the targets missed.
 | packetizer output | 1.000 words per cycle, 2 cycles from message to first word | `pktz_tput_*`, `pktz_latency_*` |
 | dual-clock FIFO | 1.000 words per cycle, 3 read cycles from write to read valid | `fifo_async_s*` |
 | timestamp skew between a 450 MHz core domain and the 400 MHz trace domain | at most 5 ns | `ts_all_s5` |
-
-Not measured yet (units not built): halt latency across a halt group (target 12 cycles of
-the slower clock) and quiesce latency (target 32 trace cycles).
+| halt latency: comparator hit on one core to the halt request at every core of its halt group, cycles of the slower clock, 450 MHz cores and 400 MHz system | **8.92** worst (target: 12); 7.95 with 200 MHz cores, 6.78 with 800 MHz cores | `ctm_latency_450_400_m`, `ctm_latency_200_400_m`, `ctm_latency_800_400_m` |
+| quiesce latency: last retirement to the core's QACCEPTn, sink draining, trace cycles | **31** worst (target: 32) over 40 quiesces; 36 in the smallest configuration | `pwr_latency_m`, `pwr_latency_s` |
 
 Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every unit timed by
 `make synth-unit` meets its clock (450 MHz core, 400 MHz system and trace), and `make synth`
