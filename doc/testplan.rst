@@ -1144,12 +1144,14 @@ state, with a cycle watchdog.
        a halt that completed first (quiesce accepted, no wake), the halt winning (deny) or the
        quiesce winning (halt held, ``QACTIVE``, halt after the exit); exactly one handshake per
        halt, no hang, both deny and hold seen; ``FIGURE race_window`` lists the offsets of each
-       outcome. The xfail runs retire at once after the resume and lose slots after a deny
-       (:doc:`known_issues`); the ``_late`` runs retire 300 cycles later and pass
+       outcome. ``pwr_race_m``/``_s`` retire at once after the resume (they lost slots after
+       a deny until the isolation was released at the flush pulse's arrival, :doc:`pwr`);
+       the ``_late`` runs retire 300 cycles later
 
-Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 34 trace cycles worst
-of 40 quiesces (best 28, mean 31.2), smallest 40 worst of 24 (best 31, mean 34.9), target 32,
-missed; ``race_window`` (``pwr_race_*``): the halt wins up to offset 0 or 1, the quiesce from 1
+Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 31 trace cycles worst
+of 40 quiesces (best 27, mean 28.5), target 32, met; smallest 36 worst of 24 (best 29, mean
+32.2), above the 32 the run applies (xfail; the requirements state the target for main);
+first measured before the SYNC flag travelled with the flush pulse: 34 and 40; ``race_window`` (``pwr_race_*``): the halt wins up to offset 0 or 1, the quiesce from 1
 or 2 on.
 
 Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker samples it), a
