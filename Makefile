@@ -26,7 +26,7 @@ cfg_params = $(shell sed -e ':a' -e '/\\$$/N; s/\\\n//; ta' cfg/$(1).mk | sed -n
 SV_SOURCES = $(wildcard $(shell git ls-files --cached --others --exclude-standard '*.sv' '*.svh' 2>/dev/null))
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test cases format clean
-all: lint elab test
+all: lint elab formal test
 
 lint: lint-verilator lint-slang lint-format
 

@@ -110,7 +110,7 @@ Each set lives in `cfg/<name>.mk`; every make target takes `CONFIG=main` or `CON
 The test command is:
 
 ```
-make lint elab test
+make lint elab formal test
 ```
 
 - `make lint`: Verilator `--lint-only -Wall` and slang on each configuration (waivers with
