@@ -8,6 +8,8 @@
 #                                       before placement (build/syn_dts)
 #   make formal [FORMAL_BUILD=dir]      SymbiYosys proofs of the small control blocks in
 #                                       dv/formal (doc/formal.rst); formal-<block> runs one
+#   make coverage [COV_BUILD=dir]       line, branch and cover-point coverage of the RTL over the
+#                                       whole suite, both configurations (doc/coverage.rst)
 #   make synth-unit [UNIT="ite funnel pktz fifo_async sink_sram fifo_funnel"] [CONFIG=...]
 #                                       per-unit OpenROAD synthesis and pre-placement timing
 #                                       on ASAP7 (build/syn; SYN_BUILD= another folder)
@@ -98,5 +100,13 @@ synth:
 synth-unit:
 	$(MAKE) -f syn/synth_unit.mk $(if $(UNIT),UNIT='$(UNIT)') CONFIG=$(if $(CONFIG),$(CONFIG),main) \
 	  $(if $(SYN_BUILD),SYN_BUILD='$(SYN_BUILD)')
+
+# Coverage: every bench rebuilt with --coverage-line in its own build folder; fails below 90 %
+# of the RTL's lines or branches, or on a missing report section (dv/coverage.py).
+COV_BUILD ?= build/coverage
+
+.PHONY: coverage
+coverage: cases
+	python3 dv/coverage.py --build $(COV_BUILD) -j $(JOBS)
 
 include dv/sw.mk

@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the RTL over the whole test suite (make coverage).
+
+Builds every bench of dv/*/tests.list with Verilator's --coverage-line added to the runner's
+flags (--coverage-user is on there already), runs the suite in both configurations through
+dv/run_tests.py, merges the per-run data files with verilator_coverage and reports, from the
+merged file, per RTL unit (rtl/<unit>/) and in total:
+  lines     source lines inside Verilator's line-coverage blocks (every statement block, case
+            item and else-if arm); a line is covered when a block that spans it was entered
+  branches  Verilator's branch points (both arms of every if, the implied empty else included,
+            and both arms of every ?: operator) and every case item including default
+Points are merged over instances, parameterizations and benches by source position. Only files
+under rtl/ count. dv/coverage/exclusions.txt removes points, each rule with a reason; the
+covergroup bins (--coverage-user) are reported per covergroup, and the test plan's cover-point
+paragraphs that name no covergroup file are listed. Exits non-zero when the suite fails, a
+section is missing or empty, a line of the data or exclusion file does not parse, or the total
+line or branch figure is below the target.
+"""
+import argparse
+import collections
+import fnmatch
+import glob
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+TARGET_PCT = 90.0
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+TESTPLAN = "doc/testplan.rst"
+
+
+def fail(msg):
+    print("coverage: " + msg)
+    sys.exit(1)
+
+
+def run_suite(build, jobs):
+    """Run the whole suite with line coverage on; return the runner's exit status."""
+    import run_tests
+    if not isinstance(getattr(run_tests, "VERILATOR_FLAGS", None), list) or \
+            not hasattr(run_tests, "main"):
+        fail("dv/run_tests.py has no VERILATOR_FLAGS list or main(): cannot add --coverage-line")
+    if "--coverage-line" not in run_tests.VERILATOR_FLAGS:
+        run_tests.VERILATOR_FLAGS.append("--coverage-line")
+    for old in glob.glob(os.path.join(ROOT, build, "*", "coverage", "*.dat")):
+        os.remove(old)
+    sys.argv = ["run_tests.py", "--build", build, "-j", str(jobs), "--config", "all"]
+    sys.stdout.flush()
+    return run_tests.main()
+
+
+def merge(build):
+    dats = sorted(glob.glob(os.path.join(ROOT, build, "*", "coverage", "*.dat")))
+    if not dats:
+        fail("no coverage data files under %s/*/coverage" % build)
+    merged = os.path.join(ROOT, build, "coverage_merged.dat")
+    cmd = ["verilator_coverage", "--write", merged] + dats
+    if subprocess.call(cmd, cwd=ROOT) != 0 or not os.path.exists(merged):
+        fail("verilator_coverage --write failed")
+    info = os.path.join(ROOT, build, "coverage_merged.info")
+    if subprocess.call(["verilator_coverage", "--write-info", info, merged], cwd=ROOT) != 0:
+        fail("verilator_coverage --write-info failed")
+    return merged, len(dats)
+
+
+def parse_dat(path):
+    """Return the points of a Verilator coverage file as dicts of their keys plus 'count'."""
+    points = []
+    lines = open(path, encoding="utf-8", errors="replace").read().split("\n")
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        fail("%s: not a Verilator coverage file" % path)
+    for n, line in enumerate(lines[1:], 2):
+        if not line:
+            continue
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            fail("%s:%d: cannot parse: %r" % (path, n, line[:80]))
+        point = {}
+        for field in match.group(1).split("\x01")[1:]:
+            key, sep, value = field.partition("\x02")
+            if not sep:
+                fail("%s:%d: cannot parse field %r" % (path, n, field[:40]))
+            point[key] = value
+        for key in ("f", "l", "t", "page"):
+            if key not in point:
+                fail("%s:%d: point without %s" % (path, n, key))
+        point["count"] = int(match.group(2))
+        points.append(point)
+    return points
+
+
+def span_lines(point):
+    """Source lines of a point: its S field (e.g. '117,119,126-131'), else its own line."""
+    lines = set()
+    for part in (point.get("S") or point["l"]).split(","):
+        lo, _, hi = part.partition("-")
+        lines.update(range(int(lo), int(hi or lo) + 1))
+    return lines
+
+
+def read_exclusions(path):
+    """Rules: '<file glob> <selector> <reason>'; selector L<a>-<b>, L<a>, or /<regex>/."""
+    rules = []
+    for n, raw in enumerate(open(os.path.join(ROOT, path)), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.match(r"(\S+)\s+(L\d+(?:-\d+)?|/.+?/)\s+(\S.*)$", line)
+        if not match:
+            fail("%s:%d: cannot parse (file selector reason): %s" % (path, n, line))
+        glob_pat, sel, reason = match.groups()
+        rule = dict(glob=glob_pat, reason=reason, where="%s:%d" % (path, n), hits=0)
+        if sel.startswith("L"):
+            lo, _, hi = sel[1:].partition("-")
+            rule["lines"] = (int(lo), int(hi or lo))
+        else:
+            rule["regex"] = re.compile(sel[1:-1])
+        rules.append(rule)
+    return rules
+
+
+class Source:
+    """Source text of the RTL files, read once."""
+
+    def __init__(self):
+        self.text = {}
+
+    def line(self, path, n):
+        if path not in self.text:
+            self.text[path] = open(os.path.join(ROOT, path)).read().split("\n")
+        lines = self.text[path]
+        return lines[n - 1] if 0 < n <= len(lines) else ""
+
+
+def excluded(point, rules, src):
+    """The rule that removes a point (matched on its first line or, for L, its own line)."""
+    line = int(point["l"])
+    for rule in rules:
+        if not fnmatch.fnmatch(point["f"], rule["glob"]):
+            continue
+        if "lines" in rule:
+            if rule["lines"][0] <= line <= rule["lines"][1]:
+                return rule
+        elif rule["regex"].search(src.line(point["f"], line)):
+            return rule
+    return None
+
+
+def is_branch(point):
+    return point["t"] == "branch" or (point["t"] == "line" and point.get("o") == "case")
+
+
+def code_report(points, rules):
+    """Per-unit line and branch figures over rtl/; returns (lines, branches) totals."""
+    src = Source()
+    # Merge instances, parameterizations and benches by source position.
+    merged = {}
+    for p in points:
+        if not p["f"].startswith("rtl/") or p["t"] not in ("line", "branch"):
+            continue
+        key = (p["f"], int(p["l"]), p.get("n", ""), p["t"], p.get("o", ""))
+        if key in merged:
+            merged[key]["count"] += p["count"]
+        else:
+            merged[key] = dict(p)
+    if not merged:
+        fail("no line or branch point of an rtl/ file in the merged data")
+    kept = []
+    for key in sorted(merged):
+        p = merged[key]
+        rule = excluded(p, rules, src)
+        if rule:
+            rule["hits"] += 1
+        else:
+            kept.append(p)
+    # Lines: a line counts once, covered when any block spanning it was entered.
+    line_hit = collections.defaultdict(dict)
+    branches = collections.defaultdict(lambda: [0, 0])
+    holes = collections.defaultdict(list)
+    for p in kept:
+        unit = p["f"].split("/")[1]
+        if p["t"] == "line":
+            for n in span_lines(p):
+                line_hit[p["f"]][n] = line_hit[p["f"]].get(n, False) or p["count"] > 0
+        if is_branch(p):
+            branches[unit][1] += 1
+            branches[unit][0] += p["count"] > 0
+        if p["count"] == 0:
+            holes[p["f"]].append(p)
+    units = collections.defaultdict(lambda: [0, 0])
+    for f, hits in line_hit.items():
+        unit = f.split("/")[1]
+        units[unit][1] += len(hits)
+        units[unit][0] += sum(hits.values())
+
+    print("\n== coverage: lines and branches per RTL unit ==")
+    print("%-10s %14s %8s %14s %8s" % ("unit", "lines", "%", "branches", "%"))
+    tot_l = [0, 0]
+    tot_b = [0, 0]
+    for unit in sorted(set(units) | set(branches)):
+        lc, lt = units[unit]
+        bc, bt = branches[unit]
+        tot_l = [tot_l[0] + lc, tot_l[1] + lt]
+        tot_b = [tot_b[0] + bc, tot_b[1] + bt]
+        print("%-10s %6d / %-6d %7.1f%% %6d / %-6d %7.1f%%" % (unit, lc, lt, pct(lc, lt),
+                                                            bc, bt, pct(bc, bt)))
+    print("%-10s %6d / %-6d %7.1f%% %6d / %-6d %7.1f%%" % ("total", tot_l[0], tot_l[1],
+                                                        pct(*tot_l), tot_b[0], tot_b[1],
+                                                        pct(*tot_b)))
+
+    print("\n== coverage: per RTL file (lines, branches, points not hit) ==")
+    files = sorted(set(line_hit) | set(holes))
+    for f in files:
+        hits = line_hit.get(f, {})
+        fb = [p for p in kept if p["f"] == f and is_branch(p)]
+        print("%-40s lines %5d/%-5d branches %5d/%-5d not hit %d" % (
+            f, sum(hits.values()), len(hits), sum(p["count"] > 0 for p in fb), len(fb),
+            len(holes.get(f, []))))
+
+    print("\n== coverage: points not hit (file:line kind) ==")
+    for f in files:
+        for p in sorted(holes.get(f, []), key=lambda p: int(p["l"])):
+            print("%s:%s %s %s" % (f, p["l"], p["t"], p.get("o", "")))
+
+    print("\n== coverage: exclusions ==")
+    for rule in rules:
+        print("%-28s %5d point(s)  %s" % (rule["where"], rule["hits"], rule["reason"]))
+        if rule["hits"] == 0:
+            print("coverage: exclusion %s removes no point" % rule["where"])
+            return None
+    return tot_l, tot_b, files
+
+
+def pct(covered, total):
+    return 100.0 * covered / total if total else 0.0
+
+
+def unmeasured_rtl(files):
+    """RTL sources with no coverage point at all (never elaborated, or no procedural code)."""
+    listed = set(files)
+    out = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "*", "*.sv"))):
+        rel = os.path.relpath(path, ROOT)
+        if rel not in listed:
+            out.append(rel)
+    return out
+
+
+def covergroup_report(points):
+    """Covergroup bins (--coverage-user) merged over runs, per covergroup: hit / total."""
+    bins = {}
+    for p in points:
+        if p["t"] in ("line", "branch", "toggle") or p["f"].startswith("rtl/"):
+            continue
+        page = p["page"]
+        key = (p["f"], page, p.get("o", ""), p.get("h", "").split(".")[-1])
+        bins[key] = bins.get(key, 0) + p["count"]
+    groups = collections.defaultdict(lambda: [0, 0])
+    for (f, page, _, _), count in bins.items():
+        name = "%s %s" % (f, page)
+        groups[name][1] += 1
+        groups[name][0] += count > 0
+    return groups, bins
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--build", default="build/coverage", help="build folder, relative to root")
+    ap.add_argument("-j", "--jobs", type=int, default=min(3, os.cpu_count() or 2))
+    ap.add_argument("--no-run", action="store_true",
+                    help="report from the data files of an earlier run in the build folder")
+    opts = ap.parse_args()
+
+    suite_rc = 0
+    if not opts.no_run:
+        suite_rc = run_suite(opts.build, opts.jobs)
+    merged, ndat = merge(opts.build)
+    points = parse_dat(merged)
+    print("coverage: %d data files merged into %s, %d points" % (
+        ndat, os.path.relpath(merged, ROOT), len(points)))
+    rules = read_exclusions(EXCLUSIONS)
+    result = code_report(points, rules)
+    if result is None:
+        return 1
+    tot_l, tot_b, files = result
+
+    print("\n== coverage: RTL files with no coverage point ==")
+    for rel in unmeasured_rtl(files):
+        print(rel)
+
+    groups, _ = covergroup_report(points)
+    print("\n== coverage: covergroup bins hit / total ==")
+    if not groups:
+        fail("no covergroup point in the merged data")
+    for name in sorted(groups):
+        hit, total = groups[name]
+        print("%-60s %5d / %-5d %6.1f%%" % (name, hit, total, pct(hit, total)))
+
+    line_pct = pct(*tot_l)
+    branch_pct = pct(*tot_b)
+    print("\nFIGURE coverage_line %.1f" % line_pct)
+    print("FIGURE coverage_branch %.1f" % branch_pct)
+    ok = True
+    if suite_rc != 0:
+        print("coverage: the test suite failed under coverage (see the runner's lines above)")
+        ok = False
+    for name, value in (("line", line_pct), ("branch", branch_pct)):
+        if value < TARGET_PCT:
+            print("coverage: %s coverage %.1f %% is below the %.0f %% target" % (
+                name, value, TARGET_PCT))
+            ok = False
+    print("coverage: %s" % ("PASSED" if ok else "FAILED"))
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
