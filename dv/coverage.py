@@ -84,9 +84,10 @@ def parse_dat(path):
             if not sep:
                 fail("%s:%d: cannot parse field %r" % (path, n, field[:40]))
             point[key] = value
-        for key in ("f", "l", "t", "page"):
+        for key in ("f", "l", "page"):
             if key not in point:
                 fail("%s:%d: point without %s" % (path, n, key))
+        point.setdefault("t", "")
         point["count"] = int(match.group(2))
         points.append(point)
     return points
@@ -250,20 +251,100 @@ def unmeasured_rtl(files):
 
 
 def covergroup_report(points):
-    """Covergroup bins (--coverage-user) merged over runs, per covergroup: hit / total."""
+    """Covergroup bins (--coverage-user, page v_covergroup/<group>) per covergroup type: a bin
+    is hit when any instance hit it in any run; ignore, illegal and default bins are not
+    counted. Returns {group: [hit, total, files, unhit bins]}."""
     bins = {}
+    files = collections.defaultdict(set)
     for p in points:
-        if p["t"] in ("line", "branch", "toggle") or p["f"].startswith("rtl/"):
-            continue
         page = p["page"]
-        key = (p["f"], page, p.get("o", ""), p.get("h", "").split(".")[-1])
+        if not page.startswith("v_covergroup/") or p.get("bin_type"):
+            continue
+        # Covergroups of the same name in different files are different groups.
+        group = "%s:%s" % (os.path.basename(p["f"]),
+                           re.sub(r"^__vlAnonCG_", "", page.split("/", 1)[1]))
+        hier = p.get("h", "").split(".")
+        if len(hier) < 2:
+            fail("covergroup point without coverpoint and bin in its hierarchy: %r" % p)
+        key = (group, hier[-2], p.get("bin", hier[-1]))
         bins[key] = bins.get(key, 0) + p["count"]
-    groups = collections.defaultdict(lambda: [0, 0])
-    for (f, page, _, _), count in bins.items():
-        name = "%s %s" % (f, page)
-        groups[name][1] += 1
-        groups[name][0] += count > 0
-    return groups, bins
+        files[group].add(p["f"])
+    groups = {}
+    for (group, cpt, binname), count in sorted(bins.items()):
+        entry = groups.setdefault(group, [0, 0, files[group], []])
+        entry[1] += 1
+        if count:
+            entry[0] += 1
+        else:
+            entry[3].append("%s.%s" % (cpt, binname))
+    return groups
+
+
+def cover_properties(points):
+    """SVA cover properties (--coverage-user, page v_user/...): per file, hit / total."""
+    props = {}
+    for p in points:
+        if p["page"].startswith("v_user/"):
+            key = (p["f"], int(p["l"]), p.get("n", ""))
+            props[key] = props.get(key, 0) + p["count"]
+    out = collections.defaultdict(lambda: [0, 0, []])
+    for (f, line, _), count in sorted(props.items()):
+        out[f][1] += 1
+        if count:
+            out[f][0] += 1
+        else:
+            out[f][2].append(line)
+    return out
+
+
+def testplan_points():
+    """Cover-point items of the test plan: the bullets of its 'Cover points' section, of a
+    paragraph 'Cover points ...:' and the paragraphs that start with 'Cover points'; each
+    with the ``names`` it quotes."""
+    path = os.path.join(ROOT, TESTPLAN)
+    if not os.path.exists(path):
+        fail("no %s" % TESTPLAN)
+    lines = open(path).read().split("\n")
+    blocks = []
+    start = None
+    for i, line in enumerate(lines + [""]):
+        if line.strip() and start is None:
+            start = i
+        elif not line.strip() and start is not None:
+            blocks.append((start, lines[start:i]))
+            start = None
+    items = []
+    section = ""
+    bullets_next = False
+    for start, block in blocks:
+        if len(block) >= 2 and re.match(r"^[-=~^]{3,}$", block[1]):
+            section = block[0].strip()
+            bullets_next = False
+            block = block[2:]
+            start += 2
+            if not block:
+                continue
+        first = block[0]
+        if re.match(r"^(\*\*)?Cover points", first):
+            text = " ".join(l.strip() for l in block)
+            bullets_next = text.endswith(":")
+            if not bullets_next:
+                items.append((start + 1, text))
+            continue
+        if (section == "Cover points" or bullets_next) and first.startswith("* "):
+            for n, line in enumerate(block):
+                if line.startswith("* "):
+                    items.append((start + n + 1, line[2:].strip()))
+                else:
+                    items[-1] = (items[-1][0], items[-1][1] + " " + line.strip())
+            continue
+        bullets_next = False
+    out = []
+    for lineno, text in items:
+        out.append((lineno, text, set(re.findall(r"``([^`]+)``", text))))
+    if not out:
+        fail("no cover-point item found in %s" % TESTPLAN)
+    return out
 
 
 def main():
@@ -291,13 +372,40 @@ def main():
     for rel in unmeasured_rtl(files):
         print(rel)
 
-    groups, _ = covergroup_report(points)
-    print("\n== coverage: covergroup bins hit / total ==")
+    groups = covergroup_report(points)
+    print("\n== coverage: covergroup bins hit / total (merged over instances and runs) ==")
     if not groups:
         fail("no covergroup point in the merged data")
+    stems = {}
     for name in sorted(groups):
-        hit, total = groups[name]
-        print("%-60s %5d / %-5d %6.1f%%" % (name, hit, total, pct(hit, total)))
+        hit, total, files, unhit = groups[name]
+        print("%-36s %5d / %-5d %6.1f%%  %s" % (name, hit, total, pct(hit, total),
+                                               " ".join(sorted(files))))
+        for f in files:
+            stems.setdefault(os.path.splitext(os.path.basename(f))[0], set()).add(name)
+            stems.setdefault(f, set()).add(name)
+            stems.setdefault(os.path.basename(os.path.dirname(f)), set()).add(name)
+    print("\n== coverage: covergroup bins not hit ==")
+    for name in sorted(groups):
+        if groups[name][3]:
+            print("%s: %s" % (name, " ".join(groups[name][3])))
+
+    print("\n== coverage: SVA cover properties hit / total ==")
+    for f, (hit, total, unhit) in sorted(cover_properties(points).items()):
+        print("%-40s %3d / %-3d not hit at lines %s" % (f, hit, total,
+                                                       ",".join(map(str, unhit)) or "-"))
+
+    print("\n== coverage: test plan cover points (%s) and their covergroups ==" % TESTPLAN)
+    for lineno, text, names in testplan_points():
+        linked = set()
+        for name in names:
+            linked |= stems.get(name, set())
+            linked |= {g for g in groups if g.split(":")[1] == name}
+            bench = re.match(r"tb_(\w+)$", name)
+            if bench:
+                linked |= stems.get(bench.group(1), set())
+        where = ", ".join(sorted(linked)) if linked else "NO COVERGROUP"
+        print("%s:%d  %-60s %s" % (TESTPLAN, lineno, text[:60], where))
 
     line_pct = pct(*tot_l)
     branch_pct = pct(*tot_b)
