@@ -37,17 +37,21 @@ def fail(msg):
     sys.exit(1)
 
 
-def run_suite(build, jobs):
-    """Run the whole suite with line coverage on; return the runner's exit status."""
+def run_suite(build, jobs, lists, keep, name_filter):
+    """Run the suite with line coverage on; return the runner's exit status."""
     import run_tests
     if not isinstance(getattr(run_tests, "VERILATOR_FLAGS", None), list) or \
             not hasattr(run_tests, "main"):
         fail("dv/run_tests.py has no VERILATOR_FLAGS list or main(): cannot add --coverage-line")
     if "--coverage-line" not in run_tests.VERILATOR_FLAGS:
         run_tests.VERILATOR_FLAGS.append("--coverage-line")
-    for old in glob.glob(os.path.join(ROOT, build, "*", "coverage", "*.dat")):
-        os.remove(old)
-    sys.argv = ["run_tests.py", "--build", build, "-j", str(jobs), "--config", "all"]
+    if not keep:
+        for old in glob.glob(os.path.join(ROOT, build, "*", "coverage", "*.dat")):
+            os.remove(old)
+    sys.argv = ["run_tests.py", "--build", build, "-j", str(jobs), "--config", "all",
+                "--lists", lists]
+    if name_filter:
+        sys.argv += ["--filter", name_filter]
     sys.stdout.flush()
     return run_tests.main()
 
@@ -353,11 +357,16 @@ def main():
     ap.add_argument("-j", "--jobs", type=int, default=min(3, os.cpu_count() or 2))
     ap.add_argument("--no-run", action="store_true",
                     help="report from the data files of an earlier run in the build folder")
+    ap.add_argument("--lists", default="dv/*/tests.list",
+                    help="test lists to run (comma-separated globs; default the whole suite)")
+    ap.add_argument("--filter", default="", help="regular expression on test names")
+    ap.add_argument("--keep-data", action="store_true",
+                    help="keep the data files of earlier runs (a suite run in parts)")
     opts = ap.parse_args()
 
     suite_rc = 0
     if not opts.no_run:
-        suite_rc = run_suite(opts.build, opts.jobs)
+        suite_rc = run_suite(opts.build, opts.jobs, opts.lists, opts.keep_data, opts.filter)
     merged, ndat = merge(opts.build)
     points = parse_dat(merged)
     print("coverage: %d data files merged into %s, %d points" % (
