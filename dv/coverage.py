@@ -5,10 +5,10 @@ Builds every bench of dv/*/tests.list with Verilator's --coverage-line added to 
 flags (--coverage-user is on there already), runs the suite in both configurations through
 dv/run_tests.py, merges the per-run data files with verilator_coverage and reports, from the
 merged file, per RTL unit (rtl/<unit>/) and in total:
-  lines     source lines inside Verilator's line-coverage blocks (every statement block, case
-            item and else-if arm); a line is covered when a block that spans it was entered
-  branches  Verilator's branch points (both arms of every if, the implied empty else included,
-            and both arms of every ?: operator) and every case item including default
+  lines     source lines inside Verilator's points (statement blocks and decision arms); a
+            line is covered when a point that spans it was entered
+  branches  decision arms: every arm of an if/else-if/else chain (an implied empty else
+            included), both arms of every ?: operator, every case item (default included)
 Points are merged over instances, parameterizations and benches by source position. Only files
 under rtl/ count. dv/coverage/exclusions.txt removes points, each rule with a reason; the
 covergroup bins (--coverage-user) are reported per covergroup, and the test plan's cover-point
@@ -97,27 +97,41 @@ def parse_dat(path):
     return points
 
 
+# Comments ('o') of Verilator's line and branch points: a statement block, or one arm of a
+# decision (if/else-if/else chain, ?: operator, case item). Any other comment fails the report.
+BLOCK_KINDS = ("block",)
+ARM_KINDS = ("if", "else", "elsif", "cond_then", "cond_else", "case")
+
+
 def span_lines(point):
-    """Source lines of a point: its S field (e.g. '117,119,126-131'), else its own line."""
+    """Source lines of a point: its S field (e.g. '117,119,126-131'); an implied empty else
+    has none."""
     lines = set()
-    for part in (point.get("S") or point["l"]).split(","):
+    if not point.get("S"):
+        return lines
+    for part in point["S"].split(","):
         lo, _, hi = part.partition("-")
         lines.update(range(int(lo), int(hi or lo) + 1))
     return lines
 
 
 def read_exclusions(path):
-    """Rules: '<file glob> <selector> <reason>'; selector L<a>-<b>, L<a>, or /<regex>/."""
+    """Rules: '<file glob> <selector> [kind=<k>,...] <reason>'; selector L<a>-<b>, L<a>, or
+    /<regex>/; kind limits the rule to points of those kinds (block, if, else, ...)."""
     rules = []
     for n, raw in enumerate(open(os.path.join(ROOT, path)), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        match = re.match(r"(\S+)\s+(L\d+(?:-\d+)?|/.+?/)\s+(\S.*)$", line)
+        match = re.match(r"(\S+)\s+(L\d+(?:-\d+)?|/.+?/)\s+(?:kind=(\S+)\s+)?(\S.*)$", line)
         if not match:
-            fail("%s:%d: cannot parse (file selector reason): %s" % (path, n, line))
-        glob_pat, sel, reason = match.groups()
-        rule = dict(glob=glob_pat, reason=reason, where="%s:%d" % (path, n), hits=0)
+            fail("%s:%d: cannot parse (file selector [kind=...] reason): %s" % (path, n, line))
+        glob_pat, sel, kinds, reason = match.groups()
+        rule = dict(glob=glob_pat, reason=reason, where="%s:%d" % (path, n), hits=0,
+                    kinds=kinds.split(",") if kinds else None)
+        for kind in rule["kinds"] or []:
+            if kind not in BLOCK_KINDS + ARM_KINDS:
+                fail("%s:%d: unknown point kind %r" % (path, n, kind))
         if sel.startswith("L"):
             lo, _, hi = sel[1:].partition("-")
             rule["lines"] = (int(lo), int(hi or lo))
@@ -141,21 +155,28 @@ class Source:
 
 
 def excluded(point, rules, src):
-    """The rule that removes a point (matched on its first line or, for L, its own line)."""
+    """The rule that removes a point: L on the point's own line, a regex on the source lines
+    of its span (a point with no span, an implied empty else, matches no regex)."""
     line = int(point["l"])
+    text = None
     for rule in rules:
         if not fnmatch.fnmatch(point["f"], rule["glob"]):
+            continue
+        if rule["kinds"] and point.get("o") not in rule["kinds"]:
             continue
         if "lines" in rule:
             if rule["lines"][0] <= line <= rule["lines"][1]:
                 return rule
-        elif rule["regex"].search(src.line(point["f"], line)):
+            continue
+        if text is None:
+            text = "\n".join(src.line(point["f"], n) for n in sorted(span_lines(point)))
+        if rule["regex"].search(text):
             return rule
     return None
 
 
 def is_branch(point):
-    return point["t"] == "branch" or (point["t"] == "line" and point.get("o") == "case")
+    return point.get("o") in ARM_KINDS
 
 
 def code_report(points, rules):
@@ -166,6 +187,8 @@ def code_report(points, rules):
     for p in points:
         if not p["f"].startswith("rtl/") or p["t"] not in ("line", "branch"):
             continue
+        if p.get("o") not in BLOCK_KINDS + ARM_KINDS:
+            fail("%s:%s: point of unknown kind %r" % (p["f"], p["l"], p.get("o")))
         key = (p["f"], int(p["l"]), p.get("n", ""), p["t"], p.get("o", ""))
         if key in merged:
             merged[key]["count"] += p["count"]
@@ -181,15 +204,14 @@ def code_report(points, rules):
             rule["hits"] += 1
         else:
             kept.append(p)
-    # Lines: a line counts once, covered when any block spanning it was entered.
+    # Lines: a line counts once, covered when any block or arm spanning it was entered.
     line_hit = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
     holes = collections.defaultdict(list)
     for p in kept:
         unit = p["f"].split("/")[1]
-        if p["t"] == "line":
-            for n in span_lines(p):
-                line_hit[p["f"]][n] = line_hit[p["f"]].get(n, False) or p["count"] > 0
+        for n in span_lines(p):
+            line_hit[p["f"]][n] = line_hit[p["f"]].get(n, False) or p["count"] > 0
         if is_branch(p):
             branches[unit][1] += 1
             branches[unit][0] += p["count"] > 0
@@ -378,8 +400,17 @@ def main():
     tot_l, tot_b, files = result
 
     print("\n== coverage: RTL files with no coverage point ==")
+    unelaborated = []
     for rel in unmeasured_rtl(files):
-        print(rel)
+        code = re.sub(r"//.*", "", open(os.path.join(ROOT, rel)).read())
+        if re.search(r"\balways(_ff|_comb|_latch)?\b", code):
+            kind = "PROCEDURAL BLOCKS, NOT ELABORATED IN ANY BENCH"
+            unelaborated.append(rel)
+        elif re.search(r"\bfunction\b", code):
+            kind = "package functions: Verilator 5.052 inserts no point in them (not measured)"
+        else:
+            kind = "declarations, instances and continuous assignments only"
+        print("%-40s %s" % (rel, kind))
 
     groups = covergroup_report(points)
     print("\n== coverage: covergroup bins hit / total (merged over instances and runs) ==")
@@ -421,6 +452,10 @@ def main():
     print("\nFIGURE coverage_line %.1f" % line_pct)
     print("FIGURE coverage_branch %.1f" % branch_pct)
     ok = True
+    if unelaborated:
+        print("coverage: RTL with procedural blocks that no bench elaborates: %s" %
+              " ".join(unelaborated))
+        ok = False
     if suite_rc != 0:
         print("coverage: the test suite failed under coverage (see the runner's lines above)")
         ok = False
