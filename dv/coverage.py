@@ -30,6 +30,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 TARGET_PCT = 90.0
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 TESTPLAN = "doc/testplan.rst"
+TESTPLAN_MAP = "dv/coverage/testplan_map.txt"
 
 
 def fail(msg):
@@ -373,6 +374,23 @@ def testplan_points():
     return out
 
 
+def read_testplan_map(groups):
+    mapping = {}
+    for n, raw in enumerate(open(os.path.join(ROOT, TESTPLAN_MAP)), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        start, sep, names = line.partition(" = ")
+        if not sep or not names.split():
+            fail("%s:%d: cannot parse (<start> = <file>:<covergroup> ...): %s" % (
+                TESTPLAN_MAP, n, line))
+        for name in names.split():
+            if name not in groups:
+                fail("%s:%d: no bins of covergroup %s in the data" % (TESTPLAN_MAP, n, name))
+        mapping[start.strip()] = set(names.split())
+    return mapping
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--build", default="build/coverage", help="build folder, relative to root")
@@ -436,6 +454,9 @@ def main():
                                                        ",".join(map(str, unhit)) or "-"))
 
     print("\n== coverage: test plan cover points (%s) and their covergroups ==" % TESTPLAN)
+    mapping = read_testplan_map(groups)
+    used = set()
+    no_group = 0
     for lineno, text, names in testplan_points():
         linked = set()
         for name in names:
@@ -444,8 +465,22 @@ def main():
             bench = re.match(r"tb_(\w+)$", name)
             if bench:
                 linked |= stems.get(bench.group(1), set())
-        where = ", ".join(sorted(linked)) if linked else "NO COVERGROUP"
-        print("%s:%d  %-60s %s" % (TESTPLAN, lineno, text[:60], where))
+        for start, mapped in mapping.items():
+            if text.startswith(start):
+                linked |= mapped
+                used.add(start)
+        if linked:
+            hit = sum(groups[g][0] for g in linked)
+            total = sum(groups[g][1] for g in linked)
+            print("%s:%d  %-48s %5d / %-5d bins in %s" % (
+                TESTPLAN, lineno, text[:48], hit, total, " ".join(sorted(linked))))
+        else:
+            no_group += 1
+            print("%s:%d  %-48s NO COVERGROUP" % (TESTPLAN, lineno, text[:48]))
+    for start in mapping:
+        if start not in used:
+            fail("%s: %r matches no cover-point item of %s" % (TESTPLAN_MAP, start, TESTPLAN))
+    print("coverage: %d test plan cover-point item(s) with no covergroup" % no_group)
 
     line_pct = pct(*tot_l)
     branch_pct = pct(*tot_b)
