@@ -26,4 +26,5 @@ Idyll-DTS debug and trace subsystem
    software
    testplan
    formal
+   coverage
    known_issues
