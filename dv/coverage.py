@@ -57,6 +57,25 @@ def run_suite(build, jobs, lists, keep, name_filter):
     return run_tests.main()
 
 
+def missing_data(build, lists, name_filter):
+    """Tests of the lists without a data file: an xfail run that stopped on its error writes
+    none (noted); a pass run without one fails the report."""
+    import run_tests
+    tests = run_tests.read_lists(lists)
+    if name_filter:
+        tests = [t for t in tests if re.search(name_filter, t["name"])]
+    missing = []
+    for t in tests:
+        dat = os.path.join(ROOT, build, t["config"], "coverage", t["name"] + ".dat")
+        if not os.path.exists(dat):
+            missing.append(t)
+    print("coverage: %d of %d listed runs have a data file" % (len(tests) - len(missing),
+                                                               len(tests)))
+    for t in missing:
+        print("coverage: no data file of %s (%s, %s)" % (t["name"], t["config"], t["status"]))
+    return [t["name"] for t in missing if t["status"] != "xfail"]
+
+
 def merge(build):
     dats = sorted(glob.glob(os.path.join(ROOT, build, "*", "coverage", "*.dat")))
     if not dats:
@@ -407,6 +426,7 @@ def main():
     suite_rc = 0
     if not opts.no_run:
         suite_rc = run_suite(opts.build, opts.jobs, opts.lists, opts.keep_data, opts.filter)
+    lost = missing_data(opts.build, opts.lists, opts.filter)
     merged, ndat = merge(opts.build)
     points = parse_dat(merged)
     print("coverage: %d data files merged into %s, %d points" % (
@@ -487,6 +507,9 @@ def main():
     print("\nFIGURE coverage_line %.1f" % line_pct)
     print("FIGURE coverage_branch %.1f" % branch_pct)
     ok = True
+    if lost:
+        print("coverage: runs listed as pass left no data file: %s" % " ".join(lost))
+        ok = False
     if unelaborated:
         print("coverage: RTL with procedural blocks that no bench elaborates: %s" %
               " ".join(unelaborated))
