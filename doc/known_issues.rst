@@ -28,16 +28,20 @@ Features not yet built
 Checks not yet run
 ------------------
 
-* Coverage closure (90 % of lines and branches), the mutant campaign and ``make pnr``: no
-  make targets yet; none was run. ``make formal`` proves seven small control blocks only
-  (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
+* The mutant campaign and ``make pnr``: no make targets yet; neither was run. ``make formal``
+  proves seven small control blocks only (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
   flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
   larger weights did not converge and are not in the target (:doc:`formal`, Not proved).
   ``make synth`` of the whole main configuration was run once, before the bus trace, monitors,
   trigger unit, system source, memory sink and debug access were merged (:doc:`synthesis`,
-  Whole design); it has not been rerun on the complete tree. Covergroups are sampled and
-  written to each run's coverage file, but no line or branch coverage is collected and no
-  coverage figure is gated.
+  Whole design); it has not been rerun on the complete tree. ``make coverage``
+  (:doc:`coverage`) was run once, on the tree before the cross-trigger, run-control and power units: 99.6 % of the
+  RTL's lines and 98.1 % of its branches, every unit at 95 % or more (target 90 %, met). Not
+  hit: 34 branch arms and 16 lines (writes with byte lanes off, counters at saturation, the
+  bus encoder's clock-gate register). Covergroups ``bte_cov``, ``bus_coverage`` and
+  ``trig_coverage`` are partly hit (134 / 212, 272 / 324, 119 / 153 bins, crosses counted as
+  full products). Package functions are not measured (Verilator puts no point in them). The
+  target is not in CI.
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the earlier top level,
   before placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
