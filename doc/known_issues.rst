@@ -34,14 +34,14 @@ Checks not yet run
   larger weights did not converge and are not in the target (:doc:`formal`, Not proved).
   ``make synth`` of the whole main configuration was run once, before the bus trace, monitors,
   trigger unit, system source, memory sink and debug access were merged (:doc:`synthesis`,
-  Whole design); it has not been rerun on the complete tree. ``make coverage``
-  (:doc:`coverage`) was run once, on the tree before the cross-trigger, run-control and power units: 99.6 % of the
-  RTL's lines and 98.1 % of its branches, every unit at 95 % or more (target 90 %, met). Not
-  hit: 34 branch arms and 16 lines (writes with byte lanes off, counters at saturation, the
-  bus encoder's clock-gate register). Covergroups ``bte_cov``, ``bus_coverage`` and
-  ``trig_coverage`` are partly hit (134 / 212, 272 / 324, 119 / 153 bins, crosses counted as
-  full products). Package functions are not measured (Verilator puts no point in them). The
-  target is not in CI.
+  Whole design); it has not been rerun on the complete tree.
+* Coverage: ``make coverage`` (:doc:`coverage`) was run once, on the tree before the
+  cross-trigger, run-control and power units: 99.6 % of the RTL's lines and 98.1 % of its
+  branches, every unit at 95 % or more (target 90 %, met). Not hit: 34 branch arms and 16
+  lines (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
+  register). Covergroups ``bte_cov``, ``bus_coverage`` and ``trig_coverage`` are partly hit
+  (134 / 212, 272 / 324 and 119 / 153 bins, crosses counted as full products). Package
+  functions are not measured (Verilator puts no point in them). The target is not in CI.
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the earlier top level,
   before placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
