@@ -29,7 +29,8 @@ Checks not yet run
 ------------------
 
 * The mutant campaign and ``make pnr``: no make targets yet; neither was run. ``make formal``
-  proves seven small control blocks only (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
+  proves seven small control blocks only
+  (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
   flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
   larger weights did not converge and are not in the target (:doc:`formal`, Not proved).
   ``make synth`` of the whole main configuration was run once, before the bus trace, monitors,
