@@ -148,9 +148,9 @@ counted: ``top_bus_itrace_fsm_m`` and ``top_noovf_bt_m`` (main), and ``top_wrap_
 
    * - Unit
      - Lines
-     - %
+     - Lines (%)
      - Branches
-     - %
+     - Branches (%)
    * - ``bte``
      - 803 / 809
      - 99.3
