@@ -69,7 +69,9 @@ merges them into ``<build>/coverage_merged.dat`` and writes an lcov file,
 The last lines are ``FIGURE coverage_line <pct>`` and ``FIGURE coverage_branch <pct>``, then
 ``coverage: PASSED`` or ``FAILED``. The target fails in any of these cases:
 
-* the suite fails (a pass line fails, or a build fails);
+* the suite fails (a build fails, or a run listed as ``pass`` fails);
+* a run listed as ``pass`` leaves no data file;
+* an ``rtl/`` file with an ``always`` block has no point;
 * a data or rule line does not parse;
 * the merged data holds no ``rtl/`` point or no covergroup bin;
 * an exclusion rule removes no point;
@@ -131,11 +133,12 @@ The figures below come from one measurement of the suite on the tree this page b
 predates the cross-trigger and run-control unit and the power controller (:doc:`known_issues`,
 Features not yet built), so none of their RTL is counted. The suite ran through
 ``dv/coverage.py`` with ``-j 3`` on a shared machine. ``make coverage`` built every bench and
-completed 11 runs of ``dv/bus`` before it was stopped. On the loaded machine the top-level
-runs, which go first, would have held back every unit bench for about two hours. The other
-runs were then made in four parts into the same folder, with ``--keep-data``: the unit
-benches, then the ``jtag``, ``msink``, ``pmu`` and ``trig`` lists, then ``dv/tb``, then the
-rest of ``dv/bus``. ``dv/coverage.py --no-run`` made the report from the 272 data files.
+completed 11 runs of ``dv/bus`` before it was stopped. The runner starts the top-level runs
+first, and on the loaded machine they took about a minute each. At that rate the unit benches
+would have waited about two hours. So the other runs were made in four parts into the same
+folder, with ``--keep-data``: the unit benches (2 minutes), the ``jtag``, ``msink``, ``pmu``
+and ``trig`` lists (12 minutes), ``dv/tb`` (7 minutes), and the rest of ``dv/bus`` (10
+minutes). ``dv/coverage.py --no-run`` made the report from the 272 data files.
 RERUN_TEXT
 
 Of the 275 listed runs, 272 left a data file, and every run listed as ``pass`` passed. The
