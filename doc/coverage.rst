@@ -246,9 +246,8 @@ reads their bins from the merged data file, because ``get_coverage()`` returns 0
 A bin counts as hit when any instance hit it in any run. ``ignore``, ``illegal`` and
 ``default`` bins are not counted. Every cross is counted as its full product: the covergroups
 have no ``ignore_bins`` or ``binsof``, and Verilator would ignore ``binsof`` anyway. So a
-total also counts combinations that cannot occur. One example is a mode transition from a
-mode to itself; another is a record kind code that the stream leaves reserved. No bin is
-excluded.
+total can also count combinations that cannot occur; a mode paired with itself in a
+transition cross is probably one. No bin is excluded.
 
 .. list-table:: Covergroup bins hit / total, by covergroup file
    :header-rows: 1
