@@ -74,7 +74,7 @@ The last lines are ``FIGURE coverage_line <pct>`` and ``FIGURE coverage_branch <
 * an ``rtl/`` file with an ``always`` block has no point;
 * a data or rule line does not parse;
 * the merged data holds no ``rtl/`` point or no covergroup bin;
-* an exclusion rule removes no point;
+* an exclusion rule removes no point, or removes a point that was hit;
 * a test plan map line matches nothing;
 * either total is below 90 %.
 
@@ -88,7 +88,9 @@ Exclusions
 ``dv/coverage/exclusions.txt`` holds one rule a line: a file glob, a selector (a line range
 ``L<a>-<b>``, or a regular expression on the source lines of the point's span), optionally
 ``kind=`` to limit the rule to some point kinds, and a reason. A rule that removes no point
-fails the target, so a rule that no longer matches anything gets noticed. The rules:
+fails the target, so a rule that no longer matches anything gets noticed. A rule that
+removes a point that was hit also fails it, because every reason in the file says that its
+points are never hit. The rules:
 
 .. list-table::
    :header-rows: 1

@@ -147,7 +147,7 @@ def read_exclusions(path):
         if not match:
             fail("%s:%d: cannot parse (file selector [kind=...] reason): %s" % (path, n, line))
         glob_pat, sel, kinds, reason = match.groups()
-        rule = dict(glob=glob_pat, reason=reason, where="%s:%d" % (path, n), hits=0,
+        rule = dict(glob=glob_pat, reason=reason, where="%s:%d" % (path, n), hits=0, taken=0,
                     kinds=kinds.split(",") if kinds else None)
         for kind in rule["kinds"] or []:
             if kind not in BLOCK_KINDS + ARM_KINDS:
@@ -222,6 +222,7 @@ def code_report(points, rules):
         rule = excluded(p, rules, src)
         if rule:
             rule["hits"] += 1
+            rule["taken"] += p["count"] > 0
         else:
             kept.append(p)
     # Lines: a line counts once, covered when any block or arm spanning it was entered.
@@ -272,11 +273,17 @@ def code_report(points, rules):
         for p in sorted(holes.get(f, []), key=lambda p: int(p["l"])):
             print("%s:%s %s %s" % (f, p["l"], p["t"], p.get("o", "")))
 
-    print("\n== coverage: exclusions ==")
+    print("\n== coverage: exclusions (points removed, of them hit) ==")
     for rule in rules:
-        print("%-28s %5d point(s)  %s" % (rule["where"], rule["hits"], rule["reason"]))
+        print("%-28s %3d (%d hit)  %s" % (rule["where"], rule["hits"], rule["taken"],
+                                          rule["reason"]))
         if rule["hits"] == 0:
             print("coverage: exclusion %s removes no point" % rule["where"])
+            return None
+        if rule["taken"]:
+            # Every reason in the file says that the points are never hit (unreachable, or
+            # not counted by the tool): a hit point shows the reason is wrong.
+            print("coverage: exclusion %s removes points that were hit" % rule["where"])
             return None
     return tot_l, tot_b, files
 
