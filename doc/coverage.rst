@@ -131,17 +131,22 @@ they cannot be reached.
 Results
 -------
 
-The figures below come from one measurement of the suite on the tree this page belongs to. It
-predates the cross-trigger and run-control unit and the power controller (:doc:`known_issues`,
-Features not yet built), so none of their RTL is counted. The suite ran through
-``dv/coverage.py`` with ``-j 3`` on a shared machine. ``make coverage`` built every bench and
-completed 11 runs of ``dv/bus`` before it was stopped. The runner starts the top-level runs
-first, and on the loaded machine they took about a minute each. At that rate the unit benches
-would have waited about two hours. So the other runs were made in four parts into the same
-folder, with ``--keep-data``: the unit benches (2 minutes), the ``jtag``, ``msink``, ``pmu``
-and ``trig`` lists (12 minutes), ``dv/tb`` (7 minutes), and the rest of ``dv/bus`` (10
-minutes). ``dv/coverage.py --no-run`` made the report from the 272 data files.
-RERUN_TEXT
+The figures below come from ``make coverage COV_BUILD=build_cov JOBS=3`` on the tree this
+page belongs to. That tree predates the cross-trigger and run-control unit and the power
+controller (:doc:`known_issues`, Features not yet built), so none of their RTL is counted.
+The whole suite ran end to end in 17 minutes on a shared machine. The benches were already
+built in that folder by a first run, so Verilator found its output up to date and the build
+step took seconds. The report was then made again with ``--no-run`` on the same data, after
+the last changes to the report code (the data-file check and the check of hit points under an
+exclusion). The figures and bins did not change.
+
+That first run was stopped after 11 runs of ``dv/bus``, because the runner starts the
+top-level runs first and on the loaded machine they then took about a minute each. Its
+remaining runs were made in four parts into the same folder, with ``--keep-data``: the unit
+benches, the ``jtag``, ``msink``, ``pmu`` and ``trig`` lists, ``dv/tb``, and the rest of
+``dv/bus``. Its report gave the same figures, per unit and in total, and the same covergroup
+bins as this run. The two monitor-decode exclusions were added while this run was under way,
+and both reports use them.
 
 Of the 275 listed runs, 272 left a data file, and every run listed as ``pass`` passed. The
 three runs with no data file are xfail runs that stop on their error, so their coverage is not
@@ -365,11 +370,11 @@ RTL of the units not built yet.
 What was run and what was not
 -----------------------------
 
-* Run: ``make coverage`` (builds and 11 runs) and ``dv/coverage.py`` in four parts with
-  ``--keep-data``, then ``--no-run`` for the report (`Results`_). That covers every line of
-  every ``dv/*/tests.list`` (275 runs in both configurations); the lists of the units not
-  built yet (``dv/ctm``, ``dv/pwr``) are empty. The exclusions of the monitor's window decode
-  were added after the run and applied by ``--no-run`` to the same data.
+* Run: ``make coverage`` once on the whole suite, that is every line of every
+  ``dv/*/tests.list``: 275 runs in both configurations, 272 passed and the 3 xfail runs
+  failed as listed (`Results`_). Then ``dv/coverage.py --no-run`` made the report from the same
+  data. Before that, the same suite ran once in parts, with the same figures. The lists of the
+  units not built yet (``dv/ctm``, ``dv/pwr``) are empty.
 * Not run: ``make coverage`` of this tree in CI (it is not in ``.ci/run``); toggle,
   expression and FSM coverage; coverage of the gate-level netlist; coverage of the
   cross-trigger, run-control and power units, which are not built.
