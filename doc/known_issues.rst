@@ -36,7 +36,7 @@ Checks not yet run
   ``make synth`` of the whole main configuration was run once, before the bus trace, monitors,
   trigger unit, system source, memory sink and debug access were merged (:doc:`synthesis`,
   Whole design); it has not been rerun on the complete tree.
-* Coverage: ``make coverage`` (:doc:`coverage`) was run once, on the tree before the
+* Coverage: ``make coverage`` (:doc:`coverage`) was run on the tree before the
   cross-trigger, run-control and power units: 99.6 % of the RTL's lines and 98.1 % of its
   branches, every unit at 95 % or more (target 90 %, met). Not hit: 34 branch arms and 16
   lines (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
