@@ -323,16 +323,18 @@ reachability.
 of its Cover points section, and the "Cover points" paragraphs of the unit sections) to the
 covergroups it names. A name can be a covergroup file, a covergroup, or a bench whose folder
 holds one. ``dv/coverage/testplan_map.txt`` maps four items that name none: Messages and
-Forwarding (``ite_cov``), Funnel at the top level and Sink (``dts_coverage``). These items
-have no covergroup. Their checks are counts in the tests, which fail when a point is not
-reached, or SVA cover properties:
+Forwarding (``ite_cov``), Funnel at the top level and Sink (``dts_coverage``). With that map,
+every item gets its bins hit / total in the report, except five that have no covergroup (the
+report's ``NO COVERGROUP`` lines). The tests check those five by counting, and fail when a
+point is not reached, or through SVA cover properties:
 
 * Memory sink (the paragraph "Cover points (the tests fail when they are not reached)"): the
   tests check these points. The cover properties of ``idl_m_axi_chk``, ``idl_sink_mem_chk``
   and ``idl_repl_chk`` were all reached (4 / 4, 4 / 4 and 2 / 2).
-* Debug access: instruction codes and IR lengths; DPACC captures OK, BUSY and ERROR with their
-  causes; TRST*, five TMS ones and system reset; TCK frequencies and stopped TCK. The
-  ``jtag_*`` tests count and check these. ``cg_tap`` covers only the TAP states and arcs.
+* Debug access, four items: instruction codes and IR lengths; DPACC captures OK, BUSY and
+  ERROR with their causes; TRST*, five TMS ones and system reset; TCK frequencies and stopped
+  TCK. The ``jtag_*`` tests count and check these. ``cg_tap`` covers only the TAP states and
+  arcs.
 
 Below target and largest holes
 ------------------------------
@@ -354,7 +356,7 @@ No unit is below target. Of the 34 branch points and 16 lines still not hit (the
   ``idl_trig_regs``. The runs are too short to fill these counters. :doc:`testplan` already
   lists saturation of ``CMP_HITS``, ``TRIG_COUNT`` and ``SYS_DROP_COUNT`` as not tested.
 * **Register decodes** (2 ``default`` arms of ``idl_trig_regs``): a counter-block write to
-  ``CNT_VALUE``, and a comparator-block write to a status word or an unmapped word.
+  ``CNT_VALUE``, and a comparator-block write to its status or hit-count word.
 * **Single arms** (4):
 
   * The bridge time-out programmed below its minimum (``idl_id_regs``, the ``TMO_MIN``
