@@ -28,4 +28,5 @@ Idyll-DTS debug and trace subsystem
    software
    testplan
    formal
+   coverage
    known_issues
