@@ -127,6 +127,12 @@ make lint elab formal test
   outstanding-burst count, the funnel arbiter, the pulse synchronizer and the request and
   acknowledge crossing; each property also as concurrent SVA in the bound checkers
   (`doc/formal.rst`).
+- `make coverage`: every bench rebuilt with Verilator line coverage, the whole suite run,
+  line and branch coverage of the RTL per unit with reasoned exclusions
+  (`dv/coverage/exclusions.txt`) and the covergroups' bins (`doc/coverage.rst`); fails below
+  90 %. Not part of the test command (CI time): measured 99.6 % of lines and 98.1 % of
+  branches on the tree before the cross-trigger matrix, run control and power controller,
+  whose RTL it does not yet count.
 - `make synth-unit UNIT=...` and `make synth`: OpenROAD flow synthesis on ASAP7 and timing
   before placement, per unit or of the whole design (`doc/synthesis.rst`); not part of the
   test command.
