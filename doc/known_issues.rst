@@ -153,6 +153,9 @@ Targets and measured figures
 Design weaknesses
 -----------------
 
+* ``idl_dts`` is 1,054 lines: instantiations and wiring only, with no logic beyond ORs of wake
+  and idle terms, but past the coding standard's guide of about 600 lines per module; the
+  per-tap and per-core groups could move into per-domain wrappers.
 * Memory sink stop: the stored stream may end inside a packet that left the funnel in the few
   cycles between the last flushed word and the funnel's completion pulse (:doc:`sink_mem`,
   Stop and flush); the on-chip sink stores the same way. Ending exactly at the flush point
