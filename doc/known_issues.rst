@@ -71,31 +71,31 @@ Checks not yet run
   (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
   flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
   larger weights did not converge and are not in the target (:doc:`formal`, Not proved).
-  ``make synth`` of the whole main configuration was run once, before the bus trace, monitors,
-  trigger unit, system source, memory sink and debug access were merged (:doc:`synthesis`,
-  Whole design); it has not been rerun on the complete tree.
+  ``make synth`` of the complete tree met every clock group before placement (:doc:`synthesis`,
+  Complete tree); the power controller's second revision (flush crossing, isolation release)
+  came after that run and is timed only by ``make synth-unit UNIT=pwr``.
 * Coverage: ``make coverage`` (:doc:`coverage`) was run on the tree before the
-  cross-trigger, run-control and power units: 99.6 % of the RTL's lines and 98.1 % of its
+  cross-trigger, run-control and power units, so their RTL is not counted: 99.6 % of the RTL's lines and 98.1 % of its
   branches, every unit at 95 % or more (target 90 %, met). Not hit: 34 branch arms and 16
   lines (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
   register). Covergroups ``bte_cov``, ``bus_coverage`` and ``trig_coverage`` are partly hit
   (134 / 212, 272 / 324 and 119 / 153 bins, crosses counted as full products). Package
   functions are not measured (Verilator puts no point in them). The target is not in CI.
-* Timing: ``make synth-unit`` on single units and ``make synth`` on the earlier top level,
-  before placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
+* Timing: ``make synth-unit`` on single units and ``make synth`` on the whole design, before
+  placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
 * Verible's lint (as opposed to its format check) is not run.
-* CI time: the ten-minute aim on a 2-core machine is not met. CPU seconds (user + system of
-  every child) of ``python3 dv/run_tests.py -j 3`` on a clean build folder, both
-  configurations, on the shared 8-core build machine (loaded by other jobs, so the figures
-  run high and vary by about a fifth): before, verilation 71, C++ compile 4,348, runs about
-  2,216; after, verilation 96, compile 1,861, runs 2,134, total 4,091. ``make lint``,
-  ``make elab``, ``make sw-check`` and ``make cases`` add 79. 2-core estimate (CPU seconds / 2):
-  about 56 minutes before, 35 minutes after, with 300 to 1,000 CPU seconds (3 to 8 minutes)
-  more for 40 further top-level runs (the top-level runs' median is 7.5 s, their mean 24 s).
-  The runs are now half of it, led by ``top_kernels_m`` (200 s), ``top_bus_itrace_fsm_m``
-  (now ``loop20k`` instead of ``fsm``, 143 s) and ``top_noovf_4tap_info_m`` (132 s), and the unit benches'
-  compiles (``tb_ite``, ``tb_bte``, ``tb_funnel``: 130 to 190 s each per configuration).
+* CI time: the ten-minute aim is not met. ``.ci/run`` on a clean clone of main with an empty
+  HOME took 1,335 s (22 min 15 s) on the 8-core build machine, with a whole-design synthesis
+  running beside it: "324 passed, 0 failed" (four xfail runs failed as listed); the test
+  runner reported 4,770 CPU seconds (verilation 84, C++ compile 1,485, runs 3,200; about 40
+  minutes on 2 cores) and 1,182 s of wall time at ``-j 8``. The runs are two thirds of it,
+  led by ``top_kernels_m`` (288 s), ``top_bus_itrace_fsm_m`` (213 s),
+  ``top_noovf_4tap_info_m`` (193 s, information only), ``top_bus_modes_m`` (159 s) and
+  ``jtag_busy_m`` (147 s); the run-control and power runs add 202 s. The builds run one after
+  the other with four C++ groups each, so the machine is not full while ``tb_dts`` compiles.
+  Before the runner's changes the same suite took about 6,700 CPU seconds (:doc:`testplan`,
+  CI time).
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the offsets and fields of every built frame, typed from the
   register tables of the unit pages; it is not generated from, or checked against, the RTL.
@@ -103,11 +103,6 @@ Checks not yet run
 Targets and measured figures
 ----------------------------
 
-* Core clock in the whole-design synthesis (``make synth``, main configuration, slow corner,
-  before placement, on the tree before the cross-trigger matrix, run control and power
-  controller): worst setup slack -73.5 ps at 450 MHz (2,900 violating endpoints on core 1),
-  on the instruction encoder's record-buffer count into its entries and into the drop
-  counter (:doc:`synthesis`, Whole design). The system, trace and TCK clocks are met.
 * Repeat folding (:doc:`stream`, Repeat folding) covers loop bodies of at most four
   dictionary hits with no ``MISS``, ``TRAP`` or ``PRIV`` record inside; a longer body, or
   one whose branches miss the dictionary every iteration, still costs about a byte per

@@ -472,6 +472,47 @@ Hold with ideal clocks: worst +67.2 ps. The same record-buffer path had +406 ps 
 run and +612.2 ps in ``make synth-unit UNIT=ite``; the next section
 explains the difference.
 
+Complete tree
+^^^^^^^^^^^^^
+
+``make synth`` was run a third time on the complete first release: main at commit
+``0fe262d`` (with the encoder change of the next section) merged with the cross-trigger
+matrix, run control and power controller as of commit ``2cd7c15``, before the power
+controller's second revision (the flush crossing that carries the SYNC choice with the pulse,
+the isolation released at the pulse's arrival, and the funnel's queued flush request). Those
+later changes are timed only by ``make synth-unit UNIT=pwr`` (:doc:`pwr`). The run took
+about 53 minutes on a machine shared with other builds: 864,540 cells (56 integrated clock
+gates) and 16 macros, 130,880 um^2; every clock group met.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock group
+     - Worst setup slack
+     - Violating endpoints
+     - Path
+   * - ``core_clk_0`` to ``core_clk_3`` (2220 ps)
+     - +155.3 to +239.5 ps
+     - 0
+     - core 2: the core-domain timestamp receiver ``u_ts_sync``, Gray to binary; core 0: the
+       periodic-SYNC count ``u_ite.u_filter.evcnt_q`` into a record-buffer entry
+   * - ``sys_clk`` (2500 ps)
+     - +495.1 ps
+     - 0
+     - system-domain timestamp receiver ``u_ts_sync_sys``, Gray to binary
+   * - ``trace_clk`` (2500 ps)
+     - +481.6 ps
+     - 0
+     - funnel weight register into a group deficit counter ``u_drr.debt_q``
+   * - ``tck`` (20000 ps)
+     - +2321.3 ps
+     - 0
+     - debug-access response data into its TCK register
+
+Hold with ideal clocks: worst +67.2 ps. ABC's period was still taken from the SDC text for
+this run; ``syn/idl_dts.mk`` now gives it explicitly (2220 ps), which the next section shows
+does not change the mapping with the flow's script.
+
 Instruction encoder in the whole design
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -177,10 +177,10 @@ and the targets missed.
 
 Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every unit timed by
 `make synth-unit` meets its clock (450 MHz core, 400 MHz system and trace), and `make synth`
-of the whole main configuration met every clock group on an earlier tree that held the
-instruction trace path, the funnel, the on-chip sink and the register path only (249,912
-cells; `doc/synthesis.rst`). It has not been run on the complete tree. Placement, routing and
-`make pnr` were not run.
+of the whole main configuration (every unit of the first release; the power controller's
+last revision timed by its unit run only) meets every clock group: 864,540 cells and 16
+SRAM macros, worst setup slack +155.3 ps on the core clocks, +495.1 ps system, +481.6 ps
+trace, hold +67.2 ps with ideal clocks. Placement, routing and `make pnr` were not run.
 
 ## Layout
 
