@@ -142,11 +142,10 @@ QEMU (qemu-system-misc), Python 3, and ccache (optional: the test runner compile
 Verilator run-time library once with it). `.ci/run` installs the Debian packages and runs the
 above.
 
-CI time: `python3 dv/run_tests.py -j 3` (all tests, both configurations, clean build folder)
-measured 4,091 CPU seconds on the shared build machine (verilation 96, C++ compile 1,861,
-runs 2,134), and `make lint`, `make elab`, `make sw-check` and `make cases` 79: about 35
-minutes on 2 cores, over the ten-minute aim (`doc/known_issues.rst`, `doc/testplan.rst`,
-CI time). The runner prints these figures on every run.
+CI time: `.ci/run` on a clean clone with an empty HOME took 22 min 15 s on an 8-core machine
+that was also running a synthesis (324 checks passed; the test runner reported 4,770 CPU
+seconds, about 40 minutes on 2 cores), over the ten-minute aim (`doc/known_issues.rst`). The
+runner prints these figures on every run.
 
 The commit logs are produced by QEMU 10 (`qemu-system-riscv64`, virt machine, one
 instruction per translation block, exec and interrupt logging, instruction-count timer) and
