@@ -247,6 +247,10 @@ about 56 minutes before, 35 minutes after; the ten-minute aim is not met
 was merged: the few runs that differ only in seed draw other random traffic, at under 25 CPU
 seconds each.
 
+With the run-control and power runs added and the bus runs no longer overflowing, ``.ci/run``
+on a clean clone took 1,335 s on the same machine (with a synthesis running beside it): the
+runner reported verilation 84 s, compile 1,485 s, runs 3,200 s, total 4,770 s.
+
 
 Memory sink
 -----------
