@@ -437,6 +437,29 @@ class dts_env #(
     end while (!st[3]);
   endtask
 
+  // Stops both sinks with SYNC (MSINK_CTRL.STOP and SINK_CTRL.STOP, mode 0; retirement quiet;
+  // the model and the expectation are told one flush with SYNC) and waits until each reports
+  // stopped.
+  task stop_both_sinks();
+    logic [31:0] st;
+    int unsigned polls;
+    for (int c = 0; c < num_cores; c++) note_flush(c, 1);
+    wr(A_MSINK_CTRL, 32'h9);
+    wr(A_SINK_CTRL, 32'h9);
+    polls = 0;
+    do begin
+      rd(A_MSINK_STATUS, st);
+      polls++;
+      if (polls > 4000) fail($sformatf("MSINK_STATUS %08h: not stopped", st));
+    end while (!st[3]);
+    polls = 0;
+    do begin
+      rd(A_SINK_STATUS, st);
+      polls++;
+      if (polls > 4000) fail($sformatf("SINK_STATUS %08h: not stopped", st));
+    end while (!st[3]);
+  endtask
+
   // Prints the flush and status registers (diagnosis of a hang).
   task report_state();
     logic [31:0] d0;

@@ -20,7 +20,6 @@ class test_msink_both #(
     logic [31:0] st;
     bit wrapped;
     int unsigned n;
-    int unsigned polls;
     setup_agent();
     mask = arg_int("CORES", 15) & all_cores();
     for (int c = 0; c < env.num_cores; c++) progs[c] = arg_str("PROGS", "trap_timer");
@@ -31,21 +30,7 @@ class test_msink_both #(
     load_progs(mask, progs);
     env.run_cores(mask);
     // Both stops; the model and the expectation are told one flush with SYNC.
-    for (int c = 0; c < env.num_cores; c++) env.note_flush(c, 1);
-    env.wr(env.A_MSINK_CTRL, 32'h9);
-    env.wr(env.A_SINK_CTRL, 32'h9);
-    polls = 0;
-    do begin
-      env.rd(env.A_MSINK_STATUS, st);
-      polls++;
-      if (polls > 4000) env.fail($sformatf("MSINK_STATUS %08h: not stopped", st));
-    end while (!st[3]);
-    polls = 0;
-    do begin
-      env.rd(env.A_SINK_STATUS, st);
-      polls++;
-      if (polls > 4000) env.fail($sformatf("SINK_STATUS %08h: not stopped", st));
-    end while (!st[3]);
+    env.stop_both_sinks();
     env.sdec.read_sink();
     if (env.sdec.wrapped) env.fail("the on-chip sink wrapped: choose a shorter program");
     onchip = env.sdec.raw;

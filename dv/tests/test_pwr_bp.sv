@@ -39,7 +39,6 @@ class test_pwr_bp #(
       int c;
       int unsigned hold;
       int unsigned first_acc;
-      int unsigned polls;
       qres_e res;
       qres_e r2;
       time t_release;
@@ -87,21 +86,7 @@ class test_pwr_bp #(
       q[c].exit(r2);
       $display("round %0d: core %0d accepted %0d trace cycles after the slave resumed (hold %0d)",
                r, c, trace_edges(t_release, acc_t[c][$]), hold);
-      for (int k = 0; k < env.num_cores; k++) env.note_flush(k, 1);
-      env.wr(env.A_MSINK_CTRL, 32'h9);
-      env.wr(env.A_SINK_CTRL, 32'h9);
-      polls = 0;
-      do begin
-        env.rd(env.A_MSINK_STATUS, st);
-        polls++;
-        if (polls > 4000) env.fail($sformatf("MSINK_STATUS %08h: not stopped", st));
-      end while (!st[3]);
-      polls = 0;
-      do begin
-        env.rd(env.A_SINK_STATUS, st);
-        polls++;
-        if (polls > 4000) env.fail($sformatf("SINK_STATUS %08h: not stopped", st));
-      end while (!st[3]);
+      env.stop_both_sinks();
       // The core under test must have lost nothing (no OVERFLOW); the fillers are not checked.
       env.check_capture(4'(1) << c, 0, 1, 0, 0);
       check_accept_words(c, first_acc);

@@ -46,7 +46,6 @@ class test_pwr_timeout #(
     bit [3:0] mask;
     logic [31:0] st;
     int unsigned z[5];
-    int unsigned polls;
     bit [3:0] tcores;
     setup();
     tcores = 4'(arg_int("TCORES", 15));
@@ -100,21 +99,7 @@ class test_pwr_timeout #(
     end
     check_counters(z, z);
     // Both stops (the model is told one flush with SYNC), then the on-chip sink's check.
-    for (int c = 0; c < env.num_cores; c++) env.note_flush(c, 1);
-    env.wr(env.A_MSINK_CTRL, 32'h9);
-    env.wr(env.A_SINK_CTRL, 32'h9);
-    polls = 0;
-    do begin
-      env.rd(env.A_MSINK_STATUS, st);
-      polls++;
-      if (polls > 4000) env.fail($sformatf("MSINK_STATUS %08h: not stopped", st));
-    end while (!st[3]);
-    polls = 0;
-    do begin
-      env.rd(env.A_SINK_STATUS, st);
-      polls++;
-      if (polls > 4000) env.fail($sformatf("SINK_STATUS %08h: not stopped", st));
-    end while (!st[3]);
+    env.stop_both_sinks();
     env.check_capture(mask);
     for (int c = 0; c < env.num_cores; c++) $display("%s", q[c].summary());
     $display("%s", q[SYS].summary());
