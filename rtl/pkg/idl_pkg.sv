@@ -90,7 +90,8 @@ package idl_pkg;
     PKT_TRIGGER  = 4'h6,  // system source: trigger fired
     PKT_SEQ      = 4'h7,  // system source: sequencer state change
     PKT_RUNCTL   = 4'h8,  // system source: run-control event
-    PKT_SWSTIM   = 4'h9   // system source: software stimulus
+    PKT_SWSTIM   = 4'h9,  // system source: software stimulus
+    PKT_PROHIBITED = 4'hA  // any source: tracing prohibited (non-invasive debug disabled)
   } pkt_type_e;
 
   // Packet header byte 0 = {type[3:0], 1'b0, ts_bytes[2:0]}; byte 1 = payload length.
@@ -120,6 +121,15 @@ package idl_pkg;
   localparam int unsigned IREC_REPEAT_SHORT_MAX = 32;    // 1..32 in one byte
   localparam int unsigned IREC_REPEAT_LONG_MAX  = 8192;  // 1..8192 in two bytes
   localparam int unsigned IREC_MAX_BYTES = 3 + 2 * NUM_SLICES * SLICE_BYTES;  // 19 (trap)
+  // Filtering and data-address trace records (reserved codes of the release 1 stream).
+  localparam logic [5:0] IREC_OFF_PFX    = 6'b111001; // 1110_01rr: trace off, reason rr
+  localparam logic [4:0] IREC_DATA_PFX   = 5'b11101;  // 1110_1xxx: data-address record
+  typedef enum logic [1:0] {
+    OFF_RANGE = 2'd0,  // instruction address ranges
+    OFF_STOP  = 2'd1,  // stop address point retired
+    OFF_PRIV  = 2'd2,  // privilege mask
+    OFF_SEQ   = 2'd3   // trigger sequencer state
+  } trace_off_e;
 
   // SYNC payload of an instruction source: byte 0 = {5'b0, kind, priv[1:0]}, bytes 1..8 pc.
   typedef enum logic {
@@ -193,6 +203,8 @@ package idl_pkg;
   localparam int unsigned FRAME_PWR     = 7;   // power and clock controller
   localparam int unsigned FRAME_SYSSRC  = 8;   // system message source
   localparam int unsigned FRAME_DAP     = 9;   // debug access port status
+  localparam int unsigned FRAME_TPORT   = 10;  // parallel trace port
+  localparam int unsigned FRAME_AUTH    = 11;  // authenticated debug unlock
   localparam int unsigned FRAME_ITE0    = 16;  // instruction encoder of core i: 16 + i
   localparam int unsigned FRAME_BTE0    = 20;  // bus encoder of tap j: 20 + j
   localparam int unsigned FRAME_PMU0    = 24;  // performance monitor of tap j: 24 + j
