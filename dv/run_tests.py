@@ -36,6 +36,9 @@ VERILATOR_FLAGS = [
 MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 RUN_TIMEOUT_S = 900
 BUILD_DIR = "build"
+# Builds at once, and the CPU slots each one compiles with (of the -j slots).
+BUILD_THREADS = 2
+BUILD_SLOTS = 4
 # CPU seconds of each run as last recorded (--record), so that the longest runs start first.
 COST_FILE = os.path.join("dv", "run_cost.txt")
 
@@ -183,10 +186,11 @@ def write_costs(cost, measured):
 
 
 def schedule(tests, cost, jobs):
-    """One thread builds the testbenches one after the other, the costliest first (its longest
-    run plus the sum of its runs over the jobs); jobs threads run the tests of each finished
-    build, the costliest first. While a build is under way the runs hold at most jobs - 1
-    cores and the build compiles with the rest (all of them when nothing is ready to run)."""
+    """Builds and runs share jobs CPU slots. Builds start first, the costliest first (its
+    longest run plus the sum of its runs over the jobs), up to BUILD_THREADS at once, each
+    compiling with BUILD_SLOTS slots (its C++ is a few output groups, so one build cannot
+    use many more); runs take one slot each and start, the costliest first, as soon as their
+    build is done and a slot is free that no waiting build has claimed."""
     runs_of = {}
     for t in tests:
         runs_of.setdefault((t["tb"], t["config"]), []).append(t)
@@ -195,50 +199,66 @@ def schedule(tests, cost, jobs):
         sum(cost[t["name"]] for t in runs_of[key]) / jobs))
     results = {"builds": {}, "runs": {}}
     ready = []
-    state = {"building": True, "running": 0}
+    slots = max(1, jobs)
+    per_build = max(1, min(BUILD_SLOTS, slots))
+    state = {"busy": 0, "claimed": 0, "builders": 0, "pending": list(builds)}
     cond = threading.Condition()
 
     def builder():
-        try:
-            for key in builds:
-                with cond:
-                    free = max(1, jobs - min(jobs - 1, state["running"] + len(ready)))
-                try:
-                    outcome = build(key[0], key[1], free)
-                except OSError as exc:
-                    outcome = (False, "runner: %s" % exc, 0.0, 0.0)
-                with cond:
-                    results["builds"][key] = outcome
-                    if outcome[0]:
-                        ready.extend(runs_of[key])
-                        ready.sort(key=lambda t: cost[t["name"]])
-                    cond.notify_all()
-        finally:
+        while True:
             with cond:
-                state["building"] = False
+                if not state["pending"]:
+                    return
+                key = state["pending"].pop(0)
+                state["claimed"] += per_build
+                while state["busy"] + per_build > slots and state["busy"] > 0:
+                    cond.wait()
+                state["claimed"] -= per_build
+                state["busy"] += per_build
+            try:
+                outcome = build(key[0], key[1], per_build)
+            except OSError as exc:
+                outcome = (False, "runner: %s" % exc, 0.0, 0.0)
+            with cond:
+                state["busy"] -= per_build
+                results["builds"][key] = outcome
+                if outcome[0]:
+                    ready.extend(runs_of[key])
+                    ready.sort(key=lambda t: cost[t["name"]])
                 cond.notify_all()
+
+    def builders():
+        threads = [threading.Thread(target=builder)
+                   for _ in range(max(1, min(BUILD_THREADS, len(builds), slots)))]
+        for th in threads:
+            th.start()
+        for th in threads:
+            th.join()
+        with cond:
+            state["builders"] = -1
+            cond.notify_all()
 
     def runner():
         while True:
             with cond:
-                while state["building"] and (
-                        not ready or state["running"] >= max(1, jobs - 1)):
+                while (state["builders"] == 0 and not ready) or (
+                        ready and state["busy"] + 1 + state["claimed"] > slots):
                     cond.wait()
                 if not ready:
                     return
                 test = ready.pop()
-                state["running"] += 1
+                state["busy"] += 1
             try:
                 outcome = run(test)
             except OSError as exc:
                 outcome = (False, 0.0, 0.0, "runner: %s" % exc, [])
             with cond:
                 results["runs"][test["name"]] = outcome
-                state["running"] -= 1
+                state["busy"] -= 1
                 cond.notify_all()
 
-    threads = [threading.Thread(target=builder)]
-    threads += [threading.Thread(target=runner) for _ in range(max(1, jobs))]
+    threads = [threading.Thread(target=builders)]
+    threads += [threading.Thread(target=runner) for _ in range(slots)]
     for th in threads:
         th.start()
     for th in threads:
@@ -253,6 +273,9 @@ def main():
     ap.add_argument("--filter", default="", help="regular expression on test names")
     ap.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     ap.add_argument("--build", default="build", help="build folder, relative to the root")
+    ap.add_argument("--coverage", action="store_true",
+                    help="build with Verilator line and branch coverage too (--coverage-line)"
+                    " for dv/coverage.py; the runs, seeds and pass rules are the same")
     ap.add_argument("--record", action="store_true",
                     help="write the measured CPU seconds of the runs into " + COST_FILE)
     opts = ap.parse_args()
@@ -270,6 +293,14 @@ def main():
         print("runner: no test selected")
         print("0 passed, 1 failed")
         return 1
+
+    if opts.coverage and "--coverage-line" not in VERILATOR_FLAGS:
+        VERILATOR_FLAGS.append("--coverage-line")
+    # A data file left by an earlier run must not stand in for a run that does not write one.
+    for t in tests:
+        old = os.path.join(ROOT, BUILD_DIR, t["config"], "coverage", t["name"] + ".dat")
+        if os.path.exists(old):
+            os.remove(old)
 
     cost = read_costs(tests)
     results = schedule(tests, cost, opts.jobs)

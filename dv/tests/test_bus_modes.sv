@@ -1,6 +1,6 @@
 // test_bus_modes: every resolution mode on every tap, all taps traced at once, with random
 // instruction streams on the cores of +CORES (default all) in the same captures. +ROUNDS
-// captures (default 5); in round r tap j runs mode ((r + j) mod 5) + 1, so each round has
+// captures (default 5) from round +FIRST_ROUND (default 0); in round r tap j runs mode ((r + j) mod 5) + 1, so each round has
 // different modes side by side and every tap sees every mode; data capture is on in odd
 // rounds. Each tap carries +N transactions of the light profile per round (every burst
 // type, narrow and unaligned beats, strobes, write data first, errors, stalls). Checked per
@@ -18,6 +18,7 @@ class test_bus_modes #(
 
   virtual task run();
     int unsigned rounds;
+    int unsigned first;
     int unsigned n;
     int unsigned ncore;
     bit [3:0] cmask;
@@ -26,7 +27,11 @@ class test_bus_modes #(
     n = arg_int("N", 60);
     ncore = arg_int("NCORE", 1500);
     cmask = arg_int("CORES", 15) & all_cores();
-    for (int unsigned r = 0; r < rounds; r++) begin
+    first = arg_int("FIRST_ROUND", 0);
+    // Round r draws with the seed it has in a run from round 0, so a run of the rounds in
+    // parts (+FIRST_ROUND, +ROUNDS) has each round's modes, data capture and seed.
+    env.seed = env.seed + first;
+    for (int unsigned r = first; r < first + rounds; r++) begin
       int unsigned modes[4];
       for (int j = 0; j < env.num_taps; j++) begin
         modes[j] = ((r + j) % 5) + 1;

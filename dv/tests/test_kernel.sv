@@ -11,8 +11,8 @@
 // Figures, per program: FIGURE bits_per_instr_<prog><+FIG_SUFFIX>, all bytes the sink stored
 // in that capture (chunk ID bytes, packets with the SYNC packets, padding, sync frames) times
 // eight over the instructions retired on all its cores; with +AVG=1 also
-// FIGURE bits_per_instr_avg<+FIG_SUFFIX>, their mean, which must be under 2.0 unless
-// +TARGET=0. A program named loop20k on four cores at two retirements per cycle is the
+// FIGURE bits_per_instr_avg<+FIG_SUFFIX>, their mean (not printed for one program, whose
+// figure it is), which must be under 2.0 unless +TARGET=0. A program named loop20k on four cores at two retirements per cycle is the
 // no-overflow target: FIGURE no_overflow_packets, which must be 0.
 class test_kernel #(
   int RW = 2
@@ -85,7 +85,8 @@ class test_kernel #(
     if (arg_int("AVG", 0) != 0) begin
       real avg;
       avg = sum / real'(items.size());
-      $display("FIGURE bits_per_instr_avg%s %.3f", sfx, avg);
+      // With one program the mean is that program's figure, printed above.
+      if (items.size() > 1) $display("FIGURE bits_per_instr_avg%s %.3f", sfx, avg);
       if (arg_int("TARGET", 1) != 0 && avg >= 2.0)
         env.fail($sformatf("average %.3f bits per retired instruction, target under 2.0", avg));
     end
