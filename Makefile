@@ -1,15 +1,20 @@
 # Idyll-DTS build: lint, elab and test for each shipped configuration.
 #   make lint  [CONFIG=main|smallest]   Verilator -Wall, slang, Verible format check
 #   make elab  [CONFIG=...]             Yosys (read_slang): no latch, loop, undriven or multi-driven net
-#   make test  [CONFIG=...] [FILTER=re] self-checking testbenches in dv/*/tests.list
+#   make test  [CONFIG=...] [FILTER=re] self-checking testbenches in dv/*/tests.list, built
+#                                       with line coverage (TEST_COVERAGE=0: without)
 #   make cases                          RISC-V test programs and their commit logs (build/cases)
 #   make format                         rewrite the sources in the Verible format
 #   make synth [CONFIG=main]            whole-design OpenROAD synthesis, timing per clock
 #                                       before placement (build/syn_dts)
 #   make formal [FORMAL_BUILD=dir]      SymbiYosys proofs of the small control blocks in
 #                                       dv/formal (doc/formal.rst); formal-<block> runs one
-#   make coverage [COV_BUILD=dir]       line, branch and cover-point coverage of the RTL over the
-#                                       whole suite, both configurations (doc/coverage.rst)
+#   make coverage                       line, branch and cover-point coverage of the RTL from the
+#                                       data of make test's runs (doc/coverage.rst);
+#                                       coverage-report reports again without running
+#   make mutants [MUTANTS=1,2,...]      one-line RTL faults in a copy of rtl/, each run against
+#                                       its killing test (dv/mutants, doc/testplan.rst)
+#   make info                           information-only runs (dv/bus/info.list), figures only
 #   make synth-unit [UNIT="ite funnel pktz fifo_async sink_sram fifo_funnel"] [CONFIG=...]
 #                                       per-unit OpenROAD synthesis and pre-placement timing
 #                                       on ASAP7 (build/syn; SYN_BUILD= another folder)
@@ -28,7 +33,7 @@ cfg_params = $(shell sed -e ':a' -e '/\\$$/N; s/\\\n//; ta' cfg/$(1).mk | sed -n
 SV_SOURCES = $(wildcard $(shell git ls-files --cached --others --exclude-standard '*.sv' '*.svh' 2>/dev/null))
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test cases format clean
-all: lint elab formal test
+all: lint elab formal test coverage mutants
 
 lint: lint-verilator lint-slang lint-format
 
@@ -60,9 +65,11 @@ elab-%:
 	yosys -q -l build/$*/elab/elab.log -s build/$*/elab/elab.ys
 	@echo "elab: $* clean"
 
+TEST_COVERAGE ?= 1
+
 test: cases
 	python3 dv/run_tests.py -j $(JOBS) $(if $(CONFIG),--config $(CONFIG)) \
-	  $(if $(FILTER),--filter '$(FILTER)')
+	  $(if $(FILTER),--filter '$(FILTER)') $(if $(filter 1,$(TEST_COVERAGE)),--coverage)
 
 format:
 	verible-verilog-format --flagfile=lint/verible.flags --inplace $(SV_SOURCES)
@@ -101,12 +108,23 @@ synth-unit:
 	$(MAKE) -f syn/synth_unit.mk $(if $(UNIT),UNIT='$(UNIT)') CONFIG=$(if $(CONFIG),$(CONFIG),main) \
 	  $(if $(SYN_BUILD),SYN_BUILD='$(SYN_BUILD)')
 
-# Coverage: every bench rebuilt with --coverage-line in its own build folder; fails below 90 %
-# of the RTL's lines or branches, or on a missing report section (dv/coverage.py).
-COV_BUILD ?= build/coverage
+# Coverage: the report of make test's own runs (built with --coverage-line, one data file a
+# run in build/<config>/coverage); fails below 90 % of the RTL's lines or branches, on a run
+# without its data file, or on a missing report section (dv/coverage.py).
+.PHONY: coverage coverage-report mutants info
+coverage: test
+	python3 dv/coverage.py --no-run --build build
 
-.PHONY: coverage
-coverage: cases
-	python3 dv/coverage.py --build $(COV_BUILD) -j $(JOBS)
+coverage-report:
+	python3 dv/coverage.py --no-run --build build
+
+# Mutants: dv/mutants/mutants.tsv applied as schemata to copies of rtl/ in build/mutants.
+MUTANTS ?=
+mutants: cases
+	python3 dv/mutants/mutants.py run -j $(JOBS) $(if $(MUTANTS),--ids $(MUTANTS))
+
+# Information-only runs: figures, no check of their own (doc/testplan.rst, CI time).
+info: cases
+	python3 dv/run_tests.py -j $(JOBS) --lists dv/bus/info.list --build build/info
 
 include dv/sw.mk

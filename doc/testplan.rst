@@ -229,28 +229,86 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
 CI time
 -------
 
+``.ci/run`` runs the README's test command, ``make lint elab formal test coverage mutants``,
+as single checks (each lint and elab configuration, each formal block, each test run, the
+coverage report and each mutant count once in its closing ``N passed, N failed``).
+
 ``dv/run_tests.py`` prints the CPU seconds (user + system of the process and its children) of
 each verilation, C++ compile and run, and their total with the 2-core estimate (total / 2),
-before its closing line. It builds the testbenches one after the other, the costliest first,
-and runs the tests of each finished build alongside, the longest first by the CPU seconds in
-``dv/run_cost.txt`` (written by ``--record``). Each testbench's C++ is compiled as four
-output groups instead of one file per class and module part, and the Verilator run-time
-library once for all builds through ccache. Measured with ``python3 dv/run_tests.py -j 3`` on
-a clean build folder on the shared 8-core build machine, loaded by other jobs (figures run
-high and vary by about a fifth): before, verilation 71 s, compile 4,348 s, runs about 2,216 s
-(the simulation flags did not change: the after figure with ``top_bus_modes_m`` at its
-measured 193 s; the before run was stopped after 57 runs, which matched the after run within
-the noise); after, verilation 96 s, compile 1,861 s, runs 2,134 s, total 4,091 s;
-``make lint``, ``make elab``, ``make sw-check`` and ``make cases`` 79 s. 2-core estimate:
-about 56 minutes before, 35 minutes after; the ten-minute aim is not met
-(:doc:`known_issues`). Shortened: ``top_bus_modes_m`` (Bus trace at the top level). No run
-was merged: the few runs that differ only in seed draw other random traffic, at under 25 CPU
-seconds each.
+before its closing line. Builds and runs share the ``-j`` CPU slots: up to two testbenches
+build at once, the costliest first, each compiling with up to four slots (at most half of
+them; a testbench's C++ is four output groups, so one build cannot use many more), and the
+runs of each finished build start on the free slots, the longest first by the CPU seconds in
+``dv/run_cost.txt`` (written by ``--record``). The Verilator run-time library is compiled once
+for all builds through ccache.
 
-With the run-control and power runs added and the bus runs no longer overflowing, ``.ci/run``
-on a clean clone took 1,335 s on the same machine (with a synthesis running beside it): the
-runner reported verilation 84 s, compile 1,485 s, runs 3,200 s, total 4,770 s.
+The test run is the coverage run. ``make test`` (and ``.ci/run``) builds every testbench once
+with ``--coverage-line`` added to the flags (``--coverage-user`` was on already, so every run
+always wrote a data file); each run writes ``build/<config>/coverage/<test>.dat`` and
+``make coverage`` reports from those files without running anything again
+(:doc:`coverage`). The runs, seeds, plusargs and pass rules are those of the build without
+line coverage: line coverage adds counters to the model and changes no value the design or
+the bench computes. @@RESULTSAME@@ ``TEST_COVERAGE=0 make test`` builds without it.
 
+Long runs split into parallel runs (the same checks, the same total length; no test dropped or
+shortened):
+
+* ``top_kernels_m`` (seven kernels one after the other, 288 s in the last CI run) is now
+  ``top_kernels_<kernel>_m``, one run per kernel with the same plusargs. Each run fails at 2.0
+  bits per retired instruction or more (``+AVG=1`` on one program checks that program's
+  figure), so the mean of the seven, the target, is under 2.0 whenever all pass; the
+  average is the mean of the seven ``bits_per_instr_<kernel>`` figures.
+  ``top_kernels_loop20k_m`` gives ``no_overflow_packets``.
+* ``top_bus_modes_m`` (five rounds, 159 s) is now ``top_bus_modes_r<r>_m``, one round each
+  (``+FIRST_ROUND=r +ROUNDS=1``): each round keeps its modes, data capture and seed.
+
+Moved out of the test list: ``top_noovf_4tap_info_m`` (193 s) is for information only (it
+does not fail on OVERFLOW and checks nothing the no-overflow target runs do not); it is in
+``dv/bus/info.list`` and runs with ``make info``, whose figure
+``no_overflow_packets_mt4_dcap`` the known issues quote. Not split: ``top_bus_itrace_fsm_m``
+(one program, loop20k, in one capture) and ``jtag_busy_m`` (one sequence of accesses whose
+figures are the extremes over the whole run).
+
+Measured: @@CIMEASURE@@
+
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/mutants.py run``) applies the 30 one-line RTL faults of
+``dv/mutants/mutants.tsv`` to copies of ``rtl/`` in ``build/mutants`` and runs each against
+the test that kills it. They are deliberate test bugs: ``rtl/`` is never changed and nothing
+in the product selects them.
+
+**Draw.** ``mutants.py eligible`` lists the lines a fault may go on: one-line assignments and
+one-line ``if`` conditions of ``rtl/<unit>/*.sv`` (packages, interfaces, initial blocks,
+generate ``if`` blocks and reset branches left out), each classed as control logic (the
+assigned name, or a name in the condition, is a state, handshake, pointer, counter or
+arbitration signal by the name rule in the script) or datapath. Of 4,117 eligible lines
+(1,812 control, 2,305 datapath), ``shuf --random-source=<(yes idl-dts-mutants)`` ordered the
+list once and the first 15 control and the first 15 datapath lines were taken; the command
+and the counts are in the table's header. The draw is over eligible lines only, because every
+mutant must be an expression of a schema (below). The fault on each line was then chosen by
+hand: a negated condition, an operand dropped or swapped, a constant changed, a register
+held, an off-by-one comparison.
+
+**Schemata.** A ``tb_dts`` build costs several hundred CPU seconds, so 30 builds are too
+expensive for CI. All mutants whose killing test runs on one testbench and configuration are
+compiled into one copy of ``rtl/``: each mutated line becomes ``lhs = (mutant_sel == K) ?
+(new) : (old);`` (or the same on an ``if`` condition), with ``mutant_sel`` a variable of a
+package that exists in the copy only, set from ``+MUTANT=K`` by an initial block bound into
+each mutated module. One build per testbench and configuration serves every mutant of it.
+Each killing test then runs twice on that build: with ``+MUTANT=0`` it must pass (the copy
+with no mutant selected behaves as the RTL), with ``+MUTANT=K`` it must fail. A build error
+or a wall-clock time-out is no kill; the bench's cycle watchdog ending the run with
+``TEST FAILED`` is one. Unit benches are preferred as killing tests (cheaper builds), in the
+smallest configuration that elaborates the line.
+
+**Location.** A mutant is found by its file and old text (the whole source line): the recorded
+line, or else exactly one line within 40 lines of it, must read the old text, and the run
+fails loudly otherwise, so that a mutant whose line moved or changed is drawn again rather
+than put on another line. @@REDRAW@@
+
+**Results** (``make mutants``): @@MUTRESULTS@@
 
 Memory sink
 -----------
@@ -362,7 +420,13 @@ and flush), so those decodes allow a cut end.
 final burst, and in smallest a 0x0F half beat; bursts outstanding at a reset; later bursts
 outstanding at a failing response and a later failing response; both sides of the threshold;
 a trigger after a wrap in mode 1. The checker's cover properties count full and short bursts,
-four outstanding and partial strobes in each run's coverage file.
+four outstanding and partial strobes in each run's coverage file. The covergroups of
+``axi_mem_cov`` (``dv/agents/axi_mem_cov.sv``, sampled by ``axi_mem_agent`` at each B
+handshake and each reset) count the points the slave sees: short and 16-beat bursts, a last
+beat's strobes 0xFF and 0x0F, each failing response (SLVERR, DECERR) with later bursts
+outstanding or none and as the first or a later failure, and a reset with bursts outstanding
+or none. The full ring, the two sides of the threshold and the trigger after a wrap depend on
+the sink's registers and are the tests' own checks.
 
 **Not run or not covered.** The hardware trigger (tied low at the top) and a trigger on the
 ring's wrap cycle; ``MSINK_AXI`` written while a burst is being issued; ``EXOKAY``
@@ -812,14 +876,21 @@ Cover points of the debug access:
 * TAP states and arcs: ``cg_tap`` in ``jtag_tap_model`` (16 states crossed with TMS); the
   test counts the same arcs and fails on one missed (``jtag_states``).
 * Instruction codes: all 32 (``jtag_bypass``, ``jtag_idcode``); IR scans of 5 and 12 bits.
+  Covergroup cg_ir of ``jtag_cov.sv``: code, length 5 and 12, sampled by ``jtag_bfm`` at
+  every IR scan.
 * DPACC captures OK, BUSY and ERROR; BUSY from a short idle, from the system domain in reset
   and under APB traffic; ERROR from PSLVERR (unmapped frame, unmapped offset in a system,
   trace-domain and frame-9 register block) and from refusal; undefined operation codes; an
-  Update-DR with no bit shifted.
+  Update-DR with no bit shifted. Covergroup cg_dpacc of ``jtag_cov.sv``: captured status, and
+  operation code NOP, READ, WRITE or undefined, at every DPACC scan. The causes of BUSY and
+  ERROR are the tests' own checks, which fail when a cause is not reached.
 * Resets: TRST* with TCK running and stopped, five TMS ones from every state, system reset
-  before and after the response, with nothing pending, during an IDCODE scan.
+  before and after the response, with nothing pending, during an IDCODE scan. Covergroup
+  cg_reset of ``jtag_cov.sv``: TRST* with TCK running and stopped, five TMS ones from each of
+  the 16 states. The system resets are the ``jtag_reset`` tests' own checks.
 * TCK at 50 MHz (exact 8:1 ratio), 20.01 ns (drifting phase), 1 MHz; TCK free-running and
-  stopped between operations.
+  stopped between operations. Covergroup cg_tck of ``jtag_cov.sv``: TCK half period and mode
+  at every DPACC scan.
 
 Figures (``FIGURE`` lines of the runs above): ``jtag_min_rti_frame0`` and
 ``jtag_min_rti_trace_frame`` (least cycles in Run-Test/Idle for an OK capture, ``jtag_busy``),

@@ -31,6 +31,7 @@ TARGET_PCT = 90.0
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 TESTPLAN = "doc/testplan.rst"
 TESTPLAN_MAP = "dv/coverage/testplan_map.txt"
+BIN_EXCLUSIONS = "dv/coverage/bin_exclusions.txt"
 
 
 def fail(msg):
@@ -303,7 +304,7 @@ def unmeasured_rtl(files):
     return out
 
 
-def covergroup_report(points):
+def covergroup_report(points, bin_rules):
     """Covergroup bins (--coverage-user, page v_covergroup/<group>) per covergroup type: a bin
     is hit when any instance hit it in any run; ignore, illegal and default bins are not
     counted. Returns {group: [hit, total, files, unhit bins]}."""
@@ -325,12 +326,35 @@ def covergroup_report(points):
     groups = {}
     for (group, cpt, binname), count in sorted(bins.items()):
         entry = groups.setdefault(group, [0, 0, files[group], []])
+        name = "%s.%s" % (cpt, binname)
+        rule = next((r for r in bin_rules if r["group"] == group and r["regex"].fullmatch(name)),
+                    None)
+        if rule:
+            rule["hits"] += 1
+            rule["taken"] += count > 0
+            continue
         entry[1] += 1
         if count:
             entry[0] += 1
         else:
-            entry[3].append("%s.%s" % (cpt, binname))
+            entry[3].append(name)
     return groups
+
+
+def read_bin_exclusions(path):
+    """Rules: '<covergroup file>:<covergroup> <regex on coverpoint.bin> <reason>': bins that
+    the specification makes unreachable, left out of the totals."""
+    rules = []
+    for n, raw in enumerate(open(os.path.join(ROOT, path)), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.match(r"(\S+:\S+)\s+(\S+)\s+(\S.*)$", line)
+        if not match:
+            fail("%s:%d: cannot parse (<file>:<covergroup> <regex> reason): %s" % (path, n, line))
+        rules.append(dict(group=match.group(1), regex=re.compile(match.group(2)),
+                          reason=match.group(3), where="%s:%d" % (path, n), hits=0, taken=0))
+    return rules
 
 
 def cover_properties(points):
@@ -457,7 +481,8 @@ def main():
             kind = "declarations, instances and continuous assignments only"
         print("%-40s %s" % (rel, kind))
 
-    groups = covergroup_report(points)
+    bin_rules = read_bin_exclusions(BIN_EXCLUSIONS)
+    groups = covergroup_report(points, bin_rules)
     print("\n== coverage: covergroup bins hit / total (merged over instances and runs) ==")
     if not groups:
         fail("no covergroup point in the merged data")
@@ -474,6 +499,21 @@ def main():
     for name in sorted(groups):
         if groups[name][3]:
             print("%s: %s" % (name, " ".join(groups[name][3])))
+
+    print("\n== coverage: covergroup bin exclusions (bins removed, of them hit) ==")
+    bins_ok = True
+    for rule in bin_rules:
+        print("%-34s %-26s %3d (%d hit)  %s" % (rule["where"], rule["group"], rule["hits"],
+                                                rule["taken"], rule["reason"]))
+        if rule["hits"] == 0:
+            print("coverage: bin exclusion %s removes no bin" % rule["where"])
+            bins_ok = False
+        if rule["taken"]:
+            print("coverage: bin exclusion %s removes bins that were hit" % rule["where"])
+            bins_ok = False
+    tot_bins = [sum(g[0] for g in groups.values()), sum(g[1] for g in groups.values())]
+    print("coverage: covergroup bins %d / %d hit (%.1f %%), %d excluded" % (
+        tot_bins[0], tot_bins[1], pct(*tot_bins), sum(r["hits"] for r in bin_rules)))
 
     print("\n== coverage: SVA cover properties hit / total ==")
     for f, (hit, total, unhit) in sorted(cover_properties(points).items()):
@@ -520,6 +560,9 @@ def main():
     if unelaborated:
         print("coverage: RTL with procedural blocks that no bench elaborates: %s" %
               " ".join(unelaborated))
+        ok = False
+    if not bins_ok:
+        print("coverage: a covergroup bin exclusion removes no bin, or a bin that was hit")
         ok = False
     if suite_rc != 0:
         print("coverage: the test suite failed under coverage (see the runner's lines above)")

@@ -189,7 +189,7 @@ def schedule(tests, cost, jobs):
     """Builds and runs share jobs CPU slots. Builds start first, the costliest first (its
     longest run plus the sum of its runs over the jobs), up to BUILD_THREADS at once, each
     compiling with BUILD_SLOTS slots (its C++ is a few output groups, so one build cannot
-    use many more); runs take one slot each and start, the costliest first, as soon as their
+    use many more), at most half the slots each; runs take one slot each and start, the costliest first, as soon as their
     build is done and a slot is free that no waiting build has claimed."""
     runs_of = {}
     for t in tests:
@@ -200,7 +200,7 @@ def schedule(tests, cost, jobs):
     results = {"builds": {}, "runs": {}}
     ready = []
     slots = max(1, jobs)
-    per_build = max(1, min(BUILD_SLOTS, slots))
+    per_build = max(1, min(BUILD_SLOTS, slots // 2))
     state = {"busy": 0, "claimed": 0, "builders": 0, "pending": list(builds)}
     cond = threading.Condition()
 

@@ -12,9 +12,11 @@ dv/agents/qch_ctrl_model.sv
 dv/agents/rc_if.sv
 dv/agents/rc_core_model.sv
 dv/agents/axi_burst_rec.sv
+dv/agents/axi_mem_cov.sv
 dv/agents/axi_mem_agent.sv
 dv/agents/axi_txn_rec.sv
 dv/agents/axi_tap_agent.sv
 dv/agents/jtag_if.sv
 dv/agents/jtag_tap_model.sv
+dv/agents/jtag_cov.sv
 dv/agents/jtag_bfm.sv

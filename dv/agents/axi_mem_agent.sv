@@ -68,6 +68,7 @@ class axi_mem_agent;
   int unsigned  max_outstanding;     // most AW handshakes without their B handshake
   int unsigned  n_resets;            // resets seen while running
   protected int unsigned n_out;      // AW handshakes without their B handshake
+  axi_mem_cov   cov;                 // covergroups of the bursts, responses and resets
 
   // Channel state
   protected int unsigned pend_w[$];  // bursts with AW taken and data incomplete (index)
@@ -86,6 +87,7 @@ class axi_mem_agent;
   protected bit [31:0]     rng_state;
 
   function new(virtual idl_axi_if vif_i, virtual clk_rst_if cvif_i, int unsigned seed = 1);
+    cov = new();
     vif       = vif_i;
     cvif      = cvif_i;
     rng_state = (seed == 0) ? 32'h2545_f491 : seed;
@@ -331,7 +333,10 @@ class axi_mem_agent;
     early_strb.delete();
     early_last.delete();
     early_cyc.delete();
-    if (!in_reset) n_resets++;
+    if (!in_reset) begin
+      n_resets++;
+      cov.cg_reset.sample(n_out);
+    end
     aw_seen = 0;
     in_reset = 1;
     aw_rdy = 0;
@@ -367,7 +372,11 @@ class axi_mem_agent;
       b.b_cyc = cyc;
       n_b++;
       n_out--;
-      if (b.resp != idl_pkg::AXI_RESP_OKAY) n_err_resp++;
+      cov.cg_burst.sample(b.beats(), 8'(b.strb[b.strb.size()-1]));
+      if (b.resp != idl_pkg::AXI_RESP_OKAY) begin
+        cov.cg_err.sample(b.resp, n_out, n_err_resp);
+        n_err_resp++;
+      end
       if (verbose) $display("%0t %s: B %s", $time, name, b.sprint());
       b_vld = 0;
     end

@@ -44,6 +44,7 @@ class jtag_bfm;
 
   virtual jtag_if vif;
   jtag_tap_model  tap;
+  jtag_cov        cov;               // covergroups of the debug access
 
   // Knobs
   int unsigned half_ps = 10000;      // TCK half period (ps): 50 MHz
@@ -80,6 +81,7 @@ class jtag_bfm;
   protected bit [31:0]   rng_state;
 
   function new(virtual jtag_if vif_i, logic [31:0] idcode, int unsigned seed = 1);
+    cov = new();
     vif = vif_i;
     tap = new(idcode);
     rng_state = (seed == 0) ? 32'h2545_f491 : seed ^ 32'h5bd1_e995;
@@ -223,6 +225,7 @@ class jtag_bfm;
   task trst_reset(int unsigned low_cycles = 4);
     logic unused_tdo;
     begin_op();
+    cov.cg_reset.sample((low_cycles == 0) ? 1 : 0, 0);
     vif.trst_n = 1'b0;
     tap.trst_assert();
     #1;
@@ -238,6 +241,7 @@ class jtag_bfm;
   task tms_reset();
     logic unused_tdo;
     begin_op();
+    if (tap.known) cov.cg_reset.sample(2, int'(tap.state));
     for (int i = 0; i < 5; i++) cycle(1'b1, 1'b0, unused_tdo);
     end_op();
     if (tap.known && tap.state != jtag_tap_model::TLR) fail("five TMS ones did not reach TLR");
@@ -333,6 +337,7 @@ class jtag_bfm;
     goto(jtag_tap_model::UPD_IR);
     goto(end_state);
     cur_ir = din[jtag_tap_model::IR_LEN-1:0];
+    cov.cg_ir.sample(din[4:0], len);
     n_ir_scans++;
     end_op();
   endtask
@@ -375,6 +380,8 @@ class jtag_bfm;
     idle(rti_cycles);
     end_op();
     cap.status = dout[2:0];
+    cov.cg_dpacc.sample(cap.status, op);
+    cov.cg_tck.sample(half_ps, free_run);
     cap.addr = {dout[17:3], 2'b00};
     cap.data = dout[49:18];
     if (verbose)

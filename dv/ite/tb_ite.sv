@@ -485,6 +485,7 @@ module tb_ite #(
   task automatic start_epoch(int unsigned sync_period, int unsigned idle_close,
                              bit [PC_W-1:0] entry, bit traffic_in_reset = 0, bit start_quiet = 0);
     logic [31:0] d;
+    logic [31:0] cg_word;
     quiet = !traffic_in_reset;
     mon_on = 0;
     rst_n = 1'b0;
@@ -524,7 +525,12 @@ module tb_ite #(
     if (d[15:0] !== 16'd64) fail($sformatf("ITE_IDLE_CLOSE reset value %0d, expected 64", d[15:0]));
     reg_write(ITE_SYNC_PERIOD, sync_period);
     reg_write(ITE_IDLE_CLOSE, idle_close);
-    reg_write(ITE_CLKGATE, {($urandom_range(3) != 0), 15'd0, 16'($urandom_range(40, 2))});
+    cg_word = {($urandom_range(3) != 0), 15'd0, 16'($urandom_range(40, 2))};
+    reg_write(ITE_CLKGATE, cg_word);
+    // ITE_CLKGATE is RW (doc/registers.rst): [15:0] idle cycles and [31] read back as written.
+    reg_read(ITE_CLKGATE, d);
+    if (d[15:0] !== cg_word[15:0] || d[31] !== cg_word[31])
+      fail($sformatf("ITE_CLKGATE reads %08h after writing %08h", d, cg_word));
     tot_epochs++;
     ready_release = 0;
     set_enable(1);

@@ -110,7 +110,7 @@ Each set lives in `cfg/<name>.mk`; every make target takes `CONFIG=main` or `CON
 The test command is:
 
 ```
-make lint elab formal test
+make lint elab formal test coverage mutants
 ```
 
 - `make lint`: Verilator `--lint-only -Wall` and slang on each configuration (waivers with
@@ -118,21 +118,26 @@ make lint elab formal test
 - `make elab`: Yosys with `read_slang` reads the whole design per configuration and fails on
   any latch outside the clock-gate wrapper, combinational loop, undriven or multiply driven net.
 - `make test`: builds the RISC-V test programs and their commit logs (`make cases`), then every
-  testbench in `dv/*/tests.list`, and runs them with assertions on, from random initial state,
-  on fixed seeds. Tests listed as known issues (`xfail`) run but do not count as failures. It
-  ends with `N passed, N failed`.
+  testbench in `dv/*/tests.list` with Verilator line coverage, and runs them with assertions
+  on, from random initial state, on fixed seeds; each run writes its coverage data file.
+  Tests listed as known issues (`xfail`) run but do not count as failures. It ends with
+  `N passed, N failed`.
 - `make sw-check`: compiles `sw/` with warnings as errors.
 - `make formal`: SymbiYosys proofs (abc pdr, unbounded) of seven small control blocks: the
   FIFO, the skid buffer, the register arbiter, the memory sink's write master and its
   outstanding-burst count, the funnel arbiter, the pulse synchronizer and the request and
   acknowledge crossing; each property also as concurrent SVA in the bound checkers
   (`doc/formal.rst`).
-- `make coverage`: every bench rebuilt with Verilator line coverage, the whole suite run,
-  line and branch coverage of the RTL per unit with reasoned exclusions
-  (`dv/coverage/exclusions.txt`) and the covergroups' bins (`doc/coverage.rst`); fails below
-  90 %. Not part of the test command (CI time): measured 99.6 % of lines and 98.1 % of
-  branches on the tree before the cross-trigger matrix, run control and power controller,
-  whose RTL it does not yet count.
+- `make coverage`: line and branch coverage of the RTL per unit from the data files of
+  `make test`'s runs (the suite runs once), with reasoned exclusions
+  (`dv/coverage/exclusions.txt`, `dv/coverage/bin_exclusions.txt`), the covergroups' bins and
+  the test plan's cover points (`doc/coverage.rst`); fails below 90 % or on a missing data
+  file or report section. Figures: see Measured results.
+- `make mutants`: the 30 one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test
+  bugs), compiled as schemata into copies of `rtl/` under `build/mutants` and each run against
+  its killing test, also unselected (`doc/testplan.rst`, Mutants).
+- `make info`: information-only runs (`dv/bus/info.list`), which print figures and are not
+  part of the test command.
 - `make synth-unit UNIT=...` and `make synth`: OpenROAD flow synthesis on ASAP7 and timing
   before placement, per unit or of the whole design (`doc/synthesis.rst`); not part of the
   test command.
