@@ -16,6 +16,7 @@ Idyll-DTS debug and trace subsystem
    pmu
    pktz
    timestamp
+   ts_link
    funnel
    sink_sram
    sink_mem
