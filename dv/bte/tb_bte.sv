@@ -662,6 +662,8 @@ module tb_bte #(
   `include "tests/test_random.svh"
   `include "tests/test_flushlat.svh"
   `include "tests/test_rate.svh"
+  `include "tests/test_seqwrap.svh"
+  `include "tests/test_covfill.svh"
 
   initial begin
     int unsigned seed;
@@ -741,6 +743,14 @@ module tb_bte #(
     if (t == "flushlat") begin
       test_name = "flushlat";
       test_flushlat();
+    end
+    if (t == "all" || t == "seqwrap") begin
+      test_name = "seqwrap";
+      test_seqwrap();
+    end
+    if (t == "all" || t == "covfill") begin
+      test_name = "covfill";
+      test_covfill();
     end
     if (n_epochs == 0) fail($sformatf("no test named %s", t));
     test_name = t;

@@ -8,12 +8,15 @@ killing test and the smallest shipped configuration that has the line.
 
   eligible   list the lines a mutant may be drawn from (the draw is over these only), one
              '<file>:<line> <class> <text>' a line
+  candidates the tests whose coverage data (build/<config>/coverage of make test) show each
+             mutant's line executed, cheapest first: where to look for a killing test
   run        build, per bench and configuration, one copy of rtl/ holding every mutant of that
              bench as a schema: the old text becomes
                ((idl_mut_pkg::mutant_sel == K) ? (<new text>) : (<old text>))
              with mutant_sel a package variable of the copy set from +MUTANT=K (0: none); then
              run each killing test once with +MUTANT=0 (it must pass: the copy is unmutated
-             when no mutant is selected) and once with +MUTANT=K (it must fail: killed)
+             when no mutant is selected) and once with +MUTANT=K (it must fail: killed);
+             --try-tests, --try-tb and --reuse serve to find a killing test, not make mutants
 
 Old and new text are whole source lines: the same assignment with another right side, or the
 same if with another condition, so that each mutant is an expression of the schema. A mutant
