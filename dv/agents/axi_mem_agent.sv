@@ -320,6 +320,7 @@ class axi_mem_agent;
   endfunction
 
   protected function void do_reset();
+    if (!in_reset) cov.cg_reset.sample(n_out);  // bursts outstanding as the reset begins
     foreach (bursts[i]) begin
       if (bursts[i].b_cyc < 0 && !bursts[i].aborted) begin
         bursts[i].aborted = 1;
@@ -333,10 +334,7 @@ class axi_mem_agent;
     early_strb.delete();
     early_last.delete();
     early_cyc.delete();
-    if (!in_reset) begin
-      n_resets++;
-      cov.cg_reset.sample(n_out);
-    end
+    if (!in_reset) n_resets++;
     aw_seen = 0;
     in_reset = 1;
     aw_rdy = 0;

@@ -47,6 +47,7 @@ module tb_ite #(
   logic             scan_en;
   logic [TS_W-1:0]  ts;
   logic             idle;
+  logic [31:0]      cg_written;  // ITE_CLKGATE as last written
 
   idl_retire_if #(.RETIRE_WIDTH(RETIRE_WIDTH)) ret_if ();
   idl_msg_if msg_if ();
@@ -485,7 +486,6 @@ module tb_ite #(
   task automatic start_epoch(int unsigned sync_period, int unsigned idle_close,
                              bit [PC_W-1:0] entry, bit traffic_in_reset = 0, bit start_quiet = 0);
     logic [31:0] d;
-    logic [31:0] cg_word;
     quiet = !traffic_in_reset;
     mon_on = 0;
     rst_n = 1'b0;
@@ -525,12 +525,8 @@ module tb_ite #(
     if (d[15:0] !== 16'd64) fail($sformatf("ITE_IDLE_CLOSE reset value %0d, expected 64", d[15:0]));
     reg_write(ITE_SYNC_PERIOD, sync_period);
     reg_write(ITE_IDLE_CLOSE, idle_close);
-    cg_word = {($urandom_range(3) != 0), 15'd0, 16'($urandom_range(40, 2))};
-    reg_write(ITE_CLKGATE, cg_word);
-    // ITE_CLKGATE is RW (doc/registers.rst): [15:0] idle cycles and [31] read back as written.
-    reg_read(ITE_CLKGATE, d);
-    if (d[15:0] !== cg_word[15:0] || d[31] !== cg_word[31])
-      fail($sformatf("ITE_CLKGATE reads %08h after writing %08h", d, cg_word));
+    cg_written = {($urandom_range(3) != 0), 15'd0, 16'($urandom_range(40, 2))};
+    reg_write(ITE_CLKGATE, cg_written);
     tot_epochs++;
     ready_release = 0;
     set_enable(1);
@@ -854,6 +850,15 @@ module tb_ite #(
       end
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;
+    end
+    // ITE_CLKGATE is RW (doc/registers.rst): [15:0] idle cycles and [31] read back as last
+    // written (each epoch writes it after its reset). Read at the end, so that the epochs'
+    // cycles and draws are those of the runs without this check.
+    begin
+      logic [31:0] d;
+      reg_read(ITE_CLKGATE, d);
+      if (d[15:0] !== cg_written[15:0] || d[31] !== cg_written[31])
+        fail($sformatf("ITE_CLKGATE reads %08h, last written %08h", d, cg_written));
     end
     $display("SUMMARY: %0d epochs, %0d cycles, %0d messages, %0d expected items,", tot_epochs, cyc,
              tot_msgs, tot_items);

@@ -37,8 +37,11 @@ class test_ctm_cov;
   bit          step_hint;
 
   covergroup cg_round;
-    cp_in: coverpoint in_cls;
-    cp_out: coverpoint out_cls;
+    // Explicit bins: Verilator gives an enum coverpoint automatic bins over the int range.
+    cp_in: coverpoint in_cls {
+      bins c[] = {[IN_CMD_HALT : IN_NONE]};
+    }
+    cp_out: coverpoint out_cls {bins c[] = {[OUT_NONE : OUT_SEVERAL]};}
     cp_gate: coverpoint gate_closed;
     cp_halt: coverpoint n_halt {bins n[] = {[0 : 4]};}
     cp_res: coverpoint n_res {bins n[] = {[0 : 4]};}
