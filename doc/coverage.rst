@@ -3,8 +3,9 @@ Code coverage
 
 ``make coverage`` measures how much of the RTL the test suite exercises: line and branch
 coverage of every file under ``rtl/``, per unit and in total, and the bins of the testbench
-covergroups against the cover points of :doc:`testplan`. It fails when the total line or
-branch figure is below 90 %, when the suite fails, or when a report section cannot be made.
+covergroups against the cover points of :doc:`testplan`. It reads the data files of
+``make test``'s own runs, so the suite runs once. It fails when the total line or branch
+figure is below 90 %, when a run left no data file, or when a report section cannot be made.
 
 .. contents::
    :local:
@@ -12,9 +13,10 @@ branch figure is below 90 %, when the suite fails, or when a report section cann
 What is measured
 ----------------
 
-Every bench of ``dv/*/tests.list`` is rebuilt with Verilator's ``--coverage-line`` added to
-the runner's flags (``--coverage-user`` is on there already, so the covergroups and the SVA
-cover properties land in the same data files). Each run writes its own coverage data file.
+``make test`` builds every bench of ``dv/*/tests.list`` with Verilator's ``--coverage-line``
+added to the runner's flags (``--coverage-user`` is on there already, so the covergroups and
+the SVA cover properties land in the same data files). Each run writes its own coverage data
+file.
 ``verilator_coverage --write`` merges them; ``dv/coverage.py`` reads the merged file.
 Verilator 5.052 puts a point on every statement block and on every arm of a decision. The
 report counts these:
@@ -48,14 +50,20 @@ Not measured by the tool:
 How it runs
 -----------
 
-``make coverage [COV_BUILD=dir] [JOBS=n]`` first builds the test programs (``make cases``).
-It then runs ``python3 dv/coverage.py --build $(COV_BUILD) -j $(JOBS)``, with the default
-build folder ``build/coverage``. The script imports ``dv/run_tests.py``, adds
-``--coverage-line`` to its Verilator flags and calls it on the whole suite in both
-configurations, so the builds, time-outs, xfail handling and pass rules are those of
-``make test``. The data files go to ``<build>/<config>/coverage/<test>.dat``. The script then
-merges them into ``<build>/coverage_merged.dat`` and writes an lcov file,
-``<build>/coverage_merged.info``, for viewers. Its report has these sections:
+The test run is the coverage run. ``make test`` builds every bench once with
+``--coverage-line`` added to the runner's flags (``dv/run_tests.py --coverage``) and runs the
+whole suite; each run writes ``build/<config>/coverage/<test>.dat``, and a data file left by an
+earlier run is removed before the run that would replace it. ``make coverage`` depends on
+``make test`` and then reports from those files (``python3 dv/coverage.py --no-run --build
+build``); ``make coverage-report`` reports again without running anything, and ``.ci/run``
+calls it as a check of its own after the test run. Instrumentation changes no result: the
+runs, seeds, plusargs and pass rules are those of a build without it (:doc:`testplan`, CI
+time). ``TEST_COVERAGE=0 make test`` builds without line coverage (the data files then hold
+the covergroups and cover properties only, and ``make coverage-report`` fails).
+
+The script merges the data files into ``build/coverage_merged.dat`` with ``verilator_coverage
+--write`` and writes an lcov file, ``build/coverage_merged.info``, for viewers. Its report has
+these sections:
 
 * lines and branches per unit and in total;
 * lines and branches per file;
@@ -63,24 +71,26 @@ merges them into ``<build>/coverage_merged.dat`` and writes an lcov file,
 * the exclusions and how many points each rule removed;
 * the ``rtl/`` files with no point;
 * covergroup bins hit and total per covergroup, and the bins not hit;
+* the covergroup bin exclusions and how many bins each rule removed;
 * the SVA cover properties hit and total per checker;
 * the test plan's cover-point items with their covergroups.
 
 The last lines are ``FIGURE coverage_line <pct>`` and ``FIGURE coverage_branch <pct>``, then
-``coverage: PASSED`` or ``FAILED``. The target fails in any of these cases:
+``coverage: PASSED`` or ``FAILED``. The report fails in any of these cases:
 
-* the suite fails (a build fails, or a run listed as ``pass`` fails);
-* a run listed as ``pass`` leaves no data file;
+* the suite failed (a build fails, or a run listed as ``pass`` fails), when the script ran it;
+* a run listed as ``pass`` left no data file;
 * an ``rtl/`` file with an ``always`` block has no point;
 * a data or rule line does not parse;
 * the merged data holds no ``rtl/`` point or no covergroup bin;
-* an exclusion rule removes no point, or removes a point that was hit;
+* an exclusion rule (code or covergroup bin) removes nothing, or removes something that was
+  hit;
 * a test plan map line matches nothing;
 * either total is below 90 %.
 
-``--no-run`` reports again from the data files already in the build folder. ``--lists``,
-``--filter`` and ``--keep-data`` run the suite in parts into one folder. The target is not in
-``.ci/run``, because it rebuilds every bench and reruns the whole suite.
+Without ``--no-run`` the script runs the suite itself into ``--build`` (default
+``build/coverage``); ``--lists``, ``--filter`` and ``--keep-data`` run it in parts into one
+folder.
 
 Exclusions
 ----------
@@ -123,35 +133,110 @@ points are never hit. The rules:
        (write and read)
      - 2
      - Unreachable: ``win_fld`` is 2 bits, and all four window fields are listed arms.
+   * - ``rtl/ctm/idl_runctl.sv``, ``default: state_d = RC_ST_RUN``
+     - 1
+     - Unreachable: the run-control state is 2 bits, and all four states are listed arms.
 
 Nothing else is excluded. In particular, the ``default`` arms of the other register decodes
 and the saturation arms of the counters stay in the figures, because nobody has shown that
 they cannot be reached.
 
+**Covergroup bins.** ``dv/coverage/bin_exclusions.txt`` removes covergroup bins that the
+specification makes unreachable, one rule a line: the covergroup (file and name), a regular
+expression on the bin's whole name (``coverpoint.bin``, or ``cross.bin1_x_bin2``; array bins
+are named by index, so ``bins l[] = {[1:4]}`` gives ``l[0]`` for 1), and the reason. Verilator
+ignores ``ignore_bins`` with ``binsof``, so the rule lives here instead of in the covergroup.
+As for code points, a rule that removes no bin, or a bin that was hit, fails the report. The
+rules (bins removed in the run of `Results`_):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Removed
+     - Reason
+   * - ``bte_cov`` ``cg_mode``
+     - a mode to itself (``trans``, ``trans_forced``)
+     - 6 + 12
+     - The bench samples a transition only when the mode changes.
+   * - ``bte_cov`` ``cg_mode``
+     - forced changes from and to ``BMODE_OFF``
+     - 5 + 5
+     - A change from ``BMODE_OFF`` waits for D3 and a change to it takes effect in the next
+       cycle; only a change between two enabled modes can be forced (:doc:`bte`, Mode
+       change).
+   * - ``bte_cov`` ``cg_msg``
+     - ``SYNC``, ``PKT_MODE`` and ``PKT_OVERFLOW`` with lengths 0 or 9 to 32
+     - 8 + 4
+     - Their payloads are 1, 1 and 2 bytes (:doc:`stream`, Bus messages).
+   * - ``bte_cov`` ``cg_sizeof``
+     - ``AWADDR`` and ``ARADDR`` differences of 6 to 8 bytes
+     - 6
+     - The addresses are 40 bits: at most 5 magnitude bytes (:doc:`stream`, Bus record
+       encodings).
+   * - ``bus_coverage`` ``cg_trans``
+     - a mode to itself
+     - 5
+     - Sampled at a change of mode only.
+   * - ``bus_coverage`` ``cg_rec``
+     - record kinds 11 to 15 (and their crosses)
+     - 30
+     - The decoder's record kinds are 0 to 10 (``TIME`` short and long, ``CYC``, the six
+       items, address hit and miss); 11 to 15 name no record.
+   * - ``bus_coverage`` ``cg_rec``
+     - kind 8 (the RC item) in the F and B modes
+     - 4
+     - Only ``BMODE_MT`` writes RC items (:doc:`stream`, Master operation items).
+   * - ``trig_coverage`` ``cg_sys_pkt``
+     - ``PKT_SYNC``, ``PKT_TRIGGER`` and ``PKT_SEQ`` of 2 to 4 bytes, ``PKT_OVERFLOW`` of 1, 3
+       or 4
+     - 9 + 3
+     - Fixed payloads of 1, 1, 1 and 2 bytes (:doc:`stream`, Packets).
+   * - ``trig_coverage`` ``cg_seq``
+     - a transition from state 1, 2 or 3 to itself
+     - 3
+     - A transition to the same state is not reported; only an arm reports an unchanged state,
+       and its state is 0 (:doc:`trig`, Sequencer).
+   * - ``trig_coverage`` ``cg_cause``
+     - a trigger on neither cause
+     - 1
+     - The trigger fires on entering the final state, on the trigger event, or both
+       (:doc:`trig`, Trigger).
+   * - ``trig_coverage`` ``cg_cmp``
+     - a reserved match mode with a hit
+     - 1
+     - A comparator in a reserved mode never matches (:doc:`trig`, match mode).
+
 Results
 -------
 
-The figures below come from ``make coverage COV_BUILD=build_cov JOBS=3`` on the tree this
-page belongs to. That tree predates the cross-trigger and run-control unit and the power
-controller (:doc:`known_issues`, Features not yet built), so none of their RTL is counted.
-The whole suite ran end to end in 17 minutes on a shared machine. The benches were already
-built in that folder by a first run, so Verilator found its output up to date and the build
-step took seconds. The report was then made again with ``--no-run`` on the same data, after
-the last changes to the report code (the data-file check and the check of hit points under an
-exclusion). The figures and bins did not change.
+The figures below are from ``make coverage-report`` on the data files of these runs of this
+tree, all in the build folder ``build``:
 
-That first run was stopped after 11 runs of ``dv/bus``, because the runner starts the
-top-level runs first and on the loaded machine they then took about a minute each. Its
-remaining runs were made in four parts into the same folder, with ``--keep-data``: the unit
-benches, the ``jtag``, ``msink``, ``pmu`` and ``trig`` lists, ``dv/tb``, and the rest of
-``dv/bus``. Its report gave the same figures, per unit and in total, and the same covergroup
-bins as this run. The two monitor-decode exclusions were added while this run was under way,
-and both reports use them.
+* the whole suite with line coverage, ``python3 dv/run_tests.py --coverage -j 4`` (the test
+  run of ``make test`` and ``.ci/run``): 322 runs in both configurations, 318 passed, the four
+  ``xfail`` runs failed as listed;
+* then, into the same folder, the runs whose benches or covergroups changed while it ran:
+  every ``ite_*`` and ``bte_*`` run (a register read-back and two encoder tests added), the
+  ``ctm_*`` runs (explicit bins for two enum coverpoints), ``top_msink_reset_s``,
+  ``top_msink_reset_m`` and ``axi_mem_reset`` (the memory sink covergroup's reset sample
+  moved ahead of the agent's own reset); all passed.
 
-Of the 275 listed runs, 272 left a data file, and every run listed as ``pass`` passed. The
-three runs with no data file are xfail runs that stop on their error, so their coverage is not
-counted: ``top_bus_itrace_fsm_m`` and ``top_noovf_bt_m`` (main), and ``top_wrap_s``
-(smallest). Twenty points were excluded (`Exclusions`_: 9, 4, 1, 1, 2 and 2).
+Of the 326 listed runs, 322 left a data file; the four without one are the ``xfail`` runs
+that stop on their error (``bte_tablefull_smallest``, ``pwr_regs_pwrup_s``,
+``pwr_latency_s``, ``top_wrap_s``), whose coverage is not counted. 22 code points were
+excluded (`Exclusions`_: 9, 4, 1, 1, 2, 1, 1 and 1) and 102 covergroup bins.
+
+**Why the cross-trigger matrix, run control and power controller were not counted before.**
+The earlier figures of this page came from a run on the tree before those units existed. The
+script counted every ``rtl/`` file all along (checked again on the data of one
+``ctm_xtrig_s`` run: ``idl_ctm``, ``idl_ctm_regs``, ``idl_runctl`` and the ``idl_pwr_*``
+files all have points), but ``make coverage`` was outside CI and nobody measured again when
+the units landed, so the page went stale without failing. Now the report is made from every
+test run and is a check of ``.ci/run``, and it counts every unit: the cross-trigger matrix and
+run control (``ctm``), the power and clock controller (``pwr``), the TAP and debug access
+(``jtag``), the system source (``syssrc``) and the rest.
 
 .. list-table:: Lines and branches per unit (``rtl/<unit>/``), both configurations merged
    :header-rows: 1
@@ -162,25 +247,30 @@ counted: ``top_bus_itrace_fsm_m`` and ``top_noovf_bt_m`` (main), and ``top_wrap_
      - Branches
      - Branches (%)
    * - ``bte``
-     - 803 / 809
+     - 824 / 830
      - 99.3
-     - 250 / 263
-     - 95.1
+     - 259 / 272
+     - 95.2
    * - ``common``
      - 201 / 201
      - 100.0
      - 82 / 82
      - 100.0
-   * - ``funnel``
-     - 415 / 415
+   * - ``ctm``
+     - 295 / 295
      - 100.0
-     - 172 / 173
+     - 93 / 93
+     - 100.0
+   * - ``funnel``
+     - 413 / 413
+     - 100.0
+     - 170 / 171
      - 99.4
    * - ``ite``
-     - 619 / 625
-     - 99.0
-     - 217 / 222
-     - 97.7
+     - 661 / 665
+     - 99.4
+     - 220 / 225
+     - 97.8
    * - ``jtag``
      - 218 / 218
      - 100.0
@@ -201,6 +291,11 @@ counted: ``top_bus_itrace_fsm_m`` and ``top_noovf_bt_m`` (main), and ``top_wrap_
      - 100.0
      - 104 / 106
      - 98.1
+   * - ``pwr``
+     - 223 / 223
+     - 100.0
+     - 75 / 75
+     - 100.0
    * - ``reg``
      - 198 / 198
      - 100.0
@@ -222,9 +317,9 @@ counted: ``top_bus_itrace_fsm_m`` and ``top_noovf_bt_m`` (main), and ``top_wrap_
      - 167 / 167
      - 100.0
    * - ``top``
-     - 50 / 50
+     - 44 / 44
      - 100.0
-     - 4 / 4
+     - 2 / 2
      - 100.0
    * - ``trig``
      - 327 / 329
@@ -237,13 +332,14 @@ counted: ``top_bus_itrace_fsm_m`` and ``top_noovf_bt_m`` (main), and ``top_wrap_
      - 26 / 26
      - 100.0
    * - **total**
-     - **4541 / 4557**
-     - **99.6**
-     - **1747 / 1781**
-     - **98.1**
+     - **5114 / 5128**
+     - **99.7**
+     - **1923 / 1957**
+     - **98.3**
 
-``FIGURE coverage_line 99.6`` and ``FIGURE coverage_branch 98.1`` (``make coverage``): the
-90 % target is met for lines and for branches, in total and in every unit.
+``FIGURE coverage_line 99.7`` and ``FIGURE coverage_branch 98.3`` (``make coverage``): the
+90 % target is met for lines and for branches, in total and in every unit; the lowest unit
+figure is 93.1 % (``syssrc`` branches).
 
 Cover points
 ------------
@@ -251,96 +347,105 @@ Cover points
 The covergroups are those of the testbenches, sampled with ``--coverage-user``. The report
 reads their bins from the merged data file, because ``get_coverage()`` returns 0 in Verilator.
 A bin counts as hit when any instance hit it in any run. ``ignore``, ``illegal`` and
-``default`` bins are not counted. Every cross is counted as its full product: the covergroups
-have no ``ignore_bins`` or ``binsof``, and Verilator would ignore ``binsof`` anyway. So a
-total can also count combinations that cannot occur; a mode paired with itself in a
-transition cross is probably one. No bin is excluded.
+``default`` bins are not counted. Every cross is counted as its full product, less the bins
+that ``dv/coverage/bin_exclusions.txt`` removes as unreachable by the specification
+(`Exclusions`_; Verilator ignores ``binsof``, so no covergroup can say it itself).
 
-.. list-table:: Covergroup bins hit / total, by covergroup file
+.. list-table:: Covergroup bins hit / total after the bin exclusions, by covergroup file
    :header-rows: 1
 
-   * - File (bench)
+   * - File
      - Covergroups
-     - Bins hit / total
-   * - ``dv/ite/ite_cov.sv`` (``tb_ite``)
-     - 17
-     - 218 / 220 (``cg_miss``: 33 / 35, a MISS with 3 or 4 branch slices and no target slice;
-       the rest full)
-   * - ``dv/pktz/pktz_cov.svh`` (``tb_pktz``)
+     - Bins hit / total (not full)
+   * - ``dv/agents/axi_mem_cov.sv``
      - 3
-     - 52 / 52
-   * - ``dv/ts/ts_cov.svh`` (``tb_ts``)
-     - 2
-     - 23 / 23
-   * - ``dv/funnel/funnel_cov.sv`` (``tb_funnel``)
+     - 12 / 12
+   * - ``dv/agents/jtag_cov.sv``
+     - 4
+     - 65 / 65
+   * - ``dv/agents/jtag_tap_model.sv``
+     - 1
+     - 50 / 50
+   * - ``dv/bte/bte_cov.sv``
+     - 4
+     - 162 / 166 (``cg_mode`` 92 / 94, ``cg_msg`` 15 / 17)
+   * - ``dv/funnel/funnel_cov.sv``
      - 10
      - 181 / 181
-   * - ``dv/bte/bte_cov.sv`` (``tb_bte``)
-     - 4
-     - 134 / 212 (``cg_mode`` 74 / 122, ``cg_msg`` 17 / 29, ``cg_sizeof`` 31 / 49,
-       ``cg_trk`` 12 / 12)
-   * - ``dv/tb/dts_coverage.sv`` (``tb_dts``)
-     - 10
-     - 153 / 154 (``cg_slices``: no ``TRAP`` with 0 handler slices, which cannot occur, as
-       the file says)
-   * - ``dv/tb/bus_coverage.sv`` (``tb_dts``, bus lists)
+   * - ``dv/ite/ite_cov.sv``
+     - 17
+     - 218 / 220 (``cg_miss`` 33 / 35)
+   * - ``dv/pktz/pktz_cov.svh``
+     - 3
+     - 52 / 52
+   * - ``dv/tb/bus_coverage.sv``
      - 8
-     - 272 / 324 (``cg_rec`` 67 / 101, ``cg_trans`` 38 / 47, ``cg_prog`` 29 / 34, ``cg_txn``
-       38 / 41, ``cg_switch`` 34 / 35; the others full)
-   * - ``dv/tb/trig_coverage.sv`` (``tb_dts``, trigger list)
-     - 5
-     - 119 / 153 (``cg_cause`` 9 / 12, ``cg_cmp`` 48 / 62, ``cg_seq`` 29 / 34,
-       ``cg_sys_pkt`` 17 / 29, ``cg_tc`` 16 / 16)
-   * - ``dv/tb/pmu_coverage.sv`` (``tb_dts``, monitor list)
+     - 273 / 285 (``cg_prog`` 29 / 34, ``cg_switch`` 34 / 35,
+       ``cg_trans`` 39 / 42, ``cg_txn`` 38 / 41)
+   * - ``dv/tb/dts_coverage.sv``
+     - 10
+     - 153 / 154 (``cg_slices`` 31 / 32)
+   * - ``dv/tb/pmu_coverage.sv``
      - 3
      - 84 / 84
-   * - ``dv/agents/jtag_tap_model.sv`` (``tb_dts``, debug-access list)
-     - 1
-     - 50 / 50 (``cg_tap``)
+   * - ``dv/tb/trig_coverage.sv``
+     - 5
+     - 119 / 136 (``cg_cause`` 9 / 11, ``cg_cmp`` 48 / 61, ``cg_seq`` 29 / 31)
+   * - ``dv/tests/test_ctm_cov.sv``
+     - 2
+     - 82 / 112 (``cg_round`` 72 / 98, ``cg_step`` 10 / 14)
+   * - ``dv/ts/ts_cov.svh``
+     - 2
+     - 23 / 23
 
-The bins not hit, by covergroup (from the report's "bins not hit" section):
 
-* ``bte_cov``: ``cg_mode`` misses the pairs of a mode with itself and most forced changes
-  (each pair of modes with the forced flag). ``cg_msg`` misses ``MODE``, ``OVERFLOW`` and
-  ``SYNC`` messages of any length class other than 1 to 8 bytes. ``cg_sizeof`` misses sizes 3
-  and 6 to 8 bytes in two of the four difference fields and 2 to 6 bytes in the other two.
-* ``bus_coverage``: ``cg_rec`` misses record kinds 11 to 15, and kind 8 in four of the five
-  modes. ``cg_prog`` misses mode ``off`` programmed per tap. ``cg_txn`` misses the long
-  burst-length class. ``cg_trans`` misses the pairs of a mode with itself and the pair
-  ``fc`` to ``bt``, and forced changes to ``bt``, ``ft`` and ``mt``.
-* ``trig_coverage``: ``cg_cmp`` misses the reserved match modes against each source, and
-  ``gt`` and ``lt`` without a hit. ``cg_sys_pkt`` misses system packets of the types
-  ``OVERFLOW``, ``SEQ``, ``SYNC`` and ``TRIGGER`` with most stimulus lengths. ``cg_seq``
-  misses five sequencer transitions (1 to 1, 1 to 3, 2 to 1, 2 to 2, 3 to 3). ``cg_cause``
-  misses state 1 as the final state, and two combinations of cause.
+Over all covergroups 1,474 of 1,540 bins are hit (95.7 %), with 102 excluded. The bins not
+hit, by covergroup (the report's "bins not hit" section), all reachable as far as checked:
 
-Some of these combinations cannot occur, because the crosses are full products: a mode
-paired with itself, and probably the fixed-length packet types at other lengths. Which ones
-cannot occur was not worked out here, and no bin was checked against the RTL for
-reachability.
+* ``bte_cov``: ``cg_mode`` the unforced changes from ``BMODE_MT`` to ``BMODE_FC`` and to
+  ``BMODE_BC`` (``bte_covfill`` forces most changes; these two were forced only);
+  ``cg_msg`` a bus message of length 0 (a flush with nothing to send hands the packetizer a
+  marker-only message, :doc:`stream`; whether the bench's model samples it was not checked).
+* ``bus_coverage``: ``cg_prog`` mode ``off`` programmed on a tap (the tests disable a tap
+  instead of programming mode 0); ``cg_switch`` a chunk switch from one core to another in a
+  bus-trace capture; ``cg_trans`` the change from ``ft`` to ``bt`` and forced changes to
+  ``bt`` and ``fc``; ``cg_txn`` bursts of the long length class (the top-level profiles
+  have none).
+* ``trig_coverage``: ``cg_cmp`` the greater-than and less-than modes without a hit, and 11
+  mode and source pairs (the reserved source with five modes, a reserved mode on the AW, R
+  and W lanes, greater-than on W, less-than on AW, outside on W); ``cg_seq`` the
+  transitions 1 to 3 and 2 to 1; ``cg_cause`` state 1 as the state after a trigger, and a
+  trigger on both causes in one cycle.
+* ``ite_cov``: ``cg_miss`` a MISS with 3 or 4 branch slices and no target slice (a jump to
+  itself far from the reference). ``dts_coverage``: ``cg_slices`` a TRAP with no handler
+  slice; the file says it cannot occur (a handler never equals its epc), but a trap at the
+  handler's first instruction would give it, so it stays counted.
+* ``test_ctm_cov`` (``cg_round``, ``cg_step``): the cross of every input class with every
+  output class counts pairs that the matrix cannot produce (for example the class "no
+  input" with any output); which of its 30 missing bins are reachable was not worked out.
+
+No new stimulus was written for these in this revision (:doc:`known_issues`).
 
 **Test plan items.** The report matches each cover-point item of :doc:`testplan` (the bullets
 of its Cover points section, and the "Cover points" paragraphs of the unit sections) to the
-covergroups it names. A name can be a covergroup file, a covergroup, or a bench whose folder
-holds one. ``dv/coverage/testplan_map.txt`` maps four items that name none: Messages and
-Forwarding (``ite_cov``), Funnel at the top level and Sink (``dts_coverage``). With that map,
-every item gets its bins hit / total in the report, except five that have no covergroup (the
-report's ``NO COVERGROUP`` lines). The tests check those five by counting, and fail when a
-point is not reached, or through SVA cover properties:
-
-* Memory sink (the paragraph "Cover points (the tests fail when they are not reached)"): the
-  tests check these points. The cover properties of ``idl_m_axi_chk``, ``idl_sink_mem_chk``
-  and ``idl_repl_chk`` were all reached (4 / 4, 4 / 4 and 2 / 2).
-* Debug access, four items: instruction codes and IR lengths; DPACC captures OK, BUSY and
-  ERROR with their causes; TRST*, five TMS ones and system reset; TCK frequencies and stopped
-  TCK. The ``jtag_*`` tests count and check these. ``cg_tap`` covers only the TAP states and
-  arcs.
+covergroups it names; ``dv/coverage/testplan_map.txt`` maps the items that name none. Every
+item has a covergroup now (``0 test plan cover-point item(s) with no covergroup``). The five
+that had none get one each: the memory sink (``axi_mem_cov``, 12 / 12: short and 16-beat
+bursts, last strobes 0xFF and 0x0F, each failing response with later bursts outstanding or
+none and as first or later failure, a reset with and without bursts outstanding), and the
+debug access's instruction codes (``cg_ir`` of ``jtag_cov``, 34 / 34), DPACC captures
+(``cg_dpacc``, 7 / 7), resets (``cg_reset``, 19 / 19) and TCK modes (``cg_tck``, 5 / 5). The
+points those items name that neither model sees (the ring, threshold and trigger points of
+the memory sink; the causes of BUSY and ERROR and the system resets of the debug access) stay
+the tests' own checks, which fail when a point is not reached. The SVA cover properties were
+all reached (``idl_m_axi_chk`` 4 / 4, ``idl_repl_chk`` 2 / 2, ``idl_sink_mem_chk`` 4 / 4,
+``qch_rules_chk`` 4 / 4).
 
 Below target and largest holes
 ------------------------------
 
-No unit is below target. Of the 34 branch points and 16 lines still not hit (the report's
-"points not hit" section), these are the largest groups, where new tests would go:
+No unit is below target. Of the 34 branch points and 14 lines still not hit (the report's
+"points not hit" section), these are the groups, where new tests would go:
 
 * **Register writes with byte lanes off** (13 arms): the bus encoder's registers in
   ``idl_bte_regs`` (6), ``idl_ite_regs`` (2), ``idl_pmu_regs`` (2: the high words of a
@@ -366,19 +471,17 @@ No unit is below target. Of the 34 branch points and 16 lines still not hit (the
   * A memory-sink trigger in the cycle of a store (``idl_sink_mem_pack``, the
     ``store ? acc_next`` arm of the trigger pointer).
 
-Not counted at all, so not a hole in these figures: functions in packages (above), and the
-RTL of the units not built yet.
+The cross-trigger, run-control and power units have no point left unhit. Not counted at all,
+so not a hole in these figures: functions in packages (above).
 
 What was run and what was not
 -----------------------------
 
-* Run: ``make coverage`` once on the whole suite, that is every line of every
-  ``dv/*/tests.list``: 275 runs in both configurations, 272 passed and the 3 xfail runs
-  failed as listed (`Results`_). Then ``dv/coverage.py --no-run`` made the report from the same
-  data. Before that, the same suite ran once in parts, with the same figures. The lists of the
-  units not built yet (``dv/ctm``, ``dv/pwr``) are empty.
-* Not run: ``make coverage`` of this tree in CI (it is not in ``.ci/run``); toggle,
-  expression and FSM coverage; coverage of the gate-level netlist; coverage of the
-  cross-trigger, run-control and power units, which are not built.
-* Not checked: whether the covergroup bins that were not hit can be reached, and whether
-  ``default`` arms kept in the figures can be reached (other than those excluded above).
+* Run: the whole suite once with line coverage (322 runs, both configurations; `Results`_),
+  the changed benches' runs again into the same folder, and ``make coverage-report`` on the
+  result: ``coverage: PASSED``.
+* Not run: ``.ci/run`` end to end with the report as its check (:doc:`testplan`, CI time);
+  toggle, expression and FSM coverage; coverage of the gate-level netlist.
+* Not checked: whether the covergroup bins listed above as not hit can all be reached (those
+  of ``test_ctm_cov`` in particular), and whether the ``default`` arms kept in the figures
+  can be reached (other than those excluded above).

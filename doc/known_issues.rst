@@ -66,7 +66,7 @@ Cross-trigger matrix and run control: limits by design
 Checks not yet run
 ------------------
 
-* The mutant campaign and ``make pnr``: no make targets yet; neither was run. ``make formal``
+* ``make pnr``: no make target yet; not run. ``make formal``
   proves seven small control blocks only
   (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
   flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
@@ -74,28 +74,34 @@ Checks not yet run
   ``make synth`` of the complete tree met every clock group before placement (:doc:`synthesis`,
   Complete tree); the power controller's second revision (flush crossing, isolation release)
   came after that run and is timed only by ``make synth-unit UNIT=pwr``.
-* Coverage: ``make coverage`` (:doc:`coverage`) was run on the tree before the
-  cross-trigger, run-control and power units, so their RTL is not counted: 99.6 % of the RTL's lines and 98.1 % of its
-  branches, every unit at 95 % or more (target 90 %, met). Not hit: 34 branch arms and 16
-  lines (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
-  register). Covergroups ``bte_cov``, ``bus_coverage`` and ``trig_coverage`` are partly hit
-  (134 / 212, 272 / 324 and 119 / 153 bins, crosses counted as full products). Package
-  functions are not measured (Verilator puts no point in them). The target is not in CI.
+* Coverage (``make coverage``, :doc:`coverage`): 99.7 % of the RTL's lines and 98.3 % of its
+  branches over the whole tree, the cross-trigger matrix, run control and power controller included;
+  every unit at 90 % or more (target met). Not hit: the arms listed in :doc:`coverage`
+  (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
+  register). Covergroup bins still not hit, 66 of 1,540 after 102 unreachable ones were
+  excluded with their reasons, for which no stimulus has been written yet: in
+  ``bus_coverage`` mode off programmed on a tap, a core-to-core chunk switch in a bus capture,
+  the change ``ft`` to ``bt`` and forced changes to ``bt`` and ``fc``, long bursts; in
+  ``trig_coverage`` greater-than and less-than without a hit, 11 mode and source pairs, the
+  sequencer transitions 1 to 3 and 2 to 1, state 1 after a trigger and a trigger on both
+  causes; in ``bte_cov`` two unforced changes from ``BMODE_MT`` and a bus message of length
+  0; in ``ite_cov`` a MISS with 3 or 4 branch slices and none of the target; a TRAP with no
+  handler slice (``dts_coverage``); and 30 bins of ``test_ctm_cov``, whose input-by-output
+  cross was not checked for pairs that cannot occur. Package functions are not measured
+  (Verilator puts no point in them); toggle, expression and FSM coverage are not measured.
+* Mutants (``make mutants``, :doc:`testplan`, Mutants): two of the 30 are waived as
+  equivalent by argument, not proved with ``eqy`` or ``mcy`` (mutants 4 and 26 of
+  ``dv/mutants/mutants.tsv``).
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the whole design, before
   placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
 * Verible's lint (as opposed to its format check) is not run.
-* CI time: the ten-minute aim is not met. ``.ci/run`` on a clean clone of main with an empty
-  HOME took 1,335 s (22 min 15 s) on the 8-core build machine, with a whole-design synthesis
-  running beside it: "324 passed, 0 failed" (four xfail runs failed as listed); the test
-  runner reported 4,770 CPU seconds (verilation 84, C++ compile 1,485, runs 3,200; about 40
-  minutes on 2 cores) and 1,182 s of wall time at ``-j 8``. The runs are two thirds of it,
-  led by ``top_kernels_m`` (288 s), ``top_bus_itrace_fsm_m`` (213 s),
-  ``top_noovf_4tap_info_m`` (193 s, information only), ``top_bus_modes_m`` (159 s) and
-  ``jtag_busy_m`` (147 s); the run-control and power runs add 202 s. The builds run one after
-  the other with four C++ groups each, so the machine is not full while ``tb_dts`` compiles.
-  Before the runner's changes the same suite took about 6,700 CPU seconds (:doc:`testplan`,
-  CI time).
+* CI time: ``.ci/run`` was not run end to end on this tree; the shared machine ran at a
+  load average of about 23 on 8 cores. Measured parts (:doc:`testplan`, CI time): the test
+  run with line coverage 3,964 CPU seconds, ``make mutants`` 497, the coverage report 16;
+  with lint, elab, formal and the test programs (184, measured earlier) about 4,660 CPU
+  seconds, about 39 minutes on 2 cores. The 8-core estimate of 20 to 25 minutes is not
+  measured; the half-hour aim is not shown to be met.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the offsets and fields of every built frame, typed from the
   register tables of the unit pages; it is not generated from, or checked against, the RTL.
@@ -107,9 +113,9 @@ Targets and measured figures
   dictionary hits with no ``MISS``, ``TRAP`` or ``PRIV`` record inside; a longer body, or
   one whose branches miss the dictionary every iteration, still costs about a byte per
   discontinuity, and the history starts afresh in every message. ``loop20k``, whose inner
-  loop alternates between two hits, costs 0.204 bits per retired instruction
-  (``top_kernels_m``; 0.198 in ``top_kernels_s``), the kernels' average 0.308 (0.540 in
-  ``top_kernels_s``).
+  loop alternates between two hits, costs 0.202 bits per retired instruction
+  (``top_kernels_loop20k_m``; 0.199 in ``top_kernels_s``), the kernels' average 0.307 (the
+  mean of the seven ``top_kernels_<kernel>_m`` figures; 0.540 in ``top_kernels_s``).
 * No-overflow target with bus trace (``top_noovf_mt_m``: ``loop20k`` on four cores at two
   retirements per cycle, taps 0 and 1 in ``BMODE_MT`` on the dma_half load of :doc:`testplan`,
   R and W data beats in 0.47 and 0.49 of the cycles with traffic): 0 OVERFLOW packets, met
@@ -122,8 +128,8 @@ Targets and measured figures
   at most 0.1 % of the cycles (``noovf_bt_pktz_fifo_wait_tap<j>``), the funnel taking 0.39 and
   0.40 words per trace cycle from each tap's FIFO and leaving a word waiting in 11 % and 10 % of
   the trace cycles (``noovf_bt_funnel_wait_tap<j>``). Four taps in ``BMODE_MT`` with data capture
-  on (``top_noovf_4tap_info_m``, information only): 1,022 OVERFLOW packets (832 before the
-  builder change) with the funnel saturated (8.10 sink bytes per cycle of bus trace, each
+  on (``top_noovf_4tap_info_m``, information only, ``make info``): 1,022 OVERFLOW packets
+  (832 before the builder change) with the funnel saturated (8.10 sink bytes per cycle of bus trace, each
   tap's packetizer waiting for FIFO room in 70 % of the cycles); of the dropped tap cycles
   70 % fall while the packetizer waits for the funnel, 18 % while a message waits for the
   packetizer and 12 % on the builder itself. More, shorter overflows than before: each

@@ -220,11 +220,12 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
   ``funnel_id_bytes_random_pkt_w16``; for 40-byte packets at most the bound of the order
   rule, checked);
 * bits per retired instruction on each kernel and their average (target: under 2), measured
-  by ``top_kernels_m`` with the kernel on all four cores at two retirements per cycle: every
-  byte the sink stored in that capture (chunk ID bytes, packets with the SYNC packets,
-  padding, sync frames) over the instructions retired on the four cores;
+  by ``top_kernels_<kernel>_m`` (one run per kernel, each failing at 2.0 or more; the average
+  is the mean of the seven figures) with the kernel on all four cores at two retirements per
+  cycle: every byte the sink stored in that capture (chunk ID bytes, packets with the SYNC
+  packets, padding, sync frames) over the instructions retired on the four cores;
 * OVERFLOW packets with four cores at two retirements per cycle over the 20,000-instruction
-  loop kernel (target: none), in the same test.
+  loop kernel (target: none), in ``top_kernels_loop20k_m``.
 
 CI time
 -------
@@ -248,7 +249,17 @@ always wrote a data file); each run writes ``build/<config>/coverage/<test>.dat`
 ``make coverage`` reports from those files without running anything again
 (:doc:`coverage`). The runs, seeds, plusargs and pass rules are those of the build without
 line coverage: line coverage adds counters to the model and changes no value the design or
-the bench computes. @@RESULTSAME@@ ``TEST_COVERAGE=0 make test`` builds without it.
+the bench computes. Measured on this tree (``python3 dv/run_tests.py --coverage -j 4``, the
+whole suite): every run listed ``pass`` passed (318), the four ``xfail`` runs failed as listed
+and none passed unexpectedly, as in the last build without it; ``top_kernels_s`` and
+``ctm_latency_450_400_s`` run on a build without line coverage (the unmutated mutant build of
+``tb_dts``, below) printed the same figures as in the coverage build
+(``bits_per_instr_<kernel>_smallest`` 0.264, 0.246, 0.280, 0.246, 2.479, 0.066, 0.199, average
+0.540; ``halt_latency_450_400`` 8.89), and both passed. The cost:
+C++ compile 1,449 CPU seconds against 1,485 in the last build without it (no measurable
+difference), and the 59 runs of 5 CPU seconds or more took 2,129 CPU seconds against 1,930
+(about a tenth more, with single runs varying by a fifth or more either way on the loaded
+machine). ``TEST_COVERAGE=0 make test`` builds without it.
 
 Long runs split into parallel runs (the same checks, the same total length; no test dropped or
 shortened):
@@ -258,18 +269,43 @@ shortened):
   bits per retired instruction or more (``+AVG=1`` on one program checks that program's
   figure), so the mean of the seven, the target, is under 2.0 whenever all pass; the
   average is the mean of the seven ``bits_per_instr_<kernel>`` figures.
-  ``top_kernels_loop20k_m`` gives ``no_overflow_packets``.
+  ``top_kernels_loop20k_m`` gives ``no_overflow_packets`` (0). Each kernel now starts from
+  reset with its own capture, so its figure moved by at most 0.002 (crc32 0.271, fir 0.252,
+  matmul 0.289, loop20k 0.202; average 0.307 against 0.308). The seven runs took 222 CPU
+  seconds together against 200 for the one run, the longest ``top_kernels_fsm_m`` 88 s.
 * ``top_bus_modes_m`` (five rounds, 159 s) is now ``top_bus_modes_r<r>_m``, one round each
-  (``+FIRST_ROUND=r +ROUNDS=1``): each round keeps its modes, data capture and seed.
+  (``+FIRST_ROUND=r +ROUNDS=1``): each round keeps its modes, data capture and seed; the five
+  runs took 118 CPU seconds together, the longest 27 s.
 
 Moved out of the test list: ``top_noovf_4tap_info_m`` (193 s) is for information only (it
 does not fail on OVERFLOW and checks nothing the no-overflow target runs do not); it is in
 ``dv/bus/info.list`` and runs with ``make info``, whose figure
-``no_overflow_packets_mt4_dcap`` the known issues quote. Not split: ``top_bus_itrace_fsm_m``
+``noovf_mt4_dcap_overflow_packets`` the known issues quote. Not split: ``top_bus_itrace_fsm_m``
 (one program, loop20k, in one capture) and ``jtag_busy_m`` (one sequence of accesses whose
 figures are the extremes over the whole run).
 
-Measured: @@CIMEASURE@@
+Measured on this tree, on the shared 8-core machine with a load average of about 23 (other
+builds and a layout beside it, so wall-clock times mean little):
+
+* ``python3 dv/run_tests.py --coverage -j 4`` (the test run of CI): verilation 80, C++ compile
+  1,449, runs 2,435, total 3,964 CPU seconds; 318 passed, 0 failed. The longest runs:
+  ``top_bus_itrace_fsm_m`` 168 s, ``jtag_busy_m`` 121 s, ``top_noovf_bt_m`` 109 s,
+  ``top_bus_itrace_m`` 98 s, ``top_kernels_fsm_m`` 88 s; the longest build ``tb_dts`` main,
+  353 s.
+* ``make mutants JOBS=2``: 497 CPU seconds (six schema builds 471 of them, some of their C++
+  found in ccache, and 60 runs);
+  30 passed, 0 failed.
+* ``make coverage-report``: 16 CPU seconds.
+* ``make lint``, ``make elab``, ``make sw-check`` and ``make cases``: 79 CPU seconds, and
+  ``make formal`` 105 CPU seconds, both as measured earlier (not measured again here).
+
+Total about 4,660 CPU seconds: on 2 cores about 39 minutes (inside the two-hour limit), on 8
+cores at least 10 minutes of CPU per core; with the critical path of the test run (the
+``tb_dts`` main build, then ``top_bus_itrace_fsm_m``) and the mutant builds one after the
+other, the estimate for ``.ci/run`` on an 8-core machine with nothing else running is 20 to
+25 minutes. ``.ci/run`` was not run end to end on this tree (the shared machine was loaded
+three times over); the last measured ``.ci/run``, before line coverage and mutants, took
+22 min 15 s.
 
 Mutants
 -------
@@ -306,9 +342,37 @@ smallest configuration that elaborates the line.
 **Location.** A mutant is found by its file and old text (the whole source line): the recorded
 line, or else exactly one line within 40 lines of it, must read the old text, and the run
 fails loudly otherwise, so that a mutant whose line moved or changed is drawn again rather
-than put on another line. @@REDRAW@@
+than put on another line. No mutant had to be drawn again: every old text was found at its
+recorded line.
 
-**Results** (``make mutants``): @@MUTRESULTS@@
+**Results** (``make mutants JOBS=2``): 30 passed, 0 failed: 28 mutants killed, each
+killing test passing with no mutant selected, and 2 waived.
+
+* Killing tests on unit benches (19): ``tb_ite`` 9 (``ite_random_smallest`` 8,
+  ``ite_seqrep_smallest`` 1), ``tb_bte`` 5 (``bte_random_smallest`` 4,
+  ``bte_seqwrap_smallest`` 1), ``tb_funnel`` 3 (``funnel_small_random_s1``), ``tb_reg`` 1,
+  ``tb_pktz`` 1. On ``tb_dts`` smallest (9): the memory sink, on-chip sink, bus encoder
+  statistics, synchronous FIFO (in the memory sink and system source), monitor, system
+  source, debug port, power controller and trigger sequencer mutants, each with a test of
+  its unit's list.
+* Two survivors got a new test written from the specification: mutant 6 (the tracker's
+  write entry never leaves its wait for a burst) survived every existing test and is killed
+  by ``bte_seqwrap_smallest`` (a write held outstanding while later writes wrap the AW
+  sequence numbers; the held write's byte count comes out wrong), added to ``dv/bte``; mutant
+  29 (``ITE_CLKGATE`` idle cycles written shifted) survived every ``tb_ite`` and
+  ``pwr_regs_s`` run and is killed by a read-back of ``ITE_CLKGATE`` against the value last
+  written, added at the end of every ``tb_ite`` run (the register is RW, :doc:`registers`; at
+  the end, so that the epochs' cycles and random draws stay those of the runs before it).
+* Waived (2, the most allowed), each equivalent by the argument in the table, not proved with
+  ``eqy`` or ``mcy``: mutant 4 (the load enable of the repeat history indices held on: the
+  indices loaded in excess sit under cleared valid bits and are never read) and mutant 26 (the
+  record buffer's default fills ``trap_nh``, which is read only for ``REC_TRAP`` records,
+  whose arm sets it). An equivalence check with ``eqy`` matches registers by name and
+  compares them from any state, so it would report both as different (the history indices
+  and the stage-3 record register differ in bits no output reads); a sequential proof from
+  reset of the whole encoder was not set up.
+
+A build error never occurred; no run ended on the wall-clock time-out (1,200 s per run).
 
 Memory sink
 -----------
@@ -619,10 +683,10 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
 
    * - Run
      - What it does
-   * - ``top_bus_modes_m``, ``top_bus_modes_s``
-     - five captures; in each, tap j runs mode ``((r + j) mod 5) + 1``, so every mode is on
+   * - ``top_bus_modes_r<r>_m`` (r = 0 to 4), ``top_bus_modes_s``
+     - five captures (in main one run per capture, ``+FIRST_ROUND=r +ROUNDS=1``); in each, tap j runs mode ``((r + j) mod 5) + 1``, so every mode is on
        every tap and different modes run side by side; data capture in odd rounds; random
-       instruction streams on every core in the same captures. ``top_bus_modes_m`` is
+       instruction streams on every core in the same captures. The main runs are
        shortened to 30 light-profile transactions per tap and 750 instructions per core in
        each capture (``+N=30 +NCORE=750``, half the test's defaults, the same ratio of bus to
        instruction traffic): the five mode pairings, data capture on and off and the
@@ -657,7 +721,7 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
      - the no-overflow target: ``loop20k`` on four cores at two retirements per cycle, taps 0
        and 1 in ``BMODE_MT`` (``BMODE_BT``) on dma_half; ``FIGURE noovf_<mt|bt>_overflow_packets``
        counts the OVERFLOW packets of every source and must be 0
-   * - ``top_noovf_4tap_info_m``
+   * - ``top_noovf_4tap_info_m`` (``dv/bus/info.list``, ``make info``)
      - the same with four taps in ``BMODE_MT`` and data capture on, for information (does not
        fail on OVERFLOW)
 
@@ -665,7 +729,8 @@ Figures (``FIGURE`` lines): ``noovf_<tag>_overflow_packets`` (OVERFLOW packets o
 source over the run; target 0), ``noovf_<tag>_data_util_tap<j>`` (R and W data beats per cycle
 with traffic on tap j), ``noovf_<tag>_bus_bytes_per_cycle`` (sink bytes of the bus sources per
 cycle with traffic), ``noovf_<tag>_bits_per_instr`` and ``noovf_<tag>_txn_tap<j>`` (transactions
-matched), from ``top_noovf_mt_m``, ``top_noovf_bt_m`` and ``top_noovf_4tap_info_m``;
+matched), from ``top_noovf_mt_m``, ``top_noovf_bt_m`` (``make test``) and
+``top_noovf_4tap_info_m`` (``make info``);
 ``bus_overflow_packets_tap<j>`` from ``top_bus_ovf_m``. The rate monitor
 (``dv/bus/bus_rate_mon.sv``, bound into ``tb_dts``; it reaches each tap's buffer writer, message
 link, packetizer and FIFO by hierarchical name) adds, per traced tap of the ``top_noovf_*``

@@ -147,10 +147,14 @@ QEMU (qemu-system-misc), Python 3, and ccache (optional: the test runner compile
 Verilator run-time library once with it). `.ci/run` installs the Debian packages and runs the
 above.
 
-CI time: `.ci/run` on a clean clone with an empty HOME took 22 min 15 s on an 8-core machine
-that was also running a synthesis (324 checks passed; the test runner reported 4,770 CPU
-seconds, about 40 minutes on 2 cores), over the ten-minute aim (`doc/known_issues.rst`). The
-runner prints these figures on every run.
+CI time: `.ci/run` runs the suite once, built with line coverage, and makes the coverage
+report from that run; then the mutants. Measured on this tree on a shared 8-core machine
+(`doc/testplan.rst`, CI time): the test run 3,964 CPU seconds, `make mutants` 497, the
+coverage report 16, lint, elab, formal and the test programs 184 (measured earlier): about
+4,660 CPU seconds, about 39 minutes on 2 cores. `.ci/run` itself was not run end to end on
+this tree (the machine was loaded three times over); the 8-core estimate is 20 to 25 minutes
+(`doc/known_issues.rst`). The last measured `.ci/run`, before coverage and mutants, took
+22 min 15 s. The runner prints its CPU figures on every run.
 
 The commit logs are produced by QEMU 10 (`qemu-system-riscv64`, virt machine, one
 instruction per translation block, exec and interrupt logging, instruction-count timer) and
@@ -167,7 +171,7 @@ and the targets missed.
 
 | figure | value | test |
 |---|---|---|
-| bits per retired instruction, all sink bytes counted (ID bytes, sync frames, SYNC packets, padding), four cores running each kernel at once | crc32 0.272, fir 0.253, matmul 0.290, sort 0.252, fsm 0.814, memcpy 0.069, loop20k 0.204; **average 0.308** (target: under 2) | `top_kernels_m` |
+| bits per retired instruction, all sink bytes counted (ID bytes, sync frames, SYNC packets, padding), four cores running each kernel at once | crc32 0.271, fir 0.252, matmul 0.289, sort 0.252, fsm 0.814, memcpy 0.069, loop20k 0.202; **average 0.307** (target: under 2) | `top_kernels_<kernel>_m` (the mean of the seven) |
 | same, smallest configuration, one core | average 0.540 | `top_kernels_s` |
 | OVERFLOW packets, four cores at two retirements per cycle on the 20,000-instruction loop kernel, two bus encoders in master-operation transaction mode (MT) on the test plan's `dma_half` load | **0** (target: 0) | `top_noovf_mt_m` |
 | same with the two bus encoders in bus-state transaction mode (BT) | **0** (target: 0) | `top_noovf_bt_m` |
@@ -178,6 +182,8 @@ and the targets missed.
 | timestamp skew between a 450 MHz core domain and the 400 MHz trace domain | at most 5 ns | `ts_all_s5` |
 | halt latency: comparator hit on one core to the halt request at every core of its halt group, cycles of the slower clock, 450 MHz cores and 400 MHz system | **8.92** worst (target: 12); 7.95 with 200 MHz cores, 6.78 with 800 MHz cores | `ctm_latency_450_400_m`, `ctm_latency_200_400_m`, `ctm_latency_800_400_m` |
 | quiesce latency: last retirement to the core's QACCEPTn, sink draining, trace cycles | **31** worst (target: 32) over 40 quiesces; 36 in the smallest configuration | `pwr_latency_m`, `pwr_latency_s` |
+| RTL line and branch coverage, whole tree, both configurations merged (`FIGURE` lines of `make coverage`) | **99.7 %** of lines, **98.3 %** of branches, every unit at 90 % or more (target: 90 %) | `make coverage` |
+| mutants: one-line RTL faults drawn with `shuf`, 15 control, 15 datapath | **28 killed**, 2 waived as equivalent (at most 2 allowed), 0 survivors | `make mutants` |
 
 Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every unit timed by
 `make synth-unit` meets its clock (450 MHz core, 400 MHz system and trace), and `make synth`
