@@ -290,6 +290,15 @@ Design weaknesses
 Test-bench and tool limits
 --------------------------
 
+* The trigger tests cannot run many more rounds than listed: ``trig_seq`` with
+  ``+ROUNDS=40`` (main, seed 11) and ``trig_modes`` with ``+ROUNDS=16`` (both configurations,
+  seeds 11 and 12) stop on the tap checker's bound of 256 reads or writes in flight
+  (``idl_axi_tap_chk``), because the tests drive address handshakes on the taps that never get
+  a response. Tried while looking for stimulus for the ``trig_coverage`` bins not hit; these
+  runs are not in the test lists and their data is not counted.
+* Verilator 5.052 gives a coverpoint on an ``enum`` variable automatic bins over the whole
+  ``int`` range rather than one bin per enumerator; ``test_ctm_cov`` therefore lists its input
+  and output classes as explicit bins.
 * The Q-Channel rules checker (``qch_rules_chk``) requires every channel to leave reset in
   ``Q_RUN`` or ``Q_STOPPED``, the low-power interface's reset rule, while :doc:`pwr` (Reset)
   serves a ``QREQn`` that is low when reset is released as a request (the block leaves reset in
