@@ -61,9 +61,10 @@ runs, seeds, plusargs and pass rules are those of a build without it (:doc:`test
 time). ``TEST_COVERAGE=0 make test`` builds without line coverage (the data files then hold
 the covergroups and cover properties only, and ``make coverage-report`` fails).
 
-The script merges the data files into ``build/coverage_merged.dat`` with ``verilator_coverage
---write`` and writes an lcov file, ``build/coverage_merged.info``, for viewers. Its report has
-these sections:
+The script merges the data files of the listed runs (a file left by a run that is no longer
+listed is not counted) into ``build/coverage_merged.dat`` with ``verilator_coverage --write``
+and writes an lcov file, ``build/coverage_merged.info``, for viewers. Its report has these
+sections:
 
 * lines and branches per unit and in total;
 * lines and branches per file;

@@ -77,10 +77,18 @@ def missing_data(build, lists, name_filter):
     return [t["name"] for t in missing if t["status"] != "xfail"]
 
 
-def merge(build):
-    dats = sorted(glob.glob(os.path.join(ROOT, build, "*", "coverage", "*.dat")))
+def merge(build, lists, name_filter):
+    """Merges the data files of the listed runs only: a file left by a run that is no longer
+    listed (renamed, moved to another list) is not counted."""
+    import run_tests
+    tests = run_tests.read_lists(lists)
+    if name_filter:
+        tests = [t for t in tests if re.search(name_filter, t["name"])]
+    dats = [os.path.join(ROOT, build, t["config"], "coverage", t["name"] + ".dat")
+            for t in tests]
+    dats = sorted(d for d in dats if os.path.exists(d))
     if not dats:
-        fail("no coverage data files under %s/*/coverage" % build)
+        fail("no coverage data files of the listed runs under %s/*/coverage" % build)
     merged = os.path.join(ROOT, build, "coverage_merged.dat")
     cmd = ["verilator_coverage", "--write", merged] + dats
     if subprocess.call(cmd, cwd=ROOT) != 0 or not os.path.exists(merged):
@@ -458,7 +466,7 @@ def main():
     if not opts.no_run:
         suite_rc = run_suite(opts.build, opts.jobs, opts.lists, opts.keep_data, opts.filter)
     lost = missing_data(opts.build, opts.lists, opts.filter)
-    merged, ndat = merge(opts.build)
+    merged, ndat = merge(opts.build, opts.lists, opts.filter)
     points = parse_dat(merged)
     print("coverage: %d data files merged into %s, %d points" % (
         ndat, os.path.relpath(merged, ROOT), len(points)))
