@@ -285,18 +285,35 @@ Counters
 --------
 
 Four 32-bit down-counters. Counter c counts event ``CNT_CTRL.EVT`` while ``CNT_CTRL.EN`` is
-set and the unit is armed. State: ``CNT_VALUE`` and a done flag.
+set and the unit is armed. State: ``CNT_VALUE`` (V below) and a done flag. R is ``CNT_RELOAD``;
+V' is V with 0 acting as 1 (``V' = max(V, 1)``).
 
-* Arming (below) loads ``CNT_VALUE := CNT_RELOAD`` and clears done.
-* In a cycle where the counter counts, is not done and its event count is ``n > 0``: if
-  ``n >= CNT_VALUE`` the counter reaches its **terminal count** (TC): ``EVT_TC0 + c`` is present
-  in the next cycle's event vector, and ``CNT_VALUE := CNT_RELOAD`` if ``CNT_CTRL.RELOAD`` is set,
-  otherwise ``CNT_VALUE := 0`` and done is set (the counter stops until the next arm). Hits
-  beyond the one that reached the terminal count in that cycle are not carried over.
-  Otherwise ``CNT_VALUE := CNT_VALUE - n``.
-* So ``CNT_RELOAD = N`` gives a TC at the N-th event (N = 0 acts as 1), and with ``RELOAD``
-  set again every N events.
-* After reset: ``CNT_VALUE`` 0, done set.
+* Arming (below) loads ``V := R`` and clears done.
+* In a cycle where the counter counts, is not done and its event count is ``n > 0``:
+
+  * ``n < V'``: ``V := V - n``.
+  * ``n >= V'``: the counter reaches its **terminal count** (TC): ``EVT_TC0 + c`` is present in
+    the next cycle's event vector. V' of the cycle's n events complete the period; the other
+    ``x = n - V'`` events of that cycle are **carried** into the next period:
+
+    * ``CNT_CTRL.RELOAD`` set: ``V := R - x`` if ``x < R``, otherwise ``V := R``. The second case
+      needs ``R <= x``, a period no longer than the events that one cycle brings after a TC
+      (R = 1 or 0 with two hits, for example): a counter signals at most one TC per cycle, so
+      the further terminal counts those events complete in the same cycle are not signalled,
+      and those events are not carried.
+    * ``CNT_CTRL.RELOAD`` clear: ``V := 0`` and done is set; the counter stops until the next
+      arm and the x events are not counted.
+
+* So ``CNT_RELOAD = N`` gives a TC at the N-th event (N = 0 acts as 1), and with ``RELOAD`` set
+  again at events 2N, 3N, ...: the TC of period p is signalled after the cycle that brings the
+  event p N, also when that cycle brings more events (two retirements matching in one core
+  cycle, or several core cycles' hits in one system cycle). This is exact in every cycle whose
+  events after a TC are fewer than N, so always when N is larger than the most events one
+  system cycle can bring. Example: N = 3 and two hits per cycle: V goes 3, 1, then TC with
+  ``V := 2`` (one hit carried), then TC with ``V := 3``: TCs after events 3 and 6.
+* An arm in the same cycle takes precedence: the counter is loaded with R and the cycle's
+  events are not counted.
+* ``CNT_VALUE`` reads V. After reset: V 0, done set.
 
 Sequencer
 ---------
