@@ -271,9 +271,11 @@ Design weaknesses
 * ``idl_trig``: a slice's active flag covers the crossing of its last hit count only with the
   core clock at most twice the system clock (:doc:`trig`, Crossings); at a faster core clock a
   late count could be added after ``CMP_STATUS.ACTIVE`` reads 0 (it is still counted).
-* ``idl_trig``: a counter that reaches its terminal count does not carry over further hits of
-  the same cycle (:doc:`trig`, Counters), so a reloading counter fed by a comparator that hits
-  on both slots of a cycle can count fewer periods than hits divided by the period.
+* ``idl_trig``: a counter signals at most one terminal count per system cycle (:doc:`trig`,
+  Counters). A reloading counter whose ``CNT_RELOAD`` is not larger than the events that one
+  cycle brings past its terminal count (``CNT_RELOAD`` 0 or 1 with a comparator hitting on both
+  slots, for example) loses the further terminal counts of that cycle and the events past
+  them; with a larger ``CNT_RELOAD`` the events are carried and the periods are exact.
 * ``idl_sys_src``, its packetizer and the trigger unit's system-domain logic (registers,
   counters, sequencer) have no clock gate of their own: only the comparator slices stop
   their clocks when not selected. The power controller gates them only with the whole system

@@ -6,8 +6,8 @@
 //   cycle while armed. The trigger fires at most once per arm; firing disarms.
 // Latency: hits_i to the event stage 1 cycle; event stage to trig_o, seq_chg_o, counter
 //   values and state 1 cycle; a terminal count is in the vector 1 cycle after the counter
-//   update. arm_i acts at the edge that ends its cycle and takes precedence over every
-//   other update of that cycle.
+//   update; events past a terminal count carry into the reloaded count. arm_i acts at the
+//   edge that ends its cycle and takes precedence over every other update of that cycle.
 // Handshakes: none; trig_o and seq_chg_o are one-cycle registered pulses with their bytes.
 module idl_trig_seq
   import idl_pkg::*;
@@ -156,14 +156,27 @@ module idl_trig_seq
   logic [NUM_CNT-1:0]            done_q;
 
   for (genvar c = 0; c < NUM_CNT; c++) begin : g_cnt
-    logic [HSUM_W-1:0] n;       // events counted this cycle
-    logic              counts;  // the counter counts this cycle
-    logic              reach;   // n >= value: terminal count
+    logic [HSUM_W-1:0] n;         // events counted this cycle
+    logic              counts;    // the counter counts this cycle
+    logic              reach;     // n >= max(value, 1): terminal count
+    logic [HSUM_W-1:0] val_lo;    // max(value, 1), low bits (the high bits are 0 at a TC)
+    logic [HSUM_W-1:0] carry;     // events past the terminal count: n - max(value, 1)
+    logic              carry_ok;  // carry < reload: carried into the reloaded count
+    logic [CNT_W-1:0]  reload_nx; // value after a terminal count with reload
 
     assign n      = ev_count(cnt_cfg_i[c].evt, ev_hits_q, ev_pres);
     assign counts = armed_q && cnt_cfg_i[c].en && !done_q[c] && (n != '0);
-    // n is narrow: n >= value needs the value's high bits zero and a narrow compare.
+    // n is narrow: n >= value needs the value's high bits zero and a narrow compare (a
+    // value of 0 acts as 1 and is reached by any n > 0).
     assign reach  = (cnt_q[c][CNT_W-1:HSUM_W] == '0) && (cnt_q[c][HSUM_W-1:0] <= n);
+    assign val_lo = (cnt_q[c] == '0) ? HSUM_W'(1) : cnt_q[c][HSUM_W-1:0];
+    assign carry  = n - val_lo;
+
+    // The events past the terminal count start the next period (doc/trig.rst, Counters),
+    // unless they complete it too (reload <= carry): a counter signals one TC per cycle.
+    assign carry_ok  = (cnt_cfg_i[c].reload[CNT_W-1:HSUM_W] != '0)
+                       || (cnt_cfg_i[c].reload[HSUM_W-1:0] > carry);
+    assign reload_nx = carry_ok ? cnt_cfg_i[c].reload - CNT_W'(carry) : cnt_cfg_i[c].reload;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -177,7 +190,7 @@ module idl_trig_seq
       end else begin
         tc_q[c] <= counts && reach;
         if (counts && reach) begin
-          cnt_q[c]  <= cnt_cfg_i[c].reload_mode ? cnt_cfg_i[c].reload : '0;
+          cnt_q[c]  <= cnt_cfg_i[c].reload_mode ? reload_nx : '0;
           done_q[c] <= !cnt_cfg_i[c].reload_mode;
         end else if (counts) begin
           cnt_q[c] <= cnt_q[c] - CNT_W'(n);
