@@ -117,6 +117,13 @@ clock is the gate's ``clk_o``.
      - (inside)
      - ``core_gclk[i]``, ``sys_gclk``
      - the comparator slice is not selected (:doc:`trig`)
+   * - ``u_trig.g_core[i].u_in_reg.u_clk_gate``; ``u_trig.g_sys[k].g_in_own.u_in_reg.u_clk_gate``
+       (three or four taps) or ``u_trig.g_tap_reg.g_tap[j].g_ch[ch].u_in_reg.u_clk_gate`` (one
+       or two taps)
+     - (inside)
+     - ``core_gclk[i]``, ``sys_gclk``
+     - no comparator slice fed by that input register runs (:doc:`trig`, Input registers);
+       the register holds lane values only, so this gate is not opened by reset
 
 What stays on: ``jtag_tck_i`` (the TAP and the TCK side of the debug-access port are never
 gated by the block), and the always-on slices above, which run on the input clocks. What the

@@ -25,10 +25,13 @@ Files
    * - ``rtl/trig/idl_trig_pkg.sv``
      - event numbers, comparator modes and sources, register offsets and field positions
    * - ``rtl/trig/idl_trig.sv``
-     - unit top: the slices of every domain, their enable and status crossings, the hit
-       count receivers, the system-domain tap lane select
+     - unit top: the slices and input registers of every domain, their enable and status
+       crossings, the hit count receivers, the system-domain tap lane select
+   * - ``rtl/trig/idl_trig_in_reg.sv``
+     - input register of the lane values shared by the slices of one source, with its gate
    * - ``rtl/trig/idl_trig_cmp.sv``
-     - one comparator slice: input register, compare, hit register, hit counts, clock gate
+     - one comparator slice: lane valid register, compare, hit register, hit counts, clock
+       gate
    * - ``rtl/trig/idl_trig_regs.sv``
      - frame 5 registers, configuration lock, hit totals
    * - ``rtl/trig/idl_trig_seq.sv``
@@ -176,15 +179,20 @@ Comparator slice (``idl_trig_cmp``)
 
 One slice per comparator in each core domain (``NUM_CORES x 8`` slices, ``RETIRE_WIDTH``
 lanes each) and one per comparator in the system domain (one lane, fed by a multiplexer of
-the ``4 NUM_TAPS`` tap channels that ``SRC``/``IDX`` select). A slice's pipeline::
+the ``4 NUM_TAPS`` tap channels that ``SRC``/``IDX`` select). The lane values are registered
+outside the slices, once per source (Input registers, below); a slice registers only its
+lanes' valid bits. A slice's pipeline::
 
-   lane pins --(select)--> [input reg: valid, x] --compare A/B, mode--> [hit reg, hit counts]
-     (gated slice clock from the input register on)        |                 |
-                                                         hit pulse     Gray count per lane
-                                                                      (idl_sync_gray, core)
+   lane valid pins ----------> [valid reg] --+
+   lane value pins --> [input register] -----+--compare A/B, mode--> [hit reg, hit counts]
+     (shared by the slices of one source;           |                 |
+      its own gate, open while one of them runs)  hit pulse     Gray count per lane
+                                                                (idl_sync_gray, core)
 
-* **Stage 1, input register.** Each lane's valid bit, ANDed with the slice's run enable,
-  and its value (loaded only when the lane is valid: a datapath register with an enable).
+* **Stage 1, lane valid and input register.** Each lane's valid bit, ANDed with the slice's
+  run enable, in the slice; the lane's value in the input register of its source, loaded when
+  the lane is valid (a datapath register with an enable) at the same edge. A slice that sees a
+  valid lane after edge 0 therefore compares the value the lane had at edge 0.
 * **Stage 2, compare and register.** Per lane: ``x < A``, ``x == A``, ``x > B`` and the masked
   equality, the mode selects one; the lane hit is that result and the registered valid. The
   hit register is the OR over lanes (the pulse output); per lane a 4-bit hit count
@@ -193,21 +201,49 @@ the ``4 NUM_TAPS`` tap channels that ``SRC``/``IDX`` select). A slice's pipeline
   set, ``SRC = CSRC_PC`` and ``IDX = i``; the system slice while ``EN`` is set and ``SRC`` is
   1 to 4 with ``IDX < NUM_TAPS``. The select level is computed in the system domain and
   crosses into the core domain through ``idl_sync_2ff`` (2 to 3 core cycles): the
-  synchronized level is the slice's *run enable*. The input register takes lanes only while
-  the run enable is set, so a slice starts comparing only after the synchronized enable, and
+  synchronized level is the slice's *run enable*. The slice takes valid lanes only while
+  the run enable is set, so it starts comparing only after the synchronized enable, and
   stops taking lanes 2 to 3 core cycles after ``EN`` falls. (The system slice uses the select
   level directly, registered once.)
-* **Clock gate.** Stages 1 and 2 run on a clock from ``idl_clk_gate``, open while the slice
-  is in reset, while the run enable is set, and while a valid lane or a hit is still in the
-  pipeline (so the pipeline drains to invalid lanes and a low hit register before the gate
-  closes). A slice that is not selected therefore has a stopped clock and holds constant
-  outputs: ``hit`` low, counts unchanged. Only the enable synchronizer, the status flag and
-  the Gray register of the hit counts run on the free clock, and none of them changes while
-  the slice is idle.
+* **Clock gate.** The slice's stage 1 valid register and stage 2 run on a clock from
+  ``idl_clk_gate``, open while the slice is in reset, while the run enable is set, and while a
+  valid lane or a hit is still in the pipeline (so the pipeline drains to invalid lanes and a
+  low hit register before the gate closes). A slice that is not selected therefore has a
+  stopped clock and holds constant outputs: ``hit`` low, counts unchanged. Only the enable
+  synchronizer, the status flag and the Gray register of the hit counts run on the free clock,
+  and none of them changes while the slice is idle.
 * **Active flag.** A slice is *active* while its run enable is set, while its pipeline holds
   a valid lane or a hit, and for two further core cycles after that (the tail that covers the
   last hit count's crossing). The flag crosses back into the system domain through
   ``idl_sync_2ff``; ``CMP_STATUS.ACTIVE`` of comparator k is the OR of its slices' flags.
+
+Input registers
+---------------
+
+The values the slices compare are registered once per source, in ``idl_trig_in_reg``: a
+datapath register per lane, loaded when the lane is valid, on a clock from its own
+``idl_clk_gate`` that is open while at least one slice fed by it has its run enable set (the
+OR of those run enables, each a register on the same clock). A slice marks a lane valid only
+at an edge at which its own run enable was set, so at that edge the gate was open and the
+register took the lane's value: the compare sees the same value as with a register of its own,
+at the same edge, and the latency is unchanged. While no slice of a source runs, its input
+register's clock is stopped.
+
+* **Core domain i**: one register of the ``RETIRE_WIDTH`` slots' pcs, feeding the eight
+  slices of core i; its gate is open while any comparator selects core i (as seen through the
+  slices' synchronized run enables).
+* **System domain**: each of the eight slices compares one of the ``4 NUM_TAPS`` tap fields
+  (``araddr``, ``awaddr``, ``rdata``, ``wdata`` of each tap). Registering every tap's four fields
+  (``2 x 40 + 2 x 64 = 208`` bits per tap) takes fewer flip-flops than one 64-bit register per
+  slice (512 bits) only up to two taps. So with ``NUM_TAPS`` 1 or 2 (the smallest configuration)
+  each tap field has its own input register, open while a slice comparing that field runs,
+  and each slice selects its field behind the registers; with 3 or 4 taps (the main
+  configuration, 832 bits against 512) each slice keeps one input register of the field it
+  selects, open while that slice runs, and selects in front of it. In both cases the slice's
+  lane valid is the selected channel's handshake at the pins, registered in the slice.
+
+The slices' own gates are unchanged: stage 1's valid bits and stage 2 of a slice run only
+while that slice runs or drains.
 
 Configuration crossing (quasi-static)
 -------------------------------------

@@ -5,9 +5,11 @@ set io_fraction 0.3     ;# share of the period taken outside the unit at each po
 
 create_clock -name core_clk -period $clk_period [get_ports clk_i]
 
-# The retirement lanes come from the core's pins: the usual port budget.
+# The lane valid bits come from the core's pins, the lane values from the input register that
+# the core's eight slices share (idl_trig_in_reg, same clock; its fan-out to the eight slices
+# is outside this run): both take the usual port budget, conservatively for the values.
 set_input_delay  [expr {$clk_period * $io_fraction}] -clock core_clk \
-  [get_ports {lane_valid_i* lane_value_i*}]
+  [get_ports {lane_valid_i* in_value_i*}]
 set_output_delay [expr {$clk_period * $io_fraction}] -clock core_clk [all_outputs]
 
 # sel_i comes from a system-domain register into the slice's two-flop synchronizer: an

@@ -597,6 +597,12 @@ module tb_dts #(
   localparam int unsigned MON_BTE = 20;  // bus encoder j's gate: 20 + j
   localparam int unsigned MON_TRIGC = 32;  // comparator k of core i: 32 + 8 i + k
   localparam int unsigned MON_TRIGS = 64;  // comparator k of the system domain: 64 + k
+  localparam int unsigned MON_TRIGI = 72;  // trigger input register of core i: 72 + i
+  localparam int unsigned MON_TRIGT = 76;  // system trigger input registers: 76 + 4 j + ch
+                                           // (tap j, channel ch) or 76 + k (slice k)
+  // The trigger unit registers each tap's fields with one or two taps, else one field per
+  // system slice (doc/trig.rst, Input registers).
+  localparam bit TRIG_TAP_REG = (NT <= 2);
   wire [127:0] mon_clks;
   clk_mon u_clk_mon (.clks(mon_clks));
 
@@ -604,6 +610,8 @@ module tb_dts #(
     assign mon_clks[MON_CORE+i]  = core_clk[i];
     assign mon_clks[MON_CGCLK+i] = dut.core_gclk[i];
     assign mon_clks[MON_ITE+i]   = dut.g_core[i].u_core_trace.u_ite.u_clk_gate.clk_o;
+    assign mon_clks[MON_TRIGI+i] = dut.u_trig.g_core[i].u_in_reg.u_clk_gate.clk_o;
+    initial u_clk_mon.set_name(MON_TRIGI + i, $sformatf("trig_core%0d_in", i));
     for (genvar k = 0; k < NUM_CMP; k++) begin : g_cmp
       assign mon_clks[MON_TRIGC+8*i+k] = dut.u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate.clk_o;
       initial u_clk_mon.set_name(MON_TRIGC + 8 * i + k, $sformatf("trig_core%0d_cmp%0d", i, k));
@@ -625,6 +633,20 @@ module tb_dts #(
   for (genvar k = 0; k < NUM_CMP; k++) begin : g_mon_cmp
     assign mon_clks[MON_TRIGS+k] = dut.u_trig.g_sys[k].u_cmp.u_clk_gate.clk_o;
     initial u_clk_mon.set_name(MON_TRIGS + k, $sformatf("trig_sys_cmp%0d", k));
+  end
+  if (TRIG_TAP_REG) begin : g_mon_trig_tap
+    for (genvar j = 0; j < NT; j++) begin : g_tap
+      for (genvar ch = 0; ch < 4; ch++) begin : g_ch
+        assign mon_clks[MON_TRIGT+4*j+ch] =
+            dut.u_trig.g_tap_reg.g_tap[j].g_ch[ch].u_in_reg.u_clk_gate.clk_o;
+        initial u_clk_mon.set_name(MON_TRIGT + 4 * j + ch, $sformatf("trig_sys_in%0d_%0d", j, ch));
+      end
+    end
+  end else begin : g_mon_trig_own
+    for (genvar k = 0; k < NUM_CMP; k++) begin : g_cmp
+      assign mon_clks[MON_TRIGT+k] = dut.u_trig.g_sys[k].g_in_own.u_in_reg.u_clk_gate.clk_o;
+      initial u_clk_mon.set_name(MON_TRIGT + k, $sformatf("trig_sys_in%0d", k));
+    end
   end
   assign mon_clks[MON_SYS]   = sys_clk;
   assign mon_clks[MON_TRACE] = trace_clk;

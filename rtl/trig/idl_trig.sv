@@ -23,7 +23,10 @@ module idl_trig
   localparam int unsigned NC           = NUM_CORES,
   localparam int unsigned RW           = RETIRE_WIDTH,
   localparam int unsigned NT           = NUM_TAPS,
-  localparam int unsigned ITYPE_W      = $bits(itype_e)   // retirement instruction type
+  localparam int unsigned ITYPE_W      = $bits(itype_e),  // retirement instruction type
+  // Tap fields registered once per tap when that needs fewer flip-flops than one register
+  // per system slice (doc/trig.rst, Input registers).
+  localparam bit          TAP_REG      = NT * (2 * AXI_ADDR_W + 2 * AXI_DATA_W) < NUM_CMP * CMP_W
 ) (
   // system domain: clock, reset, DFT
   input  logic                               sys_clk_i,       // system clock
@@ -77,6 +80,9 @@ module idl_trig
   end
   if (NUM_TAPS < 1 || NUM_TAPS > MAX_TAPS) begin : g_check_taps
     $error("idl_trig: NUM_TAPS must be 1 to 4");
+  end
+  if (PC_W != CMP_W || AXI_ADDR_W > CMP_W || AXI_DATA_W > CMP_W) begin : g_check_widths
+    $error("idl_trig: a compared value must fit CMP_W, and a pc be CMP_W wide");
   end
   if (NC * RW * ((1 << HCNT_W) - 1) + 1 >= (1 << HSUM_W)) begin : g_check_hsum
     $error("idl_trig: HSUM_W cannot carry one cycle's hits");
@@ -163,7 +169,9 @@ module idl_trig
   logic [NC-1:0][NUM_CMP-1:0]                     core_active; // synchronized flags
 
   for (genvar i = 0; i < NC; i++) begin : g_core
-    logic [RW-1:0] lane_valid;  // retired instruction (not a trap slot)
+    logic [RW-1:0]            lane_valid;  // retired instruction (not a trap slot)
+    logic [RW-1:0][PC_W-1:0]  in_pc;       // slots' pcs, registered once for all slices
+    logic [NUM_CMP-1:0]       run_en;      // slices' run enables (core clock)
 
     always_comb begin
       for (int unsigned s = 0; s < RW; s++) begin
@@ -171,6 +179,21 @@ module idl_trig
                         && (itype_e'(rt_itype_i[i][s]) != ITYPE_INT);
       end
     end
+
+    // One register of the slots for the eight slices of this core, on a gate open while any
+    // of them runs: a slice sees a valid lane only at an edge at which its own run enable,
+    // and so this gate, was on.
+    idl_trig_in_reg #(
+      .LANES(RW),
+      .W    (PC_W)
+    ) u_in_reg (
+      .clk_i    (core_clk_i[i]),
+      .scan_en_i(scan_en_i),
+      .en_i     (|run_en),
+      .valid_i  (lane_valid),
+      .value_i  (rt_pc_i[i]),
+      .value_o  (in_pc)
+    );
 
     for (genvar k = 0; k < NUM_CMP; k++) begin : g_cmp
       logic [RW-1:0][HCNT_W-1:0] hcnt;
@@ -186,7 +209,8 @@ module idl_trig
         .sel_i       (sel_core_q[i][k]),
         .cfg_i       (cmp_cfg[k]),
         .lane_valid_i(lane_valid),
-        .lane_value_i(rt_pc_i[i]),
+        .in_value_i  (in_pc),
+        .run_en_o    (run_en[k]),
         .hit_o       (cmp_hit_core_o[i][k]),
         .hcnt_o      (hcnt),
         .active_o    (active)
@@ -225,49 +249,106 @@ module idl_trig
     end
   end
 
-  // ---- system-domain slices ------------------------------------------------------------
+  // ---- system-domain input registers and slices ----------------------------------------
+  // The tap values the slices compare are registered once, on gates open only while a slice
+  // that compares them runs. With few taps each tap's four compared fields are registered
+  // (TAP_REG, the smallest configuration: 4 NT fields of 40 or 64 bits) and each slice
+  // selects its field behind the register; with more taps that would take more flip-flops
+  // than one 64-bit register per slice, so each slice's selected field is registered
+  // instead (main configuration). A slice's lane valid is selected from the handshakes at
+  // the pins and registered in the slice in both cases.
+  logic [NUM_CMP-1:0]                       sys_run;  // system slices' run enables
+  logic [NT-1:0][NUM_TAP_CH-1:0]            tap_hs;   // handshake of each tap channel
+  logic [NT-1:0][NUM_TAP_CH-1:0][CMP_W-1:0] tap_val;  // its field at the pins, zero-extended
+  logic [NT-1:0][NUM_TAP_CH-1:0][CMP_W-1:0] fld_val;  // the field the slices select from
+
+  always_comb begin
+    for (int unsigned t = 0; t < NT; t++) begin
+      tap_hs[t][TCH_AR]  = tap_arvalid_i[t] && tap_arready_i[t];
+      tap_hs[t][TCH_AW]  = tap_awvalid_i[t] && tap_awready_i[t];
+      tap_hs[t][TCH_R]   = tap_rvalid_i[t] && tap_rready_i[t];
+      tap_hs[t][TCH_W]   = tap_wvalid_i[t] && tap_wready_i[t];
+      tap_val[t][TCH_AR] = CMP_W'(tap_araddr_i[t]);
+      tap_val[t][TCH_AW] = CMP_W'(tap_awaddr_i[t]);
+      tap_val[t][TCH_R]  = CMP_W'(tap_rdata_i[t]);
+      tap_val[t][TCH_W]  = CMP_W'(tap_wdata_i[t]);
+    end
+  end
+
+  if (TAP_REG) begin : g_tap_reg
+    for (genvar t = 0; t < NT; t++) begin : g_tap
+      for (genvar ch = 0; ch < NUM_TAP_CH; ch++) begin : g_ch
+        localparam int unsigned FW = tap_ch_w(ch);  // field width: address or data
+        logic          fld_run;  // a slice comparing this field runs
+        logic [FW-1:0] fld_q;
+
+        always_comb begin
+          fld_run = 1'b0;
+          for (int unsigned k = 0; k < NUM_CMP; k++) begin
+            if (sys_run[k] && (32'(cmp_idx[k]) == t) && (tap_ch(cmp_src[k]) == ch)) begin
+              fld_run = 1'b1;
+            end
+          end
+        end
+
+        idl_trig_in_reg #(
+          .LANES(1),
+          .W    (FW)
+        ) u_in_reg (
+          .clk_i    (sys_clk_i),
+          .scan_en_i(scan_en_i),
+          .en_i     (fld_run),
+          .valid_i  (tap_hs[t][ch]),
+          .value_i  (tap_val[t][ch][FW-1:0]),
+          .value_o  (fld_q)
+        );
+
+        assign fld_val[t][ch] = CMP_W'(fld_q);
+      end
+    end
+  end else begin : g_tap_pins
+    assign fld_val = tap_val;
+  end
+
   logic [NUM_CMP-1:0] sys_active;
 
   for (genvar k = 0; k < NUM_CMP; k++) begin : g_sys
-    logic             lane_valid;
-    logic [CMP_W-1:0] lane_value;
-    logic [CIDX_W-1:0] j;
-    logic             unused_hcnt;
+    logic                   lane_valid;
+    logic [CMP_W-1:0]       lane_value;  // selected field: registered (TAP_REG) or pins
+    logic [CMP_W-1:0]       in_value;    // registered value the slice compares
+    logic                   unused_hcnt;
     logic [0:0][HCNT_W-1:0] hcnt;
 
-    assign j = cmp_idx[k];
-
     // Channel select from quasi-static configuration (same domain); an index at or above
-    // NUM_TAPS is never selected (sel_sys is low), so the index is only clamped here.
+    // NUM_TAPS or a source that is no tap channel is never selected (sel_sys is low), so the
+    // select only has to stay in range here.
     always_comb begin
       lane_valid = 1'b0;
       lane_value = '0;
       for (int unsigned t = 0; t < NT; t++) begin
-        if (32'(j) == t) begin
-          unique case (cmp_src[k])
-            CSRC_AR: begin
-              lane_valid = tap_arvalid_i[t] && tap_arready_i[t];
-              lane_value = CMP_W'(tap_araddr_i[t]);
-            end
-            CSRC_AW: begin
-              lane_valid = tap_awvalid_i[t] && tap_awready_i[t];
-              lane_value = CMP_W'(tap_awaddr_i[t]);
-            end
-            CSRC_R: begin
-              lane_valid = tap_rvalid_i[t] && tap_rready_i[t];
-              lane_value = CMP_W'(tap_rdata_i[t]);
-            end
-            CSRC_W: begin
-              lane_valid = tap_wvalid_i[t] && tap_wready_i[t];
-              lane_value = CMP_W'(tap_wdata_i[t]);
-            end
-            default: begin
-              lane_valid = 1'b0;
-              lane_value = '0;
-            end
-          endcase
+        for (int unsigned ch = 0; ch < NUM_TAP_CH; ch++) begin
+          if ((32'(cmp_idx[k]) == t) && (tap_ch(cmp_src[k]) == ch)) begin
+            lane_valid = tap_hs[t][ch];
+            lane_value = fld_val[t][ch];
+          end
         end
       end
+    end
+
+    if (TAP_REG) begin : g_in_shared
+      assign in_value = lane_value;
+    end else begin : g_in_own
+      idl_trig_in_reg #(
+        .LANES(1),
+        .W    (CMP_W)
+      ) u_in_reg (
+        .clk_i    (sys_clk_i),
+        .scan_en_i(scan_en_i),
+        .en_i     (sys_run[k]),
+        .valid_i  (lane_valid),
+        .value_i  (lane_value),
+        .value_o  (in_value)
+      );
     end
 
     idl_trig_cmp #(
@@ -280,7 +361,8 @@ module idl_trig
       .sel_i       (sel_sys[k]),
       .cfg_i       (cmp_cfg[k]),
       .lane_valid_i(lane_valid),
-      .lane_value_i(lane_value),
+      .in_value_i  (in_value),
+      .run_en_o    (sys_run[k]),
       .hit_o       (cmp_hit_sys_o[k]),
       .hcnt_o      (hcnt),
       .active_o    (sys_active[k])

@@ -1,16 +1,18 @@
 // idl_trig_cmp: one comparator slice of the trigger unit, in the clock domain of its source.
 // Function: the run enable is sel_i through idl_sync_2ff (SYNC_EN = 1, core slice) or
 //   sel_i registered once (SYNC_EN = 0, system slice). Stage 1 registers each lane's valid
-//   (ANDed with the run enable) and its value (loaded only for a valid lane). Stage 2
-//   compares each lane against the quasi-static configuration (doc/trig.rst, match modes),
-//   registers the OR of the lane hits as hit_o and adds each lane's hit to its 4-bit hit
-//   count (modulo 16). Stages 1 and 2 run on a gated clock that is open in reset, while the
-//   run enable is set and while the pipeline still holds a valid lane or a hit.
+//   ANDed with the run enable; the lane values are registered at the same edge outside the
+//   slice, in an idl_trig_in_reg shared by the slices of one source, whose gate run_en_o
+//   holds open. Stage 2 compares each valid lane against the quasi-static configuration
+//   (doc/trig.rst, match modes), registers the OR of the lane hits as hit_o and adds each
+//   lane's hit to its 4-bit hit count (modulo 16). Stages 1 and 2 run on a gated clock that
+//   is open in reset, while the run enable is set and while the pipeline holds a lane or a hit.
 // Latency: lane pins sampled at edge 0, hit_o and the counts change at edge 1 (two source
 //   cycles); the run enable follows sel_i after 2 to 3 cycles (SYNC_EN) or 1.
 // Handshakes: none. cfg_i is quasi-static: it must not change while active_o is high or
 //   sel_i is high (idl_trig_regs locks it), and it changes at least two cycles before the
-//   run enable rises.
+//   run enable rises. in_value_i must hold, after every edge at which lane_valid_i[l] and
+//   run_en_o are high, the value of lane l at that edge (the shared input register).
 // active_o: registered; high while the run enable is set, the pipeline holds a lane or a
 //   hit, and CMP_TAIL cycles after the last hit, so it covers the Gray crossing of the last
 //   count (doc/trig.rst, Crossings).
@@ -30,8 +32,9 @@ module idl_trig_cmp
   input  cmp_cfg_t                          cfg_i,         // mode, A, B
   // lanes (source domain)
   input  logic [LANES-1:0]                  lane_valid_i,  // lane holds a value to compare
-  input  logic [LANES-1:0][CMP_W-1:0]       lane_value_i,  // value of the lane
+  input  logic [LANES-1:0][CMP_W-1:0]       in_value_i,    // lane values, registered
   // results (source domain)
+  output logic                              run_en_o,      // run enable: input register on
   output logic                              hit_o,         // pulse: at least one lane hit
   output logic [LANES-1:0][HCNT_W-1:0]      hcnt_o,        // hit count per lane, modulo 16
   output logic                              active_o       // running or draining
@@ -41,7 +44,6 @@ module idl_trig_cmp
   logic                         gclk;         // gated slice clock
   logic                         gate_en;      // clock-gate enable
   logic [LANES-1:0]             in_vld_q;     // stage 1: lane valid
-  logic [LANES-1:0][CMP_W-1:0]  in_val_q;     // stage 1: lane value (datapath)
   logic [LANES-1:0]             lane_hit;     // stage 2 compare result
   logic                         hit_q;
   logic [LANES-1:0][HCNT_W-1:0] hcnt_q;
@@ -87,20 +89,12 @@ module idl_trig_cmp
     .clk_o    (gclk)
   );
 
-  // ---- stage 1: input register -----------------------------------------------------------
+  // ---- stage 1: lane valid (the values are in the shared input register) ---------------
   always_ff @(posedge gclk) begin
     if (!rst_ni) begin
       in_vld_q <= '0;
     end else begin
       in_vld_q <= lane_valid_i & {LANES{run_en}};
-    end
-  end
-
-  for (genvar l = 0; l < LANES; l++) begin : g_in_val
-    always_ff @(posedge gclk) begin
-      if (lane_valid_i[l] && run_en) begin
-        in_val_q[l] <= lane_value_i[l];
-      end
     end
   end
 
@@ -113,10 +107,10 @@ module idl_trig_cmp
     logic mask_eq;  // (x & B) == (A & B)
     logic match;
 
-    assign lt_a    = in_val_q[l] < cfg_i.a;
-    assign eq_a    = in_val_q[l] == cfg_i.a;
-    assign gt_b    = in_val_q[l] > cfg_i.b;
-    assign mask_eq = ((in_val_q[l] ^ cfg_i.a) & cfg_i.b) == '0;
+    assign lt_a    = in_value_i[l] < cfg_i.a;
+    assign eq_a    = in_value_i[l] == cfg_i.a;
+    assign gt_b    = in_value_i[l] > cfg_i.b;
+    assign mask_eq = ((in_value_i[l] ^ cfg_i.a) & cfg_i.b) == '0;
 
     always_comb begin
       unique case (cfg_i.mode)
@@ -161,6 +155,7 @@ module idl_trig_cmp
     end
   end
 
+  assign run_en_o = run_en;
   assign hit_o    = hit_q;
   assign hcnt_o   = hcnt_q;
   assign active_o = active_q;

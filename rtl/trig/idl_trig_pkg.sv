@@ -31,6 +31,29 @@ package idl_trig_pkg;
     CSRC_W  = 3'd4   // write-data handshake of tap IDX; 5 to 7 reserved: nothing
   } cmp_src_e;
 
+  // Tap channels a system slice can compare, as indices of a tap's input registers.
+  localparam int unsigned NUM_TAP_CH = 4;
+  localparam int unsigned TCH_AR     = 0;  // araddr
+  localparam int unsigned TCH_AW     = 1;  // awaddr
+  localparam int unsigned TCH_R      = 2;  // rdata
+  localparam int unsigned TCH_W      = 3;  // wdata
+
+  // The tap channel a source compares; NUM_TAP_CH for a source that is no tap channel.
+  function automatic int unsigned tap_ch(cmp_src_e src);
+    unique case (src)
+      CSRC_AR: return TCH_AR;
+      CSRC_AW: return TCH_AW;
+      CSRC_R:  return TCH_R;
+      CSRC_W:  return TCH_W;
+      default: return NUM_TAP_CH;
+    endcase
+  endfunction
+
+  // Width of a tap channel's compared field: an address or a data beat.
+  function automatic int unsigned tap_ch_w(int unsigned ch);
+    return (ch == TCH_AR || ch == TCH_AW) ? AXI_ADDR_W : AXI_DATA_W;
+  endfunction
+
   // Quasi-static configuration of one comparator as the slices read it.
   typedef struct packed {
     cmp_mode_e          mode;
