@@ -276,10 +276,20 @@ completions of that cycle). A response of ID ``x``:
 
 An untracked start whose ID has no table entry takes the lowest free one. When the table is
 full (more IDs with untracked transactions than entries), or the ID's count is at 255, the
-start goes to one **overflow count** (255 at most) instead, which records no ID: while it is
-nonzero every start of the direction is untracked, so no tracked entry can be younger than an
-untracked transaction of unknown ID, and a response with neither a tracked entry nor a table
-entry is taken for such a transaction rather than flagged as an orphan. Tracking resumes when
+start goes to one **overflow count** (255 at most) instead. The table, like the tracked
+tables (Allocation above), is taken as it was before the completions of the start's cycle:
+
+* an entry that the last untracked completion of its ID frees in cycle ``u`` is free for
+  another ID from cycle ``u + 1``; a start of a new ID in cycle ``u`` that finds no other free
+  entry goes to the overflow count;
+* a start of the same ID in cycle ``u`` keeps that entry (its count stays 1);
+* the ID's count at 255 and the overflow count at 255 are also taken before that cycle's
+  completion (a start that finds the overflow count at 255 is counted nowhere).
+
+The overflow count records no ID: while it is nonzero every start of the direction is
+untracked, so no tracked entry can be younger than an untracked transaction of unknown ID,
+and a response with neither a tracked entry nor a table entry is taken for such a
+transaction rather than flagged as an orphan. Tracking resumes when
 the overflow count drains. So the tracker follows every transaction it has room for, and
 responses are attributed exactly, as long as no more than ``max(MAX_OUTSTANDING, 4)`` IDs have
 untracked transactions at once.

@@ -388,9 +388,9 @@ control entry popped with its last step):
 * ``make lint`` (Verilator ``-Wall`` and slang on both shipped configurations, Verible format
   check) and ``make elab`` (Yosys, both configurations): clean.
 * The unit bench ``tb_bte`` (``dv/bte/tests.list``), both configurations: 17 of 18 runs pass;
-  ``bte_tablefull_smallest`` is listed in :doc:`known_issues` (the reference model's copy of
-  the tracker rules, exposed once the earlier builder's overflows no longer dropped the cycles
-  in question). The new ``bte_rate_*`` runs check the rate with the message link always ready;
+  ``bte_tablefull_smallest`` failed on the reference model's copy of the tracker rules
+  (exposed once the earlier builder's overflows no longer dropped the cycles in question) and
+  passes since that copy was corrected (:doc:`testplan`, Bus trace encoder). The new ``bte_rate_*`` runs check the rate with the message link always ready;
   the earlier builder overflowed 179 times on ``bte_rate_main``.
 * The top-level bus runs (``dv/bus/tests.list``, both configurations) and
   ``top_(discovery|reset|random_s1)``: all pass; ``top_noovf_bt_m`` meets the no-overflow

@@ -431,9 +431,3 @@ Known failing tests
   ``top_wrap_s_fsm`` runs the same test on ``fsm`` with ``ITE_SYNC_PERIOD`` 64, which wraps
   the sink with ``SYNC_START`` packets inside it, and passes (``+PROG=fsm`` at the default
   period leaves no ``SYNC_START`` in the 4 KiB).
-* ``bte_tablefull_smallest`` (``tb_bte``, xfail): the reference model's copy of the tracker
-  rules (``bte_model``) takes a write start as tracked where the tracker, and the tracker
-  scoreboard ``trk_sb`` that checks its events every cycle, take it as untracked (four
-  entries, untracked-ID table overflowed), so the model expects a ``CYC`` record without the
-  write-untracked mark. The run passed while the earlier message builder's overflows dropped
-  those cycles; not yet explained.

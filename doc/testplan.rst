@@ -711,16 +711,18 @@ Cover points (``dv/bte/bte_cov.sv``, printed as ``COVER`` lines): mode transitio
 to, forced), tracker occupancy per direction (0, 1 to 3, 4 to 15, 16), untracked starts and
 orphans per direction, out-of-order completions, size-of of the four difference fields (0 to
 8 bytes), dictionary hits and misses per address channel, messages by type and length.
-Run: ``python3 dv/run_tests.py --filter bte_`` on both configurations: 18 runs, 17 pass and
-``bte_tablefull_smallest`` fails as listed in :doc:`known_issues`, about a second each. With
+Run: ``python3 dv/run_tests.py --lists dv/bte/tests.list`` on both configurations: 18 runs,
+all pass, about a second each. With
 the message builder taking one group and handing over up to one message per cycle, the
 agent's default load overflows in 2 of the 10 ``modes`` epochs (before: in every mode except
 ``BMODE_MT`` without data capture), so most epochs are now checked with no overflow, every
 transaction whole; ``rate`` overflowed 179 times with the earlier builder. ``filter`` and
 ``tablefull`` (smallest) passed only while those overflows dropped the cycles that expose
 them: ``filter`` now compares the transactions open while a filter is in effect by the
-model's record check only; ``tablefull`` in the smallest configuration fails on an untracked
-mark that the model's copy of the tracker rules does not expect.
+model's record check only; ``tablefull`` in the smallest configuration failed on an untracked
+mark that the model's copy of the tracker rules did not expect, and passes since the model
+takes the untracked-ID table as it was before the cycle's completions, as the tracker and
+``trk_sb`` do (:doc:`axi_tracker`, Full table and untracked transactions).
 
 
 Debug access

@@ -55,6 +55,13 @@ class bte_model;
     int unsigned                skip;
   } wr_ent_t;
 
+  // Where an untracked start is counted (untracked-ID table).
+  typedef enum int {
+    UT_ENTRY,  // its ID's entry, or a free one
+    UT_OVF,    // the overflow count
+    UT_NONE    // nowhere: the overflow count is at 255
+  } ut_dest_e;
+
   int unsigned dict_entries;
   int unsigned max_out;
   string       name;
@@ -255,11 +262,28 @@ class bte_model;
     return (max_out > 4) ? max_out : 4;
   endfunction
 
-  // An untracked start of ID id: into the untracked-ID table, else the overflow count.
-  protected function void ut_add(int d, bit [7:0] id);
-    if (ut_cnt[d].exists(id) && ut_cnt[d][id] < 255) ut_cnt[d][id]++;
-    else if (!ut_cnt[d].exists(id) && ut_cnt[d].num() < ut_size()) ut_cnt[d][id] = 1;
-    else if (ut_ovf[d] < 255) ut_ovf[d]++;
+  // Where an untracked start of ID id goes: its ID's entry (count below 255), else a free
+  // entry, else the overflow count (below 255), else nowhere. Decided on the table as it was
+  // before the completions of the start's cycle (doc/axi_tracker.rst, Full table): an entry
+  // that a completion of the same cycle frees is not free for it.
+  protected function ut_dest_e ut_dest(int d, bit [7:0] id);
+    if (ut_cnt[d].exists(id) && ut_cnt[d][id] < 255) return UT_ENTRY;
+    if (!ut_cnt[d].exists(id) && ut_cnt[d].num() < ut_size()) return UT_ENTRY;
+    if (ut_ovf[d] < 255) return UT_OVF;
+    return UT_NONE;
+  endfunction
+
+  // An untracked start of ID id, counted where ut_dest chose before the cycle's completions
+  // (the ID's entry is there again if a completion of the cycle emptied it).
+  protected function void ut_add(int d, bit [7:0] id, ut_dest_e dest);
+    case (dest)
+      UT_ENTRY: begin
+        if (ut_cnt[d].exists(id)) ut_cnt[d][id]++;
+        else ut_cnt[d][id] = 1;
+      end
+      UT_OVF:  ut_ovf[d]++;
+      default: ;
+    endcase
   endfunction
 
   // The untracked transaction of ID id that a last beat or B completes.
@@ -287,6 +311,8 @@ class bte_model;
     bit ar_hs = c.arvalid && c.arready;
     bit aw_trk = aw_hs && wr_tab.size() < max_out && ut_ovf[WR] == 0;
     bit ar_trk = ar_hs && rd_tab.size() < max_out && ut_ovf[RD] == 0;
+    ut_dest_e aw_dest = ut_dest(WR, c.aw.id);
+    ut_dest_e ar_dest = ut_dest(RD, c.ar.id);
     marks = '0;
     rc_resp = c.rresp;
     if (c.wvalid && c.wready) w_open = !c.wlast;
@@ -347,7 +373,8 @@ class bte_model;
       end
     end
     if (ut_ovf[RD] == 0) ovf_open = 0;
-    // starts: tracked decided before this cycle's completions, skip counts after them
+    // starts: tracked and the untracked-ID table place decided before this cycle's
+    // completions, skip counts after them
     if (aw_hs) begin
       if (aw_trk) begin
         wr_ent_t w;
@@ -355,7 +382,7 @@ class bte_model;
         w.skip = ut_cnt[WR].exists(c.aw.id) ? ut_cnt[WR][c.aw.id] : 0;
         wr_tab.push_back(w);
       end else begin
-        ut_add(WR, c.aw.id);
+        ut_add(WR, c.aw.id, aw_dest);
         marks[0] = 1;
       end
     end
@@ -368,7 +395,7 @@ class bte_model;
       r.skip = ut_cnt[RD].exists(c.ar.id) ? ut_cnt[RD][c.ar.id] : 0;
       if (ar_trk) rd_tab.push_back(r);
       else begin
-        ut_add(RD, c.ar.id);
+        ut_add(RD, c.ar.id, ar_dest);
         rd_untrk_q.push_back(r);
         marks[1] = 1;
       end
