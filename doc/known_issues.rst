@@ -262,12 +262,13 @@ Design weaknesses
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+110.9 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
-* ``idl_trig``: each of the ``NUM_CORES x 8`` core-domain comparator slices registers its own
-  copy of the retirement slots (about 4,100 flops in main, 1,597 cells per slice and 77,624
-  cells for the whole unit before placement, ``make synth-unit UNIT="trig trig_cmp"``), so
-  that a slice that is not selected has a
-  stopped clock; one shared input register per core would be smaller but clocked whenever any
-  comparator watches that core.
+* ``idl_trig``: the retirement slots are registered once per core domain for its eight
+  comparator slices, but in main (three or four taps) each of the eight system-domain slices
+  still registers the 64-bit field it selects: registering every tap's four fields once would
+  take 832 flip-flops against these 512 (:doc:`trig`, Input registers). The unit is 65,779
+  cells and 4,845 flip-flops in main before placement (77,475 and 8,429 with a copy per
+  slice), ``make synth-unit UNIT="trig trig_cmp"``; most of it is now the slices' compare
+  logic (1,132 cells per two-lane slice alone, 16 of them flip-flops).
 * ``idl_trig``: a slice's active flag covers the crossing of its last hit count only with the
   core clock at most twice the system clock (:doc:`trig`, Crossings); at a faster core clock a
   late count could be added after ``CMP_STATUS.ACTIVE`` reads 0 (it is still counted).

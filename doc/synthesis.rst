@@ -387,6 +387,22 @@ repeated (``make synth-unit``, ``CONFIG=main``, WC, same settings as above):
   575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion takes about 550 ps at the slow
   corner, so both cells convert in one stage (:doc:`common_cells`).
 
+Trigger unit
+^^^^^^^^^^^^
+
+``make synth-unit UNIT="trig trig_cmp"`` with ``CONFIG=main`` and ``CONFIG=smallest``, same
+settings, before and after the comparator slices' lane values moved into input registers
+shared per source (:doc:`trig`, Input registers and What was run, where the full table is):
+
+* before, ``rtl/`` of commit ``e8c9b39``: ``idl_trig`` main 77,475 cells (8,429 flip-flops),
+  10,496.9 um2, WC worst slack +899.9 ps (input to register), register to register
+  +1,343.4 ps; smallest 26,741 cells (3,201), 3,555.9 um2, +1,016.0 ps;
+* after, ``rtl/`` of commit ``a075eb4``: main 65,779 cells (4,845), 8,456.8 um2, +848.9 ps
+  (input to register), register to register +1,339.5 ps; smallest 25,897 cells (2,449),
+  3,273.0 um2, +895.0 ps, register to register +1,382.5 ps;
+* ``idl_trig_cmp`` (2 lanes) 1,631 cells before, 1,132 after (its compare now starts at the
+  ``in_value_i`` port, +958.6 ps with 30 % of the period as input delay); 1 lane 823 and 593.
+
 Whole design (make synth)
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 

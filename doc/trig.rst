@@ -560,17 +560,75 @@ What was run
   main pass on this RTL with the bound checkers on. They found one fault, fixed: a lane's
   hit-count delta was widened before its modulo-16 subtraction, so a count that wrapped
   added a wrong delta.
-* ``make synth-unit UNIT="trig trig_cmp"`` (main configuration, before placement, ASAP7):
+* Input registers shared per source and the counters' carry: ``make lint`` and ``make elab``
+  in both configurations (clean); the runs of ``dv/trig/tests.list`` and ``ctm_latency_*``
+  (``dv/ctm/tests.list``), ``python3 dv/run_tests.py -j 3``, all pass except ``trig_seq_m``,
+  which fails on the carry: ``dv/model/sys_model.sv`` still drops the events past a terminal
+  count (round 0: ``CNT_VALUE_0`` 1, model 2). With the model's counter changed to the rule of
+  Counters in a working copy (not committed: the model belongs to the tests' author), every
+  ``trig_*`` run passes. Halt latency unchanged: 8.92, 7.95, 6.78 and 8.89 cycles of the
+  slower clock (``ctm_latency_450_400_m``, ``_200_400_m``, ``_800_400_m``, ``_450_400_s``).
+* ``make synth-unit UNIT="trig trig_cmp"`` (``CONFIG=main``, then ``CONFIG=smallest``), before
+  placement, ASAP7, WC figures after the floorplan step (the same as after synthesis). Before:
+  ``rtl/`` of commit ``e8c9b39`` (each slice with its own input register); after: ``rtl/`` of
+  commit ``a075eb4`` (shared input registers, counter carry), no uncommitted change under
+  ``rtl/``.
 
-  * ``idl_trig`` (``NUM_CORES`` 4, ``RETIRE_WIDTH`` 2, ``NUM_TAPS`` 4, all 40 slices):
-    77,624 cells (8,429 flip-flops, 40 clock-gate latches), 10,503 um2; WC worst slack
-    +879.7 ps (a slice's synchronized select into its clock-gate latch), register to
-    register +1,341.3 ps (the quasi-static configuration into a core slice's compare and hit
-    count, bounded by one core period), input to register +952.0 ps (register bus into a
-    comparator register); BC setup +1,000.3 ps; hold (ideal clock) +37.1 ps WC, +17.3 ps BC;
-    the same after the floorplan step.
-  * ``idl_trig_cmp`` alone (2 lanes, 450 MHz): 1,597 cells, 207.1 um2; WC worst slack
-    +879.5 ps (clock-gate enable), register to register +1,519.2 ps (compare and hit count),
-    input to register +1,382.5 ps.
+  .. list-table::
+     :header-rows: 1
 
+     * - Unit, configuration
+       - Cells (flip-flops, clock gates), area
+       - WC worst slack
+       - WC register to register
+       - BC worst; hold WC, BC
+     * - ``idl_trig`` main, before
+       - 77,475 (8,429, 40), 10,496.9 um2
+       - +899.9 (``reg_addr_i`` into a comparator configuration register)
+       - +1,343.4 (configuration into a core slice's hit count)
+       - +1,350.0; +97.2, +48.4
+     * - ``idl_trig`` main, after
+       - 65,779 (4,845, 52), 8,456.8 um2
+       - +848.9 (``reg_addr_i`` into a ``CMP_HITS`` register)
+       - +1,339.5 (configuration into a core slice's hit count)
+       - +1,317.8; +96.4, +47.8
+     * - ``idl_trig`` smallest, before
+       - 26,741 (3,201, 16), 3,555.9 um2
+       - +1,016.0 (``reg_addr_i`` into a ``CMP_HITS`` register)
+       - +1,487.1 (a slice's input register into its hit count)
+       - +1,401.7; +97.6, +48.5
+     * - ``idl_trig`` smallest, after
+       - 25,897 (2,449, 21), 3,273.0 um2
+       - +895.0 (``reg_addr_i`` into a counter, through the arm)
+       - +1,382.5 (the core's shared input register into a slice's hit count)
+       - +1,345.8; +96.2, +47.7
+     * - ``idl_trig_cmp`` 2 lanes, before
+       - 1,631 (144, 1), 210.3 um2
+       - +1,382.5 (``lane_valid_i`` into the value register's enable)
+       - +1,573.2 (compare and hit count)
+       - +1,472.7; +8.2, +3.8
+     * - ``idl_trig_cmp`` 2 lanes, after
+       - 1,132 (16, 1), 130.9 um2
+       - +958.6 (``in_value_i`` into a hit count)
+       - +1,825.2
+       - +1,267.3; +8.2, +3.8
+     * - ``idl_trig_cmp`` 1 lane, before
+       - 823 (75, 1), 105.0 um2
+       - +1,386.4 (``lane_valid_i`` into the value register's enable)
+       - +1,556.7 (compare and hit count)
+       - +1,474.0; +8.2, +3.8
+     * - ``idl_trig_cmp`` 1 lane, after
+       - 593 (11, 1), 66.5 um2
+       - +989.1 (``in_value_i`` into a hit count)
+       - +1,930.9
+       - +1,290.6; +8.2, +3.8
+
+  Since the slice no longer holds the value register, the compare of ``idl_trig_cmp`` alone
+  starts at its ``in_value_i`` port with 30 % of the period as input delay (conservative: in
+  the unit it starts at the shared register, timed in the ``idl_trig`` rows). In the
+  smallest configuration the shared registers replace 1,024 flip-flops by 272 (the core's 64
+  and the tap's four fields, 208) and the unit shrinks by 8 % in area; in main the 32 core
+  slices' 4,096 value flip-flops become 512 and the area falls by 19 %, while the system
+  slices keep one register each (Input registers). An earlier run of ``idl_trig`` in main
+  on the tree before the cross-trigger and power units gave 77,624 cells and +879.7 ps.
   Placement, clock tree and routing were not run.

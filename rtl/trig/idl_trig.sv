@@ -1,7 +1,9 @@
 // idl_trig: trigger unit: eight comparators, four counters, a four-state sequencer and the
 //   trigger output (doc/trig.rst). Frame 5, counters and sequencer in the system domain.
 // Function: per comparator one idl_trig_cmp slice in each core domain (retirement slots,
-//   both lanes) and one in the system domain (the tap channel SRC/IDX selects). The select
+//   both lanes) and one in the system domain (the tap channel SRC/IDX selects). The lane
+//   values are registered once per core domain and, with TAP_REG, once per tap field (else
+//   once per system slice) in idl_trig_in_reg, gated while a slice it feeds runs. The select
 //   of a core slice is registered in the system domain and synchronized in the slice; its
 //   per-lane hit counts cross back through idl_sync_gray and its active flag through
 //   idl_sync_2ff. The system side adds the count deltas and the system slice's hit into one
