@@ -572,7 +572,7 @@ What was run
   placement, ASAP7, WC figures after the floorplan step (the same as after synthesis). Before:
   ``rtl/`` of commit ``e8c9b39`` (each slice with its own input register); after: ``rtl/`` of
   commit ``a075eb4`` (shared input registers, counter carry), no uncommitted change under
-  ``rtl/``.
+  ``rtl/`` (the next change under ``rtl/``, ``5da090b``, is a comment).
 
   .. list-table::
      :header-rows: 1
