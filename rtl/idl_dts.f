@@ -27,4 +27,11 @@ rtl/top/idl_core_trace.sv
 rtl/top/idl_sys_trace.sv
 rtl/top/idl_tap_trace.sv
 rtl/top/idl_reg_top.sv
+rtl/top/idl_core_dom.sv
+rtl/top/idl_tap_dom.sv
+rtl/top/idl_trace_dom.sv
+rtl/top/idl_ctrl_dom.sv
+rtl/top/idl_msink_dom.sv
+rtl/top/idl_dbg_dom.sv
+rtl/top/idl_sys_dom.sv
 rtl/top/idl_dts.sv

@@ -1,7 +1,8 @@
 // bus_rate_mon: rate monitor of each tap's trace path in tb_dts (bound into tb_dts by
 // dv/bus/bind_bus_rate.sv). It reaches the encoder's buffer writer and message link, the
-// packetizer and the dual-clock FIFO of dut.g_tap[j].u_tap_trace by hierarchical name and
-// counts, while bus_rate_pkg::on, what bus_rate_pkg lists. Observation only; a rename of those
+// packetizer and the dual-clock FIFO of each tap's idl_tap_trace
+// (dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace) by hierarchical name and counts, while
+// bus_rate_pkg::on, what bus_rate_pkg lists. Observation only; a rename of those
 // nets stops the build of tb_dts.
 module bus_rate_mon #(
   parameter int unsigned NT = 4  // taps
@@ -22,17 +23,20 @@ module bus_rate_mon #(
   logic [NT-1:0]      f_ready;
 
   for (genvar j = 0; j < NT; j++) begin : g_tap
-    assign g_act[j]     = tb_dts.dut.g_tap[j].u_tap_trace.u_bte.u_buf.g_act_i;
-    assign n_ent[j]     = 4'(tb_dts.dut.g_tap[j].u_tap_trace.u_bte.u_buf.n_ent);
-    assign drop[j]      = tb_dts.dut.g_tap[j].u_tap_trace.u_bte.u_buf.drop;
-    assign pop[j]       = tb_dts.dut.g_tap[j].u_tap_trace.u_bte.u_buf.pop_i;
-    assign msg_valid[j] = tb_dts.dut.g_tap[j].u_tap_trace.msg.valid;
-    assign msg_ready[j] = tb_dts.dut.g_tap[j].u_tap_trace.msg.ready;
-    assign w_valid[j]   = tb_dts.dut.g_tap[j].u_tap_trace.u_link.pkt_out.valid[0];
-    assign w_ready[j]   = tb_dts.dut.g_tap[j].u_tap_trace.u_link.pkt_out.ready[0];
-    assign pk_hold[j]   = tb_dts.dut.g_tap[j].u_tap_trace.u_link.u_pktz.s2_valid_q;
-    assign f_valid[j]   = tb_dts.dut.g_tap[j].u_tap_trace.fifo_valid_o;
-    assign f_ready[j]   = tb_dts.dut.g_tap[j].u_tap_trace.fifo_ready_i;
+    assign g_act[j]     = tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_bte.u_buf.g_act_i;
+    assign n_ent[j]     = 4'(tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_bte.u_buf.n_ent);
+    assign drop[j]      = tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_bte.u_buf.drop;
+    assign pop[j]       = tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_bte.u_buf.pop_i;
+    assign msg_valid[j] = tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.msg.valid;
+    assign msg_ready[j] = tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.msg.ready;
+    assign w_valid[j]   =
+        tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_link.pkt_out.valid[0];
+    assign w_ready[j]   =
+        tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_link.pkt_out.ready[0];
+    assign pk_hold[j]   =
+        tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_link.u_pktz.s2_valid_q;
+    assign f_valid[j]   = tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.fifo_valid_o;
+    assign f_ready[j]   = tb_dts.dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.fifo_ready_i;
   end
 
   always @(posedge sys_clk) begin

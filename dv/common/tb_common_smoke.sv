@@ -14,7 +14,11 @@ module tb_common_smoke #(
   parameter int unsigned DICT_ENTRIES    = 16,
   parameter int unsigned FUNNEL_W        = 64,
   parameter int unsigned SINK_BYTES      = 32768,
-  parameter int unsigned HIST_BINS       = 16
+  parameter int unsigned HIST_BINS       = 16,
+  parameter int unsigned TP_MAX_W        = 16,     // release 2 (unused here)
+  parameter int unsigned DTRACE          = 1,      // release 2 (unused here)
+  parameter int unsigned TS_LINK         = 1,      // release 2 (unused here)
+  parameter int unsigned AUTH            = 1       // release 2 (unused here)
 );
 
   localparam int unsigned N_WORDS = 400;  // words through each FIFO and skid

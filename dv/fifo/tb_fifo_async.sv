@@ -22,6 +22,10 @@ module tb_fifo_async #(
   parameter int unsigned FUNNEL_W        = 64,
   parameter int unsigned SINK_BYTES      = 32768,
   parameter int unsigned HIST_BINS       = 16,
+  parameter int unsigned TP_MAX_W        = 16,     // release 2 (unused here)
+  parameter int unsigned DTRACE          = 1,      // release 2 (unused here)
+  parameter int unsigned TS_LINK         = 1,      // release 2 (unused here)
+  parameter int unsigned AUTH            = 1,      // release 2 (unused here)
   parameter int unsigned FIFO_W          = 16,     // word width under test
   parameter int unsigned FIFO_DEPTH      = 16      // depth under test
 );

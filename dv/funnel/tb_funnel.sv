@@ -33,7 +33,11 @@ module tb_funnel #(
   parameter int unsigned DICT_ENTRIES    = 16,     // unused here
   parameter int unsigned FUNNEL_W        = 64,     // funnel word width
   parameter int unsigned SINK_BYTES      = 32768,  // unused here
-  parameter int unsigned HIST_BINS       = 16      // unused here
+  parameter int unsigned HIST_BINS       = 16,     // unused here
+  parameter int unsigned TP_MAX_W        = 16,     // release 2 (unused here)
+  parameter int unsigned DTRACE          = 1,      // release 2 (unused here)
+  parameter int unsigned TS_LINK         = 1,      // release 2 (unused here)
+  parameter int unsigned AUTH            = 1       // release 2 (unused here)
 );
 
   localparam int unsigned W = FUNNEL_W;

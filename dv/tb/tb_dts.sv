@@ -2,7 +2,8 @@
 // Clocks: core i at 450 MHz, each with its own phase and a slightly different period
 // (asynchronous to each other), system and trace at 400 MHz (trace 2506 ps by default;
 // +CLK_EQUAL=1 gives trace the system period with a phase that drifts by 1 ps every eight
-// cycles). One idl_retire_if per core onto the flat rt_* ports, apb_if onto apb_*, AXI
+// cycles), the trace port clock at 200 MHz (the release-2 ports held at their release-1
+// values). One idl_retire_if per core onto the flat rt_* ports, apb_if onto apb_*, AXI
 // taps idle unless a test drives them, the memory-sink master answered by axi_mem_agent (a
 // memory with programmable stalls, latency and errors; a read request fails the test) and
 // checked by the bound idl_m_axi_chk, jtag_if onto jtag_* driven by jtag_bfm (TRST* low at
@@ -30,7 +31,11 @@ module tb_dts #(
   parameter int unsigned DICT_ENTRIES    = 16,     // dictionary entries
   parameter int unsigned FUNNEL_W        = 64,     // funnel word width
   parameter int unsigned SINK_BYTES      = 32768,  // on-chip sink size
-  parameter int unsigned HIST_BINS       = 16      // latency histogram bins
+  parameter int unsigned HIST_BINS       = 16,     // latency histogram bins
+  parameter int unsigned TP_MAX_W        = 16,     // trace port data pins
+  parameter int unsigned DTRACE          = 1,      // data-address trace
+  parameter int unsigned TS_LINK         = 1,      // cross-die timestamp link
+  parameter int unsigned AUTH            = 1       // authenticated debug unlock
 );
   import idl_pkg::*;
 
@@ -43,6 +48,9 @@ module tb_dts #(
   localparam int unsigned SYS_HALF = 1250;
   localparam int unsigned TRACE_HALF = 1253;
   localparam int unsigned TCK_HALF = 10000;
+  localparam int unsigned TP_HALF = 2500;  // trace port clock, 200 MHz
+  // Device key of the debug unlock: a fixed test value (the unlock is not built yet).
+  localparam logic [AUTH_KEY_W-1:0] AUTH_KEY = 128'h0F1E_2D3C_4B5A_6978_8796_A5B4_C3D2_E1F0;
   localparam logic [31:0] JTAG_IDCODE = 32'h11D7_5001;  // default of doc/jtag.rst, IDCODE
 
   // ---------------------------------------------------------------------------------------
@@ -92,6 +100,15 @@ module tb_dts #(
       end
       n++;
     end
+  end
+
+  // Trace port clock: free running, asynchronous to every other clock.
+  logic tp_clk;
+
+  initial begin
+    tp_clk = 1'b0;
+    #(421);
+    forever #(TP_HALF) tp_clk = ~tp_clk;
   end
 
   tb_ctrl_if ctl (
@@ -170,14 +187,14 @@ module tb_dts #(
   // Taps on the unit interfaces inside each core's trace path (idl_core_trace): the encoder's
   // timestamp input and its message link to the packetizer (see itrace_tap_if).
   for (genvar i = 0; i < NC; i++) begin : g_tap
-    assign g_core[i].tap.ts          = dut.g_core[i].u_core_trace.ts;
-    assign g_core[i].tap.msg_valid   = dut.g_core[i].u_core_trace.msg.valid;
-    assign g_core[i].tap.msg_ready   = dut.g_core[i].u_core_trace.msg.ready;
-    assign g_core[i].tap.msg_mtype   = dut.g_core[i].u_core_trace.msg.mtype;
-    assign g_core[i].tap.msg_nbytes  = dut.g_core[i].u_core_trace.msg.nbytes;
-    assign g_core[i].tap.msg_payload = dut.g_core[i].u_core_trace.msg.payload;
-    assign g_core[i].tap.msg_ts      = dut.g_core[i].u_core_trace.msg.ts;
-    assign g_core[i].tap.msg_flush   = dut.g_core[i].u_core_trace.msg.flush;
+    assign g_core[i].tap.ts          = dut.g_core[i].u_core_dom.u_core_trace.ts;
+    assign g_core[i].tap.msg_valid   = dut.g_core[i].u_core_dom.u_core_trace.msg.valid;
+    assign g_core[i].tap.msg_ready   = dut.g_core[i].u_core_dom.u_core_trace.msg.ready;
+    assign g_core[i].tap.msg_mtype   = dut.g_core[i].u_core_dom.u_core_trace.msg.mtype;
+    assign g_core[i].tap.msg_nbytes  = dut.g_core[i].u_core_dom.u_core_trace.msg.nbytes;
+    assign g_core[i].tap.msg_payload = dut.g_core[i].u_core_dom.u_core_trace.msg.payload;
+    assign g_core[i].tap.msg_ts      = dut.g_core[i].u_core_dom.u_core_trace.msg.ts;
+    assign g_core[i].tap.msg_flush   = dut.g_core[i].u_core_dom.u_core_trace.msg.flush;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -363,7 +380,11 @@ module tb_dts #(
     .DICT_ENTRIES   (DICT_ENTRIES),
     .FUNNEL_W       (FUNNEL_W),
     .SINK_BYTES     (SINK_BYTES),
-    .HIST_BINS      (HIST_BINS)
+    .HIST_BINS      (HIST_BINS),
+    .TP_MAX_W       (TP_MAX_W),
+    .DTRACE         (DTRACE),
+    .TS_LINK        (TS_LINK),
+    .AUTH           (AUTH)
   ) dut (
     // clocks, reset, DFT
     .core_clk_i      (core_clk),
@@ -490,7 +511,31 @@ module tb_dts #(
     // interrupts
     .irq_trigger_o   (irq_trigger),
     .irq_sink_o      (irq_sink),
-    .irq_error_o     (irq_error)
+    .irq_error_o     (irq_error),
+    // release-2 ports, driven to the release-1 behaviour: trace port clock running and its
+    // outputs unused, no data-address slots, no timestamp link, debug enabled without
+    // authentication, no random value
+    .tp_clk_i        (tp_clk),
+    .tp_data_rise_o  (),
+    .tp_data_fall_o  (),
+    .tp_ctl_rise_o   (),
+    .tp_ctl_fall_o   (),
+    .tp_clk_en_o     (),
+    .rt_mem_valid_i  ('0),
+    .rt_mem_store_i  ('0),
+    .rt_mem_size_i   ('0),
+    .rt_mem_addr_i   ('0),
+    .ts_link_strobe_o(),
+    .ts_link_data_o  (),
+    .ts_link_strobe_i(1'b0),
+    .ts_link_data_i  (1'b0),
+    .auth_dbgen_i    (1'b1),
+    .auth_niden_i    (1'b1),
+    .auth_required_i (1'b0),
+    .auth_key_i      (AUTH_KEY),
+    .rng_valid_i     (1'b0),
+    .rng_ready_o     (),
+    .rng_data_i      ('0)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -603,9 +648,10 @@ module tb_dts #(
   for (genvar i = 0; i < NC; i++) begin : g_mon_core
     assign mon_clks[MON_CORE+i]  = core_clk[i];
     assign mon_clks[MON_CGCLK+i] = dut.core_gclk[i];
-    assign mon_clks[MON_ITE+i]   = dut.g_core[i].u_core_trace.u_ite.u_clk_gate.clk_o;
+    assign mon_clks[MON_ITE+i]   = dut.g_core[i].u_core_dom.u_core_trace.u_ite.u_clk_gate.clk_o;
     for (genvar k = 0; k < NUM_CMP; k++) begin : g_cmp
-      assign mon_clks[MON_TRIGC+8*i+k] = dut.u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate.clk_o;
+      assign mon_clks[MON_TRIGC+8*i+k] =
+          dut.u_sys_dom.u_ctrl_dom.u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate.clk_o;
       initial u_clk_mon.set_name(MON_TRIGC + 8 * i + k, $sformatf("trig_core%0d_cmp%0d", i, k));
     end
     initial begin
@@ -619,11 +665,12 @@ module tb_dts #(
     end
   end
   for (genvar j = 0; j < NT; j++) begin : g_mon_tap
-    assign mon_clks[MON_BTE+j] = dut.g_tap[j].u_tap_trace.u_bte.u_clk_gate.clk_o;
+    assign mon_clks[MON_BTE+j] =
+        dut.u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_bte.u_clk_gate.clk_o;
     initial u_clk_mon.set_name(MON_BTE + j, $sformatf("bte[%0d]", j));
   end
   for (genvar k = 0; k < NUM_CMP; k++) begin : g_mon_cmp
-    assign mon_clks[MON_TRIGS+k] = dut.u_trig.g_sys[k].u_cmp.u_clk_gate.clk_o;
+    assign mon_clks[MON_TRIGS+k] = dut.u_sys_dom.u_ctrl_dom.u_trig.g_sys[k].u_cmp.u_clk_gate.clk_o;
     initial u_clk_mon.set_name(MON_TRIGS + k, $sformatf("trig_sys_cmp%0d", k));
   end
   assign mon_clks[MON_SYS]   = sys_clk;
@@ -631,8 +678,9 @@ module tb_dts #(
   assign mon_clks[MON_TCK]   = jif.tck;
   assign mon_clks[MON_SGCLK] = dut.sys_gclk;
   assign mon_clks[MON_TGCLK] = dut.trace_gclk;
-  assign mon_clks[MON_SINK]  = dut.u_pwr.u_cg_sink.u_cg.clk_o;
-  assign mon_clks[MON_MSINK] = dut.u_pwr.u_cg_msink.u_cg.clk_o;
+  assign mon_clks[MON_SINK]  = dut.u_sys_dom.u_ctrl_dom.u_pwr.u_cg_sink.u_cg.clk_o;
+  assign mon_clks[MON_MSINK] =
+      dut.u_sys_dom.u_ctrl_dom.u_pwr.u_cg_msink.u_cg.clk_o;
   initial begin
     int unsigned half;
     u_clk_mon.set_name(MON_SYS, "sys_clk_i");
@@ -655,8 +703,8 @@ module tb_dts #(
   // Funnel output handshakes (the words the sinks take), timed for the power tests while
   // env.fun_rec is set: a quiesce is accepted only after its core's last word was taken.
   always @(posedge dut.trace_gclk) begin
-    if (env != null && env.fun_rec && dut.fun_out.valid[0] === 1'b1 &&
-        dut.fun_out.ready[0] === 1'b1)
+    if (env != null && env.fun_rec && dut.u_trace_dom.fun_out.valid[0] === 1'b1 &&
+        dut.u_trace_dom.fun_out.ready[0] === 1'b1)
       env.fun_word_t.push_back($time);
   end
 
@@ -762,14 +810,14 @@ module tb_dts #(
   ) u_pmu_hooks (
     .clk_i       (sys_clk),
     .sys_cycles_i(ctl.sys_cycles),
-    .cnt_ovf_i   (dut.mon_cnt_ovf)
+    .cnt_ovf_i   (dut.u_sys_dom.mon_cnt_ovf)
   );
 
   // Hooks of the cross-trigger tests (test_ctm_hooks): the trigger unit's cross-trigger
   // inputs, the matrix's channel pulses into it.
   tb_ctm_hooks u_ctm_hooks (
     .clk_i     (sys_clk),
-    .ext_trig_i(dut.u_trig.ext_trig_i)
+    .ext_trig_i(dut.u_sys_dom.u_ctrl_dom.u_trig.ext_trig_i)
   );
 
   bit mon_on;  // the environment's core monitors run (set before the first reset)

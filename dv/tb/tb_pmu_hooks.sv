@@ -7,6 +7,8 @@
 // stopped, so no increment races with it and the counter holds the value afterwards. The
 // forced registers are reached by hierarchical name (tb_dts.dut....u_count): a test hook into
 // the design's counter registers, used only by test_pmu_ovf.
+`define PMU0_COUNT tb_dts.dut.u_sys_dom.g_tap[0].u_tap_dom.u_tap_trace.u_pmu.u_count
+
 module tb_pmu_hooks #(
   parameter int unsigned NUM_TAPS = 4  // AXI taps
 ) (
@@ -30,26 +32,26 @@ module tb_pmu_hooks #(
       preload_v = 48'(test_pmu_hooks::preload_value);
       case (test_pmu_hooks::preload_which)
         test_pmu_hooks::PL_CYCLE:
-        force tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.u_cycle.cnt_q = preload_v;
+        force `PMU0_COUNT.u_cycle.cnt_q = preload_v;
         test_pmu_hooks::PL_RD_COUNT0:
-        force tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.g_win[0].u_rd_count.cnt_q =
-            preload_v[31:0];
+        force `PMU0_COUNT.g_win[0].u_rd_count.cnt_q = preload_v[31:0];
         test_pmu_hooks::PL_WR_COUNT2:
-        force tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.g_win[2].u_wr_count.cnt_q =
-            preload_v[31:0];
+        force `PMU0_COUNT.g_win[2].u_wr_count.cnt_q = preload_v[31:0];
         test_pmu_hooks::PL_RD_BYTES1:
-        force tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.g_win[1].u_rd_bytes.cnt_q = preload_v;
+        force `PMU0_COUNT.g_win[1].u_rd_bytes.cnt_q = preload_v;
         default:
-        force tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.g_win[0].u_wr_bytes.cnt_q = preload_v;
+        force `PMU0_COUNT.g_win[0].u_wr_bytes.cnt_q = preload_v;
       endcase
       @(negedge clk_i);
-      release tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.u_cycle.cnt_q;
-      release tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.g_win[0].u_rd_count.cnt_q;
-      release tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.g_win[2].u_wr_count.cnt_q;
-      release tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.g_win[1].u_rd_bytes.cnt_q;
-      release tb_dts.dut.g_tap[0].u_tap_trace.u_pmu.u_count.g_win[0].u_wr_bytes.cnt_q;
+      release `PMU0_COUNT.u_cycle.cnt_q;
+      release `PMU0_COUNT.g_win[0].u_rd_count.cnt_q;
+      release `PMU0_COUNT.g_win[2].u_wr_count.cnt_q;
+      release `PMU0_COUNT.g_win[1].u_rd_bytes.cnt_q;
+      release `PMU0_COUNT.g_win[0].u_wr_bytes.cnt_q;
       test_pmu_hooks::preload_req = 0;
       test_pmu_hooks::preload_served = 1;
     end
   end
 endmodule
+
+`undef PMU0_COUNT

@@ -42,6 +42,8 @@ package idl_pkg;
   localparam int unsigned NUM_WIN      = 3;   // address windows per tap
   localparam int unsigned MAX_CORES    = 4;   // instruction source IDs reserved
   localparam int unsigned MAX_TAPS     = 4;   // bus source IDs reserved
+  localparam int unsigned AUTH_KEY_W   = 128; // device key of the debug unlock (SipHash)
+  localparam int unsigned AUTH_NONCE_W = 64;  // challenge nonce, random-number port width
 
   // Addresses are sliced in four equal slices for the address compressor.
   localparam int unsigned NUM_SLICES   = 4;

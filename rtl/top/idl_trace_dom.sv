@@ -1,0 +1,304 @@
+// idl_trace_dom: the trace-domain block of idl_dts (flat ports, a layout unit of its own).
+// Function: the timestamp generator (frame 1), the funnel (frame 2) over every source's
+//   FIFO read side, the replicator, the on-chip sink (frame 3), and the dual-clock FIFO of
+//   the memory sink ({marker, word}, trace to system) with the crossings of the memory
+//   sink's capture level (idl_sync_2ff) and stop pulse (idl_sync_pulse). The frames arrive
+//   flat from their bridges (trace side). The parallel trace port (tp_clk) and the
+//   cross-die timestamp link are not built: outputs constant 0, inputs collected below.
+// Clocks: trace_gclk_i for everything but the on-chip sink (sink_gclk_i, its idle gate)
+//   and the FIFO's read side and the stop pulse's source side (sys_gclk_i); the input
+//   clocks trace_clk_i and tp_clk_i (asynchronous to every clock) clock the reset
+//   synchronizers of this wrapper only.
+// Latency: as in the units; the memory-sink FIFO as in idl_fifo_async.
+// Handshakes: treg_* are idl_reg_if devices (req held until the ack pulse), one per frame;
+//   src_* valid/ready per funnel input; msink_* valid/ready on the system clock.
+module idl_trace_dom
+  import idl_pkg::*;
+#(
+  parameter int unsigned  NUM_CORES        = 4,                        // cores traced
+  parameter int unsigned  NUM_TAPS         = 4,                        // AXI taps
+  parameter int unsigned  W                = 64,                       // funnel word width
+  parameter int unsigned  SINK_BYTES       = 32768,                    // on-chip sink bytes
+  parameter int unsigned  TP_MAX_W         = 16,                       // trace port data pins
+  localparam int unsigned NS               = NUM_CORES + NUM_TAPS + 1,  // funnel inputs
+  localparam int unsigned NB_W             = $clog2(W / 8) + 1,        // byte count width
+  localparam int unsigned NUM_TRACE_FRAMES = 3                         // frames 1, 2, 3
+) (
+  // input clocks, asynchronous reset, DFT (for the reset synchronizers)
+  input  logic                                       trace_clk_i,        // trace clock
+  input  logic                                       tp_clk_i,           // TRACECLKIN
+  input  logic                                       rst_ni,             // asynchronous reset
+  input  logic                                       dft_test_mode_i,    // reset bypass
+  output logic                                       trace_rst_no,       // trace reset
+  // root-gated clocks (idl_pwr) and the system domain's reset
+  input  logic                                       trace_gclk_i,       // trace clock
+  input  logic                                       sink_gclk_i,        // on-chip sink gate
+  input  logic                                       sys_gclk_i,         // system clock
+  input  logic                                       sys_rst_ni,         // system reset
+  // parallel trace port (tp_clk domain, asynchronous to every other clock), not built
+  output logic [TP_MAX_W-1:0]                        tp_data_rise_o,     // data, rising edge
+  output logic [TP_MAX_W-1:0]                        tp_data_fall_o,     // data, falling edge
+  output logic                                       tp_ctl_rise_o,      // control, rising
+  output logic                                       tp_ctl_fall_o,      // control, falling
+  output logic                                       tp_clk_en_o,        // pad clock enable
+  // cross-die timestamp link, not built
+  output logic                                       ts_link_strobe_o,   // leader strobe
+  output logic                                       ts_link_data_o,     // leader data
+  input  logic                                       ts_link_strobe_i,   // follower strobe
+  input  logic                                       ts_link_data_i,     // follower data
+  // register frames 1, 2, 3 (trace domain, device sides of their bridges; index f: frame
+  // f + 1)
+  input  logic [NUM_TRACE_FRAMES-1:0]                treg_req_i,         // access request
+  input  logic [NUM_TRACE_FRAMES-1:0]                treg_we_i,          // write
+  input  logic [NUM_TRACE_FRAMES-1:0][FRAME_OFS_W-1:0] treg_addr_i,      // byte offset
+  input  logic [NUM_TRACE_FRAMES-1:0][REG_DATA_W-1:0] treg_wdata_i,      // write data
+  input  logic [NUM_TRACE_FRAMES-1:0][REG_STRB_W-1:0] treg_wstrb_i,      // write strobes
+  output logic [NUM_TRACE_FRAMES-1:0]                treg_ack_o,         // completion pulse
+  output logic [NUM_TRACE_FRAMES-1:0][REG_DATA_W-1:0] treg_rdata_o,      // read data
+  output logic [NUM_TRACE_FRAMES-1:0]                treg_err_o,         // error
+  // timestamp (trace domain)
+  input  logic                                       ts_stop_i,          // hold the count
+  output logic [TS_W-1:0]                            ts_gray_o,          // Gray register
+  // funnel inputs (trace domain): cores, then taps, then the system source
+  input  logic [NS-1:0]                              src_valid_i,        // word offered
+  output logic [NS-1:0]                              src_ready_o,        // word taken
+  input  logic [NS-1:0][W-1:0]                       src_data_i,         // word bytes
+  input  logic [NS-1:0][NB_W-1:0]                    src_nbytes_i,       // valid bytes
+  input  logic [NS-1:0]                              src_eop_i,          // last word of packet
+  input  logic [NS-1:0]                              src_marker_i,       // flush marker
+  output logic [NS-1:0]                              src_flush_req_o,    // pulse: flush k
+  output logic [NS-1:0]                              src_flush_sync_o,   // with SYNC
+  // power controller (trace domain)
+  input  logic [NS-1:0]                              pwr_flush_req_i,    // flush k with SYNC
+  output logic [NS-1:0]                              pwr_flush_done_o,   // that flush left
+  output logic                                       funnel_empty_o,     // funnel empty
+  output logic                                       sink_idle_o,        // on-chip sink idle
+  output logic                                       sink_wake_o,        // sink gate wake
+  output logic                                       sink_thresh_o,      // fill at threshold
+  input  logic                                       sink_trig_i,        // trigger, trace
+  output logic                                       msink_fifo_empty_o, // FIFO write count 0
+  // memory sink (system domain): FIFO read side, capture level, stop pulse
+  output logic                                       msink_valid_o,      // word offered
+  input  logic                                       msink_ready_i,      // word taken
+  output logic [W-1:0]                               msink_data_o,       // word bytes
+  output logic                                       msink_marker_o,     // flush marker
+  input  logic                                       msink_capture_i,    // capture running
+  input  logic                                       msink_flush_req_i   // pulse: stop
+);
+
+  localparam int unsigned MSINK_FIFO_DEPTH = 16;
+  localparam int unsigned MSINK_FIFO_W = W + 1;  // {marker, data}
+
+  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(NS)
+  ) fun_in ();
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(1)
+  ) fun_out ();
+  // The replicator sits between the funnel and both sinks; the on-chip sink takes its
+  // words from sram_in, the memory sink's FIFO from msink_tx.
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(1)
+  ) sram_in ();
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(1)
+  ) msink_tx ();
+
+  logic [TS_W-1:0]                   ts;                   // trace-domain count, no consumer
+  logic                              sink_flush_req;
+  logic                              sink_flush_done;
+  logic                              sram_flush_req;       // on-chip sink stop, to the repl.
+  logic                              sram_flush_done;
+  logic                              msink_capture_trace;  // synchronized into the trace domain
+  logic                              msink_flush_busy;
+  logic                              msink_flush_trace;    // trace domain pulse
+  logic [MSINK_FIFO_W-1:0]           msink_fifo_rdata;
+  logic [$clog2(MSINK_FIFO_DEPTH):0] msink_fifo_wr_count;
+  logic [$clog2(MSINK_FIFO_DEPTH):0] msink_fifo_rd_count;
+
+  // ---- reset synchronizers -------------------------------------------------------------
+  // One per clock of this wrapper (test-mode bypass), 2 cycles of its clock to leave.
+  logic trace_rst_n;
+  logic tp_rst_n;
+
+  idl_rst_sync u_rst_sync_trace (
+    .clk_i      (trace_clk_i),
+    .rst_ni     (rst_ni),
+    .test_mode_i(dft_test_mode_i),
+    .rst_no     (trace_rst_n)
+  );
+
+  idl_rst_sync u_rst_sync_tp (
+    .clk_i      (tp_clk_i),
+    .rst_ni     (rst_ni),
+    .test_mode_i(dft_test_mode_i),
+    .rst_no     (tp_rst_n)
+  );
+
+  assign trace_rst_no = trace_rst_n;
+
+  // ---- register frames -----------------------------------------------------------------
+  for (genvar f = 0; f < NUM_TRACE_FRAMES; f++) begin : g_frame
+    assign trace_regs[f].req   = treg_req_i[f];
+    assign trace_regs[f].we    = treg_we_i[f];
+    assign trace_regs[f].addr  = treg_addr_i[f];
+    assign trace_regs[f].wdata = treg_wdata_i[f];
+    assign trace_regs[f].wstrb = treg_wstrb_i[f];
+    assign treg_ack_o[f]       = trace_regs[f].ack;
+    assign treg_rdata_o[f]     = trace_regs[f].rdata;
+    assign treg_err_o[f]       = trace_regs[f].err;
+  end
+
+  // ---- timestamp -----------------------------------------------------------------------
+  idl_ts_gen u_ts_gen (
+    .clk_i    (trace_gclk_i),
+    .rst_ni   (trace_rst_n),
+    .regs     (trace_regs[FRAME_TS-1]),
+    .stop_i   (ts_stop_i),
+    .ts_o     (ts),
+    .ts_gray_o(ts_gray_o)
+  );
+
+  // ---- funnel --------------------------------------------------------------------------
+  // Funnel input k: core k, then the taps, then the system source.
+  assign fun_in.valid  = src_valid_i;
+  assign src_ready_o   = fun_in.ready;
+  assign fun_in.data   = src_data_i;
+  assign fun_in.nbytes = src_nbytes_i;
+  assign fun_in.eop    = src_eop_i;
+  assign fun_in.marker = src_marker_i;
+
+  // Every source is built.
+  localparam logic [NS-1:0] FUNNEL_SRC_PRESENT = {NS{1'b1}};
+
+  idl_funnel #(
+    .NUM_CORES  (NUM_CORES),
+    .NUM_TAPS   (NUM_TAPS),
+    .W          (W),
+    .SRC_PRESENT(FUNNEL_SRC_PRESENT)
+  ) u_funnel (
+    .clk_i            (trace_gclk_i),
+    .rst_ni           (trace_rst_n),
+    .in               (fun_in),
+    .out              (fun_out),
+    .regs             (trace_regs[FRAME_FUNNEL-1]),
+    .src_flush_req_o  (src_flush_req_o),
+    .src_flush_sync_o (src_flush_sync_o),
+    .sink_flush_req_i (sink_flush_req),
+    .sink_flush_done_o(sink_flush_done),
+    .pwr_flush_req_i  (pwr_flush_req_i),
+    .pwr_flush_done_o (pwr_flush_done_o),
+    .empty_o          (funnel_empty_o)
+  );
+
+  // ---- replicator and on-chip sink -----------------------------------------------------
+  // idl_repl forks the funnel words to the on-chip sink and to the FIFO of the memory sink
+  // and merges the two stop flushes.
+  idl_repl #(
+    .W(W)
+  ) u_repl (
+    .clk_i            (trace_gclk_i),
+    .rst_ni           (trace_rst_n),
+    .in               (fun_out),
+    .sram_out         (sram_in),
+    .mem_out          (msink_tx),
+    .mem_en_i         (msink_capture_trace),
+    .sram_flush_req_i (sram_flush_req),
+    .sram_flush_done_o(sram_flush_done),
+    .mem_flush_req_i  (msink_flush_trace),
+    .fun_flush_req_o  (sink_flush_req),
+    .fun_flush_done_i (sink_flush_done)
+  );
+
+  idl_sink_sram #(
+    .W         (W),
+    .SINK_BYTES(SINK_BYTES)
+  ) u_sink_sram (
+    .clk_i       (sink_gclk_i),
+    .rst_ni      (trace_rst_n),
+    .in          (sram_in),
+    .trig_i      (sink_trig_i),
+    .regs        (trace_regs[FRAME_SINK-1]),
+    .flush_req_o (sram_flush_req),
+    .flush_done_i(sram_flush_done),
+    .thresh_o    (sink_thresh_o),
+    .idle_o      (sink_idle_o)
+  );
+
+  // The on-chip sink's idle gate opens for a word, a frame access or a trigger arriving.
+  assign sink_wake_o = sram_in.valid[0] || trace_regs[FRAME_SINK-1].req || sink_trig_i;
+
+  // ---- memory sink's FIFO and crossings ------------------------------------------------
+  // The FIFO carries {marker, word}; the memory sink's capture level and stop pulse cross
+  // back through idl_sync_2ff and idl_sync_pulse.
+  idl_fifo_async #(
+    .W    (MSINK_FIFO_W),
+    .DEPTH(MSINK_FIFO_DEPTH)
+  ) u_msink_fifo (
+    .wr_clk_i  (trace_gclk_i),
+    .wr_rst_ni (trace_rst_n),
+    .wr_valid_i(msink_tx.valid[0]),
+    .wr_ready_o(msink_tx.ready[0]),
+    .wr_data_i ({msink_tx.marker[0], msink_tx.data[0]}),
+    .wr_count_o(msink_fifo_wr_count),
+    .rd_clk_i  (sys_gclk_i),
+    .rd_rst_ni (sys_rst_ni),
+    .rd_valid_o(msink_valid_o),
+    .rd_ready_i(msink_ready_i),
+    .rd_data_o (msink_fifo_rdata),
+    .rd_count_o(msink_fifo_rd_count)
+  );
+
+  assign msink_data_o       = msink_fifo_rdata[W-1:0];
+  assign msink_marker_o     = msink_fifo_rdata[W];
+  assign msink_fifo_empty_o = msink_fifo_wr_count == '0;
+
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b0)
+  ) u_sync_msink_capture (
+    .clk_i (trace_gclk_i),
+    .rst_ni(trace_rst_n),
+    .d_i   (msink_capture_i),
+    .q_o   (msink_capture_trace)
+  );
+
+  // One stop is pending at a time and the next needs a new capture, so the pulse
+  // synchronizer is never busy at a request (its busy output is checked by its binder).
+  idl_sync_pulse u_sync_msink_flush (
+    .src_clk_i  (sys_gclk_i),
+    .src_rst_ni (sys_rst_ni),
+    .src_pulse_i(msink_flush_req_i),
+    .src_busy_o (msink_flush_busy),
+    .dst_clk_i  (trace_gclk_i),
+    .dst_rst_ni (trace_rst_n),
+    .dst_pulse_o(msink_flush_trace)
+  );
+
+  // ---- units not built: trace port and cross-die timestamp link ------------------------
+  assign tp_data_rise_o   = '0;
+  assign tp_data_fall_o   = '0;
+  assign tp_ctl_rise_o    = 1'b0;
+  assign tp_ctl_fall_o    = 1'b0;
+  assign tp_clk_en_o      = 1'b0;
+  assign ts_link_strobe_o = 1'b0;
+  assign ts_link_data_o   = 1'b0;
+
+  // The trace port's reset and the follower link inputs have no consumer until their
+  // units are built (doc/known_issues.rst).
+  logic unused_tp;
+  logic unused_ts_link;
+  assign unused_tp      = tp_rst_n;
+  assign unused_ts_link = ^{ts_link_strobe_i, ts_link_data_i};
+
+  // The binary count has no consumer (every domain takes the Gray code); the FIFO's counts
+  // and the stop pulse's busy flag are not needed (see above).
+  logic unused_trace;
+  assign unused_trace = ^{ts, msink_flush_busy, msink_fifo_rd_count};
+
+endmodule
