@@ -13,6 +13,38 @@ Parameters
 ``NT = NUM_TAPS``. Per-core and per-tap ports are packed arrays with the core or tap index
 outermost.
 
+Release-2 parameters, checked at elaboration; their units are not built yet, so they have no
+effect on the design other than the width of ``tp_data_*_o`` (:doc:`known_issues`):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - main
+     - smallest
+     - Function
+   * - ``TP_MAX_W``
+     - 1, 2, 4, 8, 16
+     - 16
+     - 4
+     - data pins of the parallel trace port
+   * - ``DTRACE``
+     - 0, 1
+     - 1
+     - 0
+     - data-address trace (``rt_mem_*_i`` ignored when 0)
+   * - ``TS_LINK``
+     - 0, 1
+     - 1
+     - 1
+     - cross-die timestamp link
+   * - ``AUTH``
+     - 0, 1
+     - 1
+     - 1
+     - authenticated debug unlock
+
 Ports
 -----
 
@@ -202,6 +234,170 @@ Port names of the tap follow the pattern ``tap_<channel><field>_i`` (``tap_awadd
 ``tap_rlast_i``); those of the master ``m_axi_<channel><field>_o`` for outputs and ``_i`` for
 inputs.
 
+Release-2 ports
+---------------
+
+Added for the second release; no port of the first release changes meaning. Until their
+units are built the outputs are constant 0 and the inputs are ignored (:doc:`known_issues`).
+Tie them as the release-1 behaviour expects: ``tp_clk_i`` running or held, ``rt_mem_*_i`` 0,
+``ts_link_*_i`` 0, ``auth_dbgen_i`` and ``auth_niden_i`` 1, ``auth_required_i`` 0,
+``rng_valid_i`` 0 (``tb_dts`` does so).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Function
+   * - ``tp_clk_i``
+     - in
+     - 1
+     - \-
+     - trace port clock (TRACECLKIN, 200 MHz), asynchronous to every other clock
+   * - ``tp_data_rise_o``, ``tp_data_fall_o``
+     - out
+     - TP_MAX_W each
+     - tp_clk
+     - trace port data for the rising and the falling edge of the pad's DDR cell
+   * - ``tp_ctl_rise_o``, ``tp_ctl_fall_o``
+     - out
+     - 1 each
+     - tp_clk
+     - trace port control pin, rising and falling edge
+   * - ``tp_clk_en_o``
+     - out
+     - 1
+     - tp_clk
+     - enable of the pad's forwarded trace clock
+   * - ``rt_mem_valid_i``, ``rt_mem_store_i``
+     - in
+     - NC x RW each
+     - core i
+     - retirement slot is a load or store; store (1) or load (0)
+   * - ``rt_mem_size_i``
+     - in
+     - NC x RW x 2
+     - core i
+     - log2 of the access size in bytes
+   * - ``rt_mem_addr_i``
+     - in
+     - NC x RW x 64
+     - core i
+     - virtual data address of the access
+   * - ``ts_link_strobe_o``, ``ts_link_data_o``
+     - out
+     - 1 each
+     - trace
+     - cross-die timestamp link, leader side
+   * - ``ts_link_strobe_i``, ``ts_link_data_i``
+     - in
+     - 1 each
+     - async
+     - cross-die timestamp link, follower side
+   * - ``auth_dbgen_i``, ``auth_niden_i``, ``auth_required_i``
+     - in
+     - 1 each
+     - async
+     - SoC authentication levels: invasive debug enable, non-invasive debug enable,
+       authentication-required strap
+   * - ``auth_key_i``
+     - in
+     - 128
+     - async
+     - device key of the debug unlock (``AUTH_KEY_W``), static
+   * - ``rng_valid_i``, ``rng_ready_o``, ``rng_data_i``
+     - in, out, in
+     - 1, 1, 64
+     - system
+     - random-number port (valid/ready, ``AUTH_NONCE_W`` bits)
+
+Hierarchy
+---------
+
+``idl_dts`` is wiring only: it instantiates one wrapper per clock domain, each with flat ports
+(no interface on its boundary), so that each is a unit the layout flow (read_slang front end)
+takes as its own top. A register frame that crosses a wrapper boundary is a set of flat
+``req``, ``we``, ``addr``, ``wdata``, ``wstrb``, ``ack``, ``rdata``, ``err`` ports (host side
+where the register fabric is, device side where the unit is); inside a wrapper it is an
+``idl_reg_if`` again. The pins reach the wrapper that uses them unchanged, by implicit named
+connection (``.*``, same name); every net between wrappers and every indexed pin is connected
+explicitly. Every domain's reset synchronizer sits in the wrapper of that domain and runs on
+the domain's input clock; its output goes to the crossing cells in the other wrappers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (below ``idl_dts``)
+     - Module
+     - Holds
+     - Clocks
+   * - ``g_core[i].u_core_dom``
+     - ``idl_core_dom``
+     - reset synchronizer of core *i*; ``idl_core_trace`` (timestamp receiver, instruction
+       encoder, source link with its dual-clock FIFO); ``idl_runctl``; the ``rt_mem_*_i``
+       inputs (collected)
+     - ``core_gclk[i]`` (``core_clk_i[i]`` for the reset synchronizer), ``trace_gclk``
+       (FIFO read side), ``sys_gclk`` (run control's system side)
+   * - ``u_sys_dom``
+     - ``idl_sys_dom``
+     - system reset synchronizer and the four wrappers below
+     - as below
+   * - ``u_sys_dom.g_tap[j].u_tap_dom``
+     - ``idl_tap_dom``
+     - ``idl_tap_trace`` of tap *j* (capture, tracker, bus encoder, performance monitor,
+       source link)
+     - ``sys_gclk``, ``trace_gclk`` (FIFO read side)
+   * - ``u_sys_dom.u_ctrl_dom``
+     - ``idl_ctrl_dom``
+     - ``idl_reg_top`` (APB slave, arbiter, fabric, frame 0, the bridges), ``idl_trig``,
+       ``idl_ctm``, ``idl_pwr``, ``idl_sys_trace``, the system-domain timestamp receiver, the
+       tie-offs of system frames of units not built
+     - ``sys_gclk``; the input clocks (``idl_pwr``'s always-on parts); ``core_gclk[i]`` and
+       ``trace_gclk`` (bridges' device sides, the trigger's core slices and sink trigger)
+   * - ``u_sys_dom.u_msink_dom``
+     - ``idl_msink_dom``
+     - ``idl_sink_mem`` (frame 4, AXI4 write master)
+     - ``msink_gclk`` (idle gate of ``sys_gclk``)
+   * - ``u_sys_dom.u_dbg_dom``
+     - ``idl_dbg_dom``
+     - the two TCK reset synchronizers, ``idl_dap`` (TAP, debug-access port), ``idl_dap_regs``
+       (frame 9); the authentication and random-number ports (collected)
+     - ``jtag_tck_i``, ``sys_gclk``
+   * - ``u_trace_dom``
+     - ``idl_trace_dom``
+     - trace and ``tp_clk`` reset synchronizers, ``idl_ts_gen``, ``idl_funnel``, ``idl_repl``,
+       ``idl_sink_sram``, the memory sink's dual-clock FIFO and the crossings of its capture
+       level and stop pulse; the trace-port and timestamp-link ports (tied off)
+     - ``trace_gclk``, ``sink_gclk``, ``sys_gclk`` (FIFO read side), ``trace_clk_i`` and
+       ``tp_clk_i`` (reset synchronizers)
+
+``idl_sys_dom`` groups the system-domain wrappers so that ``idl_dts`` stays a short list of
+domains; its four children are the layout units of the system domain.
+
+Units that stay whole across domains, and why:
+
+* ``idl_pwr`` (in ``idl_ctrl_dom``) holds the root clock gate of every domain
+  (``core_gclk[i]``, ``sys_gclk``, ``trace_gclk``) and the sinks' idle gates, and its
+  always-on parts run on the input clocks: the gates and the Q-Channel state machines decide
+  together, so the controller is one unit, and the gated clocks leave ``idl_ctrl_dom`` to
+  feed every other wrapper.
+* ``idl_trig`` (in ``idl_ctrl_dom``) keeps its comparator slices of every core inside it, on
+  that core's ``core_gclk[i]``: every slice compares against ``CMP_CTRL.MODE``, ``CMP_A`` and
+  ``CMP_B`` of frame 5, system-domain registers read as a quasi-static crossing under the
+  trigger's lock rule, and its enable, status and hits cross through ``idl_sync_2ff`` inside
+  the unit (:doc:`trig`, Configuration crossing). Moving the slices into ``idl_core_dom``
+  would carry those registers of all eight comparators across a wrapper boundary and split
+  the unit whose crossings are checked as one; its behaviour is kept as it is. In layout the
+  core slices are placed with the control plane, not with their core's wrapper.
+* ``idl_reg_top`` (in ``idl_ctrl_dom``) keeps the register bridges of the trace frames and
+  of every core's frame whole (system and destination side of each ``idl_reg_bridge``); the
+  device side leaves the wrapper flat.
+* The crossing cells of a source (``idl_src_link``: packetizer, dual-clock FIFO, flush
+  crossings; ``idl_runctl``) sit in the source's wrapper, with their read or system side on
+  the trace or system clock.
+
 Memory-sink AXI master
 ----------------------
 
@@ -293,7 +489,8 @@ Reset and clocks
 
 Assert ``rst_ni`` for at least four cycles of the slowest running clock. All clocks must run
 while reset is released. Each domain leaves reset two cycles of its own clock after
-``rst_ni`` rises.
+``rst_ni`` rises; ``tp_clk_i`` has its own reset synchronizer (in ``idl_trace_dom``), like
+every other clock.
 
 JTAG
 ----

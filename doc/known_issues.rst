@@ -7,7 +7,18 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* None: every unit of the first release is built and wired at the top level.
+* Every unit of the first release is built and wired at the top level. Of the second
+  release only the shared definitions are in place: the parameters ``TP_MAX_W``, ``DTRACE``,
+  ``TS_LINK`` and ``AUTH`` of ``idl_dts`` (checked at elaboration, no other effect) and their
+  ports (:doc:`integration`, Release-2 ports).
+* Parallel trace port not built: ``tp_data_*_o``, ``tp_ctl_*_o`` and ``tp_clk_en_o`` are
+  constant 0; ``tp_clk_i`` clocks only its reset synchronizer in ``idl_trace_dom``.
+* Data-address trace not built: ``rt_mem_*_i`` are ignored (collected in ``idl_core_dom``).
+* Cross-die timestamp link not built: ``ts_link_*_o`` are constant 0 and ``ts_link_*_i``
+  ignored (``idl_trace_dom``).
+* Authenticated debug unlock not built: the debug-access path is never locked whatever
+  ``auth_required_i``, ``auth_dbgen_i`` and ``auth_niden_i`` (no halt or trace is blocked);
+  ``rng_ready_o`` is constant 0 and ``auth_key_i`` is ignored (``idl_dbg_dom``).
 
 Checks missing
 --------------

@@ -85,35 +85,36 @@ clock is the gate's ``clk_o``.
      - Net in ``idl_dts``
      - From
      - Closed while
-   * - ``u_pwr.g_core[i].u_cg_core``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.g_core[i].u_cg_core``
      - ``core_gclk[i]``
      - ``core_clk_i[i]``
      - core *i* is quiesced (Core quiesce), or the subsystem is stopped
-   * - ``u_pwr.u_cg_sys``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_sys``
      - ``sys_gclk``
      - ``sys_clk_i``
      - the subsystem is stopped
-   * - ``u_pwr.u_cg_trace``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_trace``
      - ``trace_gclk``
      - ``trace_clk_i``
      - the subsystem is stopped
-   * - ``u_pwr.u_cg_sink.u_cg``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_sink.u_cg``
      - ``sink_gclk``
      - ``trace_gclk``
      - the on-chip sink is idle for ``PWR_SRC_IDLE`` cycles (Idle gating)
-   * - ``u_pwr.u_cg_msink.u_cg``
-     - ``msink_gclk``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_msink.u_cg``
+     - ``u_sys_dom.msink_gclk``
      - ``sys_gclk``
      - the memory sink is idle for ``PWR_SRC_IDLE`` cycles (Idle gating)
-   * - ``g_core[i].u_core_trace.u_ite.u_clk_gate``
+   * - ``g_core[i].u_core_dom.u_core_trace.u_ite.u_clk_gate``
      - (inside)
      - ``core_gclk[i]``
      - the encoder's own gate (:doc:`ite`, Clock gating): buffer and stages 2 to 4
-   * - ``g_tap[j].u_tap_trace.u_bte.u_clk_gate``
+   * - ``u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_bte.u_clk_gate``
      - (inside)
      - ``sys_gclk``
      - the bus encoder's own gate (:doc:`bte`, Clock gating): pipeline behind the capture
-   * - ``u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate``, ``u_trig.g_sys[k].u_cmp.u_clk_gate``
+   * - ``u_sys_dom.u_ctrl_dom.u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate``,
+       ``u_sys_dom.u_ctrl_dom.u_trig.g_sys[k].u_cmp.u_clk_gate``
      - (inside)
      - ``core_gclk[i]``, ``sys_gclk``
      - the comparator slice is not selected (:doc:`trig`)

@@ -184,7 +184,8 @@ trace, hold +67.2 ps with ideal clocks. Placement, routing and `make pnr` were n
 ## Layout
 
 `rtl/` (a folder per unit, `rtl/pkg` shared package, `rtl/if` interfaces, `rtl/common` common
-cells and technology wrappers, `rtl/top` the top level and the per-source trace paths,
+cells and technology wrappers, `rtl/top` the top level, its per-domain wrappers with flat
+ports (doc/integration.rst, Hierarchy) and the per-source trace paths,
 `rtl/idl_dts.f` file list), `dv/` (agents, model, testbenches, bound checkers in `dv/assert`,
 tests, test programs in `dv/tests/cases`), `doc/` (reStructuredText specification, starting
 at `doc/index.rst`), `syn/` (SDC, flow settings), `lint/`, `cfg/`, `sw/`.
