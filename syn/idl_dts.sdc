@@ -8,6 +8,7 @@ set core_period  2220.0   ;# core clocks, 450 MHz
 set sys_period   2500.0   ;# system bus clock, 400 MHz
 set trace_period 2500.0   ;# trace clock, 400 MHz
 set tck_period   20000.0  ;# JTAG TCK, 50 MHz
+set tp_period    5000.0   ;# trace port clock, 200 MHz
 
 # External budget: logic and wires outside the block take at most this fraction of the
 # period of the port's clock, on inputs and on outputs; the block meets the rest.
@@ -52,6 +53,7 @@ for {set i 0} {$i < $num_cores} {incr i} {
 create_clock -name sys_clk   -period $sys_period   [get_ports sys_clk_i]
 create_clock -name trace_clk -period $trace_period [get_ports trace_clk_i]
 create_clock -name tck       -period $tck_period   [get_ports jtag_tck_i]
+create_clock -name tp_clk    -period $tp_period    [get_ports tp_clk_i]
 
 # ---- clock-domain crossings --------------------------------------------------------------
 # Every clock is asynchronous to every other, including the core clocks to each other.
@@ -65,7 +67,7 @@ foreach c $core_clocks {
 }
 set_clock_groups -asynchronous -allow_paths -name idl_async \
   {*}$group_args -group [get_clocks sys_clk] -group [get_clocks trace_clk] \
-  -group [get_clocks tck]
+  -group [get_clocks tck] -group [get_clocks tp_clk]
 
 # All crossings go through the common cells: Gray pointers and the Gray timestamp into the
 # first flop of idl_sync_2ff, single-bit levels and toggles into idl_sync_2ff, and payloads
@@ -119,7 +121,8 @@ proc idl_out {clk period ports} {
 
 # Core i: the retirement slots and the run-control handshake of core i.
 set rt_slots [expr {[idl_port_width rt_valid_i] / $num_cores}]
-set rt_fields {rt_valid_i 1 rt_pc_i 64 rt_itype_i 3 rt_priv_i 2 rt_cause_i 8}
+set rt_fields {rt_valid_i 1 rt_pc_i 64 rt_itype_i 3 rt_priv_i 2 rt_cause_i 8 \
+               rt_mem_valid_i 1 rt_mem_store_i 1 rt_mem_size_i 2 rt_mem_addr_i 64}
 for {set i 0} {$i < $num_cores} {incr i} {
   foreach {name bits} $rt_fields {
     set w [expr {$rt_slots * $bits}]
@@ -143,8 +146,8 @@ set_output_delay [expr {$tck_period * $io_fraction}] -clock [get_clocks tck] \
 # System domain: every other port. The Q-Channel requests are asynchronous (synchronized
 # inside by idl_sync_2ff) and rst_ni is asynchronous; they get a nominal input delay and a
 # false path, so no port is left unconstrained.
-set core_port_re {^(rt_(valid|pc|itype|priv|cause)_i|rc_\w+)(\[\d+\])?$}
-set skip_in_re {^(core_clk_i|sys_clk_i|trace_clk_i|jtag_\w+)(\[\d+\])?$}
+set core_port_re {^(rt_(valid|pc|itype|priv|cause|mem_\w+)_i|rc_\w+)(\[\d+\])?$}
+set skip_in_re {^(core_clk_i|sys_clk_i|trace_clk_i|tp_clk_i|jtag_\w+)(\[\d+\])?$}
 set sys_in {}
 foreach p [all_inputs] {
   set n [get_full_name $p]
@@ -156,7 +159,7 @@ idl_in sys_clk $sys_period $sys_in
 set sys_out {}
 foreach p [all_outputs] {
   set n [get_full_name $p]
-  if {![regexp $core_port_re $n] && ![regexp {^jtag_} $n]} {
+  if {![regexp $core_port_re $n] && ![regexp {^(jtag_|tp_|ts_link_)} $n]} {
     lappend sys_out $p
   }
 }
@@ -164,3 +167,13 @@ idl_out sys_clk $sys_period $sys_out
 
 # The Q-Channel requests are asynchronous levels into a two-flop synchronizer.
 set_false_path -from [get_ports {core_qreq_ni* sys_qreq_ni}]
+
+# Trace port outputs (tp_clk) and the timestamp link's leader outputs (trace domain).
+idl_out tp_clk $tp_period [get_ports {tp_data_rise_o* tp_data_fall_o* tp_ctl_rise_o \
+                                      tp_ctl_fall_o tp_clk_en_o}]
+idl_out trace_clk $trace_period [get_ports {ts_link_strobe_o ts_link_data_o}]
+
+# Asynchronous inputs: the timestamp link's follower side, the authentication levels and the
+# static device key (in the system group above, with a false path).
+set_false_path -from [get_ports {ts_link_strobe_i ts_link_data_i auth_dbgen_i auth_niden_i \
+                                 auth_required_i auth_key_i*}]
