@@ -96,6 +96,13 @@ Checks not yet run
   placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
 * Verible's lint (as opposed to its format check) is not run.
+* Per-domain wrappers (:doc:`integration`, Hierarchy): ``make synth`` and ``make synth-unit``
+  were not run after the split; each wrapper was only read by Yosys (read_slang) as its own
+  top with the smallest configuration's parameters, with ``hierarchy -check``, ``proc``,
+  ``flatten`` and ``check -assert`` clean. No flow configuration synthesizes a wrapper as a
+  unit yet; ``syn/idl_sink_mem_flat.sv`` now repeats much of ``idl_msink_dom``.
+* ``syn/idl_dts.sdc`` with the release-2 ports was read by OpenSTA only on a netlist of
+  ``idl_dts``'s ports (every port gets a delay or is a clock; no path timed).
 * CI time: the ten-minute aim is not met. ``.ci/run`` on a clean clone of main with an empty
   HOME took 1,335 s (22 min 15 s) on the 8-core build machine, with a whole-design synthesis
   running beside it: "324 passed, 0 failed" (four xfail runs failed as listed); the test
