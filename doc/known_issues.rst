@@ -280,18 +280,21 @@ Design weaknesses
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+110.9 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
-* ``idl_trig``: each of the ``NUM_CORES x 8`` core-domain comparator slices registers its own
-  copy of the retirement slots (about 4,100 flops in main, 1,597 cells per slice and 77,624
-  cells for the whole unit before placement, ``make synth-unit UNIT="trig trig_cmp"``), so
-  that a slice that is not selected has a
-  stopped clock; one shared input register per core would be smaller but clocked whenever any
-  comparator watches that core.
+* ``idl_trig``: the retirement slots are registered once per core domain for its eight
+  comparator slices, but in main (three or four taps) each of the eight system-domain slices
+  still registers the 64-bit field it selects: registering every tap's four fields once would
+  take 832 flip-flops against these 512 (:doc:`trig`, Input registers). The unit is 65,779
+  cells and 4,845 flip-flops in main before placement (77,475 and 8,429 with a copy per
+  slice), ``make synth-unit UNIT="trig trig_cmp"``; most of it is now the slices' compare
+  logic (1,132 cells per two-lane slice alone, 16 of them flip-flops).
 * ``idl_trig``: a slice's active flag covers the crossing of its last hit count only with the
   core clock at most twice the system clock (:doc:`trig`, Crossings); at a faster core clock a
   late count could be added after ``CMP_STATUS.ACTIVE`` reads 0 (it is still counted).
-* ``idl_trig``: a counter that reaches its terminal count does not carry over further hits of
-  the same cycle (:doc:`trig`, Counters), so a reloading counter fed by a comparator that hits
-  on both slots of a cycle can count fewer periods than hits divided by the period.
+* ``idl_trig``: a counter signals at most one terminal count per system cycle (:doc:`trig`,
+  Counters). A reloading counter whose ``CNT_RELOAD`` is not larger than the events that one
+  cycle brings past its terminal count (``CNT_RELOAD`` 0 or 1 with a comparator hitting on both
+  slots, for example) loses the further terminal counts of that cycle and the events past
+  them; with a larger ``CNT_RELOAD`` the events are carried and the periods are exact.
 * ``idl_sys_src``, its packetizer and the trigger unit's system-domain logic (registers,
   counters, sequencer) have no clock gate of their own: only the comparator slices stop
   their clocks when not selected. The power controller gates them only with the whole system
@@ -447,9 +450,3 @@ Known failing tests
   ``top_wrap_s_fsm`` runs the same test on ``fsm`` with ``ITE_SYNC_PERIOD`` 64, which wraps
   the sink with ``SYNC_START`` packets inside it, and passes (``+PROG=fsm`` at the default
   period leaves no ``SYNC_START`` in the 4 KiB).
-* ``bte_tablefull_smallest`` (``tb_bte``, xfail): the reference model's copy of the tracker
-  rules (``bte_model``) takes a write start as tracked where the tracker, and the tracker
-  scoreboard ``trk_sb`` that checks its events every cycle, take it as untracked (four
-  entries, untracked-ID table overflowed), so the model expects a ``CYC`` record without the
-  write-untracked mark. The run passed while the earlier message builder's overflows dropped
-  those cycles; not yet explained.
