@@ -354,14 +354,21 @@ package idl_sys_model_pkg;
       // counters
       for (int c = 0; c < NUM_CNT; c++) begin
         int unsigned m;
+        int unsigned v1;
+        int unsigned x;
         if (!cnt[c].en || cnt_done[c]) continue;
         m = n[cnt[c].evt];
         if (m == 0) continue;
-        if (m >= cnt_value[c]) begin
+        // doc/trig.rst, Counters: V' = max(V, 1); the x = n - V' events past a terminal count
+        // carry into the reloaded count when x < R.
+        v1 = (cnt_value[c] == 0) ? 1 : cnt_value[c];
+        if (m >= v1) begin
           tc_next[c] = 1;
           n_tc[c]++;
-          if (cnt[c].reload) cnt_value[c] = cnt[c].rl;
-          else begin
+          if (cnt[c].reload) begin
+            x = m - v1;
+            cnt_value[c] = (x < cnt[c].rl) ? cnt[c].rl - x : cnt[c].rl;
+          end else begin
             cnt_value[c] = 0;
             cnt_done[c]  = 1;
           end
