@@ -7,7 +7,18 @@ One line and a reason each. Tests listed here stay in the suite with status ``xf
 Features not yet built
 ----------------------
 
-* None: every unit of the first release is built and wired at the top level.
+* Every unit of the first release is built and wired at the top level. Of the second
+  release only the shared definitions are in place: the parameters ``TP_MAX_W``, ``DTRACE``,
+  ``TS_LINK`` and ``AUTH`` of ``idl_dts`` (checked at elaboration, no other effect) and their
+  ports (:doc:`integration`, Release-2 ports).
+* Parallel trace port not built: ``tp_data_*_o``, ``tp_ctl_*_o`` and ``tp_clk_en_o`` are
+  constant 0; ``tp_clk_i`` clocks only its reset synchronizer in ``idl_trace_dom``.
+* Data-address trace not built: ``rt_mem_*_i`` are ignored (collected in ``idl_core_dom``).
+* Cross-die timestamp link not built: ``ts_link_*_o`` are constant 0 and ``ts_link_*_i``
+  ignored (``idl_trace_dom``).
+* Authenticated debug unlock not built: the debug-access path is never locked whatever
+  ``auth_required_i``, ``auth_dbgen_i`` and ``auth_niden_i`` (no halt or trace is blocked);
+  ``rng_ready_o`` is constant 0 and ``auth_key_i`` is ignored (``idl_dbg_dom``).
 
 Checks missing
 --------------
@@ -96,6 +107,13 @@ Checks not yet run
   placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
 * Verible's lint (as opposed to its format check) is not run.
+* Per-domain wrappers (:doc:`integration`, Hierarchy): ``make synth`` and ``make synth-unit``
+  were not run after the split; each wrapper was only read by Yosys (read_slang) as its own
+  top with the smallest configuration's parameters, with ``hierarchy -check``, ``proc``,
+  ``flatten`` and ``check -assert`` clean. No flow configuration synthesizes a wrapper as a
+  unit yet; ``syn/idl_sink_mem_flat.sv`` now repeats much of ``idl_msink_dom``.
+* ``syn/idl_dts.sdc`` with the release-2 ports was read by OpenSTA only on a netlist of
+  ``idl_dts``'s ports (every port gets a delay or is a clock; no path timed).
 * CI time: ``.ci/run`` was not run end to end on this tree; the shared machine ran at a
   load average of about 23 on 8 cores. Measured parts (:doc:`testplan`, CI time): the test
   run with line coverage 3,964 CPU seconds, ``make mutants`` 497, the coverage report 16;
@@ -268,18 +286,21 @@ Design weaknesses
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+110.9 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
-* ``idl_trig``: each of the ``NUM_CORES x 8`` core-domain comparator slices registers its own
-  copy of the retirement slots (about 4,100 flops in main, 1,597 cells per slice and 77,624
-  cells for the whole unit before placement, ``make synth-unit UNIT="trig trig_cmp"``), so
-  that a slice that is not selected has a
-  stopped clock; one shared input register per core would be smaller but clocked whenever any
-  comparator watches that core.
+* ``idl_trig``: the retirement slots are registered once per core domain for its eight
+  comparator slices, but in main (three or four taps) each of the eight system-domain slices
+  still registers the 64-bit field it selects: registering every tap's four fields once would
+  take 832 flip-flops against these 512 (:doc:`trig`, Input registers). The unit is 65,779
+  cells and 4,845 flip-flops in main before placement (77,475 and 8,429 with a copy per
+  slice), ``make synth-unit UNIT="trig trig_cmp"``; most of it is now the slices' compare
+  logic (1,132 cells per two-lane slice alone, 16 of them flip-flops).
 * ``idl_trig``: a slice's active flag covers the crossing of its last hit count only with the
   core clock at most twice the system clock (:doc:`trig`, Crossings); at a faster core clock a
   late count could be added after ``CMP_STATUS.ACTIVE`` reads 0 (it is still counted).
-* ``idl_trig``: a counter that reaches its terminal count does not carry over further hits of
-  the same cycle (:doc:`trig`, Counters), so a reloading counter fed by a comparator that hits
-  on both slots of a cycle can count fewer periods than hits divided by the period.
+* ``idl_trig``: a counter signals at most one terminal count per system cycle (:doc:`trig`,
+  Counters). A reloading counter whose ``CNT_RELOAD`` is not larger than the events that one
+  cycle brings past its terminal count (``CNT_RELOAD`` 0 or 1 with a comparator hitting on both
+  slots, for example) loses the further terminal counts of that cycle and the events past
+  them; with a larger ``CNT_RELOAD`` the events are carried and the periods are exact.
 * ``idl_sys_src``, its packetizer and the trigger unit's system-domain logic (registers,
   counters, sequencer) have no clock gate of their own: only the comparator slices stop
   their clocks when not selected. The power controller gates them only with the whole system
@@ -444,9 +465,3 @@ Known failing tests
   ``top_wrap_s_fsm`` runs the same test on ``fsm`` with ``ITE_SYNC_PERIOD`` 64, which wraps
   the sink with ``SYNC_START`` packets inside it, and passes (``+PROG=fsm`` at the default
   period leaves no ``SYNC_START`` in the 4 KiB).
-* ``bte_tablefull_smallest`` (``tb_bte``, xfail): the reference model's copy of the tracker
-  rules (``bte_model``) takes a write start as tracked where the tracker, and the tracker
-  scoreboard ``trk_sb`` that checks its events every cycle, take it as untracked (four
-  entries, untracked-ID table overflowed), so the model expects a ``CYC`` record without the
-  write-untracked mark. The run passed while the earlier message builder's overflows dropped
-  those cycles; not yet explained.

@@ -25,10 +25,13 @@ Files
    * - ``rtl/trig/idl_trig_pkg.sv``
      - event numbers, comparator modes and sources, register offsets and field positions
    * - ``rtl/trig/idl_trig.sv``
-     - unit top: the slices of every domain, their enable and status crossings, the hit
-       count receivers, the system-domain tap lane select
+     - unit top: the slices and input registers of every domain, their enable and status
+       crossings, the hit count receivers, the system-domain tap lane select
+   * - ``rtl/trig/idl_trig_in_reg.sv``
+     - input register of the lane values shared by the slices of one source, with its gate
    * - ``rtl/trig/idl_trig_cmp.sv``
-     - one comparator slice: input register, compare, hit register, hit counts, clock gate
+     - one comparator slice: lane valid register, compare, hit register, hit counts, clock
+       gate
    * - ``rtl/trig/idl_trig_regs.sv``
      - frame 5 registers, configuration lock, hit totals
    * - ``rtl/trig/idl_trig_seq.sv``
@@ -176,15 +179,20 @@ Comparator slice (``idl_trig_cmp``)
 
 One slice per comparator in each core domain (``NUM_CORES x 8`` slices, ``RETIRE_WIDTH``
 lanes each) and one per comparator in the system domain (one lane, fed by a multiplexer of
-the ``4 NUM_TAPS`` tap channels that ``SRC``/``IDX`` select). A slice's pipeline::
+the ``4 NUM_TAPS`` tap channels that ``SRC``/``IDX`` select). The lane values are registered
+outside the slices, once per source (Input registers, below); a slice registers only its
+lanes' valid bits. A slice's pipeline::
 
-   lane pins --(select)--> [input reg: valid, x] --compare A/B, mode--> [hit reg, hit counts]
-     (gated slice clock from the input register on)        |                 |
-                                                         hit pulse     Gray count per lane
-                                                                      (idl_sync_gray, core)
+   lane valid pins ----------> [valid reg] --+
+   lane value pins --> [input register] -----+--compare A/B, mode--> [hit reg, hit counts]
+     (shared by the slices of one source;           |                 |
+      its own gate, open while one of them runs)  hit pulse     Gray count per lane
+                                                                (idl_sync_gray, core)
 
-* **Stage 1, input register.** Each lane's valid bit, ANDed with the slice's run enable,
-  and its value (loaded only when the lane is valid: a datapath register with an enable).
+* **Stage 1, lane valid and input register.** Each lane's valid bit, ANDed with the slice's
+  run enable, in the slice; the lane's value in the input register of its source, loaded when
+  the lane is valid (a datapath register with an enable) at the same edge. A slice that sees a
+  valid lane after edge 0 therefore compares the value the lane had at edge 0.
 * **Stage 2, compare and register.** Per lane: ``x < A``, ``x == A``, ``x > B`` and the masked
   equality, the mode selects one; the lane hit is that result and the registered valid. The
   hit register is the OR over lanes (the pulse output); per lane a 4-bit hit count
@@ -193,21 +201,49 @@ the ``4 NUM_TAPS`` tap channels that ``SRC``/``IDX`` select). A slice's pipeline
   set, ``SRC = CSRC_PC`` and ``IDX = i``; the system slice while ``EN`` is set and ``SRC`` is
   1 to 4 with ``IDX < NUM_TAPS``. The select level is computed in the system domain and
   crosses into the core domain through ``idl_sync_2ff`` (2 to 3 core cycles): the
-  synchronized level is the slice's *run enable*. The input register takes lanes only while
-  the run enable is set, so a slice starts comparing only after the synchronized enable, and
+  synchronized level is the slice's *run enable*. The slice takes valid lanes only while
+  the run enable is set, so it starts comparing only after the synchronized enable, and
   stops taking lanes 2 to 3 core cycles after ``EN`` falls. (The system slice uses the select
   level directly, registered once.)
-* **Clock gate.** Stages 1 and 2 run on a clock from ``idl_clk_gate``, open while the slice
-  is in reset, while the run enable is set, and while a valid lane or a hit is still in the
-  pipeline (so the pipeline drains to invalid lanes and a low hit register before the gate
-  closes). A slice that is not selected therefore has a stopped clock and holds constant
-  outputs: ``hit`` low, counts unchanged. Only the enable synchronizer, the status flag and
-  the Gray register of the hit counts run on the free clock, and none of them changes while
-  the slice is idle.
+* **Clock gate.** The slice's stage 1 valid register and stage 2 run on a clock from
+  ``idl_clk_gate``, open while the slice is in reset, while the run enable is set, and while a
+  valid lane or a hit is still in the pipeline (so the pipeline drains to invalid lanes and a
+  low hit register before the gate closes). A slice that is not selected therefore has a
+  stopped clock and holds constant outputs: ``hit`` low, counts unchanged. Only the enable
+  synchronizer, the status flag and the Gray register of the hit counts run on the free clock,
+  and none of them changes while the slice is idle.
 * **Active flag.** A slice is *active* while its run enable is set, while its pipeline holds
   a valid lane or a hit, and for two further core cycles after that (the tail that covers the
   last hit count's crossing). The flag crosses back into the system domain through
   ``idl_sync_2ff``; ``CMP_STATUS.ACTIVE`` of comparator k is the OR of its slices' flags.
+
+Input registers
+---------------
+
+The values the slices compare are registered once per source, in ``idl_trig_in_reg``: a
+datapath register per lane, loaded when the lane is valid, on a clock from its own
+``idl_clk_gate`` that is open while at least one slice fed by it has its run enable set (the
+OR of those run enables, each a register on the same clock). A slice marks a lane valid only
+at an edge at which its own run enable was set, so at that edge the gate was open and the
+register took the lane's value: the compare sees the same value as with a register of its own,
+at the same edge, and the latency is unchanged. While no slice of a source runs, its input
+register's clock is stopped.
+
+* **Core domain i**: one register of the ``RETIRE_WIDTH`` slots' pcs, feeding the eight
+  slices of core i; its gate is open while any comparator selects core i (as seen through the
+  slices' synchronized run enables).
+* **System domain**: each of the eight slices compares one of the ``4 NUM_TAPS`` tap fields
+  (``araddr``, ``awaddr``, ``rdata``, ``wdata`` of each tap). Registering every tap's four fields
+  (``2 x 40 + 2 x 64 = 208`` bits per tap) takes fewer flip-flops than one 64-bit register per
+  slice (512 bits) only up to two taps. So with ``NUM_TAPS`` 1 or 2 (the smallest configuration)
+  each tap field has its own input register, open while a slice comparing that field runs,
+  and each slice selects its field behind the registers; with 3 or 4 taps (the main
+  configuration, 832 bits against 512) each slice keeps one input register of the field it
+  selects, open while that slice runs, and selects in front of it. In both cases the slice's
+  lane valid is the selected channel's handshake at the pins, registered in the slice.
+
+The slices' own gates are unchanged: stage 1's valid bits and stage 2 of a slice run only
+while that slice runs or drains.
 
 Configuration crossing (quasi-static)
 -------------------------------------
@@ -285,18 +321,35 @@ Counters
 --------
 
 Four 32-bit down-counters. Counter c counts event ``CNT_CTRL.EVT`` while ``CNT_CTRL.EN`` is
-set and the unit is armed. State: ``CNT_VALUE`` and a done flag.
+set and the unit is armed. State: ``CNT_VALUE`` (V below) and a done flag. R is ``CNT_RELOAD``;
+V' is V with 0 acting as 1 (``V' = max(V, 1)``).
 
-* Arming (below) loads ``CNT_VALUE := CNT_RELOAD`` and clears done.
-* In a cycle where the counter counts, is not done and its event count is ``n > 0``: if
-  ``n >= CNT_VALUE`` the counter reaches its **terminal count** (TC): ``EVT_TC0 + c`` is present
-  in the next cycle's event vector, and ``CNT_VALUE := CNT_RELOAD`` if ``CNT_CTRL.RELOAD`` is set,
-  otherwise ``CNT_VALUE := 0`` and done is set (the counter stops until the next arm). Hits
-  beyond the one that reached the terminal count in that cycle are not carried over.
-  Otherwise ``CNT_VALUE := CNT_VALUE - n``.
-* So ``CNT_RELOAD = N`` gives a TC at the N-th event (N = 0 acts as 1), and with ``RELOAD``
-  set again every N events.
-* After reset: ``CNT_VALUE`` 0, done set.
+* Arming (below) loads ``V := R`` and clears done.
+* In a cycle where the counter counts, is not done and its event count is ``n > 0``:
+
+  * ``n < V'``: ``V := V - n``.
+  * ``n >= V'``: the counter reaches its **terminal count** (TC): ``EVT_TC0 + c`` is present in
+    the next cycle's event vector. V' of the cycle's n events complete the period; the other
+    ``x = n - V'`` events of that cycle are **carried** into the next period:
+
+    * ``CNT_CTRL.RELOAD`` set: ``V := R - x`` if ``x < R``, otherwise ``V := R``. The second case
+      needs ``R <= x``, a period no longer than the events that one cycle brings after a TC
+      (R = 1 or 0 with two hits, for example): a counter signals at most one TC per cycle, so
+      the further terminal counts those events complete in the same cycle are not signalled,
+      and those events are not carried.
+    * ``CNT_CTRL.RELOAD`` clear: ``V := 0`` and done is set; the counter stops until the next
+      arm and the x events are not counted.
+
+* So ``CNT_RELOAD = N`` gives a TC at the N-th event (N = 0 acts as 1), and with ``RELOAD`` set
+  again at events 2N, 3N, ...: the TC of period p is signalled after the cycle that brings the
+  event p N, also when that cycle brings more events (two retirements matching in one core
+  cycle, or several core cycles' hits in one system cycle). This is exact in every cycle whose
+  events after a TC are fewer than N, so always when N is larger than the most events one
+  system cycle can bring. Example: N = 3 and two hits per cycle: V goes 3, 1, then TC with
+  ``V := 2`` (one hit carried), then TC with ``V := 3``: TCs after events 3 and 6.
+* An arm in the same cycle takes precedence: the counter is loaded with R and the cycle's
+  events are not counted.
+* ``CNT_VALUE`` reads V. After reset: V 0, done set.
 
 Sequencer
 ---------
@@ -507,17 +560,75 @@ What was run
   main pass on this RTL with the bound checkers on. They found one fault, fixed: a lane's
   hit-count delta was widened before its modulo-16 subtraction, so a count that wrapped
   added a wrong delta.
-* ``make synth-unit UNIT="trig trig_cmp"`` (main configuration, before placement, ASAP7):
+* Input registers shared per source and the counters' carry: ``make lint`` and ``make elab``
+  in both configurations (clean); the runs of ``dv/trig/tests.list`` and ``ctm_latency_*``
+  (``dv/ctm/tests.list``), ``python3 dv/run_tests.py -j 3``, all pass except ``trig_seq_m``,
+  which fails on the carry: ``dv/model/sys_model.sv`` still drops the events past a terminal
+  count (round 0: ``CNT_VALUE_0`` 1, model 2). With the model's counter changed to the rule of
+  Counters in a working copy (not committed: the model belongs to the tests' author), every
+  ``trig_*`` run passes. Halt latency unchanged: 8.92, 7.95, 6.78 and 8.89 cycles of the
+  slower clock (``ctm_latency_450_400_m``, ``_200_400_m``, ``_800_400_m``, ``_450_400_s``).
+* ``make synth-unit UNIT="trig trig_cmp"`` (``CONFIG=main``, then ``CONFIG=smallest``), before
+  placement, ASAP7, WC figures after the floorplan step (the same as after synthesis). Before:
+  ``rtl/`` of commit ``e8c9b39`` (each slice with its own input register); after: ``rtl/`` of
+  commit ``a075eb4`` (shared input registers, counter carry), no uncommitted change under
+  ``rtl/`` (the next change under ``rtl/``, ``5da090b``, is a comment).
 
-  * ``idl_trig`` (``NUM_CORES`` 4, ``RETIRE_WIDTH`` 2, ``NUM_TAPS`` 4, all 40 slices):
-    77,624 cells (8,429 flip-flops, 40 clock-gate latches), 10,503 um2; WC worst slack
-    +879.7 ps (a slice's synchronized select into its clock-gate latch), register to
-    register +1,341.3 ps (the quasi-static configuration into a core slice's compare and hit
-    count, bounded by one core period), input to register +952.0 ps (register bus into a
-    comparator register); BC setup +1,000.3 ps; hold (ideal clock) +37.1 ps WC, +17.3 ps BC;
-    the same after the floorplan step.
-  * ``idl_trig_cmp`` alone (2 lanes, 450 MHz): 1,597 cells, 207.1 um2; WC worst slack
-    +879.5 ps (clock-gate enable), register to register +1,519.2 ps (compare and hit count),
-    input to register +1,382.5 ps.
+  .. list-table::
+     :header-rows: 1
 
+     * - Unit, configuration
+       - Cells (flip-flops, clock gates), area
+       - WC worst slack
+       - WC register to register
+       - BC worst; hold WC, BC
+     * - ``idl_trig`` main, before
+       - 77,475 (8,429, 40), 10,496.9 um2
+       - +899.9 (``reg_addr_i`` into a comparator configuration register)
+       - +1,343.4 (configuration into a core slice's hit count)
+       - +1,350.0; +97.2, +48.4
+     * - ``idl_trig`` main, after
+       - 65,779 (4,845, 52), 8,456.8 um2
+       - +848.9 (``reg_addr_i`` into a ``CMP_HITS`` register)
+       - +1,339.5 (configuration into a core slice's hit count)
+       - +1,317.8; +96.4, +47.8
+     * - ``idl_trig`` smallest, before
+       - 26,741 (3,201, 16), 3,555.9 um2
+       - +1,016.0 (``reg_addr_i`` into a ``CMP_HITS`` register)
+       - +1,487.1 (a slice's input register into its hit count)
+       - +1,401.7; +97.6, +48.5
+     * - ``idl_trig`` smallest, after
+       - 25,897 (2,449, 21), 3,273.0 um2
+       - +895.0 (``reg_addr_i`` into a counter, through the arm)
+       - +1,382.5 (the core's shared input register into a slice's hit count)
+       - +1,345.8; +96.2, +47.7
+     * - ``idl_trig_cmp`` 2 lanes, before
+       - 1,631 (144, 1), 210.3 um2
+       - +1,382.5 (``lane_valid_i`` into the value register's enable)
+       - +1,573.2 (compare and hit count)
+       - +1,472.7; +8.2, +3.8
+     * - ``idl_trig_cmp`` 2 lanes, after
+       - 1,132 (16, 1), 130.9 um2
+       - +958.6 (``in_value_i`` into a hit count)
+       - +1,825.2
+       - +1,267.3; +8.2, +3.8
+     * - ``idl_trig_cmp`` 1 lane, before
+       - 823 (75, 1), 105.0 um2
+       - +1,386.4 (``lane_valid_i`` into the value register's enable)
+       - +1,556.7 (compare and hit count)
+       - +1,474.0; +8.2, +3.8
+     * - ``idl_trig_cmp`` 1 lane, after
+       - 593 (11, 1), 66.5 um2
+       - +989.1 (``in_value_i`` into a hit count)
+       - +1,930.9
+       - +1,290.6; +8.2, +3.8
+
+  Since the slice no longer holds the value register, the compare of ``idl_trig_cmp`` alone
+  starts at its ``in_value_i`` port with 30 % of the period as input delay (conservative: in
+  the unit it starts at the shared register, timed in the ``idl_trig`` rows). In the
+  smallest configuration the shared registers replace 1,024 flip-flops by 272 (the core's 64
+  and the tap's four fields, 208) and the unit shrinks by 8 % in area; in main the 32 core
+  slices' 4,096 value flip-flops become 512 and the area falls by 19 %, while the system
+  slices keep one register each (Input registers). An earlier run of ``idl_trig`` in main
+  on the tree before the cross-trigger and power units gave 77,624 cells and +879.7 ps.
   Placement, clock tree and routing were not run.
