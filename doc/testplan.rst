@@ -836,13 +836,23 @@ enables a mode on the idle port and ends with a disable and a drain.
        an idle phase of 4 to 12 cycles after each transaction: most tap cycles' records close
        the open message, so the builder must hand over one message per cycle; fails on any
        OVERFLOW (``FIGURE bte_rate_msgs_per_cycle``, ``bte_rate_groups_per_cycle``)
+   * - ``seqwrap`` (``bte_seqwrap_main``, ``bte_seqwrap_smallest``)
+     - a write (address before data) whose response is held 4,000 cycles while 80 later
+       writes of other IDs, each with its address before its data, complete: the tracker's AW
+       sequence numbers wrap while it is outstanding, and every write's byte count, ID and
+       completion must still be its own (written for a mutant that survived, see Mutants)
+   * - ``covfill`` (``bte_covfill_main``, ``bte_covfill_smallest``)
+     - every ordered pair of enabled modes changed with ``BTE_MODE_BOUND`` 0 under long
+       bursts (most changes forced); constant data changed between phases by one bit of each
+       byte position (data differences of 0 to 8 bytes); random addresses within 16 MiB
+       (address differences of three bytes)
 
 Cover points (``dv/bte/bte_cov.sv``, printed as ``COVER`` lines): mode transitions taken (from,
 to, forced), tracker occupancy per direction (0, 1 to 3, 4 to 15, 16), untracked starts and
 orphans per direction, out-of-order completions, size-of of the four difference fields (0 to
 8 bytes), dictionary hits and misses per address channel, messages by type and length.
 Run: ``python3 dv/run_tests.py --lists dv/bte/tests.list`` on both configurations: 18 runs,
-all pass, about a second each. With
+all pass, about a second each (22 with ``seqwrap`` and ``covfill``, all pass with coverage). With
 the message builder taking one group and handing over up to one message per cycle, the
 agent's default load overflows in 2 of the 10 ``modes`` epochs (before: in every mode except
 ``BMODE_MT`` without data capture), so most epochs are now checked with no overflow, every
