@@ -347,7 +347,9 @@ mutant 25's line had moved from 227 to 240 of ``idl_trig_seq.sv``, and the tool 
 there by its text; every other old text is at its recorded line.
 
 **Results** (``make mutants JOBS=2``): 30 passed, 0 failed: 28 mutants killed, each
-killing test passing with no mutant selected, and 2 waived.
+killing test passing with no mutant selected, and 2 waived. Run again after the last merge of
+main, in two parts (``mutants.py run --ids``: the nine ``tb_dts`` mutants at ``-j 3``, the 21
+others at ``-j 2``): 9 and 21 passed, 0 failed, 591 CPU seconds together.
 
 * Killing tests on unit benches (19): ``tb_ite`` 9 (``ite_random_smallest`` 8,
   ``ite_seqrep_smallest`` 1), ``tb_bte`` 5 (``bte_random_smallest`` 4,
