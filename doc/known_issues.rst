@@ -417,10 +417,6 @@ Known failing tests
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
   against the 32 that the test applies (the requirements state the target for main only; see
   Targets and measured figures); every capture of the run checks whole.
-* ``pwr_regs_pwrup_s`` (``tb_dts``, xfail): the check that the debugger's power-up request
-  denies the subsystem quiesce (:doc:`pwr`, Subsystem quiesce) stops before the quiesce:
-  after ``set_pwrup`` the test reads ``DPCSR`` as 0, without ``PWRUPACK``, in 20 scans. Not yet
-  explained (the same sequence passes in the JTAG tests); the deny itself is not checked.
 
 * ``top_wrap_s`` (``tb_dts``, xfail): since ``SEQ_REPEAT`` folds ``loop20k``'s inner loop, the
   program's whole trace in the smallest configuration is 496 bytes and no longer wraps the

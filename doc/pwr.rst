@@ -667,8 +667,8 @@ flush pulse's arrival (checkers bound in every ``tb_dts`` run):
   ``pwr_core``, ``pwr_idle``, ``pwr_cg``, ``pwr_timeout``, ``pwr_reset``, ``pwr_bp``,
   ``pwr_halt``, ``pwr_race_late`` pass; ``pwr_race_m``, ``pwr_race_s`` and ``pwr_latency_m``,
   still marked xfail in the list, pass (XPASS); ``pwr_latency_s`` fails its 32-cycle check
-  (xfail; the target is stated for main only) and ``pwr_regs_pwrup_s`` fails as listed
-  (:doc:`known_issues`). ``FIGURE quiesce_latency``: main 31 trace cycles worst of 40
+  (xfail; the target is stated for main only; :doc:`known_issues`); ``pwr_regs_pwrup_s``
+  passes. ``FIGURE quiesce_latency``: main 31 trace cycles worst of 40
   quiesces (best 27, mean 28.5) against the 32-cycle target; smallest 36 worst of 24 (best 29,
   mean 32.2). ``FIGURE race_window`` in main: deny at offsets -10 to 0 (core 0) and -9 to 0
   (core 3), halt held by the quiesce at 1 to 8, with the capture checked whole.

@@ -1090,7 +1090,7 @@ state, with a cycle watchdog.
        core and the subsystem hold a handshake; ``CORE_Q_EN`` and ``SYS_Q_EN`` clear deny (not
        served); a subsystem quiesce with nothing open accepted; the counters against the
        controllers' counts; both idle sink gates closed with ``SRC_CG_EN`` set and open with it
-       clear. ``pwr_regs_pwrup_s`` (xfail) adds the deny by the debugger's power-up request
+       clear. ``pwr_regs_pwrup_s`` adds the deny by the debugger's power-up request
    * - ``pwr_core_m``, ``pwr_core_s``
      - quiesce and wake of each core under traffic: random streams cut into rounds; in each
        round one core is quiesced as soon as its piece is done while the others retire; half
@@ -1161,6 +1161,5 @@ or 2 on.
 Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker samples it), a
 ``QREQn`` held low across a reset of the block (the controller model is reset with it), the
 SoC stopping the core clocks after a subsystem accept, tap traffic during a stop (orphan
-marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared,
-``dap_pwrup_req`` denying the subsystem quiesce (the xfail run stops before it), the accept
+marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared, the accept
 and deny counters past 255, and metastability in the crossings.

@@ -501,8 +501,14 @@ class jtag_bfm;
     dpcsr(1'b1, csr);
   endtask
 
+  // The request is taken into pwrupreq only once DPCSR is selected: the edges that select it
+  // may start in Test-Logic-Reset, and every edge in that state clears the port's request
+  // (port_reset), as it clears the design's.
   task set_pwrup(input bit on, output logic [7:0] csr);
+    begin_op();
+    select_ir(jtag_tap_model::IR_DPCSR);
     pwrupreq = on;
     dpcsr(1'b0, csr);
+    end_op();
   endtask
 endclass
