@@ -132,9 +132,14 @@ of another domain.
        ``idl_rst_sync`` on TCK
    * - JTAG
      - system
-     - power-up request (level) and, back to TCK, its acknowledge; the TCK side of the
-       crossing out of reset (level)
+     - power-up request (level, for frame 9); the TCK side of the crossing out of reset
+       (level)
      - ``idl_sync_2ff`` inside ``idl_dap``
+   * - JTAG
+     - trace
+     - power-up request (level) into the power controller's trace always-on part and, back to
+       TCK, its acknowledge (level, :doc:`jtag`, Power-up handshake)
+     - ``idl_sync_2ff`` inside ``idl_pwr`` (request) and inside ``idl_dap`` (acknowledge)
    * - async
      - JTAG
      - TRST* deassertion

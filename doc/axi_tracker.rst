@@ -70,6 +70,13 @@ Tracker ports and parameters
    * - ``en_i``
      - in
      - tracking enabled (the capture register's ``en_o``); low clears the tracker's state
+   * - ``preen_en_i``
+     - in
+     - pre-enable classification on (``BTE_SETTLE[31]`` of the tap's encoder frame,
+       :doc:`bte`); see Enable during traffic
+   * - ``settle_i``
+     - in
+     - settle window in system cycles (``BTE_SETTLE[15:0]``)
    * - ``cap`` (``idl_axi_if.tap``)
      - in
      - the capture register's copy
@@ -78,8 +85,8 @@ Tracker ports and parameters
      - transaction events and levels, all registered
    * - ``err_o``
      - out
-     - one-cycle pulse in the cycle of each orphan event (``rd_orphan | wr_orphan``), for the
-       tap protocol-error bit of frame 0
+     - one-cycle pulse in the cycle of each protocol-error event (``rd_orphan | wr_orphan |
+       (wr_done_valid & wr_done_early)``), for the tap protocol-error bit of frame 0
 
 .. list-table::
    :header-rows: 1
@@ -158,8 +165,11 @@ a slave may answer)::
                                                         occ=1        occ=0
 
 A start and the done of the same transaction are never in the same cycle. In one cycle up to
-one start, one done and one orphan per direction can be valid (the capture output holds at
-most one handshake per channel per cycle).
+one start and one of done, orphan and pre-enable per direction can be valid (the capture output
+holds at most one handshake per channel per cycle). The events of ``idl_axi_evt_if`` are, per
+direction, ``*_start_valid`` (with the payload and ``*_start_tracked``), ``*_done_valid``
+(with payload, bytes, response, latency and, for writes, ``wr_done_early``), ``*_orphan`` and
+``*_preen``, and the levels ``*_occ`` and ``*_burst_open``.
 
 Tables, compare and age order
 -----------------------------
@@ -245,8 +255,17 @@ while no burst is past the bound, so every held burst is older than every past-b
 ``W_EARLY + 1``-th on, until the AWs catch up, the bursts' writes report 0 bytes. Beats of the
 burst in progress are never lost.
 
-A B response that arrives before its data burst ended (an AXI4 protocol violation) completes
-the write with the bytes known so far; the burst's later bytes are dropped.
+**Early write response.** A B that selects a tracked entry (skip count 0) whose data burst
+has not ended, that is, whose entry still waits for the ``WLAST`` of its burst at the start of
+the B's update stage, is a write response before the last beat of its write data: an AXI4
+protocol violation (the slave may raise ``BVALID`` only after the ``WLAST`` handshake, so a
+``WLAST`` in the same cycle as the B counts as not before it). It completes the write: the
+done event is emitted with ``wr_done_early`` set, ``wr_done_bytes`` 0 (an entry that waits for
+its burst receives the burst's bytes only at its ``WLAST``), its response and latency, and the
+entry is freed. The burst stays in the write-data order: its remaining beats and its ``WLAST``
+still belong to that AW, and their bytes are dropped. ``err_o`` pulses with the done event. A
+B that belongs to an untracked write (or to an older untracked write, by the skip count) is
+never flagged early: the tracker records no data state for untracked writes.
 
 Full table and untracked transactions
 -------------------------------------
@@ -288,9 +307,20 @@ Orphans and protocol errors
 ---------------------------
 
 An R beat (any beat of a burst) or a B response that matches no tracked entry and no
-untracked-ID entry while its direction's overflow count is zero is an **orphan**:
-``rd_orphan`` or ``wr_orphan`` is high for that cycle, no done event follows, and ``err_o``
-pulses in the same cycle. An orphan changes no state.
+untracked-ID entry while its direction's overflow count is zero, and that is not a pre-enable
+response (Enable during traffic), is an **orphan**: ``rd_orphan`` or ``wr_orphan`` is high for
+that cycle, no done event follows, and ``err_o`` pulses in the same cycle. An orphan changes no
+state.
+
+The tracker reports two protocol errors, both through ``err_o`` (one pulse per event, in the
+cycle of the event at the ``evt`` outputs), which sets frame 0 ``ERR_STATUS[2]`` and the error
+interrupt, and both counted and marked by the bus encoder (:doc:`bte`, Registers;
+:doc:`stream`, Record encodings):
+
+* an orphan R beat or B (``rd_orphan``, ``wr_orphan``);
+* an early write response (``wr_done_valid`` with ``wr_done_early``, Writes above).
+
+Pre-enable responses (``rd_preen``, ``wr_preen``) are not errors: they do not pulse ``err_o``.
 
 Levels
 ------
@@ -325,11 +355,53 @@ the pipeline, which empties by itself because the capture output shows no handsh
 handshake already inside the tracker when ``en_i`` falls still produces its events, against the
 table as it was.
 
-**Enabling during traffic.** The tracker knows nothing of transactions opened before
-``en_i`` rose: their responses are orphans (false protocol errors), and data bursts in progress
-or owed to earlier AWs are given to later AWs, shifting the write byte counts until the write
-direction has no transaction outstanding. Software enables the capture while the port is idle
-or discards the first transactions (:doc:`known_issues`).
+Enable during traffic
+^^^^^^^^^^^^^^^^^^^^^
+
+The tracker knows nothing of transactions opened before ``en_i`` rose (the **enable**: the
+first cycle with ``en_i`` high after a cycle with it low, or after reset). Their responses match
+no entry. With ``preen_en_i`` high the tracker classifies them as **pre-enable responses**
+instead of orphans; with it low (reset value of ``BTE_SETTLE``) every such response is an
+orphan, as in release 1.
+
+State, per direction, cleared by reset and in every cycle with ``en_i`` low:
+
+* ``addr_seen``: one bit per AXI ID value (``2^AXI_ID_W`` = 256 bits), set by every address
+  handshake (AR for the read direction, AW for the write direction, tracked or untracked) of
+  that ID at the capture output, at the end of its cycle. A response in cycle ``t`` reads the
+  bit as registered at the start of ``t``, so it sees every address handshake of cycles before
+  ``t`` (a response never comes in the cycle of its own address handshake).
+
+and one **settle count** for the tracker: 16 bits, 0 in every cycle with ``en_i`` low, then
+counting the cycles with ``en_i`` high (0 in the first such cycle), saturating at 65535. A
+handshake at the capture output in cycle ``t`` is **within the settle window** when the
+settle count in cycle ``t`` is below ``settle_i``. Since the capture output is one cycle behind
+the tap pins, the window covers the first ``settle_i`` tap cycles that the capture took after
+the enable; ``settle_i`` 0 is an empty window.
+
+With ``preen_en_i`` high, an R beat or a B handshake in cycle ``t`` is a pre-enable response
+(``rd_preen`` or ``wr_preen`` high in cycle ``t + TRK_LAT``, like an orphan event) when:
+
+#. its ID's ``addr_seen`` bit is 0: no address of that ID since the enable, so no tracked or
+   untracked transaction since the enable can own it. Such a response changes no state: it
+   does not lower the overflow count of untracked transactions without an ID record (which
+   counts only transactions whose addresses came after the enable); or
+#. by the rules above it would be an orphan (its ID has had an address since the enable) and
+   it is within the settle window.
+
+Every other response follows the rules above; an orphan outside the window is reported. A
+pre-enable response changes no state, emits no done event and no orphan event, does not pulse
+``err_o``, and does not count in ``rd_burst_open``. ``preen_en_i`` and ``settle_i`` are read
+in every cycle (same clock domain); software writes them while the capture is disabled.
+
+Limits (:doc:`known_issues`): a response of a pre-enable transaction whose ID has had an
+address since the enable is matched to the younger transaction of that ID (AXI4 answers one
+ID in order, and the tracker cannot tell the two apart), which then completes with the older
+one's beats; the younger transaction's own response is then unmatched (pre-enable within the
+window, else an orphan). Write data bursts in progress at the enable or owed to earlier AWs are
+given to later AWs, shifting write byte counts until the write direction has no transaction
+outstanding. With ``preen_en_i`` high an orphan of an ID that has had no address since the
+enable is never reported as an error, at any time after the enable.
 
 Timing
 ------
@@ -356,9 +428,10 @@ Checker
 selection, free and data-burst lookup vectors one-hot or zero; a freed entry valid; occupancy
 never above ``MAX_OUTSTANDING`` and equal to the number of valid entries; no done event without
 an outstanding tracked start of its direction (a shadow count); a done never in the same cycle
-as an orphan of its direction; every done latency at least 1; the early-burst FIFO never over
-``W_EARLY``; at most one of the AW-ahead and W-ahead counts nonzero; ``err_o`` equal to the OR
-of the orphans.
+as an orphan of its direction; a pre-enable event never in the same cycle as an orphan or a
+done event of its direction; ``wr_done_early`` only with ``wr_done_valid``; every done latency at
+least 1; the early-burst FIFO never over ``W_EARLY``; at most one of the AW-ahead and W-ahead
+counts nonzero; ``err_o`` equal to the OR of the orphans and the early write responses.
 
 What was run
 ------------

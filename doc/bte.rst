@@ -93,12 +93,14 @@ C2 (``idl_bte_coder``)
 
 C3 (``idl_bte_pack``)
   Builds each record slot at fixed positions: ``TIME`` (0, 1 or 4 bytes), ``CYC`` (2), AW (up
-  to 12), W (up to 10), B (2), AR (up to 12), R (up to 10), RC (2), with its length.
+  to 12), W (up to 10), B (2), AR (up to 12), R (up to 10), RC (2), ``XMARK`` (0 or 1), with
+  its length.
 
 C4 (``idl_bte_pack``)
   The C4 registers hold the slots; C4 concatenates them into two groups, registered in the
   group registers that the buffer writer reads: group A = ``TIME``, ``CYC``, AW, W, B (at most 30
-  bytes) and group B = AR, R, RC (at most 24 bytes), each with its byte count, and forms the
+  bytes) and group B = AR, R, RC, ``XMARK`` (at most 25 bytes), each with its byte count, and
+  forms the
   control entry of the cycle (OVERFLOW, SYNC with its mode byte, MODE marker, flush flags).
 
 Buffer writer and entry buffer (``idl_bte_buf``)
@@ -286,12 +288,12 @@ saturating, cleared by reset and by ``BTE_CTRL[31]``.
      - ``BTE_STATUS``
      - RO, W1C
      - [0] enabled (current mode not 0); [1] pipeline clock gated; [2] mode change pending;
-       [3] overflow (W1C); [4] protocol error: an orphan response was seen (W1C);
-       [10:8] current mode
+       [3] overflow (W1C); [4] protocol error: an orphan response or an early write response
+       was seen (W1C); [10:8] current mode
    * - 0x020
      - ``BTE_REC_COUNT``
      - RO
-     - records written into the buffer (``TIME``, ``CYC`` and items)
+     - records written into the buffer (``TIME``, ``CYC``, items and ``XMARK``)
    * - 0x024
      - ``BTE_DROP_COUNT``
      - RO
@@ -312,10 +314,35 @@ saturating, cleared by reset and by ``BTE_CTRL[31]``.
      - ``BTE_FORCED_COUNT``
      - RO
      - forced mode changes
+   * - 0x038
+     - ``BTE_SETTLE``
+     - RW
+     - [15:0] ``CYCLES``: settle window after the capture's enable, in system cycles
+       (0x0100); [31] ``PREEN``: classify responses of transactions opened before the enable
+       as pre-enable responses (0). Read by the tap's tracker (:doc:`axi_tracker`, Enable
+       during traffic); write it while the capture is disabled
+   * - 0x03C
+     - ``BTE_PREEN_COUNT``
+     - RO
+     - pre-enable B and R beats, while enabled
+   * - 0x040
+     - ``BTE_EARLY_B_COUNT``
+     - RO
+     - write responses before the last beat of their write data (early write responses),
+       while enabled
 
-The untracked and orphan counters and ``BTE_STATUS[4]`` count the tracker's events of fresh
-cycles while the current mode is not ``BMODE_OFF``, whatever the filters. ``err_tap_o`` (to
-frame 0's error interrupt) pulses for the same orphan events.
+The untracked, orphan, pre-enable and early-response counters and ``BTE_STATUS[4]`` count the
+tracker's events of fresh cycles while the current mode is not ``BMODE_OFF``, whatever the
+filters. ``err_tap_o`` (to frame 0's error interrupt, ``ERR_STATUS[2]``) is the tracker's
+``err_o``: it pulses for every orphan and every early write response the tracker reports,
+whatever the mode (the capture may run for the monitor alone). Pre-enable responses set no
+error bit.
+
+``BTE_SETTLE.PREEN`` resets to 0 so that a capture enabled on an idle port keeps the release-1
+protocol check: with ``PREEN`` set, a response of an ID that has had no address since the
+enable is never an error, so an orphan of an unused ID goes unreported. Software that enables
+the capture (``BTE_CTRL.MODE`` from ``BMODE_OFF``, or the monitor) while the port carries traffic
+sets ``PREEN`` and a window covering the slave's longest response time first.
 
 Parameters
 ----------
@@ -373,7 +400,7 @@ corner, that the register-to-register figure bounds:
   positions into 30 bytes; the longest of the unit's paths by estimate (about 1.8 ns).
 * Buffer writer: the merge decision (a 5-bit add and compare of the two group lengths) ahead
   of the 3-bit entry count against the registered free count, three parallel position compares
-  per entry; in parallel, the 24-byte shifter that places group B behind group A (0 to 30
+  per entry; in parallel, the 25-byte shifter that places group B behind group A (0 to 30
   bytes).
 * Message builder: a 6-bit add and compare for the fit, a 32-byte shifter of a 30-byte group by
   0 to 31 bytes, the step priority; about 1.6 ns. The queue's load decision is the registered

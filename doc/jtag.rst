@@ -25,7 +25,9 @@ Structure
                falling edge)                      |   idl_cdc_req_ack ----> idl_dap system side
                                                   |                          -> idl_reg_arb (dap)
               power-up request ---idl_sync_2ff--------------------------> idl_dap_regs (frame 9)
-              power-up acknowledge <--idl_sync_2ff----------------------- (request as seen)
+                               |
+                               +---idl_sync_2ff (trace_clk_i)---> idl_pwr (trace always-on)
+              power-up acknowledge <--idl_sync_2ff (TCK)------------- idl_pwr: subsystem awake
 
 All modules are in ``rtl/jtag`` (file list ``rtl/jtag/jtag.f``); ``idl_jtag_pkg`` holds the
 instruction codes, the TAP state encoding and the register fields below. ``idl_dap``
@@ -282,9 +284,10 @@ Debug-access control and status register ``DPCSR`` (8 bits)
      - ``PWRUPREQ`` as held
    * - [2]
      - ignored
-     - ``PWRUPACK``: the request as seen in the system domain and returned to TCK (through
-       ``idl_sync_2ff`` each way); low while the system domain is in reset or its clock is
-       stopped
+     - ``PWRUPACK``: the power controller's acknowledge of the request (Power-up handshake,
+       below): 1 means the subsystem is out of stop with its system and trace clocks running
+       and both domains out of reset, so the register space is reachable, and it stays so
+       while ``PWRUPREQ`` is held
    * - [3]
      - ignored
      - ``BUSY``: an operation is in progress (as the ``DPACC`` BUSY status)
@@ -296,11 +299,51 @@ Debug-access control and status register ``DPCSR`` (8 bits)
      - ignored
      - 0
 
-The power-up request is the debugger's demand that the subsystem stays awake (the power
-controller, when built, takes it as a wake and keep-awake source; today it is visible in frame
-9 only). ``idl_dap`` also drives ``jtag_active``, a registered TCK-domain level that is high
-while an operation is pending or the power-up request is set: the intended wake source for the
-power controller (Q-Channel ``QACTIVE`` needs no clock), not yet consumed.
+Power-up handshake
+^^^^^^^^^^^^^^^^^^
+
+``PWRUPREQ`` is the debugger's demand that the subsystem wakes and stays awake; ``PWRUPACK`` is
+the answer of the power and clock controller ``idl_pwr`` (:doc:`pwr`, Debug power-up
+request), not an echo of the request. The request is the TCK register ``pwrup_req_q``
+(``DPCSR.PWRUPREQ`` as held), which leaves ``idl_dap`` as ``pwrup_tck_o``. It crosses into the
+trace always-on part of ``idl_pwr`` through an ``idl_sync_2ff`` on ``trace_clk_i``; the
+acknowledge is a register there (``pwrup_ack_q``) and crosses back into TCK through an
+``idl_sync_2ff`` inside ``idl_dap`` (reset by the synchronized TRST*), whose output is
+captured as ``PWRUPACK``. A third ``idl_sync_2ff`` carries the request into the system domain
+for frame 9 (``DAP_STATUS.PWRUPREQ``) only.
+
+What the debugger may rely on:
+
+* The acknowledge register is 1 exactly while the synchronized request is 1 and the subsystem
+  is awake: its Q-Channel is not in ``Q_STOPPED`` or ``Q_EXIT`` (``sys_qaccept_no`` high), no
+  stop is decided (the trace root gate is open and the system stop request is low), the system
+  always-on part has returned the stop acknowledge low (the system root gate is open), and
+  the system and trace domains are out of reset.
+* While the synchronized request is 1 the subsystem cannot stop: a subsystem quiesce request is
+  denied (``sys_qdeny_o``) and no stop is decided, so from the cycle the acknowledge register
+  rises until the request falls every frame of the system and trace domains answers, and a
+  ``DPACC`` operation completes with the latencies of Timing. A frame of a core domain answers
+  while its core is not quiesced (a core's own quiesce is not affected by the request; a frame
+  of a quiesced core answers ``PSLVERR`` at the bridge time-out, :doc:`registers`, Errors).
+* ``PWRUPACK`` follows the request in both directions. After the debugger clears
+  ``PWRUPREQ`` it may still read ``PWRUPACK`` 1 for the crossing delay below, while the
+  subsystem may already stop: it relies on the acknowledge only while its request is held.
+
+Timing, with ``U`` the TCK rising edge that leaves Update-DR of the ``DPCSR`` scan that changes
+``PWRUPREQ``, and the subsystem awake: the trace register changes 3 to 4 ``trace_clk_i`` edges
+after ``U`` (synchronizer, then the register), and the TCK copy 2 TCK rising edges after the
+first TCK rising edge that follows that change. At 50 MHz TCK and a 400 MHz trace clock the
+trace part takes at most 10 ns, less than a TCK period, so every ``DPCSR`` capture at the
+fourth TCK rising edge after ``U`` or later reads the new value (simulation; on silicon each
+synchronizer may take one edge more). From a stop, the request raises ``sys_qactive_o`` at
+once (no clock needed, whatever ``PWR_WAKE_EN``); the acknowledge register rises one
+``trace_clk_i`` edge after ``sys_qaccept_no`` rises at the end of the SoC's exit, then crosses
+into TCK as above.
+
+``idl_dap`` also drives ``jtag_active``, a registered TCK-domain level that is high while an
+operation is pending or the power-up request is set. The power controller takes it as the
+wake source ``PWR_WAKE_EN[0]`` and keeps the subsystem from stopping while it is high
+(:doc:`pwr`).
 
 Crossing to the system domain
 -----------------------------
@@ -338,7 +381,9 @@ Reset behaviour
        performed again after it; the reset has cleared its first effect (every register of the
        block is reset by ``rst_ni``). The response recorded is that of the access after reset.
    * - ``rst_ni`` low with no operation pending
-     - No effect on the TCK side; ``PWRUPACK`` falls and rises again after the reset.
+     - No effect on the TCK side (``PWRUPREQ`` is kept); ``PWRUPACK`` falls within the reset
+       (the acknowledge register is reset with the trace domain and needs the system domain
+       out of reset) and rises again after it while the request is held.
    * - System clock stopped
      - A pending operation stays BUSY until the clock returns.
 
@@ -362,7 +407,8 @@ Register frame 9: ``idl_dap_regs`` (system domain)
    * - 0x004
      - ``DAP_STATUS``
      - RO
-     - [0] PWRUPREQ: the debugger's power-up request, synchronized into the system domain;
+     - [0] PWRUPREQ: the debugger's power-up request, synchronized into the system domain
+       (``idl_sync_2ff``; the acknowledge is in ``DPCSR`` only);
        [1] ACCESS: a debug-access operation has raised its request on the register bus and
        not yet been answered, whether it is being served or waits for the arbiter's grant
        behind an APB access (so an APB read of this register can see 1 while the debugger
@@ -371,7 +417,11 @@ Register frame 9: ``idl_dap_regs`` (system domain)
      - ``DAP_ERR``
      - W1C
      - [0] BUSERR: a debug-access operation ended with PSLVERR; [1] REFUSED: an operation was
-       refused because EN was 0. Set by the event, cleared by writing 1.
+       refused because EN was 0. Set by the event, cleared by writing 1. Each such event also
+       sets frame 0 ``ERR_STATUS[3]`` and so the error interrupt (:doc:`registers`, Frame 0):
+       ``err_bus_o`` and ``err_refused_o`` of ``idl_dap`` are one-cycle pulses in the cycle the
+       operation's answer reaches the crossing; their OR is frame 0's input, so
+       ``ERR_STATUS[3]`` is set at the same edge as the ``DAP_ERR`` bit.
    * - 0x00C
      - ``DAP_ERR_ADDR``
      - RO

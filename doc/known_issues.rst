@@ -158,20 +158,30 @@ Design weaknesses
 * Memory sink, mode 2 (stop on full): the space check is two registers behind the issue
   pointer, so bursts go out at most one every three cycles in that mode (no effect at 16 data
   cycles per burst); a stop in a full ring waits for software to move ``MSINK_RPTR``.
-* Memory sink: the write-response ID is not compared with ``AWID``; a response with no burst
-  outstanding is ignored, not reported.
+* Memory sink: a write response that arrives while the sink's idle clock gate is closed (no
+  capture, nothing buffered or outstanding, ``PWR_SRC_IDLE`` cycles after that) is not seen, so
+  it is not reported as a protocol error (:doc:`sink_mem`, Errors); the gate's wake inputs are
+  registers, and ``BVALID`` is a pin.
+* Memory sink: a response with another ``BID`` is a protocol error and retires no burst; if the
+  slave meant it for an outstanding burst and never sends that burst's own response, the sink
+  stays busy (``MSINK_STATUS[6]``) and the capture never reads as stopped, until reset.
 * Memory sink write master: its write-data queue has room at every issue only while the slave
   keeps AXI4's write-response dependency. A slave that answers a burst before its ``WLAST``
   frees a response-queue place early, so a fifth burst can be issued into the full write-data
   queue, which refuses it; the W channel then loses that burst's length. Not a fault with an
   AXI4 slave (found by ``make formal``, task ``sink_mem_axi`` run without that assumption:
   :doc:`formal`).
-* ``idl_axi_tracker``: enabling the tap capture while the port carries traffic leaves the
-  tracker unaware of the transactions already open: their responses are orphans (a false
-  tap protocol error in frame 0), and data bursts owed to earlier AWs are given to later
-  ones, shifting write byte counts until the write direction has nothing outstanding
-  (:doc:`axi_tracker`, Enable, disable and reset). The tracker cannot tell these apart from
-  real errors.
+* ``idl_axi_tracker``, capture enabled while the port carries traffic (:doc:`axi_tracker`,
+  Enable during traffic): with ``BTE_SETTLE.PREEN`` clear (its reset value) the responses of
+  transactions opened before the enable are orphans, a false tap protocol error in frame 0.
+  With it set they are pre-enable responses, except a response of an ID that has had an
+  address since the enable: it is taken by the younger transaction of that ID (wrong beats,
+  bytes and latency for it), and the younger one's own response is then pre-enable only within
+  the settle window, else a false orphan. With ``PREEN`` set, a real orphan of an ID that has
+  had no address since the enable is never reported. In either case data bursts owed to
+  earlier AWs are given to later ones, shifting write byte counts until the write direction has
+  nothing outstanding, and a pre-enable read burst does not hold ``rd_burst_open``, so a mode
+  change can take effect inside it.
 * ``idl_axi_tracker``: with more IDs carrying untracked transactions at once than the
   untracked-ID table holds (``max(MAX_OUTSTANDING, 4)``), the direction tracks nothing until
   the overflow count drains, and an orphan in that time is taken for an untracked response
@@ -186,8 +196,9 @@ Design weaknesses
 * ``idl_axi_tracker``: while the untracked-ID table has overflowed, ``rd_burst_open`` can read
   low during an untracked read burst that interleaves with another one of the overflow, so a
   mode change may take effect inside such a burst.
-* ``idl_axi_tracker``: a B response before the last beat of its write data (an AXI4 protocol
-  violation) completes the write with the bytes seen so far and is not reported as an error.
+* ``idl_axi_tracker``: a B response before the last beat of its write data is reported (early
+  write response) only for a tracked write: the tracker keeps no data state for untracked
+  writes. The early write reports 0 bytes.
 * ``idl_bte``: the message builder takes one buffer entry (or one control step) per cycle. A
   tap cycle whose records fit 30 bytes is one entry, so up to one such cycle per clock is
   followed; a cycle with more (an AW and an AR miss with data, for instance) is two entries,
@@ -258,7 +269,6 @@ Design weaknesses
   operation handed to the crossing before TRST* or Test-Logic-Reset is still performed, but its
   result is discarded (:doc:`jtag`, Reset behaviour).
 * Test-Logic-Reset clears the debugger's power-up request as well as the pending operation.
-* Frame 9's ``DAP_ERR`` is not collected into frame 0's ``ERR_STATUS`` or the error interrupt.
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+110.9 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.

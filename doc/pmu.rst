@@ -52,9 +52,10 @@ in ``idl_pkg``; the monitor's widths and offsets in ``idl_pmu_pkg``.
 **Integration.** The tracker produces events only while the tap capture register is enabled.
 The capture enable of the tap is the OR of the bus encoder's need and ``!idle_o`` of the
 monitor. ``PMU_CTRL.EN`` is there so that software can enable the capture ahead of ``START``:
-transactions already in flight when the capture starts give false orphans
-(:doc:`axi_tracker`, Enable, disable and reset). Software sets ``EN``, lets the port settle,
-then writes ``START``.
+transactions already in flight when the capture starts are not tracked, and their responses
+are orphans or, with ``BTE_SETTLE.PREEN`` set, pre-enable responses (:doc:`axi_tracker`, Enable
+during traffic; the monitor counts neither). Software sets ``EN``, lets the port settle, then
+writes ``START``.
 
 Counting rules
 --------------

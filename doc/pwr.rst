@@ -55,11 +55,12 @@ Clock domains and the always-on part
      - ``trace_clk_i``
      - the ``NUM_CORES + 1`` Q-Channel state machines, the request synchronizers, the flush
        bookkeeping, the Q-Channel output registers, the event counters, the wake-source
-       reference copies
+       reference copies, the debugger's power-up acknowledge (Debug power-up request)
    * - system always-on
      - ``sys_clk_i``
      - the system-domain stop (exact APB and AXI idle at the closing edge), the outstanding
-       write count of the memory-sink master, the hub interface registers
+       write count of the memory-sink master, the hub interface registers, the
+       out-of-reset flag ``sys_up_q`` (1 from the first edge after the system reset)
    * - core *i* always-on
      - ``core_clk_i[i]``
      - the isolation and gate-request synchronizers of core *i*, the core root gate
@@ -200,10 +201,19 @@ Flat signals at ``idl_dts`` (region "power and clock controller"):
      - ``core_idle[i]`` (core), ``tap_idle[j]``, ``sys_src_idle``, ``msink_idle`` (system),
        ``funnel_empty``, ``sink_idle``, the memory-sink FIFO write count (trace); each
        synchronized into the trace domain where it is not already there
-   * - ``jtag_active``, ``dap_pwrup_req``, ``dap_access``
-     - TCK, system, system
+   * - ``jtag_active``, ``dap_access``
+     - TCK, system
      - wake and keep-awake sources of the debug-access port (:doc:`jtag`)
-   * - ``m_axi_awvalid/awready/wvalid/wready/wlast/bvalid/bready``
+   * - ``dap_pwrup``
+     - TCK
+     - the debugger's power-up request, the TCK register ``DPCSR.PWRUPREQ`` (``pwrup_tck_o``
+       of ``idl_dap``), through ``idl_sync_2ff`` on ``trace_clk_i`` (``pwrup_s``); also a
+       wake source of its own (Wake and QACTIVE)
+   * - ``dap_pwrup_ack``
+     - trace (always-on)
+     - the power-up acknowledge, a register (Debug power-up request), to ``idl_dap``, which
+       synchronizes it into TCK for ``DPCSR.PWRUPACK``
+   * - ``m_axi_awvalid/awready/wvalid/bvalid/bready/bid``
      - system
      - observed for the memory sink's outstanding writes (System stop)
 
@@ -401,8 +411,8 @@ Subsystem quiesce
 Sequence (``sys_qreq_ni``, machine ``sys``):
 
 #. ``Q_REQUEST`` as for a core. Not served, or the debugger's power-up request
-   (``dap_pwrup_req``, synchronized) set at an edge in ``Q_REQUEST``: deny at that edge
-   (``DPCSR.PWRUPREQ`` is a keep-awake request, :doc:`jtag`).
+   (``pwrup_s``) set at an edge in ``Q_REQUEST``, before or after the stop decision: deny at
+   that edge (``DPCSR.PWRUPREQ`` is a keep-awake request, Debug power-up request).
 #. **Start** once no core machine is in ``Q_REQUEST`` or ``Q_EXIT``: every core that is not
    quiesced is isolated (``iso_sys``, as ``iso_core`` above), and every funnel input whose
    source can run is flushed with SYNC (``pwr_flush_req[k]`` pulses in the cycle after the
@@ -414,7 +424,9 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap;
    ``sys_src_idle``; ``funnel_empty``; ``sink_idle``; the memory-sink FIFO write count 0;
    ``ctm_busy`` low (no halt, resume or step handshake open); ``dap_access`` and
-   ``jtag_active`` low (no debug-access operation pending); every isolation returned. At that
+   ``jtag_active`` low (no debug-access operation pending); ``pwrup_s`` low (no power-up
+   request: the same synchronized copy that the deny and the acknowledge use); every
+   isolation returned. At that
    edge ``ts_stop`` and the trace gate request rise (``trace_gclk`` has no rising edge after
    it), the gate request of every core rises, and the system stop request rises.
 #. **System stop** (system always-on, ``sys_clk_i``): with the request synchronized
@@ -423,7 +435,11 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    ``ack`` (a register) sets at the first edge at which ``stop_s`` is high and
    ``axi_busy || apb_psel_i`` is low, and stays set while ``stop_s`` is high.
    ``axi_busy`` is ``m_axi_awvalid_o || m_axi_wvalid_o || outstanding != 0``, where
-   ``outstanding`` counts write-address handshakes minus write-response handshakes. So the
+   ``outstanding`` counts write-address handshakes minus the write-response handshakes that
+   the memory sink takes as its own: ``BID`` equal to its ``AWID`` (``MSINK_AXI_ID``) with
+   ``outstanding`` nonzero. A response with nothing outstanding or another ``BID`` (a protocol
+   error of the slave, which the sink reports: :doc:`sink_mem`, Errors) leaves it unchanged,
+   so it never falls below the bursts still owed a response. So the
    system clock stops only at an edge where no APB access is open and no AXI write is issued
    or outstanding, an access or burst that the memory sink starts at the last edge keeps the
    gate open until it ends, and a select that rises after the ack waits with ``PREADY`` low
@@ -496,6 +512,8 @@ Wake and QACTIVE
 * the busy hint, a trace always-on register: high while the machine is not in ``Q_STOPPED``
   or ``Q_EXIT`` and one of the subsystem's idle conditions (Subsystem quiesce, step 3, without
   the flush terms) is false;
+* the debugger's power-up request ``dap_pwrup`` (a TCK register), whatever ``PWR_WAKE_EN``:
+  the request must wake the subsystem for its acknowledge (Debug power-up request);
 * each wake source enabled in ``PWR_WAKE_EN`` (held while the block is stopped):
 
   * [0] TAP activity: ``jtag_active`` (a TCK register: a debug-access operation pending or the
@@ -519,8 +537,48 @@ Why a combinational ``QACTIVE`` is safe: it has no role in the handshake; the So
 synchronizes it and uses it only to decide when to raise ``QREQn``. A glitch can at most cause
 a spurious wake (the block exits and can be quiesced again). Every term that matters while
 stopped is a level that holds until the exit: ``jtag_active`` holds while the operation waits
-for the system clock; the XOR terms hold by their frozen references; ``apb_psel_i`` holds
-while ``PREADY`` is low (APB4); ``ctm_wake`` holds while the hub waits for the core.
+for the system clock; ``dap_pwrup`` holds until the debugger clears it; the XOR terms hold by
+their frozen references; ``apb_psel_i`` holds while ``PREADY`` is low (APB4); ``ctm_wake``
+holds while the hub waits for the core.
+
+Debug power-up request
+----------------------
+
+The debugger's ``DPCSR.PWRUPREQ`` (:doc:`jtag`, Power-up handshake) is a TCK register; the
+controller synchronizes it into the trace always-on part (``pwrup_s``, ``idl_sync_2ff``, reset
+value 0) and answers with the acknowledge register ``pwrup_ack_q`` (trace always-on, reset 0):
+
+``pwrup_ack_q <= pwrup_s && sys_qaccept_no && !sys_stop_q && !sys_ack_s && sys_up_s``
+
+where ``sys_qaccept_no`` is the subsystem channel's ``QACCEPTn`` register (high outside
+``Q_STOPPED`` and ``Q_EXIT``), ``sys_stop_q`` the stop decision (trace root gate closed, system
+stop requested), ``sys_ack_s`` the system stop acknowledge synchronized into the trace domain
+(high while the system root gate may be closed), and ``sys_up_s`` the system always-on
+``sys_up_q`` synchronized into the trace domain (reset value 0), so the acknowledge is 0 while
+the system domain is in reset. The acknowledge therefore means: the subsystem is out of stop,
+the trace and system clocks run and both domains are out of reset.
+
+Effects of ``pwrup_s``, all on ``trace_clk_i``:
+
+* **Wake:** ``dap_pwrup`` is ORed into ``sys_qactive_o`` unmasked (Wake and QACTIVE); a request
+  set while the subsystem is stopped thus asks the SoC's controller to raise ``sys_qreq_ni``,
+  and the acknowledge rises one edge after ``sys_qaccept_no`` rises at the end of the exit.
+* **Deny:** at every edge at which the subsystem channel is in ``Q_REQUEST`` and ``pwrup_s``
+  is 1, the request is denied (Subsystem quiesce, step 1; a deny has priority over an accept at
+  the same edge). A request that arrives after the stop decision and before the accept reopens
+  the gates as every deny does; the acknowledge rises once ``sys_stop_q`` and ``sys_ack_s`` are
+  low again.
+* **No stop:** the stop decision needs ``pwrup_s`` low (Subsystem quiesce, step 3). Since the
+  acknowledge needs ``pwrup_s`` high and ``sys_stop_q`` low, no stop can be decided from the
+  edge the acknowledge rises until ``pwrup_s`` falls: the acknowledge never rises while the
+  subsystem is about to stop, and it stays valid while the request is held.
+* **Release:** once ``pwrup_s`` falls the acknowledge falls at the next edge and the subsystem
+  may be quiesced again (a quiesce request is served from its next ``Q_REQUEST`` edge with
+  ``pwrup_s`` low; the stop decision still waits for ``jtag_active`` low).
+
+Core channels do not look at the request: a core may still be quiesced while it is held.
+Latencies (trace cycles ``t``): request to ``pwrup_s`` 2 to 3 t; ``pwrup_s`` to the acknowledge 1
+t when awake; the crossing back into TCK is in :doc:`jtag` (Power-up handshake).
 
 APB access while stopped: the select raises ``QACTIVE``; ``PREADY`` stays low (the slave's
 state is frozen with no access open, System stop) until the controller raises
@@ -572,6 +630,7 @@ always-on registers (two or three system cycles behind).
      - RW
      - 0x0000000F
      - [0] TAP activity, [1] core halted change, [2] core Q-Channel change, [3] APB select
+       (the debugger's power-up request is a wake source whatever this register holds)
    * - 0x008
      - ``PWR_TIMEOUT``
      - RW

@@ -159,9 +159,16 @@ Frame 0: ID and discovery
      - ``ERR_STATUS``
      - W1C
      - [0] register bridge timeout, [1] memory sink bus error (set by the first SLVERR or
-       DECERR response of a capture, :doc:`sink_mem`), [2] tap protocol error;
-       ``IRQ_STATUS[2]`` is set in every cycle any bit is set, so software clears
-       ``ERR_STATUS`` before ``IRQ_STATUS[2]``
+       DECERR response of a capture, :doc:`sink_mem`, Errors), [2] tap protocol error (an
+       orphan response, or a write response before the last beat of its write data, on any
+       tap: :doc:`axi_tracker`, Orphans and protocol errors; a pre-enable response does not
+       set it), [3] debug-access error (a debug-access operation ended with PSLVERR or was
+       refused: the events that set frame 9 ``DAP_ERR``, :doc:`jtag`), [4] memory sink
+       protocol error (the first write response of a capture with no burst outstanding or
+       with a ``BID`` other than the sink's ``AWID``, :doc:`sink_mem`, Errors); [31:5] 0.
+       Every bit is W1C and is set in the cycle after its event (frame 0 registers the
+       event's pulse); ``IRQ_STATUS[2]`` is set in every cycle any bit is set, so software
+       clears ``ERR_STATUS`` before ``IRQ_STATUS[2]``
    * - 0x02C
      - ``BRIDGE_TIMEOUT``
      - RW
@@ -413,8 +420,9 @@ Frame 20 + j: bus trace encoder (system domain)
 
 The bus trace encoder of tap ``j`` (``j < NUM_TAPS``) has registers ``BTE_CTRL`` (requested
 mode, data capture, counter clear), ``BTE_MODE_BOUND``, ``BTE_CHAN_EN``, ``BTE_ID_FILTER``,
-``BTE_CLKGATE``, ``BTE_IDLE_CLOSE``, ``BTE_FLUSH``, ``BTE_STATUS`` and six counters at offsets
-0x000 to 0x034; the table with every field and reset value is in :doc:`bte` (Registers). The
+``BTE_CLKGATE``, ``BTE_IDLE_CLOSE``, ``BTE_FLUSH``, ``BTE_STATUS``, six counters,
+``BTE_SETTLE`` (pre-enable classification and settle window) and two more counters (pre-enable
+responses, early write responses) at offsets 0x000 to 0x040; the table with every field and reset value is in :doc:`bte` (Registers). The
 frame is in the system domain and answers without a bridge.
 
 Frame 24 + j: performance monitor (system domain)

@@ -159,6 +159,10 @@ top level uses 0), checked at elaboration.
      - out
      - one-cycle pulse, registered, in the cycle after the first failing response of a capture
        (frame 0 ``ERR_STATUS[1]``)
+   * - ``prot_err_o``
+     - out
+     - one-cycle pulse, registered, in the cycle after a write response that is logged as a
+       protocol error (Errors; frame 0 ``ERR_STATUS[4]``)
    * - ``idle_o``
      - out
      - not busy (``MSINK_STATUS[6]`` low), no stop pending and no register access open
@@ -204,7 +208,8 @@ Capture
 
 A start (``MSINK_CTRL`` written with ``EN`` 1 while ``EN`` is 0) is refused with the first
 code that applies: 1, 2, 3 (ring rules above), 4 (``MSINK_ERR[0]`` is set: a bus error not
-cleared), 5 (the memory sink is still busy: ``MSINK_STATUS[6]``, the previous capture has bursts
+cleared, or ``MSINK_ERR[3]``: a protocol error not cleared), 5 (the memory sink is still busy:
+``MSINK_STATUS[6]``, the previous capture has bursts
 in flight or a flush marker outstanding). A refused start leaves ``EN`` reading 1; software
 writes ``EN`` 0, fixes the cause and writes ``EN`` 1 again. A successful start sets code 0,
 resets the accept, issue and write pointers to offset 0, clears the wrapped flag, the trigger
@@ -221,7 +226,8 @@ Capture ends, and the partial burst (if any) is closed as the final burst, when:
 * the flush marker of a stop is read (``MSINK_CTRL.STOP``, below);
 * mode 1 has stored ``MSINK_POST_COUNT`` words past the trigger;
 * ``EN`` is written 0;
-* a bus error is logged (then the partial burst and every burst not yet issued are dropped).
+* a bus error or a protocol error is detected (then the partial burst and every burst not yet
+  issued are dropped).
 
 Capture end is the cycle after the event. The capture is **stopped** (``MSINK_STATUS[3]``) once
 capture has ended and nothing is busy: every burst closed before the end (except after a bus
@@ -321,8 +327,38 @@ A write response of SLVERR or DECERR (``BRESP[1]`` set) on any burst:
 
 A new start needs ``MSINK_ERR[0]`` cleared (write 1; it clears ``[2:1]`` too; the address log
 keeps its value until the next logged error) and nothing busy. ``OKAY`` and ``EXOKAY`` count as
-success. A response with no burst outstanding is ignored by the sink (the bound checker flags
-it).
+success.
+
+**Protocol errors.** Every write-response handshake (``BVALID`` with ``BREADY``, which is
+always 1) is checked: ``BID`` must equal the sink's ``AWID`` (``AXI_ID``) and a burst must be
+outstanding (the response queue not empty). A response that fails either check is a
+**protocol error**; it does not retire any burst. In the cycle after it (edge ``t + 1`` for a
+response in cycle ``t``):
+
+* no new burst is issued, exactly as after a bus error (the halt is shared: an address already
+  offered is held until accepted, and nothing is issued in the cycle of the response either);
+* every burst already issued sends all its data, and its response (with the sink's ``BID``) is
+  received and retires it; those responses, OKAY or not, change neither ``MSINK_WPTR`` nor the
+  bus-error log, so valid data is the ring up to ``MSINK_WPTR`` as it was when the protocol
+  error came;
+* capture ends (capture end is the cycle after the response); the partial burst and every
+  closed burst not yet issued are dropped; the capture is stopped (``MSINK_STATUS[3]``) once
+  the issued bursts' responses are back;
+* if ``MSINK_ERR[3]`` is 0 the response is logged: ``MSINK_ERR[3]`` set, ``MSINK_ERR[4]`` the
+  cause (1: ``BID`` is not the sink's ``AWID``, whether or not a burst is outstanding; 0: the
+  ``BID`` is the sink's but no burst is outstanding), ``MSINK_ERR[6:5]`` its ``BRESP``,
+  ``MSINK_ERR[15:8]`` its ``BID``; ``prot_err_o`` pulses once, which sets frame 0
+  ``ERR_STATUS[4]`` and so ``IRQ_STATUS[2]``. While ``MSINK_ERR[3]`` is set, later protocol
+  errors are not logged and do not pulse ``prot_err_o`` (no capture can start meanwhile: a
+  start is refused with code 4).
+
+A protocol error is detected whether or not capture runs (a response to a stopped or idle sink
+is checked too), while the sink's clock runs: with the idle gate closed (no capture, nothing
+outstanding or buffered, :doc:`pwr`, Idle gating) a response is not seen
+(:doc:`known_issues`). Writing 1 to ``MSINK_ERR[3]`` clears ``[15:3]``. A bus error and a
+protocol error are logged independently, each the first of its kind. The bound checker flags a
+response without an outstanding burst as the slave's fault, not the design's: it checks that the
+sink logs it.
 
 Buffer and AXI master
 ---------------------
@@ -411,7 +447,8 @@ Offsets in frame 4 (base 0x04000). Offsets not listed (also 0x018) answer ``PSLV
        written with its response, a burst outstanding, or a flush marker outstanding, [7] stop
        pending, [8] bus error (``MSINK_ERR[0]``), [11:9] code of the last start: 0 started,
        1 base not a multiple of 128, 2 size not a power of two from 4096 to 2^31, 3 ring past
-       the end of the 40-bit address space, 4 bus error not cleared, 5 busy
+       the end of the 40-bit address space, 4 bus error or protocol error not cleared, 5 busy;
+       [12] protocol error (``MSINK_ERR[3]``)
    * - 0x008
      - ``MSINK_WPTR``
      - RO
@@ -460,7 +497,9 @@ Offsets in frame 4 (base 0x04000). Offsets not listed (also 0x018) answer ``PSLV
      - ``MSINK_ERR``
      - RO/W1C
      - [0] bus error (W1C; writing 1 also clears [2:1]), [2:1] ``BRESP`` of the first failing
-       burst
+       burst; [3] protocol error (W1C; writing 1 also clears [15:4]), [4] its cause (1 ``BID``
+       not the sink's ``AWID``, 0 no burst outstanding), [6:5] ``BRESP`` and [15:8] ``BID`` of
+       the logged response (Errors, Protocol errors); [7] and [31:16] 0
    * - 0x03C
      - ``MSINK_ERR_ADDR_LO``
      - RO
@@ -486,9 +525,11 @@ word taken once by each enabled branch, flush pulses one cycle, ``fun_flush_req_
 a flush is pending; memory sink: AW and W held stable until accepted, ``AWLEN`` at most 15,
 ``AWSIZE`` 3, INCR, no burst across a 128-byte (hence 4 KiB) boundary, beats per burst equal to
 ``AWLEN + 1`` with ``WLAST`` on the last, outstanding count at most four and never below zero,
-no response without an outstanding burst, buffer count at most 64, descriptor and queue counts
-within their depths, no issue after a logged error within the capture, ``err_o`` and
-``flush_req_o`` one-cycle pulses, ``capture_o`` low whenever stopped.
+a response without an outstanding burst or with another ``BID`` answered by the protocol-error
+log (``MSINK_ERR[3]`` set in the next cycle), buffer count at most 64, descriptor and queue
+counts within their depths, no issue after a logged error or a protocol error within the
+capture, ``err_o``, ``prot_err_o`` and ``flush_req_o`` one-cycle pulses, ``capture_o`` low
+whenever stopped.
 
 Synthesis
 ---------

@@ -370,24 +370,42 @@ completions, no handshake states:
 
 * ``aw``, ``ar``: an AW or AR handshake (an address item);
 * ``w``, ``r``: a W or R handshake, only while data capture is on (a data item);
-* ``b``: a B handshake (the write's completion, or an orphan response; a B item);
-* ``rc``: an R handshake with ``RLAST`` or an orphan R beat (the read's completion; an RC item
-  whose response is the tracker's burst response: the first non-OKAY beat response of the
-  read, else the last beat's response; for an orphan beat, that beat's response).
+* ``b``: a B handshake (the write's completion, an orphan response or a pre-enable response;
+  a B item);
+* ``rc``: an R handshake with ``RLAST``, or an orphan or pre-enable R beat with or without
+  ``RLAST`` (the read's completion; an RC item whose response is the tracker's burst response:
+  the first non-OKAY beat response of the read, else the last beat's response; for an orphan
+  or pre-enable beat, that beat's response).
 
 **Marks.** The outstanding tracker marks, in the cycle of the handshake: an AW or AR handshake
 whose direction's table was full (*untracked*: no completion will be matched), and a B or R
 beat whose ID matches no outstanding transaction of its direction (*orphan*, a protocol
-error). Marks are carried in every mode.
+error). Marks are carried in every mode, in the ``CYC`` record. Three further marks are carried
+in an ``XMARK`` record after the cycle's items, written only for a cycle that has one of them
+(so a stream with none of these events is byte for byte a release-1 stream):
+
+* *read pre-enable*: the cycle's R beat is a pre-enable response, a response of a read opened
+  before the capture was enabled (:doc:`axi_tracker`, Enable during traffic); it has no
+  orphan mark and is not an error;
+* *write pre-enable*: the cycle's B is a pre-enable response, likewise;
+* *write early*: the cycle's B completed its write before the last beat of the write's data
+  (a protocol error, :doc:`axi_tracker`, Writes and write data before its address); it is the
+  completion of that write.
+
+A mark of a handshake removed by the channel or ID filters is dropped with it (``CYC`` and
+``XMARK`` alike); a cycle whose ``XMARK`` bits are all dropped has no ``XMARK`` record.
 
 Record encodings
 ~~~~~~~~~~~~~~~~
 
 A ``PKT_BUS`` payload is a sequence of records. A recorded cycle is written as, in this
 order: an optional ``TIME`` record, a ``CYC`` record, then one item record for each item of
-the cycle, in the order AW, W, B, AR, R (and RC in ``BMODE_MT``). Item records have no header
-of their own: the ``CYC`` record says which items follow. The messages of one bus source form
-one record stream; a record never spans two messages.
+the cycle, in the order AW, W, B, AR, R (and RC in ``BMODE_MT``), then an optional ``XMARK``
+record. Item records have no header of their own: the ``CYC`` record says which items follow,
+so after the last item a decoder reads a record header again, and the header ``11`` is an
+``XMARK`` of the cycle just decoded. The messages of one bus source form one record stream; a
+record never spans two messages. A cycle with a pre-enable response or an early write
+response is always recorded (it has a handshake, or in ``BMODE_MT`` a ``b`` or ``rc`` item).
 
 ``TIME`` counts the unrecorded cycles since the previous recorded cycle, or since the cycle of
 the last ``SYNC`` or ``PKT_MODE`` message when no cycle has been recorded since; it is omitted
@@ -439,6 +457,12 @@ that many cycles, and the packet timestamps bound the gap.
      - 2
      - byte 0 ``0000_00ee``: response of the read (see Master operation items); byte 1:
        ``RID``.
+   * - ``XMARK``
+     - 1
+     - ``1100_0pqe``: ``p`` read pre-enable (the cycle's R beat), ``q`` write pre-enable (the
+       cycle's B), ``e`` write early (the cycle's B); bits 5 to 3 are 0 (reserved). Written
+       after the cycle's last item only when ``p``, ``q`` or ``e`` is 1; ``q`` and ``e`` are
+       never both 1.
 
 Marks ``mmmm`` = ``{read orphan, write orphan, read untracked, write untracked}`` (bit 3 to
 bit 0). An untracked mark belongs to the AW or AR handshake of the cycle, an orphan mark to
@@ -484,8 +508,8 @@ Bus messages
      - 1 to 32 bytes of records. (A flush with nothing to send hands the packetizer a
        marker-only message, flagged flush with no payload; it produces no packet.)
    * - ``PKT_OVERFLOW`` (0x3)
-     - 2 bytes: number of records dropped (``TIME``, ``CYC`` and item records), saturating at
-       65535.
+     - 2 bytes: number of records dropped (``TIME``, ``CYC``, item and ``XMARK`` records),
+       saturating at 65535.
    * - ``PKT_MODE`` (0x5)
      - 1 byte ``f000_0ooo``: from this cycle on, mode ``ooo``; ``f`` = forced (no cycle
        without a partly delivered data burst came within ``BTE_MODE_BOUND`` cycles). ``prev``
@@ -566,8 +590,14 @@ An AR item opens a read; R items with ``RID`` attach to the oldest open read of 
 the beat with ``RLAST`` (or the RC item in ``BMODE_MT``) completes it. Completion of different
 IDs in any order is therefore decodable. A write or read marked untracked has no tracker
 entry, but the decoder still sees its completion by ID. An orphan B or R has no open
-transaction. In the F and B levels the handshake items are those of code ``11``; items of a
-code ``10`` (F only) are the payload of a waiting channel, not a transfer.
+transaction. A B or R marked pre-enable (``XMARK``) belongs to a transaction opened before the
+capture's enable, which the stream never showed: it completes and changes no open transaction
+(like an orphan, but not an error). A B marked write early completes the oldest open write of
+its ID as any B does, and that write's remaining W beats, up to its ``WLAST``, still follow
+in the write-data order; after a restart, such a B is the open write's own (the rule above for a
+B after a restart does not apply to it). In the F and B levels the handshake items are those of
+code ``11``; items of a code ``10`` (F only) are the payload of a waiting channel, not a
+transfer.
 
 Packets
 -------
