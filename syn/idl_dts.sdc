@@ -91,6 +91,8 @@ idl_cross sys_clk $sys_period trace_clk $trace_period  ;# register bridge reques
 idl_cross trace_clk $trace_period sys_clk $sys_period  ;# bridge response, sink threshold
 idl_cross sys_clk $sys_period tck $tck_period          ;# debug-access response, ack
 idl_cross tck $tck_period sys_clk $sys_period          ;# debug-access request
+idl_cross tck $tck_period trace_clk $trace_period      ;# TAP activity, power-up request
+idl_cross trace_clk $trace_period tck $tck_period      ;# power-up acknowledge
 
 # ---- resets and DFT ----------------------------------------------------------------------
 # rst_ni asserts asynchronously at the idl_rst_sync flops and is released through their

@@ -26,7 +26,10 @@ set_max_delay -ignore_clock_latency -from [get_clocks sys_clk] -to [get_clocks t
 # path gets half a period less the external budget.
 set_input_delay  [expr {$tck_period * $io_fraction}] -clock tck [get_ports {tms_i tdi_i}]
 set_output_delay [expr {$tck_period * $io_fraction}] -clock tck \
-  [get_ports {tdo_o tdo_oe_o active_o}]
+  [get_ports {tdo_o tdo_oe_o active_o pwrup_tck_o}]
+# The power controller's acknowledge enters an idl_sync_2ff on TCK (asynchronous level); it
+# gets the TCK input budget.
+set_input_delay  [expr {$tck_period * $io_fraction}] -clock tck [get_ports pwrup_ack_i]
 
 # System side: the register-bus host and the frame's device side.
 set sys_in  [get_ports {bus_ack_i bus_rdata_i* bus_err_i reg_req_i reg_we_i reg_addr_i* \

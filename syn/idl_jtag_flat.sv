@@ -18,6 +18,8 @@ module idl_jtag_flat
   output logic                   tdo_o,           // test data out
   output logic                   tdo_oe_o,        // test data out enable
   output logic                   active_o,        // TCK activity level
+  output logic                   pwrup_tck_o,     // power-up request, TCK register
+  input  logic                   pwrup_ack_i,     // power-up acknowledge (power controller)
   // system domain
   input  logic                   sys_clk_i,       // system clock
   input  logic                   sys_rst_ni,      // system synchronous reset
@@ -80,6 +82,8 @@ module idl_jtag_flat
     .tdo_o         (tdo_o),
     .tdo_oe_o      (tdo_oe_o),
     .active_o      (active_o),
+    .pwrup_tck_o   (pwrup_tck_o),
+    .pwrup_ack_i   (pwrup_ack_i),
     .sys_clk_i     (sys_clk_i),
     .sys_rst_ni    (sys_rst_ni),
     .bus           (bus),

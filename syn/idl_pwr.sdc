@@ -42,14 +42,14 @@ foreach a $all_clks {
 set trace_in [get_ports {flush_done_i* src_flush_i* funnel_empty_i sink_idle_i \
   msink_fifo_empty_i sink_wake_i}]
 set trace_out [get_ports {flush_req_o* ts_stop_o core_qaccept_no* core_qdeny_o* \
-  sys_qaccept_no sys_qdeny_o}]
+  sys_qaccept_no sys_qdeny_o dap_pwrup_ack_o}]
 set_input_delay  [expr {$trace_period * $io_fraction}] -clock trace_clk $trace_in
 set_output_delay [expr {$trace_period * $io_fraction}] -clock trace_clk $trace_out
 
 # Ports of the system domain: hub interface, idles, debug access, APB, the AXI master's
 # handshakes, frame 7.
 set sys_in [get_ports {q_grant_i* q_deny_i* wake_i* ctm_busy_i tap_idle_i* sys_src_idle_i \
-  msink_idle_i msink_wake_i dap_pwrup_req_i dap_access_i apb_psel_i apb_penable_i m_* reg_*}]
+  msink_idle_i msink_wake_i dap_access_i apb_psel_i apb_penable_i m_* reg_*}]
 set sys_out [get_ports {q_req_o* q_active_o* sys_cg_force_o apb_penable_o reg_ack_o \
   reg_rdata_o* reg_err_o}]
 set_input_delay  [expr {$sys_period * $io_fraction}] -clock sys_clk $sys_in
@@ -64,11 +64,11 @@ foreach c $core_clks {
     [get_ports {rt_valid_o* core_cg_force_o*}]
 }
 
-# Asynchronous by specification: the Q-Channel requests and the TCK-domain activity level go
-# only into idl_sync_2ff first flops and into the combinational QACTIVE; QACTIVE is a level
-# that the SoC's controller synchronizes (doc/pwr.rst, Wake and QACTIVE), so it has no
-# capturing clock here.
-set_false_path -from [get_ports {core_qreq_ni* sys_qreq_ni jtag_active_i}]
+# Asynchronous by specification: the Q-Channel requests, the TCK-domain activity level and the
+# power-up request go only into idl_sync_2ff first flops and into the combinational QACTIVE;
+# QACTIVE is a level that the SoC's controller synchronizes (doc/pwr.rst, Wake and QACTIVE),
+# so it has no capturing clock here.
+set_false_path -from [get_ports {core_qreq_ni* sys_qreq_ni jtag_active_i dap_pwrup_i}]
 set_false_path -to [get_ports {core_qactive_o* sys_qactive_o}]
 
 # The synchronous resets fan out to every control register and are buffered only at

@@ -67,7 +67,8 @@ module idl_pwr_flat
   input  logic                   msink_wake_i,        // memory sink input arriving
   // debug access and APB
   input  logic                   jtag_active_i,       // TCK activity level
-  input  logic                   dap_pwrup_req_i,     // power-up request
+  input  logic                   dap_pwrup_i,         // power-up request (TCK register)
+  output logic                   dap_pwrup_ack_o,     // power-up acknowledge
   input  logic                   dap_access_i,        // debug access on the bus
   input  logic                   apb_psel_i,          // APB select
   input  logic                   apb_penable_i,       // APB enable
@@ -78,6 +79,7 @@ module idl_pwr_flat
   input  logic                   m_wvalid_i,          // WVALID
   input  logic                   m_bvalid_i,          // BVALID
   input  logic                   m_bready_i,          // BREADY
+  input  logic [AXI_ID_W-1:0]    m_bid_i,             // BID
   // policy of the encoders' own gates
   output logic [NC-1:0]          core_cg_force_o,     // instruction encoder i (core i)
   output logic                   sys_cg_force_o,      // bus encoders (system)
@@ -152,7 +154,8 @@ module idl_pwr_flat
     .sink_wake_i       (sink_wake_i),
     .msink_wake_i      (msink_wake_i),
     .jtag_active_i     (jtag_active_i),
-    .dap_pwrup_req_i   (dap_pwrup_req_i),
+    .dap_pwrup_i       (dap_pwrup_i),
+    .dap_pwrup_ack_o   (dap_pwrup_ack_o),
     .dap_access_i      (dap_access_i),
     .apb_psel_i        (apb_psel_i),
     .apb_penable_i     (apb_penable_i),
@@ -162,6 +165,7 @@ module idl_pwr_flat
     .m_wvalid_i        (m_wvalid_i),
     .m_bvalid_i        (m_bvalid_i),
     .m_bready_i        (m_bready_i),
+    .m_bid_i           (m_bid_i),
     .core_cg_force_o   (core_cg_force_o),
     .sys_cg_force_o    (sys_cg_force_o),
     .regs              (regs)

@@ -77,6 +77,7 @@ module idl_sink_mem_flat
   output logic                   capture_o,        // capture running
   output logic                   thresh_o,         // fill at or above the threshold
   output logic                   err_o,            // pulse: first bus error
+  output logic                   prot_err_o,       // pulse: write-response protocol error
   output logic                   idle_o            // nothing in flight
 );
 
@@ -154,6 +155,7 @@ module idl_sink_mem_flat
     .capture_o  (capture_o),
     .thresh_o   (thresh_o),
     .err_o      (err_o),
+    .prot_err_o (prot_err_o),
     .idle_o     (idle_o)
   );
 

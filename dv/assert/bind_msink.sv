@@ -45,6 +45,7 @@ bind idl_sink_mem idl_sink_mem_chk #(
   .wstrb      (m_axi.wstrb),
   .wlast      (m_axi.wlast),
   .bvalid     (m_axi.bvalid),
+  .bid        (m_axi.bid),
   .bready     (m_axi.bready),
   .bresp      (m_axi.bresp),
   .arvalid    (m_axi.arvalid),
@@ -74,6 +75,8 @@ bind idl_sink_mem idl_sink_mem_chk #(
   .marker_out (marker_out),
   .flush_req_o(flush_req_o),
   .err_o      (err_o),
+  .prot_err_o (prot_err_o),
+  .prot_err_q (u_regs.prot_err_q),
   .regs_req   (regs.req),
   .regs_ack   (regs.ack)
 );

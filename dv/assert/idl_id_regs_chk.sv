@@ -20,13 +20,15 @@ module idl_id_regs_chk
   input logic                   err_bridge_i,
   input logic                   err_msink_i,
   input logic                   err_tap_i,
+  input logic                   err_dap_i,
+  input logic                   err_msink_prot_i,
   input logic                   irq_trigger_o,  // outputs
   input logic                   irq_sink_o,
   input logic                   irq_error_o,
   input logic [15:0]            bridge_timeout_o,
   input logic [2:0]             irq_status_q,   // internal registers
   input logic [2:0]             irq_enable_q,
-  input logic [2:0]             err_status_q,
+  input logic [4:0]             err_status_q,
   input logic [15:0]            tmo_q
 );
 
@@ -39,8 +41,8 @@ module idl_id_regs_chk
     endcase
   end
 
-  logic [2:0] err_in;  // {tap, memory sink, bridge} error inputs
-  assign err_in = {err_tap_i, err_msink_i, err_bridge_i};
+  logic [4:0] err_in;  // {memory sink protocol, debug access, tap, memory sink, bridge}
+  assign err_in = {err_msink_prot_i, err_dap_i, err_tap_i, err_msink_i, err_bridge_i};
 
   // The formatter breaks property expressions apart; the properties are kept as written.
   // verilog_format: off

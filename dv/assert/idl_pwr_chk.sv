@@ -4,7 +4,9 @@
 //   for one cycle; a core accepts only with its flush completed, the grant and its isolation
 //   returned; no core preparation while the subsystem's is started, and the reverse; the
 //   subsystem accepts only after its stop decision with the system acknowledge and every
-//   running core's gate returned; a core's gate request is high while it is in Q_STOPPED.
+//   running core's gate returned; a core's gate request is high while it is in Q_STOPPED;
+//   the power-up acknowledge only while the subsystem is awake, no stop decided with the
+//   power-up request held.
 //   (system always-on part): the acknowledge sets only at an edge before which no APB select
 //   and no AXI write was seen, and while it is high no write is issued or outstanding; the
 //   outstanding count stays within 0 to 4 and never underflows; the system gate closes only
@@ -33,6 +35,8 @@ module idl_pwr_chk
   input logic                  sys_stop_q,    // subsystem stop decided
   input logic                  sys_ack_s,     // system acknowledge, synchronized
   input logic                  sys_gates_done,  // running cores returned their gate
+  input logic                  pwrup_s,       // power-up request, synchronized
+  input logic                  pwrup_ack_q,   // power-up acknowledge
   // system always-on part
   input logic                  sys_clk_i,     // system clock
   input logic                  sys_rst_ni,    // system reset
@@ -91,9 +95,20 @@ module idl_pwr_chk
     outst_q <= OUTST_W'(MAX_OUTST))
     else $error("idl_pwr_chk: more than four writes outstanding");
 
+  // A response with nothing outstanding is the slave's protocol error (the memory sink reports
+  // it): the count must not wrap below zero.
   a_outst_underflow: assert property (@(posedge sys_clk_i) disable iff (!sys_rst_ni)
-    (m_bvalid_i && m_bready_i) |-> ((outst_q != '0) || (m_awvalid_i && m_awready_i)))
-    else $error("idl_pwr_chk: write response with no write outstanding");
+    (m_bvalid_i && m_bready_i && (outst_q == '0) && !(m_awvalid_i && m_awready_i)) |=>
+    (outst_q == '0))
+    else $error("idl_pwr_chk: a response with nothing outstanding changed the count");
+
+  a_pwrup_ack: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    pwrup_ack_q |-> ($past(pwrup_s) && !sys_stop_q && !sys_ack_s && !ch_stopped[NC]))
+    else $error("idl_pwr_chk: power-up acknowledge while the subsystem may be stopped");
+
+  a_pwrup_no_stop: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    $past(pwrup_s) |-> !$rose(sys_stop_q))
+    else $error("idl_pwr_chk: stop decided with the power-up request held");
 
   a_gate_on_stop: assert property (@(posedge sys_clk_i) disable iff (!sys_rst_ni)
     !sys_en |-> stop_s)

@@ -5,13 +5,16 @@
 //   WLAST has not been sent, WLAST exactly at its beat AWLEN, WSTRB full but on the last beat
 //   of a half burst, each beat the buffer's head beat, popped exactly when sent; the read
 //   channels idle; at most MAX_OUTSTANDING bursts outstanding (credit counter), equal to
-//   issues minus responses taken; a burst issued only with fewer than MAX_OUTSTANDING outstanding, into write-data
-//   and response queues with room; BREADY high; no issue after a bus error of the capture,
-//   nor in a failing response's cycle, and the halt held until the next start; the write
+//   issues minus responses taken (the sink's BID with a burst outstanding); a burst issued
+//   only with fewer than MAX_OUTSTANDING outstanding, into write-data and response queues
+//   with room; BREADY high; no issue after a bus or protocol error of the capture, nor in the
+//   cycle of a failing or stray response, and the halt held until the next start; a stray
+//   response (another BID, or none outstanding) leaves MSINK_ERR[3] set; the write
 //   master busy while a burst is outstanding; no beat written into a full buffer, no
 //   descriptor pushed into a full queue, buffer and queue counts within their depths;
-//   in.ready high whenever capture does not run; capture never runs after it ended; err_o and
-//   flush_req_o one-cycle pulses; no stop flush while one is outstanding; regs.ack a one-cycle
+//   in.ready high whenever capture does not run; capture never runs after it ended; err_o,
+//   prot_err_o and flush_req_o one-cycle pulses; no stop flush while one is outstanding;
+//   regs.ack a one-cycle
 //   pulse within req.
 module idl_sink_mem_chk
   import idl_pkg::*;
@@ -36,6 +39,7 @@ module idl_sink_mem_chk
   input logic [AXI_STRB_W-1:0]  wstrb,
   input logic                   wlast,
   input logic                   bvalid,
+  input logic [AXI_ID_W-1:0]    bid,
   input logic                   bready,
   input logic [AXI_RESP_W-1:0]  bresp,
   input logic                   arvalid,
@@ -66,6 +70,8 @@ module idl_sink_mem_chk
   input logic                   marker_out,   // a flush marker is still to come
   input logic                   flush_req_o,  // stop flush pulse
   input logic                   err_o,        // first bus error pulse
+  input logic                   prot_err_o,   // protocol error logged pulse
+  input logic                   prot_err_q,   // MSINK_ERR[3]
   input logic                   regs_req,     // register request
   input logic                   regs_ack      // register ack
 );
@@ -73,6 +79,11 @@ module idl_sink_mem_chk
   int unsigned bursts_issued_q;  // AW handshakes
   int unsigned bursts_wlast_q;   // WLAST handshakes
   int unsigned outst_ref_q;      // AW issues minus responses taken
+  logic        b_own;            // a response the sink takes: its BID, a burst outstanding
+  logic        b_stray;          // any other response: a protocol error
+
+  assign b_own   = bvalid && bready && (bid == AXI_ID) && (outst_ref_q != 0);
+  assign b_stray = bvalid && bready && !((bid == AXI_ID) && (outst_ref_q != 0));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -82,7 +93,7 @@ module idl_sink_mem_chk
     end else begin
       bursts_issued_q <= bursts_issued_q + 32'(issue);
       bursts_wlast_q  <= bursts_wlast_q + 32'(wvalid && wready && wlast);
-      outst_ref_q     <= outst_ref_q + 32'(issue) - 32'(bvalid && bready && outst_ref_q != 0);
+      outst_ref_q     <= outst_ref_q + 32'(issue) - 32'(b_own);
     end
   end
 
@@ -159,7 +170,7 @@ module idl_sink_mem_chk
                 outstanding);
 
   a_halt_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((halt || (bvalid && bresp[1] && outstanding != '0)) && !start) |=> halt)
+    ((halt || (b_own && bresp[1]) || b_stray) && !start) |=> halt)
     else $error("idl_sink_mem_chk: error halt cleared without a start");
 
   a_busy_outstanding: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -167,7 +178,7 @@ module idl_sink_mem_chk
     else $error("idl_sink_mem_chk: write master idle with a burst outstanding");
 
   a_no_issue_halted: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue |-> (!halt && !(bvalid && bresp[1] && outstanding != '0)))
+    issue |-> (!halt && !(b_own && bresp[1]) && !b_stray))
     else $error("idl_sink_mem_chk: burst issued after a bus error");
 
   a_buf_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -191,6 +202,14 @@ module idl_sink_mem_chk
   a_err_pulse: assert property (@(posedge clk_i) disable iff (!rst_ni)
     err_o |=> !err_o)
     else $error("idl_sink_mem_chk: err_o longer than one cycle");
+
+  a_prot_pulse: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prot_err_o |=> !prot_err_o)
+    else $error("idl_sink_mem_chk: prot_err_o longer than one cycle");
+
+  a_prot_log: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_stray |=> prot_err_q)
+    else $error("idl_sink_mem_chk: stray write response not logged as a protocol error");
 
   a_flush_pulse: assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_req_o |-> (!$past(flush_req_o) && $past(!marker_out)))

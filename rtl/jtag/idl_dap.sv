@@ -4,8 +4,10 @@
 // Function: a DPACC scan that captured OK issues its READ or WRITE at Update-DR; the TCK side
 //   holds it (BUSY) and hands it to idl_cdc_req_ack when the cell is free; the system side
 //   registers it, raises bus.req until bus.ack (or answers "refused" itself when dap_en_i is
-//   low), and returns cause and read data through the cell. The power-up request crosses as a
-//   level (idl_sync_2ff) and returns as the acknowledge.
+//   low), and returns cause and read data through the cell. The power-up request leaves as
+//   the TCK register pwrup_tck_o (to the power controller, which synchronizes it) and as a
+//   system-domain copy for frame 9; the power controller's acknowledge comes back through an
+//   idl_sync_2ff on TCK into DPCSR.PWRUPACK.
 // Latency: request into the system domain 2 to 3 system cycles, then 1 to bus.req; response
 //   recorded on the TCK side 4 to 5 TCK edges after the system domain answers.
 // Handshakes: idl_reg_if host (bus), AW = APB_ADDR_W; req held until ack. The err_* pulses
@@ -30,6 +32,8 @@ module idl_dap
   output logic                  tdo_o,           // test data out
   output logic                  tdo_oe_o,        // test data out enable
   output logic                  active_o,        // operation pending or power-up request
+  output logic                  pwrup_tck_o,     // power-up request (TCK register)
+  input  logic                  pwrup_ack_i,     // power-up acknowledge (idl_pwr, trace)
   // system domain
   input  logic                  sys_clk_i,       // system clock
   input  logic                  sys_rst_ni,      // system synchronous reset, active low
@@ -258,7 +262,8 @@ module idl_dap
     end
   end
 
-  assign active_o = active_q;
+  assign active_o    = active_q;
+  assign pwrup_tck_o = pwrup_req_q;
 
   // ---- crossing ------------------------------------------------------------------------
   idl_cdc_req_ack #(
@@ -293,6 +298,8 @@ module idl_dap
   assign dst_rst_n = sys_rst_ni & cell_up;
 
   // ---- power-up request and acknowledge --------------------------------------------------
+  // The system-domain copy is status only (frame 9); the power controller synchronizes the
+  // TCK register itself and answers with pwrup_ack_i, a register of its trace always-on part.
   idl_sync_2ff #(
     .W(1)
   ) u_sync_pwrup_req (
@@ -307,7 +314,7 @@ module idl_dap
   ) u_sync_pwrup_ack (
     .clk_i (tck_i),
     .rst_ni(tck_rst_ni),
-    .d_i   (pwrup_req_o),
+    .d_i   (pwrup_ack_i),
     .q_o   (pwrup_ack)
   );
 

@@ -5,11 +5,11 @@
 //   issues INCR bursts of up to 16 beats inside 128-byte blocks, up to four outstanding;
 //   idl_sink_mem_ring checks the ring, keeps the write pointer, fill and threshold and the
 //   stop-on-full space; idl_sink_mem_regs is frame 4. Starts are checked here: the first of
-//   ring code, uncleared bus error (4) and busy (5) refuses the start.
+//   ring code, uncleared bus or protocol error (4) and busy (5) refuses the start.
 // Latency: as in the submodules; a word read from the FIFO is in the buffer one cycle later.
 // Handshakes: in is valid/ready (in.ready from registers only); m_axi as AXI4; flush_req_o
-//   and err_o are one-cycle pulses (err_o the cycle after the failing response); capture_o,
-//   thresh_o and idle_o are levels.
+//   and err_o / prot_err_o are one-cycle pulses (the cycle after the failing or stray
+//   response); capture_o, thresh_o and idle_o are levels.
 module idl_sink_mem
   import idl_pkg::*;
   import idl_sink_mem_pkg::*;
@@ -34,6 +34,7 @@ module idl_sink_mem
   // status to frame 0
   output logic       thresh_o,     // level: fill at or above MSINK_THRESHOLD
   output logic       err_o,        // pulse: first bus error of a capture
+  output logic       prot_err_o,   // pulse: a write-response protocol error was logged
   output logic       idle_o        // nothing in flight, no stop pending, no access open
 );
 
@@ -49,6 +50,7 @@ module idl_sink_mem
   logic [AXI_PROT_W-1:0]  cfg_prot;
   logic [AXI_QOS_W-1:0]   cfg_qos;
   logic                   cfg_bus_err;
+  logic                   cfg_prot_err;
   logic                   cmd_start;
   logic                   cmd_stop;
   logic                   cmd_trig;
@@ -59,6 +61,7 @@ module idl_sink_mem
   logic [CODE_W-1:0]      start_code;
   logic                   start_ok_q;   // capture starts in this cycle
   logic                   err_q;        // err_o, registered: no path from m_axi.bvalid
+  logic                   prot_err_q;   // prot_err_o, registered
   logic                   busy;
   // packer
   logic                   buf_room;
@@ -96,6 +99,11 @@ module idl_sink_mem
   logic [AXI_RESP_W-1:0]  err_resp;
   logic [AXI_ADDR_W-1:0]  err_addr;
   logic                   halt;
+  logic                   prot;         // the response is a protocol error
+  logic                   prot_log;     // ... and is logged (MSINK_ERR[3] clear)
+  logic                   prot_cause;
+  logic [AXI_RESP_W-1:0]  prot_resp;
+  logic [AXI_ID_W-1:0]    prot_bid;
   logic                   axi_busy;
   logic [OUTST_W-1:0]     outstanding;
   logic [NBYTES_W-1:0]    head_nbytes;
@@ -116,7 +124,7 @@ module idl_sink_mem
   always_comb begin
     start_code = ring_code;
     if (ring_code == CODE_OK) begin
-      if (cfg_bus_err) begin
+      if (cfg_bus_err || cfg_prot_err) begin
         start_code = CODE_ERR;
       end else if (busy || capture) begin
         start_code = CODE_BUSY;
@@ -128,11 +136,16 @@ module idl_sink_mem
     if (!rst_ni) begin
       start_ok_q <= 1'b0;
       err_q      <= 1'b0;
+      prot_err_q <= 1'b0;
     end else begin
       start_ok_q <= cmd_start && (start_code == CODE_OK);
       err_q      <= err_log;
+      prot_err_q <= prot_log;
     end
   end
+
+  // The first protocol error since MSINK_ERR[3] was cleared is logged and reported.
+  assign prot_log = prot && !cfg_prot_err;
 
   // ---- frame 4 -------------------------------------------------------------------------
   idl_sink_mem_regs u_regs (
@@ -150,6 +163,7 @@ module idl_sink_mem
     .cfg_prot_o       (cfg_prot),
     .cfg_qos_o        (cfg_qos),
     .cfg_bus_err_o    (cfg_bus_err),
+    .cfg_prot_err_o   (cfg_prot_err),
     .cmd_start_o      (cmd_start),
     .cmd_stop_o       (cmd_stop),
     .cmd_trig_o       (cmd_trig),
@@ -159,6 +173,10 @@ module idl_sink_mem
     .err_log_i        (err_log),
     .err_resp_i       (err_resp),
     .err_addr_i       (err_addr),
+    .prot_log_i       (prot_log),
+    .prot_cause_i     (prot_cause),
+    .prot_resp_i      (prot_resp),
+    .prot_bid_i       (prot_bid),
     .st_capturing_i   (capture),
     .st_wrapped_i     (wrapped),
     .st_triggered_i   (triggered),
@@ -257,6 +275,10 @@ module idl_sink_mem
     .err_resp_o    (err_resp),
     .err_addr_o    (err_addr),
     .halt_o        (halt),
+    .prot_o        (prot),
+    .prot_cause_o  (prot_cause),
+    .prot_resp_o   (prot_resp),
+    .prot_bid_o    (prot_bid),
     .m_axi         (m_axi),
     .busy_o        (axi_busy),
     .outstanding_o (outstanding)
@@ -295,7 +317,8 @@ module idl_sink_mem
   // ---- outputs -------------------------------------------------------------------------
   assign capture_o = capture;
   assign thresh_o  = thresh;
-  assign err_o     = err_q;
+  assign err_o      = err_q;
+  assign prot_err_o = prot_err_q;
   assign idle_o    = !busy && !stop_pend && !capture && !regs_busy;
 
   // nbytes and eop are not used: the funnel delivers full words; the outstanding count is

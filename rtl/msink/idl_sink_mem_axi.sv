@@ -4,14 +4,15 @@
 //   than MAX_OUTSTANDING bursts are outstanding, no bus error was logged in this capture and
 //   the ring has space; streams each issued burst's beats from the buffer's output queue on
 //   W with WLAST and exact strobes; retires responses in order (one ID), reports OKAY bursts
-//   to the ring and logs the first SLVERR or DECERR of a capture, after which nothing more
-//   is issued while every issued burst completes. The read channels are idle.
+//   to the ring and logs the first SLVERR or DECERR of a capture; a response with another BID
+//   or with no burst outstanding retires nothing and is reported as a protocol error. After
+//   either, nothing more is issued while every issued burst completes. Reads are idle.
 // Latency: issue in cycle t: AWVALID and the burst on the write-data queue from t + 1, so
 //   WVALID at the earliest in t + 1 (before AWREADY, as AXI4 allows). A response in cycle t
 //   frees its outstanding place and updates the ring in t + 1.
-// Handshakes: AW and W are held (valid and payload) until accepted; BREADY is always 1; a
-//   response with no burst outstanding is ignored. The address of a burst is issued only
-//   when all its data is buffered, so W never bubbles inside a burst while WREADY is high.
+// Handshakes: AW and W are held (valid and payload) until accepted; BREADY is always 1. The
+//   address of a burst is issued only when all its data is buffered, so W never bubbles
+//   inside a burst while WREADY is high.
 module idl_sink_mem_axi
   import idl_pkg::*;
   import idl_sink_mem_pkg::*;
@@ -45,7 +46,12 @@ module idl_sink_mem_axi
   output logic                   err_log_o,      // pulse: first bus error of the capture
   output logic [AXI_RESP_W-1:0]  err_resp_o,     // its BRESP
   output logic [AXI_ADDR_W-1:0]  err_addr_o,     // its AWADDR, held until the next log
-  output logic                   halt_o,         // a bus error was logged in this capture
+  output logic                   halt_o,         // a bus or protocol error in this capture
+  // protocol error (combinational, in the cycle of the response)
+  output logic                   prot_o,         // the response is a protocol error
+  output logic                   prot_cause_o,   // 1: BID is not AXI_ID; 0: none outstanding
+  output logic [AXI_RESP_W-1:0]  prot_resp_o,    // its BRESP
+  output logic [AXI_ID_W-1:0]    prot_bid_o,     // its BID
   // AXI4 master
   idl_axi_if.master              m_axi,          // write channels; reads idle
   // status
@@ -62,6 +68,8 @@ module idl_sink_mem_axi
   logic                   aw_free;      // the address register may take a burst
   logic                   b_take;       // a response retires the oldest burst
   logic                   b_err;        // it is SLVERR or DECERR
+  logic                   b_id_ok;      // the response carries the sink's AWID
+  logic                   b_prot;       // a response that retires nothing (protocol error)
   logic                   issue;
   logic [AXI_ADDR_W-1:0]  issue_addr;
   logic                   awvalid_q;
@@ -96,12 +104,14 @@ module idl_sink_mem_axi
   logic [2:0]             bq_count;
 
   // ---- address channel -----------------------------------------------------------------
-  // Nothing is issued in the cycle of a failing response either.
+  // Nothing is issued in the cycle of a failing or stray response either.
   assign aw_free    = !awvalid_q || m_axi.awready;
-  assign b_take     = m_axi.bvalid && bq_valid;
+  assign b_id_ok    = (m_axi.bid == AXI_ID);
+  assign b_take     = m_axi.bvalid && bq_valid && b_id_ok;
+  assign b_prot     = m_axi.bvalid && !(bq_valid && b_id_ok);
   assign b_err      = m_axi.bresp[1];
   assign issue      = desc_valid_i && aw_free && (outst_q != OUTST_MAX) && !halt_q &&
-                      !(b_take && b_err) && space_ok_i;
+                      !(b_take && b_err) && !b_prot && space_ok_i;
   assign issue_addr = cfg_base_i + AXI_ADDR_W'(desc_i.ofs);
 
   always_ff @(posedge clk_i) begin
@@ -193,7 +203,7 @@ module idl_sink_mem_axi
     halt_d = halt_q;
     if (start_i) begin
       halt_d = 1'b0;
-    end else if (b_take && b_err) begin
+    end else if ((b_take && b_err) || b_prot) begin
       halt_d = 1'b1;
     end
   end
@@ -217,6 +227,10 @@ module idl_sink_mem_axi
   assign commit_end_o   = bq_end;
   assign commit_wraps_o = bq_wraps;
   assign halt_o         = halt_q;
+  assign prot_o         = b_prot;
+  assign prot_cause_o   = !b_id_ok;
+  assign prot_resp_o    = m_axi.bresp;
+  assign prot_bid_o     = m_axi.bid;
 
   // ---- outputs -------------------------------------------------------------------------
   assign desc_pop_o    = issue;
@@ -253,10 +267,10 @@ module idl_sink_mem_axi
   assign m_axi.arqos   = '0;
   assign m_axi.rready  = 1'b1;
 
-  // The response ID is not checked (one ID is used); the read channels are not observed;
-  // the queues never refuse an issue (at most MAX_OUTSTANDING entries, checked by the binder).
+  // The read channels are not observed; the queues never refuse an issue (at most
+  // MAX_OUTSTANDING entries, checked by the binder).
   logic unused_axi;
-  assign unused_axi = ^{m_axi.bid, m_axi.bresp[0], m_axi.arready, m_axi.rvalid, m_axi.rid,
+  assign unused_axi = ^{m_axi.arready, m_axi.rvalid, m_axi.rid,
                         m_axi.rdata, m_axi.rresp, m_axi.rlast, wq_in_ready, bq_in_ready,
                         wq_count, bq_count};
 

@@ -41,7 +41,7 @@ package idl_sink_mem_pkg;
   localparam logic [CODE_W-1:0] CODE_BASE_ALIGN = 3'd1;  // base not a multiple of 128
   localparam logic [CODE_W-1:0] CODE_SIZE       = 3'd2;  // size not a power of two in range
   localparam logic [CODE_W-1:0] CODE_RANGE      = 3'd3;  // ring past the address space
-  localparam logic [CODE_W-1:0] CODE_ERR        = 3'd4;  // bus error not cleared
+  localparam logic [CODE_W-1:0] CODE_ERR        = 3'd4;  // bus or protocol error not cleared
   localparam logic [CODE_W-1:0] CODE_BUSY       = 3'd5;  // previous capture still busy
 
   // ---- register offsets of frame 4 -------------------------------------------------------
@@ -77,6 +77,7 @@ package idl_sink_mem_pkg;
   localparam int unsigned STATUS_STOP_PEND   = 7;
   localparam int unsigned STATUS_BUS_ERR     = 8;
   localparam int unsigned STATUS_CODE_LSB    = 9;
+  localparam int unsigned STATUS_PROT_ERR    = 12;
   // MSINK_TRIG_PTR wrapped flag
   localparam int unsigned TRIG_WRAP_BIT = 31;
   // MSINK_TRIGGER field: write 1 to trigger
@@ -89,8 +90,12 @@ package idl_sink_mem_pkg;
   localparam logic [AXI_PROT_W-1:0]  RESET_PROT  = 3'b010;   // unprivileged, non-secure, data
   localparam logic [AXI_QOS_W-1:0]   RESET_QOS   = 4'd0;
   // MSINK_ERR fields
-  localparam int unsigned ERR_BIT      = 0;
-  localparam int unsigned ERR_RESP_LSB = 1;
+  localparam int unsigned ERR_BIT        = 0;
+  localparam int unsigned ERR_RESP_LSB   = 1;
+  localparam int unsigned ERR_PROT_BIT   = 3;   // protocol error (W1C)
+  localparam int unsigned ERR_PROT_CAUSE = 4;   // 1: BID not AWID; 0: no burst outstanding
+  localparam int unsigned ERR_PROT_RESP  = 5;   // [6:5] BRESP of the logged response
+  localparam int unsigned ERR_PROT_BID   = 8;   // [15:8] BID of the logged response
 
   // verilog_format: on
 

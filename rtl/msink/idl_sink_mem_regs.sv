@@ -1,7 +1,8 @@
 // idl_sink_mem_regs: register frame 4 (memory sink) in the system domain.
 // Function: decodes the frame's registers (doc/sink_mem.rst, Registers), holds the
 //   configuration (EN, MODE, POST_COUNT, RPTR, THRESHOLD, BASE, SIZE, AXI attributes), the
-//   bus-error status (MSINK_ERR, W1C) and the code of the last start, and turns writes into
+//   bus-error and protocol-error logs (MSINK_ERR, W1C) and the code of the last start, and
+//   turns writes into
 //   one-cycle commands: start (EN 0 to 1), stop, software trigger, read-pointer write.
 // Latency: regs.ack 1 cycle after regs.req; the response registers are loaded in the cycle
 //   that accepts the access. After each ack the block ignores req for one cycle, so a host
@@ -29,6 +30,7 @@ module idl_sink_mem_regs
   output logic [AXI_PROT_W-1:0]  cfg_prot_o,         // AWPROT
   output logic [AXI_QOS_W-1:0]   cfg_qos_o,          // AWQOS
   output logic                   cfg_bus_err_o,      // MSINK_ERR[0]
+  output logic                   cfg_prot_err_o,     // MSINK_ERR[3]
   // commands (one-cycle pulses)
   output logic                   cmd_start_o,        // EN written from 0 to 1
   output logic                   cmd_stop_o,         // STOP written 1 with EN 1
@@ -40,6 +42,10 @@ module idl_sink_mem_regs
   input  logic                   err_log_i,          // pulse: first bus error of a capture
   input  logic [AXI_RESP_W-1:0]  err_resp_i,         // its BRESP
   input  logic [AXI_ADDR_W-1:0]  err_addr_i,         // its AWADDR (held)
+  input  logic                   prot_log_i,         // pulse: a protocol error to log
+  input  logic                   prot_cause_i,       // 1: BID is not AWID; 0: none outstanding
+  input  logic [AXI_RESP_W-1:0]  prot_resp_i,        // its BRESP
+  input  logic [AXI_ID_W-1:0]    prot_bid_i,         // its BID
   // status
   input  logic                   st_capturing_i,     // capture running
   input  logic                   st_wrapped_i,       // write pointer has wrapped
@@ -104,6 +110,11 @@ module idl_sink_mem_regs
   logic                   bus_err_d;
   logic [AXI_RESP_W-1:0]  bus_resp_q;
   logic [AXI_RESP_W-1:0]  bus_resp_d;
+  logic                   prot_err_q;   // MSINK_ERR[3]
+  logic                   prot_err_d;
+  logic                   prot_cause_q; // MSINK_ERR[4]
+  logic [AXI_RESP_W-1:0]  prot_resp_q;  // MSINK_ERR[6:5]
+  logic [AXI_ID_W-1:0]    prot_bid_q;   // MSINK_ERR[15:8]
   logic [CODE_W-1:0]      code_q;
 
   // ---- access decode -------------------------------------------------------------------
@@ -146,6 +157,7 @@ module idl_sink_mem_regs
         rd_mux[STATUS_STOP_PEND]         = st_stop_pend_i;
         rd_mux[STATUS_BUS_ERR]           = bus_err_q;
         rd_mux[STATUS_CODE_LSB+:CODE_W]  = code_q;
+        rd_mux[STATUS_PROT_ERR]          = prot_err_q;
       end
       OFS_WPTR:       rd_mux[OFS_W-1:0] = st_wptr_i;
       OFS_TRIG_PTR: begin
@@ -167,6 +179,10 @@ module idl_sink_mem_regs
       OFS_ERR: begin
         rd_mux[ERR_BIT]                   = bus_err_q;
         rd_mux[ERR_RESP_LSB+:AXI_RESP_W]  = bus_resp_q;
+        rd_mux[ERR_PROT_BIT]              = prot_err_q;
+        rd_mux[ERR_PROT_CAUSE]            = prot_cause_q;
+        rd_mux[ERR_PROT_RESP+:AXI_RESP_W] = prot_resp_q;
+        rd_mux[ERR_PROT_BID+:AXI_ID_W]    = prot_bid_q;
       end
       OFS_ERR_ADDR_LO: rd_mux = err_addr_i[REG_DATA_W-1:0];
       OFS_ERR_ADDR_HI: rd_mux[ADDR_HI_W-1:0] = err_addr_i[AXI_ADDR_W-1:REG_DATA_W];
@@ -271,6 +287,37 @@ module idl_sink_mem_regs
     end
   end
 
+  // Protocol-error log: the caller logs only while MSINK_ERR[3] is clear; writing 1 to bit 3
+  // clears the log fields. A response logged in the cycle of the clear wins.
+  always_comb begin
+    prot_err_d = prot_err_q;
+    if (prot_log_i) begin
+      prot_err_d = 1'b1;
+    end else if (wr_byte0 && ofs == OFS_ERR && regs.wdata[ERR_PROT_BIT]) begin
+      prot_err_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prot_err_q   <= 1'b0;
+      prot_cause_q <= 1'b0;
+      prot_resp_q  <= '0;
+      prot_bid_q   <= '0;
+    end else begin
+      prot_err_q <= prot_err_d;
+      if (prot_log_i) begin
+        prot_cause_q <= prot_cause_i;
+        prot_resp_q  <= prot_resp_i;
+        prot_bid_q   <= prot_bid_i;
+      end else if (!prot_err_d) begin
+        prot_cause_q <= 1'b0;
+        prot_resp_q  <= '0;
+        prot_bid_q   <= '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       en_q         <= 1'b0;
@@ -328,6 +375,7 @@ module idl_sink_mem_regs
   assign cfg_prot_o       = prot_q;
   assign cfg_qos_o        = qos_q;
   assign cfg_bus_err_o    = bus_err_q;
+  assign cfg_prot_err_o   = prot_err_q;
   assign busy_o           = (state_q != ST_IDLE);
   assign regs.ack         = (state_q == ST_ACK);
   assign regs.rdata       = rdata_q;

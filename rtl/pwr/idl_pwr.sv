@@ -2,8 +2,9 @@
 //   gates of the two sinks, Q-Channel handshakes per core domain and for the subsystem.
 // Function: trace always-on part (trace_clk_i): QREQn synchronizers, one idl_pwr_qch per
 //   channel, the funnel flush requests, isolation and gate requests, event counters, wake
-//   references. System always-on part (sys_clk_i): hub interface registers, the exact APB and
-//   AXI idle at the system stop, the system root gate. Core always-on part (core_clk_i[i]):
+//   references, the debugger's power-up acknowledge. System always-on part (sys_clk_i): hub
+//   interface registers, the exact APB and AXI idle at the system stop, the system root gate.
+//   Core always-on part (core_clk_i[i]):
 //   isolation of the core's retirement and run-control inputs and the core root gate.
 //   Frame 7 (idl_pwr_regs) runs on the gated system clock.
 // Latency: core quiesce accepted at the edge that takes the funnel's flush done (with the
@@ -24,6 +25,7 @@ module idl_pwr
   parameter int unsigned  NUM_CORES    = 4,                         // cores, 1 to 4
   parameter int unsigned  RETIRE_WIDTH = 2,                         // slots per core
   parameter int unsigned  NUM_TAPS     = 4,                         // AXI taps, 1 to 4
+  parameter logic [AXI_ID_W-1:0] MSINK_AXI_ID = '0,                 // AWID of the memory sink
   localparam int unsigned NC           = NUM_CORES,
   localparam int unsigned RW           = RETIRE_WIDTH,
   localparam int unsigned NT           = NUM_TAPS,
@@ -82,7 +84,8 @@ module idl_pwr
   input  logic                  msink_wake_i,      // word valid, frame request or trigger
   // debug access and APB
   input  logic                  jtag_active_i,     // TCK register: operation or power-up
-  input  logic                  dap_pwrup_req_i,   // power-up request (system)
+  input  logic                  dap_pwrup_i,       // TCK register: power-up request
+  output logic                  dap_pwrup_ack_o,   // power-up acknowledge (trace register)
   input  logic                  dap_access_i,      // debug access on the bus (system)
   input  logic                  apb_psel_i,        // APB select (system, pin)
   input  logic                  apb_penable_i,     // APB enable (system, pin)
@@ -93,6 +96,7 @@ module idl_pwr
   input  logic                  m_wvalid_i,        // WVALID
   input  logic                  m_bvalid_i,        // BVALID
   input  logic                  m_bready_i,        // BREADY
+  input  logic [AXI_ID_W-1:0]   m_bid_i,           // BID
   // policy for the encoders' own gates: keep them open (PWR_CTRL.SRC_CG_EN clear)
   output logic [NC-1:0]         core_cg_force_o,   // instruction encoder i (core i domain)
   output logic                  sys_cg_force_o,    // bus encoders (system domain)
@@ -123,8 +127,9 @@ module idl_pwr
   // Trace always-on part (trace_clk_i)
   // =========================================================================================
   // ---- synchronizers into the trace domain -----------------------------------------------
-  // Levels from the system domain: grants, denies, hub busy, debug access, idles, the
-  // system stop acknowledge and the two channel enables (reset values as the registers).
+  // Levels from the system domain: grants, denies, hub busy, debug access, the system domain
+  // out of reset, idles, the system stop acknowledge and the two channel enables (reset
+  // values as the registers; out of reset 0).
   localparam int unsigned S2T_W = 2 * NC + NT + 7;
   localparam logic [S2T_W-1:0] S2T_RESET = S2T_W'({CTRL_RESET[CTRL_SYS_Q_EN],
                                                    CTRL_RESET[CTRL_CORE_Q_EN]}) << (S2T_W - 2);
@@ -141,7 +146,9 @@ module idl_pwr
   logic             core_q_en_s;
   logic             sys_q_en_s;
   logic             jtag_active_s;
+  logic             sys_up_s;       // system domain out of reset
   logic             sys_ack;        // system always-on register (below)
+  logic             sys_up;         // system always-on register (below)
 
   idl_sync_2ff #(
     .W        (NCH),
@@ -160,19 +167,20 @@ module idl_pwr
     .clk_i (trace_clk_i),
     .rst_ni(trace_rst_ni),
     .d_i   ({cfg_ctrl[CTRL_SYS_Q_EN], cfg_ctrl[CTRL_CORE_Q_EN], sys_ack, sys_src_idle_i,
-             tap_idle_i, dap_access_i, dap_pwrup_req_i, ctm_busy_i, q_deny_i, q_grant_i}),
+             tap_idle_i, dap_access_i, sys_up, ctm_busy_i, q_deny_i, q_grant_i}),
     .q_o   ({sys_q_en_s, core_q_en_s, sys_ack_s, sys_src_idle_s, tap_idle_s, dap_access_s,
-             pwrup_s, ctm_busy_s, hub_deny_s, grant_s})
+             sys_up_s, ctm_busy_s, hub_deny_s, grant_s})
   );
 
+  // TCK registers: debug-access activity and the power-up request.
   idl_sync_2ff #(
-    .W        (1),
-    .RESET_VAL(1'b0)
+    .W        (2),
+    .RESET_VAL(2'b00)
   ) u_sync_jtag (
     .clk_i (trace_clk_i),
     .rst_ni(trace_rst_ni),
-    .d_i   (jtag_active_i),
-    .q_o   (jtag_active_s)
+    .d_i   ({dap_pwrup_i, jtag_active_i}),
+    .q_o   ({pwrup_s, jtag_active_s})
   );
 
   // From each core domain: idle, the three requests as returned, halted (isolated).
@@ -348,7 +356,7 @@ module idl_pwr
   assign core_quiet     = core_idle_s | ~core_run;
   assign idle_all       = (&core_quiet) && (&tap_idle_s) && sys_src_idle_s && funnel_empty_i &&
                           sink_idle_i && msink_fifo_empty_i && !ctm_busy_s && !dap_access_s &&
-                          !jtag_active_s;
+                          !jtag_active_s && !pwrup_s;
   assign sys_flushed    = &(flushed | ~flush_need);
   assign sys_iso_done   = &(iso_sys_ack | ~core_run);
   assign sys_gates_done = &(gate_ack | ~core_run);
@@ -417,6 +425,23 @@ module idl_pwr
 
   assign ts_stop_o = sys_stop_q;
 
+  // ---- debugger's power-up acknowledge -------------------------------------------------------
+  // High while the request is held and the subsystem is awake: channel out of Q_STOPPED and
+  // Q_EXIT, no stop decided, the system gate's acknowledge returned low, the system domain out
+  // of reset. The stop decision needs pwrup_s low, so once this rises nothing can stop until
+  // pwrup_s falls; a deny in Q_REQUEST reopens the gates before it can rise.
+  logic pwrup_ack_q;
+
+  always_ff @(posedge trace_clk_i) begin
+    if (!trace_rst_ni) begin
+      pwrup_ack_q <= 1'b0;
+    end else begin
+      pwrup_ack_q <= pwrup_s && ch_qaccept_n[CH_SYS] && !sys_stop_q && !sys_ack_s && sys_up_s;
+    end
+  end
+
+  assign dap_pwrup_ack_o = pwrup_ack_q;
+
   // Trace root gate: closed from the stop decision to the exit.
   idl_clk_gate u_cg_trace (
     .clk_i    (trace_clk_i),
@@ -450,8 +475,9 @@ module idl_pwr
     end
   end
 
-  // QACTIVE: no clock needed (doc/pwr.rst, Wake and QACTIVE).
-  assign sys_qactive_o = sys_busy_q ||
+  // QACTIVE: no clock needed (doc/pwr.rst, Wake and QACTIVE). The power-up request is not
+  // masked: its acknowledge needs the subsystem awake.
+  assign sys_qactive_o = sys_busy_q || dap_pwrup_i ||
                          (cfg_wake_en[WAKE_TAP] && jtag_active_i) ||
                          (cfg_wake_en[WAKE_HALTED] && |(halted_iso ^ halted_ref_q)) ||
                          (cfg_wake_en[WAKE_QREQ] && |(core_qreq_ni ^ qreq_ref_q)) ||
@@ -507,12 +533,19 @@ module idl_pwr
   assign q_req_o    = q_req_s;
   assign q_active_o = q_stopped_s & q_req_s;  // never high after the request fell
 
+  // Only a response the memory sink takes as its own retires a burst: its BID with a burst
+  // outstanding (a stray response is the slave's protocol error, reported by the sink).
+  logic b_own;
+
+  assign b_own = m_bvalid_i && m_bready_i && (m_bid_i == MSINK_AXI_ID) && (outst_q != '0);
+
   always_ff @(posedge sys_clk_i) begin
     if (!sys_rst_ni) begin
       outst_q <= '0;
+      sys_up  <= 1'b0;
     end else begin
-      outst_q <= outst_q + OUTST_W'(m_awvalid_i && m_awready_i) -
-                 OUTST_W'(m_bvalid_i && m_bready_i);
+      outst_q <= outst_q + OUTST_W'(m_awvalid_i && m_awready_i) - OUTST_W'(b_own);
+      sys_up  <= 1'b1;
     end
   end
 

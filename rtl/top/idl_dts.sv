@@ -288,7 +288,9 @@ module idl_dts
   logic trig;  // system-domain trigger pulse of idl_trig, to the memory sink and frame 0
   logic evt_msink;
   logic err_msink;
+  logic err_msink_prot;  // memory sink protocol error (pulse)
   logic err_tap;
+  logic err_dap;  // debug-access operation failed or refused (pulse)
 
   idl_reg_top #(
     .NUM_CORES      (NUM_CORES),
@@ -321,6 +323,8 @@ module idl_dts
     .evt_msink_i  (evt_msink),
     .err_msink_i  (err_msink),
     .err_tap_i    (err_tap),
+    .err_dap_i    (err_dap),
+    .err_msink_prot_i(err_msink_prot),
     .dap          (dap_bus),
     .sys_regs     (sys_regs),
     .trace_clk_i  (trace_gclk),
@@ -712,6 +716,7 @@ module idl_dts
     .capture_o  (msink_capture),
     .thresh_o   (evt_msink),
     .err_o      (err_msink),
+    .prot_err_o (err_msink_prot),
     .idle_o     (msink_idle)
   );
 
@@ -844,7 +849,9 @@ module idl_dts
 
   // ---- debug access: TAP and port (TCK, system), frame 9 (system) ---------------------
   logic                  jtag_active;    // TCK level: operation pending or power-up request
-  logic                  dap_pwrup_req;  // power-up request, system domain
+  logic                  dap_pwrup_req;  // power-up request, system domain (frame 9)
+  logic                  dap_pwrup;      // power-up request, TCK register (power controller)
+  logic                  dap_pwrup_ack;  // power-up acknowledge, trace always-on register
   logic                  dap_en;
   logic                  dap_access;
   logic                  dap_err_bus;
@@ -863,6 +870,8 @@ module idl_dts
     .tdo_o         (jtag_tdo_o),
     .tdo_oe_o      (jtag_tdo_oe_o),
     .active_o      (jtag_active),
+    .pwrup_tck_o   (dap_pwrup),
+    .pwrup_ack_i   (dap_pwrup_ack),
     .sys_clk_i     (sys_gclk),
     .sys_rst_ni    (sys_rst_n),
     .bus           (dap_bus),
@@ -887,6 +896,8 @@ module idl_dts
     .err_addr_i   (dap_err_addr),
     .err_we_i     (dap_err_we)
   );
+
+  assign err_dap = dap_err_bus | dap_err_refused;  // frame 0 ERR_STATUS[3]
 
   // ---- interface between the cross-trigger hub and the power controller (system) ------
   // Per core i: the hub is the single arbiter between a halt and a quiesce of that core.
@@ -985,7 +996,8 @@ module idl_dts
   idl_pwr #(
     .NUM_CORES   (NUM_CORES),
     .RETIRE_WIDTH(RETIRE_WIDTH),
-    .NUM_TAPS    (NUM_TAPS)
+    .NUM_TAPS    (NUM_TAPS),
+    .MSINK_AXI_ID(MSINK_AXI_ID)
   ) u_pwr (
     .core_clk_i        (core_clk_i),
     .core_rst_ni       (core_rst_n),
@@ -1031,7 +1043,8 @@ module idl_dts
     .sink_wake_i       (sink_wake),
     .msink_wake_i      (msink_wake),
     .jtag_active_i     (jtag_active),
-    .dap_pwrup_req_i   (dap_pwrup_req),
+    .dap_pwrup_i       (dap_pwrup),
+    .dap_pwrup_ack_o   (dap_pwrup_ack),
     .dap_access_i      (dap_access),
     .apb_psel_i        (apb_psel_i),
     .apb_penable_i     (apb_penable_i),
@@ -1041,6 +1054,7 @@ module idl_dts
     .m_wvalid_i        (m_axi.wvalid),
     .m_bvalid_i        (m_axi.bvalid),
     .m_bready_i        (m_axi.bready),
+    .m_bid_i           (m_axi.bid),
     .core_cg_force_o   (core_cg_force),
     .sys_cg_force_o    (sys_cg_force),
     .regs              (sys_regs[SYSF_PWR])

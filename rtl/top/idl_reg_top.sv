@@ -50,6 +50,8 @@ module idl_reg_top
   input  logic                  evt_msink_i,    // memory sink fill at threshold (level)
   input  logic                  err_msink_i,    // memory sink bus error
   input  logic                  err_tap_i,      // tap protocol error (any tap)
+  input  logic                  err_dap_i,      // debug-access error (frame 9 event)
+  input  logic                  err_msink_prot_i,  // memory sink protocol error
   // debug-access host (idl_dap), AW = APB_ADDR_W
   idl_reg_if.dev                dap,
   // system-domain frames, AW = FRAME_OFS_W; an entry outside SYS_PRESENT is not requested
@@ -263,6 +265,8 @@ module idl_reg_top
     .err_bridge_i    (err_bridge),
     .err_msink_i     (err_msink_i),
     .err_tap_i       (err_tap_i),
+    .err_dap_i       (err_dap_i),
+    .err_msink_prot_i(err_msink_prot_i),
     .irq_trigger_o   (irq_trigger_o),
     .irq_sink_o      (irq_sink_o),
     .irq_error_o     (irq_error_o),

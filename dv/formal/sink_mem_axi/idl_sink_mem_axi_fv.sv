@@ -3,17 +3,17 @@
 //   address channel and error halt.
 // Environment: every input is free in every cycle (descriptor, beats, space check, start,
 //   configuration and the slave's AWREADY, WREADY, BVALID, BRESP, BID and read channels),
-//   except that the slave keeps AXI4's write response dependency: while a burst is
-//   outstanding, BVALID only in a cycle after that burst's AW and WLAST handshakes. With no
-//   burst outstanding BVALID is free. rst_ni is low in the first cycle and free afterwards
-//   (reset under traffic).
+//   except that the slave keeps AXI4's write response dependency for responses with the
+//   sink's ID: while a burst is outstanding, such a BVALID only in a cycle after that burst's
+//   AW and WLAST handshakes. Other responses are free. rst_ni is low in the first cycle and
+//   free afterwards (reset under traffic).
 // Properties (doc/sink_mem.rst, Buffer and AXI master; Errors): at most MAX_OUTSTANDING
-//   bursts outstanding, and the count equals bursts issued minus responses taken (a response
-//   with no burst outstanding is ignored); a burst is issued only with fewer than
-//   MAX_OUTSTANDING outstanding and then finds room in the write-data and response queues;
-//   nothing is issued after a logged bus error of the capture, nor in a failing response's
-//   cycle, and the halt holds until the next start; AWVALID is held with a stable AW payload
-//   until AWREADY; busy_o is high while a burst is outstanding.
+//   bursts outstanding, and the count equals bursts issued minus responses taken (the sink's
+//   BID with a burst outstanding); every other response is flagged a protocol error; a burst
+//   is issued only with fewer than MAX_OUTSTANDING outstanding and then finds room in the
+//   write-data and response queues; nothing is issued after a bus or protocol error of the
+//   capture, nor in the cycle of a failing or stray response, and the halt holds until the
+//   next start; AWVALID is held until AWREADY; busy_o is high while a burst is outstanding.
 // Form: clocked assert property of one expression (sampled values, as in SVA), $past kept in
 //   explicit registers. The harness relies on initial values of its own registers only.
 module idl_sink_mem_axi_fv
@@ -65,6 +65,10 @@ module idl_sink_mem_axi_fv
   logic [AXI_RESP_W-1:0] err_resp_o;
   logic [AXI_ADDR_W-1:0] err_addr_o;
   logic                  halt_o;
+  logic                  prot_o;
+  logic                  prot_cause_o;
+  logic [AXI_RESP_W-1:0] prot_resp_o;
+  logic [AXI_ID_W-1:0]   prot_bid_o;
   logic                  busy_o;
   logic [OUTST_W-1:0]    outstanding_o;
 
@@ -104,14 +108,20 @@ module idl_sink_mem_axi_fv
     .err_resp_o    (err_resp_o),
     .err_addr_o    (err_addr_o),
     .halt_o        (halt_o),
+    .prot_o        (prot_o),
+    .prot_cause_o  (prot_cause_o),
+    .prot_resp_o   (prot_resp_o),
+    .prot_bid_o    (prot_bid_o),
     .m_axi         (m_axi),
     .busy_o        (busy_o),
     .outstanding_o (outstanding_o)
   );
 
   logic [AW_PAYLOAD_W-1:0] aw_payload;
-  logic                    b_take;    // a response taken: one is outstanding
+  logic                    b_take;    // a response taken: one is outstanding, the sink's ID
   logic                    b_fail;    // it is SLVERR or DECERR
+  logic                    b_stray;   // any other response: a protocol error
+  logic                    b_own_id;  // BID is the sink's AWID (0: the default AXI_ID)
   logic                    queues_ok; // both queues of the master have room
 
   assign aw_payload = {m_axi.awid, m_axi.awaddr, m_axi.awlen, m_axi.awsize, m_axi.awburst,
@@ -140,8 +150,10 @@ module idl_sink_mem_axi_fv
   logic                    aw_fire;
   logic                    wlast_fire;
 
-  assign b_take = m_axi.bvalid && m_axi.bready && issued_q != '0;
-  assign b_fail = b_take && m_axi.bresp[1];
+  assign b_own_id = (m_axi.bid == '0);
+  assign b_take   = m_axi.bvalid && m_axi.bready && issued_q != '0 && b_own_id;
+  assign b_fail   = b_take && m_axi.bresp[1];
+  assign b_stray  = m_axi.bvalid && !(issued_q != '0 && b_own_id);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -167,14 +179,16 @@ module idl_sink_mem_axi_fv
   // AXI4 write response dependency (in the slave): a response follows its burst's address
   // and last data handshakes, in a later cycle.
   always_comb begin
-    if (rst_ni && issued_q != '0 && m_axi.bvalid) assume (aw_done_q != '0 && w_done_q != '0);
+    if (rst_ni && issued_q != '0 && m_axi.bvalid && b_own_id) begin
+      assume (aw_done_q != '0 && w_done_q != '0);
+    end
   end
 
   always_ff @(posedge clk_i) begin
     run_q        <= rst_ni;
     aw_stall_q   <= rst_ni && m_axi.awvalid && !m_axi.awready;
     aw_payload_q <= aw_payload;
-    halt_hold_q  <= rst_ni && (halt_o || b_fail) && !start_i;
+    halt_hold_q  <= rst_ni && (halt_o || b_fail || b_stray) && !start_i;
   end
 
   // ---- write data: reference queue of the bursts issued ---------------------------------
@@ -241,7 +255,10 @@ module idl_sink_mem_axi_fv
   a_issue_credit: assert property (@(posedge clk_i) !rst_ni || !issue_o ||
     outstanding_o < OUTST_W'(MAX_OUTSTANDING));
   a_issue_room: assert property (@(posedge clk_i) !rst_ni || !issue_o || queues_ok);
-  a_no_issue_err: assert property (@(posedge clk_i) !rst_ni || !issue_o || (!halt_o && !b_fail));
+  a_no_issue_err: assert property (@(posedge clk_i) !rst_ni || !issue_o ||
+    (!halt_o && !b_fail && !b_stray));
+  a_prot: assert property (@(posedge clk_i) !rst_ni || (prot_o == b_stray &&
+    (!prot_o || (prot_cause_o == !b_own_id && prot_bid_o == m_axi.bid))));
   a_halt_held: assert property (@(posedge clk_i) !rst_ni || !halt_hold_q || halt_o);
   a_aw_held: assert property (@(posedge clk_i) !rst_ni || !aw_stall_q ||
     (m_axi.awvalid && aw_payload == aw_payload_q));
@@ -271,6 +288,8 @@ module idl_sink_mem_axi_fv
   c_half_last: cover property (@(posedge clk_i) rst_ni && w_fire && m_axi.wlast &&
     m_axi.wstrb == STRB_HALF && wbeat_q != '0);
   c_stray_b: cover property (@(posedge clk_i) rst_ni && m_axi.bvalid && issued_q == '0);
+  c_wrong_id: cover property (@(posedge clk_i) rst_ni && m_axi.bvalid && !b_own_id &&
+    issued_q != '0);
   // verilog_format: on
 
 endmodule
