@@ -51,6 +51,7 @@ module idl_axi_tracker_flat
   output logic [AXI_RESP_W-1:0]  rd_done_resp_o,    // burst response
   output logic [TXN_LAT_W-1:0]   rd_done_lat_o,     // latency
   output logic                   rd_orphan_o,       // orphan R beat
+  output logic                   rd_preen_o,        // pre-enable R beat
   output logic [TXN_OCC_W-1:0]   rd_occ_o,          // outstanding reads
   output logic                   rd_open_o,         // a read burst partly delivered
   // write events
@@ -62,11 +63,16 @@ module idl_axi_tracker_flat
   output logic [TXN_BYTES_W-1:0] wr_done_bytes_o,   // strobe bits set
   output logic [AXI_RESP_W-1:0]  wr_done_resp_o,    // B response
   output logic [TXN_LAT_W-1:0]   wr_done_lat_o,     // latency
+  output logic                   wr_done_early_o,   // B before the last data beat
   output logic                   wr_orphan_o,       // orphan B
+  output logic                   wr_preen_o,        // pre-enable B
   output logic [TXN_OCC_W-1:0]   wr_occ_o,          // outstanding writes
   output logic                   wr_open_o,         // a write burst partly delivered
   // status
-  output logic                   err_o              // orphan pulse
+  output logic                   err_o,             // orphan or early write response pulse
+  // pre-enable classification (BTE_SETTLE)
+  input  logic                   preen_en_i,        // classification enabled
+  input  logic [SETTLE_W-1:0]    settle_i           // settle window, cycles
 );
 
   idl_axi_if tap ();
@@ -132,6 +138,8 @@ module idl_axi_tracker_flat
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (cap_en),
+    .preen_en_i(preen_en_i),
+    .settle_i  (settle_i),
     .cap   (cap),
     .evt   (evt),
     .err_o (err_o)
@@ -146,6 +154,7 @@ module idl_axi_tracker_flat
   assign rd_done_resp_o   = evt.rd_done_resp;
   assign rd_done_lat_o    = evt.rd_done_lat;
   assign rd_orphan_o      = evt.rd_orphan;
+  assign rd_preen_o       = evt.rd_preen;
   assign rd_occ_o         = evt.rd_occ;
   assign rd_open_o        = evt.rd_burst_open;
   assign wr_start_valid_o = evt.wr_start_valid;
@@ -156,7 +165,9 @@ module idl_axi_tracker_flat
   assign wr_done_bytes_o  = evt.wr_done_bytes;
   assign wr_done_resp_o   = evt.wr_done_resp;
   assign wr_done_lat_o    = evt.wr_done_lat;
+  assign wr_done_early_o  = evt.wr_done_early;
   assign wr_orphan_o      = evt.wr_orphan;
+  assign wr_preen_o       = evt.wr_preen;
   assign wr_occ_o         = evt.wr_occ;
   assign wr_open_o        = evt.wr_burst_open;
 

@@ -41,6 +41,8 @@ module idl_bte_flat
   input  logic                   cap_rlast_i,
   input  logic                   cap_en_i,          // capture enabled, aligned with cap
   output logic                   cap_en_o,          // the encoder needs the capture
+  output logic [SETTLE_W-1:0]    settle_o,          // BTE_SETTLE.CYCLES (to the tracker)
+  output logic                   preen_en_o,        // BTE_SETTLE.PREEN (to the tracker)
   // tracker events
   input  logic                   evt_rd_start_valid_i,
   input  axi_txn_t               evt_rd_start_txn_i,
@@ -51,6 +53,7 @@ module idl_bte_flat
   input  logic [AXI_RESP_W-1:0]  evt_rd_done_resp_i,
   input  logic [TXN_LAT_W-1:0]   evt_rd_done_lat_i,
   input  logic                   evt_rd_orphan_i,
+  input  logic                   evt_rd_preen_i,
   input  logic [TXN_OCC_W-1:0]   evt_rd_occ_i,
   input  logic                   evt_rd_burst_open_i,
   input  logic                   evt_wr_start_valid_i,
@@ -61,7 +64,9 @@ module idl_bte_flat
   input  logic [TXN_BYTES_W-1:0] evt_wr_done_bytes_i,
   input  logic [AXI_RESP_W-1:0]  evt_wr_done_resp_i,
   input  logic [TXN_LAT_W-1:0]   evt_wr_done_lat_i,
+  input  logic                   evt_wr_done_early_i,
   input  logic                   evt_wr_orphan_i,
+  input  logic                   evt_wr_preen_i,
   input  logic [TXN_OCC_W-1:0]   evt_wr_occ_i,
   input  logic                   evt_wr_burst_open_i,
   // timestamp
@@ -144,6 +149,7 @@ module idl_bte_flat
   assign evt.rd_done_resp     = evt_rd_done_resp_i;
   assign evt.rd_done_lat      = evt_rd_done_lat_i;
   assign evt.rd_orphan        = evt_rd_orphan_i;
+  assign evt.rd_preen         = evt_rd_preen_i;
   assign evt.rd_occ           = evt_rd_occ_i;
   assign evt.rd_burst_open    = evt_rd_burst_open_i;
   assign evt.wr_start_valid   = evt_wr_start_valid_i;
@@ -154,7 +160,9 @@ module idl_bte_flat
   assign evt.wr_done_bytes    = evt_wr_done_bytes_i;
   assign evt.wr_done_resp     = evt_wr_done_resp_i;
   assign evt.wr_done_lat      = evt_wr_done_lat_i;
+  assign evt.wr_done_early    = evt_wr_done_early_i;
   assign evt.wr_orphan        = evt_wr_orphan_i;
+  assign evt.wr_preen         = evt_wr_preen_i;
   assign evt.wr_occ           = evt_wr_occ_i;
   assign evt.wr_burst_open    = evt_wr_burst_open_i;
 
@@ -178,6 +186,8 @@ module idl_bte_flat
     .cap       (cap),
     .cap_en_i  (cap_en_i),
     .cap_en_o  (cap_en_o),
+    .settle_o  (settle_o),
+    .preen_en_o(preen_en_o),
     .evt       (evt),
     .ts_i      (ts_i),
     .msg       (msg),

@@ -31,12 +31,15 @@ bind idl_axi_tracker idl_axi_tracker_chk #(
   .rd_done_valid   (evt.rd_done_valid),
   .rd_done_lat     (evt.rd_done_lat),
   .rd_orphan       (evt.rd_orphan),
+  .rd_preen        (evt.rd_preen),
   .rd_occ          (evt.rd_occ),
   .wr_start_valid  (evt.wr_start_valid),
   .wr_start_tracked(evt.wr_start_tracked),
   .wr_done_valid   (evt.wr_done_valid),
   .wr_done_lat     (evt.wr_done_lat),
+  .wr_done_early   (evt.wr_done_early),
   .wr_orphan       (evt.wr_orphan),
+  .wr_preen        (evt.wr_preen),
   .wr_occ          (evt.wr_occ),
   .err_o           (err_o)
 );

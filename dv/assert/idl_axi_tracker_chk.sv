@@ -4,9 +4,11 @@
 //   never exceeds MAX_OUTSTANDING; at the event outputs, a done never comes without an
 //   outstanding tracked start of its direction (a shadow count of the events, cleared two
 //   cycles after the tables are) and the occupancy level equals that count; a done never
-//   comes with an orphan of its direction; every done latency is at least 1; the early-burst
-//   FIFO never holds more than W_EARLY bursts; AWs waiting for data and early bursts are
-//   never both present; err_o is the OR of the orphans.
+//   comes with an orphan of its direction; a pre-enable event never with a done or an orphan
+//   of its direction; wr_done_early only with a write done; every done latency is at least
+//   1; the early-burst FIFO never holds more than W_EARLY bursts; AWs waiting for data and
+//   early bursts are never both present; err_o is the OR of the orphans and the early write
+//   responses.
 module idl_axi_tracker_chk
   import idl_pkg::*;
   import idl_axi_tracker_pkg::*;
@@ -43,12 +45,15 @@ module idl_axi_tracker_chk
   input logic                 rd_done_valid,     // read done
   input logic [TXN_LAT_W-1:0] rd_done_lat,       // its latency
   input logic                 rd_orphan,         // orphan R
+  input logic                 rd_preen,          // pre-enable R
   input logic [TXN_OCC_W-1:0] rd_occ,            // read occupancy level
   input logic                 wr_start_valid,    // AW event
   input logic                 wr_start_tracked,  // tracked
   input logic                 wr_done_valid,     // write done
   input logic [TXN_LAT_W-1:0] wr_done_lat,       // its latency
+  input logic                 wr_done_early,     // B before the last data beat
   input logic                 wr_orphan,         // orphan B
+  input logic                 wr_preen,          // pre-enable B
   input logic [TXN_OCC_W-1:0] wr_occ,            // write occupancy level
   input logic                 err_o              // protocol error pulse
 );
@@ -164,9 +169,23 @@ module idl_axi_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) lat_ok)
   else $error("idl_axi_tracker_chk: done latency below 1");
 
+  logic preen_ok;  // a pre-enable event excludes a done and an orphan of its direction
+
+  assign preen_ok = !(rd_preen && (rd_done_valid || rd_orphan)) &&
+    !(wr_preen && (wr_done_valid || wr_orphan));
+
+  a_preen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) preen_ok)
+  else $error("idl_axi_tracker_chk: pre-enable event with a done or an orphan");
+
+  a_early_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_early |-> wr_done_valid)
+  else $error("idl_axi_tracker_chk: early write response without a write done");
+
   a_err :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) err_o == (rd_orphan || wr_orphan))
-  else $error("idl_axi_tracker_chk: err_o is not the OR of the orphans");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    err_o == (rd_orphan || wr_orphan || (wr_done_valid && wr_done_early)))
+  else $error("idl_axi_tracker_chk: err_o is not the OR of the protocol errors");
 
   // ---------------------------------------------------------------------------------------
   // Write data accounting

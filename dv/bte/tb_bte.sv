@@ -39,6 +39,8 @@ module tb_bte #(
   logic            cap_en_req;  // encoder asks for the capture
   logic            cap_en_q;    // capture register's en_o
   logic            trk_err;
+  logic [idl_pkg::SETTLE_W-1:0] trk_settle;  // BTE_SETTLE of the encoder, to the tracker
+  logic            trk_preen_en;
   logic            orphan_ok;
 
   idl_axi_if bus ();
@@ -64,10 +66,12 @@ module tb_bte #(
   ) u_trk (
     .clk_i (clk),
     .rst_ni(rst_n),
-    .en_i  (cap_en_q),
-    .cap   (cap),
-    .evt   (evt),
-    .err_o (trk_err)
+    .en_i      (cap_en_q),
+    .preen_en_i(trk_preen_en),
+    .settle_i  (trk_settle),
+    .cap       (cap),
+    .evt       (evt),
+    .err_o     (trk_err)
   );
 
   idl_bte #(
@@ -80,6 +84,8 @@ module tb_bte #(
     .cap      (cap),
     .cap_en_i (cap_en_q),
     .cap_en_o (cap_en_req),
+    .settle_o (trk_settle),
+    .preen_en_o(trk_preen_en),
     .evt      (evt),
     .ts_i     (ts),
     .msg      (msg_if),

@@ -39,10 +39,12 @@ module tb_tap_smoke;
   ) u_trk (
     .clk_i (clk),
     .rst_ni(rst_n),
-    .en_i  (en_q),
-    .cap   (cp),
-    .evt   (evt),
-    .err_o (err)
+    .en_i      (en_q),
+    .preen_en_i(1'b0),  // release-1 classification: every unmatched response is an orphan
+    .settle_i  ('0),
+    .cap       (cp),
+    .evt       (evt),
+    .err_o     (err)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -26,6 +26,8 @@ module idl_bte #(
   idl_axi_if.tap                    cap,        // registered tap channels
   input  logic                      cap_en_i,   // capture enabled, aligned with cap
   output logic                      cap_en_o,   // the encoder needs the capture
+  output logic [idl_pkg::SETTLE_W-1:0] settle_o,  // BTE_SETTLE.CYCLES, to the tracker
+  output logic                      preen_en_o, // BTE_SETTLE.PREEN, to the tracker
   idl_axi_evt_if.sink               evt,        // tracker events, TRK_LAT after cap
   // timestamp
   input  logic [idl_pkg::TS_W-1:0]  ts_i,       // system-domain timestamp, binary
@@ -82,6 +84,8 @@ module idl_bte #(
   logic [NREC_W-1:0]   drop_num;
   logic [1:0]          untracked;
   logic [1:0]          orphans;
+  logic [1:0]          preens;
+  logic                early_b;
   logic                forced;
 
   idl_bte_regs u_regs (
@@ -106,6 +110,8 @@ module idl_bte #(
     .cg_cycles_o (cfg_cg_cycles),
     .cg_en_o     (cfg_cg_en),
     .idle_close_o(cfg_idle_close),
+    .settle_o    (settle_o),
+    .preen_en_o  (preen_en_o),
     .flush_req_o (reg_flush_req),
     .flush_sync_o(reg_flush_sync),
     .cur_mode_i  (cur_mode),
@@ -121,6 +127,8 @@ module idl_bte #(
     .drop_num_i  (drop_num),
     .untracked_i (untracked),
     .orphans_i   (orphans),
+    .preens_i    (preens),
+    .early_b_i   (early_b),
     .forced_i    (forced)
   );
 
@@ -226,6 +234,8 @@ module idl_bte #(
     .forced_o     (forced),
     .untracked_o  (untracked),
     .orphans_o    (orphans),
+    .preens_o     (preens),
+    .early_b_o    (early_b),
     .cap_en_o     (cap_en_o),
     .fl_reg_pend_o(fl_reg_pend),
     .fl_reg_take_o(fl_reg_take),

@@ -149,6 +149,7 @@ module idl_bte_coder
       c2_q.lvl_m   <= c1_i.lvl_m;
       c2_q.codes   <= c1_i.codes;
       c2_q.marks   <= c1_i.marks;
+      c2_q.xmarks  <= c1_i.xmarks;
       c2_q.time_v  <= c1_i.time_v;
       c2_q.dcap    <= c1_i.dcap;
       c2_q.aw_ctl  <= c1_i.aw_ctl;
@@ -172,6 +173,7 @@ module idl_bte_coder
       c3_o.lvl_m   <= c2_q.lvl_m;
       c3_o.codes   <= c2_q.codes;
       c3_o.marks   <= c2_q.marks;
+      c3_o.xmarks  <= c2_q.xmarks;
       c3_o.time_v  <= c2_q.time_v;
       c3_o.dcap    <= c2_q.dcap;
       c3_o.aw_ctl  <= c2_q.aw_ctl;

@@ -53,6 +53,8 @@ module idl_bte_front
   output logic                  forced_o,         // pulse: forced mode change
   output logic [1:0]            untracked_o,      // untracked starts this cycle
   output logic [1:0]            orphans_o,        // orphan responses this cycle
+  output logic [1:0]            preens_o,         // pre-enable responses this cycle
+  output logic                  early_b_o,        // early write response this cycle
   output logic                  cap_en_o,         // capture requested
   output logic                  fl_reg_pend_o,    // a register flush waits
   output logic                  fl_reg_take_o,    // pulse: a register flush is taken
@@ -303,6 +305,7 @@ module idl_bte_front
   // ---------------------------------------------------------------------------------------
   logic [NUM_IT-1:0] items;
   logic [NUM_MK-1:0] marks;
+  logic [NUM_XM-1:0] xmarks;
   logic              rec;
   logic              lvl_m;
   logic              lvl_b;
@@ -318,7 +321,7 @@ module idl_bte_front
       items[IT_B]  = hs[CH_B];
       items[IT_AR] = hs[CH_AR];
       items[IT_R]  = hs[CH_R] && dcap_i;
-      items[IT_RC] = hs[CH_R] && (e0.rlast || evt.rd_orphan);
+      items[IT_RC] = hs[CH_R] && (e0.rlast || evt.rd_orphan || evt.rd_preen);
     end else if (lvl_b) begin
       items[IT_AW] = hs[CH_AW];
       items[IT_W]  = hs[CH_W];
@@ -340,6 +343,13 @@ module idl_bte_front
     marks[MK_RD_UNTR] = hs[CH_AR] && evt.rd_start_valid && !evt.rd_start_tracked;
     marks[MK_WR_ORPH] = hs[CH_B] && evt.wr_orphan;
     marks[MK_RD_ORPH] = hs[CH_R] && evt.rd_orphan;
+  end
+
+  always_comb begin
+    xmarks              = '0;
+    xmarks[XM_WR_EARLY] = hs[CH_B] && evt.wr_done_valid && evt.wr_done_early;
+    xmarks[XM_WR_PRE]   = hs[CH_B] && evt.wr_preen;
+    xmarks[XM_RD_PRE]   = hs[CH_R] && evt.rd_preen;
   end
 
   always_comb begin
@@ -388,6 +398,7 @@ module idl_bte_front
     c1_d.codes   = lvl_b ? bcode : fcode;
     c1_d.items   = rec ? items : '0;
     c1_d.marks   = marks;
+    c1_d.xmarks  = xmarks;
     c1_d.time_v  = time_v;
     c1_d.dcap    = dcap_i;
     c1_d.aw_ctl  = ctl_tuple(e0.aw);
@@ -429,6 +440,7 @@ module idl_bte_front
       c1_o.lvl_m   <= c1_d.lvl_m;
       c1_o.codes   <= c1_d.codes;
       c1_o.marks   <= c1_d.marks;
+      c1_o.xmarks  <= c1_d.xmarks;
       c1_o.time_v  <= c1_d.time_v;
       c1_o.dcap    <= c1_d.dcap;
       c1_o.aw_ctl  <= c1_d.aw_ctl;
@@ -458,6 +470,8 @@ module idl_bte_front
   assign untracked_o = counting ? {evt.rd_start_valid && !evt.rd_start_tracked,
                                    evt.wr_start_valid && !evt.wr_start_tracked} : '0;
   assign orphans_o = counting ? {evt.rd_orphan, evt.wr_orphan} : '0;
+  assign preens_o = counting ? {evt.rd_preen, evt.wr_preen} : '0;
+  assign early_b_o = counting && evt.wr_done_valid && evt.wr_done_early;
   assign cur_mode_o = cur_q;
   assign pending_o = chg_pend;
   assign forced_o = forced;
@@ -471,7 +485,7 @@ module idl_bte_front
   // performance monitor; the bus encoder takes only what its records carry.
   logic unused_evt;
   assign unused_evt = ^{evt.rd_done_txn, evt.rd_done_bytes, evt.rd_done_lat, evt.rd_occ,
-                        evt.wr_done_valid, evt.wr_done_txn, evt.wr_done_bytes,
+                        evt.wr_done_txn, evt.wr_done_bytes,
                         evt.wr_done_resp, evt.wr_done_lat, evt.wr_occ, evt.rd_start_txn,
                         evt.wr_start_txn};
 

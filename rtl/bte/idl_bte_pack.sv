@@ -1,9 +1,9 @@
 // idl_bte_pack: record packing of the bus trace encoder (stages C3 and C4).
 // Function: C3 builds the bytes of each record slot of a tap cycle at fixed positions (TIME,
-//   CYC, AW, W, B, AR, R, RC items, doc/stream.rst, Record encodings) with its length, zero
-//   beyond it, into the C4 slot registers; C4 concatenates the slots into group A (TIME, CYC,
-//   AW, W, B) and group B (AR, R, RC) and forms the cycle's control entry and record count,
-//   into the group registers read by the buffer writer.
+//   CYC, AW, W, B, AR, R, RC items, XMARK, doc/stream.rst, Record encodings) with its length,
+//   zero beyond it, into the C4 slot registers; C4 concatenates the slots into group A (TIME,
+//   CYC, AW, W, B) and group B (AR, R, RC, XMARK) and forms the cycle's control entry and
+//   record count, into the group registers read by the buffer writer.
 // Latency: two edges from C3 to the group registers.
 // Handshakes: none; one tap cycle per clock, no stall.
 module idl_bte_pack
@@ -58,6 +58,8 @@ module idl_bte_pack
   logic [AL_W-1:0]        r_l;
   logic [RC_B*8-1:0]      rc_b;
   logic [TL_W-1:0]        rc_l;
+  logic [XMARK_B*8-1:0]   xm_b;
+  logic [TL_W-1:0]        xm_l;
   logic [NREC_W-1:0]      nrec;
 
   // magnitude bytes of a difference, zero beyond n
@@ -201,8 +203,19 @@ module idl_bte_pack
     end
   end
 
+  // XMARK: written after the cycle's items only when one of its marks is set, so a stream
+  // without such events is the release-1 stream.
   always_comb begin
-    nrec = NREC_W'(time_l != '0) + NREC_W'(c3_i.rec);
+    xm_b = '0;
+    xm_l = '0;
+    if (c3_i.rec && (c3_i.xmarks != '0)) begin
+      xm_b = {BREC_XMARK, 3'b000, c3_i.xmarks};
+      xm_l = TL_W'(XMARK_B);
+    end
+  end
+
+  always_comb begin
+    nrec = NREC_W'(time_l != '0) + NREC_W'(c3_i.rec) + NREC_W'(xm_l != '0);
     for (int unsigned i = 0; i < NUM_IT; i++) begin
       nrec = nrec + NREC_W'(c3_i.items[i]);
     end
@@ -231,6 +244,8 @@ module idl_bte_pack
   logic [AL_W-1:0]        c4_r_l_q;
   logic [RC_B*8-1:0]      c4_rc_b_q;
   logic [TL_W-1:0]        c4_rc_l_q;
+  logic [XMARK_B*8-1:0]   c4_xm_b_q;
+  logic [TL_W-1:0]        c4_xm_l_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -245,6 +260,7 @@ module idl_bte_pack
       c4_b_l_q    <= '0;
       c4_r_l_q    <= '0;
       c4_rc_l_q   <= '0;
+      c4_xm_l_q   <= '0;
     end else begin
       c4_act_q    <= c3_act_i;
       c4_ctrl_q   <= c3_i.ctrl;
@@ -257,6 +273,7 @@ module idl_bte_pack
       c4_b_l_q    <= b_l;
       c4_r_l_q    <= r_l;
       c4_rc_l_q   <= rc_l;
+      c4_xm_l_q   <= xm_l;
     end
   end
 
@@ -271,6 +288,7 @@ module idl_bte_pack
       c4_b_b_q    <= b_b;
       c4_r_b_q    <= r_b;
       c4_rc_b_q   <= rc_b;
+      c4_xm_b_q   <= xm_b;
     end
   end
 
@@ -285,6 +303,7 @@ module idl_bte_pack
   logic [GLEN_W-1:0] oa_b;
   logic [GLEN_W-1:0] ob_r;     // offsets in group B
   logic [GLEN_W-1:0] ob_rc;
+  logic [GLEN_W-1:0] ob_xm;
   bte_grp_t          ga;
   bte_grp_t          gb;
   logic              ctrl_v;
@@ -295,6 +314,7 @@ module idl_bte_pack
   assign oa_b   = oa_w + GLEN_W'(c4_w_l_q);
   assign ob_r   = GLEN_W'(c4_ar_l_q);
   assign ob_rc  = ob_r + GLEN_W'(c4_r_l_q);
+  assign ob_xm  = ob_rc + GLEN_W'(c4_rc_l_q);
 
   // Every slot is zero beyond its length, so the groups are ORs of shifted slots.
   always_comb begin
@@ -303,8 +323,8 @@ module idl_bte_pack
                (GB'(c4_b_b_q) << (oa_b * 8));
     ga.len   = oa_b + GLEN_W'(c4_b_l_q);
     gb.bytes = GB'(c4_ar_b_q) | (GB'(c4_r_b_q) << (ob_r * 8)) |
-               (GB'(c4_rc_b_q) << (ob_rc * 8));
-    gb.len   = ob_rc + GLEN_W'(c4_rc_l_q);
+               (GB'(c4_rc_b_q) << (ob_rc * 8)) | (GB'(c4_xm_b_q) << (ob_xm * 8));
+    gb.len   = ob_xm + GLEN_W'(c4_xm_l_q);
   end
 
   assign ctrl_v = c4_ctrl_q.sync || c4_ctrl_q.mmark || c4_ctrl_q.flush || c4_ctrl_q.ovf;

@@ -20,6 +20,7 @@ package idl_bte_pkg;
   localparam logic [1:0] BREC_TIME_SHORT = 2'b00;  // 00vv_vvvv
   localparam logic [1:0] BREC_TIME_LONG  = 2'b01;  // 01vv_vvvv + 3 bytes
   localparam logic [1:0] BREC_CYC        = 2'b10;  // 10xx_xxxx + 1 byte
+  localparam logic [1:0] BREC_XMARK      = 2'b11;  // 1100_0pqe, after the cycle's items
   localparam int unsigned TIME_W         = 30;     // TIME count, saturating
   localparam int unsigned TIME_SHORT_MAX = 63;
 
@@ -29,6 +30,12 @@ package idl_bte_pkg;
   localparam int unsigned MK_WR_ORPH = 2;
   localparam int unsigned MK_RD_ORPH = 3;
   localparam int unsigned NUM_MK     = 4;
+
+  // Further marks, bits of the XMARK record (written only when one is set)
+  localparam int unsigned XM_WR_EARLY = 0;  // the cycle's B came before its last data beat
+  localparam int unsigned XM_WR_PRE   = 1;  // the cycle's B is a pre-enable response
+  localparam int unsigned XM_RD_PRE   = 2;  // the cycle's R beat is a pre-enable response
+  localparam int unsigned NUM_XM      = 3;
 
   // Control tuple of an address item: 40 bits on a miss, 33 of them used
   localparam int unsigned CTL_W      = 33;
@@ -49,10 +56,11 @@ package idl_bte_pkg;
   localparam int unsigned B_B        = 2;
   localparam int unsigned R_MAXB     = 2 + DATA_BYTES;              // 10
   localparam int unsigned RC_B       = 2;
-  // Groups: A = TIME, CYC, AW, W, B; B = AR, R, RC
+  localparam int unsigned XMARK_B    = 1;
+  // Groups: A = TIME, CYC, AW, W, B; B = AR, R, RC, XMARK (at most 25 bytes)
   localparam int unsigned GRP_MAXB   = TIME_MAXB + CYC_B + ADDR_MAXB + W_MAXB + B_B;  // 30
   localparam int unsigned GLEN_W     = 5;                // 0..30
-  localparam int unsigned NREC_W     = 4;                // records of one tap cycle, 0..8
+  localparam int unsigned NREC_W     = 4;                // records of one tap cycle, 0..9
   localparam int unsigned BUF_DEPTH  = 8;                // entry buffer
   localparam int unsigned BUF_CNT_W  = 4;                // 0..8
   localparam int unsigned ENT_MAX    = 3;                // entries per tap cycle
@@ -107,6 +115,7 @@ package idl_bte_pkg;
     logic [NUM_CH-1:0][CODE_W-1:0] codes;   // channel codes (F or B level)
     logic [NUM_IT-1:0]            items;    // items present
     logic [NUM_MK-1:0]            marks;
+    logic [NUM_XM-1:0]            xmarks;   // XMARK bits (no XMARK record when 0)
     logic [TIME_W-1:0]            time_v;   // unrecorded cycles before (0: no TIME)
     logic                         dcap;     // data capture: data in W and R items
     logic [CTL_W-1:0]             aw_ctl;

@@ -1,6 +1,7 @@
 // idl_bte_regs: register slice of the bus trace encoder (frame 20 + j, system clock).
 // Function: BTE_CTRL, BTE_MODE_BOUND, BTE_CHAN_EN, BTE_ID_FILTER, BTE_CLKGATE,
-//   BTE_IDLE_CLOSE, BTE_FLUSH, BTE_STATUS and the six counters as in doc/bte.rst (Registers);
+//   BTE_IDLE_CLOSE, BTE_FLUSH, BTE_STATUS, BTE_SETTLE (read by the tap's tracker) and the
+//   eight counters as in doc/bte.rst (Registers);
 //   writes honour the byte strobes; an offset that is not a register, or a write of a
 //   reserved mode, answers err and changes nothing. BTE_FLUSH[0] reads 1 from a flush write
 //   until every register flush taken so far has completed.
@@ -38,6 +39,8 @@ module idl_bte_regs
   output logic [CFG16_W-1:0]      cg_cycles_o,    // BTE_CLKGATE[15:0]
   output logic                    cg_en_o,        // BTE_CLKGATE[31]
   output logic [CFG16_W-1:0]      idle_close_o,   // BTE_IDLE_CLOSE
+  output logic [SETTLE_W-1:0]     settle_o,       // BTE_SETTLE[15:0], to the tracker
+  output logic                    preen_en_o,     // BTE_SETTLE[31], to the tracker
   output logic                    flush_req_o,    // pulse: BTE_FLUSH written with [0]
   output logic                    flush_sync_o,   // BTE_FLUSH[1] of that write
   // status in
@@ -54,6 +57,8 @@ module idl_bte_regs
   input  logic [NREC_W-1:0]       drop_num_i,     // records dropped this cycle
   input  logic [1:0]              untracked_i,    // untracked starts this cycle
   input  logic [1:0]              orphans_i,      // orphan responses this cycle
+  input  logic [1:0]              preens_i,       // pre-enable responses this cycle
+  input  logic                    early_b_i,      // early write response this cycle
   input  logic                    forced_i        // pulse: forced mode change
 );
 
@@ -72,6 +77,9 @@ module idl_bte_regs
   localparam logic [FRAME_OFS_W-1:0] OFS_UNTR_CNT = 12'h02C;
   localparam logic [FRAME_OFS_W-1:0] OFS_ORPH_CNT = 12'h030;
   localparam logic [FRAME_OFS_W-1:0] OFS_FORCED_CNT = 12'h034;
+  localparam logic [FRAME_OFS_W-1:0] OFS_SETTLE = 12'h038;
+  localparam logic [FRAME_OFS_W-1:0] OFS_PREEN_CNT = 12'h03C;
+  localparam logic [FRAME_OFS_W-1:0] OFS_EARLY_B_CNT = 12'h040;
 
   // reset values and field positions
   localparam logic [CFG16_W-1:0] RST_BOUND = 16'd1024;
@@ -86,7 +94,7 @@ module idl_bte_regs
   localparam int unsigned ST_OVF = 3;
   localparam int unsigned ST_PROT = 4;
   localparam int unsigned ST_MODE = 8;
-  localparam int unsigned NUM_STAT_CNT = 6;
+  localparam int unsigned NUM_STAT_CNT = 8;
   localparam int unsigned FLQ_W = 4;  // register flushes in flight
   localparam int unsigned CNT_IN_W = NREC_W;
 
@@ -96,6 +104,10 @@ module idl_bte_regs
   localparam int unsigned C_UNTR = 3;
   localparam int unsigned C_ORPH = 4;
   localparam int unsigned C_FORCED = 5;
+  localparam int unsigned C_PREEN = 6;
+  localparam int unsigned C_EARLY_B = 7;
+  localparam logic [SETTLE_W-1:0] RST_SETTLE = 16'd256;
+  localparam int unsigned PREEN_BIT = 31;  // BTE_SETTLE
 
   logic [2:0]                             mode_q;
   logic                                   dcap_q;
@@ -107,6 +119,8 @@ module idl_bte_regs
   logic [CFG16_W-1:0]                     cg_cycles_q;
   logic                                   cg_en_q;
   logic [CFG16_W-1:0]                     idle_close_q;
+  logic [SETTLE_W-1:0]                    settle_q;
+  logic                                   preen_en_q;
   logic                                   ovf_flag_q;
   logic                                   prot_flag_q;
   logic [FLQ_W-1:0]                       fl_cnt_q;
@@ -138,7 +152,7 @@ module idl_bte_regs
     unique case (ofs)
       OFS_CTRL, OFS_BOUND, OFS_CHAN_EN, OFS_ID_FILTER, OFS_CLKGATE, OFS_IDLE_CLOSE, OFS_FLUSH,
       OFS_STATUS, OFS_REC_CNT, OFS_DROP_CNT, OFS_OVF_CNT, OFS_UNTR_CNT, OFS_ORPH_CNT,
-      OFS_FORCED_CNT: mapped = 1'b1;
+      OFS_FORCED_CNT, OFS_SETTLE, OFS_PREEN_CNT, OFS_EARLY_B_CNT: mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
   end
@@ -192,6 +206,12 @@ module idl_bte_regs
       OFS_UNTR_CNT:   rdata_d = cnt_q[C_UNTR];
       OFS_ORPH_CNT:   rdata_d = cnt_q[C_ORPH];
       OFS_FORCED_CNT: rdata_d = cnt_q[C_FORCED];
+      OFS_SETTLE: begin
+        rdata_d[SETTLE_W-1:0] = settle_q;
+        rdata_d[PREEN_BIT]    = preen_en_q;
+      end
+      OFS_PREEN_CNT:   rdata_d = cnt_q[C_PREEN];
+      OFS_EARLY_B_CNT: rdata_d = cnt_q[C_EARLY_B];
       default:        rdata_d = '0;
     endcase
   end
@@ -211,6 +231,8 @@ module idl_bte_regs
       cg_cycles_q  <= RST_CG_CYCLES;
       cg_en_q      <= 1'b1;
       idle_close_q <= RST_IDLE_CLOSE;
+      settle_q     <= RST_SETTLE;
+      preen_en_q   <= 1'b0;
     end else if (wr) begin
       unique case (ofs)
         OFS_CTRL: begin
@@ -246,6 +268,12 @@ module idl_bte_regs
         end
         OFS_IDLE_CLOSE: idle_close_q <= wr16(idle_close_q, reg_wdata_i[CFG16_W-1:0],
                                              bmask[CFG16_W-1:0]);
+        OFS_SETTLE: begin
+          settle_q <= wr16(settle_q, reg_wdata_i[SETTLE_W-1:0], bmask[SETTLE_W-1:0]);
+          if (reg_wstrb_i[3]) begin
+            preen_en_q <= reg_wdata_i[PREEN_BIT];
+          end
+        end
         default: begin
         end
       endcase
@@ -270,6 +298,8 @@ module idl_bte_regs
     cnt_in[C_UNTR]   = CNT_IN_W'(untracked_i[0]) + CNT_IN_W'(untracked_i[1]);
     cnt_in[C_ORPH]   = CNT_IN_W'(orphans_i[0]) + CNT_IN_W'(orphans_i[1]);
     cnt_in[C_FORCED] = CNT_IN_W'(forced_i);
+    cnt_in[C_PREEN]  = CNT_IN_W'(preens_i[0]) + CNT_IN_W'(preens_i[1]);
+    cnt_in[C_EARLY_B] = CNT_IN_W'(early_b_i);
   end
 
   always_ff @(posedge clk_i) begin
@@ -283,7 +313,8 @@ module idl_bte_regs
       err_q       <= 1'b0;
     end else begin
       ovf_flag_q  <= ovf_start_i || (ovf_flag_q && !(st_wr && reg_wdata_i[ST_OVF]));
-      prot_flag_q <= (|orphans_i) || (prot_flag_q && !(st_wr && reg_wdata_i[ST_PROT]));
+      prot_flag_q <= (|orphans_i) || early_b_i ||
+                     (prot_flag_q && !(st_wr && reg_wdata_i[ST_PROT]));
       fl_cnt_q    <= fl_cnt_q + FLQ_W'(fl_take_i) - FLQ_W'(fl_done_i) - FLQ_W'(fl_merge_i);
       for (int unsigned k = 0; k < NUM_STAT_CNT; k++) begin
         if (cnt_clr) begin
@@ -316,6 +347,8 @@ module idl_bte_regs
   assign cg_cycles_o  = cg_cycles_q;
   assign cg_en_o      = cg_en_q;
   assign idle_close_o = idle_close_q;
+  assign settle_o     = settle_q;
+  assign preen_en_o   = preen_en_q;
   assign reg_ack_o    = ack_q;
   assign reg_rdata_o  = rdata_q;
   assign reg_err_o    = err_q;

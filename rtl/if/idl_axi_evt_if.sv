@@ -5,18 +5,17 @@
 //   and the completion of one transaction are never in the same cycle.
 // Latency: every event and level is TRK_LAT (idl_pkg) cycles after the handshake is visible
 //   at the tap capture register's output, so events keep the order of the handshakes.
-//   rd_start / wr_start: AR or AW handshake; tracked low: the table was full (untracked, no
-//     done event).
+//   rd_start / wr_start: AR or AW handshake; tracked low: table full (untracked, no done).
 //   rd_done / wr_done: last R beat or B handshake of a tracked transaction, with its address
 //     payload, bytes (read: active byte lanes; write: strobe bits set), response (read: first
 //     non-OKAY beat response, else OKAY or EXOKAY; write: BRESP) and latency in system cycles
-//     from the address handshake (saturating).
-//   rd_orphan / wr_orphan: R beat or B response with no tracked entry of its ID (protocol
-//     error), no done event.
+//     from the address handshake (saturating); wr_done_early: the B came before the last
+//     beat of its write data (protocol error).
+//   rd_orphan / wr_orphan: R beat or B with no tracked entry of its ID (protocol error);
+//   rd_preen / wr_preen: R beat or B of a transaction opened before the enable (no error).
 //   rd_occ / wr_occ: outstanding tracked transactions after this cycle's events.
-//   rd_burst_open / wr_burst_open: some read burst has delivered a beat but not its last, or a
-//     W beat was seen without its burst's WLAST (the bus encoder's mode change waits for both
-//     low).
+//   rd_burst_open / wr_burst_open: a read burst partly delivered, or a W beat seen without its
+//     burst's WLAST (the bus encoder's mode change waits for both low).
 interface idl_axi_evt_if;
   import idl_pkg::*;
 
@@ -30,6 +29,7 @@ interface idl_axi_evt_if;
   logic [AXI_RESP_W-1:0]  rd_done_resp;      // burst response
   logic [TXN_LAT_W-1:0]   rd_done_lat;       // AR handshake to last R beat, cycles
   logic                   rd_orphan;         // R beat with no matching entry
+  logic                   rd_preen;          // R beat of a read opened before the enable
   logic [TXN_OCC_W-1:0]   rd_occ;            // outstanding reads
   logic                   rd_burst_open;     // a read burst is partly delivered
   // write direction
@@ -41,7 +41,9 @@ interface idl_axi_evt_if;
   logic [TXN_BYTES_W-1:0] wr_done_bytes;     // strobe bits set over the burst
   logic [AXI_RESP_W-1:0]  wr_done_resp;      // B response
   logic [TXN_LAT_W-1:0]   wr_done_lat;       // AW handshake to B handshake, cycles
+  logic                   wr_done_early;     // that B came before the last data beat
   logic                   wr_orphan;         // B response with no matching entry
+  logic                   wr_preen;          // B of a write opened before the enable
   logic [TXN_OCC_W-1:0]   wr_occ;            // outstanding writes
   logic                   wr_burst_open;     // a write data burst is partly delivered
 
@@ -55,6 +57,7 @@ interface idl_axi_evt_if;
     output rd_done_resp,
     output rd_done_lat,
     output rd_orphan,
+    output rd_preen,
     output rd_occ,
     output rd_burst_open,
     output wr_start_valid,
@@ -65,7 +68,9 @@ interface idl_axi_evt_if;
     output wr_done_bytes,
     output wr_done_resp,
     output wr_done_lat,
+    output wr_done_early,
     output wr_orphan,
+    output wr_preen,
     output wr_occ,
     output wr_burst_open
   );
@@ -79,6 +84,7 @@ interface idl_axi_evt_if;
     input rd_done_resp,
     input rd_done_lat,
     input rd_orphan,
+    input rd_preen,
     input rd_occ,
     input rd_burst_open,
     input wr_start_valid,
@@ -89,7 +95,9 @@ interface idl_axi_evt_if;
     input wr_done_bytes,
     input wr_done_resp,
     input wr_done_lat,
+    input wr_done_early,
     input wr_orphan,
+    input wr_preen,
     input wr_occ,
     input wr_burst_open
   );

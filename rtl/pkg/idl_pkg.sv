@@ -166,6 +166,7 @@ package idl_pkg;
   localparam int unsigned TXN_LAT_W   = 16;  // latency in system cycles, saturating
   localparam int unsigned TXN_OCC_W   = 5;   // outstanding count per direction, 0..16
   localparam int unsigned TRK_LAT     = 3;   // tracker: capture-register output to events
+  localparam int unsigned SETTLE_W    = 16;  // tracker settle window after an enable, cycles
 
   // Address-channel payload of one AXI4 transaction (AW or AR).
   typedef struct packed {

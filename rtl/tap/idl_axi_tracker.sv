@@ -3,9 +3,10 @@
 //   MAX_OUTSTANDING reads and MAX_OUTSTANDING writes, by ID (parallel compare, age order),
 //   out of order across IDs and in order within one; write data before its address; byte
 //   counts of narrow, unaligned, INCR, WRAP and FIXED bursts; latency; untracked starts when
-//   a table is full; orphan responses. Emits the events and levels of idl_axi_evt_if.
+//   a table is full; orphan responses, early write responses and, with the classification
+//   enabled, pre-enable responses. Emits the events and levels of idl_axi_evt_if.
 // Latency: every event and level is TRK_LAT = 3 cycles after its handshake at cap; err_o
-//   pulses with each orphan event.
+//   pulses with each orphan event and each early write response.
 // Handshakes: none; evt has no ready. en_i low clears the tables; it must be the capture
 //   register's en_o, so that the tables clear exactly while cap shows no handshake.
 module idl_axi_tracker
@@ -20,12 +21,14 @@ module idl_axi_tracker
   input  logic rst_ni,  // synchronous reset
   // control
   input  logic en_i,    // tracking enabled (capture register's en_o)
+  input  logic preen_en_i,  // classify pre-enable responses (BTE_SETTLE.PREEN)
+  input  logic [SETTLE_W-1:0] settle_i,  // settle window in cycles (BTE_SETTLE.CYCLES)
   // capture register's copy of the tap
   idl_axi_if.tap cap,   // registered AXI4 channels
   // transaction events
   idl_axi_evt_if.tracker evt,  // to the bus encoder and the performance monitor
   // status
-  output logic err_o    // pulse: an orphan R beat or B response (protocol error)
+  output logic err_o    // pulse: an orphan or an early write response (protocol error)
 );
 
   if ((MAX_OUTSTANDING < 1) || (MAX_OUTSTANDING > 16)) begin : g_param_check_n
@@ -100,6 +103,52 @@ module idl_axi_tracker
   end
 
   // ---------------------------------------------------------------------------------------
+  // Settle window: cycles with tracking enabled since the enable, saturating
+  // ---------------------------------------------------------------------------------------
+  logic [SETTLE_W-1:0] settle_q;
+  logic                in_win;     // this cycle at the capture output is inside the window
+  logic                rd_pre_id;  // stage 1: the R beat's ID has had no AR since the enable
+  logic                rd_pre_win;
+  logic                wr_pre_id;  // stage 1: the B's ID has had no AW since the enable
+  logic                wr_pre_win;
+
+  assign in_win = (settle_q < settle_i);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr) begin
+      settle_q <= '0;
+    end else if (settle_q != '1) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  idl_axi_tracker_pre u_rd_pre (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .clr_i     (clr),
+    .preen_en_i(preen_en_i),
+    .in_win_i  (in_win),
+    .addr_hs_i (ar_hs),
+    .addr_id_i (cap.arid),
+    .rsp_id_i  (cap.rid),
+    .pre_id_o  (rd_pre_id),
+    .pre_win_o (rd_pre_win)
+  );
+
+  idl_axi_tracker_pre u_wr_pre (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .clr_i     (clr),
+    .preen_en_i(preen_en_i),
+    .in_win_i  (in_win),
+    .addr_hs_i (aw_hs),
+    .addr_id_i (cap.awid),
+    .rsp_id_i  (cap.bid),
+    .pre_id_o  (wr_pre_id),
+    .pre_win_o (wr_pre_win)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Read and write tables
   // ---------------------------------------------------------------------------------------
   idl_axi_tracker_rd #(
@@ -114,6 +163,8 @@ module idl_axi_tracker
     .r_id_i         (cap.rid),
     .r_resp_i       (cap.rresp),
     .r_last_i       (cap.rlast),
+    .pre_id_i       (rd_pre_id),
+    .pre_win_i      (rd_pre_win),
     .time_i         (time_q),
     .time_max_i     (time_max),
     .start_valid_o  (evt.rd_start_valid),
@@ -125,6 +176,7 @@ module idl_axi_tracker
     .done_resp_o    (evt.rd_done_resp),
     .done_lat_o     (evt.rd_done_lat),
     .orphan_o       (evt.rd_orphan),
+    .preen_o        (evt.rd_preen),
     .occ_o          (evt.rd_occ),
     .burst_open_o   (evt.rd_burst_open)
   );
@@ -144,6 +196,8 @@ module idl_axi_tracker
     .b_hs_i         (b_hs),
     .b_id_i         (cap.bid),
     .b_resp_i       (cap.bresp),
+    .pre_id_i       (wr_pre_id),
+    .pre_win_i      (wr_pre_win),
     .time_i         (time_q),
     .time_max_i     (time_max),
     .start_valid_o  (evt.wr_start_valid),
@@ -154,11 +208,13 @@ module idl_axi_tracker
     .done_bytes_o   (evt.wr_done_bytes),
     .done_resp_o    (evt.wr_done_resp),
     .done_lat_o     (evt.wr_done_lat),
+    .done_early_o   (evt.wr_done_early),
     .orphan_o       (evt.wr_orphan),
+    .preen_o        (evt.wr_preen),
     .occ_o          (evt.wr_occ),
     .burst_open_o   (evt.wr_burst_open)
   );
 
-  assign err_o = evt.rd_orphan || evt.wr_orphan;
+  assign err_o = evt.rd_orphan || evt.wr_orphan || (evt.wr_done_valid && evt.wr_done_early);
 
 endmodule

@@ -6,7 +6,9 @@
 //   S - a) and folds its response, and the last beat frees the entry and emits the done
 //   event; with skip nonzero the beat belongs to an older untracked read, whose last beat
 //   lowers the skip counts of the ID. A beat with no entry belongs to an untracked read when
-//   one is counted for its ID (or without an ID record), else it is an orphan.
+//   one is counted for its ID (or without an ID record), else it is an orphan, unless the
+//   pre-enable classification takes it (its ID had no AR since the enable, or an orphan
+//   inside the settle window): a pre-enable response changes no state.
 // Latency: three register stages, compare (ID CAM and age select, with forwarding of this
 //   cycle's allocation and free), update, event: every output is TRK_LAT = 3 cycles after
 //   the handshake at the inputs.
@@ -28,6 +30,9 @@ module idl_axi_tracker_rd
   input  logic [AXI_ID_W-1:0]    r_id_i,           // RID
   input  logic [AXI_RESP_W-1:0]  r_resp_i,         // RRESP
   input  logic                   r_last_i,         // RLAST
+  // pre-enable classification, aligned with stage 1 (idl_axi_tracker_pre)
+  input  logic                   pre_id_i,         // the beat's ID had no AR since the enable
+  input  logic                   pre_win_i,        // the beat came inside the settle window
   // time base of the update stage
   input  logic [TXN_LAT_W-1:0]   time_i,           // cycle counter
   input  logic                   time_max_i,       // cycle counter at its maximum
@@ -41,6 +46,7 @@ module idl_axi_tracker_rd
   output logic [AXI_RESP_W-1:0]  done_resp_o,      // burst response
   output logic [TXN_LAT_W-1:0]   done_lat_o,       // latency, saturating
   output logic                   orphan_o,         // R beat with no entry
+  output logic                   preen_o,          // R beat of a read opened before the enable
   output logic [TXN_OCC_W-1:0]   occ_o,            // tracked reads outstanding
   output logic                   burst_open_o      // a read burst is partly delivered
 );
@@ -98,6 +104,8 @@ module idl_axi_tracker_rd
   logic [UNTRK_W-1:0] ut_start_cnt;  // untracked reads of the AR's ID, older than it
   logic [UNTRK_W-1:0] sel_skip;      // skip count of the beat's entry
   logic         r_orphan;   // the R beat is an orphan
+  logic         r_nomatch;  // the R beat matches no entry, no untracked count
+  logic         r_pre;      // the R beat is a pre-enable response
   logic         done_now;   // the last beat of a tracked read
   logic [N-1:0] free_oh;    // entry freed at this edge, one-hot or zero
 
@@ -108,8 +116,13 @@ module idl_axi_tracker_rd
   assign r_hit     = |s1_sel_q;
   assign r_skip    = (sel_skip != '0);
   assign r_take    = s1_r_q && r_hit && !r_skip;
-  assign r_untrk   = s1_r_q && ((r_hit && r_skip) || (!r_hit && (ut_rsp_hit || ut_ovf)));
-  assign r_orphan  = s1_r_q && !r_hit && !ut_rsp_hit && !ut_ovf;
+  // A beat whose ID had no AR since the enable can belong to no entry and no untracked read
+  // of the enable, so it is never taken for one counted without an ID record either.
+  assign r_untrk   = s1_r_q && !pre_id_i &&
+                     ((r_hit && r_skip) || (!r_hit && (ut_rsp_hit || ut_ovf)));
+  assign r_nomatch = s1_r_q && !r_hit && !ut_rsp_hit && !ut_ovf;
+  assign r_pre     = s1_r_q && (pre_id_i || (pre_win_i && r_nomatch));
+  assign r_orphan  = r_nomatch && !r_pre;
   assign ut_done   = r_untrk && s1_last_q;
   assign done_now  = r_take && s1_last_q;
   assign free_oh   = done_now ? s1_sel_q : '0;
@@ -340,16 +353,19 @@ module idl_axi_tracker_rd
   logic [WRAPS_W-1:0]     s2_wraps_q;
   logic [TXN_LAT_W-1:0]   s2_now_q;
   logic                   s2_orphan_q;   // orphan event
+  logic                   s2_pre_q;      // pre-enable event
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       s2_start_q  <= 1'b0;
       s2_done_q   <= 1'b0;
       s2_orphan_q <= 1'b0;
+      s2_pre_q    <= 1'b0;
     end else begin
       s2_start_q  <= s1_ar_q;
       s2_done_q   <= done_now;
       s2_orphan_q <= r_orphan;
+      s2_pre_q    <= r_pre;
     end
   end
 
@@ -393,6 +409,7 @@ module idl_axi_tracker_rd
   logic out_start_q;
   logic out_done_q;
   logic out_orphan_q;
+  logic out_pre_q;
   logic out_open_q;
 
   always_ff @(posedge clk_i) begin
@@ -400,12 +417,14 @@ module idl_axi_tracker_rd
       out_start_q  <= 1'b0;
       out_done_q   <= 1'b0;
       out_orphan_q <= 1'b0;
+      out_pre_q    <= 1'b0;
       out_open_q   <= 1'b0;
       occ_o        <= '0;
     end else begin
       out_start_q  <= s2_start_q;
       out_done_q   <= s2_done_q;
       out_orphan_q <= s2_orphan_q;
+      out_pre_q    <= s2_pre_q;
       out_open_q   <= (|(valid_q & seen_q)) || ut_open;
       occ_o        <= occ_q;
     end
@@ -430,6 +449,7 @@ module idl_axi_tracker_rd
   assign done_valid_o  = out_done_q;
   assign done_txn_o    = axi_txn_t'(rf_rdata);
   assign orphan_o      = out_orphan_q;
+  assign preen_o       = out_pre_q;
   assign burst_open_o  = out_open_q;
 
 endmodule

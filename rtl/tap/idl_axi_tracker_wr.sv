@@ -8,7 +8,8 @@
 //   by sequence number; a burst that ends before its AW is held in a W_EARLY-deep FIFO, and
 //   past that bound counted, until its AW takes it (a past-bound burst gives 0 bytes). A B
 //   with no entry belongs to an untracked write when one is counted for its ID (or without
-//   an ID record), else it is an orphan.
+//   an ID record), else it is an orphan, unless the pre-enable classification takes it. A B
+//   whose tracked entry still waits for its data burst is an early write response.
 // Latency: three register stages (compare, update, event), TRK_LAT = 3 cycles from the
 //   handshake at the inputs to every output.
 // Handshakes: none; one AW, one W and one B handshake per cycle at most, each taken in its
@@ -33,6 +34,9 @@ module idl_axi_tracker_wr
   input  logic                   b_hs_i,           // B handshake
   input  logic [AXI_ID_W-1:0]    b_id_i,           // BID
   input  logic [AXI_RESP_W-1:0]  b_resp_i,         // BRESP
+  // pre-enable classification, aligned with stage 1 (idl_axi_tracker_pre)
+  input  logic                   pre_id_i,         // the B's ID had no AW since the enable
+  input  logic                   pre_win_i,        // the B came inside the settle window
   // time base of the update stage
   input  logic [TXN_LAT_W-1:0]   time_i,           // cycle counter
   input  logic                   time_max_i,       // cycle counter at its maximum
@@ -45,7 +49,9 @@ module idl_axi_tracker_wr
   output logic [TXN_BYTES_W-1:0] done_bytes_o,     // strobe bits set over the burst
   output logic [AXI_RESP_W-1:0]  done_resp_o,      // BRESP
   output logic [TXN_LAT_W-1:0]   done_lat_o,       // latency, saturating
+  output logic                   done_early_o,     // with done_valid_o: B before the WLAST
   output logic                   orphan_o,         // B with no entry
+  output logic                   preen_o,          // B of a write opened before the enable
   output logic [TXN_OCC_W-1:0]   occ_o,            // tracked writes outstanding
   output logic                   burst_open_o      // a write data burst is partly delivered
 );
@@ -117,6 +123,9 @@ module idl_axi_tracker_wr
   logic         ut_open;    // an untracked write response is partly delivered (never)
   /* verilator lint_on UNUSEDSIGNAL */
   logic         b_orphan;   // the B is an orphan
+  logic         b_nomatch;  // the B matches no entry, no untracked count
+  logic         b_pre;      // the B is a pre-enable response
+  logic         b_early;    // the B completes a write whose data burst has not ended
   logic         done_now;   // the B of a tracked write
   logic [N-1:0] free_oh;    // entry freed at this edge, one-hot or zero
 
@@ -126,9 +135,17 @@ module idl_axi_tracker_wr
   assign alloc_now = s1_aw_q && tracked;
   assign b_hit     = |s1_sel_q;
   assign b_skip    = (sel_skip != '0);
-  assign b_untrk   = s1_b_q && ((b_hit && b_skip) || (!b_hit && (ut_rsp_hit || ut_ovf)));
-  assign b_orphan  = s1_b_q && !b_hit && !ut_rsp_hit && !ut_ovf;
+  // A B whose ID had no AW since the enable can belong to no entry and no untracked write
+  // of the enable, so it is never taken for one counted without an ID record either.
+  assign b_untrk   = s1_b_q && !pre_id_i &&
+                     ((b_hit && b_skip) || (!b_hit && (ut_rsp_hit || ut_ovf)));
+  assign b_nomatch = s1_b_q && !b_hit && !ut_rsp_hit && !ut_ovf;
+  assign b_pre     = s1_b_q && (pre_id_i || (pre_win_i && b_nomatch));
+  assign b_orphan  = b_nomatch && !b_pre;
   assign done_now  = s1_b_q && b_hit && !b_skip;
+  // pend_q is the state before this cycle's WLAST: a WLAST in the B's own cycle is not before
+  // it (AXI4 raises BVALID only after the WLAST handshake).
+  assign b_early   = done_now && ((s1_sel_q & pend_q) != '0);
   assign free_oh   = done_now ? s1_sel_q : '0;
 
   // ---------------------------------------------------------------------------------------
@@ -416,16 +433,22 @@ module idl_axi_tracker_wr
   logic [WRAPS_W-1:0]     s2_wraps_q;
   logic [TXN_LAT_W-1:0]   s2_now_q;
   logic                   s2_orphan_q;   // orphan event
+  logic                   s2_pre_q;      // pre-enable event
+  logic                   s2_early_q;    // the done event is an early write response
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       s2_start_q  <= 1'b0;
       s2_done_q   <= 1'b0;
       s2_orphan_q <= 1'b0;
+      s2_pre_q    <= 1'b0;
+      s2_early_q  <= 1'b0;
     end else begin
       s2_start_q  <= s1_aw_q;
       s2_done_q   <= done_now;
       s2_orphan_q <= b_orphan;
+      s2_pre_q    <= b_pre;
+      s2_early_q  <= b_early;
     end
   end
 
@@ -469,6 +492,8 @@ module idl_axi_tracker_wr
   logic out_start_q;
   logic out_done_q;
   logic out_orphan_q;
+  logic out_pre_q;
+  logic out_early_q;
   logic out_open_q;
 
   always_ff @(posedge clk_i) begin
@@ -476,12 +501,16 @@ module idl_axi_tracker_wr
       out_start_q  <= 1'b0;
       out_done_q   <= 1'b0;
       out_orphan_q <= 1'b0;
+      out_pre_q    <= 1'b0;
+      out_early_q  <= 1'b0;
       out_open_q   <= 1'b0;
       occ_o        <= '0;
     end else begin
       out_start_q  <= s2_start_q;
       out_done_q   <= s2_done_q;
       out_orphan_q <= s2_orphan_q;
+      out_pre_q    <= s2_pre_q;
+      out_early_q  <= s2_early_q;
       out_open_q   <= wopen_q;
       occ_o        <= occ_q;
     end
@@ -506,6 +535,8 @@ module idl_axi_tracker_wr
   assign done_valid_o  = out_done_q;
   assign done_txn_o    = axi_txn_t'(rf_rdata);
   assign orphan_o      = out_orphan_q;
+  assign preen_o       = out_pre_q;
+  assign done_early_o  = out_early_q;
   assign burst_open_o  = out_open_q;
 
 endmodule

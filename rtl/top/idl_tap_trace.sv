@@ -33,7 +33,7 @@ module idl_tap_trace
   input  logic [TS_W-1:0]       ts_i,           // system-domain timestamp, binary
   // transaction events and status (system domain)
   idl_axi_evt_if.tracker        evt_o,          // copy of the tracker's events
-  output logic                  err_tap_o,      // pulse: orphan response (protocol error)
+  output logic                  err_tap_o,      // pulse: orphan or early write response
   output logic [NUM_WIN-1:0]    mon_win_hit_o,  // monitor pulse: address handshake in window
   output logic                  mon_lat_over_o, // monitor pulse: latency above its threshold
   output logic                  mon_cnt_ovf_o,  // monitor pulse: a counter overflowed
@@ -63,6 +63,8 @@ module idl_tap_trace
   logic bte_idle;
   logic pmu_idle;   // monitor neither enabled nor running
   logic pktz_idle;  // packetizer of the source link idle
+  logic [SETTLE_W-1:0] settle;    // BTE_SETTLE.CYCLES: tracker settle window
+  logic                preen_en;  // BTE_SETTLE.PREEN: pre-enable classification
 
   // ---- capture and tracker -------------------------------------------------------------
   // The capture runs while the encoder asks for it or the monitor is enabled or running
@@ -83,10 +85,12 @@ module idl_tap_trace
   ) u_tracker (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .en_i  (cap_en_q),
-    .cap   (cap),
-    .evt   (evt),
-    .err_o (err_tap_o)
+    .en_i      (cap_en_q),
+    .preen_en_i(preen_en),
+    .settle_i  (settle),
+    .cap       (cap),
+    .evt       (evt),
+    .err_o     (err_tap_o)
   );
 
   // ---- performance monitor --------------------------------------------------------------
@@ -115,6 +119,8 @@ module idl_tap_trace
     .cap       (cap),
     .cap_en_i  (cap_en_q),
     .cap_en_o  (cap_req),
+    .settle_o  (settle),
+    .preen_en_o(preen_en),
     .evt       (evt),
     .ts_i      (ts_i),
     .msg       (msg),
@@ -156,6 +162,7 @@ module idl_tap_trace
   assign evt_o.rd_done_resp     = evt.rd_done_resp;
   assign evt_o.rd_done_lat      = evt.rd_done_lat;
   assign evt_o.rd_orphan        = evt.rd_orphan;
+  assign evt_o.rd_preen         = evt.rd_preen;
   assign evt_o.rd_occ           = evt.rd_occ;
   assign evt_o.rd_burst_open    = evt.rd_burst_open;
   assign evt_o.wr_start_valid   = evt.wr_start_valid;
@@ -166,7 +173,9 @@ module idl_tap_trace
   assign evt_o.wr_done_bytes    = evt.wr_done_bytes;
   assign evt_o.wr_done_resp     = evt.wr_done_resp;
   assign evt_o.wr_done_lat      = evt.wr_done_lat;
+  assign evt_o.wr_done_early    = evt.wr_done_early;
   assign evt_o.wr_orphan        = evt.wr_orphan;
+  assign evt_o.wr_preen         = evt.wr_preen;
   assign evt_o.wr_occ           = evt.wr_occ;
   assign evt_o.wr_burst_open    = evt.wr_burst_open;
 

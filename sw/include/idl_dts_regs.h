@@ -138,8 +138,12 @@
 #define IDL_ERR_STATUS_BRIDGE_TIMEOUT_MASK   0x00000001u
 #define IDL_ERR_STATUS_MSINK_BUS_SHIFT       1u
 #define IDL_ERR_STATUS_MSINK_BUS_MASK        0x00000002u
-#define IDL_ERR_STATUS_TAP_PROTOCOL_SHIFT    2u
+#define IDL_ERR_STATUS_TAP_PROTOCOL_SHIFT    2u      /* orphan or early write response */
 #define IDL_ERR_STATUS_TAP_PROTOCOL_MASK     0x00000004u
+#define IDL_ERR_STATUS_DAP_SHIFT             3u      /* debug access failed or refused */
+#define IDL_ERR_STATUS_DAP_MASK              0x00000008u
+#define IDL_ERR_STATUS_MSINK_PROTOCOL_SHIFT  4u      /* stray or wrong-ID write response */
+#define IDL_ERR_STATUS_MSINK_PROTOCOL_MASK   0x00000010u
 
 #define IDL_BRIDGE_TIMEOUT    0x02Cu   /* RW */
 #define IDL_BRIDGE_TIMEOUT_CYCLES_SHIFT 0u      /* system cycles (reset 1024, minimum 16) */
@@ -296,13 +300,15 @@
 #define IDL_MSINK_STATUS_BUS_ERROR_MASK     0x00000100u
 #define IDL_MSINK_STATUS_START_CODE_SHIFT   9u      /* result of the last start */
 #define IDL_MSINK_STATUS_START_CODE_MASK    0x00000E00u
+#define IDL_MSINK_STATUS_PROT_ERROR_SHIFT   12u     /* MSINK_ERR[3] */
+#define IDL_MSINK_STATUS_PROT_ERROR_MASK    0x00001000u
 
 /* MSINK_STATUS.START_CODE values */
 #define IDL_MSINK_START_OK              0u
 #define IDL_MSINK_START_BAD_BASE        1u      /* base not a multiple of 128 */
 #define IDL_MSINK_START_BAD_SIZE        2u      /* size not a power of two, 4096 to 2^31 */
 #define IDL_MSINK_START_BAD_END         3u      /* ring past the 40-bit address space */
-#define IDL_MSINK_START_BUS_ERROR       4u      /* bus error not cleared */
+#define IDL_MSINK_START_BUS_ERROR       4u      /* bus or protocol error not cleared */
 #define IDL_MSINK_START_BUSY            5u
 
 #define IDL_MSINK_WPTR        0x008u   /* RO: [30:0] ring offset after the last OKAY burst */
@@ -333,6 +339,14 @@
 #define IDL_MSINK_ERR_BUS_MASK              0x00000001u
 #define IDL_MSINK_ERR_BRESP_SHIFT           1u      /* BRESP of the first failing burst */
 #define IDL_MSINK_ERR_BRESP_MASK            0x00000006u
+#define IDL_MSINK_ERR_PROT_SHIFT            3u      /* W1C; writing 1 also clears [15:4] */
+#define IDL_MSINK_ERR_PROT_MASK             0x00000008u
+#define IDL_MSINK_ERR_PROT_CAUSE_SHIFT      4u      /* 1: BID not AWID; 0: none outstanding */
+#define IDL_MSINK_ERR_PROT_CAUSE_MASK       0x00000010u
+#define IDL_MSINK_ERR_PROT_BRESP_SHIFT      5u      /* BRESP of the logged response */
+#define IDL_MSINK_ERR_PROT_BRESP_MASK       0x00000060u
+#define IDL_MSINK_ERR_PROT_BID_SHIFT        8u      /* BID of the logged response */
+#define IDL_MSINK_ERR_PROT_BID_MASK         0x0000FF00u
 #define IDL_MSINK_ERR_ADDR_LO 0x03Cu   /* RO: AWADDR[31:0] of the first failing burst */
 #define IDL_MSINK_ERR_ADDR_HI 0x040u   /* RO: [7:0] AWADDR[39:32] of the first failing burst */
 
@@ -683,7 +697,7 @@
 #define IDL_BTE_STATUS_PENDING_MASK     0x00000004u
 #define IDL_BTE_STATUS_OVERFLOW_SHIFT   3u      /* W1C */
 #define IDL_BTE_STATUS_OVERFLOW_MASK    0x00000008u
-#define IDL_BTE_STATUS_PROTOCOL_SHIFT   4u      /* orphan response seen (W1C) */
+#define IDL_BTE_STATUS_PROTOCOL_SHIFT   4u      /* orphan or early write response (W1C) */
 #define IDL_BTE_STATUS_PROTOCOL_MASK    0x00000010u
 #define IDL_BTE_STATUS_MODE_SHIFT       8u      /* current mode */
 #define IDL_BTE_STATUS_MODE_MASK        0x00000700u
@@ -694,6 +708,13 @@
 #define IDL_BTE_UNTRACKED_COUNT 0x02Cu   /* RO: AW and AR not tracked, while enabled */
 #define IDL_BTE_ORPHAN_COUNT    0x030u   /* RO: orphan B and R beats, while enabled */
 #define IDL_BTE_FORCED_COUNT    0x034u   /* RO: forced mode changes */
+#define IDL_BTE_SETTLE          0x038u   /* RW (reset 0x00000100) */
+#define IDL_BTE_SETTLE_CYCLES_SHIFT     0u      /* settle window after the enable, cycles */
+#define IDL_BTE_SETTLE_CYCLES_MASK      0x0000FFFFu
+#define IDL_BTE_SETTLE_PREEN_SHIFT      31u     /* classify pre-enable responses */
+#define IDL_BTE_SETTLE_PREEN_MASK       0x80000000u
+#define IDL_BTE_PREEN_COUNT     0x03Cu   /* RO: pre-enable B and R beats, while enabled */
+#define IDL_BTE_EARLY_B_COUNT   0x040u   /* RO: write responses before the last data beat */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 24 + j: performance monitor of tap j (system domain). Window w = 0..2; histogram
