@@ -305,7 +305,9 @@ Power-up handshake
 ``PWRUPREQ`` is the debugger's demand that the subsystem wakes and stays awake; ``PWRUPACK`` is
 the answer of the power and clock controller ``idl_pwr`` (:doc:`pwr`, Debug power-up
 request), not an echo of the request. The request is the TCK register ``pwrup_req_q``
-(``DPCSR.PWRUPREQ`` as held), which leaves ``idl_dap`` as ``pwrup_tck_o``. It crosses into the
+(``DPCSR.PWRUPREQ`` as held), which leaves ``idl_dap`` as ``pwrup_tck_o``, forced low while
+the synchronized TRST* is asserted (``jtag_active`` likewise), so a TCK register that has not
+seen a TCK edge since power-up never reaches the power controller. It crosses into the
 trace always-on part of ``idl_pwr`` through an ``idl_sync_2ff`` on ``trace_clk_i``; the
 acknowledge is a register there (``pwrup_ack_q``) and crosses back into TCK through an
 ``idl_sync_2ff`` inside ``idl_dap`` (reset by the synchronized TRST*), whose output is
@@ -331,11 +333,12 @@ What the debugger may rely on:
 
 Timing, with ``U`` the TCK rising edge that leaves Update-DR of the ``DPCSR`` scan that changes
 ``PWRUPREQ``, and the subsystem awake: the trace register changes 3 to 4 ``trace_clk_i`` edges
-after ``U`` (synchronizer, then the register), and the TCK copy 2 TCK rising edges after the
-first TCK rising edge that follows that change. At 50 MHz TCK and a 400 MHz trace clock the
-trace part takes at most 10 ns, less than a TCK period, so every ``DPCSR`` capture at the
-fourth TCK rising edge after ``U`` or later reads the new value (simulation; on silicon each
-synchronizer may take one edge more). From a stop, the request raises ``sys_qactive_o`` at
+after ``U`` (synchronizer, then the register), and the TCK copy at the second TCK rising edge
+after that change; a capture at a later edge reads it. At 50 MHz TCK and a 400 MHz trace clock
+the trace part takes at most 10 ns, less than a TCK period, so the TCK copy changes at the
+second TCK rising edge after ``U`` and every ``DPCSR`` capture at the third TCK rising edge
+after ``U`` or later reads the new value (simulation; on silicon each synchronizer may take
+one edge more, so a debugger allows the fifth). From a stop, the request raises ``sys_qactive_o`` at
 once (no clock needed, whatever ``PWR_WAKE_EN``); the acknowledge register rises one
 ``trace_clk_i`` edge after ``sys_qaccept_no`` rises at the end of the SoC's exit, then crosses
 into TCK as above.

@@ -405,7 +405,8 @@ record. Item records have no header of their own: the ``CYC`` record says which 
 so after the last item a decoder reads a record header again, and the header ``11`` is an
 ``XMARK`` of the cycle just decoded. The messages of one bus source form one record stream; a
 record never spans two messages. A cycle with a pre-enable response or an early write
-response is always recorded (it has a handshake, or in ``BMODE_MT`` a ``b`` or ``rc`` item).
+response is always recorded unless the filters remove that handshake (it has a handshake, or in
+``BMODE_MT`` a ``b`` or ``rc`` item).
 
 ``TIME`` counts the unrecorded cycles since the previous recorded cycle, or since the cycle of
 the last ``SYNC`` or ``PKT_MODE`` message when no cycle has been recorded since; it is omitted
