@@ -409,7 +409,11 @@ Timing
 Every stage is sized for 400 MHz (2.5 ns): stage 1 is a register, an 8-bit equality, a mask,
 the age-matrix select (an AND and an OR of ``MAX_OUTSTANDING`` terms) and a register; stage 2
 is a one-hot multiplexer, a 12-bit add and the entry registers; stage 3 is a 16-bit subtract
-and saturation. ``make synth-unit UNIT=axi_tracker`` times the capture register and the
+and saturation. The pre-enable inputs (``idl_axi_tracker_pre``, one per direction) add to
+stage 1 a 256-to-1 selection of the ``addr_seen`` bits by the response ID (eight multiplexer
+levels from the capture register) and a 16-bit compare of the settle count, both registered;
+stage 2 takes them as two more terms of the orphan decision. The ``addr_seen`` vectors are 512
+flip-flops per tap, the settle count 16. ``make synth-unit UNIT=axi_tracker`` times the capture register and the
 tracker together, before placement (:doc:`synthesis`, per-unit timing). Measured once in the
 main configuration (``MAX_OUTSTANDING`` 16, copy of ``rtl/`` at commit 332cd5e):
 32,735 cells (6,395 flip-flops), 4,791 um2; WC worst setup slack +1543.1 ps (from the
@@ -452,3 +456,26 @@ read is tracked (9 of about 2,100 in one run), as the overflow rule says. Not ex
 enable and reset under traffic, saturation of latency and counts. The top-level runs ``top_discovery_s`` and ``top_bus_full_s`` passed with
 the checker bound. The bus encoder's unit bench (``tb_bte``) compares the events with the AXI
 agent's record (:doc:`testplan`).
+
+On the RTL with the early write response and the pre-enable classification
+(``idl_axi_tracker_pre``):
+
+* ``make lint`` and ``make elab``, both configurations: clean.
+* ``tb_bte`` (``dv/bte/tests.list``, both configurations): every run passes except
+  ``bte_tablefull_smallest``, xfail as before (:doc:`known_issues`). These runs leave
+  ``BTE_SETTLE`` at its reset value, so they exercise the release-1 classification only.
+* The top-level bus runs ``top_bus_(modes|mchg|mchg_dcap|forced|full|orphan|orphan_s7|ovf|
+  reset|itrace)_m``, ``top_bus_(modes|mchg|full|ovf)_s``, ``top_noovf_mt_m`` and
+  ``top_noovf_bt_m``: pass (``top_bus_itrace_fsm_m`` and ``top_noovf_4tap_info_m`` not run).
+* The designer's smoke bench ``dv/tap_smoke/tb_trk_pre_smoke`` (tracker and bus encoder, not
+  in ``make test``; built by hand with ``verilator --binary``): one directed run in
+  ``BMODE_MT`` with ``PREEN`` set and a 64-cycle window: a B and a two-beat read of IDs with no
+  address since the enable (pre-enable), a second B of an ID inside the window (pre-enable)
+  and one after it (orphan), a B before its write's ``WLAST`` (early), and an orphan with
+  ``PREEN`` cleared: the event counts, ``err_o`` (3 pulses), ``BTE_PREEN_COUNT`` (4),
+  ``BTE_EARLY_B_COUNT`` (1), ``BTE_ORPHAN_COUNT`` (2), ``BTE_STATUS[4]`` and each response's
+  ``CYC``, item and ``XMARK`` bytes in the ``PKT_BUS`` stream match this page and
+  :doc:`stream`. Random traffic with the classification on, and enabling under random traffic,
+  were not run; the tests of record are written from these pages by the verification.
+* Not run: ``make synth-unit UNIT=axi_tracker`` and ``UNIT=bte`` on this RTL (the timing
+  figures above are from before it).

@@ -425,6 +425,12 @@ control entry popped with its last step):
   figures, Bus encoder rate).
 * ``make synth-unit UNIT=bte`` (main configuration): figures under Timing.
 
+On the RTL with ``BTE_SETTLE``, the two new counters and the ``XMARK`` record: ``make lint`` and
+``make elab`` clean; ``tb_bte`` as before (17 of 18 pass, ``bte_tablefull_smallest`` xfail);
+the top-level bus runs listed in :doc:`axi_tracker` (What was run) pass; the ``XMARK`` bytes
+were checked only by the designer's smoke bench named there. ``make synth-unit UNIT=bte`` was
+not run on it.
+
 Earlier, on the RTL before the rate change: ``top_(discovery|reset|random_s1)`` with the taps
 idle passed, and two differences between the RTL and the unit bench were resolved on the way:
 a disabled channel keeps its ``READY`` in the codes (the RTL followed the specification), and

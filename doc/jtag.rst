@@ -493,5 +493,13 @@ What was run
   configurations; ``jtag_busy_data_m`` passes since the port returns data 0 in a BUSY capture;
   ``jtag_concurrent_access_m`` fails, as it expects ``DAP_STATUS.ACCESS`` to be 0 in an APB
   read while a debug access waits behind it, which the page now says can read 1.
+* On the RTL with the power controller's acknowledge (Power-up handshake) and the request
+  forced low by TRST*: ``make lint`` and ``make elab`` clean in both configurations; every
+  run of ``dv/jtag/tests.list`` passes in both configurations, with ``pwr_regs_*``,
+  ``pwr_regs_pwrup_s`` (the deny by the power-up request), ``pwr_(idle|cg|timeout|reset)_*``,
+  ``top_discovery_*`` and ``top_reset_*``. These tests check that ``PWRUPACK`` follows the
+  request within 20 scans; the capture edge stated under Power-up handshake, the acknowledge
+  through a subsystem stop and its fall in a reset are not yet checked by a test.
+  ``make synth-unit UNIT=jtag`` was not run on this RTL (figures above predate it).
 * Not run: formal proofs of the TAP or the port, gate-level simulation, test-mode (scan)
   timing of the falling-edge TDO registers.

@@ -85,6 +85,11 @@ Checks not yet run
   placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
 * Verible's lint (as opposed to its format check) is not run.
+* ``make synth-unit`` of ``pwr``, ``jtag``, ``sink_mem``, ``axi_tracker`` and ``bte`` and
+  ``make synth`` were not run after the power-up acknowledge moved to the power controller,
+  the memory sink's and the tracker's protocol errors and the pre-enable classification were
+  added (256-bit ``addr_seen`` vectors per direction and tap, a 256-to-1 selection in the
+  tracker's compare stage); the timing and area figures of those pages predate them.
 * CI time: the ten-minute aim is not met. ``.ci/run`` on a clean clone of main with an empty
   HOME took 1,335 s (22 min 15 s) on the 8-core build machine, with a whole-design synthesis
   running beside it: "324 passed, 0 failed" (four xfail runs failed as listed); the test

@@ -711,8 +711,11 @@ accept condition (for a core: its flush completed and the grant high); no return
 from ``Q_STOPPED`` except through ``Q_EXIT`` after ``QREQn`` rose. ``dv/assert/idl_pwr_chk.sv``
 checks the sequencing: a flush request only for an input with no flush pending, isolation in
 place before every core accept, no core started while the subsystem is started and the
-reverse, the system stop ``ack`` only with no AXI write outstanding and no APB select, and the
-outstanding count within 0 to 4.
+reverse, the system stop ``ack`` only with no AXI write outstanding and no APB select, the
+outstanding count within 0 to 4 and unchanged by a response with nothing outstanding, the
+power-up acknowledge only with the request seen in the previous cycle, no stop decided and the
+system acknowledge low outside ``Q_STOPPED``, and no stop decision with the power-up request
+held.
 
 What was run
 ------------
@@ -722,6 +725,12 @@ flush pulse's arrival (checkers bound in every ``tb_dts`` run):
 
 * ``make lint`` (Verilator ``-Wall`` and slang in both configurations, Verible format) and the
   Yosys elaboration of ``make elab`` in both configurations: clean.
+* With the debugger's power-up acknowledge in this unit (Debug power-up request) and the
+  memory-sink count that ignores stray responses: every run of ``dv/pwr/tests.list`` passed in
+  both configurations as listed (``pwr_latency_s`` xfail with the same 36-cycle figure;
+  ``pwr_regs_pwrup_s`` passes since the JTAG agent's fix); after the request's TRST* gating,
+  ``pwr_(regs|idle|cg|timeout|reset)_*`` and ``pwr_regs_pwrup_s`` again. No test yet sets the
+  power-up request while the subsystem is stopped (the wake) or during a stop decision.
 * The power tests of ``dv/pwr/tests.list`` in both configurations: ``pwr_regs``,
   ``pwr_core``, ``pwr_idle``, ``pwr_cg``, ``pwr_timeout``, ``pwr_reset``, ``pwr_bp``,
   ``pwr_halt``, ``pwr_race_late`` pass; ``pwr_race_m``, ``pwr_race_s`` and ``pwr_latency_m``,

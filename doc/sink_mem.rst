@@ -567,5 +567,11 @@ What was run
   40-cycle responses, equal clock periods, target 95).
 * ``make formal`` proves the write master ``idl_sink_mem_axi`` (outstanding-burst count, queue
   room, error halt, W channel) under the AXI4 write-response rule (:doc:`formal`).
+* With the protocol-error check: every run of ``dv/msink/tests.list`` passes in both
+  configurations, and ``make formal-sink_mem_axi`` proves the harness's properties with the
+  stray-response rules (a response with another ``BID`` or none outstanding is flagged, halts
+  the issue and retires nothing) and covers a wrong-ID response with bursts outstanding. No
+  simulation test yet drives a stray or wrong-ID response; ``make synth-unit UNIT=sink_mem``
+  was not run on this RTL.
 * Not run: coverage closure, and a unit bench of the replicator or of ``idl_sink_mem`` alone
   (both are exercised only through ``tb_dts``).

@@ -262,8 +262,11 @@ module idl_dap
     end
   end
 
-  assign active_o    = active_q;
-  assign pwrup_tck_o = pwrup_req_q;
+  // Both levels leave the TCK domain. The synchronized TRST* (asserted asynchronously) forces
+  // them low, so a register that has not yet seen a TCK edge since power-up (TCK stopped, TRST*
+  // low as the integration requires) never reaches the power controller or frame 9.
+  assign active_o    = active_q && tck_rst_ni;
+  assign pwrup_tck_o = pwrup_req_q && tck_rst_ni;
 
   // ---- crossing ------------------------------------------------------------------------
   idl_cdc_req_ack #(
@@ -305,7 +308,7 @@ module idl_dap
   ) u_sync_pwrup_req (
     .clk_i (sys_clk_i),
     .rst_ni(sys_rst_ni),
-    .d_i   (pwrup_req_q),
+    .d_i   (pwrup_tck_o),
     .q_o   (pwrup_req_o)
   );
 
