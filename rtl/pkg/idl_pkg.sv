@@ -42,6 +42,8 @@ package idl_pkg;
   localparam int unsigned NUM_WIN      = 3;   // address windows per tap
   localparam int unsigned MAX_CORES    = 4;   // instruction source IDs reserved
   localparam int unsigned MAX_TAPS     = 4;   // bus source IDs reserved
+  localparam int unsigned AUTH_KEY_W   = 128; // device key of the debug unlock (SipHash)
+  localparam int unsigned AUTH_NONCE_W = 64;  // challenge nonce, random-number port width
 
   // Addresses are sliced in four equal slices for the address compressor.
   localparam int unsigned NUM_SLICES   = 4;
@@ -167,6 +169,9 @@ package idl_pkg;
   localparam int unsigned TXN_OCC_W   = 5;   // outstanding count per direction, 0..16
   localparam int unsigned TRK_LAT     = 3;   // tracker: capture-register output to events
   localparam int unsigned SETTLE_W    = 16;  // tracker settle window after an enable, cycles
+  // AWID of the memory sink: its AXI master issues it, the power controller counts only the
+  // responses that carry it
+  localparam logic [AXI_ID_W-1:0] MSINK_AXI_ID = '0;
 
   // Address-channel payload of one AXI4 transaction (AW or AR).
   typedef struct packed {
