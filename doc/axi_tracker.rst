@@ -479,3 +479,10 @@ On the RTL with the early write response and the pre-enable classification
   were not run; the tests of record are written from these pages by the verification.
 * Not run: ``make synth-unit UNIT=axi_tracker`` and ``UNIT=bte`` on this RTL (the timing
   figures above are from before it).
+* After the top level was split into per-domain wrappers (the wiring of this change redone in
+  ``idl_dbg_dom``, ``idl_ctrl_dom``, ``idl_msink_dom``, ``idl_sys_dom`` and ``idl_tap_dom``):
+  ``make lint`` and ``make elab`` clean in both configurations, and 52 runs pass:
+  ``jtag_(regs|reset|busy|error)``, ``pwr_(regs|core|idle|halt|race)`` (``_m`` and ``_s``),
+  ``pwr_regs_pwrup_s``, ``top_msink_(kernel|flush|stop|slverr)``, ``top_bus_(modes|full|ovf)``
+  (``_m`` and ``_s``), ``top_bus_orphan_m``, ``top_noovf_mt_m``, ``top_(discovery|reset|
+  random_s1)``, the ``tb_reg`` runs and seven ``tb_bte`` runs.

@@ -501,5 +501,12 @@ What was run
   request within 20 scans; the capture edge stated under Power-up handshake, the acknowledge
   through a subsystem stop and its fall in a reset are not yet checked by a test.
   ``make synth-unit UNIT=jtag`` was not run on this RTL (figures above predate it).
+* After the top level was split into per-domain wrappers (the wiring of this change redone in
+  ``idl_dbg_dom``, ``idl_ctrl_dom``, ``idl_msink_dom``, ``idl_sys_dom`` and ``idl_tap_dom``):
+  ``make lint`` and ``make elab`` clean in both configurations, and 52 runs pass:
+  ``jtag_(regs|reset|busy|error)``, ``pwr_(regs|core|idle|halt|race)`` (``_m`` and ``_s``),
+  ``pwr_regs_pwrup_s``, ``top_msink_(kernel|flush|stop|slverr)``, ``top_bus_(modes|full|ovf)``
+  (``_m`` and ``_s``), ``top_bus_orphan_m``, ``top_noovf_mt_m``, ``top_(discovery|reset|
+  random_s1)``, the ``tb_reg`` runs and seven ``tb_bte`` runs.
 * Not run: formal proofs of the TAP or the port, gate-level simulation, test-mode (scan)
   timing of the falling-edge TDO registers.

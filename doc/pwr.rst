@@ -732,6 +732,13 @@ flush pulse's arrival (checkers bound in every ``tb_dts`` run):
   ``pwr_regs_pwrup_s`` passes since the JTAG agent's fix); after the request's TRST* gating,
   ``pwr_(regs|idle|cg|timeout|reset)_*`` and ``pwr_regs_pwrup_s`` again. No test yet sets the
   power-up request while the subsystem is stopped (the wake) or during a stop decision.
+* After the top level was split into per-domain wrappers (the wiring of this change redone in
+  ``idl_dbg_dom``, ``idl_ctrl_dom``, ``idl_msink_dom``, ``idl_sys_dom`` and ``idl_tap_dom``):
+  ``make lint`` and ``make elab`` clean in both configurations, and 52 runs pass:
+  ``jtag_(regs|reset|busy|error)``, ``pwr_(regs|core|idle|halt|race)`` (``_m`` and ``_s``),
+  ``pwr_regs_pwrup_s``, ``top_msink_(kernel|flush|stop|slverr)``, ``top_bus_(modes|full|ovf)``
+  (``_m`` and ``_s``), ``top_bus_orphan_m``, ``top_noovf_mt_m``, ``top_(discovery|reset|
+  random_s1)``, the ``tb_reg`` runs and seven ``tb_bte`` runs.
 * The power tests of ``dv/pwr/tests.list`` in both configurations: ``pwr_regs``,
   ``pwr_core``, ``pwr_idle``, ``pwr_cg``, ``pwr_timeout``, ``pwr_reset``, ``pwr_bp``,
   ``pwr_halt``, ``pwr_race_late`` pass; ``pwr_race_m``, ``pwr_race_s`` and ``pwr_latency_m``,
