@@ -130,7 +130,7 @@ module idl_ctrl_dom
   output logic                          sys_cg_force_o,      // keep the bus encoders' gates open
   output logic [TS_W-1:0]               sys_ts_o,            // system-domain timestamp
   input  logic [NT-1:0]                 tap_idle_i,          // tap j idle
-  input  logic [NT-1:0]                 tap_err_i,           // pulse: orphan response on tap j
+  input  logic [NT-1:0]                 tap_err_i,           // pulse: protocol error on tap j
   input  logic [4*NT-1:0]               mon_evt_i,           // monitor events, 4 j + w
   input  logic [NT-1:0]                 mon_cnt_ovf_i,       // monitor counter overflow
   // debug access (system domain): host into the arbiter, frame 9, status
@@ -151,8 +151,10 @@ module idl_ctrl_dom
   input  logic [REG_DATA_W-1:0]               dap_reg_rdata_i,     // read data, with the ack
   input  logic                                dap_reg_err_i,       // error, with the ack
   input  logic                          jtag_active_i,       // TCK level: operation pending
-  input  logic                          dap_pwrup_req_i,     // power-up request
+  input  logic                          dap_pwrup_i,         // TCK level: power-up request
+  output logic                          dap_pwrup_ack_o,     // power-up acknowledge (trace)
   input  logic                          dap_access_i,        // an operation holds the bus
+  input  logic                          dap_err_evt_i,       // pulse: an operation failed
   // trace domain: frames 1, 2, 3 (host sides of the bridges' device ends)
   output logic [NTF-1:0]         treg_req_o,          // access request
   output logic [NTF-1:0]         treg_we_o,           // write
@@ -189,6 +191,7 @@ module idl_ctrl_dom
   output logic                          trig_o,              // pulse: trigger fired
   input  logic                          msink_thresh_i,      // fill at threshold (level)
   input  logic                          msink_err_i,         // pulse: bus error
+  input  logic                          msink_prot_err_i,    // pulse: protocol error
   input  logic                          msink_idle_i,        // memory sink idle
   input  logic                          msink_wake_i,        // idle gate wake
   input  logic                          m_axi_awvalid_i,     // master AWVALID, observed
@@ -196,6 +199,7 @@ module idl_ctrl_dom
   input  logic                          m_axi_wvalid_i,      // master WVALID, observed
   input  logic                          m_axi_bvalid_i,      // master BVALID, observed
   input  logic                          m_axi_bready_i,      // master BREADY, observed
+  input  logic [AXI_ID_W-1:0]           m_axi_bid_i,         // master BID, observed
   // system message source: its FIFO's read side into funnel input NS - 1 (trace domain)
   output logic                          sys_fifo_valid_o,    // word for the funnel
   input  logic                          sys_fifo_ready_i,    // funnel takes it
@@ -268,6 +272,8 @@ module idl_ctrl_dom
     .evt_msink_i  (evt_msink),
     .err_msink_i  (err_msink),
     .err_tap_i    (err_tap),
+    .err_dap_i    (dap_err_evt_i),
+    .err_msink_prot_i(msink_prot_err_i),
     .dap          (dap_bus),
     .sys_regs     (sys_regs),
     .trace_clk_i  (trace_gclk),
@@ -558,7 +564,8 @@ module idl_ctrl_dom
     .sink_wake_i       (sink_wake_i),
     .msink_wake_i      (msink_wake_i),
     .jtag_active_i     (jtag_active_i),
-    .dap_pwrup_req_i   (dap_pwrup_req_i),
+    .dap_pwrup_i       (dap_pwrup_i),
+    .dap_pwrup_ack_o   (dap_pwrup_ack_o),
     .dap_access_i      (dap_access_i),
     .apb_psel_i        (apb_psel_i),
     .apb_penable_i     (apb_penable_i),
@@ -568,6 +575,7 @@ module idl_ctrl_dom
     .m_wvalid_i        (m_axi_wvalid_i),
     .m_bvalid_i        (m_axi_bvalid_i),
     .m_bready_i        (m_axi_bready_i),
+    .m_bid_i           (m_axi_bid_i),
     .core_cg_force_o   (core_cg_force_o),
     .sys_cg_force_o    (sys_cg_force_o),
     .regs              (sys_regs[SYSF_PWR])

@@ -25,11 +25,13 @@ module idl_dbg_dom
   output logic                    jtag_tdo_o,       // test data out
   output logic                    jtag_tdo_oe_o,    // test data out enable
   output logic                    jtag_active_o,    // TCK level: operation or power-up
+  output logic                    pwrup_tck_o,      // TCK level: power-up request
+  input  logic                    pwrup_ack_i,      // power-up acknowledge (idl_pwr, trace)
   // system domain
   input  logic                    sys_gclk_i,       // system clock (root-gated)
   input  logic                    sys_rst_ni,       // system synchronous reset
-  output logic                    pwrup_req_o,      // power-up request, system domain
   output logic                    access_o,         // an operation holds the register bus
+  output logic                    err_o,            // pulse: an operation failed or was refused
   // debug-access host into the register arbiter (system domain), AW = APB_ADDR_W
   output logic                    dap_req_o,        // access request
   output logic                    dap_we_o,         // write
@@ -64,6 +66,7 @@ module idl_dbg_dom
   logic                  tck_rst_n;      // TRST*, synchronized to TCK
   logic                  tck_sys_rst_n;  // rst_ni, synchronized to TCK
   logic                  dap_en;
+  logic                  pwrup_req;        // power-up request, system domain (frame 9)
   logic                  dap_err_bus;
   logic                  dap_err_refused;
   logic [APB_ADDR_W-1:0] dap_err_addr;
@@ -115,11 +118,13 @@ module idl_dbg_dom
     .tdo_o         (jtag_tdo_o),
     .tdo_oe_o      (jtag_tdo_oe_o),
     .active_o      (jtag_active_o),
+    .pwrup_tck_o   (pwrup_tck_o),
+    .pwrup_ack_i   (pwrup_ack_i),
     .sys_clk_i     (sys_gclk_i),
     .sys_rst_ni    (sys_rst_ni),
     .bus           (dap_bus),
     .dap_en_i      (dap_en),
-    .pwrup_req_o   (pwrup_req_o),
+    .pwrup_req_o   (pwrup_req),
     .access_o      (access_o),
     .err_bus_o     (dap_err_bus),
     .err_refused_o (dap_err_refused),
@@ -132,13 +137,15 @@ module idl_dbg_dom
     .rst_ni       (sys_rst_ni),
     .regs         (regs),
     .dap_en_o     (dap_en),
-    .pwrup_req_i  (pwrup_req_o),
+    .pwrup_req_i  (pwrup_req),
     .access_i     (access_o),
     .err_bus_i    (dap_err_bus),
     .err_refused_i(dap_err_refused),
     .err_addr_i   (dap_err_addr),
     .err_we_i     (dap_err_we)
   );
+
+  assign err_o = dap_err_bus | dap_err_refused;  // frame 0 ERR_STATUS[3]
 
   // ---- authenticated debug unlock: not built -------------------------------------------
   // No random value is taken and the authentication inputs have no consumer until the

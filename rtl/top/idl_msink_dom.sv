@@ -38,6 +38,7 @@ module idl_msink_dom
   output logic                          capture_o,           // level: capture running
   output logic                          thresh_o,            // level: fill at threshold
   output logic                          err_o,               // pulse: first bus error
+  output logic                          prot_err_o,          // pulse: write-response protocol error
   output logic                          idle_o,              // nothing in flight
   output logic                          wake_o,              // idle gate: word, access, trigger
   // AXI4 master of the memory sink (system domain): write address channel
@@ -84,8 +85,6 @@ module idl_msink_dom
   input  logic                          m_axi_rlast_i        // last beat
 );
 
-  localparam logic [AXI_ID_W-1:0] MSINK_AXI_ID = '0;  // AWID of the memory sink
-
   idl_word_if #(
     .W        (W),
     .NUM_LINKS(1)
@@ -124,6 +123,7 @@ module idl_msink_dom
     .capture_o  (capture_o),
     .thresh_o   (thresh_o),
     .err_o      (err_o),
+    .prot_err_o (prot_err_o),
     .idle_o     (idle_o)
   );
 

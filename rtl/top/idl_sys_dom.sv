@@ -308,7 +308,10 @@ module idl_sys_dom
   logic [REG_DATA_W-1:0]           dap_reg_rdata;
   logic                            dap_reg_err;
   logic                            jtag_active;      // TCK level: operation or power-up request
-  logic                            dap_pwrup_req;    // power-up request, system domain
+  logic                            dap_pwrup;        // TCK level: power-up request
+  logic                            dap_pwrup_ack;    // power-up acknowledge (idl_pwr, trace)
+  logic                            dap_err_evt;      // pulse: an operation failed or refused
+  logic                            msink_prot_err;   // pulse: memory-sink protocol error
   logic                            dap_access;       // an operation holds the register bus
 
   assign sys_gclk_o = sys_gclk;
@@ -478,8 +481,10 @@ module idl_sys_dom
     .dap_reg_rdata_i   (dap_reg_rdata),
     .dap_reg_err_i     (dap_reg_err),
     .jtag_active_i     (jtag_active),
-    .dap_pwrup_req_i   (dap_pwrup_req),
+    .dap_pwrup_i       (dap_pwrup),
+    .dap_pwrup_ack_o   (dap_pwrup_ack),
     .dap_access_i      (dap_access),
+    .dap_err_evt_i     (dap_err_evt),
     .treg_req_o        (treg_req_o),
     .treg_we_o         (treg_we_o),
     .treg_addr_o       (treg_addr_o),
@@ -513,6 +518,7 @@ module idl_sys_dom
     .trig_o            (trig),
     .msink_thresh_i    (msink_thresh),
     .msink_err_i       (msink_err),
+    .msink_prot_err_i  (msink_prot_err),
     .msink_idle_i      (msink_idle),
     .msink_wake_i      (msink_wake),
     .m_axi_awvalid_i   (m_axi_awvalid_o),
@@ -551,6 +557,7 @@ module idl_sys_dom
     .capture_o    (msink_capture_o),
     .thresh_o     (msink_thresh),
     .err_o        (msink_err),
+    .prot_err_o   (msink_prot_err),
     .idle_o       (msink_idle),
     .wake_o       (msink_wake),
     .*
@@ -564,8 +571,10 @@ module idl_sys_dom
     .jtag_active_o(jtag_active),
     .sys_gclk_i   (sys_gclk),
     .sys_rst_ni   (sys_rst_n),
-    .pwrup_req_o  (dap_pwrup_req),
+    .pwrup_tck_o  (dap_pwrup),
+    .pwrup_ack_i  (dap_pwrup_ack),
     .access_o     (dap_access),
+    .err_o        (dap_err_evt),
     .dap_req_o    (dap_req),
     .dap_we_o     (dap_we),
     .dap_addr_o   (dap_addr),

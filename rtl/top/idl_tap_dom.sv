@@ -85,7 +85,7 @@ module idl_tap_dom
   output logic                             pmu_reg_err_o,       // error, with the ack
   // timestamp, events and status (system domain)
   input  logic [TS_W-1:0]                  ts_i,                // system-domain timestamp
-  output logic                             err_tap_o,           // pulse: orphan response
+  output logic                             err_tap_o,           // pulse: orphan or early B
   output logic [NUM_WIN-1:0]               mon_win_hit_o,       // pulse: handshake in window
   output logic                             mon_lat_over_o,      // pulse: latency over threshold
   output logic                             mon_cnt_ovf_o,       // pulse: a counter overflowed
@@ -205,7 +205,8 @@ module idl_tap_dom
   assign unused_evt = ^{tap_evt.rd_start_valid, tap_evt.rd_start_txn,
                         tap_evt.rd_start_tracked, tap_evt.rd_done_valid, tap_evt.rd_done_txn,
                         tap_evt.rd_done_bytes, tap_evt.rd_done_resp, tap_evt.rd_done_lat,
-                        tap_evt.rd_orphan, tap_evt.rd_occ, tap_evt.rd_burst_open,
+                        tap_evt.rd_orphan, tap_evt.rd_preen, tap_evt.rd_occ,
+                        tap_evt.rd_burst_open, tap_evt.wr_done_early, tap_evt.wr_preen,
                         tap_evt.wr_start_valid, tap_evt.wr_start_txn,
                         tap_evt.wr_start_tracked, tap_evt.wr_done_valid, tap_evt.wr_done_txn,
                         tap_evt.wr_done_bytes, tap_evt.wr_done_resp, tap_evt.wr_done_lat,
