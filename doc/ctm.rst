@@ -152,6 +152,14 @@ elaboration):
      - system
      - crossed comparator hits, run-control events and status levels
 
+SoC invasive debug enable
+-------------------------
+
+``auth_dbgen_i``, synchronized in the system domain for the hub and in each core domain for
+``idl_runctl``, blocks every halt, resume and step while it is low; a handshake already open
+completes. The rules are in :doc:`auth` (Invasive debug disabled). With the input high the
+hub and run control behave as this page describes.
+
 Event inputs
 ------------
 

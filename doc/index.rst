@@ -24,6 +24,7 @@ Idyll-DTS debug and trace subsystem
    pwr
    sys_src
    jtag
+   auth
    synthesis
    software
    testplan

@@ -245,7 +245,8 @@ Status of the captured scan:
 * **BUSY**: an operation is still in progress (issued but its response has not come back, or
   waiting for the system domain to leave reset or to run its clock). The operation shifted in
   by this scan is discarded at its Update-DR: the debugger repeats it.
-* **ERROR**: the last operation failed (PSLVERR, or refused because ``DAP_CTRL.EN`` is 0), and
+* **ERROR**: the last operation failed (PSLVERR, refused because ``DAP_CTRL.EN`` is 0, or
+  refused by the authentication lock, :doc:`auth`), and
   the sticky error is set (``DPCSR``). While the sticky error is set, every operation shifted
   in is discarded; ``DPCSR.ERRCLR`` clears the error and returns the status to OK.
 * **OK**: no operation is in progress and the last one, if any, succeeded. Only a scan that
@@ -291,7 +292,8 @@ Debug-access control and status register ``DPCSR`` (8 bits)
    * - [5:4]
      - ignored
      - ``ERRCAUSE`` of the sticky error: 0 none, 1 bus error (PSLVERR: unmapped frame or
-       offset, bridge time-out), 2 refused (``DAP_CTRL.EN`` was 0)
+       offset, bridge time-out), 2 refused (``DAP_CTRL.EN`` was 0), 3 locked (not allowed
+       at the authentication level, :doc:`auth`)
    * - [7:6]
      - ignored
      - 0
@@ -310,8 +312,12 @@ returns. The TCK side hands it to ``idl_cdc_req_ack`` (request payload: ``we``, 
 ``wdata``; response payload: cause [1:0] and read data) when the cell is not busy. In the system
 domain the port registers the command at the cell's request pulse and then either raises
 ``req`` on its ``idl_reg_if`` host port (``AW = APB_ADDR_W``) and holds it until ``ack``, or,
-with ``DAP_CTRL.EN`` low, answers "refused" one cycle later without an access. The response
-(cause 0 OK, 1 PSLVERR, 2 refused; read data forced to 0 unless a read completed OK) returns
+with ``DAP_CTRL.EN`` low, answers "refused" one cycle later without an access, or, with the
+operation not allowed at the authentication level (:doc:`auth`, checked against
+``dap_level_i`` and ``dap_policy_ro_i`` in the cycle the command is registered), answers
+"locked" one cycle later without an access and pulses ``err_locked_o``. The response
+(cause 0 OK, 1 PSLVERR, 2 refused, 3 locked; read data forced to 0 unless a read completed
+OK) returns
 through the cell; the TCK side records it on the edge after the cell's response pulse. The
 operation stays BUSY until then.
 
@@ -371,7 +377,8 @@ Register frame 9: ``idl_dap_regs`` (system domain)
      - ``DAP_ERR``
      - W1C
      - [0] BUSERR: a debug-access operation ended with PSLVERR; [1] REFUSED: an operation was
-       refused because EN was 0. Set by the event, cleared by writing 1.
+       refused because EN was 0; [2] LOCKED: an operation was refused by the authentication
+       lock (:doc:`auth`). Set by the event, cleared by writing 1.
    * - 0x00C
      - ``DAP_ERR_ADDR``
      - RO

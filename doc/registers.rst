@@ -81,8 +81,18 @@ Frame map
      - debug access port status (:doc:`jtag`, Register frame 9)
      - system
      - built
-   * - 10-15
+   * - 10
      - 0x0A000
+     - reserved
+     - 
+     - PSLVERR
+   * - 11
+     - 0x0B000
+     - debug authentication (:doc:`auth`, Registers; present with ``AUTH = 1``)
+     - system
+     - built
+   * - 12-15
+     - 0x0C000
      - reserved
      - 
      - PSLVERR
@@ -407,6 +417,16 @@ Frame 8: system message source (system domain)
 
 Enable, SYNC period, status, dropped-event count and the four stimulus registers; the table
 is in :doc:`sys_src` (Registers).
+
+Frame 11: debug authentication (system domain)
+----------------------------------------------
+
+Status, command, nonce, response, failure and refusal counts, lock-out time left, device ID,
+and the policy registers (failures before lock-out, lock-out base delay, policy lock) at
+offsets 0x000 to 0x048; the table with every field and reset value is in :doc:`auth`
+(Registers). The frame is in the system domain and answers without a bridge. With
+authentication required, the debug-access port reaches only frames 0 and 11 until unlocked
+(:doc:`auth`); APB is never restricted.
 
 Frame 20 + j: bus trace encoder (system domain)
 -----------------------------------------------

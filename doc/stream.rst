@@ -628,6 +628,10 @@ reset always carry all six bytes. A packet is at most 40 bytes (``MAX_PKT_BYTES`
      - 0x9
      - system
      - 1 to 4 bytes written by software (System records)
+   * - ``PKT_PROHIBITED``
+     - 0xA
+     - all
+     - 1 byte, reason (Prohibited intervals)
 
 System records
 --------------
@@ -672,6 +676,32 @@ Within one system cycle the events are written in the order ``OVERFLOW``, ``SYNC
 cycle's timestamp. A flush ends with a ``PKT_SYNC`` (flush with SYNC) or only a flush marker.
 A decoder of the system source ignores its packets before its first ``PKT_SYNC``, like any
 other source.
+
+Prohibited intervals
+--------------------
+
+While the SoC's non-invasive debug enable is low in a source's domain, the source writes one
+``PKT_PROHIBITED`` packet and then nothing until the enable returns (:doc:`auth`,
+Non-invasive debug disabled). Payload, 1 byte:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Value
+   * - 0
+     - reason: ``0x01`` non-invasive debug disabled (``auth_niden_i``); other values reserved
+
+The packet's timestamp is that of the first cycle in which the source's domain saw the
+enable low; everything the source observed from that cycle on until its next ``PKT_SYNC`` is
+absent, and nothing is counted for it (no ``OVERFLOW`` follows). It comes after every packet
+of events before that cycle, including the ``SYNC_END`` of an instruction source and the
+``SYNC`` with mode ``BMODE_OFF`` of a bus source that end the traced part. A decoder treats
+it as the end of the source's synchronization: an instruction decoder's ``next_pc`` becomes
+unknown (no pc is emitted for the interval), a bus decoder drops its open transactions'
+expectations, and every decoder ignores the source's packets until its next ``PKT_SYNC``
+(which starts the stream again: ``SYNC_START`` with the full pc, or a bus or system ``SYNC``,
+all with the full timestamp).
 
 Word link
 ---------
