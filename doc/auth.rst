@@ -121,8 +121,11 @@ leaves the block, and nothing observed is counted.
 **Encoders.** Each trace source (the instruction encoder of core i, the bus encoder of tap j,
 the system source) writes exactly one ``PKT_PROHIBITED`` packet per interval with the enable
 low and nothing else until it returns; then it restarts with a ``PKT_SYNC`` (full timestamp;
-an instruction source with its full pc). In detail, with *fall* the first cycle in which the
-source's domain sees the enable at 0:
+an instruction source with its full pc). The gate of each source (``idl_prohib``, on the
+link from the encoder to its packetizer) synchronizes the enable and drives the encoder's
+*allow* level, a register that follows the synchronized enable one cycle later. In detail,
+with *fall* the first cycle with allow at 0 (the cycle after the first cycle in which the
+synchronized enable reads 0, 3 to 4 source-clock edges after the pin):
 
 1. From the fall on, the encoder behaves as if disabled by its register (``ITE_CTRL.EN`` 0,
    ``BTE_CTRL.MODE`` ``BMODE_OFF``, ``SYS_CTRL.EN`` 0), whatever its enable register holds:
@@ -136,9 +139,9 @@ source's domain sees the enable at 0:
    source still completes: its flush message passes as a flush marker only (no packet); any
    other message of the encoder is discarded by the link (the encoders write none while
    disabled; the link enforces it).
-4. In the first cycle in which the domain sees the enable at 1 *after* ``PKT_PROHIBITED`` was
-   accepted, the link passes messages again and the encoder's effective enable follows its
-   register from the next cycle: an enabled encoder starts as at an enable (instruction
+4. From the cycle after the first cycle in which the synchronized enable reads 1 *after*
+   ``PKT_PROHIBITED`` was accepted, the link passes messages again and allow is 1, so the
+   encoder's effective enable follows its register: an enabled encoder starts as at an enable (instruction
    source: ``SYNC_START`` before the next retired instruction; bus source: ``SYNC`` with its
    mode; system source: its starting ``SYNC``). An encoder whose register is off stays silent.
 
@@ -320,8 +323,9 @@ Schedule, in system cycles from the cycle ``A`` in which the unit accepts ``SUBM
 ``BUSY`` is 1 from ``A+1`` to ``A+18``. Every step runs for every submission: there is no early
 exit, the comparison takes all 64 bits in the same cycle, and the cycle at which the outcome
 appears, the registers it writes and the sequence of states are the same for success and
-failure and for every nonce, key and response. Through APB or JTAG the accept cycle follows
-the frame's acknowledge of the ``AUTH_CMD`` write by one cycle.
+failure and for every nonce, key and response. Through APB or JTAG the accept cycle is the
+cycle in which frame 11 acknowledges the ``AUTH_CMD`` write (the write is registered in the
+cycle before).
 
 **The key stays inside.** ``auth_key_i`` enters only the state registers of ``idl_siphash``
 in cycle ``A``. Those registers are cleared at ``A+18`` (the state after finalization is a

@@ -1,3 +1,5 @@
 `verilator_config
 // idl_pkg holds the project-wide widths and encodings; every unit uses only a subset.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/idl_pkg.sv"
+// idl_auth_pkg holds the frame 11 map and the message constants; each user takes a subset.
+lint_off -rule UNUSEDPARAM -file "*rtl/auth/idl_auth_pkg.sv"

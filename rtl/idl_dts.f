@@ -21,6 +21,7 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/ctm/ctm.f
 -f rtl/pwr/pwr.f
 -f rtl/syssrc/syssrc.f
+-f rtl/auth/auth.f
 -f rtl/jtag/jtag.f
 rtl/top/idl_src_link.sv
 rtl/top/idl_core_trace.sv

@@ -1,8 +1,8 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
 #   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|sink_mem|trig|trig_cmp|axi_tracker|
-#        pmu|bte|ctm|runctl|pwr|jtag|ts_sync|sync_gray  units to run (default: all but the last
-#        three)
+#        pmu|bte|ctm|runctl|pwr|auth|jtag|ts_sync|sync_gray  units to run (default: all but
+#        the last three)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -13,7 +13,7 @@ ifeq ($(strip $(FLOW_HOME)),)
 endif
 
 UNIT      ?= ite funnel pktz fifo_async sink_sram fifo_funnel sink_mem trig trig_cmp \
-             axi_tracker pmu bte ctm runctl pwr
+             axi_tracker pmu bte ctm runctl pwr auth
 CONFIG    ?= main
 SNAPSHOT  ?= 1
 SYN_BUILD ?= build/syn
@@ -58,6 +58,8 @@ params_pwr       = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_par
                    RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH)
 # The debug-access unit (TAP, port, frame 9) has no configuration parameter.
 params_jtag      =
+# The debug authentication unit (lock machine, SipHash-2-4, frame 11) has none either.
+params_auth      =
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \

@@ -219,7 +219,8 @@ package idl_pkg;
   localparam int unsigned SYSF_DAP       = 5;   // frame 9
   localparam int unsigned SYSF_BTE0      = 6;   // frame 20 + j: index 6 + j
   localparam int unsigned SYSF_PMU0      = 10;  // frame 24 + j: index 10 + j
-  localparam int unsigned NUM_SYS_FRAMES = 14;
+  localparam int unsigned SYSF_AUTH      = 14;  // frame 11
+  localparam int unsigned NUM_SYS_FRAMES = 15;
 
   localparam logic [31:0] ID_VALUE      = 32'h4944_5453;  // "IDTS"
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;  // 1.0
@@ -231,6 +232,7 @@ package idl_pkg;
   // ---------------------------------------------------------------------------------------
   // Frame number of system-frame index k (SYSF_*).
   function automatic int unsigned sys_frame(input int unsigned k);
+    if (k == SYSF_AUTH) return FRAME_AUTH;
     if (k < SYSF_BTE0) return FRAME_MSINK + k;
     if (k < SYSF_PMU0) return FRAME_BTE0 + (k - SYSF_BTE0);
     return FRAME_PMU0 + (k - SYSF_PMU0);
