@@ -87,6 +87,8 @@ module idl_bte_flat
   output logic                   reg_ack_o,         // completion pulse
   output logic [REG_DATA_W-1:0]  reg_rdata_o,       // read data
   output logic                   reg_err_o,         // error response
+  // non-invasive debug gate
+  input  logic                   trace_allow_i,     // tracing allowed
   // power
   output logic                   idle_o             // nothing active or buffered
 );
@@ -183,6 +185,7 @@ module idl_bte_flat
     .msg       (msg),
     .flush     (flush),
     .regs      (regs),
+    .trace_allow_i(trace_allow_i),
     .idle_o    (idle_o)
   );
 

@@ -19,3 +19,5 @@ set_output_delay [expr {$sys_period * $io_fraction}] -clock sys_clk \
 # The synchronous reset fans out to every control register and is buffered only at
 # placement; before placement its unbuffered net says nothing, so it is not timed here.
 set_false_path -from [get_ports rst_ni]
+# The SoC's invasive debug enable is asynchronous; it enters only the hub's idl_sync_2ff.
+set_false_path -from [get_ports dbgen_i]

@@ -48,7 +48,9 @@ module idl_ctm_flat
   output logic [NC-1:0]              q_grant_o,       // granted
   output logic [NC-1:0]              q_deny_o,        // denied
   output logic [NC-1:0]              wake_o,          // wake for a held halt
-  output logic                       busy_o           // run control busy
+  output logic                       busy_o,          // run control busy
+  // SoC invasive debug enable
+  input  logic                       dbgen_i          // auth_dbgen_i (asynchronous)
 );
 
   idl_reg_if #(.AW(FRAME_OFS_W)) regs ();
@@ -89,7 +91,8 @@ module idl_ctm_flat
     .q_grant_o     (q_grant_o),
     .q_deny_o      (q_deny_o),
     .wake_o        (wake_o),
-    .busy_o        (busy_o)
+    .busy_o        (busy_o),
+    .dbgen_i       (dbgen_i)
   );
 
 endmodule

@@ -44,6 +44,9 @@ module idl_ite_flat
   output logic                                 reg_ack_o,      // completion pulse
   output logic [REG_DATA_W-1:0]                reg_rdata_o,    // read data
   output logic                                 reg_err_o,      // error response
+  // non-invasive debug gate
+  input  logic                                 trace_allow_i,  // tracing allowed
+  input  logic                                 trace_dis_i,    // pulse: tracing stopped
   // power
   output logic                                 idle_o          // encoder idle
 );
@@ -97,6 +100,8 @@ module idl_ite_flat
     .msg       (msg),
     .flush     (flush),
     .regs      (regs),
+    .trace_allow_i(trace_allow_i),
+    .trace_dis_i  (trace_dis_i),
     .idle_o    (idle_o)
   );
 

@@ -8,4 +8,5 @@ export DESIGN_NICKNAME   = idl_jtag
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
 export SDC_FILE          = $(SYN_DIR)idl_jtag.sdc
 export VERILOG_FILES     = $(syn_common_files) $(call syn_unit_files,common) \
-                           $(call syn_unit_files,jtag) $(SYN_DIR)idl_jtag_flat.sv
+                           $(call syn_list_files,auth) $(call syn_unit_files,jtag) \
+                           $(SYN_DIR)idl_jtag_flat.sv

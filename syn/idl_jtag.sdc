@@ -30,7 +30,7 @@ set_output_delay [expr {$tck_period * $io_fraction}] -clock tck \
 
 # System side: the register-bus host and the frame's device side.
 set sys_in  [get_ports {bus_ack_i bus_rdata_i* bus_err_i reg_req_i reg_we_i reg_addr_i* \
-  reg_wdata_i* reg_wstrb_i*}]
+  reg_wdata_i* reg_wstrb_i* dap_level_i* dap_policy_ro_i}]
 set sys_out [get_ports {bus_req_o bus_we_o bus_addr_o* bus_wdata_o* bus_wstrb_o* reg_ack_o \
   reg_rdata_o* reg_err_o pwrup_req_o}]
 set_input_delay  [expr {$sys_period * $io_fraction}] -clock sys_clk $sys_in

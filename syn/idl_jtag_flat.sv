@@ -39,6 +39,9 @@ module idl_jtag_flat
   output logic                   reg_ack_o,       // completion pulse
   output logic [REG_DATA_W-1:0]  reg_rdata_o,     // read data
   output logic                   reg_err_o,       // error response
+  // authentication check (system domain)
+  input  idl_auth_pkg::auth_level_e dap_level_i,  // effective authentication level
+  input  logic                   dap_policy_ro_i, // policy writes refused
   // status
   output logic                   pwrup_req_o      // power-up request, system domain
 );
@@ -50,6 +53,7 @@ module idl_jtag_flat
   logic                  access;
   logic                  err_bus;
   logic                  err_refused;
+  logic                  err_locked;
   logic [APB_ADDR_W-1:0] err_addr;
   logic                  err_we;
 
@@ -84,6 +88,9 @@ module idl_jtag_flat
     .sys_rst_ni    (sys_rst_ni),
     .bus           (bus),
     .dap_en_i      (dap_en),
+    .dap_level_i   (dap_level_i),
+    .dap_policy_ro_i(dap_policy_ro_i),
+    .err_locked_o  (err_locked),
     .pwrup_req_o   (pwrup_req_o),
     .access_o      (access),
     .err_bus_o     (err_bus),
@@ -101,6 +108,7 @@ module idl_jtag_flat
     .access_i     (access),
     .err_bus_i    (err_bus),
     .err_refused_i(err_refused),
+    .err_locked_i (err_locked),
     .err_addr_i   (err_addr),
     .err_we_i     (err_we)
   );

@@ -32,3 +32,5 @@ set_output_delay [expr {$sys_period * $io_fraction}] -clock sys_clk \
 # The synchronous resets fan out to every control register and are buffered only at
 # placement; before placement their unbuffered nets say nothing, so they are not timed here.
 set_false_path -from [get_ports {rst_ni sys_rst_ni}]
+# The SoC's invasive debug enable is asynchronous; it enters only an idl_sync_2ff.
+set_false_path -from [get_ports dbgen_i]

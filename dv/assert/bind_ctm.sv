@@ -24,7 +24,8 @@ bind idl_ctm idl_ctm_chk #(
   .res_pend_q    (res_pend_q),
   .step_pend_q   (step_pend_q),
   .same_h        (same_h),
-  .same_r        (same_r)
+  .same_r        (same_r),
+  .dbgen         (dbgen)
 );
 
 bind idl_runctl idl_runctl_chk u_idl_runctl_chk (
@@ -36,6 +37,7 @@ bind idl_runctl idl_runctl_chk u_idl_runctl_chk (
   .rc_running_i   (rc_running_i),
   .rc_step_o      (rc_step_o),
   .state_q        (state_q),
+  .dbgen          (dbgen),
   .ev_send        (ev_send),
   .ev_busy        (ev_busy),
   .sys_clk_i      (sys_clk_i),

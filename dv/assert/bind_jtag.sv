@@ -20,6 +20,8 @@ bind idl_dap idl_jtag_chk u_idl_jtag_chk (
   .dst_req   (dst_req),
   .dst_rsp   (dst_rsp),
   .refuse_q  (refuse_q),
+  .locked_q  (locked_q),
+  .allow     (allow),
   .bus_req   (bus.req),
   .bus_we    (bus.we),
   .bus_addr  (bus.addr),

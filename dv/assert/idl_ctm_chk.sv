@@ -7,7 +7,8 @@
 //   grant is high or the crossing is busy, and none is empty; wake only while granted and
 //   quiesced with a halt held; at most one of halt, resume and step pending for a core
 //   besides a held halt (resume and step are exclusive); halt and resume groups are
-//   symmetric; the busy output is the OR of the cores' busy.
+//   symmetric; the busy output is the OR of the cores' busy; with the invasive debug enable
+//   low no command is sent and nothing stays pending.
 module idl_ctm_chk
   import idl_ctm_pkg::*;
 #(
@@ -32,7 +33,8 @@ module idl_ctm_chk
   input logic [NC-1:0]         res_pend_q,      // resume pending
   input logic [NC-1:0]         step_pend_q,     // step pending
   input logic [NC-1:0][NC-1:0] same_h,          // halt groups
-  input logic [NC-1:0][NC-1:0] same_r           // resume groups
+  input logic [NC-1:0][NC-1:0] same_r,          // resume groups
+  input logic                  dbgen            // invasive debug enable, synchronized
 );
 
   // The formatter breaks property expressions apart; the properties are kept as written.
@@ -44,6 +46,14 @@ module idl_ctm_chk
   a_ack_one_cycle: assert property (@(posedge clk_i) disable iff (!rst_ni)
     reg_ack |=> !reg_ack)
     else $error("idl_ctm_chk: ack longer than one cycle");
+
+  a_dbgen_no_cmd: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !dbgen |-> (cmd_valid_o == '0))
+    else $error("idl_ctm_chk: command sent with invasive debug disabled");
+
+  a_dbgen_no_pend: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !dbgen |=> ((halt_pend_q | res_pend_q | step_pend_q) == '0))
+    else $error("idl_ctm_chk: request kept with invasive debug disabled");
 
   a_busy_or: assert property (@(posedge clk_i) disable iff (!rst_ni)
     busy_o == (rc_busy != '0))

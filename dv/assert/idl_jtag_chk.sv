@@ -5,7 +5,9 @@
 //   no sticky error; it is handed to the crossing only while pending, not yet handed and the
 //   cell not busy. System domain: bus.req is held with a stable command until bus.ack and
 //   drops after it; a request arrives only while no access is open; it becomes a bus access
-//   with EN high and a refusal with EN low; each answer to the cell answers one request.
+//   with EN high and the authentication check passed, a refusal with EN low, a locked answer
+//   with EN high and the check failed (the check itself: idl_dap_lock_chk); each answer to
+//   the cell answers one request.
 module idl_jtag_chk
   import idl_pkg::*;
   import idl_jtag_pkg::*;
@@ -29,6 +31,8 @@ module idl_jtag_chk
   input logic                  dst_req,      // request from the cell (pulse)
   input logic                  dst_rsp,      // answer to the cell (pulse)
   input logic                  refuse_q,     // refusal answer
+  input logic                  locked_q,     // locked answer (authentication)
+  input logic                  allow,        // the request passes the authentication check
   input logic                  bus_req,      // register bus request
   input logic                  bus_we,       // command
   input logic [APB_ADDR_W-1:0] bus_addr,
@@ -106,19 +110,23 @@ module idl_jtag_chk
     else $error("idl_jtag_chk: bus.req high in the cycle after bus.ack");
 
   a_dst_req_idle: assert property (@(posedge sys_clk_i) disable iff (!sys_rst_ni)
-    dst_req |-> (!bus_req && !refuse_q))
+    dst_req |-> (!bus_req && !refuse_q && !locked_q))
     else $error("idl_jtag_chk: request from the cell while an access is open");
 
   a_dst_req_bus: assert property (@(posedge sys_clk_i) disable iff (!sys_rst_ni)
-    (dst_req && dap_en_i) |=> (bus_req && !refuse_q))
+    (dst_req && dap_en_i && allow) |=> (bus_req && !refuse_q && !locked_q))
     else $error("idl_jtag_chk: enabled request did not start a bus access");
 
+  a_dst_req_locked: assert property (@(posedge sys_clk_i) disable iff (!sys_rst_ni)
+    (dst_req && dap_en_i && !allow) |=> (locked_q && !refuse_q && !bus_req))
+    else $error("idl_jtag_chk: request failing the authentication check not answered locked");
+
   a_dst_req_refuse: assert property (@(posedge sys_clk_i) disable iff (!sys_rst_ni)
-    (dst_req && !dap_en_i) |=> (refuse_q && !bus_req))
+    (dst_req && !dap_en_i) |=> (refuse_q && !locked_q && !bus_req))
     else $error("idl_jtag_chk: disabled request not refused");
 
   a_dst_rsp_answers: assert property (@(posedge sys_clk_i) disable iff (!sys_rst_ni)
-    dst_rsp |-> ((bus_req && bus_ack) || refuse_q))
+    dst_rsp |-> ((bus_req && bus_ack) || refuse_q || locked_q))
     else $error("idl_jtag_chk: answer to the cell without a completed access");
   // verilog_format: on
 

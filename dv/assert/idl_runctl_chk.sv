@@ -4,7 +4,9 @@
 //   rc_running_i, raised only while the core is halted; never both requests; rc_step_o only
 //   with the resume request; at most one run-control event offered per cycle (one-hot), only
 //   while every event synchronizer is free; the state machine and the request registers
-//   agree. (System domain): a command only while the crossing is free, never RC_CMD_NONE.
+//   agree; with the invasive debug enable low no halt or resume request rises (an open one
+//   completes). (System domain): a command only while the crossing is free, never
+//   RC_CMD_NONE.
 module idl_runctl_chk
   import idl_ctm_pkg::*;
 (
@@ -16,6 +18,7 @@ module idl_runctl_chk
   input logic             rc_running_i,     // core running
   input logic             rc_step_o,        // single step
   input rc_state_e        state_q,          // handshake state
+  input logic             dbgen,            // invasive debug enable, synchronized
   input logic [2:0]       ev_send,          // events offered to the synchronizers
   input logic [2:0]       ev_busy,          // event synchronizers busy
   input logic             sys_clk_i,        // system clock
@@ -66,6 +69,14 @@ module idl_runctl_chk
   a_state_resume: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rc_resume_req_o == (state_q == RC_ST_RESUME))
     else $error("idl_runctl_chk: resume request and state disagree");
+
+  a_dbgen_no_halt: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!dbgen && !rc_halt_req_o) |=> !rc_halt_req_o)
+    else $error("idl_runctl_chk: halt request raised with invasive debug disabled");
+
+  a_dbgen_no_resume: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!dbgen && !rc_resume_req_o) |=> !rc_resume_req_o)
+    else $error("idl_runctl_chk: resume request raised with invasive debug disabled");
 
   a_ev_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(ev_send))

@@ -85,6 +85,7 @@ module tb_bte #(
     .msg      (msg_if),
     .flush    (fl_if),
     .regs     (reg_if),
+    .trace_allow_i(1'b1),  // non-invasive debug enabled (doc/auth.rst)
     .idle_o   (idle)
   );
 

@@ -65,6 +65,8 @@ module tb_ite #(
     .msg      (msg_if),
     .flush    (fl_if),
     .regs     (reg_if),
+    .trace_allow_i(1'b1),  // non-invasive debug enabled (doc/auth.rst)
+    .trace_dis_i  (1'b0),
     .idle_o   (idle)
   );
 

@@ -38,6 +38,8 @@ dv/assert/idl_axi_tracker_chk.sv
 dv/assert/idl_bte_chk.sv
 dv/assert/idl_pmu_chk.sv
 dv/assert/idl_jtag_chk.sv
+dv/assert/idl_auth_chk.sv
+dv/assert/idl_dap_lock_chk.sv
 dv/assert/idl_ctm_chk.sv
 dv/assert/idl_runctl_chk.sv
 dv/assert/qch_rules_chk.sv
@@ -54,6 +56,7 @@ dv/assert/bind_trig.sv
 dv/assert/bind_tap.sv
 dv/assert/bind_pmu.sv
 dv/assert/bind_jtag.sv
+dv/assert/bind_auth.sv
 dv/assert/bind_ctm.sv
 dv/assert/bind_pwr.sv
 dv/tb/tb_ctrl_if.sv

@@ -107,8 +107,13 @@ class test_discovery #(
     // Frame 7 (power controller) is built: offsets that are not its registers.
     expect_err(17'h07018, 0);
     expect_err(17'h07FFC, 0);
+    // Frame 11 (debug authentication, AUTH = 1 in both configurations) is built: offsets
+    // that are not its registers (doc/auth.rst, Registers).
+    expect_err(17'h0B028, 0);
+    expect_err(17'h0B04C, 0);
+    expect_err(17'h0BFFC, 0);
     for (int f = 6; f < 16; f++) begin
-      if (f != 6 && f != 7 && f != 8 && f != 9) expect_err(17'(f) << 12, 0);
+      if (f != 6 && f != 7 && f != 8 && f != 9 && f != 11) expect_err(17'(f) << 12, 0);
     end
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
     for (int f = 20 + env.num_taps; f < 24; f++) expect_err(17'(f) << 12, 0);

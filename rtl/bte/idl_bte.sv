@@ -35,6 +35,8 @@ module idl_bte #(
   idl_flush_if.source               flush,      // req pulse, sync level, done pulse
   // registers (frame offsets)
   idl_reg_if.dev                    regs,       // frame 20 + j
+  // non-invasive debug gate (idl_prohib, doc/auth.rst)
+  input  logic                      trace_allow_i, // 0: act as BMODE_OFF, whatever BTE_CTRL
   // power
   output logic                      idle_o      // nothing active, buffered or pending
 );
@@ -57,6 +59,7 @@ module idl_bte #(
   // Register slice (ungated)
   // ---------------------------------------------------------------------------------------
   logic [2:0]          cfg_mode;
+  logic [2:0]          req_mode;   // mode requested of the front end
   logic                cfg_mode_wr;
   logic                cfg_dcap;
   logic [CFG16_W-1:0]  cfg_bound;
@@ -196,6 +199,10 @@ module idl_bte #(
   logic              pop;
   logic              fl_if_done;
 
+  // Non-invasive debug disabled: the front end sees BMODE_OFF (a disable, then an enable with
+  // the register's mode when the gate allows tracing again).
+  assign req_mode = trace_allow_i ? cfg_mode : BMODE_OFF;
+
   idl_bte_front u_front (
     .clk_i        (clk_i),
     .gclk_i       (gclk),
@@ -205,7 +212,7 @@ module idl_bte #(
     .cap_en_i     (cap_en_i),
     .evt          (evt),
     .ts_i         (ts_i),
-    .req_mode_i   (cfg_mode),
+    .req_mode_i   (req_mode),
     .mode_wr_i    (cfg_mode_wr),
     .dcap_i       (cfg_dcap),
     .chan_en_i    (cfg_chan_en),

@@ -7,7 +7,8 @@
 //   interrupt. Halt events spread over the halt group (also from a member's own halt),
 //   resume events over the resume group. Per core, pending halt, resume and step flags feed
 //   the command crossing of idl_runctl, halt first; nothing is sent while the core's quiesce
-//   is granted. A quiesce request is granted or denied once, at its first cycle.
+//   is granted. A quiesce request is granted or denied once, at its first cycle. With the
+//   SoC's invasive debug enable low (synchronized here) every request is dropped.
 // Latency: hit pulse to the command crossing's request register 1 cycle (all parallel logic);
 //   ext_trig_o and irq_o 1 cycle after the channel event; grant or deny 1 cycle after the
 //   request; the run-control events to the system source pass through unregistered.
@@ -50,7 +51,9 @@ module idl_ctm
   output logic [NC-1:0]               q_grant_o,       // quiesce granted
   output logic [NC-1:0]               q_deny_o,        // quiesce denied
   output logic [NC-1:0]               wake_o,          // halt held for quiesced core i
-  output logic                        busy_o           // run control busy on any core
+  output logic                        busy_o,          // run control busy on any core
+  // SoC invasive debug enable (doc/auth.rst)
+  input  logic                        dbgen_i          // auth_dbgen_i (asynchronous)
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : g_check_cores
@@ -213,6 +216,28 @@ module idl_ctm
     end
   end
 
+  // ---- invasive debug gate (doc/auth.rst) -----------------------------------------------
+  // With the enable low every halt, resume and step request is dropped, and the queue is
+  // emptied, so nothing asked for meanwhile is sent when the enable returns.
+  logic          dbgen;       // synchronized enable
+  logic [NC-1:0] halt_evt_g;  // halt_evt, res_evt and step_evt allowed by the enable
+  logic [NC-1:0] res_evt_g;
+  logic [NC-1:0] step_evt_g;
+
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b1)
+  ) u_sync_dbgen (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (dbgen_i),
+    .q_o   (dbgen)
+  );
+
+  assign halt_evt_g = dbgen ? halt_evt : '0;
+  assign res_evt_g  = dbgen ? res_evt : '0;
+  assign step_evt_g = dbgen ? step_evt : '0;
+
   // ---- command queue per core --------------------------------------------------------------
   logic [NC-1:0] halt_pend_q;
   logic [NC-1:0] res_pend_q;
@@ -229,9 +254,11 @@ module idl_ctm
   // unsent resume; a resume and a step of one cycle: the resume.
   always_comb begin
     for (int unsigned i = 0; i < NC; i++) begin
-      want_halt[i] = halt_pend_q[i] || halt_evt[i];
-      want_res[i]  = !halt_evt[i] && ((res_pend_q[i] && !step_evt[i]) || res_evt[i]);
-      want_step[i] = !halt_evt[i] && !res_evt[i] && (step_pend_q[i] || step_evt[i]);
+      want_halt[i] = dbgen && (halt_pend_q[i] || halt_evt_g[i]);
+      want_res[i]  = dbgen && !halt_evt_g[i]
+                     && ((res_pend_q[i] && !step_evt_g[i]) || res_evt_g[i]);
+      want_step[i] = dbgen && !halt_evt_g[i] && !res_evt_g[i]
+                     && (step_pend_q[i] || step_evt_g[i]);
       can_send[i]  = !cmd_busy_i[i] && !grant_q[i];
     end
   end
@@ -274,7 +301,7 @@ module idl_ctm
     for (int unsigned i = 0; i < NC; i++) begin
       rc_busy[i]  = halt_pend_q[i] || res_pend_q[i] || step_pend_q[i] || cmd_busy_i[i]
                     || status_i[i].busy;
-      busy_now[i] = rc_busy[i] || halt_evt[i] || res_evt[i] || step_evt[i];
+      busy_now[i] = rc_busy[i] || halt_evt_g[i] || res_evt_g[i] || step_evt_g[i];
       decide[i]   = pwr_q_req_i[i] && !grant_q[i] && !deny_q[i];
     end
   end

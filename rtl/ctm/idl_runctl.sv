@@ -5,7 +5,8 @@
 //   from the hub arrive through idl_cdc_req_ack into a command register that a newer command
 //   overwrites; comparator hits and the halted, step-done and resumed events cross into the
 //   system domain through idl_sync_pulse (pending flag while busy), the status levels through
-//   idl_sync_2ff.
+//   idl_sync_2ff. With the SoC's invasive debug enable low (its own idl_sync_2ff) no halt
+//   or resume handshake starts and every command is dropped; an open handshake completes.
 // Latency: hub request register to rc_halt_req_o 3 core cycles (2 to 3 to the delivery, then
 //   the output register); hit to hit_o, event to evt_*_o 1 core plus 3 to 4 system cycles
 //   when the synchronizer is free; status 2 to 3 system cycles.
@@ -31,6 +32,7 @@ module idl_runctl
   output logic                      rc_resume_req_o,  // resume request
   input  logic                      rc_running_i,     // core running
   output logic                      rc_step_o,        // with the resume: single step
+  input  logic                      dbgen_i,          // auth_dbgen_i (asynchronous)
   // system domain: clock and reset
   input  logic                      sys_clk_i,        // system clock
   input  logic                      sys_rst_ni,       // system synchronous reset
@@ -88,6 +90,9 @@ module idl_runctl
   // ---------------------------------------------------------------------------------------
   rc_state_e             state_q;
   rc_state_e             state_d;
+  rc_state_e             state_fsm;    // next state of the handshake rules
+  logic                  consume_fsm;  // their consume
+  logic                  dbgen;        // invasive debug enable, synchronized
   rc_cmd_e               cmd_q;        // command register: last command not yet acted on
   rc_cmd_e               cmd_d;
   rc_cmd_e               cmd_cur;      // command register with this cycle's arrival
@@ -127,44 +132,72 @@ module idl_runctl
 
   // ---- handshake state machine ---------------------------------------------------------
   always_comb begin
-    state_d = state_q;
-    consume = 1'b0;
+    state_fsm   = state_q;
+    consume_fsm = 1'b0;
     unique case (state_q)
       RC_ST_RUN: begin
         if (rc_halted_i) begin
-          state_d = RC_ST_HALTED;  // halted by itself; the command is acted on in HALTED
+          state_fsm = RC_ST_HALTED;  // halted by itself; the command is acted on in HALTED
         end else begin
-          consume = cmd_cur != RC_CMD_NONE;  // halt acts; resume and step are dropped
+          consume_fsm = cmd_cur != RC_CMD_NONE;  // halt acts; resume and step are dropped
           if (cmd_cur == RC_CMD_HALT || step_done_ret) begin
-            state_d = RC_ST_HALT;
+            state_fsm = RC_ST_HALT;
           end
         end
       end
       RC_ST_HALT: begin
-        consume = cmd_cur == RC_CMD_HALT;  // merged; resume and step wait for the halt
+        consume_fsm = cmd_cur == RC_CMD_HALT;  // merged; resume and step wait for the halt
         if (rc_halted_i) begin
-          state_d = RC_ST_HALTED;
+          state_fsm = RC_ST_HALTED;
         end
       end
       RC_ST_HALTED: begin
         if (!rc_halted_i) begin
-          state_d = RC_ST_RUN;  // left the halt without a resume request (core reset)
+          state_fsm = RC_ST_RUN;  // left the halt without a resume request (core reset)
         end else if (cmd_cur == RC_CMD_HALT) begin
-          consume = 1'b1;  // already halted
+          consume_fsm = 1'b1;  // already halted
         end else if (cmd_cur != RC_CMD_NONE && ev_idle) begin
-          consume = 1'b1;
-          state_d = RC_ST_RESUME;
+          consume_fsm = 1'b1;
+          state_fsm = RC_ST_RESUME;
         end
       end
       RC_ST_RESUME: begin
         // A halt waits for the resume to complete; resume and step are dropped.
-        consume = (cmd_cur == RC_CMD_RESUME) || (cmd_cur == RC_CMD_STEP);
+        consume_fsm = (cmd_cur == RC_CMD_RESUME) || (cmd_cur == RC_CMD_STEP);
         if (rc_running_i) begin
-          state_d = RC_ST_RUN;
+          state_fsm = RC_ST_RUN;
         end
       end
-      default: state_d = RC_ST_RUN;
+      default: state_fsm = RC_ST_RUN;
     endcase
+  end
+
+  // ---- invasive debug gate (doc/auth.rst) -----------------------------------------------
+  // With the enable low no handshake starts (RUN to HALT, HALTED to RESUME) and every command
+  // is dropped in every state, so none waits for the enable to return; a handshake already
+  // open completes by the rules above (the core protocol has no withdrawal).
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b1)
+  ) u_sync_dbgen (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (dbgen_i),
+    .q_o   (dbgen)
+  );
+
+  always_comb begin
+    state_d = state_fsm;
+    consume = consume_fsm;
+    if (!dbgen) begin
+      consume = cmd_cur != RC_CMD_NONE;
+      if ((state_q == RC_ST_RUN) && (state_fsm == RC_ST_HALT)) begin
+        state_d = RC_ST_RUN;
+      end
+      if ((state_q == RC_ST_HALTED) && (state_fsm == RC_ST_RESUME)) begin
+        state_d = RC_ST_HALTED;
+      end
+    end
   end
 
   assign cmd_d = consume ? RC_CMD_NONE : cmd_cur;
@@ -178,6 +211,8 @@ module idl_runctl
       step_ret_d = '0;
     end else if ((state_d == RC_ST_HALTED) || (state_q == RC_ST_HALTED)) begin
       step_d = 1'b0;  // any halt ends the step; so does leaving the halt without a resume
+    end else if (!dbgen && (state_q == RC_ST_RUN)) begin
+      step_d = 1'b0;  // the step's halt will not be requested: the step is abandoned
     end
     if (step_q) begin
       step_ret_d = ret_sum[STEP_RET_W] ? '1 : ret_sum[STEP_RET_W-1:0];

@@ -33,6 +33,9 @@ module idl_ite #(
   idl_flush_if.source               flush,      // req pulse, sync level, done pulse
   // registers (frame offsets)
   idl_reg_if.dev                    regs,       // frame 16 + i
+  // non-invasive debug gate (idl_prohib, doc/auth.rst)
+  input  logic                      trace_allow_i, // 0: act as disabled, whatever ITE_CTRL.EN
+  input  logic                      trace_dis_i,   // pulse: first cycle with trace_allow_i 0
   // power
   output logic                      idle_o      // nothing buffered, pipeline empty
 );
@@ -67,6 +70,8 @@ module idl_ite #(
   logic               reg_flush_req;
   logic               reg_flush_sync;
   logic               reg_flush_dis;   // pulse: EN cleared, flush with SYNC
+  logic               cfg_en_reg;      // ITE_CTRL.EN
+  logic               reg_flush_dis_w; // pulse: EN cleared by a write
   logic               reg_flush_done;
   logic               reg_flush_wait;
   logic               reg_flush_wr;
@@ -89,14 +94,14 @@ module idl_ite #(
     .reg_ack_o    (regs.ack),
     .reg_rdata_o  (regs.rdata),
     .reg_err_o    (regs.err),
-    .en_o         (cfg_en),
+    .en_o         (cfg_en_reg),
     .sync_period_o(cfg_sync_period),
     .idle_close_o (cfg_idle_close),
     .cg_cycles_o  (cfg_cg_cycles),
     .cg_en_o      (cfg_cg_en),
     .flush_req_o  (reg_flush_req),
     .flush_sync_o (reg_flush_sync),
-    .flush_dis_o  (reg_flush_dis),
+    .flush_dis_o  (reg_flush_dis_w),
     .flush_wait_i (reg_flush_wait),
     .flush_wr_i   (reg_flush_wr),
     .flush_done_i (reg_flush_done),
@@ -105,6 +110,11 @@ module idl_ite #(
     .ovf_msg_i    (ovf_msg),
     .drop_num_i   (drop_num)
   );
+
+  // Non-invasive debug disabled: the encoder acts as disabled by its register, and the fall
+  // requests the disable's flush with SYNC in the cycle the enable reads 0, as a write does.
+  assign cfg_en        = cfg_en_reg && trace_allow_i;
+  assign reg_flush_dis = reg_flush_dis_w || (trace_dis_i && cfg_en_reg);
 
   // ---------------------------------------------------------------------------------------
   // Stage 1 (ungated)

@@ -4,7 +4,8 @@
 // Function: a DPACC scan that captured OK issues its READ or WRITE at Update-DR; the TCK side
 //   holds it (BUSY) and hands it to idl_cdc_req_ack when the cell is free; the system side
 //   registers it, raises bus.req until bus.ack (or answers "refused" itself when dap_en_i is
-//   low), and returns cause and read data through the cell. The power-up request crosses as a
+//   low, "locked" when the authentication level does not allow it, doc/auth.rst), and
+//   returns cause and read data through the cell. The power-up request crosses as a
 //   level (idl_sync_2ff) and returns as the acknowledge.
 // Latency: request into the system domain 2 to 3 system cycles, then 1 to bus.req; response
 //   recorded on the TCK side 4 to 5 TCK edges after the system domain answers.
@@ -18,6 +19,7 @@
 module idl_dap
   import idl_pkg::*;
   import idl_jtag_pkg::*;
+  import idl_auth_pkg::*;
 #(
   parameter logic [IDCODE_W-1:0] IDCODE = IDCODE_DEFAULT  // JEDEC identification
 ) (
@@ -36,6 +38,9 @@ module idl_dap
   idl_reg_if.host               bus,             // debug-access host, AW = APB_ADDR_W
   // frame 9 (system domain)
   input  logic                  dap_en_i,        // DAP_CTRL.EN: operations may access
+  input  auth_level_e           dap_level_i,     // effective authentication level
+  input  logic                  dap_policy_ro_i, // refuse writes to the policy registers
+  output logic                  err_locked_o,    // an operation was refused by the lock
   output logic                  pwrup_req_o,     // power-up request, synchronized
   output logic                  access_o,        // an operation holds the register bus
   output logic                  err_bus_o,       // an operation ended with PSLVERR (pulse)
@@ -101,6 +106,8 @@ module idl_dap
   logic                 bus_req_q;      // bus.req
   logic                 bus_req_d;
   logic                 refuse_q;       // answer "refused" (pulse)
+  logic                 locked_q;       // answer "locked" (pulse)
+  logic                 allow;          // the command arriving is allowed at the level
   logic                 bus_done;       // bus.ack of the access
   dp_cause_e            sys_cause;
   logic [DP_DATA_W-1:0] sys_rdata;
@@ -320,11 +327,37 @@ module idl_dap
 
   assign bus_done = bus_req_q & bus.ack;
 
+  // Authentication check (doc/auth.rst) on the command as it arrives: frame and offset bits
+  // of the word address, the write flag and the level register only.
+  localparam int unsigned BLK_W = FRAME_OFS_W - POLICY_OFS_LSB;  // offset bits [11:6]
+
+  logic                   cmd_we;
+  logic [FRAME_IDX_W-1:0] cmd_frame;      // byte address [16:12]
+  logic [BLK_W-1:0]       cmd_blk;        // byte address [11:6]
+  logic                   cmd_policy_wr;  // a write to frame 11 offsets 0x040 to 0x07C
+
+  assign cmd_we        = dst_req_data[REQ_W-1];
+  assign cmd_frame     = dst_req_data[REQ_W-2-:FRAME_IDX_W];
+  assign cmd_blk       = dst_req_data[DP_DATA_W+POLICY_OFS_LSB-2+:BLK_W];
+  assign cmd_policy_wr = dap_policy_ro_i && cmd_we && (cmd_frame == FRAME_IDX_W'(FRAME_AUTH))
+                         && (cmd_blk == AOFS_POLICY_BASE[FRAME_OFS_W-1:POLICY_OFS_LSB]);
+
+  always_comb begin
+    unique case (dap_level_i)
+      LVL_INV:    allow = !cmd_policy_wr;
+      LVL_NONINV: allow = !cmd_policy_wr && !(cmd_we && (cmd_frame == FRAME_IDX_W'(FRAME_CTM)));
+      default: begin
+        allow = !cmd_policy_wr && ((cmd_frame == FRAME_IDX_W'(FRAME_ID))
+                                   || (cmd_frame == FRAME_IDX_W'(FRAME_AUTH)));
+      end
+    endcase
+  end
+
   always_comb begin
     bus_req_d = bus_req_q;
     if (bus_done) begin
       bus_req_d = 1'b0;
-    end else if (dst_req && dap_en_i) begin
+    end else if (dst_req && dap_en_i && allow) begin
       bus_req_d = 1'b1;
     end
   end
@@ -333,9 +366,11 @@ module idl_dap
     if (!sys_rst_ni) begin
       bus_req_q <= 1'b0;
       refuse_q  <= 1'b0;
+      locked_q  <= 1'b0;
     end else begin
       bus_req_q <= bus_req_d;
       refuse_q  <= dst_req & ~dap_en_i;
+      locked_q  <= dst_req & dap_en_i & ~allow;
     end
   end
 
@@ -349,18 +384,21 @@ module idl_dap
     sys_cause = DP_CAUSE_NONE;
     if (refuse_q) begin
       sys_cause = DP_CAUSE_REFUSED;
+    end else if (locked_q) begin
+      sys_cause = DP_CAUSE_LOCKED;
     end else if (bus.err) begin
       sys_cause = DP_CAUSE_BUSERR;
     end
   end
 
   assign sys_rdata    = (bus_done && !bus.err && !sys_we_q) ? bus.rdata : '0;
-  assign dst_rsp      = bus_done | refuse_q;
+  assign dst_rsp      = bus_done | refuse_q | locked_q;
   assign dst_rsp_data = {sys_cause, sys_rdata};
 
   assign access_o      = bus_req_q;
   assign err_bus_o     = bus_done & bus.err;
   assign err_refused_o = refuse_q;
+  assign err_locked_o  = locked_q;
   assign err_addr_o    = {sys_addr_q, 2'b00};
   assign err_we_o      = sys_we_q;
 

@@ -1,7 +1,8 @@
 // idl_dap_regs: register frame 9, status and control of the debug-access port (system
 //   domain, doc/jtag.rst "Register frame 9").
 // Function: DAP_CTRL (EN, write-once LOCK), DAP_STATUS (power-up request, access in
-//   progress), DAP_ERR (W1C: bus error, refused) and DAP_ERR_ADDR (last failing operation).
+//   progress), DAP_ERR (W1C: bus error, refused, locked) and DAP_ERR_ADDR (last failing
+//   operation).
 // Latency: the register bus answers one cycle after req rises; an error pulse of idl_dap
 //   shows in DAP_ERR and DAP_ERR_ADDR from the next cycle.
 // Handshakes: regs is the frame's register bus (idl_reg_if.dev, AW = FRAME_OFS_W). Byte
@@ -21,6 +22,7 @@ module idl_dap_regs
   input  logic                  access_i,       // an operation holds the register bus
   input  logic                  err_bus_i,      // an operation ended with PSLVERR (pulse)
   input  logic                  err_refused_i,  // an operation was refused (pulse)
+  input  logic                  err_locked_i,   // refused by the authentication lock (pulse)
   input  logic [APB_ADDR_W-1:0] err_addr_i,     // byte address of that operation
   input  logic                  err_we_i        // that operation was a write
 );
@@ -36,7 +38,8 @@ module idl_dap_regs
   localparam int unsigned STATUS_ACCESS = 1;
   localparam int unsigned ERR_BUS = 0;
   localparam int unsigned ERR_REFUSED = 1;
-  localparam int unsigned ERR_W = 2;
+  localparam int unsigned ERR_LOCKED = 2;
+  localparam int unsigned ERR_W = 3;
   localparam int unsigned ERR_ADDR_WE = 31;
 
   logic                  acc_q;         // ack register
@@ -104,6 +107,7 @@ module idl_dap_regs
     err_set              = '0;
     err_set[ERR_BUS]     = err_bus_i;
     err_set[ERR_REFUSED] = err_refused_i;
+    err_set[ERR_LOCKED]  = err_locked_i;
   end
   assign err_clr = (wr_stb && regs.addr == OFS_ERR && regs.wstrb[0]) ?
       regs.wdata[ERR_W-1:0] : '0;
@@ -122,7 +126,7 @@ module idl_dap_regs
       en_q       <= en_d;
       lock_q     <= lock_d;
       err_stat_q <= err_stat_d;
-      if (err_bus_i || err_refused_i) begin
+      if (err_bus_i || err_refused_i || err_locked_i) begin
         err_addr_q <= err_addr_i;
         err_we_q   <= err_we_i;
       end

@@ -78,7 +78,8 @@ package idl_jtag_pkg;
   typedef enum logic [DP_CAUSE_W-1:0] {
     DP_CAUSE_NONE    = 2'd0,
     DP_CAUSE_BUSERR  = 2'd1,  // PSLVERR: unmapped frame or offset, bridge time-out
-    DP_CAUSE_REFUSED = 2'd2   // DAP_CTRL.EN was 0: no access made
+    DP_CAUSE_REFUSED = 2'd2,  // DAP_CTRL.EN was 0: no access made
+    DP_CAUSE_LOCKED  = 2'd3   // not allowed at the authentication level: no access made
   } dp_cause_e;
 
   // ---------------------------------------------------------------------------------------

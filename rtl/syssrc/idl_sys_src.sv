@@ -35,6 +35,8 @@ module idl_sys_src
   // messages to the packetizer, flush from the funnel
   idl_msg_if.src                  msg,
   idl_flush_if.source             flush,
+  // non-invasive debug gate (idl_prohib, doc/auth.rst)
+  input  logic                    trace_allow_i, // 0: act as disabled, whatever SYS_CTRL.EN
   // status
   output logic                    idle_o         // queue empty, nothing pending
 );
@@ -49,7 +51,8 @@ module idl_sys_src
   end
 
   // ---- registers -----------------------------------------------------------------------
-  logic                    en;
+  logic                    en;           // effective enable
+  logic                    en_reg;       // SYS_CTRL.EN
   logic [SPER_W-1:0]       sync_period;
   logic                    stim;
   logic [STIM_LEN_W-1:0]   stim_len;
@@ -68,7 +71,7 @@ module idl_sys_src
     .reg_ack_o    (regs.ack),
     .reg_rdata_o  (regs.rdata),
     .reg_err_o    (regs.err),
-    .en_o         (en),
+    .en_o         (en_reg),
     .sync_period_o(sync_period),
     .stim_o       (stim),
     .stim_len_o   (stim_len),
@@ -77,6 +80,10 @@ module idl_sys_src
     .drop_num_i   (drop_num),
     .idle_i       (idle_o)
   );
+
+  // Non-invasive debug disabled: the source acts as disabled by SYS_CTRL.EN; its starting
+  // SYNC follows when the gate allows tracing again.
+  assign en = en_reg && trace_allow_i;
 
   // ---- SYNC timing: enable and period ----------------------------------------------------
   logic              en_q;        // EN of the previous cycle

@@ -28,6 +28,8 @@ module idl_core_trace
   input  logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0]  rt_cause_i,     // trap cause
   // register frame of the encoder (core domain, from its register bridge)
   idl_reg_if.dev                                regs,           // AW = FRAME_OFS_W
+  // SoC non-invasive debug enable (asynchronous, doc/auth.rst)
+  input  logic                                  niden_i,        // auth_niden_i
   // status (core domain)
   output logic                                  idle_o,         // encoder and packetizer idle
   // trace domain
@@ -46,12 +48,16 @@ module idl_core_trace
 );
 
   idl_retire_if #(.RETIRE_WIDTH(RETIRE_WIDTH)) retire ();
-  idl_msg_if msg ();
+  idl_msg_if enc_msg ();  // encoder to the non-invasive debug gate
+  idl_msg_if msg ();  // gate to the source link
   idl_flush_if flush ();
 
   logic [TS_W-1:0] ts;         // timestamp in the core domain
   logic            ite_idle;
   logic            pktz_idle;   // packetizer of the source link idle
+  logic            trace_allow; // the gate allows tracing
+  logic            trace_dis;   // pulse: tracing stopped by the gate
+  logic            prohib_idle; // the gate owes no PKT_PROHIBITED
 
   // ---- retirement ingress --------------------------------------------------------------
   always_comb begin
@@ -83,10 +89,26 @@ module idl_core_trace
     .cg_force_i(cg_force_i),
     .retire    (retire),
     .ts_i      (ts),
-    .msg       (msg),
+    .msg       (enc_msg),
     .flush     (flush),
     .regs      (regs),
+    .trace_allow_i(trace_allow),
+    .trace_dis_i  (trace_dis),
     .idle_o    (ite_idle)
+  );
+
+  // ---- non-invasive debug gate (doc/auth.rst) --------------------------------------------
+  idl_prohib u_prohib (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .niden_i   (niden_i),
+    .ts_i      (ts),
+    .allow_o   (trace_allow),
+    .dis_o     (trace_dis),
+    .src_idle_i(ite_idle),
+    .in        (enc_msg),
+    .out       (msg),
+    .idle_o    (prohib_idle)
   );
 
   idl_src_link #(
@@ -110,6 +132,6 @@ module idl_core_trace
     .fifo_marker_o(fifo_marker_o)
   );
 
-  assign idle_o = ite_idle && pktz_idle;
+  assign idle_o = ite_idle && pktz_idle && prohib_idle;
 
 endmodule

@@ -274,6 +274,7 @@ module idl_dts
       NUM_SYS_FRAMES'((1 << SYSF_MSINK) | (1 << SYSF_TRIG) | (1 << SYSF_SYSSRC) | (1 << SYSF_DAP)
                       | (1 << SYSF_PWR)
                       | (1 << SYSF_CTM)
+                      | (1 << SYSF_AUTH)
                       | (((1 << NT) - 1) << SYSF_BTE0)    // bus encoders of the taps
   | (((1 << NT) - 1) << SYSF_PMU0));  // monitors of the taps
 
@@ -456,6 +457,35 @@ module idl_dts
     .idle_o      (sink_idle)
   );
 
+  // ---- SoC debug authentication inputs (doc/auth.rst) -----------------------------------
+  // SoC authentication inputs: enabled and not required (first-release behaviour) until the
+  // top level carries them.
+  logic         auth_dbgen;     // invasive debug enable
+  logic         auth_niden;     // non-invasive debug enable
+  logic         auth_required;  // authentication required (strap)
+  logic [127:0] auth_key;       // device key
+  logic         rng_valid;
+  logic         rng_ready;
+  logic [63:0]  rng_data;
+  logic [2:0]   auth_sys_sync;  // {required, dbgen, niden} in the system domain
+
+  assign auth_dbgen    = 1'b1;
+  assign auth_niden    = 1'b1;
+  assign auth_required = 1'b0;
+  assign auth_key      = '0;
+  assign rng_valid     = 1'b0;
+  assign rng_data      = '0;
+
+  idl_sync_2ff #(
+    .W        (3),
+    .RESET_VAL(3'b111)
+  ) u_sync_auth (
+    .clk_i (sys_gclk),
+    .rst_ni(sys_rst_n),
+    .d_i   ({auth_required, auth_dbgen, auth_niden}),
+    .q_o   (auth_sys_sync)
+  );
+
   // ---- core domains --------------------------------------------------------------------
   for (genvar i = 0; i < NC; i++) begin : g_core
     idl_core_trace #(
@@ -473,6 +503,7 @@ module idl_dts
       .rt_priv_i    (rt_priv_i[i]),
       .rt_cause_i   (rt_cause_i[i]),
       .regs         (core_regs[i]),
+      .niden_i      (auth_niden),
       .idle_o       (core_idle[i]),
       .trace_clk_i  (trace_gclk),
       .trace_rst_ni (trace_rst_n),
@@ -580,6 +611,7 @@ module idl_dts
       .mon_win_hit_o (mon_evt[4*j+:NUM_WIN]),
       .mon_lat_over_o(mon_evt[4*j+3]),
       .mon_cnt_ovf_o (mon_cnt_ovf[j]),
+      .niden_i      (auth_niden),
       .idle_o       (tap_idle[j]),
       .trace_clk_i  (trace_gclk),
       .trace_rst_ni (trace_rst_n),
@@ -828,6 +860,7 @@ module idl_dts
     .trig_state_i (trig_state),
     .rc_halted_i  (ctm_halted_evt),
     .rc_resumed_i (ctm_resumed_evt),
+    .niden_i      (auth_niden),
     .idle_o       (sys_src_idle),
     .trace_clk_i  (trace_gclk),
     .trace_rst_ni (trace_rst_n),
@@ -851,6 +884,31 @@ module idl_dts
   logic                  dap_err_refused;
   logic [APB_ADDR_W-1:0] dap_err_addr;
   logic                  dap_err_we;
+  logic                  dap_err_locked;  // an operation refused by the authentication lock
+  idl_auth_pkg::auth_level_e dap_level;   // effective authentication level
+  logic                  dap_policy_ro;   // debug-access policy writes refused
+
+  // ---- debug authentication (frame 11, system domain; doc/auth.rst) --------------------
+  idl_auth #(
+    .DEVICE_ID(JTAG_IDCODE)
+  ) u_auth (
+    .clk_i          (sys_gclk),
+    .rst_ni         (sys_rst_n),
+    .regs           (sys_regs[SYSF_AUTH]),
+    .required_i     (auth_sys_sync[2]),
+    .dbgen_i        (auth_sys_sync[1]),
+    .niden_i        (auth_sys_sync[0]),
+    .auth_key_i     (auth_key),
+    .rng_valid_i    (rng_valid),
+    .rng_ready_o    (rng_ready),
+    .rng_data_i     (rng_data),
+    .dap_level_o    (dap_level),
+    .dap_policy_ro_o(dap_policy_ro),
+    .dap_locked_i   (dap_err_locked)
+  );
+
+  logic unused_rng_ready;
+  assign unused_rng_ready = rng_ready;
 
   idl_dap #(
     .IDCODE(JTAG_IDCODE)
@@ -867,6 +925,9 @@ module idl_dts
     .sys_rst_ni    (sys_rst_n),
     .bus           (dap_bus),
     .dap_en_i      (dap_en),
+    .dap_level_i   (dap_level),
+    .dap_policy_ro_i(dap_policy_ro),
+    .err_locked_o  (dap_err_locked),
     .pwrup_req_o   (dap_pwrup_req),
     .access_o      (dap_access),
     .err_bus_o     (dap_err_bus),
@@ -884,6 +945,7 @@ module idl_dts
     .access_i     (dap_access),
     .err_bus_i    (dap_err_bus),
     .err_refused_i(dap_err_refused),
+    .err_locked_i (dap_err_locked),
     .err_addr_i   (dap_err_addr),
     .err_we_i     (dap_err_we)
   );
@@ -923,6 +985,7 @@ module idl_dts
       .rc_resume_req_o(rc_resume_req_o[i]),
       .rc_running_i   (rc_running_i[i]),
       .rc_step_o      (rc_step_o[i]),
+      .dbgen_i        (auth_dbgen),
       .sys_clk_i      (sys_gclk),
       .sys_rst_ni     (sys_rst_n),
       .cmd_valid_i    (rc_cmd_valid[i]),
@@ -963,7 +1026,8 @@ module idl_dts
     .q_grant_o     (ctm_q_grant),
     .q_deny_o      (ctm_q_deny),
     .wake_o        (ctm_wake),
-    .busy_o        (ctm_busy)
+    .busy_o        (ctm_busy),
+    .dbgen_i       (auth_dbgen)
   );
 
   // ---- power and clock controller ------------------------------------------------------

@@ -25,6 +25,7 @@ module idl_sys_trace
   input  logic [TST_W-1:0]      trig_state_i,   // {triggered, armed, state}
   input  logic [NUM_CORES-1:0]  rc_halted_i,    // pulse: core i halted
   input  logic [NUM_CORES-1:0]  rc_resumed_i,   // pulse: core i resumed
+  input  logic                  niden_i,        // auth_niden_i (asynchronous, doc/auth.rst)
   output logic                  idle_o,         // source and packetizer idle
   // trace domain
   input  logic                  trace_clk_i,    // trace clock
@@ -40,11 +41,18 @@ module idl_sys_trace
   output logic                  fifo_marker_o   // flush marker
 );
 
-  idl_msg_if msg ();
+  idl_msg_if enc_msg ();  // source to the non-invasive debug gate
+  idl_msg_if msg ();  // gate to the source link
   idl_flush_if flush ();
 
   logic src_idle;
   logic pktz_idle;  // packetizer of the source link idle
+  logic trace_allow;  // the gate allows tracing
+  logic trace_dis;    // pulse: tracing stopped by the gate (the source needs no flush)
+  logic prohib_idle;  // the gate owes no PKT_PROHIBITED
+  logic unused_dis;
+
+  assign unused_dis = trace_dis;
 
   // ---- source and source link ----------------------------------------------------------
   idl_sys_src #(
@@ -61,9 +69,24 @@ module idl_sys_trace
     .rc_halted_i (rc_halted_i),
     .rc_resumed_i(rc_resumed_i),
     .ts_i        (ts_i),
-    .msg         (msg),
+    .msg         (enc_msg),
     .flush       (flush),
+    .trace_allow_i(trace_allow),
     .idle_o      (src_idle)
+  );
+
+  // ---- non-invasive debug gate (doc/auth.rst) --------------------------------------------
+  idl_prohib u_prohib (
+    .clk_i     (sys_clk_i),
+    .rst_ni    (sys_rst_ni),
+    .niden_i   (niden_i),
+    .ts_i      (ts_i),
+    .allow_o   (trace_allow),
+    .dis_o     (trace_dis),
+    .src_idle_i(src_idle),
+    .in        (enc_msg),
+    .out       (msg),
+    .idle_o    (prohib_idle)
   );
 
   idl_src_link #(
@@ -87,6 +110,6 @@ module idl_sys_trace
     .fifo_marker_o(fifo_marker_o)
   );
 
-  assign idle_o = src_idle && pktz_idle;
+  assign idle_o = src_idle && pktz_idle && prohib_idle;
 
 endmodule

@@ -37,6 +37,7 @@ module idl_tap_trace
   output logic [NUM_WIN-1:0]    mon_win_hit_o,  // monitor pulse: address handshake in window
   output logic                  mon_lat_over_o, // monitor pulse: latency above its threshold
   output logic                  mon_cnt_ovf_o,  // monitor pulse: a counter overflowed
+  input  logic                  niden_i,        // auth_niden_i (asynchronous, doc/auth.rst)
   output logic                  idle_o,         // encoder, packetizer and monitor idle
   // trace domain
   input  logic                  trace_clk_i,    // trace clock
@@ -54,7 +55,8 @@ module idl_tap_trace
 
   idl_axi_if cap ();
   idl_axi_evt_if evt ();
-  idl_msg_if msg ();
+  idl_msg_if enc_msg ();  // encoder to the non-invasive debug gate
+  idl_msg_if msg ();  // gate to the source link
   idl_flush_if flush ();
 
   logic cap_req;    // the encoder needs the capture
@@ -63,6 +65,12 @@ module idl_tap_trace
   logic bte_idle;
   logic pmu_idle;   // monitor neither enabled nor running
   logic pktz_idle;  // packetizer of the source link idle
+  logic trace_allow;  // the gate allows tracing
+  logic trace_dis;    // pulse: tracing stopped by the gate (the encoder needs no flush)
+  logic prohib_idle;  // the gate owes no PKT_PROHIBITED
+  logic unused_dis;
+
+  assign unused_dis = trace_dis;
 
   // ---- capture and tracker -------------------------------------------------------------
   // The capture runs while the encoder asks for it or the monitor is enabled or running
@@ -117,10 +125,25 @@ module idl_tap_trace
     .cap_en_o  (cap_req),
     .evt       (evt),
     .ts_i      (ts_i),
-    .msg       (msg),
+    .msg       (enc_msg),
     .flush     (flush),
     .regs      (regs),
+    .trace_allow_i(trace_allow),
     .idle_o    (bte_idle)
+  );
+
+  // ---- non-invasive debug gate (doc/auth.rst) --------------------------------------------
+  idl_prohib u_prohib (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .niden_i   (niden_i),
+    .ts_i      (ts_i),
+    .allow_o   (trace_allow),
+    .dis_o     (trace_dis),
+    .src_idle_i(bte_idle),
+    .in        (enc_msg),
+    .out       (msg),
+    .idle_o    (prohib_idle)
   );
 
   idl_src_link #(
@@ -144,7 +167,7 @@ module idl_tap_trace
     .fifo_marker_o(fifo_marker_o)
   );
 
-  assign idle_o = bte_idle && pktz_idle && pmu_idle;
+  assign idle_o = bte_idle && pktz_idle && pmu_idle && prohib_idle;
 
   // ---- events out ----------------------------------------------------------------------
   assign evt_o.rd_start_valid   = evt.rd_start_valid;
