@@ -584,3 +584,103 @@ idl_status_t idl_ts_read(idl_dev_t *dev, uint64_t *ts)
   *ts = ((uint64_t)IDL_GET(IDL_TS_VALUE_HI_VALUE, hi) << 32) | lo;
   return IDL_OK;
 }
+
+/* ------------------------------------------------------------------------------------------
+ * Debug authentication (frame 11)
+ * ---------------------------------------------------------------------------------------- */
+#define AUTH_REG(ofs) ((uint32_t)IDL_REG_ADDR(IDL_FRAME_AUTH, (ofs)))
+
+idl_status_t idl_auth_status(idl_dev_t *dev, uint32_t *status)
+{
+  if (!dev_ok(dev) || (status == NULL)) {
+    return IDL_ERR_PARAM;
+  }
+  return rd(dev, AUTH_REG(IDL_AUTH_STATUS), status);
+}
+
+void idl_auth_message(uint64_t nonce, uint32_t devid, uint32_t level,
+                      uint8_t msg[IDL_AUTH_MSG_BYTES])
+{
+  unsigned i;
+  for (i = 0u; i < 8u; i++) {
+    msg[i] = (uint8_t)((nonce >> (8u * i)) & 0xFFu);
+  }
+  for (i = 0u; i < 4u; i++) {
+    msg[8u + i] = (uint8_t)((devid >> (8u * i)) & 0xFFu);
+  }
+  msg[12] = (uint8_t)(level & 0xFFu);
+}
+
+idl_status_t idl_auth_challenge(idl_dev_t *dev, uint32_t max_polls, uint64_t *nonce)
+{
+  uint32_t st;
+  uint32_t lo;
+  uint32_t hi;
+  if (!dev_ok(dev) || (nonce == NULL)) {
+    return IDL_ERR_PARAM;
+  }
+  TRY(wr(dev, AUTH_REG(IDL_AUTH_CMD), IDL_AUTH_CMD_CHALLENGE_MASK));
+  TRY(rd(dev, AUTH_REG(IDL_AUTH_STATUS), &st));
+  if ((st & IDL_AUTH_STATUS_CMD_ERR_MASK) != 0u) {
+    return ((st & IDL_AUTH_STATUS_LOCKOUT_MASK) != 0u) ? IDL_ERR_LOCKOUT : IDL_ERR_REFUSED;
+  }
+  /* No challenge without a fresh random value: RNG_WAIT until the RNG delivers one. */
+  TRY(poll(dev, AUTH_REG(IDL_AUTH_STATUS), IDL_AUTH_STATUS_NONCE_VALID_MASK,
+           IDL_AUTH_STATUS_NONCE_VALID_MASK, polls_or_default(dev, max_polls)));
+  TRY(rd(dev, AUTH_REG(IDL_AUTH_NONCE_LO), &lo));
+  TRY(rd(dev, AUTH_REG(IDL_AUTH_NONCE_HI), &hi));
+  *nonce = ((uint64_t)hi << 32) | lo;
+  return IDL_OK;
+}
+
+idl_status_t idl_auth_submit(idl_dev_t *dev, uint64_t response, uint32_t level,
+                             uint32_t max_polls)
+{
+  uint32_t st;
+  if (!dev_ok(dev) || ((level != IDL_AUTH_LEVEL_NONINV) && (level != IDL_AUTH_LEVEL_INV))) {
+    return IDL_ERR_PARAM;
+  }
+  TRY(wr(dev, AUTH_REG(IDL_AUTH_RESP_LO), (uint32_t)(response & 0xFFFFFFFFu)));
+  TRY(wr(dev, AUTH_REG(IDL_AUTH_RESP_HI), (uint32_t)(response >> 32)));
+  TRY(wr(dev, AUTH_REG(IDL_AUTH_CMD),
+         IDL_AUTH_CMD_SUBMIT_MASK | IDL_PREP(IDL_AUTH_CMD_LEVEL, level)));
+  TRY(rd(dev, AUTH_REG(IDL_AUTH_STATUS), &st));
+  if ((st & IDL_AUTH_STATUS_CMD_ERR_MASK) != 0u) {
+    return ((st & IDL_AUTH_STATUS_LOCKOUT_MASK) != 0u) ? IDL_ERR_LOCKOUT : IDL_ERR_REFUSED;
+  }
+  TRY(poll(dev, AUTH_REG(IDL_AUTH_STATUS), IDL_AUTH_STATUS_BUSY_MASK, 0u,
+           polls_or_default(dev, max_polls)));
+  TRY(rd(dev, AUTH_REG(IDL_AUTH_STATUS), &st));
+  if ((IDL_GET(IDL_AUTH_STATUS_RESULT, st) == IDL_AUTH_RESULT_OK)
+      && (IDL_GET(IDL_AUTH_STATUS_LEVEL, st) == level)) {
+    return IDL_OK;
+  }
+  return IDL_ERR_AUTH;
+}
+
+idl_status_t idl_auth_unlock(idl_dev_t *dev, uint32_t level, idl_auth_resp_fn resp_fn,
+                             void *ctx, uint32_t max_polls)
+{
+  uint64_t nonce;
+  uint64_t response;
+  uint32_t devid;
+  uint8_t  msg[IDL_AUTH_MSG_BYTES];
+  if (!dev_ok(dev) || (resp_fn == NULL)) {
+    return IDL_ERR_PARAM;
+  }
+  TRY(rd(dev, AUTH_REG(IDL_AUTH_DEVID), &devid));
+  TRY(idl_auth_challenge(dev, max_polls, &nonce));
+  idl_auth_message(nonce, devid, level, msg);
+  if (resp_fn(ctx, msg, &response) != 0) {
+    return IDL_ERR_AUTH;
+  }
+  return idl_auth_submit(dev, response, level, max_polls);
+}
+
+idl_status_t idl_auth_relock(idl_dev_t *dev)
+{
+  if (!dev_ok(dev)) {
+    return IDL_ERR_PARAM;
+  }
+  return wr(dev, AUTH_REG(IDL_AUTH_CMD), IDL_AUTH_CMD_RELOCK_MASK);
+}

@@ -35,7 +35,10 @@ typedef enum {
   IDL_ERR_TIMEOUT    = -7,   /* a bounded poll ran out */
   IDL_ERR_BUSY       = -8,   /* the sink is still capturing */
   IDL_ERR_STATE      = -9,   /* the sink is not enabled, so there is nothing to stop */
-  IDL_ERR_NOSPACE    = -10   /* the caller's buffer is too small */
+  IDL_ERR_NOSPACE    = -10,  /* the caller's buffer is too small */
+  IDL_ERR_REFUSED    = -11,  /* authentication: the command was refused (CMD_ERR) */
+  IDL_ERR_LOCKOUT    = -12,  /* authentication: the lock-out delay runs */
+  IDL_ERR_AUTH       = -13   /* authentication: the response did not match */
 } idl_status_t;
 
 /*
@@ -148,6 +151,33 @@ idl_status_t idl_sink_read(idl_dev_t *dev, uint32_t *buf, size_t buf_len32,
 
 /* Timestamp: reads TS_VALUE_LO, then TS_VALUE_HI (captured by that read) */
 idl_status_t idl_ts_read(idl_dev_t *dev, uint64_t *ts);
+
+/*
+ * Debug authentication (frame 11, doc/auth.rst). These functions need no idl_probe(): a
+ * locked debug-access path reaches only frames 0 and 11. The driver never holds the key: the
+ * response comes from the caller's function (a key server, a secure element), given the 13
+ * message bytes; it returns 0 and the SipHash-2-4 value of the message under the device key,
+ * as the little-endian 64-bit integer of the 8 output bytes, or nonzero to give up.
+ */
+typedef int (*idl_auth_resp_fn)(void *ctx, const uint8_t msg[IDL_AUTH_MSG_BYTES],
+                                uint64_t *response);
+
+/* AUTH_STATUS, raw */
+idl_status_t idl_auth_status(idl_dev_t *dev, uint32_t *status);
+/* Builds the message {nonce, device ID, level} of doc/auth.rst, bytes 0 to 12 */
+void idl_auth_message(uint64_t nonce, uint32_t devid, uint32_t level,
+                      uint8_t msg[IDL_AUTH_MSG_BYTES]);
+/* Requests a challenge and waits (bounded) for the nonce */
+idl_status_t idl_auth_challenge(idl_dev_t *dev, uint32_t max_polls, uint64_t *nonce);
+/* Writes the response and SUBMIT with the level, waits for the outcome: IDL_OK on success,
+ * IDL_ERR_AUTH on failure, IDL_ERR_REFUSED or IDL_ERR_LOCKOUT when not accepted */
+idl_status_t idl_auth_submit(idl_dev_t *dev, uint64_t response, uint32_t level,
+                             uint32_t max_polls);
+/* The whole unlock sequence: challenge, message, the caller's response, submission */
+idl_status_t idl_auth_unlock(idl_dev_t *dev, uint32_t level, idl_auth_resp_fn resp_fn,
+                             void *ctx, uint32_t max_polls);
+/* Returns the debug-access path to locked */
+idl_status_t idl_auth_relock(idl_dev_t *dev);
 
 #ifdef __cplusplus
 }

@@ -41,6 +41,7 @@
 #define IDL_FRAME_PWR         7u    /* power and clock controller (system) */
 #define IDL_FRAME_SYSSRC      8u    /* system message source (system) */
 #define IDL_FRAME_DAP         9u    /* debug access port status (system) */
+#define IDL_FRAME_AUTH        11u   /* debug authentication (system), doc/auth.rst */
 #define IDL_FRAME_ITE0        16u   /* instruction trace encoder of core i: 16 + i */
 #define IDL_FRAME_BTE0        20u   /* bus trace encoder of tap j: 20 + j */
 #define IDL_FRAME_PMU0        24u   /* performance monitor of tap j: 24 + j */
@@ -583,11 +584,72 @@
 #define IDL_DAP_ERR_BUSERR_MASK         0x00000001u
 #define IDL_DAP_ERR_REFUSED_SHIFT       1u      /* an operation was refused (EN 0) */
 #define IDL_DAP_ERR_REFUSED_MASK        0x00000002u
+#define IDL_DAP_ERR_LOCKED_SHIFT        2u      /* refused by the authentication lock */
+#define IDL_DAP_ERR_LOCKED_MASK         0x00000004u
 #define IDL_DAP_ERR_ADDR      0x00Cu   /* RO */
 #define IDL_DAP_ERR_ADDR_ADDR_SHIFT     0u      /* byte address of the last failed access */
 #define IDL_DAP_ERR_ADDR_ADDR_MASK      0x0001FFFFu
 #define IDL_DAP_ERR_ADDR_WRITE_SHIFT    31u
 #define IDL_DAP_ERR_ADDR_WRITE_MASK     0x80000000u
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 11: debug authentication (system domain, doc/auth.rst)
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_AUTH_STATUS       0x000u   /* RO */
+#define IDL_AUTH_STATUS_LEVEL_SHIFT       0u    /* access level of the debug-access path */
+#define IDL_AUTH_STATUS_LEVEL_MASK        0x00000003u
+#define IDL_AUTH_STATUS_REQUIRED_SHIFT    2u    /* auth_required_i, synchronized */
+#define IDL_AUTH_STATUS_REQUIRED_MASK     0x00000004u
+#define IDL_AUTH_STATUS_DBGEN_SHIFT       3u    /* auth_dbgen_i, synchronized */
+#define IDL_AUTH_STATUS_DBGEN_MASK        0x00000008u
+#define IDL_AUTH_STATUS_NIDEN_SHIFT       4u    /* auth_niden_i, synchronized */
+#define IDL_AUTH_STATUS_NIDEN_MASK        0x00000010u
+#define IDL_AUTH_STATUS_NONCE_VALID_SHIFT 5u    /* a challenge is open */
+#define IDL_AUTH_STATUS_NONCE_VALID_MASK  0x00000020u
+#define IDL_AUTH_STATUS_RNG_WAIT_SHIFT    6u    /* waiting for a fresh random value */
+#define IDL_AUTH_STATUS_RNG_WAIT_MASK     0x00000040u
+#define IDL_AUTH_STATUS_BUSY_SHIFT        7u    /* a response is being checked */
+#define IDL_AUTH_STATUS_BUSY_MASK         0x00000080u
+#define IDL_AUTH_STATUS_LOCKOUT_SHIFT     8u    /* lock-out delay running */
+#define IDL_AUTH_STATUS_LOCKOUT_MASK      0x00000100u
+#define IDL_AUTH_STATUS_RESULT_SHIFT      9u    /* IDL_AUTH_RESULT_* */
+#define IDL_AUTH_STATUS_RESULT_MASK       0x00000600u
+#define IDL_AUTH_STATUS_CMD_ERR_SHIFT     11u   /* the last command was refused */
+#define IDL_AUTH_STATUS_CMD_ERR_MASK      0x00000800u
+#define IDL_AUTH_STATUS_RNG_REPEAT_SHIFT  12u   /* the RNG repeated a value (sticky) */
+#define IDL_AUTH_STATUS_RNG_REPEAT_MASK   0x00001000u
+#define IDL_AUTH_CMD          0x004u   /* WO */
+#define IDL_AUTH_CMD_CHALLENGE_SHIFT      0u
+#define IDL_AUTH_CMD_CHALLENGE_MASK       0x00000001u
+#define IDL_AUTH_CMD_SUBMIT_SHIFT         1u
+#define IDL_AUTH_CMD_SUBMIT_MASK          0x00000002u
+#define IDL_AUTH_CMD_RELOCK_SHIFT         2u
+#define IDL_AUTH_CMD_RELOCK_MASK          0x00000004u
+#define IDL_AUTH_CMD_LEVEL_SHIFT          4u    /* level requested by SUBMIT */
+#define IDL_AUTH_CMD_LEVEL_MASK           0x00000030u
+#define IDL_AUTH_NONCE_LO     0x008u   /* RO: nonce [31:0], 0 without a challenge */
+#define IDL_AUTH_NONCE_HI     0x00Cu   /* RO: nonce [63:32] */
+#define IDL_AUTH_RESP_LO      0x010u   /* WO: response [31:0] */
+#define IDL_AUTH_RESP_HI      0x014u   /* WO: response [63:32] */
+#define IDL_AUTH_FAILS        0x018u   /* RO */
+#define IDL_AUTH_FAILS_CONSEC_SHIFT       0u    /* consecutive failures, saturating */
+#define IDL_AUTH_FAILS_CONSEC_MASK        0x0000FFFFu
+#define IDL_AUTH_FAILS_TOTAL_SHIFT        16u   /* failures since reset, saturating */
+#define IDL_AUTH_FAILS_TOTAL_MASK         0xFFFF0000u
+#define IDL_AUTH_DENIED       0x01Cu   /* RO: [15:0] debug accesses refused by the lock */
+#define IDL_AUTH_LOCKOUT_LEFT 0x020u   /* RO: [30:0] lock-out units of 1024 cycles left */
+#define IDL_AUTH_DEVID        0x024u   /* RO: device ID of the message (JTAG IDCODE) */
+#define IDL_AUTH_MAX_FAIL     0x040u   /* RW, APB only: [7:0] failures before lock-out */
+#define IDL_AUTH_LOCKOUT_BASE 0x044u   /* RW, APB only: [15:0] first delay, 1024-cycle units */
+#define IDL_AUTH_POLICY_LOCK  0x048u   /* RW, APB only: [0] set-once lock of the policy */
+
+#define IDL_AUTH_LEVEL_LOCKED  0u      /* frames 0 and 11 only */
+#define IDL_AUTH_LEVEL_NONINV  1u      /* every frame but writes to frame 6 */
+#define IDL_AUTH_LEVEL_INV     2u      /* every frame */
+#define IDL_AUTH_RESULT_NONE   0u
+#define IDL_AUTH_RESULT_OK     1u
+#define IDL_AUTH_RESULT_FAIL   2u
+#define IDL_AUTH_MSG_BYTES     13u     /* SipHash-2-4 message: nonce, device ID, level */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 16 + i: instruction trace encoder of core i (core i domain)
@@ -893,6 +955,10 @@
 #define IDL_BMODE_BC          3u       /* bus state, cycle timing */
 #define IDL_BMODE_BT          4u       /* bus state, transaction timing */
 #define IDL_BMODE_MT          5u       /* master operation, transaction timing */
+
+/* PKT_PROHIBITED (type 0xA) payload: 1 byte, reason */
+#define IDL_PKT_PROHIBITED    0xAu
+#define IDL_PROHIB_NIDEN      0x01u    /* non-invasive debug disabled */
 
 /* PKT_RUNCTL payload {event[3:0], core[3:0]} */
 #define IDL_RUNCTL_EVENT_SHIFT 4u
