@@ -491,3 +491,35 @@ delay is ``D x 1024`` cycles; and, bound to ``idl_dap``, that an operation not a
 the effective level never raises the register request. The formal proof of the lock
 machine, the SipHash reference and the random unlock tests are written from this page by
 someone other than the designer (:doc:`testplan`).
+
+Synthesis
+---------
+
+``make synth-unit UNIT=auth`` (``idl_auth`` with ``idl_siphash`` and frame 11 under
+``syn/idl_auth_flat.sv``, ``syn/idl_auth.sdc``; ASAP7, system clock 400 MHz, 30 % of the
+period taken outside at each port, ideal clocks): 8364 cells, 1084.2 um^2 after the
+floorplan step. Worst setup slack at the slow corner +978.6 ps (the port's feed-through from
+``required_i`` to ``dap_policy_ro_o``, a wire through the unit); register to register
++1539.8 ps, on the half round (half-round counter to ``v2``: one 64-bit adder with its
+exclusive-ors), so the iteration meets 400 MHz with one half round per cycle; input to
+register +1161.7 ps (``rng_data_i`` to the nonce). Hold +95.7 ps (slow) and +47.4 ps (fast
+corner). At the fast corner the half round has +2040.8 ps.
+
+What was run
+------------
+
+* ``make lint elab``: clean in both configurations (the unit built, the SoC inputs tied to
+  enabled and not required at the top level until the top-level ports exist).
+* ``make synth-unit UNIT=auth``: figures above.
+* ``make sw-check``: the unlock functions compile for RV64, RV32 and the host.
+* Existing tests of the touched units (:doc:`known_issues` lists the runs and their
+  results): with the inputs tied to the first-release values they exercise the pass-through
+  of every gate, not the gating.
+* A build-only designer check of ``idl_siphash`` against the SipHash paper's 15-byte example
+  (key bytes 0 to 15, message bytes 0 to 14, ``a129ca6149be45e5``) and of the lock machine
+  (challenge, success, failure, relock, lock-out of one and two units) with
+  ``idl_auth_chk`` bound, outside the suite. It is not the verification of this page: the
+  reference model, the random unlock tests and the formal proof of the lock machine are
+  written from this page by someone else and are not in the suite yet.
+* Not run: any test with an enable low or authentication required, formal proofs, gate-level
+  simulation, power side-channel analysis.

@@ -8,9 +8,19 @@ Features not yet built
 ----------------------
 
 * None: every unit of the first release is built and wired at the top level.
+* Debug authentication (:doc:`auth`): the unit and the gates are built, but ``idl_dts`` still
+  ties the SoC inputs (``auth_dbgen_i`` and ``auth_niden_i`` to 1, ``auth_required_i`` to 0,
+  key and random-number input to 0) until the top level carries their ports; ``AUTH = 0``
+  (no unit) is not built as a parameter yet.
 
 Checks missing
 --------------
+
+* Debug authentication (:doc:`auth`): no test in the suite drives an enable low, requires
+  authentication or unlocks; the SipHash reference, the random unlock tests and the formal
+  proof of the lock machine are to be written from the page by someone other than the
+  designer. ``idl_auth_chk`` and ``idl_dap_lock_chk`` are bound in ``tb_dts`` but see only the
+  tied-off inputs there.
 
 * No test checks the system source's ``PKT_RUNCTL`` packets (core halted and resumed events
   from the cross-trigger matrix, :doc:`sys_src`).
@@ -147,6 +157,26 @@ Targets and measured figures
 
 Design weaknesses
 -----------------
+
+* ``idl_auth``: the failure counts and a running lock-out are registers reset by ``rst_ni``
+  (:doc:`auth`, Reset): an attacker who can reset the SoC gets ``AUTH_MAX_FAIL`` further
+  attempts per reset. Keeping them needs non-volatile storage, which the block does not have.
+* ``idl_auth``: the constant time covers cycles and register writes only; the SipHash state
+  registers toggle with the key and the data, so power and electromagnetic side channels are
+  not addressed, and scan chains reach the state registers during a computation (the state is
+  cleared after each one and at relock).
+* ``idl_auth``: the random-number check discards only a value equal to the previous one
+  taken; the quality of the SoC's generator (health tests, stuck output with a changing
+  pattern) is the SoC's.
+* ``idl_auth``: ``auth_key_i`` is read without a synchronizer in the first cycle of a
+  computation; a key that changes while ``rst_ni`` is released breaks that computation (the
+  page requires a static key).
+* ``idl_prohib`` with ``idl_ite``: a write that clears ``ITE_CTRL.EN`` in the same cycle as the
+  non-invasive enable falls requests two disable flushes; the second writes a flush marker
+  without a packet (no stream change, one extra marker at the funnel).
+* Invasive debug disabled: a core halted when ``auth_dbgen_i`` falls stays halted until the
+  enable returns (by design, :doc:`auth`); the quiesce of that core is then denied only while
+  a handshake is open, as before.
 
 * ``idl_dts`` is 1,054 lines: instantiations and wiring only, with no logic beyond ORs of wake
   and idle terms, but past the coding standard's guide of about 600 lines per module; the

@@ -171,6 +171,14 @@ clocks +95.8 ps (WC), +47.5 ps (BC). Smallest configuration (``HIST_BINS`` 4, co
 into a window limit), +1696.9 ps register to register; BC +1444.3 ps; hold +95.7 ps (WC),
 +47.5 ps (BC).
 
+SoC non-invasive debug enable
+-----------------------------
+
+With ``auth_niden_i`` low (synchronized in the system domain) the monitor counts nothing and
+raises no event, as if stopped; its counters hold and count on when the enable returns
+(:doc:`auth`, Non-invasive debug disabled). ``PMU_STATUS`` still shows the running state
+that software set.
+
 Registers (frame 24 + j)
 ------------------------
 

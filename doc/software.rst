@@ -27,7 +27,7 @@ Files
        includes, C99.
    * - ``sw/idl_dts.h``, ``sw/idl_dts.c``
      - The driver: discovery, capture start, software trigger, stop with flush, readout,
-       timestamp read. C99, freestanding; it includes only ``<stdint.h>`` and ``<stddef.h>``,
+       timestamp read, and the debug unlock sequence (frame 11). C99, freestanding; it includes only ``<stdint.h>`` and ``<stddef.h>``,
        allocates nothing, keeps no global state and calls no library function.
 
 To use it, compile ``sw/idl_dts.c`` into the program and include ``sw/idl_dts.h`` (it includes
@@ -59,6 +59,34 @@ addresses in the 128 KiB register space (``PADDR[16:0]``).
 ``idl_reg_read(&dev, IDL_REG_ADDR(IDL_FRAME_ITE(1), IDL_ITE_DROP_COUNT), &v)``.
 ``dev.poll_limit`` (default ``IDL_POLL_LIMIT_DEFAULT``, 100000 reads) bounds every poll that
 is not given its own bound.
+
+Debug unlock sequence
+---------------------
+
+With authentication required (:doc:`auth`), a debugger whose path is locked reaches frames 0
+and 11 only. The unlock functions need no ``idl_probe`` and never see the device key: the
+caller's ``idl_auth_resp_fn`` gets the 13 message bytes and returns the SipHash-2-4 value
+computed where the key is kept (a key server or a secure element).
+
+.. code-block:: c
+
+   static int key_server(void *ctx, const uint8_t msg[IDL_AUTH_MSG_BYTES], uint64_t *resp)
+   {
+     /* send msg to the key holder, receive the 8 output bytes, little-endian into *resp */
+   }
+
+   rc = idl_auth_unlock(&dev, IDL_AUTH_LEVEL_INV, key_server, NULL, 0u);
+
+``idl_auth_unlock`` reads ``AUTH_DEVID``, calls ``idl_auth_challenge`` (writes
+``AUTH_CMD.CHALLENGE``, polls ``NONCE_VALID`` within the poll bound, reads the nonce),
+builds the message with ``idl_auth_message``, calls the function, and ``idl_auth_submit``
+(writes ``AUTH_RESP_LO``, ``AUTH_RESP_HI`` and ``AUTH_CMD.SUBMIT`` with the level, polls
+``BUSY`` to 0 and checks ``RESULT`` and ``LEVEL``). It returns ``IDL_OK`` once the level is
+held, ``IDL_ERR_AUTH`` on a failed response, ``IDL_ERR_REFUSED`` for a refused command
+(``CMD_ERR``), ``IDL_ERR_LOCKOUT`` during a lock-out and ``IDL_ERR_TIMEOUT`` when no fresh
+random value came within the poll bound. ``idl_auth_relock`` writes ``AUTH_CMD.RELOCK``.
+These functions are compile-checked by ``make sw-check`` only; they have not been run
+against the RTL.
 
 Capture sequence
 ----------------

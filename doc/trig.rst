@@ -370,6 +370,15 @@ next edge, edge 0):
    * - ``trig_o`` to the on-chip sink's ``trig_i``
      - 3 to 4 trace cycles (``idl_sync_pulse``)
 
+SoC non-invasive debug enable
+-----------------------------
+
+``auth_niden_i``, synchronized in each slice's domain (one ``idl_sync_2ff`` per core domain
+and one in the system domain), masks every slice's lanes: with it low no comparator matches,
+so neither the hit counts, the counters and the sequencer nor the cross-trigger hub's direct
+inputs see a hit (:doc:`auth`, Non-invasive debug disabled). The trigger unit's
+cross-trigger and monitor inputs are not masked here (the monitors stop themselves).
+
 Registers (frame 5, system domain)
 ----------------------------------
 

@@ -93,6 +93,7 @@ module idl_pmu_flat
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .evt       (evt),
+    .niden_i   (1'b1),  // non-invasive debug enabled (doc/auth.rst)
     .regs      (regs),
     .win_hit_o (win_hit_o),
     .lat_over_o(lat_over_o),

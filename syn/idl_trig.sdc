@@ -60,3 +60,5 @@ set_output_delay [expr {$trace_period * $io_fraction}] -clock trace_clk \
 set_false_path -from [get_ports {sys_rst_ni trace_rst_ni core_rst_ni*}]
 # Functional mode: the clock gates are not forced open.
 set_case_analysis 0 [get_ports scan_en_i]
+# The SoC non-invasive debug enable is asynchronous; it enters only idl_sync_2ff cells.
+set_false_path -from [get_ports niden_i]

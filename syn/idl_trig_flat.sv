@@ -47,6 +47,7 @@ module idl_trig_flat
   input  logic [NT-1:0]                 tap_wready_i,    // write data ready
   input  logic [NT-1:0][AXI_DATA_W-1:0] tap_wdata_i,     // write data
   // events
+  input  logic                          niden_i,         // non-invasive debug enable
   input  logic [NUM_CTI_CH-1:0]         ext_trig_i,      // cross-trigger channels
   input  logic [NT*MON_PER_TAP-1:0]     mon_evt_i,       // monitor events
   // outputs
@@ -100,6 +101,7 @@ module idl_trig_flat
     .tap_wvalid_i  (tap_wvalid_i),
     .tap_wready_i  (tap_wready_i),
     .tap_wdata_i   (tap_wdata_i),
+    .niden_i       (niden_i),
     .ext_trig_i    (ext_trig_i),
     .mon_evt_i     (mon_evt_i),
     .cmp_hit_core_o(cmp_hit_core_o),

@@ -27,6 +27,7 @@ module tb_pmu_smoke;
     .clk_i     (clk),
     .rst_ni    (rst_n),
     .evt       (evt),
+    .niden_i   (1'b1),  // non-invasive debug enabled (doc/auth.rst)
     .regs      (regs),
     .win_hit_o (win_hit),
     .lat_over_o(lat_over),

@@ -33,6 +33,7 @@ module idl_prohib
   // packetizer
   idl_msg_if.src          out,         // messages to the packetizer
   // status
+  output logic            niden_o,     // the enable, synchronized (for the domain's monitors)
   output logic            idle_o       // no PKT_PROHIBITED owed
 );
 
@@ -123,6 +124,7 @@ module idl_prohib
     end
   end
 
+  assign niden_o = niden_s;
   assign allow_o = allow_q;
   assign dis_o   = dis_q;
   assign idle_o  = (state_q == PH_PASS) || hold;

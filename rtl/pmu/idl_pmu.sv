@@ -7,6 +7,8 @@
 //   counter-overflow pulses for the trigger unit and the cross-trigger matrix.
 // Latency: an event at evt in cycle c is counted at the end of cycle c + 1; win_hit_o and
 //   lat_over_o pulse in cycle c + 1, cnt_ovf_o in cycle c + 2.
+//   With the SoC's non-invasive debug enable low (niden_i, synchronized) nothing is counted
+//   and no event pulses, as if stopped (doc/auth.rst).
 // Handshakes: evt has no ready (every event is taken); regs is the idl_reg_if device side.
 //   idle_o is high while the monitor is neither enabled nor running: the tap capture and the
 //   tracker may then stop, and the monitor's clock may be gated.
@@ -23,6 +25,8 @@ module idl_pmu
   idl_axi_evt_if.sink        evt,         // transaction events of the tap
   // registers (frame 24 + j)
   idl_reg_if.dev             regs,        // AW = FRAME_OFS_W
+  // SoC non-invasive debug enable, synchronized in the system domain (doc/auth.rst)
+  input  logic               niden_i,     // 0: nothing is counted
   // events out
   output logic [NUM_WIN-1:0] win_hit_o,   // pulse: an address handshake in window w
   output logic               lat_over_o,  // pulse: a latency above its threshold
@@ -110,7 +114,7 @@ module idl_pmu
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .evt        (evt),
-    .running_i  (running),
+    .running_i  (running && niden_i),
     .sat_i      (sat),
     .win_en_i   (win_en),
     .lat_ev_en_i(lat_ev_en),

@@ -58,6 +58,10 @@ module idl_core_trace
   logic            trace_allow; // the gate allows tracing
   logic            trace_dis;   // pulse: tracing stopped by the gate
   logic            prohib_idle; // the gate owes no PKT_PROHIBITED
+  logic            niden_s;     // the enable, synchronized (no other user in this wrapper)
+  logic            unused_niden;
+
+  assign unused_niden = niden_s;
 
   // ---- retirement ingress --------------------------------------------------------------
   always_comb begin
@@ -108,6 +112,7 @@ module idl_core_trace
     .src_idle_i(ite_idle),
     .in        (enc_msg),
     .out       (msg),
+    .niden_o   (niden_s),
     .idle_o    (prohib_idle)
   );
 

@@ -829,6 +829,7 @@ module idl_dts
     .tap_wvalid_i  (tap_wvalid_i),
     .tap_wready_i  (tap_wready_i),
     .tap_wdata_i   (tap_wdata_i),
+    .niden_i       (auth_niden),
     .ext_trig_i    (ctm_ext_trig),
     .mon_evt_i     (mon_evt),
     .cmp_hit_core_o(trig_cmp_hit_core),

@@ -50,9 +50,10 @@ module idl_sys_trace
   logic trace_allow;  // the gate allows tracing
   logic trace_dis;    // pulse: tracing stopped by the gate (the source needs no flush)
   logic prohib_idle;  // the gate owes no PKT_PROHIBITED
+  logic niden_s;      // the enable, synchronized (not used by the system source)
   logic unused_dis;
 
-  assign unused_dis = trace_dis;
+  assign unused_dis = ^{trace_dis, niden_s};
 
   // ---- source and source link ----------------------------------------------------------
   idl_sys_src #(
@@ -86,6 +87,7 @@ module idl_sys_trace
     .src_idle_i(src_idle),
     .in        (enc_msg),
     .out       (msg),
+    .niden_o   (niden_s),
     .idle_o    (prohib_idle)
   );
 

@@ -68,6 +68,7 @@ module idl_tap_trace
   logic trace_allow;  // the gate allows tracing
   logic trace_dis;    // pulse: tracing stopped by the gate (the encoder needs no flush)
   logic prohib_idle;  // the gate owes no PKT_PROHIBITED
+  logic niden_s;      // non-invasive debug enable, synchronized (the monitor stops)
   logic unused_dis;
 
   assign unused_dis = trace_dis;
@@ -104,6 +105,7 @@ module idl_tap_trace
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .evt       (evt),
+    .niden_i   (niden_s),
     .regs      (pmu_regs),
     .win_hit_o (mon_win_hit_o),
     .lat_over_o(mon_lat_over_o),
@@ -143,6 +145,7 @@ module idl_tap_trace
     .src_idle_i(bte_idle),
     .in        (enc_msg),
     .out       (msg),
+    .niden_o   (niden_s),
     .idle_o    (prohib_idle)
   );
 

@@ -7,6 +7,8 @@
 //   idl_sync_2ff. The system side adds the count deltas and the system slice's hit into one
 //   hit total per comparator and cycle, which idl_trig_seq turns into events. The trigger
 //   pulse reaches the on-chip sink through idl_sync_pulse, with a pending flag while busy.
+//   The SoC's non-invasive debug enable, synchronized in each slice's domain, masks the
+//   lanes: with it low no slice matches (doc/auth.rst).
 // Latency: doc/trig.rst (Latency): core slot to cmp_hit_core_o 2 core cycles; tap handshake
 //   to cmp_hit_sys_o 2 system cycles and to trig_o 4; core slot to trig_o 3 core cycles plus
 //   5 to 6 system cycles; trig_o to sink_trig_o 3 to 4 trace cycles.
@@ -50,6 +52,8 @@ module idl_trig
   input  logic [NT-1:0]                      tap_wvalid_i,    // write data valid
   input  logic [NT-1:0]                      tap_wready_i,    // write data ready
   input  logic [NT-1:0][AXI_DATA_W-1:0]      tap_wdata_i,     // write data
+  // SoC non-invasive debug enable (asynchronous, doc/auth.rst): 0 stops every slice's match
+  input  logic                               niden_i,         // auth_niden_i
   // event inputs (system domain, one-cycle pulses)
   input  logic [NUM_CTI_CH-1:0]              ext_trig_i,      // cross-trigger channels
   input  logic [NT*MON_PER_TAP-1:0]          mon_evt_i,       // monitor events, 4 j + w
@@ -164,10 +168,23 @@ module idl_trig
 
   for (genvar i = 0; i < NC; i++) begin : g_core
     logic [RW-1:0] lane_valid;  // retired instruction (not a trap slot)
+    logic          niden_core;  // non-invasive debug enable in core domain i
+
+    // With the enable low no lane is valid: nothing matches, nothing is counted.
+    idl_sync_2ff #(
+      .W        (1),
+      .RESET_VAL(1'b1)
+    ) u_sync_niden (
+      .clk_i (core_clk_i[i]),
+      .rst_ni(core_rst_ni[i]),
+      .d_i   (niden_i),
+      .q_o   (niden_core)
+    );
 
     always_comb begin
       for (int unsigned s = 0; s < RW; s++) begin
-        lane_valid[s] = rt_valid_i[i][s] && (itype_e'(rt_itype_i[i][s]) != ITYPE_EXC)
+        lane_valid[s] = niden_core && rt_valid_i[i][s]
+                        && (itype_e'(rt_itype_i[i][s]) != ITYPE_EXC)
                         && (itype_e'(rt_itype_i[i][s]) != ITYPE_INT);
       end
     end
@@ -227,6 +244,17 @@ module idl_trig
 
   // ---- system-domain slices ------------------------------------------------------------
   logic [NUM_CMP-1:0] sys_active;
+  logic               niden_sys;  // non-invasive debug enable in the system domain
+
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b1)
+  ) u_sync_niden_sys (
+    .clk_i (sys_clk_i),
+    .rst_ni(sys_rst_ni),
+    .d_i   (niden_i),
+    .q_o   (niden_sys)
+  );
 
   for (genvar k = 0; k < NUM_CMP; k++) begin : g_sys
     logic             lane_valid;
@@ -279,7 +307,7 @@ module idl_trig
       .scan_en_i   (scan_en_i),
       .sel_i       (sel_sys[k]),
       .cfg_i       (cmp_cfg[k]),
-      .lane_valid_i(lane_valid),
+      .lane_valid_i(lane_valid && niden_sys),
       .lane_value_i(lane_value),
       .hit_o       (cmp_hit_sys_o[k]),
       .hcnt_o      (hcnt),

@@ -871,6 +871,7 @@
 #define IDL_PKT_SEQ           0x7u
 #define IDL_PKT_RUNCTL        0x8u
 #define IDL_PKT_SWSTIM        0x9u
+#define IDL_PKT_PROHIBITED    0xAu     /* tracing prohibited (doc/auth.rst) */
 
 /* Packet header byte 0 = {type[3:0], 0, tsn[2:0]}; byte 1 = payload length (0..32) */
 #define IDL_PKT_TYPE_SHIFT    4u
@@ -956,8 +957,7 @@
 #define IDL_BMODE_BT          4u       /* bus state, transaction timing */
 #define IDL_BMODE_MT          5u       /* master operation, transaction timing */
 
-/* PKT_PROHIBITED (type 0xA) payload: 1 byte, reason */
-#define IDL_PKT_PROHIBITED    0xAu
+/* PKT_PROHIBITED payload: 1 byte, reason */
 #define IDL_PROHIB_NIDEN      0x01u    /* non-invasive debug disabled */
 
 /* PKT_RUNCTL payload {event[3:0], core[3:0]} */
