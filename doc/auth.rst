@@ -264,7 +264,8 @@ more than one of ``CHALLENGE``, ``SUBMIT``, ``RELOCK``; ``CHALLENGE`` or ``SUBMI
 consumes nothing and is not a failure. ``RELOCK`` is always accepted.
 
 **Relock.** ``AUTH_CMD.RELOCK`` sets the level to locked, discards the nonce and a pending
-RNG request (``rng_ready_o`` falls), and abandons a computation in progress: its outcome is
+RNG request (``rng_ready_o`` falls in the next cycle; a value offered in the cycle of the
+relock completes its handshake and is discarded), and abandons a computation in progress: its outcome is
 never applied or shown (``RESULT`` reads 0), and it is not counted. The failure counts and a
 running lock-out are kept.
 
