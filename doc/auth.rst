@@ -436,8 +436,8 @@ Structure
 Files: ``rtl/auth/idl_auth_pkg.sv`` (levels, commands, offsets, fields, SipHash constants),
 ``idl_auth.sv`` (unit top and lock machine), ``idl_siphash.sv``, ``idl_auth_regs.sv``,
 ``idl_prohib.sv`` (the ``PKT_PROHIBITED`` gate of a source link, one per source), file list
-``rtl/auth/auth.f``; checker ``dv/assert/idl_auth_chk.sv``, bound in
-``dv/assert/bind_auth.sv``.
+``rtl/auth/auth.f``; checkers ``dv/assert/idl_auth_chk.sv`` (the lock machine) and
+``dv/assert/idl_dap_lock_chk.sv`` (the port's check), bound in ``dv/assert/bind_auth.sv``.
 
 ``idl_auth`` ports (system domain):
 
@@ -488,8 +488,13 @@ locked by relock; an outcome is applied exactly 18 cycles after its accept unles
 came between; ``BUSY`` lasts exactly 18 cycles; ``rng_ready_o`` stays high until a take or a
 relock; no value is taken with ``rng_ready_o`` low; ``NONCE_VALID`` only after a take and
 never again for the same take after a submission; no accept during lock-out; the lock-out
-delay is ``D x 1024`` cycles; and, bound to ``idl_dap``, that an operation not allowed by
-the effective level never raises the register request. The formal proof of the lock
+delay is ``D x 1024`` cycles; the port's effective level; and, bound to ``idl_dap``, that
+an operation not allowed by the effective level never raises the register request and that
+an operation answered locked is one the table refuses. The gates carry their own
+assertions: with the invasive enable low the hub sends no command and keeps nothing pending
+(``idl_ctm_chk``), and run control raises no halt or resume request (``idl_runctl_chk``);
+``idl_jtag_chk`` checks that a request failing the check is answered locked without an
+access. The formal proof of the lock
 machine, the SipHash reference and the random unlock tests are written from this page by
 someone other than the designer (:doc:`testplan`).
 
