@@ -289,7 +289,10 @@ saturates at 65535 and clears only on a success or reset. During lock-out ``LOCK
 1, ``AUTH_LOCKOUT_LEFT`` the units left (rounded up), and ``CHALLENGE`` and ``SUBMIT`` are
 refused. The delay is exactly ``D x 1024`` cycles: the unit's prescaler restarts at the
 failure. After it, one submission is possible per challenge, each failure again locks out.
-Reset values: ``M`` = 4, ``B`` = 256 (262,144 cycles, 655 us at 400 MHz).
+Reset values: ``M`` = 4, ``B`` = 256 (262,144 cycles, 655 us at 400 MHz). The unit runs on
+the root-gated system clock: while the subsystem is stopped (:doc:`pwr`) the lock-out, a
+computation and an RNG request wait, so a lock-out counts cycles of the running subsystem
+and is never shorter in time than ``D x 1024`` system cycles.
 
 Computation and constant time
 -----------------------------
@@ -514,8 +517,9 @@ corner). At the fast corner the half round has +2040.8 ps.
 What was run
 ------------
 
-* ``make lint elab``: clean in both configurations (the unit built, the SoC inputs tied to
-  enabled and not required at the top level until the top-level ports exist).
+* ``make lint elab``: clean in both configurations (``AUTH = 1``); Verilator ``-Wall`` and
+  slang also clean with ``AUTH = 0`` in the smallest configuration (not a shipped
+  configuration, so not part of ``make lint``).
 * ``make synth-unit UNIT=auth``: figures above.
 * ``make sw-check``: the unlock functions compile for RV64, RV32 and the host.
 * Existing tests of the touched units (:doc:`known_issues` lists the runs and their

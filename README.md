@@ -86,6 +86,13 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
   (`doc/pwr.rst`).
 - Common cells and technology wrappers (`doc/common_cells.rst`), each with a bound checker;
   the clock-gate wrapper has a synthesis body with the library's integrated clock-gate cell.
+- Debug authentication `idl_auth` (release 2, parameter `AUTH`): SoC invasive and
+  non-invasive debug enables (no halt, resume or step with the first low; only a PROHIBITED
+  packet from every source, monitors and comparators stopped with the second), and, with the
+  authentication strap, a locked debug-access path (frames 0 and 11 only) opened by a
+  challenge over a fresh RNG nonce and a SipHash-2-4 response under the device key, compared
+  in constant time, with counted failures and a doubling lock-out (`doc/auth.rst`; its tests
+  are not written yet).
 - C register header and a small driver in `sw/` (`doc/software.rst`), compile-checked by
   `make sw-check` (not yet run against the RTL).
 
