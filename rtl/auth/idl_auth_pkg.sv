@@ -88,8 +88,8 @@ package idl_auth_pkg;
   // ---------------------------------------------------------------------------------------
   // Message and SipHash-2-4 (doc/auth.rst, Challenge and response)
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned NONCE_W   = 64;
-  localparam int unsigned KEY_W     = 128;
+  localparam int unsigned NONCE_W   = AUTH_NONCE_W;  // idl_pkg: random-number port
+  localparam int unsigned KEY_W     = AUTH_KEY_W;    // idl_pkg: device key
   localparam int unsigned TAG_W     = 64;
   localparam int unsigned DEVID_W   = 32;
   localparam logic [7:0]  MSG_LEN   = 8'd13;  // message bytes: nonce, device ID, level
