@@ -428,7 +428,12 @@ Synthesis
 
 ``make synth-unit UNIT=jtag`` (``idl_dap`` with its TAP and ``idl_dap_regs`` under
 ``syn/idl_jtag_flat.sv``, ``syn/idl_jtag.sdc``; ASAP7, after the floorplan step, ideal
-clocks): 1651 cells, 263.6 um^2. Worst setup slack at the slow corner: +1409.4 ps on the
+clocks): 1651 cells, 263.6 um^2 before the authentication check; with it (the check on
+``dap_level_i`` and ``dap_policy_ro_i``, the locked answer, ``DAP_ERR[2]``) 1739 cells,
+274.1 um^2, worst setup slack +1473.6 ps at the slow corner (frame 9 offset input to its read
+data register), register to register +2160.8 ps, hold +94.7 ps (slow) and +47.0 ps (fast);
+the per-clock figures that follow are those of the run before the check. Worst setup slack at
+the slow corner then: +1409.4 ps on the
 system clock (frame 9 offset input to its error-status register, with 30 % of the period taken
 outside at each port), +3940.0 ps on TCK (``tdo_oe_o``, launched by the falling edge, half a period with 6 ns taken
 outside), +2238.6 ps on the crossing paths against their 2500 ps datapath bound; hold +94.7 ps
