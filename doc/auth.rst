@@ -531,5 +531,12 @@ What was run
   ``idl_auth_chk`` bound, outside the suite. It is not the verification of this page: the
   reference model, the random unlock tests and the formal proof of the lock machine are
   written from this page by someone else and are not in the suite yet.
-* Not run: any test with an enable low or authentication required, formal proofs, gate-level
-  simulation, power side-channel analysis.
+* Build-only designer checks of the gate, outside the suite: ``idl_prohib`` with a model
+  encoder (the disable's messages, then ``PKT_PROHIBITED`` with the timestamp of the first
+  cycle not traced, a flush passing as a marker only, other messages discarded, messages
+  passing again after the return), and ``idl_core_trace`` with random retirement and
+  ``auth_niden_i`` pulsed low for 300 cycles (the open ``PKT_INST``, ``SYNC_END`` flagged
+  flush, ``PKT_PROHIBITED``, nothing, then ``SYNC_START`` at the return). Not a check of the
+  bus encoder, the system source, the monitors or the comparators with the enable low.
+* Not run: any test of the suite with an enable low or authentication required, formal
+  proofs, gate-level simulation, power side-channel analysis.
