@@ -522,9 +522,17 @@ What was run
   configuration, so not part of ``make lint``).
 * ``make synth-unit UNIT=auth``: figures above.
 * ``make sw-check``: the unlock functions compile for RV64, RV32 and the host.
-* Existing tests of the touched units (:doc:`known_issues` lists the runs and their
-  results): with the inputs tied to the first-release values they exercise the pass-through
-  of every gate, not the gating.
+* Existing tests of the touched units, after the connection at the top level
+  (``python3 dv/run_tests.py`` with filters): every ``jtag_*_s``, ``ctm_*_s`` and
+  ``trig_*_s`` run, every ``ite_*_smallest`` and ``bte_*_smallest`` run (``bte_tablefull_smallest``
+  fails as listed in :doc:`known_issues`), ``top_kernels_s``, ``top_bus_modes_s``,
+  ``top_discovery_s``, ``top_discovery_m``, ``top_reset_s``, ``top_flush_s``, ``top_pmu_*_s``
+  (count, trig, hist), the ``pwr_*_s`` runs halt, core, idle, race, cg, reset and bp, and in main
+  ``top_kernels_m``, ``ctm_xtrig_m``, ``ctm_groups_m``, ``jtag_regs_m``, ``jtag_error_m``,
+  ``top_bus_modes_m``, ``trig_pc_m``, ``top_pmu_count_m``: all pass. With the inputs tied to
+  the first-release values they exercise the pass-through of every gate, not the gating.
+  ``top_discovery`` now expects frame 11 to answer (its offsets past the registers answer
+  ``PSLVERR``).
 * A build-only designer check of ``idl_siphash`` against the SipHash paper's 15-byte example
   (key bytes 0 to 15, message bytes 0 to 14, ``a129ca6149be45e5``) and of the lock machine
   (challenge, success, failure, relock, lock-out of one and two units) with
