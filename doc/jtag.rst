@@ -247,7 +247,8 @@ Status of the captured scan:
 * **BUSY**: an operation is still in progress (issued but its response has not come back, or
   waiting for the system domain to leave reset or to run its clock). The operation shifted in
   by this scan is discarded at its Update-DR: the debugger repeats it.
-* **ERROR**: the last operation failed (PSLVERR, or refused because ``DAP_CTRL.EN`` is 0), and
+* **ERROR**: the last operation failed (PSLVERR, refused because ``DAP_CTRL.EN`` is 0, or
+  refused by the authentication lock, :doc:`auth`), and
   the sticky error is set (``DPCSR``). While the sticky error is set, every operation shifted
   in is discarded; ``DPCSR.ERRCLR`` clears the error and returns the status to OK.
 * **OK**: no operation is in progress and the last one, if any, succeeded. Only a scan that
@@ -294,7 +295,8 @@ Debug-access control and status register ``DPCSR`` (8 bits)
    * - [5:4]
      - ignored
      - ``ERRCAUSE`` of the sticky error: 0 none, 1 bus error (PSLVERR: unmapped frame or
-       offset, bridge time-out), 2 refused (``DAP_CTRL.EN`` was 0)
+       offset, bridge time-out), 2 refused (``DAP_CTRL.EN`` was 0), 3 locked (not allowed
+       at the authentication level, :doc:`auth`)
    * - [7:6]
      - ignored
      - 0
@@ -356,8 +358,12 @@ returns. The TCK side hands it to ``idl_cdc_req_ack`` (request payload: ``we``, 
 ``wdata``; response payload: cause [1:0] and read data) when the cell is not busy. In the system
 domain the port registers the command at the cell's request pulse and then either raises
 ``req`` on its ``idl_reg_if`` host port (``AW = APB_ADDR_W``) and holds it until ``ack``, or,
-with ``DAP_CTRL.EN`` low, answers "refused" one cycle later without an access. The response
-(cause 0 OK, 1 PSLVERR, 2 refused; read data forced to 0 unless a read completed OK) returns
+with ``DAP_CTRL.EN`` low, answers "refused" one cycle later without an access, or, with the
+operation not allowed at the authentication level (:doc:`auth`, checked against
+``dap_level_i`` and ``dap_policy_ro_i`` in the cycle the command is registered), answers
+"locked" one cycle later without an access and pulses ``err_locked_o``. The response
+(cause 0 OK, 1 PSLVERR, 2 refused, 3 locked; read data forced to 0 unless a read completed
+OK) returns
 through the cell; the TCK side records it on the edge after the cell's response pulse. The
 operation stays BUSY until then.
 
@@ -420,10 +426,11 @@ Register frame 9: ``idl_dap_regs`` (system domain)
      - ``DAP_ERR``
      - W1C
      - [0] BUSERR: a debug-access operation ended with PSLVERR; [1] REFUSED: an operation was
-       refused because EN was 0. Set by the event, cleared by writing 1. Each such event also
-       sets frame 0 ``ERR_STATUS[3]`` and so the error interrupt (:doc:`registers`, Frame 0):
-       ``err_bus_o`` and ``err_refused_o`` of ``idl_dap`` are one-cycle pulses in the cycle the
-       operation's answer reaches the crossing; their OR is frame 0's input, so
+       refused because EN was 0; [2] LOCKED: an operation was refused by the authentication
+       lock (:doc:`auth`). Set by the event, cleared by writing 1. Each such event also sets
+       frame 0 ``ERR_STATUS[3]`` and so the error interrupt (:doc:`registers`, Frame 0):
+       ``err_bus_o``, ``err_refused_o`` and ``err_locked_o`` of ``idl_dap`` are one-cycle pulses
+       in the cycle the operation's answer reaches the crossing; their OR is frame 0's input, so
        ``ERR_STATUS[3]`` is set at the same edge as the ``DAP_ERR`` bit.
    * - 0x00C
      - ``DAP_ERR_ADDR``
@@ -474,7 +481,12 @@ Synthesis
 
 ``make synth-unit UNIT=jtag`` (``idl_dap`` with its TAP and ``idl_dap_regs`` under
 ``syn/idl_jtag_flat.sv``, ``syn/idl_jtag.sdc``; ASAP7, after the floorplan step, ideal
-clocks): 1651 cells, 263.6 um^2. Worst setup slack at the slow corner: +1409.4 ps on the
+clocks): 1651 cells, 263.6 um^2 before the authentication check; with it (the check on
+``dap_level_i`` and ``dap_policy_ro_i``, the locked answer, ``DAP_ERR[2]``) 1739 cells,
+274.1 um^2, worst setup slack +1473.6 ps at the slow corner (frame 9 offset input to its read
+data register), register to register +2160.8 ps, hold +94.7 ps (slow) and +47.0 ps (fast);
+the per-clock figures that follow are those of the run before the check. Worst setup slack at
+the slow corner then: +1409.4 ps on the
 system clock (frame 9 offset input to its error-status register, with 30 % of the period taken
 outside at each port), +3940.0 ps on TCK (``tdo_oe_o``, launched by the falling edge, half a period with 6 ns taken
 outside), +2238.6 ps on the crossing paths against their 2500 ps datapath bound; hold +94.7 ps

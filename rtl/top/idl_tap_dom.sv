@@ -89,6 +89,7 @@ module idl_tap_dom
   output logic [NUM_WIN-1:0]               mon_win_hit_o,       // pulse: handshake in window
   output logic                             mon_lat_over_o,      // pulse: latency over threshold
   output logic                             mon_cnt_ovf_o,       // pulse: a counter overflowed
+  input  logic                             niden_i,             // auth_niden_i (asynchronous)
   output logic                             idle_o,              // encoder, packetizer, monitor
   // trace domain: flush and the source link's FIFO read side
   input  logic                             trace_clk_i,         // trace clock (root-gated)
@@ -186,6 +187,7 @@ module idl_tap_dom
     .mon_win_hit_o    (mon_win_hit_o),
     .mon_lat_over_o   (mon_lat_over_o),
     .mon_cnt_ovf_o    (mon_cnt_ovf_o),
+    .niden_i          (niden_i),
     .idle_o           (idle_o),
     .trace_clk_i      (trace_clk_i),
     .trace_rst_ni     (trace_rst_ni),
