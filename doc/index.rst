@@ -19,6 +19,7 @@ Idyll-DTS debug and trace subsystem
    funnel
    sink_sram
    sink_mem
+   tport
    trig
    ctm
    pwr

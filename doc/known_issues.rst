@@ -8,6 +8,8 @@ Features not yet built
 ----------------------
 
 * None: every unit of the first release is built and wired at the top level.
+* Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): specified; the
+  RTL, its integration at the top and its tests are not yet built.
 
 Checks missing
 --------------

@@ -81,8 +81,13 @@ Frame map
      - debug access port status (:doc:`jtag`, Register frame 9)
      - system
      - built
-   * - 10-15
+   * - 10
      - 0x0A000
+     - trace port and replicator filters (:doc:`tport`, Registers)
+     - trace
+     - specified
+   * - 11-15
+     - 0x0B000
      - reserved
      - 
      - PSLVERR
