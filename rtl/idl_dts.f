@@ -16,6 +16,7 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/ts/ts.f
 -f rtl/funnel/funnel.f
 -f rtl/sink/sink.f
+-f rtl/tport/tport.f
 -f rtl/msink/msink.f
 -f rtl/trig/trig.f
 -f rtl/ctm/ctm.f

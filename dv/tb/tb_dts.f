@@ -29,6 +29,7 @@ dv/assert/idl_sync_gray_chk.sv
 dv/assert/idl_sync_pulse_chk.sv
 dv/assert/idl_ts_gen_chk.sv
 dv/assert/idl_repl_chk.sv
+dv/assert/idl_tport_chk.sv
 dv/assert/idl_sink_mem_chk.sv
 dv/assert/idl_m_axi_chk.sv
 dv/assert/idl_trig_chk.sv
@@ -50,6 +51,7 @@ dv/assert/bind_reg.sv
 dv/assert/bind_sink.sv
 dv/assert/bind_trace.sv
 dv/assert/bind_msink.sv
+dv/assert/bind_tport.sv
 dv/assert/bind_trig.sv
 dv/assert/bind_tap.sv
 dv/assert/bind_pmu.sv

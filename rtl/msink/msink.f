@@ -1,4 +1,5 @@
 rtl/msink/idl_sink_mem_pkg.sv
+rtl/msink/idl_repl_parse.sv
 rtl/msink/idl_repl.sv
 rtl/msink/idl_sink_mem_regs.sv
 rtl/msink/idl_sink_mem_pack.sv

@@ -43,6 +43,13 @@ module idl_pwr
   output logic                  trace_gclk_o,      // trace root-gated clock
   output logic                  sink_gclk_o,       // on-chip sink clock (from trace_gclk_o)
   output logic                  msink_gclk_o,      // memory sink clock (from sys_gclk_o)
+  // trace port clock: root gate (subsystem stop) and idle gate (doc/tport.rst, Power)
+  input  logic                  tp_clk_i,          // port clock
+  input  logic                  tp_rst_ni,         // port domain reset
+  output logic                  tp_rgclk_o,        // port root-gated clock
+  output logic                  tp_gclk_o,         // port clock after its idle gate
+  input  logic                  tport_idle_i,      // port idle (port root register)
+  input  logic                  tport_wake_i,      // port enable seen (port root register)
   // Q-Channel pins
   input  logic [NC-1:0]         core_qreq_ni,      // core quiesce requests (async)
   output logic [NC-1:0]         core_qaccept_no,   // core accepts (trace registers)
@@ -77,6 +84,7 @@ module idl_pwr
   input  logic                  funnel_empty_i,    // funnel empty (trace)
   input  logic                  sink_idle_i,       // on-chip sink idle (trace, gated)
   input  logic                  msink_fifo_empty_i,  // memory-sink FIFO write count 0 (trace)
+  input  logic                  tport_busy_i,      // trace port enabled and not drained (trace)
   // wake of the sinks' idle gates (registers of their parent domains)
   input  logic                  sink_wake_i,       // word valid, frame request or trigger
   input  logic                  msink_wake_i,      // word valid, frame request or trigger
@@ -347,8 +355,8 @@ module idl_pwr
 
   assign core_quiet     = core_idle_s | ~core_run;
   assign idle_all       = (&core_quiet) && (&tap_idle_s) && sys_src_idle_s && funnel_empty_i &&
-                          sink_idle_i && msink_fifo_empty_i && !ctm_busy_s && !dap_access_s &&
-                          !jtag_active_s;
+                          sink_idle_i && msink_fifo_empty_i && !tport_busy_i && !ctm_busy_s &&
+                          !dap_access_s && !jtag_active_s;
   assign sys_flushed    = &(flushed | ~flush_need);
   assign sys_iso_done   = &(iso_sys_ack | ~core_run);
   assign sys_gates_done = &(gate_ack | ~core_run);
@@ -617,6 +625,47 @@ module idl_pwr
   );
 
   assign sys_cg_force_o = !cfg_ctrl[CTRL_SRC_CG_EN];
+
+  // =========================================================================================
+  // Trace port clock (tp_clk_i): root gate closed while the subsystem is stopped, the stop
+  // taken through a synchronizer on the ungated clock (closes and opens two or three tp_clk_i
+  // edges after the trace root gate); idle gate of the port behind it.
+  // =========================================================================================
+  logic tp_stop_s;
+  logic tport_gated;
+
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b0)
+  ) u_sync_tp_stop (
+    .clk_i (tp_clk_i),
+    .rst_ni(tp_rst_ni),
+    .d_i   (sys_stop_q),
+    .q_o   (tp_stop_s)
+  );
+
+  idl_clk_gate u_cg_tp (
+    .clk_i    (tp_clk_i),
+    .en_i     (!tp_rst_ni || !tp_stop_s),
+    .scan_en_i(scan_en_i),
+    .clk_o    (tp_rgclk_o)
+  );
+
+  idl_pwr_cg u_cg_tport (
+    .clk_i        (tp_rgclk_o),
+    .rst_ni       (tp_rst_ni),
+    .scan_en_i    (scan_en_i),
+    .cg_en_i      (cfg_ctrl[CTRL_SRC_CG_EN]),
+    .idle_cycles_i(cfg_src_idle),
+    .idle_i       (tport_idle_i),
+    .wake_i       (tport_wake_i),
+    .clk_o        (tp_gclk_o),
+    .gated_o      (tport_gated)
+  );
+
+  // The port's idle-gate state is not reported in PWR_STATUS (frame 7 is unchanged).
+  logic unused_tport_gated;
+  assign unused_tport_gated = tport_gated;
 
   // =========================================================================================
   // Frame 7 and its status (gated system clock)

@@ -636,6 +636,13 @@ module idl_dts
   logic [$clog2(MSINK_FIFO_DEPTH):0] msink_fifo_wr_count;
   logic [$clog2(MSINK_FIFO_DEPTH):0] msink_fifo_rd_count;
 
+  // The trace port's output of the replicator is tied off until the port is connected.
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(1)
+  ) tport_tx ();
+  assign tport_tx.ready[0] = 1'b1;
+
   idl_repl #(
     .W(W)
   ) u_repl (
@@ -644,10 +651,14 @@ module idl_dts
     .in               (fun_out),
     .sram_out         (sram_in),
     .mem_out          (msink_tx),
+    .tp_out           (tport_tx),
     .mem_en_i         (msink_capture_trace),
+    .tp_en_i          (1'b0),
+    .filter_i         ({idl_tport_pkg::REPL_OUTS{idl_tport_pkg::FILTER_RESET}}),
     .sram_flush_req_i (sram_flush_req),
     .sram_flush_done_o(sram_flush_done),
     .mem_flush_req_i  (msink_flush_trace),
+    .tp_flush_req_i   (1'b0),
     .fun_flush_req_o  (sink_flush_req),
     .fun_flush_done_i (sink_flush_done)
   );
@@ -982,6 +993,11 @@ module idl_dts
   assign sink_wake  = sram_in.valid[0] || trace_regs[FRAME_SINK-1].req || sink_trig;
   assign msink_wake = msink_rx.valid[0] || sys_regs[SYSF_MSINK].req || trig;
 
+  logic tp_rgclk_tmp;  // trace port clocks, not yet connected
+  logic tp_gclk_tmp;
+  logic unused_tp_tmp;
+  assign unused_tp_tmp = tp_rgclk_tmp ^ tp_gclk_tmp;
+
   idl_pwr #(
     .NUM_CORES   (NUM_CORES),
     .RETIRE_WIDTH(RETIRE_WIDTH),
@@ -999,6 +1015,12 @@ module idl_dts
     .trace_gclk_o      (trace_gclk),
     .sink_gclk_o       (sink_gclk),
     .msink_gclk_o      (msink_gclk),
+    .tp_clk_i          (trace_clk_i),
+    .tp_rst_ni         (trace_rst_n),
+    .tp_rgclk_o        (tp_rgclk_tmp),
+    .tp_gclk_o         (tp_gclk_tmp),
+    .tport_idle_i      (1'b1),
+    .tport_wake_i      (1'b0),
     .core_qreq_ni      (core_qreq_ni),
     .core_qaccept_no   (core_qaccept_no),
     .core_qdeny_o      (core_qdeny_o),
@@ -1028,6 +1050,7 @@ module idl_dts
     .funnel_empty_i    (funnel_empty),
     .sink_idle_i       (sink_idle),
     .msink_fifo_empty_i(msink_fifo_wr_count == '0),
+    .tport_busy_i      (1'b0),
     .sink_wake_i       (sink_wake),
     .msink_wake_i      (msink_wake),
     .jtag_active_i     (jtag_active),
