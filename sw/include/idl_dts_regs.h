@@ -41,6 +41,7 @@
 #define IDL_FRAME_PWR         7u    /* power and clock controller (system) */
 #define IDL_FRAME_SYSSRC      8u    /* system message source (system) */
 #define IDL_FRAME_DAP         9u    /* debug access port status (system) */
+#define IDL_FRAME_TPORT       10u   /* trace port and replicator filters (trace) */
 #define IDL_FRAME_ITE0        16u   /* instruction trace encoder of core i: 16 + i */
 #define IDL_FRAME_BTE0        20u   /* bus trace encoder of tap j: 20 + j */
 #define IDL_FRAME_PMU0        24u   /* performance monitor of tap j: 24 + j */
@@ -59,6 +60,7 @@
 #define IDL_FRAME_PWR_BASE    IDL_FRAME_BASE(IDL_FRAME_PWR)      /* 0x07000 */
 #define IDL_FRAME_SYSSRC_BASE IDL_FRAME_BASE(IDL_FRAME_SYSSRC)   /* 0x08000 */
 #define IDL_FRAME_DAP_BASE    IDL_FRAME_BASE(IDL_FRAME_DAP)      /* 0x09000 */
+#define IDL_FRAME_TPORT_BASE  IDL_FRAME_BASE(IDL_FRAME_TPORT)    /* 0x0A000 */
 #define IDL_FRAME_ITE_BASE(i) IDL_FRAME_BASE(IDL_FRAME_ITE(i))   /* 0x10000 + 0x1000 i */
 #define IDL_FRAME_BTE_BASE(j) IDL_FRAME_BASE(IDL_FRAME_BTE(j))   /* 0x14000 + 0x1000 j */
 #define IDL_FRAME_PMU_BASE(j) IDL_FRAME_BASE(IDL_FRAME_PMU(j))   /* 0x18000 + 0x1000 j */
@@ -258,6 +260,83 @@
 #define IDL_SINK_TRIGGER_SW_SHIFT       0u
 #define IDL_SINK_TRIGGER_SW_MASK        0x00000001u
 #define IDL_SINK_DEPTH        0x028u   /* RO: DEPTH */
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 10: trace port and replicator filters (trace domain), doc/tport.rst. TP_CTRL[11:2],
+ * TP_SYNC_PERIOD, TP_POST_COUNT and TP_PAT_COUNT change only on a write that finds EN 0 and
+ * TP_STATUS.TP_ON 0 (the same write may set EN).
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_TP_CTRL           0x000u   /* RW */
+#define IDL_TP_CTRL_EN_SHIFT            0u
+#define IDL_TP_CTRL_EN_MASK             0x00000001u
+#define IDL_TP_CTRL_STOP_SHIFT          1u      /* write 1 with EN: stop with flush */
+#define IDL_TP_CTRL_STOP_MASK           0x00000002u
+#define IDL_TP_CTRL_CTL_SHIFT           2u      /* 0 continuous, 1 control-pin framing */
+#define IDL_TP_CTRL_CTL_MASK            0x00000004u
+#define IDL_TP_CTRL_TRIG_STOP_SHIFT     3u      /* stop TP_POST_COUNT bytes after trigger */
+#define IDL_TP_CTRL_TRIG_STOP_MASK      0x00000008u
+#define IDL_TP_CTRL_WIDTH_SHIFT         4u      /* log2 of the active data pins */
+#define IDL_TP_CTRL_WIDTH_MASK          0x00000070u
+#define IDL_TP_CTRL_PAT_EN_SHIFT        8u      /* pattern generator */
+#define IDL_TP_CTRL_PAT_EN_MASK         0x00000100u
+#define IDL_TP_CTRL_PAT_SEL_SHIFT       9u
+#define IDL_TP_CTRL_PAT_SEL_MASK        0x00000600u
+#define IDL_TP_CTRL_PAT_CONT_SHIFT      11u     /* 1 continuous, 0 TP_PAT_COUNT cycles */
+#define IDL_TP_CTRL_PAT_CONT_MASK       0x00000800u
+
+/* TP_CTRL.PAT_SEL values */
+#define IDL_TP_PAT_WALK1                0u
+#define IDL_TP_PAT_WALK0                1u
+#define IDL_TP_PAT_AA55                 2u
+#define IDL_TP_PAT_FF00                 3u
+
+#define IDL_TP_STATUS         0x004u   /* RO */
+#define IDL_TP_STATUS_ACTIVE_SHIFT      0u
+#define IDL_TP_STATUS_ACTIVE_MASK       0x00000001u
+#define IDL_TP_STATUS_STOPPED_SHIFT     1u
+#define IDL_TP_STATUS_STOPPED_MASK      0x00000002u
+#define IDL_TP_STATUS_TRIGGERED_SHIFT   2u
+#define IDL_TP_STATUS_TRIGGERED_MASK    0x00000004u
+#define IDL_TP_STATUS_STOP_FLUSH_SHIFT  3u
+#define IDL_TP_STATUS_STOP_FLUSH_MASK   0x00000008u
+#define IDL_TP_STATUS_STOP_TRIG_SHIFT   4u
+#define IDL_TP_STATUS_STOP_TRIG_MASK    0x00000010u
+#define IDL_TP_STATUS_PAT_DONE_SHIFT    5u
+#define IDL_TP_STATUS_PAT_DONE_MASK     0x00000020u
+#define IDL_TP_STATUS_DRAINED_SHIFT     6u
+#define IDL_TP_STATUS_DRAINED_MASK      0x00000040u
+#define IDL_TP_STATUS_TP_ON_SHIFT       7u      /* the port domain sees EN */
+#define IDL_TP_STATUS_TP_ON_MASK        0x00000080u
+#define IDL_TP_STATUS_STOP_PEND_SHIFT   8u
+#define IDL_TP_STATUS_STOP_PEND_MASK    0x00000100u
+
+#define IDL_TP_BYTES          0x008u   /* RO: data bytes sent since EN rose */
+#define IDL_TP_SYNC_PERIOD    0x00Cu   /* RW: [19:0] bytes between syncs, at least 64 */
+#define IDL_TP_SYNC_PERIOD_RESET        8192u
+#define IDL_TP_POST_COUNT     0x010u   /* RW: bytes after the trigger marker */
+#define IDL_TP_PAT_COUNT      0x014u   /* RW: cycles of a counted pattern */
+#define IDL_TP_TRIGGER        0x018u   /* WO: write 1 for a software trigger */
+#define IDL_TP_TRIGGER_SW_SHIFT         0u
+#define IDL_TP_TRIGGER_SW_MASK          0x00000001u
+#define IDL_TP_CONFIG         0x01Cu   /* RO */
+#define IDL_TP_CONFIG_MAX_W_SHIFT       0u      /* TP_MAX_W */
+#define IDL_TP_CONFIG_MAX_W_MASK        0x0000001Fu
+#define IDL_TP_CONFIG_FUNNEL_W_SHIFT    8u
+#define IDL_TP_CONFIG_FUNNEL_W_MASK     0x0000FF00u
+#define IDL_TP_CONFIG_FIFO_DEPTH_SHIFT  16u
+#define IDL_TP_CONFIG_FIFO_DEPTH_MASK   0x00FF0000u
+#define IDL_TP_CONFIG_PAT_WORDS_SHIFT   24u     /* words of one continuous-framing pattern */
+#define IDL_TP_CONFIG_PAT_WORDS_MASK    0xFF000000u
+#define IDL_REPL_FILTER_SRAM  0x020u   /* RW: [8:0] sources passed to the on-chip sink */
+#define IDL_REPL_FILTER_MEM   0x024u   /* RW: [8:0] sources passed to the memory sink */
+#define IDL_REPL_FILTER_TPORT 0x028u   /* RW: [8:0] sources passed to the trace port */
+#define IDL_REPL_FILTER_ALL   0x1FFu   /* reset value: every source */
+
+/* Continuous-framing patterns: 47 bytes of 0xFF, then the terminator */
+#define IDL_TP_PAT_BYTES      48u
+#define IDL_TP_TERM_SYNC      0x02u    /* alignment sync, data follows */
+#define IDL_TP_TERM_IDLE      0x04u    /* data stops, fill words follow */
+#define IDL_TP_TERM_TRIG      0x08u    /* trigger marker, data follows */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 4: memory sink (system domain). Offsets not listed (also 0x018) answer PSLVERR.
