@@ -8,8 +8,10 @@ Features not yet built
 ----------------------
 
 * None: every unit of the first release is built and wired at the top level.
-* Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): specified; the
-  RTL, its integration at the top and its tests are not yet built.
+* Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): the RTL is built
+  and lint and elab clean, but not yet connected at the top (the replicator's port output,
+  the port clocks and the pins are tied off there); its capture agent, reference model and
+  tests are not yet written. Only a designer's smoke bench outside the suite has run it.
 
 Checks missing
 --------------
@@ -64,6 +66,26 @@ Cross-trigger matrix and run control: limits by design
 * A core that halts and resumes by itself faster than the event crossings (a few cycles) has
   its halted and resumed events merged; with the core protocol of :doc:`integration` (Run
   control) none is lost.
+
+Trace port and replicator filters: limits by design
+----------------------------------------------------
+
+* The replicator's parser classifies a whole funnel word in the cycle it is offered: a chain
+  over ``W/8`` byte positions from the funnel's output register to each output's valid and
+  data (:doc:`tport`, Replicator). Its timing at 400 MHz is the one new long path of the
+  trace domain; the figure of ``make synth-unit UNIT=tport`` is in :doc:`tport`.
+* A filtered output keeps the pads that replace dropped chunks inside words that also hold
+  kept bytes; only words of replaced bytes and pads are left out, so a filter saves the
+  port's and the sinks' bandwidth at word granularity only.
+* The trigger marker shows when the trigger pulse reached the port domain (3 to 4 port
+  cycles after the trace-domain pulse, at the next word slot), not the position of the
+  ``TRIGGER`` packet in the stream. A second trigger within the pulse synchronizer's busy
+  time (about 3 trace plus 3 port cycles) is dropped, which matters only when the first one
+  arrived before the port ran.
+* Clearing ``TP_CTRL.EN`` cuts the word being sent; ``TP_BYTES`` counts it.
+* Without a running ``tp_clk`` the status snapshot, ``TP_STATUS.TP_ON`` and the port-domain
+  crossings are undefined; the trace side ignores them while ``EN`` is 0, and writes of the
+  quasi-static fields may then be refused.
 
 Checks not yet run
 ------------------

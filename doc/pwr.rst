@@ -105,6 +105,15 @@ clock is the gate's ``clk_o``.
      - ``msink_gclk``
      - ``sys_gclk``
      - the memory sink is idle for ``PWR_SRC_IDLE`` cycles (Idle gating)
+   * - ``u_pwr.u_cg_tp``
+     - ``tp_rgclk``
+     - ``tp_clk_i``
+     - the subsystem is stopped (the trace gate request through an ``idl_sync_2ff`` on
+       ``tp_clk_i``: two or three ``tp_clk_i`` edges after the trace gate)
+   * - ``u_pwr.u_cg_tport.u_cg``
+     - ``tp_gclk``
+     - ``tp_rgclk``
+     - the trace port is disabled and idle for ``PWR_SRC_IDLE`` cycles (:doc:`tport`, Power)
    * - ``g_core[i].u_core_trace.u_ite.u_clk_gate``
      - (inside)
      - ``core_gclk[i]``
@@ -198,8 +207,12 @@ Flat signals at ``idl_dts`` (region "power and clock controller"):
    * - idle inputs
      - each unit's
      - ``core_idle[i]`` (core), ``tap_idle[j]``, ``sys_src_idle``, ``msink_idle`` (system),
-       ``funnel_empty``, ``sink_idle``, the memory-sink FIFO write count (trace); each
-       synchronized into the trace domain where it is not already there
+       ``funnel_empty``, ``sink_idle``, the memory-sink FIFO write count, ``tport_busy``
+       (trace); each synchronized into the trace domain where it is not already there
+   * - ``tp_clk_i``, ``tp_rst_ni``, ``tp_rgclk``, ``tp_gclk``, ``tport_idle``, ``tport_wake``
+     - trace port
+     - the port clock, its reset, the root-gated and idle-gated clocks, and the idle-gate
+       inputs (registers of ``tp_rgclk``) (:doc:`tport`, Power)
    * - ``jtag_active``, ``dap_pwrup_req``, ``dap_access``
      - TCK, system, system
      - wake and keep-awake sources of the debug-access port (:doc:`jtag`)
@@ -413,6 +426,8 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    trace domain where it is not already there: every flush issued at this request has
    completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap;
    ``sys_src_idle``; ``funnel_empty``; ``sink_idle``; the memory-sink FIFO write count 0;
+   ``tport_busy`` low (the trace port disabled, or its FIFO write count 0 and the port
+   drained, :doc:`tport`, Power);
    ``ctm_busy`` low (no halt, resume or step handshake open); ``dap_access`` and
    ``jtag_active`` low (no debug-access operation pending); every isolation returned. At that
    edge ``ts_stop`` and the trace gate request rise (``trace_gclk`` has no rising edge after

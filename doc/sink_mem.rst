@@ -36,6 +36,10 @@ Data path
 Replicator
 ----------
 
+The replicator has a third output, to the trace port, and a source filter per output; both are
+specified in :doc:`tport` (Replicator). With the port disabled and the filters at their reset
+values (every source passed) the two outputs below behave exactly as described here.
+
 Ports of ``idl_repl`` (parameter ``W`` = ``FUNNEL_W``, 32 or 64):
 
 .. list-table::

@@ -149,9 +149,11 @@ of priority:
 
 "Idle" means: in continuous framing, the idle pattern if the last pattern sent was not an idle
 pattern (the start of a gap), else a fill word; in control-pin framing, one idle cycle. The
-state "in a gap" is set by the idle pattern (and at start) and cleared by the sync pattern and
-the trigger marker; a gap therefore always ends with a sync pattern (or a trigger marker)
-before the next data word.
+state "in a gap" is set by the idle pattern (and at start; in control-pin framing by every idle
+slot) and cleared by the sync pattern and the trigger marker; a gap therefore always ends with
+a sync pattern (or a trigger marker) before the next data word. At start the port sends fill
+words (continuous framing) until the first word arrives; the first pattern is then a
+``TP_SYNC``.
 
 Continuous framing (``TP_CTRL.CTL`` 0)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -200,6 +202,12 @@ a longer pattern.
 
 **Decoding.** The funnel stream of the port is the concatenation, in order, of the data words;
 a decoder drops the patterns and every word from a ``TP_IDLE`` pattern to the next pattern.
+A decoder that is aligned reads word by word. A run of all-ones words ends at the first word
+that is not all ones; when that word holds 0xFF in every byte but its top byte, the top
+byte's bit 0 is 0, and at least ``PW - 1`` all-ones words precede it (``PW`` = 6 at ``W`` 64,
+12 at ``W`` 32), the pattern is that word and the ``PW - 1`` words before it, and any
+all-ones words before those are data words (a funnel sync frame can fill a data word with
+0xFF); otherwise every word of the run is a data word.
 Because the port stops only between words and every pattern is whole words, the data words are
 exactly the replicator's port-output words, in order, none lost or repeated, and the funnel's
 own sync frames stay word aligned in it.

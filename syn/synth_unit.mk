@@ -1,8 +1,8 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
 #   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|sink_mem|trig|trig_cmp|axi_tracker|
-#        pmu|bte|ctm|runctl|pwr|jtag|ts_sync|sync_gray  units to run (default: all but the last
-#        three)
+#        pmu|bte|ctm|runctl|pwr|jtag|tport|ts_sync|sync_gray  units to run (default: all but
+#        the last four)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -58,6 +58,10 @@ params_pwr       = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_par
                    RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH)
 # The debug-access unit (TAP, port, frame 9) has no configuration parameter.
 params_jtag      =
+# The trace port with the replicator in front (flat wrapper); TP_MAX_W from the configuration
+# when it names one, else 16 in main and 4 in smallest.
+tp_max_w         = $(or $(call cfg_param,TP_MAX_W),$(if $(filter smallest,$(CONFIG)),4,16))
+params_tport     = W $(call cfg_param,FUNNEL_W) TP_MAX_W $(tp_max_w)
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \
