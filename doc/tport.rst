@@ -516,9 +516,53 @@ only when offered, a data word started only at a word slot, patterns whole, cont
 on both beats, pins above ``w`` at 0, no output while disabled, ``TP_BYTES`` incremented only
 with a data word. The FIFO and the crossings have their own checkers (:doc:`common_cells`).
 
+Synthesis
+---------
+
+``make synth-unit UNIT=tport`` (``CONFIG=main`` and ``CONFIG=smallest``; :doc:`synthesis`,
+per-unit synthesis and timing) runs the replicator and the port together under the flat top
+``syn/idl_tport_flat.sv`` on ASAP7, trace clock 2500 ps, port clock 5000 ps, 30 % of the
+period as delay on every port and a datapath-only bound of 2500 ps on the crossings.
+
+* Main (``W`` 64, ``TP_MAX_W`` 16): 12,668 cells, 1,611 um2 after synthesis. Slow corner:
+  worst setup slack +24.6 ps on the port-to-port path ``fun_data_i`` to ``sram_valid_o``
+  (the parser: from the funnel's output word through the element chain to the filter's
+  omit decision), which inside ``idl_dts`` starts at the funnel's output register; +713.7 ps
+  from the parser's state registers to ``sram_valid_o``; +641.4 ps input to register;
+  +1,309.1 ps register to register. Fast corner and hold positive. The same after floorplan.
+* Smallest (``W`` 32, ``TP_MAX_W`` 4): 7,618 cells, 988 um2; worst setup slack +232.6 ps
+  at the slow corner on the same port-to-port path, +901.9 ps register to output, +832.7 ps
+  input to register, +1,514.5 ps register to register; fast corner and hold positive; the
+  same after floorplan.
+* Not run: the whole design (``make synth``) with the port connected, where the parser path
+  continues into the on-chip sink's capture logic.
+
 Verification
 ------------
 
 The capture agent, the port's reference model and the tests are written from this page by
-another engineer (:doc:`testplan`). What was run on the design itself is listed in
-:doc:`known_issues` and below once it exists.
+another engineer (:doc:`testplan`); they are not yet in the suite.
+
+What was run
+------------
+
+* ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` on both
+  configurations, with the replicator's new outputs and the port's power hooks tied off at
+  the top; ``make sw-check``.
+* The existing tests of the touched areas with the checkers of this page bound:
+  ``top_msink_*`` (26 runs), ``top_kernels_s``, ``pwr_idle_m``, ``pwr_idle_s``,
+  ``pwr_core_s``, ``top_wrap_*``, ``top_flush*``, ``top_readout_*``, ``top_stop_flush_*``,
+  ``funnel_tput``, ``funnel_small_tput``: all passed (``top_wrap_s`` is a listed ``xfail``
+  and failed as listed), so the replicator with its filters at reset leaves the first
+  release's streams unchanged.
+* A designer's smoke bench outside the suite (a random funnel stream of chunks, packets,
+  sync frames and pads into ``idl_repl`` and ``idl_tport``; the pins captured and the
+  continuous framing parsed from the patterns' terminators; the words compared with the
+  filtered words computed in the bench from the generated chunks): both widths ``W`` 32 and
+  64, pins 1 to 16, filters all, none and mixed, periods 512 to 8192, control-pin framing,
+  stop with flush and stop after the post-trigger count (13 and 3 words after the marker,
+  as the count gives), all four patterns counted (777 cycles, every beat checked). With the
+  FIFO never empty at 16 pins and ``W`` 64 and the reset period, 99.52 % of the cycles in a
+  20,000-trace-cycle window carried data words; at ``W`` 32 and 4 pins 99.52 %; in
+  control-pin framing 99.96 %. This bench is not a test of the suite and its expectations
+  are the designer's reading of this page.
