@@ -509,12 +509,19 @@ Interface of idl_tport
 Assertions
 ----------
 
-In ``dv/assert`` (``idl_tport_chk``, ``idl_repl_chk``), bound in ``bind_trace.sv``: the
-replicator's outputs hold valid and data until taken, ``in.ready`` with no dependence on the
-data, a word leaves only when each branch took, skipped or dropped it; the port's FIFO read
-only when offered, a data word started only at a word slot, patterns whole, control pins equal
-on both beats, pins above ``w`` at 0, no output while disabled, ``TP_BYTES`` incremented only
-with a data word. The FIFO and the crossings have their own checkers (:doc:`common_cells`).
+In ``dv/assert``: ``idl_repl_chk`` (bound in ``bind_msink.sv``) checks per output that
+valid and the word are held until taken, that each funnel word is taken at most once and
+exactly once while the branch is enabled and its filter keeps the word, that a word the
+filter leaves out is not offered, that the offered word is the filtered word, that with the
+filter at its reset value the word is unchanged and never left out, the marker word and its
+order after a completed flush, and the flush pulses. ``idl_tport_chk`` (bound to
+``idl_tport_tx`` in ``bind_tport.sv``) checks that the FIFO is read only at a slot that takes
+a data word or the marker (or while discarding), that no slot falls inside a word, that a
+pattern runs its words back to back, control pins equal on both beats and high only in
+control-pin framing, pins at or above the active width at 0, every output 0 after the port is
+disabled, ``TP_BYTES`` growing by ``W/8`` exactly with each data word, and the stopped state
+held until disabled. The FIFO and the crossings have their own checkers
+(:doc:`common_cells`).
 
 Synthesis
 ---------
