@@ -387,6 +387,13 @@ repeated (``make synth-unit``, ``CONFIG=main``, WC, same settings as above):
   575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion takes about 550 ps at the slow
   corner, so both cells convert in one stage (:doc:`common_cells`).
 
+* ``UNIT=tport`` (the replicator with its parser and filters in front of the trace port,
+  flat top ``syn/idl_tport_flat.sv``, trace clock 2500 ps, port clock 5000 ps) on commit
+  ``6f92bd1809a16808aacd368d897dde0bd000f8bf``, both configurations: main 12,668 cells,
+  1,611 um2, worst slack +24.6 ps (port to port, ``fun_data_i`` through the parser to
+  ``sram_valid_o``, 30 % of the period at each end), register to register +1,309.1 ps;
+  smallest 7,618 cells, 988 um2, +232.6 ps on the same path (:doc:`tport`, Synthesis).
+
 Whole design (make synth)
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
