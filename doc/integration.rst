@@ -317,3 +317,27 @@ dedicated debug pins.
 * ``JTAG_IDCODE`` (parameter of ``idl_dts``): set the manufacturer field [11:1] to the
   company's JEDEC identity and the part number and version as the chip needs; bit 0 must
   stay 1.
+
+Trace port
+----------
+
+The parallel trace port (:doc:`tport`) has its own clock ``tp_clk_i`` (TRACECLKIN, 200 MHz
+target, asynchronous to every other clock) and drives, per ``tp_clk_i`` cycle,
+``tp_data_rise_o[TP_MAX_W-1:0]`` and ``tp_ctl_rise_o`` for the first half of the cycle,
+``tp_data_fall_o`` and ``tp_ctl_fall_o`` for the second, and ``tp_clk_en_o`` (the forwarded
+clock pulses in this cycle). ``TP_MAX_W`` (parameter of ``idl_dts``: 4, 8 or 16; 16 in the main
+configuration, 4 in the smallest) is the number of data pins built.
+
+* Connect each pin pair to a double-data-rate output cell clocked by ``tp_clk_i`` (rise data
+  while the clock is high, fall data while it is low) and forward the clock through a DDR
+  cell gated by ``tp_clk_en_o``; the cells, their phase shift for the capture device and the
+  pads are the SoC's.
+* Every output is a register of the port clock, forced to 0 while the port's reset is
+  asserted, so the pins are 0 from reset even before ``tp_clk_i`` runs. While the port is
+  disabled every output is 0.
+* A SoC without a trace port ties ``tp_clk_i`` low and leaves the outputs open; frame 10 then
+  still answers (it sits in the trace domain), the port never runs, and nothing else waits for
+  it.
+* SDC: ``tp_clk_i`` is its own asynchronous clock group; its crossings follow the common-cell
+  rules (:doc:`common_cells`, SDC summary). The root gate and the idle gate of the port clock
+  are in ``idl_pwr`` (:doc:`pwr`, Clock-gate map).

@@ -104,11 +104,13 @@ class test_discovery #(
     // block of an absent core.
     expect_err(17'h06FFC, 0);
     if (env.num_cores < 4) expect_err(17'h06100 | (17'(env.num_cores) << 4), 0);
+    // Frame 10 (trace port and replicator filters) is built: an offset past its registers.
+    expect_err(17'h0A100, 0);
     // Frame 7 (power controller) is built: offsets that are not its registers.
     expect_err(17'h07018, 0);
     expect_err(17'h07FFC, 0);
     for (int f = 6; f < 16; f++) begin
-      if (f != 6 && f != 7 && f != 8 && f != 9) expect_err(17'(f) << 12, 0);
+      if (f != 6 && f != 7 && f != 8 && f != 9 && f != 10) expect_err(17'(f) << 12, 0);
     end
     for (int f = 16 + env.num_cores; f < 20; f++) expect_err(17'(f) << 12, 0);
     for (int f = 20 + env.num_taps; f < 24; f++) expect_err(17'(f) << 12, 0);
@@ -122,9 +124,9 @@ class test_discovery #(
     expect_err(17'h03100, 0);
     expect_err(env.ite_addr(0, 12'h100), 0);
     // A failing write changes nothing: a write to reserved frame 28 must not alias frame 16,
-    // nor one to reserved frame 10 frame 0.
+    // nor one to reserved frame 12 frame 0.
     expect_err(17'h1C000, 1);
-    expect_err(17'h0A024, 1);
+    expect_err(17'h0C024, 1);
     env.rd_expect(env.ite_addr(0, 12'h000), 0, "ITE_CTRL after failing writes");
     env.rd_expect(17'h00024, 0, "IRQ_ENABLE after failing writes");
     // Read-only ID: a write must not change it.

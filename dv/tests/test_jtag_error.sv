@@ -56,7 +56,7 @@ class test_jtag_error #(
     logic [7:0] csr;
     dpacc_cap_t cap;
     // Unmapped frame, unmapped offsets (PSLVERR becomes the error status).
-    expect_error(jtag_bfm::OP_READ, 17'h0A000, CAUSE_BUS, "READ of frame 10 (reserved)");
+    expect_error(jtag_bfm::OP_READ, 17'h0C000, CAUSE_BUS, "READ of frame 12 (reserved)");
     expect_error(jtag_bfm::OP_WRITE, 17'h00100, CAUSE_BUS, "WRITE of frame 0 offset 0x100");
     expect_error(jtag_bfm::OP_READ, 17'h02100, CAUSE_BUS, "READ of frame 2 offset 0x100");
     expect_error(jtag_bfm::OP_READ, 17'h09010, CAUSE_BUS, "READ of frame 9 offset 0x010");
@@ -85,9 +85,9 @@ class test_jtag_error #(
     env.rd_expect(A_DAP_CTRL, 0, "DAP_CTRL written 0 after the system reset");
     env.wr(A_DAP_CTRL, DAP_EN);
     // The sticky error and its cause are TCK-side state: Test-Logic-Reset clears them.
-    jt.issue(jtag_bfm::OP_READ, 17'h0A000, 32'h0, cap);
+    jt.issue(jtag_bfm::OP_READ, 17'h0C000, 32'h0, cap);
     jt.result(cap);
-    if (cap.status != jtag_bfm::ST_ERROR) fail("READ of reserved frame 10 did not end with ERROR");
+    if (cap.status != jtag_bfm::ST_ERROR) fail("READ of reserved frame 12 did not end with ERROR");
     jt.tms_reset();
     csr_expect("after Test-Logic-Reset with the sticky error set", 0, CAUSE_NONE, 0);
     jt.nop(cap);

@@ -27,6 +27,7 @@ module idl_dts
   parameter int unsigned FUNNEL_W        = 64,    // funnel width in bits, 32 or 64
   parameter int unsigned SINK_BYTES      = 32768, // on-chip sink bytes, power of two
   parameter int unsigned HIST_BINS       = 16,    // latency histogram bins
+  parameter int unsigned TP_MAX_W        = 16,    // trace port data pins, 4, 8 or 16
   // JTAG IDCODE: manufacturer [11:1] is a placeholder for the integrator's JEDEC code
   parameter logic [31:0] JTAG_IDCODE     = idl_jtag_pkg::IDCODE_DEFAULT,
   localparam int unsigned NC             = NUM_CORES,
@@ -169,13 +170,21 @@ module idl_dts
   // interrupts (system domain, levels)
   output logic                               irq_trigger_o,    // trigger
   output logic                               irq_sink_o,       // sink threshold
-  output logic                               irq_error_o       // error
+  output logic                               irq_error_o,      // error
+  // parallel trace port (tp_clk domain; the SoC's DDR output cells and pads drive the pins)
+  input  logic                               tp_clk_i,         // port clock (TRACECLKIN)
+  output logic [TP_MAX_W-1:0]                tp_data_rise_o,   // data pins, first half cycle
+  output logic [TP_MAX_W-1:0]                tp_data_fall_o,   // data pins, second half cycle
+  output logic                               tp_ctl_rise_o,    // control pin, first half
+  output logic                               tp_ctl_fall_o,    // control pin, second half
+  output logic                               tp_clk_en_o       // forwarded clock runs
 );
 
   localparam int unsigned NS = NUM_CORES + NUM_TAPS + 1;  // funnel inputs
   localparam int unsigned W = FUNNEL_W;
   localparam int unsigned NB_W = $clog2(W / 8) + 1;
-  localparam int unsigned NUM_TRACE_FRAMES = 3;  // frames 1, 2, 3
+  localparam int unsigned NUM_TRACE_FRAMES = 4;  // frames 1, 2, 3 and 10
+  localparam int unsigned TRF_TPORT = 3;         // trace_regs index of frame 10
 
   // ---- parameter checks ----------------------------------------------------------------
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : g_check_cores
@@ -221,6 +230,15 @@ module idl_dts
     .rst_ni     (rst_ni),
     .test_mode_i(dft_test_mode_i),
     .rst_no     (trace_rst_n)
+  );
+
+  logic tp_rst_n;  // trace port domain
+
+  idl_rst_sync u_rst_sync_tp (
+    .clk_i      (tp_clk_i),
+    .rst_ni     (rst_ni),
+    .test_mode_i(dft_test_mode_i),
+    .rst_no     (tp_rst_n)
   );
 
   // TCK domain: TRST* resets the TAP and the port's TCK side; rst_ni resets the TCK side of
@@ -277,7 +295,7 @@ module idl_dts
                       | (((1 << NT) - 1) << SYSF_BTE0)    // bus encoders of the taps
   | (((1 << NT) - 1) << SYSF_PMU0));  // monitors of the taps
 
-  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
+  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3, 10
   idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
   idl_reg_if #(.AW(FRAME_OFS_W)) sys_regs[NUM_SYS_FRAMES] ();  // system frames (SYSF_*)
   idl_reg_if #(.AW(APB_ADDR_W)) dap_bus ();  // debug-access host into the arbiter
@@ -636,12 +654,15 @@ module idl_dts
   logic [$clog2(MSINK_FIFO_DEPTH):0] msink_fifo_wr_count;
   logic [$clog2(MSINK_FIFO_DEPTH):0] msink_fifo_rd_count;
 
-  // The trace port's output of the replicator is tied off until the port is connected.
+  // The replicator's third output feeds the trace port (region "trace port" below).
   idl_word_if #(
     .W        (W),
     .NUM_LINKS(1)
   ) tport_tx ();
-  assign tport_tx.ready[0] = 1'b1;
+  logic                                                  tport_en;      // port branch enable
+  logic                                                  tport_flush;   // port stop flush
+  logic                                                  tport_busy;    // drain wait
+  logic [idl_tport_pkg::REPL_OUTS-1:0][idl_tport_pkg::NUM_SRC_IDS-1:0] repl_filter;
 
   idl_repl #(
     .W(W)
@@ -653,14 +674,45 @@ module idl_dts
     .mem_out          (msink_tx),
     .tp_out           (tport_tx),
     .mem_en_i         (msink_capture_trace),
-    .tp_en_i          (1'b0),
-    .filter_i         ({idl_tport_pkg::REPL_OUTS{idl_tport_pkg::FILTER_RESET}}),
+    .tp_en_i          (tport_en),
+    .filter_i         (repl_filter),
     .sram_flush_req_i (sram_flush_req),
     .sram_flush_done_o(sram_flush_done),
     .mem_flush_req_i  (msink_flush_trace),
-    .tp_flush_req_i   (1'b0),
+    .tp_flush_req_i   (tport_flush),
     .fun_flush_req_o  (sink_flush_req),
     .fun_flush_done_i (sink_flush_done)
+  );
+
+  // ---- trace port (frame 10 in the trace domain, pins in the tp_clk domain) -------------
+  logic tp_rgclk;    // port clock after the root gate (idl_pwr)
+  logic tp_gclk;     // port clock after its idle gate (idl_pwr)
+  logic tport_idle;  // port root registers, to the idle gate
+  logic tport_wake;
+
+  idl_tport #(
+    .W       (W),
+    .TP_MAX_W(TP_MAX_W)
+  ) u_tport (
+    .clk_i         (trace_gclk),
+    .rst_ni        (trace_rst_n),
+    .regs          (trace_regs[TRF_TPORT]),
+    .in            (tport_tx),
+    .trig_i        (sink_trig),
+    .tp_en_o       (tport_en),
+    .flush_req_o   (tport_flush),
+    .filter_o      (repl_filter),
+    .busy_o        (tport_busy),
+    .tp_clk_i      (tp_rgclk),
+    .tp_gclk_i     (tp_gclk),
+    .tp_rst_ni     (tp_rst_n),
+    .tp_idle_o     (tport_idle),
+    .tp_wake_o     (tport_wake),
+    .tp_data_rise_o(tp_data_rise_o),
+    .tp_data_fall_o(tp_data_fall_o),
+    .tp_ctl_rise_o (tp_ctl_rise_o),
+    .tp_ctl_fall_o (tp_ctl_fall_o),
+    .tp_clk_en_o   (tp_clk_en_o)
   );
 
   idl_fifo_async #(
@@ -993,11 +1045,6 @@ module idl_dts
   assign sink_wake  = sram_in.valid[0] || trace_regs[FRAME_SINK-1].req || sink_trig;
   assign msink_wake = msink_rx.valid[0] || sys_regs[SYSF_MSINK].req || trig;
 
-  logic tp_rgclk_tmp;  // trace port clocks, not yet connected
-  logic tp_gclk_tmp;
-  logic unused_tp_tmp;
-  assign unused_tp_tmp = tp_rgclk_tmp ^ tp_gclk_tmp;
-
   idl_pwr #(
     .NUM_CORES   (NUM_CORES),
     .RETIRE_WIDTH(RETIRE_WIDTH),
@@ -1015,12 +1062,12 @@ module idl_dts
     .trace_gclk_o      (trace_gclk),
     .sink_gclk_o       (sink_gclk),
     .msink_gclk_o      (msink_gclk),
-    .tp_clk_i          (trace_clk_i),
-    .tp_rst_ni         (trace_rst_n),
-    .tp_rgclk_o        (tp_rgclk_tmp),
-    .tp_gclk_o         (tp_gclk_tmp),
-    .tport_idle_i      (1'b1),
-    .tport_wake_i      (1'b0),
+    .tp_clk_i          (tp_clk_i),
+    .tp_rst_ni         (tp_rst_n),
+    .tp_rgclk_o        (tp_rgclk),
+    .tp_gclk_o         (tp_gclk),
+    .tport_idle_i      (tport_idle),
+    .tport_wake_i      (tport_wake),
     .core_qreq_ni      (core_qreq_ni),
     .core_qaccept_no   (core_qaccept_no),
     .core_qdeny_o      (core_qdeny_o),
@@ -1050,7 +1097,7 @@ module idl_dts
     .funnel_empty_i    (funnel_empty),
     .sink_idle_i       (sink_idle),
     .msink_fifo_empty_i(msink_fifo_wr_count == '0),
-    .tport_busy_i      (1'b0),
+    .tport_busy_i      (tport_busy),
     .sink_wake_i       (sink_wake),
     .msink_wake_i      (msink_wake),
     .jtag_active_i     (jtag_active),

@@ -1,8 +1,9 @@
 // idl_reg_top: register path of idl_dts in the system domain.
 // Function: idl_apb_slave and the debug-access host (dap) -> idl_reg_arb -> idl_reg_fabric
 //   -> frame 0 (idl_id_regs) and the system-domain frames (sys_regs, SYSF_* in idl_pkg, those
-//   set in SYS_PRESENT) directly, frames 1 to 3 through one idl_reg_bridge each into the
-//   trace domain (timestamp, funnel, on-chip sink), frame 16 + i through an idl_reg_bridge
+//   set in SYS_PRESENT) directly, frames 1 to 3 and 10 through one idl_reg_bridge each into
+//   the trace domain (timestamp, funnel, on-chip sink, trace port), frame 16 + i through an
+//   idl_reg_bridge
 //   into core i. The sink threshold level crosses from the trace
 //   domain through idl_sync_2ff to the sink interrupt event; the bridges' time-outs feed the
 //   error status.
@@ -23,7 +24,7 @@ module idl_reg_top
   // system-domain frames whose unit is built (bit k: SYSF_* index k)
   parameter logic [idl_pkg::NUM_SYS_FRAMES-1:0] SYS_PRESENT = '0,
   localparam int unsigned NC             = NUM_CORES,
-  localparam int unsigned NUM_TRACE_FRAMES = 3,    // frames 1, 2, 3
+  localparam int unsigned NUM_TRACE_FRAMES = 4,    // frames 1, 2, 3 and 10
   localparam int unsigned APB_PROT_W     = 3       // PPROT width (APB4)
 ) (
   // system domain
@@ -54,7 +55,7 @@ module idl_reg_top
   idl_reg_if.dev                dap,
   // system-domain frames, AW = FRAME_OFS_W; an entry outside SYS_PRESENT is not requested
   idl_reg_if.host               sys_regs[NUM_SYS_FRAMES],
-  // trace domain frames 1, 2, 3
+  // trace domain frames 1, 2, 3 and 10 (index 3)
   input  logic                  trace_clk_i,    // trace clock
   input  logic                  trace_rst_ni,   // trace synchronous reset
   idl_reg_if.host               trace_regs[NUM_TRACE_FRAMES],  // AW = FRAME_OFS_W
@@ -81,7 +82,8 @@ module idl_reg_top
   endfunction
   localparam logic [NUM_FRAMES-1:0] FRAME_PRESENT =
       CORE_FRAMES | (ONE_FRAME << FRAME_ID) | (ONE_FRAME << FRAME_TS) |
-      (ONE_FRAME << FRAME_FUNNEL) | (ONE_FRAME << FRAME_SINK) | sys_frames_present();
+      (ONE_FRAME << FRAME_FUNNEL) | (ONE_FRAME << FRAME_SINK) | (ONE_FRAME << FRAME_TPORT) |
+      sys_frames_present();
 
   idl_reg_if #(.AW(APB_ADDR_W)) apb_bus ();
   idl_reg_if #(.AW(APB_ADDR_W)) reg_bus ();
@@ -179,10 +181,11 @@ module idl_reg_top
     end
   end
 
-  // Frames 1 to 3 (trace domain) and 16 + i (core i) each have a bridge.
+  // Frames 1 to 3 and 10 (trace domain) and 16 + i (core i) each have a bridge.
   for (genvar b = 0; b < NUM_BRIDGES; b++) begin : g_bridge
-    localparam int unsigned FRAME = (b < NUM_TRACE_FRAMES) ? FRAME_TS + b :
-                                                             FRAME_ITE0 + b - NUM_TRACE_FRAMES;
+    localparam int unsigned FRAME = (b < NUM_TRACE_FRAMES - 1) ? FRAME_TS + b :
+                                    (b == NUM_TRACE_FRAMES - 1) ? FRAME_TPORT :
+                                    FRAME_ITE0 + b - NUM_TRACE_FRAMES;
     idl_reg_if #(.AW(FRAME_OFS_W)) up ();
 
     assign up.req             = frm_req[FRAME];
