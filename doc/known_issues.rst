@@ -8,10 +8,10 @@ Features not yet built
 ----------------------
 
 * None: every unit of the first release is built and wired at the top level.
-* Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): the RTL is built
-  and lint and elab clean, but not yet connected at the top (the replicator's port output,
-  the port clocks and the pins are tied off there); its capture agent, reference model and
-  tests are not yet written. Only a designer's smoke bench outside the suite has run it.
+* Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): built and
+  connected at the top; its capture agent, reference model and tests are not yet written,
+  and the test bench does not drive ``tp_clk_i``. Only a designer's smoke bench outside the
+  suite has run the port itself.
 
 Checks missing
 --------------

@@ -85,7 +85,7 @@ Frame map
      - 0x0A000
      - trace port and replicator filters (:doc:`tport`, Registers)
      - trace
-     - built; not yet connected at the top (PSLVERR)
+     - built
    * - 11-15
      - 0x0B000
      - reserved

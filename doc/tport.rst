@@ -554,8 +554,8 @@ What was run
 ------------
 
 * ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` on both
-  configurations, with the replicator's new outputs and the port's power hooks tied off at
-  the top; ``make sw-check``.
+  configurations, first with the port tied off at the top, then connected; ``make
+  sw-check``.
 * The existing tests of the touched areas with the checkers of this page bound:
   ``top_msink_*`` (26 runs), ``top_kernels_s``, ``pwr_idle_m``, ``pwr_idle_s``,
   ``pwr_core_s``, ``top_wrap_*``, ``top_flush*``, ``top_readout_*``, ``top_stop_flush_*``,

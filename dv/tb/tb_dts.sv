@@ -43,6 +43,8 @@ module tb_dts #(
   localparam int unsigned SYS_HALF = 1250;
   localparam int unsigned TRACE_HALF = 1253;
   localparam int unsigned TCK_HALF = 10000;
+  localparam int unsigned TP_HALF = 2503;  // trace port clock, about 200 MHz
+  localparam int unsigned TP_MAX_W = 16;  // trace port pins (idl_dts default)
   localparam logic [31:0] JTAG_IDCODE = 32'h11D7_5001;  // default of doc/jtag.rst, IDCODE
 
   // ---------------------------------------------------------------------------------------
@@ -92,6 +94,21 @@ module tb_dts #(
       end
       n++;
     end
+  end
+
+  // Trace port clock: free running, asynchronous to the others (the port stays disabled
+  // unless a test enables it; its pins are observed by no check here).
+  logic                tp_clk;
+  logic [TP_MAX_W-1:0] tp_data_rise;
+  logic [TP_MAX_W-1:0] tp_data_fall;
+  logic                tp_ctl_rise;
+  logic                tp_ctl_fall;
+  logic                tp_clk_en;
+
+  initial begin
+    tp_clk = 1'b0;
+    #(877);
+    forever #(TP_HALF) tp_clk = ~tp_clk;
   end
 
   tb_ctrl_if ctl (
@@ -363,7 +380,8 @@ module tb_dts #(
     .DICT_ENTRIES   (DICT_ENTRIES),
     .FUNNEL_W       (FUNNEL_W),
     .SINK_BYTES     (SINK_BYTES),
-    .HIST_BINS      (HIST_BINS)
+    .HIST_BINS      (HIST_BINS),
+    .TP_MAX_W       (TP_MAX_W)
   ) dut (
     // clocks, reset, DFT
     .core_clk_i      (core_clk),
@@ -490,7 +508,14 @@ module tb_dts #(
     // interrupts
     .irq_trigger_o   (irq_trigger),
     .irq_sink_o      (irq_sink),
-    .irq_error_o     (irq_error)
+    .irq_error_o     (irq_error),
+    // trace port
+    .tp_clk_i        (tp_clk),
+    .tp_data_rise_o  (tp_data_rise),
+    .tp_data_fall_o  (tp_data_fall),
+    .tp_ctl_rise_o   (tp_ctl_rise),
+    .tp_ctl_fall_o   (tp_ctl_fall),
+    .tp_clk_en_o     (tp_clk_en)
   );
 
   // ---------------------------------------------------------------------------------------

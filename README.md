@@ -19,7 +19,8 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
  trace  : idl_ts_gen --Gray--> idl_ts_sync (every source domain)                       |
           idl_funnel (ID bytes, two-level weighted round robin, sync frames, flush) <--+
              -> idl_repl -+-> idl_sink_sram (circular SRAM buffer, trigger, APB readout)
-                          +-> idl_fifo_async -> idl_sink_mem (system: AXI4 write master ring)
+                (source   +-> idl_fifo_async -> idl_sink_mem (system: AXI4 write master ring)
+                 filters) +-> idl_tport (FIFO into tp_clk, framing, DDR pins, pattern generator)
  system : APB4 -> idl_apb_slave -+-> idl_reg_arb -> idl_reg_fabric -> frames
  TCK    : JTAG -> idl_jtag_tap -> idl_dap -+          (idl_reg_bridge into trace and core domains)
  system : idl_ctm (channels, halt and resume groups) <-> idl_runctl per core (halt, resume, step)
@@ -76,6 +77,11 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
   and resume requests, the trigger unit's inputs and an interrupt; halt and resume groups;
   four-phase halt and resume handshakes and single step counted from the retirement view; the
   single arbiter between a halt and a quiesce of the same core (`doc/ctm.rst`).
+- Parallel trace port `idl_tport` (release 2, digital side): the funnel stream on 1 to
+  `TP_MAX_W` pins with data on both edges of its own clock, continuous framing with unique
+  sync, idle and trigger patterns or control-pin framing, stop after the trigger or with a
+  flush and exact drain, bring-up patterns; the replicator's per-output source filters
+  (`doc/tport.rst`). Its own tests are not yet in the suite (`doc/known_issues.rst`).
 - Power and clock controller `idl_pwr`: root clock gates of every domain, idle gates of the two
   sinks, a gating policy over the encoders' own gates, Q-Channel device state machines per
   core and for the subsystem on always-on clocks; a core quiesce flushes the core's encoder
