@@ -8,6 +8,7 @@ set core_period  2220.0   ;# core clocks, 450 MHz
 set sys_period   2500.0   ;# system bus clock, 400 MHz
 set trace_period 2500.0   ;# trace clock, 400 MHz
 set tck_period   20000.0  ;# JTAG TCK, 50 MHz
+set tp_period    5000.0   ;# trace port clock, 200 MHz
 
 # External budget: logic and wires outside the block take at most this fraction of the
 # period of the port's clock, on inputs and on outputs; the block meets the rest.
@@ -52,6 +53,7 @@ for {set i 0} {$i < $num_cores} {incr i} {
 create_clock -name sys_clk   -period $sys_period   [get_ports sys_clk_i]
 create_clock -name trace_clk -period $trace_period [get_ports trace_clk_i]
 create_clock -name tck       -period $tck_period   [get_ports jtag_tck_i]
+create_clock -name tp_clk    -period $tp_period    [get_ports tp_clk_i]
 
 # ---- clock-domain crossings --------------------------------------------------------------
 # Every clock is asynchronous to every other, including the core clocks to each other.
@@ -65,7 +67,7 @@ foreach c $core_clocks {
 }
 set_clock_groups -asynchronous -allow_paths -name idl_async \
   {*}$group_args -group [get_clocks sys_clk] -group [get_clocks trace_clk] \
-  -group [get_clocks tck]
+  -group [get_clocks tck] -group [get_clocks tp_clk]
 
 # All crossings go through the common cells: Gray pointers and the Gray timestamp into the
 # first flop of idl_sync_2ff, single-bit levels and toggles into idl_sync_2ff, and payloads
@@ -91,6 +93,9 @@ idl_cross sys_clk $sys_period trace_clk $trace_period  ;# register bridge reques
 idl_cross trace_clk $trace_period sys_clk $sys_period  ;# bridge response, sink threshold
 idl_cross sys_clk $sys_period tck $tck_period          ;# debug-access response, ack
 idl_cross tck $tck_period sys_clk $sys_period          ;# debug-access request
+idl_cross trace_clk $trace_period tp_clk $tp_period    ;# port FIFO, enable, trigger, stop
+idl_cross tp_clk $tp_period trace_clk $trace_period    ;# FIFO pointer, status snapshot
+idl_cross sys_clk $sys_period tp_clk $tp_period        ;# idle-gate policy and idle count
 
 # ---- resets and DFT ----------------------------------------------------------------------
 # rst_ni asserts asynchronously at the idl_rst_sync flops and is released through their
@@ -134,6 +139,10 @@ for {set i 0} {$i < $num_cores} {incr i} {
   }
 }
 
+# Trace port: the pins are registers of the port clock (forced low by its reset).
+idl_out tp_clk $tp_period [get_ports {tp_data_rise_o* tp_data_fall_o* tp_ctl_rise_o \
+                                      tp_ctl_fall_o tp_clk_en_o}]
+
 # JTAG: TMS and TDI are sampled on the rising edge of TCK; TDO changes on the falling edge
 # and is sampled by the debugger on the next rising edge.
 idl_in tck $tck_period [get_ports {jtag_tms_i jtag_tdi_i jtag_trst_ni}]
@@ -144,7 +153,7 @@ set_output_delay [expr {$tck_period * $io_fraction}] -clock [get_clocks tck] \
 # inside by idl_sync_2ff) and rst_ni is asynchronous; they get a nominal input delay and a
 # false path, so no port is left unconstrained.
 set core_port_re {^(rt_(valid|pc|itype|priv|cause)_i|rc_\w+)(\[\d+\])?$}
-set skip_in_re {^(core_clk_i|sys_clk_i|trace_clk_i|jtag_\w+)(\[\d+\])?$}
+set skip_in_re {^(core_clk_i|sys_clk_i|trace_clk_i|tp_clk_i|jtag_\w+)(\[\d+\])?$}
 set sys_in {}
 foreach p [all_inputs] {
   set n [get_full_name $p]
@@ -156,7 +165,7 @@ idl_in sys_clk $sys_period $sys_in
 set sys_out {}
 foreach p [all_outputs] {
   set n [get_full_name $p]
-  if {![regexp $core_port_re $n] && ![regexp {^jtag_} $n]} {
+  if {![regexp $core_port_re $n] && ![regexp {^(jtag|tp)_} $n]} {
     lappend sys_out $p
   }
 }
