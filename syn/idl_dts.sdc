@@ -124,7 +124,8 @@ proc idl_out {clk period ports} {
 
 # Core i: the retirement slots and the run-control handshake of core i.
 set rt_slots [expr {[idl_port_width rt_valid_i] / $num_cores}]
-set rt_fields {rt_valid_i 1 rt_pc_i 64 rt_itype_i 3 rt_priv_i 2 rt_cause_i 8}
+set rt_fields {rt_valid_i 1 rt_pc_i 64 rt_itype_i 3 rt_priv_i 2 rt_cause_i 8 \
+               rt_mem_valid_i 1 rt_mem_store_i 1 rt_mem_size_i 2 rt_mem_addr_i 64}
 for {set i 0} {$i < $num_cores} {incr i} {
   foreach {name bits} $rt_fields {
     set w [expr {$rt_slots * $bits}]
@@ -139,10 +140,6 @@ for {set i 0} {$i < $num_cores} {incr i} {
   }
 }
 
-# Trace port: the pins are registers of the port clock (forced low by its reset).
-idl_out tp_clk $tp_period [get_ports {tp_data_rise_o* tp_data_fall_o* tp_ctl_rise_o \
-                                      tp_ctl_fall_o tp_clk_en_o}]
-
 # JTAG: TMS and TDI are sampled on the rising edge of TCK; TDO changes on the falling edge
 # and is sampled by the debugger on the next rising edge.
 idl_in tck $tck_period [get_ports {jtag_tms_i jtag_tdi_i jtag_trst_ni}]
@@ -152,7 +149,7 @@ set_output_delay [expr {$tck_period * $io_fraction}] -clock [get_clocks tck] \
 # System domain: every other port. The Q-Channel requests are asynchronous (synchronized
 # inside by idl_sync_2ff) and rst_ni is asynchronous; they get a nominal input delay and a
 # false path, so no port is left unconstrained.
-set core_port_re {^(rt_(valid|pc|itype|priv|cause)_i|rc_\w+)(\[\d+\])?$}
+set core_port_re {^(rt_(valid|pc|itype|priv|cause|mem_\w+)_i|rc_\w+)(\[\d+\])?$}
 set skip_in_re {^(core_clk_i|sys_clk_i|trace_clk_i|tp_clk_i|jtag_\w+)(\[\d+\])?$}
 set sys_in {}
 foreach p [all_inputs] {
@@ -165,7 +162,7 @@ idl_in sys_clk $sys_period $sys_in
 set sys_out {}
 foreach p [all_outputs] {
   set n [get_full_name $p]
-  if {![regexp $core_port_re $n] && ![regexp {^(jtag|tp)_} $n]} {
+  if {![regexp $core_port_re $n] && ![regexp {^(jtag_|tp_|ts_link_)} $n]} {
     lappend sys_out $p
   }
 }
@@ -173,3 +170,13 @@ idl_out sys_clk $sys_period $sys_out
 
 # The Q-Channel requests are asynchronous levels into a two-flop synchronizer.
 set_false_path -from [get_ports {core_qreq_ni* sys_qreq_ni}]
+
+# Trace port outputs (tp_clk) and the timestamp link's leader outputs (trace domain).
+idl_out tp_clk $tp_period [get_ports {tp_data_rise_o* tp_data_fall_o* tp_ctl_rise_o \
+                                      tp_ctl_fall_o tp_clk_en_o}]
+idl_out trace_clk $trace_period [get_ports {ts_link_strobe_o ts_link_data_o}]
+
+# Asynchronous inputs: the timestamp link's follower side, the authentication levels and the
+# static device key (in the system group above, with a false path).
+set_false_path -from [get_ports {ts_link_strobe_i ts_link_data_i auth_dbgen_i auth_niden_i \
+                                 auth_required_i auth_key_i*}]
