@@ -554,9 +554,18 @@ What was run
 ------------
 
 * ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` on both
-  configurations, first with the port tied off at the top, then connected; ``make
-  sw-check``.
-* The existing tests of the touched areas with the checkers of this page bound:
+  configurations, first with the port tied off at the top, then connected in
+  ``idl_trace_dom`` with its clock gates in ``idl_pwr``; ``make sw-check``.
+* After the connection, with ``tb_dts`` running ``tp_clk_i`` free and the port disabled:
+  ``top_kernels_s``, ``top_msink_both_*``, ``top_msink_flush_*``, ``top_msink_stop_*``,
+  ``pwr_core_*``, ``pwr_idle_*``, ``pwr_cg_*``, ``top_discovery_*``, ``jtag_error_*``,
+  ``top_random_s1_*``, ``top_trig_post_*``, ``top_flush*``, ``top_readout_*``,
+  ``top_stop_flush_*``, ``top_wrap_m``, ``funnel_tput``, ``funnel_small_tput``: 34 runs, all
+  passed. ``top_discovery_*`` and ``jtag_error_*`` now probe reserved frame 12 where they
+  probed frame 10, which is present, and ``top_discovery_*`` checks that frame 10 answers
+  ``PSLVERR`` for an offset past its registers.
+* Before the connection, the existing tests of the touched areas with the checkers of this
+  page bound:
   ``top_msink_*`` (26 runs), ``top_kernels_s``, ``pwr_idle_m``, ``pwr_idle_s``,
   ``pwr_core_s``, ``top_wrap_*``, ``top_flush*``, ``top_readout_*``, ``top_stop_flush_*``,
   ``funnel_tput``, ``funnel_small_tput``: all passed (``top_wrap_s`` is a listed ``xfail``
