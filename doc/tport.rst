@@ -390,7 +390,8 @@ an access answers one trace cycle after ``req``. Offsets not listed answer ``PSL
      - RO
      - snapshot of the port domain: [0] ACTIVE: started and not stopped; [1] STOPPED;
        [2] TRIGGERED: marker sent; [3] STOP_FLUSH; [4] STOP_TRIG; [5] PAT_DONE; [6] DRAINED:
-       no data word in the serializer and the FIFO read side empty. Trace side: [7] TP_ON
+       the FIFO read side empty and the port in an idle gap sending fill (no data word,
+       pattern or trigger marker in the serializer or on the pins), or disabled. Trace side: [7] TP_ON
        (the port sees EN, live); [8] STOP_PEND (as ``TP_CTRL.STOP``). Reset 0.
    * - 0x008
      - ``TP_BYTES``
@@ -463,9 +464,12 @@ Power
   ``wake`` = the synchronized EN (a register of ``tp_rgclk``), under ``PWR_CTRL.SRC_CG_EN``
   and ``PWR_SRC_IDLE`` like the sinks' gates. With the port at reset the port clock is gated.
 * **Drain wait.** The subsystem stop decision also needs ``tport_busy`` low: ``TP_CTRL.EN`` 0,
-  or the port FIFO's write count 0 and the synchronized ``tp_drained`` 1. So a quiesce with
-  the port enabled waits until the port has sent every word the stop flush pushed (or is
-  denied on the time-out if ``tp_clk`` does not run).
+  or the port FIFO's write count 0 and the synchronized ``tp_drained`` 1 (``DRAINED``). So a
+  quiesce with the port enabled waits until the port has sent every word the stop flush
+  pushed and then its idle pattern (or is denied on the time-out if ``tp_clk`` does not
+  run). The port clock then stops with the pins on fill (or an idle cycle): the forwarded
+  clock may keep running from the SoC's cell with ``tp_clk_en_o`` frozen high, and the
+  capture device sees only fill until the port resumes with a ``TP_SYNC``.
 * The port is not a funnel input, so core quiesce does not wait for it.
 
 Interface of idl_tport

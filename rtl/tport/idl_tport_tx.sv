@@ -108,6 +108,7 @@ module idl_tport_tx
   logic                   stop_trig_q;
   logic [TP_BYTES_W-1:0]  bytes_q;
   logic                   out_data_q;   // the pins carry a data slice
+  logic                   out_quiet_q;  // the pins carry a fill slice or nothing
   logic                   drained_q;
   logic                   run_q;
   // pattern generator
@@ -352,6 +353,7 @@ module idl_tport_tx
       ctl_f_q    <= 1'b0;
       clk_en_q   <= 1'b0;
       out_data_q <= 1'b0;
+      out_quiet_q <= 1'b1;
     end else if (cfg_pat_en_i) begin
       rise_q     <= pg_rise;
       fall_q     <= pg_fall;
@@ -359,6 +361,7 @@ module idl_tport_tx
       ctl_f_q    <= pg_valid;
       clk_en_q   <= 1'b1;
       out_data_q <= 1'b0;
+      out_quiet_q <= 1'b1;
     end else begin
       rise_q     <= started_q ? slice_rise : '0;
       fall_q     <= started_q ? slice_fall : '0;
@@ -366,6 +369,7 @@ module idl_tport_tx
       ctl_f_q    <= started_q && cfg_ctl_i && (item_q == ITEM_DATA);
       clk_en_q   <= started_q;
       out_data_q <= started_q && (item_q == ITEM_DATA);
+      out_quiet_q <= !started_q || (item_q == ITEM_FILL);
     end
   end
 
@@ -374,7 +378,10 @@ module idl_tport_tx
       drained_q <= 1'b1;
       run_q     <= 1'b0;
     end else begin
-      drained_q <= !rd_valid_i && (item_q != ITEM_DATA) && !out_data_q;
+      // Drained: nothing to send and the port in an idle gap sending fill (no data word,
+      // pattern or trigger marker in the serializer or on the pins), so that a clock stop
+      // (subsystem stop) freezes the pins on fill, which a capture device discards.
+      drained_q <= !rd_valid_i && (item_q == ITEM_FILL) && !pat_busy_q && gap_q && out_quiet_q;
       run_q     <= en_i && !cfg_pat_en_i && !stopped_q && !post_stop;
     end
   end
