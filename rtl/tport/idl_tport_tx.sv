@@ -107,7 +107,6 @@ module idl_tport_tx
   logic                   stop_flush_q;
   logic                   stop_trig_q;
   logic [TP_BYTES_W-1:0]  bytes_q;
-  logic                   out_data_q;   // the pins carry a data slice
   logic                   out_quiet_q;  // the pins carry a fill slice or nothing
   logic                   drained_q;
   logic                   run_q;
@@ -352,7 +351,6 @@ module idl_tport_tx
       ctl_r_q    <= 1'b0;
       ctl_f_q    <= 1'b0;
       clk_en_q   <= 1'b0;
-      out_data_q <= 1'b0;
       out_quiet_q <= 1'b1;
     end else if (cfg_pat_en_i) begin
       rise_q     <= pg_rise;
@@ -360,7 +358,6 @@ module idl_tport_tx
       ctl_r_q    <= pg_valid;
       ctl_f_q    <= pg_valid;
       clk_en_q   <= 1'b1;
-      out_data_q <= 1'b0;
       out_quiet_q <= 1'b1;
     end else begin
       rise_q     <= started_q ? slice_rise : '0;
@@ -368,7 +365,6 @@ module idl_tport_tx
       ctl_r_q    <= started_q && cfg_ctl_i && (item_q == ITEM_DATA);
       ctl_f_q    <= started_q && cfg_ctl_i && (item_q == ITEM_DATA);
       clk_en_q   <= started_q;
-      out_data_q <= started_q && (item_q == ITEM_DATA);
       out_quiet_q <= !started_q || (item_q == ITEM_FILL);
     end
   end
