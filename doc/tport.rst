@@ -545,6 +545,9 @@ period as delay on every port and a datapath-only bound of 2500 ps on the crossi
   at the slow corner on the same port-to-port path, +901.9 ps register to output, +832.7 ps
   input to register, +1,514.5 ps register to register; fast corner and hold positive; the
   same after floorplan.
+* These runs are of commit ``6f92bd1809a16808aacd368d897dde0bd000f8bf``; the port's
+  ``DRAINED`` condition changed after them (a few gates on the port clock) and was not
+  synthesized again.
 * Not run: the whole design (``make synth``) with the port connected, where the parser path
   continues into the on-chip sink's capture logic.
 
