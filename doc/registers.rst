@@ -83,6 +83,11 @@ Frame map
      - built
    * - 10
      - 0x0A000
+     - trace port and replicator filters (:doc:`tport`, Registers)
+     - trace
+     - built
+   * - 11-15
+     - 0x0B000
      - reserved
      - 
      - PSLVERR

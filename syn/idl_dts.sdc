@@ -95,6 +95,9 @@ idl_cross sys_clk $sys_period tck $tck_period          ;# debug-access response,
 idl_cross tck $tck_period sys_clk $sys_period          ;# debug-access request
 idl_cross tck $tck_period trace_clk $trace_period      ;# TAP activity, power-up request
 idl_cross trace_clk $trace_period tck $tck_period      ;# power-up acknowledge
+idl_cross trace_clk $trace_period tp_clk $tp_period    ;# port FIFO, enable, trigger, stop
+idl_cross tp_clk $tp_period trace_clk $trace_period    ;# FIFO pointer, status snapshot
+idl_cross sys_clk $sys_period tp_clk $tp_period        ;# idle-gate policy and idle count
 
 # ---- resets and DFT ----------------------------------------------------------------------
 # rst_ni asserts asynchronously at the idl_rst_sync flops and is released through their
