@@ -20,11 +20,13 @@ Idyll-DTS debug and trace subsystem
    funnel
    sink_sram
    sink_mem
+   tport
    trig
    ctm
    pwr
    sys_src
    jtag
+   auth
    synthesis
    software
    testplan

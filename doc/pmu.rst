@@ -52,9 +52,10 @@ in ``idl_pkg``; the monitor's widths and offsets in ``idl_pmu_pkg``.
 **Integration.** The tracker produces events only while the tap capture register is enabled.
 The capture enable of the tap is the OR of the bus encoder's need and ``!idle_o`` of the
 monitor. ``PMU_CTRL.EN`` is there so that software can enable the capture ahead of ``START``:
-transactions already in flight when the capture starts give false orphans
-(:doc:`axi_tracker`, Enable, disable and reset). Software sets ``EN``, lets the port settle,
-then writes ``START``.
+transactions already in flight when the capture starts are not tracked, and their responses
+are orphans or, with ``BTE_SETTLE.PREEN`` set, pre-enable responses (:doc:`axi_tracker`, Enable
+during traffic; the monitor counts neither). Software sets ``EN``, lets the port settle, then
+writes ``START``.
 
 Counting rules
 --------------
@@ -170,6 +171,14 @@ clocks +95.8 ps (WC), +47.5 ps (BC). Smallest configuration (``HIST_BINS`` 4, co
 9c05c09): 16,329 cells (2,219 flip-flops), 2,197 um2; WC +1107.9 ps (register address port
 into a window limit), +1696.9 ps register to register; BC +1444.3 ps; hold +95.7 ps (WC),
 +47.5 ps (BC).
+
+SoC non-invasive debug enable
+-----------------------------
+
+With ``auth_niden_i`` low (synchronized in the system domain) the monitor counts nothing and
+raises no event, as if stopped; its counters hold and count on when the enable returns
+(:doc:`auth`, Non-invasive debug disabled). ``PMU_STATUS`` still shows the running state
+that software set.
 
 Registers (frame 24 + j)
 ------------------------

@@ -18,6 +18,8 @@ module idl_jtag_flat
   output logic                   tdo_o,           // test data out
   output logic                   tdo_oe_o,        // test data out enable
   output logic                   active_o,        // TCK activity level
+  output logic                   pwrup_tck_o,     // power-up request, TCK register
+  input  logic                   pwrup_ack_i,     // power-up acknowledge (power controller)
   // system domain
   input  logic                   sys_clk_i,       // system clock
   input  logic                   sys_rst_ni,      // system synchronous reset
@@ -39,6 +41,9 @@ module idl_jtag_flat
   output logic                   reg_ack_o,       // completion pulse
   output logic [REG_DATA_W-1:0]  reg_rdata_o,     // read data
   output logic                   reg_err_o,       // error response
+  // authentication check (system domain)
+  input  idl_auth_pkg::auth_level_e dap_level_i,  // effective authentication level
+  input  logic                   dap_policy_ro_i, // policy writes refused
   // status
   output logic                   pwrup_req_o      // power-up request, system domain
 );
@@ -50,6 +55,7 @@ module idl_jtag_flat
   logic                  access;
   logic                  err_bus;
   logic                  err_refused;
+  logic                  err_locked;
   logic [APB_ADDR_W-1:0] err_addr;
   logic                  err_we;
 
@@ -80,10 +86,15 @@ module idl_jtag_flat
     .tdo_o         (tdo_o),
     .tdo_oe_o      (tdo_oe_o),
     .active_o      (active_o),
+    .pwrup_tck_o   (pwrup_tck_o),
+    .pwrup_ack_i   (pwrup_ack_i),
     .sys_clk_i     (sys_clk_i),
     .sys_rst_ni    (sys_rst_ni),
     .bus           (bus),
     .dap_en_i      (dap_en),
+    .dap_level_i   (dap_level_i),
+    .dap_policy_ro_i(dap_policy_ro_i),
+    .err_locked_o  (err_locked),
     .pwrup_req_o   (pwrup_req_o),
     .access_o      (access),
     .err_bus_o     (err_bus),
@@ -101,6 +112,7 @@ module idl_jtag_flat
     .access_i     (access),
     .err_bus_i    (err_bus),
     .err_refused_i(err_refused),
+    .err_locked_i (err_locked),
     .err_addr_i   (err_addr),
     .err_we_i     (err_we)
   );

@@ -29,6 +29,7 @@ dv/assert/idl_sync_gray_chk.sv
 dv/assert/idl_sync_pulse_chk.sv
 dv/assert/idl_ts_gen_chk.sv
 dv/assert/idl_repl_chk.sv
+dv/assert/idl_tport_chk.sv
 dv/assert/idl_sink_mem_chk.sv
 dv/assert/idl_m_axi_chk.sv
 dv/assert/idl_trig_chk.sv
@@ -38,6 +39,8 @@ dv/assert/idl_axi_tracker_chk.sv
 dv/assert/idl_bte_chk.sv
 dv/assert/idl_pmu_chk.sv
 dv/assert/idl_jtag_chk.sv
+dv/assert/idl_auth_chk.sv
+dv/assert/idl_dap_lock_chk.sv
 dv/assert/idl_ctm_chk.sv
 dv/assert/idl_runctl_chk.sv
 dv/assert/qch_rules_chk.sv
@@ -50,10 +53,12 @@ dv/assert/bind_reg.sv
 dv/assert/bind_sink.sv
 dv/assert/bind_trace.sv
 dv/assert/bind_msink.sv
+dv/assert/bind_tport.sv
 dv/assert/bind_trig.sv
 dv/assert/bind_tap.sv
 dv/assert/bind_pmu.sv
 dv/assert/bind_jtag.sv
+dv/assert/bind_auth.sv
 dv/assert/bind_ctm.sv
 dv/assert/bind_pwr.sv
 dv/tb/tb_ctrl_if.sv

@@ -26,6 +26,8 @@ module idl_bte #(
   idl_axi_if.tap                    cap,        // registered tap channels
   input  logic                      cap_en_i,   // capture enabled, aligned with cap
   output logic                      cap_en_o,   // the encoder needs the capture
+  output logic [idl_pkg::SETTLE_W-1:0] settle_o,  // BTE_SETTLE.CYCLES, to the tracker
+  output logic                      preen_en_o, // BTE_SETTLE.PREEN, to the tracker
   idl_axi_evt_if.sink               evt,        // tracker events, TRK_LAT after cap
   // timestamp
   input  logic [idl_pkg::TS_W-1:0]  ts_i,       // system-domain timestamp, binary
@@ -35,6 +37,8 @@ module idl_bte #(
   idl_flush_if.source               flush,      // req pulse, sync level, done pulse
   // registers (frame offsets)
   idl_reg_if.dev                    regs,       // frame 20 + j
+  // non-invasive debug gate (idl_prohib, doc/auth.rst)
+  input  logic                      trace_allow_i, // 0: act as BMODE_OFF, whatever BTE_CTRL
   // power
   output logic                      idle_o      // nothing active, buffered or pending
 );
@@ -57,6 +61,7 @@ module idl_bte #(
   // Register slice (ungated)
   // ---------------------------------------------------------------------------------------
   logic [2:0]          cfg_mode;
+  logic [2:0]          req_mode;   // mode requested of the front end
   logic                cfg_mode_wr;
   logic                cfg_dcap;
   logic [CFG16_W-1:0]  cfg_bound;
@@ -82,6 +87,8 @@ module idl_bte #(
   logic [NREC_W-1:0]   drop_num;
   logic [1:0]          untracked;
   logic [1:0]          orphans;
+  logic [1:0]          preens;
+  logic                early_b;
   logic                forced;
 
   idl_bte_regs u_regs (
@@ -106,6 +113,8 @@ module idl_bte #(
     .cg_cycles_o (cfg_cg_cycles),
     .cg_en_o     (cfg_cg_en),
     .idle_close_o(cfg_idle_close),
+    .settle_o    (settle_o),
+    .preen_en_o  (preen_en_o),
     .flush_req_o (reg_flush_req),
     .flush_sync_o(reg_flush_sync),
     .cur_mode_i  (cur_mode),
@@ -121,6 +130,8 @@ module idl_bte #(
     .drop_num_i  (drop_num),
     .untracked_i (untracked),
     .orphans_i   (orphans),
+    .preens_i    (preens),
+    .early_b_i   (early_b),
     .forced_i    (forced)
   );
 
@@ -196,6 +207,10 @@ module idl_bte #(
   logic              pop;
   logic              fl_if_done;
 
+  // Non-invasive debug disabled: the front end sees BMODE_OFF (a disable, then an enable with
+  // the register's mode when the gate allows tracing again).
+  assign req_mode = trace_allow_i ? cfg_mode : BMODE_OFF;
+
   idl_bte_front u_front (
     .clk_i        (clk_i),
     .gclk_i       (gclk),
@@ -205,7 +220,7 @@ module idl_bte #(
     .cap_en_i     (cap_en_i),
     .evt          (evt),
     .ts_i         (ts_i),
-    .req_mode_i   (cfg_mode),
+    .req_mode_i   (req_mode),
     .mode_wr_i    (cfg_mode_wr),
     .dcap_i       (cfg_dcap),
     .chan_en_i    (cfg_chan_en),
@@ -226,6 +241,8 @@ module idl_bte #(
     .forced_o     (forced),
     .untracked_o  (untracked),
     .orphans_o    (orphans),
+    .preens_o     (preens),
+    .early_b_o    (early_b),
     .cap_en_o     (cap_en_o),
     .fl_reg_pend_o(fl_reg_pend),
     .fl_reg_take_o(fl_reg_take),

@@ -4,8 +4,11 @@
 // Function: a DPACC scan that captured OK issues its READ or WRITE at Update-DR; the TCK side
 //   holds it (BUSY) and hands it to idl_cdc_req_ack when the cell is free; the system side
 //   registers it, raises bus.req until bus.ack (or answers "refused" itself when dap_en_i is
-//   low), and returns cause and read data through the cell. The power-up request crosses as a
-//   level (idl_sync_2ff) and returns as the acknowledge.
+//   low, "locked" when the authentication level does not allow it, doc/auth.rst), and
+//   returns cause and read data through the cell. The power-up request leaves as the TCK
+//   register pwrup_tck_o (to the power controller, which synchronizes it) and as a
+//   system-domain copy for frame 9; the power controller's acknowledge comes back through an
+//   idl_sync_2ff on TCK into DPCSR.PWRUPACK.
 // Latency: request into the system domain 2 to 3 system cycles, then 1 to bus.req; response
 //   recorded on the TCK side 4 to 5 TCK edges after the system domain answers.
 // Handshakes: idl_reg_if host (bus), AW = APB_ADDR_W; req held until ack. The err_* pulses
@@ -18,6 +21,7 @@
 module idl_dap
   import idl_pkg::*;
   import idl_jtag_pkg::*;
+  import idl_auth_pkg::*;
 #(
   parameter logic [IDCODE_W-1:0] IDCODE = IDCODE_DEFAULT  // JEDEC identification
 ) (
@@ -30,12 +34,17 @@ module idl_dap
   output logic                  tdo_o,           // test data out
   output logic                  tdo_oe_o,        // test data out enable
   output logic                  active_o,        // operation pending or power-up request
+  output logic                  pwrup_tck_o,     // power-up request (TCK register)
+  input  logic                  pwrup_ack_i,     // power-up acknowledge (idl_pwr, trace)
   // system domain
   input  logic                  sys_clk_i,       // system clock
   input  logic                  sys_rst_ni,      // system synchronous reset, active low
   idl_reg_if.host               bus,             // debug-access host, AW = APB_ADDR_W
   // frame 9 (system domain)
   input  logic                  dap_en_i,        // DAP_CTRL.EN: operations may access
+  input  auth_level_e           dap_level_i,     // effective authentication level
+  input  logic                  dap_policy_ro_i, // refuse writes to the policy registers
+  output logic                  err_locked_o,    // an operation was refused by the lock
   output logic                  pwrup_req_o,     // power-up request, synchronized
   output logic                  access_o,        // an operation holds the register bus
   output logic                  err_bus_o,       // an operation ended with PSLVERR (pulse)
@@ -101,6 +110,8 @@ module idl_dap
   logic                 bus_req_q;      // bus.req
   logic                 bus_req_d;
   logic                 refuse_q;       // answer "refused" (pulse)
+  logic                 locked_q;       // answer "locked" (pulse)
+  logic                 allow;          // the command arriving is allowed at the level
   logic                 bus_done;       // bus.ack of the access
   dp_cause_e            sys_cause;
   logic [DP_DATA_W-1:0] sys_rdata;
@@ -258,7 +269,11 @@ module idl_dap
     end
   end
 
-  assign active_o = active_q;
+  // Both levels leave the TCK domain. The synchronized TRST* (asserted asynchronously) forces
+  // them low, so a register that has not yet seen a TCK edge since power-up (TCK stopped, TRST*
+  // low as the integration requires) never reaches the power controller or frame 9.
+  assign active_o    = active_q && tck_rst_ni;
+  assign pwrup_tck_o = pwrup_req_q && tck_rst_ni;
 
   // ---- crossing ------------------------------------------------------------------------
   idl_cdc_req_ack #(
@@ -293,12 +308,14 @@ module idl_dap
   assign dst_rst_n = sys_rst_ni & cell_up;
 
   // ---- power-up request and acknowledge --------------------------------------------------
+  // The system-domain copy is status only (frame 9); the power controller synchronizes the
+  // TCK register itself and answers with pwrup_ack_i, a register of its trace always-on part.
   idl_sync_2ff #(
     .W(1)
   ) u_sync_pwrup_req (
     .clk_i (sys_clk_i),
     .rst_ni(sys_rst_ni),
-    .d_i   (pwrup_req_q),
+    .d_i   (pwrup_tck_o),
     .q_o   (pwrup_req_o)
   );
 
@@ -307,7 +324,7 @@ module idl_dap
   ) u_sync_pwrup_ack (
     .clk_i (tck_i),
     .rst_ni(tck_rst_ni),
-    .d_i   (pwrup_req_o),
+    .d_i   (pwrup_ack_i),
     .q_o   (pwrup_ack)
   );
 
@@ -320,11 +337,37 @@ module idl_dap
 
   assign bus_done = bus_req_q & bus.ack;
 
+  // Authentication check (doc/auth.rst) on the command as it arrives: frame and offset bits
+  // of the word address, the write flag and the level register only.
+  localparam int unsigned BLK_W = FRAME_OFS_W - POLICY_OFS_LSB;  // offset bits [11:6]
+
+  logic                   cmd_we;
+  logic [FRAME_IDX_W-1:0] cmd_frame;      // byte address [16:12]
+  logic [BLK_W-1:0]       cmd_blk;        // byte address [11:6]
+  logic                   cmd_policy_wr;  // a write to frame 11 offsets 0x040 to 0x07C
+
+  assign cmd_we        = dst_req_data[REQ_W-1];
+  assign cmd_frame     = dst_req_data[REQ_W-2-:FRAME_IDX_W];
+  assign cmd_blk       = dst_req_data[DP_DATA_W+POLICY_OFS_LSB-2+:BLK_W];
+  assign cmd_policy_wr = dap_policy_ro_i && cmd_we && (cmd_frame == FRAME_IDX_W'(FRAME_AUTH))
+                         && (cmd_blk == AOFS_POLICY_BASE[FRAME_OFS_W-1:POLICY_OFS_LSB]);
+
+  always_comb begin
+    unique case (dap_level_i)
+      LVL_INV:    allow = !cmd_policy_wr;
+      LVL_NONINV: allow = !cmd_policy_wr && !(cmd_we && (cmd_frame == FRAME_IDX_W'(FRAME_CTM)));
+      default: begin
+        allow = !cmd_policy_wr && ((cmd_frame == FRAME_IDX_W'(FRAME_ID))
+                                   || (cmd_frame == FRAME_IDX_W'(FRAME_AUTH)));
+      end
+    endcase
+  end
+
   always_comb begin
     bus_req_d = bus_req_q;
     if (bus_done) begin
       bus_req_d = 1'b0;
-    end else if (dst_req && dap_en_i) begin
+    end else if (dst_req && dap_en_i && allow) begin
       bus_req_d = 1'b1;
     end
   end
@@ -333,9 +376,11 @@ module idl_dap
     if (!sys_rst_ni) begin
       bus_req_q <= 1'b0;
       refuse_q  <= 1'b0;
+      locked_q  <= 1'b0;
     end else begin
       bus_req_q <= bus_req_d;
       refuse_q  <= dst_req & ~dap_en_i;
+      locked_q  <= dst_req & dap_en_i & ~allow;
     end
   end
 
@@ -349,18 +394,21 @@ module idl_dap
     sys_cause = DP_CAUSE_NONE;
     if (refuse_q) begin
       sys_cause = DP_CAUSE_REFUSED;
+    end else if (locked_q) begin
+      sys_cause = DP_CAUSE_LOCKED;
     end else if (bus.err) begin
       sys_cause = DP_CAUSE_BUSERR;
     end
   end
 
   assign sys_rdata    = (bus_done && !bus.err && !sys_we_q) ? bus.rdata : '0;
-  assign dst_rsp      = bus_done | refuse_q;
+  assign dst_rsp      = bus_done | refuse_q | locked_q;
   assign dst_rsp_data = {sys_cause, sys_rdata};
 
   assign access_o      = bus_req_q;
   assign err_bus_o     = bus_done & bus.err;
   assign err_refused_o = refuse_q;
+  assign err_locked_o  = locked_q;
   assign err_addr_o    = {sys_addr_q, 2'b00};
   assign err_we_o      = sys_we_q;
 

@@ -30,7 +30,7 @@ module idl_dts
   // JTAG IDCODE: manufacturer [11:1] is a placeholder for the integrator's JEDEC code
   parameter logic [31:0] JTAG_IDCODE     = idl_jtag_pkg::IDCODE_DEFAULT,
   // release 2 (doc/integration.rst): units not built yet keep their ports tied off
-  parameter int unsigned TP_MAX_W        = 16,    // trace port data pins: 1, 2, 4, 8 or 16
+  parameter int unsigned TP_MAX_W        = 16,    // trace port data pins: 4, 8 or 16
   parameter int unsigned DTRACE          = 1,     // data-address trace: 0 or 1
   parameter int unsigned TS_LINK         = 1,     // cross-die timestamp link: 0 or 1
   parameter int unsigned AUTH            = 1,     // authenticated debug unlock: 0 or 1
@@ -205,7 +205,7 @@ module idl_dts
   localparam int unsigned NS = NUM_CORES + NUM_TAPS + 1;  // funnel inputs
   localparam int unsigned W = FUNNEL_W;
   localparam int unsigned NB_W = $clog2(W / 8) + 1;
-  localparam int unsigned NTF = 3;  // trace-domain frames 1, 2, 3
+  localparam int unsigned NTF = 4;  // trace-domain frames 1, 2, 3 and 10
 
   // ---- parameter checks ----------------------------------------------------------------
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : g_check_cores
@@ -233,9 +233,9 @@ module idl_dts
   if (HIST_BINS < 2 || HIST_BINS > 16) begin : g_check_hist
     $error("idl_dts: HIST_BINS must be 2 to 16");
   end
-  if (TP_MAX_W != 1 && TP_MAX_W != 2 && TP_MAX_W != 4 && TP_MAX_W != 8 && TP_MAX_W != 16)
-  begin : g_check_tp_w
-    $error("idl_dts: TP_MAX_W must be 1, 2, 4, 8 or 16");
+  // The port's active width is programmable down to one pin; the pins built are 4 to 16.
+  if (TP_MAX_W != 4 && TP_MAX_W != 8 && TP_MAX_W != 16) begin : g_check_tp_w
+    $error("idl_dts: TP_MAX_W must be 4, 8 or 16");
   end
   if (DTRACE > 1) begin : g_check_dtrace
     $error("idl_dts: DTRACE must be 0 or 1");
@@ -246,6 +246,17 @@ module idl_dts
   if (AUTH > 1) begin : g_check_auth
     $error("idl_dts: AUTH must be 0 or 1");
   end
+
+  // ---- SoC debug authentication inputs (doc/auth.rst) -----------------------------------
+  // Without the unit (AUTH = 0) the enables are taken as 1 and the strap as 0: the block of
+  // the first release.
+  logic auth_dbgen;     // invasive debug enable, to the hub and every run control
+  logic auth_niden;     // non-invasive debug enable, to every trace source and monitor
+  logic auth_required;  // authentication required, to the unit
+
+  assign auth_dbgen    = (AUTH != 0) ? auth_dbgen_i : 1'b1;
+  assign auth_niden    = (AUTH != 0) ? auth_niden_i : 1'b1;
+  assign auth_required = (AUTH != 0) ? auth_required_i : 1'b0;
 
   // ---- nets between the wrappers -------------------------------------------------------
   // clocks after the root gates (idl_pwr) and synchronized resets
@@ -289,7 +300,7 @@ module idl_dts
   logic [NC-1:0]                     core_flush_busy;   // SYNC flush not yet in core i
   logic [TS_W-1:0]                   ts_gray;           // Gray timestamp, to every domain
   // trace domain and the system domain
-  logic [NTF-1:0]                    treg_req;          // frames 1, 2, 3, after the bridges
+  logic [NTF-1:0]                    treg_req;          // frames 1, 2, 3, 10, after bridges
   logic [NTF-1:0]                    treg_we;
   logic [NTF-1:0][FRAME_OFS_W-1:0]   treg_addr;
   logic [NTF-1:0][REG_DATA_W-1:0]    treg_wdata;
@@ -312,6 +323,13 @@ module idl_dts
   logic                              msink_marker;
   logic                              msink_capture;     // memory sink capturing (level)
   logic                              msink_flush_req;   // memory sink stop (pulse)
+  // trace port: its reset, its gated clocks (idl_pwr) and the power hooks
+  logic                              tp_rst_n;          // port domain reset
+  logic                              tp_rgclk;          // port clock after the root gate
+  logic                              tp_gclk;           // port clock after its idle gate
+  logic                              tport_idle;        // port idle (port root register)
+  logic                              tport_wake;        // port enable seen (port root)
+  logic                              tport_busy;        // enabled and not drained (trace)
 
   // ---- core domains --------------------------------------------------------------------
   for (genvar i = 0; i < NC; i++) begin : g_core
@@ -351,6 +369,8 @@ module idl_dts
       .reg_ack_o        (core_reg_ack[i]),
       .reg_rdata_o      (core_reg_rdata[i]),
       .reg_err_o        (core_reg_err[i]),
+      .auth_dbgen_i     (auth_dbgen),
+      .auth_niden_i     (auth_niden),
       .idle_o           (core_idle[i]),
       .sys_gclk_i       (sys_gclk),
       .sys_rst_ni       (sys_rst_n),
@@ -387,7 +407,8 @@ module idl_dts
     .FUNNEL_W       (FUNNEL_W),
     .SINK_BYTES     (SINK_BYTES),
     .HIST_BINS      (HIST_BINS),
-    .JTAG_IDCODE    (JTAG_IDCODE)
+    .JTAG_IDCODE    (JTAG_IDCODE),
+    .AUTH           (AUTH)
   ) u_sys_dom (
     .sys_rst_no        (sys_rst_n),
     .core_rst_ni       (core_rst_n),
@@ -437,6 +458,12 @@ module idl_dts
     .sink_thresh_i     (sink_thresh),
     .sink_trig_o       (sink_trig),
     .msink_fifo_empty_i(msink_fifo_empty),
+    .tp_rst_ni         (tp_rst_n),
+    .tp_rgclk_o        (tp_rgclk),
+    .tp_gclk_o         (tp_gclk),
+    .tport_idle_i      (tport_idle),
+    .tport_wake_i      (tport_wake),
+    .tport_busy_i      (tport_busy),
     .msink_valid_i     (msink_valid),
     .msink_ready_o     (msink_ready),
     .msink_data_i      (msink_data),
@@ -449,6 +476,9 @@ module idl_dts
     .src_nbytes_o      (src_nbytes[NS-1:NC]),
     .src_eop_o         (src_eop[NS-1:NC]),
     .src_marker_o      (src_marker[NS-1:NC]),
+    .auth_dbgen_i      (auth_dbgen),
+    .auth_niden_i      (auth_niden),
+    .auth_required_i   (auth_required),
     .*
   );
 
@@ -491,6 +521,12 @@ module idl_dts
     .sink_thresh_o     (sink_thresh),
     .sink_trig_i       (sink_trig),
     .msink_fifo_empty_o(msink_fifo_empty),
+    .tp_rst_no         (tp_rst_n),
+    .tp_rgclk_i        (tp_rgclk),
+    .tp_gclk_i         (tp_gclk),
+    .tport_idle_o      (tport_idle),
+    .tport_wake_o      (tport_wake),
+    .tport_busy_o      (tport_busy),
     .msink_valid_o     (msink_valid),
     .msink_ready_i     (msink_ready),
     .msink_data_o      (msink_data),

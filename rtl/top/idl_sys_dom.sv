@@ -23,13 +23,14 @@ module idl_sys_dom
   parameter int unsigned  SINK_BYTES      = 32768,  // on-chip sink bytes
   parameter int unsigned  HIST_BINS       = 16,     // latency histogram bins
   parameter logic [31:0]  JTAG_IDCODE     = idl_jtag_pkg::IDCODE_DEFAULT,  // JTAG IDCODE
+  parameter int unsigned  AUTH            = 1,      // debug authentication unit built
   localparam int unsigned NC              = NUM_CORES,
   localparam int unsigned RW              = RETIRE_WIDTH,
   localparam int unsigned NT              = NUM_TAPS,
   localparam int unsigned NS              = NC + NT + 1,        // funnel inputs
   localparam int unsigned W               = FUNNEL_W,
   localparam int unsigned NB_W            = $clog2(W / 8) + 1,  // byte count width
-  localparam int unsigned NTF             = 3,                  // trace frames 1, 2, 3
+  localparam int unsigned NTF             = 4,                  // trace frames 1-3, 10
   localparam int unsigned APB_PROT_W      = 3,                  // PPROT (APB4)
   localparam int unsigned ITYPE_W         = $bits(itype_e)      // instruction type
 ) (
@@ -218,6 +219,14 @@ module idl_sys_dom
   input  logic                                      sink_thresh_i,    // on-chip sink at threshold
   output logic                                sink_trig_o,      // pulse: trigger, trace domain
   input  logic                                      msink_fifo_empty_i, // memory-sink FIFO empty
+  // trace port: root and idle gates of its clock, drain wait (idl_pwr in idl_ctrl_dom)
+  input  logic                                      tp_clk_i,           // port clock (input)
+  input  logic                                      tp_rst_ni,          // port domain reset
+  output logic                                      tp_rgclk_o,         // root-gated
+  output logic                                      tp_gclk_o,          // idle-gated
+  input  logic                                      tport_idle_i,       // port idle
+  input  logic                                      tport_wake_i,       // port enable seen
+  input  logic                                      tport_busy_i,       // not drained
   // memory sink's FIFO read side (system domain), capture level and stop
   input  logic                                      msink_valid_i,    // word offered
   output logic                                msink_ready_o,    // word taken
@@ -308,8 +317,14 @@ module idl_sys_dom
   logic [REG_DATA_W-1:0]           dap_reg_rdata;
   logic                            dap_reg_err;
   logic                            jtag_active;      // TCK level: operation or power-up request
-  logic                            dap_pwrup_req;    // power-up request, system domain
+  logic                            dap_pwrup;        // TCK level: power-up request
+  logic                            dap_pwrup_ack;    // power-up acknowledge (idl_pwr, trace)
+  logic                            dap_err_evt;      // pulse: an operation failed or refused
+  logic                            msink_prot_err;   // pulse: memory-sink protocol error
   logic                            dap_access;       // an operation holds the register bus
+  idl_auth_pkg::auth_level_e       dap_level;        // effective authentication level
+  logic                            dap_policy_ro;    // debug-access policy writes refused
+  logic                            dap_locked;       // pulse: an operation refused by the lock
 
   assign sys_gclk_o = sys_gclk;
 
@@ -383,6 +398,7 @@ module idl_sys_dom
       .mon_win_hit_o    (mon_evt[4*j+:NUM_WIN]),
       .mon_lat_over_o   (mon_evt[4*j+3]),
       .mon_cnt_ovf_o    (mon_cnt_ovf[j]),
+      .niden_i          (auth_niden_i),
       .idle_o           (tap_idle[j]),
       .trace_clk_i      (trace_gclk_o),
       .trace_rst_ni     (trace_rst_ni),
@@ -410,7 +426,9 @@ module idl_sys_dom
     .DICT_ENTRIES   (DICT_ENTRIES),
     .FUNNEL_W       (FUNNEL_W),
     .SINK_BYTES     (SINK_BYTES),
-    .HIST_BINS      (HIST_BINS)
+    .HIST_BINS      (HIST_BINS),
+    .JTAG_IDCODE    (JTAG_IDCODE),
+    .AUTH           (AUTH)
   ) u_ctrl_dom (
     .core_rst_ni       (core_rst_ni),
     .sys_rst_ni        (sys_rst_n),
@@ -478,8 +496,10 @@ module idl_sys_dom
     .dap_reg_rdata_i   (dap_reg_rdata),
     .dap_reg_err_i     (dap_reg_err),
     .jtag_active_i     (jtag_active),
-    .dap_pwrup_req_i   (dap_pwrup_req),
+    .dap_pwrup_i       (dap_pwrup),
+    .dap_pwrup_ack_o   (dap_pwrup_ack),
     .dap_access_i      (dap_access),
+    .dap_err_evt_i     (dap_err_evt),
     .treg_req_o        (treg_req_o),
     .treg_we_o         (treg_we_o),
     .treg_addr_o       (treg_addr_o),
@@ -501,6 +521,13 @@ module idl_sys_dom
     .sink_thresh_i     (sink_thresh_i),
     .sink_trig_o       (sink_trig_o),
     .msink_fifo_empty_i(msink_fifo_empty_i),
+    .tp_clk_i          (tp_clk_i),
+    .tp_rst_ni         (tp_rst_ni),
+    .tp_rgclk_o        (tp_rgclk_o),
+    .tp_gclk_o         (tp_gclk_o),
+    .tport_idle_i      (tport_idle_i),
+    .tport_wake_i      (tport_wake_i),
+    .tport_busy_i      (tport_busy_i),
     .msink_gclk_o      (msink_gclk),
     .msink_reg_req_o   (msink_reg_req),
     .msink_reg_we_o    (msink_reg_we),
@@ -513,6 +540,7 @@ module idl_sys_dom
     .trig_o            (trig),
     .msink_thresh_i    (msink_thresh),
     .msink_err_i       (msink_err),
+    .msink_prot_err_i  (msink_prot_err),
     .msink_idle_i      (msink_idle),
     .msink_wake_i      (msink_wake),
     .m_axi_awvalid_i   (m_axi_awvalid_o),
@@ -524,6 +552,9 @@ module idl_sys_dom
     .sys_fifo_nbytes_o (src_nbytes_o[NT]),
     .sys_fifo_eop_o    (src_eop_o[NT]),
     .sys_fifo_marker_o (src_marker_o[NT]),
+    .dap_level_o       (dap_level),
+    .dap_policy_ro_o   (dap_policy_ro),
+    .dap_locked_i      (dap_locked),
     .*
   );
 
@@ -551,21 +582,24 @@ module idl_sys_dom
     .capture_o    (msink_capture_o),
     .thresh_o     (msink_thresh),
     .err_o        (msink_err),
+    .prot_err_o   (msink_prot_err),
     .idle_o       (msink_idle),
     .wake_o       (msink_wake),
     .*
   );
 
   // ---- debug access ----------------------------------------------------------------------
-  // .* connects the JTAG pins, rst_ni, dft_test_mode_i and the authentication pins.
+  // .* connects the JTAG pins, rst_ni and dft_test_mode_i.
   idl_dbg_dom #(
     .JTAG_IDCODE(JTAG_IDCODE)
   ) u_dbg_dom (
     .jtag_active_o(jtag_active),
     .sys_gclk_i   (sys_gclk),
     .sys_rst_ni   (sys_rst_n),
-    .pwrup_req_o  (dap_pwrup_req),
+    .pwrup_tck_o  (dap_pwrup),
+    .pwrup_ack_i  (dap_pwrup_ack),
     .access_o     (dap_access),
+    .err_o        (dap_err_evt),
     .dap_req_o    (dap_req),
     .dap_we_o     (dap_we),
     .dap_addr_o   (dap_addr),
@@ -582,6 +616,9 @@ module idl_sys_dom
     .reg_ack_o    (dap_reg_ack),
     .reg_rdata_o  (dap_reg_rdata),
     .reg_err_o    (dap_reg_err),
+    .dap_level_i  (dap_level),
+    .dap_policy_ro_i(dap_policy_ro),
+    .dap_locked_o (dap_locked),
     .*
   );
 

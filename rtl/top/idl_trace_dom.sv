@@ -2,13 +2,15 @@
 // Function: the timestamp generator (frame 1), the funnel (frame 2) over every source's
 //   FIFO read side, the replicator, the on-chip sink (frame 3), and the dual-clock FIFO of
 //   the memory sink ({marker, word}, trace to system) with the crossings of the memory
-//   sink's capture level (idl_sync_2ff) and stop pulse (idl_sync_pulse). The frames arrive
-//   flat from their bridges (trace side). The parallel trace port (tp_clk) and the
-//   cross-die timestamp link are not built: outputs constant 0, inputs collected below.
-// Clocks: trace_gclk_i for everything but the on-chip sink (sink_gclk_i, its idle gate)
-//   and the FIFO's read side and the stop pulse's source side (sys_gclk_i); the input
-//   clocks trace_clk_i and tp_clk_i (asynchronous to every clock) clock the reset
-//   synchronizers of this wrapper only.
+//   sink's capture level (idl_sync_2ff) and stop pulse (idl_sync_pulse), and the parallel
+//   trace port idl_tport (frame 10, the replicator's third output, pins in tp_clk). The
+//   frames arrive flat from their bridges (trace side). The cross-die timestamp link is not
+//   built: outputs constant 0, inputs collected below.
+// Clocks: trace_gclk_i for everything but the on-chip sink (sink_gclk_i, its idle gate),
+//   the FIFO's read side and the stop pulse's source side (sys_gclk_i) and the port's
+//   domain (tp_rgclk_i and tp_gclk_i, its root and idle gates in idl_pwr); the input clocks
+//   trace_clk_i and tp_clk_i (asynchronous to every clock) clock the reset synchronizers of
+//   this wrapper only.
 // Latency: as in the units; the memory-sink FIFO as in idl_fifo_async.
 // Handshakes: treg_* are idl_reg_if devices (req held until the ack pulse), one per frame;
 //   src_* valid/ready per funnel input; msink_* valid/ready on the system clock.
@@ -22,7 +24,8 @@ module idl_trace_dom
   parameter int unsigned  TP_MAX_W         = 16,                       // trace port data pins
   localparam int unsigned NS               = NUM_CORES + NUM_TAPS + 1,  // funnel inputs
   localparam int unsigned NB_W             = $clog2(W / 8) + 1,        // byte count width
-  localparam int unsigned NUM_TRACE_FRAMES = 3                         // frames 1, 2, 3
+  localparam int unsigned NUM_TRACE_FRAMES = 4,                        // frames 1-3, 10
+  localparam int unsigned TRF_TPORT        = 3                         // index of frame 10
 ) (
   // input clocks, asynchronous reset, DFT (for the reset synchronizers)
   input  logic                                       trace_clk_i,        // trace clock
@@ -30,12 +33,18 @@ module idl_trace_dom
   input  logic                                       rst_ni,             // asynchronous reset
   input  logic                                       dft_test_mode_i,    // reset bypass
   output logic                                       trace_rst_no,       // trace reset
+  output logic                                       tp_rst_no,          // port reset
   // root-gated clocks (idl_pwr) and the system domain's reset
   input  logic                                       trace_gclk_i,       // trace clock
   input  logic                                       sink_gclk_i,        // on-chip sink gate
   input  logic                                       sys_gclk_i,         // system clock
   input  logic                                       sys_rst_ni,         // system reset
-  // parallel trace port (tp_clk domain, asynchronous to every other clock), not built
+  // parallel trace port (tp_clk domain, asynchronous to every other clock)
+  input  logic                                       tp_rgclk_i,         // port clock, root gate
+  input  logic                                       tp_gclk_i,          // port clock, idle gate
+  output logic                                       tport_idle_o,       // to the idle gate
+  output logic                                       tport_wake_o,       // to the idle gate
+  output logic                                       tport_busy_o,       // drain wait (trace)
   output logic [TP_MAX_W-1:0]                        tp_data_rise_o,     // data, rising edge
   output logic [TP_MAX_W-1:0]                        tp_data_fall_o,     // data, falling edge
   output logic                                       tp_ctl_rise_o,      // control, rising
@@ -46,8 +55,8 @@ module idl_trace_dom
   output logic                                       ts_link_data_o,     // leader data
   input  logic                                       ts_link_strobe_i,   // follower strobe
   input  logic                                       ts_link_data_i,     // follower data
-  // register frames 1, 2, 3 (trace domain, device sides of their bridges; index f: frame
-  // f + 1)
+  // register frames 1, 2, 3 and 10 (trace domain, device sides of their bridges; index f:
+  // frame f + 1, index 3: frame 10)
   input  logic [NUM_TRACE_FRAMES-1:0]                treg_req_i,         // access request
   input  logic [NUM_TRACE_FRAMES-1:0]                treg_we_i,          // write
   input  logic [NUM_TRACE_FRAMES-1:0][FRAME_OFS_W-1:0] treg_addr_i,      // byte offset
@@ -89,7 +98,7 @@ module idl_trace_dom
   localparam int unsigned MSINK_FIFO_DEPTH = 16;
   localparam int unsigned MSINK_FIFO_W = W + 1;  // {marker, data}
 
-  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3
+  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NUM_TRACE_FRAMES] ();  // frames 1, 2, 3, 10
   idl_word_if #(
     .W        (W),
     .NUM_LINKS(NS)
@@ -108,6 +117,10 @@ module idl_trace_dom
     .W        (W),
     .NUM_LINKS(1)
   ) msink_tx ();
+  idl_word_if #(
+    .W        (W),
+    .NUM_LINKS(1)
+  ) tport_tx ();  // replicator to the trace port
 
   logic [TS_W-1:0]                   ts;                   // trace-domain count, no consumer
   logic                              sink_flush_req;
@@ -141,6 +154,7 @@ module idl_trace_dom
   );
 
   assign trace_rst_no = trace_rst_n;
+  assign tp_rst_no    = tp_rst_n;
 
   // ---- register frames -----------------------------------------------------------------
   for (genvar f = 0; f < NUM_TRACE_FRAMES; f++) begin : g_frame
@@ -197,8 +211,12 @@ module idl_trace_dom
   );
 
   // ---- replicator and on-chip sink -----------------------------------------------------
-  // idl_repl forks the funnel words to the on-chip sink and to the FIFO of the memory sink
-  // and merges the two stop flushes.
+  // idl_repl forks the funnel words, through each output's source filter, to the on-chip
+  // sink, the FIFO of the memory sink and the trace port, and merges the three stop flushes.
+  logic                                                                tport_en;
+  logic                                                                tport_flush;
+  logic [idl_tport_pkg::REPL_OUTS-1:0][idl_tport_pkg::NUM_SRC_IDS-1:0] repl_filter;
+
   idl_repl #(
     .W(W)
   ) u_repl (
@@ -207,12 +225,42 @@ module idl_trace_dom
     .in               (fun_out),
     .sram_out         (sram_in),
     .mem_out          (msink_tx),
+    .tp_out           (tport_tx),
     .mem_en_i         (msink_capture_trace),
+    .tp_en_i          (tport_en),
+    .filter_i         (repl_filter),
     .sram_flush_req_i (sram_flush_req),
     .sram_flush_done_o(sram_flush_done),
     .mem_flush_req_i  (msink_flush_trace),
+    .tp_flush_req_i   (tport_flush),
     .fun_flush_req_o  (sink_flush_req),
     .fun_flush_done_i (sink_flush_done)
+  );
+
+  // ---- trace port ------------------------------------------------------------------------
+  idl_tport #(
+    .W       (W),
+    .TP_MAX_W(TP_MAX_W)
+  ) u_tport (
+    .clk_i         (trace_gclk_i),
+    .rst_ni        (trace_rst_n),
+    .regs          (trace_regs[TRF_TPORT]),
+    .in            (tport_tx),
+    .trig_i        (sink_trig_i),
+    .tp_en_o       (tport_en),
+    .flush_req_o   (tport_flush),
+    .filter_o      (repl_filter),
+    .busy_o        (tport_busy_o),
+    .tp_clk_i      (tp_rgclk_i),
+    .tp_gclk_i     (tp_gclk_i),
+    .tp_rst_ni     (tp_rst_n),
+    .tp_idle_o     (tport_idle_o),
+    .tp_wake_o     (tport_wake_o),
+    .tp_data_rise_o(tp_data_rise_o),
+    .tp_data_fall_o(tp_data_fall_o),
+    .tp_ctl_rise_o (tp_ctl_rise_o),
+    .tp_ctl_fall_o (tp_ctl_fall_o),
+    .tp_clk_en_o   (tp_clk_en_o)
   );
 
   idl_sink_sram #(
@@ -280,20 +328,13 @@ module idl_trace_dom
     .dst_pulse_o(msink_flush_trace)
   );
 
-  // ---- units not built: trace port and cross-die timestamp link ------------------------
-  assign tp_data_rise_o   = '0;
-  assign tp_data_fall_o   = '0;
-  assign tp_ctl_rise_o    = 1'b0;
-  assign tp_ctl_fall_o    = 1'b0;
-  assign tp_clk_en_o      = 1'b0;
+  // ---- unit not built: cross-die timestamp link -----------------------------------------
   assign ts_link_strobe_o = 1'b0;
   assign ts_link_data_o   = 1'b0;
 
-  // The trace port's reset and the follower link inputs have no consumer until their
-  // units are built (doc/known_issues.rst).
-  logic unused_tp;
+  // The follower link inputs have no consumer until their unit is built
+  // (doc/known_issues.rst).
   logic unused_ts_link;
-  assign unused_tp      = tp_rst_n;
   assign unused_ts_link = ^{ts_link_strobe_i, ts_link_data_i};
 
   // The binary count has no consumer (every domain takes the Gray code); the FIFO's counts

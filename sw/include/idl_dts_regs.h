@@ -41,6 +41,8 @@
 #define IDL_FRAME_PWR         7u    /* power and clock controller (system) */
 #define IDL_FRAME_SYSSRC      8u    /* system message source (system) */
 #define IDL_FRAME_DAP         9u    /* debug access port status (system) */
+#define IDL_FRAME_TPORT       10u   /* trace port and replicator filters (trace) */
+#define IDL_FRAME_AUTH        11u   /* debug authentication (system), doc/auth.rst */
 #define IDL_FRAME_ITE0        16u   /* instruction trace encoder of core i: 16 + i */
 #define IDL_FRAME_BTE0        20u   /* bus trace encoder of tap j: 20 + j */
 #define IDL_FRAME_PMU0        24u   /* performance monitor of tap j: 24 + j */
@@ -59,6 +61,7 @@
 #define IDL_FRAME_PWR_BASE    IDL_FRAME_BASE(IDL_FRAME_PWR)      /* 0x07000 */
 #define IDL_FRAME_SYSSRC_BASE IDL_FRAME_BASE(IDL_FRAME_SYSSRC)   /* 0x08000 */
 #define IDL_FRAME_DAP_BASE    IDL_FRAME_BASE(IDL_FRAME_DAP)      /* 0x09000 */
+#define IDL_FRAME_TPORT_BASE  IDL_FRAME_BASE(IDL_FRAME_TPORT)    /* 0x0A000 */
 #define IDL_FRAME_ITE_BASE(i) IDL_FRAME_BASE(IDL_FRAME_ITE(i))   /* 0x10000 + 0x1000 i */
 #define IDL_FRAME_BTE_BASE(j) IDL_FRAME_BASE(IDL_FRAME_BTE(j))   /* 0x14000 + 0x1000 j */
 #define IDL_FRAME_PMU_BASE(j) IDL_FRAME_BASE(IDL_FRAME_PMU(j))   /* 0x18000 + 0x1000 j */
@@ -138,8 +141,12 @@
 #define IDL_ERR_STATUS_BRIDGE_TIMEOUT_MASK   0x00000001u
 #define IDL_ERR_STATUS_MSINK_BUS_SHIFT       1u
 #define IDL_ERR_STATUS_MSINK_BUS_MASK        0x00000002u
-#define IDL_ERR_STATUS_TAP_PROTOCOL_SHIFT    2u
+#define IDL_ERR_STATUS_TAP_PROTOCOL_SHIFT    2u      /* orphan or early write response */
 #define IDL_ERR_STATUS_TAP_PROTOCOL_MASK     0x00000004u
+#define IDL_ERR_STATUS_DAP_SHIFT             3u      /* debug access failed or refused */
+#define IDL_ERR_STATUS_DAP_MASK              0x00000008u
+#define IDL_ERR_STATUS_MSINK_PROTOCOL_SHIFT  4u      /* stray or wrong-ID write response */
+#define IDL_ERR_STATUS_MSINK_PROTOCOL_MASK   0x00000010u
 
 #define IDL_BRIDGE_TIMEOUT    0x02Cu   /* RW */
 #define IDL_BRIDGE_TIMEOUT_CYCLES_SHIFT 0u      /* system cycles (reset 1024, minimum 16) */
@@ -260,6 +267,83 @@
 #define IDL_SINK_DEPTH        0x028u   /* RO: DEPTH */
 
 /* ------------------------------------------------------------------------------------------
+ * Frame 10: trace port and replicator filters (trace domain), doc/tport.rst. TP_CTRL[11:2],
+ * TP_SYNC_PERIOD, TP_POST_COUNT and TP_PAT_COUNT change only on a write that finds EN 0 and
+ * TP_STATUS.TP_ON 0 (the same write may set EN).
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_TP_CTRL           0x000u   /* RW */
+#define IDL_TP_CTRL_EN_SHIFT            0u
+#define IDL_TP_CTRL_EN_MASK             0x00000001u
+#define IDL_TP_CTRL_STOP_SHIFT          1u      /* write 1 with EN: stop with flush */
+#define IDL_TP_CTRL_STOP_MASK           0x00000002u
+#define IDL_TP_CTRL_CTL_SHIFT           2u      /* 0 continuous, 1 control-pin framing */
+#define IDL_TP_CTRL_CTL_MASK            0x00000004u
+#define IDL_TP_CTRL_TRIG_STOP_SHIFT     3u      /* stop TP_POST_COUNT bytes after trigger */
+#define IDL_TP_CTRL_TRIG_STOP_MASK      0x00000008u
+#define IDL_TP_CTRL_WIDTH_SHIFT         4u      /* log2 of the active data pins */
+#define IDL_TP_CTRL_WIDTH_MASK          0x00000070u
+#define IDL_TP_CTRL_PAT_EN_SHIFT        8u      /* pattern generator */
+#define IDL_TP_CTRL_PAT_EN_MASK         0x00000100u
+#define IDL_TP_CTRL_PAT_SEL_SHIFT       9u
+#define IDL_TP_CTRL_PAT_SEL_MASK        0x00000600u
+#define IDL_TP_CTRL_PAT_CONT_SHIFT      11u     /* 1 continuous, 0 TP_PAT_COUNT cycles */
+#define IDL_TP_CTRL_PAT_CONT_MASK       0x00000800u
+
+/* TP_CTRL.PAT_SEL values */
+#define IDL_TP_PAT_WALK1                0u
+#define IDL_TP_PAT_WALK0                1u
+#define IDL_TP_PAT_AA55                 2u
+#define IDL_TP_PAT_FF00                 3u
+
+#define IDL_TP_STATUS         0x004u   /* RO */
+#define IDL_TP_STATUS_ACTIVE_SHIFT      0u
+#define IDL_TP_STATUS_ACTIVE_MASK       0x00000001u
+#define IDL_TP_STATUS_STOPPED_SHIFT     1u
+#define IDL_TP_STATUS_STOPPED_MASK      0x00000002u
+#define IDL_TP_STATUS_TRIGGERED_SHIFT   2u
+#define IDL_TP_STATUS_TRIGGERED_MASK    0x00000004u
+#define IDL_TP_STATUS_STOP_FLUSH_SHIFT  3u
+#define IDL_TP_STATUS_STOP_FLUSH_MASK   0x00000008u
+#define IDL_TP_STATUS_STOP_TRIG_SHIFT   4u
+#define IDL_TP_STATUS_STOP_TRIG_MASK    0x00000010u
+#define IDL_TP_STATUS_PAT_DONE_SHIFT    5u
+#define IDL_TP_STATUS_PAT_DONE_MASK     0x00000020u
+#define IDL_TP_STATUS_DRAINED_SHIFT     6u
+#define IDL_TP_STATUS_DRAINED_MASK      0x00000040u
+#define IDL_TP_STATUS_TP_ON_SHIFT       7u      /* the port domain sees EN */
+#define IDL_TP_STATUS_TP_ON_MASK        0x00000080u
+#define IDL_TP_STATUS_STOP_PEND_SHIFT   8u
+#define IDL_TP_STATUS_STOP_PEND_MASK    0x00000100u
+
+#define IDL_TP_BYTES          0x008u   /* RO: data bytes sent since EN rose */
+#define IDL_TP_SYNC_PERIOD    0x00Cu   /* RW: [19:0] bytes between syncs, at least 64 */
+#define IDL_TP_SYNC_PERIOD_RESET        8192u
+#define IDL_TP_POST_COUNT     0x010u   /* RW: bytes after the trigger marker */
+#define IDL_TP_PAT_COUNT      0x014u   /* RW: cycles of a counted pattern */
+#define IDL_TP_TRIGGER        0x018u   /* WO: write 1 for a software trigger */
+#define IDL_TP_TRIGGER_SW_SHIFT         0u
+#define IDL_TP_TRIGGER_SW_MASK          0x00000001u
+#define IDL_TP_CONFIG         0x01Cu   /* RO */
+#define IDL_TP_CONFIG_MAX_W_SHIFT       0u      /* TP_MAX_W */
+#define IDL_TP_CONFIG_MAX_W_MASK        0x0000001Fu
+#define IDL_TP_CONFIG_FUNNEL_W_SHIFT    8u
+#define IDL_TP_CONFIG_FUNNEL_W_MASK     0x0000FF00u
+#define IDL_TP_CONFIG_FIFO_DEPTH_SHIFT  16u
+#define IDL_TP_CONFIG_FIFO_DEPTH_MASK   0x00FF0000u
+#define IDL_TP_CONFIG_PAT_WORDS_SHIFT   24u     /* words of one continuous-framing pattern */
+#define IDL_TP_CONFIG_PAT_WORDS_MASK    0xFF000000u
+#define IDL_REPL_FILTER_SRAM  0x020u   /* RW: [8:0] sources passed to the on-chip sink */
+#define IDL_REPL_FILTER_MEM   0x024u   /* RW: [8:0] sources passed to the memory sink */
+#define IDL_REPL_FILTER_TPORT 0x028u   /* RW: [8:0] sources passed to the trace port */
+#define IDL_REPL_FILTER_ALL   0x1FFu   /* reset value: every source */
+
+/* Continuous-framing patterns: 47 bytes of 0xFF, then the terminator */
+#define IDL_TP_PAT_BYTES      48u
+#define IDL_TP_TERM_SYNC      0x02u    /* alignment sync, data follows */
+#define IDL_TP_TERM_IDLE      0x04u    /* data stops, fill words follow */
+#define IDL_TP_TERM_TRIG      0x08u    /* trigger marker, data follows */
+
+/* ------------------------------------------------------------------------------------------
  * Frame 4: memory sink (system domain). Offsets not listed (also 0x018) answer PSLVERR.
  * ---------------------------------------------------------------------------------------- */
 #define IDL_MSINK_CTRL        0x000u   /* RW */
@@ -296,13 +380,15 @@
 #define IDL_MSINK_STATUS_BUS_ERROR_MASK     0x00000100u
 #define IDL_MSINK_STATUS_START_CODE_SHIFT   9u      /* result of the last start */
 #define IDL_MSINK_STATUS_START_CODE_MASK    0x00000E00u
+#define IDL_MSINK_STATUS_PROT_ERROR_SHIFT   12u     /* MSINK_ERR[3] */
+#define IDL_MSINK_STATUS_PROT_ERROR_MASK    0x00001000u
 
 /* MSINK_STATUS.START_CODE values */
 #define IDL_MSINK_START_OK              0u
 #define IDL_MSINK_START_BAD_BASE        1u      /* base not a multiple of 128 */
 #define IDL_MSINK_START_BAD_SIZE        2u      /* size not a power of two, 4096 to 2^31 */
 #define IDL_MSINK_START_BAD_END         3u      /* ring past the 40-bit address space */
-#define IDL_MSINK_START_BUS_ERROR       4u      /* bus error not cleared */
+#define IDL_MSINK_START_BUS_ERROR       4u      /* bus or protocol error not cleared */
 #define IDL_MSINK_START_BUSY            5u
 
 #define IDL_MSINK_WPTR        0x008u   /* RO: [30:0] ring offset after the last OKAY burst */
@@ -333,6 +419,14 @@
 #define IDL_MSINK_ERR_BUS_MASK              0x00000001u
 #define IDL_MSINK_ERR_BRESP_SHIFT           1u      /* BRESP of the first failing burst */
 #define IDL_MSINK_ERR_BRESP_MASK            0x00000006u
+#define IDL_MSINK_ERR_PROT_SHIFT            3u      /* W1C; writing 1 also clears [15:4] */
+#define IDL_MSINK_ERR_PROT_MASK             0x00000008u
+#define IDL_MSINK_ERR_PROT_CAUSE_SHIFT      4u      /* 1: BID not AWID; 0: none outstanding */
+#define IDL_MSINK_ERR_PROT_CAUSE_MASK       0x00000010u
+#define IDL_MSINK_ERR_PROT_BRESP_SHIFT      5u      /* BRESP of the logged response */
+#define IDL_MSINK_ERR_PROT_BRESP_MASK       0x00000060u
+#define IDL_MSINK_ERR_PROT_BID_SHIFT        8u      /* BID of the logged response */
+#define IDL_MSINK_ERR_PROT_BID_MASK         0x0000FF00u
 #define IDL_MSINK_ERR_ADDR_LO 0x03Cu   /* RO: AWADDR[31:0] of the first failing burst */
 #define IDL_MSINK_ERR_ADDR_HI 0x040u   /* RO: [7:0] AWADDR[39:32] of the first failing burst */
 
@@ -583,11 +677,72 @@
 #define IDL_DAP_ERR_BUSERR_MASK         0x00000001u
 #define IDL_DAP_ERR_REFUSED_SHIFT       1u      /* an operation was refused (EN 0) */
 #define IDL_DAP_ERR_REFUSED_MASK        0x00000002u
+#define IDL_DAP_ERR_LOCKED_SHIFT        2u      /* refused by the authentication lock */
+#define IDL_DAP_ERR_LOCKED_MASK         0x00000004u
 #define IDL_DAP_ERR_ADDR      0x00Cu   /* RO */
 #define IDL_DAP_ERR_ADDR_ADDR_SHIFT     0u      /* byte address of the last failed access */
 #define IDL_DAP_ERR_ADDR_ADDR_MASK      0x0001FFFFu
 #define IDL_DAP_ERR_ADDR_WRITE_SHIFT    31u
 #define IDL_DAP_ERR_ADDR_WRITE_MASK     0x80000000u
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 11: debug authentication (system domain, doc/auth.rst)
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_AUTH_STATUS       0x000u   /* RO */
+#define IDL_AUTH_STATUS_LEVEL_SHIFT       0u    /* access level of the debug-access path */
+#define IDL_AUTH_STATUS_LEVEL_MASK        0x00000003u
+#define IDL_AUTH_STATUS_REQUIRED_SHIFT    2u    /* auth_required_i, synchronized */
+#define IDL_AUTH_STATUS_REQUIRED_MASK     0x00000004u
+#define IDL_AUTH_STATUS_DBGEN_SHIFT       3u    /* auth_dbgen_i, synchronized */
+#define IDL_AUTH_STATUS_DBGEN_MASK        0x00000008u
+#define IDL_AUTH_STATUS_NIDEN_SHIFT       4u    /* auth_niden_i, synchronized */
+#define IDL_AUTH_STATUS_NIDEN_MASK        0x00000010u
+#define IDL_AUTH_STATUS_NONCE_VALID_SHIFT 5u    /* a challenge is open */
+#define IDL_AUTH_STATUS_NONCE_VALID_MASK  0x00000020u
+#define IDL_AUTH_STATUS_RNG_WAIT_SHIFT    6u    /* waiting for a fresh random value */
+#define IDL_AUTH_STATUS_RNG_WAIT_MASK     0x00000040u
+#define IDL_AUTH_STATUS_BUSY_SHIFT        7u    /* a response is being checked */
+#define IDL_AUTH_STATUS_BUSY_MASK         0x00000080u
+#define IDL_AUTH_STATUS_LOCKOUT_SHIFT     8u    /* lock-out delay running */
+#define IDL_AUTH_STATUS_LOCKOUT_MASK      0x00000100u
+#define IDL_AUTH_STATUS_RESULT_SHIFT      9u    /* IDL_AUTH_RESULT_* */
+#define IDL_AUTH_STATUS_RESULT_MASK       0x00000600u
+#define IDL_AUTH_STATUS_CMD_ERR_SHIFT     11u   /* the last command was refused */
+#define IDL_AUTH_STATUS_CMD_ERR_MASK      0x00000800u
+#define IDL_AUTH_STATUS_RNG_REPEAT_SHIFT  12u   /* the RNG repeated a value (sticky) */
+#define IDL_AUTH_STATUS_RNG_REPEAT_MASK   0x00001000u
+#define IDL_AUTH_CMD          0x004u   /* WO */
+#define IDL_AUTH_CMD_CHALLENGE_SHIFT      0u
+#define IDL_AUTH_CMD_CHALLENGE_MASK       0x00000001u
+#define IDL_AUTH_CMD_SUBMIT_SHIFT         1u
+#define IDL_AUTH_CMD_SUBMIT_MASK          0x00000002u
+#define IDL_AUTH_CMD_RELOCK_SHIFT         2u
+#define IDL_AUTH_CMD_RELOCK_MASK          0x00000004u
+#define IDL_AUTH_CMD_LEVEL_SHIFT          4u    /* level requested by SUBMIT */
+#define IDL_AUTH_CMD_LEVEL_MASK           0x00000030u
+#define IDL_AUTH_NONCE_LO     0x008u   /* RO: nonce [31:0], 0 without a challenge */
+#define IDL_AUTH_NONCE_HI     0x00Cu   /* RO: nonce [63:32] */
+#define IDL_AUTH_RESP_LO      0x010u   /* WO: response [31:0] */
+#define IDL_AUTH_RESP_HI      0x014u   /* WO: response [63:32] */
+#define IDL_AUTH_FAILS        0x018u   /* RO */
+#define IDL_AUTH_FAILS_CONSEC_SHIFT       0u    /* consecutive failures, saturating */
+#define IDL_AUTH_FAILS_CONSEC_MASK        0x0000FFFFu
+#define IDL_AUTH_FAILS_TOTAL_SHIFT        16u   /* failures since reset, saturating */
+#define IDL_AUTH_FAILS_TOTAL_MASK         0xFFFF0000u
+#define IDL_AUTH_DENIED       0x01Cu   /* RO: [15:0] debug accesses refused by the lock */
+#define IDL_AUTH_LOCKOUT_LEFT 0x020u   /* RO: [30:0] lock-out units of 1024 cycles left */
+#define IDL_AUTH_DEVID        0x024u   /* RO: device ID of the message (JTAG IDCODE) */
+#define IDL_AUTH_MAX_FAIL     0x040u   /* RW, APB only: [7:0] failures before lock-out */
+#define IDL_AUTH_LOCKOUT_BASE 0x044u   /* RW, APB only: [15:0] first delay, 1024-cycle units */
+#define IDL_AUTH_POLICY_LOCK  0x048u   /* RW, APB only: [0] set-once lock of the policy */
+
+#define IDL_AUTH_LEVEL_LOCKED  0u      /* frames 0 and 11 only */
+#define IDL_AUTH_LEVEL_NONINV  1u      /* every frame but writes to frame 6 */
+#define IDL_AUTH_LEVEL_INV     2u      /* every frame */
+#define IDL_AUTH_RESULT_NONE   0u
+#define IDL_AUTH_RESULT_OK     1u
+#define IDL_AUTH_RESULT_FAIL   2u
+#define IDL_AUTH_MSG_BYTES     13u     /* SipHash-2-4 message: nonce, device ID, level */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 16 + i: instruction trace encoder of core i (core i domain)
@@ -683,7 +838,7 @@
 #define IDL_BTE_STATUS_PENDING_MASK     0x00000004u
 #define IDL_BTE_STATUS_OVERFLOW_SHIFT   3u      /* W1C */
 #define IDL_BTE_STATUS_OVERFLOW_MASK    0x00000008u
-#define IDL_BTE_STATUS_PROTOCOL_SHIFT   4u      /* orphan response seen (W1C) */
+#define IDL_BTE_STATUS_PROTOCOL_SHIFT   4u      /* orphan or early write response (W1C) */
 #define IDL_BTE_STATUS_PROTOCOL_MASK    0x00000010u
 #define IDL_BTE_STATUS_MODE_SHIFT       8u      /* current mode */
 #define IDL_BTE_STATUS_MODE_MASK        0x00000700u
@@ -694,6 +849,13 @@
 #define IDL_BTE_UNTRACKED_COUNT 0x02Cu   /* RO: AW and AR not tracked, while enabled */
 #define IDL_BTE_ORPHAN_COUNT    0x030u   /* RO: orphan B and R beats, while enabled */
 #define IDL_BTE_FORCED_COUNT    0x034u   /* RO: forced mode changes */
+#define IDL_BTE_SETTLE          0x038u   /* RW (reset 0x00000100) */
+#define IDL_BTE_SETTLE_CYCLES_SHIFT     0u      /* settle window after the enable, cycles */
+#define IDL_BTE_SETTLE_CYCLES_MASK      0x0000FFFFu
+#define IDL_BTE_SETTLE_PREEN_SHIFT      31u     /* classify pre-enable responses */
+#define IDL_BTE_SETTLE_PREEN_MASK       0x80000000u
+#define IDL_BTE_PREEN_COUNT     0x03Cu   /* RO: pre-enable B and R beats, while enabled */
+#define IDL_BTE_EARLY_B_COUNT   0x040u   /* RO: write responses before the last data beat */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 24 + j: performance monitor of tap j (system domain). Window w = 0..2; histogram
@@ -809,6 +971,7 @@
 #define IDL_PKT_SEQ           0x7u
 #define IDL_PKT_RUNCTL        0x8u
 #define IDL_PKT_SWSTIM        0x9u
+#define IDL_PKT_PROHIBITED    0xAu     /* tracing prohibited (doc/auth.rst) */
 
 /* Packet header byte 0 = {type[3:0], 0, tsn[2:0]}; byte 1 = payload length (0..32) */
 #define IDL_PKT_TYPE_SHIFT    4u
@@ -893,6 +1056,9 @@
 #define IDL_BMODE_BC          3u       /* bus state, cycle timing */
 #define IDL_BMODE_BT          4u       /* bus state, transaction timing */
 #define IDL_BMODE_MT          5u       /* master operation, transaction timing */
+
+/* PKT_PROHIBITED payload: 1 byte, reason */
+#define IDL_PROHIB_NIDEN      0x01u    /* non-invasive debug disabled */
 
 /* PKT_RUNCTL payload {event[3:0], core[3:0]} */
 #define IDL_RUNCTL_EVENT_SHIFT 4u
