@@ -342,9 +342,9 @@ smallest configuration that elaborates the line.
 **Location.** A mutant is found by its file and old text (the whole source line): the recorded
 line, or else exactly one line within 40 lines of it, must read the old text, and the run
 fails loudly otherwise, so that a mutant whose line moved or changed is drawn again rather
-than put on another line. No mutant had to be drawn again: after the last merge of main,
-mutant 25's line had moved from 227 to 240 of ``idl_trig_seq.sv``, and the tool found it
-there by its text; every other old text is at its recorded line.
+than put on another line. No mutant had to be drawn again: after the last merges of main,
+the lines of mutants 3, 6, 11, 15, 17, 21 and 25 had moved by 3 to 28 lines, and the tool
+found each by its text; the others are at their recorded lines.
 
 **Results** (``make mutants JOBS=2``): 30 passed, 0 failed: 28 mutants killed, each
 killing test passing with no mutant selected, and 2 waived. Run again after the last merge of
