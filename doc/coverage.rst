@@ -213,12 +213,14 @@ Results
 -------
 
 The figures below are from ``make coverage-report`` on the data files of these runs, all in
-the build folder ``build``, on the RTL as it was before the merge that brought the per-domain
-wrappers of the top level (``rtl/top/idl_*_dom.sv``) and the trigger unit's shared input
-registers (``idl_trig_in_reg``); the suite was not run again after that merge. On the merged
-tree the same data fails the report, as it must: ``idl_trig_in_reg`` has procedural blocks
-and no point, and ``bte_tablefull_smallest``, listed ``pass`` since the merge, has no data
-file. The next test run makes the data for the merged tree.
+the build folder ``build``, on the RTL as it was before the last merges of main (the
+per-domain wrappers of the top level, ``rtl/top/idl_*_dom.sv``; the trigger unit's shared
+input registers, ``idl_trig_in_reg``; the parallel trace port, the programmable replicator
+and the debug unlock). The suite was not run again after them (a second run was started and
+stopped during its builds, for time). After the first of those merges the same data failed
+the report, as it must: ``idl_trig_in_reg`` has procedural blocks and no point, and
+``bte_tablefull_smallest``, listed ``pass`` since that merge, has no data file. The next test
+run makes the data for the merged tree.
 
 * the whole suite with line coverage, ``python3 dv/run_tests.py --coverage -j 4`` (the test
   run of ``make test`` and ``.ci/run``): 322 runs in both configurations, 318 passed, the four

@@ -112,9 +112,10 @@ Checks not yet run
   Complete tree); the power controller's second revision (flush crossing, isolation release)
   came after that run and is timed only by ``make synth-unit UNIT=pwr``.
 * Coverage (``make coverage``, :doc:`coverage`): 99.7 % of the RTL's lines and 98.3 % of its
-  branches over the whole tree as it was before the last merge of main (the per-domain
-  wrappers and the trigger unit's shared input registers came after the measurement and are
-  not counted; the suite was not run again), the cross-trigger matrix, run control and power controller included;
+  branches over the whole tree as it was before the last merges of main (the per-domain
+  wrappers, the trigger unit's shared input registers, the trace port, the programmable
+  replicator and the debug unlock came after the measurement and are not counted; the suite
+  was not run again), the cross-trigger matrix, run control and power controller included;
   every unit at 90 % or more (target met). Not hit: the arms listed in :doc:`coverage`
   (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
   register). Covergroup bins still not hit, 66 of 1,540 after 102 unreachable ones were

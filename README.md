@@ -195,7 +195,7 @@ and the targets missed.
 | timestamp skew between a 450 MHz core domain and the 400 MHz trace domain | at most 5 ns | `ts_all_s5` |
 | halt latency: comparator hit on one core to the halt request at every core of its halt group, cycles of the slower clock, 450 MHz cores and 400 MHz system | **8.92** worst (target: 12); 7.95 with 200 MHz cores, 6.78 with 800 MHz cores | `ctm_latency_450_400_m`, `ctm_latency_200_400_m`, `ctm_latency_800_400_m` |
 | quiesce latency: last retirement to the core's QACCEPTn, sink draining, trace cycles | **31** worst (target: 32) over 40 quiesces; 36 in the smallest configuration | `pwr_latency_m`, `pwr_latency_s` |
-| RTL line and branch coverage, whole tree before the per-domain wrappers and the trigger input registers, both configurations merged (`FIGURE` lines of `make coverage`) | **99.7 %** of lines, **98.3 %** of branches, every unit at 90 % or more (target: 90 %) | `make coverage` |
+| RTL line and branch coverage, whole tree before the per-domain wrappers, the trigger input registers, the trace port, the programmable replicator and the debug unlock, both configurations merged (`FIGURE` lines of `make coverage`) | **99.7 %** of lines, **98.3 %** of branches, every unit at 90 % or more (target: 90 %) | `make coverage` |
 | mutants: one-line RTL faults drawn with `shuf`, 15 control, 15 datapath | **28 killed**, 2 waived as equivalent (at most 2 allowed), 0 survivors | `make mutants` |
 
 Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every unit timed by
