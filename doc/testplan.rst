@@ -347,9 +347,10 @@ the lines of mutants 3, 6, 11, 15, 17, 21 and 25 had moved by 3 to 28 lines, and
 found each by its text; the others are at their recorded lines.
 
 **Results** (``make mutants JOBS=2``): 30 passed, 0 failed: 28 mutants killed, each
-killing test passing with no mutant selected, and 2 waived. Run again after the last merge of
-main, in two parts (``mutants.py run --ids``: the nine ``tb_dts`` mutants at ``-j 3``, the 21
-others at ``-j 2``): 9 and 21 passed, 0 failed, 591 CPU seconds together.
+killing test passing with no mutant selected, and 2 waived. Run again after each of the last
+two merges of main: in two parts after the first (``mutants.py run --ids``, 9 and 21 passed,
+591 CPU seconds), and as ``make mutants JOBS=3`` after the second: 30 passed, 0 failed (28
+killed, 2 waived), 567 CPU seconds, 493 s of wall time on the loaded machine.
 
 * Killing tests on unit benches (19): ``tb_ite`` 9 (``ite_random_smallest`` 8,
   ``ite_seqrep_smallest`` 1), ``tb_bte`` 5 (``bte_random_smallest`` 4,
