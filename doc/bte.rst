@@ -8,6 +8,8 @@ tracker's transaction events, and hands ``PKT_SYNC``, ``PKT_BUS``, ``PKT_OVERFLO
 (sections Bus records and Bus messages); its registers are frame 20 + j (table below). This
 page describes how the RTL implements that specification and which choices it makes where the
 specification leaves room; the reference model makes the same choices.
+The trace filters of release 2 (:doc:`filter`) are specified for this encoder but not
+built: this page describes the encoder without them.
 
 .. contents::
    :local:

@@ -13,6 +13,7 @@ Idyll-DTS debug and trace subsystem
    ite
    axi_tracker
    bte
+   filter
    pmu
    pktz
    timestamp

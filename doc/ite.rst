@@ -7,6 +7,8 @@ stalling the core, and hands ``PKT_SYNC``, ``PKT_INST`` and ``PKT_OVERFLOW`` mes
 core's packetizer. Every byte it emits is defined in :doc:`stream` (sections Retirement
 ingress, Instruction records, Instruction messages); its registers are frame 16 + i of
 :doc:`registers`. This page describes how the RTL implements that specification.
+The trace filters of release 2 (:doc:`filter`) are specified for this encoder but not
+built: this page describes the encoder without them.
 
 .. contents::
    :local:

@@ -16,9 +16,35 @@ Features not yet built
   connected at the top; its capture agent, reference model and tests are not yet written,
   and the test bench leaves the pins unobserved. Only a designer's smoke bench outside the
   suite has run the port itself.
+* Trace filtering by privilege, address range and sequencer state (instruction encoders) and
+  by address and ``AxPROT`` (bus encoders): specified in :doc:`filter`, not built. The
+  encoders answer ``PSLVERR`` at the filter offsets, and no test, model or checker of the
+  filters exists (:doc:`testplan`, Trace filtering, lists what is to be written).
 * Data-address trace not built: ``rt_mem_*_i`` are ignored (collected in ``idl_core_dom``).
 * Cross-die timestamp link not built: ``ts_link_*_o`` are constant 0 and ``ts_link_*_i``
   ignored (``idl_trace_dom``).
+
+Trace filtering: limits by design (specified, not built)
+--------------------------------------------------------
+
+* A trap from an untraced slot into a traced handler shows only the ``SYNC_START`` of the
+  handler (and ``PRIV``): its epc and cause are discarded, since the epc is an untraced
+  address (:doc:`filter`, Cases).
+* The sequencer state reaches a core domain through a request/acknowledge crossing: a state
+  held for less than about 4 core plus 6 system cycles may be skipped, and an off or on point
+  follows a state change by up to about 33 ns (:doc:`filter`, Sequencer state crossing).
+* Every record of the instruction encoder is one core cycle later (the compare stage), also
+  with the filters at reset: the records and timestamps are those of release 1, but an
+  overflow point can move by a cycle against back-pressure from the packetizer and funnel.
+* With the bus filter in effect, W beats that arrive before their AW are not traced (the AW
+  carries the ``XMARK`` data-ahead field), untracked transactions show their address item
+  only, pre-enable responses and orphans are not written, and an overflow restart ends the
+  trace of every transaction open at it (:doc:`filter`, Bus encoder: what is removed).
+* With the bus filter in effect, more than 256 AWs waiting for their data, or 255 bursts
+  ahead of their AWs, lose the write-data order: no W beat is traced until the next enable
+  (``BTE_STATUS[5]``).
+* The bus filter compares the burst's start address only: a burst that starts inside a range
+  and runs past its end is kept whole, one that starts outside and runs into it is removed.
 
 Checks missing
 --------------

@@ -396,6 +396,63 @@ Frame 16 + i: instruction trace encoder (core i domain)
      - RW
      - [15:0] idle core cycles, with nothing buffered, before the encoder's pipeline clock
        is gated (reset 16); [31] gating enabled (reset 1)
+   * - 0x020
+     - ``ITE_FILT_CTRL``
+     - RW, live
+     - Filter conditions (:doc:`filter`), reset 0x000000F7. [2:0] ``PRIV_MASK``: trace at
+       privilege U (bit 0), S (bit 1), M (bit 2; also the reserved level 2) (reset 0b111);
+       [7:4] ``SEQ_MASK``: trace while the trigger sequencer is in state ``s`` when bit
+       ``4 + s`` is set (reset 0xF); [11:8] ``RANGE_EN``: bit ``8 + r`` enables address range
+       ``r`` (reset 0); [15:12] ``RANGE_EXCL``: bit ``12 + r`` makes range ``r`` an exclude
+       range, else include (reset 0); [31:16] 0. May be written while tracing: the slots
+       sampled at the edge that accepts the write and later are compared with the new value
+   * - 0x024
+     - ``ITE_SS_CTRL``
+     - RW, quasi-static
+     - [0] ``START_EN``: start point enabled (reset 0); [1] ``STOP_EN``: stop point enabled
+       (reset 0); [31:2] 0. The start/stop state is ``!START_EN`` at every enable
+   * - 0x028
+     - ``ITE_FILT_STATUS``
+     - RO
+     - [0] ``ON``: tracing on after the last slot stage 1 took; [1] ``SS``: start/stop state
+       (both set at each enable as :doc:`filter` states, held while disabled, 0 after reset);
+       [3:2] ``SEQ``: the sequencer state as the core domain holds it (``seq_q``); [5:4]
+       ``REASON``: reason of the last ``TRACE_OFF`` written (0 after reset); [31:6] 0
+   * - 0x02C
+     - ``ITE_OFF_COUNT``
+     - RO
+     - ``TRACE_OFF`` records written into the record buffer since reset (saturating)
+   * - 0x030, 0x034
+     - ``ITE_START_L``, ``ITE_START_H``
+     - RW, quasi-static
+     - start address [31:0] and [63:32] (reset 0)
+   * - 0x038, 0x03C
+     - ``ITE_STOP_L``, ``ITE_STOP_H``
+     - RW, quasi-static
+     - stop address [31:0] and [63:32] (reset 0)
+   * - 0x040 + 0x10 r (r = 0..3)
+     - ``ITE_RANGE_LO_L(r)``
+     - RW, quasi-static
+     - range ``r`` lower bound ``LO_r`` [31:0] (reset 0)
+   * - 0x044 + 0x10 r
+     - ``ITE_RANGE_LO_H(r)``
+     - RW, quasi-static
+     - ``LO_r`` [63:32] (reset 0)
+   * - 0x048 + 0x10 r
+     - ``ITE_RANGE_HI_L(r)``
+     - RW, quasi-static
+     - range ``r`` upper bound ``HI_r`` [31:0], inclusive (reset 0)
+   * - 0x04C + 0x10 r
+     - ``ITE_RANGE_HI_H(r)``
+     - RW, quasi-static
+     - ``HI_r`` [63:32] (reset 0)
+
+Offsets 0x000 to 0x07C are registers; any other offset answers ``PSLVERR``. A write to a
+**quasi-static** register while ``ITE_CTRL.EN`` reads 1 answers ``PSLVERR`` and changes
+nothing (a 64-bit bound is two writes, and the start/stop state is defined from an enable
+only); write them, then set ``EN``. **Live** fields (``ITE_FILT_CTRL``) may change while
+tracing and take effect as stated. With every filter register at reset no slot fails a
+condition, no ``TRACE_OFF`` is written and the stream is that of release 1.
 
 Frame 5: trigger unit (system domain)
 -------------------------------------
@@ -448,7 +505,64 @@ mode, data capture, counter clear), ``BTE_MODE_BOUND``, ``BTE_CHAN_EN``, ``BTE_I
 ``BTE_CLKGATE``, ``BTE_IDLE_CLOSE``, ``BTE_FLUSH``, ``BTE_STATUS``, six counters,
 ``BTE_SETTLE`` (pre-enable classification and settle window) and two more counters (pre-enable
 responses, early write responses) at offsets 0x000 to 0x040; the table with every field and reset value is in :doc:`bte` (Registers). The
-frame is in the system domain and answers without a bridge.
+frame is in the system domain and answers without a bridge. The address and ``AxPROT``
+filters (:doc:`filter`, Bus encoder) are at 0x044 to 0x06C, below; ``BTE_STATUS[5]`` is
+theirs too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset)
+   * - 0x044
+     - ``BTE_FILT_CTRL``
+     - RW, quasi-static
+     - Range ``r`` (0, 1) in byte ``r``: [8r] ``AW``: the range applies to AW; [8r + 1]
+       ``AR``: it applies to AR; [8r + 2] ``EXCL``: exclude range, else include (all 0);
+       other bits 0. A range with neither ``AW`` nor ``AR`` is disabled
+   * - 0x048
+     - ``BTE_PROT_FILT``
+     - RW, quasi-static
+     - [2:0] ``VALUE``, [10:8] ``CARE`` (0, 0): a transaction passes when
+       ``((AxPROT ^ VALUE) & CARE) == 0``; bit 0 privileged, bit 1 non-secure, bit 2
+       instruction; other bits 0
+   * - 0x04C
+     - ``BTE_FILT_COUNT``
+     - RO
+     - AW and AR handshakes removed by the address and ``AxPROT`` filters in fresh cycles
+       while the current mode is not ``BMODE_OFF`` (32 bits, saturating, cleared by reset and
+       by ``BTE_CTRL[31]``)
+   * - 0x050 + 0x10 r (r = 0, 1)
+     - ``BTE_RANGE_LO_L(r)``
+     - RW, quasi-static
+     - range ``r`` lower bound ``LO_r`` [31:0] (0)
+   * - 0x054 + 0x10 r
+     - ``BTE_RANGE_LO_H(r)``
+     - RW, quasi-static
+     - [7:0] ``LO_r`` [39:32] (0); [31:8] 0
+   * - 0x058 + 0x10 r
+     - ``BTE_RANGE_HI_L(r)``
+     - RW, quasi-static
+     - range ``r`` upper bound ``HI_r`` [31:0], inclusive (0)
+   * - 0x05C + 0x10 r
+     - ``BTE_RANGE_HI_H(r)``
+     - RW, quasi-static
+     - [7:0] ``HI_r`` [39:32] (0); [31:8] 0
+   * - 0x01C (added bit)
+     - ``BTE_STATUS``
+     - RO, W1C
+     - [5] write-data order lost (W1C): set when the filter's write-data order overflowed
+       (:doc:`filter`, Write data before its address); 0 while the filter is not in effect
+
+The filter is **in effect** when a range has ``AW`` or ``AR`` set or ``CARE`` is not 0; at
+reset it is not, and the stream is that of release 1 (the ``SYNC`` flag ``f`` is 0). Every
+filter register is **quasi-static**: a write while ``BTE_STATUS[0]`` reads 1 or
+``BTE_CTRL.MODE`` is not ``BMODE_OFF`` answers ``PSLVERR`` and changes nothing, since the
+``SYNC`` of an enable states whether the filter is in effect for the whole enable and the pass
+bits of open transactions were set with the configuration of their address. Offsets 0x000 to
+0x06C are registers; any other answers ``PSLVERR``.
 
 Frame 24 + j: performance monitor (system domain)
 -------------------------------------------------

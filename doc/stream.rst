@@ -121,15 +121,21 @@ handler.
    * - ``PRIV``
      - 1
      - ``1110_00pp``: the privilege level is ``pp`` from the next instruction on.
+   * - ``TRACE_OFF``
+     - 1
+     - ``1110_01rr``: tracing goes off by a filter (:doc:`filter`), reason ``rr``
+       (``off_reason_e``): 0 ``OFF_RANGE`` address ranges, 1 ``OFF_STOP`` stop point retired,
+       2 ``OFF_PRIV`` privilege mask, 3 ``OFF_SEQ`` sequencer state. Always the last record of
+       its message, followed by a ``SYNC_END``.
    * - ``SEQ_REPEAT``
      - 2
      - ``1111_ppcc cccc_cccc``: period ``P = pp + 2`` (2 to 4; ``pp = 11`` is reserved),
        ``{c[9:8] from byte 0, c[7:0] from byte 1} + 1`` more records (1 to 1024), each a copy
        of the record ``P`` positions before it. See Repeat folding.
 
-Codes ``1110_01xx``, ``1110_1xxx`` and ``1111_11xx`` are reserved, so the first byte of a
-record is never 0xFF: a long loop of period 4 writes ``1111_1011 1111_1111`` pairs, not the
-eight 0xFF bytes of a sync frame (Funnel stream). The RTL package ``idl_ite_pkg`` holds the
+Codes ``1110_1xxx`` (kept for the data-address records, ``IREC_DATA_PFX``) and ``1111_11xx``
+are reserved, so the first byte of a record is never 0xFF: a long loop of period 4 writes
+``1111_1011 1111_1111`` pairs, not the eight 0xFF bytes of a sync frame (Funnel stream). The RTL package ``idl_ite_pkg`` holds the
 ``SEQ_REPEAT`` encoding (the other records are in ``idl_pkg``).
 
 Repeat folding
@@ -209,7 +215,10 @@ opens a new period-1 run (a ``REPEAT``) instead of being written as a ``HIT``.
 Privilege changes are detected at retired instructions only (not at trap slots), against the
 last retired instruction. After a restart (enable, ``OVERFLOW``, ``SYNC_END``) no event and no
 privilege change is emitted before the restarting ``SYNC_START``, which carries the privilege
-itself; an event completed at or before it is discarded.
+itself; an event completed at or before it is discarded. The one exception is a trace-on
+point of the filters (:doc:`filter`): when the instruction at which tracing comes on has
+another privilege than the last instruction retired before it, a ``PRIV`` record with its
+privilege follows its ``SYNC_START`` (the first record after the ``SYNC_START`` message).
 
 Instruction messages
 --------------------
@@ -240,6 +249,10 @@ first record.
 
 * ``SYNC_START`` before the first instruction retired after the encoder is enabled, after an
   ``OVERFLOW`` and after a ``SYNC_END``;
+* ``SYNC_START`` at the first traced instruction when tracing comes on by the filters, and
+  ``SYNC_END`` with the last traced instruction's pc, after a ``TRACE_OFF``, when it goes off
+  (:doc:`filter`, Instruction encoder: trace off and on); the ``SYNC_END`` is a restart like
+  that of a flush, so the instructions between are a gap;
 * ``SYNC_START`` periodically: events (discontinuities, traps and privilege changes) are
   counted from the last SYNC; the slot whose event reaches ``SYNC_PERIOD`` carries the
   ``SYNC_START`` before its instruction (or, for a trap slot, before the next retired
@@ -279,6 +292,10 @@ project's tests run; a decoder for compressed code takes lengths from the progra
   or unknown when the handler is unknown (``nh = 7``).
 * ``OVERFLOW``: ``next_pc`` becomes unknown; dictionary and ``R`` are invalid until the next
   SYNC. A reconstructed sequence therefore has one gap per ``OVERFLOW``.
+* ``TRACE_OFF{r}``: nothing changes; the reason says why the ``SYNC_END`` that follows ends
+  the traced part. The gap up to the next ``SYNC_START`` holds the untraced instructions.
+* ``PRIV{pp}`` right after a ``SYNC_START``: the privilege from the ``SYNC_START``'s
+  instruction on, equal to the ``SYNC``'s; it marks that a privilege change turned tracing on.
 
 Bus records
 -----------
@@ -303,7 +320,9 @@ cycle as the tap shows them. It applies the channel filters first (:doc:`bte`, r
 ``BTE_CHAN_EN`` and ``BTE_ID_FILTER``): a channel that is disabled, or an AW, AR, B or R
 channel whose ID does not pass the ID filter, is treated in that cycle as if its ``VALID``
 were low. W has no ID in AXI4 and passes the ID filter. The tracker's marks of a filtered
-handshake are dropped with it.
+handshake are dropped with it. The address and ``AxPROT`` filters (:doc:`filter`, Bus encoder)
+remove, the same way, the channels of transactions that do not pass and the beats and
+responses no passed address owns; the ``SYNC`` byte's ``f`` flag says that they are in effect.
 
 **Channel codes.** Every channel has a 2-bit code per cycle:
 
@@ -460,10 +479,13 @@ that many cycles, and the packet timestamps bound the gap.
        ``RID``.
    * - ``XMARK``
      - 1
-     - ``1100_0pqe``: ``p`` read pre-enable (the cycle's R beat), ``q`` write pre-enable (the
-       cycle's B), ``e`` write early (the cycle's B); bits 5 to 3 are 0 (reserved). Written
-       after the cycle's last item only when ``p``, ``q`` or ``e`` is 1; ``q`` and ``e`` are
-       never both 1.
+     - ``110w_wpqe``: ``p`` read pre-enable (the cycle's R beat), ``q`` write pre-enable (the
+       cycle's B), ``e`` write early (the cycle's B); ``ww`` data ahead of the cycle's AW
+       (only with the ``SYNC`` flag ``f``: 00 none, 01 the first beats of its burst came
+       before the AW and are not traced, 10 its whole burst came before it and is not traced,
+       11 the write-data order was lost, none of its beats is traced; :doc:`filter`); bit 5
+       is 0 (reserved). Written after the cycle's last item only when ``ww``, ``p``, ``q`` or
+       ``e`` is not 0; ``q`` and ``e`` are never both 1.
 
 Marks ``mmmm`` = ``{read orphan, write orphan, read untracked, write untracked}`` (bit 3 to
 bit 0). An untracked mark belongs to the AW or AR handshake of the cycle, an orphan mark to
@@ -502,8 +524,9 @@ Bus messages
    * - Packet type
      - Payload
    * - ``PKT_SYNC`` (0x1)
-     - 1 byte ``0000_0ooo``: mode. Restart point: both dictionaries empty (all entries
-       invalid, write index 0), the four difference references 0, ``prev`` all ``00``, the
+     - 1 byte ``0000_fooo``: mode ``ooo``; ``f`` the address and ``AxPROT`` filters are in
+       effect (:doc:`filter`; 0 in a release-1 stream). Restart point: both dictionaries
+       empty (all entries invalid, write index 0), the four difference references 0, ``prev`` all ``00``, the
        ``TIME`` count starts at this cycle.
    * - ``PKT_BUS`` (0x4)
      - 1 to 32 bytes of records. (A flush with nothing to send hands the packetizer a
@@ -596,7 +619,16 @@ capture's enable, which the stream never showed: it completes and changes no ope
 (like an orphan, but not an error). A B marked write early completes the oldest open write of
 its ID as any B does, and that write's remaining W beats, up to its ``WLAST``, still follow
 in the write-data order; after a restart, such a B is the open write's own (the rule above for a
-B after a restart does not apply to it). In the F and B levels the handshake items are those of
+B after a restart does not apply to it).
+
+With the ``SYNC`` flag ``f`` set (address or ``AxPROT`` filters in effect, :doc:`filter`)
+every W, B and R item belongs to an address item earlier in the stream (the same cycle for W),
+unless the channel or ID filters removed that address item, and these rules change: an
+address item marked untracked opens no transaction (none of its beats or its response is
+written); an AW item with ``XMARK`` ``ww = 10`` or ``11`` takes no W item, one with
+``ww = 01`` takes the rest of its burst; at a ``PKT_OVERFLOW`` the decoder drops every open
+transaction (the rule above for a B after a restart is not used); no orphan and no pre-enable
+response is written. In the F and B levels the handshake items are those of
 code ``11``; items of a code ``10`` (F only) are the payload of a waiting channel, not a
 transfer.
 
@@ -625,8 +657,8 @@ reset always carry all six bytes. A packet is at most 40 bytes (``MAX_PKT_BYTES`
    * - ``PKT_SYNC``
      - 0x1
      - all
-     - instruction: as above; bus: 1 byte, current mode; system: 1 byte, trigger-unit state
-       (System records)
+     - instruction: as above; bus: 1 byte, current mode and filter flag; system: 1 byte,
+       trigger-unit state (System records)
    * - ``PKT_INST``
      - 0x2
      - instruction

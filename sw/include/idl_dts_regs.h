@@ -782,6 +782,45 @@
 #define IDL_ITE_CLKGATE_EN_SHIFT        31u     /* gating enabled (reset 1) */
 #define IDL_ITE_CLKGATE_EN_MASK         0x80000000u
 
+/* Trace filter (doc/filter.rst). ITE_FILT_CTRL may change while tracing; the other RW
+ * filter registers are quasi-static: a write while ITE_CTRL.EN is 1 answers PSLVERR. */
+#define IDL_ITE_FILT_CTRL     0x020u   /* RW, live (reset 0x000000F7) */
+#define IDL_ITE_FILT_CTRL_PRIV_SHIFT    0u      /* trace at U (bit 0), S (1), M (2) (0b111) */
+#define IDL_ITE_FILT_CTRL_PRIV_MASK     0x00000007u
+#define IDL_ITE_FILT_CTRL_PRIV_U_MASK   0x00000001u
+#define IDL_ITE_FILT_CTRL_PRIV_S_MASK   0x00000002u
+#define IDL_ITE_FILT_CTRL_PRIV_M_MASK   0x00000004u   /* also the reserved level 2 */
+#define IDL_ITE_FILT_CTRL_SEQ_SHIFT     4u      /* trace in sequencer state s: bit 4 + s (0xF) */
+#define IDL_ITE_FILT_CTRL_SEQ_MASK      0x000000F0u
+#define IDL_ITE_FILT_CTRL_RANGE_EN_SHIFT   8u   /* bit 8 + r: range r enabled (0) */
+#define IDL_ITE_FILT_CTRL_RANGE_EN_MASK    0x00000F00u
+#define IDL_ITE_FILT_CTRL_RANGE_EXCL_SHIFT 12u  /* bit 12 + r: range r excludes (0) */
+#define IDL_ITE_FILT_CTRL_RANGE_EXCL_MASK  0x0000F000u
+#define IDL_ITE_FILT_CTRL_RESET         0x000000F7u
+
+#define IDL_ITE_SS_CTRL       0x024u   /* RW, quasi-static */
+#define IDL_ITE_SS_CTRL_START_EN_MASK   0x00000001u   /* start point enabled (0) */
+#define IDL_ITE_SS_CTRL_STOP_EN_MASK    0x00000002u   /* stop point enabled (0) */
+
+#define IDL_ITE_FILT_STATUS   0x028u   /* RO */
+#define IDL_ITE_FILT_STATUS_ON_MASK     0x00000001u   /* tracing on after the last slot */
+#define IDL_ITE_FILT_STATUS_SS_MASK     0x00000002u   /* start/stop state */
+#define IDL_ITE_FILT_STATUS_SEQ_SHIFT   2u      /* sequencer state seen in the core domain */
+#define IDL_ITE_FILT_STATUS_SEQ_MASK    0x0000000Cu
+#define IDL_ITE_FILT_STATUS_REASON_SHIFT 4u     /* reason of the last TRACE_OFF */
+#define IDL_ITE_FILT_STATUS_REASON_MASK  0x00000030u
+
+#define IDL_ITE_OFF_COUNT     0x02Cu   /* RO: TRACE_OFF records written (saturating) */
+#define IDL_ITE_START_L       0x030u   /* RW, quasi-static: start address [31:0] */
+#define IDL_ITE_START_H       0x034u   /* RW, quasi-static: start address [63:32] */
+#define IDL_ITE_STOP_L        0x038u   /* RW, quasi-static: stop address [31:0] */
+#define IDL_ITE_STOP_H        0x03Cu   /* RW, quasi-static: stop address [63:32] */
+#define IDL_ITE_NUM_RANGES    4u
+#define IDL_ITE_RANGE_LO_L(r) (0x040u + 0x10u * (unsigned)(r))   /* RW, q-s: LO_r [31:0] */
+#define IDL_ITE_RANGE_LO_H(r) (0x044u + 0x10u * (unsigned)(r))   /* RW, q-s: LO_r [63:32] */
+#define IDL_ITE_RANGE_HI_L(r) (0x048u + 0x10u * (unsigned)(r))   /* RW, q-s: HI_r [31:0] */
+#define IDL_ITE_RANGE_HI_H(r) (0x04Cu + 0x10u * (unsigned)(r))   /* RW, q-s: HI_r [63:32] */
+
 /* ------------------------------------------------------------------------------------------
  * Frame 20 + j: bus trace encoder of tap j (system domain). Counters are 32 bits,
  * saturating, cleared by reset and by BTE_CTRL.CLEAR.
@@ -856,6 +895,43 @@
 #define IDL_BTE_SETTLE_PREEN_MASK       0x80000000u
 #define IDL_BTE_PREEN_COUNT     0x03Cu   /* RO: pre-enable B and R beats, while enabled */
 #define IDL_BTE_EARLY_B_COUNT   0x040u   /* RO: write responses before the last data beat */
+
+/* Address and AxPROT filter (doc/filter.rst): every RW register is quasi-static, a write
+ * while BTE_STATUS.ENABLED is 1 or BTE_CTRL.MODE is not OFF answers PSLVERR. */
+#define IDL_BTE_STATUS_WORDER_LOST_SHIFT 5u     /* write-data order lost (W1C) */
+#define IDL_BTE_STATUS_WORDER_LOST_MASK  0x00000020u
+
+#define IDL_BTE_NUM_RANGES      2u
+#define IDL_BTE_FILT_CTRL       0x044u   /* RW, quasi-static (reset 0) */
+#define IDL_BTE_FILT_CTRL_AW_MASK(r)    (0x01u << (8u * (unsigned)(r)))   /* range on AW */
+#define IDL_BTE_FILT_CTRL_AR_MASK(r)    (0x02u << (8u * (unsigned)(r)))   /* range on AR */
+#define IDL_BTE_FILT_CTRL_EXCL_MASK(r)  (0x04u << (8u * (unsigned)(r)))   /* exclude range */
+
+#define IDL_BTE_PROT_FILT       0x048u   /* RW, quasi-static: pass if ((prot^VALUE)&CARE)==0 */
+#define IDL_BTE_PROT_FILT_VALUE_SHIFT   0u
+#define IDL_BTE_PROT_FILT_VALUE_MASK    0x00000007u
+#define IDL_BTE_PROT_FILT_CARE_SHIFT    8u
+#define IDL_BTE_PROT_FILT_CARE_MASK     0x00000700u
+#define IDL_AXPROT_PRIV_MASK            0x1u    /* AxPROT[0] privileged */
+#define IDL_AXPROT_NONSEC_MASK          0x2u    /* AxPROT[1] non-secure */
+#define IDL_AXPROT_INSTR_MASK           0x4u    /* AxPROT[2] instruction */
+
+#define IDL_BTE_FILT_COUNT      0x04Cu   /* RO: AW and AR removed by the filter, while enabled */
+#define IDL_BTE_RANGE_LO_L(r)   (0x050u + 0x10u * (unsigned)(r))   /* RW, q-s: LO_r [31:0] */
+#define IDL_BTE_RANGE_LO_H(r)   (0x054u + 0x10u * (unsigned)(r))   /* RW, q-s: [7:0] LO_r [39:32] */
+#define IDL_BTE_RANGE_HI_L(r)   (0x058u + 0x10u * (unsigned)(r))   /* RW, q-s: HI_r [31:0] */
+#define IDL_BTE_RANGE_HI_H(r)   (0x05Cu + 0x10u * (unsigned)(r))   /* RW, q-s: [7:0] HI_r [39:32] */
+#define IDL_BTE_RANGE_H_MASK    0x000000FFu
+
+/* Bus PKT_SYNC byte 0000_fooo: f, the address or AxPROT filter in effect */
+#define IDL_BSYNC_FILT_MASK     0x08u
+/* XMARK 110w_wpqe: ww, data ahead of the cycle's AW (only with the SYNC flag f) */
+#define IDL_XMARK_WW_SHIFT      3u
+#define IDL_XMARK_WW_MASK       0x18u
+#define IDL_XMARK_WW_NONE       0u
+#define IDL_XMARK_WW_PART       1u      /* first beats of its burst came before the AW */
+#define IDL_XMARK_WW_WHOLE      2u      /* whole burst came before the AW */
+#define IDL_XMARK_WW_LOST       3u      /* write-data order lost */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 24 + j: performance monitor of tap j (system domain). Window w = 0..2; histogram
@@ -1004,7 +1080,8 @@
  *   MISS    10bb_bttt, slices              nb = bbb branch, nt = ttt target slices
  *   TRAP    110i_0eee, cause, 0000_0hhh    i interrupt, ne = eee epc, nh = hhh handler
  *   PRIV    1110_00pp                      privilege pp from the next instruction on
- *   1110_01xx to 1111_1111 reserved
+ *   TRACE_OFF 1110_01rr                    tracing off by a filter, reason rr
+ *   1110_1xxx data-address records; SEQ_REPEAT 1111_ppcc (pp < 3), 1111_11xx reserved
  */
 #define IDL_IREC_HIT_PFX        0x0u
 #define IDL_IREC_HIT_PFX_W      2u
@@ -1016,6 +1093,8 @@
 #define IDL_IREC_TRAP_PFX_W     3u
 #define IDL_IREC_PRIV_PFX       0x38u
 #define IDL_IREC_PRIV_PFX_W     6u
+#define IDL_IREC_OFF_PFX        0x39u
+#define IDL_IREC_OFF_PFX_W      6u
 #define IDL_IREC_HAS_PFX(b, rec) \
   ((((unsigned)(b) & 0xFFu) >> (8u - rec##_PFX_W)) == rec##_PFX)
 
@@ -1035,6 +1114,11 @@
 #define IDL_IREC_TRAP_NH_MASK         0x07u
 #define IDL_IREC_PRIV_PRIV_SHIFT      0u
 #define IDL_IREC_PRIV_PRIV_MASK       0x03u
+#define IDL_IREC_OFF_REASON_MASK      0x03u   /* TRACE_OFF reason, IDL_OFF_* */
+#define IDL_OFF_RANGE                 0u      /* instruction address ranges */
+#define IDL_OFF_STOP                  1u      /* stop point retired */
+#define IDL_OFF_PRIV                  2u      /* privilege mask */
+#define IDL_OFF_SEQ                   3u      /* trigger sequencer state */
 #define IDL_IREC_MAX_BYTES            19u     /* a TRAP with four slices each */
 
 /* PKT_SYNC payload of an instruction source: byte 0 {00000, kind, priv[1:0]}, 1..8 pc */
