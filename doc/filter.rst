@@ -148,18 +148,18 @@ the first traced instruction and its privilege; the event that instruction compl
 discarded (restart rule), so no untraced address appears.
 
 **Privilege change at an on point.** When the on point's privilege differs from that of the
-last retired instruction before it (traced or not, since the enable), a ``PRIV`` record with
-the on point's privilege follows the ``SYNC_START``: it is the first record of the
-``PKT_INST`` message after the ``SYNC_START`` message, and in the on point's buffer entry it
-comes after the ``SYNC_START``. Its meaning is unchanged, "the privilege level is ``pp`` from the next
+last retired instruction before it (traced or not, since the enable), a ``PRIV`` record with the
+on point's privilege follows the ``SYNC_START``: it is the first record of the ``PKT_INST``
+message after the ``SYNC_START`` message, and in the on point's buffer entry it comes after the
+``SYNC_START``. Its meaning is unchanged, "the privilege level is ``pp`` from the next
 instruction on": after a ``SYNC_START`` the next instruction is the one at its pc. Its ``pp``
 equals the ``SYNC_START``'s, so a decoder loses nothing if it ignores it; it marks that a
 privilege change turned tracing on (a return from an excluded level, a trap into an included
-one). No ``PRIV`` follows a ``SYNC_START`` that is not an on point (enable with tracing on
-from the first instruction, ``OVERFLOW``, periodic), as in release 1, and none follows the on
-point at the first retired instruction after an enable (no instruction before it was seen).
-The ``PRIV`` at an on point is not counted as an event for ``ITE_SYNC_PERIOD``: the count is
-0 after the on point, as after every ``SYNC_START``.
+one). No ``PRIV`` follows a ``SYNC_START`` that is not an on point (enable with tracing on from
+the first instruction, ``OVERFLOW``, periodic), as in release 1, and none follows the on point
+at the first retired instruction after an enable (no instruction before it was seen). The
+``PRIV`` at an on point is not counted as an event for ``ITE_SYNC_PERIOD``: the count is 0 after
+the on point, as after every ``SYNC_START``.
 
 Cases
 ~~~~~
@@ -281,8 +281,8 @@ the 2-bit reason, the start hit and the stop hit, and the registered ``EN``. Sta
 it exactly as it worked on the ingress register, with these one-bit inputs added to the slot
 chain: ``ss`` and ``on`` go through the slots as two more bits of chain state, each a two-level
 function of the slot's registered hits and ``cond``; the off and on decisions select which
-records a slot's entry carries. No compare, no wide arithmetic and no register field is in
-stage 1.
+records a slot's entry carries. No compare, no wide arithmetic and no filter register field
+is in stage 1.
 
 **Latency.** One core cycle more for every record: a slot sampled into the ingress register at
 edge 0 is in the condition register at edge 1, in the buffer at edge 2, in stage 2 at edge 3,
@@ -322,14 +322,14 @@ entry: at most ``RETIRE_WIDTH + 1``, as in release 1, so ``DEPTH`` and the overf
 are unchanged. An entry offers up to five records (release 1: three): at a traced slot its
 event, ``PRIV``, ``SYNC_START``, and at a stop point ``TRACE_OFF``, ``SYNC_END``; at an on
 point ``SYNC_START``, ``PRIV``, and at a stop point ``TRACE_OFF``, ``SYNC_END``; at a failing
-slot ``TRAP`` (``nh = 7``), ``TRACE_OFF``, ``SYNC_END``. Two address fields still suffice:
-an event uses both (branch and target, or epc and handler), and the SYNC pcs of a traced slot
-are its own pc, which is the event's target field; a failing slot's entry holds the trap's
-epc and the last traced pc; one privilege field too (a failing slot's entry holds the
-privilege of the last traced instruction, for its ``SYNC_END``). The entry gains the flags of ``TRACE_OFF``, ``SYNC_END``, the on
-point's ``PRIV`` and the 2-bit reason. The flush-wait bound of ``idl_ite_chk`` becomes
-``3 * (5 * RETIRE_WIDTH + 8)`` cycles by the same count (entries of up to five records),
-still within ``16 * (RETIRE_WIDTH + 2)``.
+slot ``TRAP`` (``nh = 7``), ``TRACE_OFF``, ``SYNC_END``. Two address fields still suffice: an
+event uses both (branch and target, or epc and handler), and the SYNC pcs of a traced slot are
+its own pc, which is the event's target field; a failing slot's entry holds the trap's epc and
+the last traced pc. One privilege field suffices too (a failing slot's entry holds the
+privilege of the last traced instruction, for its ``SYNC_END``). The entry gains the flags of
+``TRACE_OFF``, ``SYNC_END``, the on point's ``PRIV`` and the 2-bit reason. The flush-wait
+bound of ``idl_ite_chk`` becomes ``3 * (5 * RETIRE_WIDTH + 8)`` cycles by the same count
+(entries of up to five records), still within ``16 * (RETIRE_WIDTH + 2)``.
 
 **Stage 3 and 4.** ``TRACE_OFF`` is a one-byte record packed like ``PRIV``; in stage 4 it
 takes the path of a non-``HIT`` record (the open run written first, the history emptied). The
@@ -433,19 +433,19 @@ and one per AW in the write-data order. At the E0 cycle of an AW or AR handshake
 enabled mode, the new transaction's bit is 1 when it passes and is tracked (the tracker's
 ``*_start_tracked``), else 0: for reads and for B the bit of the entry that the tracker
 allocates, cleared when the entry is freed (its done event); for W the bit pushed into the
-write-data order (below), popped at the burst's ``WLAST``. The channel and ID filters do not enter the pass bit: they still act
-on each channel separately, after the address filter, as in release 1. Hence the rule that
-makes the stream free of orphans: **the address filter keeps a W, B or R item only when the
-address item of its transaction was written earlier in the stream** (or in the same cycle for
-W, whose item follows the AW item in the cycle's order), unless the user's channel or ID
-filters removed that address item. A response never comes in the cycle of its own address
-handshake (:doc:`axi_tracker`), so the pass bit set at one E0 cycle is read by a later one.
+write-data order (below), popped at the burst's ``WLAST``. The channel and ID filters do not
+enter the pass bit: they still act on each channel separately, after the address filter, as in
+release 1. Hence the rule that makes the stream free of orphans: **the address filter keeps a W,
+B or R item only when the address item of its transaction was written earlier in the stream**
+(or in the same cycle for W, whose item follows the AW item in the cycle's order), unless the
+user's channel or ID filters removed that address item. A response never comes in the cycle of
+its own address handshake (:doc:`axi_tracker`), so the pass bit set at one E0 cycle is read by a
+later one.
 
 **Untracked transactions.** The tracker keeps no entry for them, so their responses cannot
 carry a pass bit: with the filter in effect an untracked AW or AR is written when it passes
 (with its untracked mark, as before), but its pass bit is 0, so none of its W, B or R beats
-is written. The SYNC
-byte's ``f`` flag tells the decoder (Stream changes).
+is written. The ``SYNC`` byte's ``f`` flag tells the decoder (Stream changes).
 
 **Pre-enable responses and orphans** are removed whenever the filter is in effect: no address
 item owns them. The tracker's counters and ``BTE_STATUS[4]`` still count them, whatever the
@@ -465,7 +465,8 @@ keeps its own **write-data order**, in the tap cycles it decodes:
 * a FIFO of one pass bit per AW that waits for its data burst, in AW order, 256 entries;
 * ``w_ahead`` (8 bits, saturating): data bursts that ended (``WLAST``) with no AW waiting;
 * ``w_prog``: a data burst is in progress whose beats so far had no AW waiting;
-* ``w_lost``: the order was lost (a push into the full FIFO, or ``w_ahead`` at 255).
+* ``w_lost``: the order was lost (a push into the full FIFO, or a burst ending with no AW
+  waiting while ``w_ahead`` is 255).
 
 In each cycle E0 takes the AW handshake first, then the W beat (the order of the cycle's
 items):
