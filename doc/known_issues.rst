@@ -422,13 +422,6 @@ Known failing tests
   after ``set_pwrup`` the test reads ``DPCSR`` as 0, without ``PWRUPACK``, in 20 scans. Not yet
   explained (the same sequence passes in the JTAG tests); the deny itself is not checked.
 
-* ``top_wrap_s`` (``tb_dts``, xfail): since ``SEQ_REPEAT`` folds ``loop20k``'s inner loop, the
-  program's whole trace in the smallest configuration is 496 bytes and no longer wraps the
-  4 KiB sink, so the test stops at its own check that the sink wrapped; the 20,039 pcs
-  rebuilt from the sink equal the commit log. The run stays in the list with that reason;
-  ``top_wrap_s_fsm`` runs the same test on ``fsm`` with ``ITE_SYNC_PERIOD`` 64, which wraps
-  the sink with ``SYNC_START`` packets inside it, and passes (``+PROG=fsm`` at the default
-  period leaves no ``SYNC_START`` in the 4 KiB).
 * ``bte_tablefull_smallest`` (``tb_bte``, xfail): the reference model's copy of the tracker
   rules (``bte_model``) takes a write start as tracked where the tracker, and the tracker
   scoreboard ``trk_sb`` that checks its events every cycle, take it as untracked (four

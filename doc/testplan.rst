@@ -155,6 +155,16 @@ Features and their tests
    * - Reset under traffic
      - ``tb_fifo_async``, ``tb_ite``, ``tb_pktz``, ``tb_ts``, ``tb_funnel``, ``tb_dts``
 
+Sink wrap runs (``test_wrap``, ``dv/tb/tests.list``): ``top_wrap_m`` runs ``fsm`` on four cores;
+``top_wrap_s`` runs ``loop20k`` on the one core of the smallest configuration with
+``ITE_SYNC_PERIOD`` 32 (``+SYNC_PERIOD=32``), a setting a user programs. With repeat folding
+(:doc:`stream`, Repeat folding) the program's whole trace at the reset period of 1024 is 508
+bytes and never wraps the 4 KiB sink; at period 32 the sink keeps the last 11,471 of the 20,039
+pcs (the whole trace is about 7 KiB), so the run wraps the sink again and keeps every check it had: the
+sink wrapped, the first ``SYNC_START`` of the core in the first half of the buffer, the rebuilt
+pcs exactly the tail of the commit log, no ``OVERFLOW``. ``top_wrap_s_fsm`` does the same on
+``fsm`` at period 64.
+
 Cover points
 ------------
 
