@@ -9,12 +9,6 @@ Features not yet built
 
 * None: every unit of the first release is built and wired at the top level.
 
-Checks missing
---------------
-
-* No test checks the system source's ``PKT_RUNCTL`` packets (core halted and resumed events
-  from the cross-trigger matrix, :doc:`sys_src`).
-
 Power and clock controller: limits by design
 --------------------------------------------
 
@@ -361,8 +355,18 @@ Test-bench and tool limits
 * The bus traffic pauses while the sink is read during a capture (``top_bus_itrace_m``,
   ``top_noovf_*``): a word read through APB takes about ten system cycles per 32 bits, slower
   than the bus trace fills the sink; the target load is applied while the cores retire.
+* ``PKT_RUNCTL`` check (``runctl_scoreboard``, run-control and power runs): each packet's
+  timestamp window is counted from the structure that :doc:`ctm` (Run-control events),
+  :doc:`sys_src` (Latency) and :doc:`timestamp` (Lag and skew bound) describe, not from a
+  latency figure they state; the wait of an event behind the previous one of its core (the
+  synchronizer's busy time) and the delay of an event seen while the subsystem was stopped are
+  allowances of the same kind (``sys_model::busy_cycles``, ``stop_cycles``). The reference time
+  is a count of the subsystem's gated trace clock (``dut.trace_gclk``, the time base's clock).
+  Events of different cores are ordered only where their windows do not overlap. A core that
+  halts and resumes faster than the crossings (merged events) is not driven.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
-  (the encoder's message link, the funnel's enables and weights, and, for the bus trace rate
+  (the encoder's message link, the funnel's enables and weights, the gated trace clock for the
+  run-control packet check, and, for the bus trace rate
   figures, each tap's buffer writer, message link, packetizer stage 2 and FIFO ports through
   ``dv/bus/bus_rate_mon.sv``); a rename stops their build.
 * ``tb_bte`` compares a decoded transaction's beats and response with the agent only when no
@@ -424,8 +428,9 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
-* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
-  against the 32 that the test applies (the requirements state the target for main only; see
+* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 37 trace cycles
+  (36 before every power capture also enabled the system source for the run-control packet
+  check) against the 32 that the test applies (the requirements state the target for main only; see
   Targets and measured figures); every capture of the run checks whole.
 
 * ``bte_tablefull_smallest`` (``tb_bte``, xfail): the reference model's copy of the tracker

@@ -486,8 +486,8 @@ System message source
        trace cycles; exact with ``+CLK_EQUAL=1``), their number, the state byte of their time
        (before the arm, armed, triggered); period 0 gives none
 
-Not tested at the top level: ``PKT_RUNCTL`` (the system source's run-control packets: no test
-checks them, although the cross-trigger matrix now drives their inputs); the trigger tests
+Not tested by the trigger tests: ``PKT_RUNCTL`` (the system source's run-control packets,
+checked by the run-control and power runs, section Cross-trigger and run control); the trigger tests
 do not drive the cross-trigger channels or the monitor events (the cross-trigger tests count
 the channels' pulses into the trigger unit, section Cross-trigger and run control); an overflow entry whose cycle has events of its own; the
 hit-count crossing at core clocks above twice the system clock; saturation of ``CMP_HITS``,
@@ -961,6 +961,26 @@ clear) in two polls 40 system cycles apart, with no core model in the middle of 
 Every core retires random streams in the background (40 % bubbles), so halts stop real
 retirement; a comparator's pc is injected between stream chunks at an address no stream
 uses.
+
+**Run-control packets** (``runctl_scoreboard``, ``dts_env.rc_check``). Every run of
+``dv/ctm/tests.list`` runs inside a capture of the on-chip sink with the system source enabled
+(``ctm_reset_m`` captures around each phase after a reset), and every capture of a power run
+(``dv/pwr/tests.list``) enables the system source too. While a capture runs, the scoreboard
+watches each core's run-control pins as the core model drives them (a rising ``halted`` is a
+halted event, a rising ``running`` a resumed event, end of a step included) and the system
+model (``sys_model::runctl``) predicts one ``PKT_RUNCTL`` ``{event, core}`` per event
+(:doc:`stream`, System records) with a timestamp window: the path of :doc:`ctm` (Run-control
+events) and :doc:`sys_src` (Latency), 1.5 core plus 2 system cycles to 2.5 core plus 4 system
+cycles, less the system-domain timestamp's lag (:doc:`timestamp`, Lag and skew bound), counted
+on the subsystem's gated trace clock, one trace cycle either side; a second event of the same
+core may wait for the synchronizer (3 system plus 4 core cycles), and an event seen while the
+subsystem was stopped gets 3 core plus 3 system cycles more. At the end of the capture the
+decoded packets of source 8 must hold exactly these: the same number, per core the same
+events in order, every timestamp in its window, timestamps never decreasing (so events of
+different cores are in order wherever their windows do not overlap), no reserved code, no
+``OVERFLOW`` of the source, and the capture not wrapped. ``FIGURE runctl_pin_to_packet_ts``
+gives the range of timestamp minus the count at the pin edge (window -5 to +3 at 450 / 400
+MHz): -3 to +2 over the main runs.
 
 .. list-table::
    :header-rows: 1

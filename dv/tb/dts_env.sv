@@ -15,6 +15,9 @@
 // Flushes are told to the model when the testbench requests them, only while retirement is
 // quiet (with flushes during retirement the model is not used). +MODEL_OVF=0 stops the
 // model at each source's first OVERFLOW (see check_models).
+// With rc_check set (run-control and power tests) every capture also enables the system
+// source, and its PKT_RUNCTL packets are checked against the system model (smdl) by the
+// run-control scoreboard (rcsb), which records the cores' run-control pin events.
 class dts_env #(
   int RW = 2  // retirement slots per core
 );
@@ -66,6 +69,9 @@ class dts_env #(
   localparam logic [11:0] O_ITE_STATUS = 12'h010;
   localparam logic [11:0] O_ITE_OVF = 12'h014;
   localparam logic [11:0] O_ITE_DROP = 12'h018;
+  // Frame 8, system source (doc/sys_src.rst, Registers)
+  localparam logic [16:0] A_SYS_CTRL = 17'h08000;
+  localparam logic [16:0] A_SYS_SYNC_PERIOD = 17'h08004;
 
   // Configuration (tb_dts parameters)
   int unsigned num_cores;
@@ -107,6 +113,9 @@ class dts_env #(
   bit                        fun_rec;         // record the funnel output handshakes
   time                       fun_word_t[$];  // time of each word taken from the funnel
   rc_core_model #(RW)        rc[4]; // run-control side of each core (tb_dts, connect_rc)
+  idl_sys_model_pkg::sys_model smdl;  // system source model for the PKT_RUNCTL check
+  runctl_scoreboard          rcsb;    // run-control pin events against PKT_RUNCTL packets
+  bit                        rc_check;  // captures enable and check the system source
 
   // Bus trace (tap j is funnel source 4 + j): one AXI agent per tap, the testbench's bus
   // decoder and scoreboard per tap, the bus coverage. Connected by tb_dts (connect_tap).
@@ -152,6 +161,18 @@ class dts_env #(
     if ($test$plusargs("NO_MODEL")) use_model = 0;
     if ($test$plusargs("MODEL_OVF=0")) model_ovf = 0;
     sdec = new(apb, funnel_w, depth, num_cores, num_taps);
+    smdl = new(num_cores, num_taps);
+    begin
+      int unsigned ch;
+      int unsigned sh;
+      int unsigned eq;
+      if (!$value$plusargs("CORE_HALF_PS=%d", ch)) ch = 1111;
+      if (!$value$plusargs("SYS_HALF_PS=%d", sh)) sh = 1250;
+      if (!$value$plusargs("CLK_EQUAL=%d", eq)) eq = 0;
+      // The slowest core's period (the others are up to 4 ps per half period longer).
+      smdl.set_periods(2.0 * (ch + 4), 2.0 * sh, (eq != 0) ? 2.0 * sh : 2506.0);
+    end
+    rcsb = new(smdl, ctl, num_cores);
     sb   = new();
     cov  = new();
     bcov = new();
@@ -178,6 +199,7 @@ class dts_env #(
   function void connect_rc(int c, virtual rc_if v);
     rc[c] = new(c, v, rt[c], seed * 16 + c + 9);
     rc[c].init();
+    rcsb.connect(c, v);
   endfunction
 
   // Takes the memory sink's slave memory (called by tb_dts at time 0).
@@ -265,6 +287,8 @@ class dts_env #(
   // Holds reset for n system cycles (at least four TCK cycles: 20 ns each), then waits for
   // every domain to leave reset.
   task reset_dut(int unsigned n = 64);
+    rcsb.on = 0;
+    smdl.reset();
     ctl.rst_n <= 1'b0;
     wait_sys(n);
     ctl.rst_n <= 1'b1;
@@ -336,6 +360,7 @@ class dts_env #(
     wr(A_SINK_POST, post);
     wr(A_SINK_CTRL, (mode << 1) | 1);
     wr(A_FUN_CTRL, 1);
+    if (rc_check) start_runctl();
   endtask
 
   // Enables the encoders of the cores in mask; retirement must be quiet.
@@ -401,6 +426,62 @@ class dts_env #(
       fun_flush(mask, 1);
       wr(A_SINK_CTRL, sink_mode << 1);
     end
+  endtask
+
+  // The system source enabled for the run-control check (rc_check): periodic SYNC off, EN
+  // raised (its starting SYNC), the model told, the pin events recorded from here on.
+  task start_runctl();
+    wr(A_SYS_CTRL, 0);
+    smdl.write_sys_en(0);
+    smdl.exp_q.delete();
+    wr(A_SYS_SYNC_PERIOD, 0);
+    wr(A_SYS_CTRL, 1);
+    smdl.write_sys_en(1);
+    rcsb.on = 1;
+  endtask
+
+  // The decoded capture's PKT_RUNCTL packets against the model (every one, in order, with its
+  // timestamp window); the capture must be whole.
+  function void check_runctl(string where);
+    string e;
+    if (sdec.wrapped) fail({where, ": the capture wrapped, so run-control events are missing"});
+    e = rcsb.check(sdec.pkts[8]);
+    if (e != "") begin
+      foreach (sdec.pkts[8][i]) $display("  got %s", sdec.pkts[8][i].sprint());
+      foreach (smdl.exp_q[i])
+      if (smdl.exp_q[i].ptype == idl_pkg::PKT_RUNCTL)
+        $display(
+          "  exp core %0d event %0d pin at %0d: timestamp %0d to %0d",
+          smdl.exp_q[i].core,
+          smdl.exp_q[i].ev,
+          smdl.exp_q[i].tcyc,
+          smdl.exp_q[i].ts_lo,
+          smdl.exp_q[i].ts_hi
+        );
+      fail({where, ": ", e});
+    end
+    $display("%s: %0d PKT_RUNCTL packets as the model predicts (%0d checked in all)", where,
+             count_runctl(), rcsb.n_checked);
+  endfunction
+
+  function int unsigned count_runctl();
+    int unsigned n = 0;
+    foreach (sdec.pkts[8][i]) if (sdec.pkts[8][i].ptype == idl_pkg::PKT_RUNCTL) n++;
+    return n;
+  endfunction
+
+  // A capture that only the system source writes (run-control tests): SINK_CTRL.STOP, the
+  // sink read and decoded, the run-control check.
+  task check_runctl_capture(string where);
+    string e;
+    stop_capture();
+    rcsb.on = 0;
+    sdec.read_sink();
+    e = sdec.decode(sdec.raw, 0);
+    if (e != "") fail({where, ": stream decoder: ", e});
+    check_runctl(where);
+    if (rcsb.d_max >= rcsb.d_min)
+      $display("FIGURE runctl_pin_to_packet_ts %0d..%0d", rcsb.d_min, rcsb.d_max);
   endtask
 
   // Memory sink (frame 4): programs the ring and the mode with EN 0 (base a 40-bit address,
@@ -761,6 +842,11 @@ class dts_env #(
     if (!sdec.wrapped && !first_free && sdec.first_frame != 0)
       fail($sformatf("unwrapped buffer: first sync frame at byte %0d, not 0", sdec.first_frame));
     cov.sample_stream(sdec);
+    if (rc_check) begin
+      check_runctl("capture");
+      if (rcsb.d_max >= rcsb.d_min)
+        $display("FIGURE runctl_pin_to_packet_ts %0d..%0d", rcsb.d_min, rcsb.d_max);
+    end
     if ($test$plusargs("DUMP")) begin
       for (int c = 0; c < num_cores; c++)
       foreach (sdec.pkts[c][i]) $display("pkt %s", sdec.pkts[c][i].sprint());

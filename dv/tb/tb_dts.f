@@ -68,6 +68,7 @@ dv/tb/dts_coverage.sv
 dv/tb/bus_decoder.sv
 dv/tb/bus_scoreboard.sv
 dv/tb/bus_coverage.sv
+dv/tb/runctl_scoreboard.sv
 dv/tb/dts_env.sv
 +incdir+dv/tests
 dv/tests/dts_test.sv

@@ -105,12 +105,17 @@ module tb_dts #(
     ctl.rst_n = 1'b1;
     ctl.sys_cycles = 0;
     ctl.trace_cycles = 0;
+    ctl.trace_gcycles = 0;
     #1;
     ctl.rst_n = 1'b0;
   end
 
   always @(posedge sys_clk_src) ctl.sys_cycles <= ctl.sys_cycles + 1;
   always @(posedge trace_clk) ctl.trace_cycles <= ctl.rst_n ? ctl.trace_cycles + 1 : 0;
+  // The time base's clock (doc/pwr.rst, Subsystem quiesce, Timestamp: the generator counts
+  // the trace clock after the subsystem's root gate, which stops it while the subsystem is
+  // stopped), counted like trace_cycles: the reference of the PKT_RUNCTL windows.
+  always @(posedge dut.trace_gclk) ctl.trace_gcycles <= ctl.rst_n ? ctl.trace_gcycles + 1 : 0;
 
   // Watchdog: a hung test fails.
   longint watchdog_limit;

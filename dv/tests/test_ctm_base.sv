@@ -20,6 +20,10 @@
 // * the stimuli of every input class: a comparator hit on a core's pc, the trigger, a core
 //   halting by itself, a monitor counter overflow (tap 0's cycle counter preloaded near its
 //   end through test_pmu_hooks) and a software pulse.
+// Each test's body runs inside one capture of the on-chip sink with the system source enabled
+// (rc_wrap; a test that resets the block captures around its own phases instead): at the
+// end every PKT_RUNCTL packet is checked against the events of the cores' run-control pins
+// (dts_env.check_runctl_capture).
 class test_ctm_base #(
   int RW = 2  // retirement slots per core
 ) extends test_trig_base #(RW);
@@ -121,10 +125,23 @@ class test_ctm_base #(
   stim_t       cur;  // the stimulus of the last prediction
   test_ctm_cov ccov;
 
+  bit          rc_wrap = 1;  // run() wraps body() in one capture with the run-control check
+
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
     ccov = new();
+    env.rc_check = 1;
   endfunction
+
+  virtual task run();
+    if (rc_wrap) env.start_capture(0);
+    body();
+    if (rc_wrap) env.check_runctl_capture(name);
+  endtask
+
+  virtual task body();
+    env.fail({"test ", name, " has no body()"});
+  endtask
 
   // ---------------------------------------------------------------------------------------
   // Frame 6

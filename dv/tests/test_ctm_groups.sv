@@ -250,7 +250,7 @@ class test_ctm_groups #(
     check_round(e, $sformatf("random round %0d", r));
   endtask
 
-  virtual task run();
+  virtual task body();
     int unsigned rounds = arg_int("ROUNDS", 40);
     for (int i = 0; i < env.num_cores; i++) begin
       env.rc[i].halt_dly_max = 6;

@@ -113,7 +113,7 @@ class test_ctm_latency #(
     clear_status();
   endtask
 
-  virtual task run();
+  virtual task body();
     int unsigned trials = arg_int("TRIALS", 4);
     string ratio = arg_str("RATIO", "450_400");
     measure_clocks();

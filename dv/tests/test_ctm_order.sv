@@ -136,7 +136,7 @@ class test_ctm_order #(
     expect_case(c, "HR", 0, 3'b101, w);
   endtask
 
-  virtual task run();
+  virtual task body();
     for (int i = 0; i < env.num_cores; i++) begin
       env.rc[i].halt_dly_max = 3;
       env.rc[i].resume_dly_max = 3;

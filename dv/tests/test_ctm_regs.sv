@@ -210,7 +210,7 @@ class test_ctm_regs #(
     end
   endtask
 
-  virtual task run();
+  virtual task body();
     int unsigned n = arg_int("N", 24);
     start_bg();
     check_reset();

@@ -19,6 +19,7 @@ class test_ctm_reset #(
   bit pulse_on;    // the loop runs
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
+    rc_wrap = 0;
   endfunction
 
   // The mirror after a reset of the block.
@@ -78,6 +79,7 @@ class test_ctm_reset #(
   task halt_resume_all(string where);
     stim_t s;
     exp_t e;
+    env.start_capture(0);
     clear_matrix();
     s = '{default: 0};
     s.cmd_halt = cores();
@@ -93,6 +95,7 @@ class test_ctm_reset #(
     for (int i = 0; i < env.num_cores; i++) rc_cmd(i, CMD_RESUME);
     settle({where, ": resume all"});
     check_round(e, {where, ": resume all"});
+    env.check_runctl_capture(where);
   endtask
 
   task pulses();
@@ -169,7 +172,7 @@ class test_ctm_reset #(
     halt_resume_all(where);
   endtask
 
-  virtual task run();
+  virtual task body();
     int unsigned rounds = arg_int("ROUNDS", 4);
     bit [3:0] h0;
     for (int i = 0; i < env.num_cores; i++) begin

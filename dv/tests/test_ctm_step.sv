@@ -97,7 +97,7 @@ class test_ctm_step #(
     if (st[2:0] != 0) env.fail($sformatf("%s: RC_EVENT %01h", where, st[2:0]));
   endtask
 
-  virtual task run();
+  virtual task body();
     int unsigned steps = arg_int("STEPS", 8);
     bg_trap_pct = 30;
     start_bg();

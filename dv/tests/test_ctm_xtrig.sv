@@ -137,7 +137,7 @@ class test_ctm_xtrig #(
     n_run++;
   endtask
 
-  virtual task run();
+  virtual task body();
     for (int i = 0; i < env.num_cores; i++) begin
       env.rc[i].halt_dly_max = 5;
       env.rc[i].resume_dly_max = 5;

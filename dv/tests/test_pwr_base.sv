@@ -10,7 +10,9 @@
 // Helpers: a core quiesce with the clock check of Q_STOPPED (core_gclk[i] and the gates
 // behind it have no edge), a subsystem quiesce with the idle-window check (no edge on any
 // clock the block gates; the root clocks and TCK run), frame 7 reads, and a check of the
-// accept and deny counters against the controllers' counts.
+// accept and deny counters against the controllers' counts. Every capture of a power test
+// also enables the system source and checks each PKT_RUNCTL packet against the cores'
+// run-control pin events (dts_env.rc_check).
 class test_pwr_base #(
   int RW = 2
 ) extends dts_test #(RW);
@@ -48,6 +50,8 @@ class test_pwr_base #(
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
     cfg_name = (env.num_cores == 4) ? "main" : "smallest";
+    // Every capture enables the system source and checks its PKT_RUNCTL packets.
+    env.rc_check = 1;
   endfunction
 
   // Takes the controllers and starts the watchers (call first in run()).
