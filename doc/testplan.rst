@@ -1181,6 +1181,18 @@ state, with a cycle watchdog.
        outcome. ``pwr_race_m``/``_s`` retire at once after the resume (they lost slots after
        a deny until the isolation was released at the flush pulse's arrival, :doc:`pwr`);
        the ``_late`` runs retire 300 cycles later
+   * - ``pwr_pwrup_m``, ``pwr_pwrup_s``, ``pwr_pwrup_clkoff_s``
+     - the debugger's power-up handshake (:doc:`jtag`, Power-up handshake; :doc:`pwr`, Debug
+       power-up request) through the JTAG agent's ``DPCSR`` scans and the subsystem's
+       controller model, every wake source of ``PWR_WAKE_EN`` off: with the subsystem stopped
+       (no gated clock edge) ``PWRUPREQ`` alone raises ``sys_qactive_o``, ``PWRUPACK`` reads 0
+       until the SoC's exit and 1 within two scans after it, the register space answers over
+       ``DPACC`` and APB; while the request is held three subsystem quiesce requests are
+       denied and ``PWRUPACK`` stays 1; after the release ``PWRUPACK`` reads 0 and the next
+       quiesce is accepted (the subsystem stops again); a request set while running is
+       acknowledged and denies a quiesce; the counters against the controllers'.
+       ``pwr_pwrup_clkoff_s``: the SoC also stops the system and trace input clocks after
+       each accept
 
 Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 31 trace cycles worst
 of 40 quiesces (best 27, mean 28.5), target 32, met; smallest 36 worst of 24 (best 29, mean

@@ -10,3 +10,4 @@ dv/tests/test_pwr_reset.sv
 dv/tests/test_pwr_bp.sv
 dv/tests/test_pwr_halt.sv
 dv/tests/test_pwr_race.sv
+dv/tests/test_pwr_pwrup.sv

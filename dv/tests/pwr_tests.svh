@@ -11,6 +11,7 @@ function automatic dts_test#(RW) make_test_pwr(string name);
   test_pwr_bp #(RW) t_bp;
   test_pwr_halt #(RW) t_halt;
   test_pwr_race #(RW) t_race;
+  test_pwr_pwrup #(RW) t_pwrup;
   case (name)
     "pwr_regs": begin
       t_regs = new(env, name);
@@ -35,6 +36,10 @@ function automatic dts_test#(RW) make_test_pwr(string name);
     "pwr_timeout": begin
       t_timeout = new(env, name);
       return t_timeout;
+    end
+    "pwr_pwrup": begin
+      t_pwrup = new(env, name);
+      return t_pwrup;
     end
     "pwr_reset": begin
       t_reset = new(env, name);
