@@ -341,6 +341,18 @@ commit log, every packet against the model).
        cycle after the failing response; every issued burst sends its data and is answered;
        ``MSINK_WPTR`` and ``MSINK_FILL`` at burst k, the ring up to it decodes; a start
        refused with code 4 until ``MSINK_ERR`` is cleared, then a full capture passes
+   * - ``bid``, ``orphan_b``
+     - write-response protocol errors (:doc:`sink_mem`, Errors, Protocol errors) from a
+       faulty slave (``axi_mem_agent.inject_b``, an extra response that answers no burst):
+       another ``BID`` (0x5A) while bursts are outstanding (the test fails if none is), or the
+       sink's ``BID`` with nothing outstanding while capture runs; ``MSINK_ERR`` [3], its cause
+       [4], ``BRESP`` [6:5] and ``BID`` [15:8], ``MSINK_STATUS[12]`` without the bus-error flag,
+       ``ERR_STATUS[4]`` and ``IRQ_STATUS[2]``; no ``AWVALID`` rising later than the cycle after
+       the response; every issued burst completes with its own response; ``MSINK_WPTR`` at the
+       bursts answered before the fault, the ring up to it decodes; a start refused with code
+       4 until ``MSINK_ERR[3]`` is cleared, then a full capture passes. ``idl_m_axi_chk``
+       checks every ``BID`` against the sink's ``AWID`` 0 and takes the injected responses as
+       the slave's faults
    * - ``trig``
      - software trigger during retirement: mode 0 records and goes on, a second trigger is
        ignored; mode 1 stores exactly ``MSINK_POST_COUNT`` words after the trigger position
@@ -801,6 +813,11 @@ from the RTL.
        0: operations refused with cause 2 and no access, also a WRITE of ``DAP_CTRL``;
        ``DAP_CTRL.LOCK`` through APB and JTAG, kept by TRST* and Test-Logic-Reset, cleared by
        the system reset; Test-Logic-Reset clears the sticky error
+   * - ``jtag_daperr`` (``_m``, ``_s``)
+     - ``jtag_error`` with ``+ERRST=1``: frame 0 collects the ``DAP_ERR`` events
+       (:doc:`registers`, ``ERR_STATUS``): after each failing or refused operation
+       ``ERR_STATUS`` reads exactly ``0x8`` (debug-access error) and ``IRQ_STATUS[2]`` is set;
+       ``[3]`` clears by writing 1, and the operations that succeed leave it clear
    * - ``jtag_concurrent`` (``_m``, ``_s`` with random NOP fields)
      - APB back to back on its registers (write, read back, ``DAP_STATUS`` with ``ACCESS``
        set only while a debug operation is open, counted as a request waiting behind APB) while

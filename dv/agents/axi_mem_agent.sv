@@ -15,6 +15,10 @@
 // with the earliest due cycle goes first, never ahead of an older burst of the same ID.
 // Errors: SLVERR or DECERR on chosen bursts, by burst number (err_at_num) or by address range
 // (add_err_range); the response is fixed at the AW handshake.
+// Faulty slave (inject_b): extra write responses with a chosen BID and BRESP that answer no
+// burst (a BID other than the master's AWID, or a response with nothing outstanding), each
+// offered as soon as the B channel is free, ahead of the due responses; the bursts' own
+// responses still follow.
 // Records: every burst (axi_burst_rec), the cycle of every WVALID && WREADY beat (wbeat_cyc)
 // and counters. A read request (ARVALID) or a bad WLAST ends the test with TEST FAILED.
 class axi_mem_agent;
@@ -67,6 +71,8 @@ class axi_mem_agent;
   int unsigned  n_aborted;           // bursts cut by reset
   int unsigned  max_outstanding;     // most AW handshakes without their B handshake
   int unsigned  n_resets;            // resets seen while running
+  int unsigned  n_inj_b;             // injected responses taken (inject_b)
+  longint       inj_b_cyc[$];        // cycle of each injected response's B handshake
   protected int unsigned n_out;      // AW handshakes without their B handshake
 
   // Channel state
@@ -76,6 +82,9 @@ class axi_mem_agent;
   protected bit            early_last[$];
   protected longint        early_cyc[$];
   protected int unsigned   resp_q[$];  // bursts with all data, waiting for B (index)
+  protected logic [IW-1:0]     inj_id[$];    // injected responses not yet offered
+  protected logic [RESP_W-1:0] inj_resp[$];
+  protected bit                b_inj;        // the response offered is an injected one
   protected bit            aw_rdy;
   protected bit            w_rdy;
   protected bit            b_vld;
@@ -119,6 +128,8 @@ class axi_mem_agent;
       fail("clear() with a burst in flight");
     bursts.delete();
     wbeat_cyc.delete();
+    inj_b_cyc.delete();
+    n_inj_b = 0;
     err_at_num.delete();
     err_ranges.delete();
     n_aw            = 0;
@@ -128,6 +139,17 @@ class axi_mem_agent;
     n_wvalid_cycles = 0;
     n_aborted       = 0;
     max_outstanding = n_out;
+  endfunction
+
+  // Queues a write response with BID id and BRESP resp that answers no burst.
+  function void inject_b(logic [IW-1:0] id, logic [RESP_W-1:0] resp);
+    inj_id.push_back(id);
+    inj_resp.push_back(resp);
+  endfunction
+
+  // Injected responses queued and not yet taken.
+  function int unsigned inj_pending();
+    return inj_id.size() + (b_inj ? 1 : 0);
   endfunction
 
   function void clear_mem();
@@ -158,6 +180,7 @@ class axi_mem_agent;
     aw_rdy = 0;
     w_rdy  = 0;
     b_vld  = 0;
+    b_inj  = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -337,6 +360,9 @@ class axi_mem_agent;
     aw_rdy = 0;
     w_rdy = 0;
     b_vld = 0;
+    b_inj = 0;
+    inj_id.delete();
+    inj_resp.delete();
     vif.awready <= 1'b0;
     vif.wready  <= 1'b0;
     vif.bvalid  <= 1'b0;
@@ -361,7 +387,13 @@ class axi_mem_agent;
       aw_seen = 0;
     end
     if (w_hs) take_w();
-    if (b_hs) begin
+    if (b_hs && b_inj) begin
+      inj_b_cyc.push_back(cyc);
+      n_inj_b++;
+      if (verbose) $display("%0t %s: injected B taken", $time, name);
+      b_vld = 0;
+      b_inj = 0;
+    end else if (b_hs) begin
       axi_burst_rec b;
       b = bursts[b_idx];
       b.b_cyc = cyc;
@@ -373,6 +405,12 @@ class axi_mem_agent;
     end
     aw_rdy = ready_now(aw_ready_pct, aw_stall_period, aw_stall_len);
     w_rdy  = ready_now(w_ready_pct, w_stall_period, w_stall_len);
+    if (!b_vld && inj_id.size() != 0) begin
+      b_vld = 1;
+      b_inj = 1;
+      vif.bid   <= inj_id.pop_front();
+      vif.bresp <= inj_resp.pop_front();
+    end
     if (!b_vld) begin
       int k;
       k = pick_resp();

@@ -6,8 +6,10 @@
 // boundary and inside that block; WLAST on the last beat of its burst and only there (write
 // data may come before its address); no WVALID bubble inside a burst; WSTRB all ones, or
 // PART_STRB on a last beat; at most MAX_OUT bursts issued and not answered; no response
-// without an outstanding burst; AWVALID and WVALID low from the second cycle of a reset on
-// (resets after the first release).
+// without an outstanding burst and (CHECK_ID) every BID equal to AXI_ID, unless fault_ok_i
+// (the slave injects such faulty responses on purpose; they are not counted as answers);
+// AWVALID and WVALID low from the second cycle of a reset on (resets after the first
+// release).
 module idl_m_axi_chk
   import idl_pkg::*;
 #(
@@ -15,10 +17,13 @@ module idl_m_axi_chk
   parameter int unsigned MAX_BEATS = 16,  // beats per burst
   parameter int unsigned SIZE      = 3,   // AWSIZE: log2 of the bytes per beat
   parameter int unsigned BLOCK     = 128,  // bursts start on and stay inside BLOCK bytes (0: any)
-  parameter logic [AXI_STRB_W-1:0] PART_STRB = 8'h0F  // the one partial WSTRB of a last beat
+  parameter logic [AXI_STRB_W-1:0] PART_STRB = 8'h0F,  // the one partial WSTRB of a last beat
+  parameter bit CHECK_ID = 0,  // the master has one AWID, AXI_ID, and every BID must be it
+  parameter logic [AXI_ID_W-1:0] AXI_ID = '0  // that AWID
 ) (
-  input logic                   clk_i,    // system clock
-  input logic                   rst_ni,   // reset, active low
+  input logic                   clk_i,       // system clock
+  input logic                   rst_ni,      // reset, active low
+  input logic                   fault_ok_i,  // the slave may answer with faulty responses
   // write address channel
   input logic                   awvalid,
   input logic                   awready,
@@ -52,6 +57,7 @@ module idl_m_axi_chk
   logic                  aw_hs;
   logic                  w_hs;
   logic                  b_hs;
+  logic                  b_fault;      // a B with another BID, or with nothing outstanding
   logic [12:0]           aw_end;       // page offset one past the burst's last byte
   logic [CNT_W-1:0]      outstanding;  // AW handshakes minus B handshakes
   logic [3:0]            rst_cycles;   // cycles in reset, saturating
@@ -65,6 +71,7 @@ module idl_m_axi_chk
   assign aw_hs  = awvalid && awready;
   assign w_hs   = wvalid && wready;
   assign b_hs   = bvalid && bready;
+  assign b_fault = (CHECK_ID && bid != AXI_ID) || (outstanding == '0 && !aw_hs);
   assign aw_end = 13'(awaddr[11:0]) + 13'((int'(awlen) + 1) << awsize);
 
   // The counter starts from random state; a reset is checked from the second one on (a reset
@@ -87,7 +94,7 @@ module idl_m_axi_chk
       w_done_q.delete();
     end else begin
       rst_cycles  <= '0;
-      outstanding <= outstanding + CNT_W'(aw_hs) - CNT_W'(b_hs);
+      outstanding <= outstanding + CNT_W'(aw_hs) - CNT_W'(b_hs && !b_fault);
       if (aw_hs) begin
         // This AW belongs to the oldest burst without one: a finished W burst, the W burst in
         // progress, or one still to come.
@@ -195,8 +202,12 @@ module idl_m_axi_chk
     else $error("idl_m_axi_chk: %0d bursts outstanding, at most %0d", outstanding, MAX_OUT);
 
   a_b_expected: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bvalid |-> (outstanding != '0 || aw_hs))
+    bvalid |-> (outstanding != '0 || aw_hs || fault_ok_i))
     else $error("idl_m_axi_chk: BVALID with no burst outstanding");
+
+  a_b_id: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bvalid |-> (!CHECK_ID || bid == AXI_ID || fault_ok_i))
+    else $error("idl_m_axi_chk: BID %02h, the master's AWID is %02h", bid, AXI_ID);
 
   a_reset_idle: assert property (@(posedge clk_i)
     (armed && !rst_ni && rst_cycles >= 4'd2) |-> (!awvalid && !wvalid))
@@ -214,5 +225,5 @@ module idl_m_axi_chk
   cover property (@(posedge clk_i) disable iff (!rst_ni) w_hs && wstrb != '1);
 
   logic unused_ok;
-  assign unused_ok = ^{bid, bresp, awcache, awprot, awqos, wdata};
+  assign unused_ok = ^{bresp, awcache, awprot, awqos, wdata};
 endmodule

@@ -58,8 +58,9 @@ module tb_axi_mem #(
     .BLOCK    (0),
     .PART_STRB(8'h0F)
   ) u_chk (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .fault_ok_i(1'b0),
     .awvalid(bus.awvalid),
     .awready(bus.awready),
     .awid   (bus.awid),

@@ -5,7 +5,7 @@
 // cycles). One idl_retire_if per core onto the flat rt_* ports, apb_if onto apb_*, AXI
 // taps idle unless a test drives them, the memory-sink master answered by axi_mem_agent (a
 // memory with programmable stalls, latency and errors; a read request fails the test) and
-// checked by the bound idl_m_axi_chk, jtag_if onto jtag_* driven by jtag_bfm (TRST* low at
+// checked by idl_m_axi_chk on its ports, jtag_if onto jtag_* driven by jtag_bfm (TRST* low at
 // power-up until the first reset ends, then TCK free-running at 50 MHz in Test-Logic-Reset
 // unless a test drives it; +TCK_PERIOD_PS=<n> sets its period). An
 // itrace_tap_if per core shows the environment the encoder's timestamp input and message link
@@ -291,7 +291,7 @@ module tb_dts #(
 
   // ---------------------------------------------------------------------------------------
   // Memory-sink AXI slave: axi_mem_agent (dv/agents) on m_axi, the slave side of the DUT's
-  // write master, with the bound master checker idl_m_axi_chk on the DUT's ports
+  // write master, with the master checker idl_m_axi_chk on the DUT's ports
   // ---------------------------------------------------------------------------------------
   idl_axi_if m_axi ();
   clk_rst_if m_axi_cr (
@@ -312,37 +312,45 @@ module tb_dts #(
   end
 
   // The memory sink's rules (doc/sink_mem.rst, Ring and Buffer and AXI master): bursts in one
-  // 128-byte block, a 0x0F strobe only on the last beat of a final burst with FUNNEL_W 32.
-  bind idl_dts idl_m_axi_chk #(
+  // 128-byte block, a 0x0F strobe only on the last beat of a final burst with FUNNEL_W 32, one
+  // AWID (0), every BID that AWID and no response without a burst outstanding unless a test
+  // lets the slave inject faulty responses (env.msink_fault_ok). On the DUT's m_axi_* ports.
+  logic m_axi_fault_ok;
+  always @(posedge sys_clk) m_axi_fault_ok <= (env != null) && env.msink_fault_ok;
+
+  idl_m_axi_chk #(
     .MAX_OUT  (4),
     .MAX_BEATS(16),
     .SIZE     (3),
     .BLOCK    (128),
-    .PART_STRB((FUNNEL_W == 32) ? 8'h0F : 8'hFF)
-  ) u_idl_m_axi_chk (
-    .clk_i  (sys_clk_i),
-    .rst_ni (rst_ni),
-    .awvalid(m_axi_awvalid_o),
-    .awready(m_axi_awready_i),
-    .awid   (m_axi_awid_o),
-    .awaddr (m_axi_awaddr_o),
-    .awlen  (m_axi_awlen_o),
-    .awsize (m_axi_awsize_o),
-    .awburst(m_axi_awburst_o),
-    .awlock (m_axi_awlock_o),
-    .awcache(m_axi_awcache_o),
-    .awprot (m_axi_awprot_o),
-    .awqos  (m_axi_awqos_o),
-    .wvalid (m_axi_wvalid_o),
-    .wready (m_axi_wready_i),
-    .wdata  (m_axi_wdata_o),
-    .wstrb  (m_axi_wstrb_o),
-    .wlast  (m_axi_wlast_o),
-    .bvalid (m_axi_bvalid_i),
-    .bready (m_axi_bready_o),
-    .bid    (m_axi_bid_i),
-    .bresp  (m_axi_bresp_i),
-    .arvalid(m_axi_arvalid_o)
+    .PART_STRB((FUNNEL_W == 32) ? 8'h0F : 8'hFF),
+    .CHECK_ID (1'b1),
+    .AXI_ID   ('0)
+  ) u_m_axi_chk (
+    .clk_i     (sys_clk),
+    .rst_ni    (ctl.rst_n),
+    .fault_ok_i(m_axi_fault_ok),
+    .awvalid   (m_axi.awvalid),
+    .awready   (m_axi.awready),
+    .awid      (m_axi.awid),
+    .awaddr    (m_axi.awaddr),
+    .awlen     (m_axi.awlen),
+    .awsize    (m_axi.awsize),
+    .awburst   (m_axi.awburst),
+    .awlock    (m_axi.awlock),
+    .awcache   (m_axi.awcache),
+    .awprot    (m_axi.awprot),
+    .awqos     (m_axi.awqos),
+    .wvalid    (m_axi.wvalid),
+    .wready    (m_axi.wready),
+    .wdata     (m_axi.wdata),
+    .wstrb     (m_axi.wstrb),
+    .wlast     (m_axi.wlast),
+    .bvalid    (m_axi.bvalid),
+    .bready    (m_axi.bready),
+    .bid       (m_axi.bid),
+    .bresp     (m_axi.bresp),
+    .arvalid   (m_axi.arvalid)
   );
 
   // ---------------------------------------------------------------------------------------

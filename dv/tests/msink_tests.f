@@ -10,5 +10,6 @@ dv/tests/test_msink_ring.sv
 dv/tests/test_msink_stop.sv
 dv/tests/test_msink_reset.sv
 dv/tests/test_msink_err.sv
+dv/tests/test_msink_prot.sv
 dv/tests/test_msink_util.sv
 dv/tests/test_msink_trig.sv

@@ -11,6 +11,7 @@ function automatic dts_test#(RW) make_test_msink(string name);
   test_msink_stop #(RW) t_stop;
   test_msink_reset #(RW) t_reset;
   test_msink_err #(RW) t_err;
+  test_msink_prot #(RW) t_prot;
   test_msink_util #(RW) t_util;
   test_msink_trig #(RW) t_trig;
   case (name)
@@ -49,6 +50,10 @@ function automatic dts_test#(RW) make_test_msink(string name);
     "msink_reset": begin
       t_reset = new(env, name);
       return t_reset;
+    end
+    "msink_prot": begin
+      t_prot = new(env, name);
+      return t_prot;
     end
     "msink_err": begin
       t_err = new(env, name);

@@ -8,18 +8,46 @@
 // (cause refused, DAP_ERR.REFUSED, no access: a refused WRITE changes nothing, also one to
 // DAP_CTRL). DAP_CTRL.LOCK set through APB freezes DAP_CTRL until the system reset, not the
 // TAP resets. DAP_ERR is write-one-to-clear.
+// +ERRST=1 adds frame 0 (doc/registers.rst, ERR_STATUS): before each failing operation
+// ERR_STATUS and IRQ_STATUS[2] are cleared; after it ERR_STATUS reads exactly [3] (the
+// debug-access error collected from the DAP_ERR events) and IRQ_STATUS[2] is set; [3] clears
+// by writing 1 and the operations that do not fail leave it clear.
 class test_jtag_error #(
   int RW = 2
 ) extends test_jtag_base #(RW);
+  localparam logic [16:0] A_ERR_STATUS = 17'h00028;
+  bit chk_err;  // +ERRST: check frame 0's collection of DAP_ERR
+
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
+    chk_err = arg_int("ERRST", 0) != 0;
   endfunction
+
+  task clear_err_status();
+    env.wr(A_ERR_STATUS, 32'h1F);
+    env.wr(A_IRQ_STATUS, 32'h4);
+    env.rd_expect(A_ERR_STATUS, 0, "ERR_STATUS cleared");
+  endtask
+
+  // ERR_STATUS after a failing operation: the debug-access error alone, the error interrupt.
+  task check_err_status(string what);
+    logic [31:0] d;
+    env.rd(A_ERR_STATUS, d);
+    if (d != 32'h8)
+      fail($sformatf("%s: ERR_STATUS %08h, expected 00000008 (debug-access error)", what, d));
+    env.rd(A_IRQ_STATUS, d);
+    if (!d[2]) fail($sformatf("%s: IRQ_STATUS %08h, error interrupt not set", what, d));
+    env.wr(A_ERR_STATUS, 32'h8);
+    env.rd_expect(A_ERR_STATUS, 0, {"ERR_STATUS after writing 1 to [3], ", what});
+    env.wr(A_IRQ_STATUS, 32'h4);
+  endtask
 
   // One operation expected to end with ERROR of the given cause, then the error clear.
   task expect_error(logic [2:0] op, logic [16:0] addr, logic [1:0] cause, string what);
     dpacc_cap_t cap;
     logic [7:0] csr;
     logic [31:0] w;
+    if (chk_err) clear_err_status();
     w = jt.rand32();
     jt.issue(op, addr, w, cap);
     if (cap.status != jtag_bfm::ST_OK)
@@ -28,6 +56,7 @@ class test_jtag_error #(
     if (cap.status != jtag_bfm::ST_ERROR)
       fail($sformatf("%s: result %s, expected ERROR", what, st_name(cap.status)));
     csr_expect(what, 1, cause, 0);
+    if (chk_err) check_err_status(what);
     // Discarded while the sticky error is set: a WRITE of IRQ_ENABLE and a READ.
     jt.dpacc(jtag_bfm::OP_WRITE, A_IRQ_ENABLE, 32'h7, cap);
     if (cap.status != jtag_bfm::ST_ERROR)
@@ -94,6 +123,7 @@ class test_jtag_error #(
     if (cap.status != jtag_bfm::ST_OK) fail("status after Test-Logic-Reset is not OK");
     env.wr(A_DAP_ERR, 32'h3);
     jread_expect(A_ID, ID_VALUE, "ID at the end");
+    if (chk_err) env.rd_expect(A_ERR_STATUS, 0, "ERR_STATUS after operations that succeeded");
     report();
   endtask
 endclass
