@@ -473,6 +473,17 @@ are not traced here).
      - reset under traffic (every core retiring with its encoder enabled, tap read beats,
        the trigger armed, the system source running): frames 5 and 8 at their reset values,
        the interrupt low; then a full trigger round
+   * - ``trig_carry_m``, ``trig_carry_s``
+     - a reloading counter fed by a comparator that matches every retired slot of core 0
+       (:doc:`trig`, Counters: the events past a terminal count are carried into the reloaded
+       count), a second counter counting its terminal counts; three rounds with the period N
+       drawn from 122 to 200 (above the 121 hits that one system cycle can bring, so the
+       specification makes the count exact) and 1,500 to 2,500 core cycles with every slot
+       valid: ``CMP_HITS`` equal to the
+       slots driven, periods counted equal to hits / N exactly, ``CNT_VALUE`` N minus the
+       remainder. Main hits both slots of every core cycle; the smallest configuration has one
+       slot, so one hit per core cycle there (several core cycles' hits still reach one system
+       cycle together)
 
 System message source
 ---------------------

@@ -429,16 +429,21 @@ package idl_sys_model_pkg;
         tc_next[c] = 0;
       end
       if (!armed) return;
-      // counters
+      // counters (doc/trig.rst, Counters): V' = max(V, 1); at a terminal count the events of
+      // the cycle past V' are carried into the reloaded count (V := R - x while x < R)
       for (int c = 0; c < NUM_CNT; c++) begin
         int unsigned m;
+        bit [31:0] vp;
+        bit [31:0] x;
         if (!cnt[c].en || cnt_done[c]) continue;
         m = n[cnt[c].evt];
         if (m == 0) continue;
-        if (m >= cnt_value[c]) begin
+        vp = (cnt_value[c] == 0) ? 32'd1 : cnt_value[c];
+        if (m >= vp) begin
           tc_next[c] = 1;
           n_tc[c]++;
-          if (cnt[c].reload) cnt_value[c] = cnt[c].rl;
+          x = 32'(m) - vp;
+          if (cnt[c].reload) cnt_value[c] = (x < cnt[c].rl) ? cnt[c].rl - x : cnt[c].rl;
           else begin
             cnt_value[c] = 0;
             cnt_done[c]  = 1;

@@ -13,3 +13,4 @@ dv/tests/test_trig_stim.sv
 dv/tests/test_trig_sync.sv
 dv/tests/test_trig_reset.sv
 dv/tests/test_trig_wrap.sv
+dv/tests/test_trig_carry.sv

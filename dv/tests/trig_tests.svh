@@ -16,8 +16,13 @@ function automatic dts_test#(RW) make_test_trig(string name);
   test_trig_sync #(RW)  t_sync;
   test_trig_reset #(RW) t_reset;
   test_trig_wrap #(RW)  t_wrap;
+  test_trig_carry #(RW) t_carry;
   t = null;
   case (name)
+    "trig_carry": begin
+      t_carry = new(env, name);
+      t = t_carry;
+    end
     "trig_pc": begin
       t_pc = new(env, name);
       t = t_pc;
