@@ -385,6 +385,17 @@ Test-bench and tool limits
 * ``tb_bte`` checks a ``PKT_BUS`` message that closes while the next group would fit only
   against an idle gap of ``BTE_IDLE_CLOSE`` minus 12 cycles between the two groups' tap
   cycles (the builder's delay behind the decode stage varies with backpressure).
+* ``XMARK`` records (pre-enable and early write responses) are decoded and checked at the top
+  level only (``bus_decoder``, ``bus_scoreboard``, runs ``tap_b_early_*`` and ``tap_preen_*``);
+  the unit bench's model and decoder (``bte_model``, ``bte_decoder``) do not know ``XMARK``,
+  ``BTE_SETTLE`` or the early write response, and ``tb_bte`` drives neither case. The top-level
+  scoreboard decides an early write response from the agent's own record of the write (its
+  last data beat not in an earlier cycle than the B), which is the tracker's entry as long as
+  the write is tracked and no write of the capture was open at its enable; ``tap_preen_*``
+  takes the tracker's first cycle in the middle of a stretch with no handshake around the
+  enable (its exact cycle follows from the register timing only), so settle-window edges are
+  not tested to the cycle, and the limits of :doc:`axi_tracker` (a pre-enable response of an
+  ID reused after the enable, write data in progress at the enable) are avoided, not checked.
 * The tracker scoreboard does not compare ``rd_burst_open`` while reads counted in the
   untracked overflow count (no ID record) are outstanding, the case :doc:`axi_tracker` (Levels)
   leaves inexact.

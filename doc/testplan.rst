@@ -608,6 +608,21 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
    * - ``top_bus_orphan_m``
      - B and R responses injected with no request: orphan marks, ``BTE_ORPHAN_COUNT``,
        ``ERR_STATUS[2]``
+   * - ``tap_b_early_m``, ``tap_b_early_s``
+     - write responses before the last beat of their data (:doc:`axi_tracker`, Writes): the
+       agent's slave answers three writes of two or more beats as soon as their address and
+       first beat are taken; every cycle's ``XMARK`` against the scoreboard's tracker rules
+       (``e`` on the early B of a tracked write), each such write rebuilt whole with its later
+       beats, ``BTE_EARLY_B_COUNT``, ``BTE_STATUS[4]``, ``ERR_STATUS[2]`` and ``IRQ_STATUS[2]``
+   * - ``tap_preen_m``, ``tap_preen_s``
+     - capture enabled with transactions open (:doc:`axi_tracker`, Enable during traffic),
+       ``BTE_SETTLE.PREEN`` set with a 600-cycle window: the port is held still around the
+       enable (the scoreboard takes the tracker's first cycle in that stretch), new
+       transactions use other IDs, so every older response is pre-enable (``XMARK`` ``p`` or
+       ``q``, no orphan mark, no error); orphans of a used ID inside the window are pre-enable,
+       after it they are orphans and set ``ERR_STATUS[2]``; marks, ``XMARK`` and every
+       transaction opened after the enable checked, ``BTE_PREEN_COUNT`` and
+       ``BTE_ORPHAN_COUNT`` against the rules
    * - ``top_bus_ovf_m``, ``top_bus_ovf_s``
      - every tap in ``BMODE_FC`` with data capture under busy traffic: OVERFLOW on every tap,
        restart at the SYNC, then a light tail traced to its end

@@ -16,7 +16,12 @@
 // the address and the last data beat (write), in order within an ID; with ooo across IDs in
 // any order, else in address order; with interleave, read beats of different IDs interleave.
 // inject_orphan() queues a B or an R beat (RLAST set) whose ID matches no transaction in
-// flight in that direction. recs holds every transaction in address-handshake order (a write
+// flight in that direction. Faults of the slave for the tracker's protocol checks:
+// early_b_n writes (of at least two beats) get their B offered as soon as their address and
+// first data beat are taken, before their last beat (an AXI4 violation; the master still
+// sends the remaining beats). freeze holds the port still: no new valid is raised and every
+// ready is low, so no handshake completes (a held valid stays). recs holds every transaction
+// in address-handshake order (a write
 // before a read in the same cycle); orphans holds the injected responses. With log_cycles,
 // cyc_log gets one entry per cycle with every channel as sampled at the edge.
 // Needs idl_pkg, idl_axi_if, clk_if and idl_bte_model_pkg (per-cycle type) compiled first.
@@ -88,6 +93,9 @@ class axi_tap_agent;
   idle_payload_e idle_payload = IDLE_HOLD;
   bit            idle_ready_random = 0; // idle(): slave readies random, else low
   bit            log_cycles = 0;        // append to cyc_log every cycle
+  int unsigned   early_b_n = 0;         // writes still to answer before their last beat
+  bit            freeze = 0;            // no handshake: no new valid, every ready low
+  int            orphan_id_from = -1;   // orphans: first ID tried (-1: above the IDs in use)
   longint        timeout_cycles = 200000;  // wait_done / drain watchdog
 
   // ---------------------------------------------------------------------------------------
@@ -225,7 +233,7 @@ class axi_tap_agent;
 
   function bit all_done();
     return to_issue == 0 && rd_live == 0 && wr_live == 0 && orphan_q.size() == 0 && !b_hold &&
-        !r_hold;
+        !r_hold && w_q.size() == 0 && !w_hold;
   endfunction
 
   function int unsigned in_flight_rd();
@@ -369,7 +377,7 @@ class axi_tap_agent;
   // offered), preferring IDs outside the generated range.
   protected function bit [ID_W-1:0] orphan_id(bit is_write);
     for (int unsigned k = 0; k < NUM_IDS; k++) begin
-      bit [ID_W-1:0] id = ID_W'(id_base + id_bits + k);
+      bit [ID_W-1:0] id = ID_W'(((orphan_id_from >= 0) ? orphan_id_from : id_base + id_bits) + k);
       if (is_write && (id_busy(s_wr, id) || id_busy(aw_q, id))) continue;
       if (!is_write && (id_busy(s_rd, id) || id_busy(ar_q, id))) continue;
       return id;
@@ -388,11 +396,19 @@ class axi_tap_agent;
     foreach (s_wr[i]) begin
       bit older_same = 0;
       longint rdy;
+      for (int j = 0; j < i; j++) if (s_wr[j].id == s_wr[i].id) older_same = 1;
+      // Early response (early_b_n): address and first beat taken, the last beat not yet.
+      if (early_b_n != 0 && !older_same && !w_data_done(
+          s_wr[i]
+        ) && s_wr[i].cyc_beat.size() != 0 && s_wr[i].cyc_addr >= 0) begin
+        cand.delete();
+        cand.push_back(i);
+        break;
+      end
       if (!w_data_done(s_wr[i])) begin
         if (!ooo) break;
         continue;
       end
-      for (int j = 0; j < i; j++) if (s_wr[j].id == s_wr[i].id) older_same = 1;
       if (older_same) continue;
       rdy = s_wr[i].cyc_beat[s_wr[i].cyc_beat.size()-1];
       if (s_wr[i].cyc_addr > rdy) rdy = s_wr[i].cyc_addr;
@@ -527,6 +543,7 @@ class axi_tap_agent;
     end
     if (b_hold && vif.bready) begin
       b_cur.cyc_resp = cycle;
+      if (!b_cur.orphan && !w_data_done(b_cur) && early_b_n != 0) early_b_n--;
       if (!b_cur.orphan) begin
         note_complete(b_cur, s_wr);
         remove(s_wr, b_cur);
@@ -785,7 +802,25 @@ class axi_tap_agent;
       return;
     end
     generate_step();
+    if (freeze) begin
+      drive_frozen();
+      return;
+    end
     drive_master();
     drive_slave();
+  endfunction
+
+  // freeze: held valids stay with their payload, idle channels stay idle, every ready low.
+  protected function void drive_frozen();
+    if (!aw_hold) idle_aw();
+    if (!w_hold) idle_w();
+    if (!ar_hold) idle_ar();
+    if (!b_hold) idle_b();
+    if (!r_hold) idle_r();
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.arready <= 1'b0;
+    vif.bready <= 1'b0;
+    vif.rready <= 1'b0;
   endfunction
 endclass

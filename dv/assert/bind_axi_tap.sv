@@ -9,6 +9,7 @@ bind idl_axi_capture idl_axi_tap_chk u_idl_axi_tap_chk (
   .clk_i      (clk_i),
   .rst_ni     (rst_ni),
   .orphan_ok_i(1'b0),
+  .early_ok_i (1'b0),
   .awvalid    (tap.awvalid),
   .awready    (tap.awready),
   .awid       (tap.awid),

@@ -7,7 +7,9 @@
 // not cross 4 KiB, a WRAP burst has 2, 4, 8 or 16 beats and an address aligned to its beat
 // size, a FIXED burst has at most 16 beats; no beat is wider than the bus.
 // A response whose ID matches nothing in flight is a protocol error; with orphan_ok_i high it
-// is counted (n_orphan_rd, n_orphan_wr) instead of flagged, for tests that inject one.
+// is counted (n_orphan_rd, n_orphan_wr) instead of flagged, for tests that inject one. A B
+// before the last data beat of its write is a protocol error; with early_ok_i high it is
+// counted (n_early_b) and retires the write, whose remaining beats are then expected.
 // rst_ni resets the tracking: tie it to the reset of the bus, not to the tracer's, when the
 // tracer is reset under traffic. Instantiated by the bench next to the agent it checks
 // (dv/assert/bind_axi_tap.sv binds it to every idl_axi_capture).
@@ -20,6 +22,7 @@ module idl_axi_tap_chk
   input logic                   clk_i,        // bus clock
   input logic                   rst_ni,       // bus reset (synchronous, active low)
   input logic                   orphan_ok_i,  // responses with no request are expected
+  input logic                   early_ok_i,   // B before the last data beat is expected
   // write address channel
   input logic                   awvalid,
   input logic                   awready,
@@ -130,11 +133,16 @@ module idl_axi_tap_chk
   int unsigned n_wr_open;
   int unsigned n_orphan_rd;
   int unsigned n_orphan_wr;
+  int unsigned n_early_b;
+  int unsigned wr_early[NUM_IDS];  // writes answered before their last beat, burst not ended
 
   function automatic void w_burst_done(int unsigned beats);
     if (aw_len_q.size() > 0) begin
+      int unsigned id;
       void'(aw_len_q.pop_front());
-      wr_ready[aw_id_q.pop_front()]++;
+      id = aw_id_q.pop_front();
+      if (wr_early[id] > 0) wr_early[id]--;
+      else wr_ready[id]++;
     end else begin
       w_ahead_q.push_back(beats);
     end
@@ -149,6 +157,7 @@ module idl_axi_tap_chk
       for (int i = 0; i < NUM_IDS; i++) begin
         wr_open[i] = 0;
         wr_ready[i] = 0;
+        wr_early[i] = 0;
         rd_len_q[i].delete();
         rd_beats[i] = 0;
       end
@@ -156,6 +165,7 @@ module idl_axi_tap_chk
       n_wr_open = 0;
       n_orphan_rd = 0;
       n_orphan_wr = 0;
+      n_early_b = 0;
     end else begin
       // AW before W in the same cycle: the address names the burst the beat belongs to
       if (awvalid && awready) begin
@@ -227,8 +237,12 @@ module idl_axi_tap_chk
           n_wr_open--;
         end else if (wr_open[bid] > 0) begin
           a_b_early :
-          assert (0)
+          assert (early_ok_i)
           else $error("idl_axi_tap_chk: B for ID %02h before the write's last data beat", bid);
+          n_early_b++;
+          wr_open[bid]--;
+          n_wr_open--;
+          wr_early[bid]++;
         end else begin
           n_orphan_wr++;
           a_b_orphan :

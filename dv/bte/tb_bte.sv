@@ -95,6 +95,7 @@ module tb_bte #(
     .clk_i      (clk),
     .rst_ni     (bus_rst_n),
     .orphan_ok_i(orphan_ok),
+    .early_ok_i (1'b0),
     .awvalid    (bus.awvalid),
     .awready    (bus.awready),
     .awid       (bus.awid),

@@ -17,6 +17,13 @@
 // an error string ("" when clean). dcap says whether data capture (BTE_CTRL.DCAP) was on for
 // the capture: it decides whether a data item with no magnitude carries the reference value
 // or no data.
+// XMARK (doc/stream.rst, Bus records): an optional record 1100_0pqe after a cycle's last item
+// (in the same message or, when the cycle's groups fell in two messages, at the start of the
+// next PKT_BUS), so a cycle's items are tracked only once the record after them is known. A
+// B or R marked pre-enable (p, q) completes and changes no open transaction (like an orphan,
+// not an error); a B marked write early (e) completes the oldest open write of its ID as any
+// B does, also after a restart, and that write keeps its place in the write-data order until
+// its WLAST.
 class bus_decoder;
   // Channels and items
   localparam int unsigned CH_AW = 0;
@@ -37,6 +44,10 @@ class bus_decoder;
   localparam int unsigned MK_RD_UNTRK = 1;
   localparam int unsigned MK_WR_ORPHAN = 2;
   localparam int unsigned MK_RD_ORPHAN = 3;
+  // XMARK bits (doc/stream.rst, Record encodings)
+  localparam int unsigned XM_WR_EARLY = 0;
+  localparam int unsigned XM_WR_PREEN = 1;
+  localparam int unsigned XM_RD_PREEN = 2;
   // Modes (idl_pkg::bmode_e)
   localparam int unsigned M_OFF = 0;
   localparam int unsigned M_FC = 1;
@@ -55,6 +66,7 @@ class bus_decoder;
     bit [1:0]    code[5];  // F and B levels: AW, W, B, AR, R
     bit [5:0]    pres;     // BMODE_MT: aw, w, b, ar, r, rc (bit 5 .. bit 0)
     bit [3:0]    marks;
+    bit [2:0]    xmarks;   // XMARK {read pre-enable, write pre-enable, write early}
     int          item0;    // index of its first item
     int          nitems;
     bit          has_ts;   // first record of its packet: ts is this cycle's
@@ -103,6 +115,10 @@ class bus_decoder;
   bit          txn_dmixed[$];   // its data items came in more than one alignment segment
   int          txn_ndata[$];    // data items (beats) rebuilt
   int unsigned n_orphan[2];     // orphan responses rebuilt: [0] read beats, [1] writes
+  int unsigned n_preen[2];      // pre-enable responses rebuilt: [0] read beats, [1] writes
+  int unsigned n_early;         // write responses marked early
+  int unsigned n_xmark;         // XMARK records
+  bit          txn_early[$];    // its B carried the write-early mark
   int unsigned n_overflow;
   int unsigned n_owed;          // B after a restart while its ID's oldest open write owed data
   int unsigned dropped;
@@ -128,6 +144,9 @@ class bus_decoder;
   protected logic [63:0] ref_v[4];  // AWADDR, ARADDR, WDATA, RDATA
   protected longint      next_pos;
   protected dcyc_t       cur;          // cycle whose items are being read
+  protected bit          held;         // cur is complete; an XMARK may still follow it
+  protected int          trk_q[$];     // its transfer items (indices into items) to track
+  protected bit          cur_early;    // the B being tracked carries the write-early mark
   protected int          pend[$];      // its items still to come (channels), possibly in the
                                        // next PKT_BUS message: a record never spans two
                                        // messages, but a cycle's records may
@@ -201,7 +220,13 @@ class bus_decoder;
     cov_mode.delete();
     ovf_mode.delete();
     txn_ndata.delete();
+    txn_early.delete();
     n_orphan   = '{0, 0};
+    n_preen    = '{0, 0};
+    n_early    = 0;
+    n_xmark    = 0;
+    held       = 0;
+    trk_q.delete();
     n_overflow = 0;
     n_owed     = 0;
     dropped    = 0;
@@ -345,8 +370,9 @@ class bus_decoder;
     return "";
   endfunction
 
-  // Transfer items update the open transactions. Returns "" or an error.
-  protected function string track(ditem_t it, bit [3:0] mk, int mark);
+  // Transfer items update the open transactions (mk: the cycle's CYC marks, xm: its XMARK
+  // bits). Returns "" or an error.
+  protected function string track(ditem_t it, bit [3:0] mk, bit [2:0] xm, int mark);
     axi_txn_rec t;
     case (it.ch)
       CH_AW, CH_AR: begin
@@ -413,6 +439,10 @@ class bus_decoder;
         int k;
         k = -1;
         foreach (wr_open[i]) if (k < 0 && wr_open[i].id == it.id) k = i;
+        if (xm[XM_WR_PREEN]) begin
+          n_preen[1]++;
+          return "";
+        end
         if (mk[MK_WR_ORPHAN]) begin
           n_orphan[1]++;
           return "";
@@ -431,6 +461,16 @@ class bus_decoder;
         // response is that of an earlier write of the same ID opened before the restart.
         // Completing the open write here would take it out of the write-data order and shift
         // the data of every later write onto the wrong address.
+        if (xm[XM_WR_EARLY]) begin
+          // Early: this write's own response; its remaining beats still follow in order.
+          n_early++;
+          wr_open.delete(k);
+          t.resp = it.resp;
+          cur_early = 1;
+          finish(t, 0);
+          cur_early = 0;
+          return "";
+        end
         if (tseg > 0 && owes_data(t)) begin
           n_owed++;
           t = new();
@@ -453,6 +493,10 @@ class bus_decoder;
         int k;
         k = -1;
         foreach (rd_open[i]) if (k < 0 && rd_open[i].id == it.id) k = i;
+        if (xm[XM_RD_PREEN]) begin
+          if (it.ch == CH_RC || mode != M_MT) n_preen[0]++;
+          return "";
+        end
         if (mk[MK_RD_ORPHAN]) begin
           if (it.ch == CH_RC || mode != M_MT) n_orphan[0]++;
           return "";
@@ -530,6 +574,7 @@ class bus_decoder;
     txn_fsplit.push_back(rec_fsplit.exists(t) ? rec_fsplit[t] : 0);
     txn_cyc.push_back(cycs.size());  // the cycle being read is appended next
     txn_ndata.push_back(t.beat_last.size());
+    txn_early.push_back(cur_early);
   endfunction
 
   // Item of channel ch of the current cycle at payload[p].
@@ -572,11 +617,54 @@ class bus_decoder;
     end
     items.push_back(it);
     cur.nitems++;
-    if (it.xfer) begin
-      e = track(it, cur.marks, cur.mark);
+    if (it.xfer) trk_q.push_back(items.size() - 1);
+    return "";
+  endfunction
+
+  // The held cycle (every item read) is complete: its items are tracked with its XMARK bits
+  // and it is appended to cycs.
+  protected function string finalize();
+    string e;
+    bit has_b;
+    bit has_r;
+    if (!held) return "";
+    has_b = 0;
+    has_r = 0;
+    foreach (trk_q[i]) begin
+      if (items[trk_q[i]].ch == CH_B) has_b = 1;
+      if (items[trk_q[i]].ch == CH_R || items[trk_q[i]].ch == CH_RC) has_r = 1;
+    end
+    if ((cur.xmarks[XM_WR_PREEN] || cur.xmarks[XM_WR_EARLY]) && !has_b)
+      return $sformatf("XMARK %03b on a cycle with no B transfer", cur.xmarks);
+    if (cur.xmarks[XM_RD_PREEN] && !has_r)
+      return $sformatf("XMARK %03b on a cycle with no R transfer", cur.xmarks);
+    foreach (trk_q[i]) begin
+      e = track(items[trk_q[i]], cur.marks, cur.xmarks, cur.mark);
       if (e != "") return e;
     end
+    trk_q.delete();
+    cycs.push_back(cur);
+    next_pos = cur.pos + 1;
+    cur.mark = -1;
+    held = 0;
     return "";
+  endfunction
+
+  // After a held cycle, at payload[p]: an XMARK record (taken), another record (the cycle had
+  // none) or the end of the message (it may open the next PKT_BUS).
+  protected function string try_xmark(dts_pkt pk, inout int p);
+    byte unsigned b;
+    if (!held || p >= pk.payload.size()) return "";
+    b = pk.payload[p];
+    if (b[7:6] == 2'b11) begin
+      if (b[5:3] != 0) return $sformatf("XMARK %02h: bits 5:3 not 0", b);
+      if (b[2:0] == 0) return "XMARK with no mark set";
+      if (b[XM_WR_PREEN] && b[XM_WR_EARLY]) return $sformatf("XMARK %02h: q and e both set", b);
+      cur.xmarks = b[2:0];
+      p++;
+      n_xmark++;
+    end
+    return finalize();
   endfunction
 
   // Reads the pending items of the current cycle; a complete cycle is appended to cycs.
@@ -587,10 +675,9 @@ class bus_decoder;
       if (e != "") return e;
       void'(pend.pop_front());
     end
-    if (pend.size() == 0 && cur.mark >= 0) begin
-      cycs.push_back(cur);
-      next_pos = cur.pos + 1;
-      cur.mark = -1;
+    if (pend.size() == 0 && cur.mark >= 0 && !held) begin
+      held = 1;
+      return try_xmark(pk, p);
     end
     return "";
   endfunction
@@ -605,6 +692,8 @@ class bus_decoder;
     p = 0;
     first = (pend.size() == 0);
     have_time = 0;
+    e = try_xmark(pk, p);
+    if (e != "") return e;
     e = items_of_cycle(pk, p);
     if (e != "") return e;
     while (p < pk.payload.size()) begin
@@ -646,6 +735,7 @@ class bus_decoder;
         cur.pos    = next_pos;
         cur.mode   = mode;
         cur.marks  = b1[3:0];
+        cur.xmarks = '0;
         cur.item0  = items.size();
         cur.nitems = 0;
         cur.has_ts = first;
@@ -675,11 +765,11 @@ class bus_decoder;
         e = items_of_cycle(pk, p);
         if (e != "") return e;
       end else begin
-        return $sformatf("record byte %02h (reserved 11 prefix)", b);
+        return $sformatf("record byte %02h: XMARK with no cycle just before it", b);
       end
     end
     if (have_time) return "TIME record at the end of a message";
-    n_records = n_rec_kind[0] + n_rec_kind[1] + n_rec_kind[2] + n_rec_kind[3];
+    n_records = n_rec_kind[0] + n_rec_kind[1] + n_rec_kind[2] + n_rec_kind[3] + n_xmark;
     return "";
   endfunction
 
@@ -704,6 +794,10 @@ class bus_decoder;
       dts_pkt pk;
       string  e;
       pk = pkts[i];
+      if (pk.ptype != idl_pkg::PKT_BUS) begin
+        e = finalize();
+        if (e != "") return $sformatf("packet %0d: %s", i, e);
+      end
       if (pend.size() != 0 && pk.ptype != idl_pkg::PKT_BUS)
         return $sformatf(
           "packet %0d (%s) while %0d items of a cycle are still to come",
@@ -777,6 +871,6 @@ class bus_decoder;
     end
     if (pend.size() != 0)
       return $sformatf("the data ends with %0d items of a cycle to come", pend.size());
-    return "";
+    return finalize();
   endfunction
 endclass

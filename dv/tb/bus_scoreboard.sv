@@ -19,6 +19,14 @@
 // completions of transactions opened in such a gap, which are rebuilt as partial (ID and
 // response only) and must have started before the restart. Every other driven transaction
 // must be rebuilt.
+// Enable during traffic and early write responses (doc/axi_tracker.rst, Enable during
+// traffic, Writes; doc/stream.rst, XMARK): with en_cyc set, the tracker model starts empty at
+// that agent cycle (the first tap cycle the tracker takes after the capture's enable) and the
+// transactions whose address came before it are not expected in the trace; with preen_en, a
+// response of an ID with no address since en_cyc, or an orphan within settle cycles of it, is
+// a pre-enable response (XMARK p or q, no orphan mark). A B that selects a tracked write whose
+// last data beat (as the agent drove it) is not in an earlier cycle is an early write
+// response (XMARK e). The XMARK bits of every recorded cycle are compared.
 class bus_scoreboard;
   // Channels and marks as in bus_decoder
   localparam int unsigned CH_AW = 0;
@@ -31,6 +39,17 @@ class bus_scoreboard;
   localparam int unsigned MK_RD_UNTRK = 1;
   localparam int unsigned MK_WR_ORPHAN = 2;
   localparam int unsigned MK_RD_ORPHAN = 3;
+  localparam int unsigned XM_WR_EARLY = 0;
+  localparam int unsigned XM_WR_PREEN = 1;
+  localparam int unsigned XM_RD_PREEN = 2;
+
+  // Enable during traffic (set by the test before build_expected)
+  longint      en_cyc = -1;    // agent cycle of the tracker's enable (-1: the log's start)
+  bit          preen_en;       // BTE_SETTLE.PREEN
+  int unsigned settle;         // BTE_SETTLE.CYCLES
+  int unsigned n_xm[3];        // XMARK bits expected: write early, write pre-enable, read
+  int unsigned n_preen_win;    // of the pre-enable ones: orphans of a seen ID in the window
+  int unsigned n_orphan_late;  // orphans of a seen ID after the window (reported)
 
   int unsigned n_matched;      // transactions rebuilt and matched
   int unsigned n_dropped;      // driven transactions completed in an OVERFLOW gap
@@ -46,6 +65,7 @@ class bus_scoreboard;
   typedef struct {
     bit [1:0]   fcode[5];  // full-signal codes {valid, ready}: AW, W, B, AR, R
     bit [3:0]   marks;     // {rd orphan, wr orphan, rd untracked, wr untracked}
+    bit [2:0]   xmarks;    // XMARK {rd pre-enable, wr pre-enable, wr early}
     bit         rc;        // an R transfer that completes a read or is an orphan beat
     logic [1:0] rc_resp;   // its RC response
   } ecyc_t;
@@ -78,13 +98,23 @@ class bus_scoreboard;
     int unsigned ovf;
   } trk_dir_t;
 
-  // A response of ID x (last: a B or a last R beat). Returns 1 when it is an orphan.
-  protected function bit trk_resp(ref trk_dir_t t, input bit [7:0] x, input bit last);
+  // A response of ID x (last: a B or a last R beat). Returns 1 when it is an orphan; own:
+  // it selected a tracked entry with skip count 0 (its own transaction's entry). With peek
+  // set nothing changes.
+  protected function bit trk_resp(ref trk_dir_t t, input bit [7:0] x, input bit last,
+                                  output bit own, input bit peek = 0);
     int k;
     k = -1;
+    own = 0;
     foreach (t.tab_id[i]) if (k < 0 && t.tab_id[i] == x) k = i;
+    if (k >= 0 && peek) begin
+      own = (t.tab_skip[k] == 0);
+      return 0;
+    end
+    if (k < 0 && peek) return !t.ut.exists(x) && t.ovf == 0;
     if (k >= 0) begin
       if (t.tab_skip[k] == 0) begin
+        own = 1;
         if (last) begin
           t.tab_id.delete(k);
           t.tab_skip.delete(k);
@@ -136,14 +166,26 @@ class bus_scoreboard;
     axi_txn_rec aw_at[longint];
     axi_txn_rec ar_at[longint];
     axi_txn_rec rd_done_at[longint];
+    axi_txn_rec wr_done_at[longint];
+    bit as_rd[256];  // an address of this ID since en_cyc
+    bit as_wr[256];
     agt = a;
     ecyc.delete();
     exp_untrk.delete();
+    n_xm = '{0, 0, 0};
+    n_preen_win = 0;
+    n_orphan_late = 0;
+    foreach (as_rd[x]) begin
+      as_rd[x] = 0;
+      as_wr[x] = 0;
+    end
     ut_size = (max_out > 4) ? max_out : 4;
     foreach (a.recs[i]) begin
       if (a.recs[i].cyc_addr < 0) continue;
-      if (a.recs[i].dir == axi_txn_rec::WR) aw_at[a.recs[i].cyc_addr] = a.recs[i];
-      else begin
+      if (a.recs[i].dir == axi_txn_rec::WR) begin
+        aw_at[a.recs[i].cyc_addr] = a.recs[i];
+        if (a.recs[i].cyc_resp >= 0) wr_done_at[a.recs[i].cyc_resp] = a.recs[i];
+      end else begin
         ar_at[a.recs[i].cyc_addr] = a.recs[i];
         if (a.recs[i].cyc_resp >= 0) rd_done_at[a.recs[i].cyc_resp] = a.recs[i];
       end
@@ -157,6 +199,8 @@ class bus_scoreboard;
       bit aw_hs, b_hs, ar_hs, r_hs;
       bit rd_trk;
       bit wr_trk;
+      bit own;
+      bit in_win;
       l = a.cyc_log[i];
       e.fcode[CH_AW] = {l.awvalid, l.awready};
       e.fcode[CH_W]  = {l.wvalid, l.wready};
@@ -164,8 +208,15 @@ class bus_scoreboard;
       e.fcode[CH_AR] = {l.arvalid, l.arready};
       e.fcode[CH_R]  = {l.rvalid, l.rready};
       e.marks = '0;
+      e.xmarks = '0;
       e.rc = 0;
       e.rc_resp = '0;
+      // Before the enable the tracker is off: its state starts empty at en_cyc.
+      if (en_cyc >= 0 && l.cycle < en_cyc) begin
+        ecyc.push_back(e);
+        continue;
+      end
+      in_win = (en_cyc >= 0) && (l.cycle - en_cyc < longint'(settle));
       aw_hs = l.awvalid && l.awready;
       b_hs  = l.bvalid && l.bready;
       ar_hs = l.arvalid && l.arready;
@@ -173,9 +224,31 @@ class bus_scoreboard;
       // Tracking is decided on the state before the events of the cycle.
       rd_trk = (rd.tab_id.size() < max_out) && (rd.ovf == 0);
       wr_trk = (wr.tab_id.size() < max_out) && (wr.ovf == 0);
-      if (b_hs) e.marks[MK_WR_ORPHAN] = trk_resp(wr, l.bid, 1);
-      if (r_hs) begin
-        e.marks[MK_RD_ORPHAN] = trk_resp(rd, l.rid, l.rlast);
+      if (b_hs) begin
+        if (preen_en && (!as_wr[l.bid] || (in_win && trk_resp(wr, l.bid, 1, own, 1)))) begin
+          e.xmarks[XM_WR_PREEN] = 1;
+          if (as_wr[l.bid]) n_preen_win++;
+        end else begin
+          e.marks[MK_WR_ORPHAN] = trk_resp(wr, l.bid, 1, own);
+          if (e.marks[MK_WR_ORPHAN] && en_cyc >= 0 && !in_win) n_orphan_late++;
+          // Early: its own tracked entry, whose last data beat is not in an earlier cycle.
+          if (own && wr_done_at.exists(l.cycle)) begin
+            axi_txn_rec w = wr_done_at[l.cycle];
+            if (w.cyc_beat.size() != 0 && w.cyc_beat[w.cyc_beat.size()-1] >= l.cycle)
+              e.xmarks[XM_WR_EARLY] = 1;
+          end
+        end
+      end
+      if (r_hs && preen_en && (!as_rd[l.rid] || (in_win && trk_resp(
+          rd, l.rid, l.rlast, own, 1
+        )))) begin
+        e.xmarks[XM_RD_PREEN] = 1;
+        e.rc = 1;
+        e.rc_resp = l.rresp;
+        if (as_rd[l.rid]) n_preen_win++;
+      end else if (r_hs) begin
+        e.marks[MK_RD_ORPHAN] = trk_resp(rd, l.rid, l.rlast, own);
+        if (e.marks[MK_RD_ORPHAN] && en_cyc >= 0 && !in_win) n_orphan_late++;
         if (e.marks[MK_RD_ORPHAN]) begin
           e.rc = 1;
           e.rc_resp = l.rresp;
@@ -185,12 +258,15 @@ class bus_scoreboard;
           else e.rc_resp = l.rresp;
         end
       end
+      for (int x = 0; x < 3; x++) if (e.xmarks[x]) n_xm[x]++;
       if (aw_hs) begin
+        as_wr[l.aw.id] = 1;
         e.marks[MK_WR_UNTRK] = !wr_trk;
         trk_start(wr, l.aw.id, wr_trk, ut_size);
         if (aw_at.exists(l.cycle)) exp_untrk[aw_at[l.cycle]] = !wr_trk;
       end
       if (ar_hs) begin
+        as_rd[l.ar.id] = 1;
         e.marks[MK_RD_UNTRK] = !rd_trk;
         trk_start(rd, l.ar.id, rd_trk, ut_size);
         if (ar_at.exists(l.cycle)) exp_untrk[ar_at[l.cycle]] = !rd_trk;
@@ -262,6 +338,8 @@ class bus_scoreboard;
     l = agt.cyc_log[k-e0];
     if (c.marks != ecyc[k-e0].marks)
       return $sformatf("marks %04b, expected %04b", c.marks, ecyc[k-e0].marks);
+    if (c.xmarks != ecyc[k-e0].xmarks)
+      return $sformatf("XMARK %03b, expected %03b", c.xmarks, ecyc[k-e0].xmarks);
     if (c.mode == 5) begin
       bit [5:0] p;
       p = mt_items(k, dcap);
@@ -687,6 +765,8 @@ class bus_scoreboard;
       axi_txn_rec t;
       t = agt.recs[i];
       if (t.orphan || t.cyc_resp < 0) continue;
+      // A transaction opened before the tracker's enable is never rebuilt.
+      if (en_cyc >= 0 && t.cyc_addr < en_cyc) continue;
       done_at[t.dir][t.cyc_resp] = t;
     end
     // Segment bounds: the SYNC marks after an OVERFLOW start segments 1, 2, ...
@@ -720,6 +800,7 @@ class bus_scoreboard;
       longint k;
       string kd;
       string kx;
+      int unsigned ndata;
       t = d.txns[i];
       k = cyc_of(d, d.txn_cyc[i]);
       if (!done_at[t.dir].exists(k))
@@ -807,14 +888,12 @@ class bus_scoreboard;
       end
       if (d.txn_dmixed[i])
         return $sformatf("%s: transaction %s has data beats in two alignment segments", who, kd);
-      if (d.txn_ndata[i] == 0 || d.txn_fsplit[i]) continue;
-      if (d.txn_ndata[i] != x.nbeats())
+      // An early write response's remaining beats come after its completion.
+      ndata = d.txn_early[i] ? t.beat_last.size() : d.txn_ndata[i];
+      if (ndata == 0 || d.txn_fsplit[i]) continue;
+      if (ndata != x.nbeats())
         return $sformatf(
-          "%s: transaction %s rebuilt with %0d of its %0d beats",
-          who,
-          kd,
-          d.txn_ndata[i],
-          x.nbeats()
+          "%s: transaction %s rebuilt with %0d of its %0d beats", who, kd, ndata, x.nbeats()
         );
       for (int b = 0; b < x.nbeats(); b++) begin
         bit lx;

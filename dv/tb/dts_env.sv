@@ -125,6 +125,7 @@ class dts_env #(
   bus_scoreboard             bsb[4];
   bus_coverage               bcov;
   bit                        bus_orphan_ok[4];  // tap j's checker accepts orphan responses
+  bit                        bus_early_ok[4];   // tap j's checker accepts early write responses
   bit                        msink_fault_ok;  // the memory sink's slave may inject faults
   longint                    tr_map[$];  // trace-cycle count at each cycle of agt[0]
 

@@ -815,9 +815,11 @@ module tb_dts #(
 
   // AXI4 rules on every tap's pins. The bus is never reset by the tests (a reset of the
   // subsystem under traffic leaves the bus running), so the checker's reset is released once
-  // after the first cycles. Orphan responses are allowed while a test injects them.
+  // after the first cycles. Orphan responses and early write responses are allowed while a
+  // test injects them.
   logic          bus_rst_n;
   logic [NT-1:0] tap_orphan_ok;
+  logic [NT-1:0] tap_early_ok;
   initial begin
     bus_rst_n = 1'b0;
     repeat (8) @(posedge sys_clk);
@@ -825,10 +827,12 @@ module tb_dts #(
   end
   for (genvar j = 0; j < NT; j++) begin : g_tap_chk
     always @(posedge sys_clk) tap_orphan_ok[j] <= (env != null) && env.bus_orphan_ok[j];
+    always @(posedge sys_clk) tap_early_ok[j] <= (env != null) && env.bus_early_ok[j];
     idl_axi_tap_chk u_chk (
       .clk_i      (sys_clk),
       .rst_ni     (bus_rst_n),
       .orphan_ok_i(tap_orphan_ok[j]),
+      .early_ok_i (tap_early_ok[j]),
       .awvalid    (tap_awvalid[j]),
       .awready    (tap_awready[j]),
       .awid       (tap_awid[j]),

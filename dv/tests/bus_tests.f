@@ -8,6 +8,8 @@ dv/tests/test_bus_mchg.sv
 dv/tests/test_bus_forced.sv
 dv/tests/test_bus_full.sv
 dv/tests/test_bus_orphan.sv
+dv/tests/test_bus_early.sv
+dv/tests/test_bus_preen.sv
 dv/tests/test_bus_ovf.sv
 dv/tests/test_bus_reset.sv
 dv/tests/test_bus_itrace.sv

@@ -6,6 +6,8 @@ function automatic dts_test#(RW) make_test_bus(string name);
   test_bus_forced #(RW) t_forced;
   test_bus_full #(RW) t_full;
   test_bus_orphan #(RW) t_orphan;
+  test_bus_early #(RW) t_early;
+  test_bus_preen #(RW) t_preen;
   test_bus_ovf #(RW) t_ovf;
   test_bus_reset #(RW) t_reset;
   test_bus_itrace #(RW) t_itrace;
@@ -26,6 +28,14 @@ function automatic dts_test#(RW) make_test_bus(string name);
     "bus_full": begin
       t_full = new(env, name);
       return t_full;
+    end
+    "bus_early": begin
+      t_early = new(env, name);
+      return t_early;
+    end
+    "bus_preen": begin
+      t_preen = new(env, name);
+      return t_preen;
     end
     "bus_orphan": begin
       t_orphan = new(env, name);

@@ -37,6 +37,9 @@ class test_bus_base #(
   localparam logic [11:0] O_BTE_UNTRACKED = 12'h02C;
   localparam logic [11:0] O_BTE_ORPHAN = 12'h030;
   localparam logic [11:0] O_BTE_FORCED = 12'h034;
+  localparam logic [11:0] O_BTE_SETTLE = 12'h038;
+  localparam logic [11:0] O_BTE_PREEN = 12'h03C;
+  localparam logic [11:0] O_BTE_EARLY_B = 12'h040;
   localparam logic [16:0] A_CFG0 = 17'h00008;
   localparam logic [16:0] A_ERR_STATUS = 17'h00028;
 
@@ -51,6 +54,7 @@ class test_bus_base #(
   int unsigned n_txn_total;     // transactions compared
   int unsigned n_pre_total;     // bus packets before the enabling SYNC
   longint      busy_cycles;     // run_pieces_bus: cycles with traffic running
+  bit          chk_xm;          // check_counters also reads the pre-enable and early counters
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
@@ -437,10 +441,30 @@ class test_bus_base #(
     if (v != orph)
       env.fail($sformatf("tap %0d: BTE_ORPHAN_COUNT %0d, the tracker rules give %0d", j, v, orph));
     env.rd(env.bte_addr(j, O_BTE_STATUS), v);
-    if (v[3] != (d.n_overflow != 0) || v[4] != (orph != 0))
+    if (v[3] != (d.n_overflow != 0) || v[4] != (orph + sb.n_xm[sb.XM_WR_EARLY] != 0))
       env.fail($sformatf(
-               "tap %0d: BTE_STATUS %08h with %0d OVERFLOW, %0d orphans", j, v, d.n_overflow, orph
+               "tap %0d: BTE_STATUS %08h with %0d OVERFLOW, %0d orphans, %0d early write responses",
+               j,
+               v,
+               d.n_overflow,
+               orph,
+               sb.n_xm[sb.XM_WR_EARLY]
                ));
+    if (!chk_xm) return;
+    env.rd(env.bte_addr(j, O_BTE_PREEN), v);
+    if (v != sb.n_xm[sb.XM_WR_PREEN] + sb.n_xm[sb.XM_RD_PREEN])
+      env.fail($sformatf(
+               "tap %0d: BTE_PREEN_COUNT %0d, the tracker rules give %0d",
+               j,
+               v,
+               sb.n_xm[sb.XM_WR_PREEN] + sb.n_xm[sb.XM_RD_PREEN]
+               ));
+    env.rd(env.bte_addr(j, O_BTE_EARLY_B), v);
+    if (v != sb.n_xm[sb.XM_WR_EARLY])
+      env.fail(
+        $sformatf(
+        "tap %0d: BTE_EARLY_B_COUNT %0d, the tracker rules give %0d", j, v, sb.n_xm[sb.XM_WR_EARLY]
+        ));
   endtask
 
   function void sample_cov(int j, bus_decoder d);
