@@ -114,9 +114,11 @@ class test_jtag_error #(
     env.rd_expect(A_DAP_CTRL, 0, "DAP_CTRL written 0 after the system reset");
     env.wr(A_DAP_CTRL, DAP_EN);
     // The sticky error and its cause are TCK-side state: Test-Logic-Reset clears them.
+    if (chk_err) clear_err_status();
     jt.issue(jtag_bfm::OP_READ, 17'h0A000, 32'h0, cap);
     jt.result(cap);
     if (cap.status != jtag_bfm::ST_ERROR) fail("READ of reserved frame 10 did not end with ERROR");
+    if (chk_err) check_err_status("READ of frame 10 after the system reset");
     jt.tms_reset();
     csr_expect("after Test-Logic-Reset with the sticky error set", 0, CAUSE_NONE, 0);
     jt.nop(cap);

@@ -1,8 +1,8 @@
 // test_msink_prot: write-response protocol errors of the memory sink (doc/sink_mem.rst,
 // Errors, Protocol errors), from a faulty slave (axi_mem_agent.inject_b: an extra response
 // that answers no burst). +FAULT=bid: dense streams on every core keep the sink busy; once
-// +ERR_BURST=<k> (default 5) bursts are issued and one is outstanding, the slave sends a
-// response with BID +BID=<n> (default 0x5A, not the sink's AWID 0) and a random BRESP.
+// +ERR_BURST=<k> (default 5) bursts are issued, two answered and one outstanding, the slave
+// sends a response with BID +BID=<n> (default 0x5A, not the sink's AWID 0) and a random BRESP.
 // +FAULT=orphan: capture runs with the cores quiet and no burst issued; the slave sends a
 // response with the sink's BID 0 and a random BRESP. Checks:
 // - the corner is reached: at the injected response a burst is outstanding (bid) or none is
@@ -62,7 +62,8 @@ class test_msink_prot #(
       fork
         env.run_cores(mask);
         begin
-          while (env.mem.n_aw < k || env.mem.outstanding() == 0) env.wait_sys(1);
+          // Some bursts answered (valid data before the fault) and one outstanding.
+          while (env.mem.n_aw < k || env.mem.n_b < 2 || env.mem.outstanding() == 0) env.wait_sys(1);
           env.mem.inject_b(bid, resp);
         end
       join
