@@ -182,5 +182,9 @@ What was run
   (``dv/trig/tests.list``, another author): ``trig_stim`` (stimulus packets and the overflow
   of the source), ``trig_sync`` (periodic SYNC), ``trig_reset`` (reset under traffic) and the
   SYNC, SEQ and TRIGGER packets of the other trigger tests pass in both configurations.
+* The ``PKT_RUNCTL`` packets are checked against the system model, every one with its
+  timestamp window, by every run of ``dv/ctm/tests.list`` and every capture of
+  ``dv/pwr/tests.list`` (``runctl_scoreboard``, :doc:`testplan`, Cross-trigger and run
+  control): all pass in both configurations.
 * Not synthesized on its own; its packetizer and FIFO are the units timed in
   :doc:`synthesis`.
