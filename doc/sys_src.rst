@@ -185,6 +185,7 @@ What was run
 * The ``PKT_RUNCTL`` packets are checked against the system model, every one with its
   timestamp window, by every run of ``dv/ctm/tests.list`` and every capture of
   ``dv/pwr/tests.list`` (``runctl_scoreboard``, :doc:`testplan`, Cross-trigger and run
-  control): all pass in both configurations.
+  control): the check passes in every run of both configurations (``pwr_latency_s``, xfail,
+  fails its latency bound after the check).
 * Not synthesized on its own; its packetizer and FIFO are the units timed in
   :doc:`synthesis`.
