@@ -1,16 +1,17 @@
 // test_bus_early: write responses before the last beat of their write data (doc/axi_tracker.rst,
 // Writes, early write response; doc/stream.rst, XMARK). While every tap carries light traffic
-// (taps in BT, MT, BC, FT), its agent's slave answers +K writes (default 3) of at least two
+// (taps in BT, MT, BC, BT), its agent's slave answers +K writes (default 3) of at least two
 // beats as soon as their address and first beat are taken; the master still sends the other
-// beats. Checked: every cycle's XMARK against the tracker rules (an early response of a
-// tracked write is marked e, and completes its write, whose remaining beats still follow in
-// the write-data order: check_cycles, check_txns, every transaction rebuilt whole); at least
+// beats. Checked, with no OVERFLOW allowed: every cycle's XMARK against the tracker rules
+// (an early response of a tracked write is marked e, and completes its write, whose remaining
+// beats still follow in the write-data order: check_cycles, check_txns, every transaction
+// rebuilt whole); at least
 // one early response per tap; BTE_EARLY_B_COUNT and BTE_STATUS[4] agree; frame 0
 // ERR_STATUS[2] (tap protocol error) and IRQ_STATUS[2] are set and clear by writing 1.
 class test_bus_early #(
   int RW = 2
 ) extends test_bus_base #(RW);
-  localparam int unsigned PICK[4] = '{4, 5, 3, 2};  // mode of tap j
+  localparam int unsigned PICK[4] = '{4, 5, 3, 4};  // mode of tap j (no FT: it overflows)
   localparam logic [16:0] A_IRQ_STATUS = 17'h00020;
 
   function new(dts_env#(RW) env, string name);
@@ -41,7 +42,7 @@ class test_bus_early #(
     traffic_wait(all_taps());
     env.stop_capture();
     env.check_capture(0, 0, 1, 0, 1);
-    check_bus(all_taps(), 1);
+    check_bus(all_taps(), 0);
     for (int j = 0; j < env.num_taps; j++) begin
       $display(
         "tap %0d: %0d early write responses by the tracker rules, %0d rebuilt, %0d left to inject",

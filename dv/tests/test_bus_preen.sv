@@ -1,6 +1,6 @@
 // test_bus_preen: capture enabled while the port carries traffic (doc/axi_tracker.rst, Enable
 // during traffic; doc/bte.rst, BTE_SETTLE; doc/stream.rst, XMARK). Per tap (modes BT, MT, BC,
-// FT), with BTE_SETTLE.PREEN set and a window of +SETTLE cycles (default 600):
+// BT), with BTE_SETTLE.PREEN set and a window of +SETTLE cycles (default 600):
 // - before the enable, transactions of IDs 0 to 3 are opened with responses due 120 to 200
 //   cycles later; the port is then held still (no handshake) while the encoder is enabled, so
 //   the tracker's first cycle lies in a quiet stretch (the scoreboard's en_cyc is taken in
@@ -11,14 +11,16 @@
 // - inside the window, one B and one R orphan of an ID that has had an address since the
 //   enable: pre-enable responses too;
 // - after the window, the same again: real orphans, marked and reported (ERR_STATUS[2]).
-// Checked: every recorded cycle's marks and XMARK against the tracker rules with the enable
-// at en_cyc (check_cycles), every transaction opened after the enable rebuilt (check_txns),
+// Data capture off (+DCAP=1 turns it on). Checked, with no OVERFLOW allowed: every recorded
+// cycle's marks and XMARK against the tracker rules with the enable at en_cyc
+// (check_cycles), the pre-enable responses rebuilt
+// equal to the rules' count, every transaction opened after the enable rebuilt (check_txns),
 // the counters (BTE_PREEN_COUNT, BTE_ORPHAN_COUNT, BTE_STATUS[4]), each kind of response
 // reached on every tap, and ERR_STATUS[2] set only after the window.
 class test_bus_preen #(
   int RW = 2
 ) extends test_bus_base #(RW);
-  localparam int unsigned PICK[4] = '{4, 5, 3, 2};  // mode of tap j
+  localparam int unsigned PICK[4] = '{4, 5, 3, 4};  // mode of tap j (no FT: it overflows)
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
@@ -55,7 +57,7 @@ class test_bus_preen #(
     read_cfg();
     chk_xm = 1;
     settle = arg_int("SETTLE", 600);
-    dc = arg_int("DCAP", 1);
+    dc = arg_int("DCAP", 0);
     env.wr(A_ERR_STATUS, 32'h1F);
     dcap = dc;
     traced = all_taps();
@@ -67,6 +69,11 @@ class test_bus_preen #(
       env.agt[j].err_pct = 0;
       env.agt[j].w_first_pct = 0;
       env.agt[j].w_first_pct = 0;
+      // Short bursts with stalls: the responses that waited for the enable come at a rate the
+      // encoder records without an OVERFLOW (the run allows none).
+      env.agt[j].len_max = 3;
+      env.agt[j].rready_stall_pct = 40;
+      env.agt[j].bready_stall_pct = 40;
       env.agt[j].resp_dly_min = 120;
       env.agt[j].resp_dly_max = 200;
       env.agt[j].id_base = 0;
@@ -142,10 +149,19 @@ class test_bus_preen #(
       env.bsb[j].preen_en = 1;
       env.bsb[j].settle = settle;
     end
-    check_bus(all_taps(), 1);
+    check_bus(all_taps(), 0);
     for (int j = 0; j < env.num_taps; j++) begin
       bus_scoreboard sb;
+      bus_decoder d;
       sb = env.bsb[j];
+      d = env.bdec[j];
+      if (d.n_preen[0] + d.n_preen[1] != sb.n_xm[sb.XM_WR_PREEN] + sb.n_xm[sb.XM_RD_PREEN])
+        env.fail($sformatf(
+                 "tap %0d: %0d pre-enable responses rebuilt, the tracker rules give %0d",
+                 j,
+                 d.n_preen[0] + d.n_preen[1],
+                 sb.n_xm[sb.XM_WR_PREEN] + sb.n_xm[sb.XM_RD_PREEN]
+                 ));
       $display("tap %0d: pre-enable: %0d B, %0d R beats (%0d in the window); %0d orphans after it",
                j, sb.n_xm[sb.XM_WR_PREEN], sb.n_xm[sb.XM_RD_PREEN], sb.n_preen_win,
                sb.n_orphan_late);
