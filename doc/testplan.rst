@@ -613,7 +613,9 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
        agent's slave answers three writes of two or more beats as soon as their address and
        first beat are taken; every cycle's ``XMARK`` against the scoreboard's tracker rules
        (``e`` on the early B of a tracked write), each such write rebuilt whole with its later
-       beats, ``BTE_EARLY_B_COUNT``, ``BTE_STATUS[4]``, ``ERR_STATUS[2]`` and ``IRQ_STATUS[2]``
+       beats, ``BTE_EARLY_B_COUNT``, ``BTE_STATUS[4]``, ``ERR_STATUS[2]`` and ``IRQ_STATUS[2]``;
+       taps in ``BMODE_BT``, ``BMODE_MT``, ``BMODE_BC``, ``BMODE_BT`` with data capture, no
+       ``OVERFLOW`` allowed (a tap in ``BMODE_FT`` overflowed under this load)
    * - ``tap_preen_m``, ``tap_preen_s``
      - capture enabled with transactions open (:doc:`axi_tracker`, Enable during traffic),
        ``BTE_SETTLE.PREEN`` set with a 600-cycle window: the port is held still around the
@@ -621,8 +623,10 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
        transactions use other IDs, so every older response is pre-enable (``XMARK`` ``p`` or
        ``q``, no orphan mark, no error); orphans of a used ID inside the window are pre-enable,
        after it they are orphans and set ``ERR_STATUS[2]``; marks, ``XMARK`` and every
-       transaction opened after the enable checked, ``BTE_PREEN_COUNT`` and
-       ``BTE_ORPHAN_COUNT`` against the rules
+       transaction opened after the enable checked, the pre-enable responses rebuilt equal to
+       the rules' count, ``BTE_PREEN_COUNT`` and ``BTE_ORPHAN_COUNT`` against the rules; bursts
+       of up to 4 beats with ready stalls and data capture off, so that the responses released
+       together after the enable leave no ``OVERFLOW`` (none allowed)
    * - ``top_bus_ovf_m``, ``top_bus_ovf_s``
      - every tap in ``BMODE_FC`` with data capture under busy traffic: OVERFLOW on every tap,
        restart at the SYNC, then a light tail traced to its end
