@@ -86,35 +86,36 @@ clock is the gate's ``clk_o``.
      - Net in ``idl_dts``
      - From
      - Closed while
-   * - ``u_pwr.g_core[i].u_cg_core``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.g_core[i].u_cg_core``
      - ``core_gclk[i]``
      - ``core_clk_i[i]``
      - core *i* is quiesced (Core quiesce), or the subsystem is stopped
-   * - ``u_pwr.u_cg_sys``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_sys``
      - ``sys_gclk``
      - ``sys_clk_i``
      - the subsystem is stopped
-   * - ``u_pwr.u_cg_trace``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_trace``
      - ``trace_gclk``
      - ``trace_clk_i``
      - the subsystem is stopped
-   * - ``u_pwr.u_cg_sink.u_cg``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_sink.u_cg``
      - ``sink_gclk``
      - ``trace_gclk``
      - the on-chip sink is idle for ``PWR_SRC_IDLE`` cycles (Idle gating)
-   * - ``u_pwr.u_cg_msink.u_cg``
-     - ``msink_gclk``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_msink.u_cg``
+     - ``u_sys_dom.msink_gclk``
      - ``sys_gclk``
      - the memory sink is idle for ``PWR_SRC_IDLE`` cycles (Idle gating)
-   * - ``g_core[i].u_core_trace.u_ite.u_clk_gate``
+   * - ``g_core[i].u_core_dom.u_core_trace.u_ite.u_clk_gate``
      - (inside)
      - ``core_gclk[i]``
      - the encoder's own gate (:doc:`ite`, Clock gating): buffer and stages 2 to 4
-   * - ``g_tap[j].u_tap_trace.u_bte.u_clk_gate``
+   * - ``u_sys_dom.g_tap[j].u_tap_dom.u_tap_trace.u_bte.u_clk_gate``
      - (inside)
      - ``sys_gclk``
      - the bus encoder's own gate (:doc:`bte`, Clock gating): pipeline behind the capture
-   * - ``u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate``, ``u_trig.g_sys[k].u_cmp.u_clk_gate``
+   * - ``u_sys_dom.u_ctrl_dom.u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate``,
+       ``u_sys_dom.u_ctrl_dom.u_trig.g_sys[k].u_cmp.u_clk_gate``
      - (inside)
      - ``core_gclk[i]``, ``sys_gclk``
      - the comparator slice is not selected (:doc:`trig`)
@@ -711,8 +712,11 @@ accept condition (for a core: its flush completed and the grant high); no return
 from ``Q_STOPPED`` except through ``Q_EXIT`` after ``QREQn`` rose. ``dv/assert/idl_pwr_chk.sv``
 checks the sequencing: a flush request only for an input with no flush pending, isolation in
 place before every core accept, no core started while the subsystem is started and the
-reverse, the system stop ``ack`` only with no AXI write outstanding and no APB select, and the
-outstanding count within 0 to 4.
+reverse, the system stop ``ack`` only with no AXI write outstanding and no APB select, the
+outstanding count within 0 to 4 and unchanged by a response with nothing outstanding, the
+power-up acknowledge only with the request seen in the previous cycle, no stop decided and the
+system acknowledge low outside ``Q_STOPPED``, and no stop decision with the power-up request
+held.
 
 What was run
 ------------
@@ -722,6 +726,12 @@ flush pulse's arrival (checkers bound in every ``tb_dts`` run):
 
 * ``make lint`` (Verilator ``-Wall`` and slang in both configurations, Verible format) and the
   Yosys elaboration of ``make elab`` in both configurations: clean.
+* With the debugger's power-up acknowledge in this unit (Debug power-up request) and the
+  memory-sink count that ignores stray responses: every run of ``dv/pwr/tests.list`` passed in
+  both configurations as listed (``pwr_latency_s`` xfail with the same 36-cycle figure;
+  ``pwr_regs_pwrup_s`` passes since the JTAG agent's fix); after the request's TRST* gating,
+  ``pwr_(regs|idle|cg|timeout|reset)_*`` and ``pwr_regs_pwrup_s`` again. No test yet sets the
+  power-up request while the subsystem is stopped (the wake) or during a stop decision.
 * The power tests of ``dv/pwr/tests.list`` in both configurations: ``pwr_regs``,
   ``pwr_core``, ``pwr_idle``, ``pwr_cg``, ``pwr_timeout``, ``pwr_reset``, ``pwr_bp``,
   ``pwr_halt``, ``pwr_race_late`` pass; ``pwr_race_m``, ``pwr_race_s`` and ``pwr_latency_m``,

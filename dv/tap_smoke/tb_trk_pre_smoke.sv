@@ -131,8 +131,7 @@ module tb_trk_pre_smoke;
     reg_access(1'b1, addr, d, unused);
   endtask
 
-  task automatic rd_expect(logic [11:0] addr, logic [31:0] mask, logic [31:0] exp_v,
-                           string what);
+  task automatic rd_expect(logic [11:0] addr, logic [31:0] mask, logic [31:0] exp_v, string what);
     logic [31:0] d;
     reg_access(1'b0, addr, '0, d);
     if ((d & mask) != exp_v) fail($sformatf("%s: read %08h, expected %08h", what, d, exp_v));

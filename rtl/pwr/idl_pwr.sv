@@ -25,7 +25,6 @@ module idl_pwr
   parameter int unsigned  NUM_CORES    = 4,                         // cores, 1 to 4
   parameter int unsigned  RETIRE_WIDTH = 2,                         // slots per core
   parameter int unsigned  NUM_TAPS     = 4,                         // AXI taps, 1 to 4
-  parameter logic [AXI_ID_W-1:0] MSINK_AXI_ID = '0,                 // AWID of the memory sink
   localparam int unsigned NC           = NUM_CORES,
   localparam int unsigned RW           = RETIRE_WIDTH,
   localparam int unsigned NT           = NUM_TAPS,
@@ -533,8 +532,9 @@ module idl_pwr
   assign q_req_o    = q_req_s;
   assign q_active_o = q_stopped_s & q_req_s;  // never high after the request fell
 
-  // Only a response the memory sink takes as its own retires a burst: its BID with a burst
-  // outstanding (a stray response is the slave's protocol error, reported by the sink).
+  // Only a response the memory sink takes as its own retires a burst: its BID (MSINK_AXI_ID,
+  // idl_pkg) with a burst outstanding (a stray response is the slave's protocol error,
+  // reported by the sink).
   logic b_own;
 
   assign b_own = m_bvalid_i && m_bready_i && (m_bid_i == MSINK_AXI_ID) && (outst_q != '0);
