@@ -1253,3 +1253,31 @@ Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker sa
 SoC stopping the core clocks after a subsystem accept, tap traffic during a stop (orphan
 marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared, the accept
 and deny counters past 255, and metastability in the crossings.
+
+Release-1.0 fixes: runs before and after
+----------------------------------------
+
+Each run below was written from the specification and run first on the tree without the fix,
+then on the tree with it (``tb_dts``, both configurations unless named, ``-j 3``):
+
+* ``pwr_pwrup_m``, ``pwr_pwrup_s``, ``pwr_pwrup_clkoff_s`` (power-up handshake): failed before
+  the power controller's acknowledge (``PWRUPREQ`` set while stopped raised no
+  ``sys_qactive_o``); pass with it, before and after the per-domain split of the top level.
+  ``pwr_regs_pwrup_s`` passes since the JTAG agent takes the request only once ``DPCSR`` is
+  selected.
+* ``jtag_daperr_m``, ``jtag_daperr_s`` (``DAP_ERR`` into ``ERR_STATUS[3]``): failed before (the
+  bit read 0 after a failing operation); pass after.
+* ``top_msink_bid_m``, ``top_msink_bid_s``, ``top_msink_orphan_b_m``, ``top_msink_orphan_b_s``
+  (memory-sink protocol errors): failed before (the power controller's checker flagged a write
+  response with no write outstanding, ``idl_pwr_chk``; the first version of the BID run, which
+  waited on a condition the simulator did not re-evaluate, ran into the watchdog); pass after.
+* ``tap_b_early_m``, ``tap_b_early_s`` (early write responses): failed before (no ``XMARK``
+  ``e`` on the early B); pass after. ``tap_preen_m``, ``tap_preen_s`` (enable during traffic):
+  failed before (``BTE_SETTLE`` answered ``PSLVERR``); pass after.
+* ``trig_carry_m``, ``trig_carry_s`` (counter carry): fail without the carry (``CNT_VALUE``
+  off by the events the terminal-count cycles dropped).
+* Run-control packets (every run of ``dv/ctm/tests.list`` and ``dv/pwr/tests.list``): pass on the
+  tree as it was (no design change was needed); a fault in a copy of the system source fails
+  them (Cross-trigger and run control).
+* ``top_wrap_s``: failed its wrap check (the folded ``loop20k`` trace did not fill the sink);
+  passes at ``ITE_SYNC_PERIOD`` 32.
