@@ -43,7 +43,8 @@ effect on the design other than the width of ``tp_data_*_o`` (:doc:`known_issues
      - 0, 1
      - 1
      - 1
-     - authenticated debug unlock
+     - authenticated debug unlock (:doc:`auth`); 0: no unit, the enables taken as 1 and the
+       strap as 0, ``rng_ready_o`` 0
 
 Ports
 -----
@@ -238,10 +239,12 @@ Release-2 ports
 ---------------
 
 Added for the second release; no port of the first release changes meaning. Until their
-units are built the outputs are constant 0 and the inputs are ignored (:doc:`known_issues`).
-Tie them as the release-1 behaviour expects: ``tp_clk_i`` running or held, ``rt_mem_*_i`` 0,
-``ts_link_*_i`` 0, ``auth_dbgen_i`` and ``auth_niden_i`` 1, ``auth_required_i`` 0,
-``rng_valid_i`` 0 (``tb_dts`` does so).
+units are built the outputs are constant 0 and the inputs are ignored (:doc:`known_issues`);
+the authentication ports are built (:doc:`auth`). Tie them as the release-1 behaviour
+expects: ``tp_clk_i`` running or held, ``rt_mem_*_i`` 0, ``ts_link_*_i`` 0, ``auth_dbgen_i``
+and ``auth_niden_i`` 1, ``auth_required_i`` 0, ``rng_valid_i`` 0 (``tb_dts`` does so).
+``auth_key_i`` must be stable from before ``rst_ni`` is released (it is read without a
+synchronizer, :doc:`auth`, Ports).
 
 .. list-table::
    :header-rows: 1
@@ -352,8 +355,9 @@ the domain's input clock; its output goes to the crossing cells in the other wra
    * - ``u_sys_dom.u_ctrl_dom``
      - ``idl_ctrl_dom``
      - ``idl_reg_top`` (APB slave, arbiter, fabric, frame 0, the bridges), ``idl_trig``,
-       ``idl_ctm``, ``idl_pwr``, ``idl_sys_trace``, the system-domain timestamp receiver, the
-       tie-offs of system frames of units not built
+       ``idl_ctm``, ``idl_pwr``, ``idl_sys_trace``, ``idl_auth`` (frame 11, with the
+       system-domain synchronizer of the authentication levels), the system-domain timestamp
+       receiver, the tie-offs of system frames of units not built
      - ``sys_gclk``; the input clocks (``idl_pwr``'s always-on parts); ``core_gclk[i]`` and
        ``trace_gclk`` (bridges' device sides, the trigger's core slices and sink trigger)
    * - ``u_sys_dom.u_msink_dom``
@@ -362,8 +366,8 @@ the domain's input clock; its output goes to the crossing cells in the other wra
      - ``msink_gclk`` (idle gate of ``sys_gclk``)
    * - ``u_sys_dom.u_dbg_dom``
      - ``idl_dbg_dom``
-     - the two TCK reset synchronizers, ``idl_dap`` (TAP, debug-access port), ``idl_dap_regs``
-       (frame 9); the authentication and random-number ports (collected)
+     - the two TCK reset synchronizers, ``idl_dap`` (TAP, debug-access port, with the
+       authentication check on the level from ``idl_auth``), ``idl_dap_regs`` (frame 9)
      - ``jtag_tck_i``, ``sys_gclk``
    * - ``u_trace_dom``
      - ``idl_trace_dom``

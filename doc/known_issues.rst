@@ -8,17 +8,24 @@ Features not yet built
 ----------------------
 
 * Every unit of the first release is built and wired at the top level. Of the second
-  release only the shared definitions are in place: the parameters ``TP_MAX_W``, ``DTRACE``,
-  ``TS_LINK`` and ``AUTH`` of ``idl_dts`` (checked at elaboration, no other effect) and their
-  ports (:doc:`integration`, Release-2 ports).
+  release the authenticated debug unlock is built (:doc:`auth`); of the others only the
+  shared definitions are in place: the parameters ``TP_MAX_W``, ``DTRACE`` and ``TS_LINK`` of
+  ``idl_dts`` (checked at elaboration, no other effect) and their ports (:doc:`integration`,
+  Release-2 ports).
 * Parallel trace port not built: ``tp_data_*_o``, ``tp_ctl_*_o`` and ``tp_clk_en_o`` are
   constant 0; ``tp_clk_i`` clocks only its reset synchronizer in ``idl_trace_dom``.
 * Data-address trace not built: ``rt_mem_*_i`` are ignored (collected in ``idl_core_dom``).
 * Cross-die timestamp link not built: ``ts_link_*_o`` are constant 0 and ``ts_link_*_i``
   ignored (``idl_trace_dom``).
-* Authenticated debug unlock not built: the debug-access path is never locked whatever
-  ``auth_required_i``, ``auth_dbgen_i`` and ``auth_niden_i`` (no halt or trace is blocked);
-  ``rng_ready_o`` is constant 0 and ``auth_key_i`` is ignored (``idl_dbg_dom``).
+
+Checks missing
+--------------
+
+* Debug authentication (:doc:`auth`): no test in the suite drives an enable low, requires
+  authentication or unlocks; the SipHash reference, the random unlock tests and the formal
+  proof of the lock machine are to be written from the page by someone other than the
+  designer. ``idl_auth_chk`` and ``idl_dap_lock_chk`` are bound in ``tb_dts`` but see only the
+  tied-off inputs there.
 
 Power and clock controller: limits by design
 --------------------------------------------
@@ -165,6 +172,26 @@ Targets and measured figures
 Design weaknesses
 -----------------
 
+* ``idl_auth``: the failure counts and a running lock-out are registers reset by ``rst_ni``
+  (:doc:`auth`, Reset): an attacker who can reset the SoC gets ``AUTH_MAX_FAIL`` further
+  attempts per reset. Keeping them needs non-volatile storage, which the block does not have.
+* ``idl_auth``: the constant time covers cycles and register writes only; the SipHash state
+  registers toggle with the key and the data, so power and electromagnetic side channels are
+  not addressed, and scan chains reach the state registers during a computation (the state is
+  cleared after each one and at relock).
+* ``idl_auth``: the random-number check discards only a value equal to the previous one
+  taken; the quality of the SoC's generator (health tests, stuck output with a changing
+  pattern) is the SoC's.
+* ``idl_auth``: ``auth_key_i`` is read without a synchronizer in the first cycle of a
+  computation; a key that changes while ``rst_ni`` is released breaks that computation (the
+  page requires a static key).
+* ``idl_prohib`` with ``idl_ite``: a write that clears ``ITE_CTRL.EN`` in the same cycle as the
+  non-invasive enable falls requests two disable flushes; the second writes a flush marker
+  without a packet (no stream change, one extra marker at the funnel).
+* Invasive debug disabled: a core halted when ``auth_dbgen_i`` falls stays halted until the
+  enable returns (by design, :doc:`auth`); the quiesce of that core is then denied only while
+  a handshake is open, as before.
+
 * ``idl_dts`` is 1,054 lines: instantiations and wiring only, with no logic beyond ORs of wake
   and idle terms, but past the coding standard's guide of about 600 lines per module; the
   per-tap and per-core groups could move into per-domain wrappers.
@@ -289,18 +316,21 @@ Design weaknesses
 * ``idl_funnel``: ``in.ready`` depends combinationally on ``in.valid`` (+110.9 ps with 30 % of
   the period as delay on each port, ``make synth-unit``); with a single requesting input the
   output runs at that input's rate of one word per cycle, whatever its bytes per word.
-* ``idl_trig``: each of the ``NUM_CORES x 8`` core-domain comparator slices registers its own
-  copy of the retirement slots (about 4,100 flops in main, 1,597 cells per slice and 77,624
-  cells for the whole unit before placement, ``make synth-unit UNIT="trig trig_cmp"``), so
-  that a slice that is not selected has a
-  stopped clock; one shared input register per core would be smaller but clocked whenever any
-  comparator watches that core.
+* ``idl_trig``: the retirement slots are registered once per core domain for its eight
+  comparator slices, but in main (three or four taps) each of the eight system-domain slices
+  still registers the 64-bit field it selects: registering every tap's four fields once would
+  take 832 flip-flops against these 512 (:doc:`trig`, Input registers). The unit is 65,779
+  cells and 4,845 flip-flops in main before placement (77,475 and 8,429 with a copy per
+  slice), ``make synth-unit UNIT="trig trig_cmp"``; most of it is now the slices' compare
+  logic (1,132 cells per two-lane slice alone, 16 of them flip-flops).
 * ``idl_trig``: a slice's active flag covers the crossing of its last hit count only with the
   core clock at most twice the system clock (:doc:`trig`, Crossings); at a faster core clock a
   late count could be added after ``CMP_STATUS.ACTIVE`` reads 0 (it is still counted).
-* ``idl_trig``: a counter that reaches its terminal count does not carry over further hits of
-  the same cycle (:doc:`trig`, Counters), so a reloading counter fed by a comparator that hits
-  on both slots of a cycle can count fewer periods than hits divided by the period.
+* ``idl_trig``: a counter signals at most one terminal count per system cycle (:doc:`trig`,
+  Counters). A reloading counter whose ``CNT_RELOAD`` is not larger than the events that one
+  cycle brings past its terminal count (``CNT_RELOAD`` 0 or 1 with a comparator hitting on both
+  slots, for example) loses the further terminal counts of that cycle and the events past
+  them; with a larger ``CNT_RELOAD`` the events are carried and the periods are exact.
 * ``idl_sys_src``, its packetizer and the trigger unit's system-domain logic (registers,
   counters, sequencer) have no clock gate of their own: only the comparator slices stop
   their clocks when not selected. The power controller gates them only with the whole system
@@ -467,9 +497,3 @@ Known failing tests
   check) against the 32 that the test applies (the requirements state the target for main only; see
   Targets and measured figures); every capture of the run checks whole.
 
-* ``bte_tablefull_smallest`` (``tb_bte``, xfail): the reference model's copy of the tracker
-  rules (``bte_model``) takes a write start as tracked where the tracker, and the tracker
-  scoreboard ``trk_sb`` that checks its events every cycle, take it as untracked (four
-  entries, untracked-ID table overflowed), so the model expects a ``CYC`` record without the
-  write-untracked mark. The run passed while the earlier message builder's overflows dropped
-  those cycles; not yet explained.

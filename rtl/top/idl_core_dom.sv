@@ -59,6 +59,9 @@ module idl_core_dom
   output logic                              reg_ack_o,         // completion pulse
   output logic [REG_DATA_W-1:0]             reg_rdata_o,       // read data, with the ack
   output logic                              reg_err_o,         // error, with the ack
+  // SoC debug enables (asynchronous levels, doc/auth.rst), synchronized inside
+  input  logic                              auth_dbgen_i,      // invasive: run control
+  input  logic                              auth_niden_i,      // non-invasive: trace
   // status (core domain)
   output logic                              idle_o,            // encoder and packetizer idle
   // system domain: run-control commands and events (idl_runctl's system side)
@@ -126,6 +129,7 @@ module idl_core_dom
     .rt_priv_i        (rt_priv_i),
     .rt_cause_i       (rt_cause_i),
     .regs             (regs),
+    .niden_i          (auth_niden_i),
     .idle_o           (idle_o),
     .trace_clk_i      (trace_gclk_i),
     .trace_rst_ni     (trace_rst_ni),
@@ -156,6 +160,7 @@ module idl_core_dom
     .rc_resume_req_o(rc_resume_req_o),
     .rc_running_i   (rc_running_i),
     .rc_step_o      (rc_step_o),
+    .dbgen_i        (auth_dbgen_i),
     .sys_clk_i      (sys_gclk_i),
     .sys_rst_ni     (sys_rst_ni),
     .cmd_valid_i    (cmd_valid_i),

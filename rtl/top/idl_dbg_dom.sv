@@ -2,14 +2,14 @@
 // Function: idl_dap (JTAG TAP and debug-access port in TCK, its request and response
 //   crossing to the system domain through idl_cdc_req_ack) as a host of the register
 //   arbiter, and its frame 9 (idl_dap_regs). The host bus and frame 9 cross the boundary
-//   flat. The SoC authentication inputs and the random-number port of the authenticated
-//   debug unlock are collected here until that unit is built (rng_ready_o constant 0).
+//   flat. The port checks every operation against the authentication level that idl_auth
+//   (idl_ctrl_dom) drives and reports the ones it refuses (doc/auth.rst).
 // Clocks: jtag_tck_i for the TAP and the port's TCK side (reset by TRST* and by rst_ni,
 //   each synchronized to TCK here); sys_gclk_i (sys_gclk) for the port's system side and
 //   frame 9. The crossings are inside idl_dap (common cells).
 // Latency: as in idl_dap and idl_dap_regs (doc/jtag.rst).
 // Handshakes: dap_* is an idl_reg_if host (req held until the ack pulse), AW = APB_ADDR_W;
-//   reg_* is the frame-9 idl_reg_if device; rng_valid_i / rng_ready_o valid/ready.
+//   reg_* is the frame-9 idl_reg_if device.
 module idl_dbg_dom
   import idl_pkg::*;
 #(
@@ -50,14 +50,10 @@ module idl_dbg_dom
   output logic                    reg_ack_o,        // completion pulse
   output logic [REG_DATA_W-1:0]   reg_rdata_o,      // read data, with the ack
   output logic                    reg_err_o,        // error, with the ack
-  // SoC authentication (levels, asynchronous) and random-number port (system domain)
-  input  logic                    auth_dbgen_i,     // invasive debug enable
-  input  logic                    auth_niden_i,     // non-invasive debug enable
-  input  logic                    auth_required_i,  // authentication-required strap
-  input  logic [AUTH_KEY_W-1:0]   auth_key_i,       // device key
-  input  logic                    rng_valid_i,      // random value valid
-  output logic                    rng_ready_o,      // random value taken
-  input  logic [AUTH_NONCE_W-1:0] rng_data_i        // random value
+  // authentication check of the debug-access port (system domain, doc/auth.rst)
+  input  idl_auth_pkg::auth_level_e dap_level_i,  // effective level (idl_auth)
+  input  logic                    dap_policy_ro_i,  // policy writes refused
+  output logic                    dap_locked_o      // pulse: an operation refused by the lock
 );
 
   idl_reg_if #(.AW(APB_ADDR_W)) dap_bus ();
@@ -69,6 +65,7 @@ module idl_dbg_dom
   logic                  pwrup_req;        // power-up request, system domain (frame 9)
   logic                  dap_err_bus;
   logic                  dap_err_refused;
+  logic                  dap_err_locked;   // refused by the authentication lock
   logic [APB_ADDR_W-1:0] dap_err_addr;
   logic                  dap_err_we;
 
@@ -125,6 +122,9 @@ module idl_dbg_dom
     .bus           (dap_bus),
     .dap_en_i      (dap_en),
     .pwrup_req_o   (pwrup_req),
+    .dap_level_i   (dap_level_i),
+    .dap_policy_ro_i(dap_policy_ro_i),
+    .err_locked_o  (dap_err_locked),
     .access_o      (access_o),
     .err_bus_o     (dap_err_bus),
     .err_refused_o (dap_err_refused),
@@ -141,19 +141,13 @@ module idl_dbg_dom
     .access_i     (access_o),
     .err_bus_i    (dap_err_bus),
     .err_refused_i(dap_err_refused),
+    .err_locked_i (dap_err_locked),
     .err_addr_i   (dap_err_addr),
     .err_we_i     (dap_err_we)
   );
 
-  assign err_o = dap_err_bus | dap_err_refused;  // frame 0 ERR_STATUS[3]
-
-  // ---- authenticated debug unlock: not built -------------------------------------------
-  // No random value is taken and the authentication inputs have no consumer until the
-  // unit is built (doc/known_issues.rst).
-  assign rng_ready_o = 1'b0;
-
-  logic unused_auth;
-  assign unused_auth = ^{auth_dbgen_i, auth_niden_i, auth_required_i, auth_key_i, rng_valid_i,
-                         rng_data_i};
+  // frame 0 ERR_STATUS[3]: every DAP_ERR event, the authentication lock's refusals included
+  assign err_o        = dap_err_bus | dap_err_refused | dap_err_locked;
+  assign dap_locked_o = dap_err_locked;
 
 endmodule

@@ -247,6 +247,17 @@ module idl_dts
     $error("idl_dts: AUTH must be 0 or 1");
   end
 
+  // ---- SoC debug authentication inputs (doc/auth.rst) -----------------------------------
+  // Without the unit (AUTH = 0) the enables are taken as 1 and the strap as 0: the block of
+  // the first release.
+  logic auth_dbgen;     // invasive debug enable, to the hub and every run control
+  logic auth_niden;     // non-invasive debug enable, to every trace source and monitor
+  logic auth_required;  // authentication required, to the unit
+
+  assign auth_dbgen    = (AUTH != 0) ? auth_dbgen_i : 1'b1;
+  assign auth_niden    = (AUTH != 0) ? auth_niden_i : 1'b1;
+  assign auth_required = (AUTH != 0) ? auth_required_i : 1'b0;
+
   // ---- nets between the wrappers -------------------------------------------------------
   // clocks after the root gates (idl_pwr) and synchronized resets
   logic [NC-1:0]                     core_gclk;         // core clock per core
@@ -351,6 +362,8 @@ module idl_dts
       .reg_ack_o        (core_reg_ack[i]),
       .reg_rdata_o      (core_reg_rdata[i]),
       .reg_err_o        (core_reg_err[i]),
+      .auth_dbgen_i     (auth_dbgen),
+      .auth_niden_i     (auth_niden),
       .idle_o           (core_idle[i]),
       .sys_gclk_i       (sys_gclk),
       .sys_rst_ni       (sys_rst_n),
@@ -387,7 +400,8 @@ module idl_dts
     .FUNNEL_W       (FUNNEL_W),
     .SINK_BYTES     (SINK_BYTES),
     .HIST_BINS      (HIST_BINS),
-    .JTAG_IDCODE    (JTAG_IDCODE)
+    .JTAG_IDCODE    (JTAG_IDCODE),
+    .AUTH           (AUTH)
   ) u_sys_dom (
     .sys_rst_no        (sys_rst_n),
     .core_rst_ni       (core_rst_n),
@@ -449,6 +463,9 @@ module idl_dts
     .src_nbytes_o      (src_nbytes[NS-1:NC]),
     .src_eop_o         (src_eop[NS-1:NC]),
     .src_marker_o      (src_marker[NS-1:NC]),
+    .auth_dbgen_i      (auth_dbgen),
+    .auth_niden_i      (auth_niden),
+    .auth_required_i   (auth_required),
     .*
   );
 

@@ -23,6 +23,7 @@ module idl_sys_dom
   parameter int unsigned  SINK_BYTES      = 32768,  // on-chip sink bytes
   parameter int unsigned  HIST_BINS       = 16,     // latency histogram bins
   parameter logic [31:0]  JTAG_IDCODE     = idl_jtag_pkg::IDCODE_DEFAULT,  // JTAG IDCODE
+  parameter int unsigned  AUTH            = 1,      // debug authentication unit built
   localparam int unsigned NC              = NUM_CORES,
   localparam int unsigned RW              = RETIRE_WIDTH,
   localparam int unsigned NT              = NUM_TAPS,
@@ -313,6 +314,9 @@ module idl_sys_dom
   logic                            dap_err_evt;      // pulse: an operation failed or refused
   logic                            msink_prot_err;   // pulse: memory-sink protocol error
   logic                            dap_access;       // an operation holds the register bus
+  idl_auth_pkg::auth_level_e       dap_level;        // effective authentication level
+  logic                            dap_policy_ro;    // debug-access policy writes refused
+  logic                            dap_locked;       // pulse: an operation refused by the lock
 
   assign sys_gclk_o = sys_gclk;
 
@@ -386,6 +390,7 @@ module idl_sys_dom
       .mon_win_hit_o    (mon_evt[4*j+:NUM_WIN]),
       .mon_lat_over_o   (mon_evt[4*j+3]),
       .mon_cnt_ovf_o    (mon_cnt_ovf[j]),
+      .niden_i          (auth_niden_i),
       .idle_o           (tap_idle[j]),
       .trace_clk_i      (trace_gclk_o),
       .trace_rst_ni     (trace_rst_ni),
@@ -413,7 +418,9 @@ module idl_sys_dom
     .DICT_ENTRIES   (DICT_ENTRIES),
     .FUNNEL_W       (FUNNEL_W),
     .SINK_BYTES     (SINK_BYTES),
-    .HIST_BINS      (HIST_BINS)
+    .HIST_BINS      (HIST_BINS),
+    .JTAG_IDCODE    (JTAG_IDCODE),
+    .AUTH           (AUTH)
   ) u_ctrl_dom (
     .core_rst_ni       (core_rst_ni),
     .sys_rst_ni        (sys_rst_n),
@@ -530,6 +537,9 @@ module idl_sys_dom
     .sys_fifo_nbytes_o (src_nbytes_o[NT]),
     .sys_fifo_eop_o    (src_eop_o[NT]),
     .sys_fifo_marker_o (src_marker_o[NT]),
+    .dap_level_o       (dap_level),
+    .dap_policy_ro_o   (dap_policy_ro),
+    .dap_locked_i      (dap_locked),
     .*
   );
 
@@ -564,7 +574,7 @@ module idl_sys_dom
   );
 
   // ---- debug access ----------------------------------------------------------------------
-  // .* connects the JTAG pins, rst_ni, dft_test_mode_i and the authentication pins.
+  // .* connects the JTAG pins, rst_ni and dft_test_mode_i.
   idl_dbg_dom #(
     .JTAG_IDCODE(JTAG_IDCODE)
   ) u_dbg_dom (
@@ -591,6 +601,9 @@ module idl_sys_dom
     .reg_ack_o    (dap_reg_ack),
     .reg_rdata_o  (dap_reg_rdata),
     .reg_err_o    (dap_reg_err),
+    .dap_level_i  (dap_level),
+    .dap_policy_ro_i(dap_policy_ro),
+    .dap_locked_o (dap_locked),
     .*
   );
 
