@@ -12,9 +12,13 @@
 // enough that the crossing latencies, doc/trig.rst Latency, cannot reorder them).
 // It predicts: per comparator the hits (CMP_HITS), the counters (CNT_VALUE), the sequencer
 // path, the trigger (cycle, cause, TRIG_STATUS, TRIG_COUNT), and the system source's
-// packets (PKT_SYNC at enable and at a flush with SYNC, PKT_SEQ, PKT_TRIGGER, PKT_SWSTIM) in
-// the order the sink must hold them. Periodic SYNC and OVERFLOW are checked by the tests
-// that provoke them. File list: dv/model/model.f (after rtl/pkg/idl_pkg.sv).
+// packets (PKT_SYNC at enable and at a flush with SYNC, PKT_SEQ, PKT_TRIGGER, PKT_SWSTIM,
+// PKT_RUNCTL) in the order the sink must hold them. Periodic SYNC and OVERFLOW are checked by
+// the tests that provoke them. A PKT_RUNCTL (doc/stream.rst, System records) is predicted from
+// an edge of a core's run-control pins (runctl: halted or running rising, as the core drives
+// them) with the window of timestamps that its path allows (doc/ctm.rst, Run-control events;
+// doc/sys_src.rst, Latency; doc/timestamp.rst, Lag and skew bound). File list:
+// dv/model/model.f (after rtl/pkg/idl_pkg.sv).
 package idl_sys_model_pkg;
   import idl_pkg::*;
 
@@ -82,11 +86,22 @@ package idl_sys_model_pkg;
     int unsigned evt;
   } trig_cfg_t;
 
+  // PKT_RUNCTL event codes (doc/stream.rst, System records)
+  localparam int unsigned RC_EV_HALTED = 1;
+  localparam int unsigned RC_EV_RESUMED = 2;
+
   // One expected packet of the system source.
   typedef struct {
     int unsigned  ptype;
     byte unsigned payload[$];
-    int           grp;  // group that caused it (-1: a register write or a flush)
+    int           grp;    // group that caused it (-1: a register write or a flush)
+    // PKT_RUNCTL only: the core, the event and the timestamp window, in trace cycles of the
+    // time base counted by the testbench (see runctl)
+    int           core;
+    int unsigned  ev;
+    longint       tcyc;   // the testbench's count at the pin edge
+    longint       ts_lo;
+    longint       ts_hi;
   } sys_pkt_t;
 
   class sys_model;
@@ -120,10 +135,21 @@ package idl_sys_model_pkg;
     int unsigned trans_q[$];       // sequencer changes as prev * 4 + next (coverage)
     int unsigned n_hit_grp[NUM_CMP];  // groups with a hit per comparator
 
+    // Clock periods (ps) for the PKT_RUNCTL windows: core, system, trace (set_periods)
+    real t_core = 2222.0;
+    real t_sys = 2500.0;
+    real t_trace = 2506.0;
+
     function new(int unsigned num_cores, int unsigned num_taps);
       this.num_cores = num_cores;
       this.num_taps  = num_taps;
       reset();
+    endfunction
+
+    function void set_periods(real tc, real ts, real tt);
+      t_core  = tc;
+      t_sys   = ts;
+      t_trace = tt;
     endfunction
 
     // Reset values (doc/trig.rst, Registers; doc/sys_src.rst, Registers).
@@ -262,6 +288,58 @@ package idl_sys_model_pkg;
       for (int i = 0; i < n; i++) p.payload.push_back(strb[i] ? data[8*i+:8] : 8'h00);
       p.grp = -1;
       exp_q.push_back(p);
+    endfunction
+
+    // ---------------------------------------------------------------------------------
+    // Run-control events
+    // ---------------------------------------------------------------------------------
+    // An event of core c's run-control pins (ev: RC_EV_HALTED for a rising edge of halted,
+    // RC_EV_RESUMED for a rising edge of running), seen at the falling core-clock edge before
+    // the block samples it, when the testbench's count of the time base (trace cycles of the
+    // subsystem's gated trace clock since reset) was tcyc. While SYS_CTRL.EN is set it is one
+    // PKT_RUNCTL {ev, c}. Its timestamp window, from the specification:
+    // * path (doc/ctm.rst, Run-control events; doc/sys_src.rst, Latency): half a core cycle to
+    //   the pin register, the edge seen and the synchronizer's toggle (or its pending flag)
+    //   1 to 2 core cycles later, first synchronizer flop 0 to 1 system cycle, second flop and
+    //   pulse register one each, the hub's pulse to the source 0 or 1 more; the entry is
+    //   stamped with the system-domain timestamp of that cycle: 1.5 Tc + 2 Ts to 2.5 Tc + 4 Ts;
+    // * the system-domain timestamp lags the generator by 2 Ts + Tt to 4 Ts + Tt
+    //   (doc/timestamp.rst, Lag and skew bound), and the generator counts from the trace
+    //   domain's reset release, two trace cycles after the testbench's count starts;
+    // * one trace cycle either side for the testbench's sampling of its count.
+    // A second event of the same core waits while the first is in the crossing (busy_cycles,
+    // applied by the scoreboard); stop_cycles widens the window of an event seen while the
+    // subsystem's clocks were stopped (its crossing starts when the core gate reopens, two or
+    // three core edges after the exit, doc/pwr.rst, Subsystem quiesce).
+    function void runctl(int c, int unsigned ev, longint tcyc);
+      sys_pkt_t p;
+      real lo_ps;
+      real hi_ps;
+      if (!sys_en) return;
+      lo_ps = 1.5 * t_core + 2.0 * t_sys - (4.0 * t_sys + t_trace);
+      hi_ps = 2.5 * t_core + 4.0 * t_sys - (2.0 * t_sys + t_trace);
+      p.ptype = PKT_RUNCTL;
+      p.payload = '{8'((ev << 4) | (c & 15))};
+      p.grp = -1;
+      p.core = c;
+      p.ev = ev;
+      p.tcyc = tcyc;
+      p.ts_lo = tcyc + longint'($floor(lo_ps / t_trace)) - 2 - 1;
+      p.ts_hi = tcyc + longint'($ceil(hi_ps / t_trace)) - 2 + 1;
+      exp_q.push_back(p);
+    endfunction
+
+    // Trace cycles that an event may wait behind the previous one of its core: the
+    // synchronizer's busy time, its toggle and the acknowledge back (3 system plus 4 core
+    // cycles), plus one.
+    function longint busy_cycles();
+      return longint'($ceil((3.0 * t_sys + 4.0 * t_core) / t_trace)) + 1;
+    endfunction
+
+    // Trace cycles added to the window of an event seen while the subsystem was stopped:
+    // three core and three system edges after the exit before its crossing starts.
+    function longint stop_cycles();
+      return longint'($ceil((3.0 * t_core + 3.0 * t_sys) / t_trace)) + 1;
     endfunction
 
     // ---------------------------------------------------------------------------------
