@@ -1276,8 +1276,10 @@ then on the tree with it (``tb_dts``, both configurations unless named, ``-j 3``
 * ``tap_b_early_m``, ``tap_b_early_s`` (early write responses): failed before (no ``XMARK``
   ``e`` on the early B); pass after. ``tap_preen_m``, ``tap_preen_s`` (enable during traffic):
   failed before (``BTE_SETTLE`` answered ``PSLVERR``); pass after.
-* ``trig_carry_m``, ``trig_carry_s`` (counter carry): fail without the carry (``CNT_VALUE``
-  off by the events the terminal-count cycles dropped).
+* ``trig_carry_m``, ``trig_carry_s`` (counter carry): failed without the carry (``CNT_VALUE``
+  off by the events the terminal-count cycles dropped); pass with it. With the system model
+  carrying, ``trig_seq_m`` failed on the trigger unit without the carry (its reloading
+  counters see two hits in one cycle) and passes with it.
 * Run-control packets (every run of ``dv/ctm/tests.list`` and ``dv/pwr/tests.list``): pass on the
   tree as it was (no design change was needed); a fault in a copy of the system source fails
   them (Cross-trigger and run control).
