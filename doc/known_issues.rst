@@ -55,9 +55,6 @@ Checks missing
   designer. ``idl_auth_chk`` and ``idl_dap_lock_chk`` are bound in ``tb_dts`` but see only the
   tied-off inputs there.
 
-* No test checks the system source's ``PKT_RUNCTL`` packets (core halted and resumed events
-  from the cross-trigger matrix, :doc:`sys_src`).
-
 Power and clock controller: limits by design
 --------------------------------------------
 
@@ -477,8 +474,18 @@ Test-bench and tool limits
 * The bus traffic pauses while the sink is read during a capture (``top_bus_itrace_m``,
   ``top_noovf_*``): a word read through APB takes about ten system cycles per 32 bits, slower
   than the bus trace fills the sink; the target load is applied while the cores retire.
+* ``PKT_RUNCTL`` check (``runctl_scoreboard``, run-control and power runs): each packet's
+  timestamp window is counted from the structure that :doc:`ctm` (Run-control events),
+  :doc:`sys_src` (Latency) and :doc:`timestamp` (Lag and skew bound) describe, not from a
+  latency figure they state; the wait of an event behind the previous one of its core (the
+  synchronizer's busy time) and the delay of an event seen while the subsystem was stopped are
+  allowances of the same kind (``sys_model::busy_cycles``, ``stop_cycles``). The reference time
+  is a count of the subsystem's gated trace clock (``dut.trace_gclk``, the time base's clock).
+  Events of different cores are ordered only where their windows do not overlap. A core that
+  halts and resumes faster than the crossings (merged events) is not driven.
 * ``tb_dts`` and ``tb_funnel`` reach a few internal nets of the design by hierarchical name
-  (the encoder's message link, the funnel's enables and weights, and, for the bus trace rate
+  (the encoder's message link, the funnel's enables and weights, the gated trace clock for the
+  run-control packet check, and, for the bus trace rate
   figures, each tap's buffer writer, message link, packetizer stage 2 and FIFO ports through
   ``dv/bus/bus_rate_mon.sv``); a rename stops their build.
 * ``tb_bte`` compares a decoded transaction's beats and response with the agent only when no
@@ -497,6 +504,17 @@ Test-bench and tool limits
 * ``tb_bte`` checks a ``PKT_BUS`` message that closes while the next group would fit only
   against an idle gap of ``BTE_IDLE_CLOSE`` minus 12 cycles between the two groups' tap
   cycles (the builder's delay behind the decode stage varies with backpressure).
+* ``XMARK`` records (pre-enable and early write responses) are decoded and checked at the top
+  level only (``bus_decoder``, ``bus_scoreboard``, runs ``tap_b_early_*`` and ``tap_preen_*``);
+  the unit bench's model and decoder (``bte_model``, ``bte_decoder``) do not know ``XMARK``,
+  ``BTE_SETTLE`` or the early write response, and ``tb_bte`` drives neither case. The top-level
+  scoreboard decides an early write response from the agent's own record of the write (its
+  last data beat not in an earlier cycle than the B), which is the tracker's entry as long as
+  the write is tracked and no write of the capture was open at its enable; ``tap_preen_*``
+  takes the tracker's first cycle in the middle of a stretch with no handshake around the
+  enable (its exact cycle follows from the register timing only), so settle-window edges are
+  not tested to the cycle, and the limits of :doc:`axi_tracker` (a pre-enable response of an
+  ID reused after the enable, write data in progress at the enable) are avoided, not checked.
 * The tracker scoreboard does not compare ``rd_burst_open`` while reads counted in the
   untracked overflow count (no ID record) are outstanding, the case :doc:`axi_tracker` (Levels)
   leaves inexact.
@@ -540,14 +558,8 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
-* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
-  against the 32 that the test applies (the requirements state the target for main only; see
+* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 37 trace cycles
+  (36 before every power capture also enabled the system source for the run-control packet
+  check) against the 32 that the test applies (the requirements state the target for main only; see
   Targets and measured figures); every capture of the run checks whole.
 
-* ``top_wrap_s`` (``tb_dts``, xfail): since ``SEQ_REPEAT`` folds ``loop20k``'s inner loop, the
-  program's whole trace in the smallest configuration is 496 bytes and no longer wraps the
-  4 KiB sink, so the test stops at its own check that the sink wrapped; the 20,039 pcs
-  rebuilt from the sink equal the commit log. The run stays in the list with that reason;
-  ``top_wrap_s_fsm`` runs the same test on ``fsm`` with ``ITE_SYNC_PERIOD`` 64, which wraps
-  the sink with ``SYNC_START`` packets inside it, and passes (``+PROG=fsm`` at the default
-  period leaves no ``SYNC_START`` in the 4 KiB).

@@ -182,5 +182,10 @@ What was run
   (``dv/trig/tests.list``, another author): ``trig_stim`` (stimulus packets and the overflow
   of the source), ``trig_sync`` (periodic SYNC), ``trig_reset`` (reset under traffic) and the
   SYNC, SEQ and TRIGGER packets of the other trigger tests pass in both configurations.
+* The ``PKT_RUNCTL`` packets are checked against the system model, every one with its
+  timestamp window, by every run of ``dv/ctm/tests.list`` and every capture of
+  ``dv/pwr/tests.list`` (``runctl_scoreboard``, :doc:`testplan`, Cross-trigger and run
+  control): the check passes in every run of both configurations (``pwr_latency_s``, xfail,
+  fails its latency bound after the check).
 * Not synthesized on its own; its packetizer and FIFO are the units timed in
   :doc:`synthesis`.

@@ -155,6 +155,16 @@ Features and their tests
    * - Reset under traffic
      - ``tb_fifo_async``, ``tb_ite``, ``tb_pktz``, ``tb_ts``, ``tb_funnel``, ``tb_dts``
 
+Sink wrap runs (``test_wrap``, ``dv/tb/tests.list``): ``top_wrap_m`` runs ``fsm`` on four cores;
+``top_wrap_s`` runs ``loop20k`` on the one core of the smallest configuration with
+``ITE_SYNC_PERIOD`` 32 (``+SYNC_PERIOD=32``), a setting a user programs. With repeat folding
+(:doc:`stream`, Repeat folding) the program's whole trace at the reset period of 1024 is 508
+bytes and never wraps the 4 KiB sink; at period 32 the sink keeps the last 11,471 of the 20,039
+pcs (the whole trace is about 7 KiB), so the run wraps the sink again and keeps every check it had: the
+sink wrapped, the first ``SYNC_START`` of the core in the first half of the buffer, the rebuilt
+pcs exactly the tail of the commit log, no ``OVERFLOW``. ``top_wrap_s_fsm`` does the same on
+``fsm`` at period 64.
+
 Cover points
 ------------
 
@@ -457,6 +467,18 @@ commit log, every packet against the model).
        cycle after the failing response; every issued burst sends its data and is answered;
        ``MSINK_WPTR`` and ``MSINK_FILL`` at burst k, the ring up to it decodes; a start
        refused with code 4 until ``MSINK_ERR`` is cleared, then a full capture passes
+   * - ``bid``, ``orphan_b``
+     - write-response protocol errors (:doc:`sink_mem`, Errors, Protocol errors) from a
+       faulty slave (``axi_mem_agent.inject_b``, an extra response that answers no burst):
+       another ``BID`` (0x5A) while bursts are outstanding (the test fails if none is), or the
+       sink's ``BID`` with nothing outstanding while capture runs; ``MSINK_ERR`` [3], its cause
+       [4], ``BRESP`` [6:5] and ``BID`` [15:8], ``MSINK_STATUS[12]`` without the bus-error flag,
+       ``ERR_STATUS[4]`` and ``IRQ_STATUS[2]``; no ``AWVALID`` rising later than the cycle after
+       the response; every issued burst completes with its own response; ``MSINK_WPTR`` at the
+       bursts answered before the fault, the ring up to it decodes; a start refused with code
+       4 until ``MSINK_ERR[3]`` is cleared, then a full capture passes. ``idl_m_axi_chk``
+       checks every ``BID`` against the sink's ``AWID`` 0 and takes the injected responses as
+       the slave's faults
    * - ``trig``
      - software trigger during retirement: mode 0 records and goes on, a second trigger is
        ignored; mode 1 stores exactly ``MSINK_POST_COUNT`` words after the trigger position
@@ -583,6 +605,17 @@ are not traced here).
      - reset under traffic (every core retiring with its encoder enabled, tap read beats,
        the trigger armed, the system source running): frames 5 and 8 at their reset values,
        the interrupt low; then a full trigger round
+   * - ``trig_carry_m``, ``trig_carry_s``
+     - a reloading counter fed by a comparator that matches every retired slot of core 0
+       (:doc:`trig`, Counters: the events past a terminal count are carried into the reloaded
+       count), a second counter counting its terminal counts; three rounds with the period N
+       drawn from 122 to 200 (above the 121 hits that one system cycle can bring, so the
+       specification makes the count exact) and 1,500 to 2,500 core cycles with every slot
+       valid: ``CMP_HITS`` equal to the
+       slots driven, periods counted equal to hits / N exactly, ``CNT_VALUE`` N minus the
+       remainder. Main hits both slots of every core cycle; the smallest configuration has one
+       slot, so one hit per core cycle there (several core cycles' hits still reach one system
+       cycle together)
 
 System message source
 ---------------------
@@ -608,8 +641,8 @@ System message source
        trace cycles; exact with ``+CLK_EQUAL=1``), their number, the state byte of their time
        (before the arm, armed, triggered); period 0 gives none
 
-Not tested at the top level: ``PKT_RUNCTL`` (the system source's run-control packets: no test
-checks them, although the cross-trigger matrix now drives their inputs); the trigger tests
+Not tested by the trigger tests: ``PKT_RUNCTL`` (the system source's run-control packets,
+checked by the run-control and power runs, section Cross-trigger and run control); the trigger tests
 do not drive the cross-trigger channels or the monitor events (the cross-trigger tests count
 the channels' pulses into the trigger unit, section Cross-trigger and run control); an overflow entry whose cycle has events of its own; the
 hit-count crossing at core clocks above twice the system clock; saturation of ``CMP_HITS``,
@@ -707,6 +740,25 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
    * - ``top_bus_orphan_m``
      - B and R responses injected with no request: orphan marks, ``BTE_ORPHAN_COUNT``,
        ``ERR_STATUS[2]``
+   * - ``tap_b_early_m``, ``tap_b_early_s``
+     - write responses before the last beat of their data (:doc:`axi_tracker`, Writes): the
+       agent's slave answers three writes of two or more beats as soon as their address and
+       first beat are taken; every cycle's ``XMARK`` against the scoreboard's tracker rules
+       (``e`` on the early B of a tracked write), each such write rebuilt whole with its later
+       beats, ``BTE_EARLY_B_COUNT``, ``BTE_STATUS[4]``, ``ERR_STATUS[2]`` and ``IRQ_STATUS[2]``;
+       taps in ``BMODE_BT``, ``BMODE_MT``, ``BMODE_BC``, ``BMODE_BT`` with data capture, no
+       ``OVERFLOW`` allowed (a tap in ``BMODE_FT`` overflowed under this load)
+   * - ``tap_preen_m``, ``tap_preen_s``
+     - capture enabled with transactions open (:doc:`axi_tracker`, Enable during traffic),
+       ``BTE_SETTLE.PREEN`` set with a 600-cycle window: the port is held still around the
+       enable (the scoreboard takes the tracker's first cycle in that stretch), new
+       transactions use other IDs, so every older response is pre-enable (``XMARK`` ``p`` or
+       ``q``, no orphan mark, no error); orphans of a used ID inside the window are pre-enable,
+       after it they are orphans and set ``ERR_STATUS[2]``; marks, ``XMARK`` and every
+       transaction opened after the enable checked, the pre-enable responses rebuilt equal to
+       the rules' count, ``BTE_PREEN_COUNT`` and ``BTE_ORPHAN_COUNT`` against the rules; bursts
+       of up to 4 beats with ready stalls and data capture off, so that the responses released
+       together after the enable leave no ``OVERFLOW`` (none allowed)
    * - ``top_bus_ovf_m``, ``top_bus_ovf_s``
      - every tap in ``BMODE_FC`` with data capture under busy traffic: OVERFLOW on every tap,
        restart at the SYNC, then a light tail traced to its end
@@ -936,6 +988,11 @@ from the RTL.
        0: operations refused with cause 2 and no access, also a WRITE of ``DAP_CTRL``;
        ``DAP_CTRL.LOCK`` through APB and JTAG, kept by TRST* and Test-Logic-Reset, cleared by
        the system reset; Test-Logic-Reset clears the sticky error
+   * - ``jtag_daperr`` (``_m``, ``_s``)
+     - ``jtag_error`` with ``+ERRST=1``: frame 0 collects the ``DAP_ERR`` events
+       (:doc:`registers`, ``ERR_STATUS``): after each failing or refused operation
+       ``ERR_STATUS`` reads exactly ``0x8`` (debug-access error) and ``IRQ_STATUS[2]`` is set;
+       ``[3]`` clears by writing 1, and the operations that succeed leave it clear
    * - ``jtag_concurrent`` (``_m``, ``_s`` with random NOP fields)
      - APB back to back on its registers (write, read back, ``DAP_STATUS`` with ``ACCESS``
        set only while a debug operation is open, counted as a request waiting behind APB) while
@@ -1103,6 +1160,27 @@ clear) in two polls 40 system cycles apart, with no core model in the middle of 
 Every core retires random streams in the background (40 % bubbles), so halts stop real
 retirement; a comparator's pc is injected between stream chunks at an address no stream
 uses.
+
+**Run-control packets** (``runctl_scoreboard``, ``dts_env.rc_check``). Every run of
+``dv/ctm/tests.list`` runs inside a capture of the on-chip sink with the system source enabled
+(``ctm_reset_m`` captures around each phase after a reset), and every capture of a power run
+(``dv/pwr/tests.list``) enables the system source too. While a capture runs, the scoreboard
+watches each core's run-control pins as the core model drives them (a rising ``halted`` is a
+halted event, a rising ``running`` a resumed event, end of a step included) and the system
+model (``sys_model::runctl``) predicts one ``PKT_RUNCTL`` ``{event, core}`` per event
+(:doc:`stream`, System records) with a timestamp window: the path of :doc:`ctm` (Run-control
+events) and :doc:`sys_src` (Latency), 1.5 core plus 2 system cycles to 2.5 core plus 4 system
+cycles, less the system-domain timestamp's lag (:doc:`timestamp`, Lag and skew bound), counted
+on the subsystem's gated trace clock, one trace cycle either side; a second event of the same
+core may wait for the synchronizer (3 system plus 4 core cycles), and an event seen while the
+subsystem was stopped gets 3 core plus 3 system cycles more. At the end of the capture the
+decoded packets of source 8 must hold exactly these: the same number, per core the same
+events in order, every timestamp in its window, timestamps never decreasing (so events of
+different cores are in order wherever their windows do not overlap), no reserved code, no
+``OVERFLOW`` of the source, and the capture not wrapped. ``FIGURE runctl_pin_to_packet_ts``
+gives the range of timestamp minus the count at the pin edge (window -5 to +3 at 450 / 400
+MHz): -3 to +2 over the main runs. A fault put into a copy of ``idl_sys_src`` (halted and
+resumed codes swapped in the payload) fails ``ctm_step_s`` at the first packet.
 
 .. list-table::
    :header-rows: 1
@@ -1303,6 +1381,18 @@ state, with a cycle watchdog.
        outcome. ``pwr_race_m``/``_s`` retire at once after the resume (they lost slots after
        a deny until the isolation was released at the flush pulse's arrival, :doc:`pwr`);
        the ``_late`` runs retire 300 cycles later
+   * - ``pwr_pwrup_m``, ``pwr_pwrup_s``, ``pwr_pwrup_clkoff_s``
+     - the debugger's power-up handshake (:doc:`jtag`, Power-up handshake; :doc:`pwr`, Debug
+       power-up request) through the JTAG agent's ``DPCSR`` scans and the subsystem's
+       controller model, every wake source of ``PWR_WAKE_EN`` off: with the subsystem stopped
+       (no gated clock edge) ``PWRUPREQ`` alone raises ``sys_qactive_o``, ``PWRUPACK`` reads 0
+       until the SoC's exit and 1 within two scans after it, the register space answers over
+       ``DPACC`` and APB; while the request is held three subsystem quiesce requests are
+       denied and ``PWRUPACK`` stays 1; after the release ``PWRUPACK`` reads 0 and the next
+       quiesce is accepted (the subsystem stops again); a request set while running is
+       acknowledged and denies a quiesce; the counters against the controllers'.
+       ``pwr_pwrup_clkoff_s``: the SoC also stops the system and trace input clocks after
+       each accept
 
 Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 31 trace cycles worst
 of 40 quiesces (best 27, mean 28.5), target 32, met; smallest 36 worst of 24 (best 29, mean
@@ -1460,3 +1550,33 @@ Mutants (applied to a copy of the RTL, each to be caught by a test above): reaso
 swapped; the on point's ``PRIV`` omitted; the stop point taking effect one instruction late;
 a trap slot turning tracing on; a W beat ahead of its AW kept; pass bits kept across an
 overflow restart.
+
+Release-1.0 fixes: runs before and after
+----------------------------------------
+
+Each run below was written from the specification and run first on the tree without the fix,
+then on the tree with it (``tb_dts``, both configurations unless named, ``-j 3``):
+
+* ``pwr_pwrup_m``, ``pwr_pwrup_s``, ``pwr_pwrup_clkoff_s`` (power-up handshake): failed before
+  the power controller's acknowledge (``PWRUPREQ`` set while stopped raised no
+  ``sys_qactive_o``); pass with it, before and after the per-domain split of the top level.
+  ``pwr_regs_pwrup_s`` passes since the JTAG agent takes the request only once ``DPCSR`` is
+  selected.
+* ``jtag_daperr_m``, ``jtag_daperr_s`` (``DAP_ERR`` into ``ERR_STATUS[3]``): failed before (the
+  bit read 0 after a failing operation); pass after.
+* ``top_msink_bid_m``, ``top_msink_bid_s``, ``top_msink_orphan_b_m``, ``top_msink_orphan_b_s``
+  (memory-sink protocol errors): failed before (the power controller's checker flagged a write
+  response with no write outstanding, ``idl_pwr_chk``; the first version of the BID run, which
+  waited on a condition the simulator did not re-evaluate, ran into the watchdog); pass after.
+* ``tap_b_early_m``, ``tap_b_early_s`` (early write responses): failed before (no ``XMARK``
+  ``e`` on the early B); pass after. ``tap_preen_m``, ``tap_preen_s`` (enable during traffic):
+  failed before (``BTE_SETTLE`` answered ``PSLVERR``); pass after.
+* ``trig_carry_m``, ``trig_carry_s`` (counter carry): failed without the carry (``CNT_VALUE``
+  off by the events the terminal-count cycles dropped); pass with it. With the system model
+  carrying, ``trig_seq_m`` failed on the trigger unit without the carry (its reloading
+  counters see two hits in one cycle) and passes with it.
+* Run-control packets (every run of ``dv/ctm/tests.list`` and ``dv/pwr/tests.list``): pass on the
+  tree as it was (no design change was needed); a fault in a copy of the system source fails
+  them (Cross-trigger and run control).
+* ``top_wrap_s``: failed its wrap check (the folded ``loop20k`` trace did not fill the sink);
+  passes at ``ITE_SYNC_PERIOD`` 32.
