@@ -7,7 +7,9 @@ that receives it and keeps its own count aligned to the leader's. Packets of eve
 carry timestamps of one time base, so a debugger orders trace of several dies the way it
 orders trace of several cores of one die. The link is present when the parameter ``TS_LINK``
 is 1 (both shipped configurations). With the link registers at their reset values the
-generator behaves exactly as in :doc:`timestamp`.
+generator behaves as in :doc:`timestamp`, except that a ``TS_CTRL.LOAD`` takes effect
+``TSL_JUMP_LEAD - 1`` = 3 cycles after the edge that raises ``ack`` (see Forward steps and the
+receivers); with ``TS_LINK`` = 0 it behaves exactly as in :doc:`timestamp`.
 
 .. contents::
    :local:
@@ -116,8 +118,9 @@ cycles. ``D > 0``: the follower is behind; ``D < 0``: it is ahead. The offset is
 * ``D = 0``: nothing.
 
 It never steps backward, so every timestamp the follower's sources stamp is monotonic. A pause
-in progress when the next good frame arrives is replaced by that frame's correction (its ``F``
-already includes the pause so far).
+in progress ends at the next reference edge the follower sees, in the cycle in which it latches
+``F`` (so ``F`` includes the pause so far, and that frame's correction, when the frame turns out
+good, replaces the rest of the pause; a bad frame leaves the rest to the next good one).
 
 **Forward steps and the receivers.** A forward step changes many bits of the Gray code at
 once, which a receiver (``idl_ts_sync``) could sample mixed (:doc:`timestamp`, Stop and load).
@@ -127,8 +130,14 @@ code (one more bit of the same synchronizer) into every receiver, and a receiver
 flag change holds its output for 16 of its own cycles (``TS_JUMP_HOLD``), then takes samples
 again. A receiver therefore shows the old value, then the new one, never a mix; the hold
 covers destination clocks up to 1 GHz (16 destination cycles span the lead, the Gray
-transition and the synchronizer at any clock up to that). ``TS_CTRL.LOAD`` uses the same
-announcement, so a load no longer risks one wrong timestamp. A second step is not started until
+transition and the synchronizer at any clock up to that). The lead covers destination clocks
+whose period is at most ``2 x`` the trace period less half the bit-to-bit skew of the crossing
+(at least about 210 MHz against a 400 MHz trace clock: the core and system domains): the flag
+is then sampled at two destination edges before the first edge that can sample the Gray
+transition, so it is seen, even after a late metastability resolution, no later than any mixed
+sample. ``TS_CTRL.LOAD`` uses the same announcement, so a load no longer risks one wrong
+timestamp: the flag toggles at the edge that raises ``ack`` and the count takes ``TS_LOAD``
+``TSL_JUMP_LEAD - 1`` = 3 cycles later (the Gray register one cycle after that). A second step is not started until
 the first one's hold has ended in the slowest receiver: the generator waits at least 64 trace
 cycles between steps (the frames are at least 1,024 apart).
 
@@ -148,9 +157,14 @@ The follower's link state is one of ``OFF``, ``SEARCH``, ``ACQUIRE`` and ``LOCKE
   its reason, and frame 0's ``ERR_STATUS`` raises the timestamp-lock bit and the error
   interrupt.
 
-A frame is *missing* when no good frame has arrived within ``TSL_PERIOD + TSL_PERIOD / 4``
-follower trace cycles (the shift is a constant divide) of the previous good frame's reference
-edge; each missing frame increments ``TSL_LOST`` (saturating) once. So from any start a
+A frame is *missing* when no frame that turns out good has its reference edge within
+``TSL_PERIOD + TSL_PERIOD / 4`` follower trace cycles (the shift is a constant divide) of the
+previous good frame's reference edge (or of the last missing frame): a frame is checked only
+at its end, 576 trace cycles after its reference edge, later than that limit at the smallest
+period, so the follower declares a missing frame once the limit has passed and no frame is
+being received; each missing frame increments ``TSL_LOST`` (saturating) once. Missing frames
+are counted in ``ACQUIRE`` and ``LOCKED`` (``SEARCH`` has no previous good frame); only
+``LOCKED`` loses the lock by them. So from any start a
 follower whose clock is within ``PPM_MAX`` locks with its second good frame: the first
 corrects the count to within the quantization, the second finds ``|D| <= 2``.
 
