@@ -189,13 +189,26 @@ module tb_ts #(
   // ---------------------------------------------------------------------------------------
   // Devices under test
   // ---------------------------------------------------------------------------------------
+  // The generator without the link (its TS_LINK default 0): the release-1 load timing this
+  // bench checks; the link and its jump flag are exercised by the link bench.
+  logic gen_jump;
+  logic gen_link_strobe;
+  logic gen_link_data;
+  logic gen_lock_loss;
   idl_ts_gen u_gen (
-    .clk_i    (tclk),
-    .rst_ni   (t_rst_n),
-    .regs     (regs),
-    .stop_i   (stop),
-    .ts_o     (gen_ts),
-    .ts_gray_o(gen_gray)
+    .clk_i        (tclk),
+    .rst_ni       (t_rst_n),
+    .regs         (regs),
+    .stop_i       (stop),
+    .wake_i       (1'b0),
+    .ts_o         (gen_ts),
+    .ts_gray_o    (gen_gray),
+    .ts_jump_o    (gen_jump),
+    .link_strobe_o(gen_link_strobe),
+    .link_data_o  (gen_link_data),
+    .link_strobe_i(1'b0),
+    .link_data_i  (1'b0),
+    .lock_loss_o  (gen_lock_loss)
   );
 
   for (genvar k = 0; k < NDST; k++) begin : g_dst
@@ -203,6 +216,7 @@ module tb_ts #(
       .clk_i    (dclk[k]),
       .rst_ni   (d_rst_n[k]),
       .ts_gray_i(rx_gray[k]),
+      .ts_jump_i(gen_jump),
       .ts_o     (dst_ts[k])
     );
   end

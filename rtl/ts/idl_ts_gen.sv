@@ -1,15 +1,22 @@
 // idl_ts_gen: timestamp generator (trace domain) with its register frame (frame 1).
 // Function: a 48-bit counter of trace-clock cycles, counting while TS_CTRL.EN is set and
 //   stop_i is low, loadable from TS_LOAD through TS_CTRL.LOAD. ts_gray_o is a register
-//   holding the Gray code of the count; it is the only signal that leaves the domain.
+//   holding the Gray code of the count; with ts_jump_o it is all that leaves the domain.
+//   TS_LINK = 1 adds the cross-die link (idl_ts_link, offsets 0x020 to 0x040) and the jump
+//   announcement: ts_jump_o toggles JUMP_LEAD cycles before a load or forward step reaches
+//   the Gray register, at least JUMP_GUARD cycles apart (doc/ts_link.rst).
 // Timing: the counter is two 24-bit halves; the high half increments on a registered flag
-//   that says the low half is all ones, so no 48-bit carry chain sits in one cycle.
+//   that says the low half is all ones; a forward step adds in halves with a carry-select
+//   high half, so no 48-bit carry chain sits in one cycle.
 // Latency: ts_o is the count register; ts_gray_o follows it one cycle later. A LOAD write
-//   sets the count at the clock edge that raises ack.
-// Handshakes: regs is the frame's register bus (ack one cycle after req rises).
-//   TS_VALUE_LO read captures value [47:32] into TS_VALUE_HI for a coherent 48-bit read.
-//   Unmapped offsets answer err; writes to read-only registers are ignored.
-module idl_ts_gen (
+//   sets the count at the clock edge that raises ack (TS_LINK = 0) or 3 cycles later, the
+//   flag toggling at that edge (TS_LINK = 1). Handshakes: regs is the frame's register bus
+//   (ack one cycle after req rises); TS_VALUE_LO read captures value [47:32] into
+//   TS_VALUE_HI for a coherent read. Unmapped offsets answer err; writes to read-only
+//   registers are ignored.
+module idl_ts_gen #(
+  parameter int unsigned TS_LINK = 0  // 1: cross-die link and jump announcement
+) (
   // clock and reset (trace domain)
   input  logic                     clk_i,      // trace clock
   input  logic                     rst_ni,     // synchronous reset, active low
@@ -17,15 +24,28 @@ module idl_ts_gen (
   idl_reg_if.dev                   regs,       // AW = FRAME_OFS_W
   // control
   input  logic                     stop_i,     // subsystem idle: hold the count
+  input  logic                     wake_i,     // subsystem wake, one cycle (link restart)
   // timestamp
   output logic [idl_pkg::TS_W-1:0] ts_o,       // binary count
-  output logic [idl_pkg::TS_W-1:0] ts_gray_o   // registered Gray code of the count
+  output logic [idl_pkg::TS_W-1:0] ts_gray_o,  // registered Gray code of the count
+  output logic                     ts_jump_o,  // jump flag, register beside ts_gray_o
+  // cross-die link (TS_LINK = 1)
+  output logic                     link_strobe_o,  // leader strobe (registered)
+  output logic                     link_data_o,    // leader data (registered)
+  input  logic                     link_strobe_i,  // follower strobe (asynchronous)
+  input  logic                     link_data_i,    // follower data (asynchronous)
+  output logic                     lock_loss_o     // toggles when the lock is lost
 );
   import idl_pkg::*;
+  import idl_ts_link_pkg::JUMP_LEAD;
+  import idl_ts_link_pkg::JUMP_GUARD;
+  import idl_ts_link_pkg::JUMP_GUARD_W;
+  import idl_ts_link_pkg::OFS_W;
 
   localparam int unsigned HALF_W = TS_W / 2;  // 24-bit counter halves
   localparam int unsigned LO_W = REG_DATA_W;  // bits of TS_VALUE_LO and TS_LOAD_LO
   localparam int unsigned HI_W = TS_W - LO_W;  // bits of TS_VALUE_HI and TS_LOAD_HI
+  localparam int unsigned LEAD_W = 2;  // lead counter: JUMP_LEAD - 1 down to 0
   // Register offsets of frame 1 (doc/registers.rst)
   localparam logic [FRAME_OFS_W-1:0] OFS_CTRL = 12'h000;
   localparam logic [FRAME_OFS_W-1:0] OFS_VALUE_LO = 12'h004;
@@ -44,9 +64,14 @@ module idl_ts_gen (
   logic [REG_DATA_W-1:0] rdata_q;
   logic                  err_d;
   logic                  err_q;
+  logic                  gen_hit;      // offset of a generator register
+  logic                  link_hit;     // offset of a link register
+  logic [REG_DATA_W-1:0] gen_rdata;
+  logic [REG_DATA_W-1:0] link_rdata;
   logic                  en_q;         // TS_CTRL.EN
   logic                  en_d;
-  logic                  load_stb;     // TS_CTRL.LOAD written with 1
+  logic                  load_wr;      // TS_CTRL.LOAD written with 1
+  logic                  load_stb;     // the count takes a new value (load or step) this cycle
   logic [TS_W-1:0]       load_val_q;   // TS_LOAD_HI, TS_LOAD_LO
   logic [TS_W-1:0]       load_val_d;
   logic [HI_W-1:0]       value_hi_q;   // TS_VALUE_HI capture
@@ -57,13 +82,33 @@ module idl_ts_gen (
   logic [HALF_W-1:0]     cnt_hi_d;
   logic                  lo_max_q;     // cnt_lo_q is all ones
   logic                  lo_max_d;
-  logic                  count_en;
+  logic                  count_en;     // the count advances by one this cycle
   logic [TS_W-1:0]       count;
   logic [TS_W-1:0]       gray_q;
   logic [TS_W-1:0]       gray_d;
+  // jump announcement and link corrections (TS_LINK = 1)
+  logic                  jump_q;       // jump flag
+  logic                  apply_load;   // the announced load reaches the count this cycle
+  logic                  apply_step;   // the announced step reaches the count this cycle
+  logic                  pausing;      // a pause holds the count
+  logic                  link_wake;
+  logic                  pause_end;
+  logic                  corr_vld;
+  logic                  corr_fwd;
+  logic [OFS_W-1:0]      corr_amt;
+  logic [TS_W-1:0]       jval_q;       // announced load value, or the step amount
+  logic [HALF_W:0]       step_lo;      // low half of count + step + count_en, with carry
+  logic [HALF_W-1:0]     step_hi0;     // high half without and with the low carry
+  logic [HALF_W-1:0]     step_hi1;
 
   if (TS_W != 48) begin : g_param_check
     $error("idl_ts_gen: the timestamp is 48 bits");
+  end
+  if (TS_LINK > 1) begin : g_link_check
+    $error("idl_ts_gen: TS_LINK must be 0 or 1");
+  end
+  if (JUMP_LEAD != 4) begin : g_lead_check
+    $error("idl_ts_gen: the lead counter is built for JUMP_LEAD = 4");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -79,19 +124,22 @@ module idl_ts_gen (
   end
 
   always_comb begin
-    rdata_d = '0;
-    err_d   = 1'b0;
+    gen_rdata = '0;
+    gen_hit   = 1'b1;
     unique case (regs.addr)
-      OFS_CTRL:     rdata_d[CTRL_EN] = en_q;
-      OFS_VALUE_LO: rdata_d = count[LO_W-1:0];
-      OFS_VALUE_HI: rdata_d[HI_W-1:0] = value_hi_q;
-      OFS_LOAD_LO:  rdata_d = load_val_q[LO_W-1:0];
-      OFS_LOAD_HI:  rdata_d[HI_W-1:0] = load_val_q[TS_W-1:LO_W];
-      default:      err_d = 1'b1;
+      OFS_CTRL:     gen_rdata[CTRL_EN] = en_q;
+      OFS_VALUE_LO: gen_rdata = count[LO_W-1:0];
+      OFS_VALUE_HI: gen_rdata[HI_W-1:0] = value_hi_q;
+      OFS_LOAD_LO:  gen_rdata = load_val_q[LO_W-1:0];
+      OFS_LOAD_HI:  gen_rdata[HI_W-1:0] = load_val_q[TS_W-1:LO_W];
+      default:      gen_hit = 1'b0;
     endcase
   end
 
-  assign load_stb = wr_stb & (regs.addr == OFS_CTRL) & regs.wstrb[0] & regs.wdata[CTRL_LOAD];
+  assign err_d   = ~gen_hit & ~link_hit;
+  assign rdata_d = gen_hit ? gen_rdata : link_rdata;
+
+  assign load_wr = wr_stb & (regs.addr == OFS_CTRL) & regs.wstrb[0] & regs.wdata[CTRL_LOAD];
 
   always_comb begin
     load_val_d = load_val_q;
@@ -145,19 +193,158 @@ module idl_ts_gen (
   assign regs.err   = err_q;
 
   // ---------------------------------------------------------------------------------------
+  // Cross-die link and jump announcement
+  // ---------------------------------------------------------------------------------------
+  if (TS_LINK == 1) begin : g_link
+    logic                    load_pend_q;  // a LOAD waits for the guard
+    logic [TS_W-1:0]         load_pend_val_q;
+    logic                    step_pend_q;  // a step waits for the guard or a load
+    logic [OFS_W-1:0]        step_pend_amt_q;
+    logic [1:0]              lead_q;       // cycles until the announced change, 0: none
+    logic [JUMP_GUARD_W-1:0] guard_q;      // cycles until the next announcement may come
+    logic                    kind_load_q;  // the announced change is a load
+    logic                    idle;         // an announcement may be made this cycle
+    logic                    ann_load;
+    logic                    ann_step;
+    logic [OFS_W-1:0]        pause_q;      // counting cycles still to hold
+
+    idl_ts_link u_link (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reg_addr_i (regs.addr),
+      .reg_wr_i   (acc_stb & regs.we & link_hit & ~gen_hit),
+      .reg_wdata_i(regs.wdata),
+      .reg_wstrb_i(regs.wstrb),
+      .reg_hit_o  (link_hit),
+      .reg_rdata_o(link_rdata),
+      .wake_i     (link_wake),
+      .ts_i       (count),
+      .pause_end_o(pause_end),
+      .corr_vld_o (corr_vld),
+      .corr_fwd_o (corr_fwd),
+      .corr_amt_o (corr_amt),
+      .strobe_o   (link_strobe_o),
+      .data_o     (link_data_o),
+      .strobe_i   (link_strobe_i),
+      .data_i     (link_data_i),
+      .loss_tgl_o (lock_loss_o)
+    );
+
+    assign link_wake = wake_i;
+
+    // A load is announced at its write edge when no announcement is in its guard time, else
+    // at the guard's end; a step (never closer than a frame period to the next) likewise,
+    // after a pending load. A load write drops a pending step (its offset is stale).
+    assign idle     = (lead_q == '0) && (guard_q == '0);
+    assign ann_load = idle & (load_wr | load_pend_q);
+    assign ann_step = idle & ~load_wr & ~load_pend_q & (step_pend_q | (corr_vld & corr_fwd));
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        load_pend_q     <= 1'b0;
+        load_pend_val_q <= '0;
+        step_pend_q     <= 1'b0;
+        step_pend_amt_q <= '0;
+        lead_q          <= '0;
+        guard_q         <= '0;
+        kind_load_q     <= 1'b0;
+        jump_q          <= 1'b0;
+        jval_q          <= '0;
+      end else begin
+        if (load_wr) begin
+          load_pend_val_q <= load_val_q;
+        end
+        load_pend_q <= (load_wr | load_pend_q) & ~ann_load;
+        if (corr_vld && corr_fwd) begin
+          step_pend_amt_q <= corr_amt;
+        end
+        step_pend_q <= (step_pend_q | (corr_vld & corr_fwd)) & ~ann_step & ~load_wr;
+        if (ann_load || ann_step) begin
+          jump_q      <= ~jump_q;
+          lead_q      <= LEAD_W'(JUMP_LEAD - 1);
+          guard_q     <= JUMP_GUARD_W'(JUMP_GUARD - 1);
+          kind_load_q <= ann_load;
+          if (ann_load) begin
+            jval_q <= load_wr ? load_val_q : load_pend_val_q;
+          end else begin
+            jval_q <= TS_W'(step_pend_q ? step_pend_amt_q : corr_amt);
+          end
+        end else begin
+          if (lead_q != '0) begin
+            lead_q <= lead_q - LEAD_W'(1);
+          end
+          if (guard_q != '0) begin
+            guard_q <= guard_q - JUMP_GUARD_W'(1);
+          end
+        end
+      end
+    end
+
+    assign apply_load = (lead_q == LEAD_W'(1)) & kind_load_q;
+    assign apply_step = (lead_q == LEAD_W'(1)) & ~kind_load_q;
+
+    // Pause: holds the count for corr_amt counting cycles; ends early at pause_end or a load.
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        pause_q <= '0;
+      end else if (pause_end || load_wr) begin
+        pause_q <= '0;
+      end else if (corr_vld && !corr_fwd) begin
+        pause_q <= corr_amt;
+      end else if (pause_q != '0 && en_q && !stop_i) begin
+        pause_q <= pause_q - OFS_W'(1);
+      end
+    end
+
+    assign pausing = (pause_q != '0);
+  end else begin : g_no_link
+    // Release-1 generator: the load takes effect at the write edge, no flag, no link.
+    assign link_hit      = 1'b0;
+    assign link_rdata    = '0;
+    assign link_strobe_o = 1'b0;
+    assign link_data_o   = 1'b0;
+    assign lock_loss_o   = 1'b0;
+    assign apply_load    = load_wr;
+    assign apply_step    = 1'b0;
+    assign pausing       = 1'b0;
+    assign jump_q        = 1'b0;
+    assign jval_q        = load_val_q;
+    assign link_wake     = 1'b0;
+    assign pause_end     = 1'b0;
+    assign corr_vld      = 1'b0;
+    assign corr_fwd      = 1'b0;
+    assign corr_amt      = '0;
+
+    logic unused_link;
+    assign unused_link = ^{wake_i, link_strobe_i, link_data_i, link_wake, pause_end, corr_vld,
+                           corr_fwd, corr_amt};
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Counter
   // ---------------------------------------------------------------------------------------
-  assign count_en = en_q & ~stop_i;
+  assign count_en = en_q & ~stop_i & ~pausing;
   assign count    = {cnt_hi_q, cnt_lo_q};
+  assign load_stb = apply_load | apply_step;
+
+  // count + step + count_en in halves: the high half is chosen by the low half's carry.
+  assign step_lo  = {1'b0, cnt_lo_q} + {1'b0, jval_q[HALF_W-1:0]} + (HALF_W + 1)'(count_en);
+  assign step_hi0 = cnt_hi_q + jval_q[TS_W-1:HALF_W];
+  assign step_hi1 = cnt_hi_q + jval_q[TS_W-1:HALF_W] + HALF_W'(1);
 
   always_comb begin
     cnt_lo_d = cnt_lo_q;
     cnt_hi_d = cnt_hi_q;
     lo_max_d = lo_max_q;
     if (load_stb) begin
-      cnt_lo_d = load_val_q[HALF_W-1:0];
-      cnt_hi_d = load_val_q[TS_W-1:HALF_W];
-      lo_max_d = &load_val_q[HALF_W-1:0];
+      if (apply_load) begin
+        cnt_lo_d = jval_q[HALF_W-1:0];
+        cnt_hi_d = jval_q[TS_W-1:HALF_W];
+      end else begin
+        cnt_lo_d = step_lo[HALF_W-1:0];
+        cnt_hi_d = step_lo[HALF_W] ? step_hi1 : step_hi0;
+      end
+      lo_max_d = &cnt_lo_d;
     end else if (count_en) begin
       cnt_lo_d = cnt_lo_q + HALF_W'(1);
       cnt_hi_d = cnt_hi_q + HALF_W'(lo_max_q);
@@ -183,5 +370,6 @@ module idl_ts_gen (
 
   assign ts_o      = count;
   assign ts_gray_o = gray_q;
+  assign ts_jump_o = jump_q;
 
 endmodule

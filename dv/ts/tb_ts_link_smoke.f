@@ -1,0 +1,8 @@
+// tb_ts_link_smoke: designer's smoke bench of the timestamp link (not in tests.list)
+rtl/pkg/idl_pkg.sv
+-f rtl/common/common.f
+rtl/if/idl_reg_if.sv
+-f rtl/ts/ts.f
+-f dv/common/common_chk.f
+dv/assert/idl_ts_gen_chk.sv
+dv/ts/tb_ts_link_smoke.sv
