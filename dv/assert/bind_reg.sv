@@ -115,6 +115,7 @@ bind idl_id_regs idl_id_regs_chk u_idl_id_regs_chk (
   .err_tap_i       (err_tap_i),
   .err_dap_i       (err_dap_i),
   .err_msink_prot_i(err_msink_prot_i),
+  .err_tslock_i    (err_tslock_i),
   .irq_trigger_o   (irq_trigger_o),
   .irq_sink_o      (irq_sink_o),
   .irq_error_o     (irq_error_o),

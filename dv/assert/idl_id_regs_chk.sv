@@ -22,13 +22,14 @@ module idl_id_regs_chk
   input logic                   err_tap_i,
   input logic                   err_dap_i,
   input logic                   err_msink_prot_i,
+  input logic                   err_tslock_i,
   input logic                   irq_trigger_o,  // outputs
   input logic                   irq_sink_o,
   input logic                   irq_error_o,
   input logic [15:0]            bridge_timeout_o,
   input logic [2:0]             irq_status_q,   // internal registers
   input logic [2:0]             irq_enable_q,
-  input logic [4:0]             err_status_q,
+  input logic [5:0]             err_status_q,
   input logic [15:0]            tmo_q
 );
 
@@ -41,8 +42,9 @@ module idl_id_regs_chk
     endcase
   end
 
-  logic [4:0] err_in;  // {memory sink protocol, debug access, tap, memory sink, bridge}
-  assign err_in = {err_msink_prot_i, err_dap_i, err_tap_i, err_msink_i, err_bridge_i};
+  logic [5:0] err_in;  // {timestamp lock, memory sink protocol, debug access, tap, memory
+                       // sink, bridge}
+  assign err_in = {err_tslock_i, err_msink_prot_i, err_dap_i, err_tap_i, err_msink_i, err_bridge_i};
 
   // The formatter breaks property expressions apart; the properties are kept as written.
   // verilog_format: off

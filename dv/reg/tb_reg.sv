@@ -236,8 +236,9 @@ module tb_reg #(
     .err_bridge_i    (bridge_timeout_pulse | err_bridge_tb),
     .err_msink_i     (err_msink),
     .err_tap_i       (err_tap),
-    .err_dap_i       (1'b0),  // ERR_STATUS[4:3] are not exercised by this bench
+    .err_dap_i       (1'b0),  // ERR_STATUS[5:3] are not exercised by this bench
     .err_msink_prot_i(1'b0),
+    .err_tslock_i    (1'b0),
     .irq_trigger_o   (irq_trigger),
     .irq_sink_o      (irq_sink),
     .irq_error_o     (irq_error),

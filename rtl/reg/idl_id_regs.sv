@@ -36,6 +36,7 @@ module idl_id_regs
   input  logic             err_tap_i,         // tap protocol error: ERR_STATUS[2]
   input  logic             err_dap_i,         // debug-access error: ERR_STATUS[3]
   input  logic             err_msink_prot_i,  // memory sink protocol error: ERR_STATUS[4]
+  input  logic             err_tslock_i,      // timestamp link lock lost: ERR_STATUS[5]
   // interrupts, registered levels
   output logic             irq_trigger_o,     // IRQ_STATUS[0] & IRQ_ENABLE[0]
   output logic             irq_sink_o,        // IRQ_STATUS[1] & IRQ_ENABLE[1]
@@ -60,12 +61,13 @@ module idl_id_regs
   localparam int unsigned IRQ_TRIG = 0;
   localparam int unsigned IRQ_SINK = 1;
   localparam int unsigned IRQ_ERROR = 2;
-  localparam int unsigned NUM_ERR = 5;  // ERR_STATUS bits
+  localparam int unsigned NUM_ERR = 6;  // ERR_STATUS bits
   localparam int unsigned ERR_BRIDGE = 0;
   localparam int unsigned ERR_MSINK = 1;
   localparam int unsigned ERR_TAP = 2;
   localparam int unsigned ERR_DAP = 3;
   localparam int unsigned ERR_MSINK_PROT = 4;
+  localparam int unsigned ERR_TSLOCK = 5;
   localparam logic [REG_TMO_W-1:0] TMO_RESET = 16'd1024;
   localparam logic [REG_TMO_W-1:0] TMO_MIN = 16'd16;
 
@@ -185,6 +187,7 @@ module idl_id_regs
     err_status_d[ERR_TAP]    = err_status_d[ERR_TAP] | err_tap_i;
     err_status_d[ERR_DAP]    = err_status_d[ERR_DAP] | err_dap_i;
     err_status_d[ERR_MSINK_PROT] = err_status_d[ERR_MSINK_PROT] | err_msink_prot_i;
+    err_status_d[ERR_TSLOCK]     = err_status_d[ERR_TSLOCK] | err_tslock_i;
   end
 
   always_comb begin

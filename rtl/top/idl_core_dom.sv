@@ -76,6 +76,7 @@ module idl_core_dom
   input  logic                              trace_gclk_i,      // trace clock (root-gated)
   input  logic                              trace_rst_ni,      // trace synchronous reset
   input  logic [TS_W-1:0]                   ts_gray_i,         // Gray timestamp register
+  input  logic                              ts_jump_i,         // jump flag register
   input  logic                              flush_req_i,       // pulse: flush this source
   input  logic                              flush_sync_i,      // with SYNC (with the pulse)
   output logic                              flush_sync_busy_o, // SYNC flush in flight
@@ -130,6 +131,7 @@ module idl_core_dom
     .trace_clk_i      (trace_gclk_i),
     .trace_rst_ni     (trace_rst_ni),
     .ts_gray_i        (ts_gray_i),
+    .ts_jump_i        (ts_jump_i),
     .flush_req_i      (flush_req_i),
     .flush_sync_i     (flush_sync_i),
     .flush_sync_busy_o(flush_sync_busy_o),

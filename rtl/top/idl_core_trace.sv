@@ -34,6 +34,7 @@ module idl_core_trace
   input  logic                                  trace_clk_i,    // trace clock
   input  logic                                  trace_rst_ni,   // trace synchronous reset
   input  logic [TS_W-1:0]                       ts_gray_i,      // Gray timestamp register
+  input  logic                                  ts_jump_i,      // jump flag register
   input  logic                                  flush_req_i,    // pulse: flush this source
   input  logic                                  flush_sync_i,   // with SYNC (with the pulse)
   output logic                                  flush_sync_busy_o,  // SYNC flush in flight
@@ -69,6 +70,7 @@ module idl_core_trace
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .ts_gray_i(ts_gray_i),
+    .ts_jump_i(ts_jump_i),
     .ts_o     (ts)
   );
 

@@ -166,6 +166,8 @@ module idl_ctrl_dom
   input  logic [NTF-1:0]         treg_err_i,          // error, with the ack
   // trace domain: timestamp, flushes, idle and wake of the funnel and the sinks
   input  logic [TS_W-1:0]               ts_gray_i,           // Gray timestamp register
+  input  logic                          ts_jump_i,           // jump flag register
+  input  logic                          ts_lock_loss_i,      // toggle: lock lost (trace)
   output logic                          ts_stop_o,           // hold the timestamp
   output logic [NS-1:0]                 pwr_flush_req_o,     // flush input k with SYNC
   input  logic [NS-1:0]                 pwr_flush_done_i,    // that flush left the funnel
@@ -280,6 +282,7 @@ module idl_ctrl_dom
     .trace_rst_ni (trace_rst_ni),
     .trace_regs   (trace_regs),
     .sink_thresh_i(sink_thresh_i),
+    .ts_lock_loss_i(ts_lock_loss_i),
     .core_clk_i   (core_gclk),
     .core_rst_ni  (core_rst_ni),
     .core_regs    (core_regs)
@@ -362,6 +365,7 @@ module idl_ctrl_dom
     .clk_i    (sys_gclk),
     .rst_ni   (sys_rst_ni),
     .ts_gray_i(ts_gray_i),
+    .ts_jump_i(ts_jump_i),
     .ts_o     (sys_ts_o)
   );
 

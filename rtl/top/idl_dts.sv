@@ -288,6 +288,8 @@ module idl_dts
   logic [NS-1:0]                     src_flush_sync;    // flush SYNC flag per funnel input
   logic [NC-1:0]                     core_flush_busy;   // SYNC flush not yet in core i
   logic [TS_W-1:0]                   ts_gray;           // Gray timestamp, to every domain
+  logic                              ts_jump;           // jump flag beside the Gray code
+  logic                              ts_lock_loss;      // toggles: link lock lost (trace)
   // trace domain and the system domain
   logic [NTF-1:0]                    treg_req;          // frames 1, 2, 3, after the bridges
   logic [NTF-1:0]                    treg_we;
@@ -365,6 +367,7 @@ module idl_dts
       .trace_gclk_i     (trace_gclk),
       .trace_rst_ni     (trace_rst_n),
       .ts_gray_i        (ts_gray),
+      .ts_jump_i        (ts_jump),
       .flush_req_i      (src_flush_req[i]),
       .flush_sync_i     (src_flush_sync[i]),
       .flush_sync_busy_o(core_flush_busy[i]),
@@ -426,6 +429,8 @@ module idl_dts
     .treg_rdata_i      (treg_rdata),
     .treg_err_i        (treg_err),
     .ts_gray_i         (ts_gray),
+    .ts_jump_i         (ts_jump),
+    .ts_lock_loss_i    (ts_lock_loss),
     .ts_stop_o         (ts_stop),
     .pwr_flush_req_o   (pwr_flush_req),
     .pwr_flush_done_i  (pwr_flush_done),
@@ -458,7 +463,8 @@ module idl_dts
     .NUM_TAPS  (NUM_TAPS),
     .W         (W),
     .SINK_BYTES(SINK_BYTES),
-    .TP_MAX_W  (TP_MAX_W)
+    .TP_MAX_W  (TP_MAX_W),
+    .TS_LINK   (TS_LINK)
   ) u_trace_dom (
     .trace_rst_no      (trace_rst_n),
     .trace_gclk_i      (trace_gclk),
@@ -475,6 +481,8 @@ module idl_dts
     .treg_err_o        (treg_err),
     .ts_stop_i         (ts_stop),
     .ts_gray_o         (ts_gray),
+    .ts_jump_o         (ts_jump),
+    .ts_lock_loss_o    (ts_lock_loss),
     .src_valid_i       (src_valid),
     .src_ready_o       (src_ready),
     .src_data_i        (src_data),

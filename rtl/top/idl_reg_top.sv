@@ -61,6 +61,7 @@ module idl_reg_top
   input  logic                  trace_rst_ni,   // trace synchronous reset
   idl_reg_if.host               trace_regs[NUM_TRACE_FRAMES],  // AW = FRAME_OFS_W
   input  logic                  sink_thresh_i,  // sink fill at threshold (trace level)
+  input  logic                  ts_lock_loss_i, // toggles: timestamp lock lost (trace)
   // core domain frames 16 + i
   input  logic [NC-1:0]         core_clk_i,     // core clocks
   input  logic [NC-1:0]         core_rst_ni,    // core synchronous resets
@@ -104,6 +105,9 @@ module idl_reg_top
   logic [REG_TMO_W-1:0]                      bridge_timeout_cycles;
   logic                                  err_bridge;
   logic                                  sink_thresh_sys;          // system domain
+  logic                                  lock_loss_sys;            // the toggle, synchronized
+  logic                                  lock_loss_q;              // its previous value
+  logic                                  err_tslock;               // the toggle changed
 
   idl_apb_slave u_apb_slave (
     .clk_i    (clk_i),
@@ -247,6 +251,28 @@ module idl_reg_top
     .q_o   (sink_thresh_sys)
   );
 
+  // The lock-loss toggle: each change is one lock loss (at least a frame period apart, so no
+  // change is missed). ERR_STATUS[5] sets one system cycle after the change is synchronized.
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b0)
+  ) u_sync_lock_loss (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (ts_lock_loss_i),
+    .q_o   (lock_loss_sys)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lock_loss_q <= 1'b0;
+    end else begin
+      lock_loss_q <= lock_loss_sys;
+    end
+  end
+
+  assign err_tslock = lock_loss_sys ^ lock_loss_q;
+
   idl_id_regs #(
     .NUM_CORES      (NUM_CORES),
     .RETIRE_WIDTH   (RETIRE_WIDTH),
@@ -267,6 +293,7 @@ module idl_reg_top
     .err_tap_i       (err_tap_i),
     .err_dap_i       (err_dap_i),
     .err_msink_prot_i(err_msink_prot_i),
+    .err_tslock_i    (err_tslock),
     .irq_trigger_o   (irq_trigger_o),
     .irq_sink_o      (irq_sink_o),
     .irq_error_o     (irq_error_o),

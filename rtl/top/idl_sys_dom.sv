@@ -207,6 +207,8 @@ module idl_sys_dom
   input  logic [NTF-1:0][REG_DATA_W-1:0]      treg_rdata_i,     // read data, with the ack
   input  logic [NTF-1:0]                      treg_err_i,       // error, with the ack
   input  logic [TS_W-1:0]                     ts_gray_i,        // Gray timestamp register
+  input  logic                                ts_jump_i,        // jump flag register
+  input  logic                                ts_lock_loss_i,   // toggle: lock lost (trace)
   output logic                                ts_stop_o,        // hold the timestamp
   output logic [NS-1:0]                       pwr_flush_req_o,  // flush input k with SYNC
   input  logic [NS-1:0]                       pwr_flush_done_i, // that flush left the funnel
@@ -494,6 +496,8 @@ module idl_sys_dom
     .treg_rdata_i      (treg_rdata_i),
     .treg_err_i        (treg_err_i),
     .ts_gray_i         (ts_gray_i),
+    .ts_jump_i         (ts_jump_i),
+    .ts_lock_loss_i    (ts_lock_loss_i),
     .ts_stop_o         (ts_stop_o),
     .pwr_flush_req_o   (pwr_flush_req_o),
     .pwr_flush_done_i  (pwr_flush_done_i),

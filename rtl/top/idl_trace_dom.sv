@@ -3,12 +3,12 @@
 //   FIFO read side, the replicator, the on-chip sink (frame 3), and the dual-clock FIFO of
 //   the memory sink ({marker, word}, trace to system) with the crossings of the memory
 //   sink's capture level (idl_sync_2ff) and stop pulse (idl_sync_pulse). The frames arrive
-//   flat from their bridges (trace side). The parallel trace port (tp_clk) and the
-//   cross-die timestamp link are not built: outputs constant 0, inputs collected below.
+//   flat from their bridges (trace side). The generator carries the cross-die timestamp
+//   link (TS_LINK). The parallel trace port (tp_clk) is not built: outputs constant 0.
 // Clocks: trace_gclk_i for everything but the on-chip sink (sink_gclk_i, its idle gate)
 //   and the FIFO's read side and the stop pulse's source side (sys_gclk_i); the input
 //   clocks trace_clk_i and tp_clk_i (asynchronous to every clock) clock the reset
-//   synchronizers of this wrapper only.
+//   synchronizers of this wrapper, and trace_clk_i the register that finds the wake.
 // Latency: as in the units; the memory-sink FIFO as in idl_fifo_async.
 // Handshakes: treg_* are idl_reg_if devices (req held until the ack pulse), one per frame;
 //   src_* valid/ready per funnel input; msink_* valid/ready on the system clock.
@@ -20,6 +20,7 @@ module idl_trace_dom
   parameter int unsigned  W                = 64,                       // funnel word width
   parameter int unsigned  SINK_BYTES       = 32768,                    // on-chip sink bytes
   parameter int unsigned  TP_MAX_W         = 16,                       // trace port data pins
+  parameter int unsigned  TS_LINK          = 1,                        // cross-die link
   localparam int unsigned NS               = NUM_CORES + NUM_TAPS + 1,  // funnel inputs
   localparam int unsigned NB_W             = $clog2(W / 8) + 1,        // byte count width
   localparam int unsigned NUM_TRACE_FRAMES = 3                         // frames 1, 2, 3
@@ -41,7 +42,7 @@ module idl_trace_dom
   output logic                                       tp_ctl_rise_o,      // control, rising
   output logic                                       tp_ctl_fall_o,      // control, falling
   output logic                                       tp_clk_en_o,        // pad clock enable
-  // cross-die timestamp link, not built
+  // cross-die timestamp link (trace domain; the inputs are asynchronous)
   output logic                                       ts_link_strobe_o,   // leader strobe
   output logic                                       ts_link_data_o,     // leader data
   input  logic                                       ts_link_strobe_i,   // follower strobe
@@ -59,6 +60,8 @@ module idl_trace_dom
   // timestamp (trace domain)
   input  logic                                       ts_stop_i,          // hold the count
   output logic [TS_W-1:0]                            ts_gray_o,          // Gray register
+  output logic                                       ts_jump_o,          // jump flag register
+  output logic                                       ts_lock_loss_o,     // toggle: lock lost
   // funnel inputs (trace domain): cores, then taps, then the system source
   input  logic [NS-1:0]                              src_valid_i,        // word offered
   output logic [NS-1:0]                              src_ready_o,        // word taken
@@ -155,13 +158,40 @@ module idl_trace_dom
   end
 
   // ---- timestamp -----------------------------------------------------------------------
-  idl_ts_gen u_ts_gen (
-    .clk_i    (trace_gclk_i),
-    .rst_ni   (trace_rst_n),
-    .regs     (trace_regs[FRAME_TS-1]),
-    .stop_i   (ts_stop_i),
-    .ts_o     (ts),
-    .ts_gray_o(ts_gray_o)
+  // Wake of the subsystem for the link: ts_stop_i rises at the stop decision edge and the
+  // root gate closes at that edge, so no trace_gclk edge sees it high. A register of the free
+  // trace clock keeps its previous value; in the first trace_clk cycle after the exit (or
+  // deny) edge the stop is low and the register high, and the root gate, reopened at that
+  // edge, passes the edge at which the generator samples the wake: one cycle, exactly once.
+  logic ts_stop_q;  // ts_stop_i one trace_clk cycle later (free-running clock)
+  logic ts_wake;
+
+  always_ff @(posedge trace_clk_i) begin
+    if (!trace_rst_n) begin
+      ts_stop_q <= 1'b0;
+    end else begin
+      ts_stop_q <= ts_stop_i;
+    end
+  end
+
+  assign ts_wake = ts_stop_q & ~ts_stop_i;
+
+  idl_ts_gen #(
+    .TS_LINK(TS_LINK)
+  ) u_ts_gen (
+    .clk_i        (trace_gclk_i),
+    .rst_ni       (trace_rst_n),
+    .regs         (trace_regs[FRAME_TS-1]),
+    .stop_i       (ts_stop_i),
+    .wake_i       (ts_wake),
+    .ts_o         (ts),
+    .ts_gray_o    (ts_gray_o),
+    .ts_jump_o    (ts_jump_o),
+    .link_strobe_o(ts_link_strobe_o),
+    .link_data_o  (ts_link_data_o),
+    .link_strobe_i(ts_link_strobe_i),
+    .link_data_i  (ts_link_data_i),
+    .lock_loss_o  (ts_lock_loss_o)
   );
 
   // ---- funnel --------------------------------------------------------------------------
@@ -280,21 +310,16 @@ module idl_trace_dom
     .dst_pulse_o(msink_flush_trace)
   );
 
-  // ---- units not built: trace port and cross-die timestamp link ------------------------
+  // ---- unit not built: trace port ------------------------------------------------------
   assign tp_data_rise_o   = '0;
   assign tp_data_fall_o   = '0;
   assign tp_ctl_rise_o    = 1'b0;
   assign tp_ctl_fall_o    = 1'b0;
   assign tp_clk_en_o      = 1'b0;
-  assign ts_link_strobe_o = 1'b0;
-  assign ts_link_data_o   = 1'b0;
 
-  // The trace port's reset and the follower link inputs have no consumer until their
-  // units are built (doc/known_issues.rst).
+  // The trace port's reset has no consumer until its unit is built (doc/known_issues.rst).
   logic unused_tp;
-  logic unused_ts_link;
-  assign unused_tp      = tp_rst_n;
-  assign unused_ts_link = ^{ts_link_strobe_i, ts_link_data_i};
+  assign unused_tp = tp_rst_n;
 
   // The binary count has no consumer (every domain takes the Gray code); the FIFO's counts
   // and the stop pulse's busy flag are not needed (see above).
