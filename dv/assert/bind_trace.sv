@@ -1,5 +1,5 @@
-// bind_trace: binds the checkers of the packetizer, timestamp generator and funnel units to
-// every instance (bound by module name). Compilation-unit scope, no module: compile it after
+// bind_trace: binds the checkers of the packetizer, timestamp generator and link, and funnel
+// units to every instance (bound by module name). Compilation-unit scope, no module: compile it after
 // the RTL and the dv/assert/idl_*_chk.sv checkers it names.
 
 bind idl_pktz idl_pktz_chk #(
@@ -24,6 +24,22 @@ bind idl_pktz idl_pktz_chk #(
 );
 
 bind idl_ts_gen idl_ts_gen_chk u_idl_ts_gen_chk (.*);
+
+bind idl_ts_link idl_ts_link_chk u_idl_ts_link_chk (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .mode_q    (mode_q),
+  .state_q   (state_q),
+  .tx_act    (u_tx.act_q),
+  .tx_bit    (u_tx.bit_q),
+  .rx_in     (u_rx.in_q),
+  .rx_bit    (u_rx.bit_q),
+  .strobe_o  (strobe_o),
+  .data_o    (data_o),
+  .corr_vld_o(corr_vld_o),
+  .corr_fwd_o(corr_fwd_o),
+  .corr_amt_o(corr_amt_o)
+);
 
 bind idl_funnel_arb idl_funnel_arb_chk #(
   .NUM_CORES(NUM_CORES),

@@ -5,6 +5,7 @@ rtl/if/idl_reg_if.sv
 -f rtl/ts/ts.f
 -f dv/common/common_chk.f
 dv/assert/idl_ts_gen_chk.sv
+dv/assert/idl_ts_link_chk.sv
 dv/assert/idl_pktz_chk.sv
 dv/assert/idl_funnel_arb_chk.sv
 dv/assert/idl_funnel_fmt_chk.sv

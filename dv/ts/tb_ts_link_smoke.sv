@@ -39,20 +39,54 @@ module tb_ts_link_smoke;
   always @(lstb) wstb <= #(LINK_DLY) lstb;
   always @(ldat) wdat <= #(LINK_DLY + 300) ldat;
 
-  idl_ts_gen #(.TS_LINK(1)) u_lead (
-    .clk_i(lclk), .rst_ni(rst_n), .regs(lregs), .stop_i(1'b0), .wake_i(1'b0),
-    .ts_o(lts), .ts_gray_o(lgray), .ts_jump_o(ljump),
-    .link_strobe_o(lstb), .link_data_o(ldat), .link_strobe_i(1'b0), .link_data_i(1'b0),
-    .lock_loss_o(lloss));
-  idl_ts_gen #(.TS_LINK(1)) u_foll (
-    .clk_i(fclk), .rst_ni(rst_n), .regs(fregs), .stop_i(1'b0), .wake_i(1'b0),
-    .ts_o(fts), .ts_gray_o(fgray), .ts_jump_o(fjump),
-    .link_strobe_o(fstb), .link_data_o(fdat), .link_strobe_i(wstb), .link_data_i(wdat),
-    .lock_loss_o(floss));
-  idl_ts_sync u_lrx (.clk_i(rclk), .rst_ni(rst_n), .ts_gray_i(lgray), .ts_jump_i(ljump),
-    .ts_o(lrx));
-  idl_ts_sync u_frx (.clk_i(rclk), .rst_ni(rst_n), .ts_gray_i(fgray), .ts_jump_i(fjump),
-    .ts_o(frx));
+  idl_ts_gen #(
+    .TS_LINK(1)
+  ) u_lead (
+    .clk_i(lclk),
+    .rst_ni(rst_n),
+    .regs(lregs),
+    .stop_i(1'b0),
+    .wake_i(1'b0),
+    .ts_o(lts),
+    .ts_gray_o(lgray),
+    .ts_jump_o(ljump),
+    .link_strobe_o(lstb),
+    .link_data_o(ldat),
+    .link_strobe_i(1'b0),
+    .link_data_i(1'b0),
+    .lock_loss_o(lloss)
+  );
+  idl_ts_gen #(
+    .TS_LINK(1)
+  ) u_foll (
+    .clk_i(fclk),
+    .rst_ni(rst_n),
+    .regs(fregs),
+    .stop_i(1'b0),
+    .wake_i(1'b0),
+    .ts_o(fts),
+    .ts_gray_o(fgray),
+    .ts_jump_o(fjump),
+    .link_strobe_o(fstb),
+    .link_data_o(fdat),
+    .link_strobe_i(wstb),
+    .link_data_i(wdat),
+    .lock_loss_o(floss)
+  );
+  idl_ts_sync u_lrx (
+    .clk_i(rclk),
+    .rst_ni(rst_n),
+    .ts_gray_i(lgray),
+    .ts_jump_i(ljump),
+    .ts_o(lrx)
+  );
+  idl_ts_sync u_frx (
+    .clk_i(rclk),
+    .rst_ni(rst_n),
+    .ts_gray_i(fgray),
+    .ts_jump_i(fjump),
+    .ts_o(frx)
+  );
 
   int errors = 0;
   task automatic fail(string s);
@@ -64,13 +98,21 @@ module tb_ts_link_smoke;
                      input logic [31:0] wd, output logic [31:0] rd);
     if (lead) begin
       @(negedge lclk);
-      lregs.req = 1; lregs.we = we; lregs.addr = a; lregs.wdata = wd; lregs.wstrb = 4'hf;
+      lregs.req = 1;
+      lregs.we = we;
+      lregs.addr = a;
+      lregs.wdata = wd;
+      lregs.wstrb = 4'hf;
       do @(negedge lclk); while (!lregs.ack);
       rd = lregs.rdata;
       lregs.req = 0;
     end else begin
       @(negedge fclk);
-      fregs.req = 1; fregs.we = we; fregs.addr = a; fregs.wdata = wd; fregs.wstrb = 4'hf;
+      fregs.req = 1;
+      fregs.we = we;
+      fregs.addr = a;
+      fregs.wdata = wd;
+      fregs.wstrb = 4'hf;
       do @(negedge fclk); while (!fregs.ack);
       rd = fregs.rdata;
       fregs.req = 0;
@@ -117,7 +159,8 @@ module tb_ts_link_smoke;
     crc = CRC_INIT;
     for (int i = 0; i < 9; i++) for (int b = 7; b >= 0; b--) crc = crc_step(crc, s[i][b]);
     if (crc != 16'h29B1) fail($sformatf("CRC check value %h", crc));
-    lregs.req = 0; fregs.req = 0;
+    lregs.req = 0;
+    fregs.req = 0;
     repeat (4) @(posedge lclk);
     rst_n = 1;
     repeat (4) @(posedge lclk);

@@ -81,9 +81,11 @@ module idl_ts_link_tx
       act_d = 1'b1;
       bit_d = '0;
     end else if (act_q && bit_end) begin
-      bit_d = bit_q + BIT_IDX_W'(1);
       if (bit_q == LAST_BIT) begin
         act_d = 1'b0;
+        bit_d = '0;
+      end else begin
+        bit_d = bit_q + BIT_IDX_W'(1);
       end
     end
   end
