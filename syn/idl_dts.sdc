@@ -90,7 +90,7 @@ foreach c $core_clocks {
   idl_cross $c $core_period sys_clk $sys_period      ;# register bridge response
 }
 idl_cross sys_clk $sys_period trace_clk $trace_period  ;# register bridge request
-idl_cross trace_clk $trace_period sys_clk $sys_period  ;# bridge response, sink threshold
+idl_cross trace_clk $trace_period sys_clk $sys_period  ;# bridge response, sink threshold, lock loss
 idl_cross sys_clk $sys_period tck $tck_period          ;# debug-access response, ack
 idl_cross tck $tck_period sys_clk $sys_period          ;# debug-access request
 idl_cross tck $tck_period trace_clk $trace_period      ;# TAP activity, power-up request

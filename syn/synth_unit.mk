@@ -1,8 +1,8 @@
 # make synth-unit: synthesis and pre-placement timing of single units with the OpenROAD flow
 # on ASAP7 (doc/synthesis.rst, per-unit timing). Called by the top Makefile.
 #   UNIT=ite|funnel|pktz|fifo_async|sink_sram|fifo_funnel|sink_mem|trig|trig_cmp|axi_tracker|
-#        pmu|bte|ctm|runctl|pwr|jtag|ts_sync|sync_gray  units to run (default: all but the last
-#        three)
+#        pmu|bte|ctm|runctl|pwr|jtag|ts_sync|sync_gray|ts_gen  units to run (default: all but
+#        the last four)
 #   CONFIG=main|smallest  shipped configuration whose parameters are used (default main)
 #   SNAPSHOT=0            reuse the RTL copy in <SYN_BUILD>/src instead of copying rtl/ again
 #   SYN_BUILD=build/syn   build folder, the flow's work folder (default build/syn)
@@ -39,6 +39,8 @@ params_fifo_funnel = $(params_funnel)
 # The timestamp receiver has no parameter; the Gray synchronizer at the timestamp's width,
 # to compare with idl_ts_sync (both convert 48 bits in one stage).
 params_ts_sync   =
+# The timestamp generator with the cross-die link and its registers.
+params_ts_gen    = TS_LINK 1
 params_sync_gray = W 48
 # The trigger unit with all its slices, and one core-domain comparator slice alone.
 params_trig     = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
