@@ -238,10 +238,12 @@ Release-2 ports
 ---------------
 
 Added for the second release; no port of the first release changes meaning. Until their
-units are built the outputs are constant 0 and the inputs are ignored (:doc:`known_issues`).
+units are built the outputs are constant 0 and the inputs are ignored (:doc:`known_issues`);
+the cross-die timestamp link is built (:doc:`ts_link`): its outputs are 0 unless the die is
+programmed leader, and its inputs are used only when it is programmed follower.
 Tie them as the release-1 behaviour expects: ``tp_clk_i`` running or held, ``rt_mem_*_i`` 0,
-``ts_link_*_i`` 0, ``auth_dbgen_i`` and ``auth_niden_i`` 1, ``auth_required_i`` 0,
-``rng_valid_i`` 0 (``tb_dts`` does so).
+``ts_link_*_i`` 0 on a die that is never a follower, ``auth_dbgen_i`` and ``auth_niden_i`` 1,
+``auth_required_i`` 0, ``rng_valid_i`` 0 (``tb_dts`` does so).
 
 .. list-table::
    :header-rows: 1
@@ -369,9 +371,10 @@ the domain's input clock; its output goes to the crossing cells in the other wra
      - ``idl_trace_dom``
      - trace and ``tp_clk`` reset synchronizers, ``idl_ts_gen``, ``idl_funnel``, ``idl_repl``,
        ``idl_sink_sram``, the memory sink's dual-clock FIFO and the crossings of its capture
-       level and stop pulse; the trace-port and timestamp-link ports (tied off)
-     - ``trace_gclk``, ``sink_gclk``, ``sys_gclk`` (FIFO read side), ``trace_clk_i`` and
-       ``tp_clk_i`` (reset synchronizers)
+       level and stop pulse, the timestamp link (inside ``idl_ts_gen``) and the register that
+       finds the wake; the trace-port ports (tied off)
+     - ``trace_gclk``, ``sink_gclk``, ``sys_gclk`` (FIFO read side), ``trace_clk_i`` (reset
+       synchronizer, wake register) and ``tp_clk_i`` (reset synchronizer)
 
 ``idl_sys_dom`` groups the system-domain wrappers so that ``idl_dts`` stays a short list of
 domains; its four children are the layout units of the system domain.

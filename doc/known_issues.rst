@@ -8,14 +8,13 @@ Features not yet built
 ----------------------
 
 * Every unit of the first release is built and wired at the top level. Of the second
-  release only the shared definitions are in place: the parameters ``TP_MAX_W``, ``DTRACE``,
-  ``TS_LINK`` and ``AUTH`` of ``idl_dts`` (checked at elaboration, no other effect) and their
-  ports (:doc:`integration`, Release-2 ports).
+  release the cross-die timestamp link is built (``TS_LINK``, :doc:`ts_link`); of the others
+  only the shared definitions are in place: the parameters ``TP_MAX_W``, ``DTRACE`` and
+  ``AUTH`` of ``idl_dts`` (checked at elaboration, no other effect) and their ports
+  (:doc:`integration`, Release-2 ports).
 * Parallel trace port not built: ``tp_data_*_o``, ``tp_ctl_*_o`` and ``tp_clk_en_o`` are
   constant 0; ``tp_clk_i`` clocks only its reset synchronizer in ``idl_trace_dom``.
 * Data-address trace not built: ``rt_mem_*_i`` are ignored (collected in ``idl_core_dom``).
-* Cross-die timestamp link not built: ``ts_link_*_o`` are constant 0 and ``ts_link_*_i``
-  ignored (``idl_trace_dom``).
 * Authenticated debug unlock not built: the debug-access path is never locked whatever
   ``auth_required_i``, ``auth_dbgen_i`` and ``auth_niden_i`` (no halt or trace is blocked);
   ``rng_ready_o`` is constant 0 and ``auth_key_i`` is ignored (``idl_dbg_dom``).
@@ -74,8 +73,36 @@ Cross-trigger matrix and run control: limits by design
   its halted and resumed events merged; with the core protocol of :doc:`integration` (Run
   control) none is lost.
 
+Timestamp link: limits by design
+--------------------------------
+
+* A follower ahead of its leader catches up only by pausing, ``TSL_PERIOD - 576`` cycles per
+  frame (the pause ends at the next reference edge so that ``F`` is exact): 448 cycles per
+  frame at the smallest period, so a large negative offset takes many frames to lock.
+* The jump lead (4 trace cycles) protects only receivers whose clock period is at most about
+  two trace periods (about 210 MHz and faster: the core and system domains); a slower
+  ``idl_ts_sync`` could show one mixed value at a step or a load (:doc:`ts_link`).
+* A subsystem stop of the leader in the middle of a frame leaves its strobe and data where
+  they were until the wake; the follower ends that frame as bad (``TSL_CRC_ERR``) and, while
+  the leader stays stopped, counts missing frames and loses the lock with an error: a stopped
+  leader is a link failure to its followers.
+* The lock-loss toggle crosses into the system domain as a level; a trace-domain reset alone
+  (without the system domain's) while the toggle is 1 would set ``ERR_STATUS[5]`` once.
+* A load (``TS_CTRL.LOAD``) with ``TS_LINK`` = 1 takes effect 3 cycles after ``ack``, or up to
+  64 cycles later when a step was announced just before it.
+
 Checks not yet run
 ------------------
+
+* The two-die link bench of the test plan is not in the suite yet; the link was run only in
+  the designer's smoke bench ``dv/ts/tb_ts_link_smoke.sv`` (not in ``tests.list``, no
+  metastability, one seed): equal counts on one clock give ``TSL_OFFSET`` 0 and lock on the
+  second frame; a 200 ppm slow follower with 7.3 ns of wire delay locks and stays within 1
+  cycle of the leader; loss of lock by offset and by missing frames, with the checkers of
+  ``dv/assert/idl_ts_gen_chk.sv`` and ``dv/assert/idl_ts_link_chk.sv`` bound.
+* ``tb_ts`` (the ``ts_*`` tests) runs the generator with ``TS_LINK`` = 0 (its default), the
+  release-1 load timing it checks; the receivers' jump hold and the link configuration's
+  delayed load are not in those tests.
 
 * The mutant campaign and ``make pnr``: no make targets yet; neither was run. ``make formal``
   proves seven small control blocks only

@@ -165,7 +165,10 @@ Frame 0: ID and discovery
        set it), [3] debug-access error (a debug-access operation ended with PSLVERR or was
        refused: the events that set frame 9 ``DAP_ERR``, :doc:`jtag`), [4] memory sink
        protocol error (the first write response of a capture with no burst outstanding or
-       with a ``BID`` other than the sink's ``AWID``, :doc:`sink_mem`, Errors); [31:5] 0.
+       with a ``BID`` other than the sink's ``AWID``, :doc:`sink_mem`, Errors), [5] timestamp
+       lock lost (frame 1 ``TSL_STATUS.LOSS`` set by a loss of lock, :doc:`ts_link`, Lock; it
+       crosses from the trace domain as a toggle through a two-flop synchronizer and sets one
+       system cycle after the synchronized change; never set with ``TS_LINK`` = 0); [31:6] 0.
        Every bit is W1C and is set in the cycle after its event (frame 0 registers the
        event's pulse); ``IRQ_STATUS[2]`` is set in every cycle any bit is set, so software
        clears ``ERR_STATUS`` before ``IRQ_STATUS[2]``
@@ -188,7 +191,8 @@ Frame 1: timestamp generator (trace domain)
      - ``TS_CTRL``
      - RW
      - [0] EN: count trace-clock cycles (reset 1); [1] LOAD: write 1 loads ``TS_LOAD``
-       (reads 0)
+       (reads 0); with ``TS_LINK`` = 1 the load is announced to the receivers and takes
+       effect 3 cycles after ``ack`` (:doc:`ts_link`, Forward steps and the receivers)
    * - 0x004
      - ``TS_VALUE_LO``
      - RO
@@ -205,6 +209,50 @@ Frame 1: timestamp generator (trace domain)
      - ``TS_LOAD_HI``
      - RW
      - [15:0] load value [47:32]
+   * - 0x020
+     - ``TSL_CTRL``
+     - RW
+     - [1:0] MODE: 0 off, 1 leader, 2 follower, 3 reserved (off); reset 0; writing a new value
+       restarts the link (:doc:`ts_link`)
+   * - 0x024
+     - ``TSL_PERIOD``
+     - RW
+     - [23:0] leader frame period in trace cycles (reset 8,192; below 1,024 acts as 1,024);
+       the follower's missing-frame limit is this period plus a quarter
+   * - 0x028
+     - ``TSL_LATENCY``
+     - RW
+     - [15:0] follower: wire delay to compensate, trace cycles (reset 0)
+   * - 0x02C
+     - ``TSL_LOCK``
+     - RW
+     - [7:0] TOL (reset 2), [15:8] LOSS_TOL (reset 8), [19:16] LOST_MAX (reset 2, 0 acts as
+       1)
+   * - 0x030
+     - ``TSL_STATUS``
+     - RO / W1C
+     - [1:0] STATE (0 off, 1 search, 2 acquire, 3 locked); [4] LOCKED; [8] LOSS, W1C (sets
+       frame 0 ``ERR_STATUS[5]``); [11:10] REASON of the last return to search: 0 none, 1
+       missing frames, 2 offset above LOSS_TOL, 3 wake
+   * - 0x034
+     - ``TSL_OFFSET``
+     - RO
+     - last good frame's offset ``D``, two's complement, clamped to -2^31 .. 2^31 - 1
+   * - 0x038
+     - ``TSL_CRC_ERR``
+     - RO / W1C
+     - [15:0] bad frames, saturating; a write of any value clears
+   * - 0x03C
+     - ``TSL_LOST``
+     - RO / W1C
+     - [15:0] missing frames, saturating; a write of any value clears
+   * - 0x040
+     - ``TSL_GOOD``
+     - RO
+     - [31:0] good frames since the last MODE change, wrapping
+
+The ``TSL_*`` registers exist with ``TS_LINK`` = 1; with ``TS_LINK`` = 0 their offsets answer
+``err`` like every unmapped offset.
 
 Frame 2: funnel (trace domain)
 ------------------------------

@@ -27,12 +27,26 @@ Generator: ``idl_ts_gen``
    * - ``stop_i``
      - in
      - subsystem idle: hold the count
+   * - ``wake_i``
+     - in
+     - one cycle at the subsystem's wake (from ``idl_trace_dom``); restarts the link
    * - ``ts_o[47:0]``
      - out
      - binary count (the count register)
    * - ``ts_gray_o[47:0]``
      - out
-     - register holding the Gray code of the count; the only signal that leaves the domain
+     - register holding the Gray code of the count; with ``ts_jump_o`` the only signals that
+       leave the domain
+   * - ``ts_jump_o``
+     - out
+     - jump flag register: toggles four cycles before a load or forward step reaches
+       ``ts_gray_o`` (``TS_LINK`` = 1, :doc:`ts_link`); constant 0 with ``TS_LINK`` = 0
+   * - ``link_*``, ``lock_loss_o``
+     - in/out
+     - the cross-die link pins and the lock-loss toggle to frame 0 (:doc:`ts_link`)
+
+Parameter ``TS_LINK`` (0 or 1, default 0; ``idl_dts`` passes its own, 1 in both shipped
+configurations) adds the link, its registers and the jump announcement.
 
 The count advances by one per trace cycle while ``TS_CTRL.EN`` is set (reset value 1) and
 ``stop_i`` is low, and holds otherwise. It is built as two 24-bit halves: the high half
@@ -63,14 +77,19 @@ Receiver: ``idl_ts_sync``
    * - ``ts_gray_i[47:0]``
      - in
      - ``ts_gray_o`` of the generator, asynchronous to ``clk_i``
+   * - ``ts_jump_i``
+     - in
+     - ``ts_jump_o`` of the generator, asynchronous to ``clk_i``
    * - ``ts_o[47:0]``
      - out
      - binary timestamp, registered
 
-The Gray code passes through ``idl_sync_2ff`` (48 bits, two flops), then a Gray-to-binary
-conversion (bit ``i`` is the XOR of Gray bits ``i`` and above: an XOR tree of depth
-``log2(48)``, about six gate levels) into one register. That meets the 2.22 ns core clock with
-a wide margin, so the conversion needs no further stage.
+The Gray code and the jump flag pass through ``idl_sync_2ff`` (49 bits, two flops), then a
+Gray-to-binary conversion (bit ``i`` is the XOR of Gray bits ``i`` and above: an XOR tree of
+depth ``log2(48)``, about six gate levels) into one register. That meets the 2.22 ns core
+clock with a wide margin, so the conversion needs no further stage. In the cycle in which the
+synchronized flag changes and the 15 after it the register holds (``TS_JUMP_HOLD`` = 16,
+:doc:`ts_link`).
 
 Why every sample is valid
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -111,11 +130,14 @@ it held at the stop, and stopped time is not counted: timestamps compare packets
 sources exactly, but the time base does not measure the length of an idle period. The
 encoders send a SYNC packet after wake, which carries all six timestamp bytes.
 
-A load changes many bits at once: in the destination cycles around a load, a receiver may
-sample a mix of the old and new value, so one packet may carry a wrong timestamp. Load the
-generator only while the encoders are disabled (or accept that one packet). Later packets
-are exact: the packetizer encodes any jump of the timestamp exactly (:doc:`pktz`), so no
-other action is needed after a load.
+A load changes many bits at once. With ``TS_LINK`` = 1 it is announced by the jump flag
+and every receiver holds its output for 16 of its cycles across the change, so it shows the
+old value, then the new one (:doc:`ts_link`, Forward steps and the receivers; the load takes
+effect 3 cycles after ``ack``). With ``TS_LINK`` = 0 there is no announcement: in the
+destination cycles around a load a receiver may sample a mix of the old and new value, so
+one packet may carry a wrong timestamp; load that generator only while the encoders are
+disabled (or accept that one packet). Later packets are exact: the packetizer encodes any
+jump of the timestamp exactly (:doc:`pktz`), so no other action is needed after a load.
 
 Assertions
 ----------
@@ -123,7 +145,11 @@ Assertions
 ``dv/assert/idl_ts_gen_chk.sv`` checks that the Gray register changes at most one bit per
 cycle except after a load, that it is the Gray code of the previous count, that the count
 advances by one on every counting cycle and holds otherwise, and that an access is performed
-once per ``req``. ``idl_sync_2ff`` carries its own checker in ``dv/assert``.
+once per ``req``; with the link, that the count never moves backward except at a load, that
+a forward step adds the announced amount, and that the jump flag toggles at most once in 64
+cycles. ``dv/assert/idl_ts_link_chk.sv`` checks the link (lock state against the mode, frame
+bit counters, quiet outputs between frames, corrections only as follower).
+``idl_sync_2ff`` carries its own checker in ``dv/assert``.
 
 What was run
 ------------

@@ -240,6 +240,119 @@ Added to the timestamp generator's frame (trace domain, :doc:`registers`):
 Frame 0 ``ERR_STATUS`` gains a timestamp-lock bit (:doc:`registers`), set when ``TSL_STATUS.LOSS``
 is set; it feeds the error interrupt like the other error bits.
 
+Without the link
+----------------
+
+With ``TS_LINK`` = 0 the generator is that of :doc:`timestamp` alone: the offsets 0x020 to
+0x040 of frame 1 answer ``err`` like any unmapped offset (writes change nothing, reads return
+0 with ``err``); ``ts_link_strobe_o`` and ``ts_link_data_o`` are constant 0 and
+``ts_link_*_i`` are ignored; the jump flag is constant 0, so no receiver ever holds; a
+``TS_CTRL.LOAD`` takes effect at the edge that raises ``ack``; ``ERR_STATUS[5]`` is never set.
+
+Microarchitecture
+-----------------
+
+Units: ``idl_ts_link_pkg`` (constants, register map, states, the serial CRC step);
+``idl_ts_link`` (the link registers, the lock state machine, the counts and the missing-frame
+timer) with ``idl_ts_link_tx`` (leader), ``idl_ts_link_rx`` (follower) and
+``idl_ts_link_ofs`` (offset), instantiated in ``idl_ts_gen`` when ``TS_LINK`` = 1; the jump
+announcement, the forward step and the pause are in ``idl_ts_gen``; the hold in
+``idl_ts_sync``; the wake in ``idl_trace_dom``. Cycles below are trace cycles of the die
+concerned, each named by the clock edge that starts it; "edge E" is the register update at
+the end of the cycle before.
+
+**Restart.** A write of ``TSL_CTRL`` whose byte 0 changes ``MODE`` restarts the link at the
+edge that raises ``ack`` (a write of the same value does nothing). A wake restarts it at the
+first trace edge after the exit (or deny) edge: ``ts_stop`` never reaches a register of the
+gated clock high (the root gate closes at the edge at which it rises), so ``idl_trace_dom``
+keeps it in a register of the free-running trace clock and gives the generator
+``wake = stop_q & !stop``, high for exactly the one cycle after the exit edge, the first cycle
+the reopened gate passes. ``idl_pwr`` is unchanged.
+
+**Leader timing.** After a restart at edge R the period counter reads 0 in cycle R and counts
+up; in the cycle in which it reads ``P - 1`` (``P = max(TSL_PERIOD, 1024)``, registered one
+cycle after a write) the frame's bit counters start, and the output registers show bit *b*'s
+data from cycle ``R + P + 1 + 8b`` and its strobe from cycle ``R + P + 5 + 8b``. The reference
+edge is therefore cycle ``R + P + 5``, ``COUNT`` is ``ts_o`` in that cycle, and the following
+reference edges are ``P`` cycles apart. A restart, or a ``MODE`` other than leader, drops a
+frame in progress; both outputs are 0 from the next cycle.
+
+**Reference-edge latch and TSL_RX_LAT.** Each link input passes through its own flop pair of
+one ``idl_sync_2ff`` (2 bits); the edge register holds the synchronized strobe's previous
+value, and ``rise`` is registered: ``rise`` is 1 in the cycle after the one in which the
+synchronized strobe is first 1. The data bit is registered beside it (the synchronized data in
+that same cycle). ``F`` is the follower's ``ts_o`` in the cycle in which ``rise`` is 1 for
+bit 0. If the leader's strobe register rises at edge L and the follower's clock edges
+coincide with the leader's with no wire delay, ``rise`` is 1 in cycle L + 3: ``TSL_RX_LAT`` =
+3 exactly, so two dies with equal counts, one clock and no wire delay read
+``TSL_OFFSET`` = 0 (``TSL_LATENCY`` 0). A wire delay of *n* whole cycles adds *n* to the
+latch cycle (the offset reads ``TSL_LATENCY - n``); a delay that is not a whole number of
+cycles, or asynchronous clocks, moves it by the sampling phase (0 or 1 cycle) and, with
+metastability, one more.
+
+**Framing.** An idle counter counts the cycles since the last ``rise`` (0 in the cycle after
+it, saturating at 16). A ``rise`` with the counter at 16 (at least 16 cycles without ``rise``
+before it; after a restart the counter starts at 0) starts a frame; bits 1 to 71 are taken at
+the following ``rise`` cycles. A frame in progress ends as bad in the cycle after the idle
+counter reads 15 without a ``rise`` (no ``rise`` for 16 cycles). The marker and the CRC are
+checked in the cycle after the 72nd ``rise``; the good or bad pulse follows one cycle later
+(``TSL_CRC_ERR`` and ``TSL_GOOD`` count at that edge). The CRC is computed serially, one
+step per ``COUNT`` bit, on both sides.
+
+**Offset.** Five register stages after the good pulse, each at most one 24-bit add: (1) the
+halves of ``COUNT + ~F + 1``, the low one with its carry; (2) the low half plus
+``TSL_RX_LAT + TSL_LATENCY``, the high half plus the low carry; (3) the high half plus the
+second low carry: the 48-bit ``D``; (4) the clamp (in range when bits 47 to 31 are equal);
+(5) the magnitude (a 32-bit negate; ``2^31`` for ``-2^31``). The result is valid in the fifth
+cycle after the good pulse (the seventh after the 72nd ``rise``); in that cycle the correction
+is handed to the generator, and ``TSL_OFFSET``, ``STATE``, ``REASON`` and ``LOSS`` take their
+new values at the edge that ends it.
+
+**Correction.** ``D > 0``: the step is announced: the jump flag toggles at that edge, and
+three cycles later the count takes ``count + D + count_en`` (so ``count + 1 + D`` while
+counting): the low half is a 24-bit add with carry, the high half is chosen between
+``hi + D_hi`` and ``hi + D_hi + 1`` by that carry (two 24-bit adds side by side, no 48-bit
+carry chain). ``D < 0``: a pause counter takes ``-D`` and holds the count while it is not 0,
+decrementing on every cycle with ``TS_CTRL.EN`` set; it is cleared at the next ``F`` latch
+(the start of the next frame, good or bad), at a restart, out of follower mode, and by a
+``TS_CTRL.LOAD`` write. A pause that is cut short by a bad frame leaves the remainder to the
+next good frame; a follower far ahead of the leader therefore gains ``P - 576`` cycles per
+frame (448 at ``P`` = 1,024).
+
+**Jump announcement.** One announcement engine serves loads and steps: a lead counter (3, 2,
+1: the count changes at the edge that ends the cycle with 1, the Gray register one cycle
+later, four cycles after the flag) and a guard counter (63 down to 0); an announcement is
+made only when both are 0, so two toggles are at least 64 cycles apart. A ``LOAD`` write is
+announced at the edge that raises ``ack`` when the guard is idle, else it waits (a load has
+priority over a step); the value loaded is ``TS_LOAD`` as it stood in the write's cycle. A
+step waits likewise; a ``LOAD`` write drops a pending step.
+
+**Receiver hold.** ``idl_ts_sync`` synchronizes the flag as bit 48 of its ``idl_sync_2ff``.
+In the cycle in which the synchronized flag differs from its value in the previous cycle, and
+in the 15 cycles after it, ``ts_o`` keeps its value (16 cycles); then it takes samples again.
+
+**Lock and missing frames.** The state changes at the correction edge: ``SEARCH`` to
+``ACQUIRE``; ``ACQUIRE`` to ``LOCKED`` when ``|D| <= TOL``; ``LOCKED`` to ``SEARCH`` with
+``REASON`` 2 when ``|D| > LOSS_TOL``. A cycle counter restarts at every ``F`` latch; at a good
+pulse the missing-frame timer takes its value (the cycles since that frame's reference edge).
+In ``ACQUIRE`` and ``LOCKED`` a missing frame is declared in the first cycle in which the
+timer is at least ``P + P/4`` and no frame is in progress or being checked; the timer then
+restarts at 1 (so the next one is ``P + P/4`` later), ``TSL_LOST`` counts, and a consecutive
+count (cleared by a good pulse) that reaches ``max(LOST_MAX, 1)`` in ``LOCKED`` returns to
+``SEARCH`` with ``REASON`` 1. Each loss (not a wake) sets ``LOSS`` and toggles a level that
+crosses into the system domain through ``idl_sync_2ff``; frame 0 sets ``ERR_STATUS[5]`` in the
+cycle after the synchronized change. A restart into follower mode gives ``SEARCH`` with
+``REASON`` 0; a wake ``SEARCH`` with ``REASON`` 3; leaving follower mode ``OFF`` (``REASON``
+kept). ``TSL_GOOD`` clears at a ``MODE`` change; a write of any value (any byte strobes) to
+``TSL_CRC_ERR`` or ``TSL_LOST`` clears it (an event in that cycle counts 1); ``LOSS`` clears by
+writing 1 to bit 8 (byte 1 strobed), a loss in the same cycle wins.
+
+**Timing.** Every adder in the link and the step is at most 24 bits wide (the pause counter
+and the magnitude negate 32 bits, about 1.1 ns at the ASAP7 slow corner against the 2.5 ns
+trace period); the counter's next-state logic adds one 24-bit add, the carry-select multiplexer
+and the all-ones flag of the low half. No synthesis of the generator with the link has been
+run (:doc:`known_issues`).
+
 Verification
 ------------
 
@@ -250,3 +363,20 @@ modelled leader. The scoreboard checks that the timestamps of every source on bo
 monotonic, that the follower locks within the frames stated above, that injected CRC errors
 are counted and do not correct, and the accuracy bound above (a ``FIGURE`` that fails on a
 miss).
+
+What was run
+------------
+
+The designer's smoke bench ``dv/ts/tb_ts_link_smoke.sv`` (not in ``tests.list``; one seed,
+no metastability; the tests of record are the test plan's) ran a leader and a follower
+generator with an ``idl_ts_sync`` each at 450 MHz and the checkers of
+``dv/assert/idl_ts_gen_chk.sv`` and ``dv/assert/idl_ts_link_chk.sv`` bound: on one clock
+with no wire delay and equal counts the first ``TSL_OFFSET`` read 0 and the follower was
+``LOCKED`` after two frames; with its clock 200 ppm slow, 7.3 ns of wire delay and
+``TSL_LATENCY`` 3, loaded far behind, it lost the lock (``REASON`` 2), stepped, relocked and
+stayed within 1 cycle of the leader over 20 frames; loaded 300 ahead, it lost the lock, paused
+and relocked within 1 cycle; with the leader off it counted missing frames and returned to
+``SEARCH`` with ``REASON`` 1. The receivers never decreased except across the loads. It also
+checked the CRC check value 0x29B1 of ``123456789``. The ``ts_*`` tests (``tb_ts``, generator
+with ``TS_LINK`` = 0) pass.
+

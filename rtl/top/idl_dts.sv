@@ -5,9 +5,9 @@
 //   idl_tap_dom, the control plane idl_ctrl_dom with the register top, trigger unit,
 //   cross-trigger hub, power controller and system source, the memory sink idl_msink_dom,
 //   the debug access idl_dbg_dom in TCK); idl_trace_dom (trace and trace-port reset
-//   synchronizers, timestamp generator, funnel, replicator, on-chip sink, the memory sink's
-//   dual-clock FIFO). The release-2 units are not built: their ports are tied off inside
-//   the wrapper where each will sit (outputs 0, inputs unused).
+//   synchronizers, timestamp generator with the cross-die link, funnel, replicator, on-chip
+//   sink, the memory sink's dual-clock FIFO). The other release-2 units are not built: their
+//   ports are tied off inside the wrapper where each will sit (outputs 0, inputs unused).
 // Clocks: idl_pwr (in idl_ctrl_dom) gates every domain's root clock; core_gclk, sys_gclk,
 //   trace_gclk and sink_gclk are its outputs. Every crossing is in a common cell.
 // Reset: one idl_rst_sync per clock (test-mode bypass), 2 cycles of its clock to leave.

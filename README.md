@@ -55,7 +55,8 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
   (`doc/sys_src.rst`).
 - Packetizer `idl_pktz` with the changed-bytes timestamp field, one per source; 48-bit
   timestamp generator `idl_ts_gen` with Gray-coded receivers `idl_ts_sync` in every source
-  domain (`doc/pktz.rst`, `doc/timestamp.rst`).
+  domain (`doc/pktz.rst`, `doc/timestamp.rst`); the cross-die timestamp link (leader or
+  follower, `TS_LINK`, `doc/ts_link.rst`), run so far only in a designer's smoke bench.
 - Funnel `idl_funnel`: nine inputs in main (three in smallest), two-level weighted round robin
   with deficit, source-ID chunks, alignment sync frames, padding, backpressure, flush per
   source or all (`doc/funnel.rst`).
