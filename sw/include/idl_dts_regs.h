@@ -144,6 +144,8 @@
 #define IDL_ERR_STATUS_DAP_MASK              0x00000008u
 #define IDL_ERR_STATUS_MSINK_PROTOCOL_SHIFT  4u      /* stray or wrong-ID write response */
 #define IDL_ERR_STATUS_MSINK_PROTOCOL_MASK   0x00000010u
+#define IDL_ERR_STATUS_TS_LOCK_SHIFT         5u      /* timestamp link lock lost */
+#define IDL_ERR_STATUS_TS_LOCK_MASK          0x00000020u
 
 #define IDL_BRIDGE_TIMEOUT    0x02Cu   /* RW */
 #define IDL_BRIDGE_TIMEOUT_CYCLES_SHIFT 0u      /* system cycles (reset 1024, minimum 16) */
@@ -166,6 +168,42 @@
 #define IDL_TS_LOAD_HI        0x010u   /* RW: [15:0] load value [47:32] */
 #define IDL_TS_LOAD_HI_VALUE_SHIFT      0u
 #define IDL_TS_LOAD_HI_VALUE_MASK       0x0000FFFFu
+
+/* Cross-die timestamp link (TS_LINK = 1; with TS_LINK = 0 these offsets answer err) */
+#define IDL_TSL_CTRL          0x020u   /* RW */
+#define IDL_TSL_CTRL_MODE_SHIFT         0u      /* 0 off, 1 leader, 2 follower, 3 off */
+#define IDL_TSL_CTRL_MODE_MASK          0x00000003u
+#define IDL_TSL_MODE_OFF                0u
+#define IDL_TSL_MODE_LEADER             1u
+#define IDL_TSL_MODE_FOLLOWER           2u
+#define IDL_TSL_PERIOD        0x024u   /* RW: frame period, trace cycles (reset 8192, min 1024) */
+#define IDL_TSL_PERIOD_CYCLES_SHIFT     0u
+#define IDL_TSL_PERIOD_CYCLES_MASK      0x00FFFFFFu
+#define IDL_TSL_LATENCY       0x028u   /* RW: follower wire delay, trace cycles (reset 0) */
+#define IDL_TSL_LATENCY_CYCLES_SHIFT    0u
+#define IDL_TSL_LATENCY_CYCLES_MASK     0x0000FFFFu
+#define IDL_TSL_LOCK          0x02Cu   /* RW */
+#define IDL_TSL_LOCK_TOL_SHIFT          0u      /* lock tolerance (reset 2) */
+#define IDL_TSL_LOCK_TOL_MASK           0x000000FFu
+#define IDL_TSL_LOCK_LOSS_TOL_SHIFT     8u      /* loss tolerance (reset 8) */
+#define IDL_TSL_LOCK_LOSS_TOL_MASK      0x0000FF00u
+#define IDL_TSL_LOCK_LOST_MAX_SHIFT     16u     /* missing frames that lose the lock (reset 2) */
+#define IDL_TSL_LOCK_LOST_MAX_MASK      0x000F0000u
+#define IDL_TSL_STATUS        0x030u   /* RO, LOSS W1C */
+#define IDL_TSL_STATUS_STATE_SHIFT      0u      /* 0 off, 1 search, 2 acquire, 3 locked */
+#define IDL_TSL_STATUS_STATE_MASK       0x00000003u
+#define IDL_TSL_STATUS_LOCKED_SHIFT     4u
+#define IDL_TSL_STATUS_LOCKED_MASK      0x00000010u
+#define IDL_TSL_STATUS_LOSS_SHIFT       8u      /* W1C: lock was lost */
+#define IDL_TSL_STATUS_LOSS_MASK        0x00000100u
+#define IDL_TSL_STATUS_REASON_SHIFT     10u     /* 0 none, 1 missing, 2 offset, 3 wake */
+#define IDL_TSL_STATUS_REASON_MASK      0x00000C00u
+#define IDL_TSL_OFFSET        0x034u   /* RO: last good frame's offset, signed, clamped */
+#define IDL_TSL_CRC_ERR       0x038u   /* RO, a write clears: [15:0] bad frames, saturating */
+#define IDL_TSL_CRC_ERR_COUNT_MASK      0x0000FFFFu
+#define IDL_TSL_LOST          0x03Cu   /* RO, a write clears: [15:0] missing frames */
+#define IDL_TSL_LOST_COUNT_MASK         0x0000FFFFu
+#define IDL_TSL_GOOD          0x040u   /* RO: good frames since the last MODE change */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 2: funnel (trace domain)
