@@ -133,6 +133,9 @@ Checks not yet run
   top with the smallest configuration's parameters, with ``hierarchy -check``, ``proc``,
   ``flatten`` and ``check -assert`` clean. No flow configuration synthesizes a wrapper as a
   unit yet; ``syn/idl_sink_mem_flat.sv`` now repeats much of ``idl_msink_dom``.
+* The timestamp generator with the link was synthesized as a unit only (``make synth-unit
+  UNIT=ts_gen``, pre-placement, :doc:`ts_link`, Microarchitecture); ``make synth`` of
+  ``idl_dts`` was not run with it.
 * ``syn/idl_dts.sdc`` with the release-2 ports was read by OpenSTA only on a netlist of
   ``idl_dts``'s ports (every port gets a delay or is a clock; no path timed).
 * CI time: the ten-minute aim is not met. ``.ci/run`` on a clean clone of main with an empty

@@ -350,8 +350,13 @@ writing 1 to bit 8 (byte 1 strobed), a loss in the same cycle wins.
 **Timing.** Every adder in the link and the step is at most 24 bits wide (the pause counter
 and the magnitude negate 32 bits, about 1.1 ns at the ASAP7 slow corner against the 2.5 ns
 trace period); the counter's next-state logic adds one 24-bit add, the carry-select multiplexer
-and the all-ones flag of the low half. No synthesis of the generator with the link has been
-run (:doc:`known_issues`).
+and the all-ones flag of the low half. ``make synth-unit UNIT=ts_gen`` (the generator with
+the link and its registers behind ``syn/idl_ts_gen_flat.sv``, main configuration, 400 MHz,
+30 % of the period at each port, ASAP7) gives 7,499 cells and 1,043.9 um^2 after synthesis;
+worst setup slack at the slow corner 1,005 ps (from the ``stop_i`` input to the counter's
+all-ones flag), 1,536 ps from register to register (the magnitude negate of the offset
+pipeline), no hold violation; the floorplan step's figures are the same (no repair needed).
+Pre-placement timing only: no placement or routing was run.
 
 Verification
 ------------
