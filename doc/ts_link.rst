@@ -164,9 +164,12 @@ at its end, 576 trace cycles after its reference edge, later than that limit at 
 period, so the follower declares a missing frame once the limit has passed and no frame is
 being received; each missing frame increments ``TSL_LOST`` (saturating) once. Missing frames
 are counted in ``ACQUIRE`` and ``LOCKED`` (``SEARCH`` has no previous good frame); only
-``LOCKED`` loses the lock by them. So from any start a
-follower whose clock is within ``PPM_MAX`` locks with its second good frame: the first
-corrects the count to within the quantization, the second finds ``|D| <= 2``.
+``LOCKED`` loses the lock by them. So a follower whose clock is within ``PPM_MAX`` locks with
+its second good frame from any start at which it is behind the leader, or ahead by at most
+``TSL_PERIOD - 576`` cycles: the first corrects the count to within the quantization, the
+second finds ``|D| <= 2``. A pause takes as many cycles as it holds and ends at the next
+reference edge, so a follower further ahead gains ``TSL_PERIOD - 576`` cycles per frame and
+locks that many frames later.
 
 **Stop and wake.** While the subsystem is stopped (:doc:`pwr`) the count holds on every die
 and the leader sends no frames. A follower that wakes enters ``SEARCH`` with
