@@ -386,6 +386,10 @@ repeated (``make synth-unit``, ``CONFIG=main``, WC, same settings as above):
   register +1672.7 ps at 2220 ps; ``idl_sync_gray`` at ``W`` 48 with the conversion in one stage,
   575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion takes about 550 ps at the slow
   corner, so both cells convert in one stage (:doc:`common_cells`).
+* ``UNIT=ts_gen`` (the timestamp generator with the cross-die link, ``TS_LINK`` 1, main, at
+  2500 ps): 7,499 cells, 1,043.9 um2, WC setup +1,005.0 ps (``stop_i`` into the counter's
+  all-ones flag), register to register +1,535.6 ps (the offset pipeline's magnitude negate),
+  hold clean (:doc:`ts_link`, Microarchitecture).
 
 Trigger unit
 ^^^^^^^^^^^^

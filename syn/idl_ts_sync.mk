@@ -8,4 +8,4 @@ export DESIGN_NICKNAME   = idl_ts_sync
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
 export SDC_FILE          = $(SYN_DIR)idl_ts_sync.sdc
 export VERILOG_FILES     = $(syn_common_files) $(call syn_unit_files,common) \
-                           $(SYN_SRC)/ts/idl_ts_sync.sv
+                           $(SYN_SRC)/ts/idl_ts_link_pkg.sv $(SYN_SRC)/ts/idl_ts_sync.sv

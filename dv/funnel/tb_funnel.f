@@ -1,4 +1,5 @@
 rtl/pkg/idl_pkg.sv
+rtl/ts/idl_ts_link_pkg.sv
 -f rtl/common/common.f
 rtl/if/idl_word_if.sv
 rtl/if/idl_reg_if.sv

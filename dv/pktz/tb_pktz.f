@@ -1,5 +1,6 @@
 // tb_pktz: packetizer with its checker and the shared packetizer reference model
 rtl/pkg/idl_pkg.sv
+rtl/ts/idl_ts_link_pkg.sv
 -f rtl/common/common.f
 rtl/if/idl_msg_if.sv
 rtl/if/idl_word_if.sv
