@@ -166,7 +166,8 @@ being received; each missing frame increments ``TSL_LOST`` (saturating) once. Mi
 are counted in ``ACQUIRE`` and ``LOCKED`` (``SEARCH`` has no previous good frame); only
 ``LOCKED`` loses the lock by them. So a follower whose clock is within ``PPM_MAX`` locks with
 its second good frame from any start at which it is behind the leader, or ahead by at most
-``TSL_PERIOD - 576`` cycles: the first corrects the count to within the quantization, the
+about ``TSL_PERIOD - 576`` cycles (the pause starts 576 cycles after the reference edge,
+Microarchitecture): the first corrects the count to within the quantization, the
 second finds ``|D| <= 2``. A pause takes as many cycles as it holds and ends at the next
 reference edge, so a follower further ahead gains ``TSL_PERIOD - 576`` cycles per frame and
 locks that many frames later.
@@ -319,8 +320,10 @@ carry chain). ``D < 0``: a pause counter takes ``-D`` and holds the count while 
 decrementing on every cycle with ``TS_CTRL.EN`` set; it is cleared at the next ``F`` latch
 (the start of the next frame, good or bad), at a restart, out of follower mode, and by a
 ``TS_CTRL.LOAD`` write. A pause that is cut short by a bad frame leaves the remainder to the
-next good frame; a follower far ahead of the leader therefore gains ``P - 576`` cycles per
-frame (448 at ``P`` = 1,024).
+next good frame. The pause counter is loaded at the end of the correction cycle, 575 cycles
+after the reference-edge cycle, and holds the count from the next cycle through the next
+reference-edge cycle, so a follower far ahead of the leader gains ``P - 575`` cycles per
+frame (449 at ``P`` = 1,024, give or take the drift of the two clocks).
 
 **Jump announcement.** One announcement engine serves loads and steps: a lead counter (3, 2,
 1: the count changes at the edge that ends the cycle with 1, the Gray register one cycle
