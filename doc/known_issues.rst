@@ -76,9 +76,10 @@ Cross-trigger matrix and run control: limits by design
 Timestamp link: limits by design
 --------------------------------
 
-* A follower ahead of its leader catches up only by pausing, ``TSL_PERIOD - 576`` cycles per
-  frame (the pause ends at the next reference edge so that ``F`` is exact): 448 cycles per
-  frame at the smallest period, so a large negative offset takes many frames to lock.
+* A follower ahead of its leader catches up only by pausing, about ``TSL_PERIOD - 575``
+  cycles per frame (the pause ends at the next reference edge so that ``F`` is exact): about
+  449 cycles per frame at the smallest period, so a large negative offset takes many frames
+  to lock.
 * The jump lead (4 trace cycles) protects only receivers whose clock period is at most about
   two trace periods (about 210 MHz and faster: the core and system domains); a slower
   ``idl_ts_sync`` could show one mixed value at a step or a load (:doc:`ts_link`).
