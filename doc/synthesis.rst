@@ -386,6 +386,9 @@ repeated (``make synth-unit``, ``CONFIG=main``, WC, same settings as above):
   register +1672.7 ps at 2220 ps; ``idl_sync_gray`` at ``W`` 48 with the conversion in one stage,
   575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion takes about 550 ps at the slow
   corner, so both cells convert in one stage (:doc:`common_cells`).
+* ``UNIT=ts_sync`` again with the jump flag and its 16-cycle hold (49-bit synchronizer, hold
+  counter, enable on the output register): 541 cells, 97.0 um2, register to register
+  +1,623.5 ps at 2220 ps.
 * ``UNIT=ts_gen`` (the timestamp generator with the cross-die link, ``TS_LINK`` 1, main, at
   2500 ps): 7,499 cells, 1,043.9 um2, WC setup +1,005.0 ps (``stop_i`` into the counter's
   all-ones flag), register to register +1,535.6 ps (the offset pipeline's magnitude negate),
