@@ -13,6 +13,7 @@ Idyll-DTS debug and trace subsystem
    ite
    axi_tracker
    bte
+   filter
    pmu
    pktz
    timestamp
@@ -20,11 +21,13 @@ Idyll-DTS debug and trace subsystem
    funnel
    sink_sram
    sink_mem
+   tport
    trig
    ctm
    pwr
    sys_src
    jtag
+   auth
    synthesis
    software
    testplan

@@ -13,8 +13,9 @@ Parameters
 ``NT = NUM_TAPS``. Per-core and per-tap ports are packed arrays with the core or tap index
 outermost.
 
-Release-2 parameters, checked at elaboration; their units are not built yet, so they have no
-effect on the design other than the width of ``tp_data_*_o`` (:doc:`known_issues`):
+Release-2 parameters, checked at elaboration. ``TP_MAX_W`` sets the pins of the trace port
+(built, :doc:`tport`); the units of the others are not built yet, so they have no effect on
+the design (:doc:`known_issues`):
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +26,7 @@ effect on the design other than the width of ``tp_data_*_o`` (:doc:`known_issues
      - smallest
      - Function
    * - ``TP_MAX_W``
-     - 1, 2, 4, 8, 16
+     - 4, 8, 16
      - 16
      - 4
      - data pins of the parallel trace port
@@ -43,7 +44,8 @@ effect on the design other than the width of ``tp_data_*_o`` (:doc:`known_issues
      - 0, 1
      - 1
      - 1
-     - authenticated debug unlock
+     - authenticated debug unlock (:doc:`auth`); 0: no unit, the enables taken as 1 and the
+       strap as 0, ``rng_ready_o`` 0
 
 Ports
 -----
@@ -237,13 +239,16 @@ inputs.
 Release-2 ports
 ---------------
 
-Added for the second release; no port of the first release changes meaning. Until their
-units are built the outputs are constant 0 and the inputs are ignored (:doc:`known_issues`);
-the cross-die timestamp link is built (:doc:`ts_link`): its outputs are 0 unless the die is
-programmed leader, and its inputs are used only when it is programmed follower.
-Tie them as the release-1 behaviour expects: ``tp_clk_i`` running or held, ``rt_mem_*_i`` 0,
-``ts_link_*_i`` 0 on a die that is never a follower, ``auth_dbgen_i`` and ``auth_niden_i`` 1,
-``auth_required_i`` 0, ``rng_valid_i`` 0 (``tb_dts`` does so).
+Added for the second release; no port of the first release changes meaning. The trace port's
+outputs are 0 while the port is disabled (its registers at reset, :doc:`tport`); the
+authentication ports are built (:doc:`auth`); the ports of units not yet built are constant
+0 or ignored (:doc:`known_issues`); the cross-die timestamp link is built (:doc:`ts_link`):
+its outputs are 0 unless the die is programmed leader, and its inputs are used only when it
+is programmed follower. Tie them as the release-1 behaviour expects:
+``tp_clk_i`` running or held, ``rt_mem_*_i`` 0, ``ts_link_*_i`` 0 on a die that is never a follower, ``auth_dbgen_i`` and
+``auth_niden_i`` 1, ``auth_required_i`` 0, ``rng_valid_i`` 0 (``tb_dts`` does so).
+``auth_key_i`` must be stable from before ``rst_ni`` is released (it is read without a
+synchronizer, :doc:`auth`, Ports).
 
 .. list-table::
    :header-rows: 1
@@ -354,8 +359,9 @@ the domain's input clock; its output goes to the crossing cells in the other wra
    * - ``u_sys_dom.u_ctrl_dom``
      - ``idl_ctrl_dom``
      - ``idl_reg_top`` (APB slave, arbiter, fabric, frame 0, the bridges), ``idl_trig``,
-       ``idl_ctm``, ``idl_pwr``, ``idl_sys_trace``, the system-domain timestamp receiver, the
-       tie-offs of system frames of units not built
+       ``idl_ctm``, ``idl_pwr``, ``idl_sys_trace``, ``idl_auth`` (frame 11, with the
+       system-domain synchronizer of the authentication levels), the system-domain timestamp
+       receiver, the tie-offs of system frames of units not built
      - ``sys_gclk``; the input clocks (``idl_pwr``'s always-on parts); ``core_gclk[i]`` and
        ``trace_gclk`` (bridges' device sides, the trigger's core slices and sink trigger)
    * - ``u_sys_dom.u_msink_dom``
@@ -364,17 +370,18 @@ the domain's input clock; its output goes to the crossing cells in the other wra
      - ``msink_gclk`` (idle gate of ``sys_gclk``)
    * - ``u_sys_dom.u_dbg_dom``
      - ``idl_dbg_dom``
-     - the two TCK reset synchronizers, ``idl_dap`` (TAP, debug-access port), ``idl_dap_regs``
-       (frame 9); the authentication and random-number ports (collected)
+     - the two TCK reset synchronizers, ``idl_dap`` (TAP, debug-access port, with the
+       authentication check on the level from ``idl_auth``), ``idl_dap_regs`` (frame 9)
      - ``jtag_tck_i``, ``sys_gclk``
    * - ``u_trace_dom``
      - ``idl_trace_dom``
      - trace and ``tp_clk`` reset synchronizers, ``idl_ts_gen``, ``idl_funnel``, ``idl_repl``,
        ``idl_sink_sram``, the memory sink's dual-clock FIFO and the crossings of its capture
-       level and stop pulse, the timestamp link (inside ``idl_ts_gen``) and the register that
-       finds the wake; the trace-port ports (tied off)
-     - ``trace_gclk``, ``sink_gclk``, ``sys_gclk`` (FIFO read side), ``trace_clk_i`` (reset
-       synchronizer, wake register) and ``tp_clk_i`` (reset synchronizer)
+       level and stop pulse, the trace port ``idl_tport``, the timestamp link (inside
+       ``idl_ts_gen``) and the register that finds the wake
+     - ``trace_gclk``, ``sink_gclk``, ``sys_gclk`` (FIFO read side), ``tp_rgclk`` and
+       ``tp_gclk`` (port domain), ``trace_clk_i`` (reset synchronizers, wake register) and
+       ``tp_clk_i`` (reset synchronizer)
 
 ``idl_sys_dom`` groups the system-domain wrappers so that ``idl_dts`` stays a short list of
 domains; its four children are the layout units of the system domain.
@@ -517,3 +524,27 @@ dedicated debug pins.
 * ``JTAG_IDCODE`` (parameter of ``idl_dts``): set the manufacturer field [11:1] to the
   company's JEDEC identity and the part number and version as the chip needs; bit 0 must
   stay 1.
+
+Trace port
+----------
+
+The parallel trace port (:doc:`tport`) has its own clock ``tp_clk_i`` (TRACECLKIN, 200 MHz
+target, asynchronous to every other clock) and drives, per ``tp_clk_i`` cycle,
+``tp_data_rise_o[TP_MAX_W-1:0]`` and ``tp_ctl_rise_o`` for the first half of the cycle,
+``tp_data_fall_o`` and ``tp_ctl_fall_o`` for the second, and ``tp_clk_en_o`` (the forwarded
+clock pulses in this cycle). ``TP_MAX_W`` (parameter of ``idl_dts``: 4, 8 or 16; 16 in the main
+configuration, 4 in the smallest) is the number of data pins built.
+
+* Connect each pin pair to a double-data-rate output cell clocked by ``tp_clk_i`` (rise data
+  while the clock is high, fall data while it is low) and forward the clock through a DDR
+  cell gated by ``tp_clk_en_o``; the cells, their phase shift for the capture device and the
+  pads are the SoC's.
+* Every output is a register of the port clock, forced to 0 while the port's reset is
+  asserted, so the pins are 0 from reset even before ``tp_clk_i`` runs. While the port is
+  disabled every output is 0.
+* A SoC without a trace port ties ``tp_clk_i`` low and leaves the outputs open; frame 10 then
+  still answers (it sits in the trace domain), the port never runs, and nothing else waits for
+  it.
+* SDC: ``tp_clk_i`` is its own asynchronous clock group; its crossings follow the common-cell
+  rules (:doc:`common_cells`, SDC summary). The root gate and the idle gate of the port clock
+  are in ``idl_pwr`` (:doc:`pwr`, Clock-gate map).

@@ -8,19 +8,50 @@ Features not yet built
 ----------------------
 
 * Every unit of the first release is built and wired at the top level. Of the second
-  release the cross-die timestamp link is built (``TS_LINK``, :doc:`ts_link`); of the others
-  only the shared definitions are in place: the parameters ``TP_MAX_W``, ``DTRACE`` and
-  ``AUTH`` of ``idl_dts`` (checked at elaboration, no other effect) and their ports
-  (:doc:`integration`, Release-2 ports).
-* Parallel trace port not built: ``tp_data_*_o``, ``tp_ctl_*_o`` and ``tp_clk_en_o`` are
-  constant 0; ``tp_clk_i`` clocks only its reset synchronizer in ``idl_trace_dom``.
+  release the authenticated debug unlock (:doc:`auth`), the trace port (:doc:`tport`) and
+  the cross-die timestamp link (``TS_LINK``, :doc:`ts_link`) are built; for the others only
+  the shared definitions are in place: the parameter ``DTRACE`` of ``idl_dts`` (checked at
+  elaboration, no other effect) and its ports (:doc:`integration`, Release-2 ports).
+* Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): built and
+  connected at the top; its capture agent, reference model and tests are not yet written,
+  and the test bench leaves the pins unobserved. Only a designer's smoke bench outside the
+  suite has run the port itself.
+* Trace filtering by privilege, address range and sequencer state (instruction encoders) and
+  by address and ``AxPROT`` (bus encoders): specified in :doc:`filter`, not built. The
+  encoders answer ``PSLVERR`` at the filter offsets, and no test, model or checker of the
+  filters exists (:doc:`testplan`, Trace filtering, lists what is to be written).
 * Data-address trace not built: ``rt_mem_*_i`` are ignored (collected in ``idl_core_dom``).
-* Authenticated debug unlock not built: the debug-access path is never locked whatever
-  ``auth_required_i``, ``auth_dbgen_i`` and ``auth_niden_i`` (no halt or trace is blocked);
-  ``rng_ready_o`` is constant 0 and ``auth_key_i`` is ignored (``idl_dbg_dom``).
+
+Trace filtering: limits by design (specified, not built)
+--------------------------------------------------------
+
+* A trap from an untraced slot into a traced handler shows only the ``SYNC_START`` of the
+  handler (and ``PRIV``): its epc and cause are discarded, since the epc is an untraced
+  address (:doc:`filter`, Cases).
+* The sequencer state reaches a core domain through a request/acknowledge crossing: a state
+  held for less than about 4 core plus 6 system cycles may be skipped, and an off or on point
+  follows a state change by up to about 33 ns (:doc:`filter`, Sequencer state crossing).
+* Every record of the instruction encoder is one core cycle later (the compare stage), also
+  with the filters at reset: the records and timestamps are those of release 1, but an
+  overflow point can move by a cycle against back-pressure from the packetizer and funnel.
+* With the bus filter in effect, W beats that arrive before their AW are not traced (the AW
+  carries the ``XMARK`` data-ahead field), untracked transactions show their address item
+  only, pre-enable responses and orphans are not written, and an overflow restart ends the
+  trace of every transaction open at it (:doc:`filter`, Bus encoder: what is removed).
+* With the bus filter in effect, more than 256 AWs waiting for their data, or 255 bursts
+  ahead of their AWs, lose the write-data order: no W beat is traced until the next enable
+  (``BTE_STATUS[5]``).
+* The bus filter compares the burst's start address only: a burst that starts inside a range
+  and runs past its end is kept whole, one that starts outside and runs into it is removed.
 
 Checks missing
 --------------
+
+* Debug authentication (:doc:`auth`): no test in the suite drives an enable low, requires
+  authentication or unlocks; the SipHash reference, the random unlock tests and the formal
+  proof of the lock machine are to be written from the page by someone other than the
+  designer. ``idl_auth_chk`` and ``idl_dap_lock_chk`` are bound in ``tb_dts`` but see only the
+  tied-off inputs there.
 
 * No test checks the system source's ``PKT_RUNCTL`` packets (core halted and resumed events
   from the cross-trigger matrix, :doc:`sys_src`).
@@ -92,6 +123,26 @@ Timestamp link: limits by design
 * A load (``TS_CTRL.LOAD``) with ``TS_LINK`` = 1 takes effect 3 cycles after ``ack``, or up to
   64 cycles later when a step was announced just before it.
 
+Trace port and replicator filters: limits by design
+----------------------------------------------------
+
+* The replicator's parser classifies a whole funnel word in the cycle it is offered: a chain
+  over ``W/8`` byte positions from the funnel's output register to each output's valid and
+  data (:doc:`tport`, Replicator). Its timing at 400 MHz is the one new long path of the
+  trace domain; the figure of ``make synth-unit UNIT=tport`` is in :doc:`tport`.
+* A filtered output keeps the pads that replace dropped chunks inside words that also hold
+  kept bytes; only words of replaced bytes and pads are left out, so a filter saves the
+  port's and the sinks' bandwidth at word granularity only.
+* The trigger marker shows when the trigger pulse reached the port domain (3 to 4 port
+  cycles after the trace-domain pulse, at the next word slot), not the position of the
+  ``TRIGGER`` packet in the stream. A second trigger within the pulse synchronizer's busy
+  time (about 3 trace plus 3 port cycles) is dropped, which matters only when the first one
+  arrived before the port ran.
+* Clearing ``TP_CTRL.EN`` cuts the word being sent; ``TP_BYTES`` counts it.
+* Without a running ``tp_clk`` the status snapshot, ``TP_STATUS.TP_ON`` and the port-domain
+  crossings are undefined; the trace side ignores them while ``EN`` is 0, and writes of the
+  quasi-static fields may then be refused.
+
 Checks not yet run
 ------------------
 
@@ -105,7 +156,7 @@ Checks not yet run
   release-1 load timing it checks; the receivers' jump hold and the link configuration's
   delayed load are not in those tests.
 
-* The mutant campaign and ``make pnr``: no make targets yet; neither was run. ``make formal``
+* ``make pnr``: no make target yet; not run. ``make formal``
   proves seven small control blocks only
   (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
   flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
@@ -113,13 +164,27 @@ Checks not yet run
   ``make synth`` of the complete tree met every clock group before placement (:doc:`synthesis`,
   Complete tree); the power controller's second revision (flush crossing, isolation release)
   came after that run and is timed only by ``make synth-unit UNIT=pwr``.
-* Coverage: ``make coverage`` (:doc:`coverage`) was run on the tree before the
-  cross-trigger, run-control and power units, so their RTL is not counted: 99.6 % of the RTL's lines and 98.1 % of its
-  branches, every unit at 95 % or more (target 90 %, met). Not hit: 34 branch arms and 16
-  lines (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
-  register). Covergroups ``bte_cov``, ``bus_coverage`` and ``trig_coverage`` are partly hit
-  (134 / 212, 272 / 324 and 119 / 153 bins, crosses counted as full products). Package
-  functions are not measured (Verilator puts no point in them). The target is not in CI.
+* Coverage (``make coverage``, :doc:`coverage`): 99.7 % of the RTL's lines and 98.3 % of its
+  branches over the whole tree as it was before the last merges of main (the per-domain
+  wrappers, the trigger unit's shared input registers, the trace port, the programmable
+  replicator and the debug unlock came after the measurement and are not counted; the suite
+  was not run again), the cross-trigger matrix, run control and power controller included;
+  every unit at 90 % or more (target met). Not hit: the arms listed in :doc:`coverage`
+  (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
+  register). Covergroup bins still not hit, 66 of 1,540 after 102 unreachable ones were
+  excluded with their reasons, for which no stimulus has been written yet: in
+  ``bus_coverage`` mode off programmed on a tap, a core-to-core chunk switch in a bus capture,
+  the change ``ft`` to ``bt`` and forced changes to ``bt`` and ``fc``, long bursts; in
+  ``trig_coverage`` greater-than and less-than without a hit, 11 mode and source pairs, the
+  sequencer transitions 1 to 3 and 2 to 1, state 1 after a trigger and a trigger on both
+  causes; in ``bte_cov`` two unforced changes from ``BMODE_MT`` and a bus message of length
+  0; in ``ite_cov`` a MISS with 3 or 4 branch slices and none of the target; a TRAP with no
+  handler slice (``dts_coverage``); and 30 bins of ``test_ctm_cov``, whose input-by-output
+  cross was not checked for pairs that cannot occur. Package functions are not measured
+  (Verilator puts no point in them); toggle, expression and FSM coverage are not measured.
+* Mutants (``make mutants``, :doc:`testplan`, Mutants): two of the 30 are waived as
+  equivalent by argument, not proved with ``eqy`` or ``mcy`` (mutants 4 and 26 of
+  ``dv/mutants/mutants.tsv``).
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the whole design, before
   placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
   clock tree were not run. The other units' timing claims in their pages come from logic depth.
@@ -139,17 +204,12 @@ Checks not yet run
   ``idl_dts`` was not run with it.
 * ``syn/idl_dts.sdc`` with the release-2 ports was read by OpenSTA only on a netlist of
   ``idl_dts``'s ports (every port gets a delay or is a clock; no path timed).
-* CI time: the ten-minute aim is not met. ``.ci/run`` on a clean clone of main with an empty
-  HOME took 1,335 s (22 min 15 s) on the 8-core build machine, with a whole-design synthesis
-  running beside it: "324 passed, 0 failed" (four xfail runs failed as listed); the test
-  runner reported 4,770 CPU seconds (verilation 84, C++ compile 1,485, runs 3,200; about 40
-  minutes on 2 cores) and 1,182 s of wall time at ``-j 8``. The runs are two thirds of it,
-  led by ``top_kernels_m`` (288 s), ``top_bus_itrace_fsm_m`` (213 s),
-  ``top_noovf_4tap_info_m`` (193 s, information only), ``top_bus_modes_m`` (159 s) and
-  ``jtag_busy_m`` (147 s); the run-control and power runs add 202 s. The builds run one after
-  the other with four C++ groups each, so the machine is not full while ``tb_dts`` compiles.
-  Before the runner's changes the same suite took about 6,700 CPU seconds (:doc:`testplan`,
-  CI time).
+* CI time: ``.ci/run`` was not run end to end on this tree; the shared machine ran at a
+  load average of about 23 on 8 cores. Measured parts (:doc:`testplan`, CI time): the test
+  run with line coverage 3,964 CPU seconds, ``make mutants`` 497, the coverage report 16;
+  with lint, elab, formal and the test programs (184, measured earlier) about 4,660 CPU
+  seconds, about 39 minutes on 2 cores. The 8-core estimate of 20 to 25 minutes is not
+  measured; the half-hour aim is not shown to be met.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the offsets and fields of every built frame, typed from the
   register tables of the unit pages; it is not generated from, or checked against, the RTL.
@@ -161,9 +221,9 @@ Targets and measured figures
   dictionary hits with no ``MISS``, ``TRAP`` or ``PRIV`` record inside; a longer body, or
   one whose branches miss the dictionary every iteration, still costs about a byte per
   discontinuity, and the history starts afresh in every message. ``loop20k``, whose inner
-  loop alternates between two hits, costs 0.204 bits per retired instruction
-  (``top_kernels_m``; 0.198 in ``top_kernels_s``), the kernels' average 0.308 (0.540 in
-  ``top_kernels_s``).
+  loop alternates between two hits, costs 0.202 bits per retired instruction
+  (``top_kernels_loop20k_m``; 0.199 in ``top_kernels_s``), the kernels' average 0.307 (the
+  mean of the seven ``top_kernels_<kernel>_m`` figures; 0.540 in ``top_kernels_s``).
 * No-overflow target with bus trace (``top_noovf_mt_m``: ``loop20k`` on four cores at two
   retirements per cycle, taps 0 and 1 in ``BMODE_MT`` on the dma_half load of :doc:`testplan`,
   R and W data beats in 0.47 and 0.49 of the cycles with traffic): 0 OVERFLOW packets, met
@@ -176,8 +236,8 @@ Targets and measured figures
   at most 0.1 % of the cycles (``noovf_bt_pktz_fifo_wait_tap<j>``), the funnel taking 0.39 and
   0.40 words per trace cycle from each tap's FIFO and leaving a word waiting in 11 % and 10 % of
   the trace cycles (``noovf_bt_funnel_wait_tap<j>``). Four taps in ``BMODE_MT`` with data capture
-  on (``top_noovf_4tap_info_m``, information only): 1,022 OVERFLOW packets (832 before the
-  builder change) with the funnel saturated (8.10 sink bytes per cycle of bus trace, each
+  on (``top_noovf_4tap_info_m``, information only, ``make info``): 1,022 OVERFLOW packets
+  (832 before the builder change) with the funnel saturated (8.10 sink bytes per cycle of bus trace, each
   tap's packetizer waiting for FIFO room in 70 % of the cycles); of the dropped tap cycles
   70 % fall while the packetizer waits for the funnel, 18 % while a message waits for the
   packetizer and 12 % on the builder itself. More, shorter overflows than before: each
@@ -201,6 +261,26 @@ Targets and measured figures
 
 Design weaknesses
 -----------------
+
+* ``idl_auth``: the failure counts and a running lock-out are registers reset by ``rst_ni``
+  (:doc:`auth`, Reset): an attacker who can reset the SoC gets ``AUTH_MAX_FAIL`` further
+  attempts per reset. Keeping them needs non-volatile storage, which the block does not have.
+* ``idl_auth``: the constant time covers cycles and register writes only; the SipHash state
+  registers toggle with the key and the data, so power and electromagnetic side channels are
+  not addressed, and scan chains reach the state registers during a computation (the state is
+  cleared after each one and at relock).
+* ``idl_auth``: the random-number check discards only a value equal to the previous one
+  taken; the quality of the SoC's generator (health tests, stuck output with a changing
+  pattern) is the SoC's.
+* ``idl_auth``: ``auth_key_i`` is read without a synchronizer in the first cycle of a
+  computation; a key that changes while ``rst_ni`` is released breaks that computation (the
+  page requires a static key).
+* ``idl_prohib`` with ``idl_ite``: a write that clears ``ITE_CTRL.EN`` in the same cycle as the
+  non-invasive enable falls requests two disable flushes; the second writes a flush marker
+  without a packet (no stream change, one extra marker at the funnel).
+* Invasive debug disabled: a core halted when ``auth_dbgen_i`` falls stays halted until the
+  enable returns (by design, :doc:`auth`); the quiesce of that core is then denied only while
+  a handshake is open, as before.
 
 * ``idl_dts`` is 1,054 lines: instantiations and wiring only, with no logic beyond ORs of wake
   and idle terms, but past the coding standard's guide of about 600 lines per module; the
@@ -351,6 +431,15 @@ Design weaknesses
 Test-bench and tool limits
 --------------------------
 
+* The trigger tests cannot run many more rounds than listed: ``trig_seq`` with
+  ``+ROUNDS=40`` (main, seed 11) and ``trig_modes`` with ``+ROUNDS=16`` (both configurations,
+  seeds 11 and 12) stop on the tap checker's bound of 256 reads or writes in flight
+  (``idl_axi_tap_chk``), because the tests drive address handshakes on the taps that never get
+  a response. Tried while looking for stimulus for the ``trig_coverage`` bins not hit; these
+  runs are not in the test lists and their data is not counted.
+* Verilator 5.052 gives a coverpoint on an ``enum`` variable automatic bins over the whole
+  ``int`` range rather than one bin per enumerator; ``test_ctm_cov`` therefore lists its input
+  and output classes as explicit bins.
 * The Q-Channel rules checker (``qch_rules_chk``) requires every channel to leave reset in
   ``Q_RUN`` or ``Q_STOPPED``, the low-power interface's reset rule, while :doc:`pwr` (Reset)
   serves a ``QREQn`` that is low when reset is released as a request (the block leaves reset in

@@ -220,37 +220,163 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
   ``funnel_id_bytes_random_pkt_w16``; for 40-byte packets at most the bound of the order
   rule, checked);
 * bits per retired instruction on each kernel and their average (target: under 2), measured
-  by ``top_kernels_m`` with the kernel on all four cores at two retirements per cycle: every
-  byte the sink stored in that capture (chunk ID bytes, packets with the SYNC packets,
-  padding, sync frames) over the instructions retired on the four cores;
+  by ``top_kernels_<kernel>_m`` (one run per kernel, each failing at 2.0 or more; the average
+  is the mean of the seven figures) with the kernel on all four cores at two retirements per
+  cycle: every byte the sink stored in that capture (chunk ID bytes, packets with the SYNC
+  packets, padding, sync frames) over the instructions retired on the four cores;
 * OVERFLOW packets with four cores at two retirements per cycle over the 20,000-instruction
-  loop kernel (target: none), in the same test.
+  loop kernel (target: none), in ``top_kernels_loop20k_m``.
 
 CI time
 -------
 
+``.ci/run`` runs the README's test command, ``make lint elab formal test coverage mutants``,
+as single checks (each lint and elab configuration, each formal block, each test run, the
+coverage report and each mutant count once in its closing ``N passed, N failed``).
+
 ``dv/run_tests.py`` prints the CPU seconds (user + system of the process and its children) of
 each verilation, C++ compile and run, and their total with the 2-core estimate (total / 2),
-before its closing line. It builds the testbenches one after the other, the costliest first,
-and runs the tests of each finished build alongside, the longest first by the CPU seconds in
-``dv/run_cost.txt`` (written by ``--record``). Each testbench's C++ is compiled as four
-output groups instead of one file per class and module part, and the Verilator run-time
-library once for all builds through ccache. Measured with ``python3 dv/run_tests.py -j 3`` on
-a clean build folder on the shared 8-core build machine, loaded by other jobs (figures run
-high and vary by about a fifth): before, verilation 71 s, compile 4,348 s, runs about 2,216 s
-(the simulation flags did not change: the after figure with ``top_bus_modes_m`` at its
-measured 193 s; the before run was stopped after 57 runs, which matched the after run within
-the noise); after, verilation 96 s, compile 1,861 s, runs 2,134 s, total 4,091 s;
-``make lint``, ``make elab``, ``make sw-check`` and ``make cases`` 79 s. 2-core estimate:
-about 56 minutes before, 35 minutes after; the ten-minute aim is not met
-(:doc:`known_issues`). Shortened: ``top_bus_modes_m`` (Bus trace at the top level). No run
-was merged: the few runs that differ only in seed draw other random traffic, at under 25 CPU
-seconds each.
+before its closing line. Builds and runs share the ``-j`` CPU slots: up to two testbenches
+build at once, the costliest first, each compiling with up to four slots (at most half of
+them; a testbench's C++ is four output groups, so one build cannot use many more), and the
+runs of each finished build start on the free slots, the longest first by the CPU seconds in
+``dv/run_cost.txt`` (written by ``--record``). The Verilator run-time library is compiled once
+for all builds through ccache.
 
-With the run-control and power runs added and the bus runs no longer overflowing, ``.ci/run``
-on a clean clone took 1,335 s on the same machine (with a synthesis running beside it): the
-runner reported verilation 84 s, compile 1,485 s, runs 3,200 s, total 4,770 s.
+The test run is the coverage run. ``make test`` (and ``.ci/run``) builds every testbench once
+with ``--coverage-line`` added to the flags (``--coverage-user`` was on already, so every run
+always wrote a data file); each run writes ``build/<config>/coverage/<test>.dat`` and
+``make coverage`` reports from those files without running anything again
+(:doc:`coverage`). The runs, seeds, plusargs and pass rules are those of the build without
+line coverage: line coverage adds counters to the model and changes no value the design or
+the bench computes. Measured on this tree (``python3 dv/run_tests.py --coverage -j 4``, the
+whole suite): every run listed ``pass`` passed (318), the four ``xfail`` runs failed as listed
+and none passed unexpectedly, as in the last build without it; ``top_kernels_s`` and
+``ctm_latency_450_400_s`` run on a build without line coverage (the unmutated mutant build of
+``tb_dts``, below) printed the same figures as in the coverage build
+(``bits_per_instr_<kernel>_smallest`` 0.264, 0.246, 0.280, 0.246, 2.479, 0.066, 0.199, average
+0.540; ``halt_latency_450_400`` 8.89), and both passed. The cost:
+C++ compile 1,449 CPU seconds against 1,485 in the last build without it (no measurable
+difference), and the 59 runs of 5 CPU seconds or more took 2,129 CPU seconds against 1,930
+(about a tenth more, with single runs varying by a fifth or more either way on the loaded
+machine). ``TEST_COVERAGE=0 make test`` builds without it.
 
+Long runs split into parallel runs (the same checks, the same total length; no test dropped or
+shortened):
+
+* ``top_kernels_m`` (seven kernels one after the other, 288 s in the last CI run) is now
+  ``top_kernels_<kernel>_m``, one run per kernel with the same plusargs. Each run fails at 2.0
+  bits per retired instruction or more (``+AVG=1`` on one program checks that program's
+  figure), so the mean of the seven, the target, is under 2.0 whenever all pass; the
+  average is the mean of the seven ``bits_per_instr_<kernel>`` figures.
+  ``top_kernels_loop20k_m`` gives ``no_overflow_packets`` (0). Each kernel now starts from
+  reset with its own capture, so its figure moved by at most 0.002 (crc32 0.271, fir 0.252,
+  matmul 0.289, loop20k 0.202; average 0.307 against 0.308). The seven runs took 222 CPU
+  seconds together against 200 for the one run, the longest ``top_kernels_fsm_m`` 88 s.
+* ``top_bus_modes_m`` (five rounds, 159 s) is now ``top_bus_modes_r<r>_m``, one round each
+  (``+FIRST_ROUND=r +ROUNDS=1``): each round keeps its modes, data capture and seed; the five
+  runs took 118 CPU seconds together, the longest 27 s.
+
+Moved out of the test list: ``top_noovf_4tap_info_m`` (193 s) is for information only (it
+does not fail on OVERFLOW and checks nothing the no-overflow target runs do not); it is in
+``dv/bus/info.list`` and runs with ``make info``, whose figure
+``noovf_mt4_dcap_overflow_packets`` the known issues quote. Not split: ``top_bus_itrace_fsm_m``
+(one program, loop20k, in one capture) and ``jtag_busy_m`` (one sequence of accesses whose
+figures are the extremes over the whole run).
+
+Measured on this tree, on the shared 8-core machine with a load average of about 23 (other
+builds and a layout beside it, so wall-clock times mean little):
+
+* ``python3 dv/run_tests.py --coverage -j 4`` (the test run of CI): verilation 80, C++ compile
+  1,449, runs 2,435, total 3,964 CPU seconds; 318 passed, 0 failed. The longest runs:
+  ``top_bus_itrace_fsm_m`` 168 s, ``jtag_busy_m`` 121 s, ``top_noovf_bt_m`` 109 s,
+  ``top_bus_itrace_m`` 98 s, ``top_kernels_fsm_m`` 88 s; the longest build ``tb_dts`` main,
+  353 s.
+* ``make mutants JOBS=2``: 497 CPU seconds (six schema builds 471 of them, some of their C++
+  found in ccache, and 60 runs);
+  30 passed, 0 failed.
+* ``make coverage-report``: 16 CPU seconds.
+* ``make lint``, ``make elab``, ``make sw-check`` and ``make cases``: 79 CPU seconds, and
+  ``make formal`` 105 CPU seconds, both as measured earlier (not measured again here).
+
+Total about 4,660 CPU seconds: on 2 cores about 39 minutes (inside the two-hour limit), on 8
+cores at least 10 minutes of CPU per core; with the critical path of the test run (the
+``tb_dts`` main build, then ``top_bus_itrace_fsm_m``) and the mutant builds one after the
+other, the estimate for ``.ci/run`` on an 8-core machine with nothing else running is 20 to
+25 minutes. ``.ci/run`` was not run end to end on this tree (the shared machine was loaded
+three times over); the last measured ``.ci/run``, before line coverage and mutants, took
+22 min 15 s.
+
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/mutants.py run``) applies the 30 one-line RTL faults of
+``dv/mutants/mutants.tsv`` to copies of ``rtl/`` in ``build/mutants`` and runs each against
+the test that kills it. They are deliberate test bugs: ``rtl/`` is never changed and nothing
+in the product selects them.
+
+**Draw.** ``mutants.py eligible`` lists the lines a fault may go on: one-line assignments and
+one-line ``if`` conditions of ``rtl/<unit>/*.sv`` (packages, interfaces, initial blocks,
+generate ``if`` blocks and reset branches left out), each classed as control logic (the
+assigned name, or a name in the condition, is a state, handshake, pointer, counter or
+arbitration signal by the name rule in the script) or datapath. Of 4,117 eligible lines
+(1,812 control, 2,305 datapath), ``shuf --random-source=<(yes idl-dts-mutants)`` ordered the
+list once and the first 15 control and the first 15 datapath lines were taken; the command
+and the counts are in the table's header. The draw is over eligible lines only, because every
+mutant must be an expression of a schema (below). The fault on each line was then chosen by
+hand: a negated condition, an operand dropped or swapped, a constant changed, a register
+held, an off-by-one comparison.
+
+**Schemata.** A ``tb_dts`` build costs several hundred CPU seconds, so 30 builds are too
+expensive for CI. All mutants whose killing test runs on one testbench and configuration are
+compiled into one copy of ``rtl/``: each mutated line becomes ``lhs = (mutant_sel == K) ?
+(new) : (old);`` (or the same on an ``if`` condition), with ``mutant_sel`` a variable of a
+package that exists in the copy only, set from ``+MUTANT=K`` by an initial block bound into
+each mutated module. One build per testbench and configuration serves every mutant of it.
+Each killing test then runs twice on that build: with ``+MUTANT=0`` it must pass (the copy
+with no mutant selected behaves as the RTL), with ``+MUTANT=K`` it must fail. A build error
+or a wall-clock time-out is no kill; the bench's cycle watchdog ending the run with
+``TEST FAILED`` is one. Unit benches are preferred as killing tests (cheaper builds), in the
+smallest configuration that elaborates the line.
+
+**Location.** A mutant is found by its file and old text (the whole source line): the recorded
+line, or else exactly one line within 40 lines of it, must read the old text, and the run
+fails loudly otherwise, so that a mutant whose line moved or changed is drawn again rather
+than put on another line. No mutant had to be drawn again: after the last merges of main,
+the lines of mutants 3, 6, 11, 15, 17, 21 and 25 had moved by 3 to 28 lines, and the tool
+found each by its text; the others are at their recorded lines.
+
+**Results** (``make mutants JOBS=2``): 30 passed, 0 failed: 28 mutants killed, each
+killing test passing with no mutant selected, and 2 waived. Run again after each of the last
+two merges of main: in two parts after the first (``mutants.py run --ids``, 9 and 21 passed,
+591 CPU seconds), and as ``make mutants JOBS=3`` after the second: 30 passed, 0 failed (28
+killed, 2 waived), 567 CPU seconds, 493 s of wall time on the loaded machine.
+
+* Killing tests on unit benches (19): ``tb_ite`` 9 (``ite_random_smallest`` 8,
+  ``ite_seqrep_smallest`` 1), ``tb_bte`` 5 (``bte_random_smallest`` 4,
+  ``bte_seqwrap_smallest`` 1), ``tb_funnel`` 3 (``funnel_small_random_s1``), ``tb_reg`` 1,
+  ``tb_pktz`` 1. On ``tb_dts`` smallest (9): the memory sink, on-chip sink, bus encoder
+  statistics, synchronous FIFO (in the memory sink and system source), monitor, system
+  source, debug port, power controller and trigger sequencer mutants, each with a test of
+  its unit's list.
+* Two survivors got a new test written from the specification: mutant 6 (the tracker's
+  write entry never leaves its wait for a burst) survived every existing test and is killed
+  by ``bte_seqwrap_smallest`` (a write held outstanding while later writes wrap the AW
+  sequence numbers; the held write's byte count comes out wrong), added to ``dv/bte``; mutant
+  29 (``ITE_CLKGATE`` idle cycles written shifted) survived every ``tb_ite`` and
+  ``pwr_regs_s`` run and is killed by a read-back of ``ITE_CLKGATE`` against the value last
+  written, added at the end of every ``tb_ite`` run (the register is RW, :doc:`registers`; at
+  the end, so that the epochs' cycles and random draws stay those of the runs before it).
+* Waived (2, the most allowed), each equivalent by the argument in the table, not proved with
+  ``eqy`` or ``mcy``: mutant 4 (the load enable of the repeat history indices held on: the
+  indices loaded in excess sit under cleared valid bits and are never read) and mutant 26 (the
+  record buffer's default fills ``trap_nh``, which is read only for ``REC_TRAP`` records,
+  whose arm sets it). An equivalence check with ``eqy`` matches registers by name and
+  compares them from any state, so it would report both as different (the history indices
+  and the stage-3 record register differ in bits no output reads); a sequential proof from
+  reset of the whole encoder was not set up.
+
+A build error never occurred; no run ended on the wall-clock time-out (1,200 s per run).
 
 Memory sink
 -----------
@@ -362,7 +488,13 @@ and flush), so those decodes allow a cut end.
 final burst, and in smallest a 0x0F half beat; bursts outstanding at a reset; later bursts
 outstanding at a failing response and a later failing response; both sides of the threshold;
 a trigger after a wrap in mode 1. The checker's cover properties count full and short bursts,
-four outstanding and partial strobes in each run's coverage file.
+four outstanding and partial strobes in each run's coverage file. The covergroups of
+``axi_mem_cov`` (``dv/agents/axi_mem_cov.sv``, sampled by ``axi_mem_agent`` at each B
+handshake and each reset) count the points the slave sees: short and 16-beat bursts, a last
+beat's strobes 0xFF and 0x0F, each failing response (SLVERR, DECERR) with later bursts
+outstanding or none and as the first or a later failure, and a reset with bursts outstanding
+or none. The full ring, the two sides of the threshold and the trigger after a wrap depend on
+the sink's registers and are the tests' own checks.
 
 **Not run or not covered.** The hardware trigger (tied low at the top) and a trigger on the
 ring's wrap cycle; ``MSINK_AXI`` written while a burst is being issued; ``EXOKAY``
@@ -555,10 +687,10 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
 
    * - Run
      - What it does
-   * - ``top_bus_modes_m``, ``top_bus_modes_s``
-     - five captures; in each, tap j runs mode ``((r + j) mod 5) + 1``, so every mode is on
+   * - ``top_bus_modes_r<r>_m`` (r = 0 to 4), ``top_bus_modes_s``
+     - five captures (in main one run per capture, ``+FIRST_ROUND=r +ROUNDS=1``); in each, tap j runs mode ``((r + j) mod 5) + 1``, so every mode is on
        every tap and different modes run side by side; data capture in odd rounds; random
-       instruction streams on every core in the same captures. ``top_bus_modes_m`` is
+       instruction streams on every core in the same captures. The main runs are
        shortened to 30 light-profile transactions per tap and 750 instructions per core in
        each capture (``+N=30 +NCORE=750``, half the test's defaults, the same ratio of bus to
        instruction traffic): the five mode pairings, data capture on and off and the
@@ -593,7 +725,7 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
      - the no-overflow target: ``loop20k`` on four cores at two retirements per cycle, taps 0
        and 1 in ``BMODE_MT`` (``BMODE_BT``) on dma_half; ``FIGURE noovf_<mt|bt>_overflow_packets``
        counts the OVERFLOW packets of every source and must be 0
-   * - ``top_noovf_4tap_info_m``
+   * - ``top_noovf_4tap_info_m`` (``dv/bus/info.list``, ``make info``)
      - the same with four taps in ``BMODE_MT`` and data capture on, for information (does not
        fail on OVERFLOW)
 
@@ -601,7 +733,8 @@ Figures (``FIGURE`` lines): ``noovf_<tag>_overflow_packets`` (OVERFLOW packets o
 source over the run; target 0), ``noovf_<tag>_data_util_tap<j>`` (R and W data beats per cycle
 with traffic on tap j), ``noovf_<tag>_bus_bytes_per_cycle`` (sink bytes of the bus sources per
 cycle with traffic), ``noovf_<tag>_bits_per_instr`` and ``noovf_<tag>_txn_tap<j>`` (transactions
-matched), from ``top_noovf_mt_m``, ``top_noovf_bt_m`` and ``top_noovf_4tap_info_m``;
+matched), from ``top_noovf_mt_m``, ``top_noovf_bt_m`` (``make test``) and
+``top_noovf_4tap_info_m`` (``make info``);
 ``bus_overflow_packets_tap<j>`` from ``top_bus_ovf_m``. The rate monitor
 (``dv/bus/bus_rate_mon.sv``, bound into ``tb_dts``; it reaches each tap's buffer writer, message
 link, packetizer and FIFO by hierarchical name) adds, per traced tap of the ``top_noovf_*``
@@ -706,13 +839,23 @@ enables a mode on the idle port and ends with a disable and a drain.
        an idle phase of 4 to 12 cycles after each transaction: most tap cycles' records close
        the open message, so the builder must hand over one message per cycle; fails on any
        OVERFLOW (``FIGURE bte_rate_msgs_per_cycle``, ``bte_rate_groups_per_cycle``)
+   * - ``seqwrap`` (``bte_seqwrap_main``, ``bte_seqwrap_smallest``)
+     - a write (address before data) whose response is held 4,000 cycles while 80 later
+       writes of other IDs, each with its address before its data, complete: the tracker's AW
+       sequence numbers wrap while it is outstanding, and every write's byte count, ID and
+       completion must still be its own (written for a mutant that survived, see Mutants)
+   * - ``covfill`` (``bte_covfill_main``, ``bte_covfill_smallest``)
+     - every ordered pair of enabled modes changed with ``BTE_MODE_BOUND`` 0 under long
+       bursts (most changes forced); constant data changed between phases by one bit of each
+       byte position (data differences of 0 to 8 bytes); random addresses within 16 MiB
+       (address differences of three bytes)
 
 Cover points (``dv/bte/bte_cov.sv``, printed as ``COVER`` lines): mode transitions taken (from,
 to, forced), tracker occupancy per direction (0, 1 to 3, 4 to 15, 16), untracked starts and
 orphans per direction, out-of-order completions, size-of of the four difference fields (0 to
 8 bytes), dictionary hits and misses per address channel, messages by type and length.
 Run: ``python3 dv/run_tests.py --lists dv/bte/tests.list`` on both configurations: 18 runs,
-all pass, about a second each. With
+all pass, about a second each (22 with ``seqwrap`` and ``covfill``, all pass with coverage). With
 the message builder taking one group and handing over up to one message per cycle, the
 agent's default load overflows in 2 of the 10 ``modes`` epochs (before: in every mode except
 ``BMODE_MT`` without data capture), so most epochs are now checked with no overflow, every
@@ -814,14 +957,21 @@ Cover points of the debug access:
 * TAP states and arcs: ``cg_tap`` in ``jtag_tap_model`` (16 states crossed with TMS); the
   test counts the same arcs and fails on one missed (``jtag_states``).
 * Instruction codes: all 32 (``jtag_bypass``, ``jtag_idcode``); IR scans of 5 and 12 bits.
+  Covergroup cg_ir of ``jtag_cov.sv``: code, length 5 and 12, sampled by ``jtag_bfm`` at
+  every IR scan.
 * DPACC captures OK, BUSY and ERROR; BUSY from a short idle, from the system domain in reset
   and under APB traffic; ERROR from PSLVERR (unmapped frame, unmapped offset in a system,
   trace-domain and frame-9 register block) and from refusal; undefined operation codes; an
-  Update-DR with no bit shifted.
+  Update-DR with no bit shifted. Covergroup cg_dpacc of ``jtag_cov.sv``: captured status, and
+  operation code NOP, READ, WRITE or undefined, at every DPACC scan. The causes of BUSY and
+  ERROR are the tests' own checks, which fail when a cause is not reached.
 * Resets: TRST* with TCK running and stopped, five TMS ones from every state, system reset
-  before and after the response, with nothing pending, during an IDCODE scan.
+  before and after the response, with nothing pending, during an IDCODE scan. Covergroup
+  cg_reset of ``jtag_cov.sv``: TRST* with TCK running and stopped, five TMS ones from each of
+  the 16 states. The system resets are the ``jtag_reset`` tests' own checks.
 * TCK at 50 MHz (exact 8:1 ratio), 20.01 ns (drifting phase), 1 MHz; TCK free-running and
-  stopped between operations.
+  stopped between operations. Covergroup cg_tck of ``jtag_cov.sv``: TCK half period and mode
+  at every DPACC scan.
 
 Figures (``FIGURE`` lines of the runs above): ``jtag_min_rti_frame0`` and
 ``jtag_min_rti_trace_frame`` (least cycles in Run-Test/Idle for an OK capture, ``jtag_busy``),
@@ -1165,3 +1315,148 @@ Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker sa
 SoC stopping the core clocks after a subsystem accept, tap traffic during a stop (orphan
 marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared, the accept
 and deny counters past 255, and metastability in the crossings.
+
+Trace filtering
+---------------
+
+The runs and cover points that the filters of :doc:`filter` need. None is written yet (the
+filters are not built, :doc:`known_issues`); the names below are the ones the lists will use.
+Expected values come from the reference models (``ite_model``, ``bte_model``) extended from
+:doc:`filter` and :doc:`stream`, never from the RTL; the decoders (``pc_decoder``,
+``itrace_decoder``, ``bte_decoder``) read ``TRACE_OFF``, the on point's ``PRIV``, the bus
+``SYNC`` flag and the ``XMARK`` data-ahead field, and their reconstruction is compared with
+the instructions and transactions that the filter conditions, evaluated by the bench from
+the driven slots and tap signals, select.
+
+**Instruction encoder** (``tb_ite``, ``dv/ite/tests.list``, both configurations; each test
+fails if the event it is about never occurs):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``+TEST=``)
+     - What it checks
+   * - ``filt_reset``
+     - the ``random`` test with every filter register written to its reset value: the
+       messages equal those of the model without filtering
+   * - ``filt_priv``
+     - random privilege changes among U, S, M and the reserved level 2 under all eight
+       masks, mask 0b000 included; traps from U and S into M with M excluded (``TRAP``
+       ``nh = 7``, ``TRACE_OFF(PRIV)``, ``SYNC_END``), ``mret`` and ``sret`` back (on point
+       with ``PRIV`` after the ``SYNC_START``), interrupts at the first handler instruction
+   * - ``filt_range``
+     - four ranges include and exclude, overlapping, nested and empty (``LO > HI``), bounds 0
+       and 2^64 - 1; instructions at ``LO - 1``, ``LO``, ``HI``, ``HI + 1`` (bounds not on an
+       instruction boundary as well as on one); trap slots whose epc is outside while the
+       handler is inside and the reverse; a range edge inside a taken-branch pair
+   * - ``filt_ss``
+     - start only, stop only, both; ``START == STOP``; start and stop in slot 0 and in
+       slot 1, both orders in one cycle, with ``ss`` 0 and 1 before; a stop instruction that
+       is a discontinuity; start or stop address hit by a trap slot's epc only (no effect);
+       a start never reached (nothing written after the enable); re-enable (``ss`` again
+       from ``START_EN``)
+   * - ``filt_seq``
+     - ``seq_q`` driven through ``idl_ite_seqx`` and ``idl_cdc_req_ack`` from a system-clock
+       stub at the 450/400 and random clock ratios: random state sequences, states held one
+       system cycle (may be skipped), long holds; every ``seq_q`` value one the stub held,
+       in order, within the latency bound of :doc:`filter`; ``OFF_SEQ`` points and on points
+   * - ``filt_prio``
+     - slots failing two or three conditions at once (every combination): the reason is the
+       first in the order privilege, range, sequencer
+   * - ``filt_live``
+     - ``ITE_FILT_CTRL`` written at random cycles while tracing (the slots of the write's
+       edge and later use the new value); quasi-static registers written while ``EN`` is 1
+       answer ``PSLVERR`` and keep their value
+   * - ``filt_ovf``
+     - off and on points while an overflow is open (dropped with their entries); the
+       overflow closing in an off period (``OVERFLOW``, later ``SYNC_START`` at the on point,
+       with and without ``PRIV``); the ``OVERFLOW`` marker, an off point and an on point in
+       one cycle (``RETIRE_WIDTH + 1`` entries)
+   * - ``filt_flush``
+     - interface and register flushes during an off period (no ``SYNC_END``), in the cycle of
+       an off point and of an on point, and while tracing is on; a disable during an off
+       period (marker only) and while on; a prohibited interval inside an off period and
+       across an on point (start point waited for again)
+   * - ``filt_random``
+     - every condition random, random programs with traps, privilege changes and loops,
+       random register flushes, message backpressure; seeds 1 to 4
+
+Cover points (``ite_cov``): off point by reason (``RANGE``, ``STOP``, ``PRIV``, ``SEQ``)
+crossed with slot position (slot 0, slot 1 at ``RETIRE_WIDTH`` 2) and with what is pending
+(nothing, a discontinuity, a trap); failing slot a retired instruction or a trap slot; on
+point by slot position, with and without ``PRIV``, after an off point, an enable or an
+``OVERFLOW``; an off/on pair in one cycle in both orders of cause (failing slot then on
+point, stop point then start point); start and stop in one instruction with ``ss`` 0 and 1;
+entries of four and five records; an off point or on point in the cycle of the ``OVERFLOW``
+marker and in the cycle of a flush entry; off and on points while dropping; each privilege
+mask and each sequencer mask with a change of state; a ``seq_q`` change while a transfer is
+in flight.
+
+**Bus encoder** (``tb_bte``, ``dv/bte/tests.list``, both configurations):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``+TEST=``)
+     - What it checks
+   * - ``filt_reset``
+     - the ``random`` test with the filter registers at reset: release-1 bytes, ``f`` 0
+   * - ``filt_range``
+     - two ranges, include and exclude, on AW only, AR only, both; start addresses at
+       ``LO - 1``, ``LO``, ``HI``, ``HI + 1``; bursts that start inside and cross ``HI``
+       (kept: the start address decides); AW and AR waits (F level: every wait cycle
+       removed with its handshake)
+   * - ``filt_prot``
+     - every ``AxPROT`` value against every ``VALUE`` and ``CARE``
+   * - ``filt_wahead``
+     - write data before its address by 1 beat to ``W_EARLY + 2`` bursts, partial bursts,
+       a W beat in the cycle of its AW, in every mode and most in ``BMODE_FC`` and
+       ``BMODE_BC``; passing and failing AWs; the ``ww`` field of each AW; no W item without
+       its AW item earlier in the stream
+   * - ``filt_track``
+     - a full table (untracked AWs and ARs kept with their mark, no beat of theirs), orphans
+       injected, an enable during traffic with ``PREEN`` set and clear (no pre-enable
+       response, no orphan in the stream), early write responses of passing writes (``e``
+       mark, remaining beats kept)
+   * - ``filt_modechg``
+     - mode changes between every pair of enabled modes while filtered and kept bursts are
+       open: the same traffic run twice, without and with the filter, gives ``PKT_MODE`` in
+       the same cycle (the timestamps and the forced flags compared)
+   * - ``filt_ovf``
+     - overflow restarts inside filtered periods and inside kept bursts: pass bits cleared,
+       no beat after the restart of a transaction whose address came before it
+   * - ``filt_qs``
+     - filter registers written while enabled or with a mode requested: ``PSLVERR``, value
+       kept; ``BTE_FILT_COUNT`` against the model's count
+
+Cover points (``bte_cov``): removed AW and AR by cause (range include, range exclude,
+``AxPROT``) and by code (wait, handshake); removed W, B, R beats by cause (failed transaction,
+untracked, orphan, pre-enable, ahead of its AW); ``ww`` 01, 10 and 11; a W beat in the cycle
+of its AW; a mode change and an overflow restart each with a removed burst open and with a
+kept burst open; a removed channel in a recorded and in an unrecorded cycle of each mode.
+
+**Top level** (``tb_dts``, ``dv/tb/tests.list``):
+
+* ``top_filt_kernels_m`` (main, all four cores at two retirements per cycle): each kernel with
+  one include range that holds its inner loop only (the range from the kernel's program
+  image: the first and last instruction of the innermost loop body, which the kernel sources
+  mark with two labels). Figure ``FIGURE filt_<kernel>_bits_per_traced_inst`` and their
+  average ``filt_avg_bits_per_traced_inst``: every byte the sink stored in that capture
+  (chunk ID bytes, packets with the SYNC packets, padding, sync frames) over the instructions
+  retired inside the range on the four cores. No target is set; the figure shows the cost
+  of the off and on records per loop entry against the release-1 figure of ``top_kernels_m``
+  (0.307 bits per retired instruction at main).
+* ``top_filt_traps_m``: the trap programs with M excluded, then S excluded; the
+  reconstruction equals the program's U instructions exactly.
+* ``top_filt_seq_m``: the trigger sequencer stepped by comparators on one core's pc, another
+  core's encoder traced only in one state; the comparators' hit counts and the trigger
+  counters equal with the instruction filters at reset and set so that the compared
+  instructions are not traced (filtering changes nothing that the comparators see).
+* ``top_filt_bus_m``: the bus filters on two taps with traffic of both directions; the
+  performance monitor's counters, histograms and windows equal with the filters at reset and
+  set (filtering changes nothing that the monitors see).
+
+Mutants (applied to a copy of the RTL, each to be caught by a test above): reason priority
+swapped; the on point's ``PRIV`` omitted; the stop point taking effect one instruction late;
+a trap slot turning tracing on; a W beat ahead of its AW kept; pass bits kept across an
+overflow restart.

@@ -16,11 +16,13 @@ rtl/if/idl_axi_evt_if.sv
 -f rtl/ts/ts.f
 -f rtl/funnel/funnel.f
 -f rtl/sink/sink.f
+-f rtl/tport/tport.f
 -f rtl/msink/msink.f
 -f rtl/trig/trig.f
 -f rtl/ctm/ctm.f
 -f rtl/pwr/pwr.f
 -f rtl/syssrc/syssrc.f
+-f rtl/auth/auth.f
 -f rtl/jtag/jtag.f
 rtl/top/idl_src_link.sv
 rtl/top/idl_core_trace.sv

@@ -95,6 +95,7 @@ module tb_bte #(
     .msg      (msg_if),
     .flush    (fl_if),
     .regs     (reg_if),
+    .trace_allow_i(1'b1),  // non-invasive debug enabled (doc/auth.rst)
     .idle_o   (idle)
   );
 
@@ -672,6 +673,8 @@ module tb_bte #(
   `include "tests/test_random.svh"
   `include "tests/test_flushlat.svh"
   `include "tests/test_rate.svh"
+  `include "tests/test_seqwrap.svh"
+  `include "tests/test_covfill.svh"
 
   initial begin
     int unsigned seed;
@@ -751,6 +754,14 @@ module tb_bte #(
     if (t == "flushlat") begin
       test_name = "flushlat";
       test_flushlat();
+    end
+    if (t == "all" || t == "seqwrap") begin
+      test_name = "seqwrap";
+      test_seqwrap();
+    end
+    if (t == "all" || t == "covfill") begin
+      test_name = "covfill";
+      test_covfill();
     end
     if (n_epochs == 0) fail($sformatf("no test named %s", t));
     test_name = t;

@@ -23,13 +23,15 @@ module idl_ctrl_dom
   parameter int unsigned  FUNNEL_W        = 64,     // funnel width in bits
   parameter int unsigned  SINK_BYTES      = 32768,  // on-chip sink bytes
   parameter int unsigned  HIST_BINS       = 16,     // latency histogram bins
+  parameter logic [31:0]  JTAG_IDCODE     = idl_jtag_pkg::IDCODE_DEFAULT,  // device ID
+  parameter int unsigned  AUTH            = 1,      // debug authentication unit built
   localparam int unsigned NC              = NUM_CORES,
   localparam int unsigned RW              = RETIRE_WIDTH,
   localparam int unsigned NT              = NUM_TAPS,
   localparam int unsigned NS              = NC + NT + 1,            // funnel inputs
   localparam int unsigned W               = FUNNEL_W,
   localparam int unsigned NB_W            = $clog2(W / 8) + 1,      // byte count width
-  localparam int unsigned NTF             = 3,                      // trace frames 1, 2, 3
+  localparam int unsigned NTF             = 4,                      // trace frames 1-3, 10
   localparam int unsigned APB_PROT_W      = 3,                      // PPROT (APB4)
   localparam int unsigned ITYPE_W         = $bits(itype_e)          // instruction type
 ) (
@@ -150,6 +152,18 @@ module idl_ctrl_dom
   input  logic                                dap_reg_ack_i,       // completion pulse
   input  logic [REG_DATA_W-1:0]               dap_reg_rdata_i,     // read data, with the ack
   input  logic                                dap_reg_err_i,       // error, with the ack
+  // debug authentication (doc/auth.rst): SoC levels (asynchronous), key, random numbers
+  // (system domain), and the debug-access port's check
+  input  logic                          auth_dbgen_i,        // invasive debug enable
+  input  logic                          auth_niden_i,        // non-invasive debug enable
+  input  logic                          auth_required_i,     // authentication required
+  input  logic [AUTH_KEY_W-1:0]         auth_key_i,          // device key (static)
+  input  logic                          rng_valid_i,         // random value offered
+  output logic                          rng_ready_o,         // random value taken
+  input  logic [AUTH_NONCE_W-1:0]       rng_data_i,          // random value
+  output idl_auth_pkg::auth_level_e     dap_level_o,         // effective level to the port
+  output logic                          dap_policy_ro_o,     // policy writes refused
+  input  logic                          dap_locked_i,        // pulse: refused by the lock
   input  logic                          jtag_active_i,       // TCK level: operation pending
   input  logic                          dap_pwrup_i,         // TCK level: power-up request
   output logic                          dap_pwrup_ack_o,     // power-up acknowledge (trace)
@@ -180,6 +194,14 @@ module idl_ctrl_dom
   input  logic                          sink_thresh_i,       // on-chip sink at threshold
   output logic                          sink_trig_o,         // pulse: trigger, trace domain
   input  logic                          msink_fifo_empty_i,  // memory-sink FIFO empty
+  // trace port (doc/tport.rst, Power): its clock's root and idle gates, drain wait
+  input  logic                          tp_clk_i,            // port clock (input)
+  input  logic                          tp_rst_ni,           // port domain reset
+  output logic                          tp_rgclk_o,          // port clock, root gate
+  output logic                          tp_gclk_o,           // port clock, idle gate
+  input  logic                          tport_idle_i,        // port idle (port root)
+  input  logic                          tport_wake_i,        // port enable seen (port root)
+  input  logic                          tport_busy_i,        // enabled, not drained (trace)
   // memory sink (system domain): frame 4 (host side), trigger, status, clock
   output logic                          msink_gclk_o,        // its idle gate (from sys_gclk)
   output logic                          msink_reg_req_o,     // access request
@@ -224,14 +246,17 @@ module idl_ctrl_dom
   // ---- register path -------------------------------------------------------------------
   // System-domain frames of built units, per SYSF_* index (idl_pkg). A unit sets its bits
   // here in the change that builds it; the other entries are tied off below.
+  localparam logic [NUM_SYS_FRAMES-1:0] AUTH_PRESENT =  // debug authentication
+  (AUTH != 0) ? NUM_SYS_FRAMES'(1 << SYSF_AUTH) : '0;
   localparam logic [NUM_SYS_FRAMES-1:0] SYS_PRESENT =
       NUM_SYS_FRAMES'((1 << SYSF_MSINK) | (1 << SYSF_TRIG) | (1 << SYSF_SYSSRC) | (1 << SYSF_DAP)
                       | (1 << SYSF_PWR)
                       | (1 << SYSF_CTM)
                       | (((1 << NT) - 1) << SYSF_BTE0)    // bus encoders of the taps
-  | (((1 << NT) - 1) << SYSF_PMU0));  // monitors of the taps
+  | (((1 << NT) - 1) << SYSF_PMU0))  // monitors of the taps
+  | AUTH_PRESENT;
 
-  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NTF] ();  // frames 1, 2, 3
+  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NTF] ();  // frames 1, 2, 3, 10
   idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
   idl_reg_if #(.AW(FRAME_OFS_W)) sys_regs[NUM_SYS_FRAMES] ();  // system frames (SYSF_*)
   idl_reg_if #(.AW(APB_ADDR_W)) dap_bus ();  // debug-access host into the arbiter
@@ -424,6 +449,7 @@ module idl_ctrl_dom
     .tap_wvalid_i  (tap_wvalid_i),
     .tap_wready_i  (tap_wready_i),
     .tap_wdata_i   (tap_wdata_i),
+    .niden_i       (auth_niden_i),
     .ext_trig_i    (ctm_ext_trig),
     .mon_evt_i     (mon_evt_i),
     .cmp_hit_core_o(cmp_hit_core_o),
@@ -455,6 +481,7 @@ module idl_ctrl_dom
     .trig_state_i     (trig_state),
     .rc_halted_i      (ctm_halted_evt),
     .rc_resumed_i     (ctm_resumed_evt),
+    .niden_i          (auth_niden_i),
     .idle_o           (sys_src_idle),
     .trace_clk_i      (trace_gclk),
     .trace_rst_ni     (trace_rst_ni),
@@ -508,8 +535,53 @@ module idl_ctrl_dom
     .q_grant_o     (ctm_q_grant),
     .q_deny_o      (ctm_q_deny),
     .wake_o        (ctm_wake),
-    .busy_o        (ctm_busy)
+    .busy_o        (ctm_busy),
+    .dbgen_i       (auth_dbgen_i)
   );
+
+  // ---- debug authentication (frame 11; doc/auth.rst) ------------------------------------
+  // The lock machine reads the inputs as synchronized here (status; the strap selects the
+  // effective level); the gates of the other units synchronize their own copies.
+  if (AUTH != 0) begin : g_auth
+    logic [2:0] auth_sync;  // {required, dbgen, niden} in the system domain
+
+    idl_sync_2ff #(
+      .W        (3),
+      .RESET_VAL(3'b111)
+    ) u_sync_auth (
+      .clk_i (sys_gclk),
+      .rst_ni(sys_rst_ni),
+      .d_i   ({auth_required_i, auth_dbgen_i, auth_niden_i}),
+      .q_o   (auth_sync)
+    );
+
+    idl_auth #(
+      .DEVICE_ID(JTAG_IDCODE)
+    ) u_auth (
+      .clk_i          (sys_gclk),
+      .rst_ni         (sys_rst_ni),
+      .regs           (sys_regs[SYSF_AUTH]),
+      .required_i     (auth_sync[2]),
+      .dbgen_i        (auth_sync[1]),
+      .niden_i        (auth_sync[0]),
+      .auth_key_i     (auth_key_i),
+      .rng_valid_i    (rng_valid_i),
+      .rng_ready_o    (rng_ready_o),
+      .rng_data_i     (rng_data_i),
+      .dap_level_o    (dap_level_o),
+      .dap_policy_ro_o(dap_policy_ro_o),
+      .dap_locked_i   (dap_locked_i)
+    );
+  end else begin : g_no_auth
+    // No unit: the path is never locked and no random value is taken (the enables reach
+    // the gates as 1 from idl_dts).
+    assign rng_ready_o     = 1'b0;
+    assign dap_level_o     = idl_auth_pkg::LVL_INV;
+    assign dap_policy_ro_o = 1'b0;
+
+    logic unused_auth;
+    assign unused_auth = ^{auth_required_i, auth_key_i, rng_valid_i, rng_data_i, dap_locked_i};
+  end
 
   // ---- power and clock controller ------------------------------------------------------
   // idl_pwr (doc/pwr.rst): root gates of every domain and idle gates of the two sinks, the
@@ -565,6 +637,13 @@ module idl_ctrl_dom
     .funnel_empty_i    (funnel_empty_i),
     .sink_idle_i       (sink_idle_i),
     .msink_fifo_empty_i(msink_fifo_empty_i),
+    .tport_busy_i      (tport_busy_i),
+    .tp_clk_i          (tp_clk_i),
+    .tp_rst_ni         (tp_rst_ni),
+    .tp_rgclk_o        (tp_rgclk_o),
+    .tp_gclk_o         (tp_gclk_o),
+    .tport_idle_i      (tport_idle_i),
+    .tport_wake_i      (tport_wake_i),
     .sink_wake_i       (sink_wake_i),
     .msink_wake_i      (msink_wake_i),
     .jtag_active_i     (jtag_active_i),

@@ -41,6 +41,8 @@
 #define IDL_FRAME_PWR         7u    /* power and clock controller (system) */
 #define IDL_FRAME_SYSSRC      8u    /* system message source (system) */
 #define IDL_FRAME_DAP         9u    /* debug access port status (system) */
+#define IDL_FRAME_TPORT       10u   /* trace port and replicator filters (trace) */
+#define IDL_FRAME_AUTH        11u   /* debug authentication (system), doc/auth.rst */
 #define IDL_FRAME_ITE0        16u   /* instruction trace encoder of core i: 16 + i */
 #define IDL_FRAME_BTE0        20u   /* bus trace encoder of tap j: 20 + j */
 #define IDL_FRAME_PMU0        24u   /* performance monitor of tap j: 24 + j */
@@ -59,6 +61,7 @@
 #define IDL_FRAME_PWR_BASE    IDL_FRAME_BASE(IDL_FRAME_PWR)      /* 0x07000 */
 #define IDL_FRAME_SYSSRC_BASE IDL_FRAME_BASE(IDL_FRAME_SYSSRC)   /* 0x08000 */
 #define IDL_FRAME_DAP_BASE    IDL_FRAME_BASE(IDL_FRAME_DAP)      /* 0x09000 */
+#define IDL_FRAME_TPORT_BASE  IDL_FRAME_BASE(IDL_FRAME_TPORT)    /* 0x0A000 */
 #define IDL_FRAME_ITE_BASE(i) IDL_FRAME_BASE(IDL_FRAME_ITE(i))   /* 0x10000 + 0x1000 i */
 #define IDL_FRAME_BTE_BASE(j) IDL_FRAME_BASE(IDL_FRAME_BTE(j))   /* 0x14000 + 0x1000 j */
 #define IDL_FRAME_PMU_BASE(j) IDL_FRAME_BASE(IDL_FRAME_PMU(j))   /* 0x18000 + 0x1000 j */
@@ -300,6 +303,83 @@
 #define IDL_SINK_TRIGGER_SW_SHIFT       0u
 #define IDL_SINK_TRIGGER_SW_MASK        0x00000001u
 #define IDL_SINK_DEPTH        0x028u   /* RO: DEPTH */
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 10: trace port and replicator filters (trace domain), doc/tport.rst. TP_CTRL[11:2],
+ * TP_SYNC_PERIOD, TP_POST_COUNT and TP_PAT_COUNT change only on a write that finds EN 0 and
+ * TP_STATUS.TP_ON 0 (the same write may set EN).
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_TP_CTRL           0x000u   /* RW */
+#define IDL_TP_CTRL_EN_SHIFT            0u
+#define IDL_TP_CTRL_EN_MASK             0x00000001u
+#define IDL_TP_CTRL_STOP_SHIFT          1u      /* write 1 with EN: stop with flush */
+#define IDL_TP_CTRL_STOP_MASK           0x00000002u
+#define IDL_TP_CTRL_CTL_SHIFT           2u      /* 0 continuous, 1 control-pin framing */
+#define IDL_TP_CTRL_CTL_MASK            0x00000004u
+#define IDL_TP_CTRL_TRIG_STOP_SHIFT     3u      /* stop TP_POST_COUNT bytes after trigger */
+#define IDL_TP_CTRL_TRIG_STOP_MASK      0x00000008u
+#define IDL_TP_CTRL_WIDTH_SHIFT         4u      /* log2 of the active data pins */
+#define IDL_TP_CTRL_WIDTH_MASK          0x00000070u
+#define IDL_TP_CTRL_PAT_EN_SHIFT        8u      /* pattern generator */
+#define IDL_TP_CTRL_PAT_EN_MASK         0x00000100u
+#define IDL_TP_CTRL_PAT_SEL_SHIFT       9u
+#define IDL_TP_CTRL_PAT_SEL_MASK        0x00000600u
+#define IDL_TP_CTRL_PAT_CONT_SHIFT      11u     /* 1 continuous, 0 TP_PAT_COUNT cycles */
+#define IDL_TP_CTRL_PAT_CONT_MASK       0x00000800u
+
+/* TP_CTRL.PAT_SEL values */
+#define IDL_TP_PAT_WALK1                0u
+#define IDL_TP_PAT_WALK0                1u
+#define IDL_TP_PAT_AA55                 2u
+#define IDL_TP_PAT_FF00                 3u
+
+#define IDL_TP_STATUS         0x004u   /* RO */
+#define IDL_TP_STATUS_ACTIVE_SHIFT      0u
+#define IDL_TP_STATUS_ACTIVE_MASK       0x00000001u
+#define IDL_TP_STATUS_STOPPED_SHIFT     1u
+#define IDL_TP_STATUS_STOPPED_MASK      0x00000002u
+#define IDL_TP_STATUS_TRIGGERED_SHIFT   2u
+#define IDL_TP_STATUS_TRIGGERED_MASK    0x00000004u
+#define IDL_TP_STATUS_STOP_FLUSH_SHIFT  3u
+#define IDL_TP_STATUS_STOP_FLUSH_MASK   0x00000008u
+#define IDL_TP_STATUS_STOP_TRIG_SHIFT   4u
+#define IDL_TP_STATUS_STOP_TRIG_MASK    0x00000010u
+#define IDL_TP_STATUS_PAT_DONE_SHIFT    5u
+#define IDL_TP_STATUS_PAT_DONE_MASK     0x00000020u
+#define IDL_TP_STATUS_DRAINED_SHIFT     6u
+#define IDL_TP_STATUS_DRAINED_MASK      0x00000040u
+#define IDL_TP_STATUS_TP_ON_SHIFT       7u      /* the port domain sees EN */
+#define IDL_TP_STATUS_TP_ON_MASK        0x00000080u
+#define IDL_TP_STATUS_STOP_PEND_SHIFT   8u
+#define IDL_TP_STATUS_STOP_PEND_MASK    0x00000100u
+
+#define IDL_TP_BYTES          0x008u   /* RO: data bytes sent since EN rose */
+#define IDL_TP_SYNC_PERIOD    0x00Cu   /* RW: [19:0] bytes between syncs, at least 64 */
+#define IDL_TP_SYNC_PERIOD_RESET        8192u
+#define IDL_TP_POST_COUNT     0x010u   /* RW: bytes after the trigger marker */
+#define IDL_TP_PAT_COUNT      0x014u   /* RW: cycles of a counted pattern */
+#define IDL_TP_TRIGGER        0x018u   /* WO: write 1 for a software trigger */
+#define IDL_TP_TRIGGER_SW_SHIFT         0u
+#define IDL_TP_TRIGGER_SW_MASK          0x00000001u
+#define IDL_TP_CONFIG         0x01Cu   /* RO */
+#define IDL_TP_CONFIG_MAX_W_SHIFT       0u      /* TP_MAX_W */
+#define IDL_TP_CONFIG_MAX_W_MASK        0x0000001Fu
+#define IDL_TP_CONFIG_FUNNEL_W_SHIFT    8u
+#define IDL_TP_CONFIG_FUNNEL_W_MASK     0x0000FF00u
+#define IDL_TP_CONFIG_FIFO_DEPTH_SHIFT  16u
+#define IDL_TP_CONFIG_FIFO_DEPTH_MASK   0x00FF0000u
+#define IDL_TP_CONFIG_PAT_WORDS_SHIFT   24u     /* words of one continuous-framing pattern */
+#define IDL_TP_CONFIG_PAT_WORDS_MASK    0xFF000000u
+#define IDL_REPL_FILTER_SRAM  0x020u   /* RW: [8:0] sources passed to the on-chip sink */
+#define IDL_REPL_FILTER_MEM   0x024u   /* RW: [8:0] sources passed to the memory sink */
+#define IDL_REPL_FILTER_TPORT 0x028u   /* RW: [8:0] sources passed to the trace port */
+#define IDL_REPL_FILTER_ALL   0x1FFu   /* reset value: every source */
+
+/* Continuous-framing patterns: 47 bytes of 0xFF, then the terminator */
+#define IDL_TP_PAT_BYTES      48u
+#define IDL_TP_TERM_SYNC      0x02u    /* alignment sync, data follows */
+#define IDL_TP_TERM_IDLE      0x04u    /* data stops, fill words follow */
+#define IDL_TP_TERM_TRIG      0x08u    /* trigger marker, data follows */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 4: memory sink (system domain). Offsets not listed (also 0x018) answer PSLVERR.
@@ -635,11 +715,72 @@
 #define IDL_DAP_ERR_BUSERR_MASK         0x00000001u
 #define IDL_DAP_ERR_REFUSED_SHIFT       1u      /* an operation was refused (EN 0) */
 #define IDL_DAP_ERR_REFUSED_MASK        0x00000002u
+#define IDL_DAP_ERR_LOCKED_SHIFT        2u      /* refused by the authentication lock */
+#define IDL_DAP_ERR_LOCKED_MASK         0x00000004u
 #define IDL_DAP_ERR_ADDR      0x00Cu   /* RO */
 #define IDL_DAP_ERR_ADDR_ADDR_SHIFT     0u      /* byte address of the last failed access */
 #define IDL_DAP_ERR_ADDR_ADDR_MASK      0x0001FFFFu
 #define IDL_DAP_ERR_ADDR_WRITE_SHIFT    31u
 #define IDL_DAP_ERR_ADDR_WRITE_MASK     0x80000000u
+
+/* ------------------------------------------------------------------------------------------
+ * Frame 11: debug authentication (system domain, doc/auth.rst)
+ * ---------------------------------------------------------------------------------------- */
+#define IDL_AUTH_STATUS       0x000u   /* RO */
+#define IDL_AUTH_STATUS_LEVEL_SHIFT       0u    /* access level of the debug-access path */
+#define IDL_AUTH_STATUS_LEVEL_MASK        0x00000003u
+#define IDL_AUTH_STATUS_REQUIRED_SHIFT    2u    /* auth_required_i, synchronized */
+#define IDL_AUTH_STATUS_REQUIRED_MASK     0x00000004u
+#define IDL_AUTH_STATUS_DBGEN_SHIFT       3u    /* auth_dbgen_i, synchronized */
+#define IDL_AUTH_STATUS_DBGEN_MASK        0x00000008u
+#define IDL_AUTH_STATUS_NIDEN_SHIFT       4u    /* auth_niden_i, synchronized */
+#define IDL_AUTH_STATUS_NIDEN_MASK        0x00000010u
+#define IDL_AUTH_STATUS_NONCE_VALID_SHIFT 5u    /* a challenge is open */
+#define IDL_AUTH_STATUS_NONCE_VALID_MASK  0x00000020u
+#define IDL_AUTH_STATUS_RNG_WAIT_SHIFT    6u    /* waiting for a fresh random value */
+#define IDL_AUTH_STATUS_RNG_WAIT_MASK     0x00000040u
+#define IDL_AUTH_STATUS_BUSY_SHIFT        7u    /* a response is being checked */
+#define IDL_AUTH_STATUS_BUSY_MASK         0x00000080u
+#define IDL_AUTH_STATUS_LOCKOUT_SHIFT     8u    /* lock-out delay running */
+#define IDL_AUTH_STATUS_LOCKOUT_MASK      0x00000100u
+#define IDL_AUTH_STATUS_RESULT_SHIFT      9u    /* IDL_AUTH_RESULT_* */
+#define IDL_AUTH_STATUS_RESULT_MASK       0x00000600u
+#define IDL_AUTH_STATUS_CMD_ERR_SHIFT     11u   /* the last command was refused */
+#define IDL_AUTH_STATUS_CMD_ERR_MASK      0x00000800u
+#define IDL_AUTH_STATUS_RNG_REPEAT_SHIFT  12u   /* the RNG repeated a value (sticky) */
+#define IDL_AUTH_STATUS_RNG_REPEAT_MASK   0x00001000u
+#define IDL_AUTH_CMD          0x004u   /* WO */
+#define IDL_AUTH_CMD_CHALLENGE_SHIFT      0u
+#define IDL_AUTH_CMD_CHALLENGE_MASK       0x00000001u
+#define IDL_AUTH_CMD_SUBMIT_SHIFT         1u
+#define IDL_AUTH_CMD_SUBMIT_MASK          0x00000002u
+#define IDL_AUTH_CMD_RELOCK_SHIFT         2u
+#define IDL_AUTH_CMD_RELOCK_MASK          0x00000004u
+#define IDL_AUTH_CMD_LEVEL_SHIFT          4u    /* level requested by SUBMIT */
+#define IDL_AUTH_CMD_LEVEL_MASK           0x00000030u
+#define IDL_AUTH_NONCE_LO     0x008u   /* RO: nonce [31:0], 0 without a challenge */
+#define IDL_AUTH_NONCE_HI     0x00Cu   /* RO: nonce [63:32] */
+#define IDL_AUTH_RESP_LO      0x010u   /* WO: response [31:0] */
+#define IDL_AUTH_RESP_HI      0x014u   /* WO: response [63:32] */
+#define IDL_AUTH_FAILS        0x018u   /* RO */
+#define IDL_AUTH_FAILS_CONSEC_SHIFT       0u    /* consecutive failures, saturating */
+#define IDL_AUTH_FAILS_CONSEC_MASK        0x0000FFFFu
+#define IDL_AUTH_FAILS_TOTAL_SHIFT        16u   /* failures since reset, saturating */
+#define IDL_AUTH_FAILS_TOTAL_MASK         0xFFFF0000u
+#define IDL_AUTH_DENIED       0x01Cu   /* RO: [15:0] debug accesses refused by the lock */
+#define IDL_AUTH_LOCKOUT_LEFT 0x020u   /* RO: [30:0] lock-out units of 1024 cycles left */
+#define IDL_AUTH_DEVID        0x024u   /* RO: device ID of the message (JTAG IDCODE) */
+#define IDL_AUTH_MAX_FAIL     0x040u   /* RW, APB only: [7:0] failures before lock-out */
+#define IDL_AUTH_LOCKOUT_BASE 0x044u   /* RW, APB only: [15:0] first delay, 1024-cycle units */
+#define IDL_AUTH_POLICY_LOCK  0x048u   /* RW, APB only: [0] set-once lock of the policy */
+
+#define IDL_AUTH_LEVEL_LOCKED  0u      /* frames 0 and 11 only */
+#define IDL_AUTH_LEVEL_NONINV  1u      /* every frame but writes to frame 6 */
+#define IDL_AUTH_LEVEL_INV     2u      /* every frame */
+#define IDL_AUTH_RESULT_NONE   0u
+#define IDL_AUTH_RESULT_OK     1u
+#define IDL_AUTH_RESULT_FAIL   2u
+#define IDL_AUTH_MSG_BYTES     13u     /* SipHash-2-4 message: nonce, device ID, level */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 16 + i: instruction trace encoder of core i (core i domain)
@@ -678,6 +819,45 @@
 #define IDL_ITE_CLKGATE_IDLE_MASK       0x0000FFFFu
 #define IDL_ITE_CLKGATE_EN_SHIFT        31u     /* gating enabled (reset 1) */
 #define IDL_ITE_CLKGATE_EN_MASK         0x80000000u
+
+/* Trace filter (doc/filter.rst). ITE_FILT_CTRL may change while tracing; the other RW
+ * filter registers are quasi-static: a write while ITE_CTRL.EN is 1 answers PSLVERR. */
+#define IDL_ITE_FILT_CTRL     0x020u   /* RW, live (reset 0x000000F7) */
+#define IDL_ITE_FILT_CTRL_PRIV_SHIFT    0u      /* trace at U (bit 0), S (1), M (2) (0b111) */
+#define IDL_ITE_FILT_CTRL_PRIV_MASK     0x00000007u
+#define IDL_ITE_FILT_CTRL_PRIV_U_MASK   0x00000001u
+#define IDL_ITE_FILT_CTRL_PRIV_S_MASK   0x00000002u
+#define IDL_ITE_FILT_CTRL_PRIV_M_MASK   0x00000004u   /* also the reserved level 2 */
+#define IDL_ITE_FILT_CTRL_SEQ_SHIFT     4u      /* trace in sequencer state s: bit 4 + s (0xF) */
+#define IDL_ITE_FILT_CTRL_SEQ_MASK      0x000000F0u
+#define IDL_ITE_FILT_CTRL_RANGE_EN_SHIFT   8u   /* bit 8 + r: range r enabled (0) */
+#define IDL_ITE_FILT_CTRL_RANGE_EN_MASK    0x00000F00u
+#define IDL_ITE_FILT_CTRL_RANGE_EXCL_SHIFT 12u  /* bit 12 + r: range r excludes (0) */
+#define IDL_ITE_FILT_CTRL_RANGE_EXCL_MASK  0x0000F000u
+#define IDL_ITE_FILT_CTRL_RESET         0x000000F7u
+
+#define IDL_ITE_SS_CTRL       0x024u   /* RW, quasi-static */
+#define IDL_ITE_SS_CTRL_START_EN_MASK   0x00000001u   /* start point enabled (0) */
+#define IDL_ITE_SS_CTRL_STOP_EN_MASK    0x00000002u   /* stop point enabled (0) */
+
+#define IDL_ITE_FILT_STATUS   0x028u   /* RO */
+#define IDL_ITE_FILT_STATUS_ON_MASK     0x00000001u   /* tracing on after the last slot */
+#define IDL_ITE_FILT_STATUS_SS_MASK     0x00000002u   /* start/stop state */
+#define IDL_ITE_FILT_STATUS_SEQ_SHIFT   2u      /* sequencer state seen in the core domain */
+#define IDL_ITE_FILT_STATUS_SEQ_MASK    0x0000000Cu
+#define IDL_ITE_FILT_STATUS_REASON_SHIFT 4u     /* reason of the last TRACE_OFF */
+#define IDL_ITE_FILT_STATUS_REASON_MASK  0x00000030u
+
+#define IDL_ITE_OFF_COUNT     0x02Cu   /* RO: TRACE_OFF records written (saturating) */
+#define IDL_ITE_START_L       0x030u   /* RW, quasi-static: start address [31:0] */
+#define IDL_ITE_START_H       0x034u   /* RW, quasi-static: start address [63:32] */
+#define IDL_ITE_STOP_L        0x038u   /* RW, quasi-static: stop address [31:0] */
+#define IDL_ITE_STOP_H        0x03Cu   /* RW, quasi-static: stop address [63:32] */
+#define IDL_ITE_NUM_RANGES    4u
+#define IDL_ITE_RANGE_LO_L(r) (0x040u + 0x10u * (unsigned)(r))   /* RW, q-s: LO_r [31:0] */
+#define IDL_ITE_RANGE_LO_H(r) (0x044u + 0x10u * (unsigned)(r))   /* RW, q-s: LO_r [63:32] */
+#define IDL_ITE_RANGE_HI_L(r) (0x048u + 0x10u * (unsigned)(r))   /* RW, q-s: HI_r [31:0] */
+#define IDL_ITE_RANGE_HI_H(r) (0x04Cu + 0x10u * (unsigned)(r))   /* RW, q-s: HI_r [63:32] */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 20 + j: bus trace encoder of tap j (system domain). Counters are 32 bits,
@@ -753,6 +933,43 @@
 #define IDL_BTE_SETTLE_PREEN_MASK       0x80000000u
 #define IDL_BTE_PREEN_COUNT     0x03Cu   /* RO: pre-enable B and R beats, while enabled */
 #define IDL_BTE_EARLY_B_COUNT   0x040u   /* RO: write responses before the last data beat */
+
+/* Address and AxPROT filter (doc/filter.rst): every RW register is quasi-static, a write
+ * while BTE_STATUS.ENABLED is 1 or BTE_CTRL.MODE is not OFF answers PSLVERR. */
+#define IDL_BTE_STATUS_WORDER_LOST_SHIFT 5u     /* write-data order lost (W1C) */
+#define IDL_BTE_STATUS_WORDER_LOST_MASK  0x00000020u
+
+#define IDL_BTE_NUM_RANGES      2u
+#define IDL_BTE_FILT_CTRL       0x044u   /* RW, quasi-static (reset 0) */
+#define IDL_BTE_FILT_CTRL_AW_MASK(r)    (0x01u << (8u * (unsigned)(r)))   /* range on AW */
+#define IDL_BTE_FILT_CTRL_AR_MASK(r)    (0x02u << (8u * (unsigned)(r)))   /* range on AR */
+#define IDL_BTE_FILT_CTRL_EXCL_MASK(r)  (0x04u << (8u * (unsigned)(r)))   /* exclude range */
+
+#define IDL_BTE_PROT_FILT       0x048u   /* RW, quasi-static: pass if ((prot^VALUE)&CARE)==0 */
+#define IDL_BTE_PROT_FILT_VALUE_SHIFT   0u
+#define IDL_BTE_PROT_FILT_VALUE_MASK    0x00000007u
+#define IDL_BTE_PROT_FILT_CARE_SHIFT    8u
+#define IDL_BTE_PROT_FILT_CARE_MASK     0x00000700u
+#define IDL_AXPROT_PRIV_MASK            0x1u    /* AxPROT[0] privileged */
+#define IDL_AXPROT_NONSEC_MASK          0x2u    /* AxPROT[1] non-secure */
+#define IDL_AXPROT_INSTR_MASK           0x4u    /* AxPROT[2] instruction */
+
+#define IDL_BTE_FILT_COUNT      0x04Cu   /* RO: AW and AR removed by the filter, while enabled */
+#define IDL_BTE_RANGE_LO_L(r)   (0x050u + 0x10u * (unsigned)(r))   /* RW, q-s: LO_r [31:0] */
+#define IDL_BTE_RANGE_LO_H(r)   (0x054u + 0x10u * (unsigned)(r))   /* RW, q-s: [7:0] LO_r [39:32] */
+#define IDL_BTE_RANGE_HI_L(r)   (0x058u + 0x10u * (unsigned)(r))   /* RW, q-s: HI_r [31:0] */
+#define IDL_BTE_RANGE_HI_H(r)   (0x05Cu + 0x10u * (unsigned)(r))   /* RW, q-s: [7:0] HI_r [39:32] */
+#define IDL_BTE_RANGE_H_MASK    0x000000FFu
+
+/* Bus PKT_SYNC byte 0000_fooo: f, the address or AxPROT filter in effect */
+#define IDL_BSYNC_FILT_MASK     0x08u
+/* XMARK 110w_wpqe: ww, data ahead of the cycle's AW (only with the SYNC flag f) */
+#define IDL_XMARK_WW_SHIFT      3u
+#define IDL_XMARK_WW_MASK       0x18u
+#define IDL_XMARK_WW_NONE       0u
+#define IDL_XMARK_WW_PART       1u      /* first beats of its burst came before the AW */
+#define IDL_XMARK_WW_WHOLE      2u      /* whole burst came before the AW */
+#define IDL_XMARK_WW_LOST       3u      /* write-data order lost */
 
 /* ------------------------------------------------------------------------------------------
  * Frame 24 + j: performance monitor of tap j (system domain). Window w = 0..2; histogram
@@ -868,6 +1085,7 @@
 #define IDL_PKT_SEQ           0x7u
 #define IDL_PKT_RUNCTL        0x8u
 #define IDL_PKT_SWSTIM        0x9u
+#define IDL_PKT_PROHIBITED    0xAu     /* tracing prohibited (doc/auth.rst) */
 
 /* Packet header byte 0 = {type[3:0], 0, tsn[2:0]}; byte 1 = payload length (0..32) */
 #define IDL_PKT_TYPE_SHIFT    4u
@@ -900,7 +1118,8 @@
  *   MISS    10bb_bttt, slices              nb = bbb branch, nt = ttt target slices
  *   TRAP    110i_0eee, cause, 0000_0hhh    i interrupt, ne = eee epc, nh = hhh handler
  *   PRIV    1110_00pp                      privilege pp from the next instruction on
- *   1110_01xx to 1111_1111 reserved
+ *   TRACE_OFF 1110_01rr                    tracing off by a filter, reason rr
+ *   1110_1xxx data-address records; SEQ_REPEAT 1111_ppcc (pp < 3), 1111_11xx reserved
  */
 #define IDL_IREC_HIT_PFX        0x0u
 #define IDL_IREC_HIT_PFX_W      2u
@@ -912,6 +1131,8 @@
 #define IDL_IREC_TRAP_PFX_W     3u
 #define IDL_IREC_PRIV_PFX       0x38u
 #define IDL_IREC_PRIV_PFX_W     6u
+#define IDL_IREC_OFF_PFX        0x39u
+#define IDL_IREC_OFF_PFX_W      6u
 #define IDL_IREC_HAS_PFX(b, rec) \
   ((((unsigned)(b) & 0xFFu) >> (8u - rec##_PFX_W)) == rec##_PFX)
 
@@ -931,6 +1152,11 @@
 #define IDL_IREC_TRAP_NH_MASK         0x07u
 #define IDL_IREC_PRIV_PRIV_SHIFT      0u
 #define IDL_IREC_PRIV_PRIV_MASK       0x03u
+#define IDL_IREC_OFF_REASON_MASK      0x03u   /* TRACE_OFF reason, IDL_OFF_* */
+#define IDL_OFF_RANGE                 0u      /* instruction address ranges */
+#define IDL_OFF_STOP                  1u      /* stop point retired */
+#define IDL_OFF_PRIV                  2u      /* privilege mask */
+#define IDL_OFF_SEQ                   3u      /* trigger sequencer state */
 #define IDL_IREC_MAX_BYTES            19u     /* a TRAP with four slices each */
 
 /* PKT_SYNC payload of an instruction source: byte 0 {00000, kind, priv[1:0]}, 1..8 pc */
@@ -952,6 +1178,9 @@
 #define IDL_BMODE_BC          3u       /* bus state, cycle timing */
 #define IDL_BMODE_BT          4u       /* bus state, transaction timing */
 #define IDL_BMODE_MT          5u       /* master operation, transaction timing */
+
+/* PKT_PROHIBITED payload: 1 byte, reason */
+#define IDL_PROHIB_NIDEN      0x01u    /* non-invasive debug disabled */
 
 /* PKT_RUNCTL payload {event[3:0], core[3:0]} */
 #define IDL_RUNCTL_EVENT_SHIFT 4u
