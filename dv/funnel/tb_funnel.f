@@ -1,4 +1,5 @@
 rtl/pkg/idl_pkg.sv
+rtl/ts/idl_ts_link_pkg.sv
 -f rtl/common/common.f
 rtl/if/idl_word_if.sv
 rtl/if/idl_reg_if.sv
@@ -6,6 +7,7 @@ rtl/if/idl_reg_if.sv
 -f dv/common/common_chk.f
 dv/assert/idl_pktz_chk.sv
 dv/assert/idl_ts_gen_chk.sv
+dv/assert/idl_ts_link_chk.sv
 dv/assert/idl_funnel_arb_chk.sv
 dv/assert/idl_funnel_fmt_chk.sv
 dv/assert/idl_funnel_flush_chk.sv
