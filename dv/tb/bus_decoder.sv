@@ -107,6 +107,7 @@ class bus_decoder;
   int unsigned n_owed;          // B after a restart while its ID's oldest open write owed data
   int unsigned dropped;
   int unsigned n_ignored;       // packets before the first SYNC or after a disable
+  int unsigned n_prohibited;    // PKT_PROHIBITED packets
   int unsigned n_pre;           // PKT_BUS, PKT_OVERFLOW or PKT_MODE before the first SYNC
   int unsigned n_bus_pkts;
   int unsigned n_records;
@@ -203,6 +204,7 @@ class bus_decoder;
     txn_ndata.delete();
     n_orphan   = '{0, 0};
     n_overflow = 0;
+    n_prohibited = 0;
     n_owed     = 0;
     dropped    = 0;
     n_ignored  = 0;
@@ -771,6 +773,17 @@ class bus_decoder;
             e = parse_bus(pk);
             if (e != "") return $sformatf("packet %0d (%s): %s", i, pk.sprint(), e);
           end
+        end
+        idl_pkg::PKT_PROHIBITED: begin
+          // doc/stream.rst, Prohibited intervals: the open transactions' expectations are
+          // dropped and the source's packets are ignored until its next PKT_SYNC.
+          if (pk.len != 1 || pk.payload[0] != 8'h01)
+            return $sformatf("packet %0d: PROHIBITED of %0d bytes (%s)", i, pk.len, pk.sprint());
+          n_prohibited++;
+          drop_open();
+          tseg++;
+          tail_ovf  = 0;
+          in_stream = 0;
         end
         default: return $sformatf("packet %0d: type %0h in a bus source", i, pk.ptype);
       endcase

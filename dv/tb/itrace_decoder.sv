@@ -15,6 +15,7 @@ class itrace_decoder;
     SEG_END_OVERFLOW,
     SEG_END_DATA
   } seg_end_e;
+  localparam byte unsigned PROHIB_NIDEN = 8'h01;  // PKT_PROHIBITED reason (doc/stream.rst)
   typedef enum int {
     R_HIT,
     R_REPEAT,
@@ -42,7 +43,9 @@ class itrace_decoder;
   int unsigned     n_sync_start;
   int unsigned     n_sync_end;
   int unsigned     n_inst_pkts;
-  int unsigned     n_ignored;        // packets before the first SYNC
+  int unsigned     n_ignored;        // packets before the first SYNC (or after a PROHIBITED)
+  int unsigned     n_prohibited;     // PKT_PROHIBITED packets
+  int unsigned     prohib_seg[$];    // per PKT_PROHIBITED: segments that ended before it
   // Records, for coverage: kind, and for MISS / TRAP the two slice counts
   rec_e            rec_kind[$];
   byte unsigned    rec_n0[$];
@@ -313,6 +316,8 @@ class itrace_decoder;
     n_sync_end   = 0;
     n_inst_pkts  = 0;
     n_ignored    = 0;
+    n_prohibited = 0;
+    prohib_seg.delete();
     repeat_total = 0;
     seq_repeat_total = 0;
     foreach (n_period[i]) n_period[i] = 0;
@@ -324,7 +329,7 @@ class itrace_decoder;
     foreach (pk[i]) begin
       dts_pkt q;
       q = pk[i];
-      if (!seen_sync && q.ptype != 1) begin
+      if (!seen_sync && q.ptype != 1 && q.ptype != 10) begin
         n_ignored++;
         continue;
       end
@@ -365,6 +370,22 @@ class itrace_decoder;
             known       = 0;
             state_valid = 0;
             close_seg(SEG_END_OVERFLOW);
+          end
+        end
+        10: begin
+          // PKT_PROHIBITED (doc/stream.rst, Prohibited intervals): after the SYNC_END of a
+          // traced part (never inside an open segment), the end of synchronization: next_pc
+          // unknown, the source's packets ignored until its next PKT_SYNC.
+          if (q.len != 1) e = $sformatf("PKT_PROHIBITED of %0d bytes", q.len);
+          else if (q.payload[0] != PROHIB_NIDEN)
+            e = $sformatf("PKT_PROHIBITED reason %02h", q.payload[0]);
+          else if (in_seg) e = "PKT_PROHIBITED inside a traced part (no SYNC_END before it)";
+          else begin
+            n_prohibited++;
+            prohib_seg.push_back(seg_start.size());
+            known       = 0;
+            state_valid = 0;
+            seen_sync   = 0;
           end
         end
         default: e = $sformatf("packet type %0h from an instruction source", q.ptype);

@@ -223,4 +223,41 @@ class itrace_scoreboard;
     end
     return "";
   endfunction
+
+  // Prohibited intervals (doc/stream.rst, Prohibited intervals): parts[k] are the pcs retired
+  // while the source was traced, one entry per traced part, in order; between two parts the
+  // source was prohibited once (its pcs retired then are in no part). The decoded stream must
+  // hold exactly one segment per part, each equal to its part pc by pc, ended by a SYNC_END,
+  // with exactly one PKT_PROHIBITED after each part but the last and before the next one.
+  // Returns "" or the first difference.
+  function string compare_parts(itrace_decoder d, const ref longint unsigned parts[$][$]);
+    if (d.seg_start.size() != parts.size())
+      return $sformatf("%0d segments decoded, %0d traced parts driven", d.seg_start.size(),
+                       parts.size());
+    if (d.n_prohibited != parts.size() - 1)
+      return $sformatf("%0d PKT_PROHIBITED, expected %0d", d.n_prohibited, parts.size() - 1);
+    foreach (d.prohib_seg[k])
+      if (d.prohib_seg[k] != k + 1)
+        return $sformatf("PKT_PROHIBITED %0d after %0d segments, expected %0d", k,
+                         d.prohib_seg[k], k + 1);
+    foreach (parts[s]) begin
+      int unsigned b;
+      int unsigned e;
+      b = d.seg_start[s];
+      e = (s + 1 < d.seg_start.size()) ? d.seg_start[s+1] : d.pcs.size();
+      if (d.seg_end[s] != itrace_decoder::SEG_END_SYNC && s + 1 < parts.size())
+        return $sformatf("%s did not end with SYNC_END", seg_str(d, s));
+      if (e - b != parts[s].size())
+        return $sformatf("%s: %0d pcs, the traced part has %0d", seg_str(d, s), e - b,
+                         parts[s].size());
+      for (int unsigned i = 0; i < parts[s].size(); i++) begin
+        if (d.pcs[b+i] != parts[s][i])
+          return $sformatf("%s: pc %0d is %016h, driven %016h", seg_str(d, s), i, d.pcs[b+i],
+                           parts[s][i]);
+        n_pcs++;
+      end
+    end
+    n_checked++;
+    return "";
+  endfunction
 endclass

@@ -259,7 +259,8 @@ class stream_decoder;
           ty  = b[p] >> 4;
           tsn = b[p] & 7;
           if ((b[p] & 8) != 0) return $sformatf("header bit 3 set at offset %0d", p);
-          if (ty < 1 || ty > 9) return $sformatf("packet type %0h at offset %0d", ty, p);
+          // Types 1 to 10 (doc/stream.rst, Packet types; 0xA is PKT_PROHIBITED, any source).
+          if (ty < 1 || ty > 10) return $sformatf("packet type %0h at offset %0d", ty, p);
           if (tsn > 6) return $sformatf("tsn %0d at offset %0d", tsn, p);
           if (p + 2 > n) begin
             if (allow_trunc) begin

@@ -39,6 +39,7 @@ dv/assert/idl_bte_chk.sv
 dv/assert/idl_pmu_chk.sv
 dv/assert/idl_jtag_chk.sv
 dv/assert/idl_auth_chk.sv
+dv/assert/idl_auth_lock_chk.sv
 dv/assert/idl_dap_lock_chk.sv
 dv/assert/idl_ctm_chk.sv
 dv/assert/idl_runctl_chk.sv
@@ -57,6 +58,7 @@ dv/assert/bind_tap.sv
 dv/assert/bind_pmu.sv
 dv/assert/bind_jtag.sv
 dv/assert/bind_auth.sv
+dv/assert/bind_auth_lock.sv
 dv/assert/bind_ctm.sv
 dv/assert/bind_pwr.sv
 dv/tb/tb_ctrl_if.sv
@@ -92,4 +94,5 @@ dv/tests/test_slices.sv
 -f dv/tests/pwr_tests.f
 -f dv/tests/jtag_tests.f
 -f dv/tests/pmu_tests.f
+-f dv/tests/auth_tests.f
 dv/tb/tb_dts.sv

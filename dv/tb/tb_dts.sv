@@ -20,6 +20,8 @@
 // rules (qch_rules_chk) on its pins; a model may stop its domain's input clocks after an
 // accept (core_clk[i]; sys_clk and trace_clk), through a clock gate here. A clock monitor
 // (clk_mon, env.cmon) counts the edges of the root clocks and of the block's gated clocks.
+// The SoC's authentication ports (debug enables, strap, key, random-number port) are on
+// auth_soc (auth_soc_if), at the first-release values unless a test drives them.
 // +TEST=<name> selects the test (dv/tests), +SEED=<n> its stimulus seed, +WATCHDOG=<n> the
 // system-cycle limit. Prints TEST PASSED as the last line before $finish.
 
@@ -49,7 +51,7 @@ module tb_dts #(
   localparam int unsigned TRACE_HALF = 1253;
   localparam int unsigned TCK_HALF = 10000;
   localparam int unsigned TP_HALF = 2500;  // trace port clock, 200 MHz
-  // Device key of the debug unlock: a fixed test value (the unlock is not built yet).
+  // Device key of the debug unlock: a fixed test value with four distinct nonzero words.
   localparam logic [AUTH_KEY_W-1:0] AUTH_KEY = 128'h0F1E_2D3C_4B5A_6978_8796_A5B4_C3D2_E1F0;
   localparam logic [31:0] JTAG_IDCODE = 32'h11D7_5001;  // default of doc/jtag.rst, IDCODE
 
@@ -372,6 +374,18 @@ module tb_dts #(
   logic          irq_sink;
   logic          irq_error;
 
+  // SoC authentication ports (doc/auth.rst): first-release values from time 0 (both enables
+  // high, not required, no random value offered) until an authentication test drives them.
+  auth_soc_if auth_soc (.clk(sys_clk));
+  initial begin
+    auth_soc.dbgen     = 1'b1;
+    auth_soc.niden     = 1'b1;
+    auth_soc.required  = 1'b0;
+    auth_soc.key       = AUTH_KEY;
+    auth_soc.rng_valid = 1'b0;
+    auth_soc.rng_data  = '0;
+  end
+
   idl_dts #(
     .NUM_CORES      (NUM_CORES),
     .RETIRE_WIDTH   (RETIRE_WIDTH),
@@ -513,8 +527,8 @@ module tb_dts #(
     .irq_sink_o      (irq_sink),
     .irq_error_o     (irq_error),
     // release-2 ports, driven to the release-1 behaviour: trace port clock running and its
-    // outputs unused, no data-address slots, no timestamp link, debug enabled without
-    // authentication, no random value
+    // outputs unused, no data-address slots, no timestamp link; the authentication ports
+    // from auth_soc (release-1 values unless an authentication test drives them)
     .tp_clk_i        (tp_clk),
     .tp_data_rise_o  (),
     .tp_data_fall_o  (),
@@ -529,13 +543,13 @@ module tb_dts #(
     .ts_link_data_o  (),
     .ts_link_strobe_i(1'b0),
     .ts_link_data_i  (1'b0),
-    .auth_dbgen_i    (1'b1),
-    .auth_niden_i    (1'b1),
-    .auth_required_i (1'b0),
-    .auth_key_i      (AUTH_KEY),
-    .rng_valid_i     (1'b0),
-    .rng_ready_o     (),
-    .rng_data_i      ('0)
+    .auth_dbgen_i    (auth_soc.dbgen),
+    .auth_niden_i    (auth_soc.niden),
+    .auth_required_i (auth_soc.required),
+    .auth_key_i      (auth_soc.key),
+    .rng_valid_i     (auth_soc.rng_valid),
+    .rng_ready_o     (auth_soc.rng_ready),
+    .rng_data_i      (auth_soc.rng_data)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -783,6 +797,7 @@ module tb_dts #(
         if (t == null) t = make_test_pwr(name);
         if (t == null) t = make_test_jtag(name);
         if (t == null) t = make_test_pmu(name);
+        if (t == null) t = make_test_auth(name);
         return t;
       end
     endcase
@@ -803,6 +818,7 @@ module tb_dts #(
   `include "pwr_tests.svh"
   `include "jtag_tests.svh"
   `include "pmu_tests.svh"
+  `include "auth_tests.svh"
 
   // Hooks of the performance-monitor tests (test_pmu_hooks): overflow pulses, counter preload.
   tb_pmu_hooks #(

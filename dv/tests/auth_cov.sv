@@ -1,0 +1,147 @@
+// auth_cov: cover points of the debug authentication tests (doc/testplan.rst, Debug
+// authentication), sampled by test_auth_base and the gating tests, written to each run's
+// coverage file (--coverage-user):
+// * submit: level requested x outcome x host; consecutive failures after the submission;
+// * challenge: host x a repeated value discarded before the nonce;
+// * refused: kind of refused command;
+// * denied: frame of a debug-access operation refused by the lock x read or write x level;
+// * status: each status flag seen set (RNG_WAIT, BUSY, LOCKOUT, CMD_ERR, RNG_REPEAT);
+// * lockout: exponent e of a measured lock-out delay;
+// * gate: enable (invasive, non-invasive) x what it met (idle, open handshake, traced source).
+class auth_cov;
+  typedef enum int {
+    RF_MULTI,
+    RF_BUSY,
+    RF_LOCKOUT,
+    RF_NO_NONCE,
+    RF_LEVEL0,
+    RF_LEVEL3,
+    RF_OTHER
+  } refused_e;
+
+  int unsigned lvl;
+  bit          ok;
+  bit          host_jtag;
+  int unsigned fails;
+  bit          rep;
+  refused_e    rf;
+  int unsigned frame;
+  bit          we;
+  int unsigned cur_level;
+  bit          st_rng_wait;
+  bit          st_busy;
+  bit          st_lockout;
+  bit          st_cmd_err;
+  bit          st_repeat;
+  int unsigned expo;
+  int unsigned gate_kind;  // 0 invasive, 1 non-invasive
+  int unsigned gate_met;   // 0 idle, 1 open handshake / traced source, 2 pending command
+
+  covergroup cg_submit;
+    cp_lvl: coverpoint lvl {bins l[] = {[1 : 2]};}
+    cp_ok: coverpoint ok;
+    cp_host: coverpoint host_jtag;
+    cp_fails: coverpoint fails {bins f0 = {0}; bins f[] = {[1 : 4]}; bins more = {[5 : 65535]};}
+    x_lvl_ok_host: cross cp_lvl, cp_ok, cp_host;
+  endgroup
+
+  covergroup cg_challenge;
+    cp_host: coverpoint host_jtag;
+    cp_rep: coverpoint rep;
+    x_host_rep: cross cp_host, cp_rep;
+  endgroup
+
+  covergroup cg_refused;
+    cp_rf: coverpoint rf;
+  endgroup
+
+  covergroup cg_denied;
+    cp_frame: coverpoint frame {bins f[] = {[1 : 10]}; bins resv = {[12 : 15]};
+                                bins core = {[16 : 19]}; bins bte = {[20 : 23]};
+                                bins pmu = {[24 : 27]};}
+    cp_we: coverpoint we;
+    cp_level: coverpoint cur_level {bins l[] = {[0 : 2]};}
+    x_frame_we: cross cp_frame, cp_we;
+    x_level_we: cross cp_level, cp_we;
+  endgroup
+
+  covergroup cg_status;
+    cp_rng_wait: coverpoint st_rng_wait;
+    cp_busy: coverpoint st_busy;
+    cp_lockout: coverpoint st_lockout;
+    cp_cmd_err: coverpoint st_cmd_err;
+    cp_repeat: coverpoint st_repeat;
+  endgroup
+
+  covergroup cg_lockout;
+    cp_e: coverpoint expo {bins e[] = {[0 : 3]}; bins more = {[4 : 15]};}
+  endgroup
+
+  covergroup cg_gate;
+    cp_kind: coverpoint gate_kind {bins k[] = {[0 : 1]};}
+    cp_met: coverpoint gate_met {bins m[] = {[0 : 2]};}
+    x_kind_met: cross cp_kind, cp_met;
+  endgroup
+
+  function new();
+    cg_submit = new();
+    cg_challenge = new();
+    cg_refused = new();
+    cg_denied = new();
+    cg_status = new();
+    cg_lockout = new();
+    cg_gate = new();
+  endfunction
+
+  function void sample_submit(int unsigned l, bit o, bit j, int unsigned f);
+    lvl = l;
+    ok = o;
+    host_jtag = j;
+    fails = f;
+    cg_submit.sample();
+  endfunction
+
+  function void sample_challenge(bit j, bit r);
+    host_jtag = j;
+    rep = r;
+    cg_challenge.sample();
+  endfunction
+
+  function void sample_refused(string what);
+    rf = RF_OTHER;
+    if (what == "multi") rf = RF_MULTI;
+    if (what == "busy") rf = RF_BUSY;
+    if (what == "lockout") rf = RF_LOCKOUT;
+    if (what == "no nonce") rf = RF_NO_NONCE;
+    if (what == "level 0") rf = RF_LEVEL0;
+    if (what == "level 3") rf = RF_LEVEL3;
+    cg_refused.sample();
+  endfunction
+
+  function void sample_denied(logic [16:0] addr, bit w, int unsigned l);
+    frame = addr[16:12];
+    we = w;
+    cur_level = l;
+    cg_denied.sample();
+  endfunction
+
+  function void sample_status(logic [31:0] s);
+    st_rng_wait = s[6];
+    st_busy = s[7];
+    st_lockout = s[8];
+    st_cmd_err = s[11];
+    st_repeat = s[12];
+    cg_status.sample();
+  endfunction
+
+  function void sample_lockout(int unsigned e);
+    expo = e;
+    cg_lockout.sample();
+  endfunction
+
+  function void sample_gate(int unsigned kind, int unsigned met);
+    gate_kind = kind;
+    gate_met = met;
+    cg_gate.sample();
+  endfunction
+endclass
