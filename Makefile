@@ -72,7 +72,7 @@ clean:
 
 # Formal: every task of dv/formal/<block>/<block>.sby must end with the status PASS (a proof
 # closed, or every cover reached); FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status fails.
-FORMAL_BLOCKS := fifo_sync skid reg_arb sink_mem_axi funnel_arb sync_pulse cdc_req_ack
+FORMAL_BLOCKS := fifo_sync skid reg_arb sink_mem_axi funnel_arb sync_pulse cdc_req_ack auth_lock
 FORMAL_BUILD  ?= build/formal
 
 .PHONY: formal

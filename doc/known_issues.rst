@@ -21,11 +21,29 @@ Features not yet built
 Checks missing
 --------------
 
-* Debug authentication (:doc:`auth`): no test in the suite drives an enable low, requires
-  authentication or unlocks; the SipHash reference, the random unlock tests and the formal
-  proof of the lock machine are to be written from the page by someone other than the
-  designer. ``idl_auth_chk`` and ``idl_dap_lock_chk`` are bound in ``tb_dts`` but see only the
-  tied-off inputs there.
+* Debug authentication (:doc:`auth`, :doc:`testplan`, Debug authentication): not run in
+  simulation: the saturations (``F`` and the total failures at 65535, ``AUTH_DENIED`` at
+  65535, the lock-out exponent at 15, whose lock-out lasts 33.5 million cycles), the
+  monitors and trigger comparators stopping while the non-invasive enable is low, a bus
+  encoder enabled with traffic in a prohibited interval, an enable that returns before its
+  ``PKT_PROHIBITED`` is written, an enable held low from reset, and the invasive enable
+  falling during a step. The lock-out end is measured by APB polls (within 8 cycles of the
+  page's cycle, ``FIGURE auth_lockout_max_err_cycles``), not to the cycle.
+* Debug authentication, proof (:doc:`formal`, idl_auth lock machine): the SipHash datapath is
+  abstracted (a free tag per computation) and the lock-out timer and the failure counts are
+  not among the proved properties (no accept during a lock-out and the delay formula are
+  checked in simulation only, by ``idl_auth_chk`` and ``auth_lockout_*``). The debug-access
+  port's use of ``dap_level_o`` (no register access past the lock) is checked in simulation
+  only (``idl_dap_lock_chk`` and ``auth_lock_*``), not proved.
+* Debug authentication, page and unit disagree or the page is silent: a random value taken
+  in the cycle of a ``RELOCK`` is discarded and the unit does not count it as the last value
+  taken, so the same value offered again after the next ``CHALLENGE`` becomes the nonce with
+  ``RNG_REPEAT`` clear; the page says a value equal to the last value taken since reset is
+  discarded (:doc:`auth`, Challenge and response, step 1). Found by the proof; the proof and
+  its twin follow the unit's reading until the page says which is meant. ``dap_level_o`` is
+  the effective level of the cycle before (locked in the cycle after reset) and a status read
+  returns the level of its request cycle: the page says "register" without the cycle; the
+  proof states these timings as found.
 
 * No test checks the system source's ``PKT_RUNCTL`` packets (core halted and resumed events
   from the cross-trigger matrix, :doc:`sys_src`).

@@ -1164,3 +1164,118 @@ SoC stopping the core clocks after a subsystem accept, tap traffic during a stop
 marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared,
 ``dap_pwrup_req`` denying the subsystem quiesce (the xfail run stops before it), the accept
 and deny counters past 255, and metastability in the crossings.
+
+Debug authentication
+--------------------
+
+Written from :doc:`auth`, :doc:`stream` (Prohibited intervals), :doc:`jtag` and
+:doc:`registers`, not from ``rtl/auth``; no expected value comes from the design. Files:
+``dv/model/siphash_ref_pkg.sv`` (reference), ``dv/auth`` (self-test and the list),
+``dv/tests/test_auth_*.sv`` with ``auth_tests.svh``/``.f``, ``dv/tests/auth_cov.sv``,
+``dv/tb/auth_soc_if.sv`` and ``dv/tb/auth_rng.sv``, and the proof in
+``dv/formal/auth_lock`` (:doc:`formal`) with its concurrent twins
+``dv/assert/idl_auth_lock_chk.sv``.
+
+**SipHash-2-4 reference.** ``siphash_ref_pkg`` computes SipHash-2-4 of any byte string from
+the algorithm's definition (Aumasson and Bernstein, "SipHash: a fast short-input PRF",
+section 2), and the unlock response from the page's byte table (nonce bytes 0 to 7, device
+ID bytes 8 to 11, level byte 12), so the page's two-word formula for ``m1`` is checked, not
+assumed. ``auth_ref_selftest`` (``tb_auth_ref_selftest``, no RTL) reproduces the paper's
+example (Appendix A: key bytes 00 to 0f, message bytes 00 to 0e, ``a129ca6149be45e5``),
+compares 2000 random unlock messages with an independent two-block computation in the
+page's word form, and checks that flipping any one input bit changes the response.
+
+**SoC side.** ``auth_soc_if`` carries the enables, the strap, the key (four distinct nonzero
+words) and the random-number port; tb_dts holds the first-release values until a test
+changes them. ``auth_rng`` offers values after random delays, withdraws an offer when told no
+value is available, repeats the last value taken with a set probability and records every
+value taken and its cycle. ``test_auth_base`` keeps the reference of the unit's visible state
+(level, consecutive and total failures, ``RESULT``, ``RNG_REPEAT``, ``AUTH_DENIED``) and
+checks ``AUTH_STATUS`` and ``AUTH_FAILS`` after each submission; a challenge's nonce must be
+the first value taken after the challenge that differs from the value taken before it, read
+0 until then, and never equal an earlier nonce.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - What they check
+   * - ``auth_ref_selftest``
+     - the reference against the paper's example and the page's word form (above)
+   * - ``auth_lock_m``, ``auth_lock_s``
+     - strap high from reset: through JTAG frames 0 and 11 read and written; a read and a
+       write of every other frame of the configuration (1 to 10, 12 to 15, every core, bus
+       encoder and monitor frame, 28 to 31) and a write to each policy offset 0x040 to 0x07C
+       refused: ``ERROR``, ``DPCSR.ERRCAUSE`` 3, ``DAP_ERR.LOCKED``, ``DAP_ERR_ADDR``,
+       ``AUTH_DENIED`` one higher each; policy reads allowed; APB reaches everything, policy
+       writes included; ``DAP_CTRL.EN`` 0 takes precedence (cause refused, not counted); strap
+       low: everything through JTAG, policy writes included; strap high again: locked again
+   * - ``auth_unlock_m``, ``auth_unlock_s``
+     - challenge and response through JTAG with the reference's response: locked to
+       non-invasive (frame 6 writes refused, other writes and every read reach), to invasive
+       (frame 6 writes reach), step down to non-invasive, relock, unlock through APB; policy
+       writes refused at every level; after each submission the nonce and response read 0
+       and a second ``SUBMIT`` is refused
+   * - ``auth_random_m``, ``auth_random_s``
+     - 40 (30) rounds over hosts and levels with right and wrong responses (one bit
+       flipped, the other level's, an earlier nonce's, random); no value offered: ``RNG_WAIT``,
+       nonce 0, ``SUBMIT`` refused, a ``CHALLENGE`` while waiting accepted and changing
+       nothing; a fifth of the offered values repeat the last take (discarded,
+       ``RNG_REPEAT``); a challenge over an open nonce discards it (its response then fails);
+       refused commands (several command bits, ``LEVEL`` 0 or 3, no nonce; a refused
+       submission keeps the nonce)
+   * - ``auth_lockout_m``, ``auth_lockout_s``
+     - reset values ``M`` 4, ``B`` 256; with ``M`` 2 and ``B`` 1 the lock-outs of F = 2 to 5
+       (1, 2, 4, 8 units): ``LOCKOUT``, ``AUTH_LOCKOUT_LEFT`` just after the failure and
+       half-way (rounded up), ``CHALLENGE`` and ``SUBMIT`` refused, a relock keeps the
+       lock-out and the counts, and the end seen by APB polls within the polling window of
+       accept + 18 + D x 1024 cycles; a success clears F; ``M`` 0 and ``B`` 0 act as 1;
+       ``AUTH_POLICY_LOCK``; a reset in a lock-out ends it and clears the counts
+   * - ``auth_relock_m``, ``auth_relock_s``
+     - ``RELOCK`` within the computation of a right submission (from locked and from
+       invasive): no outcome, ``RESULT`` 0, counts unchanged; ``CHALLENGE`` and ``SUBMIT``
+       written while ``BUSY`` refused and the outcome applied unchanged; ``RELOCK`` with a
+       pending request: ``rng_ready_o`` falls; reset 1 to 17 cycles into a right submission
+       (``auth_relock_s``: 17): locked after the reset
+   * - ``auth_keyscan_m``, ``auth_keyscan_s``
+     - every word offset of frame 11 (0x000 to 0xFFC) through APB, and the mapped ones
+       through JTAG, during and between submissions and in ``BUSY``: no word equals a key
+       word, unmapped offsets answer ``PSLVERR`` with data 0; the instruction trace of every
+       core captured while submissions run, searched at every byte offset for each key word
+       in both byte orders
+   * - ``auth_dbgen_m``, ``auth_dbgen_s``
+     - the invasive enable with the core models: high, a halt and a resume; low, ``RC_CMD``
+       halt, step and resume to every core and a software pulse on a channel routed to every
+       core's halt output reach no core (no request pin rises, no handshake), the channel and
+       its interrupt still fire; a core halting by itself in a group with every core halts
+       alone and is not resumed by ``RC_CMD``; high again, nothing pending is sent; a halt
+       handshake open when the enable falls completes and its request is released
+   * - ``auth_niden_m``, ``auth_niden_s``
+     - the non-invasive enable, two prohibited intervals, every core traced (random streams
+       with bubbles, no ``OVERFLOW``) and the system source on, bus encoders off by their
+       registers: per core exactly one ``PKT_PROHIBITED`` per interval after the traced
+       part's ``SYNC_END`` and then a ``SYNC_START``, and the decoded segments equal the
+       traced parts pc by pc (``itrace_scoreboard.compare_parts``: nothing retired while
+       prohibited is traced); per tap and for the system source exactly one
+       ``PKT_PROHIBITED`` per interval with reason 1 (the system source then a ``PKT_SYNC``),
+       no ``PKT_BUS``
+
+**Decoders.** ``stream_decoder`` accepts packet type 0xA; ``itrace_decoder`` takes a
+``PKT_PROHIBITED`` (1 byte, reason 1) only outside a traced part (after its ``SYNC_END``), makes
+``next_pc`` unknown and ignores the source until its next ``PKT_SYNC``; ``bus_decoder`` drops
+its open transactions' expectations and ignores the source until its next ``PKT_SYNC``.
+
+**Cover points** (``auth_cov``, sampled by the tests): submission level x outcome x host and
+the consecutive failures after it; challenge host x a repeated value discarded; each kind of
+refused command (several bits, busy, lock-out, no nonce, level 0, level 3); the frame of a
+refused debug-access operation x read or write, and the level x read or write; each status
+flag seen set (``RNG_WAIT``, ``BUSY``, ``LOCKOUT``, ``CMD_ERR``, ``RNG_REPEAT``); the exponent
+of each measured lock-out (0 to 3, more); the enable (invasive, non-invasive) x what it met
+(idle, an open handshake or a traced source).
+
+Not tested here: the saturations (``F`` and the total at 65535, ``AUTH_DENIED`` at 65535, the
+exponent at 15: a lock-out of 2^15 units is 33.5 million cycles), the monitors and the
+trigger comparators stopping while the non-invasive enable is low, a bus encoder enabled with
+traffic in a prohibited interval, an enable that returns before its ``PKT_PROHIBITED`` was
+written, an enable held low from reset, the invasive enable falling during a step, and the
+enables changing in one domain only (each test drives the pin, every domain follows).

@@ -203,7 +203,9 @@ class test_auth_base #(
       if (s[S_NONCE_VALID]) break;
       if (!s[S_RNG_WAIT]) fail($sformatf("challenge: AUTH_STATUS %08h: neither RNG_WAIT nor NONCE_VALID", s));
       ard(O_NONCE_LO, lo, jtag);
-      if (lo !== 32'h0) fail($sformatf("challenge: AUTH_NONCE_LO %08h before a value was taken", lo));
+      // A fresh value may have been taken between the status read and this one.
+      if (lo !== 32'h0 && !expected_nonce(from, exp_n, rep))
+        fail($sformatf("challenge: AUTH_NONCE_LO %08h before a fresh value was taken", lo));
       if (++polls > 2000) fail("challenge: no nonce after 2000 polls");
     end
     if (s[S_RNG_WAIT]) fail($sformatf("challenge: AUTH_STATUS %08h: RNG_WAIT with NONCE_VALID", s));

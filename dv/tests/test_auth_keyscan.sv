@@ -131,7 +131,20 @@ class test_auth_keyscan #(
         env.apb.read(aaddr(12'(o)), d, err);
         check_word(d, $sformatf("in BUSY, APB offset %03h", o));
       end
+      // The reference: a failure (k even) or a success at the non-invasive level.
+      if (k % 2) begin
+        r_level = L_NONINV;
+        r_result = R_OK;
+        r_fails = 0;
+        n_ok++;
+      end else begin
+        r_result = R_FAIL;
+        r_fails++;
+        r_total++;
+        n_fail++;
+      end
     end
+    check_state("after the submissions scanned in BUSY");
     env.wait_sys(40);
     // The stream: trace the cores while submissions run.
     unlock(L_INV, 1);

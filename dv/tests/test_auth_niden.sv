@@ -10,7 +10,8 @@
 // * taps (encoder off by its register) and the system source (on): exactly one PKT_PROHIBITED
 //   per interval, no PKT_BUS, and, for the system source, a PKT_SYNC as the next packet after
 //   each PKT_PROHIBITED;
-// * every PKT_PROHIBITED has the 1-byte reason 0x01 and a valid timestamp.
+// * every PKT_PROHIBITED has the 1-byte reason 0x01; that of a traced source a timestamp
+//   known from its SYNC.
 class test_auth_niden #(
   int RW = 2
 ) extends dts_test #(RW);
@@ -110,8 +111,9 @@ class test_auth_niden #(
       if (p.len != 1 || p.payload[0] != 8'h01)
         env.fail($sformatf("%s %0d: %s: not a 1-byte PROHIBITED with reason 1", what, s,
                            p.sprint()));
-      if (!p.valid_ts) env.fail($sformatf("%s %0d: PROHIBITED before any SYNC", what, s));
       if (sync_after) begin
+        // A traced source has had its SYNC: the packet's timestamp is known.
+        if (!p.valid_ts) env.fail($sformatf("%s %0d: PROHIBITED before any SYNC", what, s));
         if (i + 1 >= env.sdec.pkts[s].size())
           env.fail($sformatf("%s %0d: nothing after PKT_PROHIBITED %0d", what, s, np));
         else if (env.sdec.pkts[s][i+1].ptype != idl_pkg::PKT_SYNC)

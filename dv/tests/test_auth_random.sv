@@ -51,7 +51,8 @@ class test_auth_random #(
     status(s, 0);
     if (s[S_CMD_ERR] || !s[S_RNG_WAIT]) fail($sformatf("challenge while RNG_WAIT: AUTH_STATUS %08h", s));
     rng.avail = 1;
-    // The open challenge completes now.
+    // The open challenge completes now: a fresh value becomes the nonce.
+    do status(s, 1); while (!s[S_NONCE_VALID]);
     old_n = 0;
     for (int unsigned r = 0; r < rounds; r++) begin
       jtag = ($urandom() % 2) != 0;

@@ -24,6 +24,9 @@
 //          and the key from auth_key_i.
 //   rng    rng_ready_o rises only in the cycle after an AUTH_CMD write with CHALLENGE; it is
 //          low in the cycle after an accepted RELOCK.
+// Proof aids (lm_*): equalities between the unit's registers (level_q, resp, resp_q,
+//   req_level_q, mism_q, prev_q, prev_vld_q, nonce_q) and the reference's, proved with the
+//   properties; they only help PDR find the 64-bit equalities.
 // Form: clocked assert property of one expression, the previous cycle in explicit registers.
 module idl_auth_lock_fv
   import idl_pkg::*;
@@ -228,6 +231,21 @@ module idl_auth_lock_fv
   // The frame registers the read data in the request cycle and answers in the next one.
   ap_status_level: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !st_rd ||
                                     regs.rdata[1:0] == lvl_q);
+  // Proof aids (also proved): the unit's level, response and computation registers equal the
+  // reference's, so that PDR need not find these 64-bit equalities itself.
+  lm_level: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q ||
+                             u_dut.level_q == sh_lvl);
+  // (the unit's response registers take a write in its acknowledge cycle, the reference's
+  // in the cycle after)
+  lm_resp: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q ||
+                            (wr_ack && (regs.addr == 12'h010 || regs.addr == 12'h014)) ||
+                            u_dut.resp == sh_resp);
+  // (the response under check is cleared after the compare, in A+18)
+  lm_pend: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !pend_q ||
+                            ((pend_cnt == 5'd18 || u_dut.resp_q == pend_resp) &&
+                             u_dut.req_level_q == pend_lvl));
+  lm_mism: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !pend_q ||
+                            pend_cnt != 5'd18 || u_dut.mism_q == !match_q);
   ap_policy: assert property (@(posedge clk_i) first_q || !rst_ni ||
                               dap_policy_ro == required_i);
 `endif
@@ -236,6 +254,12 @@ module idl_auth_lock_fv
   ap_start_idle: assert property (@(posedge clk_i) first_q || !rst_ni || !start || !pend_q);
 `endif
 `ifdef P_NONCE
+  // Proof aids (also proved): the unit's nonce and last-value registers equal the
+  // reference's.
+  lm_prev: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q ||
+                            (u_dut.prev_vld_q == last_v && (!last_v || u_dut.prev_q == last_take)));
+  lm_nonce: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !fresh_q ||
+                             u_dut.nonce_q == fresh_val);
   ap_start_fresh: assert property (@(posedge clk_i) first_q || !rst_ni || !start ||
                                    (fresh_q && m0 == fresh_val));
 `endif
