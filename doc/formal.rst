@@ -1,7 +1,8 @@
 Formal proofs
 =============
 
-``make formal`` proves properties of seven small control blocks with SymbiYosys. Each block has
+``make formal`` proves properties of seven small control blocks and of the lock machine of
+the debug authentication unit with SymbiYosys. Each block has
 a property module ``dv/formal/<block>/idl_<block>_fv.sv`` and one ``.sby`` file of the same
 name. Every property but one (the funnel's credit bound) is also a concurrent assertion,
 in the block's bound checker in ``dv/assert`` or, for the funnel's wait bound, in the funnel
@@ -14,8 +15,8 @@ How a proof runs
 ----------------
 
 ``make formal`` runs ``make formal-<block>`` for ``fifo_sync``, ``skid``, ``reg_arb``,
-``sink_mem_axi``, ``funnel_arb``, ``sync_pulse`` and ``cdc_req_ack``. Each one runs every task of
-``dv/formal/<block>/<block>.sby`` (``sby -f``, ``JOBS`` tasks in parallel, work folders and
+``sink_mem_axi``, ``funnel_arb``, ``sync_pulse``, ``cdc_req_ack`` and ``auth_lock``. Each one
+runs every task of ``dv/formal/<block>/<block>.sby`` (``sby -f``, ``JOBS`` tasks in parallel, work folders and
 a log under ``FORMAL_BUILD``, default ``build/formal``). The target fails unless every task's
 status file says ``PASS``. ``FAIL``, ``UNKNOWN``, ``TIMEOUT``, ``ERROR``, no status at all or a
 ``.sby`` with no tasks all fail the target.
@@ -58,6 +59,10 @@ The machine was shared with other builds, so the wall-clock times mean little: 4
 the whole target, and PDR's own (wall-clock) times in the same run were ``fifo_sync`` 0.9 s
 and 2.0 s, ``skid`` 0.1 s, ``reg_arb`` 0.8 s, ``sink_mem_axi`` 39.8 s, ``funnel_arb`` prove
 0.8 s, credit 35.2 s and starve 67.4 s, ``sync_pulse`` 5.2 s and ``cdc_req_ack`` 25.0 s.
+``auth_lock`` came later and was run on its own, ``time make formal-auth_lock JOBS=2``:
+every task ``PASS``, 2 min 39 s of CPU time (user plus system), 2 min 20 s wall-clock, with
+the tasks' own wall-clock times prove_level 133 s, prove_nonce 139 s, prove_accept 7 s,
+prove_rng 10 s and cover 10 s.
 
 .. list-table::
    :header-rows: 1
@@ -95,6 +100,11 @@ and 2.0 s, ``skid`` 0.1 s, ``reg_arb`` 0.8 s, ``sink_mem_axi`` 39.8 s, ``funnel_
    * - ``cdc_req_ack`` prove, cover
      - two free clocks (``multiclock on``), ``REQ_W`` 1, ``RSP_W`` 1
      - abc pdr; smtbmc yices, depth 40
+   * - ``auth_lock`` prove_level, prove_accept, prove_nonce, prove_rng, cover
+     - ``idl_auth`` with ``idl_auth_regs`` at full widths (64-bit nonce and response,
+       128-bit key), ``DEVICE_ID`` 0x11D75001; ``idl_siphash`` replaced by a timing model with
+       a free tag (below); every SoC input free in every cycle
+     - abc pdr; smtbmc yices, depth 48
 
 Blocks and properties
 ---------------------
@@ -288,6 +298,69 @@ in simulation.
 * ``a_dst_latency``, ``a_rsp_latency``: ``dst_req_o`` comes within 2 destination edges of the
   request (out of reset), and ``src_rsp_o`` within 3 source edges of the answer.
 
+idl_auth (lock machine)
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``dv/formal/auth_lock``: the unit top ``idl_auth`` with its frame ``idl_auth_regs``, the
+properties written from :doc:`auth` (Challenge and response, Refused commands, Relock,
+Reset, Computation and constant time, Registers). **The SipHash datapath is abstracted:**
+``idl_siphash_abs.sv`` replaces ``rtl/auth/idl_siphash.sv`` with a model of the same ports
+and the page's schedule (start in the accept cycle A, busy A+1 to A+17, done and tag in A+17,
+clear abandons). Its tag is the low key word captured at the start; ``auth_key_i`` is free
+in every cycle, so each computation's tag is a free 64-bit value and the match bit of the
+lock machine ranges over both outcomes whatever the nonce and response. That the real
+``idl_siphash`` computes SipHash-2-4 is checked in simulation only (``idl_auth_chk`` against a
+behavioural function, and the tb_dts tests against ``siphash_ref_pkg``).
+
+Environment: the harness is the host of frame 11 (``idl_reg_if`` rules: ``req`` held with a
+stable command until ``ack``, low after ``ack``); the frame answers one cycle after ``req``
+(the page's register rule, assumed). ``required_i``, ``dbgen_i``, ``niden_i``, ``auth_key_i``,
+``rng_valid_i`` (not held), ``rng_data_i`` and ``dap_locked_i`` are free. Reset is low in the
+first cycle and free afterwards.
+
+Reference: a level that is locked at reset and at an accepted ``RELOCK`` (an ``AUTH_CMD``
+write of ``RELOCK`` alone) and takes the requested level at A+18 of a computation whose tag
+equals the response registers as written before A (byte strobes honoured), unless a
+``RELOCK`` or a reset came between. The accept is the model's start input.
+
+* prove_level: ``ap_level``, ``dap_level_o`` is the registered effective level of the
+  reference (the level while ``required_i`` was 1 in the cycle before, invasive while it was
+  0; locked in the cycle after reset): no unlock without a matching response, the level
+  changes only at an outcome, a relock or a reset, and no access level past the lock;
+  ``ap_status_level``, ``AUTH_STATUS.LEVEL`` reads the reference of the request cycle;
+  ``ap_policy``, ``dap_policy_ro_o`` equals ``required_i``.
+* prove_accept: ``ap_start_cmd``, a computation starts only in the acknowledge cycle of an
+  ``AUTH_CMD`` write of ``SUBMIT`` alone with ``LEVEL`` 1 or 2; ``ap_start_idle``, never while
+  one runs; ``ap_start_msg``, with ``m1 = 0x0D << 56 | level << 32 | DEVICE_ID`` and the key
+  of ``auth_key_i``.
+* prove_nonce: ``ap_start_fresh``, a start only with a fresh nonce (a value taken after the
+  last start, relock, reset or accepted challenge that differs from the value taken before
+  it), handed over as ``m0``: a nonce serves one submission, and no challenge is answered
+  without a fresh value.
+* prove_rng: ``ap_rng_rise``, ``rng_ready_o`` rises only in the cycle after an ``AUTH_CMD``
+  write with ``CHALLENGE``; ``ap_rng_relock``, it is low in the cycle after a ``RELOCK``.
+* Proof aids ``lm_*`` (proved with the properties): the unit's level, response, response
+  under check, requested level, mismatch bit, last value taken and nonce registers equal the
+  reference's. Without them PDR had not converged on prove_level and prove_nonce after
+  several minutes; they read the unit's registers by name (``level_q``, ``resp``, ``resp_q``,
+  ``req_level_q``, ``mism_q``, ``prev_q``, ``prev_vld_q``, ``nonce_q``), the separate
+  registers of the page's Structure section.
+* cover: an unlock at each level, a failure, a relock during a computation and a repeated
+  random value are reached.
+
+Found: the first run of prove_nonce failed. A value handed over in the cycle of a relock is
+discarded, and the unit does not count it as the last value taken; offered again after the
+next challenge it becomes the nonce. The page says a value equal to the last value taken
+since reset is discarded. The harness now follows the unit's reading and
+:doc:`known_issues` has the line. The timings of ``dap_level_o`` and of a status read are not
+given by the page; the properties state them as found (first runs: counterexamples at step
+2 and 28).
+
+Not proved here: the lock-out (no accept during a lock-out, its delay formula, the units
+left), the failure counts and ``AUTH_DENIED``, ``CMD_ERR``, and the port's use of
+``dap_level_o`` (the debug-access port is outside the proof). These are checked in simulation
+(``idl_auth_chk``, ``idl_dap_lock_chk``, the ``auth_*`` tests).
+
 Concurrent twins
 ----------------
 
@@ -381,6 +454,12 @@ assumptions.
      - ``idl_cdc_req_ack_chk`` ``a_src_busy_after_req``
    * - ``idl_cdc_req_ack_fv`` ``a_dst_latency``, ``a_rsp_latency``
      - ``idl_cdc_req_ack_chk`` ``a_dst_latency``, ``a_rsp_latency``
+   * - ``idl_auth_lock_fv`` ``ap_level``, ``ap_status_level``, ``ap_policy``,
+       ``ap_start_cmd``, ``ap_start_idle``, ``ap_start_msg``, ``ap_start_fresh``,
+       ``ap_rng_rise``, ``ap_rng_relock``
+     - ``idl_auth_lock_chk`` (``dv/assert``, bound in ``bind_auth_lock.sv``), the same names
+       and the same reference; in simulation the tag is the real SipHash-2-4. The designer's
+       ``idl_auth_chk`` states related properties on the unit's internal signals
 
 Not proved
 ----------

@@ -149,21 +149,26 @@ module idl_auth_lock_chk
     end
   end
 
-  ap_level: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  ap_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                              dap_level_o == (!run_q ? 2'd0 : (reqd_q ? lvl_q : 2'd2)));
-  ap_status_level: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    run_q && st_rd |-> rdata[1:0] == lvl_q);
-  ap_policy: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                              dap_policy_ro_o == required_i);
-  ap_start_cmd: assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> submit_cmd);
-  ap_start_idle: assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !pend_q);
-  ap_start_fresh: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                   start |-> fresh_q && m0 == fresh_val);
-  ap_start_msg: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  ap_status_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_q && st_rd |-> rdata[1:0] == lvl_q);
+  ap_policy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dap_policy_ro_o == required_i);
+  ap_start_cmd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> submit_cmd);
+  ap_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !pend_q);
+  ap_start_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> fresh_q && m0 == fresh_val);
+  ap_start_msg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                                  start |-> m1 == {8'h0D, 22'h0, wdata[5:4], DEVICE_ID} &&
                                            key_in == auth_key_i);
-  ap_rng_rise: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  ap_rng_rise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                                 run_q && !rdy_q && rng_ready_o |-> chal_q);
-  ap_rng_relock: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                  relock_q |-> !rng_ready_o);
+  ap_rng_relock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) relock_q |-> !rng_ready_o);
 endmodule

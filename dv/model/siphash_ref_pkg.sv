@@ -71,8 +71,8 @@ package siphash_ref_pkg;
   endfunction
 
   // Response of the debug unlock for a nonce, device ID and requested level (1 or 2).
-  function automatic bit [63:0] auth_response(bit [127:0] key, bit [63:0] nonce,
-                                              bit [31:0] devid, bit [7:0] level);
+  function automatic bit [63:0] auth_response(bit [127:0] key, bit [63:0] nonce, bit [31:0] devid,
+                                              bit [7:0] level);
     msg_t msg;
     for (int unsigned i = 0; i < MAX_MSG; i++) msg[i] = 8'h00;
     for (int unsigned i = 0; i < 8; i++) msg[i] = nonce[8*i+:8];

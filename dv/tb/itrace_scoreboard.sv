@@ -232,14 +232,16 @@ class itrace_scoreboard;
   // Returns "" or the first difference.
   function string compare_parts(itrace_decoder d, const ref longint unsigned parts[$][$]);
     if (d.seg_start.size() != parts.size())
-      return $sformatf("%0d segments decoded, %0d traced parts driven", d.seg_start.size(),
-                       parts.size());
+      return $sformatf(
+        "%0d segments decoded, %0d traced parts driven", d.seg_start.size(), parts.size()
+      );
     if (d.n_prohibited != parts.size() - 1)
       return $sformatf("%0d PKT_PROHIBITED, expected %0d", d.n_prohibited, parts.size() - 1);
     foreach (d.prohib_seg[k])
-      if (d.prohib_seg[k] != k + 1)
-        return $sformatf("PKT_PROHIBITED %0d after %0d segments, expected %0d", k,
-                         d.prohib_seg[k], k + 1);
+    if (d.prohib_seg[k] != k + 1)
+      return $sformatf(
+        "PKT_PROHIBITED %0d after %0d segments, expected %0d", k, d.prohib_seg[k], k + 1
+      );
     foreach (parts[s]) begin
       int unsigned b;
       int unsigned e;
@@ -248,12 +250,14 @@ class itrace_scoreboard;
       if (d.seg_end[s] != itrace_decoder::SEG_END_SYNC && s + 1 < parts.size())
         return $sformatf("%s did not end with SYNC_END", seg_str(d, s));
       if (e - b != parts[s].size())
-        return $sformatf("%s: %0d pcs, the traced part has %0d", seg_str(d, s), e - b,
-                         parts[s].size());
+        return $sformatf(
+          "%s: %0d pcs, the traced part has %0d", seg_str(d, s), e - b, parts[s].size()
+        );
       for (int unsigned i = 0; i < parts[s].size(); i++) begin
         if (d.pcs[b+i] != parts[s][i])
-          return $sformatf("%s: pc %0d is %016h, driven %016h", seg_str(d, s), i, d.pcs[b+i],
-                           parts[s][i]);
+          return $sformatf(
+            "%s: pc %0d is %016h, driven %016h", seg_str(d, s), i, d.pcs[b+i], parts[s][i]
+          );
         n_pcs++;
       end
     end

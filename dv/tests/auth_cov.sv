@@ -56,9 +56,13 @@ class auth_cov;
   endgroup
 
   covergroup cg_denied;
-    cp_frame: coverpoint frame {bins f[] = {[1 : 10]}; bins resv = {[12 : 15]};
-                                bins core = {[16 : 19]}; bins bte = {[20 : 23]};
-                                bins pmu = {[24 : 27]};}
+    cp_frame: coverpoint frame {
+      bins f[] = {[1 : 10]};
+      bins resv = {[12 : 15]};
+      bins core = {[16 : 19]};
+      bins bte = {[20 : 23]};
+      bins pmu = {[24 : 27]};
+    }
     cp_we: coverpoint we;
     cp_level: coverpoint cur_level {bins l[] = {[0 : 2]};}
     x_frame_we: cross cp_frame, cp_we;

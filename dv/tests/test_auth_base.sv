@@ -127,8 +127,15 @@ class test_auth_base #(
     if (we) jt.write(addr, jt.rand32(), st);
     else jt.read(addr, d, st);
     if (st != jtag_bfm::ST_ERROR)
-      fail($sformatf("%s: JTAG %s of %05h ended %s, expected ERROR (locked)", what,
-                     we ? "write" : "read", addr, st_name(st)));
+      fail($sformatf(
+           "%s: JTAG %s of %05h ended %s, expected ERROR (locked)",
+           what,
+           we ? "write" : "read",
+           addr,
+           st_name(
+             st
+           )
+           ));
     csr_expect({what, " after the refused operation"}, 1, CAUSE_LOCKED, 0);
     env.rd(A_DAP_ERR, d);
     if (d[2] !== 1'b1) fail($sformatf("%s: DAP_ERR %08h, LOCKED not set", what, d));
@@ -149,8 +156,16 @@ class test_auth_base #(
     if (we) jt.write(addr, wd, st);
     else jt.read(addr, d, st);
     if (st != jtag_bfm::ST_OK)
-      fail($sformatf("%s: JTAG %s of %05h ended %s, expected OK at level %0d", what,
-                     we ? "write" : "read", addr, st_name(st), r_level));
+      fail($sformatf(
+           "%s: JTAG %s of %05h ended %s, expected OK at level %0d",
+           what,
+           we ? "write" : "read",
+           addr,
+           st_name(
+             st
+           ),
+           r_level
+           ));
   endtask
 
   // Compares AUTH_STATUS and AUTH_FAILS with the reference (the fields the reference keeps).
@@ -160,13 +175,25 @@ class test_auth_base #(
     status(s, jtag);
     if (s[1:0] !== 2'(r_level) || s[10:9] !== 2'(r_result) || s[S_RNG_REPEAT] !== r_repeat ||
         s[S_BUSY] !== 1'b0)
-      fail($sformatf("%s: AUTH_STATUS %08h: LEVEL %0d RESULT %0d RNG_REPEAT %0d BUSY %0d, expected %0d %0d %0d 0",
-                     where, s, s[1:0], s[10:9], s[S_RNG_REPEAT], s[S_BUSY], r_level, r_result,
-                     r_repeat));
+      fail($sformatf(
+           {
+             "%s: AUTH_STATUS %08h: LEVEL %0d RESULT %0d RNG_REPEAT %0d BUSY %0d,",
+             " expected %0d %0d %0d 0"
+           },
+           where,
+           s,
+           s[1:0],
+           s[10:9],
+           s[S_RNG_REPEAT],
+           s[S_BUSY],
+           r_level,
+           r_result,
+           r_repeat
+           ));
     ard(O_FAILS, f, jtag);
     if (f !== {16'(r_total), 16'(r_fails)})
-      fail($sformatf("%s: AUTH_FAILS %08h, expected total %0d consecutive %0d", where, f,
-                     r_total, r_fails));
+      fail($sformatf(
+           "%s: AUTH_FAILS %08h, expected total %0d consecutive %0d", where, f, r_total, r_fails));
   endtask
 
   // The value the unit must take as the nonce of the challenge whose first take is at index
@@ -201,7 +228,8 @@ class test_auth_base #(
     forever begin
       status(s, jtag);
       if (s[S_NONCE_VALID]) break;
-      if (!s[S_RNG_WAIT]) fail($sformatf("challenge: AUTH_STATUS %08h: neither RNG_WAIT nor NONCE_VALID", s));
+      if (!s[S_RNG_WAIT])
+        fail($sformatf("challenge: AUTH_STATUS %08h: neither RNG_WAIT nor NONCE_VALID", s));
       ard(O_NONCE_LO, lo, jtag);
       // A fresh value may have been taken between the status read and this one.
       if (lo !== 32'h0 && !expected_nonce(from, exp_n, rep))
@@ -216,10 +244,15 @@ class test_auth_base #(
       fail("challenge: NONCE_VALID but the driver handed over no fresh value");
     if (nonce !== exp_n) begin
       for (int unsigned i = (from > 2) ? from - 2 : 0; i < rng.taken.size(); i++)
-        $display("  take %0d at driver cycle %0d: %016h%s", i, rng.tk_cycle[i], rng.taken[i],
-                 (i == from) ? " (first of this challenge)" : "");
-      fail($sformatf("challenge: nonce %016h, expected %016h (first fresh value taken)", nonce,
-                     exp_n));
+      $display(
+        "  take %0d at driver cycle %0d: %016h%s",
+        i,
+        rng.tk_cycle[i],
+        rng.taken[i],
+        (i == from) ? " (first of this challenge)" : ""
+      );
+      fail($sformatf(
+           "challenge: nonce %016h, expected %016h (first fresh value taken)", nonce, exp_n));
     end
     if (rep) r_repeat = 1;
     foreach (nonces[i])
@@ -264,11 +297,18 @@ class test_auth_base #(
     end
     if (s[S_NONCE_VALID]) fail($sformatf("submit: AUTH_STATUS %08h: nonce still valid", s));
     if (s[S_LOCKOUT] !== locked_out)
-      fail($sformatf("submit: AUTH_STATUS %08h: LOCKOUT %0d, expected %0d (F %0d, M %0d)", s,
-                     s[S_LOCKOUT], locked_out, r_fails, r_max_fail));
+      fail($sformatf(
+           "submit: AUTH_STATUS %08h: LOCKOUT %0d, expected %0d (F %0d, M %0d)",
+           s,
+           s[S_LOCKOUT],
+           locked_out,
+           r_fails,
+           r_max_fail
+           ));
     acov.sample_submit(level, ok, jtag, r_fails);
-    check_state($sformatf("after submission %0d (level %0d, %s)", n_ok + n_fail, level,
-                          ok ? "right" : "wrong"), jtag);
+    check_state($sformatf(
+                "after submission %0d (level %0d, %s)", n_ok + n_fail, level, ok ? "right" : "wrong"
+                ), jtag);
   endtask
 
   // Full unlock at a level through a host, with the reference's response.
@@ -296,8 +336,8 @@ class test_auth_base #(
     status(s, jtag);
     if (!s[S_CMD_ERR]) fail($sformatf("%s: AUTH_STATUS %08h, CMD_ERR not set", what, s));
     if ((s & ~32'h0000_0800) !== (s0 & ~32'h0000_0800))
-      fail($sformatf("%s: AUTH_STATUS %08h before %08h: a refused command changed it", what, s,
-                     s0));
+      fail($sformatf("%s: AUTH_STATUS %08h before %08h: a refused command changed it", what, s, s0
+           ));
     n_refused++;
     acov.sample_refused(what);
   endtask
@@ -315,8 +355,8 @@ class test_auth_base #(
   endtask
 
   function void report_auth();
-    $display("auth: %0d unlocks, %0d failures, %0d refused commands, %0d nonces, %0d values taken (%0d repeats offered), %0d denied",
-             n_ok, n_fail, n_refused, nonces.size(), rng.taken.size(), rng.n_offered_repeats,
-             r_denied);
+    $display({"auth: %0d unlocks, %0d failures, %0d refused commands, %0d nonces,",
+              " %0d values taken (%0d repeats offered), %0d denied"}, n_ok, n_fail, n_refused,
+               nonces.size(), rng.taken.size(), rng.n_offered_repeats, r_denied);
   endfunction
 endclass

@@ -55,9 +55,13 @@ class test_auth_dbgen #(
   task expect_states(bit [3:0] h, string where);
     for (int i = 0; i < env.num_cores; i++)
       if (env.rc[i].is_halted() != h[i])
-        env.fail($sformatf("%s: core %0d %s, expected %s", where, i,
-                           env.rc[i].is_halted() ? "halted" : "running",
-                           h[i] ? "halted" : "running"));
+        env.fail($sformatf(
+                 "%s: core %0d %s, expected %s",
+                 where,
+                 i,
+                 env.rc[i].is_halted() ? "halted" : "running",
+                 h[i] ? "halted" : "running"
+                 ));
   endtask
 
   task run();
@@ -115,8 +119,8 @@ class test_auth_dbgen #(
     expect_states(4'h1, "RC_CMD resume with the enable low");
     for (int i = 0; i < env.num_cores; i++) begin
       if (n_rise[i] != 0)
-        env.fail($sformatf("core %0d: %0d run-control requests raised with the enable low", i,
-                           n_rise[i]));
+        env.fail($sformatf(
+                 "core %0d: %0d run-control requests raised with the enable low", i, n_rise[i]));
       if (env.rc[i].n_halts != h0[i] || env.rc[i].n_resumes != r0[i])
         env.fail($sformatf("core %0d: a handshake with the enable low", i));
     end

@@ -1,11 +1,11 @@
-// test_auth_keyscan: the key never leaves the unit (doc/auth.rst, The key stays inside;
-// Registers). auth_required_i = 1. While submissions (right and wrong, with relocks in the
-// computation; APB or JTAG, never both from one host at a time) run, every word offset of frame 11 (0x000 to 0xFFC) is read through APB, in
-// BUSY and out of it, and the mapped offsets also through JTAG; no word read equals a 32-bit
-// word of the key (the key of tb_dts has four distinct nonzero words), and unmapped offsets
-// answer PSLVERR with data 0. Then, unlocked, the cores are traced (random:<+N> events per
-// core, the full instruction-trace check) while submissions run, and the sink's bytes are
-// searched at every byte offset for each key word in either byte order.
+// test_auth_keyscan: the key never leaves the unit (doc/auth.rst, The key stays inside; Registers).
+// auth_required_i = 1. While submissions (right and wrong, with relocks in the computation; APB or
+// JTAG, never both from one host at a time) run, every word offset of frame 11 (0x000 to 0xFFC) is
+// read through APB, in BUSY and out of it, and the mapped offsets also through JTAG; no word read
+// equals a 32-bit word of the key (the key of tb_dts has four distinct nonzero words), and unmapped
+// offsets answer PSLVERR with data 0. Then, unlocked, the cores are traced (random:<+N> events per
+// core, the full instruction-trace check) while submissions run, and the sink's bytes are searched
+// at every byte offset for each key word in either byte order.
 class test_auth_keyscan #(
   int RW = 2
 ) extends test_auth_base #(RW);
@@ -18,8 +18,7 @@ class test_auth_keyscan #(
 
   function void check_word(logic [31:0] d, string where);
     n_reads++;
-    foreach (kw[i])
-      if (d === kw[i]) fail($sformatf("%s: read %08h, key word %0d", where, d, i));
+    foreach (kw[i]) if (d === kw[i]) fail($sformatf("%s: read %08h, key word %0d", where, d, i));
   endfunction
 
   // APB reads of every offset of frame 11.
@@ -30,8 +29,7 @@ class test_auth_keyscan #(
     for (int o = 0; o < 4096; o += 4) begin
       env.apb.read(aaddr(12'(o)), d, err);
       mapped = (o <= 'h24) || (o >= 'h40 && o <= 'h48);
-      if (err != !mapped)
-        fail($sformatf("%s: offset %03h answered PSLVERR %0d", where, o, err));
+      if (err != !mapped) fail($sformatf("%s: offset %03h answered PSLVERR %0d", where, o, err));
       if (err && d !== 0) fail($sformatf("%s: offset %03h PSLVERR with data %08h", where, o, d));
       check_word(d, $sformatf("%s, APB offset %03h", where, o));
     end

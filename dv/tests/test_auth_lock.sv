@@ -1,12 +1,12 @@
-// test_auth_lock: the locked debug-access path (doc/auth.rst, Authentication required: the
-// locked debug-access path). With auth_required_i = 1 from reset, through JTAG: frame 0 and
-// frame 11 are read and written; a read and a write of one register of every other frame
-// (every unit frame of the configuration and the reserved frames 10, 12 to 15, 28 to 31) and a write to each policy
+// test_auth_lock: the locked debug-access path (doc/auth.rst, Authentication required: the locked
+// debug-access path). With auth_required_i = 1 from reset, through JTAG: frame 0 and frame 11 are
+// read and written; a read and a write of one register of every other frame (every unit frame of
+// the configuration and the reserved frames 10, 12 to 15, 28 to 31) and a write to each policy
 // register are refused with the locked cause (ERROR, DPCSR.ERRCAUSE 3, DAP_ERR.LOCKED,
-// DAP_ERR_ADDR) and counted in AUTH_DENIED; DAP_CTRL.EN = 0 takes precedence (cause refused,
-// not counted). The APB host reaches every one of those registers meanwhile (never locked),
-// policy writes included. Then the strap falls: the effective level is invasive (everything,
-// policy writes too); it rises again: locked again, the level register never having changed.
+// DAP_ERR_ADDR) and counted in AUTH_DENIED; DAP_CTRL.EN = 0 takes precedence (cause refused, not
+// counted). The APB host reaches every one of those registers meanwhile (never locked), policy
+// writes included. Then the strap falls: the effective level is invasive (everything, policy writes
+// too); it rises again: locked again, the level register never having changed.
 class test_auth_lock #(
   int RW = 2
 ) extends test_auth_base #(RW);

@@ -57,11 +57,17 @@ class test_auth_lockout #(
     env.wait_sys(COMPUTE + 4);
     status(s, 0);
     if (!s[S_LOCKOUT] || s[10:9] != 2'(R_FAIL))
-      fail($sformatf("%s: AUTH_STATUS %08h after the failure: LOCKOUT and RESULT 2 expected", where, s));
+      fail($sformatf(
+           "%s: AUTH_STATUS %08h after the failure: LOCKOUT and RESULT 2 expected", where, s));
     ard(O_LOCKOUT_LEFT, left, 0);
     if (left !== 32'(d))
-      fail($sformatf("%s: AUTH_LOCKOUT_LEFT %0d just after the failure, expected %0d (F %0d)",
-                     where, left, d, r_fails));
+      fail($sformatf(
+           "%s: AUTH_LOCKOUT_LEFT %0d just after the failure, expected %0d (F %0d)",
+           where,
+           left,
+           d,
+           r_fails
+           ));
     check_state({where, ": lock-out started"});
     refused_cmd(C_CHALLENGE, "lockout");
     refused_cmd(C_SUBMIT | (32'(L_INV) << 4), "lockout");
@@ -84,8 +90,7 @@ class test_auth_lockout #(
         lo_u = (rem - 16 + UNIT - 1) / UNIT;
         hi_u = (rem + 16 + UNIT - 1) / UNIT;
         if (left < lo_u || left > hi_u)
-          fail($sformatf("%s: AUTH_LOCKOUT_LEFT %0d with about %0d cycles left", where, left,
-                         rem));
+          fail($sformatf("%s: AUTH_LOCKOUT_LEFT %0d with about %0d cycles left", where, left, rem));
       end
     end
     // Poll to the end.
@@ -102,15 +107,25 @@ class test_auth_lockout #(
     // The lock-out ended between t_prev (read 1) and t_end (read 0), give or take the read's
     // own latency; the page's end cycle must lie in that window widened by 8 cycles.
     if (t_exp < t_prev - 8 || t_exp > t_end + 8)
-      fail($sformatf("%s: lock-out of %0d units ended in (%0d, %0d] after the accept, expected %0d (D x 1024 + 18)",
-                     where, d, t_prev - t_acc, t_end - t_acc, t_exp - t_acc));
+      fail($sformatf(
+           {
+             "%s: lock-out of %0d units ended in (%0d, %0d] after the accept,",
+             " expected %0d (D x 1024 + 18)"
+           },
+           where,
+           d,
+           t_prev - t_acc,
+           t_end - t_acc,
+           t_exp - t_acc
+           ));
     err = (t_end - t_exp < 0) ? t_exp - t_end : t_end - t_exp;
     if (err > max_err) max_err = int'(err);
     ard(O_LOCKOUT_LEFT, left, 0);
     if (left !== 0) fail($sformatf("%s: AUTH_LOCKOUT_LEFT %0d after the lock-out", where, left));
     acov.sample_lockout(e);
-    $display("auth_lockout: %s: F %0d, D %0d units, end seen %0d cycles after the accept (expected %0d)",
-             where, r_fails, d, t_end - t_acc, t_exp - t_acc);
+    $display(
+      "auth_lockout: %s: F %0d, D %0d units, end seen %0d cycles after the accept (expected %0d)",
+      where, r_fails, d, t_end - t_acc, t_exp - t_acc);
   endtask
 
   task run();

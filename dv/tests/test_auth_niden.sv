@@ -83,8 +83,8 @@ class test_auth_niden #(
       e = env.idec[c].decode(env.sdec.pkts[c]);
       if (e != "") env.fail($sformatf("core %0d: itrace decoder: %s", c, e));
       if (env.idec[c].n_overflow != 0)
-        env.fail($sformatf("core %0d: %0d OVERFLOW: the exact check needs none", c,
-                           env.idec[c].n_overflow));
+        env.fail($sformatf(
+                 "core %0d: %0d OVERFLOW: the exact check needs none", c, env.idec[c].n_overflow));
       e = env.sb.compare_parts(env.idec[c], parts[c]);
       if (e != "") env.fail($sformatf("core %0d: %s", c, e));
       check_after(c, k, 1, "core");
@@ -109,20 +109,24 @@ class test_auth_niden #(
       if (p.ptype != idl_pkg::PKT_PROHIBITED) continue;
       np++;
       if (p.len != 1 || p.payload[0] != 8'h01)
-        env.fail($sformatf("%s %0d: %s: not a 1-byte PROHIBITED with reason 1", what, s,
-                           p.sprint()));
+        env.fail($sformatf("%s %0d: %s: not a 1-byte PROHIBITED with reason 1", what, s, p.sprint()
+                 ));
       if (sync_after) begin
         // A traced source has had its SYNC: the packet's timestamp is known.
         if (!p.valid_ts) env.fail($sformatf("%s %0d: PROHIBITED before any SYNC", what, s));
         if (i + 1 >= env.sdec.pkts[s].size())
           env.fail($sformatf("%s %0d: nothing after PKT_PROHIBITED %0d", what, s, np));
         else if (env.sdec.pkts[s][i+1].ptype != idl_pkg::PKT_SYNC)
-          env.fail($sformatf("%s %0d: %s after PKT_PROHIBITED, expected PKT_SYNC", what, s,
-                             env.sdec.pkts[s][i+1].sprint()));
+          env.fail($sformatf(
+                   "%s %0d: %s after PKT_PROHIBITED, expected PKT_SYNC",
+                   what,
+                   s,
+                   env.sdec.pkts[s][i+1].sprint()
+                   ));
       end
     end
     if (np != k)
-      env.fail($sformatf("%s %0d: %0d PKT_PROHIBITED for %0d prohibited intervals", what, s, np,
-                         k));
+      env.fail($sformatf("%s %0d: %0d PKT_PROHIBITED for %0d prohibited intervals", what, s, np, k
+               ));
   endfunction
 endclass

@@ -49,7 +49,8 @@ class test_auth_random #(
     // A challenge while waiting is accepted and changes nothing.
     awr(O_CMD, C_CHALLENGE, 0);
     status(s, 0);
-    if (s[S_CMD_ERR] || !s[S_RNG_WAIT]) fail($sformatf("challenge while RNG_WAIT: AUTH_STATUS %08h", s));
+    if (s[S_CMD_ERR] || !s[S_RNG_WAIT])
+      fail($sformatf("challenge while RNG_WAIT: AUTH_STATUS %08h", s));
     rng.avail = 1;
     // The open challenge completes now: a fresh value becomes the nonce.
     do status(s, 1); while (!s[S_NONCE_VALID]);
@@ -99,7 +100,8 @@ class test_auth_random #(
         else expect_allowed(A_FUN_SYNC_PERIOD, 0, 0, "unlocked level, random");
       end
     end
-    if (!r_repeat && rng.n_offered_repeats != 0) fail("repeats offered but RNG_REPEAT never expected");
+    if (!r_repeat && rng.n_offered_repeats != 0)
+      fail("repeats offered but RNG_REPEAT never expected");
     status(s, 0);
     if (s[S_RNG_REPEAT] !== r_repeat) fail($sformatf("AUTH_STATUS %08h: RNG_REPEAT", s));
     // Every take since reset: no two consecutive equal values became nonces (checked per

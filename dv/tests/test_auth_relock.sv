@@ -37,7 +37,8 @@ class test_auth_relock #(
     start_right(L_INV, n, t_acc);
     awr(O_CMD, C_RELOCK, 0);
     t = env.ctl.sys_cycles;
-    if (t - t_acc >= COMPUTE) fail($sformatf("relock came %0d cycles after the accept: not in the computation", t - t_acc));
+    if (t - t_acc >= COMPUTE)
+      fail($sformatf("relock came %0d cycles after the accept: not in the computation", t - t_acc));
     r_level = L_LOCKED;
     r_result = R_NONE;
     env.wait_sys(COMPUTE + 4);
@@ -59,7 +60,8 @@ class test_auth_relock #(
     awr(O_CMD, C_CHALLENGE, 0);
     awr(O_CMD, C_SUBMIT | (32'(L_INV) << 4), 0);
     t = env.ctl.sys_cycles;
-    if (t - t_acc >= COMPUTE) fail($sformatf("the commands came %0d cycles after the accept: not while BUSY", t - t_acc));
+    if (t - t_acc >= COMPUTE)
+      fail($sformatf("the commands came %0d cycles after the accept: not while BUSY", t - t_acc));
     env.wait_sys(COMPUTE + 4);
     status(s, 0);
     if (!s[S_CMD_ERR]) fail($sformatf("commands while BUSY: AUTH_STATUS %08h, CMD_ERR not set", s));

@@ -16,7 +16,8 @@
 //          before: sh_lvl while required_i was 1, invasive while it was 0; locked in the cycle
 //          after a reset (so: no unlock without a matching response, the level changes only
 //          at an outcome, a relock or a reset, and no access level past the lock);
-//          AUTH_STATUS.LEVEL read equals sh_lvl of the request cycle; dap_policy_ro_o equals required_i.
+//          AUTH_STATUS.LEVEL read equals sh_lvl of the request cycle; dap_policy_ro_o equals
+//          required_i.
 //   accept start_i only in the acknowledge cycle of an AUTH_CMD write of SUBMIT alone with
 //          LEVEL 1 or 2, never while a computation runs, only with a fresh nonce (a value
 //          taken after the last accept, relock, reset or challenge, differing from the value
@@ -217,8 +218,7 @@ module idl_auth_lock_fv
                    (regs.req && {regs.we, regs.addr, regs.wdata, regs.wstrb} == cmd_q));
   assume property (@(posedge clk_i) first_q || !(req_q && ack_q) || !regs.req);
   // The frame answers one cycle after req (doc/auth.rst, Registers).
-  assume property (@(posedge clk_i) first_q || !run_q || !rst_ni ||
-                   !(req_q && !ack_q) || regs.ack);
+  assume property (@(posedge clk_i) first_q || !run_q || !rst_ni || !(req_q && !ack_q) || regs.ack);
   assume property (@(posedge clk_i) first_q || regs.req || !regs.ack);
 
   // ---- properties ------------------------------------------------------------------------
@@ -226,61 +226,75 @@ module idl_auth_lock_fv
 `ifdef P_LEVEL
   // dap_level_o is a register of the effective level: locked in the cycle after a reset,
   // else the effective level of the cycle before.
-  ap_level: assert property (@(posedge clk_i) first_q || !rst_ni ||
+  ap_level :
+  assert property (@(posedge clk_i) first_q || !rst_ni ||
                              dap_level == (!run_q ? LOCKED : (reqd_q ? lvl_q : INV)));
   // The frame registers the read data in the request cycle and answers in the next one.
-  ap_status_level: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !st_rd ||
+  ap_status_level :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !st_rd ||
                                     regs.rdata[1:0] == lvl_q);
   // Proof aids (also proved): the unit's level, response and computation registers equal the
   // reference's, so that PDR need not find these 64-bit equalities itself.
-  lm_level: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q ||
-                             u_dut.level_q == sh_lvl);
+  lm_level :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || u_dut.level_q == sh_lvl);
   // (the unit's response registers take a write in its acknowledge cycle, the reference's
   // in the cycle after)
-  lm_resp: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q ||
+  lm_resp :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !run_q ||
                             (wr_ack && (regs.addr == 12'h010 || regs.addr == 12'h014)) ||
                             u_dut.resp == sh_resp);
   // (the response under check is cleared after the compare, in A+18)
-  lm_pend: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !pend_q ||
+  lm_pend :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !pend_q ||
                             ((pend_cnt == 5'd18 || u_dut.resp_q == pend_resp) &&
                              u_dut.req_level_q == pend_lvl));
-  lm_mism: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !pend_q ||
+  lm_mism :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !pend_q ||
                             pend_cnt != 5'd18 || u_dut.mism_q == !match_q);
-  ap_policy: assert property (@(posedge clk_i) first_q || !rst_ni ||
-                              dap_policy_ro == required_i);
+  ap_policy :
+  assert property (@(posedge clk_i) first_q || !rst_ni || dap_policy_ro == required_i);
 `endif
 `ifdef P_ACCEPT
-  ap_start_cmd: assert property (@(posedge clk_i) first_q || !rst_ni || !start || submit_cmd);
-  ap_start_idle: assert property (@(posedge clk_i) first_q || !rst_ni || !start || !pend_q);
+  ap_start_cmd :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !start || submit_cmd);
+  ap_start_idle :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !start || !pend_q);
 `endif
 `ifdef P_NONCE
   // Proof aids (also proved): the unit's nonce and last-value registers equal the
   // reference's.
-  lm_prev: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q ||
+  lm_prev :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !run_q ||
                             (u_dut.prev_vld_q == last_v && (!last_v || u_dut.prev_q == last_take)));
-  lm_nonce: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !fresh_q ||
+  lm_nonce :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || !fresh_q ||
                              u_dut.nonce_q == fresh_val);
-  ap_start_fresh: assert property (@(posedge clk_i) first_q || !rst_ni || !start ||
-                                   (fresh_q && m0 == fresh_val));
+  ap_start_fresh :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !start || (fresh_q && m0 == fresh_val));
 `endif
 `ifdef P_ACCEPT
-  ap_start_msg: assert property (@(posedge clk_i) first_q || !rst_ni || !start ||
+  ap_start_msg :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !start ||
                                  (m1 == {8'h0D, 22'h0, regs.wdata[5:4], DEVID} &&
                                   key_in == auth_key_i));
 `endif
 `ifdef P_RNG
-  ap_rng_rise: assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || rdy_q ||
-                                !rng_ready || chal_q);
-  ap_rng_relock: assert property (@(posedge clk_i) first_q || !rst_ni || !relock_q ||
-                                  !rng_ready);
+  ap_rng_rise :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !run_q || rdy_q || !rng_ready || chal_q);
+  ap_rng_relock :
+  assert property (@(posedge clk_i) first_q || !rst_ni || !relock_q || !rng_ready);
 
 `endif
 
   // ---- covers ----------------------------------------------------------------------------
-  cp_inv: cover property (@(posedge clk_i) rst_ni && required_i && dap_level == INV);
-  cp_noninv: cover property (@(posedge clk_i) rst_ni && required_i && dap_level == 2'd1);
-  cp_fail: cover property (@(posedge clk_i) rst_ni && pend_q && pend_cnt == 5'd18 && !match_q);
-  cp_relock_busy: cover property (@(posedge clk_i) rst_ni && pend_q && relock_acc);
-  cp_repeat: cover property (@(posedge clk_i) rst_ni && take && last_v &&
-                             rng_data_i == last_take);
+  cp_inv :
+  cover property (@(posedge clk_i) rst_ni && required_i && dap_level == INV);
+  cp_noninv :
+  cover property (@(posedge clk_i) rst_ni && required_i && dap_level == 2'd1);
+  cp_fail :
+  cover property (@(posedge clk_i) rst_ni && pend_q && pend_cnt == 5'd18 && !match_q);
+  cp_relock_busy :
+  cover property (@(posedge clk_i) rst_ni && pend_q && relock_acc);
+  cp_repeat :
+  cover property (@(posedge clk_i) rst_ni && take && last_v && rng_data_i == last_take);
 endmodule
