@@ -289,7 +289,10 @@ saturates at 65535 and clears only on a success or reset. During lock-out ``LOCK
 1, ``AUTH_LOCKOUT_LEFT`` the units left (rounded up), and ``CHALLENGE`` and ``SUBMIT`` are
 refused. The delay is exactly ``D x 1024`` cycles: the unit's prescaler restarts at the
 failure. After it, one submission is possible per challenge, each failure again locks out.
-Reset values: ``M`` = 4, ``B`` = 256 (262,144 cycles, 655 us at 400 MHz).
+Reset values: ``M`` = 4, ``B`` = 256 (262,144 cycles, 655 us at 400 MHz). The unit runs on
+the root-gated system clock: while the subsystem is stopped (:doc:`pwr`) the lock-out, a
+computation and an RNG request wait, so a lock-out counts cycles of the running subsystem
+and is never shorter in time than ``D x 1024`` system cycles.
 
 Computation and constant time
 -----------------------------
@@ -514,18 +517,34 @@ corner). At the fast corner the half round has +2040.8 ps.
 What was run
 ------------
 
-* ``make lint elab``: clean in both configurations (the unit built, the SoC inputs tied to
-  enabled and not required at the top level until the top-level ports exist).
+* ``make lint elab``: clean in both configurations (``AUTH = 1``); Verilator ``-Wall`` and
+  slang also clean with ``AUTH = 0`` in the smallest configuration (not a shipped
+  configuration, so not part of ``make lint``).
 * ``make synth-unit UNIT=auth``: figures above.
 * ``make sw-check``: the unlock functions compile for RV64, RV32 and the host.
-* Existing tests of the touched units (:doc:`known_issues` lists the runs and their
-  results): with the inputs tied to the first-release values they exercise the pass-through
-  of every gate, not the gating.
+* Existing tests of the touched units, after the connection at the top level
+  (``python3 dv/run_tests.py`` with filters): every ``jtag_*_s``, ``ctm_*_s`` and
+  ``trig_*_s`` run, every ``ite_*_smallest`` and ``bte_*_smallest`` run (``bte_tablefull_smallest``
+  fails as listed in :doc:`known_issues`), ``top_kernels_s``, ``top_bus_modes_s``,
+  ``top_discovery_s``, ``top_discovery_m``, ``top_reset_s``, ``top_flush_s``, ``top_pmu_*_s``
+  (count, trig, hist), the ``pwr_*_s`` runs halt, core, idle, race, cg, reset and bp, and in main
+  ``top_kernels_m``, ``ctm_xtrig_m``, ``ctm_groups_m``, ``jtag_regs_m``, ``jtag_error_m``,
+  ``top_bus_modes_m``, ``trig_pc_m``, ``top_pmu_count_m``: all pass. With the inputs tied to
+  the first-release values they exercise the pass-through of every gate, not the gating.
+  ``top_discovery`` now expects frame 11 to answer (its offsets past the registers answer
+  ``PSLVERR``).
 * A build-only designer check of ``idl_siphash`` against the SipHash paper's 15-byte example
   (key bytes 0 to 15, message bytes 0 to 14, ``a129ca6149be45e5``) and of the lock machine
   (challenge, success, failure, relock, lock-out of one and two units) with
   ``idl_auth_chk`` bound, outside the suite. It is not the verification of this page: the
   reference model, the random unlock tests and the formal proof of the lock machine are
   written from this page by someone else and are not in the suite yet.
-* Not run: any test with an enable low or authentication required, formal proofs, gate-level
-  simulation, power side-channel analysis.
+* Build-only designer checks of the gate, outside the suite: ``idl_prohib`` with a model
+  encoder (the disable's messages, then ``PKT_PROHIBITED`` with the timestamp of the first
+  cycle not traced, a flush passing as a marker only, other messages discarded, messages
+  passing again after the return), and ``idl_core_trace`` with random retirement and
+  ``auth_niden_i`` pulsed low for 300 cycles (the open ``PKT_INST``, ``SYNC_END`` flagged
+  flush, ``PKT_PROHIBITED``, nothing, then ``SYNC_START`` at the return). Not a check of the
+  bus encoder, the system source, the monitors or the comparators with the enable low.
+* Not run: any test of the suite with an enable low or authentication required, formal
+  proofs, gate-level simulation, power side-channel analysis.
