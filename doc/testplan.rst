@@ -1225,8 +1225,8 @@ the first value taken after the challenge that differs from the value taken befo
        refused commands (several command bits, ``LEVEL`` 0 or 3, no nonce; a refused
        submission keeps the nonce)
    * - ``auth_lockout_m``, ``auth_lockout_s``
-     - reset values ``M`` 4, ``B`` 256; with ``M`` 2 and ``B`` 1 the lock-outs of F = 2 to 5
-       (1, 2, 4, 8 units): ``LOCKOUT``, ``AUTH_LOCKOUT_LEFT`` just after the failure and
+     - reset values ``M`` 4, ``B`` 256; with ``M`` 2 and ``B`` 1 the lock-outs of F = 2 to 6
+       (1, 2, 4, 8, 16 units): ``LOCKOUT``, ``AUTH_LOCKOUT_LEFT`` just after the failure and
        half-way (rounded up), ``CHALLENGE`` and ``SUBMIT`` refused, a relock keeps the
        lock-out and the counts, and the end seen by APB polls within the polling window of
        accept + 18 + D x 1024 cycles; a success clears F; ``M`` 0 and ``B`` 0 act as 1;
@@ -1268,10 +1268,19 @@ its open transactions' expectations and ignores the source until its next ``PKT_
 **Cover points** (``auth_cov``, sampled by the tests): submission level x outcome x host and
 the consecutive failures after it; challenge host x a repeated value discarded; each kind of
 refused command (several bits, busy, lock-out, no nonce, level 0, level 3); the frame of a
-refused debug-access operation x read or write, and the level x read or write; each status
-flag seen set (``RNG_WAIT``, ``BUSY``, ``LOCKOUT``, ``CMD_ERR``, ``RNG_REPEAT``); the exponent
-of each measured lock-out (0 to 3, more); the enable (invasive, non-invasive) x what it met
-(idle, an open handshake or a traced source).
+refused debug-access operation x read or write, and the kind of refusal (locked read, locked
+write, frame-6 write at the non-invasive level, policy write at each level); each status flag
+seen set (``RNG_WAIT``, ``BUSY``, ``LOCKOUT``, ``CMD_ERR``, ``RNG_REPEAT``); the exponent of
+each measured lock-out (0 to 3, 4 or more); what an enable low met (invasive: commands and a
+pulse to running cores, an open halt handshake, a core halted by itself; non-invasive: a
+traced source, a source off by its register).
+
+**Mutants** (applied to copies of the tree under ``build/``, never to the product): the
+mismatch bit reduced to the low 32 bits of the compare in ``idl_auth`` fails prove_level of
+``auth_lock`` (``lm_mism``, step 30); frame 6 writes allowed at the non-invasive level in
+``idl_dap`` fail ``auth_unlock_m`` (the run stops at the designer's ``idl_dap_lock_chk``
+``a_no_access_past_lock``, the first check to see the access, before the test's own check of
+the refusal).
 
 Not tested here: the saturations (``F`` and the total at 65535, ``AUTH_DENIED`` at 65535, the
 exponent at 15: a lock-out of 2^15 units is 33.5 million cycles), the monitors and the

@@ -4,10 +4,12 @@
 // * submit: level requested x outcome x host; consecutive failures after the submission;
 // * challenge: host x a repeated value discarded before the nonce;
 // * refused: kind of refused command;
-// * denied: frame of a debug-access operation refused by the lock x read or write x level;
+// * denied: frame of a debug-access operation refused by the lock x read or write; the kind of
+//   refusal (locked read, locked write, non-invasive frame-6 write, policy write per level);
 // * status: each status flag seen set (RNG_WAIT, BUSY, LOCKOUT, CMD_ERR, RNG_REPEAT);
 // * lockout: exponent e of a measured lock-out delay;
-// * gate: enable (invasive, non-invasive) x what it met (idle, open handshake, traced source).
+// * gate: what an enable low met (invasive: commands to running cores, an open handshake, a
+//   self-halted core; non-invasive: a traced source, a source off by its register).
 class auth_cov;
   typedef enum int {
     RF_MULTI,
@@ -24,7 +26,7 @@ class auth_cov;
   bit          host_jtag;
   int unsigned fails;
   bit          rep;
-  refused_e    rf;
+  int unsigned rf;         // refused_e
   int unsigned frame;
   bit          we;
   int unsigned cur_level;
@@ -34,8 +36,9 @@ class auth_cov;
   bit          st_cmd_err;
   bit          st_repeat;
   int unsigned expo;
-  int unsigned gate_kind;  // 0 invasive, 1 non-invasive
-  int unsigned gate_met;   // 0 idle, 1 open handshake / traced source, 2 pending command
+  int unsigned deny_kind;  // 0 locked read, 1 locked write, 2 non-invasive frame-6 write,
+                           // 3, 4, 5 policy write at level 0, 1, 2
+  int unsigned gate;       // GATE_* below
 
   covergroup cg_submit;
     cp_lvl: coverpoint lvl {bins l[] = {[1 : 2]};}
@@ -52,7 +55,7 @@ class auth_cov;
   endgroup
 
   covergroup cg_refused;
-    cp_rf: coverpoint rf;
+    cp_rf: coverpoint rf {bins k[] = {[RF_MULTI : RF_OTHER]};}
   endgroup
 
   covergroup cg_denied;
@@ -64,9 +67,12 @@ class auth_cov;
       bins pmu = {[24 : 27]};
     }
     cp_we: coverpoint we;
-    cp_level: coverpoint cur_level {bins l[] = {[0 : 2]};}
+    // refusal kinds that the level table allows: locked read or write, non-invasive write
+    // of frame 6, policy write at each level
+    cp_kind: coverpoint deny_kind {
+      bins k[] = {[0 : 5]};
+    }
     x_frame_we: cross cp_frame, cp_we;
-    x_level_we: cross cp_level, cp_we;
   endgroup
 
   covergroup cg_status;
@@ -81,10 +87,17 @@ class auth_cov;
     cp_e: coverpoint expo {bins e[] = {[0 : 3]}; bins more = {[4 : 15]};}
   endgroup
 
+  // What an enable low met: invasive with commands and pulses to running cores, with an open
+  // halt handshake, with a core that halted by itself; non-invasive with a traced source, with
+  // a source off by its register.
+  localparam int unsigned GATE_INV_CMD = 0;
+  localparam int unsigned GATE_INV_OPEN = 1;
+  localparam int unsigned GATE_INV_SELF = 2;
+  localparam int unsigned GATE_NI_TRACED = 3;
+  localparam int unsigned GATE_NI_OFF = 4;
+
   covergroup cg_gate;
-    cp_kind: coverpoint gate_kind {bins k[] = {[0 : 1]};}
-    cp_met: coverpoint gate_met {bins m[] = {[0 : 2]};}
-    x_kind_met: cross cp_kind, cp_met;
+    cp_gate: coverpoint gate {bins g[] = {[GATE_INV_CMD : GATE_NI_OFF]};}
   endgroup
 
   function new();
@@ -112,13 +125,13 @@ class auth_cov;
   endfunction
 
   function void sample_refused(string what);
-    rf = RF_OTHER;
-    if (what == "multi") rf = RF_MULTI;
-    if (what == "busy") rf = RF_BUSY;
-    if (what == "lockout") rf = RF_LOCKOUT;
-    if (what == "no nonce") rf = RF_NO_NONCE;
-    if (what == "level 0") rf = RF_LEVEL0;
-    if (what == "level 3") rf = RF_LEVEL3;
+    rf = int'(RF_OTHER);
+    if (what == "multi") rf = int'(RF_MULTI);
+    if (what == "busy") rf = int'(RF_BUSY);
+    if (what == "lockout") rf = int'(RF_LOCKOUT);
+    if (what == "no nonce") rf = int'(RF_NO_NONCE);
+    if (what == "level 0") rf = int'(RF_LEVEL0);
+    if (what == "level 3") rf = int'(RF_LEVEL3);
     cg_refused.sample();
   endfunction
 
@@ -126,6 +139,9 @@ class auth_cov;
     frame = addr[16:12];
     we = w;
     cur_level = l;
+    if (addr[16:12] == 11 && addr[11:6] == 1) deny_kind = 3 + l;  // policy write
+    else if (l == 1) deny_kind = 2;
+    else deny_kind = w ? 1 : 0;
     cg_denied.sample();
   endfunction
 
@@ -143,9 +159,8 @@ class auth_cov;
     cg_lockout.sample();
   endfunction
 
-  function void sample_gate(int unsigned kind, int unsigned met);
-    gate_kind = kind;
-    gate_met = met;
+  function void sample_gate(int unsigned g);
+    gate = g;
     cg_gate.sample();
   endfunction
 endclass

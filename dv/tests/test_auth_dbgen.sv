@@ -107,13 +107,14 @@ class test_auth_dbgen #(
     crd(O_INT_STATUS, d);
     if (d[0] !== 1'b1) env.fail($sformatf("CTM_INT_STATUS %01h: the interrupt did not set", d));
     expect_states(4'h0, "commands and a pulse with the enable low");
-    acov.sample_gate(0, 0);
+    acov.sample_gate(auth_cov::GATE_INV_CMD);
     // A core halting by itself in a halt group with every core: only it halts.
     for (int i = 0; i < env.num_cores; i++) set_grp(i, 1, 0, 1, 0);
     env.rc[0].halt_self();
     env.rc[0].wait_halted();
     env.wait_sys(200);
     expect_states(4'h1, "a self-halt in a group with the enable low");
+    acov.sample_gate(auth_cov::GATE_INV_SELF);
     rc_cmd(0, CMD_RESUME);
     env.wait_sys(200);
     expect_states(4'h1, "RC_CMD resume with the enable low");
@@ -146,7 +147,7 @@ class test_auth_dbgen #(
     env.wait_sys(100);
     if (env.rc[0].vif.halt_req !== 1'b0) env.fail("the halt request not released after halted");
     expect_states(4'h1, "open handshake completed with the enable low");
-    acov.sample_gate(0, 1);
+    acov.sample_gate(auth_cov::GATE_INV_OPEN);
     rc_cmd(0, CMD_RESUME);
     env.wait_sys(200);
     expect_states(4'h1, "resume with the enable low after the open handshake");

@@ -1,7 +1,7 @@
 // test_auth_lockout: lock-out and its doubling delay (doc/auth.rst, Lock-out), measured in
 // system cycles through APB. AUTH_MAX_FAIL M = 2 and AUTH_LOCKOUT_BASE B = 1: the second
 // consecutive failure locks out for B x 2^0 units of 1024 cycles, each further failure doubles
-// (F = 3, 4, 5: 2, 4, 8 units). For each lock-out: LOCKOUT reads 1 from the outcome on,
+// (F = 3 to 6: 2, 4, 8, 16 units). For each lock-out: LOCKOUT reads 1 from the outcome on,
 // AUTH_LOCKOUT_LEFT reads the units left rounded up, CHALLENGE and SUBMIT are refused, a
 // relock keeps the lock-out and the counts, and the first poll that reads LOCKOUT 0 is
 // within one poll of the cycle the page gives (accept A + 18 + D x 1024). A success clears
@@ -143,7 +143,7 @@ class test_auth_lockout #(
     challenge(n, 0);
     submit(n, L_NONINV, ~response(n, L_NONINV), 0, lo);
     if (lo) fail("lock-out at F 1 with M 2");
-    for (int k = 0; k < 4; k++) fail_and_measure($sformatf("failure %0d", k + 2));
+    for (int k = 0; k < 5; k++) fail_and_measure($sformatf("failure %0d", k + 2));
     // Success clears F (the total stays).
     unlock(L_INV, 0);
     // M = 0 and B = 0 act as 1: the next failure locks out for one unit.

@@ -65,7 +65,8 @@ class test_auth_niden #(
       if (iv == k) break;
       env.wait_sys(100);
       set_niden(0);
-      acov.sample_gate(1, 1);
+      acov.sample_gate(auth_cov::GATE_NI_TRACED);
+      acov.sample_gate(auth_cov::GATE_NI_OFF);
       run_part(n, 2 * iv + 2, part);  // retired while prohibited: in no part
       env.wait_sys(100);
       set_niden(1);
