@@ -60,9 +60,9 @@ the whole target, and PDR's own (wall-clock) times in the same run were ``fifo_s
 and 2.0 s, ``skid`` 0.1 s, ``reg_arb`` 0.8 s, ``sink_mem_axi`` 39.8 s, ``funnel_arb`` prove
 0.8 s, credit 35.2 s and starve 67.4 s, ``sync_pulse`` 5.2 s and ``cdc_req_ack`` 25.0 s.
 ``auth_lock`` came later and was run on its own, ``time make formal-auth_lock JOBS=2``:
-every task ``PASS``, 2 min 39 s of CPU time (user plus system), 2 min 20 s wall-clock, with
-the tasks' own wall-clock times prove_level 133 s, prove_nonce 139 s, prove_accept 7 s,
-prove_rng 10 s and cover 10 s.
+every task ``PASS``, 2 min 7 s of CPU time (user plus system), 1 min 47 s wall-clock, with
+the tasks' own wall-clock times prove_level 58 s, prove_nonce 105 s, prove_accept 5 s,
+prove_rng 5 s and cover 61 s.
 
 .. list-table::
    :header-rows: 1

@@ -196,6 +196,11 @@ Cover points
 * Funnel at the top level: source switches between every pair of cores, chunk lengths in
   packets and bytes.
 * Sink: each mode; wrap; trigger before, on and after the wrap cycle; readout during capture.
+* Debug authentication: submissions by level, outcome and host, consecutive failures;
+  challenges by host and with a repeated value discarded; each kind of refused command; the
+  frame and the kind of each debug-access operation refused by the lock; the status flags;
+  the lock-out exponent; what an enable low met (section Debug authentication; ``tb_dts``,
+  ``auth_cov``).
 
 Measured figures
 ----------------
@@ -1260,6 +1265,13 @@ the first value taken after the challenge that differs from the value taken befo
        ``PKT_PROHIBITED`` per interval with reason 1 (the system source then a ``PKT_SYNC``),
        no ``PKT_BUS``
 
+**Figures.** ``auth_lockout_m`` (``FIGURE auth_lockout_max_err_cycles``, ``python3
+dv/run_tests.py --filter auth_lockout``): for D = 1, 2, 4, 8 and 16 units and for ``M`` 0 and
+``B`` 0 the first poll reading ``LOCKOUT`` 0 came 5 cycles after accept + 18 + D x 1024
+(1047, 2071, 4119, 8215, 16407 cycles after the accept as the test sees it), the same offset
+for every D: the delay scales as D x 1024 exactly and the 5 cycles are the measurement's (the
+accept is taken at the end of the APB write, the end at the end of the read).
+
 **Decoders.** ``stream_decoder`` accepts packet type 0xA; ``itrace_decoder`` takes a
 ``PKT_PROHIBITED`` (1 byte, reason 1) only outside a traced part (after its ``SYNC_END``), makes
 ``next_pc`` unknown and ignores the source until its next ``PKT_SYNC``; ``bus_decoder`` drops
@@ -1273,7 +1285,10 @@ write, frame-6 write at the non-invasive level, policy write at each level); eac
 seen set (``RNG_WAIT``, ``BUSY``, ``LOCKOUT``, ``CMD_ERR``, ``RNG_REPEAT``); the exponent of
 each measured lock-out (0 to 3, 4 or more); what an enable low met (invasive: commands and a
 pulse to running cores, an open halt handshake, a core halted by itself; non-invasive: a
-traced source, a source off by its register).
+traced source, a source off by its register). Over the 17 runs of ``dv/auth/tests.list``
+(``python3 dv/run_tests.py --filter 'auth_'``, bins read from the runs' coverage files) 104 of
+the 105 bins are hit; the one hole is the refused-command kind "other", a catch-all that no
+test samples.
 
 **Mutants** (applied to copies of the tree under ``build/``, never to the product): the
 mismatch bit reduced to the low 32 bits of the compare in ``idl_auth`` fails prove_level of

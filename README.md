@@ -91,8 +91,9 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
   packet from every source, monitors and comparators stopped with the second), and, with the
   authentication strap, a locked debug-access path (frames 0 and 11 only) opened by a
   challenge over a fresh RNG nonce and a SipHash-2-4 response under the device key, compared
-  in constant time, with counted failures and a doubling lock-out (`doc/auth.rst`; its tests
-  are not written yet).
+  in constant time, with counted failures and a doubling lock-out (`doc/auth.rst`; tests in
+  `dv/auth/tests.list` against an independent SipHash-2-4 reference, and a proof of the lock
+  machine with the SipHash datapath abstracted: `doc/testplan.rst`, Debug authentication).
 - C register header and a small driver in `sw/` (`doc/software.rst`), compile-checked by
   `make sw-check` (not yet run against the RTL).
 
@@ -132,7 +133,8 @@ make lint elab formal test
 - `make formal`: SymbiYosys proofs (abc pdr, unbounded) of seven small control blocks: the
   FIFO, the skid buffer, the register arbiter, the memory sink's write master and its
   outstanding-burst count, the funnel arbiter, the pulse synchronizer and the request and
-  acknowledge crossing; each property also as concurrent SVA in the bound checkers
+  acknowledge crossing, and of the debug authentication's lock machine (SipHash datapath
+  abstracted); each property also as concurrent SVA in the bound checkers
   (`doc/formal.rst`).
 - `make coverage`: every bench rebuilt with Verilator line coverage, the whole suite run,
   line and branch coverage of the RTL per unit with reasoned exclusions
