@@ -43,7 +43,9 @@ Checks missing
   its twin follow the unit's reading until the page says which is meant. ``dap_level_o`` is
   the effective level of the cycle before (locked in the cycle after reset) and a status read
   returns the level of its request cycle: the page says "register" without the cycle; the
-  proof states these timings as found.
+  proof states these timings as found. A consequence, by reasoning, not run: a debug-access
+  operation registered in the cycle right after a ``RELOCK`` is acknowledged is checked
+  against the level before the relock.
 
 * No test checks the system source's ``PKT_RUNCTL`` packets (core halted and resumed events
   from the cross-trigger matrix, :doc:`sys_src`).
