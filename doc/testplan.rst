@@ -206,6 +206,11 @@ Cover points
 * Funnel at the top level: source switches between every pair of cores, chunk lengths in
   packets and bytes.
 * Sink: each mode; wrap; trigger before, on and after the wrap cycle; readout during capture.
+* Debug authentication: submissions by level, outcome and host, consecutive failures;
+  challenges by host and with a repeated value discarded; each kind of refused command; the
+  frame and the kind of each debug-access operation refused by the lock; the status flags;
+  the lock-out exponent; what an enable low met (section Debug authentication; ``tb_dts``,
+  ``auth_cov``).
 
 Measured figures
 ----------------
