@@ -13,6 +13,10 @@
 #   make synth-unit [UNIT="ite funnel pktz fifo_async sink_sram fifo_funnel"] [CONFIG=...]
 #                                       per-unit OpenROAD synthesis and pre-placement timing
 #                                       on ASAP7 (build/syn; SYN_BUILD= another folder)
+#   make pnr [PNR_UNIT="..."] [CONFIG=smallest]  placed and routed units on ASAP7, reports
+#                                       checked (build/pnr; PNR_BUILD= another folder)
+#   make netlist-sim [NETLIST=file]     the smallest configuration's synthesized netlist in
+#                                       simulation: a kernel test and outputs known after reset
 # Without CONFIG, lint and elab run on both configurations.
 CONFIGS  := main smallest
 CONFIG   ?=
@@ -100,6 +104,17 @@ synth:
 synth-unit:
 	$(MAKE) -f syn/synth_unit.mk $(if $(UNIT),UNIT='$(UNIT)') CONFIG=$(if $(CONFIG),$(CONFIG),main) \
 	  $(if $(SYN_BUILD),SYN_BUILD='$(SYN_BUILD)')
+
+# Layout and netlist checks (doc/synthesis.rst): make pnr runs syn/pnr.mk on each unit in
+# turn and fails on any check of syn/pnr_check.py; make netlist-sim runs syn/netlist_sim.mk.
+.PHONY: pnr netlist-sim
+pnr:
+	$(MAKE) -f syn/pnr.mk $(if $(PNR_UNIT),PNR_UNIT='$(PNR_UNIT)') \
+	  CONFIG=$(if $(CONFIG),$(CONFIG),smallest) $(if $(PNR_BUILD),PNR_BUILD='$(PNR_BUILD)')
+
+netlist-sim:
+	$(MAKE) -f syn/netlist_sim.mk $(if $(NETLIST),NETLIST='$(NETLIST)') \
+	  $(if $(NL_BUILD),NL_BUILD='$(NL_BUILD)')
 
 # Coverage: every bench rebuilt with --coverage-line in its own build folder; fails below 90 %
 # of the RTL's lines or branches, or on a missing report section (dv/coverage.py).

@@ -308,7 +308,7 @@ dedicated debug pins.
 * TMS and TDI need the pull-ups the standard asks for in the pad ring; the block has none.
 * ``jtag_tdo_o`` drives the pad's data and ``jtag_tdo_oe_o`` its output enable (high-Z
   otherwise).
-* Timing at the pins (``syn/idl_jtag.sdc``): TCK period 20 ns or more; TMS and TDI are
+* Timing at the pins (``syn/idl_dts.sdc``): TCK period 20 ns or more; TMS and TDI are
   captured by the rising edge; TDO is launched by the falling edge, leaving the debugger half
   a period, less pad and board delays, to sample it on the next rising edge.
 * TCK is asynchronous to every other clock; it may stop at any time (the system side then

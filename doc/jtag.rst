@@ -389,7 +389,7 @@ between registers. TDO leaves a falling-edge register, so the debugger has half 
 (10 ns at 50 MHz) less the pad delays to sample it on the next rising edge. The system side
 runs at 400 MHz: the command register, the ``req`` register and the response path are single
 levels of logic into registers; the crossing payloads are held by the handshake, and the SDC
-bounds their delay (``syn/idl_jtag.sdc``, ``make synth-unit UNIT=jtag``).
+bounds their delay (``syn/idl_dts.sdc``, ``make synth-unit UNIT=jtag``).
 
 Latency of one operation, counted in TCK rising edges from the edge that leaves Update-DR:
 the request reaches the system domain in 2 to 3 system cycles; the access takes the register
@@ -420,7 +420,7 @@ Synthesis
 ^^^^^^^^^
 
 ``make synth-unit UNIT=jtag`` (``idl_dap`` with its TAP and ``idl_dap_regs`` under
-``syn/idl_jtag_flat.sv``, ``syn/idl_jtag.sdc``; ASAP7, after the floorplan step, ideal
+``syn/idl_jtag_flat.sv``, ``syn/idl_dts.sdc``; ASAP7, after the floorplan step, ideal
 clocks): 1651 cells, 263.6 um^2. Worst setup slack at the slow corner: +1409.4 ps on the
 system clock (frame 9 offset input to its error-status register, with 30 % of the period taken
 outside at each port), +3940.0 ps on TCK (``tdo_oe_o``, launched by the falling edge, half a period with 6 ns taken

@@ -245,9 +245,10 @@ Design weaknesses
   returns (:doc:`registers`, Errors); software must read back.
 * ``idl_clk_gate``, ``idl_sram_sp`` and ``idl_rf_1r1w`` have no reset input (technology
   wrappers: the latch, the RAM array); their users reset around them.
-* ``syn/idl_dts.sdc``: no clock uncertainty, latency or transition is set, and test mode and
-  scan are held at 0 by case analysis, so only functional mode is constrained
-  (:doc:`synthesis`).
+* ``syn/idl_dts.sdc``: test mode and scan are held at 0 by case analysis, so only functional
+  mode is constrained; no scan-mode constraint set exists (scan shift, capture and the
+  reset-synchronizer bypass are not timed). Clock uncertainty, transition, input drive and
+  output load are estimates of a typical integration, not an SoC's numbers (:doc:`synthesis`).
 * The TAP has no boundary-scan register: ``EXTEST`` and ``SAMPLE/PRELOAD``, mandatory in
   IEEE 1149.1, select BYPASS, so the TAP is a debug-access TAP for use behind a chip-level TAP
   or JTAG router, not a chip's compliant boundary-scan TAP (:doc:`jtag`).

@@ -2,9 +2,14 @@ Synthesis constraints
 =====================
 
 ``syn/idl_dts.sdc`` holds the functional-mode timing constraints of ``idl_dts`` for the
-OpenROAD flow on ASAP7. It is written in OpenSTA's SDC dialect, in picoseconds (the time unit
-of the ASAP7 libraries), and reads the number of cores and retirement slots from the
-netlist's ports, so one file serves every configuration. This page says what it assumes.
+OpenROAD flow on ASAP7, and the same file constrains every unit that the flows lay out or
+synthesize on its own (``make synth``, ``make synth-unit``, ``make pnr``); there is no
+per-unit constraint file. It is written in OpenSTA's SDC dialect, in picoseconds and
+femtofarads (the units of the ASAP7 libraries), and constrains what exists in the design being
+read: a clock is created only where its port exists, every other port gets the delay of its
+domain, found from its name, and the number of cores and retirement slots is read from the
+port widths, so one file serves every configuration and every unit. This page says what it
+assumes.
 
 Clocks
 ------
@@ -15,22 +20,53 @@ Clocks
    * - Clock
      - Port
      - Period
-   * - ``core_clk_<i>`` (one per core)
+     - Setup uncertainty
+   * - ``core_clk_<i>`` (one per core; ``core_clk`` where the port is one bit)
      - ``core_clk_i[i]``
      - 2220 ps (450 MHz)
+     - 80 ps
    * - ``sys_clk``
      - ``sys_clk_i``
      - 2500 ps (400 MHz)
+     - 80 ps
    * - ``trace_clk``
      - ``trace_clk_i``
      - 2500 ps (400 MHz)
+     - 80 ps
    * - ``tck``
-     - ``jtag_tck_i``
+     - ``jtag_tck_i`` (``tck_i`` of the debug-access unit)
      - 20000 ps (50 MHz)
+     - 500 ps
+   * - ``tp_clk`` (where the port exists)
+     - ``tp_clk_i``
+     - 5000 ps (200 MHz)
+     - 100 ps
 
-No clock uncertainty, latency or transition is set; clock-tree synthesis and the flow's
-propagated clocks supply them. The clock gates (``idl_clk_gate``) pass their clock through, so
-no generated clock is declared; the gating check on their enable is inferred by the timer.
+A unit top whose clock port has a generic name (``clk_i``, ``wr_clk_i`` and ``rd_clk_i``,
+``src_clk_i`` and ``dst_clk_i``) is listed in the file's unit table with the domain of each such
+port; its clock is named after the domain. The clock gates (``idl_clk_gate``) pass their clock
+through, so no generated clock is declared; the gating check on their enable is inferred by the
+timer. The values and their reasons:
+
+* Setup uncertainty: the period jitter of the clock source plus a margin for on-chip variation,
+  which the flow does not model (the ASAP7 platform has no derating file). The core, system and
+  trace clocks come from on-chip PLLs, whose period jitter at these frequencies is a few tens
+  of ps; 80 ps is 3.6 % of the core period. The trace-port clock is taken as a divided PLL clock
+  (100 ps, 2 %). TCK comes from a pin driven by a debug probe over a cable, with pad and board
+  jitter of a few hundred ps; 500 ps is 2.5 % of its period. The skew of the clock tree is not
+  in these numbers: the same file is read after clock-tree synthesis, where the flow propagates
+  the clocks and the tree's own skew is timed.
+* Hold uncertainty, 20 ps on every clock: a hold check compares launch and capture at the same
+  edge, so jitter cancels; what is left is variation between the two branches of the tree,
+  which the timer does not model.
+* Clock transition, 50 ps: the slew at the register clock pins before the clock tree exists
+  (ideal clocks), about what a leaf buffer of the tree gives its sinks in ASAP7; after
+  clock-tree synthesis the propagated slews of the real tree replace it.
+* Input drive: every input (clocks excepted) is driven by ``BUFx2_ASAP7_75t_R``, a mid-size
+  buffer standing for the SoC's flip-flop or buffer on the far side of the port, the same
+  driver the flow gives ABC; the port then has a real slew instead of an ideal edge.
+* Output load, 4 fF on every output: the input pins of a few gates of the receiving block
+  (``BUFx2_ASAP7_75t_R`` has 0.5 fF) and a short wire to them; the flow's ABC load is 3.9 fF.
 
 Clock-domain crossings
 ----------------------
@@ -56,48 +92,76 @@ shorter of the two periods, which is at most one source period:
   sampled, so one period of the faster clock leaves margin;
 * a synchronizer input with a bounded path keeps the resolution time of its first flop.
 
-The pairs are core ``i`` to and from trace (FIFO words and pointers, timestamp, flush), system
-to and from core ``i`` (register bridge), system to and from trace (register bridge, sink
-threshold), and system to and from TCK (the debug-access port).
+The pairs, by domain, in both directions: core ``i`` and trace (FIFO words and pointers,
+timestamp, flush), system and core ``i`` (register bridge), system and trace (register bridge,
+sink threshold), system and TCK (the debug-access port), and, where the trace-port clock
+exists, trace and trace port and system and trace port (the trace port's FIFO and its
+configuration). No pair of two core clocks has an exception.
 
-Resets, asynchronous inputs and DFT
------------------------------------
+Resets, asynchronous inputs and test mode
+-----------------------------------------
 
-* ``rst_ni`` and ``jtag_trst_ni`` are false paths: they assert asynchronously at the reset
-  synchronizer flops and are released through them; recovery and removal on those flops come
-  from the library arcs.
+* ``rst_ni`` and ``jtag_trst_ni`` of ``idl_dts`` (and of the units that hold their own reset
+  synchronizers, the core-domain, debug-access and system-domain blocks) are false paths: they
+  assert asynchronously at the ``idl_rst_sync`` flops and are released through them; recovery
+  and removal on those flops come from the library arcs.
+* Every other reset input of a unit (``*rst_ni``) is a synchronous reset from a synchronizer
+  outside the unit. ``make pnr`` times it as an input of its domain (the flow variable
+  ``IDL_TIME_SYNC_RESETS``, set in ``syn/pnr_config.mk``), since placement buffers it. Before
+  placement (``make synth-unit``) its net is unbuffered, thousands of loads on one driver, and
+  says nothing, so there it is a false path.
 * ``core_qreq_ni`` and ``sys_qreq_ni`` are asynchronous Q-Channel requests into a two-flop
-  synchronizer: false paths.
-* ``dft_scan_en_i`` and ``dft_test_mode_i`` are held at 0 by ``set_case_analysis``: these are
-  functional-mode constraints. Scan shift and the reset-synchronizer bypass need a separate
-  test-mode constraint set, which is not written yet.
+  synchronizer: false paths. In the power controller's own run its ``jtag_active_i`` (into a
+  synchronizer) and its QACTIVE outputs (asynchronous by the Q-Channel protocol) are false paths
+  too.
+* The asynchronous inputs still carry a nominal delay of their domain, so that no port is left
+  without one.
+* ``dft_scan_en_i``, ``dft_test_mode_i`` (and ``scan_en_i`` of the unit tops) are held at 0 by
+  ``set_case_analysis``: these are functional-mode constraints only. No scan-mode constraint
+  set exists: scan shift, scan capture and the reset-synchronizer bypass of test mode are not
+  constrained or timed anywhere.
 
 Port delays
 -----------
 
-Every input and output except the four clocks has a delay of 30 % of its clock's period
+Every input and output except the clocks has a delay of 30 % of its clock's period
 (``io_fraction``): the SoC's logic and wires take at most that share on the far side of the
-port, and the block meets the remaining 70 % inside. The clock of a port is the domain given in
-:doc:`integration`:
+port, and the block meets the remaining 70 % inside. The clock of a port is its domain,
+taken from its name by rules tried in order, the first that matches wins:
 
-* core ``i``: its retirement slots (``rt_*_i`` bits of core ``i``), ``rc_halted_i[i]``,
-  ``rc_running_i[i]``, ``rc_halt_req_o[i]``, ``rc_resume_req_o[i]``, ``rc_step_o[i]``;
-* TCK: ``jtag_tms_i``, ``jtag_tdi_i``, ``jtag_trst_ni``, ``jtag_tdo_o``, ``jtag_tdo_oe_o``
-  (TDO launches on the falling edge, so it has half a TCK period less inside the block);
-* system: every other port, including the asynchronous ones above, which carry a nominal delay
-  only so that no port is left unconstrained.
+#. the rules of the unit top, where its port names do not say their domain (the unit table of
+   the file: for example the read side of ``fifo_funnel``, the TAP pins of the debug-access
+   unit, the trace-domain ports of the power controller);
+#. the rules of every design: retirement (``rt_*``), run control (``rc_*``) and comparator hits
+   (``cmp_hit_*``) are core-domain ports, ``jtag_*`` are TCK ports, ``tp_*`` are trace-port
+   ports; a rule applies only where its domain has a clock;
+#. a port whose name starts like a prefixed clock port (``wr_*`` with ``wr_clk_i``) is on that
+   clock;
+#. every other port is on the system clock, or on the only clock of a single-clock unit. A
+   port that no rule places stops the SDC with an error.
+
+With several core clocks, a core-domain port splits into as many equal slices as there are
+cores, slice ``i`` on ``core_clk_<i>`` (the retirement slots of core ``i``, ``rc_halted_i[i]``).
+In ``idl_dts`` this gives the domains of :doc:`integration`: core ``i`` for its retirement
+slots and run-control pins, TCK for ``jtag_tms_i``, ``jtag_tdi_i``, ``jtag_trst_ni``,
+``jtag_tdo_o`` and ``jtag_tdo_oe_o`` (TDO launches on the falling edge, so it has half a TCK
+period less inside the block), the trace-port clock for the trace-port pins, and the system
+clock for every other port, the asynchronous ones included. Two kinds of inputs of single units
+differ: the quasi-static configuration inputs of ``idl_trig_cmp`` (``sel_i``, ``cfg_i``) have no
+input delay and a one-period datapath bound, and the Gray timestamp into ``idl_ts_sync`` has a
+one-period datapath bound only (a crossing into its synchronizer).
 
 What was run
 ------------
 
-The SDC was read by OpenSTA 3.1.0 against port-only netlists of both shipped configurations
-(every cell removed), with no error; the written-back constraints give a delay on every
-non-clock port bit (2338 bits in main, 823 in smallest), four or one core clocks, and one
-max-delay per crossing clock pair. On a two-flop netlist, the combination of an asynchronous
-group with ``-allow_paths`` and a clock-to-clock ``set_max_delay -ignore_clock_latency`` was
-checked to time the crossing against the max-delay value. Synthesis, placement and timing of
-the whole design with this file were not run; single units were synthesized and timed on
-their own (next section).
+Read by OpenSTA 3.1.0 (``sta``) against the synthesized netlist of the whole smallest
+configuration (main at commit ``1110ce4fa597c62fe427bb32a2be8c55a30c14ba``) and of
+``idl_ite_flat``: no error, ``check_setup`` (unclocked registers, unconstrained endpoints,
+inputs without delay, multiple clocks, loops) lists nothing; the written-back constraints of
+the whole design give a delay, a driving cell or load on each of its 823 non-clock port bits
+(551 inputs, 272 outputs), four clocks and the eight max-delay exceptions of its crossing
+pairs; the asynchronous inputs are false paths. The per-unit flow read it in
+``make synth-unit UNIT=pktz CONFIG=smallest`` (below), the layout flow in ``make pnr``.
 
 Per-unit synthesis and timing
 -----------------------------
@@ -147,22 +211,33 @@ stays in that folder, which is the flow's work folder:
    and hold with ideal clocks, written to ``unit_summary_<stage>.txt`` and
    ``unit_sta_<stage>.rpt`` in ``<build folder>/reports/asap7/idl_<unit>/<config>``.
 
-Settings (``syn/orfs_asap7.mk``, ``syn/idl_<unit>.mk`` and ``syn/idl_<unit>.sdc``):
+Settings (``syn/orfs_asap7.mk``, ``syn/idl_<unit>.mk`` and ``syn/idl_dts.sdc``; the tables
+below were measured with the earlier per-unit constraint files, see the note after this list):
 
 * ASAP7 RVT standard cells, NLDM. WC is the SS library at 0.63 V and 100 C, used for mapping
   and as the figure of record; BC is the FF library at 0.77 V and 25 C.
 * ``idl_ite`` and ``idl_pktz`` on the core clock, 2220 ps; ``idl_funnel`` and
   ``idl_sink_sram`` on the trace clock, 2500 ps; ``idl_fifo_async`` and ``fifo_funnel`` on both,
   declared asynchronous with ``-allow_paths`` and a datapath-only max-delay of 2220 ps between
-  them in each direction, as in ``idl_dts.sdc``. Ideal clocks (no clock tree), no uncertainty.
+  them in each direction, as in the whole design. Ideal clocks (no clock tree).
 * Every non-clock input and output has a delay of 30 % of the period, the ``io_fraction`` of
   ``idl_dts.sdc``: a path from an input of the unit to one of its outputs has 40 % of the
   period inside the unit.
 * ``rst_ni`` (both resets in the two-clock units) is a false path: the synchronous reset reaches
   every control register and is buffered only at placement, so its unbuffered net says nothing
   before then. ``scan_en_i`` of ``idl_ite`` is held at 0 (functional mode).
-* No driving cell on inputs, no load on outputs and no wire parasitics (nothing is placed):
-  delays come from the cells and their pin loads only.
+* No wire parasitics (nothing is placed): delays come from the cells, their pin loads and
+  the port load.
+* Every unit's ``syn/idl_<unit>.mk`` gives ABC the tightest clock of the unit
+  (``ABC_CLOCK_PERIOD_IN_PS``): the flow's text pattern cannot read a period from the one SDC.
+
+Until the constraints were merged into ``syn/idl_dts.sdc``, each unit had its own
+``syn/idl_<unit>.sdc`` with the same clocks, port budget, crossing bounds and false paths, but
+no clock uncertainty, no clock transition, no driving cell and no output load. Every figure in
+the tables of this section and of "Whole design" was measured with those files, so it has up
+to 80 ps more setup slack on the core, system and trace clocks than the same netlist has now
+(the uncertainty), and its port paths lack the input slew and the 4 fF load. Rerun with the
+one file: ``UNIT=pktz CONFIG=smallest`` (next paragraph).
 * The flow does not map arrays to memory macros by itself (read in its synthesis scripts, not
   tried): its synthesis step stops on an array over ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits), and
   nothing in the scripts maps one to a macro.

@@ -8,4 +8,6 @@ export DESIGN_NICKNAME   = idl_ctm
 export VERILOG_FILES     = $(syn_common_files) $(call syn_list_files,ctm) \
                            $(SYN_DIR)idl_ctm_flat.sv
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
-export SDC_FILE          = $(SYN_DIR)idl_ctm.sdc
+export SDC_FILE          = $(SYN_DIR)idl_dts.sdc
+# The tightest clock of the unit, for ABC (the flow cannot read it from the SDC).
+export ABC_CLOCK_PERIOD_IN_PS = 2500

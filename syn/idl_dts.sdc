@@ -1,166 +1,310 @@
-# idl_dts.sdc: functional-mode timing constraints of idl_dts (OpenSTA syntax, ASAP7).
-# Times are in picoseconds, the time unit of the ASAP7 libraries. The file reads the number
-# of cores and retirement slots from the netlist's ports, so one file serves every
-# configuration. doc/synthesis.rst gives the assumptions behind each number.
+# idl_dts.sdc: functional-mode timing constraints of idl_dts and of every unit top that the
+# flows read (make synth, make synth-unit, make pnr), in OpenSTA syntax on ASAP7 (ps, fF).
+# The file constrains the clocks and ports that exist in the design being read: a clock is
+# created only where its port exists, and every other port gets the delay of its domain,
+# found from its name by the rules below. doc/synthesis.rst gives the reason of each number.
 
-# ---- clocks ------------------------------------------------------------------------------
-set core_period  2220.0   ;# core clocks, 450 MHz
-set sys_period   2500.0   ;# system bus clock, 400 MHz
-set trace_period 2500.0   ;# trace clock, 400 MHz
-set tck_period   20000.0  ;# JTAG TCK, 50 MHz
-
+# ---- domains ------------------------------------------------------------------------------
+# Period (ps) of each clock domain.
+array set idl_period {core 2220.0 sys 2500.0 trace 2500.0 tck 20000.0 tp 5000.0}
+# Setup uncertainty: period jitter of the clock source plus a margin for on-chip variation,
+# which the flow does not derate. Hold: the variation margin only (same edge, no jitter).
+array set idl_unc_setup {core 80.0 sys 80.0 trace 80.0 tck 500.0 tp 100.0}
+set idl_unc_hold 20.0
+# Clock transition at the sinks before clock-tree synthesis (ideal clocks only; the tree's
+# own slews replace it once the clocks are propagated).
+set idl_clk_transition 50.0
+# Every input is driven by a mid-size buffer of the library; every output drives this load.
+set idl_drive_cell BUFx2_ASAP7_75t_R
+set idl_drive_pin Y
+set idl_out_load 4.0
 # External budget: logic and wires outside the block take at most this fraction of the
 # period of the port's clock, on inputs and on outputs; the block meets the rest.
 set io_fraction 0.3
 
-# Bit b of port name: a one-bit port appears as a scalar in the netlist.
-proc idl_port_bit {name b} {
-  set p [get_ports -quiet "${name}\[$b\]"]
-  if {[llength $p] == 0 && $b == 0} {
-    set p [get_ports -quiet $name]
+set idl_design [current_design]
+
+# Clock ports by name and their domain. A port with a generic name (clk_i, wr_clk_i, ...)
+# takes its domain from the table of the unit top below.
+array set idl_clock_port_domain {
+  core_clk_i core sys_clk_i sys trace_clk_i trace jtag_tck_i tck tck_i tck tp_clk_i tp
+}
+# Unit tops: domain of their generic clock ports, then ordered port rules {pattern kind}.
+# A kind is a domain, "slow:<domain>" (a configuration input held steady while the logic it
+# feeds is in use: no input delay, a one-period datapath bound) or "cross:<domain>" (an
+# asynchronous bus into a synchronizer of <domain>: a one-period datapath bound only).
+array set idl_unit_clocks {
+  idl_ite_flat {clk_i core}        idl_pktz_flat {clk_i core}
+  idl_funnel_flat {clk_i trace}    idl_sink_sram_flat {clk_i trace}
+  idl_sink_mem_flat {clk_i sys}    idl_axi_tracker_flat {clk_i sys}
+  idl_pmu_flat {clk_i sys}         idl_bte_flat {clk_i sys}
+  idl_ctm_flat {clk_i sys}         idl_runctl {clk_i core}
+  idl_trig_cmp {clk_i core}        idl_ts_sync {clk_i core}
+  idl_fifo_async_flat {wr_clk_i core rd_clk_i trace}
+  idl_sync_gray {src_clk_i trace dst_clk_i core}
+}
+array set idl_unit_rules {
+  idl_fifo_funnel_flat {wr_* core * trace}
+  idl_jtag_flat {tms_i tck tdi_i tck tdo_o tck tdo_oe_o tck active_o tck}
+  idl_runctl {hit_o* sys}
+  idl_trig_flat {cmp_hit_sys_o* sys cmp_hit_core_o* core sink_trig_o trace}
+  idl_trig_cmp {sel_i slow:core cfg_i* slow:core}
+  idl_ts_sync {ts_gray_i* cross:core}
+  idl_pwr_flat {
+    flush_done_i* trace src_flush_i* trace funnel_empty_i trace sink_idle_i trace
+    msink_fifo_empty_i trace sink_wake_i trace flush_req_o* trace ts_stop_o trace
+    core_qaccept_no* trace core_qdeny_o* trace sys_qaccept_no trace sys_qdeny_o trace
+    core_idle_i* core rt_valid_o* core core_cg_force_o* core
   }
-  return $p
+}
+# Rules of every design, after the unit's own: first match wins. Ports of a clock with a
+# prefix (wr_clk_i: wr_*) follow that clock. The rest go to the system clock, or to the
+# only clock of a single-clock design.
+set idl_common_rules {rt_* core rc_* core cmp_hit_* core jtag_* tck tp_* tp}
+
+# Asynchronous inputs: false paths (they still get a nominal delay so that no port is left
+# unconstrained). The subsystem reset rst_ni and the test reset jtag_trst_ni of the designs
+# that hold their reset synchronizers (idl_rst_sync) assert asynchronously at its flops and
+# are released through it; Q-Channel requests enter a two-flop synchronizer; the debug
+# port's active level enters the power controller through one.
+set idl_async_in {core_qreq_ni* sys_qreq_ni}
+set idl_async_reset_designs {idl_dts idl_core_dom idl_dbg_dom idl_sys_dom}
+set idl_async_resets {rst_ni jtag_trst_ni}
+array set idl_unit_async_in {idl_pwr_flat {jtag_active_i}}
+# Q-Channel QACTIVE outputs of the power controller alone: asynchronous by the protocol.
+array set idl_unit_async_out {idl_pwr_flat {core_qactive_o* sys_qactive_o}}
+# Every other reset input (*rst_ni) of a unit is a synchronous reset from a synchronizer
+# outside it and is timed like any input of its domain once it is buffered: in make pnr,
+# which sets IDL_TIME_SYNC_RESETS. Before placement (make synth-unit) its net is unbuffered
+# (thousands of loads on one driver) and says nothing, so there it is a false path.
+set idl_time_sync_resets [expr {[info exists ::env(IDL_TIME_SYNC_RESETS)] && \
+  $::env(IDL_TIME_SYNC_RESETS) eq "1"}]
+
+# Pairs of domains with crossings (through the common cells only). A crossing between any
+# other pair has no exception and is timed as an ordinary path, so it shows as a violation.
+set idl_cross_pairs {core trace  sys core  sys trace  sys tck  trace tp  sys tp}
+
+# ---- port helpers -------------------------------------------------------------------------
+# Base name of a port bit: "rt_pc_i[3]" gives rt_pc_i.
+proc idl_base {p} {
+  regsub {\[\d+\]$} [get_full_name $p] {} n
+  return $n
+}
+# Bit index of a port bit (0 for a scalar port).
+proc idl_index {p} {
+  if {[regexp {\[(\d+)\]$} [get_full_name $p] -> i]} {
+    return $i
+  }
+  return 0
+}
+# Bits of the port called name: its scalar, or name[0], name[1], ... (a pattern such as
+# "clk_i[*]" on a scalar port stops OpenSTA, so the bits are found by name).
+proc idl_bits {name} {
+  set l {}
+  foreach p [get_ports -quiet "${name}*"] {
+    if {[regexp "^${name}(\\\[\\d+\\\])?\$" [get_full_name $p]]} {
+      lappend l $p
+    }
+  }
+  return $l
+}
+# Number of bits of the port called name (a scalar counts 1).
+proc idl_width {name} {
+  return [llength [idl_bits $name]]
+}
+proc idl_match {name patterns} {
+  foreach pat $patterns {
+    if {[string match $pat $name]} {
+      return 1
+    }
+  }
+  return 0
 }
 
-# Number of bits of port name in the netlist (a scalar port counts 1).
-proc idl_port_width {name} {
-  if {[llength [get_ports -quiet "${name}\[0\]"]] == 0} {
-    return [llength [get_ports -quiet $name]]
+# ---- clocks -------------------------------------------------------------------------------
+# Clock table: name -> domain; port bits that are clocks.
+array unset idl_clk_domain
+set idl_clk_bits {}
+set idl_clock_prefix {}
+set unit_clocks [expr {[info exists idl_unit_clocks($idl_design)] ? \
+  $idl_unit_clocks($idl_design) : {}}]
+array set idl_port_domain [array get idl_clock_port_domain]
+array set idl_port_domain $unit_clocks
+foreach {cport dom} [array get idl_port_domain] {
+  set w [idl_width $cport]
+  if {$w == 0} {
+    continue
   }
-  set w 0
-  while {[llength [get_ports -quiet "${name}\[$w\]"]] != 0} {
-    incr w
+  # A clock port whose name has a prefix before "clk_i" or "tck_i" other than the domain
+  # itself (wr_clk_i) lends that prefix to its ports.
+  if {[regexp {^(\w+_)clk_i$} $cport -> pre] && ![info exists idl_clock_port_domain($cport)]} {
+    lappend idl_clock_prefix "${pre}*" $dom
   }
-  return $w
+  set base [expr {$dom eq "tck" ? "tck" : "${dom}_clk"}]
+  if {[llength [get_ports -quiet $cport]] == 1 && ![regexp {\]$} \
+      [get_full_name [lindex [idl_bits $cport] 0]]]} {
+    # A scalar clock port; a second one of the same domain is named after its port.
+    set name $base
+    if {[info exists idl_clk_domain($name)]} {
+      set name [string map {_clk_i _clk} $cport]
+    }
+    create_clock -name $name -period $idl_period($dom) [get_ports $cport]
+    set idl_clk_domain($name) $dom
+    lappend idl_clk_bits $cport
+  } else {
+    # One clock per bit of a clock bus (the core clocks: core_clk_0, core_clk_1, ...).
+    for {set i 0} {$i < $w} {incr i} {
+      create_clock -name ${base}_$i -period $idl_period($dom) [get_ports "${cport}\[$i\]"]
+      set idl_clk_domain(${base}_$i) $dom
+      lappend idl_clk_bits "${cport}\[$i\]"
+    }
+  }
+}
+if {[array size idl_clk_domain] == 0} {
+  error "idl_dts.sdc: no clock port found in $idl_design"
+}
+# Clocks of one domain, in index order.
+proc idl_domain_clocks {dom} {
+  set l {}
+  foreach c [lsort -dictionary [array names ::idl_clk_domain]] {
+    if {$::idl_clk_domain($c) eq $dom} {
+      lappend l $c
+    }
+  }
+  return $l
+}
+set idl_domains [lsort -unique [lmap c [array names idl_clk_domain] {set idl_clk_domain($c)}]]
+
+foreach c [array names idl_clk_domain] {
+  set d $idl_clk_domain($c)
+  set_clock_uncertainty -setup $idl_unc_setup($d) [get_clocks $c]
+  set_clock_uncertainty -hold $idl_unc_hold [get_clocks $c]
+  set_clock_transition $idl_clk_transition [get_clocks $c]
 }
 
-# Bits lo..hi of port name.
-proc idl_port_bits {name lo hi} {
-  set bits {}
-  for {set b $lo} {$b <= $hi} {incr b} {
-    set bits [concat $bits [idl_port_bit $name $b]]
-  }
-  return $bits
-}
-
-set num_cores [idl_port_width core_clk_i]
-set core_clocks {}
-for {set i 0} {$i < $num_cores} {incr i} {
-  create_clock -name core_clk_$i -period $core_period [idl_port_bit core_clk_i $i]
-  lappend core_clocks core_clk_$i
-}
-create_clock -name sys_clk   -period $sys_period   [get_ports sys_clk_i]
-create_clock -name trace_clk -period $trace_period [get_ports trace_clk_i]
-create_clock -name tck       -period $tck_period   [get_ports jtag_tck_i]
-
-# ---- clock-domain crossings --------------------------------------------------------------
-# Every clock is asynchronous to every other, including the core clocks to each other.
+# ---- clock-domain crossings ---------------------------------------------------------------
+# Every clock is asynchronous to every other, the core clocks among themselves too.
 # -allow_paths keeps the crossing paths timed so that the max-delay exceptions below apply
-# (a plain asynchronous group would turn them into false paths and override them); any
-# crossing left without an exception is then timed as an ordinary path and shows up as a
-# violation instead of passing unnoticed.
-set group_args {}
-foreach c $core_clocks {
-  lappend group_args -group [get_clocks $c]
-}
-set_clock_groups -asynchronous -allow_paths -name idl_async \
-  {*}$group_args -group [get_clocks sys_clk] -group [get_clocks trace_clk] \
-  -group [get_clocks tck]
-
-# All crossings go through the common cells: Gray pointers and the Gray timestamp into the
-# first flop of idl_sync_2ff, single-bit levels and toggles into idl_sync_2ff, and payloads
-# held stable by a handshake (idl_cdc_req_ack request and response registers, the
-# idl_fifo_async storage read through rd_data_o). Each crossing gets a datapath-only bound
-# (clock latency ignored: OpenSTA's form of -datapath_only) of the shorter of the two
-# periods, which is at most one source period. Reasons: a Gray bus whose bits arrive within
-# one source period is never sampled with two changes mixed (the bound also limits the
-# bit-to-bit skew); a payload is stable for two destination cycles before it is sampled;
-# a synchronizer input needs a bounded path so that its resolution time is not eaten by wire.
-proc idl_cross {from_clk from_period to_clk to_period} {
-  set bound [expr {min($from_period, $to_period)}]
-  set_max_delay -ignore_clock_latency -from [get_clocks $from_clk] -to [get_clocks $to_clk] \
-    $bound
-}
-foreach c $core_clocks {
-  idl_cross $c $core_period trace_clk $trace_period  ;# FIFO words, Gray pointer, flush ack
-  idl_cross trace_clk $trace_period $c $core_period  ;# timestamp, FIFO pointer, flush
-  idl_cross sys_clk $sys_period $c $core_period      ;# register bridge request
-  idl_cross $c $core_period sys_clk $sys_period      ;# register bridge response
-}
-idl_cross sys_clk $sys_period trace_clk $trace_period  ;# register bridge request
-idl_cross trace_clk $trace_period sys_clk $sys_period  ;# bridge response, sink threshold
-idl_cross sys_clk $sys_period tck $tck_period          ;# debug-access response, ack
-idl_cross tck $tck_period sys_clk $sys_period          ;# debug-access request
-
-# ---- resets and DFT ----------------------------------------------------------------------
-# rst_ni asserts asynchronously at the idl_rst_sync flops and is released through their
-# two-flop synchronizer, so no timing relation to any clock exists; recovery and removal on
-# those flops are checked by the library arcs. jtag_trst_ni resets the TCK domain through
-# its own idl_rst_sync in the same way, and also forces jtag_tdo_oe_o low directly.
-set_false_path -from [get_ports rst_ni]
-set_false_path -from [get_ports jtag_trst_ni]
-
-# These constraints are for functional mode: scan enable and test mode are held low. Scan
-# shift and the reset bypass are timed in a separate test-mode constraint set.
-set_case_analysis 0 [get_ports dft_scan_en_i]
-set_case_analysis 0 [get_ports dft_test_mode_i]
-
-# ---- port delays -------------------------------------------------------------------------
-proc idl_in {clk period ports} {
-  if {[llength $ports] != 0} {
-    set_input_delay [expr {$period * $::io_fraction}] -clock [get_clocks $clk] $ports
+# (a plain asynchronous group would make them false paths); a crossing without an exception
+# is then timed as an ordinary path and shows up as a violation instead of passing unseen.
+if {[array size idl_clk_domain] > 1} {
+  set group_args {}
+  foreach c [lsort -dictionary [array names idl_clk_domain]] {
+    lappend group_args -group [get_clocks $c]
   }
+  set_clock_groups -asynchronous -allow_paths -name idl_async {*}$group_args
 }
-proc idl_out {clk period ports} {
-  if {[llength $ports] != 0} {
-    set_output_delay [expr {$period * $::io_fraction}] -clock [get_clocks $clk] $ports
+# Each crossing gets a datapath-only bound (clock latency ignored: OpenSTA's form of
+# -datapath_only) of the shorter of the two periods, at most one source period: a Gray bus
+# whose bits arrive within one source period is never sampled with two changes mixed (the
+# bound also limits the bit-to-bit skew); a handshake payload is stable for two destination
+# cycles before it is sampled; a synchronizer input keeps the resolution time of its flop.
+foreach {a b} $idl_cross_pairs {
+  set bound [expr {min($idl_period($a), $idl_period($b))}]
+  foreach ca [idl_domain_clocks $a] {
+    foreach cb [idl_domain_clocks $b] {
+      set_max_delay -ignore_clock_latency -from [get_clocks $ca] -to [get_clocks $cb] $bound
+      set_max_delay -ignore_clock_latency -from [get_clocks $cb] -to [get_clocks $ca] $bound
+    }
   }
 }
 
-# Core i: the retirement slots and the run-control handshake of core i.
-set rt_slots [expr {[idl_port_width rt_valid_i] / $num_cores}]
-set rt_fields {rt_valid_i 1 rt_pc_i 64 rt_itype_i 3 rt_priv_i 2 rt_cause_i 8}
-for {set i 0} {$i < $num_cores} {incr i} {
-  foreach {name bits} $rt_fields {
-    set w [expr {$rt_slots * $bits}]
-    idl_in core_clk_$i $core_period [idl_port_bits $name [expr {$i * $w}] \
-                                       [expr {($i + 1) * $w - 1}]]
-  }
-  foreach name {rc_halted_i rc_running_i} {
-    idl_in core_clk_$i $core_period [idl_port_bit $name $i]
-  }
-  foreach name {rc_halt_req_o rc_resume_req_o rc_step_o} {
-    idl_out core_clk_$i $core_period [idl_port_bit $name $i]
+# ---- functional mode ----------------------------------------------------------------------
+# Scan enable and test mode are held low: these are functional-mode constraints only. No
+# test-mode (scan shift, reset-synchronizer bypass) constraint set exists.
+foreach p {dft_scan_en_i dft_test_mode_i scan_en_i} {
+  if {[llength [get_ports -quiet $p]] != 0} {
+    set_case_analysis 0 [get_ports $p]
   }
 }
 
-# JTAG: TMS and TDI are sampled on the rising edge of TCK; TDO changes on the falling edge
-# and is sampled by the debugger on the next rising edge.
-idl_in tck $tck_period [get_ports {jtag_tms_i jtag_tdi_i jtag_trst_ni}]
-set_output_delay [expr {$tck_period * $io_fraction}] -clock [get_clocks tck] \
-  [get_ports {jtag_tdo_o jtag_tdo_oe_o}]
+# ---- port delays --------------------------------------------------------------------------
+set rules [concat \
+  [expr {[info exists idl_unit_rules($idl_design)] ? $idl_unit_rules($idl_design) : {}}] \
+  $idl_common_rules $idl_clock_prefix]
+set default_dom [expr {[llength $idl_domains] == 1 ? [lindex $idl_domains 0] : \
+  ([lsearch -exact $idl_domains sys] >= 0 ? "sys" : "")}]
+set async_in [concat $idl_async_in \
+  [expr {[info exists idl_unit_async_in($idl_design)] ? $idl_unit_async_in($idl_design) : {}}]]
+if {[lsearch -exact $idl_async_reset_designs $idl_design] >= 0} {
+  set async_in [concat $async_in $idl_async_resets]
+}
+if {!$idl_time_sync_resets} {
+  lappend async_in *rst_ni
+}
+set async_out \
+  [expr {[info exists idl_unit_async_out($idl_design)] ? $idl_unit_async_out($idl_design) : {}}]
 
-# System domain: every other port. The Q-Channel requests are asynchronous (synchronized
-# inside by idl_sync_2ff) and rst_ni is asynchronous; they get a nominal input delay and a
-# false path, so no port is left unconstrained.
-set core_port_re {^(rt_(valid|pc|itype|priv|cause)_i|rc_\w+)(\[\d+\])?$}
-set skip_in_re {^(core_clk_i|sys_clk_i|trace_clk_i|jtag_\w+)(\[\d+\])?$}
-set sys_in {}
-foreach p [all_inputs] {
-  set n [get_full_name $p]
-  if {![regexp $core_port_re $n] && ![regexp $skip_in_re $n]} {
-    lappend sys_in $p
+# Kind of a port: the first matching rule whose domain has a clock here, else the default.
+proc idl_kind {name rules default_dom} {
+  foreach {pat kind} $rules {
+    set dom [lindex [split $kind :] end]
+    if {[string match $pat $name] && [llength [idl_domain_clocks $dom]] != 0} {
+      return $kind
+    }
+  }
+  return $default_dom
+}
+# Clock of a port bit in domain dom: with N clocks in the domain (N cores), a port of width
+# W splits into N slices of W / N bits, slice i on clock i.
+proc idl_bit_clock {p dom} {
+  set clks [idl_domain_clocks $dom]
+  set n [llength $clks]
+  if {$n == 1} {
+    return [lindex $clks 0]
+  }
+  set name [idl_base $p]
+  set w [idl_width $name]
+  if {$w % $n != 0} {
+    error "idl_dts.sdc: port $name ($w bits) does not split over the $n clocks of $dom"
+  }
+  return [lindex $clks [expr {[idl_index $p] / ($w / $n)}]]
+}
+
+set unmatched {}
+foreach p [concat [all_inputs] [all_outputs]] {
+  set full [get_full_name $p]
+  if {[lsearch -exact $idl_clk_bits $full] >= 0} {
+    continue
+  }
+  set name [idl_base $p]
+  set is_in [expr {[get_property $p direction] eq "input"}]
+  set kind [idl_kind $name $rules $default_dom]
+  if {$kind eq ""} {
+    lappend unmatched $full
+    continue
+  }
+  set dom [lindex [split $kind :] end]
+  set clk [idl_bit_clock $p $dom]
+  set per $idl_period($dom)
+  if {$is_in} {
+    set_driving_cell -lib_cell $idl_drive_cell -pin $idl_drive_pin $p
+  } else {
+    set_load $idl_out_load $p
+  }
+  switch -glob -- $kind {
+    slow:* {
+      set_input_delay 0.0 -clock $clk $p
+      set_max_delay -ignore_clock_latency $per -from $p
+    }
+    cross:* {
+      set_max_delay -ignore_clock_latency $per -from $p
+    }
+    default {
+      if {$is_in} {
+        set_input_delay [expr {$per * $io_fraction}] -clock $clk $p
+      } else {
+        set_output_delay [expr {$per * $io_fraction}] -clock $clk $p
+      }
+    }
+  }
+  if {$is_in && [idl_match $name $async_in]} {
+    set_false_path -from $p
+  }
+  if {!$is_in && [idl_match $name $async_out]} {
+    set_false_path -to $p
   }
 }
-idl_in sys_clk $sys_period $sys_in
-set sys_out {}
-foreach p [all_outputs] {
-  set n [get_full_name $p]
-  if {![regexp $core_port_re $n] && ![regexp {^jtag_} $n]} {
-    lappend sys_out $p
-  }
+if {[llength $unmatched] != 0} {
+  error "idl_dts.sdc: no domain for ports of $idl_design: [lrange $unmatched 0 20]"
 }
-idl_out sys_clk $sys_period $sys_out
-
-# The Q-Channel requests are asynchronous levels into a two-flop synchronizer.
-set_false_path -from [get_ports {core_qreq_ni* sys_qreq_ni}]

@@ -8,4 +8,6 @@ export DESIGN_NICKNAME   = idl_pmu
 export VERILOG_FILES     = $(syn_common_files) $(call syn_unit_files,pmu) \
                            $(SYN_DIR)idl_pmu_flat.sv
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
-export SDC_FILE          = $(SYN_DIR)idl_pmu.sdc
+export SDC_FILE          = $(SYN_DIR)idl_dts.sdc
+# The tightest clock of the unit, for ABC (the flow cannot read it from the SDC).
+export ABC_CLOCK_PERIOD_IN_PS = 2500

@@ -12,7 +12,9 @@ export VERILOG_FILES     = $(syn_common_files) \
                            $(SYN_DIR)idl_sram_sp.sv \
                            $(call syn_unit_files,sink) $(SYN_DIR)idl_sink_sram_flat.sv
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
-export SDC_FILE          = $(SYN_DIR)idl_sink_sram.sdc
+export SDC_FILE          = $(SYN_DIR)idl_dts.sdc
+# The tightest clock of the unit, for ABC (the flow cannot read it from the SDC).
+export ABC_CLOCK_PERIOD_IN_PS = 2500
 sink_macro = $(if $(filter 64,$(word 2,$(UNIT_PARAMS))),fakeram_256x64,fakeram7_256x32)
 export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/$(sink_macro).lef
 export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/$(sink_macro).lib

@@ -21,43 +21,7 @@ SYN_WORK  := $(abspath $(SYN_BUILD))
 SYN_SRC   := $(SYN_WORK)/src
 export TMPDIR := /tmp
 
-cfg_params = $(shell sed -e ':a' -e '/\\$$/N; s/\\\n//; ta' cfg/$(CONFIG).mk | \
-  sed -n 's/^CFG_PARAMS *:= *//p')
-cfg_param = $(patsubst $(1)=%,%,$(filter $(1)=%,$(cfg_params)))
-
-params_ite    = RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH) \
-                DICT_ENTRIES $(call cfg_param,DICT_ENTRIES)
-params_funnel = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
-                W $(call cfg_param,FUNNEL_W)
-params_pktz   = W $(call cfg_param,FUNNEL_W)
-# The FIFO's word width and depth follow from FUNNEL_W as in idl_src_link (flat wrapper).
-params_fifo_async = FUNNEL_W $(call cfg_param,FUNNEL_W)
-params_sink_sram  = W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES)
-params_sink_mem   = W $(call cfg_param,FUNNEL_W)
-# The FIFOs' read sides on the funnel, as assembled (every funnel input built).
-params_fifo_funnel = $(params_funnel)
-# The timestamp receiver has no parameter; the Gray synchronizer at the timestamp's width,
-# to compare with idl_ts_sync (both convert 48 bits in one stage).
-params_ts_sync   =
-params_sync_gray = W 48
-# The trigger unit with all its slices, and one core-domain comparator slice alone.
-params_trig     = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
-                  RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH)
-params_trig_cmp = LANES $(call cfg_param,RETIRE_WIDTH)
-# The tap capture register with the outstanding tracker; the performance monitor.
-params_axi_tracker = MAX_OUTSTANDING $(call cfg_param,MAX_OUTSTANDING)
-params_pmu         = HIST_BINS $(call cfg_param,HIST_BINS)
-# The bus trace encoder alone, behind a flat copy of the capture register and the events.
-params_bte         = MAX_OUTSTANDING $(call cfg_param,MAX_OUTSTANDING) \
-                     DICT_ENTRIES $(call cfg_param,DICT_ENTRIES)
-# The cross-trigger hub; the run control of one core with its crossings.
-params_ctm       = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS)
-params_runctl    = RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH)
-# The power and clock controller, alone behind its flat-port top.
-params_pwr       = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
-                   RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH)
-# The debug-access unit (TAP, port, frame 9) has no configuration parameter.
-params_jtag      =
+include syn/unit_params.mk
 
 # The flow runs in the build folder with its work folder there; MAKEFLAGS of this build stay out.
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory \

@@ -123,6 +123,7 @@ class dts_env #(
   int unsigned idle_close = 64;
   int unsigned sink_mode;
   bit          use_model = 1;
+  bit          no_tap = 0;       // no message tap (netlist run): no check_models, no first ts
   bit          model_ovf = 1;    // the model goes on past an OVERFLOW (+MODEL_OVF=0: it stops)
   bit          mon_en[4];        // the testbench has this core's encoder enabled
   bit          first_pend[4];    // no valid slot seen yet since the encoder was enabled
@@ -150,6 +151,9 @@ class dts_env #(
     if (!$value$plusargs("SYNC_PERIOD=%d", sync_period)) sync_period = 1024;
     if (!$value$plusargs("IDLE_CLOSE=%d", idle_close)) idle_close = 64;
     if ($test$plusargs("NO_MODEL")) use_model = 0;
+    // +NO_TAP (the netlist run of make netlist-sim only): no message tap exists, so the
+    // captures are checked without the tapped messages and the reference model.
+    if ($test$plusargs("NO_TAP")) no_tap = 1;
     if ($test$plusargs("MODEL_OVF=0")) model_ovf = 0;
     sdec = new(apb, funnel_w, depth, num_cores, num_taps);
     sb   = new();
@@ -785,7 +789,7 @@ class dts_env #(
       if (!allow_ovf && idec[c].n_overflow != 0)
         fail($sformatf(
              "core %0d: %0d OVERFLOW in a capture that must have none", c, idec[c].n_overflow));
-      if (!first_free) begin
+      if (!first_free && !no_tap) begin
         check_models(c, end_at_end);
         check_first_ts(c);
       end

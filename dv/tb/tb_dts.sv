@@ -167,6 +167,9 @@ module tb_dts #(
     end
   end
 
+  // The netlist (IDL_NETLIST, make netlist-sim) has no unit interfaces to tap: its runs
+  // give +NO_TAP, and the environment checks the captures without the tapped messages.
+`ifndef IDL_NETLIST
   // Taps on the unit interfaces inside each core's trace path (idl_core_trace): the encoder's
   // timestamp input and its message link to the packetizer (see itrace_tap_if).
   for (genvar i = 0; i < NC; i++) begin : g_tap
@@ -179,6 +182,7 @@ module tb_dts #(
     assign g_core[i].tap.msg_ts      = dut.g_core[i].u_core_trace.msg.ts;
     assign g_core[i].tap.msg_flush   = dut.g_core[i].u_core_trace.msg.flush;
   end
+`endif
 
   // ---------------------------------------------------------------------------------------
   // AXI taps: one idl_axi_if per tap, flattened onto the tap_* ports. Held idle here from
@@ -306,6 +310,9 @@ module tb_dts #(
     mem_agent.run();
   end
 
+  // Not in the netlist run: the checker's parameters are read in the scope of idl_dts, which
+  // the netlist has no parameters for.
+`ifndef IDL_NETLIST
   // The memory sink's rules (doc/sink_mem.rst, Ring and Buffer and AXI master): bursts in one
   // 128-byte block, a 0x0F strobe only on the last beat of a final burst with FUNNEL_W 32.
   bind idl_dts idl_m_axi_chk #(
@@ -339,6 +346,7 @@ module tb_dts #(
     .bresp  (m_axi_bresp_i),
     .arvalid(m_axi_arvalid_o)
   );
+`endif
 
   // ---------------------------------------------------------------------------------------
   // Design under test
@@ -355,7 +363,9 @@ module tb_dts #(
   logic          irq_sink;
   logic          irq_error;
 
-  idl_dts #(
+  idl_dts
+`ifndef IDL_NETLIST
+  #(
     .NUM_CORES      (NUM_CORES),
     .RETIRE_WIDTH   (RETIRE_WIDTH),
     .NUM_TAPS       (NUM_TAPS),
@@ -364,7 +374,9 @@ module tb_dts #(
     .FUNNEL_W       (FUNNEL_W),
     .SINK_BYTES     (SINK_BYTES),
     .HIST_BINS      (HIST_BINS)
-  ) dut (
+  )
+`endif
+  dut (
     // clocks, reset, DFT
     .core_clk_i      (core_clk),
     .sys_clk_i       (sys_clk),
@@ -602,10 +614,20 @@ module tb_dts #(
 
   for (genvar i = 0; i < NC; i++) begin : g_mon_core
     assign mon_clks[MON_CORE+i]  = core_clk[i];
+`ifndef IDL_NETLIST
     assign mon_clks[MON_CGCLK+i] = dut.core_gclk[i];
     assign mon_clks[MON_ITE+i]   = dut.g_core[i].u_core_trace.u_ite.u_clk_gate.clk_o;
+`else
+    // The netlist's gated clocks have no RTL names: not monitored (held low).
+    assign mon_clks[MON_CGCLK+i] = 1'b0;
+    assign mon_clks[MON_ITE+i]   = 1'b0;
+`endif
     for (genvar k = 0; k < NUM_CMP; k++) begin : g_cmp
+`ifndef IDL_NETLIST
       assign mon_clks[MON_TRIGC+8*i+k] = dut.u_trig.g_core[i].g_cmp[k].u_cmp.u_clk_gate.clk_o;
+`else
+      assign mon_clks[MON_TRIGC+8*i+k] = 1'b0;
+`endif
       initial u_clk_mon.set_name(MON_TRIGC + 8 * i + k, $sformatf("trig_core%0d_cmp%0d", i, k));
     end
     initial begin
@@ -619,20 +641,35 @@ module tb_dts #(
     end
   end
   for (genvar j = 0; j < NT; j++) begin : g_mon_tap
+`ifndef IDL_NETLIST
     assign mon_clks[MON_BTE+j] = dut.g_tap[j].u_tap_trace.u_bte.u_clk_gate.clk_o;
+`else
+    assign mon_clks[MON_BTE+j] = 1'b0;
+`endif
     initial u_clk_mon.set_name(MON_BTE + j, $sformatf("bte[%0d]", j));
   end
   for (genvar k = 0; k < NUM_CMP; k++) begin : g_mon_cmp
+`ifndef IDL_NETLIST
     assign mon_clks[MON_TRIGS+k] = dut.u_trig.g_sys[k].u_cmp.u_clk_gate.clk_o;
+`else
+    assign mon_clks[MON_TRIGS+k] = 1'b0;
+`endif
     initial u_clk_mon.set_name(MON_TRIGS + k, $sformatf("trig_sys_cmp%0d", k));
   end
   assign mon_clks[MON_SYS]   = sys_clk;
   assign mon_clks[MON_TRACE] = trace_clk;
   assign mon_clks[MON_TCK]   = jif.tck;
+`ifndef IDL_NETLIST
   assign mon_clks[MON_SGCLK] = dut.sys_gclk;
   assign mon_clks[MON_TGCLK] = dut.trace_gclk;
   assign mon_clks[MON_SINK]  = dut.u_pwr.u_cg_sink.u_cg.clk_o;
   assign mon_clks[MON_MSINK] = dut.u_pwr.u_cg_msink.u_cg.clk_o;
+`else
+  assign mon_clks[MON_SGCLK] = 1'b0;
+  assign mon_clks[MON_TGCLK] = 1'b0;
+  assign mon_clks[MON_SINK]  = 1'b0;
+  assign mon_clks[MON_MSINK] = 1'b0;
+`endif
   initial begin
     int unsigned half;
     u_clk_mon.set_name(MON_SYS, "sys_clk_i");
@@ -652,6 +689,7 @@ module tb_dts #(
     env.cmon = u_clk_mon;
   end
 
+`ifndef IDL_NETLIST
   // Funnel output handshakes (the words the sinks take), timed for the power tests while
   // env.fun_rec is set: a quiesce is accepted only after its core's last word was taken.
   always @(posedge dut.trace_gclk) begin
@@ -659,6 +697,7 @@ module tb_dts #(
         dut.fun_out.ready[0] === 1'b1)
       env.fun_word_t.push_back($time);
   end
+`endif
 
   // ---------------------------------------------------------------------------------------
   // Test selection and run
@@ -762,14 +801,22 @@ module tb_dts #(
   ) u_pmu_hooks (
     .clk_i       (sys_clk),
     .sys_cycles_i(ctl.sys_cycles),
+`ifndef IDL_NETLIST
     .cnt_ovf_i   (dut.mon_cnt_ovf)
+`else
+    .cnt_ovf_i   ('0)
+`endif
   );
 
   // Hooks of the cross-trigger tests (test_ctm_hooks): the trigger unit's cross-trigger
   // inputs, the matrix's channel pulses into it.
   tb_ctm_hooks u_ctm_hooks (
     .clk_i     (sys_clk),
+`ifndef IDL_NETLIST
     .ext_trig_i(dut.u_trig.ext_trig_i)
+`else
+    .ext_trig_i('0)
+`endif
   );
 
   bit mon_on;  // the environment's core monitors run (set before the first reset)

@@ -23,6 +23,8 @@ module tb_pmu_hooks #(
     end
   end
 
+  // The preload forces registers of the RTL by name; the netlist (IDL_NETLIST) has none.
+`ifndef IDL_NETLIST
   logic [47:0] preload_v;  // value forced by a preload request
 
   always @(negedge clk_i) begin
@@ -52,4 +54,5 @@ module tb_pmu_hooks #(
       test_pmu_hooks::preload_served = 1;
     end
   end
+`endif
 endmodule
