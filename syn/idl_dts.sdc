@@ -53,14 +53,19 @@ array set idl_unit_rules {
   idl_pwr_flat {
     flush_done_i* trace src_flush_i* trace funnel_empty_i trace sink_idle_i trace
     msink_fifo_empty_i trace sink_wake_i trace flush_req_o* trace ts_stop_o trace
-    core_qaccept_no* trace core_qdeny_o* trace sys_qaccept_no trace sys_qdeny_o trace
     core_idle_i* core rt_valid_o* core core_cg_force_o* core
   }
 }
-# Rules of every design, after the unit's own: first match wins. Ports of a clock with a
-# prefix (wr_clk_i: wr_*) follow that clock. The rest go to the system clock, or to the
-# only clock of a single-clock design.
-set idl_common_rules {rt_* core rc_* core cmp_hit_* core jtag_* tck tp_* tp}
+# Rules of every design, after the unit's own: first match wins. The synchronous reset of a
+# domain is on that domain; the Q-Channel handshake outputs come from the power controller's
+# channel registers on the trace clock. Ports of a clock with a prefix (wr_clk_i: wr_*)
+# follow that clock. The rest go to the unit's default domain (idl_unit_default), else to
+# the system clock, or to the only clock of a single-clock design.
+set idl_common_rules {
+  core_rst_ni* core sys_rst_ni sys trace_rst_ni trace *_qaccept_no* trace *_qdeny_o* trace
+  rt_* core rc_* core cmp_hit_* core jtag_* tck tp_* tp
+}
+array set idl_unit_default {}
 
 # Asynchronous inputs: false paths (they still get a nominal delay so that no port is left
 # unconstrained). The subsystem reset rst_ni and the test reset jtag_trst_ni of the designs
@@ -71,8 +76,13 @@ set idl_async_in {core_qreq_ni* sys_qreq_ni}
 set idl_async_reset_designs {idl_dts idl_core_dom idl_dbg_dom idl_sys_dom}
 set idl_async_resets {rst_ni jtag_trst_ni}
 array set idl_unit_async_in {idl_pwr_flat {jtag_active_i}}
-# Q-Channel QACTIVE outputs of the power controller alone: asynchronous by the protocol.
-array set idl_unit_async_out {idl_pwr_flat {core_qactive_o* sys_qactive_o}}
+# Q-Channel QACTIVE outputs: asynchronous by the protocol (the receiving controller
+# synchronizes them), so false paths; they still get a nominal output delay.
+set idl_async_out {*_qactive_o*}
+# Gated clocks that leave a unit (the root gates of the power controller): a clock, not data;
+# its arrival is the insertion delay of the clock tree, which the integration balances with
+# the tree of the unit it feeds. False paths, with a nominal delay like every output.
+lappend idl_async_out *_gclk_o*
 # Every other reset input (*rst_ni) of a unit is a synchronous reset from a synchronizer
 # outside it and is timed like any input of its domain once it is buffered: in make pnr,
 # which sets IDL_TIME_SYNC_RESETS. Before placement (make synth-unit) its net is unbuffered
@@ -122,52 +132,80 @@ proc idl_match {name patterns} {
 }
 
 # ---- clocks -------------------------------------------------------------------------------
-# Clock table: name -> domain; port bits that are clocks.
+# Clock table: name -> domain and group. Every scalar clock port of one domain belongs to one
+# group (a root clock and its gated copies, synchronous to each other); each bit of a clock
+# bus is a group of its own (one core each). idl_group_ref gives the clock that the port
+# delays of a group refer to: the canonical port's, where the unit has it.
 array unset idl_clk_domain
+array unset idl_clk_group
+array unset idl_group_ref
 set idl_clk_bits {}
 set idl_clock_prefix {}
 set unit_clocks [expr {[info exists idl_unit_clocks($idl_design)] ? \
   $idl_unit_clocks($idl_design) : {}}]
-array set idl_port_domain [array get idl_clock_port_domain]
-array set idl_port_domain $unit_clocks
-foreach {cport dom} [array get idl_port_domain] {
+set clock_ports {}
+foreach {cport dom} [array get idl_clock_port_domain] {
+  lappend clock_ports [list 0 $cport $dom]
+}
+foreach {cport dom} $unit_clocks {
+  lappend clock_ports [list 1 $cport $dom]
+}
+proc idl_add_clock {name dom group port} {
+  create_clock -name $name -period $::idl_period($dom) [get_ports $port]
+  set ::idl_clk_domain($name) $dom
+  set ::idl_clk_group($name) $group
+  if {![info exists ::idl_group_ref($group)]} {
+    set ::idl_group_ref($group) $name
+  }
+  lappend ::idl_clk_bits $port
+}
+foreach entry [lsort -integer -index 0 $clock_ports] {
+  lassign $entry generic cport dom
   set w [idl_width $cport]
   if {$w == 0} {
     continue
   }
-  # A clock port whose name has a prefix before "clk_i" or "tck_i" other than the domain
-  # itself (wr_clk_i) lends that prefix to its ports.
-  if {[regexp {^(\w+_)clk_i$} $cport -> pre] && ![info exists idl_clock_port_domain($cport)]} {
+  # A generic clock port with a prefix (wr_clk_i) lends that prefix to its ports.
+  if {$generic && [regexp {^(\w+_)clk_i$} $cport -> pre]} {
     lappend idl_clock_prefix "${pre}*" $dom
   }
   set base [expr {$dom eq "tck" ? "tck" : "${dom}_clk"}]
   if {[llength [get_ports -quiet $cport]] == 1 && ![regexp {\]$} \
       [get_full_name [lindex [idl_bits $cport] 0]]]} {
-    # A scalar clock port; a second one of the same domain is named after its port.
+    # A scalar clock port: the domain's name, or a second one named after its port.
     set name $base
     if {[info exists idl_clk_domain($name)]} {
-      set name [string map {_clk_i _clk} $cport]
+      regsub {_i$} $cport {} name
+      if {[info exists idl_clk_domain($name)]} {
+        set name "${name}_2"
+      }
     }
-    create_clock -name $name -period $idl_period($dom) [get_ports $cport]
-    set idl_clk_domain($name) $dom
-    lappend idl_clk_bits $cport
+    idl_add_clock $name $dom $dom $cport
   } else {
-    # One clock per bit of a clock bus (the core clocks: core_clk_0, core_clk_1, ...).
     for {set i 0} {$i < $w} {incr i} {
-      create_clock -name ${base}_$i -period $idl_period($dom) [get_ports "${cport}\[$i\]"]
-      set idl_clk_domain(${base}_$i) $dom
-      lappend idl_clk_bits "${cport}\[$i\]"
+      idl_add_clock ${base}_$i $dom ${dom}_$i "${cport}\[$i\]"
     }
   }
 }
 if {[array size idl_clk_domain] == 0} {
   error "idl_dts.sdc: no clock port found in $idl_design"
 }
-# Clocks of one domain, in index order.
+# Reference clocks of one domain, one per group in index order (one per core).
 proc idl_domain_clocks {dom} {
   set l {}
-  foreach c [lsort -dictionary [array names ::idl_clk_domain]] {
+  foreach g [lsort -dictionary [array names ::idl_group_ref]] {
+    set c $::idl_group_ref($g)
     if {$::idl_clk_domain($c) eq $dom} {
+      lappend l $c
+    }
+  }
+  return $l
+}
+# Every clock of one group.
+proc idl_group_clocks {g} {
+  set l {}
+  foreach c [lsort [array names ::idl_clk_group]] {
+    if {$::idl_clk_group($c) eq $g} {
       lappend l $c
     }
   }
@@ -187,10 +225,11 @@ foreach c [array names idl_clk_domain] {
 # -allow_paths keeps the crossing paths timed so that the max-delay exceptions below apply
 # (a plain asynchronous group would make them false paths); a crossing without an exception
 # is then timed as an ordinary path and shows up as a violation instead of passing unseen.
-if {[array size idl_clk_domain] > 1} {
+set idl_groups [lsort -dictionary [array names idl_group_ref]]
+if {[llength $idl_groups] > 1} {
   set group_args {}
-  foreach c [lsort -dictionary [array names idl_clk_domain]] {
-    lappend group_args -group [get_clocks $c]
+  foreach g $idl_groups {
+    lappend group_args -group [get_clocks [idl_group_clocks $g]]
   }
   set_clock_groups -asynchronous -allow_paths -name idl_async {*}$group_args
 }
@@ -201,10 +240,15 @@ if {[array size idl_clk_domain] > 1} {
 # cycles before it is sampled; a synchronizer input keeps the resolution time of its flop.
 foreach {a b} $idl_cross_pairs {
   set bound [expr {min($idl_period($a), $idl_period($b))}]
-  foreach ca [idl_domain_clocks $a] {
-    foreach cb [idl_domain_clocks $b] {
-      set_max_delay -ignore_clock_latency -from [get_clocks $ca] -to [get_clocks $cb] $bound
-      set_max_delay -ignore_clock_latency -from [get_clocks $cb] -to [get_clocks $ca] $bound
+  foreach ga $idl_groups {
+    foreach gb $idl_groups {
+      set da $idl_clk_domain($idl_group_ref($ga))
+      set db $idl_clk_domain($idl_group_ref($gb))
+      if {!(($da eq $a && $db eq $b) || ($da eq $b && $db eq $a))} {
+        continue
+      }
+      set_max_delay -ignore_clock_latency -from [get_clocks [idl_group_clocks $ga]] \
+        -to [get_clocks [idl_group_clocks $gb]] $bound
     }
   }
 }
@@ -222,8 +266,15 @@ foreach p {dft_scan_en_i dft_test_mode_i scan_en_i} {
 set rules [concat \
   [expr {[info exists idl_unit_rules($idl_design)] ? $idl_unit_rules($idl_design) : {}}] \
   $idl_common_rules $idl_clock_prefix]
-set default_dom [expr {[llength $idl_domains] == 1 ? [lindex $idl_domains 0] : \
-  ([lsearch -exact $idl_domains sys] >= 0 ? "sys" : "")}]
+if {[info exists idl_unit_default($idl_design)]} {
+  set default_dom $idl_unit_default($idl_design)
+} elseif {[llength $idl_domains] == 1} {
+  set default_dom [lindex $idl_domains 0]
+} elseif {[lsearch -exact $idl_domains sys] >= 0} {
+  set default_dom sys
+} else {
+  set default_dom ""
+}
 set async_in [concat $idl_async_in \
   [expr {[info exists idl_unit_async_in($idl_design)] ? $idl_unit_async_in($idl_design) : {}}]]
 if {[lsearch -exact $idl_async_reset_designs $idl_design] >= 0} {
@@ -232,8 +283,7 @@ if {[lsearch -exact $idl_async_reset_designs $idl_design] >= 0} {
 if {!$idl_time_sync_resets} {
   lappend async_in *rst_ni
 }
-set async_out \
-  [expr {[info exists idl_unit_async_out($idl_design)] ? $idl_unit_async_out($idl_design) : {}}]
+set async_out $idl_async_out
 
 # Kind of a port: the first matching rule whose domain has a clock here, else the default.
 proc idl_kind {name rules default_dom} {
