@@ -18,6 +18,7 @@ import sys
 CORNERS = ("WC", "BC")
 
 SCALAR = {
+    "stage": r"(\S+)",
     "design": r"(\S+)",
     "config": r"(\S+)",
     "params": r"\{(.*)\}",
@@ -161,6 +162,8 @@ def main():
     for corner, clk, period, s_sl, s_n, h_sl, h_n in clocks:
         print(f"  {corner:6} {clk:16} {period:7.1f} {s_sl:>12} ({s_n:3}) {h_sl:>14} ({h_n:3})")
 
+    if fig.get("stage", "6_final") != "6_final":
+        fail(errors, f"figures of stage {fig['stage']}, not of the final layout 6_final")
     for key in ("unrouted_nets", "check_setup_lines", "max_slew_violations",
                 "max_cap_violations"):
         if key in fig and int(fig[key]) != 0:

@@ -4,9 +4,17 @@
 # syn/pnr_check.py: cells, area and utilization, nets without routing, the constraint
 # checks, and per corner and per clock the worst setup and hold slack and their violating
 # endpoints (paths captured by the clock, outputs included); pnr_sta.rpt holds the paths.
+# PNR_STA_STAGE names another result to read (2_floorplan, 3_place, ...; to try the script
+# on a run that has not finished), with placement parasitics estimated instead; the summary
+# names the stage, and syn/pnr_check.py accepts only 6_final.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-read_spef $::env(RESULTS_DIR)/6_final.spef
+set stage [expr { [info exists ::env(PNR_STA_STAGE)] ? $::env(PNR_STA_STAGE) : "6_final" }]
+load_design $stage.odb $stage.sdc
+if { $stage eq "6_final" } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  estimate_parasitics -placement
+}
 set_propagated_clock [all_clocks]
 
 set rpt_dir $::env(REPORTS_DIR)
@@ -15,6 +23,7 @@ set s [open $rpt_dir/pnr_summary.txt w]
 
 set state [string trim [exec cat $::env(SYN_SRC).HEAD]]
 set status [string trim [exec cat $::env(SYN_SRC).status]]
+puts $s "stage $stage"
 puts $s "design $::env(DESIGN_NAME)"
 puts $s "config $::env(FLOW_VARIANT)"
 puts $s "params {$::env(VERILOG_TOP_PARAMS)}"
