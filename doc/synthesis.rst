@@ -111,9 +111,13 @@ Resets, asynchronous inputs and test mode
   placement (``make synth-unit``) its net is unbuffered, thousands of loads on one driver, and
   says nothing, so there it is a false path.
 * ``core_qreq_ni`` and ``sys_qreq_ni`` are asynchronous Q-Channel requests into a two-flop
-  synchronizer: false paths. In the power controller's own run its ``jtag_active_i`` (into a
-  synchronizer) and its QACTIVE outputs (asynchronous by the Q-Channel protocol) are false paths
+  synchronizer, and the QACTIVE outputs ``core_qactive_o`` and ``sys_qactive_o`` are
+  asynchronous by the Q-Channel protocol (the receiving controller synchronizes them): false
+  paths. In the power controller's own run its ``jtag_active_i`` (into a synchronizer) is one
   too.
+* A gated clock that leaves a unit (``*_gclk_o``, the root gates of the power controller) is a
+  clock, not data: its arrival is the insertion delay of the tree, which the integration
+  balances with the tree of the unit it feeds. False path.
 * The asynchronous inputs still carry a nominal delay of their domain, so that no port is left
   without one.
 * ``dft_scan_en_i``, ``dft_test_mode_i`` (and ``scan_en_i`` of the unit tops) are held at 0 by
@@ -132,21 +136,30 @@ taken from its name by rules tried in order, the first that matches wins:
 #. the rules of the unit top, where its port names do not say their domain (the unit table of
    the file: for example the read side of ``fifo_funnel``, the TAP pins of the debug-access
    unit, the trace-domain ports of the power controller);
-#. the rules of every design: retirement (``rt_*``), run control (``rc_*``) and comparator hits
-   (``cmp_hit_*``) are core-domain ports, ``jtag_*`` are TCK ports, ``tp_*`` are trace-port
-   ports; a rule applies only where its domain has a clock;
+#. the rules of every design: a domain's synchronous reset (``core_rst_ni``, ``sys_rst_ni``,
+   ``trace_rst_ni``) is on that domain; the Q-Channel handshake outputs (``*_qaccept_no``,
+   ``*_qdeny_o``) come from the power controller's channel registers on the trace clock;
+   retirement (``rt_*``), run control (``rc_*``) and comparator hits (``cmp_hit_*``) are
+   core-domain ports, ``jtag_*`` are TCK ports, ``tp_*`` are trace-port ports; a rule applies
+   only where its domain has a clock;
 #. a port whose name starts like a prefixed clock port (``wr_*`` with ``wr_clk_i``) is on that
    clock;
-#. every other port is on the system clock, or on the only clock of a single-clock unit. A
-   port that no rule places stops the SDC with an error.
+#. every other port is on the unit's default domain where the table gives one, else on the
+   system clock, or on the only clock of a single-clock unit. A port that no rule places stops
+   the SDC with an error.
+
+Every scalar clock port of one domain (a root clock and its gated copies that a unit receives
+side by side) is one synchronous clock group; each bit of a clock bus (the core clocks) is a
+group of its own. The port delays of a group refer to its canonical clock.
 
 With several core clocks, a core-domain port splits into as many equal slices as there are
 cores, slice ``i`` on ``core_clk_<i>`` (the retirement slots of core ``i``, ``rc_halted_i[i]``).
 In ``idl_dts`` this gives the domains of :doc:`integration`: core ``i`` for its retirement
 slots and run-control pins, TCK for ``jtag_tms_i``, ``jtag_tdi_i``, ``jtag_trst_ni``,
 ``jtag_tdo_o`` and ``jtag_tdo_oe_o`` (TDO launches on the falling edge, so it has half a TCK
-period less inside the block), the trace-port clock for the trace-port pins, and the system
-clock for every other port, the asynchronous ones included. Two kinds of inputs of single units
+period less inside the block), the trace-port clock for the trace-port pins, the trace clock
+for the Q-Channel handshake outputs (the file that this one replaced put them on the system
+clock), and the system clock for every other port, the asynchronous ones included. Two kinds of inputs of single units
 differ: the quasi-static configuration inputs of ``idl_trig_cmp`` (``sel_i``, ``cfg_i``) have no
 input delay and a one-period datapath bound, and the Gray timestamp into ``idl_ts_sync`` has a
 one-period datapath bound only (a crossing into its synchronizer).
@@ -155,13 +168,16 @@ What was run
 ------------
 
 Read by OpenSTA 3.1.0 (``sta``) against the synthesized netlist of the whole smallest
-configuration (main at commit ``1110ce4fa597c62fe427bb32a2be8c55a30c14ba``) and of
-``idl_ite_flat``: no error, ``check_setup`` (unclocked registers, unconstrained endpoints,
-inputs without delay, multiple clocks, loops) lists nothing; the written-back constraints of
-the whole design give a delay, a driving cell or load on each of its 823 non-clock port bits
-(551 inputs, 272 outputs), four clocks and the eight max-delay exceptions of its crossing
-pairs; the asynchronous inputs are false paths. The per-unit flow read it in
-``make synth-unit UNIT=pktz CONFIG=smallest`` (below), the layout flow in ``make pnr``.
+configuration (main at commit ``1110ce4fa597c62fe427bb32a2be8c55a30c14ba``): no error, and
+``check_setup`` (unclocked registers, unconstrained endpoints, inputs without delay, multiple
+clocks, loops) lists nothing. The written-back constraints give a delay and a driving cell or
+load on each of its 823 non-clock port bits (551 inputs, 272 outputs), four clocks, the eight
+max-delay exceptions of its crossing pairs, and false paths from the asynchronous inputs and to
+the QACTIVE outputs. Read also against port-only netlists (every cell removed, written by Yosys)
+of the 18 unit tops of ``make synth-unit`` in the smallest configuration: no error in any; each
+gets its clocks (one to three), a delay on every non-clock port (``idl_ts_sync``'s Gray input
+has the datapath bound only) and one max-delay per crossing clock pair. The per-unit flow read
+it in ``make synth-unit UNIT=pktz CONFIG=smallest``, the layout flow in ``make pnr`` (below).
 
 Per-unit synthesis and timing
 -----------------------------
@@ -713,13 +729,112 @@ The whole-design run was not repeated for this change.
 Not run
 ^^^^^^^
 
-* Placement, clock-tree synthesis, routing and extraction: no wire delay, no clock skew, no
-  hold after the clock tree, no routing or DRC figure.
 * The whole top level ``idl_dts`` and every other unit (timestamp, register fabric, the
   core-domain assembly ``idl_core_trace``: the encoder's message output into the packetizer's
-  ``msg_ready_o``, and the FIFO count into ``fifo_free_i``, were not timed together).
-* Timing of the reset (false path here) and of test mode.
+  ``msg_ready_o``, and the FIFO count into ``fifo_free_i``, were not timed together) before
+  placement; placement and routing are in the next section.
+* Timing of test mode (no scan-mode constraint set exists).
 * The units whose tables above predate the reruns (``idl_funnel``, ``idl_pktz``,
   ``idl_sink_sram``, the smallest configuration) were not synthesized again with the clock-gate
   cell body; their figures are from the earlier runs.
-* Gate-level simulation and equivalence checks of the netlists.
+* Equivalence checks of the netlists.
+
+Placed and routed units (make pnr)
+----------------------------------
+
+``make pnr`` runs the stock OpenROAD flow on ASAP7 from RTL to a routed, extracted layout on
+units of a shipped configuration, one after the other, and checks each one's reports:
+
+::
+
+   make pnr [PNR_UNIT="<unit> ..."] [CONFIG=smallest] [PNR_BUILD=build/pnr]
+   make -f syn/pnr.mk [PNR_UNIT=...] [NUM_CORES=4] [SNAPSHOT=0]
+
+* ``syn/pnr.mk`` copies ``rtl/`` to ``<build folder>/src`` with the commit and the ``git
+  status`` of ``rtl/`` and ``syn/``, then per unit runs the flow's ``finish`` target (synthesis,
+  floorplan, placement, clock-tree synthesis, global and detailed routing, fill, extraction
+  with OpenRCX and the final report) with ``NUM_CORES`` threads, then ``syn/pnr_sta.tcl`` and
+  ``syn/pnr_check.py``. The start and end time of each unit are written beside its reports.
+* ``syn/pnr_config.mk`` is the one flow configuration of every unit: ``PNR_UNIT`` selects the
+  unit's top, sources, parameters and ABC period from its synthesis configuration
+  ``syn/idl_<unit>.mk`` (the same files that ``make synth-unit`` and ``make synth`` read, with
+  ``syn/orfs_asap7.mk``: ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, ``CORNERS = WC
+  BC`` with ``WC_LIB_FILES`` and ``BC_LIB_FILES`` that add ``ADDITIONAL_LIBS``,
+  ``MACRO_PLACE_HALO = 2 2``, an empty ``ADDER_MAP_FILE``, the synthesis bodies of the
+  clock-gate wrapper, ``ICGx1_ASAP7_75t_R``, and of the SRAM wrapper, fakeram macros listed in
+  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``) and the one SDC ``syn/idl_dts.sdc``. On top of
+  those it sets what is the same for every unit: timing repair on every violating endpoint
+  (``TNS_END_PERCENT = 100``), hold repaired to a 10 ps margin (``HOLD_SLACK_MARGIN``) so that
+  the extracted parasitics after routing do not turn a just-met hold path into a violation,
+  no metal fill, and ``IDL_TIME_SYNC_RESETS = 1`` (the units' synchronous resets are timed,
+  see Resets). Core utilization 40 % and the platform's placement density.
+* ``syn/pnr_sta.tcl`` reads the final layout ``6_final.odb`` with its extracted parasitics
+  ``6_final.spef`` and propagated clocks and writes ``pnr_summary.txt``: the logic cells (tap,
+  filler and other physical-only cells apart), macros, cell area, core area and utilization,
+  the signal nets with more than one pin and the number of them without a routed wire, the
+  number of lines ``check_setup`` lists (unclocked registers, unconstrained endpoints, inputs
+  without delay, multiple clocks, combinational loops), and for each corner (WC and BC) and
+  each clock the worst setup and hold slack of the paths the clock captures (outputs included)
+  with their violating endpoints, and the slew and capacitance violations. ``pnr_sta.rpt``
+  holds the worst path of each.
+* ``syn/pnr_check.py`` reads ``pnr_summary.txt``, the flow's detailed-route DRC report
+  ``5_route_drc.rpt`` and its route log (the two counts must agree), the final report log and
+  the elapsed time of every step's log, prints the figures, and fails on a missing report or
+  line, a line it cannot parse, a summary of another stage than the final layout, an unrouted
+  net, a router DRC violation, a ``check_setup`` finding, a slew or capacitance violation, a
+  clock without a setup or hold path, or a negative setup or hold slack at WC or BC.
+
+
+Netlist simulation (make netlist-sim)
+-------------------------------------
+
+``make netlist-sim`` (``syn/netlist_sim.mk``) simulates the synthesized netlist of the whole
+design in the smallest configuration, by default the result of ``make synth CONFIG=smallest``
+(``build/syn_dts/results/asap7/idl_dts/smallest/1_2_yosys.v``; ``NETLIST=`` names another),
+with the platform's cell models (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v``
+files and ``empty.v``) and the project's own models of the two fakeram macros
+(``dv/netlist``: ``idl_fakeram_sp_model`` behind ``fakeram7_256x32`` and ``fakeram_256x64``).
+The platform's fakeram models are not used: their write ORs the data into the stored word, and
+their output is X in every cycle the macro is not enabled. The project's model writes the
+word, reads the addressed word one cycle after a read, holds its output while not enabled, has
+an X output after a write (what a single-port macro drives then is not specified, so nothing
+may rely on it), and turns the whole array to X on an X address, write enable or chip enable.
+A missing netlist, cell model or tool fails the target. Two checks:
+
+* ``reset`` (Icarus 13): ``syn/netlist_reset_tb.py`` writes a bench from the netlist's port
+  list. The flip-flops of the cell models start at X. The bench runs every clock at its
+  period from time 0, holds ``rst_ni`` and ``jtag_trst_ni`` low for 16 system cycles and then
+  releases them, and holds every other input at an idle value from time 0 (0, or 1 for the
+  active-low inputs and for ``jtag_tms_i``). From 64 system cycles after the release it checks
+  every output bit at each falling edge of the system clock for 64 cycles; an X or Z fails the
+  run. A payload output is checked only while it is qualified: the AXI address and write-data
+  fields of the memory sink's master while their valid is high, the APB read data and error
+  during an access (neither happens in the idle bench); the payload bits that are X while not
+  qualified are listed.
+* ``kernel`` (Verilator 5.052): ``tb_dts`` built with the netlist in place of the RTL of
+  ``idl_dts`` (``IDL_NETLIST``: the bench's hierarchical taps into the RTL, the checkers bound
+  to RTL units, the gated-clock monitors, the funnel recorder and the hooks of the monitor and
+  cross-trigger tests are left out; the netlist has no RTL hierarchy), runs the kernel test of
+  ``top_kernels_s`` on the programs of ``NL_PROGS`` (default ``crc32``) with ``+NO_TAP``: the
+  sink's stream is decoded and each core's pc sequence rebuilt from it must equal the
+  program's commit log, with no OVERFLOW. Without the message tap the packet-by-packet
+  comparison with the encoder's messages and the reference model (``check_models``) and the
+  first-timestamp check are not made. Random initial state (``+verilator+rand+reset+2``).
+
+Results
+^^^^^^^
+
+Run on the netlist of ``make synth CONFIG=smallest`` on main at commit
+``1110ce4fa597c62fe427bb32a2be8c55a30c14ba`` (the RTL of this page's other smallest-configuration
+figures; synthesized with the constraint file that this one replaced, which does not change
+the netlist's function), with ``make netlist-sim NETLIST=<that file>``:
+
+* ``reset``: passed. 43 output ports, every bit known at each of the 64 checks; the eight
+  payload outputs of the memory sink's AXI master (``m_axi_awaddr_o``, four of the eight bits
+  of ``m_axi_awlen_o``, ``m_axi_awcache_o``, ``m_axi_awprot_o``, ``m_axi_awqos_o``,
+  ``m_axi_wdata_o``, four of the eight bits of ``m_axi_wstrb_o``, ``m_axi_wlast_o``) are X
+  while their valid is low: they are datapath registers with enables and no reset, loaded
+  when a burst is issued. About 1.5 minutes (Icarus build and run). The same bench with
+  ``rst_ni`` never driven low (a copy, not a switch in the product) fails: 15 control outputs
+  stay X (``apb_pready_o``, the Q-Channel outputs, the three interrupts, the AXI valids, the
+  run-control requests), so the check does see an output left at X.

@@ -42,6 +42,11 @@ array set idl_unit_clocks {
   idl_trig_cmp {clk_i core}        idl_ts_sync {clk_i core}
   idl_fifo_async_flat {wr_clk_i core rd_clk_i trace}
   idl_sync_gray {src_clk_i trace dst_clk_i core}
+  idl_core_dom {clk_i core sys_gclk_i sys trace_gclk_i trace}
+  idl_tap_dom {clk_i sys}
+  idl_trace_dom {trace_gclk_i trace sink_gclk_i trace sys_gclk_i sys}
+  idl_msink_dom {clk_i sys}
+  idl_dbg_dom {sys_gclk_i sys}
 }
 array set idl_unit_rules {
   idl_fifo_funnel_flat {wr_* core * trace}
@@ -50,6 +55,21 @@ array set idl_unit_rules {
   idl_trig_flat {cmp_hit_sys_o* sys cmp_hit_core_o* core sink_trig_o trace}
   idl_trig_cmp {sel_i slow:core cfg_i* slow:core}
   idl_ts_sync {ts_gray_i* cross:core}
+  idl_core_dom {
+    cmd_* sys hit_o* sys evt_* sys status_o* sys ts_gray_i* trace flush_* trace fifo_* trace
+  }
+  idl_tap_dom {flush_* trace fifo_* trace}
+  idl_trace_dom {
+    msink_valid_o sys msink_ready_i sys msink_data_o* sys msink_marker_o* sys
+    msink_capture_i sys msink_flush_req_i sys
+  }
+  idl_ctrl_dom {
+    core_reg_* core rc_cmd_* sys rc_hit_i* sys rc_evt_* sys rc_status_i* sys
+    cmp_hit_core_o* core core_cg_force_o* core core_idle_i* core
+    treg_* trace ts_gray_i* trace ts_stop_o trace pwr_flush_* trace src_flush_* trace
+    funnel_empty_i trace sink_idle_i trace sink_wake_i trace sink_thresh_i trace
+    sink_trig_o trace msink_fifo_empty_i trace sys_fifo_* trace
+  }
   idl_pwr_flat {
     flush_done_i* trace src_flush_i* trace funnel_empty_i trace sink_idle_i trace
     msink_fifo_empty_i trace sink_wake_i trace flush_req_o* trace ts_stop_o trace
@@ -65,7 +85,7 @@ set idl_common_rules {
   core_rst_ni* core sys_rst_ni sys trace_rst_ni trace *_qaccept_no* trace *_qdeny_o* trace
   rt_* core rc_* core cmp_hit_* core jtag_* tck tp_* tp
 }
-array set idl_unit_default {}
+array set idl_unit_default {idl_core_dom core idl_trace_dom trace}
 
 # Asynchronous inputs: false paths (they still get a nominal delay so that no port is left
 # unconstrained). The subsystem reset rst_ni and the test reset jtag_trst_ni of the designs
@@ -73,7 +93,7 @@ array set idl_unit_default {}
 # are released through it; Q-Channel requests enter a two-flop synchronizer; the debug
 # port's active level enters the power controller through one.
 set idl_async_in {core_qreq_ni* sys_qreq_ni}
-set idl_async_reset_designs {idl_dts idl_core_dom idl_dbg_dom idl_sys_dom}
+set idl_async_reset_designs {idl_dts idl_core_dom idl_dbg_dom idl_sys_dom idl_trace_dom}
 set idl_async_resets {rst_ni jtag_trst_ni}
 array set idl_unit_async_in {idl_pwr_flat {jtag_active_i}}
 # Q-Channel QACTIVE outputs: asynchronous by the protocol (the receiving controller
