@@ -173,8 +173,10 @@ configuration (main at commit ``1110ce4fa597c62fe427bb32a2be8c55a30c14ba``): no 
 clocks, loops) lists nothing. The written-back constraints give a delay and a driving cell or
 load on each of its 823 non-clock port bits (551 inputs, 272 outputs), four clocks, the eight
 max-delay exceptions of its crossing pairs, and false paths from the asynchronous inputs and to
-the QACTIVE outputs. Read also against port-only netlists (every cell removed, written by Yosys)
-of the 18 unit tops of ``make synth-unit`` in the smallest configuration: no error in any; each
+the QACTIVE outputs. A port-only netlist (every cell removed, written by Yosys) of the main
+configuration gets 2,338 port-bit delays (2,048 inputs, 290 outputs), seven clocks (four core
+clocks, each core's retirement slots and run-control pins on its own clock) and 20 max-delay
+exceptions. Read also against port-only netlists of the 18 unit tops of ``make synth-unit`` in the smallest configuration: no error in any; each
 gets its clocks (one to three), a delay on every non-clock port (``idl_ts_sync``'s Gray input
 has the datapath bound only) and one max-delay per crossing clock pair. The per-unit flow read
 it in ``make synth-unit UNIT=pktz CONFIG=smallest``, the layout flow in ``make pnr`` (below).

@@ -95,7 +95,7 @@ array set idl_unit_default {idl_core_dom core idl_trace_dom trace}
 set idl_async_in {core_qreq_ni* sys_qreq_ni}
 set idl_async_reset_designs {idl_dts idl_core_dom idl_dbg_dom idl_sys_dom idl_trace_dom}
 set idl_async_resets {rst_ni jtag_trst_ni}
-array set idl_unit_async_in {idl_pwr_flat {jtag_active_i}}
+array set idl_unit_async_in {idl_pwr_flat {jtag_active_i} idl_ctrl_dom {jtag_active_i}}
 # Q-Channel QACTIVE outputs: asynchronous by the protocol (the receiving controller
 # synchronizes them), so false paths; they still get a nominal output delay.
 set idl_async_out {*_qactive_o*}
