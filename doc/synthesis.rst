@@ -110,6 +110,10 @@ Resets, asynchronous inputs and test mode
   ``IDL_TIME_SYNC_RESETS``, set in ``syn/pnr_config.mk``), since placement buffers it. Before
   placement (``make synth-unit``) its net is unbuffered, thousands of loads on one driver, and
   says nothing, so there it is a false path.
+* The follower inputs of the cross-die timestamp link (``ts_link_strobe_i``,
+  ``ts_link_data_i``) are sampled by their own synchronizer, and the authentication levels and
+  device key of the debug unlock (``auth_*``) are static, set by the SoC at reset: false paths.
+  The link's leader outputs (``ts_link_*_o``) are trace-domain outputs.
 * ``core_qreq_ni`` and ``sys_qreq_ni`` are asynchronous Q-Channel requests into a two-flop
   synchronizer, and the QACTIVE outputs ``core_qactive_o`` and ``sys_qactive_o`` are
   asynchronous by the Q-Channel protocol (the receiving controller synchronizes them): false

@@ -83,7 +83,7 @@ array set idl_unit_rules {
 # the system clock, or to the only clock of a single-clock design.
 set idl_common_rules {
   core_rst_ni* core sys_rst_ni sys trace_rst_ni trace *_qaccept_no* trace *_qdeny_o* trace
-  rt_* core rc_* core cmp_hit_* core jtag_* tck tp_* tp
+  rt_* core rc_* core cmp_hit_* core jtag_* tck tp_* tp ts_link_* trace
 }
 array set idl_unit_default {idl_core_dom core idl_trace_dom trace}
 
@@ -91,8 +91,13 @@ array set idl_unit_default {idl_core_dom core idl_trace_dom trace}
 # unconstrained). The subsystem reset rst_ni and the test reset jtag_trst_ni of the designs
 # that hold their reset synchronizers (idl_rst_sync) assert asynchronously at its flops and
 # are released through it; Q-Channel requests enter a two-flop synchronizer; the debug
-# port's active level enters the power controller through one.
-set idl_async_in {core_qreq_ni* sys_qreq_ni}
+# port's active level enters the power controller through one. The follower side of the
+# cross-die timestamp link is sampled by its own synchronizer; the authentication levels
+# and the device key of the debug unlock are static (set by the SoC at reset).
+set idl_async_in {
+  core_qreq_ni* sys_qreq_ni ts_link_strobe_i ts_link_data_i* auth_dbgen_i auth_niden_i
+  auth_required_i auth_key_i*
+}
 set idl_async_reset_designs {idl_dts idl_core_dom idl_dbg_dom idl_sys_dom idl_trace_dom}
 set idl_async_resets {rst_ni jtag_trst_ni}
 array set idl_unit_async_in {idl_pwr_flat {jtag_active_i} idl_ctrl_dom {jtag_active_i}}

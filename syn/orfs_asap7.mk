@@ -29,3 +29,17 @@ syn_list_files = $(if $(1),$(addprefix $(SYN_SRC)/,$(patsubst rtl/%,%,$(shell \
   cat $(SYN_SRC)/$(1)/$(1).f))))
 syn_unit_files = $(if $(filter common,$(1)),$(filter-out %/idl_clk_gate.sv,\
   $(call syn_list_files,common)) $(SYN_DIR)idl_clk_gate.sv,$(call syn_list_files,$(1)))
+
+# Every file of rtl/idl_dts.f (its -f lists expanded, in order), with the synthesis bodies of
+# the technology wrappers: the single-port SRAM from fakeram macros (syn/idl_sram_sp.sv) and
+# the clock gate as the integrated clock-gate cell (syn/idl_clk_gate.sv). Read by the whole
+# design (idl_dts.mk) and by its per-domain blocks (idl_dom.mk).
+syn_dts_list = $(shell awk -v src=$(SYN_SRC) \
+  '/^-f /{f = src "/" substr($$2, 5); while ((getline l < f) > 0) print l; next} {print}' \
+  $(SYN_SRC)/idl_dts.f | sed -n 's|^rtl/||p')
+syn_dts_files = $(addprefix $(SYN_SRC)/,$(filter-out common/idl_sram_sp.sv \
+  common/idl_clk_gate.sv,$(syn_dts_list))) $(SYN_DIR)idl_sram_sp.sv $(SYN_DIR)idl_clk_gate.sv
+# The on-chip sink's macro (syn/idl_sram_sp.sv): 64-bit words at FUNNEL_W 64, else 32-bit.
+syn_sink_macro = $(if $(findstring FUNNEL_W 64,$(UNIT_PARAMS)),fakeram_256x64,fakeram7_256x32)
+syn_sink_lef   = $(PLATFORM_DIR)/lef/$(syn_sink_macro).lef
+syn_sink_lib   = $(PLATFORM_DIR)/lib/NLDM/$(syn_sink_macro).lib

@@ -27,9 +27,8 @@ orfs = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES $(MAKE) --no-print-directory 
   -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr_config.mk) \
   PNR_UNIT=$(1) WORK_HOME=$(PNR_WORK) FLOW_VARIANT=$(CONFIG) SYN_SRC=$(SYN_SRC) \
   UNIT_PARAMS='$(params_$(1))' NUM_CORES=$(NUM_CORES)
-nickname = $(shell sed -n 's/^export DESIGN_NICKNAME *= *//p' syn/idl_$(1).mk)
-reports = $(PNR_WORK)/reports/asap7/$(call nickname,$(1))/$(CONFIG)
-logs    = $(PNR_WORK)/logs/asap7/$(call nickname,$(1))/$(CONFIG)
+reports = $(PNR_WORK)/reports/asap7/idl_$(1)/$(CONFIG)
+logs    = $(PNR_WORK)/logs/asap7/idl_$(1)/$(CONFIG)
 
 .PHONY: all snapshot $(addprefix pnr-,$(PNR_UNIT)) $(addprefix check-,$(PNR_UNIT))
 all: $(addprefix check-,$(PNR_UNIT))
@@ -47,7 +46,8 @@ endif
 
 # Units run one after the other (each flow step uses NUM_CORES threads).
 $(addprefix pnr-,$(PNR_UNIT)): pnr-%: snapshot
-	@test -f syn/idl_$*.mk || { echo "pnr: no syn/idl_$*.mk for unit $*"; exit 1; }
+	@test -f syn/idl_$*.mk -o -f rtl/top/idl_$*.sv || { echo "pnr: no unit $*"; exit 1; }
+	@test "$(origin params_$*)" != undefined || { echo "pnr: no parameters for unit $*"; exit 1; }
 	@mkdir -p $(call reports,$*)
 	date +%s > $(call reports,$*)/pnr_start.txt
 	$(call orfs,$*) finish

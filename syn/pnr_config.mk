@@ -1,13 +1,16 @@
 # OpenROAD flow configuration of make pnr: placement, clock-tree synthesis and routing of one
 # unit of a shipped configuration on ASAP7 (doc/synthesis.rst, placed and routed units).
 # PNR_UNIT names the unit; its top, sources and ABC period come from its synthesis
-# configuration syn/idl_<unit>.mk (shared with make synth-unit and make synth), which reads
+# configuration syn/idl_<unit>.mk (shared with make synth-unit and make synth; the per-domain
+# blocks of idl_dts all from syn/idl_dom.mk), which reads
 # the settings of syn/orfs_asap7.mk and the one SDC syn/idl_dts.sdc. UNIT_PARAMS and SYN_SRC
 # come from syn/pnr.mk. Everything below is the same for every unit.
 ifeq ($(strip $(PNR_UNIT)),)
   $(error PNR_UNIT is not set: run the flow through make pnr)
 endif
-include $(dir $(DESIGN_CONFIG))idl_$(PNR_UNIT).mk
+# A per-domain block of idl_dts (<x>_dom) has no file of its own: syn/idl_dom.mk serves all.
+include $(firstword $(wildcard $(dir $(DESIGN_CONFIG))idl_$(PNR_UNIT).mk) \
+  $(dir $(DESIGN_CONFIG))idl_dom.mk)
 
 # The synchronous resets of the units are timed (buffered by placement), see idl_dts.sdc.
 export IDL_TIME_SYNC_RESETS = 1
