@@ -41,3 +41,21 @@ params_jtag      =
 
 # The whole subsystem idl_dts: every parameter of the configuration.
 params_dts = $(subst =, ,$(cfg_params))
+# The per-domain blocks of idl_dts (rtl/top/idl_<x>_dom.sv), laid out by make pnr.
+params_core_dom  = RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH) \
+                   DICT_ENTRIES $(call cfg_param,DICT_ENTRIES) W $(call cfg_param,FUNNEL_W)
+params_tap_dom   = MAX_OUTSTANDING $(call cfg_param,MAX_OUTSTANDING) \
+                   DICT_ENTRIES $(call cfg_param,DICT_ENTRIES) W $(call cfg_param,FUNNEL_W) \
+                   HIST_BINS $(call cfg_param,HIST_BINS)
+params_trace_dom = NUM_CORES $(call cfg_param,NUM_CORES) NUM_TAPS $(call cfg_param,NUM_TAPS) \
+                   W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES) \
+                   TP_MAX_W $(call cfg_param,TP_MAX_W)
+params_msink_dom = W $(call cfg_param,FUNNEL_W)
+params_dbg_dom   =
+params_ctrl_dom  = NUM_CORES $(call cfg_param,NUM_CORES) \
+                   RETIRE_WIDTH $(call cfg_param,RETIRE_WIDTH) \
+                   NUM_TAPS $(call cfg_param,NUM_TAPS) \
+                   MAX_OUTSTANDING $(call cfg_param,MAX_OUTSTANDING) \
+                   DICT_ENTRIES $(call cfg_param,DICT_ENTRIES) \
+                   FUNNEL_W $(call cfg_param,FUNNEL_W) SINK_BYTES $(call cfg_param,SINK_BYTES) \
+                   HIST_BINS $(call cfg_param,HIST_BINS)
