@@ -178,9 +178,16 @@ clocks, loops) lists nothing. The written-back constraints give a delay and a dr
 load on each of its 823 non-clock port bits (551 inputs, 272 outputs), four clocks, the eight
 max-delay exceptions of its crossing pairs, and false paths from the asynchronous inputs and to
 the QACTIVE outputs. A port-only netlist (every cell removed, written by Yosys) of the main
-configuration gets 2,338 port-bit delays (2,048 inputs, 290 outputs), seven clocks (four core
-clocks, each core's retirement slots and run-control pins on its own clock) and 20 max-delay
-exceptions. Read also against port-only netlists of the 18 unit tops of ``make synth-unit`` in the smallest configuration: no error in any; each
+configuration at that commit gets 2,338 port-bit delays (2,048 inputs, 290 outputs), seven
+clocks (four core clocks, each core's retirement slots and run-control pins on its own clock)
+and 20 max-delay exceptions. After the top level was split into per-domain blocks and got the
+release-2 ports (the trace-port clock and pins, the data-address retirement inputs, the
+timestamp link, the debug unlock; merged at commit ``42b5c33``), port-only netlists of
+``idl_dts`` get 1,103 port-bit delays in the smallest configuration (817 inputs, 286 outputs;
+five clocks with ``tp_clk``, 12 exceptions) and 3,118 in main (2,790 inputs, 328 outputs;
+eight clocks, 24 exceptions); each of the seven per-domain blocks (``idl_core_dom``,
+``idl_tap_dom``, ``idl_trace_dom``, ``idl_msink_dom``, ``idl_dbg_dom``, ``idl_ctrl_dom``,
+``idl_sys_dom``) reads the file without error and gets its clocks and a delay on every port. Read also against port-only netlists of the 18 unit tops of ``make synth-unit`` in the smallest configuration: no error in any; each
 gets its clocks (one to three), a delay on every non-clock port (``idl_ts_sync``'s Gray input
 has the datapath bound only) and one max-delay per crossing clock pair. The per-unit flow read
 it in ``make synth-unit UNIT=pktz CONFIG=smallest``, the layout flow in ``make pnr`` (below).
