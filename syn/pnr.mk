@@ -1,6 +1,8 @@
 # make pnr: the stock OpenROAD flow on ASAP7 from RTL to routed layout on units of a shipped
 # configuration (doc/synthesis.rst, placed and routed units). Called by the top Makefile.
-#   PNR_UNIT=ite ...      units to lay out, in this order (the largest first)
+#   PNR_UNIT=...          units to lay out, in this order (default: the per-domain blocks of
+#                         idl_dts, the largest first by the synthesized cell counts of their
+#                         parts; each repeated block, one per core or tap, once)
 #   CONFIG=smallest       shipped configuration whose parameters are used
 #   PNR_BUILD=build/pnr   build folder, the flow's work folder
 #   NUM_CORES=4           threads of each flow step
@@ -12,7 +14,7 @@ ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME is not set: it must name the OpenROAD flow's flow folder)
 endif
 
-PNR_UNIT  ?= ite
+PNR_UNIT  ?= tap_dom ctrl_dom core_dom msink_dom trace_dom dbg_dom
 CONFIG    ?= smallest
 PNR_BUILD ?= build/pnr
 NUM_CORES ?= 4
