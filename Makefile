@@ -106,10 +106,11 @@ synth-unit:
 	  $(if $(SYN_BUILD),SYN_BUILD='$(SYN_BUILD)')
 
 # Layout and netlist checks (doc/synthesis.rst): make pnr runs syn/pnr.mk on each unit in
-# turn and fails on any check of syn/pnr_check.py; make netlist-sim runs syn/netlist_sim.mk.
+# turn (every unit, also after one failed) and fails on any check of syn/pnr_check.py;
+# make netlist-sim runs syn/netlist_sim.mk.
 .PHONY: pnr netlist-sim
 pnr:
-	$(MAKE) -f syn/pnr.mk $(if $(PNR_UNIT),PNR_UNIT='$(PNR_UNIT)') \
+	$(MAKE) -k -f syn/pnr.mk $(if $(PNR_UNIT),PNR_UNIT='$(PNR_UNIT)') \
 	  CONFIG=$(if $(CONFIG),$(CONFIG),smallest) $(if $(PNR_BUILD),PNR_BUILD='$(PNR_BUILD)')
 
 netlist-sim:
