@@ -77,7 +77,7 @@ Cross-trigger matrix and run control: limits by design
 Checks not yet run
 ------------------
 
-* The mutant campaign and ``make pnr``: no make targets yet; neither was run. ``make formal``
+* The mutant campaign: no make target yet, not run. ``make formal``
   proves seven small control blocks only
   (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
   flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
@@ -93,8 +93,12 @@ Checks not yet run
   (134 / 212, 272 / 324 and 119 / 153 bins, crosses counted as full products). Package
   functions are not measured (Verilator puts no point in them). The target is not in CI.
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the whole design, before
-  placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
-  clock tree were not run. The other units' timing claims in their pages come from logic depth.
+  placement (:doc:`synthesis`). The other units' timing claims in their pages come from logic
+  depth. PNR_KNOWN_PLACEHOLDER
+* ``make netlist-sim``: the kernel check (``tb_dts`` with the netlist) runs without the
+  message tap, so the packet-by-packet comparison with the reference model is not made on the
+  netlist, and the gated-clock monitors and the bound RTL checkers are absent (:doc:`synthesis`,
+  Netlist simulation). NETLIST_KNOWN_PLACEHOLDER
 * Verible's lint (as opposed to its format check) is not run.
 * Per-domain wrappers (:doc:`integration`, Hierarchy): ``make synth`` and ``make synth-unit``
   were not run after the split; each wrapper was only read by Yosys (read_slang) as its own

@@ -798,6 +798,69 @@ units of a shipped configuration, one after the other, and checks each one's rep
   clock without a setup or hold path, or a negative setup or hold slack at WC or BC.
 
 
+Results
+^^^^^^^
+
+The smallest configuration was synthesized whole by ``make synth CONFIG=smallest`` on main at
+commit ``1110ce4fa597c62fe427bb32a2be8c55a30c14ba`` (before the per-domain split; with the
+constraint file that this one replaced): 218,823 cells (35,498 flip-flops, 23 integrated clock
+gates) and four ``fakeram7_256x32`` macros, 31,385 um2 with the macros (Yosys), 6 min 41 s of
+synthesis; every clock group met before placement (worst setup slack core +694.4 ps, system
++643.1 ps, trace +1020.3 ps, TCK +2321.3 ps; hold with ideal clocks +67.2 ps). That is more than
+five times the 40,000 cells one layout run takes here in about an hour, so the configuration is
+laid out unit by unit: the per-domain blocks of ``rtl/top`` (``PNR_UNIT`` default, the
+estimated largest first: ``tap_dom``, ``ctrl_dom``, ``core_dom``, ``msink_dom``, ``trace_dom``,
+``dbg_dom``; ``core_dom`` and ``tap_dom`` once for all cores and taps).
+
+The per-domain blocks landed while this was being set up; none of them was laid out (see
+below). The flow was developed and run on ``idl_ite_flat`` in the smallest configuration
+(``RETIRE_WIDTH`` 1, ``DICT_ENTRIES`` 4), the instruction encoder that is the bulk of
+``idl_core_dom``: ``make pnr PNR_UNIT=ite PNR_BUILD=<folder>`` with the RTL of commit
+``e8c9b3938512fe362fb95d6873b3ecd7b99664d7`` (no change under ``rtl/``) and the flow files and
+SDC as committed next in ``11b77af`` (uncommitted when the copy was taken, so the summary says
+``clean no``; the later changes to ``syn/idl_dts.sdc`` write the same constraints for this
+unit, compared with ``write_sdc``). ``syn/pnr_check.py``: PASS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``idl_ite_flat`` (smallest)
+   * - Cells (logic; tap and fill cells apart), macros
+     - 22,941 (3,929 flip-flops, 1 clock gate, 466 clock buffers and inverters, 1,007 timing
+       repair buffers), none
+   * - Cell area, core area, utilization
+     - 3,394.1 um2, 8,343.2 um2, 40.7 %
+   * - Signal nets, unrouted
+     - 22,638, 0
+   * - Router DRC violations (final)
+     - 0 (6,793, 980, 679, 21, 0 after the detailed router's iterations)
+   * - ``check_setup`` findings, slew and capacitance violations
+     - 0, 0, 0
+   * - WC setup / hold, ``core_clk`` 2220 ps
+     - +420.4 ps / +72.1 ps, no violating endpoint
+   * - BC setup / hold
+     - +691.2 ps / +21.4 ps, no violating endpoint
+   * - Wall time
+     - 2 h 12 min (make pnr step; detailed routing 1 h 28 min, global routing 13 min, global
+       placement 10 min) on the 8 shared cores with ``NUM_CORES=4``, the machine loaded
+       about 20 deep by other builds
+
+The worst setup path after routing runs inside the encoder's compressor, from the run counter
+``u_enc.run_cnt_q`` into the message buffer ``u_enc.buf_q``; the worst hold path (BC) from the
+address compressor's output register into the encoder's payload register. The clock tree has
+466 buffers and inverters; after it, the latency to the flip-flops behind the clock gate is
+about 330 ps against 78 ps to the gate itself, and the setup skew the timer reports is 330 ps,
+within the slack above. The static IR drop of the final report is 0.22 % of the supply (WC).
+
+Not laid out in this session: every per-domain block (``tap_dom``, ``ctrl_dom``,
+``core_dom``, ``msink_dom``, ``trace_dom``, ``dbg_dom``). The blocks landed on main when the
+encoder's run was at global placement; with one flow at a time on the shared machine, the
+encoder's run took until the last half hour of the session, and a block of 20,000 to 50,000
+cells takes two hours or more here. Their constraints were read by OpenSTA on port-only
+netlists only (Synthesis constraints, What was run).
+
+
 Netlist simulation (make netlist-sim)
 -------------------------------------
 

@@ -135,7 +135,14 @@ make lint elab formal test
   whose RTL it does not yet count.
 - `make synth-unit UNIT=...` and `make synth`: OpenROAD flow synthesis on ASAP7 and timing
   before placement, per unit or of the whole design (`doc/synthesis.rst`); not part of the
-  test command.
+  test command. One constraint file, `syn/idl_dts.sdc`, serves every flow.
+- `make pnr [PNR_UNIT=...]`: the OpenROAD flow from RTL to a routed, extracted layout on
+  units of the smallest configuration (by default its per-domain blocks), each checked by
+  `syn/pnr_check.py`: every net routed, no router DRC violation, no negative setup or hold
+  slack at the slow and fast corners (`doc/synthesis.rst`).
+- `make netlist-sim`: the smallest configuration's synthesized netlist with the ASAP7 cell
+  models: outputs known after reset from X (Icarus), and the kernel test of `tb_dts` with
+  commit-log reconstruction (Verilator) (`doc/synthesis.rst`).
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc-riscv64-unknown-elf,
 QEMU (qemu-system-misc), Python 3, and ccache (optional: the test runner compiles the
