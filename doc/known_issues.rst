@@ -94,11 +94,18 @@ Checks not yet run
   functions are not measured (Verilator puts no point in them). The target is not in CI.
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the whole design, before
   placement (:doc:`synthesis`). The other units' timing claims in their pages come from logic
-  depth. PNR_KNOWN_PLACEHOLDER
+  depth.
+  ``make pnr`` routed one unit only, the instruction encoder ``idl_ite_flat`` in the smallest
+  configuration (every check passed, worst setup slack +420.4 ps at WC); the per-domain blocks
+  of the top level, the units the target lays out by default, were not laid out (no time
+  left on the shared machine), so placement, clock tree and routing of the rest of the design,
+  its macros (the on-chip sink's SRAM) and the crossings between blocks are not checked.
 * ``make netlist-sim``: the kernel check (``tb_dts`` with the netlist) runs without the
   message tap, so the packet-by-packet comparison with the reference model is not made on the
   netlist, and the gated-clock monitors and the bound RTL checkers are absent (:doc:`synthesis`,
-  Netlist simulation). NETLIST_KNOWN_PLACEHOLDER
+  Netlist simulation).
+  It was not run to the end: Verilator was still elaborating the bench with the 218,823-cell
+  netlist after 2 h 10 min on the shared machine and was stopped; the reset check passed.
 * Verible's lint (as opposed to its format check) is not run.
 * Per-domain wrappers (:doc:`integration`, Hierarchy): ``make synth`` and ``make synth-unit``
   were not run after the split; each wrapper was only read by Yosys (read_slang) as its own

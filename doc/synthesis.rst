@@ -613,6 +613,13 @@ gates) and 16 macros, 130,880 um^2; every clock group met.
      - 0
      - debug-access response data into its TCK register
 
+Not rerun since: the whole main configuration has not been synthesized with the one SDC of
+this page (clock uncertainty of 80 ps on the core, system and trace clocks, input drive and
+output load), with the per-domain top level or with the release-1.0 fixes; the only flow slot
+of the session went to ``make pnr`` until its last half hour, and the run takes about 50
+minutes. The figures above have up to 80 ps more setup slack than the same netlist has with
+the present constraints.
+
 Hold with ideal clocks: worst +67.2 ps. ABC's period was still taken from the SDC text for
 this run; ``syn/idl_dts.mk`` now gives it explicitly (2220 ps), which the next section shows
 does not change the mapping with the flow's script.
