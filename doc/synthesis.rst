@@ -266,7 +266,13 @@ no clock uncertainty, no clock transition, no driving cell and no output load. E
 the tables of this section and of "Whole design" was measured with those files, so it has up
 to 80 ps more setup slack on the core, system and trace clocks than the same netlist has now
 (the uncertainty), and its port paths lack the input slew and the 4 fF load. Rerun with the
-one file: ``UNIT=pktz CONFIG=smallest`` (next paragraph).
+one file: ``make synth-unit UNIT=pktz CONFIG=smallest`` on commit
+``6496b2939039f2daa1949927c1c7d44da0e7a007`` (the RTL of main after the per-domain split), 1 min
+45 s: 4,968 cells, 678.8 um2, the same as before; WC worst setup slack +480.5 ps
+(``fifo_free_i`` to ``msg_ready_o``, port to port; +576.3 ps with the earlier file), register to
+register +1596.2 ps (+1683.6 ps), BC +651.3 ps (+738.6 ps), hold with ideal clocks +86.9 ps
+(WC) and +30.5 ps (BC); the figures after the floorplan step are the same. The 80 to 96 ps
+less is the uncertainty and, on the port paths, the input slew and the load.
 * The flow does not map arrays to memory macros by itself (read in its synthesis scripts, not
   tried): its synthesis step stops on an array over ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits), and
   nothing in the scripts maps one to a macro.
