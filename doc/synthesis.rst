@@ -862,13 +862,14 @@ unit, compared with ``write_sdc``). ``syn/pnr_check.py``: PASS.
 The worst setup path after routing runs inside the encoder's compressor, from the run counter
 ``u_enc.run_cnt_q`` into the message buffer ``u_enc.buf_q``; the worst hold path (BC) from the
 address compressor's output register into the encoder's payload register. The clock tree has
-466 buffers and inverters; after it, the latency to the flip-flops behind the clock gate is
-about 330 ps against 78 ps to the gate itself, and the setup skew the timer reports is 330 ps,
-within the slack above. The static IR drop of the final report is 0.22 % of the supply (WC).
+466 buffers and inverters. After clock-tree synthesis the largest setup skew the timer reports
+is 330 ps (with the 80 ps uncertainty), between a flip-flop at 332 ps of clock latency and the
+clock pin of the encoder's clock gate at 78 ps: the gate sits near the root of the tree that it
+feeds. The static IR drop of the final report is 0.22 % of the supply (WC).
 
 Not laid out in this session: every per-domain block (``tap_dom``, ``ctrl_dom``,
 ``core_dom``, ``msink_dom``, ``trace_dom``, ``dbg_dom``). The blocks landed on main when the
-encoder's run was at global placement; with one flow at a time on the shared machine, the
+encoder's run was in detailed routing; with one flow at a time on the shared machine, the
 encoder's run took until the last half hour of the session, and a block of 20,000 to 50,000
 cells takes two hours or more here. Their constraints were read by OpenSTA on port-only
 netlists only (Synthesis constraints, What was run).
