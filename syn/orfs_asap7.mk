@@ -39,7 +39,8 @@ syn_dts_list = $(shell awk -v src=$(SYN_SRC) \
   $(SYN_SRC)/idl_dts.f | sed -n 's|^rtl/||p')
 syn_dts_files = $(addprefix $(SYN_SRC)/,$(filter-out common/idl_sram_sp.sv \
   common/idl_clk_gate.sv,$(syn_dts_list))) $(SYN_DIR)idl_sram_sp.sv $(SYN_DIR)idl_clk_gate.sv
-# The on-chip sink's macro (syn/idl_sram_sp.sv): 64-bit words at FUNNEL_W 64, else 32-bit.
-syn_sink_macro = $(if $(findstring FUNNEL_W 64,$(UNIT_PARAMS)),fakeram_256x64,fakeram7_256x32)
+# The on-chip sink's macro (syn/idl_sram_sp.sv): 64-bit words at a word width (FUNNEL_W of
+# idl_dts, W of its blocks) of 64, else 32-bit.
+syn_sink_macro = $(if $(findstring W 64 ,$(UNIT_PARAMS) ),fakeram_256x64,fakeram7_256x32)
 syn_sink_lef   = $(PLATFORM_DIR)/lef/$(syn_sink_macro).lef
 syn_sink_lib   = $(PLATFORM_DIR)/lib/NLDM/$(syn_sink_macro).lib
