@@ -105,7 +105,13 @@ Checks not yet run
   netlist, and the gated-clock monitors and the bound RTL checkers are absent (:doc:`synthesis`,
   Netlist simulation).
   It was not run to the end: Verilator was still elaborating the bench with the 218,823-cell
-  netlist after 2 h 10 min on the shared machine and was stopped; the reset check passed.
+  netlist after 2 h 10 min on the shared machine and was stopped; the reset check passed (on
+  the netlists before and after the per-domain split).
+* ``make synth`` of the main configuration was not rerun with the one SDC (80 ps clock
+  uncertainty, input drive, output load), the per-domain top level or the release-1.0 fixes;
+  its last figures (every clock group met, core +155.3 ps) were measured with the earlier
+  constraint file and so have up to 80 ps more setup slack than now (:doc:`synthesis`).
+  The smallest configuration was rerun after the split and meets every clock group.
 * Verible's lint (as opposed to its format check) is not run.
 * Per-domain wrappers (:doc:`integration`, Hierarchy): ``make synth`` and ``make synth-unit``
   were not run after the split; each wrapper was only read by Yosys (read_slang) as its own

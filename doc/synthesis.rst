@@ -821,7 +821,14 @@ gates) and four ``fakeram7_256x32`` macros, 31,385 um2 with the macros (Yosys), 
 synthesis; every clock group met before placement (worst setup slack core +694.4 ps, system
 +643.1 ps, trace +1020.3 ps, TCK +2321.3 ps; hold with ideal clocks +67.2 ps). That is more than
 five times the 40,000 cells one layout run takes here in about an hour, so the configuration is
-laid out unit by unit: the per-domain blocks of ``rtl/top`` (``PNR_UNIT`` default, the
+laid out unit by unit. After the per-domain split, ``make synth CONFIG=smallest`` on commit
+``a28474b2af57a300f66fe7793a5ecc84ac9ea748`` (the RTL of main with the split and the release-2
+ports tied off, and the one SDC of this page): 217,995 cells (23 integrated clock gates) and the
+four macros, 31,337 um2, 7 min 4 s of synthesis; every clock group meets before placement,
+worst setup slack core +609.1 ps (the core-domain timestamp receiver, Gray to binary), system
++871.8 ps, trace +968.2 ps (the funnel's formatter), TCK +2313.3 ps; ``tp_clk`` has no
+constrained path (the trace port is not built, its pins are tied off); hold with ideal clocks
++48.7 ps. The units: the per-domain blocks of ``rtl/top`` (``PNR_UNIT`` default, the
 estimated largest first: ``tap_dom``, ``ctrl_dom``, ``core_dom``, ``msink_dom``, ``trace_dom``,
 ``dbg_dom``; ``core_dom`` and ``tap_dom`` once for all cores and taps).
 
