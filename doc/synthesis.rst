@@ -935,3 +935,12 @@ the netlist's function), with ``make netlist-sim NETLIST=<that file>``:
   ``rst_ni`` never driven low (a copy, not a switch in the product) fails: 15 control outputs
   stay X (``apb_pready_o``, the Q-Channel outputs, the three interrupts, the AXI valids, the
   run-control requests), so the check does see an output left at X.
+* ``reset`` again on the netlist of ``make synth CONFIG=smallest`` on commit
+  ``a28474b2af57a300f66fe7793a5ecc84ac9ea748`` (after the per-domain split, with the release-2
+  pins; see Placed and routed units, Results): passed, 51 output ports, every bit known at each
+  of the 64 checks, the same eight AXI payload outputs X while their valid is low; 39 s.
+* ``kernel``: not completed. Verilator was still elaborating ``tb_dts`` (before the per-domain
+  split) with the 218,823-cell netlist of commit ``1110ce4`` (2.4 GB) after 2 h 10 min on the
+  shared machine, with no C++ compiled yet, and the build was stopped; no kernel run on a
+  netlist exists. Icarus cannot build ``tb_dts`` (classes, virtual interfaces, concurrent
+  assertions).
