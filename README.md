@@ -186,7 +186,11 @@ Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every un
 of the whole main configuration (every unit of the first release; the power controller's
 last revision timed by its unit run only) meets every clock group: 864,540 cells and 16
 SRAM macros, worst setup slack +155.3 ps on the core clocks, +495.1 ps system, +481.6 ps
-trace, hold +67.2 ps with ideal clocks. Placement, routing and `make pnr` were not run.
+trace, hold +67.2 ps with ideal clocks, with the constraint file before clock uncertainty,
+input drive and output load were added (not rerun since). `make pnr` placed and routed the
+instruction encoder of the smallest configuration (22,941 cells): every net routed, no DRC
+violation, worst setup slack +420.4 ps at the slow corner and +691.2 ps at the fast one, hold
++72.1 and +21.4 ps; the per-domain blocks of the top level were not laid out yet.
 
 ## Layout
 
