@@ -18,6 +18,10 @@
 #   make synth-unit [UNIT="ite funnel pktz fifo_async sink_sram fifo_funnel"] [CONFIG=...]
 #                                       per-unit OpenROAD synthesis and pre-placement timing
 #                                       on ASAP7 (build/syn; SYN_BUILD= another folder)
+#   make pnr [PNR_UNIT="..."] [CONFIG=smallest]  placed and routed units on ASAP7, reports
+#                                       checked (build/pnr; PNR_BUILD= another folder)
+#   make netlist-sim [NETLIST=file]     the smallest configuration's synthesized netlist in
+#                                       simulation: a kernel test and outputs known after reset
 # Without CONFIG, lint and elab run on both configurations.
 CONFIGS  := main smallest
 CONFIG   ?=
@@ -54,8 +58,11 @@ lint-slang-%:
 lint-format:
 	@echo "lint: verible format check on $(words $(SV_SOURCES)) files"
 	@test -n "$(SV_SOURCES)" || { echo "lint-format: no sources found"; exit 1; }
+	@# verible exits 0 on a file it cannot parse: its syntax error fails the check too.
 	@bad=0; for f in $(SV_SOURCES); do \
-	  verible-verilog-format --flagfile=lint/verible.flags --verify $$f > /dev/null || bad=1; \
+	  err=$$(verible-verilog-format --flagfile=lint/verible.flags --verify $$f 2>&1 \
+	    > /dev/null) || bad=1; \
+	  case "$$err" in *"syntax error"*) echo "$$err"; bad=1;; esac; \
 	done; test $$bad -eq 0
 
 elab-%:
@@ -107,6 +114,18 @@ synth:
 synth-unit:
 	$(MAKE) -f syn/synth_unit.mk $(if $(UNIT),UNIT='$(UNIT)') CONFIG=$(if $(CONFIG),$(CONFIG),main) \
 	  $(if $(SYN_BUILD),SYN_BUILD='$(SYN_BUILD)')
+
+# Layout and netlist checks (doc/synthesis.rst): make pnr runs syn/pnr.mk on each unit in
+# turn (every unit, also after one failed) and fails on any check of syn/pnr_check.py;
+# make netlist-sim runs syn/netlist_sim.mk.
+.PHONY: pnr netlist-sim
+pnr:
+	$(MAKE) -k -f syn/pnr.mk $(if $(PNR_UNIT),PNR_UNIT='$(PNR_UNIT)') \
+	  CONFIG=$(if $(CONFIG),$(CONFIG),smallest) $(if $(PNR_BUILD),PNR_BUILD='$(PNR_BUILD)')
+
+netlist-sim:
+	$(MAKE) -f syn/netlist_sim.mk $(if $(NETLIST),NETLIST='$(NETLIST)') \
+	  $(if $(NL_BUILD),NL_BUILD='$(NL_BUILD)')
 
 # Coverage: the report of make test's own runs (built with --coverage-line, one data file a
 # run in build/<config>/coverage); fails below 90 % of the RTL's lines or branches, on a run

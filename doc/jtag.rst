@@ -449,7 +449,7 @@ between registers. TDO leaves a falling-edge register, so the debugger has half 
 (10 ns at 50 MHz) less the pad delays to sample it on the next rising edge. The system side
 runs at 400 MHz: the command register, the ``req`` register and the response path are single
 levels of logic into registers; the crossing payloads are held by the handshake, and the SDC
-bounds their delay (``syn/idl_jtag.sdc``, ``make synth-unit UNIT=jtag``).
+bounds their delay (``syn/idl_dts.sdc``, ``make synth-unit UNIT=jtag``).
 
 Latency of one operation, counted in TCK rising edges from the edge that leaves Update-DR:
 the request reaches the system domain in 2 to 3 system cycles; the access takes the register
@@ -480,7 +480,7 @@ Synthesis
 ^^^^^^^^^
 
 ``make synth-unit UNIT=jtag`` (``idl_dap`` with its TAP and ``idl_dap_regs`` under
-``syn/idl_jtag_flat.sv``, ``syn/idl_jtag.sdc``; ASAP7, after the floorplan step, ideal
+``syn/idl_jtag_flat.sv``, ``syn/idl_dts.sdc``; ASAP7, after the floorplan step, ideal
 clocks): 1651 cells, 263.6 um^2 before the authentication check; with it (the check on
 ``dap_level_i`` and ``dap_policy_ro_i``, the locked answer, ``DAP_ERR[2]``) 1739 cells,
 274.1 um^2, worst setup slack +1473.6 ps at the slow corner (frame 9 offset input to its read

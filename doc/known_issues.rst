@@ -172,10 +172,7 @@ Checks not yet run
 * ``tb_ts`` (the ``ts_*`` tests) runs the generator with ``TS_LINK`` = 0 (its default), the
   release-1 load timing it checks; the receivers' jump hold and the link configuration's
   delayed load are not in those tests.
-
-* ``make pnr``: no make target yet; not run. ``make formal``
-  proves seven small control blocks only
-  (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
+* ``make formal`` proves eight small control blocks only (:doc:`formal`). The funnel's wait bound is proved only with a constant configuration, no
   flush, weights of 0 or 1 and packets of up to 2 words, at four inputs and ``W`` 32; runs with
   larger weights did not converge and are not in the target (:doc:`formal`, Not proved).
   ``make synth`` of the complete tree met every clock group before placement (:doc:`synthesis`,
@@ -203,8 +200,25 @@ Checks not yet run
   equivalent by argument, not proved with ``eqy`` or ``mcy`` (mutants 4 and 26 of
   ``dv/mutants/mutants.tsv``).
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the whole design, before
-  placement (:doc:`synthesis`); placement, clock tree, routing and hold after the
-  clock tree were not run. The other units' timing claims in their pages come from logic depth.
+  placement (:doc:`synthesis`). The other units' timing claims in their pages come from logic
+  depth.
+  ``make pnr`` routed one unit only, the instruction encoder ``idl_ite_flat`` in the smallest
+  configuration (every check passed, worst setup slack +420.4 ps at WC); the per-domain blocks
+  of the top level, the units the target lays out by default, were not laid out (no time
+  left on the shared machine), so placement, clock tree and routing of the rest of the design,
+  its macros (the on-chip sink's SRAM) and the crossings between blocks are not checked.
+* ``make netlist-sim``: the kernel check (``tb_dts`` with the netlist) runs without the
+  message tap, so the packet-by-packet comparison with the reference model is not made on the
+  netlist, and the gated-clock monitors and the bound RTL checkers are absent (:doc:`synthesis`,
+  Netlist simulation).
+  It was not run to the end: Verilator was still elaborating the bench with the 218,823-cell
+  netlist after 2 h 10 min on the shared machine and was stopped; the reset check passed (on
+  the netlists before and after the per-domain split).
+* ``make synth`` of the main configuration was not rerun with the one SDC (80 ps clock
+  uncertainty, input drive, output load), the per-domain top level or the release-1.0 fixes;
+  its last figures (every clock group met, core +155.3 ps) were measured with the earlier
+  constraint file and so have up to 80 ps more setup slack than now (:doc:`synthesis`).
+  The smallest configuration was rerun after the split and meets every clock group.
 * Verible's lint (as opposed to its format check) is not run.
 * ``make synth-unit`` of ``pwr``, ``jtag``, ``sink_mem``, ``axi_tracker`` and ``bte`` and
   ``make synth`` were not run after the power-up acknowledge moved to the power controller,
@@ -407,9 +421,10 @@ Design weaknesses
   returns (:doc:`registers`, Errors); software must read back.
 * ``idl_clk_gate``, ``idl_sram_sp`` and ``idl_rf_1r1w`` have no reset input (technology
   wrappers: the latch, the RAM array); their users reset around them.
-* ``syn/idl_dts.sdc``: no clock uncertainty, latency or transition is set, and test mode and
-  scan are held at 0 by case analysis, so only functional mode is constrained
-  (:doc:`synthesis`).
+* ``syn/idl_dts.sdc``: test mode and scan are held at 0 by case analysis, so only functional
+  mode is constrained; no scan-mode constraint set exists (scan shift, capture and the
+  reset-synchronizer bypass are not timed). Clock uncertainty, transition, input drive and
+  output load are estimates of a typical integration, not an SoC's numbers (:doc:`synthesis`).
 * The TAP has no boundary-scan register: ``EXTEST`` and ``SAMPLE/PRELOAD``, mandatory in
   IEEE 1149.1, select BYPASS, so the TAP is a debug-access TAP for use behind a chip-level TAP
   or JTAG router, not a chip's compliant boundary-scan TAP (:doc:`jtag`).

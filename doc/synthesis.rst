@@ -2,9 +2,14 @@ Synthesis constraints
 =====================
 
 ``syn/idl_dts.sdc`` holds the functional-mode timing constraints of ``idl_dts`` for the
-OpenROAD flow on ASAP7. It is written in OpenSTA's SDC dialect, in picoseconds (the time unit
-of the ASAP7 libraries), and reads the number of cores and retirement slots from the
-netlist's ports, so one file serves every configuration. This page says what it assumes.
+OpenROAD flow on ASAP7, and the same file constrains every unit that the flows lay out or
+synthesize on its own (``make synth``, ``make synth-unit``, ``make pnr``); there is no
+per-unit constraint file. It is written in OpenSTA's SDC dialect, in picoseconds and
+femtofarads (the units of the ASAP7 libraries), and constrains what exists in the design being
+read: a clock is created only where its port exists, every other port gets the delay of its
+domain, found from its name, and the number of cores and retirement slots is read from the
+port widths, so one file serves every configuration and every unit. This page says what it
+assumes.
 
 Clocks
 ------
@@ -15,22 +20,53 @@ Clocks
    * - Clock
      - Port
      - Period
-   * - ``core_clk_<i>`` (one per core)
+     - Setup uncertainty
+   * - ``core_clk_<i>`` (one per core; ``core_clk`` where the port is one bit)
      - ``core_clk_i[i]``
      - 2220 ps (450 MHz)
+     - 80 ps
    * - ``sys_clk``
      - ``sys_clk_i``
      - 2500 ps (400 MHz)
+     - 80 ps
    * - ``trace_clk``
      - ``trace_clk_i``
      - 2500 ps (400 MHz)
+     - 80 ps
    * - ``tck``
-     - ``jtag_tck_i``
+     - ``jtag_tck_i`` (``tck_i`` of the debug-access unit)
      - 20000 ps (50 MHz)
+     - 500 ps
+   * - ``tp_clk`` (where the port exists)
+     - ``tp_clk_i``
+     - 5000 ps (200 MHz)
+     - 100 ps
 
-No clock uncertainty, latency or transition is set; clock-tree synthesis and the flow's
-propagated clocks supply them. The clock gates (``idl_clk_gate``) pass their clock through, so
-no generated clock is declared; the gating check on their enable is inferred by the timer.
+A unit top whose clock port has a generic name (``clk_i``, ``wr_clk_i`` and ``rd_clk_i``,
+``src_clk_i`` and ``dst_clk_i``) is listed in the file's unit table with the domain of each such
+port; its clock is named after the domain. The clock gates (``idl_clk_gate``) pass their clock
+through, so no generated clock is declared; the gating check on their enable is inferred by the
+timer. The values and their reasons:
+
+* Setup uncertainty: the period jitter of the clock source plus a margin for on-chip variation,
+  which the flow does not model (the ASAP7 platform has no derating file). The core, system and
+  trace clocks come from on-chip PLLs, whose period jitter at these frequencies is a few tens
+  of ps; 80 ps is 3.6 % of the core period. The trace-port clock is taken as a divided PLL clock
+  (100 ps, 2 %). TCK comes from a pin driven by a debug probe over a cable, with pad and board
+  jitter of a few hundred ps; 500 ps is 2.5 % of its period. The skew of the clock tree is not
+  in these numbers: the same file is read after clock-tree synthesis, where the flow propagates
+  the clocks and the tree's own skew is timed.
+* Hold uncertainty, 20 ps on every clock: a hold check compares launch and capture at the same
+  edge, so jitter cancels; what is left is variation between the two branches of the tree,
+  which the timer does not model.
+* Clock transition, 50 ps: the slew at the register clock pins before the clock tree exists
+  (ideal clocks), about what a leaf buffer of the tree gives its sinks in ASAP7; after
+  clock-tree synthesis the propagated slews of the real tree replace it.
+* Input drive: every input (clocks excepted) is driven by ``BUFx2_ASAP7_75t_R``, a mid-size
+  buffer standing for the SoC's flip-flop or buffer on the far side of the port, the same
+  driver the flow gives ABC; the port then has a real slew instead of an ideal edge.
+* Output load, 4 fF on every output: the input pins of a few gates of the receiving block
+  (``BUFx2_ASAP7_75t_R`` has 0.5 fF) and a short wire to them; the flow's ABC load is 3.9 fF.
 
 Clock-domain crossings
 ----------------------
@@ -56,48 +92,105 @@ shorter of the two periods, which is at most one source period:
   sampled, so one period of the faster clock leaves margin;
 * a synchronizer input with a bounded path keeps the resolution time of its first flop.
 
-The pairs are core ``i`` to and from trace (FIFO words and pointers, timestamp, flush), system
-to and from core ``i`` (register bridge), system to and from trace (register bridge, sink
-threshold), and system to and from TCK (the debug-access port).
+The pairs, by domain, in both directions: core ``i`` and trace (FIFO words and pointers,
+timestamp, flush), system and core ``i`` (register bridge), system and trace (register bridge,
+sink threshold), system and TCK (the debug-access port), and, where the trace-port clock
+exists, trace and trace port and system and trace port (the trace port's FIFO and its
+configuration). No pair of two core clocks has an exception.
 
-Resets, asynchronous inputs and DFT
------------------------------------
+Resets, asynchronous inputs and test mode
+-----------------------------------------
 
-* ``rst_ni`` and ``jtag_trst_ni`` are false paths: they assert asynchronously at the reset
-  synchronizer flops and are released through them; recovery and removal on those flops come
-  from the library arcs.
+* ``rst_ni`` and ``jtag_trst_ni`` of ``idl_dts`` (and of the units that hold their own reset
+  synchronizers, the core-domain, debug-access and system-domain blocks) are false paths: they
+  assert asynchronously at the ``idl_rst_sync`` flops and are released through them; recovery
+  and removal on those flops come from the library arcs.
+* Every other reset input of a unit (``*rst_ni``) is a synchronous reset from a synchronizer
+  outside the unit. ``make pnr`` times it as an input of its domain (the flow variable
+  ``IDL_TIME_SYNC_RESETS``, set in ``syn/pnr_config.mk``), since placement buffers it. Before
+  placement (``make synth-unit``) its net is unbuffered, thousands of loads on one driver, and
+  says nothing, so there it is a false path.
+* The follower inputs of the cross-die timestamp link (``ts_link_strobe_i``,
+  ``ts_link_data_i``) are sampled by their own synchronizer, and the authentication levels and
+  device key of the debug unlock (``auth_*``) are static, set by the SoC at reset: false paths.
+  The link's leader outputs (``ts_link_*_o``) are trace-domain outputs.
 * ``core_qreq_ni`` and ``sys_qreq_ni`` are asynchronous Q-Channel requests into a two-flop
-  synchronizer: false paths.
-* ``dft_scan_en_i`` and ``dft_test_mode_i`` are held at 0 by ``set_case_analysis``: these are
-  functional-mode constraints. Scan shift and the reset-synchronizer bypass need a separate
-  test-mode constraint set, which is not written yet.
+  synchronizer, and the QACTIVE outputs ``core_qactive_o`` and ``sys_qactive_o`` are
+  asynchronous by the Q-Channel protocol (the receiving controller synchronizes them): false
+  paths. In the power controller's own run its ``jtag_active_i`` (into a synchronizer) is one
+  too.
+* A gated clock that leaves a unit (``*_gclk_o``, the root gates of the power controller) is a
+  clock, not data: its arrival is the insertion delay of the tree, which the integration
+  balances with the tree of the unit it feeds. False path.
+* The asynchronous inputs still carry a nominal delay of their domain, so that no port is left
+  without one.
+* ``dft_scan_en_i``, ``dft_test_mode_i`` (and ``scan_en_i`` of the unit tops) are held at 0 by
+  ``set_case_analysis``: these are functional-mode constraints only. No scan-mode constraint
+  set exists: scan shift, scan capture and the reset-synchronizer bypass of test mode are not
+  constrained or timed anywhere.
 
 Port delays
 -----------
 
-Every input and output except the four clocks has a delay of 30 % of its clock's period
+Every input and output except the clocks has a delay of 30 % of its clock's period
 (``io_fraction``): the SoC's logic and wires take at most that share on the far side of the
-port, and the block meets the remaining 70 % inside. The clock of a port is the domain given in
-:doc:`integration`:
+port, and the block meets the remaining 70 % inside. The clock of a port is its domain,
+taken from its name by rules tried in order, the first that matches wins:
 
-* core ``i``: its retirement slots (``rt_*_i`` bits of core ``i``), ``rc_halted_i[i]``,
-  ``rc_running_i[i]``, ``rc_halt_req_o[i]``, ``rc_resume_req_o[i]``, ``rc_step_o[i]``;
-* TCK: ``jtag_tms_i``, ``jtag_tdi_i``, ``jtag_trst_ni``, ``jtag_tdo_o``, ``jtag_tdo_oe_o``
-  (TDO launches on the falling edge, so it has half a TCK period less inside the block);
-* system: every other port, including the asynchronous ones above, which carry a nominal delay
-  only so that no port is left unconstrained.
+#. the rules of the unit top, where its port names do not say their domain (the unit table of
+   the file: for example the read side of ``fifo_funnel``, the TAP pins of the debug-access
+   unit, the trace-domain ports of the power controller);
+#. the rules of every design: a domain's synchronous reset (``core_rst_ni``, ``sys_rst_ni``,
+   ``trace_rst_ni``) is on that domain; the Q-Channel handshake outputs (``*_qaccept_no``,
+   ``*_qdeny_o``) come from the power controller's channel registers on the trace clock;
+   retirement (``rt_*``), run control (``rc_*``) and comparator hits (``cmp_hit_*``) are
+   core-domain ports, ``jtag_*`` are TCK ports, ``tp_*`` are trace-port ports; a rule applies
+   only where its domain has a clock;
+#. a port whose name starts like a prefixed clock port (``wr_*`` with ``wr_clk_i``) is on that
+   clock;
+#. every other port is on the unit's default domain where the table gives one, else on the
+   system clock, or on the only clock of a single-clock unit. A port that no rule places stops
+   the SDC with an error.
+
+Every scalar clock port of one domain (a root clock and its gated copies that a unit receives
+side by side) is one synchronous clock group; each bit of a clock bus (the core clocks) is a
+group of its own. The port delays of a group refer to its canonical clock.
+
+With several core clocks, a core-domain port splits into as many equal slices as there are
+cores, slice ``i`` on ``core_clk_<i>`` (the retirement slots of core ``i``, ``rc_halted_i[i]``).
+In ``idl_dts`` this gives the domains of :doc:`integration`: core ``i`` for its retirement
+slots and run-control pins, TCK for ``jtag_tms_i``, ``jtag_tdi_i``, ``jtag_trst_ni``,
+``jtag_tdo_o`` and ``jtag_tdo_oe_o`` (TDO launches on the falling edge, so it has half a TCK
+period less inside the block), the trace-port clock for the trace-port pins, the trace clock
+for the Q-Channel handshake outputs (the file that this one replaced put them on the system
+clock), and the system clock for every other port, the asynchronous ones included. Two kinds of inputs of single units
+differ: the quasi-static configuration inputs of ``idl_trig_cmp`` (``sel_i``, ``cfg_i``) have no
+input delay and a one-period datapath bound, and the Gray timestamp into ``idl_ts_sync`` has a
+one-period datapath bound only (a crossing into its synchronizer).
 
 What was run
 ------------
 
-The SDC was read by OpenSTA 3.1.0 against port-only netlists of both shipped configurations
-(every cell removed), with no error; the written-back constraints give a delay on every
-non-clock port bit (2338 bits in main, 823 in smallest), four or one core clocks, and one
-max-delay per crossing clock pair. On a two-flop netlist, the combination of an asynchronous
-group with ``-allow_paths`` and a clock-to-clock ``set_max_delay -ignore_clock_latency`` was
-checked to time the crossing against the max-delay value. Synthesis, placement and timing of
-the whole design with this file were not run; single units were synthesized and timed on
-their own (next section).
+Read by OpenSTA 3.1.0 (``sta``) against the synthesized netlist of the whole smallest
+configuration (main at commit ``1110ce4fa597c62fe427bb32a2be8c55a30c14ba``): no error, and
+``check_setup`` (unclocked registers, unconstrained endpoints, inputs without delay, multiple
+clocks, loops) lists nothing. The written-back constraints give a delay and a driving cell or
+load on each of its 823 non-clock port bits (551 inputs, 272 outputs), four clocks, the eight
+max-delay exceptions of its crossing pairs, and false paths from the asynchronous inputs and to
+the QACTIVE outputs. A port-only netlist (every cell removed, written by Yosys) of the main
+configuration at that commit gets 2,338 port-bit delays (2,048 inputs, 290 outputs), seven
+clocks (four core clocks, each core's retirement slots and run-control pins on its own clock)
+and 20 max-delay exceptions. After the top level was split into per-domain blocks and got the
+release-2 ports (the trace-port clock and pins, the data-address retirement inputs, the
+timestamp link, the debug unlock; merged at commit ``42b5c33``), port-only netlists of
+``idl_dts`` get 1,103 port-bit delays in the smallest configuration (817 inputs, 286 outputs;
+five clocks with ``tp_clk``, 12 exceptions) and 3,118 in main (2,790 inputs, 328 outputs;
+eight clocks, 24 exceptions); each of the seven per-domain blocks (``idl_core_dom``,
+``idl_tap_dom``, ``idl_trace_dom``, ``idl_msink_dom``, ``idl_dbg_dom``, ``idl_ctrl_dom``,
+``idl_sys_dom``) reads the file without error and gets its clocks and a delay on every port. Read also against port-only netlists of the 18 unit tops of ``make synth-unit`` in the smallest configuration: no error in any; each
+gets its clocks (one to three), a delay on every non-clock port (``idl_ts_sync``'s Gray input
+has the datapath bound only) and one max-delay per crossing clock pair. The per-unit flow read
+it in ``make synth-unit UNIT=pktz CONFIG=smallest``, the layout flow in ``make pnr`` (below).
 
 Per-unit synthesis and timing
 -----------------------------
@@ -147,22 +240,39 @@ stays in that folder, which is the flow's work folder:
    and hold with ideal clocks, written to ``unit_summary_<stage>.txt`` and
    ``unit_sta_<stage>.rpt`` in ``<build folder>/reports/asap7/idl_<unit>/<config>``.
 
-Settings (``syn/orfs_asap7.mk``, ``syn/idl_<unit>.mk`` and ``syn/idl_<unit>.sdc``):
+Settings (``syn/orfs_asap7.mk``, ``syn/idl_<unit>.mk`` and ``syn/idl_dts.sdc``; the tables
+below were measured with the earlier per-unit constraint files, see the note after this list):
 
 * ASAP7 RVT standard cells, NLDM. WC is the SS library at 0.63 V and 100 C, used for mapping
   and as the figure of record; BC is the FF library at 0.77 V and 25 C.
 * ``idl_ite`` and ``idl_pktz`` on the core clock, 2220 ps; ``idl_funnel`` and
   ``idl_sink_sram`` on the trace clock, 2500 ps; ``idl_fifo_async`` and ``fifo_funnel`` on both,
   declared asynchronous with ``-allow_paths`` and a datapath-only max-delay of 2220 ps between
-  them in each direction, as in ``idl_dts.sdc``. Ideal clocks (no clock tree), no uncertainty.
+  them in each direction, as in the whole design. Ideal clocks (no clock tree).
 * Every non-clock input and output has a delay of 30 % of the period, the ``io_fraction`` of
   ``idl_dts.sdc``: a path from an input of the unit to one of its outputs has 40 % of the
   period inside the unit.
 * ``rst_ni`` (both resets in the two-clock units) is a false path: the synchronous reset reaches
   every control register and is buffered only at placement, so its unbuffered net says nothing
   before then. ``scan_en_i`` of ``idl_ite`` is held at 0 (functional mode).
-* No driving cell on inputs, no load on outputs and no wire parasitics (nothing is placed):
-  delays come from the cells and their pin loads only.
+* No wire parasitics (nothing is placed): delays come from the cells, their pin loads and
+  the port load.
+* Every unit's ``syn/idl_<unit>.mk`` gives ABC the tightest clock of the unit
+  (``ABC_CLOCK_PERIOD_IN_PS``): the flow's text pattern cannot read a period from the one SDC.
+
+Until the constraints were merged into ``syn/idl_dts.sdc``, each unit had its own
+``syn/idl_<unit>.sdc`` with the same clocks, port budget, crossing bounds and false paths, but
+no clock uncertainty, no clock transition, no driving cell and no output load. Every figure in
+the tables of this section and of "Whole design" was measured with those files, so it has up
+to 80 ps more setup slack on the core, system and trace clocks than the same netlist has now
+(the uncertainty), and its port paths lack the input slew and the 4 fF load. Rerun with the
+one file: ``make synth-unit UNIT=pktz CONFIG=smallest`` on commit
+``6496b2939039f2daa1949927c1c7d44da0e7a007`` (the RTL of main after the per-domain split), 1 min
+45 s: 4,968 cells, 678.8 um2, the same as before; WC worst setup slack +480.5 ps
+(``fifo_free_i`` to ``msg_ready_o``, port to port; +576.3 ps with the earlier file), register to
+register +1596.2 ps (+1683.6 ps), BC +651.3 ps (+738.6 ps), hold with ideal clocks +86.9 ps
+(WC) and +30.5 ps (BC); the figures after the floorplan step are the same. The 80 to 96 ps
+less is the uncertainty and, on the port paths, the input slew and the load.
 * The flow does not map arrays to memory macros by itself (read in its synthesis scripts, not
   tried): its synthesis step stops on an array over ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits), and
   nothing in the scripts maps one to a macro.
@@ -539,6 +649,13 @@ gates) and 16 macros, 130,880 um^2; every clock group met.
      - 0
      - debug-access response data into its TCK register
 
+Not rerun since: the whole main configuration has not been synthesized with the one SDC of
+this page (clock uncertainty of 80 ps on the core, system and trace clocks, input drive and
+output load), with the per-domain top level or with the release-1.0 fixes; the only flow slot
+of the session went to ``make pnr`` until its last half hour, and the run takes about 50
+minutes. The figures above have up to 80 ps more setup slack than the same netlist has with
+the present constraints.
+
 Hold with ideal clocks: worst +67.2 ps. ABC's period was still taken from the SDC text for
 this run; ``syn/idl_dts.mk`` now gives it explicitly (2220 ps), which the next section shows
 does not change the mapping with the flow's script.
@@ -668,13 +785,192 @@ The whole-design run was not repeated for this change.
 Not run
 ^^^^^^^
 
-* Placement, clock-tree synthesis, routing and extraction: no wire delay, no clock skew, no
-  hold after the clock tree, no routing or DRC figure.
 * The whole top level ``idl_dts`` and every other unit (timestamp, register fabric, the
   core-domain assembly ``idl_core_trace``: the encoder's message output into the packetizer's
-  ``msg_ready_o``, and the FIFO count into ``fifo_free_i``, were not timed together).
-* Timing of the reset (false path here) and of test mode.
+  ``msg_ready_o``, and the FIFO count into ``fifo_free_i``, were not timed together) before
+  placement; placement and routing are in the next section.
+* Timing of test mode (no scan-mode constraint set exists).
 * The units whose tables above predate the reruns (``idl_funnel``, ``idl_pktz``,
   ``idl_sink_sram``, the smallest configuration) were not synthesized again with the clock-gate
   cell body; their figures are from the earlier runs.
-* Gate-level simulation and equivalence checks of the netlists.
+* Equivalence checks of the netlists.
+
+Placed and routed units (make pnr)
+----------------------------------
+
+``make pnr`` runs the stock OpenROAD flow on ASAP7 from RTL to a routed, extracted layout on
+units of a shipped configuration, one after the other, and checks each one's reports:
+
+::
+
+   make pnr [PNR_UNIT="<unit> ..."] [CONFIG=smallest] [PNR_BUILD=build/pnr]
+   make -f syn/pnr.mk [PNR_UNIT=...] [NUM_CORES=4] [SNAPSHOT=0]
+
+* ``syn/pnr.mk`` copies ``rtl/`` to ``<build folder>/src`` with the commit and the ``git
+  status`` of ``rtl/`` and ``syn/``, then per unit runs the flow's ``finish`` target (synthesis,
+  floorplan, placement, clock-tree synthesis, global and detailed routing, fill, extraction
+  with OpenRCX and the final report) with ``NUM_CORES`` threads, then ``syn/pnr_sta.tcl`` and
+  ``syn/pnr_check.py``. The start and end time of each unit are written beside its reports.
+* ``syn/pnr_config.mk`` is the one flow configuration of every unit: ``PNR_UNIT`` selects the
+  unit's top, sources, parameters and ABC period from its synthesis configuration
+  ``syn/idl_<unit>.mk`` (the same files that ``make synth-unit`` and ``make synth`` read, with
+  ``syn/orfs_asap7.mk``: ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, ``CORNERS = WC
+  BC`` with ``WC_LIB_FILES`` and ``BC_LIB_FILES`` that add ``ADDITIONAL_LIBS``,
+  ``MACRO_PLACE_HALO = 2 2``, an empty ``ADDER_MAP_FILE``, the synthesis bodies of the
+  clock-gate wrapper, ``ICGx1_ASAP7_75t_R``, and of the SRAM wrapper, fakeram macros listed in
+  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``) and the one SDC ``syn/idl_dts.sdc``. On top of
+  those it sets what is the same for every unit: timing repair on every violating endpoint
+  (``TNS_END_PERCENT = 100``), hold repaired to a 10 ps margin (``HOLD_SLACK_MARGIN``) so that
+  the extracted parasitics after routing do not turn a just-met hold path into a violation,
+  no metal fill, and ``IDL_TIME_SYNC_RESETS = 1`` (the units' synchronous resets are timed,
+  see Resets). Core utilization 40 % and the platform's placement density.
+* ``syn/pnr_sta.tcl`` reads the final layout ``6_final.odb`` with its extracted parasitics
+  ``6_final.spef`` and propagated clocks and writes ``pnr_summary.txt``: the logic cells (tap,
+  filler and other physical-only cells apart), macros, cell area, core area and utilization,
+  the signal nets with more than one pin and the number of them without a routed wire, the
+  number of lines ``check_setup`` lists (unclocked registers, unconstrained endpoints, inputs
+  without delay, multiple clocks, combinational loops), and for each corner (WC and BC) and
+  each clock the worst setup and hold slack of the paths the clock captures (outputs included)
+  with their violating endpoints, and the slew and capacitance violations. ``pnr_sta.rpt``
+  holds the worst path of each.
+* ``syn/pnr_check.py`` reads ``pnr_summary.txt``, the flow's detailed-route DRC report
+  ``5_route_drc.rpt`` and its route log (the two counts must agree), the final report log and
+  the elapsed time of every step's log, prints the figures, and fails on a missing report or
+  line, a line it cannot parse, a summary of another stage than the final layout, an unrouted
+  net, a router DRC violation, a ``check_setup`` finding, a slew or capacitance violation, a
+  clock without a setup or hold path, or a negative setup or hold slack at WC or BC.
+
+
+Results
+^^^^^^^
+
+The smallest configuration was synthesized whole by ``make synth CONFIG=smallest`` on main at
+commit ``1110ce4fa597c62fe427bb32a2be8c55a30c14ba`` (before the per-domain split; with the
+constraint file that this one replaced): 218,823 cells (35,498 flip-flops, 23 integrated clock
+gates) and four ``fakeram7_256x32`` macros, 31,385 um2 with the macros (Yosys), 6 min 41 s of
+synthesis; every clock group met before placement (worst setup slack core +694.4 ps, system
++643.1 ps, trace +1020.3 ps, TCK +2321.3 ps; hold with ideal clocks +67.2 ps). That is more than
+five times the 40,000 cells one layout run takes here in about an hour, so the configuration is
+laid out unit by unit. After the per-domain split, ``make synth CONFIG=smallest`` on commit
+``a28474b2af57a300f66fe7793a5ecc84ac9ea748`` (the RTL of main with the split and the release-2
+ports tied off, and the one SDC of this page): 217,995 cells (23 integrated clock gates) and the
+four macros, 31,337 um2, 7 min 4 s of synthesis; every clock group meets before placement,
+worst setup slack core +609.1 ps (the core-domain timestamp receiver, Gray to binary), system
++871.8 ps, trace +968.2 ps (the funnel's formatter), TCK +2313.3 ps; ``tp_clk`` has no
+constrained path (the trace port is not built, its pins are tied off); hold with ideal clocks
++48.7 ps. The units: the per-domain blocks of ``rtl/top`` (``PNR_UNIT`` default, the
+estimated largest first: ``tap_dom``, ``ctrl_dom``, ``core_dom``, ``msink_dom``, ``trace_dom``,
+``dbg_dom``; ``core_dom`` and ``tap_dom`` once for all cores and taps).
+
+The per-domain blocks landed while this was being set up; none of them was laid out (see
+below). The flow was developed and run on ``idl_ite_flat`` in the smallest configuration
+(``RETIRE_WIDTH`` 1, ``DICT_ENTRIES`` 4), the instruction encoder that is the bulk of
+``idl_core_dom``: ``make pnr PNR_UNIT=ite PNR_BUILD=<folder>`` with the RTL of commit
+``e8c9b3938512fe362fb95d6873b3ecd7b99664d7`` (no change under ``rtl/``) and the flow files and
+SDC as committed next in ``11b77af`` (uncommitted when the copy was taken, so the summary says
+``clean no``; the later changes to ``syn/idl_dts.sdc`` write the same constraints for this
+unit, compared with ``write_sdc``). ``syn/pnr_check.py``: PASS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``idl_ite_flat`` (smallest)
+   * - Cells (logic; tap and fill cells apart), macros
+     - 22,941 (3,929 flip-flops, 1 clock gate, 466 clock buffers and inverters, 1,007 timing
+       repair buffers), none
+   * - Cell area, core area, utilization
+     - 3,394.1 um2, 8,343.2 um2, 40.7 %
+   * - Signal nets, unrouted
+     - 22,638, 0
+   * - Router DRC violations (final)
+     - 0 (6,793, 980, 679, 21, 0 after the detailed router's iterations)
+   * - ``check_setup`` findings, slew and capacitance violations
+     - 0, 0, 0
+   * - WC setup / hold, ``core_clk`` 2220 ps
+     - +420.4 ps / +72.1 ps, no violating endpoint
+   * - BC setup / hold
+     - +691.2 ps / +21.4 ps, no violating endpoint
+   * - Wall time
+     - 2 h 12 min (make pnr step; detailed routing 1 h 28 min, global routing 13 min, global
+       placement 10 min) on the 8 shared cores with ``NUM_CORES=4``, the machine loaded
+       about 20 deep by other builds
+
+The worst setup path after routing runs inside the encoder's compressor, from the run counter
+``u_enc.run_cnt_q`` into the message buffer ``u_enc.buf_q``; the worst hold path (BC) from the
+address compressor's output register into the encoder's payload register. The clock tree has
+466 buffers and inverters. After clock-tree synthesis the largest setup skew the timer reports
+is 330 ps (with the 80 ps uncertainty), between a flip-flop at 332 ps of clock latency and the
+clock pin of the encoder's clock gate at 78 ps: the gate sits near the root of the tree that it
+feeds. The static IR drop of the final report is 0.22 % of the supply (WC).
+
+Not laid out in this session: every per-domain block (``tap_dom``, ``ctrl_dom``,
+``core_dom``, ``msink_dom``, ``trace_dom``, ``dbg_dom``). The blocks landed on main when the
+encoder's run was in detailed routing; with one flow at a time on the shared machine, the
+encoder's run took until the last half hour of the session, and a block of 20,000 to 50,000
+cells takes two hours or more here. Their constraints were read by OpenSTA on port-only
+netlists only (Synthesis constraints, What was run).
+
+
+Netlist simulation (make netlist-sim)
+-------------------------------------
+
+``make netlist-sim`` (``syn/netlist_sim.mk``) simulates the synthesized netlist of the whole
+design in the smallest configuration, by default the result of ``make synth CONFIG=smallest``
+(``build/syn_dts/results/asap7/idl_dts/smallest/1_2_yosys.v``; ``NETLIST=`` names another),
+with the platform's cell models (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v``
+files and ``empty.v``) and the project's own models of the two fakeram macros
+(``dv/netlist``: ``idl_fakeram_sp_model`` behind ``fakeram7_256x32`` and ``fakeram_256x64``).
+The platform's fakeram models are not used: their write ORs the data into the stored word, and
+their output is X in every cycle the macro is not enabled. The project's model writes the
+word, reads the addressed word one cycle after a read, holds its output while not enabled, has
+an X output after a write (what a single-port macro drives then is not specified, so nothing
+may rely on it), and turns the whole array to X on an X address, write enable or chip enable.
+A missing netlist, cell model or tool fails the target. Two checks:
+
+* ``reset`` (Icarus 13): ``syn/netlist_reset_tb.py`` writes a bench from the netlist's port
+  list. The flip-flops of the cell models start at X. The bench runs every clock at its
+  period from time 0, holds ``rst_ni`` and ``jtag_trst_ni`` low for 16 system cycles and then
+  releases them, and holds every other input at an idle value from time 0 (0, or 1 for the
+  active-low inputs and for ``jtag_tms_i``). From 64 system cycles after the release it checks
+  every output bit at each falling edge of the system clock for 64 cycles; an X or Z fails the
+  run. A payload output is checked only while it is qualified: the AXI address and write-data
+  fields of the memory sink's master while their valid is high, the APB read data and error
+  during an access (neither happens in the idle bench); the payload bits that are X while not
+  qualified are listed.
+* ``kernel`` (Verilator 5.052): ``tb_dts`` built with the netlist in place of the RTL of
+  ``idl_dts`` (``IDL_NETLIST``: the bench's hierarchical taps into the RTL, the checkers bound
+  to RTL units, the gated-clock monitors, the funnel recorder and the hooks of the monitor and
+  cross-trigger tests are left out; the netlist has no RTL hierarchy), runs the kernel test of
+  ``top_kernels_s`` on the programs of ``NL_PROGS`` (default ``crc32``) with ``+NO_TAP``: the
+  sink's stream is decoded and each core's pc sequence rebuilt from it must equal the
+  program's commit log, with no OVERFLOW. Without the message tap the packet-by-packet
+  comparison with the encoder's messages and the reference model (``check_models``) and the
+  first-timestamp check are not made. Random initial state (``+verilator+rand+reset+2``).
+
+Results
+^^^^^^^
+
+Run on the netlist of ``make synth CONFIG=smallest`` on main at commit
+``1110ce4fa597c62fe427bb32a2be8c55a30c14ba`` (the RTL of this page's other smallest-configuration
+figures; synthesized with the constraint file that this one replaced, which does not change
+the netlist's function), with ``make netlist-sim NETLIST=<that file>``:
+
+* ``reset``: passed. 43 output ports, every bit known at each of the 64 checks; the eight
+  payload outputs of the memory sink's AXI master (``m_axi_awaddr_o``, four of the eight bits
+  of ``m_axi_awlen_o``, ``m_axi_awcache_o``, ``m_axi_awprot_o``, ``m_axi_awqos_o``,
+  ``m_axi_wdata_o``, four of the eight bits of ``m_axi_wstrb_o``, ``m_axi_wlast_o``) are X
+  while their valid is low: they are datapath registers with enables and no reset, loaded
+  when a burst is issued. About 1.5 minutes (Icarus build and run). The same bench with
+  ``rst_ni`` never driven low (a copy, not a switch in the product) fails: 15 control outputs
+  stay X (``apb_pready_o``, the Q-Channel outputs, the three interrupts, the AXI valids, the
+  run-control requests), so the check does see an output left at X.
+* ``reset`` again on the netlist of ``make synth CONFIG=smallest`` on commit
+  ``a28474b2af57a300f66fe7793a5ecc84ac9ea748`` (after the per-domain split, with the release-2
+  pins; see Placed and routed units, Results): passed, 51 output ports, every bit known at each
+  of the 64 checks, the same eight AXI payload outputs X while their valid is low; 39 s.
+* ``kernel``: not completed. Verilator was still elaborating ``tb_dts`` (before the per-domain
+  split) with the 218,823-cell netlist of commit ``1110ce4`` (2.4 GB) after 2 h 10 min on the
+  shared machine, with no C++ compiled yet, and the build was stopped; no kernel run on a
+  netlist exists. Icarus cannot build ``tb_dts`` (classes, virtual interfaces, concurrent
+  assertions).

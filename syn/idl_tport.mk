@@ -9,4 +9,4 @@ export VERILOG_FILES     = $(syn_common_files) $(call syn_unit_files,common) \
                            $(call syn_unit_files,tport) $(SYN_SRC)/msink/idl_repl_parse.sv \
                            $(SYN_SRC)/msink/idl_repl.sv $(SYN_DIR)idl_tport_flat.sv
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
-export SDC_FILE          = $(SYN_DIR)idl_tport.sdc
+export SDC_FILE          = $(SYN_DIR)idl_dts.sdc

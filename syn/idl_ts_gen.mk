@@ -8,4 +8,4 @@ export DESIGN_NICKNAME   = idl_ts_gen
 export VERILOG_FILES     = $(syn_common_files) $(call syn_unit_files,common) \
                            $(call syn_list_files,ts) $(SYN_DIR)idl_ts_gen_flat.sv
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
-export SDC_FILE          = $(SYN_DIR)idl_ts_gen.sdc
+export SDC_FILE          = $(SYN_DIR)idl_dts.sdc

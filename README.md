@@ -156,7 +156,14 @@ make lint elab formal test coverage mutants
   part of the test command.
 - `make synth-unit UNIT=...` and `make synth`: OpenROAD flow synthesis on ASAP7 and timing
   before placement, per unit or of the whole design (`doc/synthesis.rst`); not part of the
-  test command.
+  test command. One constraint file, `syn/idl_dts.sdc`, serves every flow.
+- `make pnr [PNR_UNIT=...]`: the OpenROAD flow from RTL to a routed, extracted layout on
+  units of the smallest configuration (by default its per-domain blocks), each checked by
+  `syn/pnr_check.py`: every net routed, no router DRC violation, no negative setup or hold
+  slack at the slow and fast corners (`doc/synthesis.rst`).
+- `make netlist-sim`: the smallest configuration's synthesized netlist with the ASAP7 cell
+  models: outputs known after reset from X (Icarus), and the kernel test of `tb_dts` with
+  commit-log reconstruction (Verilator) (`doc/synthesis.rst`).
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc-riscv64-unknown-elf,
 QEMU (qemu-system-misc), Python 3, and ccache (optional: the test runner compiles the
@@ -206,7 +213,11 @@ Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every un
 of the whole main configuration (every unit of the first release; the power controller's
 last revision timed by its unit run only) meets every clock group: 864,540 cells and 16
 SRAM macros, worst setup slack +155.3 ps on the core clocks, +495.1 ps system, +481.6 ps
-trace, hold +67.2 ps with ideal clocks. Placement, routing and `make pnr` were not run.
+trace, hold +67.2 ps with ideal clocks, with the constraint file before clock uncertainty,
+input drive and output load were added (not rerun since). `make pnr` placed and routed the
+instruction encoder of the smallest configuration (22,941 cells): every net routed, no DRC
+violation, worst setup slack +420.4 ps at the slow corner and +691.2 ps at the fast one, hold
++72.1 and +21.4 ps; the per-domain blocks of the top level were not laid out yet.
 
 ## Layout
 
