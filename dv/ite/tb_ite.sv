@@ -742,6 +742,7 @@ module tb_ite #(
   `include "tests/test_dis2slot.svh"
   `include "tests/test_fullrate.svh"
   `include "tests/test_seqrep.svh"
+  `include "tests/test_farself.svh"
 
   initial begin
     int unsigned seed;
@@ -853,6 +854,10 @@ module tb_ite #(
       if (t == "all" || t == "seqrep") begin
         test_name = "seqrep";
         test_seqrep();
+      end
+      if (t == "all" || t == "farself") begin
+        test_name = "farself";
+        test_farself();
       end
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;
