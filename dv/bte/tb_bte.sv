@@ -675,6 +675,7 @@ module tb_bte #(
   `include "tests/test_rate.svh"
   `include "tests/test_seqwrap.svh"
   `include "tests/test_covfill.svh"
+  `include "tests/test_mtflush.svh"
 
   initial begin
     int unsigned seed;
@@ -762,6 +763,10 @@ module tb_bte #(
     if (t == "all" || t == "covfill") begin
       test_name = "covfill";
       test_covfill();
+    end
+    if (t == "all" || t == "mtflush") begin
+      test_name = "mtflush";
+      test_mtflush();
     end
     if (n_epochs == 0) fail($sformatf("no test named %s", t));
     test_name = t;
