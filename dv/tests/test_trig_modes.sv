@@ -11,11 +11,14 @@
 // another mode answer PSLVERR and change nothing; CMP_STATUS reads locked; a write that
 // sets EN clears CMP_HITS; a comparator on a core index at NUM_CORES never matches.
 //   +ROUNDS=<n> (default 4)
+//   +EDGES: in the random rounds every mode once a round on the eight comparators, a reserved
+//     source now and then, greater than all ones and less than 0 (no hit possible)
 class test_trig_modes #(
   int RW = 2
 ) extends test_trig_base #(RW);
   bit [63:0] vals[$];
   idl_sys_model_pkg::cmp_cfg_t ncfg[8];  // configurations picked for the round
+  bit edges;  // +EDGES
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
@@ -50,11 +53,21 @@ class test_trig_modes #(
         bit [63:0] ka;
         bit [63:0] kb;
         int unsigned mode;
+        int unsigned ksrc;
         mode = ($urandom_range(0, 15) == 0) ? $urandom_range(5, 7) : $urandom_range(0, 4);
+        ksrc = src;
+        // +EDGES: every mode once a round (reserved ones included), a reserved source on
+        // some comparators, and greater than all ones / less than 0 (never a hit)
+        if (edges) begin
+          mode = (32'(k) + 32'(r)) % 8;
+          if ($urandom_range(0, 3) == 0) ksrc = $urandom_range(5, 7);
+        end
         ka = (k < 4) ? a : b;
         kb = (mode == idl_sys_model_pkg::CMODE_MASK) ? (r64() | 64'hFF) : b + 64'(k);
         if ($urandom_range(0, 7) == 0) kb = ka - 1;
-        ncfg[k] = cmp_cfg(mode, src, idx, ka, kb);
+        if (edges && mode == idl_sys_model_pkg::CMODE_GT && $urandom_range(0, 1) == 0) ka = lim;
+        if (edges && mode == idl_sys_model_pkg::CMODE_LT && $urandom_range(0, 1) == 0) ka = 0;
+        ncfg[k] = cmp_cfg(mode, ksrc, idx, ka, kb);
       end
     end
     vals.delete();
@@ -152,6 +165,7 @@ class test_trig_modes #(
     int unsigned rounds;
     logic [31:0] d;
     rounds = arg_int("ROUNDS", 4);
+    edges  = $test$plusargs("EDGES");
     start_monitors();
     for (int r = 0; r < int'(rounds); r++) begin
       run_pc(r);

@@ -14,6 +14,8 @@
 // TRIG_COUNT, CMP_HITS, and every system packet (arm SEQ, each state change, TRIGGER with
 // its cause and the final state, the flush SYNC with the state byte) with its timestamp.
 //   +ROUNDS=<n> (default 6)
+//   +SEQX: rounds 1 and 2 directed too (config_seqx: 1 -> 3, 2 -> 1, a trigger on both causes
+//     that leaves state 1)
 class test_trig_seq #(
   int RW = 2
 ) extends test_trig_base #(RW);
@@ -22,6 +24,7 @@ class test_trig_seq #(
   bit [63:0] x1;
   bit [63:0] x3;
   bit [63:0] fill_pc = 64'h0000_0000_4000_0000;
+  bit seqx;  // +SEQX
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
@@ -70,6 +73,26 @@ class test_trig_seq #(
     set_trig(0, 0, 1, 3, 1);
   endtask
 
+  // +SEQX rounds 1 and 2. Round 1: 0 -> 3 -> 2 -> 1 with state 1 final and the event of
+  // 2 -> 1 also the trigger event, so the trigger fires on both causes in one cycle and
+  // leaves the sequencer in state 1. Round 2: 0 -> 1 -> 3, state 3 final. Counters off.
+  task config_seqx(int r);
+    for (int c = 0; c < 4; c++) set_cnt(c, idl_sys_model_pkg::EVT_CMP0, 0, 0, 0);
+    if (r == 1) begin
+      set_seq(0, 1, idl_sys_model_pkg::EVT_CMP0 + 0, 3);
+      set_seq(1, 0, idl_sys_model_pkg::EVT_CMP0 + 0, 0);
+      set_seq(2, 1, idl_sys_model_pkg::EVT_CMP0 + 3, 1);
+      set_seq(3, 1, idl_sys_model_pkg::EVT_CMP0 + 2, 2);
+      set_trig(1, idl_sys_model_pkg::EVT_CMP0 + 3, 1, 1, 1);
+    end else begin
+      set_seq(0, 1, idl_sys_model_pkg::EVT_CMP0 + 0, 1);
+      set_seq(1, 1, idl_sys_model_pkg::EVT_CMP0 + 1, 3);
+      set_seq(2, 0, idl_sys_model_pkg::EVT_CMP0 + 0, 0);
+      set_seq(3, 0, idl_sys_model_pkg::EVT_CMP0 + 0, 0);
+      set_trig(0, 0, 1, 3, 1);
+    end
+  endtask
+
   task config_random();
     for (int c = 0; c < 4; c++)
       set_cnt(c, rand_evt(c), $urandom_range(0, 4) != 0, $urandom_range(0, 1), $urandom_range(0, 3
@@ -86,6 +109,9 @@ class test_trig_seq #(
     if (r == 0) begin
       config_directed();
       ev = '{0, 0, 3, 0, 0, 1, 2, 0, 0, 0, 0};
+    end else if (seqx && r <= 2) begin
+      config_seqx(r);
+      ev = (r == 1) ? '{0, 2, 3} : '{0, 1};
     end else begin
       config_random();
       for (int i = 0; i < 30; i++) ev.push_back($urandom_range(0, 3));
@@ -101,6 +127,9 @@ class test_trig_seq #(
     feed(1);
     if (r == 0 && !(mdl.triggered && mdl.last_p && mdl.state == 3))
       env.fail("directed round: the model did not reach the final state");
+    if (seqx && (r == 1 || r == 2) &&
+        !(mdl.triggered && mdl.last_p && mdl.state == ((r == 1) ? 1 : 3)))
+      env.fail($sformatf("+SEQX round %0d: the model did not reach the final state", r));
     $display("round %0d: state %0d, armed %0d, triggered %0d, TC %0d %0d %0d %0d", r, mdl.state,
              mdl.armed, mdl.triggered, mdl.n_tc[0], mdl.n_tc[1], mdl.n_tc[2], mdl.n_tc[3]);
     check_regs($sformatf("round %0d", r));
@@ -113,6 +142,7 @@ class test_trig_seq #(
   virtual task run();
     int unsigned rounds;
     rounds = arg_int("ROUNDS", 6);
+    seqx   = $test$plusargs("SEQX");
     x1 = 64'({$urandom} & 32'hFFFF_FFF0);
     x3 = {$urandom, $urandom};
     start_monitors();
