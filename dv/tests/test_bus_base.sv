@@ -219,6 +219,8 @@ class test_bus_base #(
       end
       default: env.fail({"unknown traffic profile ", p});
     endcase
+    // +LEN_MAX=<n>: the largest AxLEN of every profile (AXI4 INCR bursts up to 256 beats)
+    if ($test$plusargs("LEN_MAX=")) a.len_max = arg_int("LEN_MAX", 15);
   endfunction
 
   // Forgets the records of tap j's agent (the port must be idle).
@@ -285,6 +287,7 @@ class test_bus_base #(
       if (!mask[j]) continue;
       env.wr(env.bte_addr(j, O_BTE_CTRL), 0);
       mode_now[j] = 0;
+      env.bcov.sample_prog(j, 0);
     end
     env.wait_sys(200);
   endtask
