@@ -6,10 +6,13 @@
 // giving two slices (far region differing in bits 31:16), three (in bits 47:32) or four (in
 // bits 63:48), and the target (or handler) against it. Run on every core at once with +ITER
 // iterations (at least six, for every region with both exits); full check (pcs, traps,
-// model), and a MISS and a TRAP of each first-address slice count 2 to 4.
+// model), and a MISS and a TRAP of each first-address slice count 2 to 4. +SELFTRAP ends the
+// stream with an exception at a handler's first instruction whose handler is itself.
 class test_slices #(
   int RW = 2
 ) extends dts_test #(RW);
+  bit selftrap;  // +SELFTRAP
+
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
   endfunction
@@ -54,6 +57,17 @@ class test_slices #(
         r.push(far + 4, idl_pkg::ITYPE_JUMP, idl_pkg::PRIV_M, 8'h00);
       end
     end
+    if (selftrap) begin
+      // +SELFTRAP: the last jump goes to the handler, whose first instruction takes an
+      // exception with the handler as its own handler: a TRAP whose handler equals its epc
+      // (no handler slice). The xret returns past it, to a jump to the end.
+      logic [63:0] hnd;
+      hnd = 64'h0000_0000_8000_0100;
+      r.push(hnd, idl_pkg::ITYPE_EXC, idl_pkg::PRIV_M, 8'h02);
+      r.push(hnd, idl_pkg::ITYPE_SEQ, idl_pkg::PRIV_M, 8'h00);
+      r.push(hnd + 4, idl_pkg::ITYPE_XRET, idl_pkg::PRIV_M, 8'h00);
+      r.push(hnd + 4, idl_pkg::ITYPE_JUMP, idl_pkg::PRIV_M, 8'h00);
+    end
     r.push(64'h0000_0000_8000_0000, idl_pkg::ITYPE_SEQ, idl_pkg::PRIV_M, 8'h00);
     if (r.count_illegal() != 0) env.fail("gen_slices built an illegal stream");
   endfunction
@@ -62,6 +76,7 @@ class test_slices #(
     string progs[4];
     int unsigned iters;
     iters = arg_int("ITER", 10);
+    selftrap = $test$plusargs("SELFTRAP");
     env.clear_expect();
     env.start_capture(0);
     env.enable_cores(all_cores());
