@@ -12,6 +12,7 @@
 // predicted by the base's reference and checked after the block settles. The core models
 // answer with random delays from 0 to 6 cycles and gaps of 0 to 2 cycles with both pins low.
 //   +ROUNDS=<n> random rounds (default 40)
+//   +COMBO: after the directed shapes, rounds with two input kinds in one stimulus (combos)
 class test_ctm_groups #(
   int RW = 2
 ) extends test_ctm_base #(RW);
@@ -162,6 +163,55 @@ class test_ctm_groups #(
     resume_shape("alone in a group", none, 3, 0);
   endtask
 
+  // +COMBO: rounds whose stimulus has two input kinds that act on different cores or
+  // outputs, so that the input class (the first kind of the stimulus, test_ctm_cov) meets an
+  // output class that this kind alone cannot give: a halt command for a core already halted
+  // or a resume command for a running core (neither changes anything) beside a software pulse
+  // on channel 0 or a command for another core that gives the output; a software pulse into
+  // the closed gate of channel 0 beside a command or a core halting by itself. No groups and
+  // no event routed into a channel, so nothing cascades; predicted and checked as every round.
+  task combo(string nm, bit [3:0] start, stim_t s, bit [9:0] om0, bit [3:0] g);
+    clear_matrix();
+    set_states(start & cores(), {nm, " start"});
+    set_out(0, om0);
+    set_gate(g);
+    round(s, {"combo: ", nm});
+  endtask
+
+  task combos();
+    stim_t s;
+    bit [9:0] trig = 10'(1) << OUT_TRIG;
+    bit [9:0] irq = 10'(1) << OUT_IRQ;
+    s = '{default: 0};
+    s.cmd_halt[0] = 1'b1;
+    s.sw = 4'b0001;
+    combo("halt command for a halted core, pulse to the trigger unit", 4'b0001, s, trig, 4'h1);
+    combo("halt command for a halted core, pulse to the interrupt", 4'b0001, s, irq, 4'h1);
+    combo("halt command for a running core, pulse into a closed gate", 4'b0000, s, trig, 4'h0);
+    s = '{default: 0};
+    s.cmd_res[0] = 1'b1;
+    s.sw = 4'b0001;
+    combo("resume command for a running core, pulse to the trigger unit", 4'b0000, s, trig, 4'h1);
+    combo("resume command for a running core, pulse to the interrupt", 4'b0000, s, irq, 4'h1);
+    combo("resume command for a halted core, pulse to the trigger unit", 4'b0001, s, trig, 4'h1);
+    combo("resume command for a halted core, pulse into a closed gate", 4'b0001, s, trig, 4'h0);
+    s = '{default: 0};
+    s.self_halt[0] = 1'b1;
+    s.sw = 4'b0001;
+    combo("core 0 halts by itself, pulse into a closed gate", 4'b0000, s, trig, 4'h0);
+    if (env.num_cores < 2) return;
+    s = '{default: 0};
+    s.cmd_halt[0] = 1'b1;
+    s.cmd_res[1] = 1'b1;
+    combo("halt command for halted core 0, resume command for halted core 1", 4'b0011, s, 10'h0,
+          4'h0);
+    s = '{default: 0};
+    s.cmd_res[0] = 1'b1;
+    s.sw = 4'b0001;
+    combo("resume command for running core 0, pulse halts core 1", 4'b0000, s,
+          10'(1) << (OUT_HALT0 + 1), 4'h1);
+  endtask
+
   function void show_config(string where);
     string g = "";
     for (int i = 0; i < env.num_cores; i++)
@@ -261,6 +311,7 @@ class test_ctm_groups #(
     clear_matrix();
     clear_status();
     directed();
+    if ($test$plusargs("COMBO")) combos();
     for (int r = 0; r < int'(rounds); r++) random_round(r);
     $display("ctm_groups: %0d rounds checked, %0d random draws redrawn", n_rounds, n_redraws);
   endtask
