@@ -10,7 +10,8 @@
 // pulses into the trigger unit) predicted by the base's reference and checked after the
 // block settles. A closed gate blocks the channel for every source, software pulses included.
 // With one core, a core-halted input cannot resume another core: that combination is left
-// out and reported.
+// out and reported. +SEVERAL routes the channel of the trigger-unit output to the interrupt
+// as well (several output classes from one input) and ends with a round with no input.
 class test_ctm_xtrig #(
   int RW = 2
 ) extends test_ctm_base #(RW);
@@ -30,6 +31,7 @@ class test_ctm_xtrig #(
   } out_class_e;
 
   int unsigned n_run;
+  bit          several;  // +SEVERAL
   int unsigned n_skip;
 
   function new(dts_env#(RW) env, string name);
@@ -86,6 +88,8 @@ class test_ctm_xtrig #(
       OC_TRIG: om = 10'(1) << OUT_TRIG;
       default: om = 10'(1) << OUT_IRQ;
     endcase
+    // +SEVERAL: the trigger-unit output with the interrupt on the same channel
+    if (several && oc == OC_TRIG) om |= 10'(1) << OUT_IRQ;
     s = '{default: 0};
     case (ic)
       IC_CMP: s.evts = 32'(1) << (EVT_CMP0 + k);
@@ -143,6 +147,7 @@ class test_ctm_xtrig #(
       env.rc[i].resume_dly_max = 5;
       env.rc[i].gap_max = 1;
     end
+    several = $test$plusargs("SEVERAL");
     start_bg();
     clear_matrix();
     clear_status();
@@ -151,6 +156,22 @@ class test_ctm_xtrig #(
         combo(in_class_e'(ic), out_class_e'(oc), 0);
         combo(in_class_e'(ic), out_class_e'(oc), 1);
       end
+    end
+    if (several) begin
+      // The input class "none": a round with no input, every channel open and routed to
+      // the trigger unit and the interrupt; nothing may happen.
+      stim_t s;
+      exp_t e;
+      clear_matrix();
+      set_states(4'b0101 & cores(), "no input: start");
+      for (int ch = 0; ch < 4; ch++) set_out(ch, (10'(1) << OUT_TRIG) | (10'(1) << OUT_IRQ));
+      set_gate(4'hF);
+      s = '{default: 0};
+      e = predict(s);
+      clear_status();
+      mark();
+      settle("no input");
+      check_round(e, "no input");
     end
     $display("ctm_xtrig: %0d combinations run, %0d left out", n_run, n_skip);
   endtask
