@@ -189,6 +189,12 @@ rules (bins removed in the run of `Results`_):
      - kind 8 (the RC item) in the F and B modes
      - 4
      - Only ``BMODE_MT`` writes RC items (:doc:`stream`, Master operation items).
+   * - ``bus_coverage`` ``cg_switch``
+     - a switch from a core to a core
+     - 1
+     - ``sample_switches`` leaves out switches between two instruction sources, which
+       ``dts_coverage`` ``cg_switch`` counts; this group's test plan item is switches between
+       bus sources and between bus and instruction sources.
    * - ``trig_coverage`` ``cg_sys_pkt``
      - ``PKT_SYNC``, ``PKT_TRIGGER`` and ``PKT_SEQ`` of 2 to 4 bytes, ``PKT_OVERFLOW`` of 1, 3
        or 4
@@ -208,6 +214,27 @@ rules (bins removed in the run of `Results`_):
      - a reserved match mode with a hit
      - 1
      - A comparator in a reserved mode never matches (:doc:`trig`, match mode).
+   * - ``test_ctm_cov`` ``cg_round``
+     - input class "none" with any output but none, and with a closed gate
+     - 5 + 1
+     - With no event, software pulse or command no channel fires and no command is queued;
+       a closed gate blocks an event or pulse of the stimulus, and there is none
+       (:doc:`ctm`, Channels and outputs, Command queue).
+   * - ``test_ctm_cov`` ``cg_round``
+     - input class "core halts by itself" with the outputs none, resume, trigger unit or
+       interrupt alone
+     - 4
+     - A core halts by itself only while it runs, so the class always halts a core: its
+       outcome is a halt, alone or with other outputs (:doc:`ctm`, Event inputs). The class
+       is the first kind of the stimulus in the order halt command, resume command, core
+       halting by itself, trigger, comparator, monitor, software pulse, none, so a stimulus
+       of this class has no command.
+   * - ``test_ctm_cov`` ``cg_step``
+     - ``STEP_RET`` 3 on a core that stops by itself
+     - 1
+     - A core that stops by itself retires its step in one cycle, at most two slots
+       (``RETIRE_WIDTH``); 3 needs a core that retires during its halt latency (:doc:`ctm`,
+       Step counting).
 
 Results
 -------
@@ -407,32 +434,49 @@ that ``dv/coverage/bin_exclusions.txt`` removes as unreachable by the specificat
      - 23 / 23
 
 
-Over all covergroups 1,474 of 1,540 bins are hit (95.7 %), with 102 excluded. The bins not
-hit, by covergroup (the report's "bins not hit" section), all reachable as far as checked:
+Over all covergroups 1,474 of 1,540 bins are hit (95.7 %), with 102 excluded, in the run of
+`Results`_. The 66 bins not hit there are dealt with below: new stimulus for each group,
+measured only on the runs named (``python3 dv/run_tests.py --coverage -j 3 --filter ...``
+and the covergroup points of those runs' data files, plus for ``test_ctm_cov`` every
+``ctm_*`` run of both configurations); the whole suite and ``make coverage-report`` were not
+run again, so the table above still gives the figures of `Results`_.
 
-* ``bte_cov``: ``cg_mode`` the unforced changes from ``BMODE_MT`` to ``BMODE_FC`` and to
-  ``BMODE_BC`` (``bte_covfill`` forces most changes; these two were forced only);
-  ``cg_msg`` a bus message of length 0 (a flush with nothing to send hands the packetizer a
-  marker-only message, :doc:`stream`; whether the bench's model samples it was not checked).
-* ``bus_coverage``: ``cg_prog`` mode ``off`` programmed on a tap (the tests disable a tap
-  instead of programming mode 0); ``cg_switch`` a chunk switch from one core to another in a
-  bus-trace capture; ``cg_trans`` the change from ``ft`` to ``bt`` and forced changes to
-  ``bt`` and ``fc``; ``cg_txn`` bursts of the long length class (the top-level profiles
-  have none).
-* ``trig_coverage``: ``cg_cmp`` the greater-than and less-than modes without a hit, and 11
-  mode and source pairs (the reserved source with five modes, a reserved mode on the AW, R
-  and W lanes, greater-than on W, less-than on AW, outside on W); ``cg_seq`` the
-  transitions 1 to 3 and 2 to 1; ``cg_cause`` state 1 as the state after a trigger, and a
-  trigger on both causes in one cycle.
-* ``ite_cov``: ``cg_miss`` a MISS with 3 or 4 branch slices and no target slice (a jump to
-  itself far from the reference). ``dts_coverage``: ``cg_slices`` a TRAP with no handler
-  slice; the file says it cannot occur (a handler never equals its epc), but a trap at the
-  handler's first instruction would give it, so it stays counted.
-* ``test_ctm_cov`` (``cg_round``, ``cg_step``): the cross of every input class with every
-  output class counts pairs that the matrix cannot produce (for example the class "no
-  input" with any output); which of its 30 missing bins are reachable was not worked out.
+* ``bus_coverage`` (12): ``cg_prog`` mode ``off`` on each tap (5 bins) is now sampled where
+  a test programs it, in ``bus_disable`` (``BTE_CTRL`` written 0); hit by
+  ``top_bus_forced_long_m``. ``cg_txn`` long bursts (3): ``+LEN_MAX=63`` on
+  ``top_bus_forced_long_m`` gives 23 bursts of 17 beats or more. ``cg_trans``: the forced
+  change to ``bt`` in ``top_bus_forced_long_m``, the forced change to ``fc`` in
+  ``top_bus_forced_s``, the change ``ft`` to ``bt`` in ``top_bus_mchg_s12_s`` (seed 12; the
+  same seed with 80 or 150 transactions wraps the 4 KiB sink of the smallest configuration and
+  fails on the lost start, so the run has 50). ``cg_switch`` core to core is excluded
+  (`Exclusions`_: the group does not sample it by construction).
+* ``trig_coverage`` (17): all hit. ``trig_modes_edges_m`` (``+EDGES``) hits the 13 of
+  ``cg_cmp`` (every mode on each lane, reserved sources with every mode, greater than all
+  ones and less than 0 without a hit); ``trig_seq_x_m`` (``+SEQX``) the transitions 1 to 3
+  and 2 to 1, a trigger on both causes and state 1 after a trigger.
+* ``bte_cov`` (4): all hit by ``bte_mtflush_main`` and ``bte_mtflush_smallest``: the
+  unforced changes from ``BMODE_MT`` to ``BMODE_FC`` and ``BMODE_BC``, and bus messages of
+  length 0 (the length bin and its cross with the bus type; marker-only flush messages, two
+  a run).
+* ``ite_cov`` (2): MISS with 3 and 4 branch slices and no target slice, hit by
+  ``ite_farself_main`` and ``ite_farself_smallest``.
+* ``dts_coverage`` (1): TRAP with no handler slice, hit by ``top_slices_selftrap_s``
+  (``+SELFTRAP``: an exception at a handler's first instruction whose handler is itself).
+* ``test_ctm_cov`` (30): 11 excluded as unreachable (`Exclusions`_: the class "none" with an
+  output or a closed gate, the class "core halts by itself" without a halt, ``STEP_RET`` 3
+  on a core that stops by itself). Ten are hit by ``ctm_combo_m`` and ``ctm_combo_s``
+  (``+COMBO``, two input kinds in one stimulus): the halt-command class with resume,
+  trigger-unit or interrupt output alone and with a closed gate, the resume-command class with
+  halt, trigger-unit, interrupt and several outputs and with a closed gate, and the
+  self-halt class with a closed gate. Six more by ``ctm_xtrig_several_m`` (``+SEVERAL``: the
+  trigger-unit output with the interrupt on one channel, then a round with no input): the
+  comparator, trigger and monitor classes with several outputs, and the class "none" with
+  no output and an open gate (and the class's own bin). Not hit, and reachable:
+  ``cg_step`` a hint-only core with ``STEP_RET`` 0 (the step would have to end by a halt from
+  elsewhere before anything retires) or 1 (it retires during its halt latency), and a core
+  that stops by itself with ``STEP_RET`` 2 (two slots in its one cycle; the core model
+  retires exactly one event in a step). No stimulus for these three.
 
-No new stimulus was written for these in this revision (:doc:`known_issues`).
 
 **Test plan items.** The report matches each cover-point item of :doc:`testplan` (the bullets
 of its Cover points section, and the "Cover points" paragraphs of the unit sections) to the
@@ -490,6 +534,15 @@ What was run and what was not
   result: ``coverage: PASSED``.
 * Not run: ``.ci/run`` end to end with the report as its check (:doc:`testplan`, CI time);
   toggle, expression and FSM coverage; coverage of the gate-level netlist.
-* Not checked: whether the covergroup bins listed above as not hit can all be reached (those
-  of ``test_ctm_cov`` in particular), and whether the ``default`` arms kept in the figures
-  can be reached (other than those excluded above).
+* Run for the covergroup bins not hit (`Cover points`_): the new runs ``trig_modes_edges_m``,
+  ``trig_seq_x_m``, ``top_bus_forced_long_m``, ``top_bus_forced_s``, ``top_bus_mchg_s12_s``
+  (by hand with the arguments of its list line, from the binary ``run_tests.py`` had just
+  built), ``top_slices_selftrap_s``, ``ctm_combo_m``, ``ctm_combo_s``, ``ctm_xtrig_several_m``,
+  ``bte_mtflush_main``, ``bte_mtflush_smallest``, ``ite_farself_main`` and
+  ``ite_farself_smallest``, with every other ``ctm_*`` run of both configurations, all with
+  ``--coverage``; all passed. Their bins were read from those runs' data files; the suite and
+  ``make coverage-report`` were not run on them, so the figures of `Results`_ do not include
+  them and the new exclusion rules have not yet been through the report's check that each
+  removes something and nothing that was hit.
+* Not checked: whether the ``default`` arms kept in the figures can be reached (other than
+  those excluded above).

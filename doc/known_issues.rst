@@ -144,16 +144,23 @@ Checks not yet run
   was not run again), the cross-trigger matrix, run control and power controller included;
   every unit at 90 % or more (target met). Not hit: the arms listed in :doc:`coverage`
   (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
-  register). Covergroup bins still not hit, 66 of 1,540 after 102 unreachable ones were
-  excluded with their reasons, for which no stimulus has been written yet: in
-  ``bus_coverage`` mode off programmed on a tap, a core-to-core chunk switch in a bus capture,
-  the change ``ft`` to ``bt`` and forced changes to ``bt`` and ``fc``, long bursts; in
-  ``trig_coverage`` greater-than and less-than without a hit, 11 mode and source pairs, the
-  sequencer transitions 1 to 3 and 2 to 1, state 1 after a trigger and a trigger on both
-  causes; in ``bte_cov`` two unforced changes from ``BMODE_MT`` and a bus message of length
-  0; in ``ite_cov`` a MISS with 3 or 4 branch slices and none of the target; a TRAP with no
-  handler slice (``dts_coverage``); and 30 bins of ``test_ctm_cov``, whose input-by-output
-  cross was not checked for pairs that cannot occur. Package functions are not measured
+  register). Covergroup bins: 66 of 1,540 were not hit in that run. With new stimulus,
+  measured on its own runs only, 51 are hit now (``bus_coverage`` 11 by
+  ``top_bus_forced_long_m``, ``top_bus_forced_s`` and ``top_bus_mchg_s12_s``;
+  ``trig_coverage`` 17 by ``trig_modes_edges_m`` and ``trig_seq_x_m``; ``bte_cov`` 4 by
+  ``bte_mtflush_*``; ``ite_cov`` 2 by ``ite_farself_*``; ``dts_coverage`` 1 by
+  ``top_slices_selftrap_s``; ``test_ctm_cov`` 16 by ``ctm_combo_m``, ``ctm_combo_s`` and
+  ``ctm_xtrig_several_m``), 12 are excluded as unreachable with their reasons
+  (``dv/coverage/bin_exclusions.txt``: 11 of ``test_ctm_cov``, and the core-to-core switch of
+  ``bus_coverage``, which that group does not sample), and 3 are not hit, all of
+  ``test_ctm_cov`` ``cg_step`` and reachable, with no stimulus yet: a hint-only core with
+  ``STEP_RET`` 0 (a halt from elsewhere before anything retires) or 1, and a core that stops
+  by itself with ``STEP_RET`` 2 (the core model retires one event a step). The full suite and
+  ``make coverage-report`` were not run with the new runs and rules, so the report's check of
+  the new rules (each removes a bin, none removes a hit one) has not run.
+  ``top_bus_mchg`` on seed 12 with 80 or more transactions wraps the 4 KiB sink of the
+  smallest configuration and fails on the lost start (a limit of the bench on that sink, not
+  of the design), so ``top_bus_mchg_s12_s`` has 50. Package functions are not measured
   (Verilator puts no point in them); toggle, expression and FSM coverage are not measured.
 * Mutants (``make mutants``, :doc:`testplan`, Mutants): two of the 30 are waived as
   equivalent by argument, not proved with ``eqy`` or ``mcy`` (mutants 4 and 26 of

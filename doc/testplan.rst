@@ -558,6 +558,10 @@ are not traced here).
        invalid slots with junk; ``CMP_HITS`` per comparator; the lock rule (``PSLVERR`` on
        ``CMP_A_LO`` and on a mode change while enabled, nothing changed, ``CMP_STATUS`` locked,
        values read back); ``CMP_HITS`` cleared when ``EN`` rises
+   * - ``trig_modes_edges_m`` (``+EDGES``)
+     - in the random rounds every match mode once a round on the eight comparators (reserved
+       modes included), a reserved source on some comparators, greater than all ones and less
+       than 0 (no hit possible); checks as ``trig_modes_m``
    * - ``trig_seq_m``, ``trig_seq_s``
      - counters, sequencer and trigger: a directed round through all four states (reloading
        counter, a counter of terminal counts, ``CNT_RELOAD`` 0, a back transition, a self
@@ -565,6 +569,10 @@ are not traced here).
        (counters, both transitions of every state, final state, event trigger, two hits in one
        cycle, re-arm while armed); ``CNT_VALUE``, ``TRIG_STATUS``, ``TRIG_COUNT``, ``CMP_HITS``
        and every ``PKT_SEQ`` and ``PKT_TRIGGER`` with its timestamp
+   * - ``trig_seq_x_m`` (``+SEQX``)
+     - rounds 1 and 2 directed as well: 0 to 3 to 2 to 1 with state 1 final and the event of
+       2 to 1 also the trigger event (a trigger on both causes in one cycle, state 1 after it);
+       0 to 1 to 3 with state 3 final; checks as ``trig_seq_m``
    * - ``trig_rearm_m``, ``trig_rearm_s``
      - once per arm: hits after the trigger change no counter or state and fire nothing; arm in
        state 1 (``PKT_SEQ`` with the arm flag and previous state 1); disarm by clearing
@@ -701,6 +709,10 @@ ports (taps 0 and 1) carry it in the target runs; the utilization reached is pri
    * - ``top_bus_forced_m``
      - 16-beat bursts with interleaved read beats and no idle time, ``BTE_MODE_BOUND`` 12:
        forced changes inside a burst
+   * - ``top_bus_forced_long_m``, ``top_bus_forced_s``, ``top_bus_mchg_s12_s``
+     - ``top_bus_forced_m`` with bursts up to 64 beats (``+LEN_MAX=63``) on another seed, and
+       on the smallest configuration; ``top_bus_mchg_s`` on another seed with 150
+       transactions: more ordered pairs of modes and forced changes into each mode
    * - ``top_bus_full_m``, ``top_bus_full_s``
      - more transactions in flight than the tracker tables hold: untracked marks and
        completions by ID
@@ -893,6 +905,10 @@ from the RTL.
 .. list-table::
    :header-rows: 1
 
+   * - ``mtflush`` (``bte_mtflush_main``, ``bte_mtflush_smallest``)
+     - unforced changes from ``BMODE_MT`` to ``BMODE_FC`` and to ``BMODE_BC`` (written with
+       the port idle); a flush without SYNC after the idle close (nothing to send: a
+       marker-only message) and a flush while disabled (the marker only)
    * - Test (runs)
      - Checks
    * - ``jtag_idcode`` (``_m``, ``_s``)
@@ -1129,6 +1145,12 @@ uses.
        the halt by itself (no resume request) reads ``RUNNING`` and halts again; then 40
        random rounds (random groups, gates, masks with core-halted inputs so that halts
        cascade, random starting states, random stimulus), delays 0 to 6 and gaps 0 to 2
+   * - ``ctm_combo_m``, ``ctm_combo_s`` (``ctm_groups`` with ``+COMBO``)
+     - after the directed shapes, rounds whose stimulus has two input kinds acting on
+       different cores or outputs (a halt command for a halted core or a resume command for
+       a running one beside a software pulse or a command for another core; a pulse into a
+       closed gate beside a command or a core halting by itself), no groups, no event routed
+       into a channel; predicted and checked as every round
    * - ``ctm_step_m``, ``ctm_step_s``
      - single step on each core from ``HALTED``: a self-stopping core retires exactly one
        event; a hint-only core is stopped by the block's own halt request; ``STEP_RET``
@@ -1152,6 +1174,9 @@ uses.
        cores, the trigger unit's input, the interrupt), each with its gate closed (nothing
        fires) and open; in smallest the core-halted input to a resume of another core does
        not exist and is left out
+   * - ``ctm_xtrig_several_m`` (``+SEVERAL``)
+     - as ``ctm_xtrig_m`` with the trigger-unit output and the interrupt on one channel (every
+       input class with several outputs), then a round with no input (nothing may happen)
    * - ``ctm_reset_m``
      - reset with cores in random states (a halted core reads ``HALTED`` and resumes); then
        four rounds of reset under retirement with a random matrix and, per core, a halt,

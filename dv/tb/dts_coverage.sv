@@ -39,7 +39,7 @@ class dts_coverage;
   endgroup
 
   // Slice counts of the records that carry addresses: MISS (branch, target) and TRAP (epc,
-  // handler; a handler is never equal to its epc, so TRAP with no handler slice cannot occur).
+  // handler; no handler slice when a handler's first instruction traps to itself).
   covergroup cg_slices with function sample (int unsigned kind, int unsigned n0, int unsigned n1);
     cp_kind: coverpoint kind {
       bins miss = {itrace_decoder::R_MISS}; bins trap = {itrace_decoder::R_TRAP};
