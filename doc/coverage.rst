@@ -473,7 +473,7 @@ run again, so the table above still gives the figures of `Results`_.
   comparator, trigger and monitor classes with several outputs, and the class "none" with
   no output and an open gate (and the class's own bin). Not hit, and reachable:
   ``cg_step`` a hint-only core with ``STEP_RET`` 0 (the step would have to end by a halt from
-  elsewhere before anything retires) or 1 (it retires during its halt latency), and a core
+  elsewhere before anything retires) or 1 (nothing more retired in its halt latency), and a core
   that stops by itself with ``STEP_RET`` 2 (two slots in its one cycle; the core model
   retires exactly one event in a step). No stimulus for these three.
 
