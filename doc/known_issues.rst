@@ -8,11 +8,13 @@ Features not yet built
 ----------------------
 
 * Every unit of the first release is built and wired at the top level. Of the second
-  release only the shared definitions are in place: the parameters ``TP_MAX_W``, ``DTRACE``,
-  ``TS_LINK`` and ``AUTH`` of ``idl_dts`` (checked at elaboration, no other effect) and their
-  ports (:doc:`integration`, Release-2 ports).
-* Parallel trace port not built: ``tp_data_*_o``, ``tp_ctl_*_o`` and ``tp_clk_en_o`` are
-  constant 0; ``tp_clk_i`` clocks only its reset synchronizer in ``idl_trace_dom``.
+  release the trace port is built; for the others only the shared definitions are in place:
+  the parameters ``DTRACE``, ``TS_LINK`` and ``AUTH`` of ``idl_dts`` (checked at
+  elaboration, no other effect) and their ports (:doc:`integration`, Release-2 ports).
+* Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): built and
+  connected at the top; its capture agent, reference model and tests are not yet written,
+  and the test bench leaves the pins unobserved. Only a designer's smoke bench outside the
+  suite has run the port itself.
 * Data-address trace not built: ``rt_mem_*_i`` are ignored (collected in ``idl_core_dom``).
 * Cross-die timestamp link not built: ``ts_link_*_o`` are constant 0 and ``ts_link_*_i``
   ignored (``idl_trace_dom``).
@@ -73,6 +75,26 @@ Cross-trigger matrix and run control: limits by design
 * A core that halts and resumes by itself faster than the event crossings (a few cycles) has
   its halted and resumed events merged; with the core protocol of :doc:`integration` (Run
   control) none is lost.
+
+Trace port and replicator filters: limits by design
+----------------------------------------------------
+
+* The replicator's parser classifies a whole funnel word in the cycle it is offered: a chain
+  over ``W/8`` byte positions from the funnel's output register to each output's valid and
+  data (:doc:`tport`, Replicator). Its timing at 400 MHz is the one new long path of the
+  trace domain; the figure of ``make synth-unit UNIT=tport`` is in :doc:`tport`.
+* A filtered output keeps the pads that replace dropped chunks inside words that also hold
+  kept bytes; only words of replaced bytes and pads are left out, so a filter saves the
+  port's and the sinks' bandwidth at word granularity only.
+* The trigger marker shows when the trigger pulse reached the port domain (3 to 4 port
+  cycles after the trace-domain pulse, at the next word slot), not the position of the
+  ``TRIGGER`` packet in the stream. A second trigger within the pulse synchronizer's busy
+  time (about 3 trace plus 3 port cycles) is dropped, which matters only when the first one
+  arrived before the port ran.
+* Clearing ``TP_CTRL.EN`` cuts the word being sent; ``TP_BYTES`` counts it.
+* Without a running ``tp_clk`` the status snapshot, ``TP_STATUS.TP_ON`` and the port-domain
+  crossings are undefined; the trace side ignores them while ``EN`` is 0, and writes of the
+  quasi-static fields may then be refused.
 
 Checks not yet run
 ------------------

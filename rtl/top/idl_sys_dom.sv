@@ -29,7 +29,7 @@ module idl_sys_dom
   localparam int unsigned NS              = NC + NT + 1,        // funnel inputs
   localparam int unsigned W               = FUNNEL_W,
   localparam int unsigned NB_W            = $clog2(W / 8) + 1,  // byte count width
-  localparam int unsigned NTF             = 3,                  // trace frames 1, 2, 3
+  localparam int unsigned NTF             = 4,                  // trace frames 1-3, 10
   localparam int unsigned APB_PROT_W      = 3,                  // PPROT (APB4)
   localparam int unsigned ITYPE_W         = $bits(itype_e)      // instruction type
 ) (
@@ -218,6 +218,14 @@ module idl_sys_dom
   input  logic                                      sink_thresh_i,    // on-chip sink at threshold
   output logic                                sink_trig_o,      // pulse: trigger, trace domain
   input  logic                                      msink_fifo_empty_i, // memory-sink FIFO empty
+  // trace port: root and idle gates of its clock, drain wait (idl_pwr in idl_ctrl_dom)
+  input  logic                                      tp_clk_i,           // port clock (input)
+  input  logic                                      tp_rst_ni,          // port domain reset
+  output logic                                      tp_rgclk_o,         // root-gated
+  output logic                                      tp_gclk_o,          // idle-gated
+  input  logic                                      tport_idle_i,       // port idle
+  input  logic                                      tport_wake_i,       // port enable seen
+  input  logic                                      tport_busy_i,       // not drained
   // memory sink's FIFO read side (system domain), capture level and stop
   input  logic                                      msink_valid_i,    // word offered
   output logic                                msink_ready_o,    // word taken
@@ -501,6 +509,13 @@ module idl_sys_dom
     .sink_thresh_i     (sink_thresh_i),
     .sink_trig_o       (sink_trig_o),
     .msink_fifo_empty_i(msink_fifo_empty_i),
+    .tp_clk_i          (tp_clk_i),
+    .tp_rst_ni         (tp_rst_ni),
+    .tp_rgclk_o        (tp_rgclk_o),
+    .tp_gclk_o         (tp_gclk_o),
+    .tport_idle_i      (tport_idle_i),
+    .tport_wake_i      (tport_wake_i),
+    .tport_busy_i      (tport_busy_i),
     .msink_gclk_o      (msink_gclk),
     .msink_reg_req_o   (msink_reg_req),
     .msink_reg_we_o    (msink_reg_we),
