@@ -386,7 +386,6 @@ repeated (``make synth-unit``, ``CONFIG=main``, WC, same settings as above):
   register +1672.7 ps at 2220 ps; ``idl_sync_gray`` at ``W`` 48 with the conversion in one stage,
   575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion takes about 550 ps at the slow
   corner, so both cells convert in one stage (:doc:`common_cells`).
-
 * ``UNIT=tport`` (the replicator with its parser and filters in front of the trace port,
   flat top ``syn/idl_tport_flat.sv``, trace clock 2500 ps, port clock 5000 ps) on commit
   ``6f92bd1809a16808aacd368d897dde0bd000f8bf``, both configurations: main 12,668 cells,
