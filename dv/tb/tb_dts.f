@@ -91,4 +91,5 @@ dv/tests/test_slices.sv
 -f dv/tests/pwr_tests.f
 -f dv/tests/jtag_tests.f
 -f dv/tests/pmu_tests.f
+-f dv/tests/tport_tests.f
 dv/tb/tb_dts.sv

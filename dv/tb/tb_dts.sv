@@ -111,6 +111,41 @@ module tb_dts #(
     forever #(TP_HALF) tp_clk = ~tp_clk;
   end
 
+  // The port's pins into the capture agent (tport_capture, dv/agents), 16 pins wide with the
+  // pins at and above TP_MAX_W at 0. has_words: the replicator's port output offered a word
+  // at every trace edge since the previous port cycle (sampled by the agent at the falling
+  // edge of tp_clk; the tport tests' "the funnel has words for the port"), a bench hook on
+  // the replicator's port output inside the DUT.
+  logic [TP_MAX_W-1:0] tp_data_rise;
+  logic [TP_MAX_W-1:0] tp_data_fall;
+  logic                tp_ctl_rise;
+  logic                tp_ctl_fall;
+  logic                tp_clk_en;
+  int unsigned         tp_gaps;       // trace edges without a word offered to the port
+  int unsigned         tp_gaps_seen;  // tp_gaps at the previous port sample
+  tport_if tpif (.clk(tp_clk));
+  tport_capture tport_cap;
+  assign tpif.data_rise = 16'(tp_data_rise);
+  assign tpif.data_fall = 16'(tp_data_fall);
+  assign tpif.ctl_rise  = tp_ctl_rise;
+  assign tpif.ctl_fall  = tp_ctl_fall;
+  assign tpif.clk_en    = tp_clk_en;
+  initial begin
+    tp_gaps = 0;
+    tp_gaps_seen = 0;
+  end
+  always @(posedge trace_clk) begin
+    if (dut.u_trace_dom.tport_tx.valid[0] !== 1'b1) tp_gaps <= tp_gaps + 1;
+  end
+  always @(negedge tp_clk) begin
+    tpif.has_words <= (tp_gaps == tp_gaps_seen);
+    tp_gaps_seen <= tp_gaps;
+  end
+  initial begin
+    tport_cap = new(tpif);
+    tport_cap.run();
+  end
+
   tb_ctrl_if ctl (
     .sys_clk  (sys_clk),
     .trace_clk(trace_clk)
@@ -516,11 +551,11 @@ module tb_dts #(
     // outputs unused, no data-address slots, no timestamp link, debug enabled without
     // authentication, no random value
     .tp_clk_i        (tp_clk),
-    .tp_data_rise_o  (),
-    .tp_data_fall_o  (),
-    .tp_ctl_rise_o   (),
-    .tp_ctl_fall_o   (),
-    .tp_clk_en_o     (),
+    .tp_data_rise_o  (tp_data_rise),
+    .tp_data_fall_o  (tp_data_fall),
+    .tp_ctl_rise_o   (tp_ctl_rise),
+    .tp_ctl_fall_o   (tp_ctl_fall),
+    .tp_clk_en_o     (tp_clk_en),
     .rt_mem_valid_i  ('0),
     .rt_mem_store_i  ('0),
     .rt_mem_size_i   ('0),
@@ -807,6 +842,7 @@ module tb_dts #(
         if (t == null) t = make_test_pwr(name);
         if (t == null) t = make_test_jtag(name);
         if (t == null) t = make_test_pmu(name);
+        if (t == null) t = make_test_tport(name);
         return t;
       end
     endcase
@@ -827,6 +863,7 @@ module tb_dts #(
   `include "pwr_tests.svh"
   `include "jtag_tests.svh"
   `include "pmu_tests.svh"
+  `include "tport_tests.svh"
 
   // Hooks of the performance-monitor tests (test_pmu_hooks): overflow pulses, counter preload.
   tb_pmu_hooks #(
