@@ -1166,3 +1166,88 @@ SoC stopping the core clocks after a subsystem accept, tap traffic during a stop
 marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared,
 ``dap_pwrup_req`` denying the subsystem quiesce (the xfail run stops before it), the accept
 and deny counters past 255, and metastability in the crossings.
+
+Trace port
+----------
+
+Top-level runs of ``tb_dts`` (``dv/tport/tests.list``, tests ``dv/tests/test_tport_*.sv``), written
+from :doc:`tport`, :doc:`stream` and :doc:`funnel`, not from the RTL. The pins go through a
+capture agent (``dv/agents/tport_capture.sv`` on ``dv/agents/tport_if.sv``): one sample per
+``tp_clk`` cycle at the falling edge (the rise and fall beats of the cycle, both control pins,
+``tp_clk_en``), started at a random cycle after ``EN``; it fails on an unknown pin, a pin at or
+above the active width that is not 0, or any pin not 0 while ``tp_clk_en`` is low. A decoder
+(``dv/agents/tport_decoder.sv``) rebuilds the byte stream from the page's bit order: in
+continuous framing it aligns at the first run of 376 one bits ended by a 0 bit (bit 0 of a
+pattern's terminator, the last byte of a port word), then reads word by word with the page's
+rule for all-ones runs, drops the patterns and the fill words from a ``TP_IDLE`` to the next
+pattern (failing on a fill word that is not 0x00 and on an unknown terminator); in
+control-pin framing it aligns at the first cycle with the control pins 0 and fails on
+control pins that differ, a 0-cycle inside a word or a 0-cycle that is neither idle nor the
+trigger marker. The expected port words are the on-chip sink's copy of the same run
+(``REPL_FILTER_SRAM`` 0x1FF) put through ``dv/tb/repl_filter_model.sv``, a reference of the
+page's parser, filter and word omission; the port's own stream then goes through
+``stream_decoder``, ``itrace_decoder`` and ``bus_decoder`` with the environment's full check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - What they check
+   * - ``tport_kernel_m``, ``tport_kernel_s``, ``tport_kernel_ctl_m``, ``tport_kernel_ctl_s``,
+       ``tport_kernel_filt_m``
+     - commit-log programs on every core (and the dma profile on taps 0 and 1, or tap 0),
+       port at ``TP_MAX_W`` (``_ctl_s`` 2 pins) in continuous or control-pin framing, stop
+       with flush of the port and the sink together: the capture begins with fill words
+       and a ``TP_SYNC`` (continuous) or an idle cycle; the port's words equal the filtered
+       sink stream word for word; each passed core's pc sequence rebuilt from the port equals
+       its commit log (no ``OVERFLOW``) and each passed tap's transactions equal what the
+       agent drove; a source the filter drops has no packet on the port (``_filt_m``: cores 0
+       and 2 and tap 1); ``TP_BYTES`` = W/8 per data word seen; ``TP_STATUS`` after the stop
+       (``STOPPED``, ``STOP_FLUSH``, ``DRAINED``, ``TP_ON``, ``STOP`` and ``STOP_PEND`` read 1
+       while pending, 0 after)
+   * - ``tport_random_m``, ``tport_random_b_m``, ``tport_random_s``
+     - captures with random width (1 to ``TP_MAX_W``), framing, port filter (0x1FF, 0, random),
+       cores and taps, random streams (the narrow widths back-pressure the funnel through
+       the port: no word lost or repeated, per output); ends by stop with flush (as above),
+       by ``EN`` cleared while the cores retire (the port's words are the first words of the
+       filtered sink stream, ``TP_BYTES`` counts them and at most the cut word, the sink not
+       held back passes the full check) or by a reset under traffic (frame 10 at its reset
+       values, pins 0 through the reset, the next capture checked whole)
+   * - ``tport_pattern_m``, ``tport_pattern_s``
+     - every ``PAT_SEL`` at every width up to ``TP_MAX_W``, counted (97 or 61 cycles: each
+       beat against the page's table, both control pins 1, then every pin 0 and
+       ``PAT_DONE``) and continuous (every beat until ``EN`` falls, then pins 0, no
+       ``PAT_DONE``); a ``TP_CTRL`` write with another pattern, width and mode and a
+       ``TP_PAT_COUNT`` write while the port runs are refused; taken with the port off
+   * - ``tport_trig_m``, ``tport_trig_s``, ``tport_trig_ctl_m``, ``tport_trig_ctl_s``,
+       ``tport_trig_mark_m``
+     - dense streams on every core (the port's FIFO full and wrapping), a software trigger
+       after more than 16 data words, a second one ignored: exactly one marker (``TP_TRIG``
+       or the marker cycle), then with ``TRIG_STOP`` exactly ``ceil(TP_POST_COUNT / (W/8))``
+       data words (counts 100, 13, 0 and random) and the stop (``STOPPED``, ``STOP_TRIG``,
+       ``TRIGGERED``); the port's words the first words of the sink's stream; the sink, not
+       held back by the stopped port, passes the full check. ``_mark_m``: the marker only,
+       then a stop with flush with exact drain
+   * - ``tport_tput_m``, ``tport_tput_s``, ``tport_tput_ctl_m``
+     - the throughput target, below
+
+**Figure** ``tport_data_beats_pct`` (``tport_tput_m``, ``tport_tput_s``; control-pin framing
+``tport_data_beats_pct_ctl``, ``tport_tput_ctl_m``): at ``TP_MAX_W`` pins, the reset sync period
+and dense streams on every core, over the longest run of port cycles in which the replicator's
+port output offered a word at every trace edge (the funnel had words for the port; a bench
+hook on ``tport_tx.valid`` inside ``idl_dts``), the beats of the data words that start in the
+run (W / w each) over all beats of the run. The run fails below 99 % or when the longest run
+is shorter than ``+MIN_CYC`` cycles.
+
+Cover points (``dv/tb/tport_coverage.sv``, sampled by the tport tests for every checked
+capture): active width (1, 2, 4, 8, 16) x framing; port filter kind (all, none, some) x
+framing; pattern (walking one, walking zero, AA/55, FF/00) x counted or continuous; how a
+capture ended (stop with flush, stop after the trigger with count 0 and above 0, trigger
+marked without a stop, disable under traffic, reset under traffic) and framing.
+
+Not tested: the trigger unit's trigger (``sink_trig``) into the port (only ``TP_TRIGGER``), the
+memory sink's copy against the port's, the on-chip sink's and memory sink's filters other
+than 0x1FF, sync periods other than the reset value, the port's root and idle clock gates
+and the drain wait of a subsystem quiesce with the port enabled, ``tp_clk`` stopped, and the
+port's 8-pin and 16-pin widths in the smallest configuration (``TP_MAX_W`` 4 there: a larger
+``WIDTH`` is stored as 2, not checked).

@@ -5,7 +5,8 @@
 // continuous (+CONT_CYC cycles checked, then EN cleared: pins 0). Pins at or above the
 // width stay 0 (tport_capture). While the port runs a pattern, a TP_CTRL write with another
 // PAT_SEL, WIDTH and PAT_CONT and a TP_PAT_COUNT write are refused (the fields keep their
-// value, the pattern continues unchanged); after EN 0 and TP_ON 0 they are taken.
+// value, the pattern continues unchanged); after EN 0 and TP_ON 0 they are taken, WIDTH above
+// log2(TP_MAX_W) stored as log2(TP_MAX_W) and a sync period below 64 as 64.
 class test_tport_pattern #(
   int RW = 2
 ) extends tport_test #(RW);
@@ -33,6 +34,10 @@ class test_tport_pattern #(
   function void check_pattern(int unsigned sel, int unsigned n, bit counted);
     int first;
     int unsigned k;
+    if ($test$plusargs("TPDUMP"))
+      foreach (tpc.rise[c])
+      $display("cycle %0d: en %0d ctl %b rise %h fall %h", c, tpc.en[c], tpc.ctl[c], tpc.rise[c],
+               tpc.fall[c]);
     first = -1;
     foreach (tpc.rise[c]) begin
       if (tpc.ctl[c] != 0) begin
@@ -43,7 +48,13 @@ class test_tport_pattern #(
         tp_fail($sformatf("cycle %0d: data pins %h %h before the pattern", c, tpc.rise[c],
                           tpc.fall[c]));
     end
-    if (first < 0) tp_fail("no pattern cycle in the capture");
+    if (first < 0) begin
+      int unsigned ne;
+      ne = 0;
+      foreach (tpc.en[c]) ne += tpc.en[c];
+      tp_fail($sformatf("no cycle with the control pins 1 in %0d captured cycles (%0d with %s",
+                        tpc.rise.size(), ne, "clk_en high)"));
+    end
     k = 0;
     for (int c = first; c < tpc.rise.size(); c++) begin
       bit in_pat;
@@ -136,5 +147,15 @@ class test_tport_pattern #(
     env.wr(A_TP_PAT_COUNT, 123);
     env.rd(A_TP_PAT_COUNT, v);
     if (v != 123) tp_fail($sformatf("TP_PAT_COUNT %0d after a write with the port off", v));
+    // WIDTH above log2(TP_MAX_W) is stored as log2(TP_MAX_W); a period below 64 as 64.
+    env.wr(A_TP_CTRL, 32'h7 << C_WIDTH);
+    env.rd(A_TP_CTRL, v);
+    if (v[6:4] != max_lw) tp_fail($sformatf("TP_CTRL %08h after WIDTH 7, expected WIDTH %0d", v,
+                                            max_lw));
+    env.wr(A_TP_SYNC_PERIOD, 10);
+    env.rd(A_TP_SYNC_PERIOD, v);
+    if (v != 64) tp_fail($sformatf("TP_SYNC_PERIOD %0d after a write of 10, expected 64", v));
+    env.wr(A_TP_SYNC_PERIOD, 8192);
+    env.wr(A_TP_CTRL, 0);
   endtask
 endclass

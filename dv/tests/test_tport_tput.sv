@@ -1,13 +1,13 @@
 // test_tport_tput: the port's throughput target (doc/tport.rst, Counting and throughput):
 // at TP_MAX_W pins (+LW, default log2(TP_MAX_W)), framing +CTL, the reset sync period,
-// every core retires a dense stream (+N events, far more trace than the port moves) with the
-// on-chip sink capturing the same run. "While the funnel has words for the port": the port
+// every core retires a dense stream (+N events, far more trace than the port moves) without
+// a pause; the on-chip sink does not capture. Stop with flush of the port; its stream must
+// parse (stream_decoder) and TP_BYTES count its data words. "While the funnel has words for the port": the port
 // cycles in which the replicator's port output offered a word at every trace edge since the
 // previous port cycle (tport_if.has_words). Over the longest run of such cycles (at least
 // +MIN_CYC), the beats carrying data words (W / w per data word that starts in the run) over
 // all beats of the run must be at least +TARGET per mille (990); printed as
-// FIGURE tport_data_beats_pct (+FIG names it otherwise). The port's words are then checked
-// against the sink's stream as in every capture (stop with flush, exact drain).
+// FIGURE tport_data_beats_pct (+FIG names it otherwise).
 class test_tport_tput #(
   int RW = 2
 ) extends tport_test #(RW);
@@ -16,7 +16,6 @@ class test_tport_tput #(
   endfunction
 
   virtual task run();
-    string progs[4];
     int unsigned n;
     int best_a;
     int best_len;
@@ -26,26 +25,34 @@ class test_tport_tput #(
     int unsigned target;
     check_config();
     n = arg_int("N", 20000);
-    for (int c = 0; c < env.num_cores; c++) progs[c] = "trap_timer";
-    // Dense streams are loaded by hand in place of programs.
+    // The on-chip sink discards (not capturing) so the streams run without pauses for its
+    // readout; the port alone is stopped with flush and its stream decoded.
     env.clear_expect();
     env.wr(env.A_FUN_CTRL, 0);
+    env.wr(env.A_SINK_CTRL, 0);
     env.wr(A_REPL_FILTER_SRAM, 32'h1FF);
     tp_start(arg_int("LW", max_lw), arg_int("CTL", 0), 9'h1FF);
     cap_start(64);
-    env.start_capture(0);
-    env.start_drain();
+    env.wr(env.A_FUN_CTRL, 1);
     env.enable_cores(all_cores());
     for (int c = 0; c < env.num_cores; c++) gen_dense(c, n, env.seed * 13 + c + 1);
-    run_pieces(all_cores(), arg_int("PIECE", 1024));
-    stop_both();
+    env.run_cores(all_cores());
+    begin
+      logic [31:0] st;
+      for (int c = 0; c < env.num_cores; c++) env.note_flush(c, 1);
+      env.wr(A_TP_CTRL, ctrl | (1 << C_STOP));
+      wait_status(S_STOPPED, 1, st, 20000);
+      if (!st[S_STOP_FLUSH]) tp_fail($sformatf("TP_STATUS %08h: STOP_FLUSH not set", st));
+      wait_status(S_DRAINED, 1, st);
+    end
     cap_decode();
     check_start();
     check_bytes();
-    env.sdec.drain();
-    env.draining = 0;
-    sink_raw = env.sdec.raw;
-    compare_port();
+    begin
+      string e;
+      e = env.sdec.decode(tdec.bytes, 0);
+      if (e != "") tp_fail({"port stream: stream decoder: ", e});
+    end
     // Longest run of enabled cycles with words for the port.
     best_a = 0;
     best_len = 0;

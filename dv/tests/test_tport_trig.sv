@@ -92,8 +92,9 @@ class test_tport_trig #(
     if (tstop && tdec.n_words - tdec.trig_word != exp_after)
       tp_fail($sformatf("%0d data words after the trigger marker, TP_POST_COUNT %0d gives %0d",
                         tdec.n_words - tdec.trig_word, post, exp_after));
-    // The sink, not held back by the stopped port, has the whole trace.
+    // The sink, not held back by the stopped port, has the whole trace (up to the dense
+    // streams' overflow at the stop, so not ending with a SYNC_END).
     env.sdec.take_bytes(sink_raw, 0);
-    env.check_capture(mask, 0, 1, 0, 1);
+    env.check_capture(mask, 0, 0, 0, 1);
   endtask
 endclass
