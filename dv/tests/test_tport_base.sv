@@ -185,9 +185,10 @@ class tport_test #(
   endfunction
 
   // The first pattern of a capture that began before the funnel (continuous framing) is a
-  // TP_SYNC after fill words only.
+  // TP_SYNC after fill words only; in control-pin framing no data beat precedes the first
+  // idle cycle.
   function void check_start();
-    if (tdec.pat_kind.size() == 0) tp_fail("no marker in the capture");
+    if (tdec.aligned_cyc < 0) tp_fail("the capture never aligned");
     if (ctl == 0) begin
       if (tdec.pat_kind[0] != tport_decoder::K_SYNC || tdec.pat_word[0] != 0)
         tp_fail($sformatf("first pattern kind %0d after %0d data words, expected TP_SYNC first",

@@ -6,7 +6,8 @@
 // width stay 0 (tport_capture). While the port runs a pattern, a TP_CTRL write with another
 // PAT_SEL, WIDTH and PAT_CONT and a TP_PAT_COUNT write are refused (the fields keep their
 // value, the pattern continues unchanged); after EN 0 and TP_ON 0 they are taken, WIDTH above
-// log2(TP_MAX_W) stored as log2(TP_MAX_W) and a sync period below 64 as 64.
+// log2(TP_MAX_W) stored as log2(TP_MAX_W) and a sync period below 64 as 64. +PWR_CG=0 clears
+// PWR_CTRL.SRC_CG_EN first (the port's idle clock gate stays open).
 class test_tport_pattern #(
   int RW = 2
 ) extends tport_test #(RW);
@@ -133,6 +134,8 @@ class test_tport_pattern #(
     int unsigned count;
     logic [31:0] v;
     check_config();
+    // +PWR_CG=0: PWR_CTRL.SRC_CG_EN cleared (the port's idle gate held open).
+    if (arg_int("PWR_CG", 1) == 0) env.wr(17'h07000, 32'h3);
     tp_filt = 9'h1FF;
     count = arg_int("COUNT", 97);
     split(arg_str("LWS", ""), items);
