@@ -40,6 +40,8 @@ class stream_decoder;
   int unsigned  rptr;        // drained capture: next word to read
   int unsigned  n_drains;    // drained capture: reads of new words during the capture
   bit           given;       // raw was given by take_bytes, not read from the on-chip sink
+  bit           pad_after_sync;  // a filtered replicator output: pads may follow a sync
+                                 // frame (doc/tport.rst, Replicator, What an output sees)
 
   // Decode result
   dts_pkt       pkts[NSRC][$];      // packets per source, in stream order
@@ -226,7 +228,8 @@ class stream_decoder;
         p += 8;
         expect_id = 1;
       end else if (c == 8'h00) begin
-        if (expect_id) return $sformatf("padding right after a sync frame at offset %0d", p);
+        if (expect_id && !pad_after_sync)
+          return $sformatf("padding right after a sync frame at offset %0d", p);
         if (commit) begin
           if (last_src >= 0) pad_bytes[last_src]++;
           else pad_unattr++;

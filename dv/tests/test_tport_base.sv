@@ -294,6 +294,7 @@ class tport_test #(
     pc_mask = cmask & filt[3:0];
     pt_mask = tmask & filt[7:4];
     env.sdec.take_bytes(tdec.bytes, 0);
+    env.sdec.pad_after_sync = (filt != 9'h1FF);
     if (pc_mask != 0) begin
       env.check_capture(pc_mask, 0, 1, 0, allow_ovf);
       for (int c = 0; c < env.num_cores; c++)
@@ -310,6 +311,7 @@ class tport_test #(
     if (!filt[s] && env.sdec.pkts[s].size() != 0)
       tp_fail($sformatf("source %0d is filtered out of the port but has %0d packets in it", s,
                         env.sdec.pkts[s].size()));
+    env.sdec.pad_after_sync = 0;
     if (pt_mask != 0) check_bus(pt_mask, 1);
     if (tmask != 0) bus_disable(tmask);
     if (cmask != 0) env.disable_cores(cmask);
