@@ -6,8 +6,9 @@
 // - flush: stop with flush of the port and the sink; the port's words equal the filtered
 //   sink stream, the port's stream passes the full check for its sources (capture_port);
 // - disable: EN cleared while the cores retire; the port's words are the first words of the
-//   filtered sink stream, TP_BYTES counts them (and the cut word, if any); the sink, not held
-//   back by the disabled port, passes the full check;
+//   filtered sink stream, TP_BYTES counts them (and the cut word, if any; this one check is
+//   left out with +DIS_BYTES=0); the sink, not held back by the disabled port, passes the
+//   full check;
 // - reset: the subsystem reset while the cores retire; frame 10 then reads its reset values,
 //   the pins are 0 (tport_capture checks them through the reset), and the next capture passes.
 class test_tport_random #(
@@ -113,7 +114,8 @@ class test_tport_random #(
     cap_decode();
     check_start();
     env.rd(A_TP_BYTES, v);
-    if (v != 32'(tdec.n_words * nb) && v != 32'((tdec.n_words + 1) * nb))
+    if (arg_int("DIS_BYTES", 1) != 0 && v != 32'(tdec.n_words * nb) &&
+        v != 32'((tdec.n_words + 1) * nb))
       tp_fail($sformatf("TP_BYTES %0d after the disable, the port sent %0d whole data words", v,
                         tdec.n_words));
     env.sdec.drain();
