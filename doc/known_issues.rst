@@ -12,9 +12,11 @@ Features not yet built
   the parameters ``DTRACE``, ``TS_LINK`` and ``AUTH`` of ``idl_dts`` (checked at
   elaboration, no other effect) and their ports (:doc:`integration`, Release-2 ports).
 * Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): built and
-  connected at the top; its capture agent, reference model and tests are not yet written,
-  and the test bench leaves the pins unobserved. Only a designer's smoke bench outside the
-  suite has run the port itself.
+  connected at the top; the pins go through a capture agent in ``tb_dts`` and the
+  ``tport_*`` runs (:doc:`testplan`, Trace port). Not tested there: the trigger unit's trigger
+  into the port, the memory sink's copy and the sinks' own filters against the port's, other
+  sync periods, the port's clock gates and drain wait in a subsystem quiesce, ``tp_clk``
+  stopped.
 * Data-address trace not built: ``rt_mem_*_i`` are ignored (collected in ``idl_core_dom``).
 * Cross-die timestamp link not built: ``ts_link_*_o`` are constant 0 and ``ts_link_*_i``
   ignored (``idl_trace_dom``).
@@ -456,6 +458,22 @@ Test-bench and tool limits
 
 Known failing tests
 -------------------
+
+* ``tport_pattern_m``, ``tport_pattern_s`` (``tb_dts``, xfail): a counted pattern
+  (``PAT_CONT`` 0) sends no pattern cycle: ``TP_STATUS.PAT_DONE`` sets about 25 port cycles
+  after ``EN`` with every pin 0 and ``TP_PAT_COUNT`` 97 (61) programmed, against
+  :doc:`tport` (Pattern generator: ``TP_PAT_COUNT`` cycles, then ``PAT_DONE``). With
+  ``PWR_CTRL.SRC_CG_EN`` cleared the same run passes (``tport_pattern_nocg_m``,
+  ``tport_pattern_nocg_s``): the generator loads its count only on port clock edges while
+  ``EN`` is low, which the port's idle gate (:doc:`tport`, Power) does not deliver, so the
+  count of an earlier run (0 after reset) is used. Design fix needed in the port.
+* ``tport_disable_bytes_m``, ``tport_disable_bytes_s`` (``tb_dts``, xfail): after
+  ``TP_CTRL.EN`` is cleared under traffic ``TP_BYTES`` reads 0, while the capture agent saw
+  whole data words on the pins; :doc:`tport` (Trigger and stop, Disable) says ``TP_BYTES``
+  then counts the cut word as sent, and Registers that it counts since ``EN`` rose. The
+  port clears its status and byte count while ``EN`` is low. Either the port keeps them
+  until ``EN`` rises or the page says they clear at the disable. The ``tport_random`` runs
+  leave this one check out (``+DIS_BYTES=0``).
 
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
   against the 32 that the test applies (the requirements state the target for main only; see

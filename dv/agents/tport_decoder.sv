@@ -13,7 +13,8 @@
 // run is data. Terminators: 0x02 TP_SYNC, 0x04 TP_IDLE, 0x08 TP_TRIG (any other is an error).
 // Words from a TP_IDLE to the next pattern are fill words: dropped, and each must be all
 // 0x00. Words before the first pattern are not decoded (pre_words counts them, pre_nonzero
-// those that are not all 0x00: zero when the capture began in the start's fill words).
+// those that are not all 0x00: zero when the capture began in the start's fill words). A
+// capture without a pattern decodes nothing and leaves aligned_cyc at -1.
 // Control-pin framing: a cycle with both control pins 1 holds two data beats; a cycle with
 // both at 0 is an idle cycle (every data pin 0) or the trigger marker (every active pin 1 on
 // both beats); control pins that differ, other 0-cycle contents, or a data word cut by a
@@ -134,7 +135,8 @@ class tport_decoder;
         run = 0;
       end
     end
-    if (z < 0) return "no pattern found (no run of 376 one bits ended by a 0 bit)";
+    // No pattern: nothing decoded, aligned_cyc stays -1 (the caller decides).
+    if (z < 0) return "";
     if (z + 8 > bits.size()) return "the capture ends inside the first pattern's terminator";
     // Words before the first pattern (aligned now): counted, not decoded.
     // The pattern starts at z + 8 - pw W >= 0: its 376 one bits are in the capture.

@@ -184,6 +184,51 @@ class tport_test #(
                         i, i / nb, tdec.bytes[i], port_exp[i]));
   endfunction
 
+  // Per source: the packets of the sink stream and of the port stream (both decoded by
+  // stream_decoder) are the same for every source the port filter passes, in order.
+  function void compare_sources();
+    string e;
+    string sink_pk[9][$];
+    e = env.sdec.decode(sink_raw, 0);
+    if (e != "") tp_fail({"sink stream: stream decoder: ", e});
+    for (int s = 0; s < 9; s++)
+    foreach (env.sdec.pkts[s][i]) sink_pk[s].push_back(env.sdec.pkts[s][i].sprint());
+    env.sdec.pad_after_sync = (tp_filt != 9'h1FF);
+    e = env.sdec.decode(tdec.bytes, 0);
+    if (e != "") tp_fail({"port stream: stream decoder: ", e});
+    for (int s = 0; s < 9; s++) begin
+      if (!tp_filt[s]) continue;
+      if (env.sdec.pkts[s].size() != sink_pk[s].size())
+        tp_fail($sformatf("source %0d: %0d packets on the port, %0d in the sink", s,
+                          env.sdec.pkts[s].size(), sink_pk[s].size()));
+      foreach (env.sdec.pkts[s][i]) begin
+        string a;
+        string b;
+        a = env.sdec.pkts[s][i].sprint();
+        b = sink_pk[s][i];
+        // Offsets differ between the two streams: compared without them.
+        if (strip_ofs(a) != strip_ofs(b))
+          tp_fail($sformatf("source %0d packet %0d: port %s, sink %s", s, i, a, b));
+      end
+    end
+    $display("%s: packets of the port's sources equal the sink's", name);
+  endfunction
+
+  // A packet's sprint() without its "@offset" field.
+  function string strip_ofs(string p);
+    int at;
+    int sp;
+    at = -1;
+    for (int i = 0; i < p.len(); i++) if (p[i] == "@") begin
+      at = i;
+      break;
+    end
+    if (at < 0) return p;
+    sp = at;
+    while (sp < p.len() && p[sp] != ":") sp++;
+    return {p.substr(0, at - 1), p.substr(sp, p.len() - 1)};
+  endfunction
+
   // The first pattern of a capture that began before the funnel (continuous framing) is a
   // TP_SYNC after fill words only; in control-pin framing no data beat precedes the first
   // idle cycle.
@@ -290,6 +335,7 @@ class tport_test #(
     env.draining = 0;
     sink_raw = env.sdec.raw;
     compare_port();
+    compare_sources();
     // The port's stream: the full check for the sources its filter passes.
     pc_mask = cmask & filt[3:0];
     pt_mask = tmask & filt[7:4];

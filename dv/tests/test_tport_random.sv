@@ -112,7 +112,15 @@ class test_tport_random #(
     wait_status(S_TP_ON, 0, st);
     env.stop_capture();
     cap_decode();
-    check_start();
+    // A disable before the first word reached the port leaves a capture of fill words only.
+    if (tdec.aligned_cyc >= 0 || ct != 0) check_start();
+    else $display("%s: the port was disabled before its first TP_SYNC", name);
+    if (tdec.aligned_cyc < 0) begin
+      foreach (tpc.rise[c])
+      if (tpc.rise[c] != 0 || tpc.fall[c] != 0)
+        tp_fail($sformatf("cycle %0d: data pins %h %h before any pattern", c, tpc.rise[c],
+                          tpc.fall[c]));
+    end
     env.rd(A_TP_BYTES, v);
     if (arg_int("DIS_BYTES", 1) != 0 && v != 32'(tdec.n_words * nb) &&
         v != 32'((tdec.n_words + 1) * nb))
