@@ -547,8 +547,9 @@ period as delay on every port and a datapath-only bound of 2500 ps on the crossi
 Verification
 ------------
 
-The capture agent, the port's reference model and the tests are written from this page by
-another engineer (:doc:`testplan`); they are not yet in the suite.
+The capture agent of the pins, the reference of the replicator's filter and the ``tport_*``
+runs of ``tb_dts`` are written from this page, not from the RTL (:doc:`testplan`, Trace
+port); the failures they found are in :doc:`known_issues` (Known failing tests).
 
 What was run
 ------------

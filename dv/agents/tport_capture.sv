@@ -58,25 +58,32 @@ class tport_capture;
       @(negedge vif.clk);
       n_cycles++;
       if (!on) continue;
-      sample();
+      sample ();
     end
   endtask
 
-  protected function void sample();
+  protected function void sample ();
     logic [15:0] r;
     logic [15:0] f;
     logic [15:0] hi;
     r = vif.data_rise;
     f = vif.data_fall;
     if ($isunknown({r, f, vif.ctl_rise, vif.ctl_fall, vif.clk_en}))
-      error($sformatf("unknown pin value: rise %h fall %h ctl %b%b en %b", r, f, vif.ctl_fall,
-                      vif.ctl_rise, vif.clk_en));
+      error($sformatf(
+            "unknown pin value: rise %h fall %h ctl %b%b en %b",
+            r,
+            f,
+            vif.ctl_fall,
+            vif.ctl_rise,
+            vif.clk_en
+            ));
     hi = (w >= 16) ? 16'h0 : ~16'((1 << w) - 1);
     if (vif.clk_en === 1'b1 && (((r | f) & hi) != 0))
       error($sformatf("pins at or above the width %0d not 0: rise %h fall %h", w, r, f));
     if (vif.clk_en === 1'b0 && (r != 0 || f != 0 || vif.ctl_rise !== 1'b0 || vif.ctl_fall !== 1'b0))
-      error($sformatf("port disabled (clk_en 0) but rise %h fall %h ctl %b%b", r, f, vif.ctl_fall,
-                      vif.ctl_rise));
+      error(
+        $sformatf(
+        "port disabled (clk_en 0) but rise %h fall %h ctl %b%b", r, f, vif.ctl_fall, vif.ctl_rise));
     rise.push_back(r);
     fall.push_back(f);
     ctl.push_back({vif.ctl_fall === 1'b1, vif.ctl_rise === 1'b1});

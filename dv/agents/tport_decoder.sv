@@ -114,8 +114,8 @@ class tport_decoder;
     foreach (cap.rise[c]) begin
       if (!cap.en[c]) continue;
       n_en_cycles++;
-      if (cap.ctl[c] != 0) return $sformatf("cycle %0d: control pins %b in continuous framing", c,
-                                            cap.ctl[c]);
+      if (cap.ctl[c] != 0)
+        return $sformatf("cycle %0d: control pins %b in continuous framing", c, cap.ctl[c]);
       beat_cyc.push_back(c);
       for (int j = 0; j < int'(w); j++) bits.push_back(cap.rise[c][j]);
       beat_cyc.push_back(c);
@@ -184,8 +184,10 @@ class tport_decoder;
         nd = is_pat ? ones - (pw - 1) : ones;
         for (int unsigned i = 0; i < nb; i++) ff.push_back(8'hFF);
         for (int unsigned i = 0; i < nd; i++) begin
-          if (idle) return $sformatf("cycle %0d: all-ones word after TP_IDLE (fill words are 0x00)",
-                                     ones_at[i]);
+          if (idle)
+            return $sformatf(
+              "cycle %0d: all-ones word after TP_IDLE (fill words are 0x00)", ones_at[i]
+            );
           add_word(ff, ones_at[i]);
         end
       end
@@ -212,8 +214,12 @@ class tport_decoder;
       end else if (idle) begin
         foreach (wd[i])
         if (wd[i] != 8'h00)
-          return $sformatf("cycle %0d: word after TP_IDLE with byte %0d = %02h (fill is 0x00)",
-                           beat_cyc[p/w], i, wd[i]);
+          return $sformatf(
+            "cycle %0d: word after TP_IDLE with byte %0d = %02h (fill is 0x00)",
+            beat_cyc[p/w],
+            i,
+            wd[i]
+          );
         n_fill++;
       end else begin
         add_word(wd, beat_cyc[p/w]);
@@ -252,8 +258,7 @@ class tport_decoder;
           end
           if (acc.size() == 0) acc_cyc = c;
           for (int j = 0; j < int'(w); j++) acc.push_back(cap.rise[c][j]);
-          if (acc.size() == fw)
-            return $sformatf("cycle %0d: a data word ends on a rise beat", c);
+          if (acc.size() == fw) return $sformatf("cycle %0d: a data word ends on a rise beat", c);
           for (int j = 0; j < int'(w); j++) acc.push_back(cap.fall[c][j]);
           if (acc.size() == fw) begin
             byte unsigned wd[$];
@@ -268,8 +273,9 @@ class tport_decoder;
         end
         2'b00: begin
           if (aligned && acc.size() != 0)
-            return $sformatf("cycle %0d: control pins 0 inside a data word (%0d of %0d bits)", c,
-                             acc.size(), fw);
+            return $sformatf(
+              "cycle %0d: control pins 0 inside a data word (%0d of %0d bits)", c, acc.size(), fw
+            );
           if (!aligned) aligned_cyc = c;
           aligned = 1;
           if (cap.rise[c] == 0 && cap.fall[c] == 0) begin
@@ -277,8 +283,13 @@ class tport_decoder;
           end else if (cap.rise[c] == act && cap.fall[c] == act) begin
             add_marker(K_TRIG, c);
           end else begin
-            return $sformatf("cycle %0d: control pins 0 with data rise %h fall %h (neither idle %s",
-                             c, cap.rise[c], cap.fall[c], "nor the trigger marker)");
+            return $sformatf(
+              "cycle %0d: control pins 0 with data rise %h fall %h (neither idle %s",
+              c,
+              cap.rise[c],
+              cap.fall[c],
+              "nor the trigger marker)"
+            );
           end
         end
         default: return $sformatf("cycle %0d: control pins differ (%b)", c, cap.ctl[c]);

@@ -5,18 +5,20 @@
 // marked, stop after the trigger with a zero or non-zero count, stop with flush, disable
 // under traffic, reset under traffic). Counts land in the coverage data file.
 class tport_coverage;
-  localparam int unsigned F_ALL = 0;     // 0x1FF
-  localparam int unsigned F_NONE = 1;    // 0x000
-  localparam int unsigned F_SOME = 2;    // any other value
-  localparam int unsigned E_FLUSH = 0;   // stop with flush
-  localparam int unsigned E_TRIG0 = 1;   // stop after the trigger, count 0
-  localparam int unsigned E_TRIGN = 2;   // stop after the trigger, count above 0
-  localparam int unsigned E_DISABLE = 3; // EN cleared under traffic
-  localparam int unsigned E_RESET = 4;   // reset under traffic
-  localparam int unsigned E_MARK = 5;    // trigger marked, no stop on it
+  localparam int unsigned F_ALL = 0;  // 0x1FF
+  localparam int unsigned F_NONE = 1;  // 0x000
+  localparam int unsigned F_SOME = 2;  // any other value
+  localparam int unsigned E_FLUSH = 0;  // stop with flush
+  localparam int unsigned E_TRIG0 = 1;  // stop after the trigger, count 0
+  localparam int unsigned E_TRIGN = 2;  // stop after the trigger, count above 0
+  localparam int unsigned E_DISABLE = 3;  // EN cleared under traffic
+  localparam int unsigned E_RESET = 4;  // reset under traffic
+  localparam int unsigned E_MARK = 5;  // trigger marked, no stop on it
 
   covergroup cg_cfg with function sample (int unsigned lw, int unsigned ctl);
-    cp_w: coverpoint lw {bins w1 = {0}; bins w2 = {1}; bins w4 = {2}; bins w8 = {3}; bins w16 = {4};}
+    cp_w: coverpoint lw {
+      bins w1 = {0}; bins w2 = {1}; bins w4 = {2}; bins w8 = {3}; bins w16 = {4};
+    }
     cp_ctl: coverpoint ctl {bins continuous = {0}; bins control_pin = {1};}
     x_w_ctl: cross cp_w, cp_ctl;
   endgroup

@@ -93,8 +93,14 @@ class tport_test #(
     logic [31:0] v;
     env.rd(A_TP_CONFIG, v);
     if (v[4:0] != tp_max_w || v[15:8] != env.funnel_w || v[23:16] != 16 || v[31:24] != pat_words())
-      tp_fail($sformatf("TP_CONFIG %08h: expected TP_MAX_W %0d, FUNNEL_W %0d, depth 16, %0d %s",
-                        v, tp_max_w, env.funnel_w, pat_words(), "pattern words"));
+      tp_fail($sformatf(
+              "TP_CONFIG %08h: expected TP_MAX_W %0d, FUNNEL_W %0d, depth 16, %0d %s",
+              v,
+              tp_max_w,
+              env.funnel_w,
+              pat_words(),
+              "pattern words"
+              ));
   endtask
 
   // Reads TP_STATUS until bit b equals val (at most n reads).
@@ -155,13 +161,21 @@ class tport_test #(
              tdec.pat_kind.size(), tdec.n_fill, tdec.n_idle_cyc, "idle cycles");
   endtask
 
+  // The rest of the on-chip sink read during a capture (the capture stopped), whole into
+  // sink_raw.
+  task read_sink_rest();
+    env.sdec.drain();
+    env.draining = 0;
+    sink_raw = env.sdec.raw;
+  endtask
+
   // TP_BYTES against the data words the agent saw.
   task check_bytes();
     logic [31:0] v;
     env.rd(A_TP_BYTES, v);
     if (v != 32'(tdec.n_words * nb))
-      tp_fail($sformatf("TP_BYTES %0d, the port sent %0d data words of %0d bytes", v,
-                        tdec.n_words, nb));
+      tp_fail($sformatf(
+              "TP_BYTES %0d, the port sent %0d data words of %0d bytes", v, tdec.n_words, nb));
   endtask
 
   // The port's words (from the first of the capture) against the reference of the filtered
@@ -171,17 +185,28 @@ class tport_test #(
     fmodel.filter(sink_raw, nb, tp_filt, port_exp);
     $display("%s: sink %0d bytes, port reference %0d bytes (%0d words left out, %0d bytes %s",
              name, sink_raw.size(), port_exp.size(), fmodel.n_omitted, fmodel.n_replaced,
-             "replaced), port " , tdec.bytes.size());
+             "replaced), port ", tdec.bytes.size());
     if (!prefix && tdec.bytes.size() != port_exp.size())
-      tp_fail($sformatf("the port sent %0d data bytes, the filtered sink stream has %0d",
-                        tdec.bytes.size(), port_exp.size()));
+      tp_fail($sformatf(
+              "the port sent %0d data bytes, the filtered sink stream has %0d",
+              tdec.bytes.size(),
+              port_exp.size()
+              ));
     if (tdec.bytes.size() > port_exp.size())
-      tp_fail($sformatf("the port sent %0d data bytes, more than the filtered sink stream's %0d",
-                        tdec.bytes.size(), port_exp.size()));
+      tp_fail($sformatf(
+              "the port sent %0d data bytes, more than the filtered sink stream's %0d",
+              tdec.bytes.size(),
+              port_exp.size()
+              ));
     foreach (tdec.bytes[i])
     if (tdec.bytes[i] != port_exp[i])
-      tp_fail($sformatf("port data byte %0d (word %0d) is %02h, the filtered sink stream has %02h",
-                        i, i / nb, tdec.bytes[i], port_exp[i]));
+      tp_fail($sformatf(
+              "port data byte %0d (word %0d) is %02h, the filtered sink stream has %02h",
+              i,
+              i / nb,
+              tdec.bytes[i],
+              port_exp[i]
+              ));
   endfunction
 
   // Per source: the packets of the sink stream and of the port stream (both decoded by
@@ -199,8 +224,12 @@ class tport_test #(
     for (int s = 0; s < 9; s++) begin
       if (!tp_filt[s]) continue;
       if (env.sdec.pkts[s].size() != sink_pk[s].size())
-        tp_fail($sformatf("source %0d: %0d packets on the port, %0d in the sink", s,
-                          env.sdec.pkts[s].size(), sink_pk[s].size()));
+        tp_fail($sformatf(
+                "source %0d: %0d packets on the port, %0d in the sink",
+                s,
+                env.sdec.pkts[s].size(),
+                sink_pk[s].size()
+                ));
       foreach (env.sdec.pkts[s][i]) begin
         string a;
         string b;
@@ -219,7 +248,8 @@ class tport_test #(
     int at;
     int sp;
     at = -1;
-    for (int i = 0; i < p.len(); i++) if (p[i] == "@") begin
+    for (int i = 0; i < p.len(); i++)
+    if (p[i] == "@") begin
       at = i;
       break;
     end
@@ -236,11 +266,14 @@ class tport_test #(
     if (tdec.aligned_cyc < 0) tp_fail("the capture never aligned");
     if (ctl == 0) begin
       if (tdec.pat_kind[0] != tport_decoder::K_SYNC || tdec.pat_word[0] != 0)
-        tp_fail($sformatf("first pattern kind %0d after %0d data words, expected TP_SYNC first",
-                          tdec.pat_kind[0], tdec.pat_word[0]));
+        tp_fail($sformatf(
+                "first pattern kind %0d after %0d data words, expected TP_SYNC first",
+                tdec.pat_kind[0],
+                tdec.pat_word[0]
+                ));
       if (tdec.pre_nonzero != 0)
-        tp_fail($sformatf("%0d words before the first TP_SYNC are not fill words",
-                          tdec.pre_nonzero));
+        tp_fail($sformatf("%0d words before the first TP_SYNC are not fill words", tdec.pre_nonzero
+                ));
     end else if (tdec.pre_beats != 0) begin
       tp_fail($sformatf("%0d data beats before the first idle cycle", tdec.pre_beats));
     end
@@ -274,8 +307,11 @@ class tport_test #(
     if (c[C_STOP] || st[S_STOP_PEND])
       tp_fail($sformatf("TP_CTRL %08h TP_STATUS %08h: STOP still pending after the stop", c, st));
     if (st[S_ACTIVE] || !st[S_STOP_FLUSH] || st[S_STOP_TRIG] || !st[S_TP_ON])
-      tp_fail($sformatf("TP_STATUS %08h after a stop with flush (expected STOPPED, STOP_FLUSH, %s",
-                        st, "DRAINED, TP_ON, not ACTIVE, not STOP_TRIG)"));
+      tp_fail($sformatf(
+              "TP_STATUS %08h after a stop with flush (expected STOPPED, STOP_FLUSH, %s",
+              st,
+              "DRAINED, TP_ON, not ACTIVE, not STOP_TRIG)"
+              ));
     tcov.sample_end(tport_coverage::E_FLUSH, ctl);
   endtask
 
@@ -285,12 +321,13 @@ class tport_test #(
   // flush of both; then the port's words against the filtered sink stream, the port's stream
   // through the full check for the sources its filter passes, TP_BYTES and TP_STATUS.
   task capture_port(int unsigned l, int unsigned ct, logic [8:0] filt, bit [3:0] cmask,
-                    string progs[4], bit [3:0] tmask, int unsigned piece, bit allow_ovf);
+                    string progs[4], bit [3:0] tmask, int unsigned piece, bit allow_ovf,
+                    bit end_at_end = 1);
     capture_begin(l, ct, filt, cmask, progs, tmask);
     if (tmask != 0) run_pieces_bus(cmask, tmask, piece);
     else run_pieces(cmask, piece);
     stop_both();
-    capture_end_flush(cmask, tmask, allow_ovf);
+    capture_end_flush(cmask, tmask, allow_ovf, end_at_end);
   endtask
 
   // First part of capture_port: everything up to the streams loaded in the BFMs.
@@ -323,7 +360,7 @@ class tport_test #(
   endtask
 
   // Last part of capture_port, after the stop with flush of both.
-  task capture_end_flush(bit [3:0] cmask, bit [3:0] tmask, bit allow_ovf);
+  task capture_end_flush(bit [3:0] cmask, bit [3:0] tmask, bit allow_ovf, bit end_at_end = 1);
     bit [3:0] pc_mask;
     bit [3:0] pt_mask;
     logic [8:0] filt;
@@ -331,9 +368,7 @@ class tport_test #(
     cap_decode();
     check_start();
     check_bytes();
-    env.sdec.drain();
-    env.draining = 0;
-    sink_raw = env.sdec.raw;
+    read_sink_rest();
     compare_port();
     compare_sources();
     // The port's stream: the full check for the sources its filter passes.
@@ -342,21 +377,28 @@ class tport_test #(
     env.sdec.take_bytes(tdec.bytes, 0);
     env.sdec.pad_after_sync = (filt != 9'h1FF);
     if (pc_mask != 0) begin
-      env.check_capture(pc_mask, 0, 1, 0, allow_ovf);
+      env.check_capture(pc_mask, 0, end_at_end, 0, allow_ovf);
       for (int c = 0; c < env.num_cores; c++)
       if (pc_mask[c] && env.idec[c].n_overflow == 0 &&
           env.idec[c].pcs.size() != env.rt[c].retired_pcs.size())
-        tp_fail($sformatf("core %0d: %0d pcs rebuilt from the port, the program retires %0d", c,
-                          env.idec[c].pcs.size(), env.rt[c].retired_pcs.size()));
+        tp_fail($sformatf(
+                "core %0d: %0d pcs rebuilt from the port, the program retires %0d",
+                c,
+                env.idec[c].pcs.size(),
+                env.rt[c].retired_pcs.size()
+                ));
     end else begin
       string e;
       e = env.sdec.decode(env.sdec.raw, 0);
       if (e != "") tp_fail({"port stream: stream decoder: ", e});
     end
     for (int s = 0; s < 9; s++)
-    if (!filt[s] && env.sdec.pkts[s].size() != 0)
-      tp_fail($sformatf("source %0d is filtered out of the port but has %0d packets in it", s,
-                        env.sdec.pkts[s].size()));
+      if (!filt[s] && env.sdec.pkts[s].size() != 0)
+        tp_fail($sformatf(
+                "source %0d is filtered out of the port but has %0d packets in it",
+                s,
+                env.sdec.pkts[s].size()
+                ));
     env.sdec.pad_after_sync = 0;
     if (pt_mask != 0) check_bus(pt_mask, 1);
     if (tmask != 0) bus_disable(tmask);

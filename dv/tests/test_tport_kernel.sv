@@ -24,21 +24,31 @@ class test_tport_kernel #(
     cmask = arg_int("CORES", 15) & all_cores();
     tmask = arg_int("TAPS", 0) & all_taps();
     for (int c = 0; c < env.num_cores; c++) progs[c] = items[c%items.size()];
-    capture_port(arg_int("LW", max_lw), arg_int("CTL", 0), 9'(arg_int("FILT", 'h1FF)), cmask,
-                 progs, tmask, arg_int("PIECE", 2048), arg_int("OVF", 0));
-    for (int c = 0; c < env.num_cores; c++)
-    if (cmask[c] & tp_filt[c]) check_pcs_of(c, progs[c]);
+    capture_port(arg_int("LW", max_lw), arg_int("CTL", 0), 9'(arg_int("FILT", 'h1FF)), cmask, progs,
+                 tmask, arg_int("PIECE", 2048), arg_int("OVF", 0));
+    for (int c = 0; c < env.num_cores; c++) if (cmask[c] & tp_filt[c]) check_pcs_of(c, progs[c]);
   endtask
 
   // The pcs the monitor saw are the program's (the port's rebuilt pcs were compared with the
   // monitor's by the full check).
   function void check_pcs_of(int c, string prog);
     if (env.exp[c].pcs.size() != env.rt[c].retired_pcs.size())
-      tp_fail($sformatf("core %0d: the monitor saw %0d retired pcs, %s has %0d", c,
-                        env.exp[c].pcs.size(), prog, env.rt[c].retired_pcs.size()));
+      tp_fail($sformatf(
+              "core %0d: the monitor saw %0d retired pcs, %s has %0d",
+              c,
+              env.exp[c].pcs.size(),
+              prog,
+              env.rt[c].retired_pcs.size()
+              ));
     foreach (env.exp[c].pcs[i])
     if (env.exp[c].pcs[i] != env.rt[c].retired_pcs[i])
-      tp_fail($sformatf("core %0d: retired pc %0d seen %016h, %s has %016h", c, i,
-                        env.exp[c].pcs[i], prog, env.rt[c].retired_pcs[i]));
+      tp_fail($sformatf(
+              "core %0d: retired pc %0d seen %016h, %s has %016h",
+              c,
+              i,
+              env.exp[c].pcs[i],
+              prog,
+              env.rt[c].retired_pcs[i]
+              ));
   endfunction
 endclass

@@ -37,8 +37,14 @@ class test_tport_pattern #(
     int unsigned k;
     if ($test$plusargs("TPDUMP"))
       foreach (tpc.rise[c])
-      $display("cycle %0d: en %0d ctl %b rise %h fall %h", c, tpc.en[c], tpc.ctl[c], tpc.rise[c],
-               tpc.fall[c]);
+      $display(
+        "cycle %0d: en %0d ctl %b rise %h fall %h",
+        c,
+        tpc.en[c],
+        tpc.ctl[c],
+        tpc.rise[c],
+        tpc.fall[c]
+      );
     first = -1;
     foreach (tpc.rise[c]) begin
       if (tpc.ctl[c] != 0) begin
@@ -46,15 +52,19 @@ class test_tport_pattern #(
         break;
       end
       if (tpc.rise[c] != 0 || tpc.fall[c] != 0)
-        tp_fail($sformatf("cycle %0d: data pins %h %h before the pattern", c, tpc.rise[c],
-                          tpc.fall[c]));
+        tp_fail($sformatf(
+                "cycle %0d: data pins %h %h before the pattern", c, tpc.rise[c], tpc.fall[c]));
     end
     if (first < 0) begin
       int unsigned ne;
       ne = 0;
       foreach (tpc.en[c]) ne += tpc.en[c];
-      tp_fail($sformatf("no cycle with the control pins 1 in %0d captured cycles (%0d with %s",
-                        tpc.rise.size(), ne, "clk_en high)"));
+      tp_fail($sformatf(
+              "no cycle with the control pins 1 in %0d captured cycles (%0d with %s",
+              tpc.rise.size(),
+              ne,
+              "clk_en high)"
+              ));
     end
     k = 0;
     for (int c = first; c < tpc.rise.size(); c++) begin
@@ -63,18 +73,42 @@ class test_tport_pattern #(
       if (in_pat) begin
         if (!tpc.en[c]) tp_fail($sformatf("cycle %0d: clk_en low inside the pattern", c));
         if (tpc.ctl[c] != 2'b11)
-          tp_fail($sformatf("cycle %0d (pattern cycle %0d): control pins %b, expected 11", c,
-                            c - first, tpc.ctl[c]));
+          tp_fail(
+            $sformatf(
+            "cycle %0d (pattern cycle %0d): control pins %b, expected 11", c, c - first, tpc.ctl[c]
+            ));
         if (tpc.rise[c] != pat_beat(sel, k))
-          tp_fail($sformatf("pattern %0d w %0d beat %0d: pins %h, expected %h", sel, w, k,
-                            tpc.rise[c], pat_beat(sel, k)));
+          tp_fail($sformatf(
+                  "pattern %0d w %0d beat %0d: pins %h, expected %h",
+                  sel,
+                  w,
+                  k,
+                  tpc.rise[c],
+                  pat_beat(
+                    sel, k
+                  )
+                  ));
         if (tpc.fall[c] != pat_beat(sel, k + 1))
-          tp_fail($sformatf("pattern %0d w %0d beat %0d: pins %h, expected %h", sel, w, k + 1,
-                            tpc.fall[c], pat_beat(sel, k + 1)));
+          tp_fail($sformatf(
+                  "pattern %0d w %0d beat %0d: pins %h, expected %h",
+                  sel,
+                  w,
+                  k + 1,
+                  tpc.fall[c],
+                  pat_beat(
+                    sel, k + 1
+                  )
+                  ));
         k += 2;
       end else if (tpc.rise[c] != 0 || tpc.fall[c] != 0 || tpc.ctl[c] != 0) begin
-        tp_fail($sformatf("cycle %0d, %0d beats after the pattern start: pins %h %h ctl %b",
-                          c, k, tpc.rise[c], tpc.fall[c], tpc.ctl[c]));
+        tp_fail($sformatf(
+                "cycle %0d, %0d beats after the pattern start: pins %h %h ctl %b",
+                c,
+                k,
+                tpc.rise[c],
+                tpc.fall[c],
+                tpc.ctl[c]
+                ));
       end
     end
     if (counted && k != 2 * n)
@@ -109,8 +143,9 @@ class test_tport_pattern #(
       env.wr(A_TP_PAT_COUNT, count + 5);
       env.rd(A_TP_CTRL, v);
       if (v[11:2] != ctrl[11:2])
-        tp_fail($sformatf("TP_CTRL %08h after a write while the port runs, expected fields %03h",
-                          v, ctrl[11:2]));
+        tp_fail(
+          $sformatf(
+          "TP_CTRL %08h after a write while the port runs, expected fields %03h", v, ctrl[11:2]));
       env.rd(A_TP_PAT_COUNT, v);
       if (v != count) tp_fail($sformatf("TP_PAT_COUNT %0d written while the port runs", v));
       wait_tp(count);
@@ -120,7 +155,8 @@ class test_tport_pattern #(
       tpc.stop();
       check_pattern(sel, 2 * count, 0);
       env.rd(A_TP_STATUS, st);
-      if (st[S_PAT_DONE]) tp_fail($sformatf("TP_STATUS %08h: PAT_DONE in a continuous pattern", st));
+      if (st[S_PAT_DONE])
+        tp_fail($sformatf("TP_STATUS %08h: PAT_DONE in a continuous pattern", st));
     end
     if (tpc.n_errors != 0) tp_fail(tpc.first_error);
     tcov.sample_pat(sel, cont);
@@ -139,12 +175,13 @@ class test_tport_pattern #(
     tp_filt = 9'h1FF;
     count = arg_int("COUNT", 97);
     split(arg_str("LWS", ""), items);
-    if (items.size() == 0) for (int l = 0; l <= int'(max_lw); l++) items.push_back($sformatf("%0d", l));
+    if (items.size() == 0)
+      for (int l = 0; l <= int'(max_lw); l++) items.push_back($sformatf("%0d", l));
     foreach (items[i])
-    for (int sel = 0; sel < 4; sel++) begin
-      run_one(items[i].atoi(), sel, 0, count);
-      run_one(items[i].atoi(), sel, 1, arg_int("CONT_CYC", 64));
-    end
+      for (int sel = 0; sel < 4; sel++) begin
+        run_one(items[i].atoi(), sel, 0, count);
+        run_one(items[i].atoi(), sel, 1, arg_int("CONT_CYC", 64));
+      end
     // After the port is off, the configuration write is taken.
     tp_off();
     env.wr(A_TP_PAT_COUNT, 123);
@@ -153,8 +190,8 @@ class test_tport_pattern #(
     // WIDTH above log2(TP_MAX_W) is stored as log2(TP_MAX_W); a period below 64 as 64.
     env.wr(A_TP_CTRL, 32'h7 << C_WIDTH);
     env.rd(A_TP_CTRL, v);
-    if (v[6:4] != max_lw) tp_fail($sformatf("TP_CTRL %08h after WIDTH 7, expected WIDTH %0d", v,
-                                            max_lw));
+    if (v[6:4] != max_lw)
+      tp_fail($sformatf("TP_CTRL %08h after WIDTH 7, expected WIDTH %0d", v, max_lw));
     env.wr(A_TP_SYNC_PERIOD, 10);
     env.rd(A_TP_SYNC_PERIOD, v);
     if (v != 64) tp_fail($sformatf("TP_SYNC_PERIOD %0d after a write of 10, expected 64", v));

@@ -4,11 +4,13 @@
 // back-pressure the funnel through the port) and, for a flush end, a random set of taps on
 // the dma profile. Each capture ends in one of (+END=flush|disable|reset|mix, default mix):
 // - flush: stop with flush of the port and the sink; the port's words equal the filtered
-//   sink stream, the port's stream passes the full check for its sources (capture_port);
+//   sink stream, the port's stream passes the full check for its sources (capture_port),
+//   except that a trace may end inside an overflow (the narrow widths back-pressure the
+//   sources up to the stop) instead of with the SYNC_END of the last pc;
 // - disable: EN cleared while the cores retire; the port's words are the first words of the
 //   filtered sink stream, TP_BYTES counts them (and the cut word, if any; this one check is
 //   left out with +DIS_BYTES=0); the sink, not held back by the disabled port, passes the
-//   full check;
+//   full check (its trace may end inside an overflow);
 // - reset: the subsystem reset while the cores retire; frame 10 then reads its reset values,
 //   the pins are 0 (tport_capture checks them through the reset), and the next capture passes.
 class test_tport_random #(
@@ -64,7 +66,7 @@ class test_tport_random #(
                l, ct ? "control pin" : "continuous", filt, cmask, tmask, kind);
       env.seed = env.seed + 7;
       if (kind == "flush") begin
-        capture_port(l, ct, filt, cmask, progs, tmask, arg_int("PIECE", 512), 1);
+        capture_port(l, ct, filt, cmask, progs, tmask, arg_int("PIECE", 512), 1, 0);
       end else if (kind == "disable") begin
         capture_disable(l, ct, filt, cmask, progs);
       end else begin
@@ -118,20 +120,20 @@ class test_tport_random #(
     if (tdec.aligned_cyc < 0) begin
       foreach (tpc.rise[c])
       if (tpc.rise[c] != 0 || tpc.fall[c] != 0)
-        tp_fail($sformatf("cycle %0d: data pins %h %h before any pattern", c, tpc.rise[c],
-                          tpc.fall[c]));
+        tp_fail($sformatf(
+                "cycle %0d: data pins %h %h before any pattern", c, tpc.rise[c], tpc.fall[c]));
     end
     env.rd(A_TP_BYTES, v);
-    if (arg_int("DIS_BYTES", 1) != 0 && v != 32'(tdec.n_words * nb) &&
-        v != 32'((tdec.n_words + 1) * nb))
-      tp_fail($sformatf("TP_BYTES %0d after the disable, the port sent %0d whole data words", v,
-                        tdec.n_words));
-    env.sdec.drain();
-    env.draining = 0;
-    sink_raw = env.sdec.raw;
+    if (arg_int(
+        "DIS_BYTES", 1
+      ) != 0 && v != 32'(tdec.n_words * nb) && v != 32'((tdec.n_words + 1) * nb))
+      tp_fail($sformatf(
+              "TP_BYTES %0d after the disable, the port sent %0d whole data words", v, tdec.n_words
+              ));
+    read_sink_rest();
     compare_port(1);
     env.sdec.take_bytes(sink_raw, 0);
-    env.check_capture(cmask, 0, 1, 0, 1);
+    env.check_capture(cmask, 0, 0, 0, 1);
     env.disable_cores(cmask);
     tcov.sample_end(tport_coverage::E_DISABLE, ct);
   endtask
@@ -159,7 +161,7 @@ class test_tport_random #(
     tpc.stop();
     if (tpc.n_errors != 0) tp_fail({"pins through the reset: ", tpc.first_error});
     for (int c = tpc.rise.size() - 16; c < tpc.rise.size(); c++)
-    if (tpc.en[c]) tp_fail("tp_clk_en high after the reset");
+      if (tpc.en[c]) tp_fail("tp_clk_en high after the reset");
     tcov.sample_end(tport_coverage::E_RESET, ct);
   endtask
 endclass

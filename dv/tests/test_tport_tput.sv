@@ -2,11 +2,11 @@
 // at TP_MAX_W pins (+LW, default log2(TP_MAX_W)), framing +CTL, the reset sync period,
 // every core retires a dense stream (+N events, far more trace than the port moves) without
 // a pause; the on-chip sink does not capture. Stop with flush of the port; its stream must
-// parse (stream_decoder) and TP_BYTES count its data words. "While the funnel has words for the port": the port
-// cycles in which the replicator's port output offered a word at every trace edge since the
-// previous port cycle (tport_if.has_words). Over the longest run of such cycles (at least
-// +MIN_CYC), the beats carrying data words (W / w per data word that starts in the run) over
-// all beats of the run must be at least +TARGET per mille (990); printed as
+// parse (stream_decoder) and TP_BYTES count its data words. "While the funnel has words for
+// the port": the port cycles in which the replicator's port output offered a word at every
+// trace edge since the previous port cycle (tport_if.has_words). Over the longest run of such
+// cycles (at least +MIN_CYC), the beats carrying data words (W / w per data word that starts
+// in the run) over all beats of the run must be at least +TARGET per mille (990); printed as
 // FIGURE tport_data_beats_pct (+FIG names it otherwise).
 class test_tport_tput #(
   int RW = 2
@@ -71,18 +71,26 @@ class test_tport_tput #(
     end
     data_beats = 0;
     foreach (tdec.word_cyc[i])
-    if (int'(tdec.word_cyc[i]) >= best_a && int'(tdec.word_cyc[i]) < best_a + best_len)
-      data_beats += env.funnel_w / w;
+      if (int'(tdec.word_cyc[i]) >= best_a && int'(tdec.word_cyc[i]) < best_a + best_len)
+        data_beats += env.funnel_w / w;
     pct = (best_len == 0) ? 0.0 : 100.0 * real'(data_beats) / real'(2 * best_len);
     $display("%s: longest run with words for the port: %0d cycles from capture cycle %0d, %0d %s",
              name, best_len, best_a, data_beats, "data beats");
     $display("FIGURE %s %.2f", arg_str("FIG", "tport_data_beats_pct"), pct);
     if (best_len < int'(arg_int("MIN_CYC", 20000)))
-      tp_fail($sformatf("the funnel had words for the port for %0d cycles at most, %0d needed",
-                        best_len, arg_int("MIN_CYC", 20000)));
+      tp_fail($sformatf(
+              "the funnel had words for the port for %0d cycles at most, %0d needed",
+              best_len,
+              arg_int(
+                "MIN_CYC", 20000
+              )
+              ));
     target = arg_int("TARGET", 990);
     if (pct * 10.0 < real'(target))
-      tp_fail($sformatf("%.2f %% of the beats carried data while the funnel had words, target %0.1f %%",
-                        pct, real'(target) / 10.0));
+      tp_fail($sformatf(
+              "%.2f %% of the beats carried data while the funnel had words, target %0.1f %%",
+              pct,
+              real'(target) / 10.0
+              ));
   endtask
 endclass

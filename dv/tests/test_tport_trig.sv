@@ -63,8 +63,11 @@ class test_tport_trig #(
     if (tstop) begin
       wait_status(S_STOPPED, 1, st);
       if (!st[S_TRIGGERED] || !st[S_STOP_TRIG] || st[S_STOP_FLUSH] || st[S_ACTIVE])
-        tp_fail($sformatf("TP_STATUS %08h after the stop on the trigger (expected STOPPED, %s",
-                          st, "TRIGGERED, STOP_TRIG)"));
+        tp_fail($sformatf(
+                "TP_STATUS %08h after the stop on the trigger (expected STOPPED, %s",
+                st,
+                "TRIGGERED, STOP_TRIG)"
+                ));
       env.stop_capture();
       tcov.sample_end((post == 0) ? tport_coverage::E_TRIG0 : tport_coverage::E_TRIGN, ctl);
     end else begin
@@ -76,22 +79,25 @@ class test_tport_trig #(
     cap_decode();
     check_start();
     check_bytes();
-    env.sdec.drain();
-    env.draining = 0;
-    sink_raw = env.sdec.raw;
+    read_sink_rest();
     compare_port(tstop);
     n_trig = 0;
     foreach (tdec.pat_kind[i]) if (tdec.pat_kind[i] == tport_decoder::K_TRIG) n_trig++;
     if (n_trig != 1) tp_fail($sformatf("%0d trigger markers on the port, expected 1", n_trig));
     if (tdec.trig_word <= 16)
-      tp_fail($sformatf("the trigger was marked after %0d data words: the FIFO had not wrapped",
-                        tdec.trig_word));
+      tp_fail(
+        $sformatf(
+        "the trigger was marked after %0d data words: the FIFO had not wrapped", tdec.trig_word));
     exp_after = (post + nb - 1) / nb;
     $display("%s: trigger marked after data word %0d, %0d words after it (TP_POST_COUNT %0d)",
              name, tdec.trig_word, tdec.n_words - tdec.trig_word, post);
     if (tstop && tdec.n_words - tdec.trig_word != exp_after)
-      tp_fail($sformatf("%0d data words after the trigger marker, TP_POST_COUNT %0d gives %0d",
-                        tdec.n_words - tdec.trig_word, post, exp_after));
+      tp_fail($sformatf(
+              "%0d data words after the trigger marker, TP_POST_COUNT %0d gives %0d",
+              tdec.n_words - tdec.trig_word,
+              post,
+              exp_after
+              ));
     // The sink, not held back by the stopped port, has the whole trace (up to the dense
     // streams' overflow at the stop, so not ending with a SYNC_END).
     env.sdec.take_bytes(sink_raw, 0);
