@@ -114,14 +114,24 @@ class test_tport_random #(
     wait_status(S_TP_ON, 0, st);
     env.stop_capture();
     cap_decode();
-    // A disable before the first word reached the port leaves a capture of fill words only.
+    // A disable before the first TP_SYNC was whole leaves a capture without a pattern.
     if (tdec.aligned_cyc >= 0 || ct != 0) check_start();
     else $display("%s: the port was disabled before its first TP_SYNC", name);
     if (tdec.aligned_cyc < 0) begin
-      foreach (tpc.rise[c])
-      if (tpc.rise[c] != 0 || tpc.fall[c] != 0)
-        tp_fail($sformatf(
-                "cycle %0d: data pins %h %h before any pattern", c, tpc.rise[c], tpc.fall[c]));
+      // Fill words (0 bits), then possibly the first TP_SYNC cut by the disable before its
+      // terminator (1 bits only).
+      bit ones;
+      ones = 0;
+      foreach (tpc.rise[c]) begin
+        if (!tpc.en[c]) continue;
+        for (int j = 0; j < 2 * int'(w); j++) begin
+          bit b;
+          b = (j < int'(w)) ? tpc.rise[c][j] : tpc.fall[c][j-w];
+          if (ones && !b)
+            tp_fail($sformatf("cycle %0d: a 0 bit after 1 bits in a capture without a pattern", c));
+          ones = ones | b;
+        end
+      end
     end
     env.rd(A_TP_BYTES, v);
     if (arg_int(
