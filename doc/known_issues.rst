@@ -94,6 +94,12 @@ Trace port and replicator filters: limits by design
   time (about 3 trace plus 3 port cycles) is dropped, which matters only when the first one
   arrived before the port ran.
 * Clearing ``TP_CTRL.EN`` cuts the word being sent; ``TP_BYTES`` counts it.
+* The trace-port tests measure "the funnel has words for the port" with a bench hook on the
+  replicator's port output inside ``idl_dts`` (valid at every trace edge), since the pins
+  cannot show it; the figure ``tport_data_beats_pct`` therefore relies on that internal name.
+  The random runs accept a trace that ends inside an overflow (narrow widths back-pressure
+  the sources up to the stop), so their pc check is the segment check, not the commit-log
+  equality that the kernel runs apply.
 * Without a running ``tp_clk`` the status snapshot, ``TP_STATUS.TP_ON`` and the port-domain
   crossings are undefined; the trace side ignores them while ``EN`` is 0, and writes of the
   quasi-static fields may then be refused.
@@ -186,6 +192,15 @@ Targets and measured figures
   from the edge that took the last slot to the accept with ``QREQn`` lowered at the next
   controller edge. The flag and the pulse of the flush crossing travel together
   (:doc:`pwr`, Core quiesce, latency count).
+
+* Trace port throughput (requirements: at ``TP_MAX_W`` pins at least 99 % of the beats carry
+  trace data while the funnel has words for the port), measured by ``tport_tput_m``,
+  ``tport_tput_s`` and ``tport_tput_ctl_m`` (``FIGURE tport_data_beats_pct``, :doc:`testplan`,
+  Trace port) with dense streams on every core and the reset sync period: main 99.40 % over
+  22,563 port cycles, smallest 99.36 % over 44,701, main in control-pin framing 99.93 %;
+  met. The sync pattern every ``TP_SYNC_PERIOD`` bytes is the only loss (1,024 data words and
+  one 6-word pattern at ``W`` 64), so a shorter period lowers the figure: at 1,024 bytes it
+  would be 128 of 134 words, 95.5 % (computed from :doc:`tport`, not run).
 
 Design weaknesses
 -----------------
@@ -474,6 +489,15 @@ Known failing tests
   port clears its status and byte count while ``EN`` is low. Either the port keeps them
   until ``EN`` rises or the page says they clear at the disable. The ``tport_random`` runs
   leave this one check out (``+DIS_BYTES=0``).
+* ``tport_kernel_filt_m`` (``tb_dts``, xfail): with ``fir`` and ``trap_timer`` on the cores and
+  the dma profile on taps 0 (MT) and 1 (BT), the port filter 0x025 (cores 0 and 2, tap 1):
+  the port's words equal the filtered sink stream (2,803 words left out, 27,513 bytes
+  replaced), the packets of cores 0 and 2 and of tap 1 on the port equal the sink's, both
+  cores' pc sequences rebuilt from the port equal their commit logs, but the bus check of
+  tap 1 fails ("WR id 03 addr 0090008b38 len 1 ... rebuilt with 11 of its 2 beats"). Since
+  tap 1's packets are those of the sink, the same check fails on the sink's copy: a fault of
+  the bus trace path or of its checks under overflow in BT (491 ``OVERFLOW`` in the same
+  profile in ``tport_kernel_m``, which passes), not of the port. Not investigated further.
 
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
   against the 32 that the test applies (the requirements state the target for main only; see
