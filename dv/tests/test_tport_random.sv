@@ -98,8 +98,21 @@ class test_tport_random #(
       end
       break;
     end
-    if (what == 0) env.wr(A_TP_CTRL, 0);
-    else env.reset_dut(64);
+    if (what == 0) begin
+      // The disable cuts a running stream: at least 8 data words sent first (TP_BYTES, live
+      // while EN is 1), unless the streams end before.
+      logic [31:0] b;
+      bit left;
+      do begin
+        env.rd(A_TP_BYTES, b);
+        left = 0;
+        for (int c = 0; c < env.num_cores; c++) if (cmask[c] && !env.rt[c].done) left = 1;
+        if (b < 32'(8 * nb) && left) env.wait_sys(20);
+      end while (b < 32'(8 * nb) && left);
+      env.wr(A_TP_CTRL, 0);
+    end else begin
+      env.reset_dut(64);
+    end
     for (int c = 0; c < env.num_cores; c++) if (cmask[c]) wait (env.rt[c].done);
     env.wait_sys(8);
   endtask
