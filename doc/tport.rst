@@ -390,7 +390,8 @@ an access answers one trace cycle after ``req``. Offsets not listed answer ``PSL
      - RO
      - snapshot of the port domain: [0] ACTIVE: started and not stopped; [1] STOPPED;
        [2] TRIGGERED: marker sent; [3] STOP_FLUSH; [4] STOP_TRIG; [5] PAT_DONE; [6] DRAINED:
-       no data word in the serializer and the FIFO read side empty. Trace side: [7] TP_ON
+       the FIFO read side empty and the port in an idle gap sending fill (no data word,
+       pattern or trigger marker in the serializer or on the pins), or disabled. Trace side: [7] TP_ON
        (the port sees EN, live); [8] STOP_PEND (as ``TP_CTRL.STOP``). Reset 0.
    * - 0x008
      - ``TP_BYTES``
@@ -463,9 +464,12 @@ Power
   ``wake`` = the synchronized EN (a register of ``tp_rgclk``), under ``PWR_CTRL.SRC_CG_EN``
   and ``PWR_SRC_IDLE`` like the sinks' gates. With the port at reset the port clock is gated.
 * **Drain wait.** The subsystem stop decision also needs ``tport_busy`` low: ``TP_CTRL.EN`` 0,
-  or the port FIFO's write count 0 and the synchronized ``tp_drained`` 1. So a quiesce with
-  the port enabled waits until the port has sent every word the stop flush pushed (or is
-  denied on the time-out if ``tp_clk`` does not run).
+  or the port FIFO's write count 0 and the synchronized ``tp_drained`` 1 (``DRAINED``). So a
+  quiesce with the port enabled waits until the port has sent every word the stop flush
+  pushed and then its idle pattern (or is denied on the time-out if ``tp_clk`` does not
+  run). The port clock then stops with the pins on fill (or an idle cycle): the forwarded
+  clock may keep running from the SoC's cell with ``tp_clk_en_o`` frozen high, and the
+  capture device sees only fill until the port resumes with a ``TP_SYNC``.
 * The port is not a funnel input, so core quiesce does not wait for it.
 
 Interface of idl_tport
@@ -541,6 +545,9 @@ period as delay on every port and a datapath-only bound of 2500 ps on the crossi
   at the slow corner on the same port-to-port path, +901.9 ps register to output, +832.7 ps
   input to register, +1,514.5 ps register to register; fast corner and hold positive; the
   same after floorplan.
+* These runs are of commit ``6f92bd1809a16808aacd368d897dde0bd000f8bf``; the port's
+  ``DRAINED`` condition changed after them (a few gates on the port clock) and was not
+  synthesized again.
 * Not run: the whole design (``make synth``) with the port connected, where the parser path
   continues into the on-chip sink's capture logic.
 
@@ -555,9 +562,18 @@ What was run
 ------------
 
 * ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` on both
-  configurations, first with the port tied off at the top, then connected; ``make
-  sw-check``.
-* The existing tests of the touched areas with the checkers of this page bound:
+  configurations, first with the port tied off at the top, then connected in
+  ``idl_trace_dom`` with its clock gates in ``idl_pwr``; ``make sw-check``.
+* After the connection, with ``tb_dts`` running ``tp_clk_i`` free and the port disabled:
+  ``top_kernels_s``, ``top_msink_both_*``, ``top_msink_flush_*``, ``top_msink_stop_*``,
+  ``pwr_core_*``, ``pwr_idle_*``, ``pwr_cg_*``, ``top_discovery_*``, ``jtag_error_*``,
+  ``top_random_s1_*``, ``top_trig_post_*``, ``top_flush*``, ``top_readout_*``,
+  ``top_stop_flush_*``, ``top_wrap_m``, ``funnel_tput``, ``funnel_small_tput``: 34 runs, all
+  passed. ``top_discovery_*`` and ``jtag_error_*`` now probe reserved frame 12 where they
+  probed frame 10, which is present, and ``top_discovery_*`` checks that frame 10 answers
+  ``PSLVERR`` for an offset past its registers.
+* Before the connection, the existing tests of the touched areas with the checkers of this
+  page bound:
   ``top_msink_*`` (26 runs), ``top_kernels_s``, ``pwr_idle_m``, ``pwr_idle_s``,
   ``pwr_core_s``, ``top_wrap_*``, ``top_flush*``, ``top_readout_*``, ``top_stop_flush_*``,
   ``funnel_tput``, ``funnel_small_tput``: all passed (``top_wrap_s`` is a listed ``xfail``
