@@ -13,9 +13,11 @@ Features not yet built
   the shared definitions are in place: the parameter ``DTRACE`` of ``idl_dts`` (checked at
   elaboration, no other effect) and its ports (:doc:`integration`, Release-2 ports).
 * Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): built and
-  connected at the top; its capture agent, reference model and tests are not yet written,
-  and the test bench leaves the pins unobserved. Only a designer's smoke bench outside the
-  suite has run the port itself.
+  connected at the top; the pins go through a capture agent in ``tb_dts`` and the
+  ``tport_*`` runs (:doc:`testplan`, Trace port). Not tested there: the trigger unit's trigger
+  into the port, the memory sink's copy and the sinks' own filters against the port's, other
+  sync periods, the port's clock gates and drain wait in a subsystem quiesce, ``tp_clk``
+  stopped.
 * Trace filtering by privilege, address range and sequencer state (instruction encoders) and
   by address and ``AxPROT`` (bus encoders): specified in :doc:`filter`, not built. The
   encoders answer ``PSLVERR`` at the filter offsets, and no test, model or checker of the
@@ -156,6 +158,12 @@ Trace port and replicator filters: limits by design
   time (about 3 trace plus 3 port cycles) is dropped, which matters only when the first one
   arrived before the port ran.
 * Clearing ``TP_CTRL.EN`` cuts the word being sent; ``TP_BYTES`` counts it.
+* The trace-port tests measure "the funnel has words for the port" with a bench hook on the
+  replicator's port output inside ``idl_dts`` (valid at every trace edge), since the pins
+  cannot show it; the figure ``tport_data_beats_pct`` therefore relies on that internal name.
+  The random runs accept a trace that ends inside an overflow (narrow widths back-pressure
+  the sources up to the stop), so their pc check is the segment check, not the commit-log
+  equality that the kernel runs apply.
 * Without a running ``tp_clk`` the status snapshot, ``TP_STATUS.TP_ON`` and the port-domain
   crossings are undefined; the trace side ignores them while ``EN`` is 0, and writes of the
   quasi-static fields may then be refused.
@@ -296,6 +304,15 @@ Targets and measured figures
   from the edge that took the last slot to the accept with ``QREQn`` lowered at the next
   controller edge. The flag and the pulse of the flush crossing travel together
   (:doc:`pwr`, Core quiesce, latency count).
+
+* Trace port throughput (requirements: at ``TP_MAX_W`` pins at least 99 % of the beats carry
+  trace data while the funnel has words for the port), measured by ``tport_tput_m``,
+  ``tport_tput_s`` and ``tport_tput_ctl_m`` (``FIGURE tport_data_beats_pct``, :doc:`testplan`,
+  Trace port) with dense streams on every core and the reset sync period: main 99.40 % over
+  22,563 port cycles, smallest 99.36 % over 44,701, main in control-pin framing 99.93 %;
+  met. The sync pattern every ``TP_SYNC_PERIOD`` bytes is the only loss (1,024 data words and
+  one 6-word pattern at ``W`` 64), so a shorter period lowers the figure: at 1,024 bytes it
+  would be 128 of 134 words, 95.5 % (computed from :doc:`tport`, not run).
 
 Design weaknesses
 -----------------
@@ -633,5 +650,32 @@ Known failing tests
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 37 trace cycles
   (36 before every power capture also enabled the system source for the run-control packet
   check) against the 32 that the test applies (the requirements state the target for main only; see
+* ``tport_pattern_m``, ``tport_pattern_s`` (``tb_dts``, xfail): a counted pattern
+  (``PAT_CONT`` 0) sends no pattern cycle: ``TP_STATUS.PAT_DONE`` sets about 25 port cycles
+  after ``EN`` with every pin 0 and ``TP_PAT_COUNT`` 97 (61) programmed, against
+  :doc:`tport` (Pattern generator: ``TP_PAT_COUNT`` cycles, then ``PAT_DONE``). With
+  ``PWR_CTRL.SRC_CG_EN`` cleared the same run passes (``tport_pattern_nocg_m``,
+  ``tport_pattern_nocg_s``): the generator loads its count only on port clock edges while
+  ``EN`` is low, which the port's idle gate (:doc:`tport`, Power) does not deliver, so the
+  count of an earlier run (0 after reset) is used. Design fix needed in the port.
+* ``tport_disable_bytes_m``, ``tport_disable_bytes_s`` (``tb_dts``, xfail): after
+  ``TP_CTRL.EN`` is cleared under traffic ``TP_BYTES`` reads 0, while the capture agent saw
+  whole data words on the pins; :doc:`tport` (Trigger and stop, Disable) says ``TP_BYTES``
+  then counts the cut word as sent, and Registers that it counts since ``EN`` rose. The
+  port clears its status and byte count while ``EN`` is low. Either the port keeps them
+  until ``EN`` rises or the page says they clear at the disable. The ``tport_random`` runs
+  leave this one check out (``+DIS_BYTES=0``).
+* ``tport_kernel_filt_m`` (``tb_dts``, xfail): with ``fir`` and ``trap_timer`` on the cores and
+  the dma profile on taps 0 (MT) and 1 (BT), the port filter 0x025 (cores 0 and 2, tap 1):
+  the port's words equal the filtered sink stream (2,803 words left out, 27,513 bytes
+  replaced), the packets of cores 0 and 2 and of tap 1 on the port equal the sink's, both
+  cores' pc sequences rebuilt from the port equal their commit logs, but the bus check of
+  tap 1 fails ("WR id 03 addr 0090008b38 len 1 ... rebuilt with 11 of its 2 beats"). Since
+  tap 1's packets are those of the sink, the same check fails on the sink's copy: a fault of
+  the bus trace path or of its checks under overflow in BT (491 ``OVERFLOW`` in the same
+  profile in ``tport_kernel_m``, which passes), not of the port. Not investigated further.
+
+* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
+  against the 32 that the test applies (the requirements state the target for main only; see
   Targets and measured figures); every capture of the run checks whole.
 
