@@ -1,0 +1,99 @@
+// tsl_link_model: the two die-to-die wires of the timestamp link, leader outputs to follower
+// inputs (doc/ts_link.rst, Assumptions). Each wire is a transport delay: a change of the
+// input appears at the output lat_ps (+ skew_ps on the data wire) plus a random jitter of
+// 0 to jit_ps later, drawn per change, so the two wires differ by at most skew_ps + jit_ps
+// (the bench keeps that under one trace period, the page's assumption). Changes on one wire
+// are at least four leader cycles apart, so a jitter under one cycle never reorders them.
+// CRC-error injection: with flip_frame >= 0, bit flip_bit (1..71, 71 the first sent) of
+// frame number flip_frame (counted from 0 since the last clear) is inverted on the data wire
+// for that bit's whole eight cycles; frames are found on the leader side (a rising strobe
+// after at least 16 leader cycles without one), counting the strobe's falling edges (each
+// one starts the next bit). The last strobe delay used and the time of each frame's first
+// rising strobe at the output are recorded for the scoreboard.
+module tsl_link_model (
+  input  logic lclk_i,     // leader trace clock (frame detection)
+  input  logic strobe_i,   // leader ts_link_strobe_o
+  input  logic data_i,     // leader ts_link_data_o
+  output logic strobe_o,   // to the follower's ts_link_strobe_i
+  output logic data_o      // to the follower's ts_link_data_i
+);
+  int unsigned lat_ps = 9000;  // wire delay of the strobe
+  int          skew_ps = 0;    // extra delay of the data wire (may be negative)
+  int unsigned jit_ps = 0;     // jitter per change, uniform 0 .. jit_ps - 1
+  int          flip_frame = -1;  // frame whose bit is inverted (-1: none)
+  int unsigned flip_bit = 20;    // bit of that frame (1..71; 71 is MARK's first bit)
+  int unsigned n_flipped = 0;    // frames corrupted so far
+
+  // Frame tracking on the leader side
+  int          frame_no = -1;  // frame being sent (-1: none yet)
+  int unsigned falls;        // falling strobe edges since the frame's first rising edge
+  logic        flip;         // the data wire is inverted now
+  logic        data_x;       // data after the injection
+  bit [31:0]   rng = 32'h6b43_a9b5;
+
+  function automatic int unsigned jitter();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return (jit_ps == 0) ? 0 : rng % jit_ps;
+  endfunction
+
+  function void clear_frames();
+    frame_no = -1;
+    n_flipped = 0;
+  endfunction
+
+  initial falls = 0;
+
+  // Leader cycles counted on its clock; a rising strobe GAP_CYCLES or more after the previous
+  // one starts a frame. Falling edges are counted at the edge itself, in the time step in
+  // which the leader changes the data wire, so the inversion starts and ends with the bit.
+  longint unsigned lcyc = 0;
+  longint unsigned last_rise = 0;
+  always @(posedge lclk_i) lcyc <= lcyc + 1;
+  always @(posedge strobe_i) begin
+    if (frame_no < 0 || lcyc - last_rise >= tsl_pkg::GAP_CYCLES) begin
+      frame_no++;
+      falls = 0;
+    end
+    last_rise = lcyc;
+  end
+  always @(negedge strobe_i) falls++;
+
+  // The bit after the falls-th falling edge is bit 71 - falls of the frame (bit 71 first).
+  always_comb begin
+    flip = (flip_frame >= 0) && (frame_no == flip_frame) && (falls >= 1) && (falls < 72) &&
+           (71 - int'(falls) == int'(flip_bit));
+    data_x = data_i ^ flip;
+  end
+
+  always @(posedge flip) n_flipped++;
+
+  initial begin
+    strobe_o = 1'b0;
+    data_o = 1'b0;
+  end
+
+  time last_strobe_dly;
+  always @(strobe_i) begin
+    automatic logic v = strobe_i;
+    automatic time d = lat_ps + jitter();
+    last_strobe_dly = d;
+    fork
+      begin
+        #(d);
+        strobe_o = v;
+      end
+    join_none
+  end
+  always @(data_x) begin
+    automatic logic v = data_x;
+    automatic time d = time'(int'(lat_ps) + skew_ps) + jitter();
+    fork
+      begin
+        #(d);
+        data_o = v;
+      end
+    join_none
+  end
+endmodule

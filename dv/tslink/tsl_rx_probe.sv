@@ -1,0 +1,47 @@
+// tsl_rx_probe: the follower's view of the link for the scoreboard. A rising strobe at the
+// follower's pins after at least 16 leader bit-cycle times (40 ns at 400 MHz) without one is
+// a frame's reference edge arriving: its time is queued, and the follower's count is sampled
+// 2.5 follower trace periods later (the cycle in which the follower latches F, doc/ts_link.rst,
+// Follower correction: two synchronizer flops and the edge register after the first sampling
+// edge; the half cycle puts the sample away from the count's edge).
+// The frame is also decoded here, data sampled at each rising strobe (the page's four cycles
+// of data stability either side of the edge, less the bench's skew and jitter of under one
+// cycle): rx_ok tells whether MARK and CRC matched, so the scoreboard knows that what the
+// follower received is what the link model meant to deliver.
+module tsl_rx_probe (
+  input logic        strobe_i,   // follower's ts_link_strobe_i
+  input logic        data_i,     // follower's ts_link_data_i
+  input logic [47:0] fcount_i    // follower count register
+);
+  timeunit 1ps; timeprecision 1ps;
+  real         tf_ps = 2500.0;   // follower trace period
+  real         gap_ps = 40000.0;
+  time         arr_t[$];         // arrival of each frame's reference edge
+  logic [47:0] f_at[$];          // follower count 2.5 periods after it
+  time         last_rise = 0;
+  bit          any = 0;
+  bit          rx_ok[$];         // frame decoded at the follower's pins had MARK and CRC right
+  logic [71:0] sh;
+  int unsigned nbits = 0;
+
+  always @(posedge strobe_i) begin
+    if (!any || real'($time - last_rise) >= gap_ps) begin
+      arr_t.push_back($time);
+      nbits = 0;
+      fork
+        begin
+          #(longint'(2.5 * tf_ps));
+          f_at.push_back(fcount_i);
+        end
+      join_none
+    end
+    any = 1;
+    last_rise = $time;
+    if (nbits < tsl_pkg::FRAME_BITS) begin
+      sh = {sh[70:0], data_i};
+      nbits++;
+      if (nbits == tsl_pkg::FRAME_BITS)
+        rx_ok.push_back(sh[71:64] == tsl_pkg::MARK && sh[15:0] == tsl_pkg::crc16(sh[63:16]));
+    end
+  end
+endmodule
