@@ -3,3 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/idl_pkg.sv"
 // idl_auth_pkg holds the frame 11 map and the message constants; each user takes a subset.
 lint_off -rule UNUSEDPARAM -file "*rtl/auth/idl_auth_pkg.sv"
+// idl_ts_link_pkg holds the link's constants; each link unit uses only a subset.
+lint_off -rule UNUSEDPARAM -file "*rtl/ts/idl_ts_link_pkg.sv"

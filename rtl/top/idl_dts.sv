@@ -5,9 +5,9 @@
 //   idl_tap_dom, the control plane idl_ctrl_dom with the register top, trigger unit,
 //   cross-trigger hub, power controller and system source, the memory sink idl_msink_dom,
 //   the debug access idl_dbg_dom in TCK); idl_trace_dom (trace and trace-port reset
-//   synchronizers, timestamp generator, funnel, replicator, on-chip sink, the memory sink's
-//   dual-clock FIFO). The release-2 units are not built: their ports are tied off inside
-//   the wrapper where each will sit (outputs 0, inputs unused).
+//   synchronizers, timestamp generator with the cross-die link, funnel, replicator, on-chip
+//   sink, the memory sink's dual-clock FIFO). The other release-2 units are not built: their
+//   ports are tied off inside the wrapper where each will sit (outputs 0, inputs unused).
 // Clocks: idl_pwr (in idl_ctrl_dom) gates every domain's root clock; core_gclk, sys_gclk,
 //   trace_gclk and sink_gclk are its outputs. Every crossing is in a common cell.
 // Reset: one idl_rst_sync per clock (test-mode bypass), 2 cycles of its clock to leave.
@@ -299,6 +299,8 @@ module idl_dts
   logic [NS-1:0]                     src_flush_sync;    // flush SYNC flag per funnel input
   logic [NC-1:0]                     core_flush_busy;   // SYNC flush not yet in core i
   logic [TS_W-1:0]                   ts_gray;           // Gray timestamp, to every domain
+  logic                              ts_jump;           // jump flag beside the Gray code
+  logic                              ts_lock_loss;      // toggles: link lock lost (trace)
   // trace domain and the system domain
   logic [NTF-1:0]                    treg_req;          // frames 1, 2, 3, after the bridges
   logic [NTF-1:0]                    treg_we;
@@ -378,6 +380,7 @@ module idl_dts
       .trace_gclk_i     (trace_gclk),
       .trace_rst_ni     (trace_rst_n),
       .ts_gray_i        (ts_gray),
+      .ts_jump_i        (ts_jump),
       .flush_req_i      (src_flush_req[i]),
       .flush_sync_i     (src_flush_sync[i]),
       .flush_sync_busy_o(core_flush_busy[i]),
@@ -440,6 +443,8 @@ module idl_dts
     .treg_rdata_i      (treg_rdata),
     .treg_err_i        (treg_err),
     .ts_gray_i         (ts_gray),
+    .ts_jump_i         (ts_jump),
+    .ts_lock_loss_i    (ts_lock_loss),
     .ts_stop_o         (ts_stop),
     .pwr_flush_req_o   (pwr_flush_req),
     .pwr_flush_done_i  (pwr_flush_done),
@@ -475,7 +480,8 @@ module idl_dts
     .NUM_TAPS  (NUM_TAPS),
     .W         (W),
     .SINK_BYTES(SINK_BYTES),
-    .TP_MAX_W  (TP_MAX_W)
+    .TP_MAX_W  (TP_MAX_W),
+    .TS_LINK   (TS_LINK)
   ) u_trace_dom (
     .trace_rst_no      (trace_rst_n),
     .trace_gclk_i      (trace_gclk),
@@ -492,6 +498,8 @@ module idl_dts
     .treg_err_o        (treg_err),
     .ts_stop_i         (ts_stop),
     .ts_gray_o         (ts_gray),
+    .ts_jump_o         (ts_jump),
+    .ts_lock_loss_o    (ts_lock_loss),
     .src_valid_i       (src_valid),
     .src_ready_o       (src_ready),
     .src_data_i        (src_data),
