@@ -29,6 +29,7 @@ dv/assert/idl_sync_2ff_chk.sv
 dv/assert/idl_sync_gray_chk.sv
 dv/assert/idl_sync_pulse_chk.sv
 dv/assert/idl_ts_gen_chk.sv
+dv/assert/idl_ts_link_chk.sv
 dv/assert/idl_repl_chk.sv
 dv/assert/idl_sink_mem_chk.sv
 dv/assert/idl_m_axi_chk.sv

@@ -122,6 +122,7 @@ module tb_tslink #(
   assign ltrace_clk = model_leader ? ltrace_m : trace_clk[DA];
 
   initial on = 1'b1;
+  initial $timeformat(-12, 0, "", 0);  // %t in ps
 
   initial begin
     rst_n = 1'b1;
@@ -372,8 +373,10 @@ module tb_tslink #(
 
   always @(negedge ltrace_clk) begin
     if (acc_on) begin
-      longint d = longint'(count_b) - longint'(lcount);
-      longint a = (d < 0) ? -d : d;
+      longint d;
+      longint a;
+      d = longint'(count_b) - longint'(lcount);
+      a = (d < 0) ? -d : d;
       acc_n++;
       if (a > acc_max) acc_max = a;
       if (d < acc_min_d) acc_min_d = d;

@@ -4,9 +4,10 @@
 // cycles after its reference edge arrived (past the frame's end, 576 cycles, and the
 // follower's decision), the registers are read and compared with the model:
 // - the offset D = COUNT + TSL_RX_LAT + TSL_LATENCY - F (doc/ts_link.rst, Follower
-//   correction), COUNT from the leader-side decoder, F the follower count sampled 2.5 cycles
-//   after the arrival (tsl_rx_probe); TSL_OFFSET must equal it within one cycle (the page's
-//   sampling quantization at the reference edge), clamped as the page states;
+//   correction), COUNT from the leader-side decoder, F the follower count in the cycle of
+//   its registered rise (tsl_rx_probe); TSL_OFFSET must equal it within one cycle (an arrival
+//   on a follower edge may be sampled either way), clamped as the page states; the number of
+//   exact matches is reported;
 // - the lock state machine (Lock), run on the frames' outcomes: a good frame moves SEARCH to
 //   ACQUIRE, ACQUIRE to LOCKED with |D| <= TOL, LOCKED to SEARCH with |D| > LOSS_TOL; a bad
 //   frame (one the link model corrupted) counts in TSL_CRC_ERR and, in ACQUIRE or LOCKED, is a
@@ -35,6 +36,7 @@
   int          lock_frames[$];    // good frames from a start to LOCKED, per start
   int unsigned good_since_start = 0;
   int unsigned n_offsets_cmp = 0;
+  int unsigned n_offsets_exact = 0;
   int          max_off_err = 0;   // largest |TSL_OFFSET - model D|
 
   function automatic void fail(string why);
@@ -91,7 +93,7 @@
     wait (rt_idle[d]);
   endtask
 
-  // TS_CTRL.LOAD of a die (or of the model leader); the monitors restart their history.
+  // TS_CTRL.LOAD of a die (or of the model leader). After arm() only forward loads are made.
   task automatic load_count(int d, logic [47:0] v);
     if (d == DA && model_leader) begin
       @(posedge ltrace_m);
@@ -99,14 +101,11 @@
       m_load <= 1'b1;
       @(posedge ltrace_m);
       m_load <= 1'b0;
-      u_mon_a.restart();
       return;
     end
     wr(d, A_TS_LOAD_LO, v[31:0]);
     wr(d, A_TS_LOAD_HI, {16'h0, v[47:32]});
     wr(d, A_TS_CTRL, 32'h3);
-    if (d == DA) u_mon_a.restart();
-    else u_mon_b.restart();
   endtask
 
   task automatic arm();
@@ -213,6 +212,7 @@
       int od = int'(off) - int'(dm);
       if (od < 0) od = -od;
       n_offsets_cmp++;
+      if (od == 0) n_offsets_exact++;
       if (od > max_off_err) max_off_err = od;
       if (od > 1)
         fail($sformatf("frame %0d: TSL_OFFSET %0d, model D %0d (COUNT %0d, F %0d)", k,
@@ -337,8 +337,8 @@ CRC_ERR %0d, LOST %0d", $time, k, is_good ? "good" : "bad ", u_fmon.f_count[k], 
 
   task automatic report_end();
     $display("tb_tslink: %0d frames decoded on the leader side, %0d checked at the follower \
-(%0d good), %0d offsets compared, largest |TSL_OFFSET - model| %0d", u_fmon.n_frames, n_checked,
-             n_good_seen, n_offsets_cmp, max_off_err);
+(%0d good), %0d offsets compared (%0d exact), largest |TSL_OFFSET - model| %0d", u_fmon.n_frames,
+             n_checked, n_good_seen, n_offsets_cmp, n_offsets_exact, max_off_err);
     $display("tb_tslink: count samples %0d / %0d, receiver samples %0d / %0d, messages %0d / %0d, \
 follower forward steps %0d (largest %0d)", u_mon_a.n_count, u_mon_b.n_count, u_mon_a.n_recv,
              u_mon_b.n_recv, u_mon_a.n_msg, u_mon_b.n_msg, u_mon_b.n_steps, u_mon_b.max_step);

@@ -17,6 +17,11 @@ module tsl_link_model (
   output logic strobe_o,   // to the follower's ts_link_strobe_i
   output logic data_o      // to the follower's ts_link_data_i
 );
+  // Every clock of the bench has its edges on whole picoseconds; the wires change half a
+  // picosecond off them, so a change never falls in the time step of a follower edge (where
+  // the order of the change and the flop's sampling would be a simulator race, seen by the
+  // synchronizer's checker as a sample other than the preponed value).
+  timeunit 1ps; timeprecision 100fs;
   int unsigned lat_ps = 9000;  // wire delay of the strobe
   int          skew_ps = 0;    // extra delay of the data wire (may be negative)
   int unsigned jit_ps = 0;     // jitter per change, uniform 0 .. jit_ps - 1
@@ -81,7 +86,7 @@ module tsl_link_model (
     last_strobe_dly = d;
     fork
       begin
-        #(d);
+        #(real'(d) + 0.5);
         strobe_o = v;
       end
     join_none
@@ -91,7 +96,7 @@ module tsl_link_model (
     automatic time d = time'(int'(lat_ps) + skew_ps) + jitter();
     fork
       begin
-        #(d);
+        #(real'(d) + 0.5);
         data_o = v;
       end
     join_none

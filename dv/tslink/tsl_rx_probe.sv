@@ -1,9 +1,12 @@
 // tsl_rx_probe: the follower's view of the link for the scoreboard. A rising strobe at the
-// follower's pins after at least 16 leader bit-cycle times (40 ns at 400 MHz) without one is
-// a frame's reference edge arriving: its time is queued, and the follower's count is sampled
-// 2.5 follower trace periods later (the cycle in which the follower latches F, doc/ts_link.rst,
-// Follower correction: two synchronizer flops and the edge register after the first sampling
-// edge; the half cycle puts the sample away from the count's edge).
+// follower's pins after at least 16 leader cycles (40 ns at 400 MHz) without one is a frame's
+// reference edge arriving: its time is queued, and the follower's count is sampled three
+// follower trace periods and 1 ps later: the first follower edge after the arrival sets the
+// first synchronizer flop, the second the second, the third the registered rise, and F is the
+// count in the cycle that edge starts (doc/ts_link.rst, Follower correction and
+// Microarchitecture, Reference-edge latch); that cycle always contains the instant three
+// periods after the arrival. Without metastability (none is simulated) this F is exact
+// unless the arrival falls on a follower edge (then the sampling may resolve either way).
 // The frame is also decoded here, data sampled at each rising strobe (the page's four cycles
 // of data stability either side of the edge, less the bench's skew and jitter of under one
 // cycle): rx_ok tells whether MARK and CRC matched, so the scoreboard knows that what the
@@ -17,7 +20,7 @@ module tsl_rx_probe (
   real         tf_ps = 2500.0;   // follower trace period
   real         gap_ps = 40000.0;
   time         arr_t[$];         // arrival of each frame's reference edge
-  logic [47:0] f_at[$];          // follower count 2.5 periods after it
+  logic [47:0] f_at[$];          // follower count three periods after it
   time         last_rise = 0;
   bit          any = 0;
   bit          rx_ok[$];         // frame decoded at the follower's pins had MARK and CRC right
@@ -30,7 +33,7 @@ module tsl_rx_probe (
       nbits = 0;
       fork
         begin
-          #(longint'(2.5 * tf_ps));
+          #(longint'(3.0 * tf_ps) + 1);
           f_at.push_back(fcount_i);
         end
       join_none

@@ -1,19 +1,21 @@
-// test back: the follower starts ahead of the leader. First by about 600 cycles (less than a
-// period): the first good frame pauses the follower's count, the pause ends before the next
-// frame, which finds |D| <= 2 and locks (the second good frame). Then, after a MODE change
-// (back to SEARCH), ahead by about 3,000 cycles (more than TSL_PERIOD): each reference edge
-// ends the pause in progress and that frame's correction replaces the rest (Follower
-// correction), so the model takes one good frame per period of pause before |D| <= 2: the
-// test checks the lock against that model (doc/known_issues.rst: the page's "from any start
-// ... locks with its second good frame" does not cover this start). No count ever decreases.
+// test back: the follower starts ahead of the leader (doc/ts_link.rst, Lock: a follower ahead by
+// at most TSL_PERIOD - 576 cycles locks with its second good frame; one further ahead gains
+// TSL_PERIOD - 576 cycles per frame, as each reference edge ends the pause in progress). First
+// ahead by about 300 cycles: the first good frame pauses the count, the second finds
+// |D| <= 2 and locks. Then, after a MODE change (back to SEARCH), ahead by about 3,000 cycles:
+// the lock must come by good frame 1 + ceil(ahead / (TSL_PERIOD - 576)). The state machine,
+// the offsets and the accuracy after lock are checked frame by frame; no count ever decreases.
 task automatic test_back();
   longint lead;
   longint ahead;
   int unsigned frames;
+  int unsigned gain;
   if (!$value$plusargs("FRAMES=%d", frames)) frames = 10;
-  standard_start(48'h0000_0300_0000, 48'h0000_0300_0000 + 48'd700);
+  gain = ((period < PERIOD_MIN) ? PERIOD_MIN : period) - CHECK_CYCLES;
+  standard_start(48'h0000_0300_0000, 48'h0000_0300_0000 + 48'd400);
   ahead = longint'(count_b) - longint'(lcount);
   $display("%0t back: follower ahead by %0d cycles", $time, ahead);
+  if (ahead <= 0 || ahead > gain) fail("near backward start not within (0, P - 576]");
   until_locked(2, "near backward start");
   follow(frames);
   // Far backward start: follower off, loaded ahead, on again.
@@ -24,6 +26,6 @@ task automatic test_back();
   ahead = longint'(count_b) - longint'(lcount);
   $display("%0t back: follower ahead by %0d cycles", $time, ahead);
   follower_on();
-  until_locked(2 + (int'(ahead) + 1023) / 1024, "far backward start");
+  until_locked(1 + (int'(ahead) + int'(gain) - 1) / int'(gain), "far backward start");
   follow(frames);
 endtask

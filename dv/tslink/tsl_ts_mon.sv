@@ -51,18 +51,10 @@ module tsl_ts_mon (
     return 0;
   endfunction
 
-  // Restart the history (after a load or reset).
-  function void restart();
-    have_count = 0;
-    have_core = 0;
-    have_sys = 0;
-    have_msg = 0;
-    n_runs = 0;
-  endfunction
-
   always @(negedge trace_clk_i) begin
     if (!armed || rst_ni !== 1'b1) begin
       have_count = 0;
+      n_count = 0;
       n_runs = 0;
     end else begin
       if ($isunknown(count_i)) fail("count unknown");
@@ -90,7 +82,7 @@ module tsl_ts_mon (
   end
 
   always @(negedge core_clk_i) begin
-    if (armed && rst_ni === 1'b1 && n_runs != 0) begin
+    if (armed && rst_ni === 1'b1 && have_count && n_count > 16) begin
       n_recv++;
       if (have_core && core_ts_i < last_core)
         fail($sformatf("core 0 timestamp decreased from %0d to %0d", last_core, core_ts_i));
@@ -110,7 +102,7 @@ module tsl_ts_mon (
   end
 
   always @(negedge sys_clk_i) begin
-    if (armed && rst_ni === 1'b1 && n_runs != 0) begin
+    if (armed && rst_ni === 1'b1 && have_count && n_count > 16) begin
       n_recv++;
       if (have_sys && sys_ts_i < last_sys)
         fail($sformatf("system timestamp decreased from %0d to %0d", last_sys, sys_ts_i));
