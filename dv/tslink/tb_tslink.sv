@@ -427,6 +427,10 @@ module tb_tslink #(
     #200ns;
     rst_n <= 1'b1;
     #100ns;
+    // The leader's outputs are known from reset on: the link's observers start counting.
+    u_link.armed = 1;
+    u_rx.armed = 1;
+    u_fmon.armed = 1;
     $display("tb_tslink: test %s, seed %0d, leader %s, %0d cores, follower %.0f ppm",
              test_name, seed, model_leader ? "model" : "die", NUM_CORES, ppm);
     $display("tb_tslink: link %0d ps (+%0d ps jitter, data %0d ps), TSL_LATENCY %0d, \

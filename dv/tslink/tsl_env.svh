@@ -117,6 +117,7 @@
   // Leader: frames every per cycles from now (die A's TSL_CTRL, or the model).
   task automatic leader_on(int unsigned per);
     u_fmon.exp_period = (per < PERIOD_MIN) ? PERIOD_MIN : per;
+    u_fmon.last_ref_cyc = -1;
     if (model_leader) begin
       @(posedge ltrace_m);
       m_period <= 24'(per);
@@ -140,8 +141,10 @@
     u_fmon.exp_period = 0;
   endtask
 
-  // Follower on (MODE 2): the model restarts in SEARCH.
+  // Follower on (MODE 2): the model restarts in SEARCH. The follower's own TSL_PERIOD sets its
+  // missing-frame limit (doc/registers.rst, frame 1): it is written with the leader's period.
   task automatic follower_on();
+    wr(DB, A_TSL_PERIOD, period);
     wr(DB, A_TSL_LATENCY, latency);
     wr(DB, A_TSL_LOCK, {12'h0, 4'(m_lost_max), 8'(m_loss_tol), 8'(m_tol)});
     wr(DB, A_TSL_CTRL, {30'h0, MODE_FOLLOWER});
@@ -306,10 +309,17 @@ CRC_ERR %0d, LOST %0d", $time, k, is_good ? "good" : "bad ", u_fmon.f_count[k], 
     acc_on = 1;
   endtask
 
-  // Corrupts bit b of frame k (counted as the link model counts).
-  function automatic void corrupt(int k, int unsigned b);
-    u_link.flip_frame = k;
-    u_link.flip_bit = b;
+  // Corrupts bit b of frame k (counted as the link model counts; k must not have started:
+  // the tests name a frame at least one after the next to check). second: the model's second
+  // slot, for two frames in a row.
+  function automatic void corrupt(int k, int unsigned b, bit second = 0);
+    if (second) begin
+      u_link.flip_frame2 = k;
+      u_link.flip_bit2 = b;
+    end else begin
+      u_link.flip_frame = k;
+      u_link.flip_bit = b;
+    end
     bad_frame[k] = 1;
   endfunction
 

@@ -18,6 +18,7 @@ module tsl_frame_mon (
   logic [47:0] f_count[$];       // COUNT of each frame
   time         f_tref[$];        // time of each frame's reference edge (leader edge)
   int unsigned n_frames = 0;
+  bit          armed = 0;        // set by the bench after reset
 
   logic        s_q;
   logic        d_q;
@@ -41,7 +42,7 @@ module tsl_frame_mon (
   end
 
   // Registers of the leader's trace clock, sampled half a cycle after its edge.
-  always @(negedge clk_i) begin
+  always @(negedge clk_i) if (armed) begin
     cycles++;
     if (strobe_i === 1'bx || data_i === 1'bx) fail("strobe or data unknown");
     if (!in_frame) begin

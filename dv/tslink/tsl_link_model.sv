@@ -4,8 +4,8 @@
 // 0 to jit_ps later, drawn per change, so the two wires differ by at most skew_ps + jit_ps
 // (the bench keeps that under one trace period, the page's assumption). Changes on one wire
 // are at least four leader cycles apart, so a jitter under one cycle never reorders them.
-// CRC-error injection: with flip_frame >= 0, bit flip_bit (1..71, 71 the first sent) of
-// frame number flip_frame (counted from 0 since the last clear) is inverted on the data wire
+// CRC-error injection: with flip_frame >= 0, bit flip_bit (1..70; 71, sent first, cannot be
+// chosen) of frame number flip_frame (and likewise flip_bit2 of flip_frame2) (counted from 0 since the last clear) is inverted on the data wire
 // for that bit's whole eight cycles; frames are found on the leader side (a rising strobe
 // after at least 16 leader cycles without one), counting the strobe's falling edges (each
 // one starts the next bit). The last strobe delay used and the time of each frame's first
@@ -26,8 +26,11 @@ module tsl_link_model (
   int          skew_ps = 0;    // extra delay of the data wire (may be negative)
   int unsigned jit_ps = 0;     // jitter per change, uniform 0 .. jit_ps - 1
   int          flip_frame = -1;  // frame whose bit is inverted (-1: none)
-  int unsigned flip_bit = 20;    // bit of that frame (1..71; 71 is MARK's first bit)
+  int unsigned flip_bit = 20;    // bit of that frame (1..70; 71, MARK's first bit, is not)
+  int          flip_frame2 = -1;  // a second frame to corrupt, and its bit
+  int unsigned flip_bit2 = 20;
   int unsigned n_flipped = 0;    // frames corrupted so far
+  bit          armed = 0;        // frames are counted (set by the bench after reset)
 
   // Frame tracking on the leader side
   int          frame_no = -1;  // frame being sent (-1: none yet)
@@ -57,18 +60,23 @@ module tsl_link_model (
   longint unsigned last_rise = 0;
   always @(posedge lclk_i) lcyc <= lcyc + 1;
   always @(posedge strobe_i) begin
-    if (frame_no < 0 || lcyc - last_rise >= tsl_pkg::GAP_CYCLES) begin
+    if (!armed) begin
+      // before the bench arms the model (reset): nothing counts
+    end else if (frame_no < 0 || lcyc - last_rise >= tsl_pkg::GAP_CYCLES) begin
       frame_no++;
       falls = 0;
     end
     last_rise = lcyc;
   end
-  always @(negedge strobe_i) falls++;
+  always @(negedge strobe_i) if (armed) falls++;
 
   // The bit after the falls-th falling edge is bit 71 - falls of the frame (bit 71 first).
   always_comb begin
-    flip = (flip_frame >= 0) && (frame_no == flip_frame) && (falls >= 1) && (falls < 72) &&
-           (71 - int'(falls) == int'(flip_bit));
+    flip = (falls >= 1) && (falls < 72) &&
+           (((flip_frame >= 0) && (frame_no == flip_frame) &&
+             (71 - int'(falls) == int'(flip_bit))) ||
+            ((flip_frame2 >= 0) && (frame_no == flip_frame2) &&
+             (71 - int'(falls) == int'(flip_bit2))));
     data_x = data_i ^ flip;
   end
 

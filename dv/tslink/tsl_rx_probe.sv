@@ -23,11 +23,12 @@ module tsl_rx_probe (
   logic [47:0] f_at[$];          // follower count three periods after it
   time         last_rise = 0;
   bit          any = 0;
+  bit          armed = 0;        // set by the bench after reset
   bit          rx_ok[$];         // frame decoded at the follower's pins had MARK and CRC right
   logic [71:0] sh;
   int unsigned nbits = 0;
 
-  always @(posedge strobe_i) begin
+  always @(posedge strobe_i) if (armed) begin
     if (!any || real'($time - last_rise) >= gap_ps) begin
       arr_t.push_back($time);
       nbits = 0;

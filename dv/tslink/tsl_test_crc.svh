@@ -12,15 +12,15 @@ task automatic test_crc();
   until_locked(2, "start");
   follow(2);
   foreach (bits[i]) begin
-    corrupt(next_k, bits[i]);
-    follow(3);
+    corrupt(next_k + 1, bits[i]);
+    follow(4);
     if (m_state != ST_LOCKED) fail("lock lost after one bad frame");
   end
+  corrupt(next_k + 1, 40);
+  corrupt(next_k + 2, 12, 1);
+  follow(1);
   acc_on = 0;
-  corrupt(next_k, 40);
-  follow(1);
-  corrupt(next_k, 12);
-  follow(1);
+  follow(2);
   until_locked(2, "after two bad frames");
   if (m_reason != REASON_MISSING) fail("two bad frames did not lose the lock");
   clear_follower_status();

@@ -7,16 +7,21 @@
 // correction applied, and the follower relocks.
 task automatic test_lost();
   logic [31:0] v;
+  int unsigned n_sent;
   standard_start(48'h0000_0040_0000, 48'h0000_0000_4000);
   until_locked(2, "start");
   follow(3);
   acc_on = 0;
   leader_off();
+  n_sent = u_fmon.n_frames;
   repeat (6 * period) @(posedge ltrace_clk);
+  if (u_fmon.n_frames != n_sent || u_fmon.in_frame)
+    fail("the leader sent a frame with TSL_CTRL.MODE 0");
   m_lost += 2;
   m_state = ST_SEARCH;
   m_loss = 1;
   m_reason = REASON_MISSING;
+  good_since_start = 0;
   rd(DB, A_TSL_STATUS, v);
   $display("%0t lost: leader stopped, TSL_STATUS %03h", $time, v);
   if (v[1:0] != ST_SEARCH || v[STATUS_LOCKED_BIT] || !v[STATUS_LOSS_BIT] ||
@@ -36,13 +41,20 @@ task automatic test_lost();
   rd(DB, A_TSL_LOST, v);
   if (v != 0) fail("TSL_LOST not cleared");
   if (irq_error[DB] !== 1'b0) fail("error interrupt high after clearing");
+  // The frame the leader finished before it stopped was not checked: TSL_GOOD restarts its
+  // comparison at the next frame.
   next_k = u_rx.arr_t.size();
+  m_good_known = 0;
   leader_on(period);
   until_locked(2, "leader restarted");
   follow(3);
   acc_on = 0;
   load_count(DA, 48'(longint'(lcount) + 100));
+  // The load lands before the next reference edge or during that frame: the loss comes with
+  // one of the next two frames.
+  for (int n = 0; n < 2 && m_state == ST_LOCKED; n++) frame_check();
+  if (m_state == ST_LOCKED || m_reason != REASON_OFFSET)
+    fail("a 100-cycle offset did not lose the lock");
   until_locked(2, "after the leader's load");
-  if (m_reason != REASON_OFFSET) fail("a 100-cycle offset did not lose the lock");
   follow(3);
 endtask
