@@ -97,12 +97,14 @@ Timestamp link: limits by design
 Checks not yet run
 ------------------
 
-* The two-die link bench of the test plan is not in the suite yet; the link was run only in
-  the designer's smoke bench ``dv/ts/tb_ts_link_smoke.sv`` (not in ``tests.list``, no
-  metastability, one seed): equal counts on one clock give ``TSL_OFFSET`` 0 and lock on the
-  second frame; a 200 ppm slow follower with 7.3 ns of wire delay locks and stays within 1
-  cycle of the leader; loss of lock by offset and by missing frames, with the checkers of
-  ``dv/assert/idl_ts_gen_chk.sv`` and ``dv/assert/idl_ts_link_chk.sv`` bound.
+* The two-die link bench (``tb_tslink``, :doc:`testplan`, Timestamp link) simulates no
+  metastability: the page's extra cycle of synchronizer resolution in the accuracy bound and
+  in the offset never appears; it runs one clock offset each way (+-200 ppm), ``TSL_PERIOD``
+  1,024 and the reset ``TSL_LOCK`` values only, no leader-die stop, no 48-bit wrap, no counter
+  saturation; its cover points are read from the logs (no covergroup).
+* In ``tb_tslink`` the follower's ``TSL_OFFSET`` is compared with the model within one cycle
+  (an arrival on a follower edge may be sampled either way); the runs report how many matched
+  exactly (all of them so far).
 * ``tb_ts`` (the ``ts_*`` tests) runs the generator with ``TS_LINK`` = 0 (its default), the
   release-1 load timing it checks; the receivers' jump hold and the link configuration's
   delayed load are not in those tests.
@@ -372,6 +374,16 @@ Design weaknesses
 
 Test-bench and tool limits
 --------------------------
+
+* The timestamp link's missing-frame limit is the follower's own ``TSL_PERIOD`` plus a quarter
+  (:doc:`registers`, frame 1); :doc:`ts_link` (Lock) names ``TSL_PERIOD`` without saying that
+  software must write the leader's period into the follower too. A follower left at the
+  reset 8,192 with a leader at 1,024 declares a missing frame only after 10,240 cycles (seen
+  in ``tsl_lost`` before the bench wrote it). The page should say so.
+* ``tb_tslink`` starts its per-frame checks 620 follower cycles after a reference edge
+  arrives; the design decides a frame a few cycles after the frame's end (576 cycles after
+  the reference edge, then the check and the five offset stages), so a design some tens of
+  cycles slower would still pass: the bench checks values, not the decision cycle.
 
 * The Q-Channel rules checker (``qch_rules_chk``) requires every channel to leave reset in
   ``Q_RUN`` or ``Q_STOPPED``, the low-power interface's reset rule, while :doc:`pwr` (Reset)

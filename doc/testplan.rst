@@ -1165,3 +1165,110 @@ Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker sa
 SoC stopping the core clocks after a subsystem accept, tap traffic during a stop (orphan
 marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared, the accept
 and deny counters past 255, and metastability in the crossings.
+
+Timestamp link
+--------------
+
+Written from :doc:`ts_link`, :doc:`timestamp` and :doc:`registers` (frames 0 and 1), not from
+the RTL; expected values come from the bench's own model of the link. Bench ``tb_tslink``
+(``dv/tslink``, tests in ``dv/tslink/tests.list``): two ``idl_dts`` instances (``tsl_die``) of
+the configuration the runner gives, die A programmed leader and die B follower through their
+own APB requesters (``apb_bfm``). Each die has its own clocks: core 450 MHz, system 400 MHz,
+trace port 200 MHz, trace 400 MHz on die A and 400 MHz x (1 + ``PPM`` x 10^-6) on die B
+(``+PPM``, default +200; ``tsl_clk_gen`` places every edge on the nearest picosecond of
+n x the half period, so the offset does not drift by rounding). Core 0 of each die retires a
+random program stream (``retire_bfm``, repeated) with its encoder, the funnel and the on-chip
+sink on, so packets carry timestamps; the subsystem Q-Channel of each die has a
+``qch_ctrl_model``. The link model (``tsl_link_model``) is a transport delay per wire: the
+strobe ``+LAT_PS`` (default 9,300 ps, 3.7 trace cycles) plus a jitter drawn per change from
+0 to ``+JIT_PS`` (default 900 ps), the data wire ``+SKEW_PS`` (default 300 ps) later, so the
+wires differ by under one trace period, the page's assumption; every change falls half a
+picosecond off the clock edges (no simulator race at a sampling edge). It inverts a chosen bit
+of a chosen frame (two frames at a time) for CRC-error injection. ``+LEADER=model`` replaces
+die A by ``tsl_leader_model``, a behavioural transmitter written from the page's bit timing
+and frame format (die A's clocks then stay stopped); the main-configuration runs use it.
+
+The counts are read by hierarchical probes of the generator's count register in each die's
+trace-domain wrapper (``u_trace_dom.ts``); the receivers' outputs of core 0 and of the
+system domain and core 0's message link to its packetizer by probes as well.
+
+Checks:
+
+* Leader side (``tsl_frame_mon``, on the leader's trace clock): strobe and data 0 between
+  frames apart from the four cycles of the first bit before its strobe; eight cycles per bit,
+  strobe 0 for four and 1 for four, data changing only in a bit's cycle 0; ``MARK`` 0xA5;
+  ``CRC`` is CRC-16/CCITT-FALSE of ``COUNT``; ``COUNT`` equals the leader's count in the cycle
+  in which the strobe is first 1; reference edges exactly ``max(TSL_PERIOD, 1024)`` apart;
+  no frame while the leader's ``MODE`` is 0. The follower die's link outputs stay 0.
+* Follower side (``tsl_rx_probe``): each reference edge's arrival time; the frame decoded
+  again at the follower's pins, which must be good exactly when the link model did not
+  corrupt it; the follower's count ``F`` in the cycle of its registered rise (three follower
+  periods after the arrival, :doc:`ts_link`, Reference-edge latch).
+* Per frame at the follower (``frame_check``, 620 follower cycles after the arrival, past the
+  frame's end and the decision): ``TSL_OFFSET`` against the model ``D = COUNT + 3 +
+  TSL_LATENCY - F`` (clamped), within one cycle (an arrival on a follower edge may sample
+  either way) and reported as exact matches; the lock state machine of the page run on each
+  frame's outcome and the offset read: ``STATE``, ``LOCKED``, ``LOSS``, ``REASON``,
+  ``TSL_GOOD`` (+1 per good frame), ``TSL_CRC_ERR`` (+1 per bad frame, ``TSL_OFFSET``
+  unchanged), ``TSL_LOST`` (a bad frame in ``ACQUIRE`` or ``LOCKED`` is one missing frame),
+  ``ERR_STATUS[5]`` and the error interrupt pin with ``IRQ_ENABLE[2]`` set.
+* Lock within the good frames the page states: the second, from a start behind the leader
+  or ahead by at most ``TSL_PERIOD - 576``; from further ahead 1 + ceil(ahead /
+  (``TSL_PERIOD`` - 576)).
+* Timestamps monotonic on both dies (``tsl_ts_mon``): the count at every trace edge; every
+  sample of the core-0 and system-domain receivers, each also a value the count held (no
+  mixed value across a forward step or load, the jump announcement and hold); the timestamp
+  of every message of core 0 to its packetizer.
+* Accuracy (the release-2 target): from the lock on, at every falling leader trace edge, the
+  follower's count minus the leader's, both read in the same time step, converted neither:
+  ``|difference| <= 2 + U``, ``U`` the uncompensated link skew in trace cycles, the larger of
+  ``(LAT_PS + JIT_PS) / 2500 - TSL_LATENCY`` and ``TSL_LATENCY - LAT_PS / 2500`` (1.08 at the
+  defaults). A miss fails the run at once with a ``FIGURE ... MISSED`` line; each passing run
+  prints ``FIGURE tsl_accuracy_<test>`` with the largest difference, its range and the number
+  of samples. Windows in which a test breaks the lock on purpose are excluded, from before the
+  event to the relock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``dv/tslink/tests.list``)
+     - What it does
+   * - ``tsl_bench`` (smallest, model leader)
+     - self-check of the bench without the design's link: CRC function against reference
+       values of CRC-16/CCITT-FALSE, the behavioural leader against the leader-side decoder,
+       the link model's delay and bit inversion against the follower-side decoder
+   * - ``tsl_lock``, ``tsl_lock_slow`` (smallest)
+     - forward start (leader loaded near the carry into bit 24, follower far behind): lock with
+       the second good frame, then 40 frames checked; ``tsl_lock_slow`` with the follower
+       200 ppm slow, 13.1 ns of wire delay, 0.7 ns jitter and the data wire 0.5 ns early
+   * - ``tsl_back`` (smallest)
+     - follower ahead by about 350 cycles (lock with the second good frame), then, after a
+       ``MODE`` change, ahead by about 3,000 (lock with good frame 8): pauses only, no count
+       decreases
+   * - ``tsl_crc`` (smallest); ``tsl_model_crc_m`` (main, model leader)
+     - single bad frames with a bit inverted in ``MARK``, ``COUNT`` (bits 39, 14, 0 and
+       others) and ``CRC``: each counted once in ``TSL_CRC_ERR`` and once in ``TSL_LOST``,
+       offset and count unchanged, lock kept; two bad frames in a row: loss with ``REASON`` 1,
+       ``ERR_STATUS[5]``, interrupt; relock; W1C clears
+   * - ``tsl_lost`` (smallest)
+     - leader stopped after a frame: no frame sent, loss after ``LOST_MAX`` missing frames,
+       ``TSL_LOST`` 2 and no more in ``SEARCH``, ``ERR_STATUS[5]``, ``IRQ_STATUS[2]``, the pin;
+       W1C clears them; leader restarted: relock with the second good frame; the leader's
+       count loaded 100 cycles forward: loss with ``REASON`` 2, relock
+   * - ``tsl_wake`` (smallest)
+     - the follower's subsystem stopped and woken twice through its Q-Channel: ``SEARCH``,
+       ``REASON`` 3, no ``LOSS``, no ``ERR_STATUS[5]``, no interrupt; relock within two good
+       frames (``TSL_GOOD``); accuracy after each relock
+   * - ``tsl_model_m`` (main, model leader)
+     - ``tsl_lock`` against the behavioural leader, 30 frames
+
+Cover points (from the logs; no covergroup yet): frame outcomes good and bad; a bad frame by
+``MARK``, by ``COUNT`` and by ``CRC``; offsets positive (step), negative (pause) and 0; every
+``STATE`` and every ``REASON``; a pause cut by the next reference edge (far backward start); a
+forward step and a leader load crossing the receivers. A wake with a frame in flight
+was not reached (both wakes of ``tsl_wake`` fell between frames: ``TSL_CRC_ERR`` 0).
+
+Not tested here: metastability (none is simulated; the page's extra cycle of the bound does
+not appear), clock offsets other than +-200 ppm, ``TSL_PERIOD`` other than 1,024, a follower
+shared by several leaders' outputs or several followers on one leader, a stop of the leader
+die, ``TSL_LOCK`` values other than the reset ones, counter saturation, and the 48-bit wrap.

@@ -88,15 +88,42 @@ module tb_tslink #(
   logic            on;          // clocks of die B run
   logic            ltrace_m;    // the model leader's trace clock
 
-  tsl_clk_gen u_core_a (.run_i(run_a), .clk_o(core_clk[DA]));
-  tsl_clk_gen u_sys_a (.run_i(run_a), .clk_o(sys_clk[DA]));
-  tsl_clk_gen u_trace_a (.run_i(run_a), .clk_o(trace_clk[DA]));
-  tsl_clk_gen u_tp_a (.run_i(run_a), .clk_o(tp_clk[DA]));
-  tsl_clk_gen u_core_b (.run_i(on), .clk_o(core_clk[DB]));
-  tsl_clk_gen u_sys_b (.run_i(on), .clk_o(sys_clk[DB]));
-  tsl_clk_gen u_trace_b (.run_i(on), .clk_o(trace_clk[DB]));
-  tsl_clk_gen u_tp_b (.run_i(on), .clk_o(tp_clk[DB]));
-  tsl_clk_gen u_trace_m (.run_i(model_leader), .clk_o(ltrace_m));
+  tsl_clk_gen u_core_a (
+    .run_i(run_a),
+    .clk_o(core_clk[DA])
+  );
+  tsl_clk_gen u_sys_a (
+    .run_i(run_a),
+    .clk_o(sys_clk[DA])
+  );
+  tsl_clk_gen u_trace_a (
+    .run_i(run_a),
+    .clk_o(trace_clk[DA])
+  );
+  tsl_clk_gen u_tp_a (
+    .run_i(run_a),
+    .clk_o(tp_clk[DA])
+  );
+  tsl_clk_gen u_core_b (
+    .run_i(on),
+    .clk_o(core_clk[DB])
+  );
+  tsl_clk_gen u_sys_b (
+    .run_i(on),
+    .clk_o(sys_clk[DB])
+  );
+  tsl_clk_gen u_trace_b (
+    .run_i(on),
+    .clk_o(trace_clk[DB])
+  );
+  tsl_clk_gen u_tp_b (
+    .run_i(on),
+    .clk_o(tp_clk[DB])
+  );
+  tsl_clk_gen u_trace_m (
+    .run_i(model_leader),
+    .clk_o(ltrace_m)
+  );
 
   initial begin
     u_core_a.half_ps = 1111.0;
@@ -152,14 +179,26 @@ module tb_tslink #(
   logic [NDIE-1:0] data_i;
   logic [NDIE-1:0] irq_error;
 
-  apb_if apb_a (.pclk(sys_clk[DA]), .presetn(rst_n));
-  apb_if apb_b (.pclk(sys_clk[DB]), .presetn(rst_n));
+  apb_if apb_a (
+    .pclk(sys_clk[DA]),
+    .presetn(rst_n)
+  );
+  apb_if apb_b (
+    .pclk(sys_clk[DB]),
+    .presetn(rst_n)
+  );
   idl_retire_if #(.RETIRE_WIDTH(RW)) rif_a ();
   idl_retire_if #(.RETIRE_WIDTH(RW)) rif_b ();
   clk_if cif_a (.clk(core_clk[DA]));
   clk_if cif_b (.clk(core_clk[DB]));
-  qch_if qif_a (.clk(sys_clk[DA]), .rst_n(rst_n));
-  qch_if qif_b (.clk(sys_clk[DB]), .rst_n(rst_n));
+  qch_if qif_a (
+    .clk(sys_clk[DA]),
+    .rst_n(rst_n)
+  );
+  qch_if qif_b (
+    .clk(sys_clk[DB]),
+    .rst_n(rst_n)
+  );
   assign sys_qreq_n[DA] = qif_a.qreq_n;
   assign sys_qreq_n[DB] = qif_b.qreq_n;
   assign qif_a.qaccept_n = sys_qaccept_n[DA];
@@ -326,6 +365,7 @@ module tb_tslink #(
     .msg_valid_i(die_a.dut.g_core[0].u_core_dom.u_core_trace.msg.valid),
     .msg_ready_i(die_a.dut.g_core[0].u_core_dom.u_core_trace.msg.ready),
     .msg_ts_i   (die_a.dut.g_core[0].u_core_dom.u_core_trace.msg.ts),
+    .msg_type_i (8'(die_a.dut.g_core[0].u_core_dom.u_core_trace.msg.mtype)),
     .sys_clk_i  (sys_clk[DA]),
     .sys_ts_i   (die_a.dut.u_sys_dom.u_ctrl_dom.sys_ts_o)
   );
@@ -339,6 +379,7 @@ module tb_tslink #(
     .msg_valid_i(die_b.dut.g_core[0].u_core_dom.u_core_trace.msg.valid),
     .msg_ready_i(die_b.dut.g_core[0].u_core_dom.u_core_trace.msg.ready),
     .msg_ts_i   (die_b.dut.g_core[0].u_core_dom.u_core_trace.msg.ts),
+    .msg_type_i (8'(die_b.dut.g_core[0].u_core_dom.u_core_trace.msg.mtype)),
     .sys_clk_i  (sys_clk[DB]),
     .sys_ts_i   (die_b.dut.u_sys_dom.u_ctrl_dom.sys_ts_o)
   );
@@ -431,10 +472,11 @@ module tb_tslink #(
     u_link.armed = 1;
     u_rx.armed = 1;
     u_fmon.armed = 1;
-    $display("tb_tslink: test %s, seed %0d, leader %s, %0d cores, follower %.0f ppm",
-             test_name, seed, model_leader ? "model" : "die", NUM_CORES, ppm);
+    $display("tb_tslink: test %s, seed %0d, leader %s, %0d cores, follower %.0f ppm", test_name,
+             seed, model_leader ? "model" : "die", NUM_CORES, ppm);
     $display("tb_tslink: link %0d ps (+%0d ps jitter, data %0d ps), TSL_LATENCY %0d, \
-TSL_PERIOD %0d", lat_ps, jit_ps, skew_ps, latency, period);
+TSL_PERIOD %0d", lat_ps,
+             jit_ps, skew_ps, latency, period);
     case (test_name)
       "lock": test_lock();
       "back": test_back();

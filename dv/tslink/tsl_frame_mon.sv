@@ -42,56 +42,58 @@ module tsl_frame_mon (
   end
 
   // Registers of the leader's trace clock, sampled half a cycle after its edge.
-  always @(negedge clk_i) if (armed) begin
-    cycles++;
-    if (strobe_i === 1'bx || data_i === 1'bx) fail("strobe or data unknown");
-    if (!in_frame) begin
-      if (strobe_i === 1'b1) begin
-        // Bit 0's cycle 4: the reference edge. Its data is MARK[7] since cycle 0.
-        in_frame = 1;
-        cyc = 0;
-        nbits = 1;
-        sh = {71'b0, data_i};
-        ref_count = count_i;
-        if (d_q !== 1'b1) fail("data not 1 in the cycles before the first strobe");
-        if (exp_period != 0 && last_ref_cyc >= 0 && cycles - last_ref_cyc != exp_period)
-          fail($sformatf("reference edges %0d cycles apart, expected %0d",
-                         cycles - last_ref_cyc, exp_period));
-        last_ref_cyc = cycles;
-        f_tref.push_back($time);
-      end else if (data_i === 1'b1) begin
-        // Data ahead of a frame is 1 for exactly the four cycles before the strobe.
-        ones++;
-        if (ones > 4) fail("data 1 between frames");
+  always @(negedge clk_i)
+    if (armed) begin
+      cycles++;
+      if (strobe_i === 1'bx || data_i === 1'bx) fail("strobe or data unknown");
+      if (!in_frame) begin
+        if (strobe_i === 1'b1) begin
+          // Bit 0's cycle 4: the reference edge. Its data is MARK[7] since cycle 0.
+          in_frame = 1;
+          cyc = 0;
+          nbits = 1;
+          sh = {71'b0, data_i};
+          ref_count = count_i;
+          if (d_q !== 1'b1) fail("data not 1 in the cycles before the first strobe");
+          if (exp_period != 0 && last_ref_cyc >= 0 && cycles - last_ref_cyc != exp_period)
+            fail($sformatf(
+                 "reference edges %0d cycles apart, expected %0d", cycles - last_ref_cyc, exp_period
+                 ));
+          last_ref_cyc = cycles;
+          f_tref.push_back($time);
+        end else if (data_i === 1'b1) begin
+          // Data ahead of a frame is 1 for exactly the four cycles before the strobe.
+          ones++;
+          if (ones > 4) fail("data 1 between frames");
+        end else begin
+          ones = 0;
+        end
       end else begin
-        ones = 0;
+        cyc++;
+        // Cycle c of bit b = (cyc + 4) / 8, in-bit cycle (cyc + 4) % 8
+        if (strobe_i !== (((cyc + 4) % BIT_CYCLES) >= 4))
+          fail($sformatf("strobe %b in cycle %0d of bit %0d", strobe_i, (cyc + 4) % 8, (cyc + 4) / 8
+               ));
+        if (((cyc + 4) % BIT_CYCLES) != 0 && data_i !== d_q && (cyc + 4) / 8 < FRAME_BITS)
+          fail($sformatf("data changed in cycle %0d of bit %0d", (cyc + 4) % 8, (cyc + 4) / 8));
+        if (((cyc + 4) % BIT_CYCLES) == 4 && (cyc + 4) / 8 < FRAME_BITS) begin
+          sh = {sh[70:0], data_i};
+          nbits++;
+        end
+        if (nbits == FRAME_BITS && (cyc + 4) % BIT_CYCLES == 7) begin
+          in_frame = 0;
+          ones = 0;
+          if (sh[71:64] != MARK) fail($sformatf("MARK %02h", sh[71:64]));
+          if (sh[63:16] != ref_count)
+            fail($sformatf(
+                 "COUNT %012h, leader count at the reference edge %012h", sh[63:16], ref_count));
+          if (sh[15:0] != crc16(sh[63:16]))
+            fail($sformatf("CRC %04h, expected %04h", sh[15:0], crc16(sh[63:16])));
+          f_count.push_back(sh[63:16]);
+          n_frames++;
+        end
       end
-    end else begin
-      cyc++;
-      // Cycle c of bit b = (cyc + 4) / 8, in-bit cycle (cyc + 4) % 8
-      if (strobe_i !== (((cyc + 4) % BIT_CYCLES) >= 4))
-        fail($sformatf("strobe %b in cycle %0d of bit %0d", strobe_i, (cyc + 4) % 8,
-                       (cyc + 4) / 8));
-      if (((cyc + 4) % BIT_CYCLES) != 0 && data_i !== d_q && (cyc + 4) / 8 < FRAME_BITS)
-        fail($sformatf("data changed in cycle %0d of bit %0d", (cyc + 4) % 8, (cyc + 4) / 8));
-      if (((cyc + 4) % BIT_CYCLES) == 4 && (cyc + 4) / 8 < FRAME_BITS) begin
-        sh = {sh[70:0], data_i};
-        nbits++;
-      end
-      if (nbits == FRAME_BITS && (cyc + 4) % BIT_CYCLES == 7) begin
-        in_frame = 0;
-        ones = 0;
-        if (sh[71:64] != MARK) fail($sformatf("MARK %02h", sh[71:64]));
-        if (sh[63:16] != ref_count)
-          fail($sformatf("COUNT %012h, leader count at the reference edge %012h", sh[63:16],
-                         ref_count));
-        if (sh[15:0] != crc16(sh[63:16]))
-          fail($sformatf("CRC %04h, expected %04h", sh[15:0], crc16(sh[63:16])));
-        f_count.push_back(sh[63:16]);
-        n_frames++;
-      end
+      s_q = strobe_i;
+      d_q = data_i;
     end
-    s_q = strobe_i;
-    d_q = data_i;
-  end
 endmodule

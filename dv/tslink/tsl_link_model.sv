@@ -5,11 +5,11 @@
 // (the bench keeps that under one trace period, the page's assumption). Changes on one wire
 // are at least four leader cycles apart, so a jitter under one cycle never reorders them.
 // CRC-error injection: with flip_frame >= 0, bit flip_bit (1..70; 71, sent first, cannot be
-// chosen) of frame number flip_frame (and likewise flip_bit2 of flip_frame2) (counted from 0 since the last clear) is inverted on the data wire
-// for that bit's whole eight cycles; frames are found on the leader side (a rising strobe
-// after at least 16 leader cycles without one), counting the strobe's falling edges (each
-// one starts the next bit). The last strobe delay used and the time of each frame's first
-// rising strobe at the output are recorded for the scoreboard.
+// chosen) of frame number flip_frame (counted from 0 since the model was armed after reset),
+// and likewise flip_bit2 of flip_frame2, is inverted on the data wire for that bit's whole
+// eight cycles; frames are found on the leader side (a rising strobe at least 16 leader cycles
+// after the previous one), counting the strobe's falling edges (each one starts the next bit).
+// The strobe delay last used is recorded.
 module tsl_link_model (
   input  logic lclk_i,     // leader trace clock (frame detection)
   input  logic strobe_i,   // leader ts_link_strobe_o
@@ -87,26 +87,55 @@ module tsl_link_model (
     data_o = 1'b0;
   end
 
+  // One delayed copy per time step and wire: a second change in the same time step (the
+  // inversion starting or ending with the data change of the bit) updates the value that the
+  // copy already scheduled will apply, so a zero-width glitch never becomes two copies with
+  // different jitters, whose order could leave the wrong value on the wire.
+  localparam int unsigned SLOTS = 64;  // copies in flight, far more than the wire holds
   time last_strobe_dly;
+  logic s_val[SLOTS];
+  logic d_val[SLOTS];
+  int unsigned s_n = 0;
+  int unsigned d_n = 0;
+  time s_t = 0;
+  time d_t = 0;
+
   always @(strobe_i) begin
-    automatic logic v = strobe_i;
-    automatic time d = lat_ps + jitter();
-    last_strobe_dly = d;
-    fork
-      begin
-        #(real'(d) + 0.5);
-        strobe_o = v;
-      end
-    join_none
+    if (s_n != 0 && $time == s_t) begin
+      s_val[s_n%SLOTS] = strobe_i;
+    end else begin
+      automatic time d = lat_ps + jitter();
+      automatic int unsigned j;
+      s_n++;
+      j = s_n % SLOTS;
+      s_val[j] = strobe_i;
+      s_t = $time;
+      last_strobe_dly = d;
+      fork
+        begin
+          #(real'(d) + 0.5);
+          strobe_o = s_val[j];
+        end
+      join_none
+    end
   end
+
   always @(data_x) begin
-    automatic logic v = data_x;
-    automatic time d = time'(int'(lat_ps) + skew_ps) + jitter();
-    fork
-      begin
-        #(real'(d) + 0.5);
-        data_o = v;
-      end
-    join_none
+    if (d_n != 0 && $time == d_t) begin
+      d_val[d_n%SLOTS] = data_x;
+    end else begin
+      automatic time d = time'(int'(lat_ps) + skew_ps) + jitter();
+      automatic int unsigned j;
+      d_n++;
+      j = d_n % SLOTS;
+      d_val[j] = data_x;
+      d_t = $time;
+      fork
+        begin
+          #(real'(d) + 0.5);
+          data_o = d_val[j];
+        end
+      join_none
+    end
   end
 endmodule

@@ -28,24 +28,25 @@ module tsl_rx_probe (
   logic [71:0] sh;
   int unsigned nbits = 0;
 
-  always @(posedge strobe_i) if (armed) begin
-    if (!any || real'($time - last_rise) >= gap_ps) begin
-      arr_t.push_back($time);
-      nbits = 0;
-      fork
-        begin
-          #(longint'(3.0 * tf_ps) + 1);
-          f_at.push_back(fcount_i);
-        end
-      join_none
+  always @(posedge strobe_i)
+    if (armed) begin
+      if (!any || real'($time - last_rise) >= gap_ps) begin
+        arr_t.push_back($time);
+        nbits = 0;
+        fork
+          begin
+            #(longint'(3.0 * tf_ps) + 1);
+            f_at.push_back(fcount_i);
+          end
+        join_none
+      end
+      any = 1;
+      last_rise = $time;
+      if (nbits < tsl_pkg::FRAME_BITS) begin
+        sh = {sh[70:0], data_i};
+        nbits++;
+        if (nbits == tsl_pkg::FRAME_BITS)
+          rx_ok.push_back(sh[71:64] == tsl_pkg::MARK && sh[15:0] == tsl_pkg::crc16(sh[63:16]));
+      end
     end
-    any = 1;
-    last_rise = $time;
-    if (nbits < tsl_pkg::FRAME_BITS) begin
-      sh = {sh[70:0], data_i};
-      nbits++;
-      if (nbits == tsl_pkg::FRAME_BITS)
-        rx_ok.push_back(sh[71:64] == tsl_pkg::MARK && sh[15:0] == tsl_pkg::crc16(sh[63:16]));
-    end
-  end
 endmodule

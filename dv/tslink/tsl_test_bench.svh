@@ -22,8 +22,9 @@ task automatic test_bench();
     wait_frame_end(kk);
     wait (u_rx.rx_ok.size() > kk);
     if (u_rx.rx_ok[kk] == bad_frame.exists(kk))
-      fail($sformatf("bench: frame %0d decoded %s at the follower's pins", kk,
-                     u_rx.rx_ok[kk] ? "good" : "bad"));
+      fail($sformatf(
+           "bench: frame %0d decoded %s at the follower's pins", kk, u_rx.rx_ok[kk] ? "good" : "bad"
+           ));
     $display("%0t bench: frame %0d COUNT %012h arrived %0t ps after its reference edge, %s", $time,
              kk, u_fmon.f_count[kk], u_rx.arr_t[kk] - u_fmon.f_tref[kk],
              u_rx.rx_ok[kk] ? "good" : "bad");

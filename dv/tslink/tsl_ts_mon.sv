@@ -18,6 +18,7 @@ module tsl_ts_mon (
   input logic        msg_valid_i, // core 0 message link to its packetizer
   input logic        msg_ready_i,
   input logic [47:0] msg_ts_i,
+  input logic [7:0]  msg_type_i,  // its packet type (for the report)
   input logic        sys_clk_i,
   input logic [47:0] sys_ts_i     // system-domain receiver output
 );
@@ -36,6 +37,7 @@ module tsl_ts_mon (
   logic [47:0] last_core;
   logic [47:0] last_sys;
   logic [47:0] last_msg;
+  logic [7:0]  last_type;
   bit          have_count = 0;
   bit          have_core = 0;
   bit          have_sys = 0;
@@ -93,9 +95,15 @@ module tsl_ts_mon (
       if (msg_valid_i === 1'b1 && msg_ready_i === 1'b1) begin
         n_msg++;
         if (have_msg && msg_ts_i < last_msg)
-          fail($sformatf("core 0 message timestamp decreased from %0d to %0d", last_msg,
-                         msg_ts_i));
-        last_msg = msg_ts_i;
+          fail($sformatf(
+               "core 0 message timestamp decreased from %0d (type %0d) to %0d (type %0d)",
+               last_msg,
+               last_type,
+               msg_ts_i,
+               msg_type_i
+               ));
+        last_msg  = msg_ts_i;
+        last_type = msg_type_i;
         have_msg = 1;
       end
     end
