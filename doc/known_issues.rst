@@ -515,6 +515,18 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
+* ``tsl_model_crc_m`` (``tb_tslink``, main, xfail): the follower die's core-0 encoder hands
+  its packetizer an ``OVERFLOW`` message stamped N and then the ``SYNC`` message of the
+  restart stamped N - 1 (seed 8 at 0.91 us: 0x1000_004A then 0x1000_0049; seeds 9 and 10 the
+  same pattern), so the instruction source's packet timestamps decrease by one, against
+  :doc:`stream` (Overflow: the next retired instruction after the ``OVERFLOW`` message gets
+  the ``SYNC_START``; Timestamps: an ``OVERFLOW`` message takes the cycle its entry is
+  written, a record the cycle of the slot that completes it) and the monotonic timestamps the
+  link page requires of every source (:doc:`ts_link`, Follower correction). It comes from the
+  encoder, not the link: it happens before the follower is enabled, at an ``OVERFLOW`` (two
+  retirements per cycle, 30 % bubbles); the smallest runs pass the same check (whether their
+  encoders overflowed was not recorded). ``tsl_model_m`` passes on its seed.
+
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
   against the 32 that the test applies (the requirements state the target for main only; see
   Targets and measured figures); every capture of the run checks whole.

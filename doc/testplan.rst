@@ -1261,6 +1261,16 @@ Checks:
        frames (``TSL_GOOD``); accuracy after each relock
    * - ``tsl_model_m`` (main, model leader)
      - ``tsl_lock`` against the behavioural leader, 30 frames
+   * - ``tsl_model_crc_m`` (main, model leader, xfail)
+     - ``tsl_crc`` against the behavioural leader; fails on a core-0 message timestamp that
+       decreases by one at an ``OVERFLOW`` (:doc:`known_issues`, Known failing tests)
+
+Figures (``FIGURE tsl_accuracy_<test>``, ``python3 dv/run_tests.py --lists
+dv/tslink/tests.list``): the largest ``|follower - leader|`` after lock is 1 trace cycle in
+every passing run (``tsl_lock``, ``tsl_back``, ``tsl_crc``, ``tsl_lost``, ``tsl_wake``,
+``tsl_model_m``: range -1 to 0; ``tsl_lock_slow`` at -200 ppm: -1 to 1), against a limit of
+2 + 1.08 = 3.08 cycles (2 + 0.52 = 2.52 for ``tsl_lock_slow``): target met. Every good
+frame's ``TSL_OFFSET`` matched the model exactly.
 
 Cover points (from the logs; no covergroup yet): frame outcomes good and bad; a bad frame by
 ``MARK``, by ``COUNT`` and by ``CRC``; offsets positive (step), negative (pause) and 0; every
