@@ -13,6 +13,7 @@ Idyll-DTS debug and trace subsystem
    ite
    axi_tracker
    bte
+   filter
    pmu
    pktz
    timestamp
@@ -20,6 +21,7 @@ Idyll-DTS debug and trace subsystem
    funnel
    sink_sram
    sink_mem
+   tport
    trig
    ctm
    pwr

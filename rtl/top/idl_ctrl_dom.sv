@@ -31,7 +31,7 @@ module idl_ctrl_dom
   localparam int unsigned NS              = NC + NT + 1,            // funnel inputs
   localparam int unsigned W               = FUNNEL_W,
   localparam int unsigned NB_W            = $clog2(W / 8) + 1,      // byte count width
-  localparam int unsigned NTF             = 3,                      // trace frames 1, 2, 3
+  localparam int unsigned NTF             = 4,                      // trace frames 1-3, 10
   localparam int unsigned APB_PROT_W      = 3,                      // PPROT (APB4)
   localparam int unsigned ITYPE_W         = $bits(itype_e)          // instruction type
 ) (
@@ -194,6 +194,14 @@ module idl_ctrl_dom
   input  logic                          sink_thresh_i,       // on-chip sink at threshold
   output logic                          sink_trig_o,         // pulse: trigger, trace domain
   input  logic                          msink_fifo_empty_i,  // memory-sink FIFO empty
+  // trace port (doc/tport.rst, Power): its clock's root and idle gates, drain wait
+  input  logic                          tp_clk_i,            // port clock (input)
+  input  logic                          tp_rst_ni,           // port domain reset
+  output logic                          tp_rgclk_o,          // port clock, root gate
+  output logic                          tp_gclk_o,           // port clock, idle gate
+  input  logic                          tport_idle_i,        // port idle (port root)
+  input  logic                          tport_wake_i,        // port enable seen (port root)
+  input  logic                          tport_busy_i,        // enabled, not drained (trace)
   // memory sink (system domain): frame 4 (host side), trigger, status, clock
   output logic                          msink_gclk_o,        // its idle gate (from sys_gclk)
   output logic                          msink_reg_req_o,     // access request
@@ -248,7 +256,7 @@ module idl_ctrl_dom
   | (((1 << NT) - 1) << SYSF_PMU0))  // monitors of the taps
   | AUTH_PRESENT;
 
-  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NTF] ();  // frames 1, 2, 3
+  idl_reg_if #(.AW(FRAME_OFS_W)) trace_regs[NTF] ();  // frames 1, 2, 3, 10
   idl_reg_if #(.AW(FRAME_OFS_W)) core_regs[NC] ();  // frames 16 + i
   idl_reg_if #(.AW(FRAME_OFS_W)) sys_regs[NUM_SYS_FRAMES] ();  // system frames (SYSF_*)
   idl_reg_if #(.AW(APB_ADDR_W)) dap_bus ();  // debug-access host into the arbiter
@@ -629,6 +637,13 @@ module idl_ctrl_dom
     .funnel_empty_i    (funnel_empty_i),
     .sink_idle_i       (sink_idle_i),
     .msink_fifo_empty_i(msink_fifo_empty_i),
+    .tport_busy_i      (tport_busy_i),
+    .tp_clk_i          (tp_clk_i),
+    .tp_rst_ni         (tp_rst_ni),
+    .tp_rgclk_o        (tp_rgclk_o),
+    .tp_gclk_o         (tp_gclk_o),
+    .tport_idle_i      (tport_idle_i),
+    .tport_wake_i      (tport_wake_i),
     .sink_wake_i       (sink_wake_i),
     .msink_wake_i      (msink_wake_i),
     .jtag_active_i     (jtag_active_i),

@@ -19,7 +19,8 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
  trace  : idl_ts_gen --Gray--> idl_ts_sync (every source domain)                       |
           idl_funnel (ID bytes, two-level weighted round robin, sync frames, flush) <--+
              -> idl_repl -+-> idl_sink_sram (circular SRAM buffer, trigger, APB readout)
-                          +-> idl_fifo_async -> idl_sink_mem (system: AXI4 write master ring)
+                (source   +-> idl_fifo_async -> idl_sink_mem (system: AXI4 write master ring)
+                 filters) +-> idl_tport (FIFO into tp_clk, framing, DDR pins, pattern generator)
  system : APB4 -> idl_apb_slave -+-> idl_reg_arb -> idl_reg_fabric -> frames
  TCK    : JTAG -> idl_jtag_tap -> idl_dap -+          (idl_reg_bridge into trace and core domains)
  system : idl_ctm (channels, halt and resume groups) <-> idl_runctl per core (halt, resume, step)
@@ -77,6 +78,11 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
   and resume requests, the trigger unit's inputs and an interrupt; halt and resume groups;
   four-phase halt and resume handshakes and single step counted from the retirement view; the
   single arbiter between a halt and a quiesce of the same core (`doc/ctm.rst`).
+- Parallel trace port `idl_tport` (release 2, digital side): the funnel stream on 1 to
+  `TP_MAX_W` pins with data on both edges of its own clock, continuous framing with unique
+  sync, idle and trigger patterns or control-pin framing, stop after the trigger or with a
+  flush and exact drain, bring-up patterns; the replicator's per-output source filters
+  (`doc/tport.rst`). Its own tests are not yet in the suite (`doc/known_issues.rst`).
 - Power and clock controller `idl_pwr`: root clock gates of every domain, idle gates of the two
   sinks, a gating policy over the encoders' own gates, Q-Channel device state machines per
   core and for the subsystem on always-on clocks; a core quiesce flushes the core's encoder
@@ -118,7 +124,7 @@ Each set lives in `cfg/<name>.mk`; every make target takes `CONFIG=main` or `CON
 The test command is:
 
 ```
-make lint elab formal test
+make lint elab formal test coverage mutants
 ```
 
 - `make lint`: Verilator `--lint-only -Wall` and slang on each configuration (waivers with
@@ -126,21 +132,26 @@ make lint elab formal test
 - `make elab`: Yosys with `read_slang` reads the whole design per configuration and fails on
   any latch outside the clock-gate wrapper, combinational loop, undriven or multiply driven net.
 - `make test`: builds the RISC-V test programs and their commit logs (`make cases`), then every
-  testbench in `dv/*/tests.list`, and runs them with assertions on, from random initial state,
-  on fixed seeds. Tests listed as known issues (`xfail`) run but do not count as failures. It
-  ends with `N passed, N failed`.
+  testbench in `dv/*/tests.list` with Verilator line coverage, and runs them with assertions
+  on, from random initial state, on fixed seeds; each run writes its coverage data file.
+  Tests listed as known issues (`xfail`) run but do not count as failures. It ends with
+  `N passed, N failed`.
 - `make sw-check`: compiles `sw/` with warnings as errors.
 - `make formal`: SymbiYosys proofs (abc pdr, unbounded) of seven small control blocks: the
   FIFO, the skid buffer, the register arbiter, the memory sink's write master and its
   outstanding-burst count, the funnel arbiter, the pulse synchronizer and the request and
   acknowledge crossing; each property also as concurrent SVA in the bound checkers
   (`doc/formal.rst`).
-- `make coverage`: every bench rebuilt with Verilator line coverage, the whole suite run,
-  line and branch coverage of the RTL per unit with reasoned exclusions
-  (`dv/coverage/exclusions.txt`) and the covergroups' bins (`doc/coverage.rst`); fails below
-  90 %. Not part of the test command (CI time): measured 99.6 % of lines and 98.1 % of
-  branches on the tree before the cross-trigger matrix, run control and power controller,
-  whose RTL it does not yet count.
+- `make coverage`: line and branch coverage of the RTL per unit from the data files of
+  `make test`'s runs (the suite runs once), with reasoned exclusions
+  (`dv/coverage/exclusions.txt`, `dv/coverage/bin_exclusions.txt`), the covergroups' bins and
+  the test plan's cover points (`doc/coverage.rst`); fails below 90 % or on a missing data
+  file or report section. Figures: see Measured results.
+- `make mutants`: the 30 one-line RTL faults of `dv/mutants/mutants.tsv` (deliberate test
+  bugs), compiled as schemata into copies of `rtl/` under `build/mutants` and each run against
+  its killing test, also unselected (`doc/testplan.rst`, Mutants).
+- `make info`: information-only runs (`dv/bus/info.list`), which print figures and are not
+  part of the test command.
 - `make synth-unit UNIT=...` and `make synth`: OpenROAD flow synthesis on ASAP7 and timing
   before placement, per unit or of the whole design (`doc/synthesis.rst`); not part of the
   test command.
@@ -150,10 +161,14 @@ QEMU (qemu-system-misc), Python 3, and ccache (optional: the test runner compile
 Verilator run-time library once with it). `.ci/run` installs the Debian packages and runs the
 above.
 
-CI time: `.ci/run` on a clean clone with an empty HOME took 22 min 15 s on an 8-core machine
-that was also running a synthesis (324 checks passed; the test runner reported 4,770 CPU
-seconds, about 40 minutes on 2 cores), over the ten-minute aim (`doc/known_issues.rst`). The
-runner prints these figures on every run.
+CI time: `.ci/run` runs the suite once, built with line coverage, and makes the coverage
+report from that run; then the mutants. Measured on this tree on a shared 8-core machine
+(`doc/testplan.rst`, CI time): the test run 3,964 CPU seconds, `make mutants` 497, the
+coverage report 16, lint, elab, formal and the test programs 184 (measured earlier): about
+4,660 CPU seconds, about 39 minutes on 2 cores. `.ci/run` itself was not run end to end on
+this tree (the machine was loaded three times over); the 8-core estimate is 20 to 25 minutes
+(`doc/known_issues.rst`). The last measured `.ci/run`, before coverage and mutants, took
+22 min 15 s. The runner prints its CPU figures on every run.
 
 The commit logs are produced by QEMU 10 (`qemu-system-riscv64`, virt machine, one
 instruction per translation block, exec and interrupt logging, instruction-count timer) and
@@ -170,7 +185,7 @@ and the targets missed.
 
 | figure | value | test |
 |---|---|---|
-| bits per retired instruction, all sink bytes counted (ID bytes, sync frames, SYNC packets, padding), four cores running each kernel at once | crc32 0.272, fir 0.253, matmul 0.290, sort 0.252, fsm 0.814, memcpy 0.069, loop20k 0.204; **average 0.308** (target: under 2) | `top_kernels_m` |
+| bits per retired instruction, all sink bytes counted (ID bytes, sync frames, SYNC packets, padding), four cores running each kernel at once | crc32 0.271, fir 0.252, matmul 0.289, sort 0.252, fsm 0.814, memcpy 0.069, loop20k 0.202; **average 0.307** (target: under 2) | `top_kernels_<kernel>_m` (the mean of the seven) |
 | same, smallest configuration, one core | average 0.540 | `top_kernels_s` |
 | OVERFLOW packets, four cores at two retirements per cycle on the 20,000-instruction loop kernel, two bus encoders in master-operation transaction mode (MT) on the test plan's `dma_half` load | **0** (target: 0) | `top_noovf_mt_m` |
 | same with the two bus encoders in bus-state transaction mode (BT) | **0** (target: 0) | `top_noovf_bt_m` |
@@ -181,6 +196,8 @@ and the targets missed.
 | timestamp skew between a 450 MHz core domain and the 400 MHz trace domain | at most 5 ns | `ts_all_s5` |
 | halt latency: comparator hit on one core to the halt request at every core of its halt group, cycles of the slower clock, 450 MHz cores and 400 MHz system | **8.92** worst (target: 12); 7.95 with 200 MHz cores, 6.78 with 800 MHz cores | `ctm_latency_450_400_m`, `ctm_latency_200_400_m`, `ctm_latency_800_400_m` |
 | quiesce latency: last retirement to the core's QACCEPTn, sink draining, trace cycles | **31** worst (target: 32) over 40 quiesces; 36 in the smallest configuration | `pwr_latency_m`, `pwr_latency_s` |
+| RTL line and branch coverage, whole tree before the per-domain wrappers, the trigger input registers, the trace port, the programmable replicator and the debug unlock, both configurations merged (`FIGURE` lines of `make coverage`) | **99.7 %** of lines, **98.3 %** of branches, every unit at 90 % or more (target: 90 %) | `make coverage` |
+| mutants: one-line RTL faults drawn with `shuf`, 15 control, 15 datapath | **28 killed**, 2 waived as equivalent (at most 2 allowed), 0 survivors | `make mutants` |
 
 Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every unit timed by
 `make synth-unit` meets its clock (450 MHz core, 400 MHz system and trace), and `make synth`
