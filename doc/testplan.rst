@@ -53,6 +53,12 @@ Testbenches
        (450 MHz, trace period with phase drift, trace period with a fixed phase, slower,
        faster, exact ratios) with a per-bit delay on the crossing wires; resets of either side
        under running clocks
+   * - ``tb_tslink``
+     - two ``idl_dts`` dies on the cross-die timestamp link (or one follower and a behavioural
+       leader)
+     - frame format and bit timing on the wires, ``TSL_OFFSET`` and the lock state machine
+       against the bench's model per frame, CRC errors and missing frames, loss and wake,
+       monotonic timestamps on both dies, the accuracy bound (Timestamp link, below)
    * - ``tb_funnel``
      - funnel
      - every output byte decoded (sync frames, ID bytes, padding, whole packets) and each

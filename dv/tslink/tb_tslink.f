@@ -31,6 +31,7 @@ dv/assert/idl_sync_pulse_chk.sv
 dv/assert/idl_ts_gen_chk.sv
 dv/assert/idl_ts_link_chk.sv
 dv/assert/idl_repl_chk.sv
+dv/assert/idl_tport_chk.sv
 dv/assert/idl_sink_mem_chk.sv
 dv/assert/idl_m_axi_chk.sv
 dv/assert/idl_trig_chk.sv
@@ -61,6 +62,7 @@ dv/assert/bind_jtag.sv
 dv/assert/bind_auth.sv
 dv/assert/bind_ctm.sv
 dv/assert/bind_pwr.sv
+dv/assert/bind_tport.sv
 dv/tslink/tsl_pkg.sv
 dv/tslink/tsl_clk_gen.sv
 dv/tslink/tsl_link_model.sv
