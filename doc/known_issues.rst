@@ -171,12 +171,14 @@ Trace port and replicator filters: limits by design
 Checks not yet run
 ------------------
 
-* The two-die link bench of the test plan is not in the suite yet; the link was run only in
-  the designer's smoke bench ``dv/ts/tb_ts_link_smoke.sv`` (not in ``tests.list``, no
-  metastability, one seed): equal counts on one clock give ``TSL_OFFSET`` 0 and lock on the
-  second frame; a 200 ppm slow follower with 7.3 ns of wire delay locks and stays within 1
-  cycle of the leader; loss of lock by offset and by missing frames, with the checkers of
-  ``dv/assert/idl_ts_gen_chk.sv`` and ``dv/assert/idl_ts_link_chk.sv`` bound.
+* The two-die link bench (``tb_tslink``, :doc:`testplan`, Timestamp link) simulates no
+  metastability: the page's extra cycle of synchronizer resolution in the accuracy bound and
+  in the offset never appears; it runs one clock offset each way (+-200 ppm), ``TSL_PERIOD``
+  1,024 and the reset ``TSL_LOCK`` values only, no leader-die stop, no 48-bit wrap, no counter
+  saturation; its cover points are read from the logs (no covergroup).
+* In ``tb_tslink`` the follower's ``TSL_OFFSET`` is compared with the model within one cycle
+  (an arrival on a follower edge may be sampled either way); the runs report how many matched
+  exactly (all of them so far).
 * ``tb_ts`` (the ``ts_*`` tests) runs the generator with ``TS_LINK`` = 0 (its default), the
   release-1 load timing it checks; the receivers' jump hold and the link configuration's
   delayed load are not in those tests.
@@ -496,6 +498,16 @@ Test-bench and tool limits
 * Verilator 5.052 gives a coverpoint on an ``enum`` variable automatic bins over the whole
   ``int`` range rather than one bin per enumerator; ``test_ctm_cov`` therefore lists its input
   and output classes as explicit bins.
+* The timestamp link's missing-frame limit is the follower's own ``TSL_PERIOD`` plus a quarter
+  (:doc:`registers`, frame 1); :doc:`ts_link` (Lock) names ``TSL_PERIOD`` without saying that
+  software must write the leader's period into the follower too. A follower left at the
+  reset 8,192 with a leader at 1,024 declares a missing frame only after 10,240 cycles (seen
+  in ``tsl_lost`` before the bench wrote it). The page should say so.
+* ``tb_tslink`` starts its per-frame checks 620 follower cycles after a reference edge
+  arrives; the design decides a frame a few cycles after the frame's end (576 cycles after
+  the reference edge, then the check and the five offset stages), so a design some tens of
+  cycles slower would still pass: the bench checks values, not the decision cycle.
+
 * The Q-Channel rules checker (``qch_rules_chk``) requires every channel to leave reset in
   ``Q_RUN`` or ``Q_STOPPED``, the low-power interface's reset rule, while :doc:`pwr` (Reset)
   serves a ``QREQn`` that is low when reset is released as a request (the block leaves reset in
@@ -674,6 +686,17 @@ Known failing tests
   tap 1's packets are those of the sink, the same check fails on the sink's copy: a fault of
   the bus trace path or of its checks under overflow in BT (491 ``OVERFLOW`` in the same
   profile in ``tport_kernel_m``, which passes), not of the port. Not investigated further.
+* ``tsl_model_crc_m`` (``tb_tslink``, main, xfail): the follower die's core-0 encoder hands
+  its packetizer an ``OVERFLOW`` message stamped N and then the ``SYNC`` message of the
+  restart stamped N - 1 (seed 8 at 0.91 us: 0x1000_004A then 0x1000_0049; seeds 9 and 10 the
+  same pattern), so the instruction source's packet timestamps decrease by one, against
+  :doc:`stream` (Overflow: the next retired instruction after the ``OVERFLOW`` message gets
+  the ``SYNC_START``; Timestamps: an ``OVERFLOW`` message takes the cycle its entry is
+  written, a record the cycle of the slot that completes it) and the monotonic timestamps the
+  link page requires of every source (:doc:`ts_link`, Follower correction). It comes from the
+  encoder, not the link: it happens before the follower is enabled, at an ``OVERFLOW`` (two
+  retirements per cycle, 30 % bubbles); the smallest runs pass the same check (whether their
+  encoders overflowed was not recorded). ``tsl_model_m`` passes on its seed.
 
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
   against the 32 that the test applies (the requirements state the target for main only; see
