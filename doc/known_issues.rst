@@ -661,22 +661,17 @@ Known failing tests
 
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 37 trace cycles
   (36 before every power capture also enabled the system source for the run-control packet
-  check) against the 32 that the test applies (the requirements state the target for main only; see
-* ``tport_pattern_m``, ``tport_pattern_s`` (``tb_dts``, xfail): a counted pattern
-  (``PAT_CONT`` 0) sends no pattern cycle: ``TP_STATUS.PAT_DONE`` sets about 25 port cycles
-  after ``EN`` with every pin 0 and ``TP_PAT_COUNT`` 97 (61) programmed, against
-  :doc:`tport` (Pattern generator: ``TP_PAT_COUNT`` cycles, then ``PAT_DONE``). With
-  ``PWR_CTRL.SRC_CG_EN`` cleared the same run passes (``tport_pattern_nocg_m``,
-  ``tport_pattern_nocg_s``): the generator loads its count only on port clock edges while
-  ``EN`` is low, which the port's idle gate (:doc:`tport`, Power) does not deliver, so the
-  count of an earlier run (0 after reset) is used. Design fix needed in the port.
-* ``tport_disable_bytes_m``, ``tport_disable_bytes_s`` (``tb_dts``, xfail): after
-  ``TP_CTRL.EN`` is cleared under traffic ``TP_BYTES`` reads 0, while the capture agent saw
-  whole data words on the pins; :doc:`tport` (Trigger and stop, Disable) says ``TP_BYTES``
-  then counts the cut word as sent, and Registers that it counts since ``EN`` rose. The
-  port clears its status and byte count while ``EN`` is low. Either the port keeps them
-  until ``EN`` rises or the page says they clear at the disable. The ``tport_random`` runs
-  leave this one check out (``+DIS_BYTES=0``).
+  check) against the 32 that the test applies (the requirements state the target for main
+  only; see Targets and measured figures); every capture of the run checks whole.
+* ``tport_disable_bytes_s`` (``tb_dts``, smallest, xfail): after ``TP_CTRL.EN`` is cleared at
+  one active pin, ``TP_BYTES`` reads 8 where the capture agent saw no whole data word on the
+  pins (a 667-cycle capture that began with its sync pattern); :doc:`tport` (Trigger and
+  stop, Disable) counts the cut word as sent, which accounts for 4 of the 8 bytes at
+  ``FUNNEL_W`` 32. Not explained yet: the port may count a word it chose but never started,
+  or the agent may miss a word cut at its start. The port now keeps ``TP_BYTES`` after a
+  disable and clears it when ``EN`` rises (``tport_disable_bytes_m`` passes), and a counted
+  pattern takes its count at the first enabled cycle, since the port's idle gate stops its
+  clock while it is disabled (``tport_pattern_m`` and ``tport_pattern_s`` pass).
 * ``tport_kernel_filt_m`` (``tb_dts``, xfail): with ``fir`` and ``trap_timer`` on the cores and
   the dma profile on taps 0 (MT) and 1 (BT), the port filter 0x025 (cores 0 and 2, tap 1):
   the port's words equal the filtered sink stream (2,803 words left out, 27,513 bytes
@@ -698,7 +693,4 @@ Known failing tests
   retirements per cycle, 30 % bubbles); the smallest runs pass the same check (whether their
   encoders overflowed was not recorded). ``tsl_model_m`` passes on its seed.
 
-* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 36 trace cycles
-  against the 32 that the test applies (the requirements state the target for main only; see
-  Targets and measured figures); every capture of the run checks whole.
 

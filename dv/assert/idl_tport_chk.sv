@@ -78,8 +78,10 @@ module idl_tport_chk
     (en_i && !cfg_pat_en_i && ctl_rise_o) |-> cfg_ctl_i)
     else $error("idl_tport_chk: control pin high in continuous framing");
 
+  // TP_BYTES restarts in the first clocked cycle with EN high (it keeps its value while
+  // disabled), so the count is checked from the second such cycle on.
   a_bytes: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (en_i && $past(en_i)) |->
+    (en_i && $past(en_i) && $past(en_i, 2)) |->
       (st_bytes_o == $past(st_bytes_o) + (($past(slot && choice == CH_DATA)) ?
                                            TP_BYTES_W'(W / 8) : '0)))
     else $error("idl_tport_chk: TP_BYTES changed without a data word");

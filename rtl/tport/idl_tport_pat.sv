@@ -3,7 +3,8 @@
 // Function: while en_i is high, gives per cycle the pins of two beats (rise, fall) of the
 //   selected pattern on the active width 2**width_i: walking one, walking zero, AA/55 or
 //   FF/00. Counted (cont_i low): count_i cycles, then done_o; continuous: until en_i falls.
-//   While en_i is low the count is reloaded and the beat position is 0.
+//   The first enabled cycle takes count_i and beat position 0 directly (the idle gate may
+//   have stopped clk_i while en_i was low, so nothing is preloaded while disabled).
 // Latency: rise_o, fall_o and valid_o are combinational from registers, for the output
 //   registers of idl_tport_tx; the first pattern cycle is the first cycle with en_i high.
 // Handshakes: none. width_i, sel_i, cont_i and count_i are quasi-static (stable while en_i).
@@ -38,6 +39,11 @@ module idl_tport_pat
   logic [REG_DATA_W-1:0] left_d;
   logic                  done_q;
   logic                  done_d;
+  logic                  run_q;    // a cycle with en_i high was seen since en_i rose
+  logic                  run_d;
+  logic [LW-1:0]         pos;      // this cycle's rise position
+  logic [REG_DATA_W-1:0] left;     // this cycle's cycles left
+  logic                  done;     // this cycle's done flag
   logic [TP_MAX_W-1:0]   act;      // active pins
   logic [TP_MAX_W-1:0]   one_rise; // walking-one pins of the two beats
   logic [TP_MAX_W-1:0]   one_fall;
@@ -59,9 +65,13 @@ module idl_tport_pat
   end
 
   // ---- pins --------------------------------------------------------------------------------
-  assign valid_o  = en_i && !done_q && (cont_i || left_q != '0);
-  assign pos_fall = (pos_q + LW'(1)) & pos_mask;
-  assign one_rise = TP_MAX_W'(1) << pos_q;
+  // Until the first enabled edge the registers hold whatever the last clocked cycle left.
+  assign pos      = run_q ? pos_q : '0;
+  assign left     = run_q ? left_q : count_i;
+  assign done     = run_q && done_q;
+  assign valid_o  = en_i && !done && (cont_i || left != '0);
+  assign pos_fall = (pos + LW'(1)) & pos_mask;
+  assign one_rise = TP_MAX_W'(1) << pos;
   assign one_fall = TP_MAX_W'(1) << pos_fall;
 
   always_comb begin
@@ -92,19 +102,16 @@ module idl_tport_pat
 
   // ---- sequence ----------------------------------------------------------------------------
   always_comb begin
-    pos_d  = pos_q;
-    left_d = left_q;
-    done_d = done_q;
-    if (!en_i) begin
-      pos_d  = '0;
-      left_d = count_i;
-      done_d = 1'b0;
-    end else if (!done_q) begin
-      if (!cont_i && left_q == '0) begin
+    pos_d  = pos;
+    left_d = left;
+    done_d = done;
+    run_d  = en_i;
+    if (en_i && !done) begin
+      if (!cont_i && left == '0) begin
         done_d = 1'b1;
       end else begin
-        pos_d  = (pos_q + LW'(2)) & pos_mask;
-        left_d = cont_i ? left_q : left_q - REG_DATA_W'(1);
+        pos_d  = (pos + LW'(2)) & pos_mask;
+        left_d = cont_i ? left : left - REG_DATA_W'(1);
       end
     end
   end
@@ -114,13 +121,15 @@ module idl_tport_pat
       pos_q  <= '0;
       left_q <= '0;
       done_q <= 1'b0;
+      run_q  <= 1'b0;
     end else begin
       pos_q  <= pos_d;
       left_q <= left_d;
       done_q <= done_d;
+      run_q  <= run_d;
     end
   end
 
-  assign done_o = done_q;
+  assign done_o = done;
 
 endmodule

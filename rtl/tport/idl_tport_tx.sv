@@ -107,6 +107,7 @@ module idl_tport_tx
   logic                   stop_flush_q;
   logic                   stop_trig_q;
   logic [TP_BYTES_W-1:0]  bytes_q;
+  logic                   en_q;         // en_i at the last clocked edge
   logic                   out_quiet_q;  // the pins carry a fill slice or nothing
   logic                   drained_q;
   logic                   run_q;
@@ -279,7 +280,6 @@ module idl_tport_tx
       stopped_q    <= 1'b0;
       stop_flush_q <= 1'b0;
       stop_trig_q  <= 1'b0;
-      bytes_q      <= '0;
     end else begin
       // patterns of continuous framing run their words back to back
       if (slot && !cfg_ctl_i && (start_pat || idle_pat)) begin
@@ -320,7 +320,28 @@ module idl_tport_tx
         stopped_q    <= 1'b1;
         stop_flush_q <= 1'b1;
       end
-      if (choice == CH_DATA) begin
+    end
+  end
+
+  // ---- bytes sent ----------------------------------------------------------------------------
+  // TP_BYTES counts the data bytes since EN rose and keeps its value after EN falls (the cut
+  // word included), so it is cleared at the first clocked cycle with EN high, not while EN is
+  // low: the idle gate may stop clk_i while the port is disabled.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      en_q <= 1'b0;
+    end else begin
+      en_q <= en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bytes_q <= '0;
+    end else if (en_i) begin
+      if (!en_q) begin
+        bytes_q <= (choice == CH_DATA) ? TP_BYTES_W'(NB) : '0;
+      end else if (choice == CH_DATA) begin
         bytes_q <= bytes_q + TP_BYTES_W'(NB);
       end
     end
