@@ -57,7 +57,9 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
 - Packetizer `idl_pktz` with the changed-bytes timestamp field, one per source; 48-bit
   timestamp generator `idl_ts_gen` with Gray-coded receivers `idl_ts_sync` in every source
   domain (`doc/pktz.rst`, `doc/timestamp.rst`); the cross-die timestamp link (leader or
-  follower, `TS_LINK`, `doc/ts_link.rst`), run so far only in a designer's smoke bench.
+  follower, `TS_LINK`, `doc/ts_link.rst`): periodic frames with a CRC on two wires, forward
+  steps announced to every receiver and pauses, never a step back; tested by a two-die bench
+  (`dv/tslink/tests.list`).
 - Funnel `idl_funnel`: nine inputs in main (three in smallest), two-level weighted round robin
   with deficit, source-ID chunks, alignment sync frames, padding, backpressure, flush per
   source or all (`doc/funnel.rst`).
@@ -82,7 +84,7 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
   `TP_MAX_W` pins with data on both edges of its own clock, continuous framing with unique
   sync, idle and trigger patterns or control-pin framing, stop after the trigger or with a
   flush and exact drain, bring-up patterns; the replicator's per-output source filters
-  (`doc/tport.rst`). Its own tests are not yet in the suite (`doc/known_issues.rst`).
+  (`doc/tport.rst`), tested through a capture agent on the pins (`dv/tport/tests.list`).
 - Power and clock controller `idl_pwr`: root clock gates of every domain, idle gates of the two
   sinks, a gating policy over the encoders' own gates, Q-Channel device state machines per
   core and for the subsystem on always-on clocks; a core quiesce flushes the core's encoder
@@ -101,6 +103,9 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
   in constant time, with counted failures and a doubling lock-out (`doc/auth.rst`; tests in
   `dv/auth/tests.list` against an independent SipHash-2-4 reference, and a proof of the lock
   machine with the SipHash datapath abstracted: `doc/testplan.rst`, Debug authentication).
+- Not built yet (release 2): trace filtering by privilege, address range, start and stop points
+  and sequencer state (specified in `doc/filter.rst`) and data-address trace; their ports and
+  parameters are in place (`doc/known_issues.rst`).
 - C register header and a small driver in `sw/` (`doc/software.rst`), compile-checked by
   `make sw-check` (not yet run against the RTL).
 
@@ -138,7 +143,7 @@ make lint elab formal test coverage mutants
   Tests listed as known issues (`xfail`) run but do not count as failures. It ends with
   `N passed, N failed`.
 - `make sw-check`: compiles `sw/` with warnings as errors.
-- `make formal`: SymbiYosys proofs (abc pdr, unbounded) of seven small control blocks: the
+- `make formal`: SymbiYosys proofs (abc pdr, unbounded) of eight small control blocks: the
   FIFO, the skid buffer, the register arbiter, the memory sink's write master and its
   outstanding-burst count, the funnel arbiter, the pulse synchronizer and the request and
   acknowledge crossing, and of the debug authentication's lock machine (SipHash datapath
@@ -163,7 +168,8 @@ make lint elab formal test coverage mutants
   slack at the slow and fast corners (`doc/synthesis.rst`).
 - `make netlist-sim`: the smallest configuration's synthesized netlist with the ASAP7 cell
   models: outputs known after reset from X (Icarus), and the kernel test of `tb_dts` with
-  commit-log reconstruction (Verilator) (`doc/synthesis.rst`).
+  commit-log reconstruction (Verilator) (`doc/synthesis.rst`; the kernel test has not yet
+  completed, `doc/known_issues.rst`).
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc-riscv64-unknown-elf,
 QEMU (qemu-system-misc), Python 3, and ccache (optional: the test runner compiles the
