@@ -672,6 +672,16 @@ Known failing tests
   disable and clears it when ``EN`` rises (``tport_disable_bytes_m`` passes), and a counted
   pattern takes its count at the first enabled cycle, since the port's idle gate stops its
   clock while it is disabled (``tport_pattern_m`` and ``tport_pattern_s`` pass).
+* ``tport_random_m``, ``tport_random_s``, ``tport_random_b_m``, ``tport_disable_bytes_m`` and
+  ``tport_kernel_filt_b_m`` (``tb_dts``, xfail): each passes in a build of ``tb_dts`` without
+  line coverage (``python3 dv/run_tests.py --lists dv/tport/tests.list``) and fails in the
+  instrumented build that is the test run (``--coverage``, ``.ci/run``): the port sends more or
+  fewer data bytes than the filtered sink stream (``tport_random_m``: 1,400 against 472;
+  ``tport_kernel_filt_b_m``: 33,640 against 34,168), or a byte differs. Line coverage should
+  change no value the design or the bench computes, so this points at an ordering race between
+  the capture agent, the filter reference or the bench hook on ``tport_tx.valid`` and the
+  design, which the instrumented model schedules differently; not explained yet. The other
+  ``tport_*`` runs pass in both builds.
 * ``tport_kernel_filt_m`` (``tb_dts``, xfail): with ``fir`` and ``trap_timer`` on the cores and
   the dma profile on taps 0 (MT) and 1 (BT), the port filter 0x025 (cores 0 and 2, tap 1):
   the port's words equal the filtered sink stream (2,803 words left out, 27,513 bytes

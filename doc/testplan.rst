@@ -269,8 +269,10 @@ with ``--coverage-line`` added to the flags (``--coverage-user`` was on already,
 always wrote a data file); each run writes ``build/<config>/coverage/<test>.dat`` and
 ``make coverage`` reports from those files without running anything again
 (:doc:`coverage`). The runs, seeds, plusargs and pass rules are those of the build without
-line coverage: line coverage adds counters to the model and changes no value the design or
-the bench computes. Measured on this tree (``python3 dv/run_tests.py --coverage -j 4``, the
+line coverage: line coverage adds counters to the model and should change no value the design
+or the bench computes. Five trace-port runs are the exception: they pass in a build without it
+and fail in the instrumented build (listed as xfail, :doc:`known_issues`), which points at an
+ordering race in their bench; every other run gives the same result in both builds. Measured on this tree (``python3 dv/run_tests.py --coverage -j 4``, the
 whole suite): every run listed ``pass`` passed (318), the four ``xfail`` runs failed as listed
 and none passed unexpectedly, as in the last build without it; ``top_kernels_s`` and
 ``ctm_latency_450_400_s`` run on a build without line coverage (the unmutated mutant build of

@@ -1,0 +1,73 @@
+Release notes
+=============
+
+Release 1.0
+-----------
+
+Release 1.0 is the tree of commit ``@RELEASE_COMMIT@`` on the main branch; frame 0's
+``VERSION`` register reads 0x0001_0000 (1.0) on it. The checks below were run on that commit
+by ``.ci/run`` on a clean clone, unless a line names another commit.
+
+Features
+^^^^^^^^
+
+Every unit of the first release (:doc:`architecture`), in both shipped configurations
+(``cfg/main.mk``, ``cfg/smallest.mk``):
+
+* instruction trace encoder per core with the dictionary and slicing address compressor,
+  repeat folding, trap, privilege-change, periodic SYNC and OVERFLOW messages (:doc:`ite`);
+* bus trace per AXI4 tap: capture, outstanding tracker, bus trace encoder with the five
+  resolution modes, differential and dictionary coders, mode change at a burst boundary
+  (:doc:`axi_tracker`, :doc:`bte`), performance monitor (:doc:`pmu`);
+* trigger unit with eight comparators, four counters and the sequencer (:doc:`trig`), system
+  message source (:doc:`sys_src`);
+* packetizer and the shared 48-bit timestamp (:doc:`pktz`, :doc:`timestamp`);
+* nine-source funnel (:doc:`funnel`), on-chip SRAM sink (:doc:`sink_sram`), memory sink
+  (:doc:`sink_mem`);
+* cross-trigger matrix and per-core run control (:doc:`ctm`), power and clock controller with
+  the Q-Channel quiesce handshakes (:doc:`pwr`);
+* APB4 and JTAG register access with the debug power-up handshake (:doc:`registers`,
+  :doc:`jtag`); the C register header and driver (:doc:`software`).
+
+Fixed in 1.0 (against the tree before it): the debug power-up acknowledge comes from the
+power controller and denies a subsystem quiesce while requested; ``DAP_ERR``, memory-sink
+responses with a wrong or no outstanding ``BID`` and write responses before the last write
+beat are reported as errors; enabling a tap's capture during traffic no longer reports false
+protocol errors when the settle window is enabled; the trigger counters carry hits past a
+terminal count; the trigger unit registers each source's compared values once per domain
+(about 11,700 cells fewer in main, :doc:`trig`); the reference model follows the tracker's
+rule for a full table; the run-control packets are checked; ``top_wrap_s`` wraps the sink
+again; the top level is split into per-domain wrappers (:doc:`integration`); one SDC for every
+flow (:doc:`synthesis`).
+
+The tree also carries release-2 units that are off at reset, so that a user who leaves their
+registers at reset sees release-1 behaviour and stream format (:doc:`auth`, :doc:`tport`,
+:doc:`ts_link`); they are not part of the release-1.0 feature list, and :doc:`known_issues`
+lists what of them is not yet built or verified.
+
+Checks
+^^^^^^
+
+@CHECKS@
+
+Known issues that remain
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+:doc:`known_issues` lists each with its reason. None of them loses or alters a word between
+a source's packetizer and the sinks, and none is a hang of the block with a protocol-conforming
+SoC. The ones a user of 1.0 should know first:
+
+* ``make pnr`` routed one unit of the smallest configuration (the instruction encoder, every
+  check passed); the per-domain blocks were not laid out, and the whole smallest configuration
+  synthesizes to about 218,000 cells, so it is laid out unit by unit (:doc:`synthesis`).
+* The netlist test with commit-log reconstruction (``make netlist-sim``, part a) did not
+  complete; the reset check from X (part b) passes.
+* ``make synth`` of the main configuration was last run before the release-1.0 fixes and the
+  one SDC (:doc:`synthesis`, Complete tree).
+* The quiesce latency of the smallest configuration is 37 trace cycles; the target (32) is
+  stated for main, where 31 is measured.
+* An instruction source can stamp the SYNC after an OVERFLOW one trace cycle earlier than the
+  OVERFLOW (seen in the main configuration in ``tsl_model_crc_m``): the packet order is right,
+  the timestamps decrease by one there.
+* Attribution limits of the bus trace when capture is enabled during traffic or past the
+  tracker's capacity (:doc:`axi_tracker`).
