@@ -34,3 +34,4 @@ Idyll-DTS debug and trace subsystem
    formal
    coverage
    known_issues
+   release_notes

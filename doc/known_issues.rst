@@ -188,12 +188,12 @@ Checks not yet run
   ``make synth`` of the complete tree met every clock group before placement (:doc:`synthesis`,
   Complete tree); the power controller's second revision (flush crossing, isolation release)
   came after that run and is timed only by ``make synth-unit UNIT=pwr``.
-* Coverage (``make coverage``, :doc:`coverage`): 99.7 % of the RTL's lines and 98.3 % of its
-  branches over the whole tree as it was before the last merges of main (the per-domain
-  wrappers, the trigger unit's shared input registers, the trace port, the programmable
-  replicator and the debug unlock came after the measurement and are not counted; the suite
-  was not run again), the cross-trigger matrix, run control and power controller included;
-  every unit at 90 % or more (target met). Not hit: the arms listed in :doc:`coverage`
+* Coverage (``make coverage``, :doc:`coverage`): 99.7 % of the RTL's lines and 97.8 % of its
+  branches over the whole tree (the data files of ``.ci/run`` on commit ``5949c10``, the
+  exclusions as fixed after it, without the five trace-port runs that failed in that build);
+  every unit at 90 % or more (target met; the lowest, the system source, 93.1 % of
+  branches). The per-file figures and the list of points not hit in :doc:`coverage` are those
+  of the earlier measurement, before the release-2 units. Not hit: the arms listed in :doc:`coverage`
   (writes with byte lanes off, counters at saturation, the bus encoder's clock-gate
   register). Covergroup bins: 66 of 1,540 were not hit in that run. With new stimulus,
   measured on its own runs only, 51 are hit now (``bus_coverage`` 11 by

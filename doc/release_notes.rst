@@ -4,9 +4,10 @@ Release notes
 Release 1.0
 -----------
 
-Release 1.0 is the tree of commit ``@RELEASE_COMMIT@`` on the main branch; frame 0's
-``VERSION`` register reads 0x0001_0000 (1.0) on it. The checks below were run on that commit
-by ``.ci/run`` on a clean clone, unless a line names another commit.
+Release 1.0 is the tree of the commit that adds this page on the main branch; frame 0's
+``VERSION`` register reads 0x0001_0000 (1.0) on it. The checks below were run by ``.ci/run``
+on a clean clone of commit ``5949c10``, the commit before the two changes named under Checks,
+unless a line names another commit.
 
 Features
 ^^^^^^^^
@@ -48,7 +49,22 @@ lists what of them is not yet built or verified.
 Checks
 ^^^^^^
 
-@CHECKS@
+* ``.ci/run`` on ``5949c10`` (24 min 37 s on 8 cores, about 6,500 CPU seconds): lint
+  (Verilator ``-Wall`` and slang on both configurations, Verible's format check), elab (both
+  configurations), ``make sw-check``, ``make formal`` (eight blocks, every task PASS), the test
+  programs, 394 test runs passed and the known failing runs failed as listed, ``make
+  mutants`` 30 passed (28 killed, 2 waived as equivalent). It ended "440 passed, 6 failed":
+  five trace-port runs failed in the instrumented build only, and the coverage report failed
+  with them and on one stale exclusion rule. After it, those five runs are listed as known
+  failing and the rule was mended (commit "Coverage: the run-control exclusion ..."); the
+  coverage report on the same data files then passed: 99.7 % of lines, 97.8 % of branches,
+  every unit at 90 % or more.
+* Targets (``make test``): bits per retired instruction 0.307 on average (under 2); no
+  OVERFLOW on the loop kernel with two bus encoders in MT and in BT; memory-sink beats busy
+  99.91 % (95 %); halt latency 8.92 cycles (12); quiesce latency 31 trace cycles (32).
+* ``make synth-unit`` figures of the units changed for 1.0 are in :doc:`synthesis` and the
+  unit pages; ``make synth`` of main and ``make pnr`` of the smallest configuration are
+  partial (below).
 
 Known issues that remain
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -322,13 +322,16 @@ builds and a layout beside it, so wall-clock times mean little):
 * ``make lint``, ``make elab``, ``make sw-check`` and ``make cases``: 79 CPU seconds, and
   ``make formal`` 105 CPU seconds, both as measured earlier (not measured again here).
 
-Total about 4,660 CPU seconds: on 2 cores about 39 minutes (inside the two-hour limit), on 8
-cores at least 10 minutes of CPU per core; with the critical path of the test run (the
-``tb_dts`` main build, then ``top_bus_itrace_fsm_m``) and the mutant builds one after the
-other, the estimate for ``.ci/run`` on an 8-core machine with nothing else running is 20 to
-25 minutes. ``.ci/run`` was not run end to end on this tree (the shared machine was loaded
-three times over); the last measured ``.ci/run``, before line coverage and mutants, took
-22 min 15 s.
+Measured by ``.ci/run`` on a clean clone of commit ``5949c10`` with an empty HOME, on the
+8-core machine with nothing else running: 1,477 s of wall time (24 min 37 s). The test run
+(``dv/run_tests.py --coverage -j 8``): verilation 213, C++ compile 2,309, runs 3,235, total
+5,757 CPU seconds, 1,015 s of wall time; ``make mutants``: 529 CPU seconds, 234 s; the checks
+before them (lint, elab, formal with eight blocks, sw-check, the test programs) about 230 s of
+wall time. About 6,500 CPU seconds in all: on 2 cores about 55 minutes, inside the two-hour
+limit. That run ended "440 passed, 6 failed": five trace-port runs failed in the instrumented
+build (listed as xfail since, :doc:`known_issues`) and the coverage report with them (a pass
+run without its data file) and on a stale exclusion rule (fixed since); the coverage report
+then passed on the same data files.
 
 Mutants
 -------

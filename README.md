@@ -177,13 +177,9 @@ Verilator run-time library once with it). `.ci/run` installs the Debian packages
 above.
 
 CI time: `.ci/run` runs the suite once, built with line coverage, and makes the coverage
-report from that run; then the mutants. Measured on this tree on a shared 8-core machine
-(`doc/testplan.rst`, CI time): the test run 3,964 CPU seconds, `make mutants` 497, the
-coverage report 16, lint, elab, formal and the test programs 184 (measured earlier): about
-4,660 CPU seconds, about 39 minutes on 2 cores. `.ci/run` itself was not run end to end on
-this tree (the machine was loaded three times over); the 8-core estimate is 20 to 25 minutes
-(`doc/known_issues.rst`). The last measured `.ci/run`, before coverage and mutants, took
-22 min 15 s. The runner prints its CPU figures on every run.
+report from that run; then the mutants. On a clean clone of commit `5949c10` with an empty HOME
+on the 8-core machine it took 24 min 37 s; about 6,500 CPU seconds, about 55 minutes on
+2 cores (`doc/testplan.rst`, CI time). The runner prints its CPU figures on every run.
 
 The commit logs are produced by QEMU 10 (`qemu-system-riscv64`, virt machine, one
 instruction per translation block, exec and interrupt logging, instruction-count timer) and
@@ -210,8 +206,10 @@ and the targets missed.
 | dual-clock FIFO | 1.000 words per cycle, 3 read cycles from write to read valid | `fifo_async_s*` |
 | timestamp skew between a 450 MHz core domain and the 400 MHz trace domain | at most 5 ns | `ts_all_s5` |
 | halt latency: comparator hit on one core to the halt request at every core of its halt group, cycles of the slower clock, 450 MHz cores and 400 MHz system | **8.92** worst (target: 12); 7.95 with 200 MHz cores, 6.78 with 800 MHz cores | `ctm_latency_450_400_m`, `ctm_latency_200_400_m`, `ctm_latency_800_400_m` |
-| quiesce latency: last retirement to the core's QACCEPTn, sink draining, trace cycles | **31** worst (target: 32) over 40 quiesces; 36 in the smallest configuration | `pwr_latency_m`, `pwr_latency_s` |
-| RTL line and branch coverage, whole tree before the per-domain wrappers, the trigger input registers, the trace port, the programmable replicator and the debug unlock, both configurations merged (`FIGURE` lines of `make coverage`) | **99.7 %** of lines, **98.3 %** of branches, every unit at 90 % or more (target: 90 %) | `make coverage` |
+| quiesce latency: last retirement to the core's QACCEPTn, sink draining, trace cycles | **31** worst (target: 32) over 40 quiesces; 37 in the smallest configuration | `pwr_latency_m`, `pwr_latency_s` |
+| RTL line and branch coverage of the whole tree, both configurations merged (`FIGURE` lines of `make coverage`) | **99.7 %** of lines, **97.8 %** of branches, every unit at 90 % or more (target: 90 %) | `make coverage` (data of `.ci/run` on `5949c10`) |
+| trace port: beats carrying trace data while the funnel has words, at `TP_MAX_W` pins | **99.40 %** main, **99.36 %** smallest, 99.93 % control-pin framing (target: 99 %) | `tport_tput_m`, `tport_tput_s`, `tport_tput_ctl_m` |
+| cross-die timestamp: follower minus leader after lock, trace cycles | at most **1** (target: 2 + the uncompensated skew, 3.08 on the test plan's link) | `tsl_lock`, `tsl_lock_slow`, `tsl_model_m` |
 | mutants: one-line RTL faults drawn with `shuf`, 15 control, 15 datapath | **28 killed**, 2 waived as equivalent (at most 2 allowed), 0 survivors | `make mutants` |
 
 Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every unit timed by
