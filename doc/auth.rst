@@ -499,7 +499,7 @@ assertions: with the invasive enable low the hub sends no command and keeps noth
 ``idl_jtag_chk`` checks that a request failing the check is answered locked without an
 access. The formal proof of the lock
 machine, the SipHash reference and the random unlock tests are written from this page by
-someone other than the designer (:doc:`testplan`).
+an author other than the RTL's (:doc:`testplan`).
 
 Synthesis
 ---------
@@ -533,13 +533,13 @@ What was run
   the first-release values they exercise the pass-through of every gate, not the gating.
   ``top_discovery`` now expects frame 11 to answer (its offsets past the registers answer
   ``PSLVERR``).
-* A build-only designer check of ``idl_siphash`` against the SipHash paper's 15-byte example
+* A build-only check of ``idl_siphash`` against the SipHash paper's 15-byte example
   (key bytes 0 to 15, message bytes 0 to 14, ``a129ca6149be45e5``) and of the lock machine
   (challenge, success, failure, relock, lock-out of one and two units) with
   ``idl_auth_chk`` bound, outside the suite. It is not the verification of this page: the
   reference model, the random unlock tests and the formal proof of the lock machine are
   written from this page by someone else and are not in the suite yet.
-* Build-only designer checks of the gate, outside the suite: ``idl_prohib`` with a model
+* Build-only checks of the gate, outside the suite: ``idl_prohib`` with a model
   encoder (the disable's messages, then ``PKT_PROHIBITED`` with the timestamp of the first
   cycle not traced, a flush passing as a marker only, other messages discarded, messages
   passing again after the return), and ``idl_core_trace`` with random retirement and

@@ -452,7 +452,7 @@ What was run
 
 Verilator ``-Wall`` and slang lint of the two modules at ``MAX_OUTSTANDING`` 1, 4 and 16, the
 top-level ``make lint`` (Verilator and slang) and ``make elab`` with the tracker in both
-configurations, and a designer's smoke bench (``dv/tap_smoke/tb_tap_smoke``, not in ``make
+configurations, and a smoke bench (``dv/tap_smoke/tb_tap_smoke``, not in ``make
 test``): random traffic on the tap pins with interleaved read beats, write data ahead of its
 address (up to 3 bursts, and with ``+wlead=8 +aw_div=10`` well past ``W_EARLY``), narrow,
 unaligned, WRAP and FIXED bursts, random ready, untracked transactions (up to 20 outstanding
@@ -477,7 +477,7 @@ On the RTL with the early write response and the pre-enable classification
 * The top-level bus runs ``top_bus_(modes|mchg|mchg_dcap|forced|full|orphan|orphan_s7|ovf|
   reset|itrace)_m``, ``top_bus_(modes|mchg|full|ovf)_s``, ``top_noovf_mt_m`` and
   ``top_noovf_bt_m``: pass (``top_bus_itrace_fsm_m`` and ``top_noovf_4tap_info_m`` not run).
-* The designer's smoke bench ``dv/tap_smoke/tb_trk_pre_smoke`` (tracker and bus encoder, not
+* The smoke bench ``dv/tap_smoke/tb_trk_pre_smoke`` (tracker and bus encoder, not
   in ``make test``; built by hand with ``verilator --binary``): one directed run in
   ``BMODE_MT`` with ``PREEN`` set and a 64-cycle window: a B and a two-beat read of IDs with no
   address since the enable (pre-enable), a second B of an ID inside the window (pre-enable)

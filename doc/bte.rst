@@ -430,7 +430,7 @@ control entry popped with its last step):
 On the RTL with ``BTE_SETTLE``, the two new counters and the ``XMARK`` record: ``make lint`` and
 ``make elab`` clean; ``tb_bte`` as before (17 of 18 pass, ``bte_tablefull_smallest`` xfail);
 the top-level bus runs listed in :doc:`axi_tracker` (What was run) pass; the ``XMARK`` bytes
-were checked only by the designer's smoke bench named there. ``make synth-unit UNIT=bte`` was
+were checked only by the smoke bench named there. ``make synth-unit UNIT=bte`` was
 not run on it.
 
 Earlier, on the RTL before the rate change: ``top_(discovery|reset|random_s1)`` with the taps

@@ -458,7 +458,7 @@ assumptions.
        ``ap_start_cmd``, ``ap_start_idle``, ``ap_start_msg``, ``ap_start_fresh``,
        ``ap_rng_rise``, ``ap_rng_relock``
      - ``idl_auth_lock_chk`` (``dv/assert``, bound in ``bind_auth_lock.sv``), the same names
-       and the same reference; in simulation the tag is the real SipHash-2-4. The designer's
+       and the same reference; in simulation the tag is the real SipHash-2-4. The
        ``idl_auth_chk`` states related properties on the unit's internal signals
 
 Not proved

@@ -497,7 +497,7 @@ Repeat folding (stage 4 with the history and ``SEQ_REPEAT``), on the RTL as desc
   with OpenSTA on the same netlists, has +1036.7 ps at main and +1272.2 ps at smallest (run
   count into the open-message payload); the worst through the history registers +1105.2 ps
   and +1358.6 ps. Stage 4 meets 2220 ps with about 1.0 ns in hand.
-* A designer's directed simulation outside the repository: ``idl_ite_enc`` alone with its
+* A directed simulation outside the repository: ``idl_ite_enc`` alone with its
   checker bound, random record streams (HIT patterns of period 1 to 4 that change at random,
   random HITs, MISS and PRIV records, SYNC and flush records, idle gaps, a packetizer that
   accepts at random), about 300,000 records in all. Every ``PKT_INST`` payload was decoded by
@@ -542,7 +542,7 @@ Before repeat folding, on the RTL with the flush of a disable, in build folders 
   ``top_flush``, ``top_flush_live``, ``top_stop_flush`` and ``top_flush_s3`` of
   ``dv/tb/tests.list`` in both configurations, and ``top_flush_s3_ovf_m`` (listed xfail):
   all passed.
-* A designer's directed simulation outside the repository (both widths, checkers bound),
+* A directed simulation outside the repository (both widths, checkers bound),
   reading the message bytes: a disable after a traced run (SYNC_END with the pc retired in
   the write's cycle, the instruction after the write not traced, the clock gated after the
   flush), writes of ``EN`` that request nothing, a disable with nothing retired since the

@@ -501,7 +501,7 @@ What was run
 * ``top_discovery``, ``top_reset``, ``top_random_s1`` (both configurations) pass with the port
   built and frame 9 present.
 * The JTAG tests of ``dv/jtag/tests.list`` (``dv/tests/test_jtag_*.sv``, written from this
-  page by someone other than the designer; :doc:`testplan`): every ``pass`` run passes in both
+  page independently of the RTL; :doc:`testplan`): every ``pass`` run passes in both
   configurations; ``jtag_busy_data_m`` passes since the port returns data 0 in a BUSY capture;
   ``jtag_concurrent_access_m`` fails, as it expects ``DAP_STATUS.ACCESS`` to be 0 in an APB
   read while a debug access waits behind it, which the page now says can read 1.

@@ -118,7 +118,7 @@ offered.
 What was run
 ------------
 
-A designer's smoke bench (not part of the repository's test suite; the unit's tests are
+A smoke bench (not part of the repository's test suite; the unit's tests are
 written separately from this page) drove 3,040 random messages (types ``PKT_SYNC`` and
 ``PKT_INST``, 0 to 32 bytes, random timestamp changes, one in ten with ``flush``) through
 ``idl_pktz`` into a FIFO model of depth 16 with random read rates, decoded the words and

@@ -322,7 +322,7 @@ What was run
 ------------
 
 Written from this page before the RTL. Verilator ``-Wall`` and slang lint at ``HIST_BINS`` 2, 4
-and 16, and a designer's smoke bench (``dv/tap_smoke/tb_pmu_smoke``, not in ``make test``):
+and 16, and a smoke bench (``dv/tap_smoke/tb_pmu_smoke``, not in ``make test``):
 random tracker events driven on ``evt``, windows, bounds (one out of order) and thresholds
 programmed through the register port, six ``SNAPSHOT`` commands during traffic (every second
 one with ``CLEAR``), ``STOP``, and a ``SNAPSHOT`` while stopped; every snapshot register is read

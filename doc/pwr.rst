@@ -411,7 +411,7 @@ Timing, core channel (edges of ``trace_clk_i``; C = ``core_clk_i`` edges)::
    core_gclk[i]     runs .......................................... stops (+2..3 C) ... runs
 
 Latency counted for the target (main configuration, ``FUNNEL_W`` 64; ``t`` trace cycles,
-``c`` core cycles; counted from the RTL structure, measured by the verifier's test): ``QREQn``
+``c`` core cycles; counted from the RTL structure, measured by the test): ``QREQn``
 to ``qreq_s`` 2 to 3 t; start 0 t (the request leaves in the cycle ``qreq_s`` is low, in
 parallel with the hub's grant, which arrives long before the flush completes); funnel request
 to the source pulse 2 t (the SYNC flag travels with the pulse through its own pulse

@@ -951,8 +951,8 @@ takes the untracked-ID table as it was before the cycle's completions, as the tr
 Debug access
 ------------
 
-Written from :doc:`jtag`, :doc:`registers` and :doc:`regs_uarch` by someone other than the
-designer. The runs are ``tb_dts`` lines of ``dv/jtag/tests.list`` (tests in
+Written from :doc:`jtag`, :doc:`registers` and :doc:`regs_uarch`, independently of the RTL.
+The runs are ``tb_dts`` lines of ``dv/jtag/tests.list`` (tests in
 ``dv/tests/test_jtag_*.sv``), in both configurations, at TCK 50 MHz unless the line gives
 ``+TCK_PERIOD_PS``.
 
@@ -1155,7 +1155,7 @@ Cross-trigger and run control
 -----------------------------
 
 Top-level runs of ``tb_dts`` (``dv/ctm/tests.list``, tests ``dv/tests/test_ctm_*.sv``), written
-from :doc:`ctm` and :doc:`registers` by someone other than the designer; no expected value
+from :doc:`ctm` and :doc:`registers` independently of the RTL; no expected value
 comes from the RTL.
 
 **Core model.** One ``rc_core_model`` per core (``dv/agents``, ``env.rc[i]``) on an ``rc_if``
@@ -1745,7 +1745,7 @@ test samples.
 **Mutants** (applied to copies of the tree under ``build/``, never to the product): the
 mismatch bit reduced to the low 32 bits of the compare in ``idl_auth`` fails prove_level of
 ``auth_lock`` (``lm_mism``, step 30); frame 6 writes allowed at the non-invasive level in
-``idl_dap`` fail ``auth_unlock_m`` (the run stops at the designer's ``idl_dap_lock_chk``
+``idl_dap`` fail ``auth_unlock_m`` (the run stops at the ``idl_dap_lock_chk``
 ``a_no_access_past_lock``, the first check to see the access, before the test's own check of
 the refusal).
 

@@ -154,7 +154,7 @@ bit counters, quiet outputs between frames, corrections only as follower).
 What was run
 ------------
 
-A designer's smoke bench (not in the repository) ran the generator at 400 MHz and the receiver
+A smoke bench (not in the repository) ran the generator at 400 MHz and the receiver
 at 450 MHz for 2 microseconds: every received value was one the generator had held, never
 decreasing, with a largest measured lag of 9.17 ns, within ``4 Td + Tt`` = 11.4 ns (the
 simulation models no metastability, so the extra cycle of the bound does not appear). It also

@@ -579,7 +579,7 @@ What was run
   ``funnel_tput``, ``funnel_small_tput``: all passed (``top_wrap_s`` is a listed ``xfail``
   and failed as listed), so the replicator with its filters at reset leaves the first
   release's streams unchanged.
-* A designer's smoke bench outside the suite (a random funnel stream of chunks, packets,
+* A smoke bench outside the suite (a random funnel stream of chunks, packets,
   sync frames and pads into ``idl_repl`` and ``idl_tport``; the pins captured and the
   continuous framing parsed from the patterns' terminators; the words compared with the
   filtered words computed in the bench from the generated chunks): both widths ``W`` 32 and
@@ -589,4 +589,4 @@ What was run
   FIFO never empty at 16 pins and ``W`` 64 and the reset period, 99.52 % of the cycles in a
   20,000-trace-cycle window carried data words; at ``W`` 32 and 4 pins 99.52 %; in
   control-pin framing 99.96 %. This bench is not a test of the suite and its expectations
-  are the designer's reading of this page.
+  are the reading of this page.

@@ -378,7 +378,7 @@ miss).
 What was run
 ------------
 
-The designer's smoke bench ``dv/ts/tb_ts_link_smoke.sv`` (not in ``tests.list``; one seed,
+The smoke bench ``dv/ts/tb_ts_link_smoke.sv`` (not in ``tests.list``; one seed,
 no metastability; the tests of record are the test plan's) ran a leader and a follower
 generator with an ``idl_ts_sync`` each at 450 MHz and the checkers of
 ``dv/assert/idl_ts_gen_chk.sv`` and ``dv/assert/idl_ts_link_chk.sv`` bound: on one clock

@@ -1,4 +1,4 @@
-// tb_pmu_smoke: designer's smoke bench of the performance monitor (not a CI test; the
+// tb_pmu_smoke: smoke bench of the performance monitor (not a CI test; the
 // monitor's tests are written from doc/pmu.rst by the verification team). Random tracker
 // events on evt; windows, bounds and thresholds programmed through the register port;
 // START, SNAPSHOT (with and without CLEAR) and STOP during traffic; every snapshot register

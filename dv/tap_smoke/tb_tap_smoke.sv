@@ -1,4 +1,4 @@
-// tb_tap_smoke: designer's smoke bench of the tap capture register and the outstanding
+// tb_tap_smoke: smoke bench of the tap capture register and the outstanding
 // tracker (not a CI test; the unit bench of the bus encoder tests them). Random AXI4 traffic
 // on the tap pins (reads with interleaved beats across IDs, writes with data ahead of and
 // behind the address, narrow, unaligned, FIXED and WRAP bursts, random ready, a few orphan

@@ -1,4 +1,4 @@
-// tb_trk_pre_smoke: designer's smoke bench of the tracker's pre-enable classification and
+// tb_trk_pre_smoke: smoke bench of the tracker's pre-enable classification and
 // early write response, through the bus encoder (not a CI test; the tests of record are in
 // dv/bte and dv/bus). Directed traffic on the tap pins in BMODE_MT without data capture:
 // responses of IDs with no address since the enable, an orphan inside and one outside the

@@ -1,4 +1,4 @@
-// tb_ts_link_smoke: designer's smoke bench of the timestamp link (not in tests.list)
+// tb_ts_link_smoke: smoke bench of the timestamp link (not in tests.list)
 rtl/pkg/idl_pkg.sv
 -f rtl/common/common.f
 rtl/if/idl_reg_if.sv

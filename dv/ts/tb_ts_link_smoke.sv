@@ -1,4 +1,4 @@
-// tb_ts_link_smoke: designer's smoke bench of the cross-die timestamp link (not a test of
+// tb_ts_link_smoke: smoke bench of the cross-die timestamp link (not a test of
 //   record): a leader and a follower idl_ts_gen (TS_LINK = 1), each with an idl_ts_sync at
 //   450 MHz. Phase 1: one trace clock, no wire delay, both counts equal: the first offset
 //   must be 0 and the follower locks on its second frame. Phase 2: the follower clock
