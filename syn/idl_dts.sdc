@@ -58,7 +58,8 @@ array set idl_unit_rules {
   idl_trig_cmp {sel_i slow:core cfg_i* slow:core}
   idl_ts_sync {ts_gray_i* cross:core}
   idl_core_dom {
-    cmd_* sys hit_o* sys evt_* sys status_o* sys ts_gray_i* trace flush_* trace fifo_* trace
+    cmd_* sys hit_o* sys evt_* sys status_o* sys seq_state_i* sys ts_gray_i* trace flush_* trace
+    fifo_* trace
   }
   idl_tap_dom {flush_* trace fifo_* trace}
   idl_trace_dom {

@@ -50,6 +50,7 @@ module idl_core_dom
   input  logic                              rc_running_i,      // core running
   output logic                              rc_step_o,         // single step
   input  logic [NUM_CMP-1:0]                cmp_hit_i,         // trigger comparator hits
+  input  logic [1:0]                        seq_state_i,       // sequencer state (system)
   // register frame 16 + i of the encoder (core domain, device side of its bridge)
   input  logic                              reg_req_i,         // access request
   input  logic                              reg_we_i,          // write
@@ -179,5 +180,10 @@ module idl_core_dom
   // The data-address encoder is not built: its inputs have no consumer (doc/known_issues.rst).
   logic unused_rt_mem;
   assign unused_rt_mem = ^{rt_mem_valid_i, rt_mem_store_i, rt_mem_size_i, rt_mem_addr_i};
+
+  // ---- sequencer state -----------------------------------------------------------------
+  // The instruction encoder's sequencer-state filter (doc/filter.rst) is not built yet.
+  logic unused_seq_state;
+  assign unused_seq_state = ^seq_state_i;
 
 endmodule

@@ -110,6 +110,7 @@ module idl_ctrl_dom
   input  logic [NC-1:0]                 rc_evt_resumed_i,    // pulse: resumed
   input  idl_ctm_pkg::rc_status_t [NC-1:0] rc_status_i,      // status levels, crossed
   output logic [NC-1:0][NUM_CMP-1:0]    cmp_hit_core_o,      // comparator hits, core i domain
+  output logic [1:0]                    seq_state_o,         // sequencer state, registered
   output logic [NC-1:0]                 core_cg_force_o,     // keep encoder i's gate open
   input  logic [NC-1:0]                 core_idle_i,         // encoder i and packetizer idle
   // taps (system domain): frames 20 + j and 24 + j, status
@@ -465,6 +466,10 @@ module idl_ctrl_dom
   );
 
   assign evt_trigger = trig;
+
+  // The sequencer's state register (state[1:0] of {triggered, armed, state}) for the
+  // instruction encoders' sequencer-state filter; each core domain crosses it itself.
+  assign seq_state_o = trig_state[1:0];
 
   idl_sys_trace #(
     .NUM_CORES(NUM_CORES),

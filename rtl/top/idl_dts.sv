@@ -286,6 +286,7 @@ module idl_dts
   logic [NC-1:0]                     rc_evt_resumed;
   idl_ctm_pkg::rc_status_t [NC-1:0]  rc_status;
   logic [NC-1:0][NUM_CMP-1:0]        cmp_hit_core;      // comparator hits, core i domain
+  logic [1:0]                        seq_state;         // sequencer state, system domain
   logic [NC-1:0]                     core_cg_force;     // keep encoder i's gate open
   logic [NC-1:0]                     core_idle;         // encoder and packetizer idle
   // funnel inputs (trace domain): core k, then the taps, then the system source
@@ -363,6 +364,7 @@ module idl_dts
       .rc_running_i     (rc_running_i[i]),
       .rc_step_o        (rc_step_o[i]),
       .cmp_hit_i        (cmp_hit_core[i]),
+      .seq_state_i      (seq_state),
       .reg_req_i        (core_reg_req[i]),
       .reg_we_i         (core_reg_we[i]),
       .reg_addr_i       (core_reg_addr[i]),
@@ -438,6 +440,7 @@ module idl_dts
     .rc_evt_resumed_i  (rc_evt_resumed),
     .rc_status_i       (rc_status),
     .cmp_hit_core_o    (cmp_hit_core),
+    .seq_state_o       (seq_state),
     .core_cg_force_o   (core_cg_force),
     .core_idle_i       (core_idle),
     .core_flush_busy_i (core_flush_busy),

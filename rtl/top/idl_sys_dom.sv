@@ -195,6 +195,7 @@ module idl_sys_dom
   input  logic [NC-1:0]                       rc_evt_resumed_i, // pulse: resumed
   input  idl_ctm_pkg::rc_status_t [NC-1:0]    rc_status_i,      // status levels
   output logic [NC-1:0][NUM_CMP-1:0]          cmp_hit_core_o,   // comparator hits, core domain
+  output logic [1:0]                          seq_state_o,      // sequencer state (system)
   output logic [NC-1:0]                       core_cg_force_o,  // keep encoder i's gate open
   input  logic [NC-1:0]                       core_idle_i,      // encoder i and packetizer idle
   input  logic [NC-1:0]                       core_flush_busy_i, // core i: SYNC flush crossing
@@ -457,6 +458,7 @@ module idl_sys_dom
     .rc_evt_resumed_i  (rc_evt_resumed_i),
     .rc_status_i       (rc_status_i),
     .cmp_hit_core_o    (cmp_hit_core_o),
+    .seq_state_o       (seq_state_o),
     .core_cg_force_o   (core_cg_force_o),
     .core_idle_i       (core_idle_i),
     .bte_reg_req_o     (bte_reg_req),
