@@ -1,8 +1,8 @@
 // idl_pktz_chk: concurrent assertions for idl_pktz, bound by dv/assert/bind_trace.sv.
 // Checks the message and word handshakes (valid held, fields stable while not taken), the
 // word format of the word link (doc/stream.rst, Word link), that a packet starts only when
-// the FIFO has room for all its words and is then written on consecutive cycles, and that
-// the header fields are in range.
+// the FIFO has room for all its words and is then written on consecutive cycles, that the
+// header fields are in range, and that the timestamps of the source's messages never decrease.
 module idl_pktz_chk
   import idl_pkg::*;
 #(
@@ -39,6 +39,11 @@ module idl_pktz_chk
   localparam int unsigned HDR_LEN_W = 8;
   localparam logic [HDR_TYPE_W-1:0] TYPE_NONE_LO = 4'h0;  // never a packet type
   localparam logic [HDR_TYPE_W-1:0] TYPE_NONE_HI = 4'hF;  // never a packet type
+  // Timestamps are compared modulo 2^TS_W, so the counter's wrap is a step forward. A step
+  // back of 1 to TS_BACK_MAX cycles between two messages fails: more than any encoder's
+  // pipeline holds a record. A larger step back can only come from a software load of the
+  // time base (TS_CTRL.LOAD to a smaller value), which this checker does not see.
+  localparam logic [TS_W-1:0] TS_BACK_MAX = TS_W'(64);
 
   logic                  in_pkt_q;     // inside a packet: words after the first
   logic                  out_fire;     // a word is written
@@ -47,8 +52,14 @@ module idl_pktz_chk
   logic [PKT_TSN_W-1:0]  hdr_tsn;
   logic [HDR_LEN_W-1:0]  hdr_len;
   int unsigned           first_words;  // words of the packet whose first word is offered
+  logic                  msg_fire;     // a message is taken
+  logic                  last_ts_vld_q;  // a message was taken since reset
+  logic [TS_W-1:0]       last_ts_q;    // timestamp of the last message taken
+  logic [TS_W-1:0]       ts_back;      // last_ts_q - msg_ts, modulo 2^TS_W
 
   assign out_fire = out_valid & out_ready;
+  assign msg_fire = msg_valid & msg_ready;
+  assign ts_back  = last_ts_q - msg_ts;
   assign hdr_type = out_data[HDR_TYPE_LSB+:HDR_TYPE_W];
   assign hdr_zero = out_data[HDR_ZERO_BIT];
   assign hdr_tsn  = out_data[HDR_TSN_LSB+:PKT_TSN_W];
@@ -59,6 +70,20 @@ module idl_pktz_chk
       in_pkt_q <= 1'b0;
     end else if (out_fire) begin
       in_pkt_q <= ~out_eop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_ts_vld_q <= 1'b0;
+    end else if (msg_fire) begin
+      last_ts_vld_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (msg_fire) begin
+      last_ts_q <= msg_ts;
     end
   end
 
@@ -113,6 +138,12 @@ module idl_pktz_chk
       (hdr_type != TYPE_NONE_LO && hdr_type != TYPE_NONE_HI && !hdr_zero &&
        32'(hdr_tsn) <= TS_BYTES && 32'(hdr_len) <= MSG_BYTES))
     else $error("idl_pktz_chk: header fields out of range");
+
+  // doc/stream.rst, Timestamps: every message, OVERFLOW and SYNC included, is stamped with a
+  // cycle no earlier than the message before it of the same source.
+  a_ts_monotonic: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (msg_fire && last_ts_vld_q) |-> !(ts_back != '0 && ts_back <= TS_BACK_MAX))
+    else $error("idl_pktz_chk: message timestamp %012h after %012h", msg_ts, last_ts_q);
 
   a_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o |-> !out_valid)

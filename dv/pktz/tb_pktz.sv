@@ -256,9 +256,10 @@ module tb_pktz #(
   // Message generation
   // ---------------------------------------------------------------------------------------
   function automatic mdl_msg_t rand_msg();
-    mdl_msg_t m;
-    int       hi;
-    int       r;
+    mdl_msg_t  m;
+    int        hi;
+    int        r;
+    bit [47:0] ts_step;
     m = '{default: 0};
     r = $urandom_range(0, 99);
     if (r < 15) m.mtype = PKT_SYNC;
@@ -269,12 +270,16 @@ module tb_pktz #(
     else if (r < 3) m.nbytes = 0;
     else m.nbytes = $urandom_range(0, MSG_BYTES);
     for (int b = 0; b < MSG_BYTES; b++) m.payload[b] = 8'($urandom);
-    // timestamp: 0..6 low bytes changed
+    // timestamp: a step forward (a source's timestamps never decrease, doc/stream.rst,
+    // Timestamps) whose highest byte is byte hi - 1, so 0 to 6 low bytes change (more where
+    // the addition carries; the 48-bit counter wraps, which is a step forward too)
     hi = $urandom_range(0, 6);
     if ($urandom_range(0, 3) == 0) hi = 0;
     if (hi > 0) begin
-      for (int b = 0; b < hi - 1; b++) src_ts[8*b+:8] = 8'($urandom);
-      src_ts[8*(hi-1)+:8] = src_ts[8*(hi-1)+:8] + 8'($urandom_range(1, 255));
+      ts_step = '0;
+      for (int b = 0; b < hi - 1; b++) ts_step[8*b+:8] = 8'($urandom);
+      ts_step[8*(hi-1)+:8] = 8'($urandom_range(1, 255));
+      src_ts = src_ts + ts_step;
     end
     m.ts = src_ts;
     m.flush = ($urandom_range(0, 9) == 0);

@@ -309,13 +309,13 @@ class stream_decoder;
               return $sformatf(
                 "src %0d tsn %0d but timestamp byte %0d unchanged, offset %0d", s, tsn, tsn - 1, p
               );
-            // Timestamps of a source never decrease; the OVERFLOW message's timestamp is not
-            // defined by the specification, so it is left out of this check.
-            if (ty != 3 && seen_sync[s] && ts < mono_ts[s])
+            // Timestamps of a source never decrease, OVERFLOW packets included (doc/stream.rst,
+            // Timestamps: an OVERFLOW message takes the cycle its entry is written).
+            if (seen_sync[s] && ts < mono_ts[s])
               return $sformatf(
                 "src %0d timestamp %012h after %012h, offset %0d", s, ts, mono_ts[s], p
               );
-            if (ty != 3) mono_ts[s] = ts;
+            mono_ts[s] = ts;
             seen_sync[s] = 1;
           end
           prev_ts[s] = ts;
