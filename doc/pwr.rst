@@ -18,19 +18,40 @@ Files
    * - File
      - Content
    * - ``rtl/pwr/idl_pwr_pkg.sv``
-     - channel states, register offsets, fields and reset values
+     - channel states, system stop states, register offsets, fields and reset values
    * - ``rtl/pwr/idl_pwr.sv``
-     - unit top: synchronizers, the core and subsystem sequences, the root clock gates, the
-       core-domain and system-domain always-on slices, the wake sources (``QACTIVE``)
+     - unit top, structural: instantiates the parts below and the counters' Gray
+       synchronizers, and wires them (no logic of its own)
+   * - ``rtl/pwr/idl_pwr_trace.sv``
+     - trace always-on part: the Q-Channel machines, the flush bookkeeping, the subsystem
+       conditions, the isolation, gate and stop requests, the power-up acknowledge, the busy
+       hints and wake references, the event counters, the trace root gate
    * - ``rtl/pwr/idl_pwr_qch.sv``
      - one Q-Channel device-side state machine with its time-out; one per core, one for the
-       subsystem
+       subsystem (inside ``idl_pwr_trace``)
+   * - ``rtl/pwr/idl_pwr_sys.sv``
+     - system always-on part: the system stop (exact APB and AXI idle), the outstanding-write
+       count, the APB enable filter, the hub interface registers, the system root gate
+   * - ``rtl/pwr/idl_pwr_core.sv``
+     - core always-on slice, one per core: isolation, the core root gate, the encoder's gate
+       policy
+   * - ``rtl/pwr/idl_pwr_tp.sv``
+     - trace-port slice: the port's root gate
+   * - ``rtl/pwr/idl_pwr_rgate.sv``
+     - a root gate (``idl_clk_gate``, open in reset, closed on a stop level); the trace, core
+       and port root gates
    * - ``rtl/pwr/idl_pwr_cg.sv``
      - one per-source idle clock gate (idle counter and ``idl_clk_gate``)
+   * - ``rtl/pwr/idl_pwr_wake.sv``
+     - the ``QACTIVE`` outputs (no clock)
    * - ``rtl/pwr/idl_pwr_regs.sv``
-     - frame 7
-   * - ``dv/assert/idl_qch_chk.sv``, ``dv/assert/idl_pwr_chk.sv``, ``dv/assert/bind_pwr.sv``
+     - frame 7 and the assembly of its status registers
+   * - ``dv/assert/idl_qch_chk.sv``, ``dv/assert/idl_pwr_chk.sv``,
+       ``dv/assert/idl_pwr_core_chk.sv``, ``dv/assert/idl_pwr_sys_chk.sv``,
+       ``dv/assert/bind_pwr.sv``
      - bound checkers: the Q-Channel device rules on every channel, the sequencing rules
+       (bound to ``idl_pwr``, reading ``u_trace`` and ``u_sys``), the core slice's isolation,
+       the system part's gate and APB rules
 
 Where it departs from the architecture
 ---------------------------------------
@@ -45,31 +66,103 @@ one back (about 7 cycles) to every core quiesce.
 Clock domains and the always-on part
 ------------------------------------
 
+Each part runs on one clock; ``idl_pwr`` itself holds no logic.
+
 .. list-table::
    :header-rows: 1
 
-   * - Part
+   * - Part (instance in ``idl_pwr``)
      - Clock
      - Content
-   * - trace always-on
+   * - ``idl_pwr_trace`` (``u_trace``)
      - ``trace_clk_i``
      - the ``NUM_CORES + 1`` Q-Channel state machines, the request synchronizers, the flush
        bookkeeping, the Q-Channel output registers, the event counters, the wake-source
-       reference copies, the debugger's power-up acknowledge (Debug power-up request)
-   * - system always-on
+       reference copies, the debugger's power-up acknowledge (Debug power-up request), the
+       trace root gate
+   * - ``idl_pwr_sys`` (``u_sys``)
      - ``sys_clk_i``
-     - the system-domain stop (exact APB and AXI idle at the closing edge), the outstanding
-       write count of the memory-sink master, the hub interface registers, the
-       out-of-reset flag ``sys_up_q`` (1 from the first edge after the system reset)
-   * - core *i* always-on
+     - the system-domain stop (exact APB and AXI idle at the closing edge, states
+       ``SSTOP_RUN`` and ``SSTOP_ACK``), the outstanding write count of the memory-sink
+       master, the hub interface registers, the out-of-reset flag ``sys_up_q`` (1 from the
+       first edge after the system reset), the APB enable filter, the system root gate
+   * - ``idl_pwr_core`` (``g_core[i].u_core``)
      - ``core_clk_i[i]``
-     - the isolation and gate-request synchronizers of core *i*, the core root gate
-   * - frame 7
+     - the isolation and gate-request synchronizers of core *i*, the isolation, the core root
+       gate
+   * - ``idl_pwr_tp`` (``u_tp``)
+     - ``tp_clk_i``
+     - the stop synchronizer and the port's root gate
+   * - ``idl_pwr_cg`` (``u_cg_sink``, ``u_cg_msink``, ``u_cg_tport``)
+     - ``trace_gclk``, ``sys_gclk``, ``tp_rgclk``
+     - the idle gates (Idle gating of sources)
+   * - ``idl_pwr_regs`` (``u_regs``)
      - ``sys_gclk``
-     - the registers (configuration is held while the clock is stopped)
+     - frame 7 (configuration is held while the clock is stopped) and its status receivers
+   * - ``idl_pwr_wake`` (``u_wake``)
+     - none
+     - the ``QACTIVE`` OR (Wake and QACTIVE)
 
-The flip-flop count of the always-on part (the three slices above, frame 7 excluded) is in
-What was run. Nothing in it needs a clock for ``QACTIVE``.
+The flip-flop count of the always-on part (trace, system and core parts, frame 7 excluded)
+is in What was run. Nothing in it needs a clock for ``QACTIVE``.
+
+Crossings
+^^^^^^^^^
+
+Every crossing between the parts enters a common cell at the port of the part that receives
+it. The requests of the trace part, the system acknowledge and the status levels leave their
+part from registers; the returned halted level (``rc_halted_i[i] & ~iso_core``) and the sink
+gate's state are decoded from registers and inputs and reach a synchronizer only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - From
+     - Into (cell)
+   * - ``core_qreq_ni``, ``sys_qreq_ni``
+     - pins (asynchronous)
+     - ``u_trace.u_sync_qreq`` (``idl_sync_2ff``, reset 1)
+   * - ``q_grant_i``, ``q_deny_i``, ``ctm_busy_i``
+     - hub (system)
+     - ``u_trace.u_sync_hub``
+   * - ``PWR_CTRL.CORE_Q_EN``, ``PWR_CTRL.SYS_Q_EN``
+     - ``u_regs`` (``sys_gclk``)
+     - ``u_trace.u_sync_en`` (reset as the register)
+   * - the stop acknowledge, ``sys_up_q``; ``tap_idle``, ``sys_src_idle``, ``dap_access``
+     - ``u_sys``; system-domain units
+     - ``u_trace.u_sync_sys``
+   * - ``dap_pwrup``, ``jtag_active``
+     - TCK registers
+     - ``u_trace.u_sync_jtag``
+   * - ``core_idle[i]``; ``iso_core``, ``iso_sys`` and the gate request as applied;
+       ``rc_halted_i[i] & ~iso_core``
+     - core *i* units; ``g_core[i].u_core``
+     - ``u_trace.g_sync_c2t[i].u_sync``
+   * - the stop decision, each core's quiesce and ``Q_STOPPED`` flags
+     - ``u_trace``
+     - ``u_sys.u_sync_t2s``
+   * - ``iso_core[i]``, ``iso_sys``, the gate request of core *i*; ``PWR_CTRL.SRC_CG_EN``
+     - ``u_trace``; ``u_regs``
+     - ``g_core[i].u_core.u_sync_t2c``
+   * - the stop decision
+     - ``u_trace``
+     - ``u_tp.u_sync_tp_stop``
+   * - ``PWR_CTRL.SRC_CG_EN``
+     - ``u_regs``
+     - ``u_sync_en`` of each ``idl_pwr_cg``
+   * - ``QACCEPTn``, ``QDENY``, the last time-out, the core gate requests, the synchronized
+       ``QREQn``; the sink gate's state
+     - ``u_trace``; ``u_cg_sink``
+     - ``u_regs.u_sync_t2r``
+   * - accept and deny counters
+     - ``u_trace``
+     - ``g_cnt_sync[c].u_sync_acc``, ``u_sync_deny`` (``idl_sync_gray``, in ``idl_pwr``)
+
+Without a synchronizer, as quasi-static values (Registers): ``PWR_TIMEOUT`` into ``u_trace``,
+``PWR_SRC_IDLE`` into the three ``idl_pwr_cg``, ``PWR_WAKE_EN`` into ``u_wake``, which has no
+clock (its inputs come from every domain and from pins; ``QACTIVE`` is asynchronous by the
+protocol).
 
 Clock-gate map
 --------------
@@ -86,15 +179,15 @@ clock is the gate's ``clk_o``.
      - Net in ``idl_dts``
      - From
      - Closed while
-   * - ``u_sys_dom.u_ctrl_dom.u_pwr.g_core[i].u_cg_core``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.g_core[i].u_core.u_cg_core.u_cg``
      - ``core_gclk[i]``
      - ``core_clk_i[i]``
      - core *i* is quiesced (Core quiesce), or the subsystem is stopped
-   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_sys``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_sys.u_cg_sys``
      - ``sys_gclk``
      - ``sys_clk_i``
      - the subsystem is stopped
-   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_trace``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_trace.u_cg_trace.u_cg``
      - ``trace_gclk``
      - ``trace_clk_i``
      - the subsystem is stopped
@@ -106,7 +199,7 @@ clock is the gate's ``clk_o``.
      - ``u_sys_dom.msink_gclk``
      - ``sys_gclk``
      - the memory sink is idle for ``PWR_SRC_IDLE`` cycles (Idle gating)
-   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_tp``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_tp.u_cg_tp.u_cg``
      - ``tp_rgclk``
      - ``tp_clk_i``
      - the subsystem is stopped (the trace gate request through an ``idl_sync_2ff`` on

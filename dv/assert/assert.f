@@ -47,6 +47,8 @@ dv/assert/idl_runctl_chk.sv
 dv/assert/qch_rules_chk.sv
 dv/assert/idl_qch_chk.sv
 dv/assert/idl_pwr_chk.sv
+dv/assert/idl_pwr_core_chk.sv
+dv/assert/idl_pwr_sys_chk.sv
 dv/assert/bind_common.sv
 dv/assert/bind_ite.sv
 dv/assert/bind_bte.sv

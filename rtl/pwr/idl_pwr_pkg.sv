@@ -16,6 +16,12 @@ package idl_pwr_pkg;
     Q_DENIED  = 3'd4   // QDENY high until QREQn rises
   } pwr_qstate_e;
 
+  // System stop of the system always-on part (idl_pwr_sys, doc/pwr.rst, Subsystem quiesce).
+  typedef enum logic {
+    SSTOP_RUN = 1'b0,  // system root gate open (or open on activity): no stop acknowledged
+    SSTOP_ACK = 1'b1   // stop acknowledged: no APB access open, no AXI write outstanding
+  } pwr_sstate_e;
+
   localparam int unsigned TMO_W    = 16;  // PWR_TIMEOUT width (trace cycles)
   localparam int unsigned IDLE_W   = 16;  // PWR_SRC_IDLE width and idle counter width
   localparam int unsigned EVCNT_W  = 8;   // accept and deny counters, modulo 256

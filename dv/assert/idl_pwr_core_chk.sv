@@ -1,0 +1,41 @@
+// idl_pwr_core_chk: bound checker of idl_pwr_core, the core-domain slice of the power and
+//   clock controller (doc/pwr.rst, Isolation and Assertions).
+// Checks: while either isolation is applied no retirement valid bit reaches the encoder, and
+//   without it every bit passes unchanged; the halted wake source is 0 under the core's own
+//   isolation; the root gate request rises only on a core whose retirement is isolated (the
+//   trace domain asks for the gate only once the isolation came back). The gate itself is
+//   checked by idl_clk_gate_chk.
+module idl_pwr_core_chk #(
+  parameter int unsigned RETIRE_WIDTH = 2  // slots
+) (
+  input logic                    core_clk_i,    // core clock
+  input logic                    core_rst_ni,   // core domain reset
+  input logic                    iso_core_o,    // core isolation applied
+  input logic                    iso_sys_o,     // subsystem isolation applied
+  input logic                    gate_off_o,    // gate request applied
+  input logic [RETIRE_WIDTH-1:0] rt_valid_i,    // slots from the core
+  input logic [RETIRE_WIDTH-1:0] rt_valid_o,    // slots to the encoder
+  input logic                    rc_halted_i,   // halted from the core
+  input logic                    halted_iso_o   // halted wake source
+);
+
+  // The formatter breaks property expressions apart; the properties are kept as written.
+  // verilog_format: off
+  a_iso_blocks: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+    (iso_core_o || iso_sys_o) |-> (rt_valid_o == '0))
+    else $error("idl_pwr_core_chk: a retirement slot passed the isolation");
+
+  a_iso_passes: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+    !(iso_core_o || iso_sys_o) |-> (rt_valid_o == rt_valid_i))
+    else $error("idl_pwr_core_chk: a retirement slot changed without isolation");
+
+  a_halted_iso: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+    halted_iso_o == (rc_halted_i && !iso_core_o))
+    else $error("idl_pwr_core_chk: halted wake source wrong under the isolation");
+
+  a_gate_on_iso: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+    $rose(gate_off_o) |-> (iso_core_o || iso_sys_o))
+    else $error("idl_pwr_core_chk: root gate requested on a core that is not isolated");
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,75 @@
+// idl_pwr_core: core-domain always-on slice of the power and clock controller for one core
+//   (doc/pwr.rst, Isolation and Clock-gate map). One clock: core_clk_i.
+// Function: takes the trace domain's isolation and gate requests and the source gating policy
+//   into the core domain; isolates the core's retirement valid bits (rt_valid_o) and its
+//   halted level (halted_iso_o, the wake source) and closes the core root gate.
+// Latency: a request takes effect 2 to 3 core edges after it changes in the trace domain
+//   (idl_sync_2ff); the isolation itself is combinational on the synchronized requests.
+// Handshakes: the synchronized requests (iso_core_o, iso_sys_o, gate_off_o) are returned to
+//   the trace domain, which synchronizes them back: a returned level means that the core
+//   domain applies it.
+// Crossings: iso_core_i, iso_sys_i, gate_off_i (trace registers) and cg_en_i (frame 7) enter
+//   one idl_sync_2ff at this module's port; rt_valid_i and rc_halted_i are core-domain
+//   signals; halted_iso_o is read by the wake OR (idl_pwr_wake) and by a synchronizer.
+// State: none besides the synchronizer (the requests are levels of the trace domain).
+module idl_pwr_core
+  import idl_pwr_pkg::*;
+#(
+  parameter int unsigned RETIRE_WIDTH = 2  // slots
+) (
+  // clock and reset (core always-on), DFT
+  input  logic                    core_clk_i,    // core clock
+  input  logic                    core_rst_ni,   // core domain reset
+  input  logic                    scan_en_i,     // DFT: gate open
+  output logic                    core_gclk_o,   // core root-gated clock
+  // requests from the trace domain (registers there, async here)
+  input  logic                    iso_core_i,    // isolation of this core
+  input  logic                    iso_sys_i,     // isolation of every core
+  input  logic                    gate_off_i,    // root gate request
+  input  logic                    cg_en_i,       // PWR_CTRL.SRC_CG_EN (frame 7)
+  // requests as applied (synchronizer registers), back to the trace domain
+  output logic                    iso_core_o,    // iso_core_i synchronized
+  output logic                    iso_sys_o,     // iso_sys_i synchronized
+  output logic                    gate_off_o,    // gate_off_i synchronized
+  // core inputs and their isolated copies
+  input  logic [RETIRE_WIDTH-1:0] rt_valid_i,    // retirement slot valid
+  output logic [RETIRE_WIDTH-1:0] rt_valid_o,    // isolated
+  input  logic                    rc_halted_i,   // core halted
+  output logic                    halted_iso_o,  // rc_halted_i, 0 while the core is isolated
+  // policy of the instruction encoder's own gate
+  output logic                    cg_force_o     // keep the encoder's gate open
+);
+
+  if (RETIRE_WIDTH < 1 || RETIRE_WIDTH > 2) begin : g_check_retire
+    $error("idl_pwr_core: RETIRE_WIDTH must be 1 or 2");
+  end
+
+  logic cg_en_c;  // PWR_CTRL.SRC_CG_EN in the core domain
+  logic iso;      // either isolation applied
+
+  idl_sync_2ff #(
+    .W        (4),
+    .RESET_VAL({CTRL_RESET[CTRL_SRC_CG_EN], 3'b0})
+  ) u_sync_t2c (
+    .clk_i (core_clk_i),
+    .rst_ni(core_rst_ni),
+    .d_i   ({cg_en_i, gate_off_i, iso_sys_i, iso_core_i}),
+    .q_o   ({cg_en_c, gate_off_o, iso_sys_o, iso_core_o})
+  );
+
+  // The run control needs no isolation: it runs on core_gclk_o, which is closed while the
+  // core is quiesced, so it samples nothing from the core then.
+  assign iso          = iso_core_o || iso_sys_o;
+  assign rt_valid_o   = rt_valid_i & ~{RETIRE_WIDTH{iso}};
+  assign halted_iso_o = rc_halted_i && !iso_core_o;
+  assign cg_force_o   = !cg_en_c;
+
+  idl_pwr_rgate u_cg_core (
+    .clk_i    (core_clk_i),
+    .rst_ni   (core_rst_ni),
+    .scan_en_i(scan_en_i),
+    .stop_i   (gate_off_o),
+    .clk_o    (core_gclk_o)
+  );
+
+endmodule
