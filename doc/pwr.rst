@@ -517,8 +517,8 @@ FIFO 3 t; funnel marker path 5 to 8 t with the output ready; accept 0 t (the don
 taken at the accept edge). Total about 12 to 16 t plus 13 to 20 c (20 more with an open
 message at ``FUNNEL_W`` 32), about 24 to 34 trace cycles at 450 MHz cores, counted from
 ``QREQn`` falling; the power controller's own share is the synchronizer (2 to 3 t), the rest
-is the flush path of the encoder, packetizer, crossing and funnel. The measured figures are in
-What was run.
+is the flush path of the encoder, packetizer, crossing and funnel. The measured figures, and
+where each cycle of the worst quiesce goes, are in Targets and measured figures.
 
 Subsystem quiesce
 -----------------
@@ -834,8 +834,86 @@ power-up acknowledge only with the request seen in the previous cycle, no stop d
 system acknowledge low outside ``Q_STOPPED``, and no stop decision with the power-up request
 held.
 
+Targets and measured figures
+----------------------------
+
+Quiesce latency (requirements: a core quiesce accepted within 32 trace cycles of the last
+retirement while the sink drains; the target is stated for main), measured by
+``pwr_latency_m`` and ``pwr_latency_s`` (``dv/pwr/tests.list``, ``tb_dts``): main worst 31
+trace cycles of 40 quiesces (best 26, mean 28.5), met; smallest worst 37 of 24 (best 29, mean
+32.1), ``pwr_latency_s`` xfail. The same figures before and after the controller was split by
+clock domain.
+
+Where the smallest configuration's worst quiesce spends its 37 cycles, read from an event
+trace of ``pwr_latency_s`` (a monitor bound into a separate build of the bench that printed
+the flush path's handshakes at every trace and core edge; not part of the project), seed 2,
+core 0 (the flush closes an open ``INST`` message of 29
+payload bytes, a 32-byte packet, then emits ``SYNC_END``, a 17-byte packet). Edges are the
+test's count, edge 1 the first trace edge after the core edge that took the last slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edges
+     - What
+   * - 1 to 3
+     - ``QREQn`` lowered at the controller's next edge and its two-flop synchronizer; the
+       power controller's flush request in the cycle in which ``qreq_s`` is low (the funnel
+       takes it at edge 3)
+   * - 4, 5
+     - the funnel's SYNC flag, then its flush pulse (:doc:`funnel`, Flush protocol)
+   * - 6 to 18
+     - the pulse crossing into the core domain (4 core cycles to ``flush.req``), the encoder
+       to the closed message (5 core cycles), the packetizer to the first word (2), the
+       dual-clock FIFO to the funnel (about 3.6 trace cycles); the first word is taken at edge
+       18
+   * - 19 to 31
+     - the other 13 words, one a trace cycle (the packet of the ``INST`` message 8 words in
+       all, the ``SYNC_END`` packet 5, the marker 1); the packetizer writes one a core cycle
+       and stays ahead (up to 7 words in the FIFO)
+   * - 32 to 36
+     - the marker through the skid buffer, the pack stage and the accumulator (the padded last
+       word leaves at 34), the marker done, the power done (:doc:`funnel`, Flush protocol)
+   * - 37
+     - the accept: ``QACCEPTn`` falls at the edge that takes the done pulse
+
+The same flush at ``FUNNEL_W`` 64 is 8 words (4, 3 and the marker), so the first word is
+taken at the same edge and the accept would come at edge 31, main's worst figure. The event traces
+of both configurations (24 quiesces in the smallest, the 10 of core 0 in main) give the same
+time for every other part: last slot to the flush request 3 to 4 cycles (more where the
+stream ended in bubbles), funnel pulse 2, crossing about 3 (4 core cycles), encoder 4.4 (5
+core cycles, where the encoder had drained before the flush), packetizer 1.8 (2), FIFO 3 to 4,
+marker to done 4 or 5, accept 1. So the six cycles are the six more words of the narrower
+funnel (32-bit words carry a 64-bit main's words in two): the one-slot retirement, the
+smallest configuration's FIFO depth (32 words), the power controller and the flush pulse
+cost the same as in main. No cycle of the six comes from a structure, so none was removed;
+the figure stays 37 and ``pwr_latency_s`` stays xfail.
+
+Cycles that both configurations spend and that a change elsewhere could save (not made):
+the SYNC flag's one-cycle lead in the funnel (kept for the funnel's output contract), the
+register between the marker done and the power done in the funnel (one cycle), and the
+marker's own intake cycle (a marker that rode on the last word of its packet would need a
+different FIFO word). The power controller's own share is the synchronizer; its request and
+its accept cost no cycle.
+
 What was run
 ------------
+
+After the split by clock domain (``idl_pwr_trace``, ``idl_pwr_sys``, ``idl_pwr_core``,
+``idl_pwr_tp``, ``idl_pwr_rgate``, ``idl_pwr_wake``; ``idl_pwr`` structural; checkers
+``idl_pwr_core_chk`` and ``idl_pwr_sys_chk`` added, ``idl_pwr_chk`` bound to ``idl_pwr`` and
+reading ``u_trace`` and ``u_sys``):
+
+* ``make lint`` and ``make elab`` in both configurations: clean.
+* With ``--coverage``, on the tree before the split and on the split tree, the same 35 runs:
+  every run of ``dv/pwr/tests.list``, ``ctm_groups_m``, ``ctm_combo_m``, ``ctm_combo_s``,
+  ``tport_pattern_m``, ``tport_pattern_s``, ``tport_pattern_nocg_m``,
+  ``tport_pattern_nocg_s``, ``top_reset_m``, ``top_reset_s``: 34 pass and ``pwr_latency_s``
+  fails as listed (xfail) on both, with the same ``FIGURE quiesce_latency`` lines (main 31,
+  best 26, mean 28.5; smallest 37, best 29, mean 32.1).
+* Event traces of ``pwr_latency_s`` and ``pwr_latency_m`` (Targets and measured figures).
+
+Earlier:
 
 On the RTL with the SYNC flag carried with the flush pulse and the isolation released at the
 flush pulse's arrival (checkers bound in every ``tb_dts`` run):
