@@ -911,7 +911,24 @@ reading ``u_trace`` and ``u_sys``):
   ``tport_pattern_nocg_s``, ``top_reset_m``, ``top_reset_s``: 34 pass and ``pwr_latency_s``
   fails as listed (xfail) on both, with the same ``FIGURE quiesce_latency`` lines (main 31,
   best 26, mean 28.5; smallest 37, best 29, mean 32.1).
+* Two faults planted on a copy of the tree (smallest configuration, not ``dv/mutants``): the
+  halted wake source without the isolation mask fails ``a_halted_iso`` of
+  ``idl_pwr_core_chk`` in ``pwr_race_s`` (``pwr_halt_s`` and ``pwr_core_s`` still pass with
+  it); ``PENABLE`` passed to the slave unfiltered fails ``a_penable`` of ``idl_pwr_sys_chk``
+  in ``pwr_idle_s``.
 * Event traces of ``pwr_latency_s`` and ``pwr_latency_m`` (Targets and measured figures).
+* ``make synth-unit UNIT=pwr CONFIG=main`` on the split RTL (commit ``c4251fc``; ASAP7, before
+  placement, ``syn/idl_dts.sdc``): 3,682 cells, 603.2 um^2, 899 flip-flops, 8 clock-gate
+  cells; slow corner worst setup slack +767.0 ps (``rt_valid_i`` to ``rt_valid_o``, the
+  isolation, input to output), register to register +1,796.7 ps, input to register
+  +1,177.8 ps, register to output +1,173.1 ps; fast corner setup +788.2 ps; hold with ideal
+  clocks +77.2 ps (slow) and +26.0 ps (fast); every clock met, the floorplan figures the same.
+  The earlier run below (3,763 cells, +864.6 ps on the same isolation path) was made on an
+  earlier revision with the per-unit constraint file, which had no clock uncertainty, input
+  slew or output load (:doc:`synthesis`): the 97.6 ps less on the port path is about the 80 ps
+  uncertainty plus the slew and load. The register bits of the unit top are the same before
+  and after the split (909 after Yosys ``proc`` and ``flatten`` of ``idl_pwr_flat`` in main,
+  for both trees). Not run: the smallest configuration.
 
 Earlier:
 
