@@ -1345,7 +1345,8 @@ handed over at the accept, located in the decoded sink).
 
 Every test runs the environment's full capture check (the model, the pc scoreboard, the
 packetizer model) on what it traced, the rules checker on every channel and every bound
-checker of the block (``idl_qch_chk``, ``idl_pwr_chk`` and the rest), from random initial
+checker of the block (``idl_qch_chk``, ``idl_pwr_chk``, ``idl_pwr_core_chk``, ``idl_pwr_sys_chk``
+and the rest), from random initial
 state, with a cycle watchdog.
 
 .. list-table::
@@ -1436,8 +1437,10 @@ state, with a cycle watchdog.
        each accept
 
 Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 31 trace cycles worst
-of 40 quiesces (best 27, mean 28.5), target 32, met; smallest 36 worst of 24 (best 29, mean
-32.2), above the 32 the run applies (xfail; the requirements state the target for main);
+of 40 quiesces (best 26, mean 28.5), target 32, met; smallest 37 worst of 24 (best 29, mean
+32.1), above the 32 the run applies (xfail; the requirements state the target for main; the
+six cycles over main are the flush's six more 32-bit words, :doc:`pwr`, Targets and measured
+figures);
 first measured before the SYNC flag travelled with the flush pulse: 34 and 40; ``race_window`` (``pwr_race_*``): the halt wins up to offset 0 or 1, the quiesce from 1
 or 2 on.
 
