@@ -910,7 +910,9 @@ reading ``u_trace`` and ``u_sys``):
   ``tport_pattern_m``, ``tport_pattern_s``, ``tport_pattern_nocg_m``,
   ``tport_pattern_nocg_s``, ``top_reset_m``, ``top_reset_s``: 34 pass and ``pwr_latency_s``
   fails as listed (xfail) on both, with the same ``FIGURE quiesce_latency`` lines (main 31,
-  best 26, mean 28.5; smallest 37, best 29, mean 32.1).
+  best 26, mean 28.5; smallest 37, best 29, mean 32.1). On the split tree only, also with
+  ``--coverage``: ``jtag_reset``, ``top_msink_stop``, ``top_discovery`` and ``top_stop_flush``
+  (``_m`` and ``_s``): pass.
 * Two faults planted on a copy of the tree (smallest configuration, not ``dv/mutants``): the
   halted wake source without the isolation mask fails ``a_halted_iso`` of
   ``idl_pwr_core_chk`` in ``pwr_race_s`` (``pwr_halt_s`` and ``pwr_core_s`` still pass with
