@@ -18,19 +18,40 @@ Files
    * - File
      - Content
    * - ``rtl/pwr/idl_pwr_pkg.sv``
-     - channel states, register offsets, fields and reset values
+     - channel states, system stop states, register offsets, fields and reset values
    * - ``rtl/pwr/idl_pwr.sv``
-     - unit top: synchronizers, the core and subsystem sequences, the root clock gates, the
-       core-domain and system-domain always-on slices, the wake sources (``QACTIVE``)
+     - unit top, structural: instantiates the parts below and the counters' Gray
+       synchronizers, and wires them (no logic of its own)
+   * - ``rtl/pwr/idl_pwr_trace.sv``
+     - trace always-on part: the Q-Channel machines, the flush bookkeeping, the subsystem
+       conditions, the isolation, gate and stop requests, the power-up acknowledge, the busy
+       hints and wake references, the event counters, the trace root gate
    * - ``rtl/pwr/idl_pwr_qch.sv``
      - one Q-Channel device-side state machine with its time-out; one per core, one for the
-       subsystem
+       subsystem (inside ``idl_pwr_trace``)
+   * - ``rtl/pwr/idl_pwr_sys.sv``
+     - system always-on part: the system stop (exact APB and AXI idle), the outstanding-write
+       count, the APB enable filter, the hub interface registers, the system root gate
+   * - ``rtl/pwr/idl_pwr_core.sv``
+     - core always-on slice, one per core: isolation, the core root gate, the encoder's gate
+       policy
+   * - ``rtl/pwr/idl_pwr_tp.sv``
+     - trace-port slice: the port's root gate
+   * - ``rtl/pwr/idl_pwr_rgate.sv``
+     - a root gate (``idl_clk_gate``, open in reset, closed on a stop level); the trace, core
+       and port root gates
    * - ``rtl/pwr/idl_pwr_cg.sv``
      - one per-source idle clock gate (idle counter and ``idl_clk_gate``)
+   * - ``rtl/pwr/idl_pwr_wake.sv``
+     - the ``QACTIVE`` outputs (no clock)
    * - ``rtl/pwr/idl_pwr_regs.sv``
-     - frame 7
-   * - ``dv/assert/idl_qch_chk.sv``, ``dv/assert/idl_pwr_chk.sv``, ``dv/assert/bind_pwr.sv``
+     - frame 7 and the assembly of its status registers
+   * - ``dv/assert/idl_qch_chk.sv``, ``dv/assert/idl_pwr_chk.sv``,
+       ``dv/assert/idl_pwr_core_chk.sv``, ``dv/assert/idl_pwr_sys_chk.sv``,
+       ``dv/assert/bind_pwr.sv``
      - bound checkers: the Q-Channel device rules on every channel, the sequencing rules
+       (bound to ``idl_pwr``, reading ``u_trace`` and ``u_sys``), the core slice's isolation,
+       the system part's gate and APB rules
 
 Where it departs from the architecture
 ---------------------------------------
@@ -45,31 +66,103 @@ one back (about 7 cycles) to every core quiesce.
 Clock domains and the always-on part
 ------------------------------------
 
+Each part runs on one clock; ``idl_pwr`` itself holds no logic.
+
 .. list-table::
    :header-rows: 1
 
-   * - Part
+   * - Part (instance in ``idl_pwr``)
      - Clock
      - Content
-   * - trace always-on
+   * - ``idl_pwr_trace`` (``u_trace``)
      - ``trace_clk_i``
      - the ``NUM_CORES + 1`` Q-Channel state machines, the request synchronizers, the flush
        bookkeeping, the Q-Channel output registers, the event counters, the wake-source
-       reference copies, the debugger's power-up acknowledge (Debug power-up request)
-   * - system always-on
+       reference copies, the debugger's power-up acknowledge (Debug power-up request), the
+       trace root gate
+   * - ``idl_pwr_sys`` (``u_sys``)
      - ``sys_clk_i``
-     - the system-domain stop (exact APB and AXI idle at the closing edge), the outstanding
-       write count of the memory-sink master, the hub interface registers, the
-       out-of-reset flag ``sys_up_q`` (1 from the first edge after the system reset)
-   * - core *i* always-on
+     - the system-domain stop (exact APB and AXI idle at the closing edge, states
+       ``SSTOP_RUN`` and ``SSTOP_ACK``), the outstanding write count of the memory-sink
+       master, the hub interface registers, the out-of-reset flag ``sys_up_q`` (1 from the
+       first edge after the system reset), the APB enable filter, the system root gate
+   * - ``idl_pwr_core`` (``g_core[i].u_core``)
      - ``core_clk_i[i]``
-     - the isolation and gate-request synchronizers of core *i*, the core root gate
-   * - frame 7
+     - the isolation and gate-request synchronizers of core *i*, the isolation, the core root
+       gate
+   * - ``idl_pwr_tp`` (``u_tp``)
+     - ``tp_clk_i``
+     - the stop synchronizer and the port's root gate
+   * - ``idl_pwr_cg`` (``u_cg_sink``, ``u_cg_msink``, ``u_cg_tport``)
+     - ``trace_gclk``, ``sys_gclk``, ``tp_rgclk``
+     - the idle gates (Idle gating of sources)
+   * - ``idl_pwr_regs`` (``u_regs``)
      - ``sys_gclk``
-     - the registers (configuration is held while the clock is stopped)
+     - frame 7 (configuration is held while the clock is stopped) and its status receivers
+   * - ``idl_pwr_wake`` (``u_wake``)
+     - none
+     - the ``QACTIVE`` OR (Wake and QACTIVE)
 
-The flip-flop count of the always-on part (the three slices above, frame 7 excluded) is in
-What was run. Nothing in it needs a clock for ``QACTIVE``.
+The flip-flop count of the always-on part (trace, system and core parts, frame 7 excluded)
+is in What was run. Nothing in it needs a clock for ``QACTIVE``.
+
+Crossings
+^^^^^^^^^
+
+Every crossing between the parts enters a common cell at the port of the part that receives
+it. The requests of the trace part, the system acknowledge and the status levels leave their
+part from registers; the returned halted level (``rc_halted_i[i] & ~iso_core``) and the sink
+gate's state are decoded from registers and inputs and reach a synchronizer only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - From
+     - Into (cell)
+   * - ``core_qreq_ni``, ``sys_qreq_ni``
+     - pins (asynchronous)
+     - ``u_trace.u_sync_qreq`` (``idl_sync_2ff``, reset 1)
+   * - ``q_grant_i``, ``q_deny_i``, ``ctm_busy_i``
+     - hub (system)
+     - ``u_trace.u_sync_hub``
+   * - ``PWR_CTRL.CORE_Q_EN``, ``PWR_CTRL.SYS_Q_EN``
+     - ``u_regs`` (``sys_gclk``)
+     - ``u_trace.u_sync_en`` (reset as the register)
+   * - the stop acknowledge, ``sys_up_q``; ``tap_idle``, ``sys_src_idle``, ``dap_access``
+     - ``u_sys``; system-domain units
+     - ``u_trace.u_sync_sys``
+   * - ``dap_pwrup``, ``jtag_active``
+     - TCK registers
+     - ``u_trace.u_sync_jtag``
+   * - ``core_idle[i]``; ``iso_core``, ``iso_sys`` and the gate request as applied;
+       ``rc_halted_i[i] & ~iso_core``
+     - core *i* units; ``g_core[i].u_core``
+     - ``u_trace.g_sync_c2t[i].u_sync``
+   * - the stop decision, each core's quiesce and ``Q_STOPPED`` flags
+     - ``u_trace``
+     - ``u_sys.u_sync_t2s``
+   * - ``iso_core[i]``, ``iso_sys``, the gate request of core *i*; ``PWR_CTRL.SRC_CG_EN``
+     - ``u_trace``; ``u_regs``
+     - ``g_core[i].u_core.u_sync_t2c``
+   * - the stop decision
+     - ``u_trace``
+     - ``u_tp.u_sync_tp_stop``
+   * - ``PWR_CTRL.SRC_CG_EN``
+     - ``u_regs``
+     - ``u_sync_en`` of each ``idl_pwr_cg``
+   * - ``QACCEPTn``, ``QDENY``, the last time-out, the core gate requests, the synchronized
+       ``QREQn``; the sink gate's state
+     - ``u_trace``; ``u_cg_sink``
+     - ``u_regs.u_sync_t2r``
+   * - accept and deny counters
+     - ``u_trace``
+     - ``g_cnt_sync[c].u_sync_acc``, ``u_sync_deny`` (``idl_sync_gray``, in ``idl_pwr``)
+
+Without a synchronizer, as quasi-static values (Registers): ``PWR_TIMEOUT`` into ``u_trace``,
+``PWR_SRC_IDLE`` into the three ``idl_pwr_cg``, ``PWR_WAKE_EN`` into ``u_wake``, which has no
+clock (its inputs come from every domain and from pins; ``QACTIVE`` is asynchronous by the
+protocol).
 
 Clock-gate map
 --------------
@@ -86,15 +179,15 @@ clock is the gate's ``clk_o``.
      - Net in ``idl_dts``
      - From
      - Closed while
-   * - ``u_sys_dom.u_ctrl_dom.u_pwr.g_core[i].u_cg_core``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.g_core[i].u_core.u_cg_core.u_cg``
      - ``core_gclk[i]``
      - ``core_clk_i[i]``
      - core *i* is quiesced (Core quiesce), or the subsystem is stopped
-   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_sys``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_sys.u_cg_sys``
      - ``sys_gclk``
      - ``sys_clk_i``
      - the subsystem is stopped
-   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_trace``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_trace.u_cg_trace.u_cg``
      - ``trace_gclk``
      - ``trace_clk_i``
      - the subsystem is stopped
@@ -106,7 +199,7 @@ clock is the gate's ``clk_o``.
      - ``u_sys_dom.msink_gclk``
      - ``sys_gclk``
      - the memory sink is idle for ``PWR_SRC_IDLE`` cycles (Idle gating)
-   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_cg_tp``
+   * - ``u_sys_dom.u_ctrl_dom.u_pwr.u_tp.u_cg_tp.u_cg``
      - ``tp_rgclk``
      - ``tp_clk_i``
      - the subsystem is stopped (the trace gate request through an ``idl_sync_2ff`` on
@@ -424,8 +517,8 @@ FIFO 3 t; funnel marker path 5 to 8 t with the output ready; accept 0 t (the don
 taken at the accept edge). Total about 12 to 16 t plus 13 to 20 c (20 more with an open
 message at ``FUNNEL_W`` 32), about 24 to 34 trace cycles at 450 MHz cores, counted from
 ``QREQn`` falling; the power controller's own share is the synchronizer (2 to 3 t), the rest
-is the flush path of the encoder, packetizer, crossing and funnel. The measured figures are in
-What was run.
+is the flush path of the encoder, packetizer, crossing and funnel. The measured figures, and
+where each cycle of the worst quiesce goes, are in Targets and measured figures.
 
 Subsystem quiesce
 -----------------
@@ -741,8 +834,105 @@ power-up acknowledge only with the request seen in the previous cycle, no stop d
 system acknowledge low outside ``Q_STOPPED``, and no stop decision with the power-up request
 held.
 
+Targets and measured figures
+----------------------------
+
+Quiesce latency (requirements: a core quiesce accepted within 32 trace cycles of the last
+retirement while the sink drains; the target is stated for main), measured by
+``pwr_latency_m`` and ``pwr_latency_s`` (``dv/pwr/tests.list``, ``tb_dts``): main worst 31
+trace cycles of 40 quiesces (best 26, mean 28.5), met; smallest worst 37 of 24 (best 29, mean
+32.1), ``pwr_latency_s`` xfail. The same figures before and after the controller was split by
+clock domain.
+
+Where the smallest configuration's worst quiesce spends its 37 cycles, read from an event
+trace of ``pwr_latency_s`` (a monitor bound into a separate build of the bench that printed
+the flush path's handshakes at every trace and core edge; not part of the project), seed 2,
+core 0 (the flush closes an open ``INST`` message of 29
+payload bytes, a 32-byte packet, then emits ``SYNC_END``, a 17-byte packet). Edges are the
+test's count, edge 1 the first trace edge after the core edge that took the last slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edges
+     - What
+   * - 1 to 3
+     - ``QREQn`` lowered at the controller's next edge and its two-flop synchronizer; the
+       power controller's flush request in the cycle in which ``qreq_s`` is low (the funnel
+       takes it at edge 3)
+   * - 4, 5
+     - the funnel's SYNC flag, then its flush pulse (:doc:`funnel`, Flush protocol)
+   * - 6 to 18
+     - the pulse crossing into the core domain (4 core cycles to ``flush.req``), the encoder
+       to the closed message (5 core cycles), the packetizer to the first word (2), the
+       dual-clock FIFO to the funnel (about 3.6 trace cycles); the first word is taken at edge
+       18
+   * - 19 to 31
+     - the other 13 words, one a trace cycle (the packet of the ``INST`` message 8 words in
+       all, the ``SYNC_END`` packet 5, the marker 1); the packetizer writes one a core cycle
+       and stays ahead (up to 7 words in the FIFO)
+   * - 32 to 36
+     - the marker through the skid buffer, the pack stage and the accumulator (the padded last
+       word leaves at 34), the marker done, the power done (:doc:`funnel`, Flush protocol)
+   * - 37
+     - the accept: ``QACCEPTn`` falls at the edge that takes the done pulse
+
+The same flush at ``FUNNEL_W`` 64 is 8 words (4, 3 and the marker), so the first word is
+taken at the same edge and the accept would come at edge 31, main's worst figure. The event traces
+of both configurations (24 quiesces in the smallest, the 10 of core 0 in main) give the same
+time for every other part: last slot to the flush request 3 to 4 cycles (more where the
+stream ended in bubbles), funnel pulse 2, crossing about 3 (4 core cycles), encoder 4.4 (5
+core cycles, where the encoder had drained before the flush), packetizer 1.8 (2), FIFO 3 to 4,
+marker to done 4 or 5, accept 1. So the six cycles are the six more words of the narrower
+funnel (32-bit words carry a 64-bit main's words in two): the one-slot retirement, the
+smallest configuration's FIFO depth (32 words), the power controller and the flush pulse
+cost the same as in main. No cycle of the six comes from a structure, so none was removed;
+the figure stays 37 and ``pwr_latency_s`` stays xfail.
+
+Cycles that both configurations spend and that a change elsewhere could save (not made):
+the SYNC flag's one-cycle lead in the funnel (kept for the funnel's output contract), the
+register between the marker done and the power done in the funnel (one cycle), and the
+marker's own intake cycle (a marker that rode on the last word of its packet would need a
+different FIFO word). The power controller's own share is the synchronizer; its request and
+its accept cost no cycle.
+
 What was run
 ------------
+
+After the split by clock domain (``idl_pwr_trace``, ``idl_pwr_sys``, ``idl_pwr_core``,
+``idl_pwr_tp``, ``idl_pwr_rgate``, ``idl_pwr_wake``; ``idl_pwr`` structural; checkers
+``idl_pwr_core_chk`` and ``idl_pwr_sys_chk`` added, ``idl_pwr_chk`` bound to ``idl_pwr`` and
+reading ``u_trace`` and ``u_sys``):
+
+* ``make lint`` and ``make elab`` in both configurations: clean.
+* With ``--coverage``, on the tree before the split and on the split tree, the same 35 runs:
+  every run of ``dv/pwr/tests.list``, ``ctm_groups_m``, ``ctm_combo_m``, ``ctm_combo_s``,
+  ``tport_pattern_m``, ``tport_pattern_s``, ``tport_pattern_nocg_m``,
+  ``tport_pattern_nocg_s``, ``top_reset_m``, ``top_reset_s``: 34 pass and ``pwr_latency_s``
+  fails as listed (xfail) on both, with the same ``FIGURE quiesce_latency`` lines (main 31,
+  best 26, mean 28.5; smallest 37, best 29, mean 32.1). On the split tree only, also with
+  ``--coverage``: ``jtag_reset``, ``top_msink_stop``, ``top_discovery`` and ``top_stop_flush``
+  (``_m`` and ``_s``): pass.
+* Two faults planted on a copy of the tree (smallest configuration, not ``dv/mutants``): the
+  halted wake source without the isolation mask fails ``a_halted_iso`` of
+  ``idl_pwr_core_chk`` in ``pwr_race_s`` (``pwr_halt_s`` and ``pwr_core_s`` still pass with
+  it); ``PENABLE`` passed to the slave unfiltered fails ``a_penable`` of ``idl_pwr_sys_chk``
+  in ``pwr_idle_s``.
+* Event traces of ``pwr_latency_s`` and ``pwr_latency_m`` (Targets and measured figures).
+* ``make synth-unit UNIT=pwr CONFIG=main`` on the split RTL (commit ``c4251fc``; ASAP7, before
+  placement, ``syn/idl_dts.sdc``): 3,682 cells, 603.2 um^2, 899 flip-flops, 8 clock-gate
+  cells; slow corner worst setup slack +767.0 ps (``rt_valid_i`` to ``rt_valid_o``, the
+  isolation, input to output), register to register +1,796.7 ps, input to register
+  +1,177.8 ps, register to output +1,173.1 ps; fast corner setup +788.2 ps; hold with ideal
+  clocks +77.2 ps (slow) and +26.0 ps (fast); every clock met, the floorplan figures the same.
+  The earlier run below (3,763 cells, +864.6 ps on the same isolation path) was made on an
+  earlier revision with the per-unit constraint file, which had no clock uncertainty, input
+  slew or output load (:doc:`synthesis`): the 97.6 ps less on the port path is about the 80 ps
+  uncertainty plus the slew and load. The register bits of the unit top are the same before
+  and after the split (909 after Yosys ``proc`` and ``flatten`` of ``idl_pwr_flat`` in main,
+  for both trees). Not run: the smallest configuration.
+
+Earlier:
 
 On the RTL with the SYNC flag carried with the flush pulse and the isolation released at the
 flush pulse's arrival (checkers bound in every ``tb_dts`` run):
