@@ -2,7 +2,8 @@
 //   clock controller (doc/pwr.rst, Isolation and Assertions).
 // Checks: while either isolation is applied no retirement valid bit reaches the encoder, and
 //   without it every bit passes unchanged; the halted wake source is 0 under the core's own
-//   isolation; the root gate request rises only on a core whose retirement is isolated (the
+//   isolation, and the synchronizer's copy of it is that source one cycle later (a register,
+//   so no gate output enters the trace domain's synchronizer); the root gate request rises only on a core whose retirement is isolated (the
 //   trace domain asks for the gate only once the isolation came back). The gate itself is
 //   checked by idl_clk_gate_chk.
 module idl_pwr_core_chk #(
@@ -16,7 +17,8 @@ module idl_pwr_core_chk #(
   input logic [RETIRE_WIDTH-1:0] rt_valid_i,    // slots from the core
   input logic [RETIRE_WIDTH-1:0] rt_valid_o,    // slots to the encoder
   input logic                    rc_halted_i,   // halted from the core
-  input logic                    halted_iso_o   // halted wake source
+  input logic                    halted_iso_o,  // halted wake source
+  input logic                    halted_reg_o   // its registered copy, to the trace domain
 );
 
   // The formatter breaks property expressions apart; the properties are kept as written.
@@ -32,6 +34,10 @@ module idl_pwr_core_chk #(
   a_halted_iso: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
     halted_iso_o == (rc_halted_i && !iso_core_o))
     else $error("idl_pwr_core_chk: halted wake source wrong under the isolation");
+
+  a_halted_reg: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+    ##1 (halted_reg_o == $past(halted_iso_o)))
+    else $error("idl_pwr_core_chk: halted copy to the trace domain is not the registered source");
 
   a_gate_on_iso: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
     $rose(gate_off_o) |-> (iso_core_o || iso_sys_o))

@@ -150,6 +150,7 @@ module idl_pwr
   logic [NC-1:0]               iso_sys_c;       // iso_sys applied in core domain i
   logic [NC-1:0]               gate_off_c;      // gate request applied in core domain i
   logic [NC-1:0]               halted_iso;      // rc_halted_i, 0 while core i is isolated
+  logic [NC-1:0]               halted_reg;      // halted_iso, registered in core domain i
   // idle gates and the counters' receivers (sys_gclk_o)
   logic                        sink_gated;
   logic                        msink_gated;
@@ -188,7 +189,7 @@ module idl_pwr
     .core_iso_core_i   (iso_core_c),
     .core_iso_sys_i    (iso_sys_c),
     .core_gate_off_i   (gate_off_c),
-    .core_halted_i     (halted_iso),
+    .core_halted_i     (halted_reg),
     .sys_stop_o        (sys_stop),
     .core_quiesce_o    (core_quiesce),
     .core_stopped_o    (core_stopped),
@@ -262,6 +263,7 @@ module idl_pwr
       .rt_valid_o  (rt_valid_o[i]),
       .rc_halted_i (rc_halted_i[i]),
       .halted_iso_o(halted_iso[i]),
+      .halted_reg_o(halted_reg[i]),
       .cg_force_o  (core_cg_force_o[i])
     );
   end

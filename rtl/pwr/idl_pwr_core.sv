@@ -10,8 +10,11 @@
 //   domain applies it.
 // Crossings: iso_core_i, iso_sys_i, gate_off_i (trace registers) and cg_en_i (frame 7) enter
 //   one idl_sync_2ff at this module's port; rt_valid_i and rc_halted_i are core-domain
-//   signals; halted_iso_o is read by the wake OR (idl_pwr_wake) and by a synchronizer.
-// State: none besides the synchronizer (the requests are levels of the trace domain).
+//   signals; halted_iso_o is read by the clockless wake OR (idl_pwr_wake) only; the trace
+//   domain's synchronizer takes its registered copy halted_reg_o, since a gate in front of a
+//   synchronizer can glitch when both of its inputs change in one cycle.
+// State: the registered halted level besides the synchronizer (the requests are levels of
+//   the trace domain).
 module idl_pwr_core
   import idl_pwr_pkg::*;
 #(
@@ -36,6 +39,7 @@ module idl_pwr_core
   output logic [RETIRE_WIDTH-1:0] rt_valid_o,    // isolated
   input  logic                    rc_halted_i,   // core halted
   output logic                    halted_iso_o,  // rc_halted_i, 0 while the core is isolated
+  output logic                    halted_reg_o,  // halted_iso_o registered, for a synchronizer
   // policy of the instruction encoder's own gate
   output logic                    cg_force_o     // keep the encoder's gate open
 );
@@ -46,6 +50,7 @@ module idl_pwr_core
 
   logic cg_en_c;  // PWR_CTRL.SRC_CG_EN in the core domain
   logic iso;      // either isolation applied
+  logic halted_q; // halted_iso_o, registered
 
   idl_sync_2ff #(
     .W        (4),
@@ -63,6 +68,16 @@ module idl_pwr_core
   assign rt_valid_o   = rt_valid_i & ~{RETIRE_WIDTH{iso}};
   assign halted_iso_o = rc_halted_i && !iso_core_o;
   assign cg_force_o   = !cg_en_c;
+
+  always_ff @(posedge core_clk_i) begin
+    if (!core_rst_ni) begin
+      halted_q <= 1'b0;
+    end else begin
+      halted_q <= halted_iso_o;
+    end
+  end
+
+  assign halted_reg_o = halted_q;
 
   idl_pwr_rgate u_cg_core (
     .clk_i    (core_clk_i),
