@@ -136,9 +136,13 @@ module tb_dts #(
     tp_gaps = 0;
     tp_gaps_seen = 0;
   end
+`ifndef IDL_NETLIST
   always @(posedge trace_clk) begin
     if (dut.u_trace_dom.tport_tx.valid[0] !== 1'b1) tp_gaps <= tp_gaps + 1;
   end
+`endif
+  // The netlist has no RTL name for the port's word input: tp_gaps stays 0 and has_words
+  // high (no netlist run checks the trace port).
   always @(negedge tp_clk) begin
     tpif.has_words <= (tp_gaps == tp_gaps_seen);
     tp_gaps_seen <= tp_gaps;
@@ -169,7 +173,13 @@ module tb_dts #(
   // The time base's clock (doc/pwr.rst, Subsystem quiesce, Timestamp: the generator counts
   // the trace clock after the subsystem's root gate, which stops it while the subsystem is
   // stopped), counted like trace_cycles: the reference of the PKT_RUNCTL windows.
+`ifndef IDL_NETLIST
   always @(posedge dut.trace_gclk) ctl.trace_gcycles <= ctl.rst_n ? ctl.trace_gcycles + 1 : 0;
+`else
+  // The netlist's gated trace clock has no RTL name: the ungated clock is counted, the same
+  // count while the subsystem is not stopped (no netlist run stops it).
+  always @(posedge trace_clk) ctl.trace_gcycles <= ctl.rst_n ? ctl.trace_gcycles + 1 : 0;
+`endif
 
   // Watchdog: a hung test fails.
   longint watchdog_limit;
@@ -776,15 +786,23 @@ module tb_dts #(
   if (TRIG_TAP_REG) begin : g_mon_trig_tap
     for (genvar j = 0; j < NT; j++) begin : g_tap
       for (genvar ch = 0; ch < 4; ch++) begin : g_ch
+`ifndef IDL_NETLIST
         assign mon_clks[MON_TRIGT+4*j+ch] =
             dut.u_sys_dom.u_ctrl_dom.u_trig.g_tap_reg.g_tap[j].g_ch[ch].u_in_reg.u_clk_gate.clk_o;
+`else
+        assign mon_clks[MON_TRIGT+4*j+ch] = 1'b0;
+`endif
         initial u_clk_mon.set_name(MON_TRIGT + 4 * j + ch, $sformatf("trig_sys_in%0d_%0d", j, ch));
       end
     end
   end else begin : g_mon_trig_own
     for (genvar k = 0; k < NUM_CMP; k++) begin : g_cmp
+`ifndef IDL_NETLIST
       assign mon_clks[MON_TRIGT+k] =
           dut.u_sys_dom.u_ctrl_dom.u_trig.g_sys[k].g_in_own.u_in_reg.u_clk_gate.clk_o;
+`else
+      assign mon_clks[MON_TRIGT+k] = 1'b0;
+`endif
       initial u_clk_mon.set_name(MON_TRIGT + k, $sformatf("trig_sys_in%0d", k));
     end
   end
