@@ -917,60 +917,149 @@ Netlist simulation (make netlist-sim)
 
 ``make netlist-sim`` (``syn/netlist_sim.mk``) simulates the synthesized netlist of the whole
 design in the smallest configuration, by default the result of ``make synth CONFIG=smallest``
-(``build/syn_dts/results/asap7/idl_dts/smallest/1_2_yosys.v``; ``NETLIST=`` names another),
-with the platform's cell models (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v``
-files and ``empty.v``) and the project's own models of the two fakeram macros
-(``dv/netlist``: ``idl_fakeram_sp_model`` behind ``fakeram7_256x32`` and ``fakeram_256x64``).
-The platform's fakeram models are not used: their write ORs the data into the stored word, and
-their output is X in every cycle the macro is not enabled. The project's model writes the
-word, reads the addressed word one cycle after a read, holds its output while not enabled, has
-an X output after a write (what a single-port macro drives then is not specified, so nothing
-may rely on it), and turns the whole array to X on an X address, write enable or chip enable.
-A missing netlist, cell model or tool fails the target. Two checks:
+(``build/syn_dts/results/asap7/idl_dts/smallest/1_2_yosys.v``; ``NETLIST=`` names another).
+The fakeram macros are simulated by the project's own models (``dv/netlist``:
+``idl_fakeram_sp_model`` behind ``fakeram7_256x32`` and ``fakeram_256x64``). The platform's
+fakeram models are not used: their write ORs the data into the stored word, and their output
+is X in every cycle the macro is not enabled. The project's model writes the word, reads the
+addressed word one cycle after a read, holds its output while not enabled, has an X output
+after a write (what a single-port macro drives then is not specified, so nothing may rely on
+it), and turns the whole array to X on an X address, write enable or chip enable. A missing
+netlist, Liberty file, cell model or tool fails the target. Three checks, in this order:
 
-* ``reset`` (Icarus 13): ``syn/netlist_reset_tb.py`` writes a bench from the netlist's port
-  list. The flip-flops of the cell models start at X. The bench runs every clock at its
-  period from time 0, holds ``rst_ni`` and ``jtag_trst_ni`` low for 16 system cycles and then
-  releases them, and holds every other input at an idle value from time 0 (0, or 1 for the
-  active-low inputs and for ``jtag_tms_i``). From 64 system cycles after the release it checks
-  every output bit at each falling edge of the system clock for 64 cycles; an X or Z fails the
-  run. A payload output is checked only while it is qualified: the AXI address and write-data
+* ``reset`` (Icarus 13), on the platform's cell models
+  (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v`` files and ``empty.v``:
+  UDPs and specify blocks, flip-flops and latches start at X). ``syn/netlist_reset_tb.py``
+  writes a bench from the netlist's port list. The bench runs every clock at its period from
+  time 0, holds ``rst_ni`` and ``jtag_trst_ni`` low for 16 system cycles and then releases
+  them, and holds every other input at an idle value from time 0 (0, or 1 for the active-low
+  inputs and for ``jtag_tms_i``). From 64 system cycles after the release it checks every
+  output bit at each falling edge of the system clock for 64 cycles; an X or Z fails the run.
+  A payload output is checked only while it is qualified: the AXI address and write-data
   fields of the memory sink's master while their valid is high, the APB read data and error
   during an access (neither happens in the idle bench); the payload bits that are X while not
   qualified are listed.
-* ``kernel`` (Verilator 5.052): ``tb_dts`` built with the netlist in place of the RTL of
-  ``idl_dts`` (``IDL_NETLIST``: the bench's hierarchical taps into the RTL, the checkers bound
-  to RTL units, the gated-clock monitors, the funnel recorder and the hooks of the monitor and
-  cross-trigger tests are left out; the netlist has no RTL hierarchy), runs the kernel test of
-  ``top_kernels_s`` on the programs of ``NL_PROGS`` (default ``crc32``) with ``+NO_TAP``: the
-  sink's stream is decoded and each core's pc sequence rebuilt from it must equal the
-  program's commit log, with no OVERFLOW. Without the message tap the packet-by-packet
-  comparison with the encoder's messages and the reference model (``check_models``) and the
-  first-timestamp check are not made. Random initial state (``+verilator+rand+reset+2``).
+* ``cells`` (``dv/netlist/cell_check.py``, Yosys and Icarus): for every cell type that the
+  netlist instantiates, the model that the kernel check simulates (below) beside the
+  platform's model of the cell, on the same inputs. A cell without state gets every input
+  combination, and the two outputs must be equal and known for each. A flip-flop, latch or
+  clock gate gets 4000 clock edges of random inputs, changed away from the clock edges (the
+  asynchronous reset and set asserted in one change of eight), and its outputs are compared
+  four times a cycle wherever the platform model's output is known; a difference, or an X in
+  the compared model where the platform model is known, fails, and so does a cell with state
+  with fewer than 1000 known comparisons. Two planted faults in a copy of the clock-gate model
+  (the latch open while the clock is high; the scan enable dropped) each failed the check.
+* ``kernel`` (Verilator 5.052). Verilator elaborates the platform's cell models very slowly at
+  this size (it had not finished a 218,823-cell netlist in 2 h 10 min), so the netlist is
+  first made into one flat module of generic gates, flip-flops and latches: Yosys reads the
+  clock-gate model ``dv/netlist/ICGx1_ASAP7_75t_R.sv``, then the five Liberty files of the
+  cells that the flow maps to (``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS``) with
+  ``read_liberty`` without ``-lib``, which builds each cell from its ``function``, ``ff`` and
+  ``latch`` groups and keeps the clock-gate model already read (``-nooverwrite``), the two
+  fakeram Liberty files with ``-lib`` (black boxes, so the macros stay instances of the
+  project's models), then the netlist, ``hierarchy -check -top idl_dts``, ``flatten``,
+  ``opt_clean -purge`` (the unused inverted state copies that ``read_liberty`` makes of every
+  flip-flop and latch, and unused wires), a check that no library cell is left, and
+  ``write_verilog -noattr`` (``<build folder>/idl_dts_flat.v``). ``tb_dts`` is built with that
+  module in place of the RTL of ``idl_dts`` (``IDL_NETLIST``: the bench's hierarchical taps
+  into the RTL, the checkers bound to RTL units, the gated-clock monitors, the funnel
+  recorder, the trace-port gap count and the hooks of the monitor and cross-trigger tests are
+  left out, and the time base's count runs on the ungated trace clock; the netlist has no RTL
+  hierarchy), and runs the kernel test of ``top_kernels_s`` on the programs of ``NL_PROGS``
+  (default ``crc32``) with ``+NO_TAP``: the sink's stream is decoded and each core's pc
+  sequence rebuilt from it must equal the program's commit log, with no OVERFLOW. Without the
+  message tap the packet-by-packet comparison with the encoder's messages and the reference
+  model (``check_models``) and the first-timestamp check are not made. Random initial state
+  (``+verilator+rand+reset+2``, seed 1).
+
+What the models do:
+
+* The clock gate ``ICGx1_ASAP7_75t_R`` (the body of ``idl_clk_gate`` in synthesis, 30 in the
+  smallest netlist) has its state in a Liberty ``statetable``, which ``read_liberty`` does not
+  read: it skips every ICG cell, so the flat step would fail on any but the one modelled.
+  ``dv/netlist/ICGx1_ASAP7_75t_R.sv`` is the statetable and the platform model: a latch
+  transparent while the clock is low holds ``ENA | SE``, ``GCLK`` is the clock and the latch.
+* Flip-flops with an asynchronous reset: the 12 ``DFFASRHQNx1_ASAP7_75t_R`` of the netlist,
+  the two flops of each of the six reset synchronizers (``idl_rst_sync``: core, system, TCK,
+  TCK into system, trace, trace port), with the set input tied inactive. Their Liberty model
+  is a flip-flop with asynchronous set and reset (``$_DFFSR_``). The 2
+  ``DFFLQx4_ASAP7_75t_R`` are the TAP's ``TDO`` and output-enable registers on the falling
+  edge of TCK. Every other flip-flop is a ``DFFHQx4_ASAP7_75t_R`` (38,620); no latch cell.
+* X: the platform's models start at X and keep X where their UDPs cannot decide, which the
+  reset check uses. The flat module has no X in Verilator (two-state): every flip-flop and
+  latch starts at a random value (``+verilator+rand+reset+2``), so the kernel check runs from
+  one random state, not from all of them, and an output that only X-propagation would show
+  as unknown is not found by it. The cell check compares the two models only where the
+  platform model is known.
 
 Results
 ^^^^^^^
 
-Run on the netlist of ``make synth CONFIG=smallest`` on main at commit
-``1110ce4fa597c62fe427bb32a2be8c55a30c14ba`` (the RTL of this page's other smallest-configuration
-figures; synthesized with the constraint file that this one replaced, which does not change
-the netlist's function), with ``make netlist-sim NETLIST=<that file>``:
+``make netlist-sim`` on the netlist of ``make synth CONFIG=smallest`` on commit
+``40fe4b9ac4d4e4b5d2727399d80917516a607a6c`` (main, no uncommitted change under ``rtl/``),
+with the flow on the shared machine: 243,559 cells (30 integrated clock gates), four
+``fakeram7_256x32`` macros, 45 MB of Verilog; 13 min 26 s of ``make synth`` (1.4 GB peak for
+one process). Each check was run as its own step of ``syn/netlist_sim.mk``, timed with
+``/usr/bin/time`` (peak memory of the step's largest process, or of the whole step where
+given):
 
-* ``reset``: passed. 43 output ports, every bit known at each of the 64 checks; the eight
-  payload outputs of the memory sink's AXI master (``m_axi_awaddr_o``, four of the eight bits
-  of ``m_axi_awlen_o``, ``m_axi_awcache_o``, ``m_axi_awprot_o``, ``m_axi_awqos_o``,
-  ``m_axi_wdata_o``, four of the eight bits of ``m_axi_wstrb_o``, ``m_axi_wlast_o``) are X
-  while their valid is low: they are datapath registers with enables and no reset, loaded
-  when a burst is issued. About 1.5 minutes (Icarus build and run). The same bench with
-  ``rst_ni`` never driven low (a copy, not a switch in the product) fails: 15 control outputs
-  stay X (``apb_pready_o``, the Q-Channel outputs, the three interrupts, the AXI valids, the
-  run-control requests), so the check does see an output left at X.
-* ``reset`` again on the netlist of ``make synth CONFIG=smallest`` on commit
-  ``a28474b2af57a300f66fe7793a5ecc84ac9ea748`` (after the per-domain split, with the release-2
-  pins; see Placed and routed units, Results): passed, 51 output ports, every bit known at each
-  of the 64 checks, the same eight AXI payload outputs X while their valid is low; 39 s.
-* ``kernel``: not completed. Verilator was still elaborating ``tb_dts`` (before the per-domain
-  split) with the 218,823-cell netlist of commit ``1110ce4`` (2.4 GB) after 2 h 10 min on the
-  shared machine, with no C++ compiled yet, and the build was stopped; no kernel run on a
-  netlist exists. Icarus cannot build ``tb_dts`` (classes, virtual interfaces, concurrent
-  assertions).
+.. list-table::
+   :header-rows: 1
+
+   * - Check or step
+     - Result
+     - Wall time, memory
+   * - ``reset`` (platform cell models)
+     - passed: 51 output ports, 3,264 output checks over 64 cycles, none X or Z; the eight
+       payload outputs of the memory sink's AXI master (``m_axi_awaddr_o``, four of the
+       eight bits of ``m_axi_awlen_o``, ``m_axi_awcache_o``, ``m_axi_awprot_o``,
+       ``m_axi_awqos_o``, ``m_axi_wdata_o``, four of the eight bits of ``m_axi_wstrb_o``,
+       ``m_axi_wlast_o``) are X while their valid is low (datapath registers with enables and
+       no reset, loaded when a burst is issued)
+     - 1 min 50 s, 2.5 GB
+   * - ``cells``
+     - passed: 54 cell types; 50 without state, every input combination equal and known; 4
+       with state (``DFFHQx4``, ``DFFASRHQNx1``, ``DFFLQx4``, ``ICGx1``), about 8,000 known
+       comparisons each, no difference
+     - 6 s, 0.1 GB
+   * - flat step (Yosys)
+     - 524,352 generic cells: 250,987 AND, 139,227 OR, 95,398 NOT, 12 AND-NOT, 38,622
+       flip-flops, 12 flip-flops with asynchronous set and reset, 30 latches with their AND
+       and OR (the clock gates), 4 macro instances; 43 MB of Verilog
+     - 2 min 34 s, 2.7 GB
+   * - ``kernel``: Verilator
+     - 1 module built like RTL
+     - 4 min 19 s, 2.8 GB
+   * - ``kernel``: C++ compile (``NL_JOBS=2``, ``-O1``)
+     - 8 output groups
+     - about 14 min 50 s, 1.5 GB for the two compilers
+   * - ``kernel``: run
+     - passed: ``crc32``, 64,691 pcs driven and 64,691 rebuilt from the sink's stream in one
+       segment, 68 packets, 1,604 records, 0 OVERFLOW, 2,144 sink bytes, 0.264 bits per
+       retired instruction
+     - 14.2 s (168 us simulated), 34 MB
+
+The whole ``kernel`` target (flat step already made) took 19 min 51 s.
+
+Besides the target, the flat module was run through the ``reset`` check too (Icarus,
+``NETLIST=<build folder>/idl_dts_flat.v``): not completed: Icarus's compiler was
+still elaborating the 524,352-cell module after 29 minutes (1.5 GB, no output) and was
+stopped; that comparison was not made.
+
+The RTL of the same commit, in the bench of ``top_kernels_s`` (the build of
+``python3 dv/run_tests.py --lists dv/tb/tests.list --filter '^top_kernels_s$' --coverage``,
+which passed on all seven programs) run with the plusargs of the kernel check (``+PROGS=crc32
++NO_TAP``, seed 1), printed the same summary as the netlist: the same counts of pcs, packets
+and records (1,052 hits, 29 misses, 523 repeats), 2,144 sink bytes in 3 sync frames and 5
+chunks, 14 APB writes and 576 reads with 8,167 wait cycles, and the end of the run at
+168 us. The sink's bytes themselves were not compared (the bench prints them only on a
+failure).
+
+Earlier runs: on the netlist of commit ``1110ce4fa597c62fe427bb32a2be8c55a30c14ba`` (before
+the per-domain split) ``reset`` passed with 43 output ports, and the same bench with
+``rst_ni`` never driven low (a copy, not a switch in the product) failed with 15 control
+outputs X (``apb_pready_o``, the Q-Channel outputs, the three interrupts, the AXI valids,
+the run-control requests), so the check does see an output left at X; on commit
+``a28474b2af57a300f66fe7793a5ecc84ac9ea748`` it passed with 51 output ports. The kernel check
+on the platform's cell models (Verilator) was stopped there after 2 h 10 min of elaboration.
+Icarus cannot build ``tb_dts`` (classes, virtual interfaces, concurrent assertions).
