@@ -947,8 +947,9 @@ netlist, Liberty file, cell model or tool fails the target. Three checks, in thi
   asynchronous reset and set asserted in one change of eight), and its outputs are compared
   four times a cycle wherever the platform model's output is known; a difference, or an X in
   the compared model where the platform model is known, fails, and so does a cell with state
-  with fewer than 1000 known comparisons. Two planted faults in a copy of the clock-gate model
-  (the latch open while the clock is high; the scan enable dropped) each failed the check.
+  with fewer than 1000 known comparisons. Three planted faults, each in a copy, failed the
+  check: in the clock-gate model the latch open while the clock is high, or the scan enable
+  dropped; in the Liberty file of the simple cells the function of ``AND2x2`` made an OR.
 * ``kernel`` (Verilator 5.052). Verilator elaborates the platform's cell models very slowly at
   this size (it had not finished a 218,823-cell netlist in 2 h 10 min), so the netlist is
   first made into one flat module of generic gates, flip-flops and latches: Yosys reads the

@@ -73,7 +73,7 @@ def lib_models(cells, libs, icg, out, log):
 def bench(cells, models):
     """The Icarus bench: both models of each cell on the same inputs."""
     lines = ["`timescale 1ns / 1ps", "module tb_cell_check;", "  integer errors = 0;",
-             "  integer known = 0;", "  integer n;"]
+             "  integer seq_done = 0;", "  integer n;"]
     body = []
     for k, c in enumerate(cells):
         ins, outs = ports(models[c])
@@ -97,8 +97,8 @@ def bench(cells, models):
             body.append("      #1;")
             for s in outs:
                 body.append(f"      if ({p}_{s}_v !== {p}_{s}_l || ^{p}_{s}_v === 1'bx) begin")
-                body.append(f'        $display("MISMATCH {c} {s} inputs %b: platform %b liberty %b",'
-                            f" n, {p}_{s}_v, {p}_{s}_l); errors = errors + 1;")
+                body.append(f'        $display("MISMATCH {c} {s} inputs %b: platform %b '
+                            f'liberty %b", n, {p}_{s}_v, {p}_{s}_l); errors = errors + 1;')
                 body.append("      end")
             body.append("    end")
             body.append(f'    $display("cell {c}: {2 ** len(ins)} input combinations");')
@@ -135,16 +135,17 @@ def bench(cells, models):
         lines.append(f'      $display("FEW {c}: %0d known comparisons", {p}_known);')
         lines.append("      errors = errors + 1;")
         lines.append("    end")
-        lines.append("    known = known + 1;")
+        lines.append("    seq_done = seq_done + 1;")
         lines.append("  end")
     seq_n = sum("altos_" in models[c] for c in cells)
     lines.append("  initial begin")
     lines += body
     lines.append(f"    #({CYCLES} * 5 + 100);")
-    lines.append(f"    if (known != {seq_n}) begin")
+    lines.append(f"    if (seq_done != {seq_n}) begin")
     lines.append('      $display("a cell with state did not finish"); errors = errors + 1;')
     lines.append("    end")
-    lines.append(f'    $display("{len(cells)} cell types, {seq_n} with state, %0d errors", errors);')
+    lines.append(f'    $display("{len(cells)} cell types, {seq_n} with state, %0d errors",'
+                 " errors);")
     lines.append('    if (errors == 0) $display("TEST PASSED");')
     lines.append('    else $display("TEST FAILED");')
     lines.append("    $finish;")
