@@ -1040,7 +1040,11 @@ given):
        retired instruction
      - 14.2 s (168 us simulated), 34 MB
 
-The whole ``kernel`` target (flat step already made) took 19 min 51 s.
+The whole ``kernel`` target (flat step already made) took 19 min 51 s. Then ``make
+netlist-sim NL_BUILD=<a new folder>`` ran the three checks end to end on the same netlist and
+passed, with the same results, in 25 min 30 s (reset 1 min 6 s, cells 3 s, flat step 1 min
+41 s, Verilator 4 min 41 s, C++ 17 min 25 s, run 23 s), 2.9 GB at most for one process, on
+the machine loaded about 28 deep by other builds.
 
 Besides the target, the flat module was run through the ``reset`` check too (Icarus,
 ``NETLIST=<build folder>/idl_dts_flat.v``): not completed: Icarus's compiler was
