@@ -615,14 +615,15 @@ explains the difference.
 Complete tree
 ^^^^^^^^^^^^^
 
-``make synth`` was run a third time on the complete first release: main at commit
-``0fe262d`` (with the encoder change of the next section) merged with the cross-trigger
-matrix, run control and power controller as of commit ``2cd7c15``, before the power
-controller's second revision (the flush crossing that carries the SYNC choice with the pulse,
-the isolation released at the pulse's arrival, and the funnel's queued flush request). Those
-later changes are timed only by ``make synth-unit UNIT=pwr`` (:doc:`pwr`). The run took
-about 53 minutes on a machine shared with other builds: 864,540 cells (56 integrated clock
-gates) and 16 macros, 130,880 um^2; every clock group met.
+``make synth`` (``CONFIG=main``) on commit ``40fe4b9ac4d4e4b5d2727399d80917516a607a6c``
+(main, no uncommitted change under ``rtl/``: the per-domain top level, the release-1.0 fixes
+and every unit of the first release and of the release-2 additions built in the main
+configuration) with the one SDC of this page: 895,864 cells (144,133 flip-flops, of them 18
+with an asynchronous reset, the reset synchronizers; 70 integrated clock gates) and 16
+``fakeram_256x64`` macros, 134,715 um2 with the macros (Yosys); 1 h 4 min 35 s of ``make
+synth`` on the shared machine (loaded about 28 deep by other builds; ABC's mapping alone took
+about 40 minutes), 4.3 GB at most for one process. Every clock group meets before placement,
+hold with ideal clocks included:
 
 .. list-table::
    :header-rows: 1
@@ -632,33 +633,43 @@ gates) and 16 macros, 130,880 um^2; every clock group met.
      - Violating endpoints
      - Path
    * - ``core_clk_0`` to ``core_clk_3`` (2220 ps)
-     - +155.3 to +239.5 ps
+     - +76.3 (core 3), +85.1 (core 2), +88.8 (core 1), +148.3 ps (core 0)
      - 0
-     - core 2: the core-domain timestamp receiver ``u_ts_sync``, Gray to binary; core 0: the
-       periodic-SYNC count ``u_ite.u_filter.evcnt_q`` into a record-buffer entry
+     - cores 1 and 3: the periodic-SYNC count ``u_ite.u_filter.evcnt_q`` into a record-buffer
+       entry ``u_ite.u_recbuf.mem_q``; cores 0 and 2: the core-domain timestamp receiver
+       ``u_ts_sync``, Gray to binary
    * - ``sys_clk`` (2500 ps)
-     - +495.1 ps
+     - +425.3 ps
      - 0
-     - system-domain timestamp receiver ``u_ts_sync_sys``, Gray to binary
+     - the debug authentication's SipHash round, ``u_auth.u_sip.v0_q`` into ``v3_q``
    * - ``trace_clk`` (2500 ps)
-     - +481.6 ps
+     - +402.8 ps
      - 0
-     - funnel weight register into a group deficit counter ``u_drr.debt_q``
+     - funnel weight register into a group deficit counter ``u_arb.u_drr_grp.debt_q``
+   * - ``tp_clk`` (5000 ps)
+     - +1017.5 ps
+     - 0
+     - trace-port period register into the transmitter's byte count ``u_tx.st_bytes_o``
    * - ``tck`` (20000 ps)
-     - +2321.3 ps
+     - +2314.0 ps
      - 0
      - debug-access response data into its TCK register
 
-Not rerun since: the whole main configuration has not been synthesized with the one SDC of
-this page (clock uncertainty of 80 ps on the core, system and trace clocks, input drive and
-output load), with the per-domain top level or with the release-1.0 fixes; the only flow slot
-of the session went to ``make pnr`` until its last half hour, and the run takes about 50
-minutes. The figures above have up to 80 ps more setup slack than the same netlist has with
-the present constraints.
+Hold with ideal clocks: worst +48.7 ps. The core clocks have the least margin, 76.3 ps on
+core 3, and these figures are before placement: the wires and buffer trees that placement
+adds are still to come, and the core-domain block has not been laid out, so 450 MHz after
+layout is not shown by this run. The four cores have the same RTL; their figures differ by
+how ABC mapped each copy (see the next section).
 
-Hold with ideal clocks: worst +67.2 ps. ABC's period was still taken from the SDC text for
-this run; ``syn/idl_dts.mk`` now gives it explicitly (2220 ps), which the next section shows
-does not change the mapping with the flow's script.
+Earlier run, before the one SDC: ``make synth`` on the complete first release, main at commit
+``0fe262d`` merged with the cross-trigger matrix, run control and power controller as of
+commit ``2cd7c15`` (before the power controller's second revision), with the constraint file
+that the one SDC replaced (no clock uncertainty, no input drive or output load): about 53
+minutes, 864,540 cells (56 integrated clock gates) and 16 macros, 130,880 um^2; every clock
+group met (core +155.3 to +239.5 ps, system +495.1 ps, trace +481.6 ps, TCK +2321.3 ps; hold
+with ideal clocks +67.2 ps). ABC's period was still taken from the SDC text for that run;
+``syn/idl_dts.mk`` now gives it explicitly (2220 ps), which the next section shows does not
+change the mapping with the flow's script.
 
 Instruction encoder in the whole design
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
