@@ -11,7 +11,8 @@
 // valid slot follows an invalid one (doc/stream.rst, "Retirement ingress"). Invalid slots carry random junk
 // unless junk_idle is 0. After the last event the slots stay idle and done is set. While
 // hold is set (the core is halted, rc_core_model) no slot is driven and nothing is drawn;
-// each of hold_pass cycles then carries one event in slot 0 (a single step).
+// each of hold_pass cycles then carries pass_width events (default 1: one event in slot 0; a
+// single step; 2 on a two-slot core: a step that retires two slots in its one cycle).
 // retired_pcs holds the pc of every event with itype < ITYPE_EXC, in order, for the checker.
 class retire_bfm #(
   int RW = 2  // retirement slots per cycle
@@ -35,6 +36,7 @@ class retire_bfm #(
   // slot; hold_pass > 0 lets that many cycles each carry one event in slot 0 (single step).
   bit          hold = 0;
   int unsigned hold_pass = 0;
+  int unsigned pass_width = 1;  // events in each hold_pass cycle, slots 0 up (1 to RW)
 
   // The event stream and what the checker needs from it
   slot_t       events[$];
@@ -378,9 +380,12 @@ class retire_bfm #(
       if (hold && hold_pass == 0) begin
         n_held++;
       end else if (hold) begin
-        valid[0] = 1'b1;
-        slots[0] = events[next];
-        next++;
+        for (int k = 0; k < RW && (k == 0 || k < int'(pass_width)) && next < events.size(); k++)
+        begin
+          valid[k] = 1'b1;
+          slots[k] = events[next];
+          next++;
+        end
         hold_pass--;
       end else if (chance(bubble_pct)) begin
         n_bubbles++;

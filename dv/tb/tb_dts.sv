@@ -956,6 +956,17 @@ module tb_dts #(
 `endif
   );
 
+  // Hooks of the authentication tests (test_auth_hooks): a cycle probe on the APB pins and
+  // the preload of the unit's failure and refusal counts.
+  tb_auth_hooks u_auth_hooks (
+    .clk_i    (sys_clk),
+    .psel_i   (apb.psel),
+    .penable_i(apb.penable),
+    .pready_i (apb.pready),
+    .pwrite_i (apb.pwrite),
+    .paddr_i  (apb.paddr)
+  );
+
   bit mon_on;  // the environment's core monitors run (set before the first reset)
 
   for (genvar i = 0; i < NC; i++) begin : g_connect

@@ -7,9 +7,14 @@
 // * denied: frame of a debug-access operation refused by the lock x read or write; the kind of
 //   refusal (locked read, locked write, non-invasive frame-6 write, policy write per level);
 // * status: each status flag seen set (RNG_WAIT, BUSY, LOCKOUT, CMD_ERR, RNG_REPEAT);
-// * lockout: exponent e of a measured lock-out delay;
+// * lockout: exponent e of a lock-out delay (0 to 3, 4 to 14, the cap 15);
 // * gate: what an enable low met (invasive: commands to running cores, an open handshake, a
-//   self-halted core; non-invasive: a traced source, a source off by its register).
+//   self-halted core, a step in each of its phases; non-invasive: a traced source, a source
+//   off by its register, running monitors, enabled comparators, a bus encoder with traffic,
+//   an enable back before its PKT_PROHIBITED, an enable low from reset);
+// * sat: each saturation reached (AUTH_DENIED, F, the total, F held at 65535, the exponent);
+// * lkend: each lock-out boundary checked to the cycle, on either side (first cycle of the
+//   lock-out, a unit boundary of AUTH_LOCKOUT_LEFT, the end).
 class auth_cov;
   typedef enum int {
     RF_MULTI,
@@ -84,7 +89,7 @@ class auth_cov;
   endgroup
 
   covergroup cg_lockout;
-    cp_e: coverpoint expo {bins e[] = {[0 : 3]}; bins more = {[4 : 15]};}
+    cp_e: coverpoint expo {bins e[] = {[0 : 3]}; bins more = {[4 : 14]}; bins cap = {15};}
   endgroup
 
   // What an enable low met: invasive with commands and pulses to running cores, with an open
@@ -95,9 +100,43 @@ class auth_cov;
   localparam int unsigned GATE_INV_SELF = 2;
   localparam int unsigned GATE_NI_TRACED = 3;
   localparam int unsigned GATE_NI_OFF = 4;
+  localparam int unsigned GATE_NI_MON = 5;          // running performance monitors
+  localparam int unsigned GATE_NI_CMP = 6;          // enabled trigger comparators
+  localparam int unsigned GATE_NI_BUS_TRAFFIC = 7;  // a bus encoder on, traffic running
+  localparam int unsigned GATE_NI_EARLY = 8;        // back before its PKT_PROHIBITED
+  localparam int unsigned GATE_NI_RESET = 9;        // low from reset
+  localparam int unsigned GATE_INV_STEP_RESUME = 10;  // a step's resume handshake open
+  localparam int unsigned GATE_INV_STEP_RUN = 11;     // a step running, no halt requested
+  localparam int unsigned GATE_INV_STEP_HALT = 12;    // a step's halt handshake open
 
   covergroup cg_gate;
-    cp_gate: coverpoint gate {bins g[] = {[GATE_INV_CMD : GATE_NI_OFF]};}
+    cp_gate: coverpoint gate {bins g[] = {[GATE_INV_CMD : GATE_INV_STEP_HALT]};}
+  endgroup
+
+  // Saturations reached (test_auth_sat)
+  localparam int unsigned SAT_DENIED = 0;
+  localparam int unsigned SAT_FAILS = 1;
+  localparam int unsigned SAT_TOTAL = 2;
+  localparam int unsigned SAT_FAILS_HELD = 3;  // a failure at F 65535
+  localparam int unsigned SAT_EXP = 4;         // e capped at 15
+  int unsigned sat;
+
+  covergroup cg_sat;
+    cp_sat: coverpoint sat {bins s[] = {[SAT_DENIED : SAT_EXP]};}
+  endgroup
+
+  // Lock-out boundaries checked to the cycle (test_auth_lkend): boundary x side (0 the last
+  // cycle before it, 1 the first cycle after it)
+  localparam int unsigned LK_START = 0;
+  localparam int unsigned LK_UNIT = 1;
+  localparam int unsigned LK_END = 2;
+  int unsigned lk_where;
+  bit          lk_after;
+
+  covergroup cg_lkend;
+    cp_where: coverpoint lk_where {bins w[] = {[LK_START : LK_END]};}
+    cp_after: coverpoint lk_after;
+    x_where_after: cross cp_where, cp_after;
   endgroup
 
   function new();
@@ -108,6 +147,8 @@ class auth_cov;
     cg_status = new();
     cg_lockout = new();
     cg_gate = new();
+    cg_sat = new();
+    cg_lkend = new();
   endfunction
 
   function void sample_submit(int unsigned l, bit o, bit j, int unsigned f);
@@ -162,5 +203,16 @@ class auth_cov;
   function void sample_gate(int unsigned g);
     gate = g;
     cg_gate.sample();
+  endfunction
+
+  function void sample_sat(int unsigned s);
+    sat = s;
+    cg_sat.sample();
+  endfunction
+
+  function void sample_lkend(int unsigned w, bit after);
+    lk_where = w;
+    lk_after = after;
+    cg_lkend.sample();
   endfunction
 endclass

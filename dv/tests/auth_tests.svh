@@ -12,7 +12,42 @@ function automatic dts_test#(RW) make_test_auth(string name);
   test_auth_keyscan #(RW) t_keyscan;
   test_auth_dbgen #(RW)   t_dbgen;
   test_auth_niden #(RW)   t_niden;
+  test_auth_sat #(RW)     t_sat;
+  test_auth_lkend #(RW)   t_lkend;
+  test_auth_nimon #(RW)   t_nimon;
+  test_auth_nibus #(RW)   t_nibus;
+  test_auth_nishort #(RW) t_nishort;
+  test_auth_nireset #(RW) t_nireset;
+  test_auth_dbgstep #(RW) t_dbgstep;
   t = null;
+  if (name == "auth_nimon") begin
+    t_nimon = new(env, name);
+    t_nimon.connect_auth(auth_soc);
+    return t_nimon;
+  end
+  if (name == "auth_nibus") begin
+    t_nibus = new(env, name);
+    t_nibus.connect_auth(auth_soc);
+    return t_nibus;
+  end
+  if (name == "auth_nishort") begin
+    t_nishort = new(env, name);
+    t_nishort.connect_auth(auth_soc);
+    return t_nishort;
+  end
+  if (name == "auth_nireset") begin
+    // The pin low from before the first reset.
+    t_nireset = new(env, name);
+    t_nireset.connect_auth(auth_soc);
+    auth_soc.niden = 1'b0;
+    return t_nireset;
+  end
+  if (name == "auth_dbgstep") begin
+    t_dbgstep = new(env, name);
+    t_dbgstep.connect(trig_tap_vif, ctl, trig_irq_if);
+    t_dbgstep.connect_auth(auth_soc);
+    return t_dbgstep;
+  end
   if (name == "auth_niden") begin
     t_niden = new(env, name);
     t_niden.connect_auth(auth_soc);
@@ -49,6 +84,14 @@ function automatic dts_test#(RW) make_test_auth(string name);
     "auth_keyscan": begin
       t_keyscan = new(env, name);
       t = t_keyscan;
+    end
+    "auth_sat": begin
+      t_sat = new(env, name);
+      t = t_sat;
+    end
+    "auth_lkend": begin
+      t_lkend = new(env, name);
+      t = t_lkend;
     end
     default: t = null;
   endcase

@@ -11,4 +11,5 @@ dv/tests/test_ctm_xtrig.sv
 dv/tests/test_ctm_reset.sv
 dv/tests/test_ctm_latency.sv
 dv/tests/test_ctm_order.sv
+dv/tests/test_ctm_stepret.sv
 dv/tb/tb_ctm_hooks.sv

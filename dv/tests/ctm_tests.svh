@@ -12,6 +12,7 @@ function automatic dts_test#(RW) make_test_ctm(string name);
   test_ctm_reset #(RW)   t_reset;
   test_ctm_latency #(RW) t_latency;
   test_ctm_order #(RW)   t_order;
+  test_ctm_stepret #(RW) t_stepret;
   t = null;
   case (name)
     "ctm_regs": begin
@@ -25,6 +26,10 @@ function automatic dts_test#(RW) make_test_ctm(string name);
     "ctm_step": begin
       t_step = new(env, name);
       t = t_step;
+    end
+    "ctm_stepret": begin
+      t_stepret = new(env, name);
+      t = t_stepret;
     end
     "ctm_xtrig": begin
       t_xtrig = new(env, name);
