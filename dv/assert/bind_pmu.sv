@@ -9,7 +9,7 @@ bind idl_pmu idl_pmu_chk #(
   .rst_ni    (rst_ni),
   .reg_req   (regs.req),
   .reg_ack   (regs.ack),
-  .running   (running),
+  .running   (running && niden_i),  // counting: running and not prohibited (doc/pmu.rst)
   .rd_done   (evt.rd_done_valid),
   .wr_done   (evt.wr_done_valid),
   .win_en    (win_en),

@@ -1,7 +1,7 @@
 // tb_auth_hooks: serves the authentication tests' hooks (test_auth_hooks) in tb_dts.
 // Cycle probe: counts the system clock's rising edges and stamps the APB pins (the
-// testbench's side of the bus): a transfer's setup phase (PSEL high, PENABLE low) and its
-// PREADY cycle, each numbered by the cycle in which the pins held those values. The tests
+// testbench's side of the bus) at each falling edge: a transfer's setup phase (PSEL high,
+// PENABLE low) and its PREADY cycle, each numbered by the cycle in which the pins held them. The tests
 // derive from these the cycle in which frame 11 saw an access (doc/regs_uarch.rst, Access flow
 // and latency), never from the design.
 // Preload: forces the failure counts (F, the total) and AUTH_DENIED of idl_auth to the
@@ -21,8 +21,11 @@ module tb_auth_hooks (
 );
   initial test_auth_hooks::cyc = 0;
 
-  // At edge n the pins show what they held in cycle n - 1.
-  always @(posedge clk_i) begin
+  // cyc is the number of the current cycle from its rising edge on; the pins are sampled at
+  // the falling edge, in the middle of the cycle, clear of the edges at which they change.
+  always @(posedge clk_i) test_auth_hooks::cyc++;
+
+  always @(negedge clk_i) begin
     if (psel_i === 1'b1 && penable_i === 1'b0) test_auth_hooks::apb_setup_c = test_auth_hooks::cyc;
     if (psel_i === 1'b1 && penable_i === 1'b1 && pready_i === 1'b1) begin
       test_auth_hooks::apb_rdy_c = test_auth_hooks::cyc;
@@ -30,7 +33,6 @@ module tb_auth_hooks (
       test_auth_hooks::apb_we    = pwrite_i;
       test_auth_hooks::apb_n++;
     end
-    test_auth_hooks::cyc++;
   end
 
   // The preload forces registers of the RTL by name; the netlist (IDL_NETLIST) has none.

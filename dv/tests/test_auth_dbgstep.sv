@@ -86,10 +86,12 @@ class test_auth_dbgstep #(
     counting[c] = 1;
     acov.sample_gate(auth_cov::GATE_INV_STEP_RESUME);
     if (hint) acov.sample_gate(auth_cov::GATE_INV_STEP_RUN);
-    env.rc[c].wait_running();
+    // The open resume completes: the model runs its step (until its own halt, or as a hint
+    // until a halt request).
+    wait (env.rc[c].state == rc_core_model#(RW)::RC_STEPPING);
     if (!hint) env.rc[c].wait_halted();
     env.wait_sys(400);
-    if (hint && env.rt[c].n_driven == 0 && !bg_busy[c])
+    if (hint && env.rc[c].step_events == 0)
       env.fail({where, ": the core retired nothing while running: nothing tested"});
     expect_rc(c, !hint, hint ? 3'b100 : 3'b101, where);
     counting[c] = 0;

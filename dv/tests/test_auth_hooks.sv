@@ -1,8 +1,8 @@
 // test_auth_hooks: what the authentication saturation and lock-out timing tests need from the
 // testbench module beyond the environment, as static fields that tb_auth_hooks (in tb_dts)
 // serves:
-//   cyc          system cycles counted by the hook module (cycle n starts at its n-th rising
-//                edge of the system clock after time 0)
+//   cyc          number of the current system cycle (counted at each rising edge of the
+//                system clock from time 0)
 //   apb_*        the last APB transfer seen complete on the pins: the cycle in which PREADY
 //                was high (apb_rdy_c), its address and direction, and the cycle of its setup
 //                phase (apb_setup_c); apb_n counts transfers

@@ -33,7 +33,9 @@ class test_auth_lkend #(
     longint p;
     #1;
     p = test_auth_hooks::apb_rdy_c;
-    if (s < p + 5) fail($sformatf("probe at cycle %0d: only %0d cycles after a PREADY", s, s - p));
+    if (s < p + 5)
+      fail($sformatf("probe at cycle %0d: only %0d cycles after the PREADY of %05h", s, s - p,
+                     test_auth_hooks::apb_addr));
     if (s > p + 5) env.wait_sys(int'(s - p - 5));
     env.rd(aaddr(ofs), d);
     #1;
@@ -105,6 +107,8 @@ class test_auth_lkend #(
         test_auth_hooks::apb_setup_c != test_auth_hooks::apb_rdy_c - 5)
       fail({where, ": the SUBMIT write was not a 6-cycle access"});
     a = test_auth_hooks::apb_rdy_c - 1;
+    $display("auth_lkend: %s: SUBMIT setup in cycle %0d, PREADY %0d: accept A = %0d", where,
+             test_auth_hooks::apb_setup_c, test_auth_hooks::apb_rdy_c, a);
     r_result = R_FAIL;
     r_fails = (r_fails < 65535) ? r_fails + 1 : 65535;
     r_total = (r_total < 65535) ? r_total + 1 : 65535;

@@ -85,8 +85,17 @@ class test_auth_nireset #(
       if (env.idec[c].n_overflow != 0)
         env.fail($sformatf("core %0d: %0d OVERFLOW: the exact check needs none", c,
                            env.idec[c].n_overflow));
-      e = env.sb.compare_parts(env.idec[c], parts[c]);
-      if (e != "") env.fail($sformatf("core %0d: %s", c, e));
+      // One segment, after the PKT_PROHIBITED: the second part, pc by pc.
+      if (env.idec[c].seg_start.size() != 1)
+        env.fail($sformatf("core %0d: %0d segments decoded, expected 1", c,
+                           env.idec[c].seg_start.size()));
+      if (env.idec[c].pcs.size() != parts[c][0].size())
+        env.fail($sformatf("core %0d: %0d pcs decoded, the traced part has %0d", c,
+                           env.idec[c].pcs.size(), parts[c][0].size()));
+      foreach (parts[c][0][i])
+      if (env.idec[c].pcs[i] != parts[c][0][i])
+        env.fail($sformatf("core %0d: pc %0d is %016h, driven %016h", c, i, env.idec[c].pcs[i],
+                           parts[c][0][i]));
       check_first(c, 1, "core");
       $display("auth_nireset: core %0d: %0d pcs traced, %0d PKT_PROHIBITED", c,
                env.idec[c].pcs.size(), env.idec[c].n_prohibited);

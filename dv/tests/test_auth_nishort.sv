@@ -15,7 +15,7 @@ class test_auth_nishort #(
   int RW = 2
 ) extends test_auth_niden #(RW);
   realtime t_rise[$];     // the pin's rise of each pulse
-  realtime t_prohib[4][$];  // core edge at which each PKT_PROHIBITED message was taken
+  realtime t_prohib[4][$];  // falling core edge in the cycle each PKT_PROHIBITED was taken
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
@@ -23,7 +23,7 @@ class test_auth_nishort #(
 
   task link_mon(int c);
     forever begin
-      @(posedge env.cvif[c].clk);
+      @(negedge env.cvif[c].clk);
       if (env.tvif[c].msg_valid === 1'b1 && env.tvif[c].msg_ready === 1'b1 &&
           env.tvif[c].msg_mtype == 4'(idl_pkg::PKT_PROHIBITED))
         t_prohib[c].push_back($realtime);

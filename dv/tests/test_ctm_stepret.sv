@@ -48,7 +48,7 @@ class test_ctm_stepret #(
     rc_cmd(c, CMD_STEP);
     if (want == 0) begin
       // Running with the step flag set and nothing retired: no halt request.
-      env.rc[c].wait_running();
+      wait (env.rc[c].state == rc_core_model#(RW)::RC_STEPPING);
       env.wait_sys(200);
       if (env.rc[c].vif.halt_req === 1'b1)
         env.fail({where, ": a halt request with nothing retired in the step"});
