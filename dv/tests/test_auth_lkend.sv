@@ -12,11 +12,14 @@
 // E = A + 18 + D x 1024: BUSY 1 and LOCKOUT 0 at A + 18; BUSY 0, RESULT 2 and LOCKOUT 1 from
 // A + 19 to E; AUTH_LOCKOUT_LEFT the units left rounded up, ceil((E + 1 - c) / 1024) in cycle c
 // (D up to A + 18 + 1024, D - 1 from A + 19 + 1024); LOCKOUT 0 and AUTH_LOCKOUT_LEFT 0 from
-// E + 1. A read is 6 cycles long, so each lock-out checks one side of each boundary and the
-// next lock-out the other side.
-// M 1, B 1: failures with F 1 to 4 (D 1, 2, 4, 8 units), sides 0, 1, 0, 1. With +E15 F is
-// then preloaded to 15 (test_auth_hooks), so the next failure has e = min(F - M, 15) = 15
-// (D = 32768 units, 33,554,432 cycles), side 0, and the one after it F 17, e still 15, side 1.
+// E + 1. Probes are at least 7 cycles apart (6 for the read and one idle cycle), so each
+// lock-out checks one side of each boundary and the next lock-out the other side.
+// M 1, B 1: failures with F 1 to 4 (D 1, 2, 4, 8 units), sides 0, 1, 0, 1, each to its end.
+// Then e at its cap: F preloaded to 15 (test_auth_hooks), so the failure gives F 16 and
+// e = min(F - M, 15) = 15, D = 32768 units: side 0 of its first cycle and first unit
+// boundary and a cycle inside; after a reset, F preloaded to 16 (F 17 after the failure, e still
+// 15): side 1 of both. Their end, 33,554,432 cycles after the start, is not simulated (about
+// 6,000 s at this bench's speed); a reset ends each.
 class test_auth_lkend #(
   int RW = 2
 ) extends test_auth_sat #(RW);
@@ -27,8 +30,8 @@ class test_auth_lkend #(
   endfunction
 
   // A read of frame 11 offset ofs whose T3 is cycle s. Called right after an APB transfer
-  // returned (nothing waited in between): the transfer's PREADY cycle P is the probe's, and
-  // a read started after k more edges has T3 = P + 5 + k.
+  // returned (nothing waited in between): with that transfer's PREADY in cycle P, a read
+  // started k edges after the next one has its setup in P + 2 + k and T3 = P + 5 + k.
   task probe(longint s, logic [11:0] ofs, output logic [31:0] d);
     longint p;
     #1;
@@ -88,7 +91,7 @@ class test_auth_lkend #(
 
   // A wrong submission through APB that locks out for d units; side 0 checks the last cycle
   // before each boundary, side 1 the first cycle after it. Returns after the lock-out ended.
-  task lockout(int unsigned side, string where);
+  task lockout(int unsigned side, string where, bit to_end = 1);
     bit [63:0]       n;
     longint          a;
     longint          e_end;
@@ -124,15 +127,22 @@ class test_auth_lkend #(
       acov.sample_lkend(auth_cov::LK_UNIT, side != 0);
       // A random cycle inside the lock-out, away from the end.
       if (d > 2)
-        expect_left(a + 19 + UNIT + 7 + longint'($urandom_range(0, (d - 2) * UNIT - 20)), e_end,
+        expect_left(a + 19 + UNIT + 7 + longint'($urandom_range(
+                    0, ((d - 2) * UNIT - 20 < 6000) ? (d - 2) * UNIT - 20 : 6000)), e_end,
                     {where, ": inside"});
+    end
+    if (!to_end) begin
+      acov.sample_lockout(ex);
+      $display("auth_lkend: %s: F %0d, D %0d units, accept in cycle %0d: start and unit exact",
+               where, r_fails, d, a);
+      return;
     end
     // The end.
     if (side == 0) begin
       expect_status(e_end, 0, 1, R_FAIL, {where, ": last lock-out cycle"});
-      expect_left(e_end + 6, e_end, {where, ": after the end"});
+      expect_left(e_end + 7, e_end, {where, ": after the end"});
     end else begin
-      expect_left(e_end - 5, e_end, {where, ": last unit"});
+      expect_left(e_end - 6, e_end, {where, ": last unit"});
       expect_status(e_end + 1, 0, 0, R_FAIL, {where, ": first cycle after the lock-out"});
     end
     acov.sample_lkend(auth_cov::LK_END, side != 0);
@@ -146,13 +156,15 @@ class test_auth_lkend #(
     start_rng();
     set_policy(1, 1);
     for (int k = 0; k < 4; k++) lockout(k % 2, $sformatf("failure %0d", k + 1));
-    if ($test$plusargs("E15")) begin
-      // F 15: the failure gives F 16, e = 15; the one after it F 17, e still 15.
-      preload(15, r_total, 0);
-      lockout(0, "e 15 (F 16)");
-      lockout(1, "e 15 (F 17)");
-      acov.sample_sat(auth_cov::SAT_EXP);
-    end
+    // e at its cap 15.
+    preload(15, r_total, 0);
+    lockout(0, "e 15 (F 16)", 0);
+    reset_all();
+    set_policy(1, 1);
+    preload(16, 16, 0);
+    lockout(1, "e 15 (F 17)", 0);
+    acov.sample_sat(auth_cov::SAT_EXP);
+    reset_all();
     $display("auth_lkend: %0d probes, each read at its planned cycle", n_probes);
     report_auth();
     report();

@@ -2,8 +2,9 @@
 // intervals (doc/auth.rst, Non-invasive debug disabled: Encoders; doc/stream.rst, Prohibited
 // intervals), auth_required_i = 0. Every tap's encoder is on (BMODE_FT on even taps, BMODE_BT
 // on odd ones) and its agent drives +N transactions of the light profile; meanwhile the pin
-// goes low +INTERVALS times for 500 system cycles, with 500 cycles high between, so that
-// transactions start, run and end inside each interval and some are open across each edge.
+// goes low +INTERVALS times for +LOW system cycles (default 500) after +ON cycles high
+// (default 400), so that transactions start, run and end inside each interval and some are
+// open across each edge.
 // Checks per tap, from the page:
 // * exactly one PKT_PROHIBITED per interval, reason 0x01;
 // * the packet before it is the SYNC that ends the traced part, with mode BMODE_OFF, and
@@ -42,10 +43,14 @@ class test_auth_nibus #(
     int unsigned modes[4];
     int unsigned n;
     int unsigned k;
+    int unsigned on_c;
+    int unsigned low_c;
     string       e;
     read_cfg();
     n = arg_int("N", 40);
     k = arg_int("INTERVALS", 2);
+    on_c = arg_int("ON", 400);
+    low_c = arg_int("LOW", 500);
     for (int j = 0; j < env.num_taps; j++) begin
       profile(j, "light");
       modes[j] = mode_of(j);
@@ -56,10 +61,10 @@ class test_auth_nibus #(
     env.wait_sys(16);
     traffic(all_taps(), n);
     for (int iv = 0; iv < int'(k); iv++) begin
-      env.wait_sys(400);
+      env.wait_sys(on_c);
       aif.niden <= 1'b0;
       lo_at.push_back(env.agt[0].cycle);
-      env.wait_sys(500);
+      env.wait_sys(low_c);
       aif.niden <= 1'b1;
       hi_at.push_back(env.agt[0].cycle);
     end
