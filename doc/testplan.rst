@@ -1253,6 +1253,13 @@ resumed codes swapped in the payload) fails ``ctm_step_s`` at the first packet.
        halted; the core is in a halt group with every other core and its core-halted input
        routed to halt them and to the interrupt: the halt that ends a step fires nothing; a
        step written to a running core is ignored
+   * - ``ctm_stepret_m``, ``ctm_stepret_s``
+     - the ``STEP_RET`` cases the random steps miss, on each core, no background retirement:
+       a hint-only core with nothing to retire (no halt request while the step is open, then
+       ``RC_CMD`` halt ends it: 0), a hint-only core with one instruction to retire (1), and
+       (``RETIRE_WIDTH`` 2) a core that stops by itself retiring two slots in its one cycle
+       (``retire_bfm.pass_width`` 2: 2); ``STEP_RET`` against the model and the case,
+       ``RC_EVENT`` resumed and step done, ``RC_STATUS`` halted and idle
    * - ``ctm_order_m``
      - order of commands on each core, the first handshake held open by the core model: a
        halt while a resume is open waits for the resume, a resume while a halt is open waits
@@ -1716,6 +1723,66 @@ the first value taken after the challenge that differs from the value taken befo
        prohibited is traced); per tap and for the system source exactly one
        ``PKT_PROHIBITED`` per interval with reason 1 (the system source then a ``PKT_SYNC``),
        no ``PKT_BUS``
+   * - ``auth_sat_m``, ``auth_sat_s``
+     - the saturations, the counts preloaded by a bench deposit (``test_auth_hooks``, served by
+       ``dv/tb/tb_auth_hooks.sv``: a force of the unit's count registers for one cycle, in
+       the bench; no mode in the RTL): ``AUTH_DENIED`` 65534, a refused operation makes it
+       65535, the next leaves it there (both still refused with the locked cause); F and the
+       total 65534, M 4, B 1: a failure gives 65535 and 65535 and ``AUTH_LOCKOUT_LEFT``
+       2^15 (e capped at 15); after a reset each, B 3 and F - M after the failure 14, 15, 16:
+       3 x 2^14, 3 x 2^15, 3 x 2^15 units; F and the total 65535, B 65535: a failure leaves
+       both at 65535 with the largest delay 65535 x 2^15 (0x7FFF8000); F and the total 65535:
+       a success clears F only, the next failure gives F 1, the total still 65535, no
+       lock-out
+   * - ``auth_lkend_m``, ``auth_lkend_s``
+     - the lock-out to the cycle, by register timing (:doc:`regs_uarch`: frame 11 reads the
+       register of its request cycle T3, 6 cycles from setup to ``PREADY``; the accept A is
+       the write's ack cycle T4) with the APB pins stamped by the bench probe of
+       ``tb_auth_hooks``, every probe checked to have had its planned cycles: BUSY 1 and
+       LOCKOUT 0 at A + 18 or BUSY 0, RESULT 2, LOCKOUT 1 at A + 19; ``AUTH_LOCKOUT_LEFT`` D
+       at A + 18 + 1024 or D - 1 at A + 19 + 1024, and ceil((E + 1 - c) / 1024) at a random
+       cycle c inside; LOCKOUT 1 at E = A + 18 + D x 1024 or 0 at E + 1 (one side per
+       lock-out, the other side the next one): M 1, B 1, D 1, 2, 4, 8; then e at its cap (F
+       preloaded to 15 and, after a reset, 16): D 32768, start and first unit boundary on
+       both sides, the end not simulated
+   * - ``auth_nimon_m``, ``auth_nimon_s``
+     - the monitors and comparators stop: every tap's monitor running (random windows,
+       bounds, thresholds, latency events), comparators 0 and 1 on tap 0's read and write
+       addresses, 2 and 3 on the first and last core's pcs (every value matches), the trigger
+       unit's counters on comparator 0 and 2 hits, tap 0's window-0 and latency events; bus
+       traffic and retirement in three phases, quiet around the pin's changes, the middle one
+       with the enable low: every snapshot against ``pmu_model`` stopped at the fall and
+       started at the return (``CYCLE`` within 4 cycles: the synchronizer's 2 to 3 edges,
+       every other counter exact), a snapshot with the enable low equal to the held values,
+       ``PMU_STATUS`` still running; ``CMP_HITS`` and the trigger counters count the first and
+       last phase only
+   * - ``auth_nibus_m``, ``auth_nibus_s``
+     - bus encoders on (``BMODE_FT`` and ``BMODE_BT``) with traffic running through two
+       prohibited intervals (transactions started inside each, some open across each edge):
+       per tap one ``PKT_PROHIBITED`` per interval, after a SYNC with mode ``BMODE_OFF`` and
+       followed by a SYNC with the encoder's mode, no ``PKT_BUS`` with a timestamp inside an
+       interval, bus packets in every traced part, the stream accepted by ``bus_decoder``;
+       the traced parts are not compared transaction by transaction
+   * - ``auth_nishort_m``, ``auth_nishort_s``
+     - as ``auth_niden`` with each interval a pulse of the pin of 2.6 ns: every source one
+       ``PKT_PROHIBITED`` per pulse, the traced parts exact; the scenario checked by a probe
+       of each core's message link: the ``PKT_PROHIBITED`` of each pulse is taken more than
+       three core periods after the pin rose, so the enable had returned before it was
+       written
+   * - ``auth_nireset_m``, ``auth_nireset_s``
+     - the non-invasive enable low from before reset (``AUTH_STATUS.NIDEN`` 0), every
+       encoder and the system source enabled with it low, a part retired (not traced), then
+       the pin high and a part traced: per source exactly one ``PKT_PROHIBITED`` with reason
+       1 and no SYNC before it, then a ``PKT_SYNC`` (cores, system source); each core's one
+       decoded segment equals the traced part pc by pc
+   * - ``auth_dbgstep_m``, ``auth_dbgstep_s``
+     - the invasive enable falling during a step, on each core: in the step's open resume
+       on a core that stops by itself (the resume completes, the step is abandoned, the
+       core's own halt is a plain halt: ``RC_EVENT`` resumed and halted, no halt request),
+       in the open resume on a hint-only core (it runs and retires, no halt request is
+       raised, ``RC_EVENT`` resumed only, nothing sent when the enable returns), and in the
+       step's own open halt handshake (it completes and is released: step done); ``RC_STATUS``
+       idle with ``STEP_OPEN`` clear after each
 
 **Figures.** ``auth_lockout_m`` (``FIGURE auth_lockout_max_err_cycles``, ``python3
 dv/run_tests.py --filter auth_lockout``): for D = 1, 2, 4, 8 and 16 units and for ``M`` 0 and
@@ -1749,12 +1816,10 @@ mismatch bit reduced to the low 32 bits of the compare in ``idl_auth`` fails pro
 ``a_no_access_past_lock``, the first check to see the access, before the test's own check of
 the refusal).
 
-Not tested here: the saturations (``F`` and the total at 65535, ``AUTH_DENIED`` at 65535, the
-exponent at 15: a lock-out of 2^15 units is 33.5 million cycles), the monitors and the
-trigger comparators stopping while the non-invasive enable is low, a bus encoder enabled with
-traffic in a prohibited interval, an enable that returns before its ``PKT_PROHIBITED`` was
-written, an enable held low from reset, the invasive enable falling during a step, and the
-enables changing in one domain only (each test drives the pin, every domain follows).
+Not tested here: the end of a lock-out of e = 15 (33.5 million cycles; its start and first
+unit boundary are checked to the cycle, the end of D 1 to 8 units), the bus encoders' traced
+parts transaction by transaction around a prohibited interval, and the enables changing in
+one domain only (each test drives the pin, every domain follows).
 
 Trace port
 ----------

@@ -380,8 +380,9 @@ class retire_bfm #(
       if (hold && hold_pass == 0) begin
         n_held++;
       end else if (hold) begin
-        for (int k = 0; k < RW && (k == 0 || k < int'(pass_width)) && next < events.size(); k++)
-        begin
+        for (
+          int k = 0; k < RW && (k == 0 || k < int'(pass_width)) && next < events.size(); k++
+        ) begin
           valid[k] = 1'b1;
           slots[k] = events[next];
           next++;

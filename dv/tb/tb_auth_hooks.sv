@@ -1,14 +1,14 @@
 // tb_auth_hooks: serves the authentication tests' hooks (test_auth_hooks) in tb_dts.
 // Cycle probe: counts the system clock's rising edges and stamps the APB pins (the
 // testbench's side of the bus) at each falling edge: a transfer's setup phase (PSEL high,
-// PENABLE low) and its PREADY cycle, each numbered by the cycle in which the pins held them. The tests
-// derive from these the cycle in which frame 11 saw an access (doc/regs_uarch.rst, Access flow
-// and latency), never from the design.
+// PENABLE low) and its PREADY cycle, each numbered by the cycle in which the pins held them.
+// The tests derive from these the cycle in which frame 11 saw an access (doc/regs_uarch.rst,
+// Access flow and latency), never from the design.
 // Preload: forces the failure counts (F, the total) and AUTH_DENIED of idl_auth to the
 // requested values for one cycle, from one falling edge to the next, while nothing else
 // changes them (the test requests it with the unit idle and no debug-access operation), so
 // the registers hold the values afterwards. The forced registers are reached by hierarchical
-// name: a test hook into the design's counters, used only by test_auth_sat.
+// name: a test hook into the design's counters, used only by test_auth_sat and test_auth_lkend.
 `define AUTH_UNIT tb_dts.dut.u_sys_dom.u_ctrl_dom.g_auth.u_auth
 
 module tb_auth_hooks (

@@ -100,14 +100,14 @@ class auth_cov;
   localparam int unsigned GATE_INV_SELF = 2;
   localparam int unsigned GATE_NI_TRACED = 3;
   localparam int unsigned GATE_NI_OFF = 4;
-  localparam int unsigned GATE_NI_MON = 5;          // running performance monitors
-  localparam int unsigned GATE_NI_CMP = 6;          // enabled trigger comparators
+  localparam int unsigned GATE_NI_MON = 5;  // running performance monitors
+  localparam int unsigned GATE_NI_CMP = 6;  // enabled trigger comparators
   localparam int unsigned GATE_NI_BUS_TRAFFIC = 7;  // a bus encoder on, traffic running
-  localparam int unsigned GATE_NI_EARLY = 8;        // back before its PKT_PROHIBITED
-  localparam int unsigned GATE_NI_RESET = 9;        // low from reset
+  localparam int unsigned GATE_NI_EARLY = 8;  // back before its PKT_PROHIBITED
+  localparam int unsigned GATE_NI_RESET = 9;  // low from reset
   localparam int unsigned GATE_INV_STEP_RESUME = 10;  // a step's resume handshake open
-  localparam int unsigned GATE_INV_STEP_RUN = 11;     // a step running, no halt requested
-  localparam int unsigned GATE_INV_STEP_HALT = 12;    // a step's halt handshake open
+  localparam int unsigned GATE_INV_STEP_RUN = 11;  // a step running, no halt requested
+  localparam int unsigned GATE_INV_STEP_HALT = 12;  // a step's halt handshake open
 
   covergroup cg_gate;
     cp_gate: coverpoint gate {bins g[] = {[GATE_INV_CMD : GATE_INV_STEP_HALT]};}
@@ -118,7 +118,7 @@ class auth_cov;
   localparam int unsigned SAT_FAILS = 1;
   localparam int unsigned SAT_TOTAL = 2;
   localparam int unsigned SAT_FAILS_HELD = 3;  // a failure at F 65535
-  localparam int unsigned SAT_EXP = 4;         // e capped at 15
+  localparam int unsigned SAT_EXP = 4;  // e capped at 15
   int unsigned sat;
 
   covergroup cg_sat;

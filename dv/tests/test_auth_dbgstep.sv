@@ -56,23 +56,30 @@ class test_auth_dbgstep #(
     crd(rc_ofs(c, O_RC_STATUS), st);
     if (st[ST_HALTED] !== halted || st[ST_RUNNING] !== !halted || st[ST_STEP_OPEN] ||
         st[ST_BUSY] || st[ST_HALT_OPEN] || st[ST_RESUME_OPEN])
-      env.fail($sformatf("%s: RC_STATUS %03h, expected %s and idle", where, st[11:0],
-                         halted ? "HALTED" : "RUNNING"));
+      env.fail(
+        $sformatf(
+        "%s: RC_STATUS %03h, expected %s and idle", where, st[11:0], halted ? "HALTED" : "RUNNING"
+        ));
     crd(rc_ofs(c, O_RC_EVENT), e);
     if (e[2:0] !== ev)
-      env.fail($sformatf("%s: RC_EVENT %03b, expected %03b (bit 0 halted, 1 step done, 2 resumed)",
-                         where, e[2:0], ev));
+      env.fail(
+        $sformatf(
+        "%s: RC_EVENT %03b, expected %03b (bit 0 halted, 1 step done, 2 resumed)", where, e[2:0], ev
+        ));
     cwr(rc_ofs(c, O_RC_EVENT), 32'h7);
     if (env.rc[c].is_halted() != halted)
-      env.fail($sformatf("%s: the core model is %s", where, env.rc[c].is_halted() ? "halted" :
-                         "running"));
+      env.fail($sformatf(
+               "%s: the core model is %s", where, env.rc[c].is_halted() ? "halted" : "running"));
   endtask
 
   // Case 1 or 2: the pin falls while the step's resume is open.
   task step_resume_open(int c, bit hint);
     string where;
-    where = $sformatf("core %0d, %s, enable low in the step's resume", c,
-                      hint ? "step as a hint" : "stops by itself");
+    where = $sformatf(
+      "core %0d, %s, enable low in the step's resume",
+      c,
+      hint ? "step as a hint" : "stops by itself"
+    );
     set_states(4'(1 << c), {where, ": halted"});
     env.rc[c].step_hint = hint;
     env.rc[c].resume_dly_min = 300;
@@ -96,8 +103,8 @@ class test_auth_dbgstep #(
     expect_rc(c, !hint, hint ? 3'b100 : 3'b101, where);
     counting[c] = 0;
     if (n_halt_rise[c] != 0)
-      env.fail($sformatf("%s: %0d halt requests raised with the enable low", where,
-                         n_halt_rise[c]));
+      env.fail($sformatf("%s: %0d halt requests raised with the enable low", where, n_halt_rise[c]
+               ));
     set_dbgen(1);
     env.wait_sys(300);
     expect_rc(c, !hint, 3'b000, {where, ": enable back, nothing pending sent"});
@@ -154,7 +161,6 @@ class test_auth_dbgstep #(
       step_resume_open(c, 1);
       step_halt_open(c);
     end
-    $display("auth_dbgstep: %0d cores, the enable fell in each phase of a step",
-             env.num_cores);
+    $display("auth_dbgstep: %0d cores, the enable fell in each phase of a step", env.num_cores);
   endtask
 endclass

@@ -37,13 +37,19 @@ class test_auth_lkend #(
     #1;
     p = test_auth_hooks::apb_rdy_c;
     if (s < p + 5)
-      fail($sformatf("probe at cycle %0d: only %0d cycles after the PREADY of %05h", s, s - p,
-                     test_auth_hooks::apb_addr));
+      fail($sformatf(
+           "probe at cycle %0d: only %0d cycles after the PREADY of %05h",
+           s,
+           s - p,
+           test_auth_hooks::apb_addr
+           ));
     if (s > p + 5) env.wait_sys(int'(s - p - 5));
     env.rd(aaddr(ofs), d);
     #1;
     if (test_auth_hooks::apb_rdy_c != s + 2 || test_auth_hooks::apb_setup_c != s - 3 ||
-        test_auth_hooks::apb_addr != aaddr(ofs) || test_auth_hooks::apb_we)
+        test_auth_hooks::apb_addr != aaddr(
+        ofs
+      ) || test_auth_hooks::apb_we)
       fail($sformatf(
            "probe at cycle %0d: setup in %0d, PREADY in %0d (%05h): the bench's timing is off",
            s,
@@ -60,7 +66,10 @@ class test_auth_lkend #(
     acov.sample_status(st);
     if (st[S_BUSY] !== busy || st[S_LOCKOUT] !== lk || st[10:9] !== 2'(res))
       fail($sformatf(
-           "%s: AUTH_STATUS %08h in cycle %0d: BUSY %0d LOCKOUT %0d RESULT %0d, expected %0d %0d %0d",
+           {
+             "%s: AUTH_STATUS %08h in cycle %0d: BUSY %0d LOCKOUT %0d RESULT %0d,",
+             " expected %0d %0d %0d"
+           },
            what,
            st,
            s,
@@ -106,7 +115,9 @@ class test_auth_lkend #(
     awr(O_RESP_HI, 32'h0, 0);
     awr(O_CMD, C_SUBMIT | (32'(L_INV) << 4), 0);
     #1;
-    if (test_auth_hooks::apb_addr != aaddr(O_CMD) || !test_auth_hooks::apb_we ||
+    if (test_auth_hooks::apb_addr != aaddr(
+        O_CMD
+      ) || !test_auth_hooks::apb_we ||
         test_auth_hooks::apb_setup_c != test_auth_hooks::apb_rdy_c - 5)
       fail({where, ": the SUBMIT write was not a 6-cycle access"});
     a = test_auth_hooks::apb_rdy_c - 1;
@@ -128,8 +139,8 @@ class test_auth_lkend #(
       // A random cycle inside the lock-out, away from the end.
       if (d > 2)
         expect_left(a + 19 + UNIT + 7 + longint'($urandom_range(
-                    0, ((d - 2) * UNIT - 20 < 6000) ? (d - 2) * UNIT - 20 : 6000)), e_end,
-                    {where, ": inside"});
+                    0, ((d - 2) * UNIT - 20 < 6000) ? (d - 2) * UNIT - 20 : 6000)), e_end, {
+                    where, ": inside"});
     end
     if (!to_end) begin
       acov.sample_lockout(ex);

@@ -99,8 +99,8 @@ class test_auth_nibus #(
       if (env.agt[j].recs[r].cyc_addr > lo_at[iv] + 20 && env.agt[j].recs[r].cyc_addr < hi_at[iv])
         in_iv++;
       if (in_iv == 0)
-        env.fail($sformatf("tap %0d: no transaction started in interval %0d: nothing tested", j,
-                           iv));
+        env.fail($sformatf("tap %0d: no transaction started in interval %0d: nothing tested", j, iv
+                 ));
     end
     np = 0;
     nb.push_back(0);
@@ -120,12 +120,16 @@ class test_auth_nibus #(
                  (i == 0) ? "first packet" : q[i-1].sprint()
                  ));
       if (i + 1 >= q.size() || q[i+1].ptype != idl_pkg::PKT_SYNC || q[i+1].len != 1 ||
-          q[i+1].payload[0][2:0] != 3'(mode_of(j)))
+          q[i+1].payload[0][2:0] != 3'(mode_of(
+          j
+        )))
         env.fail($sformatf(
                  "tap %0d: PKT_PROHIBITED %0d not followed by a SYNC with mode %0d (%s)",
                  j,
                  np,
-                 mode_of(j),
+                 mode_of(
+                   j
+                 ),
                  (i + 1 >= q.size()) ? "none" : q[i+1].sprint()
                  ));
       else
@@ -141,8 +145,7 @@ class test_auth_nibus #(
                    q[i+1].ts
                    ));
     end
-    if (np != k)
-      env.fail($sformatf("tap %0d: %0d PKT_PROHIBITED for %0d intervals", j, np, k));
+    if (np != k) env.fail($sformatf("tap %0d: %0d PKT_PROHIBITED for %0d intervals", j, np, k));
     foreach (nb[p])
     if (nb[p] == 0) env.fail($sformatf("tap %0d: no bus packet in traced part %0d", j, p));
     $display("auth_nibus: tap %0d: %0d packets, %0d PKT_PROHIBITED, bus packets per part %p", j,

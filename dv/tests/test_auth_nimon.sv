@@ -90,8 +90,9 @@ class test_auth_nimon #(
       else wr_n++;
     end
     if (rd_n == 0 || wr_n == 0)
-      env.fail($sformatf("phase %0d: tap 0 had %0d reads, %0d writes: the test checks nothing", p,
-                         rd_n, wr_n));
+      env.fail($sformatf(
+               "phase %0d: tap 0 had %0d reads, %0d writes: the test checks nothing", p, rd_n, wr_n
+               ));
     n0 = env.rt[0].retired_pcs.size();
     if (counted) begin
       exp_hits[0] += rd_n;
@@ -99,8 +100,8 @@ class test_auth_nimon #(
       exp_hits[2] += n0;
       exp_hits[3] += env.rt[env.num_cores-1].retired_pcs.size();
     end
-    $display("auth_nimon: phase %0d (%s): tap 0 %0d reads %0d writes, core 0 %0d instructions",
-             p, counted ? "counted" : "enable low", rd_n, wr_n, n0);
+    $display("auth_nimon: phase %0d (%s): tap 0 %0d reads %0d writes, core 0 %0d instructions", p,
+             counted ? "counted" : "enable low", rd_n, wr_n, n0);
   endtask
 
   // Snapshot of tap j against its model; CYCLE within CYC_TOL.
@@ -110,6 +111,8 @@ class test_auth_nimon #(
     string           s;
     read_snap(j, got);
     e = mdl[j].snap;
+    $display("auth_nimon: tap %0d %s: CYCLE %0d, model %0d (read - model %0d)", j, where,
+             got.cycle, e.cycle, longint'(got.cycle) - longint'(e.cycle));
     if (got.cycle + CYC_TOL >= e.cycle && got.cycle <= e.cycle + CYC_TOL) got.cycle = e.cycle;
     s = mdl[j].compare(got, e);
     if (s != "") begin
@@ -209,8 +212,8 @@ class test_auth_nimon #(
       $display("auth_nimon: trigger counter %0d (event %0d): %0d counted, %0d expected", c,
                evts[c], got, e);
       if (got != e)
-        env.fail($sformatf("trigger counter %0d (event %0d): %0d events, expected %0d", c, evts[c],
-                           got, e));
+        env.fail($sformatf(
+                 "trigger counter %0d (event %0d): %0d events, expected %0d", c, evts[c], got, e));
       if (e == 0) env.fail($sformatf("event %0d never counted: the test checks nothing", evts[c]));
     end
     $display("auth_nimon: CMP_HITS %0d %0d %0d %0d, nothing counted while the enable was low",

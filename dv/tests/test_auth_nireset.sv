@@ -33,11 +33,11 @@ class test_auth_nireset #(
       if (p.ptype != idl_pkg::PKT_PROHIBITED) continue;
       np++;
       if (synced)
-        env.fail($sformatf("%s %0d: PKT_PROHIBITED after a SYNC: not the one of the reset", what,
-                           s));
+        env.fail($sformatf("%s %0d: PKT_PROHIBITED after a SYNC: not the one of the reset", what, s
+                 ));
       if (p.len != 1 || p.payload[0] != 8'h01)
-        env.fail($sformatf("%s %0d: %s: not a 1-byte PROHIBITED with reason 1", what, s,
-                           p.sprint()));
+        env.fail($sformatf("%s %0d: %s: not a 1-byte PROHIBITED with reason 1", what, s, p.sprint()
+                 ));
       if (sync_after && (i + 1 >= env.sdec.pkts[s].size() ||
                          env.sdec.pkts[s][i+1].ptype != idl_pkg::PKT_SYNC))
         env.fail($sformatf("%s %0d: no PKT_SYNC right after the PKT_PROHIBITED", what, s));
@@ -83,19 +83,24 @@ class test_auth_nireset #(
       e = env.idec[c].decode(env.sdec.pkts[c]);
       if (e != "") env.fail($sformatf("core %0d: itrace decoder: %s", c, e));
       if (env.idec[c].n_overflow != 0)
-        env.fail($sformatf("core %0d: %0d OVERFLOW: the exact check needs none", c,
-                           env.idec[c].n_overflow));
+        env.fail($sformatf(
+                 "core %0d: %0d OVERFLOW: the exact check needs none", c, env.idec[c].n_overflow));
       // One segment, after the PKT_PROHIBITED: the second part, pc by pc.
       if (env.idec[c].seg_start.size() != 1)
-        env.fail($sformatf("core %0d: %0d segments decoded, expected 1", c,
-                           env.idec[c].seg_start.size()));
+        env.fail($sformatf(
+                 "core %0d: %0d segments decoded, expected 1", c, env.idec[c].seg_start.size()));
       if (env.idec[c].pcs.size() != parts[c][0].size())
-        env.fail($sformatf("core %0d: %0d pcs decoded, the traced part has %0d", c,
-                           env.idec[c].pcs.size(), parts[c][0].size()));
+        env.fail($sformatf(
+                 "core %0d: %0d pcs decoded, the traced part has %0d",
+                 c,
+                 env.idec[c].pcs.size(),
+                 parts[c][0].size()
+                 ));
       foreach (parts[c][0][i])
       if (env.idec[c].pcs[i] != parts[c][0][i])
-        env.fail($sformatf("core %0d: pc %0d is %016h, driven %016h", c, i, env.idec[c].pcs[i],
-                           parts[c][0][i]));
+        env.fail($sformatf(
+                 "core %0d: pc %0d is %016h, driven %016h", c, i, env.idec[c].pcs[i], parts[c][0][i]
+                 ));
       check_first(c, 1, "core");
       $display("auth_nireset: core %0d: %0d pcs traced, %0d PKT_PROHIBITED", c,
                env.idec[c].pcs.size(), env.idec[c].n_prohibited);

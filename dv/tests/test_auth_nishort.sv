@@ -83,19 +83,25 @@ class test_auth_nishort #(
       e = env.idec[c].decode(env.sdec.pkts[c]);
       if (e != "") env.fail($sformatf("core %0d: itrace decoder: %s", c, e));
       if (env.idec[c].n_overflow != 0)
-        env.fail($sformatf("core %0d: %0d OVERFLOW: the exact check needs none", c,
-                           env.idec[c].n_overflow));
+        env.fail($sformatf(
+                 "core %0d: %0d OVERFLOW: the exact check needs none", c, env.idec[c].n_overflow));
       e = env.sb.compare_parts(env.idec[c], parts[c]);
       if (e != "") env.fail($sformatf("core %0d: %s", c, e));
       check_after(c, k, 1, "core");
       if (t_prohib[c].size() != k)
-        env.fail($sformatf("core %0d: %0d PKT_PROHIBITED messages on the link for %0d pulses", c,
-                           t_prohib[c].size(), k));
+        env.fail($sformatf(
+                 "core %0d: %0d PKT_PROHIBITED messages on the link for %0d pulses",
+                 c,
+                 t_prohib[c].size(),
+                 k
+                 ));
       foreach (t_prohib[c][i])
       if (t_prohib[c][i] <= t_rise[i] + 3.0 * per)
         env.fail($sformatf(
-                 {"core %0d pulse %0d: PKT_PROHIBITED taken %0t after the pin rose, within three",
-                  " core periods: the enable may not have returned first (make +PULSE_PS shorter)"},
+                 {
+                   "core %0d pulse %0d: PKT_PROHIBITED taken %0t after the pin rose, within three",
+                   " core periods: the enable may not have returned first (make +PULSE_PS shorter)"
+                 },
                  c,
                  i,
                  t_prohib[c][i] - t_rise[i]

@@ -24,8 +24,8 @@ class test_ctm_stepret #(
   task load(int c, int unsigned n);
     env.rt[c].clear();
     for (int unsigned i = 0; i < n; i++)
-    env.rt[c].push(64'h0000_0000_8000_0000 + 64'(4 * i) + 64'(c) * 64'h10_0000,
-                   idl_pkg::ITYPE_SEQ, idl_pkg::PRIV_M, '0);
+      env.rt[c].push(64'h0000_0000_8000_0000 + 64'(4 * i) + 64'(c) * 64'h10_0000,
+                     idl_pkg::ITYPE_SEQ, idl_pkg::PRIV_M, '0);
     env.rt[c].bubble_pct = 0;
     env.rt[c].fill_pct = 100;
     fork
@@ -75,8 +75,9 @@ class test_ctm_stepret #(
       env.fail($sformatf("%s: %0d steps answered", where, env.rc[c].n_steps - steps0[c]));
     if (!env.rc[c].is_halted()) env.fail({where, ": core not halted after the step"});
     if (exp_ret != want)
-      env.fail($sformatf("%s: the core model retired %0d in the step, the case needs %0d", where,
-                         exp_ret, want));
+      env.fail(
+        $sformatf(
+        "%s: the core model retired %0d in the step, the case needs %0d", where, exp_ret, want));
     if (st[7:6] != 2'(exp_ret))
       env.fail($sformatf("%s: STEP_RET %0d, expected %0d", where, st[7:6], exp_ret));
     if ({st[11:8], st[5:0]} != 10'h001)
