@@ -1299,7 +1299,11 @@ resumed codes swapped in the payload) fails ``ctm_step_s`` at the first packet.
 Cover points (``dv/tests/test_ctm_cov.sv``, sampled for every checked round and step): input
 class of the stimulus x output class of its outcome, input class x gate closed, cores halted
 and resumed per round, halt-group shape (groups of two or more cores, cores in no group);
-``STEP_RET`` x self-stopping or hint-only core.
+``STEP_RET`` x self-stopping or hint-only core. ``cg_step``: over ``ctm_step_m``,
+``ctm_step_s``, ``ctm_stepret_m`` and ``ctm_stepret_s`` (bins read from those four runs'
+coverage files) 13 of its 14 bins are hit, the 14th (``STEP_RET`` 3 on a core that stops by
+itself) excluded as unreachable; ``ctm_stepret_*`` hit the three that ``ctm_step_*`` miss
+(hint-only with 0 and 1, self-stopping with 2, the last in main only).
 
 Figures (``FIGURE`` lines): ``halt_latency_<ratio>``, the worst latency over every trial and
 core of the run, in cycles of the slower clock (``ctm_latency_*``).
@@ -1636,7 +1640,8 @@ Written from :doc:`auth`, :doc:`stream` (Prohibited intervals), :doc:`jtag` and
 :doc:`registers`, not from ``rtl/auth``; no expected value comes from the design. Files:
 ``dv/model/siphash_ref_pkg.sv`` (reference), ``dv/auth`` (self-test and the list),
 ``dv/tests/test_auth_*.sv`` with ``auth_tests.svh``/``.f``, ``dv/tests/auth_cov.sv``,
-``dv/tb/auth_soc_if.sv`` and ``dv/tb/auth_rng.sv``, and the proof in
+``dv/tb/auth_soc_if.sv`` and ``dv/tb/auth_rng.sv``, the hooks ``dv/tests/test_auth_hooks.sv``
+and ``dv/tb/tb_auth_hooks.sv`` (an APB cycle probe and the count preload), and the proof in
 ``dv/formal/auth_lock`` (:doc:`formal`) with its concurrent twins
 ``dv/assert/idl_auth_lock_chk.sv``.
 
@@ -1802,12 +1807,17 @@ refused command (several bits, busy, lock-out, no nonce, level 0, level 3); the 
 refused debug-access operation x read or write, and the kind of refusal (locked read, locked
 write, frame-6 write at the non-invasive level, policy write at each level); each status flag
 seen set (``RNG_WAIT``, ``BUSY``, ``LOCKOUT``, ``CMD_ERR``, ``RNG_REPEAT``); the exponent of
-each measured lock-out (0 to 3, 4 or more); what an enable low met (invasive: commands and a
-pulse to running cores, an open halt handshake, a core halted by itself; non-invasive: a
-traced source, a source off by its register). Over the 17 runs of ``dv/auth/tests.list``
-(``python3 dv/run_tests.py --filter 'auth_'``, bins read from the runs' coverage files) 104 of
-the 105 bins are hit; the one hole is the refused-command kind "other", a catch-all that no
-test samples.
+each lock-out (0 to 3, 4 to 14, the cap 15); what an enable low met (invasive: commands and a
+pulse to running cores, an open halt handshake, a core halted by itself, a step in its open
+resume, running, and in its open halt; non-invasive: a traced source, a source off by its
+register, running monitors, enabled comparators, a bus encoder with traffic, an enable back
+before its ``PKT_PROHIBITED``, an enable low from reset); each saturation reached
+(``AUTH_DENIED``, F, the total, F held at 65535, the exponent's cap); each lock-out boundary
+checked to the cycle (first cycle, unit boundary, end) x the side checked. Over the 31 runs
+of ``dv/auth/tests.list`` (``python3 dv/run_tests.py --coverage --config all --lists
+dv/auth/tests.list``, bins read from the runs' coverage files with ``dv/coverage.py``'s
+reader) 129 of the 130 bins are hit; the one hole is the refused-command kind "other", a
+catch-all that no test samples.
 
 **Mutants** (applied to copies of the tree under ``build/``, never to the product): the
 mismatch bit reduced to the low 32 bits of the compare in ``idl_auth`` fails prove_level of
@@ -1815,6 +1825,19 @@ mismatch bit reduced to the low 32 bits of the compare in ``idl_auth`` fails pro
 ``idl_dap`` fail ``auth_unlock_m`` (the run stops at the ``idl_dap_lock_chk``
 ``a_no_access_past_lock``, the first check to see the access, before the test's own check of
 the refusal).
+
+**Runs of the enables, the saturations and the lock-out timing** (``auth_sat_*``,
+``auth_lkend_*``, ``auth_nimon_*``, ``auth_nibus_*``, ``auth_nishort_*``, ``auth_nireset_*``,
+``auth_dbgstep_*``; ``python3 dv/run_tests.py --coverage --config all --lists
+dv/auth/tests.list``, with the other runs of the list): all pass. ``auth_nimon_s`` first
+stopped at ``idl_pmu_chk`` ``a_wr_bin_counted``: the checker's bind (``dv/assert/bind_pmu.sv``)
+took the monitor's running state without the non-invasive gate, so with the enable low it
+expected the histogram bin of every write done, which the page says is not counted (a bench
+fault, not the design's); the bind now gives it ``running && niden_i``. ``auth_nimon``
+prints ``CYCLE`` read against the model stopped and started at the pin's cycles plus 2
+(tolerance 4): -1 with the enable low and 0 after its return, on every tap of both runs.
+``auth_nishort`` prints how long after the pin rose each core's ``PKT_PROHIBITED`` was taken:
+21.4 to 22.9 ns (about ten core periods) on every core of both runs.
 
 Not tested here: the end of a lock-out of e = 15 (33.5 million cycles; its start and first
 unit boundary are checked to the cycle, the end of D 1 to 8 units), the bus encoders' traced
