@@ -1253,6 +1253,13 @@ resumed codes swapped in the payload) fails ``ctm_step_s`` at the first packet.
        halted; the core is in a halt group with every other core and its core-halted input
        routed to halt them and to the interrupt: the halt that ends a step fires nothing; a
        step written to a running core is ignored
+   * - ``ctm_stepret_m``, ``ctm_stepret_s``
+     - the ``STEP_RET`` cases the random steps miss, on each core, no background retirement:
+       a hint-only core with nothing to retire (no halt request while the step is open, then
+       ``RC_CMD`` halt ends it: 0), a hint-only core with one instruction to retire (1), and
+       (``RETIRE_WIDTH`` 2) a core that stops by itself retiring two slots in its one cycle
+       (``retire_bfm.pass_width`` 2: 2); ``STEP_RET`` against the model and the case,
+       ``RC_EVENT`` resumed and step done, ``RC_STATUS`` halted and idle
    * - ``ctm_order_m``
      - order of commands on each core, the first handshake held open by the core model: a
        halt while a resume is open waits for the resume, a resume while a halt is open waits
@@ -1292,7 +1299,11 @@ resumed codes swapped in the payload) fails ``ctm_step_s`` at the first packet.
 Cover points (``dv/tests/test_ctm_cov.sv``, sampled for every checked round and step): input
 class of the stimulus x output class of its outcome, input class x gate closed, cores halted
 and resumed per round, halt-group shape (groups of two or more cores, cores in no group);
-``STEP_RET`` x self-stopping or hint-only core.
+``STEP_RET`` x self-stopping or hint-only core. ``cg_step``: over ``ctm_step_m``,
+``ctm_step_s``, ``ctm_stepret_m`` and ``ctm_stepret_s`` (bins read from those four runs'
+coverage files) 13 of its 14 bins are hit, the 14th (``STEP_RET`` 3 on a core that stops by
+itself) excluded as unreachable; ``ctm_stepret_*`` hit the three that ``ctm_step_*`` miss
+(hint-only with 0 and 1, self-stopping with 2, the last in main only).
 
 Figures (``FIGURE`` lines): ``halt_latency_<ratio>``, the worst latency over every trial and
 core of the run, in cycles of the slower clock (``ctm_latency_*``).
@@ -1632,7 +1643,8 @@ Written from :doc:`auth`, :doc:`stream` (Prohibited intervals), :doc:`jtag` and
 :doc:`registers`, not from ``rtl/auth``; no expected value comes from the design. Files:
 ``dv/model/siphash_ref_pkg.sv`` (reference), ``dv/auth`` (self-test and the list),
 ``dv/tests/test_auth_*.sv`` with ``auth_tests.svh``/``.f``, ``dv/tests/auth_cov.sv``,
-``dv/tb/auth_soc_if.sv`` and ``dv/tb/auth_rng.sv``, and the proof in
+``dv/tb/auth_soc_if.sv`` and ``dv/tb/auth_rng.sv``, the hooks ``dv/tests/test_auth_hooks.sv``
+and ``dv/tb/tb_auth_hooks.sv`` (an APB cycle probe and the count preload), and the proof in
 ``dv/formal/auth_lock`` (:doc:`formal`) with its concurrent twins
 ``dv/assert/idl_auth_lock_chk.sv``.
 
@@ -1719,6 +1731,66 @@ the first value taken after the challenge that differs from the value taken befo
        prohibited is traced); per tap and for the system source exactly one
        ``PKT_PROHIBITED`` per interval with reason 1 (the system source then a ``PKT_SYNC``),
        no ``PKT_BUS``
+   * - ``auth_sat_m``, ``auth_sat_s``
+     - the saturations, the counts preloaded by a bench deposit (``test_auth_hooks``, served by
+       ``dv/tb/tb_auth_hooks.sv``: a force of the unit's count registers for one cycle, in
+       the bench; no mode in the RTL): ``AUTH_DENIED`` 65534, a refused operation makes it
+       65535, the next leaves it there (both still refused with the locked cause); F and the
+       total 65534, M 4, B 1: a failure gives 65535 and 65535 and ``AUTH_LOCKOUT_LEFT``
+       2^15 (e capped at 15); after a reset each, B 3 and F - M after the failure 14, 15, 16:
+       3 x 2^14, 3 x 2^15, 3 x 2^15 units; F and the total 65535, B 65535: a failure leaves
+       both at 65535 with the largest delay 65535 x 2^15 (0x7FFF8000); F and the total 65535:
+       a success clears F only, the next failure gives F 1, the total still 65535, no
+       lock-out
+   * - ``auth_lkend_m``, ``auth_lkend_s``
+     - the lock-out to the cycle, by register timing (:doc:`regs_uarch`: frame 11 reads the
+       register of its request cycle T3, 6 cycles from setup to ``PREADY``; the accept A is
+       the write's ack cycle T4) with the APB pins stamped by the bench probe of
+       ``tb_auth_hooks``, every probe checked to have had its planned cycles: BUSY 1 and
+       LOCKOUT 0 at A + 18 or BUSY 0, RESULT 2, LOCKOUT 1 at A + 19; ``AUTH_LOCKOUT_LEFT`` D
+       at A + 18 + 1024 or D - 1 at A + 19 + 1024, and ceil((E + 1 - c) / 1024) at a random
+       cycle c inside; LOCKOUT 1 at E = A + 18 + D x 1024 or 0 at E + 1 (one side per
+       lock-out, the other side the next one): M 1, B 1, D 1, 2, 4, 8; then e at its cap (F
+       preloaded to 15 and, after a reset, 16): D 32768, start and first unit boundary on
+       both sides, the end not simulated
+   * - ``auth_nimon_m``, ``auth_nimon_s``
+     - the monitors and comparators stop: every tap's monitor running (random windows,
+       bounds, thresholds, latency events), comparators 0 and 1 on tap 0's read and write
+       addresses, 2 and 3 on the first and last core's pcs (every value matches), the trigger
+       unit's counters on comparator 0 and 2 hits, tap 0's window-0 and latency events; bus
+       traffic and retirement in three phases, quiet around the pin's changes, the middle one
+       with the enable low: every snapshot against ``pmu_model`` stopped at the fall and
+       started at the return (``CYCLE`` within 4 cycles: the synchronizer's 2 to 3 edges,
+       every other counter exact), a snapshot with the enable low equal to the held values,
+       ``PMU_STATUS`` still running; ``CMP_HITS`` and the trigger counters count the first and
+       last phase only
+   * - ``auth_nibus_m``, ``auth_nibus_s``
+     - bus encoders on (``BMODE_FT`` and ``BMODE_BT``) with traffic running through two
+       prohibited intervals (transactions started inside each, some open across each edge):
+       per tap one ``PKT_PROHIBITED`` per interval, after a SYNC with mode ``BMODE_OFF`` and
+       followed by a SYNC with the encoder's mode, no ``PKT_BUS`` with a timestamp inside an
+       interval, bus packets in every traced part, the stream accepted by ``bus_decoder``;
+       the traced parts are not compared transaction by transaction
+   * - ``auth_nishort_m``, ``auth_nishort_s``
+     - as ``auth_niden`` with each interval a pulse of the pin of 2.6 ns: every source one
+       ``PKT_PROHIBITED`` per pulse, the traced parts exact; the scenario checked by a probe
+       of each core's message link: the ``PKT_PROHIBITED`` of each pulse is taken more than
+       three core periods after the pin rose, so the enable had returned before it was
+       written
+   * - ``auth_nireset_m``, ``auth_nireset_s``
+     - the non-invasive enable low from before reset (``AUTH_STATUS.NIDEN`` 0), every
+       encoder and the system source enabled with it low, a part retired (not traced), then
+       the pin high and a part traced: per source exactly one ``PKT_PROHIBITED`` with reason
+       1 and no SYNC before it, then a ``PKT_SYNC`` (cores, system source); each core's one
+       decoded segment equals the traced part pc by pc
+   * - ``auth_dbgstep_m``, ``auth_dbgstep_s``
+     - the invasive enable falling during a step, on each core: in the step's open resume
+       on a core that stops by itself (the resume completes, the step is abandoned, the
+       core's own halt is a plain halt: ``RC_EVENT`` resumed and halted, no halt request),
+       in the open resume on a hint-only core (it runs and retires, no halt request is
+       raised, ``RC_EVENT`` resumed only, nothing sent when the enable returns), and in the
+       step's own open halt handshake (it completes and is released: step done); ``RC_STATUS``
+       idle with ``STEP_OPEN`` clear after each
 
 **Figures.** ``auth_lockout_m`` (``FIGURE auth_lockout_max_err_cycles``, ``python3
 dv/run_tests.py --filter auth_lockout``): for D = 1, 2, 4, 8 and 16 units and for ``M`` 0 and
@@ -1738,12 +1810,17 @@ refused command (several bits, busy, lock-out, no nonce, level 0, level 3); the 
 refused debug-access operation x read or write, and the kind of refusal (locked read, locked
 write, frame-6 write at the non-invasive level, policy write at each level); each status flag
 seen set (``RNG_WAIT``, ``BUSY``, ``LOCKOUT``, ``CMD_ERR``, ``RNG_REPEAT``); the exponent of
-each measured lock-out (0 to 3, 4 or more); what an enable low met (invasive: commands and a
-pulse to running cores, an open halt handshake, a core halted by itself; non-invasive: a
-traced source, a source off by its register). Over the 17 runs of ``dv/auth/tests.list``
-(``python3 dv/run_tests.py --filter 'auth_'``, bins read from the runs' coverage files) 104 of
-the 105 bins are hit; the one hole is the refused-command kind "other", a catch-all that no
-test samples.
+each lock-out (0 to 3, 4 to 14, the cap 15); what an enable low met (invasive: commands and a
+pulse to running cores, an open halt handshake, a core halted by itself, a step in its open
+resume, running, and in its open halt; non-invasive: a traced source, a source off by its
+register, running monitors, enabled comparators, a bus encoder with traffic, an enable back
+before its ``PKT_PROHIBITED``, an enable low from reset); each saturation reached
+(``AUTH_DENIED``, F, the total, F held at 65535, the exponent's cap); each lock-out boundary
+checked to the cycle (first cycle, unit boundary, end) x the side checked. Over the 31 runs
+of ``dv/auth/tests.list`` (``python3 dv/run_tests.py --coverage --config all --lists
+dv/auth/tests.list``, bins read from the runs' coverage files with ``dv/coverage.py``'s
+reader) 129 of the 130 bins are hit; the one hole is the refused-command kind "other", a
+catch-all that no test samples.
 
 **Mutants** (applied to copies of the tree under ``build/``, never to the product): the
 mismatch bit reduced to the low 32 bits of the compare in ``idl_auth`` fails prove_level of
@@ -1752,12 +1829,23 @@ mismatch bit reduced to the low 32 bits of the compare in ``idl_auth`` fails pro
 ``a_no_access_past_lock``, the first check to see the access, before the test's own check of
 the refusal).
 
-Not tested here: the saturations (``F`` and the total at 65535, ``AUTH_DENIED`` at 65535, the
-exponent at 15: a lock-out of 2^15 units is 33.5 million cycles), the monitors and the
-trigger comparators stopping while the non-invasive enable is low, a bus encoder enabled with
-traffic in a prohibited interval, an enable that returns before its ``PKT_PROHIBITED`` was
-written, an enable held low from reset, the invasive enable falling during a step, and the
-enables changing in one domain only (each test drives the pin, every domain follows).
+**Runs of the enables, the saturations and the lock-out timing** (``auth_sat_*``,
+``auth_lkend_*``, ``auth_nimon_*``, ``auth_nibus_*``, ``auth_nishort_*``, ``auth_nireset_*``,
+``auth_dbgstep_*``; ``python3 dv/run_tests.py --coverage --config all --lists
+dv/auth/tests.list``, with the other runs of the list): all pass. ``auth_nimon_s`` first
+stopped at ``idl_pmu_chk`` ``a_wr_bin_counted``: the checker's bind (``dv/assert/bind_pmu.sv``)
+took the monitor's running state without the non-invasive gate, so with the enable low it
+expected the histogram bin of every write done, which the page says is not counted (a bench
+fault, not the design's); the bind now gives it ``running && niden_i``. ``auth_nimon``
+prints ``CYCLE`` read against the model stopped and started at the pin's cycles plus 2
+(tolerance 4): -1 with the enable low and 0 after its return, on every tap of both runs.
+``auth_nishort`` prints how long after the pin rose each core's ``PKT_PROHIBITED`` was taken:
+21.4 to 22.9 ns (about ten core periods) on every core of both runs.
+
+Not tested here: the end of a lock-out of e = 15 (33.5 million cycles; its start and first
+unit boundary are checked to the cycle, the end of D 1 to 8 units), the bus encoders' traced
+parts transaction by transaction around a prohibited interval, and the enables changing in
+one domain only (each test drives the pin, every domain follows).
 
 Trace port
 ----------
