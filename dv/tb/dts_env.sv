@@ -323,7 +323,9 @@ class dts_env #(
       exp[c].add(s.pc, s.itype, s.priv, s.cause);
       if (first_pend[c]) begin
         first_pend[c] = 0;
-        first_tcyc[c] = ctl.trace_cycles;
+        // The time base's count (trace_gcycles): the timestamp holds while the subsystem
+        // is stopped (doc/pwr.rst, Subsystem quiesce, Timestamp), trace_cycles does not.
+        first_tcyc[c] = ctl.trace_gcycles;
       end
     end
     model[c].push_cycle(slots, tvif[c].ts, cyc[c]);

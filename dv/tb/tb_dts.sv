@@ -104,14 +104,28 @@ module tb_dts #(
     end
   end
 
-  // Trace port clock: free running, asynchronous to every other clock.
+  // Trace port clock: free running, asynchronous to every other clock. A tport test may
+  // stop it (tpclk.hold 1, dv/tb/tport_clk_if.sv): it then stays low from the end of its
+  // current high phase until hold falls, and runs on again on the same phase grid.
   logic tp_clk;
+  tport_clk_if tpclk ();
 
   initial begin
+    tpclk.hold = 1'b0;
     tp_clk = 1'b0;
     #(421);
-    forever #(TP_HALF) tp_clk = ~tp_clk;
+    forever begin
+      #(TP_HALF);
+      if (tp_clk || tpclk.hold !== 1'b1) tp_clk = ~tp_clk;
+    end
   end
+`ifndef IDL_NETLIST
+  assign tpclk.rgclk = dut.u_sys_dom.u_ctrl_dom.u_pwr.u_cg_tp.clk_o;
+  assign tpclk.gclk  = dut.u_sys_dom.u_ctrl_dom.u_pwr.u_cg_tport.u_cg.clk_o;
+`else
+  assign tpclk.rgclk = 1'b0;
+  assign tpclk.gclk  = 1'b0;
+`endif
 
   // The port's pins into the capture agent (tport_capture, dv/agents), 16 pins wide with the
   // pins at and above TP_MAX_W at 0. has_words: the replicator's port output offered a word
@@ -909,6 +923,7 @@ module tb_dts #(
         if (t == null) t = make_test_pmu(name);
         if (t == null) t = make_test_auth(name);
         if (t == null) t = make_test_tport(name);
+        if (t == null) t = make_test_tport_vt(name);
         return t;
       end
     endcase
@@ -931,6 +946,7 @@ module tb_dts #(
   `include "pmu_tests.svh"
   `include "auth_tests.svh"
   `include "tport_tests.svh"
+  `include "tport_vt_tests.svh"
 
   // Hooks of the performance-monitor tests (test_pmu_hooks): overflow pulses, counter preload.
   tb_pmu_hooks #(
