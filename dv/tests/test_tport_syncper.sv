@@ -3,13 +3,13 @@
 // (a value below 64 is stored as 64, which the read-back must show); the port, at width
 // +LW (default 2: narrower than the funnel, so its FIFO stays full and the data runs are
 // long) and framing +CTL, and the on-chip sink capture +PROGS (commit-log names, or
-// dense:<n>: n events of gen_dense) on every core, read while they run (+PIECE events per
-// core); stop with flush of both. The port's stream passes tport_test's full check (words
-// equal the sink stream, pcs and packets), and the spacing of its alignment syncs is checked
-// against the page with floor(stored period / (W/8)) data words per period
-// (tport_vt_test.check_sync_spacing): never more data words than that between syncs,
-// exactly that many before every sync that does not end a gap; at least +MIN_PER (default
-// 3) such periodic syncs must be seen.
+// dense:<n>, n events of gen_dense; default dense:6000) on every core, read while they run
+// (+PIECE events per core, default 512); stop with flush of both. The port's stream passes
+// tport_test's full check (words equal the sink stream, pcs and packets; OVERFLOW allowed
+// unless +OVF=0), and the spacing of its alignment syncs is checked against the page with
+// floor(stored period / (W/8)) data words per period (tport_vt_test.check_sync_spacing):
+// never more data words than that between syncs, exactly that many before every sync that
+// does not end a gap; at least +MIN_PER (default 3) such periodic syncs must be seen.
 class test_tport_syncper #(
   int RW = 2
 ) extends tport_vt_test #(RW);
@@ -35,7 +35,7 @@ class test_tport_syncper #(
     if (period == 8192) tp_fail("+PERIOD is the reset value: the test needs another one");
     stored = (period < 64) ? 64 : period;
     pw_words = stored / nb;
-    split(arg_str("PROGS", "crc32,fir,matmul,sort"), items);
+    split(arg_str("PROGS", "dense:6000"), items);
     cmask = all_cores();
     for (int c = 0; c < env.num_cores; c++) progs[c] = items[c%items.size()];
     capture_begin_period(arg_int("LW", 2), arg_int("CTL", 0), 9'h1FF, cmask, progs, 0, period);
@@ -43,7 +43,7 @@ class test_tport_syncper #(
     if (v != stored)
       tp_fail($sformatf(
               "TP_SYNC_PERIOD reads %0d after a write of %0d, expected %0d", v, period, stored));
-    run_pieces(cmask, arg_int("PIECE", 2048));
+    run_pieces(cmask, arg_int("PIECE", 512));
     stop_both();
     capture_end_flush(cmask, 0, arg_int("OVF", 1), 0);
     n_per = check_sync_spacing(tdec, pw_words);

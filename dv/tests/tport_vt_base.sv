@@ -49,13 +49,26 @@ class tport_vt_test #(
   // ---------------------------------------------------------------------------------------
   // Trigger unit
   // ---------------------------------------------------------------------------------------
-  // Comparator 0 on every retired pc of core c, the trigger on its event, not armed.
+  // Comparator 0 on every retired pc of core c, the trigger on its event, not armed. The
+  // comparator is changed as doc/trig.rst (Configuration crossing) asks: EN cleared with the
+  // other fields as read, CMP_STATUS.ACTIVE polled until 0 (then it must be unlocked), the
+  // configuration written, EN set.
   task trig_unit_setup(int unsigned c);
     logic [31:0] st;
+    logic [31:0] cc;
+    int unsigned polls;
     env.wr(A_TRIG_CTRL, 0);
-    env.wr(A_CMP0_CTRL, 0);
+    env.rd(A_CMP0_CTRL, cc);
     env.rd(A_CMP0_STATUS, st);
-    if (st[1]) tp_fail($sformatf("CMP_STATUS_0 %08h: locked with EN 0 after reset", st));
+    $display("%s: CMP_CTRL_0 %08h CMP_STATUS_0 %08h before the set-up", name, cc, st);
+    env.wr(A_CMP0_CTRL, cc & ~32'h1);
+    polls = 0;
+    do begin
+      env.rd(A_CMP0_STATUS, st);
+      polls++;
+      if (polls > 200) tp_fail($sformatf("CMP_STATUS_0 %08h: still active with EN 0", st));
+    end while (st[0]);
+    if (st[1]) tp_fail($sformatf("CMP_STATUS_0 %08h: locked with EN 0 and ACTIVE 0", st));
     env.wr(A_CMP0_A_LO, 0);
     env.wr(A_CMP0_A_HI, 0);
     env.wr(A_CMP0_B_LO, 32'hFFFF_FFFF);
