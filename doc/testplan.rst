@@ -1823,6 +1823,62 @@ page's parser, filter and word omission; the port's own stream then goes through
        then a stop with flush with exact drain
    * - ``tport_tput_m``, ``tport_tput_s``, ``tport_tput_ctl_m``
      - the throughput target, below
+   * - ``tport_trigunit_m``, ``tport_trigunit_s``, ``tport_trigunit_ctl_m``,
+       ``tport_trigunit_ctl_s``, ``tport_trigunit_mark_m``
+     - the trigger unit's trigger (``sink_trig``) into the port: comparator 0 on every pc of
+       core 0 and the trigger on its event, armed between two pieces of dense streams on
+       every core and armed again a piece later (``TRIG_STATUS`` fired on the event,
+       ``TRIG_COUNT`` 2): exactly one marker (``TP_TRIG`` or the marker cycle), after every
+       data word the port had sent before the arm (``TP_BYTES`` read just before it) and
+       after more than 16; then with ``TRIG_STOP`` exactly ``ceil(TP_POST_COUNT / (W/8))``
+       data words (counts 37, 0, 100 and 13) and the stop (``STOPPED``, ``STOP_TRIG``,
+       ``TRIGGERED``); the port's words the first words of the on-chip sink's stream (which
+       records the same trigger and goes on); the sink passes the full check. ``_mark_m``:
+       the marker only, then a stop with flush with exact drain
+   * - ``tport_filters_m``, ``tport_filters_tp_m``, ``tport_filters_s``,
+       ``tport_filters_mem_s``
+     - the on-chip sink, the memory sink (a 4 MiB ring that does not wrap) and the port
+       capture one run at once, each with its own filter, one of them 0x1FF (its copy is the
+       funnel stream): ``_m`` port 0x1FF, on-chip 0x015, memory 0x02A; ``_tp_m`` on-chip
+       0x1FF, memory 0x01C, port 0x023 in control-pin framing; ``_s`` port 0x1FF, on-chip
+       0x001, memory 0x010; ``_mem_s`` memory 0x1FF, on-chip 0x010, port 0x001 at 2 pins in
+       control-pin framing; commit-log programs and the dma profile (taps 0 and 1, or tap
+       0); the three stopped with flush together. Each filtered copy equals the unfiltered
+       one put through ``repl_filter_model`` with its own filter, byte for byte (a filter
+       that replaces no byte fails the run); per source, each copy's packets are the
+       unfiltered copy's for a source its filter passes and none for one it drops; the
+       unfiltered copy passes the full check (commit logs, model, taps)
+   * - ``tport_syncper_m``, ``tport_syncper_min_m``, ``tport_syncper_ctl_m``,
+       ``tport_syncper_s``, ``tport_syncper_ctl_s``
+     - ``TP_SYNC_PERIOD`` 1001 bytes, or 10 (read back as 64), dense streams on every core
+       through a port narrower than the funnel (4, 8 or 2 pins), stop with flush, the full
+       check of ``tport_kernel``; the syncs' spacing from the decoded capture with
+       ``floor(period / (W/8))`` data words per period: never more data words between two
+       syncs (or a sync and a trigger marker, or the end), exactly that many before every
+       ``TP_SYNC`` that does not end a gap (continuous), and in control-pin framing every run
+       of data beats between zero cycles at most a period, a run followed by exactly one idle
+       cycle and then data exactly one; at least 3 such periodic syncs in the run
+   * - ``tport_quiesce_m``, ``tport_quiesce_ctl_m``, ``tport_quiesce_s``,
+       ``tport_quiesce_ctl_s``
+     - a subsystem quiesce (``env.qsys``, no ``PWR_TIMEOUT``) requested while the port, at 1
+       or 2 pins, still has words (``DRAINED`` 0): accepted; ``tp_gclk`` ran between the
+       request and the accept; from 8 system cycles after the accept, over 400, neither
+       ``tp_rgclk`` nor ``tp_gclk`` has an edge (bench probes on the gates of :doc:`pwr`,
+       Clock-gate map) and the pins hold fill (or an idle cycle) with ``tp_clk_en`` high; the
+       capture up to the accept decodes by itself, its data words are exactly those the
+       on-chip sink held at the quiesce, followed by ``TP_IDLE`` (continuous), no word cut;
+       after the exit the capture aligns again at a ``TP_SYNC`` after fill only (or with no
+       data beat before its first idle cycle); the rest of the programs, then stop with
+       flush: both parts together equal the sink's stream, ``TP_BYTES`` counts them, and the
+       port's stream passes the full check (``OVERFLOW`` allowed)
+   * - ``tport_clkstop_m``, ``tport_clkstop_ctl_m``, ``tport_clkstop_s``,
+       ``tport_clkstop_ctl_s``
+     - a capture through the port checked whole, then ``EN`` cleared (``TP_ON`` 0) and the
+       bench's ``tp_clk`` held low for 4,000 system cycles (no port cycle): frame 10 answers
+       (``TP_CONFIG``, the port filter written and read back), an on-chip sink capture of
+       commit-log programs passes the full check, a subsystem quiesce is accepted and exited;
+       then ``tp_clk`` runs again and a capture through the port at ``TP_MAX_W`` or fewer
+       pins, either framing, is checked whole as ``tport_kernel`` does
 
 **Figure** ``tport_data_beats_pct`` (``tport_tput_m``, ``tport_tput_s``; control-pin framing
 ``tport_data_beats_pct_ctl``, ``tport_tput_ctl_m``): at ``TP_MAX_W`` pins, the reset sync period
@@ -1839,13 +1895,18 @@ capture): active width (1, 2, 4, 8, 16) x framing; port filter kind (all, none, 
 framing; pattern (walking one, walking zero, AA/55, FF/00) x counted or continuous; how a
 capture ended (stop with flush, stop after the trigger with count 0 and above 0, trigger
 marked without a stop, disable under traffic, reset under traffic) and framing.
+The further runs above sample ``dv/tb/tport_vt_coverage.sv``: the trigger unit's trigger
+marked (without a stop, with a stop after a count of 0 and above 0) x framing; which output
+was the unfiltered reference and which were filtered; the sync period (the 64-byte floor,
+another value) x framing, with a periodic sync seen; a quiesce accepted while the port
+drained x framing and width; ``tp_clk`` stopped and started x framing of the capture after.
 
-Not tested: the trigger unit's trigger (``sink_trig``) into the port (only ``TP_TRIGGER``), the
-memory sink's copy against the port's, the on-chip sink's and memory sink's filters other
-than 0x1FF, sync periods other than the reset value, the port's root and idle clock gates
-and the drain wait of a subsystem quiesce with the port enabled, ``tp_clk`` stopped, and the
-port's 8-pin and 16-pin widths in the smallest configuration (``TP_MAX_W`` 4 there: a larger
-``WIDTH`` is stored as 2, not checked).
+Not tested: the port's 8-pin and 16-pin widths in the smallest configuration (``TP_MAX_W`` 4
+there: a larger ``WIDTH`` is stored as 2, not checked); the idle gate closing and opening
+under traffic (only its state during a subsystem stop); a quiesce denied on its time-out
+because the port drains too slowly or ``tp_clk`` does not run with the port enabled; the
+trigger unit's trigger while the port is not yet started or already stopped; ``tp_clk``
+stopped while ``EN`` is 1.
 
 Timestamp link
 --------------
