@@ -1836,7 +1836,7 @@ page's parser, filter and word omission; the port's own stream then goes through
        records the same trigger and goes on); the sink passes the full check. ``_mark_m``:
        the marker only, then a stop with flush with exact drain
    * - ``tport_filters_m``, ``tport_filters_tp_m``, ``tport_filters_s``,
-       ``tport_filters_mem_s``
+       ``tport_filters_mem_s`` (xfail: they fail in the instrumented build, below)
      - the on-chip sink, the memory sink (a 4 MiB ring that does not wrap) and the port
        capture one run at once, each with its own filter, one of them 0x1FF (its copy is the
        funnel stream): ``_m`` port 0x1FF, on-chip 0x015, memory 0x02A; ``_tp_m`` on-chip
@@ -1900,6 +1900,22 @@ marked (without a stop, with a stop after a count of 0 and above 0) x framing; w
 was the unfiltered reference and which were filtered; the sync period (the 64-byte floor,
 another value) x framing, with a periodic sync seen; a quiesce accepted while the port
 drained x framing and width; ``tp_clk`` stopped and started x framing of the capture after.
+
+The runs ``tport_trigunit_*``, ``tport_filters_*``, ``tport_syncper_*``, ``tport_quiesce_*`` and
+``tport_clkstop_*`` (``dv/tests/tport_vt_tests.svh``; 22 runs) were run with
+``python3 dv/run_tests.py --lists dv/tport/tests.list`` and with ``--coverage``. Without line
+coverage all 22 pass. In the instrumented build 18 pass and the four ``tport_filters`` runs
+fail: ``_m`` and ``_tp_m`` on the replicator's bound checker (``idl_repl_chk``, ``a_all``: a
+funnel word left without the enabled on-chip or memory output that its filter keeps),
+``_mem_s`` on the port FIFO's checker (``idl_fifo_async_chk``, ``a_wr_valid_held``: the
+replicator's port output dropped valid or changed its word before it was taken), ``_s`` with
+the on-chip sink's filtered copy longer than the port's unfiltered copy through the filter
+reference (9,072 bytes against 4,668). They are listed xfail (:doc:`known_issues`). In the
+tests that fail there the port's copy is the unfiltered reference or the failure is a checker
+inside the design, so the coverage-only difference of the earlier ``tport_*`` runs is not
+confined to the capture agent. The first-timestamp check of the environment counts the time
+base's gated trace clock (``trace_gcycles``), which holds while the subsystem is stopped, so
+that a capture that begins after a subsystem quiesce is checked (``tport_clkstop_*``).
 
 Not tested: the port's 8-pin and 16-pin widths in the smallest configuration (``TP_MAX_W`` 4
 there: a larger ``WIDTH`` is stored as 2, not checked); the idle gate closing and opening
