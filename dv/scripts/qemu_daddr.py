@@ -13,9 +13,10 @@ value before the instruction plus the sign-extended offset of the disassembly's 
 Atomics (amo*, lr, sc), any other instruction with a memory operand that is not in the table
 below and compressed code end it with exit status 1, as do any line it cannot parse and a pc
 or trap that disagrees with the commit log.
---measure prints, per program, the bits per traced data record of the two codings of
-doc/dtrace.rst (every access traced, so the count of untraced accesses is 0; its field is
-counted all the same).
+--measure prints, per program, the bits per traced access of the two data-record codings of
+doc/dtrace.rst (differential and sliced against the last traced address, header and count of
+untraced accesses included), with every access traced and with stores only, and the data
+groups and events per cycle if the instructions retired two per cycle.
 """
 import argparse
 import os
@@ -137,7 +138,8 @@ def read_log(path, start, stop):
 
 
 def accesses(ev, insns, commit_path):
-    """One (pc, valid, store, size, addr) per commit-log line; checks pc and kind per line."""
+    """One (pc, valid, store, size, addr) per commit-log line, checking pc and kind per line,
+    and the number of discontinuities and trap slots (itype 2 to 7)."""
     with open(commit_path) as f:
         commit = [ln.split() for ln in f]
     if len(commit) != len(ev):
@@ -164,7 +166,7 @@ def accesses(ev, insns, commit_path):
         if base not in regs:
             die("no register %s in the register dump before %016x" % (base, pc))
         out.append((pc, 1, store, size, (regs[base] + off) & MASK))
-    return out
+    return out, sum(1 for c in commit if 2 <= int(c[1]) <= 7)
 
 
 def nbytes(x):
@@ -213,7 +215,7 @@ def cost(acc, traced):
     return k, dbits, sbits
 
 
-def measure(name, acc):
+def measure(name, acc, events):
     """Prints the bits per traced access of both codings, all accesses and stores only."""
     nacc = sum(1 for a in acc if a[1])
     if not nacc:
@@ -225,9 +227,15 @@ def measure(name, acc):
             die("%s: no traced access with selection %s" % (name, label))
         cols.append("%s: %d traced, diff %.2f, slice %.2f bits/access, diff saves %.1f%%"
                     % (label, k, dbits / k, sbits / k, 100.0 * (sbits - dbits) / sbits))
-    print("qemu_daddr: %-8s %6d instructions, %6d loads, %6d stores; %s"
+    # Stage-4 items per cycle if the lines retired two per cycle in order: one per
+    # discontinuity or trap, one per cycle with an access (its data group).
+    pairs = [acc[i:i + 2] for i in range(0, len(acc), 2)]
+    groups = sum(1 for p in pairs if any(a[1] for a in p))
+    print("qemu_daddr: %-8s %6d instructions, %6d loads, %6d stores; %s; two per cycle: "
+          "%.3f data groups and %.3f events per cycle"
           % (name, len(acc), sum(1 for a in acc if a[1] and not a[2]),
-             sum(1 for a in acc if a[1] and a[2]), "; ".join(cols)))
+             sum(1 for a in acc if a[1] and a[2]), "; ".join(cols), groups / len(pairs),
+             events / len(pairs)))
 
 
 def main():
@@ -246,12 +254,12 @@ def main():
         if s not in syms:
             die("symbol %s not in %s" % (s, a.dump))
     ev = read_log(a.log, syms[a.start], syms[a.stop])
-    acc = accesses(ev, insns, a.commit)
+    acc, events = accesses(ev, insns, a.commit)
     if a.output:
         with open(a.output, "w") as f:
             f.writelines("%016x %d %d %d %016x\n" % x for x in acc)
     if a.measure:
-        measure(os.path.basename(a.commit).rsplit(".", 1)[0], acc)
+        measure(os.path.basename(a.commit).rsplit(".", 1)[0], acc, events)
     print("qemu_daddr: %s: %d lines, %d loads, %d stores OK"
           % (a.output or a.commit, len(acc), sum(1 for x in acc if x[1] and not x[2]),
              sum(1 for x in acc if x[1] and x[2])))
