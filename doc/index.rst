@@ -14,6 +14,7 @@ Idyll-DTS debug and trace subsystem
    axi_tracker
    bte
    filter
+   dtrace
    pmu
    pktz
    timestamp

@@ -502,6 +502,10 @@ only); write them, then set ``EN``. **Live** fields (``ITE_FILT_CTRL``) may chan
 tracing and take effect as stated. With every filter register at reset no slot fails a
 condition, no ``TRACE_OFF`` is written and the stream is that of release 1.
 
+Offsets 0x080 to 0x0AC are the data-address trace registers (``DT_CTRL``, ``DT_FILT``, two
+counters and two data ranges), specified with their fields, reset values and access rules in
+:doc:`dtrace` (Registers), not built: until then they answer ``PSLVERR`` as any other offset.
+
 Frame 5: trigger unit (system domain)
 -------------------------------------
 
