@@ -50,9 +50,9 @@ access per retired load, store, atomic memory operation, load-reserved and
 store-conditional (a store-conditional whether or not it wrote; an atomic memory operation
 with ``mem_store`` 1), so that a decoder can tell the accesses from the program image alone:
 the integrator documents this list for the core, and a decoder uses the same list. An access
-split by the core (misaligned) is one access with its first byte's address. ``mem_size`` is
-not recorded and not filtered (the decoder has the size from the instruction); it reaches the
-reference model's check of the testbench's streams only.
+split by the core (misaligned) is one access with its first byte's address. The encoder does
+not use ``mem_size``: it is neither recorded nor filtered (the decoder has the size from the
+instruction); the testbench drives it from the data-address file like the other fields.
 
 Which accesses are traced
 -------------------------
@@ -123,8 +123,8 @@ The records use the reserved first-byte codes ``1110_1xxx`` (``IREC_DATA_PFX`` i
 
 The encoder writes the shortest form: equal or short when ``U = 0`` and ``n <= 3``, long
 otherwise. Byte 1 values with ``nnnn`` 9 to 14, and ``SKIP`` with ``s = 1``, are reserved
-(decoding errors). A record is at most 12 bytes, and its first byte is at most 0xEF, so no
-data record starts an 0xFF run (:doc:`stream`, Funnel stream). Load or store and the size are
+(decoding errors). A record is at most 12 bytes, and its first byte is never 0xFF (:doc:`stream`,
+Instruction records, on the reserved codes). Load or store and the size are
 not in the record: the decoder reads them from the instruction.
 
 The coding was chosen by measurement (Coding choice, below): differential coding costs fewer
@@ -200,8 +200,8 @@ enable, when the ``OVERFLOW`` marker is written, and at every ``SYNC_END`` (a fl
 for one, and the ``SYNC_END`` of a filter off point). The restarting ``SYNC_START`` therefore
 carries base 0, and the first data record after it is coded against 0. The reset makes the
 stream after a restart independent of which accesses an overflow dropped or a gap hid, for the
-decoder and for the reference model alike; its cost is one longer record per restart (4 bytes
-for an address below 2^32 instead of 2 or 3). A ``SYNC_START`` that is not a restart
+decoder and for the reference model alike; its cost is one longer record per restart (6 bytes
+for an address of 32 significant bits, instead of 2 or 3). A ``SYNC_START`` that is not a restart
 (periodic) keeps ``B``.
 
 **Filter off and on.** Tracing off by the instruction filters ends with a ``SYNC_END`` (a
@@ -218,8 +218,8 @@ cycle's slots are traced, :doc:`ite`, Enable).
 Coding choice
 -------------
 
-Differential coding of data addresses is the usual approach that the reference document
-"SoC tracer architecture using AHB bus" describes in its introduction; slicing is what this
+Differential coding is the approach for data addresses that the reference document "SoC
+tracer architecture using AHB bus" names in its introduction; slicing is what this
 encoder does for instruction addresses. Both candidates were measured on the data addresses
 of the test programs, every record counted with its header bits and its count of untraced
 accesses:
@@ -380,10 +380,11 @@ Pipeline
 **Compare stage** (``idl_ite_fcmp``, :doc:`filter`, Instruction encoder: pipeline): per slot,
 in parallel with the pc compares, the four 64-bit magnitude compares of ``mem_addr`` with
 ``DLO_d`` and ``DHI_d``, the data range condition and the load/store select: one bit
-``dcond``. The ingress and condition registers gain per slot ``mem_valid``, ``mem_store``,
-``mem_addr`` (66 bits; ``mem_size`` is not kept), and the condition register ``dcond``. About 1.6 ns against the
-2.22 ns period, as the pc compares (a 64-bit carry chain and three gate levels); eight more
-compares at ``RETIRE_WIDTH`` 2, and each ``mem_addr`` bit drives four.
+``dcond``. The ingress and condition registers gain per slot ``mem_valid``, ``mem_store``
+and ``mem_addr`` (66 bits; ``mem_size`` is not kept), the condition register also ``dcond``.
+About 1.6 ns against the 2.22 ns period, as the pc compares (a 64-bit carry chain and three
+gate levels); eight more compares at ``RETIRE_WIDTH`` 2, and each ``mem_addr`` bit drives
+four.
 
 **Stage 1.** A slot's access is traced when ``mem_valid``, not a trap slot, ``dcond``,
 ``DT_CTRL.EN`` and the slot's traced bit of the filter chain hold: one AND after that bit.
@@ -616,6 +617,10 @@ logic-depth estimates on the scale of :doc:`ite` (Timing).
   it is therefore not part of ``make cases``.
 * Failure checks: the same log against another program's commit log, and a log cut in the
   middle of a register dump, each exit with status 1 and a message.
+* Plausibility of the addresses (a one-off check on the output files, not in the script):
+  every address of the eleven programs is aligned to its size and lies in RAM, at the
+  finisher (the last store) or, for trap_timer, in the timer's registers; memcpy's addresses
+  fall in the source and destination buffers that ``nm`` gives for its ELF.
 
 ``qemu_daddr.py`` handles the loads and stores of RV64 (``lb`` to ``ld``, ``lbu`` to ``lwu``,
 ``sb`` to ``sd`` and the floating-point ``fl*``/``fs*``); it fails on atomics (``amo*``,

@@ -133,8 +133,8 @@ handler.
        ``{c[9:8] from byte 0, c[7:0] from byte 1} + 1`` more records (1 to 1024), each a copy
        of the record ``P`` positions before it. See Repeat folding.
 
-Codes ``1110_1xxx`` (kept for the data-address records, ``IREC_DATA_PFX``) and ``1111_11xx``
-are reserved, so the first byte of a record is never 0xFF: a long loop of period 4 writes
+Codes ``1110_1xxx`` (kept for the data-address records, ``IREC_DATA_PFX``, specified in
+:doc:`dtrace` and not built) and ``1111_11xx`` are reserved, so the first byte of a record is never 0xFF: a long loop of period 4 writes
 ``1111_1011 1111_1111`` pairs, not the eight 0xFF bytes of a sync frame (Funnel stream). The RTL package ``idl_ite_pkg`` holds the
 ``SEQ_REPEAT`` encoding (the other records are in ``idl_pkg``).
 
@@ -238,7 +238,8 @@ first record.
      - 9 bytes: byte 0 ``0000_0kpp`` (``k`` = kind, ``pp`` = privilege), bytes 1..8 pc.
        Kind ``SYNC_START`` (0): pc is the next instruction to retire. Kind ``SYNC_END`` (1): pc
        is the last instruction retired. Both clear the dictionary (all entries invalid, write
-       index 0) and set ``R := pc``.
+       index 0) and set ``R := pc``. With data-address trace on (:doc:`dtrace`, not built) a
+       ``SYNC_START`` has bit 3 of byte 0 set and 17 bytes: bytes 9..16 the data base.
    * - ``PKT_INST`` (0x2)
      - 1 to 32 bytes of records. (A flush with nothing to send hands the packetizer a
        marker-only message, flagged flush with no payload; it produces no packet.)
