@@ -134,8 +134,9 @@ handler.
        of the record ``P`` positions before it. See Repeat folding.
 
 Codes ``1110_1xxx`` (kept for the data-address records, ``IREC_DATA_PFX``, specified in
-:doc:`dtrace` and not built) and ``1111_11xx`` are reserved, so the first byte of a record is never 0xFF: a long loop of period 4 writes
-``1111_1011 1111_1111`` pairs, not the eight 0xFF bytes of a sync frame (Funnel stream). The RTL package ``idl_ite_pkg`` holds the
+:doc:`dtrace` and not built) and ``1111_11xx`` are reserved, so the first byte of a record
+is never 0xFF: a long loop of period 4 writes ``1111_1011 1111_1111`` pairs, not the eight
+0xFF bytes of a sync frame (Funnel stream). The RTL package ``idl_ite_pkg`` holds the
 ``SEQ_REPEAT`` encoding (the other records are in ``idl_pkg``).
 
 Repeat folding
