@@ -37,6 +37,7 @@ RE_REGS = re.compile(r"^(?: x(\d+)/[a-z0-9]+ +([0-9a-f]{16})){4}$")
 RE_REG1 = re.compile(r" x(\d+)/([a-z0-9]+) +([0-9a-f]{16})")
 RE_PC = re.compile(r"^ pc +([0-9a-f]{16})$")
 RE_CSR = re.compile(r"^ (?:[a-z0-9]+ +[0-9a-f]{16}|V += +[01])$")
+RE_COMMIT = re.compile(r"^[0-9a-f]{16} [0-7] [0-3] [0-9a-f]{2}\n?$")
 
 
 def die(msg):
@@ -140,15 +141,19 @@ def read_log(path, start, stop):
 def accesses(ev, insns, commit_path):
     """One (pc, valid, store, size, addr) per commit-log line, checking pc and kind per line,
     and the number of discontinuities and trap slots (itype 2 to 7)."""
+    commit = []
     with open(commit_path) as f:
-        commit = [ln.split() for ln in f]
+        for n, line in enumerate(f, 1):
+            if not RE_COMMIT.match(line):
+                die("%s:%d: cannot parse: %s" % (commit_path, n, line.rstrip("\n")))
+            commit.append(line.split())
     if len(commit) != len(ev):
         die("%d events in the log, %d lines in %s" % (len(ev), len(commit), commit_path))
     out = []
     for n, (e, c) in enumerate(zip(ev, commit), 1):
-        if len(c) != 4:
-            die("%s:%d: cannot parse: %s" % (commit_path, n, " ".join(c)))
         kind, pc, regs = e
+        if kind == "x" and len(regs) != 32:
+            die("no register dump after the Trace line of %016x (log made without -d cpu?)" % pc)
         trap = int(c[1]) >= 6
         if int(c[0], 16) != pc or trap != (kind != "x"):
             die("%s:%d: commit log has %s %s, the QEMU log %016x %s"
