@@ -615,8 +615,10 @@ logic-depth estimates on the scale of :doc:`ite` (Timing).
   the figures above. The log is about 100 MB per kernel (34 lines per instruction) and the
   script takes about 5 s per kernel on a loaded machine, about 45 s for the eleven with QEMU;
   it is therefore not part of ``make cases``.
-* Failure checks: the same log against another program's commit log, and a log cut in the
-  middle of a register dump, each exit with status 1 and a message.
+* Failure checks, each seen to exit with status 1 and a message: the same log against
+  another program's commit log, a log cut in the middle of a register dump, a commit log
+  with one pc changed and one with an unparsable line, and a log made without ``cpu`` (the
+  one of ``make cases``).
 * Plausibility of the addresses (a one-off check on the output files, not in the script):
   every address of the eleven programs is aligned to its size and lies in RAM, at the
   finisher (the last store) or, for trap_timer, in the timer's registers; memcpy's addresses
