@@ -558,6 +558,27 @@ The capture agent of the pins, the reference of the replicator's filter and the 
 runs of ``tb_dts`` are written from this page, not from the RTL (:doc:`testplan`, Trace
 port); the failures they found are in :doc:`known_issues` (Known failing tests).
 
+**Race in the parser (fixed).** ``tport_random_m``, ``tport_random_s``, ``tport_random_b_m``,
+``tport_disable_bytes_m`` and ``tport_kernel_filt_b_m`` passed in a build of ``tb_dts``
+without line coverage and failed in the build with it (``--coverage``). The cause was in
+``idl_repl_parse``: its per-byte decode assigned byte ``q`` of the word inside the loop over
+the byte positions and, for a packet header at byte ``q``, read the length byte ``q + 1`` in
+the same iteration, before the loop assigned it. That read returned what the block had left
+in the byte at its previous evaluation, the byte of an earlier word: the value depended on
+how the simulator ran the block. Verilator without line coverage split the block and ran
+the byte assignments first, which gave the current byte; with line coverage the counters
+kept the block whole and it ran in statement order, so a header took a wrong length
+(``skip`` 260 instead of 14 after the word ``0x560916F0``: the length 0xFF of the sync frame
+before it), the parser lost the chunk boundaries and the port's filter passed chunks it had
+to drop (``tport_random_m``: the whole 1,400-byte stream where the reference keeps 472) or
+dropped kept ones; an offered port word could also change while held (the FIFO's checker
+fired in ``tport_random_b_m``), since the block ran again whenever another of its inputs
+changed. With every filter at its reset value no byte is replaced, so only runs with a port
+filter failed. The word's bytes are now a continuous assignment that the loop only reads.
+Found by logging the parser's state at every funnel word in both builds of the same run
+(``tport_random_s``): the funnel words were equal, the parser's state differed from
+the fourth word on.
+
 What was run
 ------------
 

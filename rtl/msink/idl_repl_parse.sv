@@ -57,9 +57,14 @@ module idl_repl_parse
   end
 
   // ---- per-byte decode (parallel) ----------------------------------------------------------
+  // The bytes are a continuous assignment, not part of the loop below: a header at byte q
+  // takes its length from byte q + 1, which the loop would assign only in its next
+  // iteration, so the read would return the byte left there by the block's previous
+  // evaluation (the previous word) wherever the simulator runs the block in statement order.
+  assign b = word_i;
+
   always_comb begin
     for (int unsigned q = 0; q < NB; q++) begin
-      b[q]      = word_i[8*q+:8];
       is_pad[q] = (b[q] == FUN_PAD);
       is_id[q]  = (b[q][7:4] == FUN_ID_BASE[7:4]) && (b[q] != FUN_SYNC_BYTE);
       is_bnd[q] = is_pad[q] || (b[q][7:4] == FUN_ID_BASE[7:4]);
