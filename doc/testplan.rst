@@ -1801,7 +1801,9 @@ page's parser, filter and word omission; the port's own stream then goes through
        cores and taps, random streams (the narrow widths back-pressure the funnel through
        the port: no word lost or repeated, per output); ends by stop with flush (as above),
        by ``EN`` cleared while the cores retire (the port's words are the first words of the
-       filtered sink stream; ``TP_BYTES`` counts them and at most the cut word, checked only
+       filtered sink stream; ``TP_BYTES`` counts them, then of the words the pins leave
+       undecided at the end (a run of all-ones words that no word ends, then the cut word)
+       those that were data, each the next word of the filtered sink stream, checked only
        by the ``tport_disable_bytes`` runs; the sink, not held back, passes the full check) or by a reset under traffic (frame 10 at its reset
        values, pins 0 through the reset, the next capture checked whole)
    * - ``tport_pattern_m``, ``tport_pattern_s`` (xfail); ``tport_pattern_nocg_m``,

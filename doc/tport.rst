@@ -275,7 +275,13 @@ stopped port never holds back the funnel. A new capture needs ``EN`` 0 then 1.
 
 **Disable.** Clearing ``EN`` stops the port at once (the word being sent is cut, 2 to 3 port
 cycles after the write) and discards the FIFO's contents; use a stop first for a clean end.
-``TP_BYTES`` then counts the cut word as sent.
+``TP_BYTES`` then counts the cut word as sent: the data word in the serializer when the port
+sees ``EN`` low, also one taken at the last word slot whose first beat never reached the pins.
+A capture device cannot always tell the data words at the end of such a capture: in
+continuous framing a run of all-ones words that no other word ends may be data words (a
+funnel sync frame fills whole words with 0xFF) or the first words of a pattern that the
+disable cut, and the cut word shows only its first beats (or none). ``TP_BYTES`` gives how
+many of those were data words, in stream order.
 
 Pattern generator
 -----------------

@@ -21,6 +21,10 @@
 // 0-cycle are errors. Alignment at the first 0-cycle; data beats before it are not decoded.
 // Results: bytes (the data words in order), word_cyc (capture cycle of each data word's first
 // beat), the patterns and markers with the number of data words before each, counts.
+// End of a capture that the port did not end between words (a disable): in continuous framing
+// a run of all-ones words that no word ends is left undecided (tail_ones: data words, or the
+// first words of a pattern cut by the disable; the pins cannot tell); in both framings the
+// bits of a word cut before its end are kept in cut_bits, not decoded.
 class tport_decoder;
   localparam int unsigned PAT_BYTES = 48;  // TP_PAT_BYTES
   localparam int unsigned T_SYNC = 8'h02;
@@ -49,7 +53,8 @@ class tport_decoder;
   int unsigned  pre_words;      // words (continuous) before the first pattern
   int unsigned  pre_nonzero;    // of those, words not all 0x00
   int unsigned  pre_beats;      // data beats (control pin) before alignment
-  int unsigned  tail_ones;      // all-ones words left undecided at the end of the capture
+  int unsigned  tail_ones;      // all-ones words left undecided at the end (continuous)
+  bit           cut_bits[$];    // bits of a word cut before its end (last in the capture)
   int           aligned_cyc;    // capture cycle at which the decoder aligned (-1: never)
   int           trig_word;      // data words before the first trigger marker (-1: none)
   int unsigned  n_en_cycles;    // cycles with clk_en high
@@ -67,6 +72,7 @@ class tport_decoder;
     pre_nonzero = 0;
     pre_beats = 0;
     tail_ones = 0;
+    cut_bits.delete();
     aligned_cyc = -1;
     trig_word = -1;
     n_en_cycles = 0;
@@ -227,6 +233,10 @@ class tport_decoder;
       p += fw;
     end
     tail_ones = ones;
+    while (p < bits.size()) begin
+      cut_bits.push_back(bits[p]);
+      p++;
+    end
     return "";
   endfunction
 
@@ -295,7 +305,7 @@ class tport_decoder;
         default: return $sformatf("cycle %0d: control pins differ (%b)", c, cap.ctl[c]);
       endcase
     end
-    if (acc.size() != 0) tail_ones = acc.size();
+    foreach (acc[i]) cut_bits.push_back(acc[i]);
     return "";
   endfunction
 endclass

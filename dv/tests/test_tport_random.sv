@@ -8,9 +8,9 @@
 //   except that a trace may end inside an overflow (the narrow widths back-pressure the
 //   sources up to the stop) instead of with the SYNC_END of the last pc;
 // - disable: EN cleared while the cores retire; the port's words are the first words of the
-//   filtered sink stream, TP_BYTES counts them (and the cut word, if any; this one check is
-//   left out with +DIS_BYTES=0); the sink, not held back by the disabled port, passes the
-//   full check (its trace may end inside an overflow);
+//   filtered sink stream, TP_BYTES counts them and the cut word (check_disable_bytes; this
+//   one check is left out with +DIS_BYTES=0); the sink, not held back by the disabled port,
+//   passes the full check (its trace may end inside an overflow);
 // - reset: the subsystem reset while the cores retire; frame 10 then reads its reset values,
 //   the pins are 0 (tport_capture checks them through the reset), and the next capture passes.
 class test_tport_random #(
@@ -147,19 +147,78 @@ class test_tport_random #(
       end
     end
     env.rd(A_TP_BYTES, v);
-    if (arg_int(
-        "DIS_BYTES", 1
-      ) != 0 && v != 32'(tdec.n_words * nb) && v != 32'((tdec.n_words + 1) * nb))
-      tp_fail($sformatf(
-              "TP_BYTES %0d after the disable, the port sent %0d whole data words", v, tdec.n_words
-              ));
     read_sink_rest();
     compare_port(1);
+    if (arg_int("DIS_BYTES", 1) != 0) check_disable_bytes(v);
     env.sdec.take_bytes(sink_raw, 0);
     env.check_capture(cmask, 0, 0, 0, 1);
     env.disable_cores(cmask);
     tcov.sample_end(tport_coverage::E_DISABLE, ct);
   endtask
+
+  // TP_BYTES after a disable (doc/tport.rst, Disable): the data words sent, the cut word
+  // included (also one cut before its first beat reached the pins). The decoder leaves the end
+  // of such a capture undecided: a run of all-ones words that no word ends (data words, or
+  // the start of a pattern the disable cut) and the bits of the cut word. So TP_BYTES counts
+  // the decoded words, then the next k undecided ones, k at most tail_ones + 1; each of the
+  // k is the next word of the filtered sink stream (the all-ones words all 0xFF there, the
+  // cut word beginning with its bits on the pins).
+  function void check_disable_bytes(logic [31:0] v);
+    int unsigned extra;
+    int unsigned n;
+    n = tdec.n_words;
+    if (v % nb != 0 || v / nb < n) begin
+      tp_fail($sformatf("TP_BYTES %0d after the disable, the port sent %0d whole data words", v, n
+              ));
+      return;
+    end
+    extra = v / nb - n;
+    if (extra > tdec.tail_ones + 1) begin
+      tp_fail($sformatf(
+              "TP_BYTES %0d after the disable: %0d data words decoded, %0d %s %0d bits of a %s",
+              v,
+              n,
+              tdec.tail_ones,
+              "all-ones words undecided at the end and",
+              tdec.cut_bits.size(),
+              "cut word"
+              ));
+      return;
+    end
+    for (int unsigned k = 0; k < extra; k++) begin
+      int unsigned base;
+      base = (n + k) * nb;
+      if (base + nb > port_exp.size()) begin
+        tp_fail($sformatf("TP_BYTES %0d counts word %0d, past the filtered sink stream", v, n + k));
+        return;
+      end
+      if (k < tdec.tail_ones) begin
+        for (int unsigned i = 0; i < nb; i++)
+        if (port_exp[base+i] != 8'hFF)
+          tp_fail($sformatf(
+                  "TP_BYTES %0d counts the all-ones word %0d, the filtered sink stream has %02h %s",
+                  v,
+                  n + k,
+                  port_exp[base+i],
+                  "in it"
+                  ));
+      end else begin
+        foreach (tdec.cut_bits[i])
+        if (tdec.cut_bits[i] != port_exp[base+i/8][i%8])
+          tp_fail($sformatf(
+                  "TP_BYTES %0d counts the cut word %0d, whose bit %0d on the pins differs %s",
+                  v,
+                  n + k,
+                  i,
+                  "from the filtered sink stream"
+                  ));
+      end
+    end
+    $display("%s: TP_BYTES %0d after the disable: %0d data words decoded, %0d of %0d %s %0d bits)",
+             name, v, n, extra, tdec.tail_ones + 1,
+             "undecided words at the end counted (all-ones words, then the cut word with",
+             tdec.cut_bits.size());
+  endfunction
 
   task capture_reset(int unsigned l, int unsigned ct, logic [8:0] filt, bit [3:0] cmask,
                      string progs[4]);
