@@ -89,7 +89,7 @@ Structure
    trace domain                                         |  tp_clk domain
    funnel -> idl_repl --+--> on-chip sink              |
              (parse,    +--> memory-sink FIFO          |
-              filters,  +--> idl_fifo_async ------------->  idl_tport_tx -----> tp_data_rise/fall
+              stage,    +--> idl_fifo_async ------------->  idl_tport_tx -----> tp_data_rise/fall
               fork,          16 x {marker, word}        |   (word select:      tp_ctl_rise/fall
               flush)                                    |    data, patterns,   tp_clk_en
                   ^                                     |    fill; serializer;
@@ -100,7 +100,8 @@ Structure
   ``idl_tport_tx``; ``idl_tport_pkg`` holds the register map, fields and pattern constants.
 * ``idl_tport_tx``: the word-slot decision (Framing), the serializer and the output
   registers. ``idl_tport_pat``: the pattern generator.
-* ``idl_repl`` (``rtl/msink``): the stream parser and the filters (Replicator).
+* ``idl_repl`` (``rtl/msink``): the stage, the fork and the flush merge; ``idl_repl_parse``:
+  the stream parser and the filters (Replicator).
 
 Pin mapping and bit order
 -------------------------
@@ -320,16 +321,32 @@ Replicator
 ``idl_repl`` forks each funnel word to three outputs: 0 the on-chip sink, 1 the memory-sink
 FIFO, 2 the port FIFO. Ports as in :doc:`sink_mem` (Replicator), plus ``tp_out``
 (``idl_word_if.tx``: words and the flush marker), ``tp_en_i`` (level, trace domain),
-``tp_flush_req_i`` (pulse) and ``filter_i[3][9]`` (quasi-static, below).
+``tp_flush_req_i`` (pulse), ``filter_i[3][9]`` (quasi-static, below) and ``empty_o`` (level:
+the stage holds nothing, below). The word passes through one registered stage between the
+parser and the fork, so every output sees it one trace cycle after it left the funnel; this
+stage and its effect on the flush completion (below) apply to all three outputs and take the
+place of the combinational fork and same-cycle completion that :doc:`sink_mem` (Replicator)
+describes.
 
 **Parser.** The replicator follows the funnel byte stream from reset with the grammar of
 :doc:`stream` (Funnel stream, Packets). At a chunk boundary a byte is a pad (0x00), a sync
 frame byte (0xFF), an ID byte (0xF0 to 0xFE; source ``s`` = the low nibble) or a packet
 header (any other value); a header is followed by its length byte and ``tsn + L`` bytes, and
 the next byte is again at a chunk boundary. A pad or a sync-frame byte closes the chunk; an ID
-byte opens the chunk of its source. Every byte of a word is classified in the cycle the word is
-offered (combinationally from the funnel's output register and the parser's state, which
-advances when the word leaves the funnel).
+byte opens the chunk of its source. Every byte of a word is classified in the cycle the funnel
+offers the word, from the funnel's output register and the parser's state (which advances
+when the word leaves the funnel), and the result is registered with the word in the stage.
+
+**Stage.** A two-entry valid/ready stage (``idl_skid``: an output register and a skid
+register, its ready a register) sits between the parser and the fork. An entry holds the
+funnel word (``data``, ``nbytes``, ``eop``, ``marker``), per output the bytes to replace and
+whether the word is left out, and the flush completions that follow it (below). The funnel's
+``in.ready`` is the stage's registered ready. So the parser's path from the funnel's output
+register ends at the stage's registers, and the outputs (valid, data) come from the stage's
+registers through the fork's few gates: no path runs from the funnel through the parser into
+a sink or a FIFO. The stage takes a word in every cycle in which the fork passes one on, so
+the replicator still moves one word per trace cycle; while an output back-pressures it holds
+two words, and the funnel waits.
 
 **Filter.** ``REPL_FILTER_SRAM``, ``REPL_FILTER_MEM``, ``REPL_FILTER_TPORT``: bit ``s`` passes
 source ``s`` (core ``i`` is ``s = i``, tap ``j`` is ``4 + j``, the system source 8) to that
@@ -353,10 +370,11 @@ output, pads may follow a sync frame before the next ID byte. With every filter 
 value no byte is replaced and every word is written: the outputs are those of the first
 release.
 
-**Fork and policy.** As in :doc:`sink_mem` (Fork, Discard), for three branches: a word leaves
-the funnel once each branch has taken it, skipped it (disabled) or dropped it. An output that
-drops a word still waits for its ``ready`` (``in.ready`` never depends on the data), so a
-dropped word costs the cycle only while that output is full. Enables: the on-chip branch is
+**Fork and policy.** As in :doc:`sink_mem` (Fork, Discard), for three branches, on the stage's
+entry in place of the funnel's word: an entry leaves the stage once each branch has taken its
+word, skipped it (disabled) or dropped it. An output that drops a word still waits for its
+``ready`` (the stage's ready never depends on the data), so a dropped word costs the cycle
+only while that output is full. Enables: the on-chip branch is
 always enabled (the sink discards by itself when not capturing); the memory branch is
 ``mem_en_i``; the port branch is ``tp_en_i`` = ``TP_CTRL.EN`` and the synchronized
 ``tp_run`` (the port runs, is not stopped and not in pattern mode). A disabled or stopped
@@ -365,10 +383,22 @@ the funnel back-pressures it, and each output gets every word exactly once, or i
 replacement. An enable is sampled only in a cycle in which its branch holds no offered word.
 
 **Flush merge.** Three requesters (on-chip sink, memory sink, port), one pending bit each, one
-funnel flush; a request during a pending flush joins it. At the funnel's completion the
-on-chip sink's done pulses and each of the memory and port requesters gets its flush marker
-written behind the flushed words (offered in place of the next word; a word the branch is
-holding goes first; written whether or not the branch is enabled).
+funnel flush; a request during a pending flush joins it, and the pending bits clear at the
+funnel's completion (a request in that cycle starts the next flush). The completion reaches
+the requesters through the stage, behind every word that left the funnel up to and including
+its cycle: it rides on the word that leaves the funnel in that cycle, else it enters the stage
+as an entry without a word (which every output treats as a word it leaves out); with the
+stage full it waits for room, holding the funnel meanwhile, so no later word overtakes it. In
+the cycle in which that entry leaves the stage, the on-chip sink's done pulses (the sink has
+then taken its last flushed word, as :doc:`sink_sram` requires) and each of the memory and
+port requesters gets its flush marker pending: offered from the next cycle in place of the
+next word, written whether or not the branch is enabled. So the on-chip sink's done comes one
+trace cycle after the funnel's while the outputs take words, later while one back-pressures.
+
+**Empty.** ``empty_o`` is high while the stage holds no entry and no completion waits for it;
+``idl_trace_dom`` reports the funnel empty to the power controller only with ``empty_o`` (the
+subsystem stop's ``funnel_empty``, :doc:`pwr`), so a stop never leaves a word or a completion
+between the funnel and the sinks.
 
 Registers (frame 10)
 --------------------
@@ -519,12 +549,16 @@ Interface of idl_tport
 Assertions
 ----------
 
-In ``dv/assert``: ``idl_repl_chk`` (bound in ``bind_msink.sv``) checks per output that
-valid and the word are held until taken, that each funnel word is taken at most once and
+In ``dv/assert``: ``idl_repl_chk`` (bound in ``bind_msink.sv``) checks that with a filter
+at its reset value the parser replaces no byte and leaves no word out, and per output that
+valid and the word are held until taken, that each stage word is taken at most once and
 exactly once while the branch is enabled and its filter keeps the word, that a word the
-filter leaves out is not offered, that the offered word is the filtered word, that with the
-filter at its reset value the word is unchanged and never left out, the marker word and its
-order after a completed flush, and the flush pulses. ``idl_tport_chk`` (bound to
+filter leaves out (or an entry without a word) is not offered, that the offered word is the
+stage's word with its replaced bytes at ``FUN_PAD`` (computed in the checker), the marker
+word and its order after a completed flush, that each completion reaches a requester once
+per funnel completion it was pending for and exactly behind the funnel words taken up to
+that completion (counted in the checker), and the flush pulses; the stage's own checker is
+``idl_skid_chk``. ``idl_tport_chk`` (bound to
 ``idl_tport_tx`` in ``bind_tport.sv``) checks that the FIFO is read only at a slot that takes
 a data word or the marker (or while discarding), that no slot falls inside a word, that a
 pattern runs its words back to back, control pins equal on both beats and high only in

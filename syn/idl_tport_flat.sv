@@ -35,6 +35,7 @@ module idl_tport_flat
   input  logic                  fun_flush_done_i,
   input  logic                  trig_i,             // trigger pulse
   output logic                  busy_o,             // drain wait
+  output logic                  repl_empty_o,       // replicator stage empty
   input  logic                  reg_req_i,          // frame 10
   input  logic                  reg_we_i,
   input  logic [FRAME_OFS_W-1:0] reg_addr_i,
@@ -111,6 +112,7 @@ module idl_tport_flat
     .mem_en_i         (mem_en_i),
     .tp_en_i          (tp_en),
     .filter_i         (filter),
+    .empty_o          (repl_empty_o),
     .sram_flush_req_i (sram_flush_req_i),
     .sram_flush_done_o(sram_flush_done_o),
     .mem_flush_req_i  (mem_flush_req_i),

@@ -1,50 +1,78 @@
 // idl_repl_chk: bound checker of idl_repl (trace domain).
-// Checks, per output (on-chip sink, memory sink, port): valid and payload held stable until
-//   taken; each funnel word taken at most once, and exactly once while the branch is enabled
-//   and the filter does not leave the word out; a word left out is not offered; an offered
-//   data word equals the filtered word; the marker word carries marker, eop,
-//   nbytes 0 and data 0 and is offered only after a completed flush for that requester;
-//   fun_flush_req_o is a one-cycle pulse, never while a funnel flush is open;
-//   sram_flush_done_o only with fun_flush_done_i. With every filter at its reset value the
-//   filtered word equals the funnel word and no word is left out.
+// Checks, at the funnel side: with a filter at its reset value the parser replaces no byte
+//   and leaves no word out. At the fork (from the registered stage), per output (on-chip
+//   sink, memory sink, port): valid and payload held stable until taken; each stage word
+//   taken at most once, and exactly once while the branch is enabled and the filter does not
+//   leave the word out; a word left out, and a stage entry without a word, is not offered; an
+//   offered data word is the stage's word with the replaced bytes at FUN_PAD (computed here);
+//   the marker word carries marker, eop, nbytes 0 and data 0 and is offered only after a
+//   completed flush for that requester. Completions: each reaches a requester once per
+//   funnel completion it was pending for, exactly behind the funnel words taken up to that
+//   completion (counted here). fun_flush_req_o is a one-cycle pulse, never while a funnel
+//   flush is open.
 module idl_repl_chk
   import idl_tport_pkg::*;
 #(
   parameter int unsigned W    = 64,  // word width
-  localparam int unsigned NB_W = $clog2(W / 8) + 1,
+  localparam int unsigned NB   = W / 8,
+  localparam int unsigned NB_W = $clog2(NB) + 1,
   localparam int unsigned NOUT = REPL_OUTS
 ) (
   input logic                             clk_i,              // trace clock
   input logic                             rst_ni,             // reset
-  input logic                             in_valid,           // funnel word offered
-  input logic                             in_ready,           // funnel word taken
-  input logic [W-1:0]                     in_data,
-  input logic [NOUT-1:0]                  o_valid,            // outputs
+  // funnel side
+  input logic                             fun_valid,          // funnel word offered
+  input logic                             fun_ready,          // funnel word taken
+  input logic [NOUT-1:0][NB-1:0]          p_repl,             // parser: bytes replaced
+  input logic [NOUT-1:0]                  p_omit,             // parser: word left out
+  input logic [NOUT-1:0][NUM_SRC_IDS-1:0] filter,
+  // stage output
+  input logic                             st_valid,           // entry held
+  input logic                             st_ready,           // every branch done with it
+  input logic                             st_word,            // the entry carries a word
+  input logic [W-1:0]                     st_data,
+  input logic [NOUT-1:0][NB-1:0]          st_repl,
+  input logic [NOUT-1:0]                  st_omit,
+  input logic [NOUT-1:0]                  cpl,                // completions at the fork
+  // outputs
+  input logic [NOUT-1:0]                  o_valid,
   input logic [NOUT-1:0]                  o_ready,
   input logic [NOUT-1:0][W-1:0]           o_data,
   input logic [NOUT-1:0][NB_W-1:0]        o_nbytes,
   input logic [NOUT-1:0]                  o_eop,
   input logic [NOUT-1:0]                  o_marker,
   input logic [NOUT-1:0]                  en_eff,             // branch enabled this cycle
-  input logic [NOUT-1:0][W-1:0]           f_word,             // filtered word
-  input logic [NOUT-1:0]                  f_omit,             // left out of the output
-  input logic [NOUT-1:0][NUM_SRC_IDS-1:0] filter,
+  // flushes
+  input logic [NOUT-1:0]                  pend_q,             // requesters pending
   input logic                             fun_flush_req_o,    // flush pulse to the funnel
   input logic                             fun_flush_done_i,   // its completion
   input logic                             sram_flush_done_o,  // completion to the on-chip sink
   input logic [NOUT-1:0]                  marker_pend_q       // marker waiting to be written
 );
 
-  logic [NOUT-1:0] got_q;     // the branch took the current funnel word
-  logic [NOUT-1:0] data_hs;
-  logic            flush_open_q;
-  logic            in_hs;
+  logic [NOUT-1:0]        got_q;     // the branch took the current stage word
+  logic [NOUT-1:0]        data_hs;
+  logic                   flush_open_q;
+  logic                   st_leave;  // the stage entry leaves in this cycle
+  logic [NOUT-1:0][W-1:0] exp_word;  // the stage's word as output o must see it
+  longint unsigned        taken_q;   // funnel words taken into the stage
+  longint unsigned        left_q;    // stage words that left through the fork
+  longint unsigned        mark_q[NOUT][$];  // per requester: words taken up to its completion
+  logic [NOUT-1:0]        cpl_ok;    // a completion is owed and sits behind the right word
 
-  assign in_hs   = in_valid && in_ready;
-  assign data_hs = o_valid & o_ready & ~o_marker;
+  assign st_leave = st_valid && st_ready;
+  assign data_hs  = o_valid & o_ready & ~o_marker;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NOUT; o++) begin
+      for (int unsigned q = 0; q < NB; q++) begin
+        exp_word[o][8*q+:8] = st_repl[o][q] ? 8'h00 : st_data[8*q+:8];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || in_hs) begin
+    if (!rst_ni || st_leave) begin
       got_q <= '0;
     end else begin
       got_q <= got_q | data_hs;
@@ -61,8 +89,37 @@ module idl_repl_chk
     end
   end
 
+  // Completion order: a requester pending at the funnel's completion is owed one completion,
+  // in the cycle in which the last funnel word taken up to it (this cycle's included) leaves
+  // the stage, or later with no word left in between.
+  always_comb begin
+    for (int unsigned o = 0; o < NOUT; o++) begin
+      cpl_ok[o] = mark_q[o].size() != 0 && mark_q[o][0] == left_q + longint'(st_leave && st_word);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      taken_q <= 0;
+      left_q  <= 0;
+      for (int unsigned o = 0; o < NOUT; o++) mark_q[o].delete();
+    end else begin
+      taken_q <= taken_q + longint'(fun_valid && fun_ready);
+      left_q  <= left_q + longint'(st_leave && st_word);
+      for (int unsigned o = 0; o < NOUT; o++) begin
+        if (cpl[o] && mark_q[o].size() != 0) void'(mark_q[o].pop_front());
+        if (fun_flush_done_i && pend_q[o])
+          mark_q[o].push_back(taken_q + longint'(fun_valid && fun_ready));
+      end
+    end
+  end
+
   for (genvar o = 0; o < NOUT; o++) begin : g_out
     // verilog_format: off
+    a_all_pass: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fun_valid && filter[o] == FILTER_RESET) |-> (!p_omit[o] && p_repl[o] == '0))
+      else $error("idl_repl_chk: output %0d: a byte replaced with its filter passing all", o);
+
     a_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
       (o_valid[o] && !o_ready[o]) |=>
         (o_valid[o] && $stable({o_data[o], o_marker[o], o_eop[o], o_nbytes[o]})))
@@ -70,23 +127,19 @@ module idl_repl_chk
 
     a_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
       data_hs[o] |-> !got_q[o])
-      else $error("idl_repl_chk: output %0d took one funnel word twice", o);
+      else $error("idl_repl_chk: output %0d took one stage word twice", o);
 
     a_all: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (in_hs && en_eff[o] && !f_omit[o]) |-> (got_q[o] || data_hs[o]))
-      else $error("idl_repl_chk: a funnel word left without enabled output %0d", o);
+      (st_leave && st_word && en_eff[o] && !st_omit[o]) |-> (got_q[o] || data_hs[o]))
+      else $error("idl_repl_chk: a stage word left without enabled output %0d", o);
 
     a_omitted_not_offered: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (in_valid && f_omit[o] && o_valid[o]) |-> o_marker[o])
-      else $error("idl_repl_chk: output %0d offered a word its filter leaves out", o);
+      (st_valid && (st_omit[o] || !st_word) && o_valid[o]) |-> o_marker[o])
+      else $error("idl_repl_chk: output %0d offered a word its filter leaves out, or none", o);
 
     a_filtered_data: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (o_valid[o] && !o_marker[o]) |-> (o_data[o] == f_word[o]))
-      else $error("idl_repl_chk: output %0d data is not the filtered word", o);
-
-    a_all_pass: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (in_valid && filter[o] == FILTER_RESET) |-> (!f_omit[o] && f_word[o] == in_data))
-      else $error("idl_repl_chk: output %0d changed a word with its filter passing all", o);
+      (o_valid[o] && !o_marker[o]) |-> (st_word && o_data[o] == exp_word[o]))
+      else $error("idl_repl_chk: output %0d data is not the stage's filtered word", o);
 
     a_marker_word: assert property (@(posedge clk_i) disable iff (!rst_ni)
       (o_valid[o] && o_marker[o]) |-> (o_eop[o] && o_nbytes[o] == '0 && o_data[o] == '0))
@@ -95,6 +148,15 @@ module idl_repl_chk
     a_marker_after_done: assert property (@(posedge clk_i) disable iff (!rst_ni)
       $rose(o_valid[o] && o_marker[o]) |-> marker_pend_q[o])
       else $error("idl_repl_chk: output %0d marker without a completed flush", o);
+
+    a_cpl_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl[o] |-> cpl_ok[o])
+      else $error("idl_repl_chk: requester %0d completed without a funnel completion %s", o,
+                  "owed or not behind the funnel words taken up to it");
+
+    a_cpl_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_q[o].size() <= 2)
+      else $error("idl_repl_chk: requester %0d owed more than two completions", o);
     // verilog_format: on
   end
 
@@ -108,18 +170,21 @@ module idl_repl_chk
     else $error("idl_repl_chk: second funnel flush request while one is open");
 
   a_sram_done: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sram_flush_done_o |-> fun_flush_done_i)
-    else $error("idl_repl_chk: on-chip flush done without the funnel's done");
+    sram_flush_done_o |-> cpl_ok[REPL_OUT_SRAM])
+    else $error("idl_repl_chk: on-chip flush done without a completion owed behind its words");
   // verilog_format: on
 
   c_both_flush :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    fun_flush_done_i && sram_flush_done_o && !marker_pend_q[REPL_OUT_MEM]
+    sram_flush_done_o && cpl[REPL_OUT_MEM] && !marker_pend_q[REPL_OUT_MEM]
     ##1 marker_pend_q[REPL_OUT_MEM]);
   c_mem_backpressure :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid && got_q[REPL_OUT_SRAM] && !in_ready);
+    st_word && got_q[REPL_OUT_SRAM] && !st_ready);
   c_omit :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) in_hs && |f_omit);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) st_leave && st_word && |st_omit);
+  c_cpl_waits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fun_flush_done_i && |pend_q && !fun_ready && fun_valid);
 
 endmodule

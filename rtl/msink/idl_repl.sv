@@ -1,25 +1,29 @@
 // idl_repl: replicator behind the funnel (trace domain, doc/sink_mem.rst and doc/tport.rst,
 //   Replicator).
-// Function: forks every funnel word to three outputs (on-chip sink, memory-sink FIFO while
-//   mem_en_i, port FIFO while tp_en_i), each through its source filter (idl_repl_parse:
-//   bytes of dropped chunks replaced by FUN_PAD, a word of only such bytes and pads left out);
-//   merges the stop-flush requests of the two sinks and the port into one funnel flush and
-//   returns its completion to every requester (a request during a pending flush joins it);
-//   the completion for the memory sink and the port is a marker word written into their FIFO
-//   behind the flushed words.
-// Latency: combinational fork (a word leaves the funnel in the cycle every branch holds,
-//   skips or drops it); fun_flush_req_o one cycle after a request; sram_flush_done_o in the
-//   cycle of fun_flush_done_i; the markers offered from the next cycle.
-// Handshakes: each output is valid/ready and holds valid and payload until taken; in.ready
-//   depends on the outputs' ready and on registers only, never on in.valid or the data (a
-//   branch that drops the word still waits for its ready). A branch's enable and its choice
-//   between marker and data change only in a cycle in which that branch holds no offered word.
+// Function: parses every funnel word (idl_repl_parse: per output, the bytes of dropped chunks
+//   and whether the word is left out) into a registered stage (idl_skid), then forks the
+//   stage's word to three outputs (on-chip sink, memory-sink FIFO while mem_en_i, port FIFO
+//   while tp_en_i), dropped bytes replaced by FUN_PAD, a word of only such bytes and pads left
+//   out; merges the stop-flush requests of the two sinks and the port into one funnel flush;
+//   a completion passes through the stage behind the words that left the funnel up to it and
+//   reaches each requester at the fork (sram_flush_done_o; a marker word for the memory sink
+//   and the port, written into their FIFO behind those words).
+// Latency: 1 cycle from the funnel to the outputs (the stage), one word per cycle;
+//   fun_flush_req_o one cycle after a request; sram_flush_done_o in the cycle in which the
+//   last word that left the funnel up to fun_flush_done_i leaves the stage (1 cycle after it
+//   with the stage empty); the markers offered from the cycle after that.
+// Handshakes: each output is valid/ready and holds valid and payload until taken; in.ready is
+//   a register term (the stage's registered ready), never a function of in.valid or the data;
+//   a branch that drops the word still waits for its ready. A branch's enable and its choice
+//   between marker and data change only in a cycle in which that branch holds no offered
+//   word. empty_o: the stage holds nothing and no completion waits to enter it.
 module idl_repl
   import idl_pkg::*;
   import idl_tport_pkg::*;
 #(
   parameter int unsigned W = 64,  // funnel word width, 32 or 64
-  localparam int unsigned NOUT = REPL_OUTS
+  localparam int unsigned NOUT = REPL_OUTS,
+  localparam int unsigned NB   = W / 8
 ) (
   // clock and reset (trace domain)
   input  logic                             clk_i,              // trace clock
@@ -33,6 +37,7 @@ module idl_repl
   input  logic                             mem_en_i,           // level: memory sink captures
   input  logic                             tp_en_i,            // level: the port takes words
   input  logic [NOUT-1:0][NUM_SRC_IDS-1:0] filter_i,           // sources passed, per output
+  output logic                             empty_o,            // nothing held (quiesce)
   // stop flushes
   input  logic                             sram_flush_req_i,   // pulse: on-chip sink stop
   output logic                             sram_flush_done_o,  // pulse: its flush completed
@@ -42,8 +47,43 @@ module idl_repl
   input  logic                             fun_flush_done_i    // pulse from the funnel
 );
 
-  localparam int unsigned NB_W = $clog2(W / 8) + 1;
+  localparam int unsigned NB_W = $clog2(NB) + 1;
 
+  // One stage entry: a parsed funnel word, or a completion alone (word 0), with the
+  // requesters whose flush completes behind it.
+  typedef struct packed {
+    logic [NOUT-1:0]         cpl;     // flush completions behind this entry, per requester
+    logic                    word;    // the entry carries a funnel word
+    logic [NOUT-1:0]         omit;    // the word is left out of output o
+    logic [NOUT-1:0][NB-1:0] repl;    // bytes replaced by FUN_PAD, per output
+    logic                    marker;  // the funnel word's fields
+    logic                    eop;
+    logic [NB_W-1:0]         nbytes;
+    logic [W-1:0]            data;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  // funnel side: parser and stage input
+  logic [NOUT-1:0][NB-1:0] p_repl;        // parser: bytes replaced, per output
+  logic [NOUT-1:0]         p_omit;        // parser: the word is left out, per output
+  logic                    fun_take;      // the funnel word enters the stage
+  logic [NOUT-1:0]         cpl_now;       // requesters completing at fun_flush_done_i
+  logic                    cpl_pend_q;    // a completion waits for room in the stage
+  logic                    cpl_pend_d;
+  logic [NOUT-1:0]         cpl_who_q;     // its requesters
+  logic [NOUT-1:0]         cpl_who_d;
+  logic                    tok;           // a completion enters the stage without a word
+  entry_t                  st_in;
+  logic                    st_in_valid;
+  logic                    st_in_ready;
+  // stage output
+  entry_t                  st;
+  logic                    st_valid;
+  logic                    st_ready;      // every branch is done with the entry
+  logic                    st_word;       // the entry offers a funnel word
+  logic [NOUT-1:0]         cpl;           // completions reaching the requesters now
+  // fork
   logic [NOUT-1:0]         en_i_all;      // enables of the branches (on-chip: always)
   logic [NOUT-1:0]         has_marker;    // the branch takes a flush marker
   logic [NOUT-1:0]         o_ready;
@@ -52,8 +92,7 @@ module idl_repl
   logic [NOUT-1:0][NB_W-1:0] o_nbytes;
   logic [NOUT-1:0]         o_eop;
   logic [NOUT-1:0]         o_marker;
-  logic [NOUT-1:0][W-1:0]  f_word;        // filtered word per output
-  logic [NOUT-1:0]         f_omit;        // the word is left out of that output
+  logic [NOUT-1:0][W-1:0]  f_word;        // the stage's word as output o sees it
   logic [NOUT-1:0]         sent_q;        // the branch holds (or skipped) the current word
   logic [NOUT-1:0]         sent_d;
   logic [NOUT-1:0]         hold_q;        // the branch offered a word last cycle, not taken
@@ -63,7 +102,8 @@ module idl_repl
   logic [NOUT-1:0]         sel_marker;
   logic [NOUT-1:0]         marker_pend_q; // the requester's flush completed, marker not written
   logic [NOUT-1:0]         marker_pend_d;
-  logic [NOUT-1:0]         take;          // the branch is done with the word after this cycle
+  logic [NOUT-1:0]         take;          // the branch is done with the entry after this cycle
+  // flush merge
   logic [NOUT-1:0]         freq;          // flush requests per requester
   logic [NOUT-1:0]         pend_q;        // flush pending per requester
   logic [NOUT-1:0]         pend_d;
@@ -74,18 +114,68 @@ module idl_repl
     $error("idl_repl: W must be 32 or 64");
   end
 
-  // ---- parser and filters ------------------------------------------------------------------
+  // ---- parser and filters (on the funnel's output word) ------------------------------------
   idl_repl_parse #(
     .W(W)
   ) u_parse (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .word_i  (in.data[0]),
-    .adv_i   (in.valid[0] && in.ready[0]),
+    .adv_i   (fun_take),
     .filter_i(filter_i),
-    .word_o  (f_word),
-    .omit_o  (f_omit)
+    .repl_o  (p_repl),
+    .omit_o  (p_omit)
   );
+
+  // ---- stage input -------------------------------------------------------------------------
+  // The funnel's completion belongs behind the words that left the funnel up to its cycle: on
+  // the word that enters in that cycle, else on an entry of its own; with the stage full it
+  // waits (and holds the funnel) until the stage has room, so no later word overtakes it.
+  assign in.ready[0] = st_in_ready && !cpl_pend_q;
+  assign fun_take    = in.valid[0] && in.ready[0];
+  assign cpl_now     = fun_flush_done_i ? pend_q : '0;
+  assign tok         = st_in_ready && (cpl_pend_q || (!fun_take && (|cpl_now)));
+  assign st_in_valid = fun_take || tok;
+
+  always_comb begin
+    st_in.cpl    = cpl_now | (cpl_pend_q ? cpl_who_q : '0);
+    st_in.word   = fun_take;
+    st_in.omit   = p_omit;
+    st_in.repl   = p_repl;
+    st_in.marker = in.marker[0];
+    st_in.eop    = in.eop[0];
+    st_in.nbytes = in.nbytes[0];
+    st_in.data   = in.data[0];
+  end
+
+  always_comb begin
+    cpl_pend_d = cpl_pend_q;
+    cpl_who_d  = cpl_who_q;
+    if (st_in_ready) begin
+      cpl_pend_d = 1'b0;
+      cpl_who_d  = '0;
+    end else if (|cpl_now) begin
+      cpl_pend_d = 1'b1;
+      cpl_who_d  = cpl_who_q | cpl_now;
+    end
+  end
+
+  // The stage's input valid is high only with its ready, so the skid's input rule (valid
+  // held until taken) holds while the entry's content follows the funnel.
+  idl_skid #(
+    .W(ENTRY_W)
+  ) u_stage (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (st_in_valid),
+    .in_ready_o (st_in_ready),
+    .in_data_i  (st_in),
+    .out_valid_o(st_valid),
+    .out_ready_i(st_ready),
+    .out_data_o (st)
+  );
+
+  assign empty_o = !st_valid && st_in_ready && !cpl_pend_q;
 
   // ---- branch selection --------------------------------------------------------------------
   assign en_i_all   = {tp_en_i, mem_en_i, 1'b1};
@@ -93,25 +183,38 @@ module idl_repl
   assign freq       = {tp_flush_req_i, mem_flush_req_i, sram_flush_req_i};
   assign en_eff     = (hold_q & en_q) | (~hold_q & en_i_all);
   assign sel_marker = (hold_q & sel_marker_q) | (~hold_q & marker_pend_q & has_marker);
+  assign st_word    = st_valid && st.word;
 
-  // ---- fork --------------------------------------------------------------------------------
+  // ---- fork (from the stage's registers) ---------------------------------------------------
+  always_comb begin
+    for (int unsigned o = 0; o < NOUT; o++) begin
+      for (int unsigned q = 0; q < NB; q++) begin
+        f_word[o][8*q+:8] = st.repl[o][q] ? FUN_PAD : st.data[8*q+:8];
+      end
+    end
+  end
+
+  // An entry without a word (a completion) is treated as a word every output leaves out: it
+  // leaves once every enabled branch could take a word, so a marker still being written for
+  // an earlier completion goes first.
   always_comb begin
     for (int unsigned o = 0; o < NOUT; o++) begin
       take[o]     = sent_q[o] || !en_eff[o] || (!sel_marker[o] && o_ready[o]);
       o_valid[o]  = sel_marker[o] ||
-                    (in.valid[0] && en_eff[o] && !sent_q[o] && !f_omit[o]);
+                    (st_word && en_eff[o] && !sent_q[o] && !st.omit[o]);
       o_data[o]   = sel_marker[o] ? '0 : f_word[o];
-      o_nbytes[o] = sel_marker[o] ? '0 : in.nbytes[0];
-      o_eop[o]    = sel_marker[o] || in.eop[0];
-      o_marker[o] = sel_marker[o] || in.marker[0];
+      o_nbytes[o] = sel_marker[o] ? '0 : st.nbytes;
+      o_eop[o]    = sel_marker[o] || st.eop;
+      o_marker[o] = sel_marker[o] || st.marker;
     end
   end
 
-  assign in.ready[0] = &take;
+  assign st_ready = &take;
+  assign cpl      = (st_valid && st_ready) ? st.cpl : '0;
 
   always_comb begin
     sent_d = '0;
-    if (in.valid[0] && !in.ready[0]) begin
+    if (st_valid && !st_ready) begin
       for (int unsigned o = 0; o < NOUT; o++) begin
         sent_d[o] = sent_q[o] || (en_eff[o] && !sel_marker[o] && o_ready[o]);
       end
@@ -119,6 +222,8 @@ module idl_repl
   end
 
   // ---- flush merge -------------------------------------------------------------------------
+  // A request joins a pending flush; the funnel's completion clears the pending bits (a
+  // request in that cycle starts a new flush), and reaches the requesters through the stage.
   assign flush_start = (|freq) && (!(|pend_q) || fun_flush_done_i);
 
   always_comb begin
@@ -135,7 +240,7 @@ module idl_repl
       if (sel_marker[o] && o_ready[o]) begin
         marker_pend_d[o] = 1'b0;
       end
-      if (fun_flush_done_i && pend_q[o] && has_marker[o]) begin
+      if (cpl[o] && has_marker[o]) begin
         marker_pend_d[o] = 1'b1;
       end
     end
@@ -150,6 +255,8 @@ module idl_repl
       marker_pend_q <= '0;
       pend_q        <= '0;
       flush_req_q   <= 1'b0;
+      cpl_pend_q    <= 1'b0;
+      cpl_who_q     <= '0;
     end else begin
       sent_q        <= sent_d;
       hold_q        <= o_valid & ~o_ready;
@@ -158,6 +265,8 @@ module idl_repl
       marker_pend_q <= marker_pend_d;
       pend_q        <= pend_d;
       flush_req_q   <= flush_start;
+      cpl_pend_q    <= cpl_pend_d;
+      cpl_who_q     <= cpl_who_d;
     end
   end
 
@@ -184,6 +293,6 @@ module idl_repl
   assign o_ready[REPL_OUT_TPORT] = tp_out.ready[0];
 
   assign fun_flush_req_o   = flush_req_q;
-  assign sram_flush_done_o = fun_flush_done_i && pend_q[REPL_OUT_SRAM];
+  assign sram_flush_done_o = cpl[REPL_OUT_SRAM];
 
 endmodule

@@ -3,10 +3,10 @@
 // Function: classifies every byte of the offered funnel word from the stream grammar
 //   (chunk-boundary bytes: pad, sync-frame byte, ID byte, packet header; a header's length
 //   byte and tsn + L further bytes), follows each chunk's source and gives, per output, the
-//   word with the bytes of dropped chunks replaced by FUN_PAD and whether the word is left
-//   out (it holds a replaced byte and only replaced or pad bytes).
-// Latency: combinational from word_i and the parser state; the state advances at adv_i
-//   (the word leaves the funnel).
+//   bytes of dropped chunks (to be replaced by FUN_PAD) and whether the word is left out (it
+//   holds a replaced byte and only replaced or pad bytes).
+// Latency: combinational from word_i and the parser state (idl_repl registers the result);
+//   the state advances at adv_i (the word leaves the funnel).
 // Handshakes: none. filter_i is read at each chunk's ID byte; a chunk keeps its decision.
 // Timing: the element chain visits up to W/8 positions, each an AND-OR of one-hot compares
 //   prepared in parallel (next element position of every byte).
@@ -23,7 +23,7 @@ module idl_repl_parse
   input  logic [W-1:0]                     word_i,    // offered funnel word
   input  logic                             adv_i,     // the word leaves the funnel
   input  logic [NOUT-1:0][NUM_SRC_IDS-1:0] filter_i,  // sources passed, per output
-  output logic [NOUT-1:0][W-1:0]           word_o,    // word with dropped bytes replaced
+  output logic [NOUT-1:0][NB-1:0]          repl_o,    // bytes replaced, per output
   output logic [NOUT-1:0]                  omit_o     // the word is left out of output o
 );
 
@@ -40,7 +40,6 @@ module idl_repl_parse
   logic [NB-1:0]           start;      // an element starts at this byte
   logic [NB-1:0][NB-1:0]   link;       // link[q][r]: the element at q is followed by one at r
   logic [NOUT-1:0][NB-1:0] pass;       // the byte belongs to a kept chunk (or is kept)
-  logic [NOUT-1:0][NB-1:0] repl;       // the byte is replaced
   logic [NB-1:0]           pad_elem;   // the byte is a pad at a chunk boundary
   // state
   logic [POS_W-1:0]        skip_q;     // bytes of the open packet before the next element
@@ -122,11 +121,8 @@ module idl_repl_parse
       pad_elem[q] = start[q] && is_pad[q];
     end
     for (int unsigned o = 0; o < NOUT; o++) begin
-      repl[o] = ~pass[o];
-      for (int unsigned q = 0; q < NB; q++) begin
-        word_o[o][8*q+:8] = repl[o][q] ? FUN_PAD : b[q];
-      end
-      omit_o[o] = (|repl[o]) && (&(repl[o] | pad_elem));
+      repl_o[o] = ~pass[o];
+      omit_o[o] = (|repl_o[o]) && (&(repl_o[o] | pad_elem));
     end
   end
 

@@ -220,6 +220,12 @@ module idl_trace_dom
   // Every source is built.
   localparam logic [NS-1:0] FUNNEL_SRC_PRESENT = {NS{1'b1}};
 
+  // The power controller's "funnel empty" also covers the replicator's stage behind it, so a
+  // subsystem stop never finds a word or a flush completion between the funnel and the sinks.
+  logic fun_empty;
+  logic repl_empty;
+  assign funnel_empty_o = fun_empty && repl_empty;
+
   idl_funnel #(
     .NUM_CORES  (NUM_CORES),
     .NUM_TAPS   (NUM_TAPS),
@@ -237,7 +243,7 @@ module idl_trace_dom
     .sink_flush_done_o(sink_flush_done),
     .pwr_flush_req_i  (pwr_flush_req_i),
     .pwr_flush_done_o (pwr_flush_done_o),
-    .empty_o          (funnel_empty_o)
+    .empty_o          (fun_empty)
   );
 
   // ---- replicator and on-chip sink -----------------------------------------------------
@@ -259,6 +265,7 @@ module idl_trace_dom
     .mem_en_i         (msink_capture_trace),
     .tp_en_i          (tport_en),
     .filter_i         (repl_filter),
+    .empty_o          (repl_empty),
     .sram_flush_req_i (sram_flush_req),
     .sram_flush_done_o(sram_flush_done),
     .mem_flush_req_i  (msink_flush_trace),
