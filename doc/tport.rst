@@ -507,6 +507,12 @@ Power
   clock may keep running from the SoC's cell with ``tp_clk_en_o`` frozen high, and the
   capture device sees only fill until the port resumes with a ``TP_SYNC``.
 * The port is not a funnel input, so core quiesce does not wait for it.
+* The replicator's stage (Replicator) is not on the core quiesce path: a core's accept takes
+  the funnel's completion of that core's flush, which does not wait for the words to pass
+  the replicator (the funnel's output is taken at the same edge as without the stage while
+  the outputs take words). ``pwr_latency_m`` measures 31 trace cycles worst with the stage,
+  as before it (target 32). The subsystem stop waits for the stage to be empty (one more
+  trace cycle at most while the outputs take words).
 
 Interface of idl_tport
 ----------------------
@@ -575,21 +581,28 @@ per-unit synthesis and timing) runs the replicator and the port together under t
 ``syn/idl_tport_flat.sv`` on ASAP7, trace clock 2500 ps, port clock 5000 ps, 30 % of the
 period as delay on every port and a datapath-only bound of 2500 ps on the crossings.
 
-* Main (``W`` 64, ``TP_MAX_W`` 16): 12,668 cells, 1,611 um2 after synthesis. Slow corner:
-  worst setup slack +24.6 ps on the port-to-port path ``fun_data_i`` to ``sram_valid_o``
-  (the parser: from the funnel's output word through the element chain to the filter's
-  omit decision), which inside ``idl_dts`` starts at the funnel's output register; +713.7 ps
-  from the parser's state registers to ``sram_valid_o``; +641.4 ps input to register;
-  +1,309.1 ps register to register. Fast corner and hold positive. The same after floorplan.
-* Smallest (``W`` 32, ``TP_MAX_W`` 4): 7,618 cells, 988 um2; worst setup slack +232.6 ps
-  at the slow corner on the same port-to-port path, +901.9 ps register to output, +832.7 ps
-  input to register, +1,514.5 ps register to register; fast corner and hold positive; the
-  same after floorplan.
-* These runs are of commit ``6f92bd1809a16808aacd368d897dde0bd000f8bf``; the port's
-  ``DRAINED`` condition changed after them (a few gates on the port clock) and was not
-  synthesized again.
-* Not run: the whole design (``make synth``) with the port connected, where the parser path
-  continues into the on-chip sink's capture logic.
+* Main (``W`` 64, ``TP_MAX_W`` 16), ``make synth-unit UNIT=tport CONFIG=main`` of commit
+  ``22a35cb337c1ca281055a49e0eb8d2c449ba0489`` (the replicator's stage): 13,576 cells,
+  1,741.4 um2 after synthesis. Slow corner: worst setup slack +653.5 ps on the port-to-port
+  path ``mem_en_i`` to ``sram_flush_done_o`` (the memory branch's enable through the fork's
+  take into the stage's release and the on-chip completion; inside ``idl_dts`` it starts at
+  the enable's synchronizer register); **register to register +1,526.0 ps** (from the
+  parser's state register ``lenpend_q`` through the byte chain to the stage's output
+  register); +864.3 ps input to register (``fun_data_i`` through the parser to the stage's
+  skid register: the path that inside ``idl_dts`` starts at the funnel's output register and
+  now ends at the stage); +1,222.2 ps register to output (``hold_q`` to
+  ``sram_flush_done_o``). Fast corner: +794.4 ps setup, hold positive (+78.1 ps slow,
+  +25.2 ps fast, ideal clock). The same after floorplan. Before the stage the worst path was
+  ``fun_data_i`` through the parser to ``sram_valid_o``, +24.6 ps (12,668 cells, 1,611 um2,
+  commit ``6f92bd1809a16808aacd368d897dde0bd000f8bf``).
+* Smallest (``W`` 32, ``TP_MAX_W`` 4): 7,618 cells, 988 um2 at commit
+  ``6f92bd1809a16808aacd368d897dde0bd000f8bf``, before the stage (worst setup slack +232.6 ps
+  at the slow corner on the parser's port-to-port path); not synthesized again with the stage.
+* Not run: the whole design (``make synth``) with the port connected. With the stage the
+  parser's path ends at the stage's registers, so it no longer continues into the on-chip
+  sink's capture logic; the stage's outputs reach the sink through the fork's gates (among
+  the unit's register-to-output paths, worst +1,222.2 ps above with 30 % of the period left
+  to the sink).
 
 Verification
 ------------
@@ -622,6 +635,23 @@ the fourth word on.
 What was run
 ------------
 
+* For the parser race, the ``TP_BYTES`` check after a disable and the replicator's stage:
+  on the tree before them, ``python3 dv/run_tests.py --coverage --lists
+  dv/tport/tests.list`` failed ``tport_random_m``, ``tport_random_s``, ``tport_random_b_m``,
+  ``tport_disable_bytes_m``, ``tport_kernel_filt_b_m`` and ``tport_disable_bytes_s``; the same
+  six without ``--coverage`` passed but for ``tport_disable_bytes_s``. With the three
+  changes, built with line coverage: every run of ``dv/tport/tests.list`` passed
+  (``tport_kernel_filt_m`` failed as listed, with the same tap-1 message), and so did
+  ``pwr_latency_m`` (31 trace cycles), every ``tb_dts`` run of ``dv/msink/tests.list`` and of
+  the kernel and sink runs of ``dv/tb/tests.list`` (``top_kernels_*``, ``top_wrap*``,
+  ``top_trig_*``, ``top_flush*``, ``top_readout_*``, ``top_stop_flush_*``,
+  ``top_overflow_*``) in the smallest configuration, and of those in main
+  ``top_kernels_crc32_m``, ``_fir_m``, ``_fsm_m``, ``_matmul_m``, ``top_msink_both_m``,
+  ``top_overflow_m``, ``top_readout_m`` and ``top_wrap_m`` (the other main runs of those
+  lists: see :doc:`known_issues`, Checks not yet run); built without line coverage: every
+  run of ``dv/tport/tests.list`` (``tport_kernel_filt_m`` failed as listed). ``make lint``
+  (Verilator ``-Wall``, slang) and ``make elab`` on both configurations clean; ``make
+  synth-unit UNIT=tport CONFIG=main`` (Synthesis above).
 * ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` on both
   configurations, first with the port tied off at the top, then connected in
   ``idl_trace_dom`` with its clock gates in ``idl_pwr``; ``make sw-check``.
