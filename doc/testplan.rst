@@ -1796,7 +1796,7 @@ page's parser, filter and word omission; the port's own stream then goes through
        (``STOPPED``, ``STOP_FLUSH``, ``DRAINED``, ``TP_ON``, ``STOP`` and ``STOP_PEND`` read 1
        while pending, 0 after)
    * - ``tport_random_m``, ``tport_random_b_m``, ``tport_random_s``; ``tport_disable_bytes_m``,
-       ``tport_disable_bytes_s`` (xfail: disable ends only, with the ``TP_BYTES`` check)
+       ``tport_disable_bytes_s`` (disable ends only, with the ``TP_BYTES`` check)
      - captures with random width (1 to ``TP_MAX_W``), framing, port filter (0x1FF, 0, random),
        cores and taps, random streams (the narrow widths back-pressure the funnel through
        the port: no word lost or repeated, per output); ends by stop with flush (as above),
