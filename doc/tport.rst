@@ -642,13 +642,10 @@ What was run
   six without ``--coverage`` passed but for ``tport_disable_bytes_s``. With the three
   changes, built with line coverage: every run of ``dv/tport/tests.list`` passed
   (``tport_kernel_filt_m`` failed as listed, with the same tap-1 message), and so did
-  ``pwr_latency_m`` (31 trace cycles), every ``tb_dts`` run of ``dv/msink/tests.list`` and of
+  ``pwr_latency_m`` (31 trace cycles), every ``tb_dts`` run of ``dv/msink/tests.list`` and
   the kernel and sink runs of ``dv/tb/tests.list`` (``top_kernels_*``, ``top_wrap*``,
   ``top_trig_*``, ``top_flush*``, ``top_readout_*``, ``top_stop_flush_*``,
-  ``top_overflow_*``) in the smallest configuration, and of those in main
-  ``top_kernels_crc32_m``, ``_fir_m``, ``_fsm_m``, ``_matmul_m``, ``top_msink_both_m``,
-  ``top_overflow_m``, ``top_readout_m`` and ``top_wrap_m`` (the other main runs of those
-  lists: see :doc:`known_issues`, Checks not yet run); built without line coverage: every
+  ``top_overflow_*``), both configurations: 84 runs; built without line coverage: every
   run of ``dv/tport/tests.list`` (``tport_kernel_filt_m`` failed as listed). ``make lint``
   (Verilator ``-Wall``, slang) and ``make elab`` on both configurations clean; ``make
   synth-unit UNIT=tport CONFIG=main`` (Synthesis above).
