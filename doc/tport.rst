@@ -89,7 +89,7 @@ Structure
    trace domain                                         |  tp_clk domain
    funnel -> idl_repl --+--> on-chip sink              |
              (parse,    +--> memory-sink FIFO          |
-              filters,  +--> idl_fifo_async ------------->  idl_tport_tx -----> tp_data_rise/fall
+              stage,    +--> idl_fifo_async ------------->  idl_tport_tx -----> tp_data_rise/fall
               fork,          16 x {marker, word}        |   (word select:      tp_ctl_rise/fall
               flush)                                    |    data, patterns,   tp_clk_en
                   ^                                     |    fill; serializer;
@@ -100,7 +100,8 @@ Structure
   ``idl_tport_tx``; ``idl_tport_pkg`` holds the register map, fields and pattern constants.
 * ``idl_tport_tx``: the word-slot decision (Framing), the serializer and the output
   registers. ``idl_tport_pat``: the pattern generator.
-* ``idl_repl`` (``rtl/msink``): the stream parser and the filters (Replicator).
+* ``idl_repl`` (``rtl/msink``): the stage, the fork and the flush merge; ``idl_repl_parse``:
+  the stream parser and the filters (Replicator).
 
 Pin mapping and bit order
 -------------------------
@@ -275,7 +276,13 @@ stopped port never holds back the funnel. A new capture needs ``EN`` 0 then 1.
 
 **Disable.** Clearing ``EN`` stops the port at once (the word being sent is cut, 2 to 3 port
 cycles after the write) and discards the FIFO's contents; use a stop first for a clean end.
-``TP_BYTES`` then counts the cut word as sent.
+``TP_BYTES`` then counts the cut word as sent: the data word in the serializer when the port
+sees ``EN`` low, also one taken at the last word slot whose first beat never reached the pins.
+A capture device cannot always tell the data words at the end of such a capture: in
+continuous framing a run of all-ones words that no other word ends may be data words (a
+funnel sync frame fills whole words with 0xFF) or the first words of a pattern that the
+disable cut, and the cut word shows only its first beats (or none). ``TP_BYTES`` gives how
+many of those were data words, in stream order.
 
 Pattern generator
 -----------------
@@ -314,16 +321,32 @@ Replicator
 ``idl_repl`` forks each funnel word to three outputs: 0 the on-chip sink, 1 the memory-sink
 FIFO, 2 the port FIFO. Ports as in :doc:`sink_mem` (Replicator), plus ``tp_out``
 (``idl_word_if.tx``: words and the flush marker), ``tp_en_i`` (level, trace domain),
-``tp_flush_req_i`` (pulse) and ``filter_i[3][9]`` (quasi-static, below).
+``tp_flush_req_i`` (pulse), ``filter_i[3][9]`` (quasi-static, below) and ``empty_o`` (level:
+the stage holds nothing, below). The word passes through one registered stage between the
+parser and the fork, so every output sees it one trace cycle after it left the funnel; this
+stage and its effect on the flush completion (below) apply to all three outputs and take the
+place of the combinational fork and same-cycle completion that :doc:`sink_mem` (Replicator)
+describes.
 
 **Parser.** The replicator follows the funnel byte stream from reset with the grammar of
 :doc:`stream` (Funnel stream, Packets). At a chunk boundary a byte is a pad (0x00), a sync
 frame byte (0xFF), an ID byte (0xF0 to 0xFE; source ``s`` = the low nibble) or a packet
 header (any other value); a header is followed by its length byte and ``tsn + L`` bytes, and
 the next byte is again at a chunk boundary. A pad or a sync-frame byte closes the chunk; an ID
-byte opens the chunk of its source. Every byte of a word is classified in the cycle the word is
-offered (combinationally from the funnel's output register and the parser's state, which
-advances when the word leaves the funnel).
+byte opens the chunk of its source. Every byte of a word is classified in the cycle the funnel
+offers the word, from the funnel's output register and the parser's state (which advances
+when the word leaves the funnel), and the result is registered with the word in the stage.
+
+**Stage.** A two-entry valid/ready stage (``idl_skid``: an output register and a skid
+register, its ready a register) sits between the parser and the fork. An entry holds the
+funnel word (``data``, ``nbytes``, ``eop``, ``marker``), per output the bytes to replace and
+whether the word is left out, and the flush completions that follow it (below). The funnel's
+``in.ready`` is the stage's registered ready. So the parser's path from the funnel's output
+register ends at the stage's registers, and the outputs (valid, data) come from the stage's
+registers through the fork's few gates: no path runs from the funnel through the parser into
+a sink or a FIFO. The stage takes a word in every cycle in which the fork passes one on, so
+the replicator still moves one word per trace cycle; while an output back-pressures it holds
+two words, and the funnel waits.
 
 **Filter.** ``REPL_FILTER_SRAM``, ``REPL_FILTER_MEM``, ``REPL_FILTER_TPORT``: bit ``s`` passes
 source ``s`` (core ``i`` is ``s = i``, tap ``j`` is ``4 + j``, the system source 8) to that
@@ -347,10 +370,11 @@ output, pads may follow a sync frame before the next ID byte. With every filter 
 value no byte is replaced and every word is written: the outputs are those of the first
 release.
 
-**Fork and policy.** As in :doc:`sink_mem` (Fork, Discard), for three branches: a word leaves
-the funnel once each branch has taken it, skipped it (disabled) or dropped it. An output that
-drops a word still waits for its ``ready`` (``in.ready`` never depends on the data), so a
-dropped word costs the cycle only while that output is full. Enables: the on-chip branch is
+**Fork and policy.** As in :doc:`sink_mem` (Fork, Discard), for three branches, on the stage's
+entry in place of the funnel's word: an entry leaves the stage once each branch has taken its
+word, skipped it (disabled) or dropped it. An output that drops a word still waits for its
+``ready`` (the stage's ready never depends on the data), so a dropped word costs the cycle
+only while that output is full. Enables: the on-chip branch is
 always enabled (the sink discards by itself when not capturing); the memory branch is
 ``mem_en_i``; the port branch is ``tp_en_i`` = ``TP_CTRL.EN`` and the synchronized
 ``tp_run`` (the port runs, is not stopped and not in pattern mode). A disabled or stopped
@@ -359,10 +383,22 @@ the funnel back-pressures it, and each output gets every word exactly once, or i
 replacement. An enable is sampled only in a cycle in which its branch holds no offered word.
 
 **Flush merge.** Three requesters (on-chip sink, memory sink, port), one pending bit each, one
-funnel flush; a request during a pending flush joins it. At the funnel's completion the
-on-chip sink's done pulses and each of the memory and port requesters gets its flush marker
-written behind the flushed words (offered in place of the next word; a word the branch is
-holding goes first; written whether or not the branch is enabled).
+funnel flush; a request during a pending flush joins it, and the pending bits clear at the
+funnel's completion (a request in that cycle starts the next flush). The completion reaches
+the requesters through the stage, behind every word that left the funnel up to and including
+its cycle: it rides on the word that leaves the funnel in that cycle, else it enters the stage
+as an entry without a word (which every output treats as a word it leaves out); with the
+stage full it waits for room, holding the funnel meanwhile, so no later word overtakes it. In
+the cycle in which that entry leaves the stage, the on-chip sink's done pulses (the sink has
+then taken its last flushed word, as :doc:`sink_sram` requires) and each of the memory and
+port requesters gets its flush marker pending: offered from the next cycle in place of the
+next word, written whether or not the branch is enabled. So the on-chip sink's done comes one
+trace cycle after the funnel's while the outputs take words, later while one back-pressures.
+
+**Empty.** ``empty_o`` is high while the stage holds no entry and no completion waits for it;
+``idl_trace_dom`` reports the funnel empty to the power controller only with ``empty_o`` (the
+subsystem stop's ``funnel_empty``, :doc:`pwr`), so a stop never leaves a word or a completion
+between the funnel and the sinks.
 
 Registers (frame 10)
 --------------------
@@ -471,6 +507,12 @@ Power
   clock may keep running from the SoC's cell with ``tp_clk_en_o`` frozen high, and the
   capture device sees only fill until the port resumes with a ``TP_SYNC``.
 * The port is not a funnel input, so core quiesce does not wait for it.
+* The replicator's stage (Replicator) is not on the core quiesce path: a core's accept takes
+  the funnel's completion of that core's flush, which does not wait for the words to pass
+  the replicator (the funnel's output is taken at the same edge as without the stage while
+  the outputs take words). ``pwr_latency_m`` measures 31 trace cycles worst with the stage,
+  as before it (target 32). The subsystem stop waits for the stage to be empty (one more
+  trace cycle at most while the outputs take words).
 
 Interface of idl_tport
 ----------------------
@@ -513,12 +555,16 @@ Interface of idl_tport
 Assertions
 ----------
 
-In ``dv/assert``: ``idl_repl_chk`` (bound in ``bind_msink.sv``) checks per output that
-valid and the word are held until taken, that each funnel word is taken at most once and
+In ``dv/assert``: ``idl_repl_chk`` (bound in ``bind_msink.sv``) checks that with a filter
+at its reset value the parser replaces no byte and leaves no word out, and per output that
+valid and the word are held until taken, that each stage word is taken at most once and
 exactly once while the branch is enabled and its filter keeps the word, that a word the
-filter leaves out is not offered, that the offered word is the filtered word, that with the
-filter at its reset value the word is unchanged and never left out, the marker word and its
-order after a completed flush, and the flush pulses. ``idl_tport_chk`` (bound to
+filter leaves out (or an entry without a word) is not offered, that the offered word is the
+stage's word with its replaced bytes at ``FUN_PAD`` (computed in the checker), the marker
+word and its order after a completed flush, that each completion reaches a requester once
+per funnel completion it was pending for and exactly behind the funnel words taken up to
+that completion (counted in the checker), and the flush pulses; the stage's own checker is
+``idl_skid_chk``. ``idl_tport_chk`` (bound to
 ``idl_tport_tx`` in ``bind_tport.sv``) checks that the FIFO is read only at a slot that takes
 a data word or the marker (or while discarding), that no slot falls inside a word, that a
 pattern runs its words back to back, control pins equal on both beats and high only in
@@ -535,21 +581,28 @@ per-unit synthesis and timing) runs the replicator and the port together under t
 ``syn/idl_tport_flat.sv`` on ASAP7, trace clock 2500 ps, port clock 5000 ps, 30 % of the
 period as delay on every port and a datapath-only bound of 2500 ps on the crossings.
 
-* Main (``W`` 64, ``TP_MAX_W`` 16): 12,668 cells, 1,611 um2 after synthesis. Slow corner:
-  worst setup slack +24.6 ps on the port-to-port path ``fun_data_i`` to ``sram_valid_o``
-  (the parser: from the funnel's output word through the element chain to the filter's
-  omit decision), which inside ``idl_dts`` starts at the funnel's output register; +713.7 ps
-  from the parser's state registers to ``sram_valid_o``; +641.4 ps input to register;
-  +1,309.1 ps register to register. Fast corner and hold positive. The same after floorplan.
-* Smallest (``W`` 32, ``TP_MAX_W`` 4): 7,618 cells, 988 um2; worst setup slack +232.6 ps
-  at the slow corner on the same port-to-port path, +901.9 ps register to output, +832.7 ps
-  input to register, +1,514.5 ps register to register; fast corner and hold positive; the
-  same after floorplan.
-* These runs are of commit ``6f92bd1809a16808aacd368d897dde0bd000f8bf``; the port's
-  ``DRAINED`` condition changed after them (a few gates on the port clock) and was not
-  synthesized again.
-* Not run: the whole design (``make synth``) with the port connected, where the parser path
-  continues into the on-chip sink's capture logic.
+* Main (``W`` 64, ``TP_MAX_W`` 16), ``make synth-unit UNIT=tport CONFIG=main`` of commit
+  ``22a35cb337c1ca281055a49e0eb8d2c449ba0489`` (the replicator's stage): 13,576 cells,
+  1,741.4 um2 after synthesis. Slow corner: worst setup slack +653.5 ps on the port-to-port
+  path ``mem_en_i`` to ``sram_flush_done_o`` (the memory branch's enable through the fork's
+  take into the stage's release and the on-chip completion; inside ``idl_dts`` it starts at
+  the enable's synchronizer register); **register to register +1,526.0 ps** (from the
+  parser's state register ``lenpend_q`` through the byte chain to the stage's output
+  register); +864.3 ps input to register (``fun_data_i`` through the parser to the stage's
+  skid register: the path that inside ``idl_dts`` starts at the funnel's output register and
+  now ends at the stage); +1,222.2 ps register to output (``hold_q`` to
+  ``sram_flush_done_o``). Fast corner: +794.4 ps setup, hold positive (+78.1 ps slow,
+  +25.2 ps fast, ideal clock). The same after floorplan. Before the stage the worst path was
+  ``fun_data_i`` through the parser to ``sram_valid_o``, +24.6 ps (12,668 cells, 1,611 um2,
+  commit ``6f92bd1809a16808aacd368d897dde0bd000f8bf``).
+* Smallest (``W`` 32, ``TP_MAX_W`` 4): 7,618 cells, 988 um2 at commit
+  ``6f92bd1809a16808aacd368d897dde0bd000f8bf``, before the stage (worst setup slack +232.6 ps
+  at the slow corner on the parser's port-to-port path); not synthesized again with the stage.
+* Not run: the whole design (``make synth``) with the port connected. With the stage the
+  parser's path ends at the stage's registers, so it no longer continues into the on-chip
+  sink's capture logic; the stage's outputs reach the sink through the fork's gates (among
+  the unit's register-to-output paths, worst +1,222.2 ps above with 30 % of the period left
+  to the sink).
 
 Verification
 ------------
@@ -558,9 +611,44 @@ The capture agent of the pins, the reference of the replicator's filter and the 
 runs of ``tb_dts`` are written from this page, not from the RTL (:doc:`testplan`, Trace
 port); the failures they found are in :doc:`known_issues` (Known failing tests).
 
+**Race in the parser (fixed).** ``tport_random_m``, ``tport_random_s``, ``tport_random_b_m``,
+``tport_disable_bytes_m`` and ``tport_kernel_filt_b_m`` passed in a build of ``tb_dts``
+without line coverage and failed in the build with it (``--coverage``). The cause was in
+``idl_repl_parse``: its per-byte decode assigned byte ``q`` of the word inside the loop over
+the byte positions and, for a packet header at byte ``q``, read the length byte ``q + 1`` in
+the same iteration, before the loop assigned it. That read returned what the block had left
+in the byte at its previous evaluation, the byte of an earlier word: the value depended on
+how the simulator ran the block. Verilator without line coverage split the block and ran
+the byte assignments first, which gave the current byte; with line coverage the counters
+kept the block whole and it ran in statement order, so a header took a wrong length
+(``skip`` 260 instead of 14 after the word ``0x560916F0``: the length 0xFF of the sync frame
+before it), the parser lost the chunk boundaries and the port's filter passed chunks it had
+to drop (``tport_random_m``: the whole 1,400-byte stream where the reference keeps 472) or
+dropped kept ones; an offered port word could also change while held (the FIFO's checker
+fired in ``tport_random_b_m``), since the block ran again whenever another of its inputs
+changed. With every filter at its reset value no byte is replaced, so only runs with a port
+filter failed. The word's bytes are now a continuous assignment that the loop only reads.
+Found by logging the parser's state at every funnel word in both builds of the same run
+(``tport_random_s``): the funnel words were equal, the parser's state differed from
+the fourth word on.
+
 What was run
 ------------
 
+* For the parser race, the ``TP_BYTES`` check after a disable and the replicator's stage:
+  on the tree before them, ``python3 dv/run_tests.py --coverage --lists
+  dv/tport/tests.list`` failed ``tport_random_m``, ``tport_random_s``, ``tport_random_b_m``,
+  ``tport_disable_bytes_m``, ``tport_kernel_filt_b_m`` and ``tport_disable_bytes_s``; the same
+  six without ``--coverage`` passed but for ``tport_disable_bytes_s``. With the three
+  changes, built with line coverage: every run of ``dv/tport/tests.list`` passed
+  (``tport_kernel_filt_m`` failed as listed, with the same tap-1 message), and so did
+  ``pwr_latency_m`` (31 trace cycles), every ``tb_dts`` run of ``dv/msink/tests.list`` and
+  the kernel and sink runs of ``dv/tb/tests.list`` (``top_kernels_*``, ``top_wrap*``,
+  ``top_trig_*``, ``top_flush*``, ``top_readout_*``, ``top_stop_flush_*``,
+  ``top_overflow_*``), both configurations: 84 runs; built without line coverage: every
+  run of ``dv/tport/tests.list`` (``tport_kernel_filt_m`` failed as listed). ``make lint``
+  (Verilator ``-Wall``, slang) and ``make elab`` on both configurations clean; ``make
+  synth-unit UNIT=tport CONFIG=main`` (Synthesis above).
 * ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` on both
   configurations, first with the port tied off at the top, then connected in
   ``idl_trace_dom`` with its clock gates in ``idl_pwr``; ``make sw-check``.
