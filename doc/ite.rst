@@ -221,7 +221,19 @@ written ahead of that cycle's slots, and the restart discards the event pending 
 moment (not counted) and gives the next retired instruction a SYNC_START. Events completed
 after the marker and at or before that SYNC_START (by trap slots before the first retired
 instruction, and by that instruction itself) are discarded by the restart rule and not
-counted either: the buffer had room for them, so they were not dropped. ``ITE_STATUS[2]``
+counted either: the buffer had room for them, so they were not dropped.
+
+The marker takes the timestamp of the cycle held in the ingress register when it is written:
+the retirement cycle of the slots it is written ahead of (one cycle before the write), not
+the timestamp of the write cycle. The restarting SYNC_START is one of those slots or a later
+one, so its timestamp is never below the OVERFLOW message's; with the write cycle's timestamp
+the OVERFLOW message was one cycle later than the SYNC_START behind it whenever that
+SYNC_START was in the exit cycle's slots (the instruction source's packet timestamps then
+decreased). Every entry written before the marker was written in an earlier cycle, so it
+carries at most that timestamp too. The ingress register's timestamp is loaded with valid
+slots and in every cycle in which an overflow is open or valid slots are in the register
+(an overflow may open at them), so it is current whenever a marker can be written.
+``ITE_STATUS[2]``
 sets when an overflow opens, ``ITE_DROP_COUNT`` adds every dropped event (one cycle after
 the cycle that dropped it, see Timing), ``ITE_OVF_COUNT`` counts OVERFLOW markers. The core is never stalled; ``msg.ready`` low only fills the
 pipeline and then the buffer.
@@ -453,8 +465,11 @@ These choices are the encoder's; the reference model must make the same ones.
   their event and privilege change). While its entry waits for room, the pending event is
   kept, a re-enable does not take slots until the entry is written, and a further disable
   joins it.
-* The timestamp of a record is the cycle of the slot that completes it; OVERFLOW and flush
-  messages take the timestamp of the cycle their entry is written.
+* The timestamp of a record is the cycle of the slot that completes it; flush messages take
+  the timestamp of the cycle their entry is written (the entry is behind the slots of the
+  cycle before). The OVERFLOW marker, written ahead of the slots of the cycle before its
+  write, takes those slots' retirement cycle (Overflow), so that no packet of the source is
+  stamped below the one before it.
 * Slots sampled while ``EN`` is set are all traced; stage 1 applies ``EN`` as registered
   with them.
 

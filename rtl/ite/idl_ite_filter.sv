@@ -108,12 +108,6 @@ module idl_ite_filter
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if ((|rt_valid_i) && in_on) begin
-      in_ts_q <= ts_i;
-    end
-  end
-
   // ---------------------------------------------------------------------------------------
   // Filter state
   // ---------------------------------------------------------------------------------------
@@ -153,6 +147,22 @@ module idl_ite_filter
   logic                 fl_if_d;
   logic                 fl_reg_d;
   logic                 fl_sync_d;
+
+  // The timestamp of the cycle sampled: the slots' retirement cycle, and the timestamp of an
+  // OVERFLOW marker written ahead of them. The marker must not take ts_i: the slots behind it
+  // retired one cycle earlier, so their SYNC_START would be stamped below the OVERFLOW. It is
+  // loaded with valid slots and in every cycle in which an overflow is open or may open in the
+  // next one (one needs valid slots in the ingress register), so it is current whenever a
+  // marker can be written.
+  logic ts_ld;  // in_ts_q loads
+
+  assign ts_ld = ((|rt_valid_i) && in_on) || ovf_q || (|in_valid_q);
+
+  always_ff @(posedge clk_i) begin
+    if (ts_ld) begin
+      in_ts_q <= ts_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Start of cycle: enable edge and overflow exit act before this cycle's slots. While EN is
@@ -398,7 +408,7 @@ module idl_ite_filter
     cand[0].flush_if      = fl_with_ovf && fl_if_any;
     cand[0].flush_reg     = fl_with_ovf && fl_reg_any;
     cand[0].a0            = PC_W'(ovf_cnt_q);
-    cand[0].ts            = ts_i;
+    cand[0].ts            = in_ts_q;
     for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
       cand[k+1] = slot_entry[k];
     end
