@@ -23,6 +23,8 @@ module idl_ite_flat
   input  logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0] rt_cause_i,     // trap cause
   // timestamp
   input  logic [TS_W-1:0]                      ts_i,           // binary timestamp
+  // trigger sequencer state, core domain (from idl_ite_seqx)
+  input  logic [1:0]                           seq_i,          // sequencer state
   // messages to the packetizer
   output logic                                 msg_valid_o,    // message offered
   input  logic                                 msg_ready_i,    // message taken
@@ -97,6 +99,7 @@ module idl_ite_flat
     .cg_force_i(cg_force_i),
     .retire    (retire),
     .ts_i      (ts_i),
+    .seq_i     (seq_i),
     .msg       (msg),
     .flush     (flush),
     .regs      (regs),

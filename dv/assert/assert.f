@@ -63,3 +63,5 @@ dv/assert/bind_auth.sv
 dv/assert/bind_auth_lock.sv
 dv/assert/bind_ctm.sv
 dv/assert/bind_pwr.sv
+dv/assert/idl_ite_seqx_chk.sv
+dv/assert/bind_ite_seqx.sv

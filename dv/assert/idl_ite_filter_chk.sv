@@ -5,8 +5,9 @@
 //   the marker is written only with NW entries free. From the entries written, in order:
 //   after a restart (enable, OVERFLOW marker, SYNC_END) no entry carries an event or a
 //   privilege change before the next SYNC_START, and a flush asks for SYNC_END only if a
-//   SYNC_START was written since the restart; a trap with unknown handler rides only on a
-//   flush entry with SYNC_END. Disable: the flush requested by clearing EN waits only for an
+//   SYNC_START was written since the restart, as do the off records of a filter off point
+//   (also a restart); the PRIV of an on point rides only with a SYNC_START; a trap with
+//   unknown handler rides only on a flush entry with SYNC_END or a failing slot's off point. Disable: the flush requested by clearing EN waits only for an
 //   open overflow or a full buffer, takes no slot while it waits, is an ITE_FLUSH flush that
 //   asks for SYNC_END exactly when a SYNC_START was written since the restart (unless the
 //   OVERFLOW marker ends it), and after it nothing but flush entries is written until the
@@ -30,7 +31,7 @@ module idl_ite_filter_chk
   input logic                                fl_write,         // flush entry written now
   input logic                                fl_with_ovf,      // OVERFLOW marker ends a flush
   input logic                                flush_dis_req_i,  // EN cleared: flush request
-  input logic [RETIRE_WIDTH-1:0]             in_valid_q,       // slots filtered this cycle
+  input logic [RETIRE_WIDTH-1:0]             cv_valid_i,       // slots filtered this cycle
   input logic [$clog2(NW+1)-1:0]             need_num,         // entries the slots need
   input logic [$clog2(2*RETIRE_WIDTH+1)-1:0] drop_num_o        // events dropped now
 );
@@ -101,8 +102,20 @@ module idl_ite_filter_chk
           end
         end else begin
           bad_event = bad_event || (restarted_d && (wr_entry_o[j].ev || wr_entry_o[j].priv_chg));
+          // a trap with unknown handler in a slot entry only at a failing slot's off point
+          bad_trap = bad_trap || (wr_entry_o[j].ev_nh && !(wr_entry_o[j].ev &&
+                                                          wr_entry_o[j].ev_trap &&
+                                                          wr_entry_o[j].off));
           if (wr_entry_o[j].sync) begin
             restarted_d = 1'b0;
+          end
+          // the off records (TRACE_OFF, SYNC_END) follow the slot's SYNC_START, if any, and
+          // need one since the restart, like the SYNC_END of a flush; the PRIV of an on point
+          // rides only on a SYNC_START
+          bad_end   = bad_end || (wr_entry_o[j].off && restarted_d);
+          bad_event = bad_event || (wr_entry_o[j].on_priv && !wr_entry_o[j].sync);
+          if (wr_entry_o[j].off) begin
+            restarted_d = 1'b1;
           end
         end
       end
@@ -156,7 +169,7 @@ module idl_ite_filter_chk
   else $error("idl_ite_filter_chk: flush of a disable waits with room and no overflow");
 
   a_dis_no_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dis_open_q |-> (in_valid_q == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dis_open_q |-> (cv_valid_i == '0))
   else $error("idl_ite_filter_chk: slot taken while the flush of a disable waits");
 
   a_dis_entry :

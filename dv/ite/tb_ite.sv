@@ -67,6 +67,7 @@ module tb_ite #(
     .scan_en_i(scan_en),
     .retire   (ret_if),
     .ts_i     (ts),
+    .seq_i    ('0),  // sequencer state 0: the reset SEQ_MASK traces every state
     .msg      (msg_if),
     .flush    (fl_if),
     .regs     (reg_if),

@@ -6,7 +6,8 @@
 //   hit or miss, writes a miss at the FIFO write index, slices addresses against the
 //   reference R (branch against R, target against branch; epc against R, handler against
 //   epc; a trap with unknown handler carries nh = 7 and leaves R at its epc), applies SYNC
-//   (R := pc, dictionary cleared) and packs the record bytes.
+//   (R := pc, dictionary cleared; also at the SYNC_END of a flush or an off point) and packs
+//   the record bytes (TRACE_OFF one byte, like PRIV).
 // Latency: one record per cycle; a record taken from the record buffer at one edge reaches
 //   the stage-4 register (out_*) two edges later.
 // Handshakes: rec_valid_i / rec_take_o and out_valid_o / out_take_i are valid/ready; every
@@ -169,6 +170,7 @@ module idl_addr_comp
     enc            = '0;
     enc.kind       = ENC_INST;
     enc.flush_sync = s3_q.flush_sync;
+    enc.off_end    = s3_q.off_end;
     enc.flush_if   = s3_q.flush_if;
     enc.flush_reg  = s3_q.flush_reg;
     enc.ts         = s3_q.ts;
@@ -203,6 +205,11 @@ module idl_addr_comp
       end
       REC_PRIV: begin
         enc.bytes      = EB'({IREC_PRIV_PFX, s3_q.priv});
+        enc.len        = ENC_LEN_W'(1);
+      end
+      REC_OFF: begin
+        // TRACE_OFF, one byte like PRIV; the SYNC_END that follows it clears the dictionary
+        enc.bytes      = EB'({IREC_OFF_PFX, s3_q.off_reason});
         enc.len        = ENC_LEN_W'(1);
       end
       REC_SYNC: begin

@@ -1,14 +1,16 @@
 // idl_ite: instruction trace encoder of one core (core clock), unit top.
-// Function: stage 1 (idl_ite_filter, ungated) registers the retirement slots, pairs
-//   discontinuities and traps with their targets and writes entries into the record buffer
-//   (idl_ite_recbuf); stages 2 and 3 (idl_addr_comp) match the target dictionary and slice
+// Function: the compare stage (idl_ite_fcmp, ungated) registers the retirement slots and
+//   compares them with the trace filter; stage 1 (idl_ite_filter, ungated) decides what is
+//   traced, pairs discontinuities and traps with their targets and writes entries into the
+//   record buffer (idl_ite_recbuf); stages 2 and 3 (idl_addr_comp) match the target
+//   dictionary and slice
 //   addresses; stage 4 (idl_ite_enc) packs records into messages. Register slice
 //   idl_ite_regs. Stage 1 and the register slice run on clk_i; the buffer and stages 2 to 4
 //   run on a gated clock that stops, with nothing buffered, when the encoder is disabled
 //   (after the flush with SYNC that clearing EN requests) or enabled and idle for
 //   ITE_CLKGATE cycles.
 // Latency: a slot is sampled at the edge that ends its retirement cycle; its record is in the
-//   stage-4 register four edges later and in a message one edge after that (doc/ite.rst).
+//   stage-4 register five edges later and in a message one edge after that (doc/ite.rst).
 //   Throughput: RETIRE_WIDTH slots per cycle in, one record per cycle through the compressor.
 // Handshakes: retire has no ready (the core is never stalled; events are dropped and an
 //   OVERFLOW message follows when the buffer is full); msg is valid/ready; flush.req is a
@@ -25,8 +27,9 @@ module idl_ite #(
   input  logic                      cg_force_i, // power policy: keep the gate open
   // retirement ingress
   idl_retire_if.enc                 retire,     // RETIRE_WIDTH slots per cycle
-  // timestamp
+  // timestamp and trigger sequencer state (both in the core domain)
   input  logic [idl_pkg::TS_W-1:0]  ts_i,       // synchronized timestamp, binary
+  input  logic [idl_ite_pkg::SEQ_STATE_W-1:0] seq_i,  // sequencer state (seq_q)
   // messages to the packetizer
   idl_msg_if.src                    msg,        // one message per transfer
   // flush
@@ -49,6 +52,7 @@ module idl_ite #(
   // register flushes in flight: at most one per entry in the buffer, stages 2 and 3, the
   // stage-4 register, the message register and the completion pulse
   localparam int unsigned FLQ_W = $clog2(DEPTH + 6);
+  localparam int unsigned OFF_W = $clog2(RETIRE_WIDTH + 1);
 
   if ((RETIRE_WIDTH < 1) || (RETIRE_WIDTH > 2)) begin : g_rw_chk
     $error("idl_ite: RETIRE_WIDTH must be 1 or 2");
@@ -79,10 +83,16 @@ module idl_ite #(
   logic               ovf_start;
   logic               ovf_msg;
   logic [DROP_W-1:0]  drop_num;
+  ite_filt_cfg_t      cfg_filt;
+  logic               s1_on;
+  logic               s1_ss;
+  logic [OFF_W-1:0]   off_num;
+  trace_off_e         off_reason;
 
   idl_ite_regs #(
     .DROP_W(DROP_W),
-    .FLQ_W (FLQ_W)
+    .FLQ_W (FLQ_W),
+    .OFF_W (OFF_W)
   ) u_regs (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -102,13 +112,19 @@ module idl_ite #(
     .flush_req_o  (reg_flush_req),
     .flush_sync_o (reg_flush_sync),
     .flush_dis_o  (reg_flush_dis_w),
+    .filt_o       (cfg_filt),
     .flush_wait_i (reg_flush_wait),
     .flush_wr_i   (reg_flush_wr),
     .flush_done_i (reg_flush_done),
     .gated_i      (gated),
     .ovf_start_i  (ovf_start),
     .ovf_msg_i    (ovf_msg),
-    .drop_num_i   (drop_num)
+    .drop_num_i   (drop_num),
+    .on_i         (s1_on),
+    .ss_i         (s1_ss),
+    .seq_i        (seq_i),
+    .off_num_i    (off_num),
+    .off_reason_i (off_reason)
   );
 
   // Non-invasive debug disabled: the encoder acts as disabled by its register, and the fall
@@ -117,18 +133,37 @@ module idl_ite #(
   assign reg_flush_dis = reg_flush_dis_w || (trace_dis_i && cfg_en_reg);
 
   // ---------------------------------------------------------------------------------------
-  // Stage 1 (ungated)
+  // Ingress and compare stage, stage 1 (ungated)
   // ---------------------------------------------------------------------------------------
-  logic [NW:0]             buf_free_ge;  // bit k: k or more entries free
-  logic [CNT_W-1:0]        buf_count;
-  logic [$clog2(NW+1)-1:0] wr_num;
-  ite_entry_t [NW-1:0]     wr_entry;
-  logic                    s1_active;
+  logic [NW:0]                          buf_free_ge;  // bit k: k or more entries free
+  logic [CNT_W-1:0]                     buf_count;
+  logic [$clog2(NW+1)-1:0]              wr_num;
+  ite_entry_t [NW-1:0]                  wr_entry;
+  logic                                 s1_active;
+  logic                                 s1_dis_wait;
+  logic                                 s1_ovf;
+  logic                                 fc_busy;
+  logic                                 fl_if_req;    // flush requests, delayed
+  logic                                 fl_if_sync;
+  logic                                 fl_reg_req;
+  logic                                 fl_reg_sync;
+  logic                                 fl_dis_req;
+  logic [RETIRE_WIDTH-1:0]              cv_valid;     // condition register
+  logic                                 cv_en;
+  logic [RETIRE_WIDTH-1:0][PC_W-1:0]    cv_pc;
+  itype_e [RETIRE_WIDTH-1:0]            cv_itype;
+  priv_e [RETIRE_WIDTH-1:0]             cv_priv;
+  logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0] cv_cause;
+  logic [RETIRE_WIDTH-1:0]              cv_cond;
+  trace_off_e [RETIRE_WIDTH-1:0]        cv_reason;
+  logic [RETIRE_WIDTH-1:0]              cv_start;
+  logic [RETIRE_WIDTH-1:0]              cv_stop;
+  logic [TS_W-1:0]                      cv_ts;
+  logic [TS_W-1:0]                      now_ts;
 
-  idl_ite_filter #(
-    .RETIRE_WIDTH(RETIRE_WIDTH),
-    .NW          (NW)
-  ) u_filter (
+  idl_ite_fcmp #(
+    .RETIRE_WIDTH(RETIRE_WIDTH)
+  ) u_fcmp (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .rt_valid_i      (retire.valid),
@@ -138,12 +173,60 @@ module idl_ite #(
     .rt_cause_i      (retire.cause),
     .ts_i            (ts_i),
     .en_i            (cfg_en),
-    .sync_period_i   (cfg_sync_period),
+    .cfg_i           (cfg_filt),
+    .seq_i           (seq_i),
+    .dis_wait_i      (s1_dis_wait),
+    .ovf_i           (s1_ovf),
     .flush_if_req_i  (flush.req),
     .flush_if_sync_i (flush.sync),
     .flush_reg_req_i (reg_flush_req),
     .flush_reg_sync_i(reg_flush_sync),
     .flush_dis_req_i (reg_flush_dis),
+    .fl_if_req_o     (fl_if_req),
+    .fl_if_sync_o    (fl_if_sync),
+    .fl_reg_req_o    (fl_reg_req),
+    .fl_reg_sync_o   (fl_reg_sync),
+    .fl_dis_req_o    (fl_dis_req),
+    .cv_valid_o      (cv_valid),
+    .cv_en_o         (cv_en),
+    .cv_pc_o         (cv_pc),
+    .cv_itype_o      (cv_itype),
+    .cv_priv_o       (cv_priv),
+    .cv_cause_o      (cv_cause),
+    .cv_cond_o       (cv_cond),
+    .cv_reason_o     (cv_reason),
+    .cv_start_o      (cv_start),
+    .cv_stop_o       (cv_stop),
+    .cv_ts_o         (cv_ts),
+    .now_ts_o        (now_ts),
+    .busy_o          (fc_busy)
+  );
+
+  idl_ite_filter #(
+    .RETIRE_WIDTH(RETIRE_WIDTH),
+    .NW          (NW)
+  ) u_filter (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cv_valid_i      (cv_valid),
+    .cv_en_i         (cv_en),
+    .cv_pc_i         (cv_pc),
+    .cv_itype_i      (cv_itype),
+    .cv_priv_i       (cv_priv),
+    .cv_cause_i      (cv_cause),
+    .cv_cond_i       (cv_cond),
+    .cv_reason_i     (cv_reason),
+    .cv_start_i      (cv_start),
+    .cv_stop_i       (cv_stop),
+    .cv_ts_i         (cv_ts),
+    .now_ts_i        (now_ts),
+    .sync_period_i   (cfg_sync_period),
+    .start_en_i      (cfg_filt.start_en),
+    .flush_if_req_i  (fl_if_req),
+    .flush_if_sync_i (fl_if_sync),
+    .flush_reg_req_i (fl_reg_req),
+    .flush_reg_sync_i(fl_reg_sync),
+    .flush_dis_req_i (fl_dis_req),
     .free_ge_i       (buf_free_ge),
     .wr_num_o        (wr_num),
     .wr_entry_o      (wr_entry),
@@ -152,7 +235,13 @@ module idl_ite #(
     .ovf_msg_o       (ovf_msg),
     .drop_num_o      (drop_num),
     .fl_reg_wait_o   (reg_flush_wait),
-    .fl_reg_wr_o     (reg_flush_wr)
+    .fl_reg_wr_o     (reg_flush_wr),
+    .dis_wait_o      (s1_dis_wait),
+    .ovf_o           (s1_ovf),
+    .on_o            (s1_on),
+    .ss_o            (s1_ss),
+    .off_num_o       (off_num),
+    .off_reason_o    (off_reason)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -171,7 +260,10 @@ module idl_ite #(
   // so does the flush of a disable, which arrives when EN already reads 0. The gate then
   // stays open while the request waits (s1_active) and its entry and messages are in the
   // pipeline, up to the completion pulse (enc_busy).
-  assign quiet     = !pipe_busy && !s1_active && !flush.req && !reg_flush_req && !reg_flush_dis;
+  // The compare stage's slots and delayed flush requests (fc_busy) count like those of
+  // stage 1: they are flops, so the gate opens in time for the entry they write.
+  assign quiet     = !pipe_busy && !s1_active && !fc_busy && !flush.req && !reg_flush_req &&
+                     !reg_flush_dis;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

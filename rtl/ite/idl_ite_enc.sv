@@ -6,7 +6,8 @@
 //   message closes; closes the message when the next record does not fit, before a SYNC or
 //   OVERFLOW message, after idle_close_i record-less cycles and on a flush; builds SYNC,
 //   OVERFLOW, SYNC_END and flush-marker messages (an OVERFLOW that ends a flush is flagged
-//   flush). The timestamp of a message is that of its first record.
+//   flush; the SYNC_END of an off point is not). TRACE_OFF is an ordinary non-HIT record.
+//   The timestamp of a message is that of its first record.
 // Latency: a record taken at one edge is in the message register at that edge (closing
 //   records) or in the open message; a closed message is offered from the next cycle.
 // Handshakes: in_valid_i / in_take_o valid/ready from stage 3; msg_* valid/ready to the
@@ -368,8 +369,9 @@ module idl_ite_enc
           out_fl_reg_d = in_i.flush_reg;
         end
         default: begin  // ENC_FLUSH: SYNC_END, or a marker-only message
+          // the SYNC_END of an off point takes this path but is no flush message
           out_type_d   = in_i.flush_sync ? PKT_SYNC : PKT_INST;
-          out_fl_d     = 1'b1;
+          out_fl_d     = !in_i.off_end;
           out_fl_if_d  = in_i.flush_if;
           out_fl_reg_d = in_i.flush_reg;
         end

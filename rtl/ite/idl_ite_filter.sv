@@ -1,17 +1,16 @@
 // idl_ite_filter: stage 1 of the instruction trace encoder, on the ungated core clock.
-// Function: registers the RETIRE_WIDTH retirement slots and ITE_CTRL.EN every cycle (ingress
-//   register), pairs each discontinuity or trap with its target (the pc of the next valid
-//   slot), marks privilege changes and SYNC_START points, and writes one record-buffer entry
-//   per slot that carries any of them, in slot order, behind an OVERFLOW marker when one is
-//   due and ahead of a flush entry. A cycle whose entries do not all fit in the buffer drops
-//   them all and counts their events (overflow); the OVERFLOW marker is written once NW
-//   entries are free, the next retired instruction then gets a SYNC_START, and a flush that
-//   waited for the marker ends with it. A flush with SYNC_END carries a pending trap, which
-//   becomes a TRAP record with unknown handler. Clearing ITE_CTRL.EN requests a flush with
-//   SYNC behind the last slots sampled with EN set; until its entry is written no slot is
-//   taken, also if EN is set again meanwhile.
-// Latency: slots are registered at the clock edge after retirement; their entries are
-//   written into the record buffer at the next edge (one cycle in the ingress register).
+// Function: takes the RETIRE_WIDTH slots of the condition register (idl_ite_fcmp) with their
+//   filter conditions, decides which slots are traced and where tracing goes off and on
+//   (doc/filter.rst), pairs each discontinuity or trap with its target, marks privilege
+//   changes, SYNC_START points and off and on points, and writes one record-buffer entry per
+//   slot that carries any of them, in slot order, behind an OVERFLOW marker when one is due
+//   and ahead of a flush entry. A cycle whose entries do not all fit drops them all and
+//   counts their events (overflow); the OVERFLOW marker is written once NW entries are free,
+//   the next traced retired instruction then gets a SYNC_START, and a flush that waited for
+//   the marker ends with it. A flush with SYNC_END, or an off point, carries a pending trap
+//   as a TRAP record with unknown handler. Until the flush of a disable is written no slot is
+//   taken (idl_ite_fcmp reads dis_wait_o).
+// Latency: the entries of the slots in the condition register are written at the next edge.
 // Handshakes: none toward the core (no ready). Toward the record buffer, wr_num_o entries
 //   (0..NW, packed from index 0) are written per cycle; free_ge_i are the buffer's registered
 //   free-space flags (bit k: k or more entries free), so a write never exceeds the space.
@@ -25,16 +24,22 @@ module idl_ite_filter
   // clock and reset
   input  logic                                clk_i,             // ungated core clock
   input  logic                                rst_ni,            // synchronous reset
-  // retirement ingress
-  input  logic [RETIRE_WIDTH-1:0]             rt_valid_i,        // slot valid
-  input  logic [RETIRE_WIDTH-1:0][PC_W-1:0]   rt_pc_i,           // pc or epc
-  input  itype_e [RETIRE_WIDTH-1:0]           rt_itype_i,        // instruction type
-  input  priv_e [RETIRE_WIDTH-1:0]            rt_priv_i,         // privilege level
-  input  logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0] rt_cause_i,       // trap cause
-  input  logic [TS_W-1:0]                     ts_i,              // timestamp, core domain
+  // condition register (idl_ite_fcmp)
+  input  logic [RETIRE_WIDTH-1:0]             cv_valid_i,        // slot valid
+  input  logic                                cv_en_i,           // EN registered with them
+  input  logic [RETIRE_WIDTH-1:0][PC_W-1:0]   cv_pc_i,           // pc or epc
+  input  itype_e [RETIRE_WIDTH-1:0]           cv_itype_i,        // instruction type
+  input  priv_e [RETIRE_WIDTH-1:0]            cv_priv_i,         // privilege level
+  input  logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0] cv_cause_i,       // trap cause
+  input  logic [RETIRE_WIDTH-1:0]             cv_cond_i,         // filter conditions hold
+  input  trace_off_e [RETIRE_WIDTH-1:0]       cv_reason_i,       // first failing condition
+  input  logic [RETIRE_WIDTH-1:0]             cv_start_i,        // retired at START
+  input  logic [RETIRE_WIDTH-1:0]             cv_stop_i,         // retired at STOP
+  input  logic [TS_W-1:0]                     cv_ts_i,           // the slots' cycle
+  input  logic [TS_W-1:0]                     now_ts_i,          // this stage's cycle
   // configuration
-  input  logic                                en_i,              // ITE_CTRL.EN
   input  logic [CFG16_W-1:0]                  sync_period_i,     // ITE_SYNC_PERIOD
+  input  logic                                start_en_i,        // ITE_SS_CTRL.START_EN
   // flush requests
   input  logic                                flush_if_req_i,    // flush interface pulse
   input  logic                                flush_if_sync_i,   // with SYNC_END
@@ -51,7 +56,13 @@ module idl_ite_filter
   output logic                                ovf_msg_o,         // pulse: OVERFLOW written
   output logic [$clog2(2*RETIRE_WIDTH+1)-1:0] drop_num_o,        // events dropped now
   output logic                                fl_reg_wait_o,     // register flush waits
-  output logic                                fl_reg_wr_o        // pulse: its entry written
+  output logic                                fl_reg_wr_o,       // pulse: its entry written
+  output logic                                dis_wait_o,        // disable's flush waits
+  output logic                                ovf_o,             // overflow open
+  output logic                                on_o,              // trace state on
+  output logic                                ss_o,              // start/stop state
+  output logic [$clog2(RETIRE_WIDTH+1)-1:0]   off_num_o,         // TRACE_OFF written now
+  output trace_off_e                          off_reason_o       // reason of the last one
 );
 
   localparam int unsigned NC = RETIRE_WIDTH + 2;  // candidate entries per cycle
@@ -67,51 +78,14 @@ module idl_ite_filter
     $error("idl_ite_filter: NW must be RETIRE_WIDTH + 1");
   end
 
-  // ---------------------------------------------------------------------------------------
-  // Ingress register (stays clocked: the first slot after idle is not lost). EN is registered
-  // with the slots, so every slot sampled while EN is set is traced, also in the cycle in
-  // which EN falls. While the flush requested by clearing EN waits for its entry, no slot is
-  // taken even if EN is set again: slots of the new enable would otherwise be written ahead
-  // of the SYNC_END that ends the previous one. The enable then takes effect once the entry
-  // is written.
-  // ---------------------------------------------------------------------------------------
-  logic                                 fl_dis_q;    // the flush of a disable waits
-  logic                                 in_on;       // slots are taken this cycle
-  logic [RETIRE_WIDTH-1:0]              in_valid_q;
-  logic                                 in_en_q;
-  logic [RETIRE_WIDTH-1:0][PC_W-1:0]    in_pc_q;
-  itype_e [RETIRE_WIDTH-1:0]            in_itype_q;
-  priv_e [RETIRE_WIDTH-1:0]             in_priv_q;
-  logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0] in_cause_q;
-  logic [TS_W-1:0]                      in_ts_q;
+  localparam int unsigned OFF_W = $clog2(RETIRE_WIDTH + 1);
 
-  assign in_on = en_i && !fl_dis_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      in_valid_q <= '0;
-      in_en_q    <= 1'b0;
-    end else begin
-      in_valid_q <= rt_valid_i & {RETIRE_WIDTH{in_on}};
-      in_en_q    <= in_on;
-    end
-  end
-
-  for (genvar k = 0; k < RETIRE_WIDTH; k++) begin : g_ingress
-    always_ff @(posedge clk_i) begin
-      if (rt_valid_i[k] && in_on) begin
-        in_pc_q[k]    <= rt_pc_i[k];
-        in_itype_q[k] <= rt_itype_i[k];
-        in_priv_q[k]  <= rt_priv_i[k];
-        in_cause_q[k] <= rt_cause_i[k];
-      end
-    end
-  end
+  logic fl_dis_q;  // the flush of a disable waits
 
   // ---------------------------------------------------------------------------------------
   // Filter state
   // ---------------------------------------------------------------------------------------
-  logic                 en_q;          // in_en_q in the previous cycle (enable edge)
+  logic                 en_q;          // cv_en_i in the previous cycle (enable edge)
   logic                 pend_q;        // a discontinuity or trap waits for its target
   logic                 pend_trap_q;   // the pending event is a trap
   logic                 pend_irq_q;    // pending trap is an interrupt
@@ -128,7 +102,10 @@ module idl_ite_filter
   logic                 fl_if_q;       // flush interface request waiting
   logic                 fl_reg_q;      // register flush waiting (ITE_FLUSH or disable)
   logic                 fl_sync_q;     // a waiting request asks for SYNC_END
-  logic                 fl_dis_d;      // next fl_dis_q (declared with the ingress register)
+  logic                 fl_dis_d;      // next fl_dis_q
+  logic                 on_q;          // trace state: the last slot was traced
+  logic                 ss_q;          // start/stop state
+  logic                 lpriv_any_q;   // a retired instruction was seen since the enable
 
   // next-state values
   logic                 pend_d;
@@ -147,22 +124,9 @@ module idl_ite_filter
   logic                 fl_if_d;
   logic                 fl_reg_d;
   logic                 fl_sync_d;
-
-  // The timestamp of the cycle sampled: the slots' retirement cycle, and the timestamp of an
-  // OVERFLOW marker written ahead of them. The marker must not take ts_i: the slots behind it
-  // retired one cycle earlier, so their SYNC_START would be stamped below the OVERFLOW. It is
-  // loaded with valid slots and in every cycle in which an overflow is open or may open in the
-  // next one (one needs valid slots in the ingress register), so it is current whenever a
-  // marker can be written.
-  logic ts_ld;  // in_ts_q loads
-
-  assign ts_ld = ((|rt_valid_i) && in_on) || ovf_q || (|in_valid_q);
-
-  always_ff @(posedge clk_i) begin
-    if (ts_ld) begin
-      in_ts_q <= ts_i;
-    end
-  end
+  logic                 on_d;
+  logic                 ss_d;
+  logic                 lpriv_any_d;
 
   // ---------------------------------------------------------------------------------------
   // Start of cycle: enable edge and overflow exit act before this cycle's slots. While EN is
@@ -174,7 +138,7 @@ module idl_ite_filter
   logic ovf_exit;   // OVERFLOW marker is written this cycle
   logic restart;    // pending event discarded and a SYNC_START due, from this cycle on
 
-  assign en_rise  = in_en_q && !en_q;
+  assign en_rise  = cv_en_i && !en_q;
   assign ovf_exit = ovf_q && free_ge_i[NW];
   assign restart  = ovf_exit || en_rise;
 
@@ -216,13 +180,25 @@ module idl_ite_filter
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Slot chain: each slot sees the state left by the slots before it in the same cycle
+  // Slot chain: each slot sees the state left by the slots before it in the same cycle. The
+  // filter adds the trace state (on), the start/stop state (ss) and the started flag to the
+  // chain; the conditions and the start and stop hits come registered from idl_ite_fcmp.
+  // A retired instruction is traced when its condition holds and ss (after its own start
+  // point) is 1, a trap slot when on is 1 and its condition holds. An untraced slot while on
+  // is 1 is a failing slot, a traced retired instruction at STOP a stop point: both are off
+  // points, whose entry carries TRACE_OFF and SYNC_END when a SYNC_START was written since
+  // the restart, and which set the restart flag. A traced retired instruction while on is 0
+  // is an on point, always a SYNC_START point (on is 0 only with the restart flag set).
+  // Pairing and privilege tracking follow every slot, traced or not.
   // ---------------------------------------------------------------------------------------
   logic [RETIRE_WIDTH-1:0]  slot_v;      // slot processed
   logic [RETIRE_WIDTH-1:0]  slot_need;   // slot has something to write
   logic [RETIRE_WIDTH-1:0]  slot_ev;     // slot completes an event
   logic [RETIRE_WIDTH-1:0]  slot_pchg;   // slot changes privilege
   logic [RETIRE_WIDTH-1:0]  slot_sync;   // slot is a SYNC_START point
+  logic [RETIRE_WIDTH-1:0]  slot_onp;    // on point with a privilege change: PRIV after SYNC
+  logic [RETIRE_WIDTH-1:0]  slot_off;    // off point whose off records are written
+  logic [RETIRE_WIDTH-1:0]  slot_otrap;  // failing slot carrying the pending trap
   ite_entry_t [RETIRE_WIDTH-1:0] slot_entry;
 
   // running state through the slot chain
@@ -232,9 +208,13 @@ module idl_ite_filter
   logic [CAUSE_W-1:0]   c_pend_cause;
   logic [PC_W-1:0]      c_pend_addr;
   logic                 c_lpriv_vld;
+  logic                 c_lpriv_any;
   priv_e                c_lpriv;
   logic [PC_W-1:0]      c_lpc;
   logic                 c_start;
+  logic                 c_started;   // a SYNC_START written since the restart
+  logic                 c_on;
+  logic                 c_ss;
   logic                 c_cnt_zero;  // event count restarted from 0 at a slot this cycle
   logic                 c_cnt_held;  // event count held at the period
   logic [DROP_W-1:0]    c_cnt_add;   // events added to the base since
@@ -242,6 +222,11 @@ module idl_ite_filter
   logic                 c_reach;
   logic                 c_is_trap;
   logic                 c_is_disc;
+  logic                 c_ss_b;      // ss after the slot's start point
+  logic                 c_traced;    // the slot is traced
+  logic                 c_stop_pt;   // the slot is a stop point
+  logic                 c_fail;      // the slot is a failing slot
+  logic                 c_started_s; // started, including the slot's SYNC_START
   logic [DROP_W-1:0]    ev_num;      // events (completions and privilege changes) this cycle
 
   always_comb begin
@@ -251,9 +236,14 @@ module idl_ite_filter
     c_pend_cause = pend_cause_q;
     c_pend_addr  = pend_addr_q;
     c_lpriv_vld  = lpriv_vld_q && !restart;
+    c_lpriv_any  = lpriv_any_q && !en_rise;
     c_lpriv      = lpriv_q;
     c_lpc        = lpc_q;
     c_start      = start_q || restart;
+    c_started    = started_q && !restart;
+    // at an enable tracing is off, and ss waits for a start point when one is enabled
+    c_on         = on_q && !en_rise;
+    c_ss         = en_rise ? !start_en_i : ss_q;
     c_cnt_zero   = 1'b0;
     c_cnt_held   = 1'b0;
     c_cnt_add    = '0;
@@ -261,39 +251,70 @@ module idl_ite_filter
     c_reach      = 1'b0;
     c_is_trap    = 1'b0;
     c_is_disc    = 1'b0;
+    c_ss_b       = 1'b0;
+    c_traced     = 1'b0;
+    c_stop_pt    = 1'b0;
+    c_fail       = 1'b0;
+    c_started_s  = 1'b0;
     ev_num       = '0;
-    slot_v       = in_valid_q;
+    slot_v       = cv_valid_i;
     slot_ev      = '0;
     slot_pchg    = '0;
     slot_sync    = '0;
+    slot_onp     = '0;
+    slot_off     = '0;
+    slot_otrap   = '0;
     slot_entry   = '0;
     for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
-      c_is_trap = (in_itype_q[k] == ITYPE_EXC) || (in_itype_q[k] == ITYPE_INT);
-      c_is_disc = (in_itype_q[k] == ITYPE_BR_T) || (in_itype_q[k] == ITYPE_JUMP) ||
-                  (in_itype_q[k] == ITYPE_JUMP_IND) || (in_itype_q[k] == ITYPE_XRET);
+      c_is_trap = (cv_itype_i[k] == ITYPE_EXC) || (cv_itype_i[k] == ITYPE_INT);
+      c_is_disc = (cv_itype_i[k] == ITYPE_BR_T) || (cv_itype_i[k] == ITYPE_JUMP) ||
+                  (cv_itype_i[k] == ITYPE_JUMP_IND) || (cv_itype_i[k] == ITYPE_XRET);
       if (slot_v[k]) begin
-        // completion of the pending event and privilege change; discarded while a restart
-        // SYNC_START is due (also at its own slot), since the decoder has no state for them
-        slot_ev[k]   = c_pend && !c_start;
-        slot_pchg[k] = !c_is_trap && c_lpriv_vld && !c_start && (in_priv_q[k] != c_lpriv);
-        ev_num       = ev_num + DROP_W'(slot_ev[k]) + DROP_W'(slot_pchg[k]);
+        // which slots are traced; cv_start_i and cv_stop_i are set for retired ones only
+        c_ss_b    = c_ss || cv_start_i[k];
+        c_traced  = cv_cond_i[k] && (c_is_trap ? c_on : c_ss_b);
+        c_stop_pt = c_traced && cv_stop_i[k];
+        c_fail    = !c_traced && c_on;
+        // completion of the pending event and privilege change, at traced slots only;
+        // discarded while a restart SYNC_START is due (also at its own slot), since the
+        // decoder has no state for them
+        slot_ev[k]    = c_traced && c_pend && !c_start;
+        slot_pchg[k]  = c_traced && !c_is_trap && c_lpriv_vld && !c_start &&
+                        (cv_priv_i[k] != c_lpriv);
+        // a failing slot completes a pending trap as TRAP with unknown handler (when its off
+        // records are written); a pending discontinuity is covered by the SYNC_END
+        slot_otrap[k] = c_fail && c_started && c_pend && c_pend_trap && !c_start;
+        ev_num        = ev_num + DROP_W'(slot_ev[k]) + DROP_W'(slot_pchg[k]) +
+                        DROP_W'(slot_otrap[k]);
         // the event count including this slot's events reaches the period
         c_cnt_sum    = c_cnt_add + DROP_W'(slot_ev[k]) + DROP_W'(slot_pchg[k]);
         c_reach      = per_on && (c_cnt_held || (c_cnt_zero ? pick(per_le, c_cnt_sum) :
                                                  pick(ev_reach, c_cnt_sum)));
         // SYNC point: a restart, or SYNC_PERIOD events counted including this slot's; a trap
         // slot passes it on to the next retired instruction
-        slot_sync[k] = !c_is_trap && (c_start || c_reach);
-        slot_entry[k].ev       = slot_ev[k];
-        slot_entry[k].ev_trap  = c_pend_trap;
-        slot_entry[k].irq      = c_pend_irq;
-        slot_entry[k].cause    = c_pend_cause;
-        slot_entry[k].a0       = c_pend_addr;
-        slot_entry[k].a1       = in_pc_q[k];
-        slot_entry[k].priv     = in_priv_q[k];
-        slot_entry[k].priv_chg = slot_pchg[k];
-        slot_entry[k].sync     = slot_sync[k];
-        slot_entry[k].ts       = in_ts_q;
+        slot_sync[k] = c_traced && !c_is_trap && (c_start || c_reach);
+        // on point: PRIV after its SYNC_START when the level differs from the last retired
+        // instruction's since the enable (traced or not)
+        slot_onp[k]  = c_traced && !c_is_trap && !c_on && c_lpriv_any &&
+                       (cv_priv_i[k] != c_lpriv);
+        c_started_s  = c_started || slot_sync[k];
+        slot_off[k]  = (c_stop_pt || c_fail) && c_started_s;
+        slot_entry[k].ev         = slot_ev[k] || slot_otrap[k];
+        slot_entry[k].ev_trap    = c_pend_trap;
+        slot_entry[k].ev_nh      = slot_otrap[k];
+        slot_entry[k].irq        = c_pend_irq;
+        slot_entry[k].cause      = c_pend_cause;
+        slot_entry[k].a0         = c_pend_addr;
+        // a failing slot's SYNC_END names the last traced retired instruction: while on is
+        // 1 that is the last retired one
+        slot_entry[k].a1         = c_fail ? c_lpc : cv_pc_i[k];
+        slot_entry[k].priv       = c_fail ? c_lpriv : cv_priv_i[k];
+        slot_entry[k].priv_chg   = slot_pchg[k];
+        slot_entry[k].sync       = slot_sync[k];
+        slot_entry[k].on_priv    = slot_onp[k];
+        slot_entry[k].off        = slot_off[k];
+        slot_entry[k].off_reason = c_stop_pt ? OFF_STOP : cv_reason_i[k];
+        slot_entry[k].ts         = cv_ts_i;
         // state after the slot: the count restarts at a SYNC point (and stays 0 while
         // periodic SYNC is off), is held at the period once reached, else adds the events
         if (slot_sync[k] || !per_on) begin
@@ -306,23 +327,28 @@ module idl_ite_filter
         end else begin
           c_cnt_add = c_cnt_sum;
         end
-        // a SYNC point clears a due restart; while one is due every non-trap slot is one
-        c_start = c_start && c_is_trap;
+        // a SYNC point clears a due restart, an off point sets it (whether or not its
+        // records are written), so the next on point is a SYNC_START point
+        c_start   = (c_start && !slot_sync[k]) || c_stop_pt || c_fail;
+        c_started = c_started_s && !slot_off[k];
+        c_on      = c_traced && !c_stop_pt;
         if (!c_is_trap) begin
-          c_lpriv     = in_priv_q[k];
+          c_ss        = c_ss_b && !cv_stop_i[k];
+          c_lpriv     = cv_priv_i[k];
           c_lpriv_vld = 1'b1;
-          c_lpc       = in_pc_q[k];
+          c_lpriv_any = 1'b1;
+          c_lpc       = cv_pc_i[k];
         end
         c_pend = c_is_trap || c_is_disc;
         if (c_is_trap || c_is_disc) begin
           c_pend_trap  = c_is_trap;
-          c_pend_irq   = (in_itype_q[k] == ITYPE_INT);
-          c_pend_cause = in_cause_q[k];
-          c_pend_addr  = in_pc_q[k];
+          c_pend_irq   = (cv_itype_i[k] == ITYPE_INT);
+          c_pend_cause = cv_cause_i[k];
+          c_pend_addr  = cv_pc_i[k];
         end
       end
     end
-    slot_need = slot_ev | slot_pchg | slot_sync;
+    slot_need = slot_ev | slot_pchg | slot_sync | slot_onp | slot_off;
   end
 
   // event count after the cycle's slots
@@ -375,7 +401,7 @@ module idl_ite_filter
   logic fl_reg_any;   // it includes an ITE_FLUSH request
   logic fl_write;     // the flush entry is written this cycle
   logic fl_with_ovf;  // the OVERFLOW marker written this cycle ends the flush
-  logic fl_started;   // a SYNC_START was written since enable, OVERFLOW or SYNC_END
+  logic fl_started;   // a SYNC_START was written since the restart, after the slots
   logic fl_end;       // the flush entry emits SYNC_END
   logic fl_trap;      // the flush entry carries the pending trap
 
@@ -387,7 +413,7 @@ module idl_ite_filter
   assign fl_with_ovf = fl_want && ovf_exit;
   assign fl_write    = fl_want && !ovf_q && free_ge_i[need_num+1'b1];
   // Read only with fl_write, which implies that the cycle's slot entries are written.
-  assign fl_started  = (started_q && !en_rise) || (|slot_sync);
+  assign fl_started  = c_started;
   assign fl_end      = fl_sync && fl_started;
   assign fl_trap     = fl_end && c_pend && c_pend_trap && !c_start;
 
@@ -408,7 +434,9 @@ module idl_ite_filter
     cand[0].flush_if      = fl_with_ovf && fl_if_any;
     cand[0].flush_reg     = fl_with_ovf && fl_reg_any;
     cand[0].a0            = PC_W'(ovf_cnt_q);
-    cand[0].ts            = in_ts_q;
+    // the slots' cycle: the marker is ahead of them (a later cycle would stamp it above the
+    // SYNC_START behind it)
+    cand[0].ts            = cv_ts_i;
     for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
       cand[k+1] = slot_entry[k];
     end
@@ -423,7 +451,7 @@ module idl_ite_filter
     cand[NC-1].a0         = c_pend_addr;
     cand[NC-1].a1         = c_lpc;
     cand[NC-1].priv       = c_lpriv;
-    cand[NC-1].ts         = ts_i;
+    cand[NC-1].ts         = now_ts_i;
   end
 
   always_comb begin
@@ -470,7 +498,12 @@ module idl_ite_filter
     lpc_d        = c_lpc;
     evcnt_d      = c_evcnt;
     start_d      = c_start;
-    started_d    = (started_q && !en_rise && !ovf_exit) || (|(slot_sync & slot_wr));
+    // all slot entries of a cycle or none are written, so the chain's started flag holds
+    // when they are; a dropping cycle writes no SYNC_START and no SYNC_END
+    started_d    = cyc_fit ? c_started : (started_q && !restart);
+    on_d         = c_on;
+    ss_d         = c_ss;
+    lpriv_any_d  = c_lpriv_any;
     // a SYNC_END discards a pending discontinuity (a pending trap went into the flush entry)
     // and restarts the decoder
     if (fl_write && fl_end) begin
@@ -530,8 +563,11 @@ module idl_ite_filter
       fl_reg_q    <= 1'b0;
       fl_sync_q   <= 1'b0;
       fl_dis_q    <= 1'b0;
+      on_q        <= 1'b0;
+      ss_q        <= 1'b0;
+      lpriv_any_q <= 1'b0;
     end else begin
-      en_q        <= in_en_q;
+      en_q        <= cv_en_i;
       pend_q      <= pend_d;
       lpriv_vld_q <= lpriv_vld_d;
       lpriv_q     <= lpriv_d;
@@ -545,6 +581,9 @@ module idl_ite_filter
       fl_reg_q    <= fl_reg_d;
       fl_sync_q   <= fl_sync_d;
       fl_dis_q    <= fl_dis_d;
+      on_q        <= on_d;
+      ss_q        <= ss_d;
+      lpriv_any_q <= lpriv_any_d;
     end
   end
 
@@ -558,10 +597,28 @@ module idl_ite_filter
     end
   end
 
-  assign active_o      = (|in_valid_q) || fl_if_q || fl_reg_q || ovf_q;
+  assign active_o      = (|cv_valid_i) || fl_if_q || fl_reg_q || ovf_q;
   assign ovf_start_o   = ovf_begin;
   assign ovf_msg_o     = ovf_exit;
-  assign fl_reg_wait_o = fl_reg_q;
+  // TRACE_OFF records written this cycle, and the reason of the last of them
+  always_comb begin
+    off_num_o    = '0;
+    off_reason_o = OFF_RANGE;
+    for (int unsigned k = 0; k < RETIRE_WIDTH; k++) begin
+      if (slot_off[k] && slot_wr[k]) begin
+        off_num_o    = off_num_o + OFF_W'(1);
+        off_reason_o = slot_entry[k].off_reason;
+      end
+    end
+  end
+
+  // A register flush also counts as waiting in the cycle it arrives from the delay flop, so
+  // ITE_FLUSH[0] reads 1 without a gap between the request and its entry.
+  assign fl_reg_wait_o = fl_reg_q || flush_reg_req_i || flush_dis_req_i;
   assign fl_reg_wr_o   = (fl_write || fl_with_ovf) && fl_reg_any;
+  assign dis_wait_o    = fl_dis_q;
+  assign ovf_o         = ovf_q;
+  assign on_o          = on_q;
+  assign ss_o          = ss_q;
 
 endmodule

@@ -1,9 +1,10 @@
 // idl_ite_recbuf: record buffer between stage 1 and the address compressor.
 // Function: DEPTH-entry circular buffer of flops; up to NW entries written per cycle at
 //   consecutive positions, one read port. The read side splits the head entry into its
-//   records in stream order (event, privilege change, SYNC_START; the OVERFLOW record of a
-//   marker; the trap with unknown handler, then the flush record, of a flush entry) and pops
-//   the entry with its last record.
+//   records in stream order (event, privilege change, SYNC_START, the PRIV of an on point,
+//   TRACE_OFF and SYNC_END of an off point; the OVERFLOW record of a marker; the trap with
+//   unknown handler, then the flush record, of a flush entry) and pops the entry with its
+//   last record.
 // Latency: an entry written at one edge is readable in the next cycle (first word falls
 //   through from the flops).
 // Handshakes: wr_num_i entries are written per cycle; the writer never exceeds the free
@@ -45,8 +46,6 @@ module idl_ite_recbuf
   logic [AW-1:0]          rptr_q;   // head entry
   logic [CNT_W-1:0]       count_q;  // entries held
   logic [NW:1]            free_ge_q;  // bit k: DEPTH - count_q >= k
-  logic                   ev_done_q;    // head: event record already taken
-  logic                   pchg_done_q;  // head: privilege record already taken
 
   // ---------------------------------------------------------------------------------------
   // Write: position i takes entry j = i - wptr (mod DEPTH) when j < wr_num_i. The distance
@@ -85,32 +84,56 @@ module idl_ite_recbuf
   end
 
   // ---------------------------------------------------------------------------------------
-  // Read: the head entry's next record
+  // Read: the head entry's next record. An entry's records, in stream order, are the bits
+  // of rec_has: event, PRIV, SYNC_START, the PRIV of an on point, TRACE_OFF, the SYNC_END of
+  // an off point, the flush record; a marker has its OVERFLOW record alone. done_q marks the
+  // records already taken; the record offered is the first one left (a seven-input priority
+  // encoder on flops), and the entry is popped with its last.
   // ---------------------------------------------------------------------------------------
-  ite_entry_t head;
-  logic       head_valid;
-  logic       take_ev;    // the record offered is the event
-  logic       take_pchg;  // the record offered is the privilege change
-  logic       last;       // the record offered is the head entry's last
-  logic       pop;
+  localparam int unsigned NREC = 7;  // record positions of an entry
+  localparam int unsigned R_EV = 0;
+  localparam int unsigned R_PCHG = 1;
+  localparam int unsigned R_SYNC = 2;
+  localparam int unsigned R_ONP = 3;
+  localparam int unsigned R_OFF = 4;
+  localparam int unsigned R_OEND = 5;
+  localparam int unsigned R_FL = 6;
+
+  ite_entry_t      head;
+  logic            head_valid;
+  logic [NREC-1:0] rec_has;   // records of the head entry
+  logic [NREC-1:0] rec_left;  // those not yet taken
+  logic [NREC-1:0] rec_sel;   // one-hot: the record offered
+  logic [NREC-1:0] done_q;    // records of the head entry already taken
+  logic            last;      // the record offered is the head entry's last
+  logic            pop;
 
   assign head       = mem_q[rptr_q];
   assign head_valid = (count_q != '0);
 
-  // A marker has one record. In a slot or flush entry the event comes first; a flush entry's
-  // flush record, or a slot entry's SYNC_START, comes last.
   always_comb begin
-    take_ev   = !head.ovf && head.ev && !ev_done_q;
-    take_pchg = !take_ev && !head.flush && head.priv_chg && !pchg_done_q;
-    if (head.ovf) begin
-      last = 1'b1;
-    end else if (take_ev) begin
-      last = !(head.flush || (head.priv_chg && !pchg_done_q) || head.sync);
-    end else if (take_pchg) begin
-      last = !head.sync;
-    end else begin
-      last = 1'b1;
+    rec_has         = '0;
+    rec_has[R_EV]   = !head.ovf && head.ev;
+    rec_has[R_PCHG] = !head.ovf && !head.flush && head.priv_chg;
+    rec_has[R_SYNC] = !head.ovf && !head.flush && head.sync;
+    rec_has[R_ONP]  = !head.ovf && !head.flush && head.on_priv;
+    rec_has[R_OFF]  = !head.ovf && !head.flush && head.off;
+    rec_has[R_OEND] = !head.ovf && !head.flush && head.off;
+    rec_has[R_FL]   = !head.ovf && head.flush;
+  end
+
+  assign rec_left = rec_has & ~done_q;
+
+  always_comb begin
+    logic seen;
+    seen    = 1'b0;
+    rec_sel = '0;
+    for (int unsigned r = 0; r < NREC; r++) begin
+      rec_sel[r] = rec_left[r] && !seen;
+      seen       = seen || rec_left[r];
     end
+    // the last record: none left behind the one offered (a marker is always last)
+    last = ((rec_left & ~rec_sel) == '0);
   end
 
   always_comb begin
@@ -124,21 +147,31 @@ module idl_ite_recbuf
     rec_o.a0         = head.a0;
     rec_o.a1         = head.a1;
     rec_o.ts         = head.ts;
+    rec_o.off_reason = head.off_reason;
     if (head.ovf) begin
       rec_o.kind = REC_OVF;
-    end else if (take_ev) begin
+    end else if (rec_sel[R_EV]) begin
       rec_o.kind    = head.ev_trap ? REC_TRAP : REC_DISC;
-      rec_o.trap_nh = head.flush;
+      rec_o.trap_nh = head.flush || head.ev_nh;
       // the SYNC_END and the flush completion travel with the flush record only
       rec_o.flush_sync = 1'b0;
       rec_o.flush_if   = 1'b0;
       rec_o.flush_reg  = 1'b0;
-    end else if (head.flush) begin
-      rec_o.kind = REC_FLUSH;
-    end else if (take_pchg) begin
+    end else if (rec_sel[R_PCHG] || rec_sel[R_ONP]) begin
       rec_o.kind = REC_PRIV;
-    end else begin
+    end else if (rec_sel[R_SYNC]) begin
       rec_o.kind = REC_SYNC;
+    end else if (rec_sel[R_OFF]) begin
+      rec_o.kind = REC_OFF;
+    end else if (rec_sel[R_OEND]) begin
+      // the SYNC_END of an off point: a flush record with SYNC_END that completes no flush
+      rec_o.kind       = REC_FLUSH;
+      rec_o.off_end    = 1'b1;
+      rec_o.flush_sync = 1'b1;
+      rec_o.flush_if   = 1'b0;
+      rec_o.flush_reg  = 1'b0;
+    end else begin
+      rec_o.kind = REC_FLUSH;
     end
   end
 
@@ -175,19 +208,16 @@ module idl_ite_recbuf
       rptr_q      <= '0;
       count_q     <= '0;
       free_ge_q   <= '1;
-      ev_done_q   <= 1'b0;
-      pchg_done_q <= 1'b0;
+      done_q      <= '0;
     end else begin
       wptr_q    <= wptr_q + AW'(wr_num_i);
       rptr_q    <= rptr_q + AW'(pop);
       count_q   <= count_d;
       free_ge_q <= free_ge_d;
       if (pop) begin
-        ev_done_q   <= 1'b0;
-        pchg_done_q <= 1'b0;
+        done_q <= '0;
       end else if (head_valid && rec_take_i) begin
-        ev_done_q   <= ev_done_q || take_ev;
-        pchg_done_q <= pchg_done_q || take_pchg;
+        done_q <= done_q | rec_sel;
       end
     end
   end

@@ -1,14 +1,16 @@
 // idl_core_dom: the core-domain block of one core (flat ports, a layout unit of its own).
 // Function: idl_core_trace (timestamp receiver, instruction encoder, source link into the
-//   trace domain) and idl_runctl (run-control pins, the crossing of the hub's commands and
+//   trace domain), idl_ite_seqx (the trigger sequencer's state into the core domain, for the
+//   encoder's filter) and idl_runctl (run-control pins, the crossing of the hub's commands and
 //   of the core's hits, events and status into the system domain). The encoder's register
 //   frame 16 + i arrives flat from its bridge (core side) and is rebuilt as an idl_reg_if.
 //   The data-address retirement inputs are collected here until the data-address encoder
 //   is built (no function yet).
 // Clocks: clk_i (core_gclk[i]) for the encoder, the receiver and the run control's core
 //   side; trace_gclk_i for the source link's FIFO read side; sys_gclk_i for the run control's
-//   system side; core_clk_i (before the root gate) for the reset synchronizer only. Every
-//   crossing is inside idl_src_link or idl_runctl (common cells).
+//   system side and the sequencer state's system-side register; core_clk_i (before the root
+//   gate) for the reset synchronizer only. Every crossing is inside idl_src_link, idl_runctl
+//   or idl_ite_seqx (common cells).
 // Latency: as in idl_core_trace and idl_runctl.
 // Handshakes: reg_* is an idl_reg_if device (req held until the ack pulse); fifo_valid_o /
 //   fifo_ready_i valid/ready on the trace clock; cmd_valid_i only while cmd_busy_o is low.
@@ -115,6 +117,20 @@ module idl_core_dom
   assign reg_rdata_o = regs.rdata;
   assign reg_err_o   = regs.err;
 
+  // ---- sequencer state crossing (system to core domain) ---------------------------------
+  // The trigger sequencer's state for the encoder's sequencer-state filter (doc/filter.rst):
+  // the system-side register and one request/acknowledge crossing into this core's clock.
+  logic [idl_ite_pkg::SEQ_STATE_W-1:0] seq;  // the state as this core domain holds it
+
+  idl_ite_seqx u_seqx (
+    .sys_clk_i (sys_gclk_i),
+    .sys_rst_ni(sys_rst_ni),
+    .state_i   (seq_state_i),
+    .clk_i     (clk_i),
+    .rst_ni    (rst_n),
+    .seq_o     (seq)
+  );
+
   // ---- instruction trace ---------------------------------------------------------------
   idl_core_trace #(
     .RETIRE_WIDTH(RETIRE_WIDTH),
@@ -130,6 +146,7 @@ module idl_core_dom
     .rt_itype_i       (rt_itype_i),
     .rt_priv_i        (rt_priv_i),
     .rt_cause_i       (rt_cause_i),
+    .seq_i            (seq),
     .regs             (regs),
     .niden_i          (auth_niden_i),
     .idle_o           (idle_o),
@@ -181,9 +198,5 @@ module idl_core_dom
   logic unused_rt_mem;
   assign unused_rt_mem = ^{rt_mem_valid_i, rt_mem_store_i, rt_mem_size_i, rt_mem_addr_i};
 
-  // ---- sequencer state -----------------------------------------------------------------
-  // The instruction encoder's sequencer-state filter (doc/filter.rst) is not built yet.
-  logic unused_seq_state;
-  assign unused_seq_state = ^seq_state_i;
 
 endmodule

@@ -26,6 +26,7 @@ module idl_core_trace
   input  logic [RETIRE_WIDTH-1:0][ITYPE_W-1:0]  rt_itype_i,     // instruction type
   input  logic [RETIRE_WIDTH-1:0][PRIV_W-1:0]   rt_priv_i,      // privilege level
   input  logic [RETIRE_WIDTH-1:0][CAUSE_W-1:0]  rt_cause_i,     // trap cause
+  input  logic [idl_ite_pkg::SEQ_STATE_W-1:0]   seq_i,          // sequencer state, core side
   // register frame of the encoder (core domain, from its register bridge)
   idl_reg_if.dev                                regs,           // AW = FRAME_OFS_W
   // SoC non-invasive debug enable (asynchronous, doc/auth.rst)
@@ -95,6 +96,7 @@ module idl_core_trace
     .cg_force_i(cg_force_i),
     .retire    (retire),
     .ts_i      (ts),
+    .seq_i     (seq_i),
     .msg       (enc_msg),
     .flush     (flush),
     .regs      (regs),
