@@ -600,6 +600,28 @@ Choices where the specification leaves room
 * ``TRACE_OFF`` and the off ``SYNC_END`` are written together, only when a ``SYNC_START``
   was written since the last restart.
 * The sequencer state crosses through ``idl_cdc_req_ack`` (consistency over latency).
+* Instruction encoder, as built (``idl_ite_fcmp``, ``idl_ite_filter``):
+
+  * The ``TRAP`` with unknown handler that a failing slot writes is the event of a traced
+    trap slot: when the failing slot's cycle is dropped in an overflow it is counted as a
+    dropped event, like any completed event. It is not counted for ``ITE_SYNC_PERIOD`` (the
+    off point restarts the decoder, and the on point's ``SYNC_START`` zeroes the count).
+  * Every off point sets the restart flag, also one whose off records are not written (no
+    ``SYNC_START`` since the restart) and one met while dropping, so the next traced
+    retired instruction is always a ``SYNC_START`` point.
+  * The trace state ``on``, ``ss`` and the privilege of the last retired instruction follow
+    every slot stage 1 takes, also in a dropped cycle; ``ITE_FILT_STATUS.ON`` and ``SS`` show
+    them after the last slot taken. ``ITE_FILT_STATUS.REASON`` and ``ITE_OFF_COUNT`` count
+    only the ``TRACE_OFF`` records written into the record buffer.
+  * A quasi-static register is locked by ``ITE_CTRL.EN`` as read, not by the effective
+    enable, so it is also locked while the non-invasive gate holds an enabled encoder
+    disabled. A write accepted after the write that clears ``EN`` (two cycles later at the
+    earliest) cannot reach a slot sampled with ``EN`` set: those slots are compared in the
+    cycle after their sampling.
+  * The ``OVERFLOW`` marker takes the timestamp of the slots it is written ahead of (the
+    condition register's), flush entries the timestamp of the cycle after those slots (the
+    flush entry's timestamp of release 1), so no instruction packet is stamped below the one
+    before it (:doc:`ite`, Overflow).
 * Bus: untracked transactions, pre-enable responses and orphans show no beats with the filter
   in effect; W beats ahead of their AW are not traced; pass bits are cleared at an overflow
   restart, not at a flush.

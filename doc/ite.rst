@@ -7,8 +7,10 @@ stalling the core, and hands ``PKT_SYNC``, ``PKT_INST`` and ``PKT_OVERFLOW`` mes
 core's packetizer. Every byte it emits is defined in :doc:`stream` (sections Retirement
 ingress, Instruction records, Instruction messages); its registers are frame 16 + i of
 :doc:`registers`. This page describes how the RTL implements that specification.
-The trace filters of release 2 (:doc:`filter`) are specified for this encoder but not
-built: this page describes the encoder without them.
+The trace filters of release 2 (:doc:`filter`) are built as that page specifies: a compare
+stage (``idl_ite_fcmp``) between the ingress register and stage 1, the trace state in
+stage 1, and the registers at 0x020 to 0x07C. This page describes the encoder with them; the
+filter's rules (conditions, off and on points, records) are in :doc:`filter` only.
 
 .. contents::
    :local:
@@ -26,9 +28,15 @@ Files
    * - ``rtl/ite/idl_ite_pkg.sv``
      - record formats between the stages (buffer entry, record, encoded record); repeat
        history depth and the ``SEQ_REPEAT`` encoding
+   * - ``rtl/ite/idl_ite_fcmp.sv``
+     - ingress register (slots and ``EN``), the filter compares, the condition register, the
+       one-cycle delay of the flush requests
    * - ``rtl/ite/idl_ite_filter.sv``
-     - stage 1: ingress register (slots and ``EN``), pairing, privilege changes, SYNC points,
-       overflow, flush requests (also the one of a disable)
+     - stage 1: trace state (on, start/stop state), off and on points, pairing, privilege
+       changes, SYNC points, overflow, flush requests (also the one of a disable)
+   * - ``rtl/ite/idl_ite_seqx.sv``
+     - the trigger sequencer's state into the core domain (system-side register, one
+       ``idl_cdc_req_ack``, core-side ``seq_q``); instantiated in ``idl_core_dom``
    * - ``rtl/ite/idl_ite_recbuf.sv``
      - record buffer: ``RETIRE_WIDTH + 1`` writes and one read per cycle
    * - ``rtl/ite/idl_addr_comp.sv``
@@ -39,7 +47,8 @@ Files
    * - ``rtl/ite/idl_ite_regs.sv``
      - register slice; detects a write that clears ``EN`` and requests its flush
    * - ``dv/assert/idl_ite_chk.sv``, ``idl_ite_filter_chk.sv``, ``idl_ite_recbuf_chk.sv``,
-       ``idl_addr_comp_chk.sv``, ``idl_ite_enc_chk.sv``, ``bind_ite.sv``
+       ``idl_addr_comp_chk.sv``, ``idl_ite_enc_chk.sv``, ``bind_ite.sv``,
+       ``idl_ite_seqx_chk.sv``, ``bind_ite_seqx.sv``
      - bound checkers
 
 Pipeline
@@ -47,17 +56,36 @@ Pipeline
 
 ::
 
-  retire slots --> [ingress reg] --filter--> record buffer --> [S2 reg] --compare-->
-      (clk_i, ungated)                      (gated clock from here on)
-  --> [S3 reg + hit vector] --resolve/slice/pack--> [S4 reg] --aggregate--> [message reg]
-                                                                              --> msg
+  retire slots --> [ingress reg] --filter compare--> [condition reg] --stage 1-->
+      (clk_i, ungated)
+  --> record buffer --> [S2 reg] --compare--> [S3 reg + hit vector]
+      (gated clock from here on)
+  --resolve/slice/pack--> [S4 reg] --aggregate--> [message reg] --> msg
 
-Stage 1: ingress and filter (``idl_ite_filter``, ungated ``clk_i``)
-  The ingress register takes every slot every cycle while ``ITE_CTRL.EN`` is set, and
-  registers ``EN`` with them; it is on the ungated clock, so the first retirement after an
-  idle period is never lost. The filter works on the registered slots and the registered
-  ``EN``, so every slot sampled while ``EN`` was set is traced, also the last cycle before
-  ``EN`` falls. It walks the registered slots in order (slot 0 first) with this state: the
+Compare stage (``idl_ite_fcmp``, ungated ``clk_i``)
+  The ingress register takes every slot every cycle while the effective ``EN`` is set (and
+  the flush of a disable neither waits in stage 1 nor sits in the delay flop, see Enable),
+  and registers ``EN`` with them; it is on the ungated clock, so the first retirement after
+  an idle period is never lost. Each slot of the ingress register is compared in parallel
+  with the filter (:doc:`filter`, Instruction encoder: pipeline): eight 64-bit magnitude
+  compares for the four ranges, the ``START`` and ``STOP`` equalities (retired
+  instructions only), the privilege mask bit of its level and the sequencer mask bit of
+  ``seq_q``; the condition, the first failing reason (privilege, range, sequencer) and the
+  two hits are registered with the slot into the condition register, with ``EN`` and the
+  slots' timestamp. The flush requests (interface pulse, ``ITE_FLUSH`` write, disable) pass
+  one flop alongside, so stage 1 takes them behind the same slots as before the stage was
+  added. A second timestamp register, loaded every cycle, holds the timestamp of the cycle
+  the ingress register sampled: stage 1 stamps its flush entries with it (the timestamp the
+  flush entry had before the stage was added). Nothing in this stage depends on stage 1
+  except the ingress enable and the condition register's timestamp enable (Overflow).
+
+Stage 1: filter (``idl_ite_filter``, ungated ``clk_i``)
+  Stage 1 works on the condition register and its registered ``EN``, so every slot sampled
+  while ``EN`` was set is traced (subject to the filter), also the last cycle before ``EN``
+  falls. It walks the registered slots in order (slot 0 first) with this state: the trace
+  state ``on`` and the start/stop state ``ss`` (:doc:`filter`, Which slots are traced), a
+  flag that a retired instruction was seen since the enable (for the ``PRIV`` of an on
+  point), the
   pending event (a discontinuity or trap waiting for its target: its address, trap flag,
   cause and interrupt flag), the privilege and pc of the last retired instruction, the
   event count since the last SYNC, a restart flag (a SYNC_START is due after enable,
@@ -67,22 +95,39 @@ Stage 1: ingress and filter (``idl_ite_filter``, ungated ``clk_i``)
   OVERFLOW marker is written) discards the pending event and sets the restart flag before
   the cycle's slots. While ``EN`` is 0 no slot arrives and this state waits for the enable
   edge; the pending event is kept until then, so that the flush of a disable still finds a
-  pending trap when it had to wait for room (see Enable). For each valid slot:
+  pending trap when it had to wait for room (see Enable). At an enable ``on`` is 0 and ``ss``
+  is ``!START_EN``. For each valid slot:
 
-  * if an event is pending, the slot completes it (target = the slot's pc, or its epc for a
-    trap slot), unless the restart flag is set: an event completed at or before the
-    restarting SYNC_START is discarded;
-  * a retired instruction (not a trap slot) whose privilege differs from the last retired
-    instruction's is a privilege change, again not while the restart flag is set;
-  * a retired instruction is a SYNC_START point when the restart flag is set, or when the
-    event count including this slot's event and privilege change reaches
+  * whether it is traced: a retired instruction when its condition holds and ``ss`` (set
+    first by its own start hit) is 1, a trap slot when ``on`` is 1 and its condition holds;
+    an untraced slot while ``on`` is 1 is a failing slot, a traced retired instruction with
+    its stop hit a stop point (both off points), a traced retired instruction while ``on``
+    is 0 an on point;
+  * if an event is pending and the slot is traced, the slot completes it (target = the
+    slot's pc, or its epc for a trap slot), unless the restart flag is set: an event
+    completed at or before the restarting SYNC_START is discarded;
+  * a traced retired instruction (not a trap slot) whose privilege differs from the last
+    retired instruction's is a privilege change, again not while the restart flag is set;
+  * a traced retired instruction is a SYNC_START point when the restart flag is set, or
+    when the event count including this slot's event and privilege change reaches
     ``ITE_SYNC_PERIOD`` (not 0); at a trap slot that reaches the period the count is held
     at the period, so the next retired instruction carries the SYNC_START;
+  * an on point whose privilege differs from the last retired instruction's since the
+    enable adds the ``PRIV`` that follows its SYNC_START;
+  * at an off point, when a SYNC_START was written since the restart, the entry carries
+    ``TRACE_OFF`` with the reason (``OFF_STOP`` at a stop point, else the compare stage's)
+    and a ``SYNC_END`` (a failing slot's with the last retired pc and privilege, which are
+    the last traced ones while ``on`` is 1, and ahead of them the pending trap as ``TRAP``
+    with unknown handler); every off point sets the restart flag;
   * a taken branch, jump, indirect jump, trap return or trap slot becomes the new pending
-    event.
+    event, whether traced or not; the privilege and pc of every retired instruction are
+    tracked; ``on`` takes the slot's traced value (0 after a stop point), ``ss`` falls after
+    a retired instruction with its stop hit.
 
-  A slot with any of the three writes one buffer entry, which keeps the slot's records in
-  stream order: event, PRIV, SYNC_START. At ``RETIRE_WIDTH`` 2, two entries per cycle
+  A slot with any of these records writes one buffer entry, which keeps the slot's records
+  in stream order: event, PRIV, SYNC_START, the on point's PRIV, TRACE_OFF, SYNC_END. With
+  every filter register at reset every slot is traced, no off point occurs and the entries
+  are those of the encoder without the filter. At ``RETIRE_WIDTH`` 2, two entries per cycle
   complete two events (slot 0 completes the event pending from an earlier cycle and slot 1
   completes slot 0's discontinuity). With the OVERFLOW marker ahead of the slots, or a flush
   entry behind them, a cycle writes at most ``RETIRE_WIDTH + 1`` entries (the marker and a
@@ -90,11 +135,13 @@ Stage 1: ingress and filter (``idl_ite_filter``, ungated ``clk_i``)
 
 Record buffer (``idl_ite_recbuf``)
   A circular buffer of flops, ``DEPTH = 8 * RETIRE_WIDTH`` entries (16 at main, 8 at
-  smallest) of 196 bits: flags, cause, privilege, two 64-bit addresses and the 48-bit
-  timestamp of the retirement cycle. Up to ``NW = RETIRE_WIDTH + 1`` entries are written at
-  consecutive positions from the write pointer; the read side offers the head entry's
-  records one per cycle (event, then PRIV, then SYNC_START; for a flush entry, the trap with
-  unknown handler if it carries one, then the flush record) and pops the entry with its
+  smallest) of 201 bits: flags, cause, privilege, the off reason, two 64-bit addresses and
+  the 48-bit timestamp of the retirement cycle. Up to ``NW = RETIRE_WIDTH + 1`` entries are
+  written at consecutive positions from the write pointer; the read side offers the head
+  entry's records one per cycle (event, PRIV, SYNC_START, the on point's PRIV, TRACE_OFF,
+  the off point's SYNC_END, as present: a seven-input priority encoder over the entry's
+  record flags less those already taken; for a flush entry, the trap with unknown handler if
+  it carries one, then the flush record) and pops the entry with its
   last record. No RAM macro: the buffer needs ``NW`` write ports.
 
 Stage 2: dictionary compare (``idl_addr_comp``)
@@ -174,16 +221,21 @@ Latency and throughput
 ----------------------
 
 Counted from the RTL structure (register stages), not measured: a slot sampled into the
-ingress register at edge 0 is in the buffer at edge 1, in stage 2 at edge 2, in stage 3 at
-edge 3, in the stage-4 register at edge 4; a SYNC or OVERFLOW message is offered on ``msg``
-after edge 5; an INST record is in the open message after edge 5 and leaves with it. A flush
-request pulse sampled at edge 0 writes its entry at that edge when the buffer has room, and
-follows the same path from there. A write that clears ``EN``, accepted at edge 0 (the slots
-sampled there are the last ones traced), requests its flush in the cycle after edge 0 and
-writes the entry at edge 1, behind those slots' entries. The four stages and their latency
-are unchanged by the overflow and flush handling below.
+ingress register at edge 0 is in the condition register at edge 1, in the buffer at edge 2,
+in stage 2 at edge 3, in stage 3 at edge 4, in the stage-4 register at edge 5; a SYNC or
+OVERFLOW message is offered on ``msg`` after edge 6; an INST record is in the open message
+after edge 6 and leaves with it. A flush request pulse sampled at edge 0 (on ``flush.req``,
+or the registered request of an ``ITE_FLUSH`` write or of a disable) is in the delay flop
+at edge 0 and writes its entry at edge 1 when the buffer has room, and follows the same path
+from there. A write that clears ``EN``, accepted at edge 0 (the slots sampled there are the
+last ones traced), requests its flush in the cycle after edge 0, which reaches stage 1 in
+the cycle after edge 1 with those slots, and writes the entry at edge 2, behind their
+entries. The compare stage adds one cycle to every record, flush and completion
+(``flush.done``, ``ITE_FLUSH[0]`` falling); with the filter registers at reset the entries,
+their order and their timestamps are those of the encoder without the stage. The overflow
+and flush handling below does not change the stages or their latency.
 
-Stage 1 takes ``RETIRE_WIDTH`` slots every cycle. The compressor (stages 2 and 3) moves one
+The compare stage and stage 1 take ``RETIRE_WIDTH`` slots every cycle. The compressor (stages 2 and 3) moves one
 record per cycle; stage 4 takes one record per cycle except in a cycle where it closes a
 message and the message register is still full, and except for the extra cycle that a
 SYNC or OVERFLOW takes to close the open message; repeat folding adds no cycle (a record
@@ -329,15 +381,23 @@ lives in ungated flops.
 Registers
 ---------
 
-``idl_ite_regs`` answers one cycle after ``req`` rises, with ``err`` for offsets other than
-0x000 to 0x01C; a failed access changes nothing. Writes honour the byte strobes. It holds
-``EN``, ``SYNC_PERIOD`` (reset 1024), ``IDLE_CLOSE`` (reset 64), ``CLKGATE`` (reset 16,
-enable 1), the overflow flag (W1C), the count of register flushes in the pipeline behind
-``ITE_FLUSH[0]`` (see Flush), the registered flush request of an ``ITE_FLUSH`` write with its SYNC flag, the registered
-flush request of a write that clears ``EN`` (``EN`` was 1 before the write, byte 0 written
-with bit 0 clear), and the two 32-bit
-saturating counters. Writes to read-only
-registers are ignored without error.
+``idl_ite_regs`` answers one cycle after ``req`` rises, with ``err`` for offsets above
+0x07C and for a write to a quasi-static filter register (``ITE_SS_CTRL``, ``ITE_START``,
+``ITE_STOP``, the range bounds) while ``ITE_CTRL.EN`` reads 1; a failed access changes
+nothing. Writes honour the byte strobes. It holds ``EN``, ``SYNC_PERIOD`` (reset 1024),
+``IDLE_CLOSE`` (reset 64), ``CLKGATE`` (reset 16, enable 1), the overflow flag (W1C), the
+count of register flushes in the pipeline behind ``ITE_FLUSH[0]`` (see Flush), the
+registered flush request of an ``ITE_FLUSH`` write with its SYNC flag, the registered flush
+request of a write that clears ``EN`` (``EN`` was 1 before the write, byte 0 written with
+bit 0 clear), the two 32-bit saturating counters, and the filter registers of
+:doc:`registers` (frame 16 + i, 0x020 to 0x07C): ``ITE_FILT_CTRL`` (live, read by the
+compare stage directly, reset 0xF7), ``ITE_SS_CTRL``, ``ITE_START``, ``ITE_STOP`` and the
+four ranges' 64-bit bounds (quasi-static, reset 0), ``ITE_FILT_STATUS`` (``ON`` and ``SS``
+from stage 1, ``SEQ`` = ``seq_q``, ``REASON`` of the last ``TRACE_OFF`` written) and
+``ITE_OFF_COUNT`` (``TRACE_OFF`` records written into the buffer, 32-bit saturating; it
+adds a cycle's records one edge later, as ``ITE_DROP_COUNT`` does). Writes to read-only
+registers are ignored without error. ``ITE_FLUSH[0]`` also reads 1 in the cycle in which a
+register flush request is in the compare stage's delay flop.
 
 Timing
 ------
@@ -348,7 +408,13 @@ and in :doc:`synthesis`. Inside the whole design a path comes out slower than in
 own run, since the mapper sizes the whole netlist at once (:doc:`synthesis`, Instruction
 encoder in the whole design): stage 1 is therefore kept well inside the period in the unit.
 
-* Stage 1 (longest): ingress register, itype decode, the slot chain, the space check, the
+* Compare stage: per slot eight 64-bit magnitude compares and two 64-bit equalities from
+  the ingress register and the filter registers, then the range combination, the mask
+  selects and the reason priority, into the condition register; no stage-1 signal enters
+  it. About 1.6 ns estimated (:doc:`filter`, Instruction encoder: pipeline).
+* Stage 1 (longest): condition register, itype decode, the slot chain (with the trace
+  state, start/stop state and started flag as three more one-bit chain signals, each a
+  two-level function of the registered condition and hits), the space check, the
   placement of the entries and the buffer's write enables. No arithmetic wider than three
   bits is in the chain: every sum of the periodic-SYNC count that a cycle can reach
   (``evcnt + 0`` to ``evcnt + 2 * RETIRE_WIDTH``) and its compare with ``ITE_SYNC_PERIOD``,
@@ -411,6 +477,18 @@ drops writes nothing) and replays the entries written in stream order: no event 
 privilege change between a restart (enable, OVERFLOW marker, SYNC_END) and the next
 SYNC_START, no SYNC_END without a SYNC_START since the restart, and a trap with unknown
 handler only on a flush entry with SYNC_END.
+
+With the filter, ``idl_ite_filter_chk`` also replays the off records: a ``TRACE_OFF`` and
+its ``SYNC_END`` only with a ``SYNC_START`` since the restart (and a restart after them), the
+PRIV of an on point only in an entry with its ``SYNC_START``, and a trap with unknown handler
+in a slot entry only at an off point. ``idl_ite_seqx_chk`` (bound by ``bind_ite_seqx.sv``)
+checks the sequencer state's crossing: a transfer starts only while the cell is free and
+always when it is free and the state differs from the one sent, ``sent_q`` changes only
+then and to the state sent, the core side answers at once, and ``seq_q`` changes only at
+an arrival, to the payload, which equals ``sent_q``; the cell's own protocol is checked by
+``idl_cdc_req_ack_chk``. The invariants that :doc:`filter` lists for a checker of the
+filter decisions (reasons, no entry in an off period, ``on`` 0 between off and on points)
+are not all checked here.
 
 For the flush of a disable, ``idl_ite_filter_chk`` checks that it waits only while an
 overflow is open or the buffer has no free entry beyond the cycle's slots, that no slot is
