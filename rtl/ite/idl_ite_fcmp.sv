@@ -5,8 +5,8 @@
 //   registers the slots with their condition, failing reason and start and stop hits
 //   (condition register), which stage 1 (idl_ite_filter) reads. The flush requests are
 //   delayed by one flop alongside, so stage 1 takes them behind the same slots as without
-//   this stage. No slot is taken while the flush of a disable waits in stage 1 or is in the
-//   delay flop.
+//   this stage. While the flush of a disable waits in stage 1, no slot enters the condition
+//   register (as the ingress register took none before this stage was added).
 // Latency: a slot sampled into the ingress register at edge 0 is in the condition register
 //   at edge 1; a flush request at edge 0 is offered to stage 1 after edge 1. now_ts_o is the
 //   timestamp of the cycle that the ingress register sampled (ts_i one cycle later).
@@ -71,9 +71,7 @@ module idl_ite_fcmp
   // ---------------------------------------------------------------------------------------
   // Ingress register (clocked every cycle: the first slot after idle is not lost). EN is
   // registered with the slots, so every slot sampled while EN is set is traced, also in the
-  // cycle in which EN falls. While the flush requested by clearing EN waits, in the delay
-  // flop or in stage 1, no slot is taken even if EN is set again: slots of the new enable
-  // would otherwise be written ahead of the SYNC_END that ends the previous one.
+  // cycle in which EN falls.
   // ---------------------------------------------------------------------------------------
   logic                                 in_on;       // slots are taken this cycle
   logic [RETIRE_WIDTH-1:0]              in_valid_q;
@@ -85,7 +83,7 @@ module idl_ite_fcmp
   logic [TS_W-1:0]                      now_ts_q;    // timestamp of the cycle sampled
   logic                                 fl_dis_q;    // delayed disable request
 
-  assign in_on = en_i && !dis_wait_i && !fl_dis_q;
+  assign in_on = en_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -160,7 +158,13 @@ module idl_ite_fcmp
   end
 
   // ---------------------------------------------------------------------------------------
-  // Condition register. Its timestamp is that of the slots' cycle; it is also the timestamp
+  // Condition register. While the flush requested by clearing EN waits in stage 1
+  // (dis_wait_i, a flop), no slot enters it even if EN is set again: slots of the new enable
+  // would otherwise be written ahead of the SYNC_END that ends the previous one. Stage 1
+  // runs one cycle behind the ingress register, so its state in this cycle is the state
+  // that blocked the ingress register before this stage was added, and a re-enable takes
+  // effect for the same retirement cycle. Its timestamp is that of the slots' cycle; it is
+  // also the timestamp
   // of an OVERFLOW marker written ahead of them, so it is loaded with valid slots and in
   // every cycle in which an overflow is open or may open in the next (one needs valid slots
   // in this register).
@@ -185,14 +189,14 @@ module idl_ite_fcmp
       cv_valid_q <= '0;
       cv_en_q    <= 1'b0;
     end else begin
-      cv_valid_q <= in_valid_q;
-      cv_en_q    <= in_en_q;
+      cv_valid_q <= in_valid_q & {RETIRE_WIDTH{!dis_wait_i}};
+      cv_en_q    <= in_en_q && !dis_wait_i;
     end
   end
 
   for (genvar k = 0; k < RETIRE_WIDTH; k++) begin : g_cond
     always_ff @(posedge clk_i) begin
-      if (in_valid_q[k]) begin
+      if (in_valid_q[k] && !dis_wait_i) begin
         cv_pc_q[k]     <= in_pc_q[k];
         cv_itype_q[k]  <= in_itype_q[k];
         cv_priv_q[k]   <= in_priv_q[k];
