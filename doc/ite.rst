@@ -63,9 +63,8 @@ Pipeline
   --resolve/slice/pack--> [S4 reg] --aggregate--> [message reg] --> msg
 
 Compare stage (``idl_ite_fcmp``, ungated ``clk_i``)
-  The ingress register takes every slot every cycle while the effective ``EN`` is set (and
-  the flush of a disable neither waits in stage 1 nor sits in the delay flop, see Enable),
-  and registers ``EN`` with them; it is on the ungated clock, so the first retirement after
+  The ingress register takes every slot every cycle while the effective ``EN`` is set, and
+  registers ``EN`` with them; it is on the ungated clock, so the first retirement after
   an idle period is never lost. Each slot of the ingress register is compared in parallel
   with the filter (:doc:`filter`, Instruction encoder: pipeline): eight 64-bit magnitude
   compares for the four ranges, the ``START`` and ``STOP`` equalities (retired
@@ -347,10 +346,14 @@ disable while events are dropped ends at the OVERFLOW message, with no SYNC_END.
 
 The flush entry waits only while the buffer has no free entry beyond that cycle's slots or
 an overflow is open. While it waits, stage 1 keeps the pending event (no slot arrives) and
-the ingress register takes no slots even if ``EN`` is set again meanwhile: slots of the new
-enable would otherwise be written ahead of the SYNC_END that ends the previous one. A
-re-enable written while the flush waits takes effect in the cycle after the entry is
-written (``ITE_CTRL.EN`` and ``ITE_STATUS[0]`` read 1 from the write on); instructions
+no slot enters the condition register even if ``EN`` is set again meanwhile (the compare
+stage drops them, with their registered ``EN``): slots of the new enable would otherwise be
+written ahead of the SYNC_END that ends the previous one. Stage 1's wait flag is a flop that
+gates the condition register's load; since stage 1 runs one cycle behind the ingress
+register, this blocks the same retirement cycles as a block of the ingress register did
+before the compare stage. A re-enable written while the flush waits takes effect for the
+slots retired in the cycle in which stage 1 writes the entry and later, one cycle after the
+entry is written as seen from the buffer (``ITE_CTRL.EN`` and ``ITE_STATUS[0]`` read 1 from the write on); instructions
 retired before that are not traced, and the first one after it gets the restarting
 SYNC_START. A further disable while the flush waits joins it.
 
