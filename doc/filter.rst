@@ -629,7 +629,18 @@ Choices where the specification leaves room
 What was run
 ------------
 
-This page is a specification: nothing of it is built, so no simulation, lint or synthesis
-covers it. ``make sw-check`` compiled the driver with the register header that carries the new
-fields; the figures above are estimates from logic depth and from the common cells' stated
-latencies.
+Instruction encoder: built (``idl_ite_fcmp``, ``idl_ite_filter``, ``idl_ite_seqx``, the
+registers in ``idl_ite_regs``); what was run on it is in :doc:`ite` (What was run): lint and
+elaboration in both configurations; ``make synth-unit UNIT=ite CONFIG=main`` (53,710 cells,
+worst setup slack +597.3 ps port to port, register to register +808.5 ps, the compare stage
+not among the 30 worst endpoints, so the estimate under Instruction encoder: pipeline is
+met with room); ``tb_ite`` with the filter registers at reset (the encoder's release-1 stream
+one cycle later); ``tsl_model_crc_m``; a directed simulation outside the repository of the
+cases of this page, read by hand. No reference model, test or covergroup of the filter
+decisions exists on this branch; the invariants under Instruction encoder: invariants for
+the checkers are only partly checked (:doc:`ite`, Checkers). The release-1 figures of
+``top_kernels_m`` and ``top_overflow_m`` were not measured again.
+
+Bus encoder: nothing of it is built, so no simulation, lint or synthesis covers it. ``make
+sw-check`` compiled the driver with the register header that carries the new fields; the bus
+figures above are estimates from logic depth and from the common cells' stated latencies.

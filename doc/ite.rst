@@ -557,6 +557,54 @@ These choices are the encoder's; the reference model must make the same ones.
 What was run
 ------------
 
+The filter (compare stage, trace state, off and on points, entries of up to five records,
+registers, the sequencer state's crossing) and the OVERFLOW marker's timestamp, on the RTL as
+described here:
+
+* ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` in both
+  configurations: clean.
+* ``make synth-unit UNIT=ite CONFIG=main SYN_BUILD=build/syn`` on commit ``45108aa`` (no
+  uncommitted change under ``rtl/``), slow corner, after synthesis: 53,710 cells,
+  7,264.6 um2 (43,822 cells and 6,044.6 um2 before the filter, :doc:`synthesis`); worst
+  setup slack +597.3 ps, port to port from ``trace_dis_i`` to ``idle_o`` (before: +699.4 ps,
+  ``flush_req_i`` to ``idle_o``); register to register +808.5 ps, ``evcnt_q`` into a buffer
+  entry in stage 1 (before: +983.8 ps, the same path); input to register +859.7 ps
+  (``reg_addr_i`` into a filter register); hold +78.2 ps. The compare stage's condition
+  register is not among the 30 worst endpoints (all +808.5 to +810.5 ps, into the record
+  buffer), so the 64-bit compares meet 2220 ps with more than 0.8 ns in hand; the fast
+  corner's worst is +710.8 ps. The area grows by the compare stage and condition register,
+  the 640 flops of the range, start and stop registers and the wider buffer entries.
+* ``tb_ite`` (``dv/ite/tests.list``, 48 runs over both configurations, ``--coverage``,
+  checkers bound): 35 passed, 13 failed, no checker assertion. Eleven failures are the
+  reference model's bound on the OVERFLOW message's timestamp (``ite_model``: the write
+  cycle of the marker, which is one cycle above the SYNC_START behind it whenever that
+  SYNC_START is in the exit cycle's slots, so the model accepts only the decreasing
+  timestamps), which rejects the marker's timestamp of Overflow above (``ite_sync``,
+  ``ite_overflow``, ``ite_ovfq``, ``ite_disreen``, ``ite_fullrate``, ``ite_seqrep``,
+  ``ite_seqrep_s3``); the two ``ite_disovf`` runs end in the model's resynchronization after
+  a re-enable (no slot the SYNC_START names can be the first traced). The same bench on a
+  copy of this RTL in which only the marker is stamped as before (with the write cycle):
+  48 passed, so the 13 failures follow from the marker's timestamp alone, and with the
+  filter registers at reset the stream is the one of the encoder without the filter, one
+  cycle later. The commit before the filter, with the new marker timestamp alone: 34
+  passed, 14 failed: the same bound in 12 of them (``ite_random_s3_main`` too) and the
+  ``ite_disovf`` message in both ``ite_disovf`` runs.
+* ``tsl_model_crc_m`` (``dv/tslink/tests.list``, ``--coverage``): failed on the RTL before
+  the marker change (the OVERFLOW message stamped one cycle above the SYNC behind it, seed 8,
+  and seeds 9 and 10 run from the same build), passed with it (seeds 8, 9 and 10), on the
+  commit before the filter.
+* A directed simulation outside the repository (``idl_ite`` with its checkers, main
+  configuration, message bytes read by hand against :doc:`filter`): the release-1 stream
+  with the filter at reset; privilege mask U only with a trap into M (``TRAP nh = 7``,
+  ``TRACE_OFF(PRIV)``, ``SYNC_END`` at the last traced instruction, ``SYNC_START`` and
+  ``PRIV(U)`` after the ``mret``); start and stop points (``START == STOP``, stop at slot 0
+  and start at slot 1, start in another privilege with its ``PRIV``); an include range
+  with an off and on point per discontinuity; a sequencer mask with the state changing; M
+  only with the handler as the on point; an overflow whose off point was dropped, with the
+  on point after the ``OVERFLOW``; ``ITE_FILT_STATUS``, ``ITE_OFF_COUNT`` and the
+  ``PSLVERR`` of a quasi-static write while enabled. No checker fired; every record was as
+  the page specifies.
+
 Timing of the core-clock paths of stage 1 (registered free-space flags, precomputed sums of
 the periodic-SYNC and OVERFLOW counts, entry placement from the slots' needs, registered
 drop number), on the RTL as described here:
