@@ -593,6 +593,18 @@ described here:
   the marker change (the OVERFLOW message stamped one cycle above the SYNC behind it, seed 8,
   and seeds 9 and 10 run from the same build), passed with it (seeds 8, 9 and 10), on the
   commit before the filter.
+* 34 runs of ``dv/tb/tests.list`` and ``dv/tslink/tests.list`` on commit ``45108aa`` with
+  ``--coverage`` (``top_discovery``, ``top_kernels_{crc32,fir,matmul,sort,memcpy,loop20k}_m``,
+  ``top_kernels_s``, ``top_multi_a_m``, ``top_multi_b_m``, ``top_random_s1``,
+  ``top_random_s2``, ``top_random_fullrate_m``, ``top_overflow``, ``top_flush``,
+  ``top_flush_live``, ``top_flush_s3``, ``top_stop_flush``, ``top_reset``, ``top_traps``
+  in both configurations where listed, ``top_wrap_s``, ``tsl_model_m``, ``tsl_model_crc_m``,
+  ``tsl_crc``): 28 passed, 6 failed (``top_random_s1_m``, ``top_flush_m``, ``top_reset_m``,
+  ``top_flush_s3_m``, ``top_random_fullrate_m``, ``top_overflow_s``), every one at the
+  same OVERFLOW timestamp bound of the reference model as ``tb_ite`` (one cycle below the
+  model's write-cycle bound); no other failure and no checker assertion. The top-level
+  runs were not repeated with the marker stamped as before, and not on the commit before
+  the filter.
 * A directed simulation outside the repository (``idl_ite`` with its checkers, main
   configuration, message bytes read by hand against :doc:`filter`): the release-1 stream
   with the filter at reset; privilege mask U only with a trap into M (``TRAP nh = 7``,
