@@ -276,9 +276,13 @@ next retired instruction gets a ``SYNC_START``. A discontinuity or trap pending 
 counted. A flush that arrives while events are being dropped completes after the
 ``OVERFLOW`` message; by the rule above it emits no ``SYNC_END``.
 
-**Timestamps.** A record's timestamp is that of the cycle of the slot that completes it;
-``OVERFLOW`` and flush-only messages take the timestamp of the cycle their entry is written.
-A message carries the timestamp of its first record.
+**Timestamps.** A record's timestamp is that of the cycle of the slot that completes it.
+An ``OVERFLOW`` message takes the retirement cycle of the slots its entry is written ahead of
+(one cycle before the entry is written, :doc:`ite`, Overflow), so the restart's
+``SYNC_START``, which is one of those slots or a later one, is never stamped below it;
+flush-only messages take the timestamp of the cycle their entry is written. A message
+carries the timestamp of its first record. No message of a source is stamped below the
+message before it.
 
 **Decoding.** A decoder keeps ``next_pc`` (possibly unknown), the dictionary and ``R``, and
 steps through sequential instructions by the instruction length (4 bytes for the programs the

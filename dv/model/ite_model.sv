@@ -182,6 +182,8 @@ class ite_model;
   local int              dq_fl[$];      // and the flush of the disable before each
   local bit [TS_W-1:0]   fl_end_ts[int];  // flush -> ts of the message that ended it, when
                                           // that ts is the one of its entry's cycle
+  local int              fl_end_lag[int]; // flush -> cycles from that ts's cycle to the entry's
+                                          // (1 for an OVERFLOW, 0 for a SYNC_END or marker)
   // A disable window: the write clearing EN is accepted in one of the cycles pushed between
   // disable_window_begin and disable_window_end; the SYNC_END names the last slot traced.
   local int              win_pos;       // first history entry of the open window (-1: none)
@@ -868,11 +870,14 @@ class ite_model;
     bit hi_ok;
     lo_ok = 0;
     hi_ok = 0;
-    if (r >= 0) lo_ts = ts_at(hist[r].cycle + 2, lo_ok);
-    if (!lo_ok && lo > 0) lo_ts = ts_at(hist[ev[lo-1]].cycle + 1, lo_ok);
+    // doc/stream.rst, Timestamps: the OVERFLOW message takes the retirement cycle of the
+    // slots its entry is written ahead of: after the last slot recorded before the drop and
+    // no later than the slot that gets the restart's SYNC_START
+    if (r >= 0) lo_ts = ts_at(hist[r].cycle + 1, lo_ok);
+    if (!lo_ok && lo > 0) lo_ts = ts_at(hist[ev[lo-1]].cycle, lo_ok);
     // without a known cycle, the OVERFLOW is after the last item the checker consumed
     if (!lo_ok) lo_ts = hist[c_last_pos].ts;
-    if (j < hist.size()) hi_ts = ts_at(hist[j].cycle + 1, hi_ok);
+    if (j < hist.size()) hi_ts = ts_at(hist[j].cycle, hi_ok);
     if (!hi_ok) hi_ts = g_ts;
     if (c_ovf_dropped >= 65535) return 1;
     return ts_in(c_ovf_ts, lo_ts, hi_ts);
@@ -1030,7 +1035,8 @@ class ite_model;
   // ITE_CTRL: a write that sets EN while the flush of the disable waits for room takes effect
   // once that flush's entry is written; instructions retired before then are not traced).
   // The entry is written in a cycle E whose ts is that of the message that ended the flush
-  // (SYNC_END, flush marker or OVERFLOW; stream.rst, Timestamps). The entry at E is behind
+  // (SYNC_END or flush marker), or the cycle after it (OVERFLOW, which takes the retirement
+  // cycle of the slots it is written ahead of; stream.rst, Timestamps). The entry at E is behind
   // the slots of cycle E - 1 and those of E may be on either side, so every retired
   // instruction between d and k is from a cycle up to E and before k's, and k is from E on.
   local function bit enable_ok(int d, int k, output string why);
@@ -1060,8 +1066,8 @@ class ite_model;
       bit [TS_W-1:0] t;
       t = ts_at(c, ok);
       if (ok && t == fl_end_ts[f]) begin
-        if (e_lo < 0) e_lo = c;
-        e_hi = c;
+        if (e_lo < 0) e_lo = c + fl_end_lag[f];
+        e_hi = c + fl_end_lag[f];
       end
     end
     if (e_lo < 0) begin
@@ -1778,8 +1784,12 @@ class ite_model;
     if (!m.flush) return 1;
     if (c_flush_pos.size() == 0) return fail({where, ": flush flag without a flush request"});
     fpos = c_flush_pos.pop_front();
-    // the SYNC_END, marker or OVERFLOW that ends a flush carries the ts of its entry's cycle
-    if (m.mtype != PKT_INST || m.nbytes == 0) fl_end_ts[fpos] = m.ts;
+    // the SYNC_END or marker that ends a flush carries the ts of its entry's cycle, an
+    // OVERFLOW the ts of the cycle before
+    if (m.mtype != PKT_INST || m.nbytes == 0) begin
+      fl_end_ts[fpos]  = m.ts;
+      fl_end_lag[fpos] = (m.mtype == PKT_OVERFLOW) ? 1 : 0;
+    end
     if (fpos + 1 < hist.size() && hist[fpos+1].kind == H_DISABLE) begin
       dis_rec_t d;
       d.fpos = fpos;
