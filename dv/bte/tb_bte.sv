@@ -677,6 +677,7 @@ module tb_bte #(
   `include "tests/test_seqwrap.svh"
   `include "tests/test_covfill.svh"
   `include "tests/test_mtflush.svh"
+  `include "tests/test_ovfwfirst.svh"
 
   initial begin
     int unsigned seed;
@@ -768,6 +769,10 @@ module tb_bte #(
     if (t == "all" || t == "mtflush") begin
       test_name = "mtflush";
       test_mtflush();
+    end
+    if (t == "all" || t == "ovfwfirst") begin
+      test_name = "ovfwfirst";
+      test_ovfwfirst();
     end
     if (n_epochs == 0) fail($sformatf("no test named %s", t));
     test_name = t;

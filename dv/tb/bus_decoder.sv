@@ -13,10 +13,13 @@
 // whose ID's oldest open write has had some data beats but not its last one, while the mode
 // records W, belongs to a write opened before the restart (AXI4 gives a write response only
 // after the write's last data beat): it is kept as a partial completion, and the open write
-// keeps its place in the write-data order. Every rule violation of the format is returned as
-// an error string ("" when clean). dcap says whether data capture (BTE_CTRL.DCAP) was on for
-// the capture: it decides whether a data item with no magnitude carries the reference value
-// or no data.
+// keeps its place in the write-data order. A B or R never belongs to a transaction whose
+// address item is in its own cycle (AXI4: a response follows its address handshake;
+// doc/axi_tracker.rst, Pipeline and event timing): after a restart such a response is an
+// earlier transaction's, opened before the restart. Every rule violation of the format is
+// returned as an error string ("" when clean). dcap says whether data capture
+// (BTE_CTRL.DCAP) was on for the capture: it decides whether a data item with no magnitude
+// carries the reference value or no data.
 // XMARK (doc/stream.rst, Bus records): an optional record 1100_0pqe after a cycle's last item
 // (in the same message or, when the cycle's groups fell in two messages, at the start of the
 // next PKT_BUS), so a cycle's items are tracked only once the record after them is known. A
@@ -164,6 +167,8 @@ class bus_decoder;
   protected bit          rec_untrk[axi_txn_rec];
   protected bit          rec_wvis[axi_txn_rec];  // open write: every W beat since its AW is
                                                  // recorded (the mode records W transfers)
+  protected int          rec_acyc[axi_txn_rec];  // open transaction: index in cycs of the
+                                                 // cycle of its address item
 
   function new(int unsigned tap, int unsigned dict_entries);
     this.tap = tap;
@@ -252,6 +257,7 @@ class bus_decoder;
     rec_amode.delete();
     rec_untrk.delete();
     rec_wvis.delete();
+    rec_acyc.delete();
     clear_state();
   endfunction
 
@@ -390,6 +396,7 @@ class bus_decoder;
         t.prot  = it.a.prot;
         t.qos   = it.a.qos;
         rec_amode[t] = mode;
+        rec_acyc[t]  = cycs.size();  // the cycle being tracked is appended after its items
         rec_untrk[t] = (it.ch == CH_AW) ? mk[MK_WR_UNTRK] : mk[MK_RD_UNTRK];
         if (it.ch == CH_AW) rec_wvis[t] = w_recorded(mode);
         if (it.ch == CH_AR) begin
@@ -440,7 +447,10 @@ class bus_decoder;
       CH_B: begin
         int k;
         k = -1;
-        foreach (wr_open[i]) if (k < 0 && wr_open[i].id == it.id) k = i;
+        // The oldest open write of the ID whose AW came before this cycle: a B in the cycle of
+        // an AW of its ID answers an earlier write (after a restart, one the decoder never saw).
+        foreach (wr_open[i])
+        if (k < 0 && wr_open[i].id == it.id && rec_acyc[wr_open[i]] != cycs.size()) k = i;
         if (xm[XM_WR_PREEN]) begin
           n_preen[1]++;
           return "";
@@ -494,7 +504,8 @@ class bus_decoder;
       CH_R, CH_RC: begin
         int k;
         k = -1;
-        foreach (rd_open[i]) if (k < 0 && rd_open[i].id == it.id) k = i;
+        foreach (rd_open[i])
+        if (k < 0 && rd_open[i].id == it.id && rec_acyc[rd_open[i]] != cycs.size()) k = i;
         if (xm[XM_RD_PREEN]) begin
           if (it.ch == CH_RC || mode != M_MT) n_preen[0]++;
           return "";
