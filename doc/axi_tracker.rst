@@ -171,6 +171,30 @@ direction, ``*_start_valid`` (with the payload and ``*_start_tracked``), ``*_don
 (with payload, bytes, response, latency and, for writes, ``wr_done_early``), ``*_orphan`` and
 ``*_preen``, and the levels ``*_occ`` and ``*_burst_open``.
 
+Outputs for the bus encoder's address filter
+--------------------------------------------
+
+Seven more outputs of ``idl_axi_evt_if`` serve the address and ``AxPROT`` filter of the bus
+encoder (:doc:`filter`, Pipeline and tracker additions); the performance monitor reads none of
+them, and the tracker's state and its other events are unchanged. All are registers, in cycle
+``t + TRK_LAT`` for the capture-output cycle ``t``, like every other event:
+
+* ``rd_start_idx``, ``wr_start_idx`` (``TRK_ENT_MAX`` = 16 bits): with ``*_start_valid`` and
+  ``*_start_tracked``, the entry the start allocates, one-hot; 0 for an untracked start.
+* ``rd_own``, ``wr_own`` (16 bits): in every cycle with ``RVALID`` or ``BVALID`` high at the
+  capture output (a wait cycle or the handshake), the tracked entry the beat or response
+  belongs to by the rules of a handshake: the selected entry of the compare stage (with the
+  forwarding of that cycle's allocation and free) when its skip count is 0, else 0. So it is
+  0 for a beat of an untracked transaction, an orphan and a pre-enable response (a response
+  whose ID had no address since the enable has no entry). Only a handshake changes the table,
+  so the wait cycles of a beat and its handshake name the same entry.
+* ``wr_aw_wait``, ``wr_w_ahead`` (8 bits, saturating) and ``wr_w_prog``: the write-data order
+  before the cycle's handshakes: the AWs waiting for their data burst, the bursts held ahead
+  of their AW (FIFO and past-bound), and a burst in progress while no AW waits. The encoder
+  loads its own write-data order from them at an enable.
+
+The bits of the entry vectors from ``MAX_OUTSTANDING`` on are always 0.
+
 Tables, compare and age order
 -----------------------------
 
@@ -445,7 +469,11 @@ an outstanding tracked start of its direction (a shadow count); a done never in 
 as an orphan of its direction; a pre-enable event never in the same cycle as an orphan or a
 done event of its direction; ``wr_done_early`` only with ``wr_done_valid``; every done latency at
 least 1; the early-burst FIFO never over ``W_EARLY``; at most one of the AW-ahead and W-ahead
-counts nonzero; ``err_o`` equal to the OR of the orphans and the early write responses.
+counts nonzero; ``err_o`` equal to the OR of the orphans and the early write responses; and,
+for the filter outputs, the owner vectors (in the compare stage and at the outputs) one-hot or
+zero and within ``MAX_OUTSTANDING`` entries, ``*_start_idx`` one-hot for a tracked start and 0
+for an untracked one, exactly one owner with every done event and none with an orphan or a
+pre-enable response, and ``wr_aw_wait`` and ``wr_w_ahead`` never both nonzero.
 
 What was run
 ------------

@@ -8,8 +8,9 @@ tracker's transaction events, and hands ``PKT_SYNC``, ``PKT_BUS``, ``PKT_OVERFLO
 (sections Bus records and Bus messages); its registers are frame 20 + j (table below). This
 page describes how the RTL implements that specification and which choices it makes where the
 specification leaves room; the reference model makes the same choices.
-The trace filters of release 2 (:doc:`filter`) are specified for this encoder but not
-built: this page describes the encoder without them.
+The address and ``AxPROT`` filter of release 2 (:doc:`filter`, Bus encoder) is built: this
+page says where it sits (Address filter below); with every filter register at reset the
+encoder writes release 1's stream.
 
 .. contents::
    :local:
@@ -29,6 +30,10 @@ Files
    * - ``rtl/bte/idl_bte_front.sv``
      - delay stages D1 to D3, decode stage E0 (filters, codes, items, marks), mode control,
        flush requests, the ``TIME`` count
+   * - ``rtl/bte/idl_bte_fcmp.sv``
+     - address filter: range and ``AxPROT`` compare of one address channel (in D1)
+   * - ``rtl/bte/idl_bte_filt.sv``
+     - address filter: E0 state (pass bits, write-data order) and the channels it keeps
    * - ``rtl/bte/idl_bte_dict.sv``
      - control dictionary of one address channel: compare (C1) and resolve (C2)
    * - ``rtl/bte/idl_bte_diff.sv``
@@ -181,6 +186,40 @@ counts forced changes.
 Filters and data capture (``BTE_CHAN_EN``, ``BTE_ID_FILTER``, ``BTE_CTRL.DCAP``) apply at E0
 from cycle ``w + 1`` too, with no marker: the records say what they carry.
 
+Address filter
+--------------
+
+The filter of :doc:`filter` (Bus encoder) is implemented as that page's Pipeline and tracker
+additions state; ``BTE_FILT_CTRL``, ``BTE_PROT_FILT`` and the four ``BTE_RANGE_*`` registers of
+each range are below.
+
+D1 (``idl_bte_fcmp``, two instances)
+  The AW and AR payloads of the D1 register are compared with both ranges (four 40-bit
+  magnitude compares per channel) and the ``AxPROT`` value and care mask; the two pass
+  decisions are registered into D2 and carried through D3 with the payload, so E0 gets them
+  with the tap cycle. No stage is added.
+
+E0 (``idl_bte_filt``, on ``gclk``)
+  One pass bit per tracker entry and direction, written at every tracked start from the pass
+  decision (``rd_start_idx``, ``wr_start_idx``), and the write-data order (256 pass bits in
+  flops, read and write pointers, the count of waiting AWs, ``w_ahead``, ``w_prog``,
+  ``w_lost``). Per cycle it gives the channels kept: AW and AR by their pass decision, B and R
+  by the pass bit of the tracker's owner entry (``wr_own``, ``rd_own``; none: removed), W by
+  the pass bit of its owner AW (the head of the order after this cycle's AW; none: removed).
+  E0 ANDs the kept vector into the channel ``VALID`` s ahead of the channel and ID filters, so
+  codes, ``prev``, the recorded decision, items, marks and ``TIME`` follow from the channels
+  after removal. The AW handshake's data-ahead field goes into the ``XMARK`` bits [4:3]; the
+  ``SYNC`` byte gets bit 3 (``f``) while the filter is in effect.
+  The enable's cycle loads the order from the tracker's ``wr_aw_wait``, ``wr_w_ahead`` and
+  ``wr_w_prog`` (the bits themselves are 0, cleared while disabled); the restart cycle of an
+  overflow clears every pass bit before its own handshakes; a cycle decoded with the mode off
+  clears the whole state.
+
+``BTE_FILT_COUNT`` counts the AW and AR handshakes the filter removes in the cycles the other
+event counters count (fresh, current mode not ``BMODE_OFF``), whatever the channel and ID
+filters. ``BTE_STATUS[5]`` sets when the order is lost (a push into the full order, or a
+burst ending with no AW waiting while ``w_ahead`` is 255) while the filter is in effect.
+
 Flush
 -----
 
@@ -245,7 +284,9 @@ Registers (frame 20 + j)
 
 System domain, ``idl_reg_if`` device side with ``AW = FRAME_OFS_W``; ``ack`` one cycle after
 ``req``; an offset not in the table answers ``err`` and changes nothing; a write of a reserved
-mode (6 or 7) to ``BTE_CTRL`` answers ``err`` and changes nothing. Writes honour the byte
+mode (6 or 7) to ``BTE_CTRL`` answers ``err`` and changes nothing; a write of a quasi-static
+filter register while ``BTE_STATUS[0]`` is 1 or ``BTE_CTRL.MODE`` is not ``BMODE_OFF``
+answers ``err`` and changes nothing (:doc:`registers`, frame 20 + j). Writes honour the byte
 strobes; writes to read-only registers are ignored without error. Counters are 32 bits,
 saturating, cleared by reset and by ``BTE_CTRL[31]``.
 
@@ -291,7 +332,8 @@ saturating, cleared by reset and by ``BTE_CTRL[31]``.
      - RO, W1C
      - [0] enabled (current mode not 0); [1] pipeline clock gated; [2] mode change pending;
        [3] overflow (W1C); [4] protocol error: an orphan response or an early write response
-       was seen (W1C); [10:8] current mode
+       was seen (W1C); [5] the address filter's write-data order was lost (W1C); [10:8]
+       current mode
    * - 0x020
      - ``BTE_REC_COUNT``
      - RO
@@ -332,6 +374,22 @@ saturating, cleared by reset and by ``BTE_CTRL[31]``.
      - RO
      - write responses before the last beat of their write data (early write responses),
        while enabled
+   * - 0x044
+     - ``BTE_FILT_CTRL``
+     - RW, quasi-static
+     - range ``r`` in byte ``r``: [8r] ``AW``, [8r + 1] ``AR``, [8r + 2] ``EXCL`` (0)
+   * - 0x048
+     - ``BTE_PROT_FILT``
+     - RW, quasi-static
+     - [2:0] ``VALUE``, [10:8] ``CARE`` (0, 0)
+   * - 0x04C
+     - ``BTE_FILT_COUNT``
+     - RO
+     - AW and AR handshakes removed by the address and ``AxPROT`` filter, while enabled
+   * - 0x050 + 0x10 r
+     - ``BTE_RANGE_LO_L(r)``, then ``_LO_H`` (+4, [7:0]), ``_HI_L`` (+8), ``_HI_H`` (+0xC, [7:0])
+     - RW, quasi-static
+     - the 40-bit bounds ``LO_r`` and ``HI_r`` of range ``r`` (0), inclusive
 
 The untracked, orphan, pre-enable and early-response counters and ``BTE_STATUS[4]`` count the
 tracker's events of fresh cycles while the current mode is not ``BMODE_OFF``, whatever the
@@ -349,7 +407,8 @@ sets ``PREEN`` and a window covering the slave's longest response time first.
 Parameters
 ----------
 
-``MAX_OUTSTANDING`` (tracker entries per direction, 1 to 16, reaches the tracker only) and
+``MAX_OUTSTANDING`` (tracker entries per direction, 1 to 16, reaches the tracker and the
+filter's pass bits) and
 ``DICT_ENTRIES`` (2 to 16, a power of two: the address item has a 4-bit index) are checked at
 elaboration.
 

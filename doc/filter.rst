@@ -603,6 +603,22 @@ Choices where the specification leaves room
 * Bus: untracked transactions, pre-enable responses and orphans show no beats with the filter
   in effect; W beats ahead of their AW are not traced; pass bits are cleared at an overflow
   restart, not at a flush.
+* Bus, as built (:doc:`bte`, Address filter): a tracker entry's pass bit is written at every
+  tracked start of that entry and not cleared at its done event; the tracker frees an entry
+  before it can allocate it again, so a freed entry's bit is never read before the next start
+  writes it (the same stream as clearing it).
+* Bus: the ``f`` flag is set on every ``SYNC`` of an enable while the filter is in effect,
+  including the ``SYNC`` with mode ``BMODE_OFF`` that ends it, so a decoder that reads only the
+  last ``SYNC`` before a cut still knows how the stream before it was filtered.
+* Bus: ``BTE_FILT_COUNT`` counts each AW or AR handshake that fails the address or ``AxPROT``
+  condition once (not its wait cycles), in the cycles the other event counters count, whatever
+  the channel and ID filters; a write to it is ignored without error like every read-only
+  register, while a write of ``BTE_FILT_CTRL``, ``BTE_PROT_FILT`` or a ``BTE_RANGE_*`` register
+  while enabled or requested answers ``PSLVERR``.
+* Bus: the AW whose push finds the order full gets ``ww = 11`` itself (its data can no longer
+  be placed); while ``w_lost`` is set nothing is pushed or popped.
+* Bus: ``ww`` is a mark of the AW handshake: an AW removed by the channel or ID filters drops
+  it with its other marks.
 
 What was run
 ------------

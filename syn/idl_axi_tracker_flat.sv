@@ -9,7 +9,9 @@ module idl_axi_tracker_flat
   import idl_pkg::*;
 #(
   parameter int unsigned MAX_OUTSTANDING = 16,  // reads and writes outstanding, 1..16
-  localparam int unsigned TXN_W = $bits(axi_txn_t)
+  localparam int unsigned TXN_W = $bits(axi_txn_t),
+  localparam int unsigned ENT_W = 16,  // idl_axi_evt_if TRK_ENT_MAX
+  localparam int unsigned ORD_W = 8    // idl_axi_evt_if TRK_CNT_W
 ) (
   // clock and reset
   input  logic                   clk_i,             // system clock
@@ -68,6 +70,14 @@ module idl_axi_tracker_flat
   output logic                   wr_preen_o,        // pre-enable B
   output logic [TXN_OCC_W-1:0]   wr_occ_o,          // outstanding writes
   output logic                   wr_open_o,         // a write burst partly delivered
+  // address-filter outputs (doc/filter.rst, Pipeline and tracker additions)
+  output logic [ENT_W-1:0]          rd_start_idx_o,    // entry of a tracked AR, one-hot
+  output logic [ENT_W-1:0]          rd_own_o,          // entry of the R beat, or zero
+  output logic [ENT_W-1:0]          wr_start_idx_o,    // entry of a tracked AW, one-hot
+  output logic [ENT_W-1:0]          wr_own_o,          // entry of the B, or zero
+  output logic [ORD_W-1:0]          wr_aw_wait_o,      // AWs waiting for their burst
+  output logic [ORD_W-1:0]          wr_w_ahead_o,      // bursts ahead of their AW
+  output logic                   wr_w_prog_o,       // burst in progress, no AW waiting
   // status
   output logic                   err_o,             // orphan or early write response pulse
   // pre-enable classification (BTE_SETTLE)
@@ -170,5 +180,12 @@ module idl_axi_tracker_flat
   assign wr_preen_o       = evt.wr_preen;
   assign wr_occ_o         = evt.wr_occ;
   assign wr_open_o        = evt.wr_burst_open;
+  assign rd_start_idx_o   = evt.rd_start_idx;
+  assign rd_own_o         = evt.rd_own;
+  assign wr_start_idx_o   = evt.wr_start_idx;
+  assign wr_own_o         = evt.wr_own;
+  assign wr_aw_wait_o     = evt.wr_aw_wait;
+  assign wr_w_ahead_o     = evt.wr_w_ahead;
+  assign wr_w_prog_o      = evt.wr_w_prog;
 
 endmodule

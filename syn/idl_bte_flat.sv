@@ -10,7 +10,9 @@ module idl_bte_flat
   import idl_pkg::*;
 #(
   parameter int unsigned MAX_OUTSTANDING = 16,  // tracker entries per direction
-  parameter int unsigned DICT_ENTRIES    = 16   // control dictionary entries
+  parameter int unsigned DICT_ENTRIES    = 16,  // control dictionary entries
+  localparam int unsigned ENT_W = 16,  // idl_axi_evt_if TRK_ENT_MAX
+  localparam int unsigned ORD_W = 8    // idl_axi_evt_if TRK_CNT_W
 ) (
   // clock, reset, DFT
   input  logic                   clk_i,             // system clock
@@ -69,6 +71,13 @@ module idl_bte_flat
   input  logic                   evt_wr_preen_i,
   input  logic [TXN_OCC_W-1:0]   evt_wr_occ_i,
   input  logic                   evt_wr_burst_open_i,
+  input  logic [ENT_W-1:0]          evt_rd_start_idx_i,  // address-filter outputs
+  input  logic [ENT_W-1:0]          evt_rd_own_i,
+  input  logic [ENT_W-1:0]          evt_wr_start_idx_i,
+  input  logic [ENT_W-1:0]          evt_wr_own_i,
+  input  logic [ORD_W-1:0]          evt_wr_aw_wait_i,
+  input  logic [ORD_W-1:0]          evt_wr_w_ahead_i,
+  input  logic                   evt_wr_w_prog_i,
   // timestamp
   input  logic [TS_W-1:0]        ts_i,              // binary timestamp
   // messages to the packetizer
@@ -167,6 +176,13 @@ module idl_bte_flat
   assign evt.wr_preen         = evt_wr_preen_i;
   assign evt.wr_occ           = evt_wr_occ_i;
   assign evt.wr_burst_open    = evt_wr_burst_open_i;
+  assign evt.rd_start_idx     = evt_rd_start_idx_i;
+  assign evt.rd_own           = evt_rd_own_i;
+  assign evt.wr_start_idx     = evt_wr_start_idx_i;
+  assign evt.wr_own           = evt_wr_own_i;
+  assign evt.wr_aw_wait       = evt_wr_aw_wait_i;
+  assign evt.wr_w_ahead       = evt_wr_w_ahead_i;
+  assign evt.wr_w_prog        = evt_wr_w_prog_i;
 
   assign msg.ready  = msg_ready_i;
   assign flush.req  = flush_req_i;

@@ -41,5 +41,13 @@ bind idl_axi_tracker idl_axi_tracker_chk #(
   .wr_orphan       (evt.wr_orphan),
   .wr_preen        (evt.wr_preen),
   .wr_occ          (evt.wr_occ),
-  .err_o           (err_o)
+  .err_o           (err_o),
+  .rd_own_q        (u_rd.s1_own_q),
+  .wr_own_q        (u_wr.s1_own_q),
+  .rd_start_idx    (evt.rd_start_idx),
+  .rd_own          (evt.rd_own),
+  .wr_start_idx    (evt.wr_start_idx),
+  .wr_own          (evt.wr_own),
+  .wr_aw_wait      (evt.wr_aw_wait),
+  .wr_w_ahead      (evt.wr_w_ahead)
 );

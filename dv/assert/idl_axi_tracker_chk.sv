@@ -8,7 +8,10 @@
 //   of its direction; wr_done_early only with a write done; every done latency is at least
 //   1; the early-burst FIFO never holds more than W_EARLY bursts; AWs waiting for data and
 //   early bursts are never both present; err_o is the OR of the orphans and the early write
-//   responses.
+//   responses. Address-filter outputs: the owner vectors (stage 1 and at the outputs) are
+//   one-hot or zero and name no entry past MAX_OUTSTANDING; a tracked start names exactly one
+//   entry and an untracked one none; a done has exactly one owner and an orphan or a
+//   pre-enable response none; the waiting-AW and ahead counts are never both nonzero.
 module idl_axi_tracker_chk
   import idl_pkg::*;
   import idl_axi_tracker_pkg::*;
@@ -55,7 +58,16 @@ module idl_axi_tracker_chk
   input logic                 wr_orphan,         // orphan B
   input logic                 wr_preen,          // pre-enable B
   input logic [TXN_OCC_W-1:0] wr_occ,            // write occupancy level
-  input logic                 err_o              // protocol error pulse
+  input logic                 err_o,             // protocol error pulse
+  // address-filter outputs
+  input logic [N-1:0]         rd_own_q,          // stage-1 owner of an R beat with RVALID
+  input logic [N-1:0]         wr_own_q,          // stage-1 owner of a B with BVALID
+  input logic [TRK_ENT_MAX-1:0] rd_start_idx,    // entry of a tracked AR
+  input logic [TRK_ENT_MAX-1:0] rd_own,          // owner of the R beat
+  input logic [TRK_ENT_MAX-1:0] wr_start_idx,    // entry of a tracked AW
+  input logic [TRK_ENT_MAX-1:0] wr_own,          // owner of the B
+  input logic [TRK_CNT_W-1:0] wr_aw_wait,        // AWs waiting for data, before the cycle
+  input logic [TRK_CNT_W-1:0] wr_w_ahead         // bursts ahead of their AW, before the cycle
 );
 
   // ---------------------------------------------------------------------------------------
@@ -197,5 +209,40 @@ module idl_axi_tracker_chk
   a_wait_xor_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !((wr_awwait_q != '0) && wr_early_any))
   else $error("idl_axi_tracker_chk: AWs waiting for data while early bursts are held");
+
+  // ---------------------------------------------------------------------------------------
+  // Address-filter outputs (doc/filter.rst, Pipeline and tracker additions)
+  // ---------------------------------------------------------------------------------------
+  localparam logic [TRK_ENT_MAX-1:0] ENT_MASK = TRK_ENT_MAX'((32'd1 << N) - 32'd1);
+
+  logic own_oh_ok;    // owner vectors one-hot or zero, within the table
+  logic start_ok;     // a tracked start names one entry, an untracked one none
+  logic own_evt_ok;   // a done has one owner; an orphan or pre-enable response none
+
+  assign own_oh_ok = $onehot0(rd_own_q) && $onehot0(wr_own_q) && $onehot0(rd_own) &&
+    $onehot0(wr_own) && ((rd_own & ~ENT_MASK) == '0) && ((wr_own & ~ENT_MASK) == '0);
+  assign start_ok = (!rd_start_valid || (rd_start_tracked ? $onehot(rd_start_idx & ENT_MASK) &&
+    ((rd_start_idx & ~ENT_MASK) == '0) : (rd_start_idx == '0))) &&
+    (!wr_start_valid || (wr_start_tracked ? $onehot(wr_start_idx & ENT_MASK) &&
+    ((wr_start_idx & ~ENT_MASK) == '0) : (wr_start_idx == '0)));
+  assign own_evt_ok = (!rd_done_valid || $onehot(rd_own)) && (!wr_done_valid || $onehot(wr_own)) &&
+    (!(rd_orphan || rd_preen) || (rd_own == '0)) && (!(wr_orphan || wr_preen) || (wr_own == '0));
+
+  a_own_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) own_oh_ok)
+  else $error("idl_axi_tracker_chk: rd_own or wr_own not one-hot or zero within the table");
+
+  a_start_idx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_ok)
+  else $error("idl_axi_tracker_chk: start index not one entry for a tracked start");
+
+  a_own_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) own_evt_ok)
+  else $error("idl_axi_tracker_chk: owner vector disagrees with a done, orphan or pre-enable");
+
+  a_order_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !((wr_aw_wait != '0) && (wr_w_ahead != '0)))
+  else $error("idl_axi_tracker_chk: AWs waiting and bursts ahead both counted");
 
 endmodule

@@ -1,5 +1,7 @@
 rtl/bte/idl_bte_pkg.sv
 rtl/bte/idl_bte_regs.sv
+rtl/bte/idl_bte_fcmp.sv
+rtl/bte/idl_bte_filt.sv
 rtl/bte/idl_bte_front.sv
 rtl/bte/idl_bte_dict.sv
 rtl/bte/idl_bte_diff.sv

@@ -90,6 +90,16 @@ module idl_bte #(
   logic [1:0]          preens;
   logic                early_b;
   logic                forced;
+  logic                flt_eff;
+  logic [FILT_RANGES-1:0] flt_aw_en;
+  logic [FILT_RANGES-1:0] flt_ar_en;
+  logic [FILT_RANGES-1:0] flt_excl;
+  logic [FILT_RANGES-1:0][AXI_ADDR_W-1:0] flt_lo;
+  logic [FILT_RANGES-1:0][AXI_ADDR_W-1:0] flt_hi;
+  logic [2:0]          flt_pval;
+  logic [2:0]          flt_pcare;
+  logic [1:0]          flt_removed;
+  logic                flt_lost;
 
   idl_bte_regs u_regs (
     .clk_i       (clk_i),
@@ -117,6 +127,14 @@ module idl_bte #(
     .preen_en_o  (preen_en_o),
     .flush_req_o (reg_flush_req),
     .flush_sync_o(reg_flush_sync),
+    .flt_eff_o   (flt_eff),
+    .flt_aw_en_o (flt_aw_en),
+    .flt_ar_en_o (flt_ar_en),
+    .flt_excl_o  (flt_excl),
+    .flt_lo_o    (flt_lo),
+    .flt_hi_o    (flt_hi),
+    .flt_pval_o  (flt_pval),
+    .flt_pcare_o (flt_pcare),
     .cur_mode_i  (cur_mode),
     .pending_i   (pending),
     .gated_i     (gated),
@@ -132,6 +150,8 @@ module idl_bte #(
     .orphans_i   (orphans),
     .preens_i    (preens),
     .early_b_i   (early_b),
+    .flt_removed_i(flt_removed),
+    .flt_lost_i  (flt_lost),
     .forced_i    (forced)
   );
 
@@ -211,7 +231,9 @@ module idl_bte #(
   // the register's mode when the gate allows tracing again).
   assign req_mode = trace_allow_i ? cfg_mode : BMODE_OFF;
 
-  idl_bte_front u_front (
+  idl_bte_front #(
+    .MAX_OUTSTANDING(MAX_OUTSTANDING)
+  ) u_front (
     .clk_i        (clk_i),
     .gclk_i       (gclk),
     .rst_ni       (rst_ni),
@@ -228,6 +250,14 @@ module idl_bte #(
     .idf_val_i    (cfg_idf_val),
     .idf_mask_i   (cfg_idf_mask),
     .bound_i      (cfg_bound),
+    .flt_eff_i    (flt_eff),
+    .flt_aw_en_i  (flt_aw_en),
+    .flt_ar_en_i  (flt_ar_en),
+    .flt_excl_i   (flt_excl),
+    .flt_lo_i     (flt_lo),
+    .flt_hi_i     (flt_hi),
+    .flt_pval_i   (flt_pval),
+    .flt_pcare_i  (flt_pcare),
     .fl_if_req_i  (flush.req),
     .fl_if_sync_i (flush.sync),
     .fl_reg_req_i (reg_flush_req),
@@ -243,6 +273,8 @@ module idl_bte #(
     .orphans_o    (orphans),
     .preens_o     (preens),
     .early_b_o    (early_b),
+    .flt_removed_o(flt_removed),
+    .flt_lost_o   (flt_lost),
     .cap_en_o     (cap_en_o),
     .fl_reg_pend_o(fl_reg_pend),
     .fl_reg_take_o(fl_reg_take),

@@ -4,8 +4,11 @@
 //   disable, pending mode change with its bound), the pending flush and the overflow restart,
 //   the channel and ID filters, and forms the channel codes, the recorded decision, items,
 //   marks and the TIME count; the result is registered into C1 (doc/bte.rst, Pipeline, Mode
-//   change, Flush). Mode, bound counter, flush requests and TIME count are on clk_i; prev
-//   of the codes and the stage registers on gclk_i.
+//   change, Flush). With the address filter in effect (doc/filter.rst, Bus encoder) the D1
+//   stage compares the AW and AR payloads with the ranges and the AxPROT filter, D2 and D3
+//   carry the two pass decisions, and E0 removes the channels that do not pass before the
+//   codes are formed (idl_bte_filt). Mode, bound counter, flush requests and TIME count are
+//   on clk_i; prev of the codes, the filter state and the stage registers on gclk_i.
 // Latency: a tap cycle at the capture output in cycle c is decoded in cycle c + 3 and is in
 //   C1 after that edge. A flush request or a restart request is taken by the next cycle
 //   decoded; a register write accepted at edge w applies from cycle w + 1.
@@ -16,7 +19,9 @@
 module idl_bte_front
   import idl_pkg::*;
   import idl_bte_pkg::*;
-(
+#(
+  parameter int unsigned MAX_OUTSTANDING = 16  // tracker entries per direction, 1 to 16
+) (
   // clocks and reset
   input  logic                  clk_i,            // ungated system clock
   input  logic                  gclk_i,           // gated clock of the pipeline
@@ -36,6 +41,14 @@ module idl_bte_front
   input  logic [AXI_ID_W-1:0]   idf_val_i,        // BTE_ID_FILTER value
   input  logic [AXI_ID_W-1:0]   idf_mask_i,       // BTE_ID_FILTER mask
   input  logic [CFG16_W-1:0]    bound_i,          // BTE_MODE_BOUND
+  input  logic                  flt_eff_i,        // address filter in effect
+  input  logic [FILT_RANGES-1:0] flt_aw_en_i,     // BTE_FILT_CTRL: range applies to AW
+  input  logic [FILT_RANGES-1:0] flt_ar_en_i,     // ... to AR
+  input  logic [FILT_RANGES-1:0] flt_excl_i,      // ... exclude range
+  input  logic [FILT_RANGES-1:0][AXI_ADDR_W-1:0] flt_lo_i,  // BTE_RANGE_LO
+  input  logic [FILT_RANGES-1:0][AXI_ADDR_W-1:0] flt_hi_i,  // BTE_RANGE_HI
+  input  logic [2:0]            flt_pval_i,       // BTE_PROT_FILT.VALUE
+  input  logic [2:0]            flt_pcare_i,      // BTE_PROT_FILT.CARE
   // flush requests
   input  logic                  fl_if_req_i,      // flush interface request pulse
   input  logic                  fl_if_sync_i,     // ... with SYNC
@@ -55,6 +68,8 @@ module idl_bte_front
   output logic [1:0]            orphans_o,        // orphan responses this cycle
   output logic [1:0]            preens_o,         // pre-enable responses this cycle
   output logic                  early_b_o,        // early write response this cycle
+  output logic [1:0]            flt_removed_o,    // AW, AR handshakes removed by the filter
+  output logic                  flt_lost_o,       // pulse: the filter's write-data order lost
   output logic                  cap_en_o,         // capture requested
   output logic                  fl_reg_pend_o,    // a register flush waits
   output logic                  fl_reg_take_o,    // pulse: a register flush is taken
@@ -163,6 +178,47 @@ module idl_bte_front
     end
   end
 
+  // Address filter compares on the D1 register; the pass decisions follow the payload
+  // through D2 and D3 (the payload is stable while an address waits, so every wait cycle
+  // and the handshake get the same decision).
+  logic                 aw_pass_d1;
+  logic                 ar_pass_d1;
+  logic [TRK_LAT-1:1]   d_awp_q;  // AW passes, D2 onwards
+  logic [TRK_LAT-1:1]   d_arp_q;  // AR passes
+
+  idl_bte_fcmp u_aw_cmp (
+    .addr_i (d_q[0].aw.addr),
+    .prot_i (d_q[0].aw.prot),
+    .en_i   (flt_aw_en_i),
+    .excl_i (flt_excl_i),
+    .lo_i   (flt_lo_i),
+    .hi_i   (flt_hi_i),
+    .pval_i (flt_pval_i),
+    .pcare_i(flt_pcare_i),
+    .pass_o (aw_pass_d1)
+  );
+
+  idl_bte_fcmp u_ar_cmp (
+    .addr_i (d_q[0].ar.addr),
+    .prot_i (d_q[0].ar.prot),
+    .en_i   (flt_ar_en_i),
+    .excl_i (flt_excl_i),
+    .lo_i   (flt_lo_i),
+    .hi_i   (flt_hi_i),
+    .pval_i (flt_pval_i),
+    .pcare_i(flt_pcare_i),
+    .pass_o (ar_pass_d1)
+  );
+
+  always_ff @(posedge gclk_i) begin
+    for (int unsigned k = 1; k < TRK_LAT; k++) begin
+      if (d_fresh_q[k-1]) begin
+        d_awp_q[k] <= (k == 1) ? aw_pass_d1 : d_awp_q[k-1];
+        d_arp_q[k] <= (k == 1) ? ar_pass_d1 : d_arp_q[k-1];
+      end
+    end
+  end
+
   tap_cyc_t e0;  // the tap cycle decoded in this cycle
 
   always_comb begin
@@ -243,6 +299,7 @@ module idl_bte_front
     ctrl.sync      = rst_ack_o || sw_en || sw_dis ||
                      (fl_take && fl_sync_q && (new_mode != BMODE_OFF));
     ctrl.sync_mode = sw_chg ? cur_q : new_mode;
+    ctrl.sync_f    = flt_eff_i;
     ctrl.mmark     = sw_chg;
     ctrl.forced    = forced;
     ctrl.mmode     = req_mode_i;
@@ -264,6 +321,8 @@ module idl_bte_front
   logic [NUM_CH-1:0][CODE_W-1:0] prev_f;    // prev as this cycle sees it
   logic [NUM_CH-1:0][CODE_W-1:0] prev_b;
   logic                          enabled;   // this cycle is decoded in an enabled mode
+  logic [1:0]                    flt_removed;
+  logic                          flt_lost;
 
   function automatic logic id_pass(input logic [AXI_ID_W-1:0] id, input logic en,
                                    input logic [AXI_ID_W-1:0] val, input logic [AXI_ID_W-1:0] mask);
@@ -278,8 +337,35 @@ module idl_bte_front
     id_ok[CH_R]  = id_pass(e0.rid, idf_en_i, idf_val_i, idf_mask_i);
   end
 
+  // Address filter: the channels whose content does not pass are removed first; the channel
+  // and ID filters then act as in release 1.
+  logic [NUM_CH-1:0] flt_keep;  // channel content kept by the address filter
+  logic [1:0]        flt_ww;    // data-ahead field of the cycle's AW handshake
+
+  idl_bte_filt #(
+    .MAX_OUTSTANDING(MAX_OUTSTANDING)
+  ) u_filt (
+    .clk_i    (gclk_i),
+    .rst_ni   (rst_ni),
+    .in_eff_i (flt_eff_i),
+    .enabled_i(enabled),
+    .clr_i    (new_mode == BMODE_OFF),
+    .load_i   (sw_en),
+    .restart_i(rst_ack_o),
+    .valid_i  (e0.valid),
+    .ready_i  (e0.ready),
+    .wlast_i  (e0.wlast),
+    .aw_pass_i(d_awp_q[TRK_LAT-1]),
+    .ar_pass_i(d_arp_q[TRK_LAT-1]),
+    .evt      (evt),
+    .keep_o   (flt_keep),
+    .ww_o     (flt_ww),
+    .removed_o(flt_removed),
+    .lost_o   (flt_lost)
+  );
+
   assign enabled = (new_mode != BMODE_OFF) && e0.fresh;
-  assign fv = enabled ? (e0.valid & chan_en_i & id_ok) : '0;
+  assign fv = enabled ? (e0.valid & chan_en_i & id_ok & flt_keep) : '0;
   assign fr = enabled ? e0.ready : '0;
   assign hs = fv & fr;
 
@@ -350,6 +436,7 @@ module idl_bte_front
     xmarks[XM_WR_EARLY] = hs[CH_B] && evt.wr_done_valid && evt.wr_done_early;
     xmarks[XM_WR_PRE]   = hs[CH_B] && evt.wr_preen;
     xmarks[XM_RD_PRE]   = hs[CH_R] && evt.rd_preen;
+    xmarks[XM_WW+:2]    = (flt_eff_i && hs[CH_AW]) ? flt_ww : WW_NONE;
   end
 
   always_comb begin
@@ -472,6 +559,8 @@ module idl_bte_front
   assign orphans_o = counting ? {evt.rd_orphan, evt.wr_orphan} : '0;
   assign preens_o = counting ? {evt.rd_preen, evt.wr_preen} : '0;
   assign early_b_o = counting && evt.wr_done_valid && evt.wr_done_early;
+  assign flt_removed_o = counting ? flt_removed : '0;
+  assign flt_lost_o = gate_en_i && flt_lost;
   assign cur_mode_o = cur_q;
   assign pending_o = chg_pend;
   assign forced_o = forced;

@@ -207,7 +207,7 @@ module idl_bte_msg
     end else if (st_now[ST_SYNC]) begin
       ld_type = PKT_SYNC;
       ld_len  = MSG_LEN_W'(1);
-      ld_pl   = MB'({5'b00000, hc.sync_mode});
+      ld_pl   = MB'({4'b0000, hc.sync_f, hc.sync_mode});
       ld_ts   = head_i.ts;
       ld_fl   = hc.flush;
     end else if (st_now[ST_MARK]) begin

@@ -209,7 +209,7 @@ module idl_bte_pack
     xm_b = '0;
     xm_l = '0;
     if (c3_i.rec && (c3_i.xmarks != '0)) begin
-      xm_b = {BREC_XMARK, 3'b000, c3_i.xmarks};
+      xm_b = {BREC_XMARK, 1'b0, c3_i.xmarks};
       xm_l = TL_W'(XMARK_B);
     end
   end

@@ -20,7 +20,7 @@ package idl_bte_pkg;
   localparam logic [1:0] BREC_TIME_SHORT = 2'b00;  // 00vv_vvvv
   localparam logic [1:0] BREC_TIME_LONG  = 2'b01;  // 01vv_vvvv + 3 bytes
   localparam logic [1:0] BREC_CYC        = 2'b10;  // 10xx_xxxx + 1 byte
-  localparam logic [1:0] BREC_XMARK      = 2'b11;  // 1100_0pqe, after the cycle's items
+  localparam logic [1:0] BREC_XMARK      = 2'b11;  // 110w_wpqe, after the cycle's items
   localparam int unsigned TIME_W         = 30;     // TIME count, saturating
   localparam int unsigned TIME_SHORT_MAX = 63;
 
@@ -35,7 +35,20 @@ package idl_bte_pkg;
   localparam int unsigned XM_WR_EARLY = 0;  // the cycle's B came before its last data beat
   localparam int unsigned XM_WR_PRE   = 1;  // the cycle's B is a pre-enable response
   localparam int unsigned XM_RD_PRE   = 2;  // the cycle's R beat is a pre-enable response
-  localparam int unsigned NUM_XM      = 3;
+  localparam int unsigned XM_WW       = 3;  // [4:3] data ahead of the cycle's AW (filter only)
+  localparam int unsigned NUM_XM      = 5;
+
+  // Data-ahead field ww of an AW handshake (doc/filter.rst, Write data before its address)
+  localparam logic [1:0] WW_NONE = 2'b00;  // no beat of its burst before it
+  localparam logic [1:0] WW_PART = 2'b01;  // the first beats of its burst came before it
+  localparam logic [1:0] WW_ALL  = 2'b10;  // its whole burst came before it
+  localparam logic [1:0] WW_LOST = 2'b11;  // the write-data order was lost
+
+  // Address and AxPROT filter (doc/filter.rst, Bus encoder)
+  localparam int unsigned FILT_RANGES = 2;    // address ranges
+  localparam int unsigned WORD_DEPTH  = 256;  // pass bits of AWs waiting for their data
+  localparam int unsigned WORD_PTR_W  = 8;
+  localparam int unsigned WAHEAD_W    = 8;    // bursts ended with no AW waiting, saturating
 
   // Control tuple of an address item: 40 bits on a miss, 33 of them used
   localparam int unsigned CTL_W      = 33;
@@ -91,6 +104,7 @@ package idl_bte_pkg;
     logic                  ovf;        // PKT_OVERFLOW (restart after an overflow)
     logic                  sync;       // PKT_SYNC; restart of the coders
     logic [2:0]            sync_mode;  // mode byte of the SYNC
+    logic                  sync_f;     // SYNC flag f: the address filter is in effect
     logic                  mmark;      // PKT_MODE
     logic                  forced;     // forced flag of PKT_MODE
     logic [2:0]            mmode;      // new mode of PKT_MODE

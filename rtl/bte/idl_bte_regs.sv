@@ -1,10 +1,12 @@
 // idl_bte_regs: register slice of the bus trace encoder (frame 20 + j, system clock).
 // Function: BTE_CTRL, BTE_MODE_BOUND, BTE_CHAN_EN, BTE_ID_FILTER, BTE_CLKGATE,
-//   BTE_IDLE_CLOSE, BTE_FLUSH, BTE_STATUS, BTE_SETTLE (read by the tap's tracker) and the
-//   eight counters as in doc/bte.rst (Registers);
-//   writes honour the byte strobes; an offset that is not a register, or a write of a
-//   reserved mode, answers err and changes nothing. BTE_FLUSH[0] reads 1 from a flush write
-//   until every register flush taken so far has completed.
+//   BTE_IDLE_CLOSE, BTE_FLUSH, BTE_STATUS, BTE_SETTLE (read by the tap's tracker), the
+//   address and AxPROT filter (BTE_FILT_CTRL, BTE_PROT_FILT, BTE_RANGE_*, doc/registers.rst)
+//   and the nine counters as in doc/bte.rst (Registers); writes honour the byte strobes; an
+//   offset that is not a register, a write of a reserved mode, or a write of a filter
+//   register while enabled or requested (quasi-static) answers err and changes nothing.
+//   BTE_FLUSH[0] reads 1 from a flush write until every register flush taken so far has
+//   completed.
 // Latency: ack one cycle after req rises, with rdata and err; a write takes effect at that
 //   edge (mode_wr_o is high in the cycle before it).
 // Handshakes: reg_* is the idl_reg_if device side (req held until ack, one access at a
@@ -43,6 +45,14 @@ module idl_bte_regs
   output logic                    preen_en_o,     // BTE_SETTLE[31], to the tracker
   output logic                    flush_req_o,    // pulse: BTE_FLUSH written with [0]
   output logic                    flush_sync_o,   // BTE_FLUSH[1] of that write
+  output logic                    flt_eff_o,      // the address filter is in effect
+  output logic [FILT_RANGES-1:0]  flt_aw_en_o,    // BTE_FILT_CTRL.AW of each range
+  output logic [FILT_RANGES-1:0]  flt_ar_en_o,    // BTE_FILT_CTRL.AR
+  output logic [FILT_RANGES-1:0]  flt_excl_o,     // BTE_FILT_CTRL.EXCL
+  output logic [FILT_RANGES-1:0][AXI_ADDR_W-1:0] flt_lo_o,  // BTE_RANGE_LO
+  output logic [FILT_RANGES-1:0][AXI_ADDR_W-1:0] flt_hi_o,  // BTE_RANGE_HI
+  output logic [2:0]              flt_pval_o,     // BTE_PROT_FILT.VALUE
+  output logic [2:0]              flt_pcare_o,    // BTE_PROT_FILT.CARE
   // status in
   input  logic [2:0]              cur_mode_i,     // current mode
   input  logic                    pending_i,      // mode change pending
@@ -59,6 +69,8 @@ module idl_bte_regs
   input  logic [1:0]              orphans_i,      // orphan responses this cycle
   input  logic [1:0]              preens_i,       // pre-enable responses this cycle
   input  logic                    early_b_i,      // early write response this cycle
+  input  logic [1:0]              flt_removed_i,  // AW, AR handshakes removed by the filter
+  input  logic                    flt_lost_i,     // pulse: the filter's write-data order lost
   input  logic                    forced_i        // pulse: forced mode change
 );
 
@@ -80,6 +92,16 @@ module idl_bte_regs
   localparam logic [FRAME_OFS_W-1:0] OFS_SETTLE = 12'h038;
   localparam logic [FRAME_OFS_W-1:0] OFS_PREEN_CNT = 12'h03C;
   localparam logic [FRAME_OFS_W-1:0] OFS_EARLY_B_CNT = 12'h040;
+  localparam logic [FRAME_OFS_W-1:0] OFS_FILT_CTRL = 12'h044;
+  localparam logic [FRAME_OFS_W-1:0] OFS_PROT_FILT = 12'h048;
+  localparam logic [FRAME_OFS_W-1:0] OFS_FILT_CNT = 12'h04C;
+  localparam logic [FRAME_OFS_W-1:0] OFS_RANGE0 = 12'h050;  // LO_L, LO_H, HI_L, HI_H
+  localparam logic [FRAME_OFS_W-1:0] OFS_RANGE1 = 12'h060;
+  localparam int unsigned RANGE_STRIDE = 16;
+  localparam int unsigned FC_AW = 0;  // BTE_FILT_CTRL bits in byte r
+  localparam int unsigned FC_AR = 1;
+  localparam int unsigned FC_EXCL = 2;
+  localparam int unsigned PF_CARE = 8;  // BTE_PROT_FILT.CARE
 
   // reset values and field positions
   localparam logic [CFG16_W-1:0] RST_BOUND = 16'd1024;
@@ -93,8 +115,9 @@ module idl_bte_regs
   localparam int unsigned ST_PENDING = 2;
   localparam int unsigned ST_OVF = 3;
   localparam int unsigned ST_PROT = 4;
+  localparam int unsigned ST_WLOST = 5;
   localparam int unsigned ST_MODE = 8;
-  localparam int unsigned NUM_STAT_CNT = 8;
+  localparam int unsigned NUM_STAT_CNT = 9;
   localparam int unsigned FLQ_W = 4;  // register flushes in flight
   localparam int unsigned CNT_IN_W = NREC_W;
 
@@ -106,6 +129,7 @@ module idl_bte_regs
   localparam int unsigned C_FORCED = 5;
   localparam int unsigned C_PREEN = 6;
   localparam int unsigned C_EARLY_B = 7;
+  localparam int unsigned C_FILT = 8;
   localparam logic [SETTLE_W-1:0] RST_SETTLE = 16'd256;
   localparam int unsigned PREEN_BIT = 31;  // BTE_SETTLE
 
@@ -123,6 +147,14 @@ module idl_bte_regs
   logic                                   preen_en_q;
   logic                                   ovf_flag_q;
   logic                                   prot_flag_q;
+  logic                                   wlost_flag_q;
+  logic [FILT_RANGES-1:0]                 flt_aw_en_q;
+  logic [FILT_RANGES-1:0]                 flt_ar_en_q;
+  logic [FILT_RANGES-1:0]                 flt_excl_q;
+  logic [FILT_RANGES-1:0][AXI_ADDR_W-1:0] flt_lo_q;
+  logic [FILT_RANGES-1:0][AXI_ADDR_W-1:0] flt_hi_q;
+  logic [2:0]                             flt_pval_q;
+  logic [2:0]                             flt_pcare_q;
   logic [FLQ_W-1:0]                       fl_cnt_q;
   logic [NUM_STAT_CNT-1:0][STAT_CNT_W-1:0]     cnt_q;
   logic                                   ack_q;
@@ -135,6 +167,11 @@ module idl_bte_regs
   logic                   acc;
   logic                   mapped;
   logic                   bad_mode;   // a write of a reserved mode
+  logic                   flt_reg;    // a filter register (quasi-static)
+  logic                   bad_qs;     // a filter register written while enabled or requested
+  logic                   rng_sel;    // a BTE_RANGE_* register
+  logic                   rng_idx;    // its range
+  logic [1:0]             rng_word;   // LO_L, LO_H, HI_L, HI_H
   logic                   wr;
   logic [CFG16_W-1:0]     bmask;   // strobes of the low half-word as a bit mask
   logic [FRAME_OFS_W-1:0] ofs;
@@ -152,14 +189,23 @@ module idl_bte_regs
     unique case (ofs)
       OFS_CTRL, OFS_BOUND, OFS_CHAN_EN, OFS_ID_FILTER, OFS_CLKGATE, OFS_IDLE_CLOSE, OFS_FLUSH,
       OFS_STATUS, OFS_REC_CNT, OFS_DROP_CNT, OFS_OVF_CNT, OFS_UNTR_CNT, OFS_ORPH_CNT,
-      OFS_FORCED_CNT, OFS_SETTLE, OFS_PREEN_CNT, OFS_EARLY_B_CNT: mapped = 1'b1;
-      default: mapped = 1'b0;
+      OFS_FORCED_CNT, OFS_SETTLE, OFS_PREEN_CNT, OFS_EARLY_B_CNT, OFS_FILT_CTRL, OFS_PROT_FILT,
+      OFS_FILT_CNT: mapped = 1'b1;
+      default: mapped = rng_sel;
     endcase
   end
 
+  // BTE_RANGE_LO_L(r), _LO_H(r), _HI_L(r), _HI_H(r) at 0x050 + 0x10 r + 4 k
+  assign rng_sel  = (ofs >= OFS_RANGE0) &&
+                    (ofs < OFS_RANGE0 + FRAME_OFS_W'(FILT_RANGES * RANGE_STRIDE));
+  assign rng_idx  = (ofs >= OFS_RANGE1);
+  assign rng_word = ofs[3:2];
+  assign flt_reg  = rng_sel || (ofs == OFS_FILT_CTRL) || (ofs == OFS_PROT_FILT);
+  assign bad_qs   = reg_we_i && flt_reg && ((cur_mode_i != BMODE_OFF) || (mode_q != BMODE_OFF));
+
   assign bad_mode = reg_we_i && (ofs == OFS_CTRL) && reg_wstrb_i[0] &&
                     (reg_wdata_i[2:0] > BMODE_MT);
-  assign wr = acc && reg_we_i && mapped && !bad_mode;
+  assign wr = acc && reg_we_i && mapped && !bad_mode && !bad_qs;
 
   function automatic logic [CFG16_W-1:0] wr16(
     input logic [CFG16_W-1:0] old, input logic [CFG16_W-1:0] data, input logic [CFG16_W-1:0] mask);
@@ -198,6 +244,7 @@ module idl_bte_regs
         rdata_d[ST_PENDING]    = pending_i;
         rdata_d[ST_OVF]        = ovf_flag_q;
         rdata_d[ST_PROT]       = prot_flag_q;
+        rdata_d[ST_WLOST]      = wlost_flag_q;
         rdata_d[ST_MODE+:3]    = cur_mode_i;
       end
       OFS_REC_CNT:    rdata_d = cnt_q[C_REC];
@@ -212,7 +259,28 @@ module idl_bte_regs
       end
       OFS_PREEN_CNT:   rdata_d = cnt_q[C_PREEN];
       OFS_EARLY_B_CNT: rdata_d = cnt_q[C_EARLY_B];
-      default:        rdata_d = '0;
+      OFS_FILT_CTRL: begin
+        for (int unsigned r = 0; r < FILT_RANGES; r++) begin
+          rdata_d[8*r+FC_AW]   = flt_aw_en_q[r];
+          rdata_d[8*r+FC_AR]   = flt_ar_en_q[r];
+          rdata_d[8*r+FC_EXCL] = flt_excl_q[r];
+        end
+      end
+      OFS_PROT_FILT: begin
+        rdata_d[2:0]           = flt_pval_q;
+        rdata_d[PF_CARE+:3]    = flt_pcare_q;
+      end
+      OFS_FILT_CNT:    rdata_d = cnt_q[C_FILT];
+      default: begin
+        if (rng_sel) begin
+          unique case (rng_word)
+            2'd0:    rdata_d = flt_lo_q[rng_idx][31:0];
+            2'd1:    rdata_d[AXI_ADDR_W-33:0] = flt_lo_q[rng_idx][AXI_ADDR_W-1:32];
+            2'd2:    rdata_d = flt_hi_q[rng_idx][31:0];
+            default: rdata_d[AXI_ADDR_W-33:0] = flt_hi_q[rng_idx][AXI_ADDR_W-1:32];
+          endcase
+        end
+      end
     endcase
   end
 
@@ -280,6 +348,59 @@ module idl_bte_regs
     end
   end
 
+  // Filter registers (quasi-static: wr excludes a write while enabled or requested)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flt_aw_en_q <= '0;
+      flt_ar_en_q <= '0;
+      flt_excl_q  <= '0;
+      flt_pval_q  <= '0;
+      flt_pcare_q <= '0;
+    end else if (wr && (ofs == OFS_FILT_CTRL)) begin
+      for (int unsigned r = 0; r < FILT_RANGES; r++) begin
+        if (reg_wstrb_i[r]) begin
+          flt_aw_en_q[r] <= reg_wdata_i[8*r+FC_AW];
+          flt_ar_en_q[r] <= reg_wdata_i[8*r+FC_AR];
+          flt_excl_q[r]  <= reg_wdata_i[8*r+FC_EXCL];
+        end
+      end
+    end else if (wr && (ofs == OFS_PROT_FILT)) begin
+      if (reg_wstrb_i[0]) begin
+        flt_pval_q <= reg_wdata_i[2:0];
+      end
+      if (reg_wstrb_i[1]) begin
+        flt_pcare_q <= reg_wdata_i[PF_CARE+:3];
+      end
+    end
+  end
+
+  // range bounds, byte by byte (the high words hold bits 39:32 in their byte 0)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flt_lo_q <= '0;
+      flt_hi_q <= '0;
+    end else if (wr && rng_sel) begin
+      for (int unsigned b = 0; b < REG_STRB_W; b++) begin
+        if (reg_wstrb_i[b]) begin
+          unique case (rng_word)
+            2'd0: flt_lo_q[rng_idx][8*b+:8] <= reg_wdata_i[8*b+:8];
+            2'd1: begin
+              if (b == 0) begin
+                flt_lo_q[rng_idx][AXI_ADDR_W-1:32] <= reg_wdata_i[AXI_ADDR_W-33:0];
+              end
+            end
+            2'd2: flt_hi_q[rng_idx][8*b+:8] <= reg_wdata_i[8*b+:8];
+            default: begin
+              if (b == 0) begin
+                flt_hi_q[rng_idx][AXI_ADDR_W-1:32] <= reg_wdata_i[AXI_ADDR_W-33:0];
+              end
+            end
+          endcase
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Status flags, flush progress and counters
   // ---------------------------------------------------------------------------------------
@@ -300,12 +421,14 @@ module idl_bte_regs
     cnt_in[C_FORCED] = CNT_IN_W'(forced_i);
     cnt_in[C_PREEN]  = CNT_IN_W'(preens_i[0]) + CNT_IN_W'(preens_i[1]);
     cnt_in[C_EARLY_B] = CNT_IN_W'(early_b_i);
+    cnt_in[C_FILT]   = CNT_IN_W'(flt_removed_i[0]) + CNT_IN_W'(flt_removed_i[1]);
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ovf_flag_q  <= 1'b0;
       prot_flag_q <= 1'b0;
+      wlost_flag_q <= 1'b0;
       fl_cnt_q    <= '0;
       cnt_q       <= '0;
       ack_q       <= 1'b0;
@@ -315,6 +438,7 @@ module idl_bte_regs
       ovf_flag_q  <= ovf_start_i || (ovf_flag_q && !(st_wr && reg_wdata_i[ST_OVF]));
       prot_flag_q <= (|orphans_i) || early_b_i ||
                      (prot_flag_q && !(st_wr && reg_wdata_i[ST_PROT]));
+      wlost_flag_q <= flt_lost_i || (wlost_flag_q && !(st_wr && reg_wdata_i[ST_WLOST]));
       fl_cnt_q    <= fl_cnt_q + FLQ_W'(fl_take_i) - FLQ_W'(fl_done_i) - FLQ_W'(fl_merge_i);
       for (int unsigned k = 0; k < NUM_STAT_CNT; k++) begin
         if (cnt_clr) begin
@@ -328,7 +452,7 @@ module idl_bte_regs
       ack_q <= acc;
       if (acc) begin
         rdata_q <= reg_we_i ? '0 : rdata_d;
-        err_q   <= !mapped || bad_mode;
+        err_q   <= !mapped || bad_mode || bad_qs;
       end
     end
   end
@@ -352,5 +476,13 @@ module idl_bte_regs
   assign reg_ack_o    = ack_q;
   assign reg_rdata_o  = rdata_q;
   assign reg_err_o    = err_q;
+  assign flt_eff_o    = (|flt_aw_en_q) || (|flt_ar_en_q) || (flt_pcare_q != '0);
+  assign flt_aw_en_o  = flt_aw_en_q;
+  assign flt_ar_en_o  = flt_ar_en_q;
+  assign flt_excl_o   = flt_excl_q;
+  assign flt_lo_o     = flt_lo_q;
+  assign flt_hi_o     = flt_hi_q;
+  assign flt_pval_o   = flt_pval_q;
+  assign flt_pcare_o  = flt_pcare_q;
 
 endmodule

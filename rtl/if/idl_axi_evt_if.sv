@@ -16,8 +16,17 @@
 //   rd_occ / wr_occ: outstanding tracked transactions after this cycle's events.
 //   rd_burst_open / wr_burst_open: a read burst partly delivered, or a W beat seen without its
 //     burst's WLAST (the bus encoder's mode change waits for both low).
+//   For the bus encoder's address filter only (doc/filter.rst, Pipeline and tracker
+//   additions): rd_start_idx / wr_start_idx, the entry a tracked start allocates (one-hot,
+//   with *_start_valid and *_start_tracked); rd_own / wr_own, in every cycle with RVALID /
+//   BVALID high, the tracked entry the beat or response belongs to (one-hot, zero for
+//   untracked, orphan and pre-enable); wr_aw_wait, wr_w_ahead and wr_w_prog, the tracker's
+//   write-data order before the cycle's handshakes. The performance monitor reads none.
 interface idl_axi_evt_if;
   import idl_pkg::*;
+
+  localparam int unsigned TRK_ENT_MAX = 16;  // MAX_OUTSTANDING at most (doc/axi_tracker.rst)
+  localparam int unsigned TRK_CNT_W = 8;  // saturating counts of the write-data order
 
   // read direction
   logic                   rd_start_valid;    // AR handshake
@@ -46,6 +55,14 @@ interface idl_axi_evt_if;
   logic                   wr_preen;          // B of a write opened before the enable
   logic [TXN_OCC_W-1:0]   wr_occ;            // outstanding writes
   logic                   wr_burst_open;     // a write data burst is partly delivered
+  // address filter support
+  logic [TRK_ENT_MAX-1:0] rd_start_idx;      // entry of a tracked AR, one-hot
+  logic [TRK_ENT_MAX-1:0] rd_own;            // entry of this cycle's R beat, one-hot or zero
+  logic [TRK_ENT_MAX-1:0] wr_start_idx;      // entry of a tracked AW, one-hot
+  logic [TRK_ENT_MAX-1:0] wr_own;            // entry of this cycle's B, one-hot or zero
+  logic [TRK_CNT_W-1:0]   wr_aw_wait;        // AWs waiting for their data burst
+  logic [TRK_CNT_W-1:0]   wr_w_ahead;        // data bursts ended ahead of their AW
+  logic                   wr_w_prog;         // a burst in progress with no AW waiting
 
   modport tracker(
     output rd_start_valid,
@@ -72,7 +89,14 @@ interface idl_axi_evt_if;
     output wr_orphan,
     output wr_preen,
     output wr_occ,
-    output wr_burst_open
+    output wr_burst_open,
+    output rd_start_idx,
+    output rd_own,
+    output wr_start_idx,
+    output wr_own,
+    output wr_aw_wait,
+    output wr_w_ahead,
+    output wr_w_prog
   );
   modport sink(
     input rd_start_valid,
@@ -99,6 +123,13 @@ interface idl_axi_evt_if;
     input wr_orphan,
     input wr_preen,
     input wr_occ,
-    input wr_burst_open
+    input wr_burst_open,
+    input rd_start_idx,
+    input rd_own,
+    input wr_start_idx,
+    input wr_own,
+    input wr_aw_wait,
+    input wr_w_ahead,
+    input wr_w_prog
   );
 endinterface

@@ -4,7 +4,9 @@
 //   out of order across IDs and in order within one; write data before its address; byte
 //   counts of narrow, unaligned, INCR, WRAP and FIXED bursts; latency; untracked starts when
 //   a table is full; orphan responses, early write responses and, with the classification
-//   enabled, pre-enable responses. Emits the events and levels of idl_axi_evt_if.
+//   enabled, pre-enable responses. Emits the events and levels of idl_axi_evt_if, and for the
+//   bus encoder's address filter the entry of each tracked start, the owner entry of every
+//   R beat and B with VALID high, and the write-data order's counts.
 // Latency: every event and level is TRK_LAT = 3 cycles after its handshake at cap; err_o
 //   pulses with each orphan event and each early write response.
 // Handshakes: none; evt has no ready. en_i low clears the tables; it must be the capture
@@ -43,6 +45,10 @@ module idl_axi_tracker
   if ((1 << SEQ_W) <= MAX_OUTSTANDING) begin : g_param_check_seq
     $error("idl_axi_tracker: SEQ_W too narrow for MAX_OUTSTANDING");
   end
+  // The filter outputs' widths are those of idl_axi_evt_if (a mismatch is a lint width error).
+  if ((TRK_ENT_MAX < MAX_OUTSTANDING) || (AWWAIT_W > TRK_CNT_W)) begin : g_param_check_evt
+    $error("idl_axi_tracker: idl_axi_tracker_pkg filter widths too narrow");
+  end
 
   // ---------------------------------------------------------------------------------------
   // Handshakes at the capture output (ignored while tracking is disabled)
@@ -53,6 +59,8 @@ module idl_axi_tracker
   logic     aw_hs;
   logic     w_hs;
   logic     b_hs;
+  logic     r_vld;  // RVALID: the beat's owner is looked up in wait cycles too
+  logic     b_vld;
   axi_txn_t ar_txn;
   axi_txn_t aw_txn;
 
@@ -62,6 +70,8 @@ module idl_axi_tracker
   assign aw_hs = en_i && cap.awvalid && cap.awready;
   assign w_hs  = en_i && cap.wvalid && cap.wready;
   assign b_hs  = en_i && cap.bvalid && cap.bready;
+  assign r_vld = en_i && cap.rvalid;
+  assign b_vld = en_i && cap.bvalid;
 
   assign ar_txn = '{
     id: cap.arid,
@@ -160,6 +170,7 @@ module idl_axi_tracker
     .ar_hs_i        (ar_hs),
     .ar_txn_i       (ar_txn),
     .r_hs_i         (r_hs),
+    .r_valid_i      (r_vld),
     .r_id_i         (cap.rid),
     .r_resp_i       (cap.rresp),
     .r_last_i       (cap.rlast),
@@ -178,7 +189,9 @@ module idl_axi_tracker
     .orphan_o       (evt.rd_orphan),
     .preen_o        (evt.rd_preen),
     .occ_o          (evt.rd_occ),
-    .burst_open_o   (evt.rd_burst_open)
+    .burst_open_o   (evt.rd_burst_open),
+    .start_idx_o    (evt.rd_start_idx),
+    .own_o          (evt.rd_own)
   );
 
   idl_axi_tracker_wr #(
@@ -194,6 +207,7 @@ module idl_axi_tracker
     .w_strb_i       (cap.wstrb),
     .w_last_i       (cap.wlast),
     .b_hs_i         (b_hs),
+    .b_valid_i      (b_vld),
     .b_id_i         (cap.bid),
     .b_resp_i       (cap.bresp),
     .pre_id_i       (wr_pre_id),
@@ -212,7 +226,12 @@ module idl_axi_tracker
     .orphan_o       (evt.wr_orphan),
     .preen_o        (evt.wr_preen),
     .occ_o          (evt.wr_occ),
-    .burst_open_o   (evt.wr_burst_open)
+    .burst_open_o   (evt.wr_burst_open),
+    .start_idx_o    (evt.wr_start_idx),
+    .own_o          (evt.wr_own),
+    .aw_wait_o      (evt.wr_aw_wait),
+    .w_ahead_o      (evt.wr_w_ahead),
+    .w_prog_o       (evt.wr_w_prog)
   );
 
   assign err_o = evt.rd_orphan || evt.wr_orphan || (evt.wr_done_valid && evt.wr_done_early);

@@ -11,6 +11,10 @@ package idl_axi_tracker_pkg;
   localparam int unsigned UT_MIN = 4;  // fewest IDs the untracked-ID table counts
   localparam int unsigned WRAPS_W = 2;  // time-base wraps since allocation, saturating
   localparam int unsigned BEAT_BYTES_W = 4;  // bytes of one 64-bit beat, 0..8
+  // Widths of the address-filter outputs, as idl_axi_evt_if declares them (TRK_ENT_MAX,
+  // TRK_CNT_W); idl_axi_tracker checks them at elaboration.
+  localparam int unsigned TRK_ENT_MAX = 16;  // entry vectors (MAX_OUTSTANDING at most)
+  localparam int unsigned TRK_CNT_W = 8;  // write-data order counts, saturating
 
   // Bytes of the first beat and of a later beat of a read burst (doc/axi_tracker.rst,
   // Definitions): S = 2^size (8 for a size wider than the bus), a = addr mod S.

@@ -8,7 +8,9 @@
 //   lowers the skip counts of the ID. A beat with no entry belongs to an untracked read when
 //   one is counted for its ID (or without an ID record), else it is an orphan, unless the
 //   pre-enable classification takes it (its ID had no AR since the enable, or an orphan
-//   inside the settle window): a pre-enable response changes no state.
+//   inside the settle window): a pre-enable response changes no state. For the bus encoder's
+//   filter: the entry a tracked start allocates, and the owner entry of every beat with RVALID
+//   high (the entry the beat would update if it were taken now; 0 for none or skip nonzero).
 // Latency: three register stages, compare (ID CAM and age select, with forwarding of this
 //   cycle's allocation and free), update, event: every output is TRK_LAT = 3 cycles after
 //   the handshake at the inputs.
@@ -27,6 +29,7 @@ module idl_axi_tracker_rd
   input  logic                   ar_hs_i,          // AR handshake
   input  axi_txn_t               ar_txn_i,         // AR payload
   input  logic                   r_hs_i,           // R handshake
+  input  logic                   r_valid_i,        // RVALID (tracking enabled)
   input  logic [AXI_ID_W-1:0]    r_id_i,           // RID
   input  logic [AXI_RESP_W-1:0]  r_resp_i,         // RRESP
   input  logic                   r_last_i,         // RLAST
@@ -48,7 +51,9 @@ module idl_axi_tracker_rd
   output logic                   orphan_o,         // R beat with no entry
   output logic                   preen_o,          // R beat of a read opened before the enable
   output logic [TXN_OCC_W-1:0]   occ_o,            // tracked reads outstanding
-  output logic                   burst_open_o      // a read burst is partly delivered
+  output logic                   burst_open_o,     // a read burst is partly delivered
+  output logic [TRK_ENT_MAX-1:0] start_idx_o,      // entry of a tracked start, one-hot
+  output logic [TRK_ENT_MAX-1:0] own_o             // entry of this cycle's R beat, or zero
 );
 
   localparam int unsigned N = MAX_OUTSTANDING;
@@ -82,6 +87,7 @@ module idl_axi_tracker_rd
   logic                  s1_r_q;       // stage 1: R handshake
   logic [N-1:0]          s1_sel_q;     // stage 1: entry of the R beat, one-hot or zero
   logic [N-1:0]          s1_m_q;       // stage 1: every entry of the beat's ID
+  logic [N-1:0]          s1_own_q;     // stage 1: entry of an R beat with RVALID, as if taken
   logic [AXI_ID_W-1:0]   s1_rid_q;     // stage 1: RID
   logic [AXI_RESP_W-1:0] s1_resp_q;    // stage 1: RRESP
   logic                  s1_last_q;    // stage 1: RLAST
@@ -164,11 +170,13 @@ module idl_axi_tracker_rd
       s1_r_q   <= 1'b0;
       s1_sel_q <= '0;
       s1_m_q   <= '0;
+      s1_own_q <= '0;
     end else begin
       s1_ar_q  <= ar_hs_i;
       s1_r_q   <= r_hs_i;
       s1_sel_q <= r_hs_i ? s1_sel_d : '0;
       s1_m_q   <= r_hs_i ? (m_tab | (fwd ? alloc_oh : '0)) : '0;
+      s1_own_q <= r_valid_i ? s1_sel_d : '0;
     end
   end
 
@@ -339,10 +347,30 @@ module idl_axi_tracker_rd
     end
   end
 
+  // Owner of an R beat with RVALID high: the selected entry when its skip count is 0 (a beat
+  // with no entry, or of an older untracked read, has none). Only a handshake changes the
+  // table, so a wait cycle and the handshake that ends it get the same owner; a beat whose ID
+  // had no AR since the enable has no entry, so the pre-enable rule adds nothing here.
+  logic [UNTRK_W-1:0] own_skip;  // skip count of the owner candidate
+  logic [N-1:0]       own_d;
+
+  always_comb begin
+    own_skip = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (s1_own_q[i]) begin
+        own_skip = own_skip | skip_q[i];
+      end
+    end
+  end
+
+  assign own_d = (own_skip == '0) ? s1_own_q : '0;
+
   // ---------------------------------------------------------------------------------------
   // Stage 2 registers: start, done and orphan of the handshakes of the last cycle
   // ---------------------------------------------------------------------------------------
   logic                   s2_start_q;    // start event
+  logic [N-1:0]           s2_sidx_q;     // entry of a tracked start
+  logic [N-1:0]           s2_own_q;      // owner of the R beat
   axi_txn_t               s2_start_txn_q;
   logic                   s2_tracked_q;
   logic                   s2_done_q;     // done event
@@ -361,11 +389,13 @@ module idl_axi_tracker_rd
       s2_done_q   <= 1'b0;
       s2_orphan_q <= 1'b0;
       s2_pre_q    <= 1'b0;
+      s2_own_q    <= '0;
     end else begin
       s2_start_q  <= s1_ar_q;
       s2_done_q   <= done_now;
       s2_orphan_q <= r_orphan;
       s2_pre_q    <= r_pre;
+      s2_own_q    <= own_d;
     end
   end
 
@@ -373,6 +403,7 @@ module idl_axi_tracker_rd
     if (s1_ar_q) begin
       s2_start_txn_q <= s1_ar_txn_q;
       s2_tracked_q   <= tracked;
+      s2_sidx_q      <= tracked ? alloc_oh : '0;
     end
   end
 
@@ -411,6 +442,7 @@ module idl_axi_tracker_rd
   logic out_orphan_q;
   logic out_pre_q;
   logic out_open_q;
+  logic [N-1:0] out_own_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -419,6 +451,7 @@ module idl_axi_tracker_rd
       out_orphan_q <= 1'b0;
       out_pre_q    <= 1'b0;
       out_open_q   <= 1'b0;
+      out_own_q    <= '0;
       occ_o        <= '0;
     end else begin
       out_start_q  <= s2_start_q;
@@ -426,6 +459,7 @@ module idl_axi_tracker_rd
       out_orphan_q <= s2_orphan_q;
       out_pre_q    <= s2_pre_q;
       out_open_q   <= (|(valid_q & seen_q)) || ut_open;
+      out_own_q    <= s2_own_q;
       occ_o        <= occ_q;
     end
   end
@@ -434,6 +468,7 @@ module idl_axi_tracker_rd
     if (s2_start_q) begin
       start_txn_o     <= s2_start_txn_q;
       start_tracked_o <= s2_tracked_q;
+      start_idx_o     <= TRK_ENT_MAX'(s2_sidx_q);
     end
   end
 
@@ -451,5 +486,6 @@ module idl_axi_tracker_rd
   assign orphan_o      = out_orphan_q;
   assign preen_o       = out_pre_q;
   assign burst_open_o  = out_open_q;
+  assign own_o         = TRK_ENT_MAX'(out_own_q);
 
 endmodule

@@ -9,7 +9,9 @@
 //   past that bound counted, until its AW takes it (a past-bound burst gives 0 bytes). A B
 //   with no entry belongs to an untracked write when one is counted for its ID (or without
 //   an ID record), else it is an orphan, unless the pre-enable classification takes it. A B
-//   whose tracked entry still waits for its data burst is an early write response.
+//   whose tracked entry still waits for its data burst is an early write response. For the
+//   bus encoder's filter: the entry of a tracked start, the owner entry of every B with BVALID
+//   high, and the waiting-AW, ahead and in-progress counts before the cycle's handshakes.
 // Latency: three register stages (compare, update, event), TRK_LAT = 3 cycles from the
 //   handshake at the inputs to every output.
 // Handshakes: none; one AW, one W and one B handshake per cycle at most, each taken in its
@@ -32,6 +34,7 @@ module idl_axi_tracker_wr
   input  logic [AXI_STRB_W-1:0]  w_strb_i,         // WSTRB
   input  logic                   w_last_i,         // WLAST
   input  logic                   b_hs_i,           // B handshake
+  input  logic                   b_valid_i,        // BVALID (tracking enabled)
   input  logic [AXI_ID_W-1:0]    b_id_i,           // BID
   input  logic [AXI_RESP_W-1:0]  b_resp_i,         // BRESP
   // pre-enable classification, aligned with stage 1 (idl_axi_tracker_pre)
@@ -53,7 +56,12 @@ module idl_axi_tracker_wr
   output logic                   orphan_o,         // B with no entry
   output logic                   preen_o,          // B of a write opened before the enable
   output logic [TXN_OCC_W-1:0]   occ_o,            // tracked writes outstanding
-  output logic                   burst_open_o      // a write data burst is partly delivered
+  output logic                   burst_open_o,     // a write data burst is partly delivered
+  output logic [TRK_ENT_MAX-1:0] start_idx_o,      // entry of a tracked start, one-hot
+  output logic [TRK_ENT_MAX-1:0] own_o,            // entry of this cycle's B, or zero
+  output logic [TRK_CNT_W-1:0]   aw_wait_o,        // AWs waiting for their burst, before
+  output logic [TRK_CNT_W-1:0]   w_ahead_o,        // bursts held ahead of their AW, before
+  output logic                   w_prog_o          // a burst in progress, no AW waiting, before
 );
 
   localparam int unsigned N = MAX_OUTSTANDING;
@@ -102,6 +110,7 @@ module idl_axi_tracker_wr
   logic                   s1_b_q;       // stage 1: B handshake
   logic [N-1:0]           s1_sel_q;     // stage 1: entry of the B, one-hot or zero
   logic [N-1:0]           s1_m_q;       // stage 1: every entry of the B's ID
+  logic [N-1:0]           s1_own_q;     // stage 1: entry of a B with BVALID, as if taken
   logic [AXI_ID_W-1:0]    s1_bid_q;     // stage 1: BID
   logic [AXI_RESP_W-1:0]  s1_bresp_q;   // stage 1: BRESP
 
@@ -185,12 +194,14 @@ module idl_axi_tracker_wr
       s1_b_q   <= 1'b0;
       s1_sel_q <= '0;
       s1_m_q   <= '0;
+      s1_own_q <= '0;
     end else begin
       s1_aw_q  <= aw_hs_i;
       s1_w_q   <= w_hs_i;
       s1_b_q   <= b_hs_i;
       s1_sel_q <= b_hs_i ? s1_sel_d : '0;
       s1_m_q   <= b_hs_i ? (m_tab | (fwd ? alloc_oh : '0)) : '0;
+      s1_own_q <= b_valid_i ? s1_sel_d : '0;
     end
   end
 
@@ -419,10 +430,40 @@ module idl_axi_tracker_wr
     end
   end
 
+  // Owner of a B with BVALID high: the selected entry when its skip count is 0, as for the
+  // handshake (doc/filter.rst, Pipeline and tracker additions). A B whose ID had no AW since
+  // the enable has no entry, so the pre-enable rule adds nothing here.
+  logic [UNTRK_W-1:0] own_skip;  // skip count of the owner candidate
+  logic [N-1:0]       own_d;
+
+  always_comb begin
+    own_skip = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (s1_own_q[i]) begin
+        own_skip = own_skip | skip_q[i];
+      end
+    end
+  end
+
+  assign own_d = (own_skip == '0) ? s1_own_q : '0;
+
+  // Write-data order before this cycle's handshakes (the stage-2 registers before its
+  // update), for the encoder's filter at an enable.
+  logic [TRK_CNT_W:0]   ahead_sum;  // FIFO and past-bound bursts, with carry
+  logic [TRK_CNT_W-1:0] ahead_sat;
+
+  assign ahead_sum = (TRK_CNT_W + 1)'(ecnt_q) + (TRK_CNT_W + 1)'(lost_q);
+  assign ahead_sat = ahead_sum[TRK_CNT_W] ? '1 : ahead_sum[TRK_CNT_W-1:0];
+
   // ---------------------------------------------------------------------------------------
   // Stage 2 registers: start, done and orphan of the handshakes of the last cycle
   // ---------------------------------------------------------------------------------------
   logic                   s2_start_q;    // start event
+  logic [N-1:0]           s2_sidx_q;     // entry of a tracked start
+  logic [N-1:0]           s2_own_q;      // owner of the B
+  logic [TRK_CNT_W-1:0]   s2_aw_wait_q;  // write-data order before the handshakes
+  logic [TRK_CNT_W-1:0]   s2_w_ahead_q;
+  logic                   s2_w_prog_q;
   axi_txn_t               s2_start_txn_q;
   logic                   s2_tracked_q;
   logic                   s2_done_q;     // done event
@@ -443,12 +484,20 @@ module idl_axi_tracker_wr
       s2_orphan_q <= 1'b0;
       s2_pre_q    <= 1'b0;
       s2_early_q  <= 1'b0;
+      s2_own_q    <= '0;
+      s2_aw_wait_q <= '0;
+      s2_w_ahead_q <= '0;
+      s2_w_prog_q  <= 1'b0;
     end else begin
       s2_start_q  <= s1_aw_q;
       s2_done_q   <= done_now;
       s2_orphan_q <= b_orphan;
       s2_pre_q    <= b_pre;
       s2_early_q  <= b_early;
+      s2_own_q    <= own_d;
+      s2_aw_wait_q <= TRK_CNT_W'(awwait_q);
+      s2_w_ahead_q <= ahead_sat;
+      s2_w_prog_q  <= wopen_q && (awwait_q == '0);
     end
   end
 
@@ -456,6 +505,7 @@ module idl_axi_tracker_wr
     if (s1_aw_q) begin
       s2_start_txn_q <= s1_aw_txn_q;
       s2_tracked_q   <= tracked;
+      s2_sidx_q      <= tracked ? alloc_oh : '0;
     end
   end
 
@@ -495,6 +545,7 @@ module idl_axi_tracker_wr
   logic out_pre_q;
   logic out_early_q;
   logic out_open_q;
+  logic [N-1:0] out_own_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -504,6 +555,10 @@ module idl_axi_tracker_wr
       out_pre_q    <= 1'b0;
       out_early_q  <= 1'b0;
       out_open_q   <= 1'b0;
+      out_own_q    <= '0;
+      aw_wait_o    <= '0;
+      w_ahead_o    <= '0;
+      w_prog_o     <= 1'b0;
       occ_o        <= '0;
     end else begin
       out_start_q  <= s2_start_q;
@@ -512,6 +567,10 @@ module idl_axi_tracker_wr
       out_pre_q    <= s2_pre_q;
       out_early_q  <= s2_early_q;
       out_open_q   <= wopen_q;
+      out_own_q    <= s2_own_q;
+      aw_wait_o    <= s2_aw_wait_q;
+      w_ahead_o    <= s2_w_ahead_q;
+      w_prog_o     <= s2_w_prog_q;
       occ_o        <= occ_q;
     end
   end
@@ -520,6 +579,7 @@ module idl_axi_tracker_wr
     if (s2_start_q) begin
       start_txn_o     <= s2_start_txn_q;
       start_tracked_o <= s2_tracked_q;
+      start_idx_o     <= TRK_ENT_MAX'(s2_sidx_q);
     end
   end
 
@@ -538,5 +598,6 @@ module idl_axi_tracker_wr
   assign preen_o       = out_pre_q;
   assign done_early_o  = out_early_q;
   assign burst_open_o  = out_open_q;
+  assign own_o         = TRK_ENT_MAX'(out_own_q);
 
 endmodule
