@@ -434,8 +434,25 @@ Choices where the specification leaves room
 Timing
 ------
 
-``make synth-unit UNIT=bte`` (main configuration, ``syn/idl_bte_flat.sv``, 400 MHz, 30 % of the
-period as delay on every port, before placement), on the RTL with the two-register message
+``make synth-unit UNIT=bte CONFIG=main SYN_BUILD=build/syn`` on the RTL with the address filter
+(commit 6aa3669, ``syn/idl_bte_flat.sv``, ``syn/idl_dts.sdc``: 400 MHz, 30 % of the period as
+delay on every port, before placement, ideal clocks): 54,331 cells, 7,875.3 um^2; WC setup
+worst slack +319.3 ps (``reg_addr_i`` to ``idle_o``, port to port), register to register
++1,282.8 ps (the mode-change bound counter into a 32-bit counter of the register slice, now
+nine), input to register +663.6 ps (``trace_allow_i`` into the ``TIME`` count), register to
+output +1,084.6 ps; no violating endpoint at WC or BC; hold +80.1 ps (WC) and +27.6 ps (BC).
+Against the run below (49,262 cells, 7,195.3 um^2, WC +488.1 ps, register to register
++1,432.5 ps): 5,069 cells (10 %) and 680 um^2 more for the filter (two pairs of 40-bit
+bounds compared in D1 for each address channel, 256 pass bits of the write-data order with its
+256-to-1 head select, 32 pass bits of the tracker entries, the filter registers and one more
+counter) and for ``BTE_SETTLE``, its two counters and the ``XMARK`` record, which that run did
+not have; the slack is lower on every class, but the run below used the earlier per-unit
+constraint file without clock uncertainty, input slew and output load (:doc:`synthesis`, up to
+80 ps more setup slack), so the two are not directly comparable. The filter's E0 selects are
+not on the worst register-to-register path. Placement, routing and the smallest configuration
+were not run.
+
+The earlier run, on the RTL with the two-register message
 queue and the group merge: 49,262 cells, 7,195.3 um^2; WC setup worst slack +488.1 ps (from
 the ``reg_addr_i`` port to the ``idle_o`` port, port to port), register to register
 +1,432.5 ps (from the mode-change bound counter into a 32-bit counter of the register slice;
@@ -469,6 +486,24 @@ corner, that the register-to-register figure bounds:
 
 What was run
 ------------
+
+On the RTL with the address filter (commit 6aa3669; every filter register at reset unless
+said):
+
+* ``make lint-verilator`` and ``make lint-slang`` (both configurations) clean; Verible format
+  check of the changed files clean. ``make elab`` (both configurations) clean.
+* ``tb_bte`` (``dv/bte/tests.list``, both configurations, the 26 runs with the new
+  ``bte_ovfwfirst_*``) with ``--coverage``: all pass (once before, without coverage, the 24
+  runs then listed: all pass).
+* Top-level runs with ``--coverage``: ``top_bus_(full|ovf|itrace_fsm)_m``, every
+  ``top_bus_*_s`` run, ``tap_(b_early|preen)_(m|s)``, ``tport_kernel_s``,
+  ``tport_kernel_ctl_s``, ``tport_trig_s``, ``top_msink_(kernel|flush)_s``: all pass;
+  ``tport_kernel_filt_m`` fails in this build only, at the trace port's FIFO checker
+  (:doc:`known_issues`), before any bus check. Then the 18 main-configuration runs of
+  ``dv/bus/tests.list`` (``top_bus_*_m``, ``top_noovf_(mt|bt)_m``): all pass. Not run:
+  ``tport_kernel_(m|ctl_m|filt_b_m)`` and the other ``dv/tport`` and ``dv/msink`` lines.
+* A probe with the filter set (not a test; :doc:`filter`, What was run).
+* ``make synth-unit UNIT=bte CONFIG=main``: figures under Timing.
 
 On the RTL as described here (two-register message queue, groups merged when they fit,
 control entry popped with its last step):

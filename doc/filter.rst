@@ -627,3 +627,25 @@ This page is a specification: nothing of it is built, so no simulation, lint or 
 covers it. ``make sw-check`` compiled the driver with the register header that carries the new
 fields; the figures above are estimates from logic depth and from the common cells' stated
 latencies.
+
+Bus encoder: the bus-encoder sections above are built (:doc:`bte`, Address filter;
+:doc:`axi_tracker`, Outputs for the bus encoder's address filter), on commit 6aa3669. What ran
+on it:
+
+* ``make lint`` (Verilator ``-Wall`` and slang, both configurations) clean; the format check
+  of the changed files clean; ``make elab``: see :doc:`bte` (What was run).
+* With every filter register at reset (the stream of release 1): the unit bench ``tb_bte``
+  and the top-level bus runs, see :doc:`bte` (What was run).
+* With the filter set, only a probe, not a test (the reference model and the tests of the
+  filter are written from this page by the verification): ``tb_bte`` with a throw-away test in
+  three epochs (``BMODE_BT`` with include ranges on AW and AR, ``BMODE_MT`` with data capture
+  and the ``AxPROT`` care bit, ``BMODE_FC`` with exclude ranges), random traffic with half of
+  the writes' data before the address, the model's and the decoder's checks switched off:
+  the handshakes kept at E0 per channel (AW 65, W 524, B 65, AR 53, R 463 in ``BMODE_BT``)
+  and ``BTE_FILT_COUNT`` equalled the counts formed from the agent's record with this page's
+  condition (a W beat counted when it is not before its AW), and no orphan mark was written.
+  The ``BMODE_MT`` epoch removed every transaction (the agent's ``AxPROT`` values never had
+  bit 0 set), so it checked only the removal. Not run with the filter set: the stream bytes
+  (``XMARK`` ``ww``, ``SYNC`` ``f``), the enable during traffic, overflow restarts, early
+  write responses, ``w_lost`` and the register access rules.
+* ``make synth-unit UNIT=bte CONFIG=main``: figures in :doc:`bte` (Timing).

@@ -929,6 +929,15 @@ enables a mode on the idle port and ends with a disable and a drain.
        bursts (most changes forced); constant data changed between phases by one bit of each
        byte position (data differences of 0 to 8 bytes); random addresses within 16 MiB
        (address differences of three bytes)
+   * - ``ovfwfirst`` (``bte_ovfwfirst_main``, ``bte_ovfwfirst_smallest``)
+     - ``BMODE_BT``, mostly writes of two IDs with short response delays and half of them with
+       their data before the address, the message link held back in stretches: overflow
+       restarts with writes open, a B of a write opened before the restart in the cycle of a
+       new AW of its ID, bursts ending before their AWs on both sides of the drops; the model
+       checks every message, the decoded transactions are compared where attributable (fails
+       without a restart with writes open, without an AW in the cycle of a B of its ID, or
+       without data ahead of its address). Added for the top-level decoder's attribution fault
+       of ``tport_kernel_filt_m`` (:doc:`known_issues`); the encoder was not at fault
 
 Cover points (``dv/bte/bte_cov.sv``, printed as ``COVER`` lines): mode transitions taken (from,
 to, forced), tracker occupancy per direction (0, 1 to 3, 4 to 15, 16), untracked starts and

@@ -1,6 +1,6 @@
 // test_ovfwfirst: overflow restarts in BMODE_BT while writes are open and their data comes
-// ahead of the address. Mostly writes of two IDs with short response delays, so that after a
-// restart a B of a write opened before it often shares its cycle with a new AW of its ID,
+// ahead of the address. Reads and writes of two IDs with short response delays, so that after
+// a restart a B of a write opened before it often shares its cycle with a new AW of its ID,
 // and write data bursts end before their AWs on both sides of the drops. The message link is
 // held back in stretches, so the encoder drops cycles, writes PKT_OVERFLOW, a SYNC and the
 // restart cycle's records. The model checks every message byte for byte (the OVERFLOW
@@ -53,8 +53,9 @@ task automatic test_ovfwfirst();
         ag.recs[j].cyc_resp == t.cyc_addr)
       n_same++;
   end
-  $display({"ovfwfirst: %0d overflows, %0d with writes open, %0d AWs in the cycle of a B of ",
-            "their ID, %0d writes with data first"}, model.n_ovf, n_rst_open, n_same, n_wfirst);
+  $display("ovfwfirst: %0d overflows, %0d with writes open", model.n_ovf, n_rst_open);
+  $display("ovfwfirst: %0d AWs in the cycle of a B of their ID, %0d writes with data first",
+           n_same, n_wfirst);
   if (model.n_ovf == 0 || n_rst_open == 0) fail("no overflow restart with writes open");
   if (n_same == 0 || n_wfirst == 0) fail("no AW in a B's cycle of its ID, or no data first");
 endtask
