@@ -7,7 +7,8 @@ address and ``AxPROT``. This page specifies the filters of the instruction trace
 (:doc:`ite`) and of the bus trace encoder (:doc:`bte`): the conditions, the records they add
 to the stream (:doc:`stream`), where the compares sit in the pipelines, and the registers
 (:doc:`registers`, frames 16 + i and 20 + j). It is the specification from which the RTL, the
-reference model and the tests are written; none of them exists yet (:doc:`known_issues`).
+reference model and the tests are written; what is built and what was run on it is under
+What was run, what is not yet covered in :doc:`known_issues`.
 
 Every register of the filters resets to a value that keeps the filter out of effect, so an
 encoder whose new registers stay at reset writes the records and messages of release 1 (the
@@ -625,6 +626,22 @@ Choices where the specification leaves room
 * Bus: untracked transactions, pre-enable responses and orphans show no beats with the filter
   in effect; W beats ahead of their AW are not traced; pass bits are cleared at an overflow
   restart, not at a flush.
+* Bus, as built (:doc:`bte`, Address filter): a tracker entry's pass bit is written at every
+  tracked start of that entry and not cleared at its done event; the tracker frees an entry
+  before it can allocate it again, so a freed entry's bit is never read before the next start
+  writes it (the same stream as clearing it).
+* Bus: the ``f`` flag is set on every ``SYNC`` of an enable while the filter is in effect,
+  including the ``SYNC`` with mode ``BMODE_OFF`` that ends it, so a decoder that reads only the
+  last ``SYNC`` before a cut still knows how the stream before it was filtered.
+* Bus: ``BTE_FILT_COUNT`` counts each AW or AR handshake that fails the address or ``AxPROT``
+  condition once (not its wait cycles), in the cycles the other event counters count, whatever
+  the channel and ID filters; a write to it is ignored without error like every read-only
+  register, while a write of ``BTE_FILT_CTRL``, ``BTE_PROT_FILT`` or a ``BTE_RANGE_*`` register
+  while enabled or requested answers ``PSLVERR``.
+* Bus: the AW whose push finds the order full gets ``ww = 11`` itself (its data can no longer
+  be placed); while ``w_lost`` is set nothing is pushed or popped.
+* Bus: ``ww`` is a mark of the AW handshake: an AW removed by the channel or ID filters drops
+  it with its other marks.
 
 What was run
 ------------
@@ -641,6 +658,24 @@ decisions exists on this branch; the invariants under Instruction encoder: invar
 the checkers are only partly checked (:doc:`ite`, Checkers). The release-1 figures of
 ``top_kernels_m`` and ``top_overflow_m`` were not measured again.
 
-Bus encoder: nothing of it is built, so no simulation, lint or synthesis covers it. ``make
-sw-check`` compiled the driver with the register header that carries the new fields; the bus
-figures above are estimates from logic depth and from the common cells' stated latencies.
+Bus encoder: the bus-encoder sections above are built (:doc:`bte`, Address filter;
+:doc:`axi_tracker`, Outputs for the bus encoder's address filter), on commit 6aa3669. What ran
+on it:
+
+* ``make lint`` (Verilator ``-Wall`` and slang, both configurations) clean; the format check
+  of the changed files clean; ``make elab``: see :doc:`bte` (What was run).
+* With every filter register at reset (the stream of release 1): the unit bench ``tb_bte``
+  and the top-level bus runs, see :doc:`bte` (What was run).
+* With the filter set, only a probe, not a test (the reference model and the tests of the
+  filter are written from this page by the verification): ``tb_bte`` with a throw-away test in
+  three epochs (``BMODE_BT`` with include ranges on AW and AR, ``BMODE_MT`` with data capture
+  and the ``AxPROT`` care bit, ``BMODE_FC`` with exclude ranges), random traffic with half of
+  the writes' data before the address, the model's and the decoder's checks switched off:
+  the handshakes kept at E0 per channel (AW 65, W 524, B 65, AR 53, R 463 in ``BMODE_BT``)
+  and ``BTE_FILT_COUNT`` equalled the counts formed from the agent's record with this page's
+  condition (a W beat counted when it is not before its AW), and no orphan mark was written.
+  The ``BMODE_MT`` epoch removed every transaction (the agent's ``AxPROT`` values never had
+  bit 0 set), so it checked only the removal. Not run with the filter set: the stream bytes
+  (``XMARK`` ``ww``, ``SYNC`` ``f``), the enable during traffic, overflow restarts, early
+  write responses, ``w_lost`` and the register access rules.
+* ``make synth-unit UNIT=bte CONFIG=main``: figures in :doc:`bte` (Timing).
