@@ -11,5 +11,6 @@ dv/tslink/tsl_frame_mon.sv
 dv/tslink/tsl_rx_probe.sv
 dv/tslink/tsl_ts_mon.sv
 dv/tslink/tsl_die.sv
+dv/tslink/tsl_coverage.sv
 +incdir+dv/tslink
 dv/tslink/tb_tslink.sv

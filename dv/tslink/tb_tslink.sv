@@ -8,14 +8,18 @@
 // +LEADER=model a behavioural transmitter (tsl_leader_model, die A's clocks then stopped),
 // through tsl_link_model (+LAT_PS strobe delay, +SKEW_PS extra data delay, +JIT_PS jitter per
 // change; bit inversion of a chosen frame) into die B. +LATENCY=<n> is the TSL_LATENCY written
-// (default LAT_PS / 2500 rounded down), +PERIOD the TSL_PERIOD (default 1024).
+// (default LAT_PS / 2500 rounded down), +PERIOD the TSL_PERIOD (default 1024) of the leader,
+// +FPERIOD that of the follower (default +PERIOD), +META=<pct> the chance per wire change of
+// the bench's extra synchronizer cycle (tsl_link_model; default 0).
 // Checks: tsl_frame_mon on the leader's outputs (bit timing, frame format, COUNT, period),
 // tsl_ts_mon on each die (count and receivers monotonic, no mixed sample, message timestamps
 // monotonic), the accuracy sampler below (follower minus leader count at every falling
-// leader trace edge while acc_on, limit 2 + uncompensated skew, FIGURE line), and the tests'
+// leader trace edge while acc_on, limit 2 + uncompensated skew + the drift between two
+// corrections rounded (doc/ts_link.rst, Accuracy), FIGURE line), and the tests'
 // register checks against the scoreboard's offsets (tsl_rx_probe). The counts are read by
 // hierarchical probes of the generator's count in each die's trace-domain wrapper.
-// +TEST=<name> (lock, back, crc, lost, wake, bench), +SEED=<n>. Prints TEST PASSED last.
+// +TEST=<name> (lock, back, crc, lost, wake, bench, wrap, lwake, period, ppm, tight, loose,
+// meta), +SEED=<n>. Prints TEST PASSED last. Functional coverage: tsl_coverage (cov).
 module tb_tslink #(
   parameter int unsigned NUM_CORES       = 1,
   parameter int unsigned RETIRE_WIDTH    = 1,
@@ -49,7 +53,10 @@ module tb_tslink #(
   int          skew_ps;
   int unsigned jit_ps;
   int unsigned latency;        // TSL_LATENCY
-  int unsigned period;         // TSL_PERIOD
+  int unsigned period;         // TSL_PERIOD of the leader
+  int unsigned fperiod;        // TSL_PERIOD of the follower
+  int unsigned meta_pct;       // extra synchronizer cycle per wire change, percent
+  int          ppm_i;          // +PPM as given
   int unsigned seed;
   logic        rst_n;
   logic        run_a;          // die A's clocks run
@@ -61,6 +68,7 @@ module tb_tslink #(
     if (!$value$plusargs("LEADER=%s", ldr)) ldr = "die";
     model_leader = (ldr == "model");
     if (!$value$plusargs("PPM=%d", v)) v = 200;
+    ppm_i = v;
     ppm = real'(v);
     tb_ps = TA_PS / (1.0 + ppm * 1.0e-6);
     if (!$value$plusargs("LAT_PS=%d", lat_ps)) lat_ps = 9300;
@@ -68,6 +76,8 @@ module tb_tslink #(
     if (!$value$plusargs("JIT_PS=%d", jit_ps)) jit_ps = 900;
     if (!$value$plusargs("LATENCY=%d", latency)) latency = lat_ps / 2500;
     if (!$value$plusargs("PERIOD=%d", period)) period = 1024;
+    if (!$value$plusargs("FPERIOD=%d", fperiod)) fperiod = period;
+    if (!$value$plusargs("META=%d", meta_pct)) meta_pct = 0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (jit_ps + ((skew_ps < 0) ? -skew_ps : skew_ps) >= 2500) begin
       $display("TEST FAILED: link skew %0d ps + jitter %0d ps is not under one trace period",
@@ -321,11 +331,15 @@ module tb_tslink #(
     .data_o  (data_i[DB])
   );
 
+  // The leader die's subsystem stop (the generator's stop_i, a probe); never for the model.
+  wire lstop = model_leader ? 1'b0 : die_a.dut.ts_stop;
+
   tsl_frame_mon u_fmon (
     .clk_i   (ltrace_clk),
     .strobe_i(l_strobe),
     .data_i  (l_data),
-    .count_i (lcount)
+    .count_i (lcount),
+    .stop_i  (lstop)
   );
 
   tsl_rx_probe u_rx (
@@ -347,9 +361,11 @@ module tb_tslink #(
     u_link.skew_ps = skew_ps;
     u_link.jit_ps = jit_ps;
     u_link.rng = 32'h6b43_a9b5 ^ (seed * 32'h9e37_79b9);
+    u_link.meta_pct = meta_pct;
     u_rx.tf_ps = 0.0;
     #0;
     u_rx.tf_ps = tb_ps;
+    u_link.meta_ps = int'(tb_ps + 0.5);
     u_fmon.name = model_leader ? "model leader" : "leader die";
   end
 
@@ -393,7 +409,8 @@ module tb_tslink #(
   // Accuracy: follower minus leader count at every falling leader trace edge while acc_on
   // ---------------------------------------------------------------------------------------
   bit     acc_on = 0;
-  real    acc_limit;       // 2 + uncompensated skew, trace cycles
+  real    acc_limit;       // 2 + uncompensated skew + rounded drift, trace cycles
+  real    drift;           // |ppm| x max(TSL_PERIOD, 1024) / 10^6, trace cycles
   real    unc_skew;        // uncompensated part of the strobe wire's delay, trace cycles
   longint acc_max = 0;     // largest |difference|
   longint acc_min_d = 0;   // most negative difference
@@ -409,14 +426,19 @@ module tb_tslink #(
     lo = (real'(latency) * TA_PS - real'(lat_ps)) / TA_PS;
     unc_skew = (hi > lo) ? hi : lo;
     if (unc_skew < 0.0) unc_skew = 0.0;
-    acc_limit = 2.0 + unc_skew;
+    // The page (Accuracy): 2 + skew while the drift between two corrections stays well under
+    // one cycle (0.2 at 200 ppm and TSL_PERIOD 1,024), 3 + skew at PPM_MAX and the smallest
+    // period (1.02 cycles): the drift rounded to whole cycles is added.
+    drift = ((ppm < 0.0) ? -ppm : ppm) * real'((period < PERIOD_MIN) ? PERIOD_MIN : period) /
+        1.0e6;
+    acc_limit = 2.0 + unc_skew + real'(longint'(drift));
   end
 
   always @(negedge ltrace_clk) begin
     if (acc_on) begin
       longint d;
       longint a;
-      d = longint'(count_b) - longint'(lcount);
+      d = sdiff48(count_b, lcount);
       a = (d < 0) ? -d : d;
       acc_n++;
       if (a > acc_max) acc_max = a;
@@ -440,6 +462,7 @@ module tb_tslink #(
   qch_ctrl_model qm[NDIE];
   bit rt_stop[NDIE];   // the program loop of a die ends after its current stream
   bit rt_idle[NDIE];   // that die's retirement is quiet
+  tsl_coverage cov;
 
   `include "tsl_env.svh"
   `include "tsl_test_lock.svh"
@@ -448,9 +471,17 @@ module tb_tslink #(
   `include "tsl_test_lost.svh"
   `include "tsl_test_wake.svh"
   `include "tsl_test_bench.svh"
+  `include "tsl_test_wrap.svh"
+  `include "tsl_test_lwake.svh"
+  `include "tsl_test_period.svh"
+  `include "tsl_test_ppm.svh"
+  `include "tsl_test_tight.svh"
+  `include "tsl_test_loose.svh"
+  `include "tsl_test_meta.svh"
 
   initial begin
     #2;
+    cov = new();
     apbm[DA] = new(apb_a, seed * 3 + 1);
     apbm[DB] = new(apb_b, seed * 3 + 2);
     apbm[DA].init();
@@ -475,8 +506,8 @@ module tb_tslink #(
     $display("tb_tslink: test %s, seed %0d, leader %s, %0d cores, follower %.0f ppm", test_name,
              seed, model_leader ? "model" : "die", NUM_CORES, ppm);
     $display("tb_tslink: link %0d ps (+%0d ps jitter, data %0d ps), TSL_LATENCY %0d, \
-TSL_PERIOD %0d", lat_ps,
-             jit_ps, skew_ps, latency, period);
+TSL_PERIOD %0d (follower %0d), extra synchronizer cycle %0d %%", lat_ps, jit_ps, skew_ps,
+             latency, period, fperiod, meta_pct);
     case (test_name)
       "lock": test_lock();
       "back": test_back();
@@ -484,6 +515,13 @@ TSL_PERIOD %0d", lat_ps,
       "lost": test_lost();
       "wake": test_wake();
       "bench": test_bench();
+      "wrap": test_wrap();
+      "lwake": test_lwake();
+      "period": test_period();
+      "ppm": test_ppm();
+      "tight": test_tight();
+      "loose": test_loose();
+      "meta": test_meta();
       default: begin
         $display("TEST FAILED: unknown test '%s'", test_name);
         $fatal(1);

@@ -10,6 +10,13 @@
 // eight cycles; frames are found on the leader side (a rising strobe at least 16 leader cycles
 // after the previous one), counting the strobe's falling edges (each one starts the next bit).
 // The strobe delay last used is recorded.
+// Late resolution of a metastable first synchronizer flop (the bench's stand-in: no flop of
+// the simulation goes metastable): with meta_pct > 0, each change of each wire is, with
+// probability meta_pct %, drawn per change, delayed by meta_ps more (one follower trace
+// period), so the follower's first synchronizer stage takes it one cycle later than the
+// wire delay alone would give. Changes on one wire stay in order (four leader cycles apart,
+// against under one cycle of jitter plus this cycle). The extra delays are counted per wire
+// and for the strobe's reference edges (a rise GAP_CYCLES or more after the previous one).
 module tsl_link_model (
   input  logic lclk_i,     // leader trace clock (frame detection)
   input  logic strobe_i,   // leader ts_link_strobe_o
@@ -31,6 +38,15 @@ module tsl_link_model (
   int unsigned flip_bit2 = 20;
   int unsigned n_flipped = 0;    // frames corrupted so far
   bit          armed = 0;        // frames are counted (set by the bench after reset)
+  int unsigned meta_ps = 0;      // extra delay of a late-resolved change (a follower period)
+  int unsigned meta_pct = 0;     // chance of that per change, percent
+  int unsigned n_meta_s = 0;     // strobe changes delayed by meta_ps
+  int unsigned n_meta_d = 0;     // data changes delayed by meta_ps
+  int unsigned n_chg_s = 0;      // strobe changes
+  int unsigned n_chg_d = 0;      // data changes
+  int unsigned n_ref = 0;        // reference edges (armed)
+  int unsigned n_ref_meta = 0;   // of them delayed by meta_ps
+  bit          ref_meta[$];      // per reference edge since armed: delayed by meta_ps
 
   // Frame tracking on the leader side
   int          frame_no = -1;  // frame being sent (-1: none yet)
@@ -44,6 +60,15 @@ module tsl_link_model (
     rng ^= rng >> 17;
     rng ^= rng << 5;
     return (jit_ps == 0) ? 0 : rng % jit_ps;
+  endfunction
+
+  // One draw per change: 1 with probability meta_pct %.
+  function automatic bit late();
+    if (meta_pct == 0) return 0;  // no draw: the jitter sequence stays that of other runs
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng % 100 < meta_pct;
   endfunction
 
   function void clear_frames();
@@ -99,13 +124,27 @@ module tsl_link_model (
   int unsigned d_n = 0;
   time s_t = 0;
   time d_t = 0;
+  longint unsigned s_rise_cyc = 0;  // leader cycle of the last rising strobe change
+  bit s_any_rise = 0;
 
   always @(strobe_i) begin
     if (s_n != 0 && $time == s_t) begin
       s_val[s_n%SLOTS] = strobe_i;
     end else begin
-      automatic time d = lat_ps + jitter();
+      automatic bit m = late();
+      automatic time d = lat_ps + jitter() + (m ? meta_ps : 0);
       automatic int unsigned j;
+      n_chg_s++;
+      if (m) n_meta_s++;
+      if (strobe_i === 1'b1 && armed) begin
+        if (!s_any_rise || lcyc - s_rise_cyc >= tsl_pkg::GAP_CYCLES) begin
+          n_ref++;
+          if (m) n_ref_meta++;
+          ref_meta.push_back(m);
+        end
+        s_rise_cyc = lcyc;
+        s_any_rise = 1;
+      end
       s_n++;
       j = s_n % SLOTS;
       s_val[j] = strobe_i;
@@ -124,8 +163,11 @@ module tsl_link_model (
     if (d_n != 0 && $time == d_t) begin
       d_val[d_n%SLOTS] = data_x;
     end else begin
-      automatic time d = time'(int'(lat_ps) + skew_ps) + jitter();
+      automatic bit m = late();
+      automatic time d = time'(int'(lat_ps) + skew_ps) + jitter() + (m ? meta_ps : 0);
       automatic int unsigned j;
+      n_chg_d++;
+      if (m) n_meta_d++;
       d_n++;
       j = d_n % SLOTS;
       d_val[j] = data_x;

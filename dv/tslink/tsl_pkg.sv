@@ -63,6 +63,14 @@ package tsl_pkg;
     return crc;
   endfunction
 
+  // Counts are 48-bit and wrap (doc/timestamp.rst: samples never decrease except across a
+  // load or the wrap): the difference a - b of two counts as a signed 48-bit value, so a
+  // count just past the wrap is ahead of one just before it.
+  function automatic longint sdiff48(logic [47:0] a, logic [47:0] b);
+    logic [47:0] d = a - b;
+    return longint'({{16{d[47]}}, d});
+  endfunction
+
   // The 72 bits of a frame, bit 71 sent first.
   function automatic logic [71:0] frame_bits(logic [47:0] count);
     return {MARK, count, crc16(count)};

@@ -10,7 +10,9 @@
 // The frame is also decoded here, data sampled at each rising strobe (the page's four cycles
 // of data stability either side of the edge, less the bench's skew and jitter of under one
 // cycle): rx_ok tells whether MARK and CRC matched, so the scoreboard knows that what the
-// follower received is what the link model meant to deliver.
+// follower received is what the link model meant to deliver. A frame cut short (the leader
+// stopped: fewer than 72 bits before the next reference edge) is queued as not ok when the
+// next frame arrives.
 module tsl_rx_probe (
   input logic        strobe_i,   // follower's ts_link_strobe_i
   input logic        data_i,     // follower's ts_link_data_i
@@ -31,6 +33,7 @@ module tsl_rx_probe (
   always @(posedge strobe_i)
     if (armed) begin
       if (!any || real'($time - last_rise) >= gap_ps) begin
+        if (any && nbits < tsl_pkg::FRAME_BITS) rx_ok.push_back(1'b0);
         arr_t.push_back($time);
         nbits = 0;
         fork

@@ -18,10 +18,8 @@ task automatic test_lost();
   if (u_fmon.n_frames != n_sent || u_fmon.in_frame)
     fail("the leader sent a frame with TSL_CTRL.MODE 0");
   m_lost += 2;
-  m_state = ST_SEARCH;
-  m_loss = 1;
-  m_reason = REASON_MISSING;
-  good_since_start = 0;
+  cov_event(tsl_coverage::EV_LOST);
+  model_loss(REASON_MISSING);
   rd(DB, A_TSL_STATUS, v);
   $display("%0t lost: leader stopped, TSL_STATUS %03h", $time, v);
   if (v[1:0] != ST_SEARCH || v[STATUS_LOCKED_BIT] || !v[STATUS_LOSS_BIT] ||

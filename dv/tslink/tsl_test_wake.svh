@@ -51,6 +51,7 @@ task automatic test_wake();
     m_good = g1;
     m_good_known = 1;
     m_reason = REASON_WAKE;
+    cov_event(tsl_coverage::EV_WAKE);
     // Next frame to check: the first whose reference edge arrives from now on.
     next_k = u_rx.arr_t.size();
     acc_on = 1;

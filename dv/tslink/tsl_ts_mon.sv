@@ -8,7 +8,10 @@
 //   runs of consecutive values: a receiver shows the old or the new value of a step, never a
 //   mix);
 // - the timestamp of every message core 0's encoder hands to its packetizer never decreases.
-// Counts: samples, forward steps seen on the count, longest step.
+// "Decreases" is taken modulo 2^48 (tsl_pkg::sdiff48): the 48-bit count wraps to 0 after
+// all ones and goes on counting up (doc/timestamp.rst), so the wrap is a step of +1.
+// Counts: samples, forward steps seen on the count, longest step, wraps of the count.
+// Disarming forgets every last value (the test loads a count while disarmed).
 module tsl_ts_mon (
   input logic        rst_ni,      // die reset
   input logic        trace_clk_i,
@@ -29,6 +32,7 @@ module tsl_ts_mon (
   longint unsigned n_recv = 0;
   longint unsigned n_msg = 0;
   int unsigned n_steps = 0;      // count advanced by more than one in a cycle
+  int unsigned n_wraps = 0;      // count passed from all ones to 0 (or over it by a step)
   longint unsigned max_step = 0;
   logic [47:0] run_lo[RUNS];     // runs of consecutive values the count held, newest at 0
   logic [47:0] run_hi[RUNS];
@@ -49,24 +53,36 @@ module tsl_ts_mon (
   endfunction
 
   function automatic bit held(logic [47:0] v);
-    for (int i = 0; i < int'(n_runs); i++) if (v >= run_lo[i] && v <= run_hi[i]) return 1;
+    for (int i = 0; i < int'(n_runs); i++)
+      if (tsl_pkg::sdiff48(v, run_lo[i]) >= 0 && tsl_pkg::sdiff48(run_hi[i], v) >= 0) return 1;
     return 0;
+  endfunction
+
+  // v is earlier than last (modulo 2^48)
+  function automatic bit earlier(logic [47:0] v, logic [47:0] last);
+    return tsl_pkg::sdiff48(v, last) < 0;
   endfunction
 
   always @(negedge trace_clk_i) begin
     if (!armed || rst_ni !== 1'b1) begin
       have_count = 0;
+      have_core = 0;
+      have_sys = 0;
+      have_msg = 0;
       n_count = 0;
       n_runs = 0;
     end else begin
       if ($isunknown(count_i)) fail("count unknown");
       n_count++;
-      if (!have_count || count_i > last_count + 48'd1 || count_i < last_count) begin
-        if (have_count && count_i < last_count)
+      if (have_count && count_i < last_count && !earlier(count_i, last_count)) n_wraps++;
+      if (!have_count || tsl_pkg::sdiff48(count_i, last_count) > 1 ||
+          earlier(count_i, last_count)) begin
+        if (have_count && earlier(count_i, last_count))
           fail($sformatf("count decreased from %0d to %0d", last_count, count_i));
         if (have_count) begin
           n_steps++;
-          if (count_i - last_count > max_step) max_step = count_i - last_count;
+          if (tsl_pkg::sdiff48(count_i, last_count) > longint'(max_step))
+            max_step = tsl_pkg::sdiff48(count_i, last_count);
         end
         for (int i = RUNS - 1; i > 0; i--) begin
           run_lo[i] = run_lo[i-1];
@@ -86,7 +102,7 @@ module tsl_ts_mon (
   always @(negedge core_clk_i) begin
     if (armed && rst_ni === 1'b1 && have_count && n_count > 16) begin
       n_recv++;
-      if (have_core && core_ts_i < last_core)
+      if (have_core && earlier(core_ts_i, last_core))
         fail($sformatf("core 0 timestamp decreased from %0d to %0d", last_core, core_ts_i));
       if (have_core && core_ts_i != last_core && !held(core_ts_i))
         fail($sformatf("core 0 timestamp %012h is no value the count held", core_ts_i));
@@ -94,7 +110,7 @@ module tsl_ts_mon (
       have_core = 1;
       if (msg_valid_i === 1'b1 && msg_ready_i === 1'b1) begin
         n_msg++;
-        if (have_msg && msg_ts_i < last_msg)
+        if (have_msg && earlier(msg_ts_i, last_msg))
           fail($sformatf(
                "core 0 message timestamp decreased from %0d (type %0d) to %0d (type %0d)",
                last_msg,
@@ -112,7 +128,7 @@ module tsl_ts_mon (
   always @(negedge sys_clk_i) begin
     if (armed && rst_ni === 1'b1 && have_count && n_count > 16) begin
       n_recv++;
-      if (have_sys && sys_ts_i < last_sys)
+      if (have_sys && earlier(sys_ts_i, last_sys))
         fail($sformatf("system timestamp decreased from %0d to %0d", last_sys, sys_ts_i));
       if (have_sys && sys_ts_i != last_sys && !held(sys_ts_i))
         fail($sformatf("system timestamp %012h is no value the count held", sys_ts_i));
