@@ -506,8 +506,8 @@ module tb_tslink #(
     $display("tb_tslink: test %s, seed %0d, leader %s, %0d cores, follower %.0f ppm", test_name,
              seed, model_leader ? "model" : "die", NUM_CORES, ppm);
     $display("tb_tslink: link %0d ps (+%0d ps jitter, data %0d ps), TSL_LATENCY %0d, \
-TSL_PERIOD %0d (follower %0d), extra synchronizer cycle %0d %%", lat_ps, jit_ps, skew_ps,
-             latency, period, fperiod, meta_pct);
+TSL_PERIOD %0d (follower %0d), extra synchronizer cycle %0d %%", lat_ps,
+             jit_ps, skew_ps, latency, period, fperiod, meta_pct);
     case (test_name)
       "lock": test_lock();
       "back": test_back();

@@ -41,20 +41,14 @@ class tsl_coverage;
   localparam int unsigned EV_LEADER_WAKE = 13;
 
   covergroup cg_frame with function sample (
-      bit good, int unsigned bad, int unsigned corr, int unsigned trans, int unsigned ppm,
-      bit late
+    bit good, int unsigned bad, int unsigned corr, int unsigned trans, int unsigned ppm, bit late
   );
     cp_good: coverpoint good;
     cp_bad: coverpoint bad {
-      bins mark = {BAD_MARK};
-      bins count = {BAD_COUNT};
-      bins crc = {BAD_CRC};
-      bins cut = {BAD_CUT};
+      bins mark = {BAD_MARK}; bins count = {BAD_COUNT}; bins crc = {BAD_CRC}; bins cut = {BAD_CUT};
     }
     cp_corr: coverpoint corr {
-      bins step = {CORR_STEP};
-      bins pause = {CORR_PAUSE};
-      bins none = {CORR_NONE};
+      bins step = {CORR_STEP}; bins pause = {CORR_PAUSE}; bins none = {CORR_NONE};
     }
     // {state before, state after}, 2 bits each (1 search, 2 acquire, 3 locked)
     cp_trans: coverpoint trans {
@@ -65,11 +59,7 @@ class tsl_coverage;
       bins locked_search = {4'b11_01};
       bins search_search = {4'b01_01};
     }
-    cp_ppm: coverpoint ppm {
-      bins neg = {PPM_NEG};
-      bins zero = {PPM_ZERO};
-      bins pos = {PPM_POS};
-    }
+    cp_ppm: coverpoint ppm {bins neg = {PPM_NEG}; bins zero = {PPM_ZERO}; bins pos = {PPM_POS};}
     cp_late: coverpoint late;
     x_ppm_corr: cross cp_ppm, cp_corr;
     x_late_corr: cross cp_late, cp_corr;
@@ -92,18 +82,18 @@ class tsl_coverage;
       bins leader_stop_gap = {EV_LSTOP_GAP};
       bins leader_wake = {EV_LEADER_WAKE};
     }
-    cp_ppm: coverpoint ppm {
-      bins neg = {PPM_NEG};
-      bins zero = {PPM_ZERO};
-      bins pos = {PPM_POS};
-    }
+    cp_ppm: coverpoint ppm {bins neg = {PPM_NEG}; bins zero = {PPM_ZERO}; bins pos = {PPM_POS};}
   endgroup
 
   // Each run's configuration: TSL_PERIOD as written to the leader and the follower, the clock
   // offset, TSL_LOCK's three fields as written.
   covergroup cg_cfg with function sample (
-      int unsigned lper, int unsigned fper, int ppm_v, int unsigned tol, int unsigned loss_tol,
-      int unsigned lost_max
+    int unsigned lper,
+    int unsigned fper,
+    int ppm_v,
+    int unsigned tol,
+    int unsigned loss_tol,
+    int unsigned lost_max
   );
     cp_lper: coverpoint lper {
       bins below_min = {[0 : 1023]};
@@ -124,21 +114,9 @@ class tsl_coverage;
       bins pos = {[1 : 999]};
       bins pos_max = {1000};
     }
-    cp_tol: coverpoint tol {
-      bins zero = {0};
-      bins reset = {2};
-      bins max = {255};
-    }
-    cp_loss_tol: coverpoint loss_tol {
-      bins zero = {0};
-      bins reset = {8};
-      bins max = {255};
-    }
-    cp_lost_max: coverpoint lost_max {
-      bins zero = {0};
-      bins reset = {2};
-      bins max = {15};
-    }
+    cp_tol: coverpoint tol {bins zero = {0}; bins reset = {2}; bins max = {255};}
+    cp_loss_tol: coverpoint loss_tol {bins zero = {0}; bins reset = {8}; bins max = {255};}
+    cp_lost_max: coverpoint lost_max {bins zero = {0}; bins reset = {2}; bins max = {15};}
   endgroup
 
   function new();

@@ -70,8 +70,8 @@ function automatic void model_loss(logic [1:0] reason);
   m_loss = 1;
   m_reason = reason;
   good_since_start = 0;
-  cov_event((reason == REASON_MISSING) ? tsl_coverage::EV_LOSS_MISSING :
-            tsl_coverage::EV_LOSS_OFFSET);
+  cov_event(
+    (reason == REASON_MISSING) ? tsl_coverage::EV_LOSS_MISSING : tsl_coverage::EV_LOSS_OFFSET);
 endfunction
 
 function automatic void fail(string why);
@@ -143,8 +143,10 @@ task automatic load_count(int d, logic [47:0] v);
   wr(d, A_TS_CTRL, 32'h3);
 endtask
 
-task automatic arm();
-  repeat (64) @(posedge ltrace_clk);
+// The monitors start settle leader cycles after the last load: a message stamped before a load
+// can reach the packetizer well after it (a load to near 2^48 is a step back modulo 2^48).
+task automatic arm(int unsigned settle = 64);
+  repeat (settle) @(posedge ltrace_clk);
   u_mon_a.armed = !model_leader;
   u_mon_b.armed = 1;
 endtask
@@ -299,7 +301,9 @@ task automatic frame_check();
           lock_frames.push_back(good_since_start);
           cov_event(tsl_coverage::EV_LOCK);
         end
-      ST_LOCKED: if ((m_offset < 0 ? -m_offset : m_offset) > int'(m_loss_tol)) model_loss(REASON_OFFSET);
+      ST_LOCKED: begin
+        if ((m_offset < 0 ? -m_offset : m_offset) > int'(m_loss_tol)) model_loss(REASON_OFFSET);
+      end
       default: ;
     endcase
     if (m_good_known && good != m_good + 1)
@@ -308,7 +312,7 @@ task automatic frame_check();
     m_good_known = 1;
   end else begin
     kind = u_fmon.f_cut.exists(k) ? tsl_coverage::BAD_CUT :
-        bad_kind.exists(k) ? bad_kind[k] : tsl_coverage::BAD_NONE;
+      bad_kind.exists(k) ? bad_kind[k] : tsl_coverage::BAD_NONE;
     cov_event(tsl_coverage::EV_CRC_ERR);
     m_crc++;
     if (int'(off) != m_offset)
@@ -405,7 +409,7 @@ endfunction
 
 // Standard start: reset values checked, traffic on both dies, counts loaded, follower on,
 // leader on.
-task automatic standard_start(logic [47:0] lead_v, logic [47:0] foll_v);
+task automatic standard_start(logic [47:0] lead_v, logic [47:0] foll_v, int unsigned settle = 64);
   logic [31:0] v;
   rd(DB, A_TSL_STATUS, v);
   if (v != 32'h0) fail($sformatf("follower TSL_STATUS %08h at reset", v));
@@ -418,7 +422,7 @@ task automatic standard_start(logic [47:0] lead_v, logic [47:0] foll_v);
   start_trace(DB);
   load_count(DA, lead_v);
   load_count(DB, foll_v);
-  arm();
+  arm(settle);
   follower_on();
   rd(DB, A_TSL_STATUS, v);
   if (v[1:0] != ST_SEARCH) fail($sformatf("follower TSL_STATUS %08h after MODE 2", v));
@@ -435,14 +439,17 @@ follower forward steps %0d (largest %0d)",
            u_mon_b.n_msg, u_mon_b.n_steps, u_mon_b.max_step);
   $display("tb_tslink: count wraps %0d / %0d, locked frames across the wrap %0d, frames with \
 COUNT and F across it %0d, leader stops %0d (frames cut %0d), extra synchronizer cycle on %0d of \
-%0d reference edges", u_mon_a.n_wraps, u_mon_b.n_wraps, n_wrap_locked, n_straddle,
-           u_fmon.n_stops, u_fmon.n_cut, u_link.n_ref_meta, u_link.n_ref);
+%0d reference edges",
+           u_mon_a.n_wraps, u_mon_b.n_wraps, n_wrap_locked, n_straddle, u_fmon.n_stops,
+           u_fmon.n_cut, u_link.n_ref_meta, u_link.n_ref);
   if (test_name == "bench") return;
   if (acc_n == 0) fail("no accuracy sample after lock");
   if (u_mon_b.n_msg == 0) fail("no message timestamp checked on the follower");
   $display("FIGURE tsl_accuracy_%s %0d trace cycles (follower - leader from %0d to %0d over \
-%0d samples after lock; limit 2 + %.2f uncompensated = %.2f; TSL_PERIOD %0d, %.0f ppm)",
-           test_name, acc_max, acc_min_d, acc_max_d, acc_n, unc_skew, acc_limit, period, ppm);
+%0d samples after lock; limit 2 + %.2f uncompensated + %0d drift = %.2f; TSL_PERIOD %0d, \
+%.0f ppm)",
+           test_name, acc_max, acc_min_d, acc_max_d, acc_n, unc_skew, longint'(drift), acc_limit,
+           period, ppm);
 endtask
 
 // Stops the leader after a frame k and checks the missing-frame declarations (doc/ts_link.rst,
@@ -469,16 +476,17 @@ task automatic missing_windows(longint lim, int unsigned nmiss);
     #(tb4 - $time);
     rd(DB, A_TSL_LOST, v);
     if (v != m_lost + n - 1)
-      fail($sformatf("missing: TSL_LOST %0d 150 cycles before limit %0d, expected %0d", v, n,
-                     m_lost + n - 1));
+      fail($sformatf(
+           "missing: TSL_LOST %0d 150 cycles before limit %0d, expected %0d", v, n, m_lost + n - 1
+           ));
     #(taf - $time);
     rd(DB, A_TSL_LOST, v);
     rd(DB, A_TSL_STATUS, st);
     $display("%0t missing: limit %0d (%0d cycles): TSL_LOST %0d, TSL_STATUS %03h", $time, n,
              n * lim, v, st);
     if (v != m_lost + n)
-      fail($sformatf("missing: TSL_LOST %0d 40 cycles after limit %0d, expected %0d", v, n,
-                     m_lost + n));
+      fail($sformatf(
+           "missing: TSL_LOST %0d 40 cycles after limit %0d, expected %0d", v, n, m_lost + n));
     cov_event(tsl_coverage::EV_LOST);
     if (n < m_lost_max && st[1:0] != ST_LOCKED)
       fail($sformatf("missing: TSL_STATUS %08h after %0d missing frames", st, n));

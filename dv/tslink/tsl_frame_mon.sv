@@ -122,7 +122,9 @@ module tsl_frame_mon (
           if (exp_ref_cyc >= 0 && cycles != exp_ref_cyc)
             fail($sformatf(
                  "first reference edge after the wake %0d cycles after the exit edge, expected %0d",
-                 cycles - exit_cyc, exp_ref_cyc - exit_cyc));
+                 cycles - exit_cyc,
+                 exp_ref_cyc - exit_cyc
+                 ));
           exp_ref_cyc = -1;
           last_ref_cyc = cycles;
           f_tref.push_back($time);

@@ -39,8 +39,8 @@ task automatic test_lwake();
     stopped = u_fmon.exit_cyc - u_fmon.stop_cyc;
     ahead = sdiff48(count_b, lcount);
     $display("%0t lwake %0d: leader stopped %0d cycles, %0d after a reference edge (%s); \
-follower ahead by %0d", $time, w, stopped, u_fmon.stop_pos, cut ? "frame cut" : "between frames",
-             ahead);
+follower ahead by %0d", $time,
+             w, stopped, u_fmon.stop_pos, cut ? "frame cut" : "between frames", ahead);
     if (cut) seen_cut = 1;
     else seen_gap = 1;
     cov_event(cut ? tsl_coverage::EV_LSTOP_CUT : tsl_coverage::EV_LSTOP_GAP);
@@ -66,9 +66,11 @@ follower ahead by %0d", $time, w, stopped, u_fmon.stop_pos, cut ? "frame cut" : 
         v[11:10] != REASON_MISSING)
       fail($sformatf("leader stopped: TSL_STATUS %08h, expected SEARCH, LOSS, REASON 1", v));
     rd(DB, A_TSL_CRC_ERR, v);
-    if (v[15:0] != 16'(m_crc)) fail($sformatf("leader stopped: TSL_CRC_ERR %0d, model %0d", v, m_crc));
+    if (v[15:0] != 16'(m_crc))
+      fail($sformatf("leader stopped: TSL_CRC_ERR %0d, model %0d", v, m_crc));
     rd(DB, A_TSL_LOST, v);
-    if (v[15:0] != 16'(m_lost)) fail($sformatf("leader stopped: TSL_LOST %0d, model %0d", v, m_lost));
+    if (v[15:0] != 16'(m_lost))
+      fail($sformatf("leader stopped: TSL_LOST %0d, model %0d", v, m_lost));
     rd(DB, A_ERR_STATUS, v);
     if (!v[ERR_TSL_BIT]) fail($sformatf("leader stopped: ERR_STATUS %08h", v));
     rd(DB, A_IRQ_STATUS, v);
@@ -81,7 +83,8 @@ follower ahead by %0d", $time, w, stopped, u_fmon.stop_pos, cut ? "frame cut" : 
     #100ns;
     if (irq_error[DB] !== 1'b0) fail("error interrupt high after clearing");
   end
-  if (!seen_cut || !seen_gap) fail("bench: the stops did not fall once inside and once between frames");
+  if (!seen_cut || !seen_gap)
+    fail("bench: the stops did not fall once inside and once between frames");
 endtask
 
 // Requests the leader subsystem's quiesce so that the stop decision falls pos cycles after a

@@ -27,8 +27,9 @@ task automatic test_meta();
   until_locked(2, "backward start");
   follow(12);
   $display("meta: extra cycle on %0d of %0d reference edges, %0d of %0d strobe changes, \
-%0d of %0d data changes", u_link.n_ref_meta, u_link.n_ref, u_link.n_meta_s, u_link.n_chg_s,
-           u_link.n_meta_d, u_link.n_chg_d);
+%0d of %0d data changes",
+           u_link.n_ref_meta, u_link.n_ref, u_link.n_meta_s, u_link.n_chg_s, u_link.n_meta_d,
+           u_link.n_chg_d);
   if (4 * u_link.n_ref_meta < u_link.n_ref || 4 * u_link.n_meta_d < u_link.n_chg_d)
     fail("bench: the extra cycle was drawn for under a quarter of the changes");
 endtask

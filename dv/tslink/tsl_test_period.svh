@@ -63,7 +63,8 @@ task automatic test_period();
       fail($sformatf("leader at TSL_PERIOD 16777215 sent a frame within %0d cycles", quiet));
     rd(DB, A_TSL_LOST, v);
     $display("%0t period: no frame in %0d leader cycles at TSL_PERIOD 16777215; follower \
-TSL_LOST %0d (was %0d)", $time, quiet, v, lost0);
+TSL_LOST %0d (was %0d)", $time,
+             quiet, v, lost0);
     if (longint'(quiet) < lim && v != lost0)
       fail("follower declared a missing frame before its limit");
     cov.cg_cfg.sample(32'hFF_FFFF, fperiod, ppm_i, m_tol, m_loss_tol, m_lost_max_w);

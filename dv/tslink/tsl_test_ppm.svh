@@ -30,10 +30,11 @@ task automatic test_ppm();
   end
   exp_sum = -real'(n_good) * ppm * real'((period < PERIOD_MIN) ? PERIOD_MIN : period) / 1.0e6;
   $display("%0t ppm: %0d locked frames, offsets sum to %0d (drift %.1f), %0d against the \
-drift, %0d with it", $time, n_good, sum_d, exp_sum, n_with, n_against);
+drift, %0d with it", $time,
+           n_good, sum_d, exp_sum, n_with, n_against);
   if (real'(sum_d) - exp_sum > 2.0 * acc_limit || exp_sum - real'(sum_d) > 2.0 * acc_limit)
-    fail($sformatf("offsets sum to %0d over %0d frames, the drift asks for %.1f", sum_d, n_good,
-                   exp_sum));
+    fail($sformatf(
+         "offsets sum to %0d over %0d frames, the drift asks for %.1f", sum_d, n_good, exp_sum));
   if (n_with <= n_against) fail("the corrections do not oppose the clock offset");
   acc_on = 0;
   wr(DB, A_TSL_CTRL, {30'h0, MODE_OFF});

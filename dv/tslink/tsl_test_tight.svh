@@ -27,9 +27,10 @@ task automatic test_tight();
   acc_on = 1;
   n_off0 = n_loss_by[REASON_OFFSET];
   follow(frames);
-  $display("%0t tight: %0d losses by offset in %0d frames", $time, n_loss_by[REASON_OFFSET] - n_off0,
-           frames);
-  if (n_loss_by[REASON_OFFSET] == n_off0) fail("LOSS_TOL 0: no loss by offset in the frames checked");
+  $display("%0t tight: %0d losses by offset in %0d frames", $time,
+           n_loss_by[REASON_OFFSET] - n_off0, frames);
+  if (n_loss_by[REASON_OFFSET] == n_off0)
+    fail("LOSS_TOL 0: no loss by offset in the frames checked");
   for (int t = 0; t < 5 && !got; t++) begin
     n = 0;
     while (m_state != ST_LOCKED) begin

@@ -9,8 +9,8 @@
 //     wrap: the follower is before it); on again: the first good frame has COUNT and F on the
 //     two sides of the wrap and D of about +2^20, the step takes the follower over the wrap;
 //     lock with the second good frame.
-// (3) Pause across the wrap: follower off; the leader loaded so that a reference edge two or
-//     three periods on has COUNT 300 before 2^48, the follower loaded about 380 ahead (past
+// (3) Pause across the wrap: follower off; the leader loaded so that a reference edge six or
+//     seven periods on has COUNT 300 before 2^48, the follower loaded about 380 ahead (past
 //     the wrap at that edge); follower on just before that frame: its D is about -380, a pause
 //     across the wrap, and the second good frame locks.
 task automatic test_wrap();
@@ -21,7 +21,7 @@ task automatic test_wrap();
   int unsigned s0;
   int n;
   lead0 = TOP - 48'(6 * pp + 1500);
-  standard_start(lead0, lead0 - 48'h40_0000);
+  standard_start(lead0, lead0 - 48'h40_0000, 3000);
   until_locked(2, "start before the wrap");
   // (1) frames until a locked frame's COUNT has wrapped, then six more
   n = 0;
@@ -34,17 +34,17 @@ task automatic test_wrap();
   if (m_state != ST_LOCKED) fail("lock lost across the wrap");
   if (u_mon_a.n_wraps == 0 || u_mon_b.n_wraps == 0)
     fail($sformatf("wraps seen: leader %0d, follower %0d", u_mon_a.n_wraps, u_mon_b.n_wraps));
-  $display("%0t wrap: locked across the wrap (leader count %012h, follower %012h)", $time,
-           lcount, count_b);
+  $display("%0t wrap: locked across the wrap (leader count %012h, follower %012h)", $time, lcount,
+           count_b);
   // (2) step across the wrap
   acc_on = 0;
   wr(DB, A_TSL_CTRL, {30'h0, MODE_OFF});
   u_mon_b.armed = 0;
   load_count(DB, lcount - 48'h10_0000);
-  arm();
+  arm(3000);
   ahead = sdiff48(count_b, lcount);
-  $display("%0t wrap: follower %012h, leader %012h, follower ahead by %0d", $time, count_b,
-           lcount, ahead);
+  $display("%0t wrap: follower %012h, leader %012h, follower ahead by %0d", $time, count_b, lcount,
+           ahead);
   if (count_b[47] != 1'b1 || lcount[47] != 1'b0) fail("bench: counts not across the wrap");
   s0 = n_straddle;
   follower_on();
@@ -65,7 +65,7 @@ task automatic test_wrap();
 endtask
 
 // Part (3) of test wrap: loads the leader so that the COUNT of a reference edge r, at least
-// two periods on, is 300 before 2^48 (a load does not move the reference edges: only a MODE
+// six periods on, is 300 before 2^48 (a load does not move the reference edges: only a MODE
 // change or a wake restarts the period), then the follower about 380 cycles ahead of the
 // leader, then waits for the frame before r to pass the follower's pins; the caller turns the
 // follower on, so r is the first frame it takes. The APB latency of a load is learnt from each
@@ -86,9 +86,10 @@ task automatic wrap_place_pause(longint pp);
     #1;
     c = u_fmon.cycles;
     r = u_fmon.last_ref_cyc + pp;
-    while (r - c < 2 * pp) r += pp;
+    while (r - c < 6 * pp) r += pp;  // time for the loads and the monitors' settle
     load_count(DA, TOP - 48'd299 - 48'(r - c - lat_l));
-    repeat (8) @(posedge ltrace_clk);
+    // past the load and the 64-cycle guard between two announcements
+    repeat (100) @(posedge ltrace_clk);
     @(negedge ltrace_clk);
     #1;
     err = sdiff48(lcount + 48'(r - u_fmon.cycles), TOP - 48'd299);
@@ -101,17 +102,17 @@ task automatic wrap_place_pause(longint pp);
   ok = 0;
   for (int i = 0; i < 4 && !ok; i++) begin
     load_count(DB, lcount + 48'(380 + lat_f));
-    wait_fcycles(8);
+    wait_fcycles(100);
     ahead = sdiff48(count_b, lcount);
     $display("%0t wrap: follower load %0d: ahead by %0d", $time, i, ahead);
     lat_f += 380 - ahead;
     ok = (ahead >= 335 && ahead <= 425);
   end
   if (!ok) fail("bench: follower not placed ahead across the wrap");
-  arm();
+  arm(3000);
   // The frame before r must have arrived at the follower, and r not yet.
   if (u_fmon.cycles > r - 300) fail("bench: placement took too long");
   while (u_fmon.cycles < r - pp + 40) @(negedge ltrace_clk);
-  $display("%0t wrap: follower ahead by %0d, next reference edge COUNT %012h", $time,
-           sdiff48(count_b, lcount), lcount + 48'(r - u_fmon.cycles));
+  $display("%0t wrap: follower ahead by %0d, next reference edge COUNT %012h", $time, sdiff48(
+           count_b, lcount), lcount + 48'(r - u_fmon.cycles));
 endtask

@@ -54,7 +54,7 @@ module tsl_ts_mon (
 
   function automatic bit held(logic [47:0] v);
     for (int i = 0; i < int'(n_runs); i++)
-      if (tsl_pkg::sdiff48(v, run_lo[i]) >= 0 && tsl_pkg::sdiff48(run_hi[i], v) >= 0) return 1;
+    if (tsl_pkg::sdiff48(v, run_lo[i]) >= 0 && tsl_pkg::sdiff48(run_hi[i], v) >= 0) return 1;
     return 0;
   endfunction
 
@@ -75,8 +75,11 @@ module tsl_ts_mon (
       if ($isunknown(count_i)) fail("count unknown");
       n_count++;
       if (have_count && count_i < last_count && !earlier(count_i, last_count)) n_wraps++;
-      if (!have_count || tsl_pkg::sdiff48(count_i, last_count) > 1 ||
-          earlier(count_i, last_count)) begin
+      if (!have_count || tsl_pkg::sdiff48(
+          count_i, last_count
+        ) > 1 || earlier(
+          count_i, last_count
+        )) begin
         if (have_count && earlier(count_i, last_count))
           fail($sformatf("count decreased from %0d to %0d", last_count, count_i));
         if (have_count) begin
