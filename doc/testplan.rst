@@ -1868,7 +1868,13 @@ strobe ``+LAT_PS`` (default 9,300 ps, 3.7 trace cycles) plus a jitter drawn per 
 0 to ``+JIT_PS`` (default 900 ps), the data wire ``+SKEW_PS`` (default 300 ps) later, so the
 wires differ by under one trace period, the page's assumption; every change falls half a
 picosecond off the clock edges (no simulator race at a sampling edge). It inverts a chosen bit
-of a chosen frame (two frames at a time) for CRC-error injection. ``+LEADER=model`` replaces
+of a chosen frame (two frames at a time) for CRC-error injection. With ``+META=<pct>`` it also
+stands in for late resolution of a metastable first synchronizer flop (no flop of the
+simulation goes metastable): each change of each wire is, with that chance drawn per change,
+taken one follower trace period later, so the follower's first synchronizer stage sees it one
+cycle late; the follower-side probe sees the arrival at the pins, so the model's ``F``
+includes the extra cycle. ``+PERIOD`` is the leader's ``TSL_PERIOD``, ``+FPERIOD`` the
+follower's (default the leader's). ``+LEADER=model`` replaces
 die A by ``tsl_leader_model``, a behavioural transmitter written from the page's bit timing
 and frame format (die A's clocks then stay stopped); the main-configuration runs use it.
 
@@ -1883,7 +1889,12 @@ Checks:
   strobe 0 for four and 1 for four, data changing only in a bit's cycle 0; ``MARK`` 0xA5;
   ``CRC`` is CRC-16/CCITT-FALSE of ``COUNT``; ``COUNT`` equals the leader's count in the cycle
   in which the strobe is first 1; reference edges exactly ``max(TSL_PERIOD, 1024)`` apart;
-  no frame while the leader's ``MODE`` is 0. The follower die's link outputs stay 0.
+  no frame while the leader's ``MODE`` is 0. The follower die's link outputs stay 0. A
+  subsystem stop of the leader die (followed by a probe of its generator's ``stop_i``): from
+  the cycle after the stop decision edge to the exit edge the outputs and the count hold; a
+  frame cut by the stop is recorded (bad at the follower); the first reference edge after the
+  wake comes ``P + 6`` cycles after the exit edge (the restart at the next edge,
+  :doc:`ts_link`, Microarchitecture, Restart and Leader timing).
 * Follower side (``tsl_rx_probe``): each reference edge's arrival time; the frame decoded
   again at the follower's pins, which must be good exactly when the link model did not
   corrupt it; the follower's count ``F`` in the cycle of its registered rise (three follower
@@ -1894,20 +1905,31 @@ Checks:
   either way) and reported as exact matches; the lock state machine of the page run on each
   frame's outcome and the offset read: ``STATE``, ``LOCKED``, ``LOSS``, ``REASON``,
   ``TSL_GOOD`` (+1 per good frame), ``TSL_CRC_ERR`` (+1 per bad frame, ``TSL_OFFSET``
-  unchanged), ``TSL_LOST`` (a bad frame in ``ACQUIRE`` or ``LOCKED`` is one missing frame),
-  ``ERR_STATUS[5]`` and the error interrupt pin with ``IRQ_ENABLE[2]`` set.
+  unchanged), ``TSL_LOST`` (in ``ACQUIRE`` or ``LOCKED``, after *b* bad frames in a row
+  ``floor(((b + 1) x P - 1) / L)`` missing frames have been declared, ``P`` the leader's
+  period and ``L`` the follower's limit ``max(FPERIOD, 1024) x 5 / 4``: one per bad frame at
+  the smallest period, none at the largest), ``LOST_MAX`` 0 taken as 1, ``ERR_STATUS[5]`` and
+  the error interrupt pin with ``IRQ_ENABLE[2]`` set. ``D`` is the 48-bit difference
+  (modulo 2^48, then clamped), so a frame whose ``COUNT`` and ``F`` lie on the two sides of the
+  wrap gives the small offset.
 * Lock within the good frames the page states: the second, from a start behind the leader
   or ahead by at most ``TSL_PERIOD - 576``; from further ahead 1 + ceil(ahead /
   (``TSL_PERIOD`` - 576)).
-* Timestamps monotonic on both dies (``tsl_ts_mon``): the count at every trace edge; every
+* Timestamps monotonic on both dies (``tsl_ts_mon``), modulo 2^48 (the wrap to 0 is a step
+  of +1): the count at every trace edge; every
   sample of the core-0 and system-domain receivers, each also a value the count held (no
   mixed value across a forward step or load, the jump announcement and hold); the timestamp
-  of every message of core 0 to its packetizer.
+  of every message of core 0 to its packetizer. The monitors start 64 leader cycles after the
+  last load (3,000 in ``tsl_wrap``, whose loads are steps back modulo 2^48: a message stamped
+  before a load can reach the packetizer later).
 * Accuracy (the release-2 target): from the lock on, at every falling leader trace edge, the
-  follower's count minus the leader's, both read in the same time step, converted neither:
-  ``|difference| <= 2 + U``, ``U`` the uncompensated link skew in trace cycles, the larger of
-  ``(LAT_PS + JIT_PS) / 2500 - TSL_LATENCY`` and ``TSL_LATENCY - LAT_PS / 2500`` (1.08 at the
-  defaults). A miss fails the run at once with a ``FIGURE ... MISSED`` line; each passing run
+  follower's count minus the leader's (modulo 2^48), both read in the same time step, converted
+  neither: ``|difference| <= 2 + U + R``, ``U`` the uncompensated link skew in trace cycles, the
+  larger of ``(LAT_PS + JIT_PS) / 2500 - TSL_LATENCY`` and ``TSL_LATENCY - LAT_PS / 2500``
+  (1.08 at the defaults), ``R`` the drift between two corrections,
+  ``|PPM| x max(PERIOD, 1024) / 10^6``, rounded: 0 at 200 ppm, 1 at 1,000 ppm and period 1,024
+  (the page's 3 cycles plus the skew there). The extra synchronizer cycle of ``+META`` is not
+  added: the page counts one cycle of resolution inside the 2. A miss fails the run at once with a ``FIGURE ... MISSED`` line; each passing run
   prints ``FIGURE tsl_accuracy_<test>`` with the largest difference, its range and the number
   of samples. Windows in which a test breaks the lock on purpose are excluded, from before the
   event to the relock.
@@ -1948,21 +1970,87 @@ Checks:
    * - ``tsl_model_crc_m`` (main, model leader, xfail)
      - ``tsl_crc`` against the behavioural leader; fails on a core-0 message timestamp that
        decreases by one at an ``OVERFLOW`` (:doc:`known_issues`, Known failing tests)
+   * - ``tsl_wrap`` (smallest)
+     - the 48-bit wrap: leader loaded about six periods before 2^48, follower 2^22 behind;
+       lock with the second good frame, locked frames across both counts' wraps with the bound
+       on; then a start 2^20 behind with the leader past the wrap (the first good frame's
+       ``COUNT`` and ``F`` on the two sides of it, a step over it), and a start about 380 ahead
+       placed so that the first frame's ``COUNT`` is 300 before 2^48 and ``F`` past it (a pause
+       across it); each locks with the second good frame
+   * - ``tsl_lwake`` (smallest)
+     - the leader die's subsystem stopped twice through its Q-Channel, the stop decision placed
+       once between frames and once inside one (the request-to-decision delay learnt from the
+       first): outputs and count hold, no frame; the follower counts the cut frame in
+       ``TSL_CRC_ERR``, declares ``LOST_MAX`` missing frames and loses the lock (``SEARCH``,
+       ``LOSS``, ``REASON`` 1, ``TSL_LOST`` 2, ``ERR_STATUS[5]``, ``IRQ_STATUS[2]``, the pin);
+       the leader's first reference edge ``P + 6`` cycles after the exit edge; the follower,
+       ahead by the stopped time to the cycle, pauses and relocks by good frame
+       ``1 + ceil(ahead / (P - 576))``
+   * - ``tsl_period_min`` (smallest)
+     - ``TSL_PERIOD`` 1,023 on the leader and 0 on the follower (both act as 1,024), read back
+       as written (a write with bit 24 set keeps [23:0]): reference edges 1,024 apart, lock,
+       one and two bad frames; with the leader stopped ``TSL_LOST`` read 150 cycles before
+       and 40 after each 1,280-cycle limit, loss at the second, none counted in ``SEARCH``;
+       relock
+   * - ``tsl_period_max`` (smallest)
+     - ``TSL_PERIOD`` 16,777,215 on the follower against a leader at 1,024: one and two bad
+       frames in a row are no missing frame (limit 20,971,518 cycles), the lock holds; then the
+       leader restarted at 16,777,215 sends no frame in 200,000 cycles and the follower counts
+       no missing frame
+   * - ``tsl_ppm_fast``, ``tsl_ppm_slow`` (smallest)
+     - follower +1,000 and -1,000 ppm (``PPM_MAX``), limit 3 + 1.08: forward start, lock with
+       the second good frame, 30 frames whose offsets sum to the drift's opposite within
+       twice the limit and mostly oppose the offset's sign; then a start about 300 ahead, lock
+       with the second, 12 frames
+   * - ``tsl_tight`` (smallest)
+     - ``TSL_LOCK`` 0 (``TOL`` 0, ``LOSS_TOL`` 0, ``LOST_MAX`` 0 acting as 1): lock only at
+       ``D`` = 0, a loss by offset at every ``D`` other than 0 in ``LOCKED`` (at least one
+       required), the state machine against the model for 30 frames; one bad frame in
+       ``LOCKED`` loses the lock with ``REASON`` 1; relocks
+   * - ``tsl_loose`` (smallest)
+     - ``TSL_LOCK`` 0x000F_FFFF (``TOL`` 255, ``LOSS_TOL`` 255, ``LOST_MAX`` 15): a start about
+       3,000 ahead locks at the first good frame with ``|D| <= 255``; a leader load of +200
+       keeps the lock, +300 loses it (``REASON`` 2); with the leader stopped ``LOCKED`` through
+       14 missing frames, ``SEARCH`` with ``REASON`` 1 at the 15th, each 1,280 cycles after
+       the previous (``TSL_LOST`` read before and after each limit); relock
+   * - ``tsl_meta``, ``tsl_meta_ppm`` (smallest)
+     - the extra synchronizer cycle on half the wire changes (``+META=50``; ``tsl_meta_ppm`` at
+       -1,000 ppm): every frame decoded as sent, offsets exact against the model, lock with the
+       second good frame from a forward start and from one about 300 ahead, the bound kept
+       over 52 frames
+   * - ``tsl_zero_p3000`` (smallest)
+     - ``tsl_lock`` with the clocks at the same nominal frequency (0 ppm, asynchronous phases)
+       and ``TSL_PERIOD`` 3,000, 12 frames
 
-Figures (``FIGURE tsl_accuracy_<test>``, ``python3 dv/run_tests.py --lists
-dv/tslink/tests.list``): the largest ``|follower - leader|`` after lock is 1 trace cycle in
-every passing run (``tsl_lock``, ``tsl_back``, ``tsl_crc``, ``tsl_lost``, ``tsl_wake``,
-``tsl_model_m``: range -1 to 0; ``tsl_lock_slow`` at -200 ppm: -1 to 1), against a limit of
-2 + 1.08 = 3.08 cycles (2 + 0.52 = 2.52 for ``tsl_lock_slow``): target met. Every good
-frame's ``TSL_OFFSET`` matched the model exactly.
+Figures (``FIGURE tsl_accuracy_<test>``, ``python3 dv/run_tests.py -j 3 --lists
+dv/tslink/tests.list --coverage``, this tree): the largest ``|follower - leader|`` after lock
+is 1 trace cycle at 200 ppm without the extra synchronizer cycle (``tsl_lock``, ``tsl_back``,
+``tsl_crc``, ``tsl_lost``, ``tsl_wake``, ``tsl_wrap``, ``tsl_lwake``, ``tsl_period_min``,
+``tsl_period_max``, ``tsl_loose``: range -1 to 0; ``tsl_tight``: -1 to 1), against a limit of
+2 + 1.08 = 3.08; 2 at +1,000 ppm (``tsl_ppm_fast``, 0 to 2) and 3 at -1,000 ppm
+(``tsl_ppm_slow``, -3 to 0), limit 3 + 1.08 = 4.08; with the extra cycle on half the changes
+2 at 200 ppm (``tsl_meta``, -2 to 0, limit 3.08) and 3 at -1,000 ppm (``tsl_meta_ppm``, -3 to
+0, limit 4.08): target met in every run. Every good frame's ``TSL_OFFSET`` matched the model
+exactly. In ``tsl_meta`` 38 of 56 reference edges and 754 of 1,515 data changes took the extra
+cycle.
 
-Cover points (from the logs; no covergroup yet): frame outcomes good and bad; a bad frame by
-``MARK``, by ``COUNT`` and by ``CRC``; offsets positive (step), negative (pause) and 0; every
-``STATE`` and every ``REASON``; a pause cut by the next reference edge (far backward start); a
-forward step and a leader load crossing the receivers. A wake with a frame in flight
-was not reached (both wakes of ``tsl_wake`` fell between frames: ``TSL_CRC_ERR`` 0).
+Cover points (``dv/tslink/tsl_coverage.sv``, sampled by the scoreboard; hits read from the
+runs' coverage data files): per checked frame (``cg_frame``) its outcome, the kind of bad
+frame (``MARK``, ``COUNT``, ``CRC``, cut by a leader stop), the correction (step, pause,
+none), the lock-state transition (search to acquire, acquire to acquire and to locked,
+locked to locked and to search, search to search), the sign of the clock offset, the extra
+synchronizer cycle at the reference edge, and the crosses offset sign x correction and extra
+cycle x correction; events (``cg_event``): lock, loss by offset, loss by missing frames,
+follower wake, CRC error, missing frame, forward step, pause, a locked frame across the wrap,
+a step and a pause across it, a leader stop between frames and inside one, the leader's wake;
+each run's configuration (``cg_cfg``): ``TSL_PERIOD`` of the leader and of the follower (below
+1,024, 1,024, between, 16,777,215), the clock offset (-1,000, below 0, 0, above 0, +1,000),
+``TOL``, ``LOSS_TOL`` and ``LOST_MAX`` (0, reset, largest). @COVER@
 
-Not tested here: metastability (none is simulated; the page's extra cycle of the bound does
-not appear), clock offsets other than +-200 ppm, ``TSL_PERIOD`` other than 1,024, a follower
-shared by several leaders' outputs or several followers on one leader, a stop of the leader
-die, ``TSL_LOCK`` values other than the reset ones, counter saturation, and the 48-bit wrap.
+Not tested here: metastability itself (none is simulated; the extra cycle stands in for it at
+the pins), a leader frame at ``TSL_PERIOD`` 16,777,215 (the first would come 16.8 M cycles
+after the restart, about 80 CPU minutes on this bench at the measured 3,400 leader cycles per
+CPU second; ``tsl_period_max`` checks that none comes in 200,000 cycles) and the follower's
+missing-frame limit at that period (20,971,518 cycles), a follower shared by several leaders'
+outputs or several followers on one leader, counter saturation (``TSL_CRC_ERR``,
+``TSL_LOST``), the offset clamp, and a wake with a frame in flight at the follower.
