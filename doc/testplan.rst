@@ -2018,9 +2018,9 @@ Checks:
        -1,000 ppm): every frame decoded as sent, offsets exact against the model, lock with the
        second good frame from a forward start and from one about 300 ahead, the bound kept
        over 52 frames
-   * - ``tsl_zero_p3000`` (smallest)
+   * - ``tsl_zero_p3000``, ``tsl_back_zero`` (smallest)
      - ``tsl_lock`` with the clocks at the same nominal frequency (0 ppm, asynchronous phases)
-       and ``TSL_PERIOD`` 3,000, 12 frames
+       and ``TSL_PERIOD`` 3,000, 12 frames; ``tsl_back`` at 0 ppm
 
 Figures (``FIGURE tsl_accuracy_<test>``, ``python3 dv/run_tests.py -j 3 --lists
 dv/tslink/tests.list --coverage``, this tree): the largest ``|follower - leader|`` after lock
@@ -2030,7 +2030,8 @@ is 1 trace cycle at 200 ppm without the extra synchronizer cycle (``tsl_lock``, 
 2 + 1.08 = 3.08; 2 at +1,000 ppm (``tsl_ppm_fast``, 0 to 2) and 3 at -1,000 ppm
 (``tsl_ppm_slow``, -3 to 0), limit 3 + 1.08 = 4.08; with the extra cycle on half the changes
 2 at 200 ppm (``tsl_meta``, -2 to 0, limit 3.08) and 3 at -1,000 ppm (``tsl_meta_ppm``, -3 to
-0, limit 4.08): target met in every run. Every good frame's ``TSL_OFFSET`` matched the model
+0, limit 4.08); 0 in the two 0 ppm runs (``tsl_zero_p3000``, ``tsl_back_zero``): target met in
+every run. Every good frame's ``TSL_OFFSET`` matched the model
 exactly. In ``tsl_meta`` 38 of 56 reference edges and 754 of 1,515 data changes took the extra
 cycle.
 
@@ -2045,7 +2046,9 @@ follower wake, CRC error, missing frame, forward step, pause, a locked frame acr
 a step and a pause across it, a leader stop between frames and inside one, the leader's wake;
 each run's configuration (``cg_cfg``): ``TSL_PERIOD`` of the leader and of the follower (below
 1,024, 1,024, between, 16,777,215), the clock offset (-1,000, below 0, 0, above 0, +1,000),
-``TOL``, ``LOSS_TOL`` and ``LOST_MAX`` (0, reset, largest). @COVER@
+``TOL``, ``LOSS_TOL`` and ``LOST_MAX`` (0, reset, largest). Over the smallest configuration's runs of this tree (the 23 of ``dv/tslink/tests.list``,
+``--coverage``) every bin is hit: ``cg_frame`` 35 of 35, ``cg_event`` 17 of 17, ``cg_cfg`` 22 of
+22; the two 0 ppm runs give the zero-offset bins, ``tsl_back_zero`` the pause at 0 ppm.
 
 Not tested here: metastability itself (none is simulated; the extra cycle stands in for it at
 the pins), a leader frame at ``TSL_PERIOD`` 16,777,215 (the first would come 16.8 M cycles
