@@ -2046,8 +2046,8 @@ follower wake, CRC error, missing frame, forward step, pause, a locked frame acr
 a step and a pause across it, a leader stop between frames and inside one, the leader's wake;
 each run's configuration (``cg_cfg``): ``TSL_PERIOD`` of the leader and of the follower (below
 1,024, 1,024, between, 16,777,215), the clock offset (-1,000, below 0, 0, above 0, +1,000),
-``TOL``, ``LOSS_TOL`` and ``LOST_MAX`` (0, reset, largest). Over the smallest configuration's runs of this tree (the 23 of ``dv/tslink/tests.list``,
-``--coverage``) every bin is hit: ``cg_frame`` 35 of 35, ``cg_event`` 17 of 17, ``cg_cfg`` 22 of
+``TOL``, ``LOSS_TOL`` and ``LOST_MAX`` (0, reset, largest). Over the 19 smallest-configuration
+runs of ``dv/tslink/tests.list`` on this tree (``--coverage``) every bin is hit: ``cg_frame`` 35 of 35, ``cg_event`` 17 of 17, ``cg_cfg`` 22 of
 22; the two 0 ppm runs give the zero-offset bins, ``tsl_back_zero`` the pause at 0 ppm.
 
 Not tested here: metastability itself (none is simulated; the extra cycle stands in for it at
