@@ -1929,7 +1929,8 @@ Checks:
   (1.08 at the defaults), ``R`` the drift between two corrections,
   ``|PPM| x max(PERIOD, 1024) / 10^6``, rounded: 0 at 200 ppm, 1 at 1,000 ppm and period 1,024
   (the page's 3 cycles plus the skew there). The extra synchronizer cycle of ``+META`` is not
-  added: the page counts one cycle of resolution inside the 2. A miss fails the run at once with a ``FIGURE ... MISSED`` line; each passing run
+  added: the page counts one cycle of resolution inside the 2. A miss fails the run at once
+  with a ``FIGURE ... MISSED`` line; each passing run
   prints ``FIGURE tsl_accuracy_<test>`` with the largest difference, its range and the number
   of samples. Windows in which a test breaks the lock on purpose are excluded, from before the
   event to the relock.
@@ -2047,7 +2048,8 @@ a step and a pause across it, a leader stop between frames and inside one, the l
 each run's configuration (``cg_cfg``): ``TSL_PERIOD`` of the leader and of the follower (below
 1,024, 1,024, between, 16,777,215), the clock offset (-1,000, below 0, 0, above 0, +1,000),
 ``TOL``, ``LOSS_TOL`` and ``LOST_MAX`` (0, reset, largest). Over the 19 smallest-configuration
-runs of ``dv/tslink/tests.list`` on this tree (``--coverage``) every bin is hit: ``cg_frame`` 35 of 35, ``cg_event`` 17 of 17, ``cg_cfg`` 22 of
+runs of ``dv/tslink/tests.list`` on this tree (``--coverage``) every bin is hit: ``cg_frame``
+35 of 35, ``cg_event`` 17 of 17, ``cg_cfg`` 22 of
 22; the two 0 ppm runs give the zero-offset bins, ``tsl_back_zero`` the pause at 0 ppm.
 
 Not tested here: metastability itself (none is simulated; the extra cycle stands in for it at
