@@ -2054,8 +2054,9 @@ runs of ``dv/tslink/tests.list`` on this tree (``--coverage``) every bin is hit:
 
 Not tested here: metastability itself (none is simulated; the extra cycle stands in for it at
 the pins), a leader frame at ``TSL_PERIOD`` 16,777,215 (the first would come 16.8 M cycles
-after the restart, about 80 CPU minutes on this bench at the measured 3,400 leader cycles per
-CPU second; ``tsl_period_max`` checks that none comes in 200,000 cycles) and the follower's
+after the restart, 80 to 110 CPU minutes on this bench, which runs ``tsl_lock``'s 47,000 or so
+leader cycles in 15 to 18 CPU seconds; ``tsl_period_max`` checks that none comes in 200,000
+cycles) and the follower's
 missing-frame limit at that period (20,971,518 cycles), a follower shared by several leaders'
 outputs or several followers on one leader, counter saturation (``TSL_CRC_ERR``,
 ``TSL_LOST``), the offset clamp, and a wake with a frame in flight at the follower.
