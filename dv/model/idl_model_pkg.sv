@@ -42,7 +42,8 @@ package idl_model_pkg;
     RK_MISS,
     RK_TRAP,
     RK_PRIV,
-    RK_BAD
+    RK_BAD,
+    RK_OFF     // TRACE_OFF (doc/filter.rst); after RK_BAD so that the release-1 values stay
   } mdl_rec_kind_e;
 
   // Events of the message rules that the coverage counts (ite_model.ev_q).
@@ -112,6 +113,7 @@ package idl_model_pkg;
       return 3 + 2 * (int'(b0[2:0]) + int'(b2[2:0]));
     end
     if (b0[7:2] == 6'b111000) return 1;
+    if (b0[7:2] == 6'b111001) return 1;
     return 0;
   endfunction
 
@@ -121,6 +123,7 @@ package idl_model_pkg;
     if (b0[7:6] == 2'b10) return RK_MISS;
     if (b0[7:5] == 3'b110) return RK_TRAP;
     if (b0[7:2] == 6'b111000) return RK_PRIV;
+    if (b0[7:2] == 6'b111001) return RK_OFF;
     return RK_BAD;
   endfunction
 

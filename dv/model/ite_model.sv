@@ -64,6 +64,26 @@
 // instructions only from cycles up to E and before the restart slot's cycle, the restart
 // slot from E on. The events of an overflow that the flush of a disable ends are those
 // before the disable.
+// Filters (doc/filter.rst, Instruction encoder): set_filt_ctrl(v) (ITE_FILT_CTRL, live: the
+// slots of the next push_cycle on are compared with it), set_filt_static(ss_ctrl, start, stop,
+// lo, hi) (ITE_SS_CTRL and the bounds, quasi-static: written while disabled) and set_seq(s)
+// (the sequencer state the compare stage holds from the next push_cycle on). push_cycle
+// evaluates every valid slot against the conditions (range, privilege, sequencer state), the
+// start/stop state ss and the trace state on, in slot order, and keeps in the history
+// whether the slot is traced, whether it is an off point (stop point or failing slot, with
+// its reason) and whether it is an on point with a PRIV; trc_q then holds the traced bit of
+// each slot of that call. ss, on, pairing and privilege tracking follow every slot, so the
+// decisions do not depend on what the encoder writes; the generator writes for an untraced
+// slot only the off records of a failing slot (a pending trap as TRAP with nh = 7,
+// TRACE_OFF, SYNC_END of the last traced retired instruction, all with the slot's timestamp),
+// when a SYNC_START was written since the last restart, and sets the restart flag; a stop
+// point's entry adds TRACE_OFF(OFF_STOP) and SYNC_END of its own pc; an on point's SYNC_START
+// is followed by PRIV when its privilege differs from the last retired instruction's since
+// the enable (not counted for the periodic SYNC). An untraced slot opens no pending event.
+// TRACE_OFF is not counted as a dropped event; a TRAP with nh = 7 at a failing slot and an
+// on point's PRIV are (events of traced slots: a choice, the page does not say). The
+// OVERFLOW resync takes only a traced slot. With the filter registers at reset every slot is
+// traced and the stream is release 1's.
 // Not checked: an upper bound on the idle close.
 // Choices where the specification leaves room (reported with the testbench):
 //  - the SYNC_END of a flush takes the timestamp of the cycle its entry is written (as
@@ -88,7 +108,15 @@ class ite_model;
     bit [TS_W-1:0]     ts;
     longint            cycle;
     bit                sync;
+    bit                trc;     // slot traced by the filters
+    int                offk;    // OFFK_NONE, OFFK_STOP (traced stop point), OFFK_FAIL
+    bit [1:0]          rsn;     // off_reason_e of a failing slot
+    bit                onp;     // on point (traced retired instruction with on 0)
+    bit                onpriv;  // on point whose privilege differs from the last retired one
   } hent_t;
+  localparam int OFFK_NONE = 0;
+  localparam int OFFK_STOP = 1;
+  localparam int OFFK_FAIL = 2;
   typedef enum int {
     PEND_NONE,
     PEND_DISC,
@@ -117,6 +145,25 @@ class ite_model;
     CL_SYNC,
     CL_OVF
   } close_e;
+
+  // filter registers (doc/registers.rst, frame 16 + i) and filter state (doc/filter.rst)
+  bit [31:0]     f_ctrl;      // ITE_FILT_CTRL
+  bit [1:0]      f_ssc;       // ITE_SS_CTRL [1:0] = {STOP_EN, START_EN}
+  bit [PC_W-1:0] f_start;
+  bit [PC_W-1:0] f_stop;
+  bit [PC_W-1:0] f_lo[4];
+  bit [PC_W-1:0] f_hi[4];
+  bit [1:0]      f_seq;       // sequencer state of the compare stage
+  bit            f_on;        // trace state after the last slot
+  bit            f_ss;        // start/stop state after the last slot
+  bit            f_prev_ok;   // a retired instruction was seen since the enable
+  bit [PRIV_W-1:0] f_prev_priv;
+  bit            trc_q[$];    // traced bit of each slot of the last push_cycle (slot order)
+  int            n_off_taken; // TRACE_OFF records seen (ITE_OFF_COUNT)
+  bit [1:0]      last_off_rsn;  // reason of the last one (ITE_FILT_STATUS.REASON)
+  int            n_off_exp[4];  // TRACE_OFF records generated per reason (coverage)
+  int            n_on_pts;    // on points generated
+  int            n_on_priv;   // on points with PRIV
 
   // configuration
   int unsigned retire_width;
@@ -310,6 +357,18 @@ class ite_model;
     g_en = 0;
     g_dry = 0;
     g_cycle = 0;
+    f_ctrl = 32'h0000_00F7;
+    f_ssc = 2'b00;
+    f_start = '0;
+    f_stop = '0;
+    foreach (f_lo[r]) begin
+      f_lo[r] = '0;
+      f_hi[r] = '0;
+    end
+    f_seq = 2'd0;
+    f_on = 0;
+    f_ss = 0;
+    f_prev_ok = 0;
     g_ts = 0;
     foreach (ts_ring_cyc[i]) ts_ring_cyc[i] = -1;
     gen_restart();
@@ -327,6 +386,114 @@ class ite_model;
     sync_period = n;
   endfunction
 
+  // ITE_FILT_CTRL written (live): the slots of the next push_cycle on are compared with it.
+  function void set_filt_ctrl(bit [31:0] v);
+    f_ctrl = v & 32'h0000_FFF7;
+  endfunction
+
+  // ITE_SS_CTRL, START, STOP and the range bounds (quasi-static: written while disabled).
+  function void set_filt_static(bit [1:0] ssc, bit [PC_W-1:0] start, bit [PC_W-1:0] stop,
+                                bit [PC_W-1:0] lo[4], bit [PC_W-1:0] hi[4]);
+    f_ssc = ssc;
+    f_start = start;
+    f_stop = stop;
+    f_lo = lo;
+    f_hi = hi;
+  endfunction
+
+  // The sequencer state the compare stage holds from the next push_cycle on.
+  function void set_seq(bit [1:0] st);
+    f_seq = st;
+  endfunction
+
+  // Range condition of an address (filter.rst, Address ranges).
+  function bit range_ok(bit [PC_W-1:0] a);
+    bit any_inc;
+    bit in_inc;
+    bit in_exc;
+    any_inc = 0;
+    in_inc = 0;
+    in_exc = 0;
+    for (int r = 0; r < 4; r++) begin
+      bit in_r;
+      if (!f_ctrl[8+r]) continue;
+      in_r = (f_lo[r] <= a) && (a <= f_hi[r]);
+      if (f_ctrl[12+r]) in_exc |= in_r;
+      else begin
+        any_inc = 1;
+        in_inc |= in_r;
+      end
+    end
+    return (!any_inc || in_inc) && !in_exc;
+  endfunction
+
+  // Privilege condition: bit 0 U, bit 1 S, bit 2 M and the reserved level 2.
+  function bit priv_ok(bit [PRIV_W-1:0] p);
+    case (p)
+      2'd0: return f_ctrl[0];
+      2'd1: return f_ctrl[1];
+      default: return f_ctrl[2];
+    endcase
+  endfunction
+
+  // The slot's conditions: cond, and the first failing one in the order privilege, range,
+  // sequencer state (filter.rst, Reason).
+  function bit slot_cond(bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p, output bit [1:0] rsn);
+    rsn = OFF_RANGE;
+    if (!priv_ok(p)) begin
+      rsn = OFF_PRIV;
+      return 0;
+    end
+    if (!range_ok(pc)) begin
+      rsn = OFF_RANGE;
+      return 0;
+    end
+    if (!f_ctrl[4+f_seq]) begin
+      rsn = OFF_SEQ;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Stage 1's walk over one slot (filter.rst, Which slots are traced; Off points; On points).
+  local function void filt_slot(ref hent_t h);
+    bit is_ret;
+    bit st_hit;
+    bit sp_hit;
+    bit c;
+    bit [1:0] rsn;
+    is_ret = (h.itype != ITYPE_EXC && h.itype != ITYPE_INT);
+    st_hit = is_ret && f_ssc[0] && h.pc == f_start;
+    sp_hit = is_ret && f_ssc[1] && h.pc == f_stop;
+    c = slot_cond(h.pc, h.priv, rsn);
+    h.offk = OFFK_NONE;
+    h.rsn = rsn;
+    h.onp = 0;
+    h.onpriv = 0;
+    if (is_ret) begin
+      if (st_hit) f_ss = 1;
+      h.trc = c && f_ss;
+      if (sp_hit) f_ss = 0;
+    end else begin
+      h.trc = f_on && c;
+    end
+    if (h.trc && is_ret && !f_on) begin
+      h.onp = 1;
+      h.onpriv = f_prev_ok && (h.priv != f_prev_priv);
+    end
+    if (h.trc && sp_hit) begin
+      h.offk = OFFK_STOP;
+      h.rsn = OFF_STOP;
+    end else if (!h.trc && f_on) begin
+      h.offk = OFFK_FAIL;
+    end
+    f_on = h.trc && !sp_hit;
+    if (is_ret) begin
+      f_prev_ok = 1;
+      f_prev_priv = h.priv;
+    end
+  endfunction
+
   // -------------------------------------------------------------------------------------
   // Inputs from the testbench
   // -------------------------------------------------------------------------------------
@@ -338,6 +505,12 @@ class ite_model;
     if (!en) begin
       flush(1'b1);
       last_dis_fl = hist.size() - 1;
+    end
+    // every enable: on 0, ss = !START_EN, no previous retired instruction (filter.rst, Enable)
+    if (en) begin
+      f_on = 0;
+      f_ss = !f_ssc[0];
+      f_prev_ok = 0;
     end
     h = '{kind: (en ? H_ENABLE : H_DISABLE), default: 0};
     h.ts = g_ts;
@@ -428,6 +601,8 @@ class ite_model;
       end
     end
     fl_fix.delete();
+    trc_q.delete();
+    foreach (slots[i]) trc_q.push_back(1'b0);
     if (!g_en) return;
     foreach (slots[i]) begin
       hent_t h;
@@ -440,6 +615,8 @@ class ite_model;
       h.ts = ts;
       h.cycle = cycle;
       h.sync = 0;
+      filt_slot(h);
+      trc_q[i] = h.trc;
       hist.push_back(h);
       if (h.itype != ITYPE_EXC && h.itype != ITYPE_INT) g_last_ret = hist.size() - 1;
       gen_entry(hist.size() - 1);
@@ -533,7 +710,8 @@ class ite_model;
 
   local function void push_item(mdl_item_t it);
     if (g_dry) begin
-      if (it.kind == IT_REC && hist[it.hpos].kind == H_SLOT) dry_pos.push_back(it.hpos);
+      if (it.kind == IT_REC && it.rkind != RK_OFF && hist[it.hpos].kind == H_SLOT)
+        dry_pos.push_back(it.hpos);
       return;
     end
     exp_q.push_back(it);
@@ -634,11 +812,11 @@ class ite_model;
 
   // The trap pending at a flush with SYNC: TRAP with nh = 7 (handler unknown), no handler
   // slices, R left at the epc. It belongs to the flush entry.
-  local function void emit_trap_unknown(int pos);
+  local function void emit_trap_unknown(int pos, bit late = 1'b1);
     mdl_item_t it;
     it = new_item(IT_REC, pos);
     it.rkind = RK_TRAP;
-    it.ts_late = 1;
+    it.ts_late = late;
     it.nb = mdl_nslices(g_pend_pc, g_ref);
     it.nt = 7;
     it.bytes[0] = {3'b110, g_pend_int, 1'b0, 3'(it.nb)};
@@ -665,18 +843,45 @@ class ite_model;
     push_item(it);
   endfunction
 
-  local function void emit_sync(int pos, bit kind_end, bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p);
+  local function void emit_sync(int pos, bit kind_end, bit [PC_W-1:0] pc, bit [PRIV_W-1:0] p,
+                                bit late = 1'b1);
     mdl_item_t it;
     it = new_item(kind_end ? IT_SYNC_END : IT_SYNC_START, pos);
     it.pc = pc;
     it.priv = p;
-    it.ts_late = kind_end;
+    it.ts_late = kind_end && late;
     push_item(it);
     dict_clear();
     g_ref = pc;
     g_events = 0;
     g_prev_disc = 0;
     g_evict_ok = 0;
+  endfunction
+
+  // TRACE_OFF with its reason: one byte, no event (not counted for the periodic SYNC).
+  local function void emit_off(int pos, bit [1:0] rsn);
+    mdl_item_t it;
+    it = new_item(IT_REC, pos);
+    it.rkind = RK_OFF;
+    it.bytes[0] = {IREC_OFF_PFX, rsn};
+    it.len = 1;
+    it.nb = rsn;
+    g_prev_disc = 0;
+    g_rec_seq++;
+    if (!g_dry) n_off_exp[rsn]++;
+    push_item(it);
+  endfunction
+
+  // The off records of an off point (filter.rst, Off points), with the timestamp of its slot:
+  // only after a SYNC_START since the last restart; the restart flag is set either way.
+  local function void gen_off(int pos, bit [1:0] rsn, bit failing);
+    if (!g_need_sync) begin
+      if (failing && g_pend == PEND_TRAP) emit_trap_unknown(pos, 1'b0);
+      emit_off(pos, rsn);
+      emit_sync(pos, 1'b1, g_last_pc, g_last_priv, 1'b0);
+    end
+    g_need_sync = 1;
+    g_pend = PEND_NONE;
   endfunction
 
   local function void gen_entry(int pos);
@@ -725,6 +930,18 @@ class ite_model;
     is_trap = (h.itype == ITYPE_EXC || h.itype == ITYPE_INT);
     is_disc = (h.itype == ITYPE_BR_T || h.itype == ITYPE_JUMP ||
                h.itype == ITYPE_JUMP_IND || h.itype == ITYPE_XRET);
+    // 0. a slot the filters do not trace writes only the off records of a failing slot; it
+    // completes no event (the pending one ends at the off point) and opens none; the
+    // privilege of a retired instruction is still tracked
+    if (!h.trc) begin
+      if (h.offk == OFFK_FAIL) gen_off(pos, h.rsn, 1'b1);
+      g_pend = PEND_NONE;
+      if (!is_trap) begin
+        g_prev_priv = h.priv;
+        g_prev_priv_ok = 1;
+      end
+      return;
+    end
     // 1. the slot completes the pending discontinuity or trap
     if (g_pend == PEND_DISC) emit_disc(pos, g_pend_pc, h.pc);
     else if (g_pend == PEND_TRAP) emit_trap(pos, g_pend_pc, g_pend_cause, g_pend_int, h.pc);
@@ -738,6 +955,13 @@ class ite_model;
       if (g_need_sync || (sync_period != 0 && g_events >= sync_period)) begin
         emit_sync(pos, 1'b0, h.pc, h.priv);
         g_need_sync = 0;
+        // an on point's PRIV follows its SYNC_START and is not counted for the period
+        if (h.onp && h.onpriv) begin
+          emit_priv(pos, h.priv);
+          g_events = 0;
+          if (!g_dry) n_on_priv++;
+        end
+        if (h.onp && !g_dry) n_on_pts++;
       end
       g_last_ok = 1;
       g_last_pc = h.pc;
@@ -753,6 +977,8 @@ class ite_model;
       g_pend_cause = h.cause;
       g_pend_int = (h.itype == ITYPE_INT);
     end
+    // 5. a stop point: its off records follow its own (its discontinuity is covered)
+    if (h.offk == OFFK_STOP) gen_off(pos, OFF_STOP, 1'b0);
   endfunction
 
   // -------------------------------------------------------------------------------------
@@ -813,8 +1039,8 @@ class ite_model;
       end
     end
     foreach (exp_q[i]) begin
-      if (exp_q[i].kind == IT_REC && hist[exp_q[i].hpos].kind == H_SLOT &&
-          (f < 0 || exp_q[i].hpos < f))
+      if (exp_q[i].kind == IT_REC && exp_q[i].rkind != RK_OFF &&
+          hist[exp_q[i].hpos].kind == H_SLOT && (f < 0 || exp_q[i].hpos < f))
         ev.push_back(exp_q[i].hpos);
     end
     if (f < 0) return;
@@ -843,7 +1069,7 @@ class ite_model;
     // the OVERFLOW message ended the flush of a disable: the slots after the disable (those
     // of a re-enable written while that flush waited) were not traced, not dropped
     if (dis_ended_by_ovf() && j > c_ovf_flush_max) r = c_ovf_flush_max - 1;
-    while (r >= 0 && !is_retired(r)) r--;
+    while (r >= 0 && !(is_retired(r) && hist[r].trc)) r--;
     lo = 0;
     hi = 0;
     foreach (ev[i]) begin
@@ -919,7 +1145,8 @@ class ite_model;
     for (int j = c_last_pos; j < hist.size() && (k < 0 || !ovf_count_strict); j++) begin
       bit named;
       named = hist[j].pc == pc && hist[j].priv == p && hist[j].ts == ts;
-      if (named && is_retired(j) && j > c_ovf_flush_max && resync_enable_ok(j)) begin
+      if (named && is_retired(j) && hist[j].trc && j > c_ovf_flush_max && resync_enable_ok(j))
+      begin
         ovf_range(ev, j, lo, hi, r);
         if (ovf_count_strict) begin
           if (ovf_count_ok(lo, hi)) begin
@@ -1624,6 +1851,15 @@ class ite_model;
               exp.ts,
               exp.cycle)
           );
+        if (kind_end && !exp.ts_late && m.ts != exp.ts)
+          return fail(
+            $sformatf(
+              "%s: SYNC_END of an off point ts %0h, expected %0h (cycle %0d; filter.rst, Off points)",
+              where,
+              m.ts,
+              exp.ts,
+              exp.cycle)
+          );
         if (kind_end && !ts_in(m.ts, exp.ts, g_ts))
           return fail(
             {
@@ -1731,6 +1967,10 @@ class ite_model;
             if (rk == RK_TRAP && exp.nt == 7) begin
               n_trap_unknown++;
               push_event(EV_TRAP_UNKNOWN);
+            end
+            if (rk == RK_OFF) begin
+              n_off_taken++;
+              last_off_rsn = b0[1:0];
             end
             if (pos == 0 && !exp.ts_late && m.ts != exp.ts)
               return fail(

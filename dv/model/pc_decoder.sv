@@ -218,6 +218,8 @@ class pc_decoder;
               priv = b0[1:0];
               hh.delete();
             end
+            // TRACE_OFF: nothing changes; the SYNC_END that follows ends the traced part
+            RK_OFF: hh.delete();
             default: begin
               fail($sformatf("reserved record code %02h", b0));
               return;
