@@ -41,6 +41,15 @@ module tb_ite #(
   localparam logic [FRAME_OFS_W-1:0] ITE_OVF_COUNT = 12'h014;
   localparam logic [FRAME_OFS_W-1:0] ITE_DROP_COUNT = 12'h018;
   localparam logic [FRAME_OFS_W-1:0] ITE_CLKGATE = 12'h01C;
+  // the filters (doc/filter.rst, doc/registers.rst frame 16 + i, 0x020 to 0x07C)
+  localparam logic [FRAME_OFS_W-1:0] ITE_FILT_CTRL = 12'h020;
+  localparam logic [FRAME_OFS_W-1:0] ITE_SS_CTRL = 12'h024;
+  localparam logic [FRAME_OFS_W-1:0] ITE_FILT_STATUS = 12'h028;
+  localparam logic [FRAME_OFS_W-1:0] ITE_OFF_COUNT = 12'h02C;
+  localparam logic [FRAME_OFS_W-1:0] ITE_START_L = 12'h030;
+  localparam logic [FRAME_OFS_W-1:0] ITE_STOP_L = 12'h038;
+  localparam logic [FRAME_OFS_W-1:0] ITE_RANGE_LO_L = 12'h040;  // + 0x10 r
+  localparam logic [FRAME_OFS_W-1:0] ITE_RANGE_HI_L = 12'h048;  // + 0x10 r
   localparam longint MAX_CYCLES = 64'd20_000_000;  // absolute watchdog
   // No message while records are due: a HIT run closes only at 8192 occurrences and a
   // message holds ten such runs, so a tight loop may legally hold records this long.
@@ -82,6 +91,18 @@ module tb_ite #(
   pc_decoder       dec;
   ite_stim         stim;
   ite_cov          cov;
+  ite_filt_cov     fcov;
+  // filter registers programmed at the next start_epoch (filt_used: the test uses them; the
+  // release-1 tests leave them at reset and never access them)
+  bit              filt_used;
+  bit [31:0]       pf_ctrl;
+  bit [1:0]        pf_ssc;
+  bit [PC_W-1:0]   pf_start;
+  bit [PC_W-1:0]   pf_stop;
+  bit [PC_W-1:0]   pf_lo[4];
+  bit [PC_W-1:0]   pf_hi[4];
+  int              st_traced;
+  int              st_untraced;
   longint unsigned drv[$];
   longint          drv_cyc[$];    // cycle of each driven pc (pcs the model finds untraced go)
   longint          cyc;
@@ -196,13 +217,18 @@ module tb_ite #(
     if (fill_target >= 0 && model.n_entries >= fill_target) quiet = 1;
     if ($urandom_range(99) >= ts_hold_pct) ts = ts + 1;
     stim.next_cycle(quiet || !stim_on || fl_hold_slots, slots);
+    // the driven pcs the decoder must rebuild: retired instructions the filters trace
+    model.push_cycle(slots, ts, cyc + 1);
     if (model.is_enabled())
       foreach (slots[i])
         if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT) begin
-          drv.push_back(slots[i].pc);
-          drv_cyc.push_back(cyc + 1);
+          if (model.trc_q[i]) begin
+            drv.push_back(slots[i].pc);
+            drv_cyc.push_back(cyc + 1);
+            st_traced++;
+          end else st_untraced++;
         end
-    model.push_cycle(slots, ts, cyc + 1);
+    while (model.fs_q.size() > 0) fcov.sample(model.fs_q.pop_front());
     if (trace_on)
       foreach (slots[i])
         if (slots[i].valid)
@@ -389,6 +415,136 @@ module tb_ite #(
     reg_access(1'b0, addr, 32'h0, d);
   endtask
 
+  // Writes the filter registers of pf_* (the encoder disabled: the quasi-static ones answer
+  // PSLVERR while EN reads 1) and tells the model.
+  task automatic write_filters();
+    reg_write(ITE_SS_CTRL, {30'd0, pf_ssc});
+    reg_write(ITE_START_L, pf_start[31:0]);
+    reg_write(ITE_START_L + 12'h4, pf_start[63:32]);
+    reg_write(ITE_STOP_L, pf_stop[31:0]);
+    reg_write(ITE_STOP_L + 12'h4, pf_stop[63:32]);
+    for (int r = 0; r < 4; r++) begin
+      reg_write(ITE_RANGE_LO_L + 12'(16 * r), pf_lo[r][31:0]);
+      reg_write(ITE_RANGE_LO_L + 12'(16 * r + 4), pf_lo[r][63:32]);
+      reg_write(ITE_RANGE_HI_L + 12'(16 * r), pf_hi[r][31:0]);
+      reg_write(ITE_RANGE_HI_L + 12'(16 * r + 4), pf_hi[r][63:32]);
+    end
+    reg_write(ITE_FILT_CTRL, pf_ctrl);
+    model.set_filt_static(pf_ssc, pf_start, pf_stop, pf_lo, pf_hi);
+    model.set_filt_ctrl(pf_ctrl);
+  endtask
+
+  // ITE_FILT_CTRL written while tracing (live), retirement quiet around the write so that
+  // the slots on each side are those the model compares with the old and the new value.
+  task automatic filt_live(bit [31:0] v);
+    bit q;
+    q = quiet;
+    quiet = 1;
+    wait_cycles(3);
+    model.set_filt_ctrl(v);
+    reg_write(ITE_FILT_CTRL, v);
+    wait_cycles(3);
+    quiet = q;
+  endtask
+
+  // Disable, write the filter registers of pf_* and enable again (the quasi-static fields
+  // change only while disabled); the disable's flush ends with its SYNC_END as release 1's.
+  task automatic refilter();
+    set_enable(0);
+    wait_cycles(20);
+    write_filters();
+    set_enable(1);
+  endtask
+
+  // Random filter registers around the program's addresses near base: ranges of 2^12 to
+  // 2^31 bytes (sometimes empty, LO > HI), random include/exclude kinds and enables, a
+  // random privilege mask (0b111 half the time), sequencer mask 0xF (the bench holds the
+  // sequencer state at 0), start and stop points at pcs the program visits (pick).
+  function automatic void rand_filters(bit [PC_W-1:0] base, bit [PC_W-1:0] pick[$]);
+    bit [3:0] ren;
+    bit [3:0] rex;
+    bit [2:0] pm;
+    for (int r = 0; r < 4; r++) begin
+      bit [PC_W-1:0] sz;
+      sz = 64'(1) << $urandom_range(31, 12);
+      pf_lo[r] = (pick.size() > 0 && $urandom_range(1)) ? pick[$urandom_range(pick.size() - 1)] :
+                 base + {32'h0, $urandom()};
+      pf_lo[r][1:0] = 2'b00;
+      pf_hi[r] = pf_lo[r] + sz - 4;
+      if ($urandom_range(9) == 0) pf_hi[r] = pf_lo[r] - 4;  // empty range
+    end
+    ren = 4'($urandom());
+    rex = 4'($urandom());
+    if ($urandom_range(3) == 0) ren = 4'd0;
+    pm = ($urandom_range(1)) ? 3'b111 : 3'($urandom());
+    pf_ctrl = {16'd0, rex, ren, 4'hF, 1'b0, pm};
+    pf_ssc = 2'($urandom());
+    pf_start = (pick.size() > 0) ? pick[$urandom_range(pick.size() - 1)] : base;
+    pf_stop = (pick.size() > 0) ? pick[$urandom_range(pick.size() - 1)] : base;
+  endfunction
+
+  // One pc of every block of the program so far (start and stop points, range bounds).
+  function automatic void filt_picks(ref bit [PC_W-1:0] q[$]);
+    q.delete();
+    foreach (stim.starts[i]) begin
+      int l;
+      l = stim.blk[stim.starts[i]].len;
+      q.push_back(stim.starts[i] + 64'(4 * $urandom_range((l > 0) ? l - 1 : 0)));
+    end
+  endfunction
+
+  // A register access that may answer err (returned in e instead of failing).
+  task automatic reg_access_err(bit we, logic [FRAME_OFS_W-1:0] addr, logic [31:0] wdata,
+                                output logic [31:0] rdata, output bit e);
+    int n;
+    @(negedge clk);
+    reg_if.req = 1'b1;
+    reg_if.we = we;
+    reg_if.addr = addr;
+    reg_if.wdata = wdata;
+    reg_if.wstrb = 4'hF;
+    n = 0;
+    do begin
+      @(negedge clk);
+      #2;
+      n++;
+      if (n > 2000) fail($sformatf("register access to %03h not acknowledged", addr));
+    end while (reg_if.ack !== 1'b1);
+    rdata = reg_if.rdata;
+    e = (reg_if.err === 1'b1);
+    @(negedge clk);
+    reg_if.req = 1'b0;
+    reg_if.we = 1'b0;
+  endtask
+
+  // Filter registers at reset values (pf_*).
+  function automatic void reset_filters();
+    pf_ctrl = 32'h0000_00F7;
+    pf_ssc = 2'b00;
+    pf_start = '0;
+    pf_stop = '0;
+    foreach (pf_lo[r]) begin
+      pf_lo[r] = '0;
+      pf_hi[r] = '0;
+    end
+  endfunction
+
+  // The filter status and TRACE_OFF count against the model (filter tests only).
+  task automatic check_filt_regs();
+    logic [31:0] d;
+    reg_read(ITE_OFF_COUNT, d);
+    if (d != model.n_off_taken)
+      fail($sformatf("ITE_OFF_COUNT %0d, TRACE_OFF records seen %0d", d, model.n_off_taken));
+    reg_read(ITE_FILT_STATUS, d);
+    if (d[0] !== model.f_on || d[1] !== model.f_ss)
+      fail($sformatf("ITE_FILT_STATUS ON %0b SS %0b, model %0b %0b", d[0], d[1], model.f_on,
+                     model.f_ss));
+    if (d[3:2] !== 2'd0) fail($sformatf("ITE_FILT_STATUS.SEQ %0d, sequencer held at 0", d[3:2]));
+    if (model.n_off_taken > 0 && d[5:4] !== model.last_off_rsn)
+      fail($sformatf("ITE_FILT_STATUS.REASON %0d, last TRACE_OFF seen %0d", d[5:4],
+                     model.last_off_rsn));
+  endtask
+
   // Enable or disable with the retirement quiet around the register write. Clearing EN is a
   // flush with SYNC; the model is told before the write, as for a register flush.
   task automatic set_enable(bit en);
@@ -535,6 +691,8 @@ module tb_ite #(
     reg_write(ITE_CLKGATE, cg_written);
     tot_epochs++;
     ready_release = 0;
+    model.fcov_en = 1;
+    if (filt_used) write_filters();
     set_enable(1);
     stim_on = 1;
     quiet = start_quiet;
@@ -611,6 +769,7 @@ module tb_ite #(
       fail($sformatf(
            "%0d rebuilt segments for %0d OVERFLOW messages", dec.seg_start.size(), model.n_ovf_msgs
            ));
+    if (filt_used) check_filt_regs();
     reg_read(ITE_STATUS, d);
     if (d[0] !== 1'b1) fail("ITE_STATUS.enabled not set");
     if (d[2] !== (model.n_ovf_msgs > 0))
@@ -743,6 +902,11 @@ module tb_ite #(
   `include "tests/test_fullrate.svh"
   `include "tests/test_seqrep.svh"
   `include "tests/test_farself.svh"
+  `include "tests/test_filt_range.svh"
+  `include "tests/test_filt_priv.svh"
+  `include "tests/test_filt_ss.svh"
+  `include "tests/test_filt_rand.svh"
+  `include "tests/test_filt_regs.svh"
 
   initial begin
     int unsigned seed;
@@ -764,6 +928,9 @@ module tb_ite #(
     stim_on = 0;
     mon_on = 0;
     cov = new();
+    fcov = new();
+    filt_used = 0;
+    reset_filters();
     begin
       string t;
       t = test_name;
@@ -859,6 +1026,12 @@ module tb_ite #(
         test_name = "farself";
         test_farself();
       end
+      // the filter tests (doc/filter.rst) run only by name: +TEST=all keeps release 1's set
+      if (t == "filt_range") test_filt_range();
+      if (t == "filt_priv") test_filt_priv();
+      if (t == "filt_ss") test_filt_ss();
+      if (t == "filt_rand") test_filt_rand();
+      if (t == "filt_regs") test_filt_regs();
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;
     end
@@ -895,6 +1068,9 @@ module tb_ite #(
         st_fold_grow[p], "(full idle flush sync overflow)", st_close_run[0][p], st_close_run[1][p],
         st_close_run[2][p], st_close_run[3][p], st_close_run[4][p]);
     end
+    if (st_traced + st_untraced > 0)
+      $display("COVER filters: %0d retired instructions traced, %0d not traced", st_traced,
+               st_untraced);
     $display("TEST PASSED");
     $finish;
   end

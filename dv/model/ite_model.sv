@@ -114,6 +114,29 @@ class ite_model;
     bit                onp;     // on point (traced retired instruction with on 0)
     bit                onpriv;  // on point whose privilege differs from the last retired one
   } hent_t;
+  // One slot's filter evaluation, for the coverage (fs_q, with cov_en).
+  typedef struct {
+    int       slot;      // slot position in its cycle
+    bit       is_ret;    // retired instruction (else trap slot)
+    bit       rng;       // range condition
+    bit       inc_hit;   // in an enabled include range
+    bit       exc_hit;   // in an enabled exclude range
+    bit       prv;       // privilege condition
+    bit [PRIV_W-1:0] priv;
+    bit       sq;        // sequencer condition
+    bit [1:0] seq;
+    bit       st_hit;    // at START (enabled)
+    bit       sp_hit;    // at STOP (enabled)
+    bit       ss_before; // ss before the slot
+    bit       on_before; // on before the slot
+    bit       trc;
+    int       offk;
+    bit [1:0] rsn;
+    bit       onp;
+    bit       onpriv;
+  } fslot_t;
+  fslot_t        fs_q[$];
+  bit            fcov_en;     // fill fs_q (the bench drains it)
   localparam int OFFK_NONE = 0;
   localparam int OFFK_STOP = 1;
   localparam int OFFK_FAIL = 2;
@@ -456,7 +479,8 @@ class ite_model;
   endfunction
 
   // Stage 1's walk over one slot (filter.rst, Which slots are traced; Off points; On points).
-  local function void filt_slot(ref hent_t h);
+  local function void filt_slot(ref hent_t h, input int slot);
+    fslot_t fs;
     bit is_ret;
     bit st_hit;
     bit sp_hit;
@@ -466,6 +490,25 @@ class ite_model;
     st_hit = is_ret && f_ssc[0] && h.pc == f_start;
     sp_hit = is_ret && f_ssc[1] && h.pc == f_stop;
     c = slot_cond(h.pc, h.priv, rsn);
+    fs.slot = slot;
+    fs.is_ret = is_ret;
+    fs.rng = range_ok(h.pc);
+    fs.inc_hit = 0;
+    fs.exc_hit = 0;
+    for (int r = 0; r < 4; r++) begin
+      if (f_ctrl[8+r] && f_lo[r] <= h.pc && h.pc <= f_hi[r]) begin
+        if (f_ctrl[12+r]) fs.exc_hit = 1;
+        else fs.inc_hit = 1;
+      end
+    end
+    fs.prv = priv_ok(h.priv);
+    fs.priv = h.priv;
+    fs.sq = f_ctrl[4+f_seq];
+    fs.seq = f_seq;
+    fs.st_hit = st_hit;
+    fs.sp_hit = sp_hit;
+    fs.ss_before = f_ss;
+    fs.on_before = f_on;
     h.offk = OFFK_NONE;
     h.rsn = rsn;
     h.onp = 0;
@@ -492,6 +535,12 @@ class ite_model;
       f_prev_ok = 1;
       f_prev_priv = h.priv;
     end
+    fs.trc = h.trc;
+    fs.offk = h.offk;
+    fs.rsn = h.rsn;
+    fs.onp = h.onp;
+    fs.onpriv = h.onpriv;
+    if (fcov_en) fs_q.push_back(fs);
   endfunction
 
   // -------------------------------------------------------------------------------------
@@ -615,7 +664,7 @@ class ite_model;
       h.ts = ts;
       h.cycle = cycle;
       h.sync = 0;
-      filt_slot(h);
+      filt_slot(h, i);
       trc_q[i] = h.trc;
       hist.push_back(h);
       if (h.itype != ITYPE_EXC && h.itype != ITYPE_INT) g_last_ret = hist.size() - 1;

@@ -8,7 +8,10 @@
 // OVERFLOW); every message also goes through pktz_model to words and back (a flush-only
 // message to a marker word alone, leaving the packet timestamp reference unchanged).
 // Plusargs: +SEED=n (default 1), +CYCLES=n (default 200000), +CORRUPT=n (flip a bit of
-// message n: the test must then fail; a check of the checker).
+// message n: the test must then fail; a check of the checker), +FILT (random instruction
+// filters of doc/filter.rst for both models, a program near one 4 GB window with a loop at
+// its entry holding the start and stop points; the driven pcs are the traced ones, and an
+// emulated overflow restarts at a traced instruction).
 module tb_model_selftest #(
   parameter int unsigned NUM_CORES       = 4,
   parameter int unsigned RETIRE_WIDTH    = 2,
@@ -234,7 +237,8 @@ module tb_model_selftest #(
       forever begin
         longint last_cyc;
         while (k < ma.hist.size() && (ma.hist[k].kind != ite_model::H_SLOT ||
-               ma.hist[k].itype == ITYPE_EXC || ma.hist[k].itype == ITYPE_INT))
+               ma.hist[k].itype == ITYPE_EXC || ma.hist[k].itype == ITYPE_INT ||
+               !ma.hist[k].trc))
         k++;
         if (k >= ma.hist.size()) return;
         last_cyc = -1;
@@ -253,7 +257,8 @@ module tb_model_selftest #(
       // the OVERFLOW entry's cycle: the second after the retired instruction before k
       if (r_cyc + 2 > cyc) return;
       // every event completed before the restart slot is dropped
-      foreach (ma.exp_q[i]) if (ma.exp_q[i].kind == IT_REC && ma.exp_q[i].hpos < k) n++;
+      foreach (ma.exp_q[i])
+      if (ma.exp_q[i].kind == IT_REC && ma.exp_q[i].rkind != RK_OFF && ma.exp_q[i].hpos < k) n++;
       if (n == 0) return;
       // a unique (pc, ts) so that model B finds the same slot
       for (int j = 0; j < k; j++)
@@ -286,11 +291,12 @@ module tb_model_selftest #(
     stim.next_cycle(quiet, slots);
     if ($urandom_range(3) != 0) ts_now++;
     ts_of.push_back(ts_now);
-    foreach (slots[i])
-    if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT)
-      drv.push_back(slots[i].pc);
     ma.push_cycle(slots, ts_now, cyc);
     mb.push_cycle(slots, ts_now, cyc);
+    foreach (slots[i])
+    if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT &&
+        ma.trc_q[i])
+      drv.push_back(slots[i].pc);
   endfunction
 
   // Everything out, then 1 to 700 quiet cycles (so the timestamp often carries into byte 1
@@ -332,6 +338,36 @@ module tb_model_selftest #(
     ts_now = 48'h0000_00ff_fff0;
     n_idle_flush = 0;
     n_marker_far = 0;
+    if ($test$plusargs("FILT")) begin
+      bit [PC_W-1:0] lo[4];
+      bit [PC_W-1:0] hi[4];
+      bit [31:0] fc;
+      bit [1:0] ssc;
+      bit [PC_W-1:0] e;
+      e = 64'h0000_0000_8000_0000;
+      stim.p_far = 0;
+      stim.p_new_tgt = 20;
+      stim.p_trap = 20;
+      stim.def_block(e, 8, ITYPE_BR_T, e, 100, 40);
+      for (int r = 0; r < 4; r++) begin
+        lo[r] = {32'h0, $urandom()} & ~64'h3;
+        hi[r] = lo[r] + (64'(1) << $urandom_range(31, 20));
+        if (r == 0) begin
+          lo[r] = e;
+          hi[r] = e + 64'h1C;
+        end
+      end
+      fc = {16'd0, 4'($urandom()), 4'($urandom()), 4'hF, 1'b0,
+            ($urandom_range(1) ? 3'b111 : 3'($urandom()))};
+      ssc = 2'($urandom());
+      ma.set_filt_static(ssc, e + 64'(4 * $urandom_range(7)), e + 64'(4 * $urandom_range(7)),
+                         lo, hi);
+      mb.set_filt_static(ssc, ma.f_start, ma.f_stop, lo, hi);
+      ma.set_filt_ctrl(fc);
+      mb.set_filt_ctrl(fc);
+      $display("selftest: filters FILT_CTRL %08h SS_CTRL %0d START %h STOP %h", fc, ssc,
+               ma.f_start, ma.f_stop);
+    end
     ma.set_enable(1);
     mb.set_enable(1);
     cyc = 0;
@@ -364,6 +400,9 @@ module tb_model_selftest #(
              n_marker_only, n_idle_flush);
     $display("selftest: %0d of them with a ts that differs from the last packet's above byte 0",
              n_marker_far);
+    $display("selftest: %0d TRACE_OFF checked (range %0d stop %0d priv %0d seq %0d), %0d on points",
+             mb.n_off_taken, ma.n_off_exp[0], ma.n_off_exp[1], ma.n_off_exp[2], ma.n_off_exp[3],
+             ma.n_on_pts);
     if (n_marker_far == 0)
       fail("no flush-only message with a distant ts: the marker rule was not exercised");
     if (dec.seg_start.size() != n_ovf + 1) fail("segment count differs from OVERFLOW count + 1");
