@@ -33,6 +33,12 @@ module tb_bte #(
   localparam int unsigned W_EARLY = 4;  // the tracker's default (doc/axi_tracker.rst)
   localparam longint MAX_CYCLES = 64'd3_000_000;  // absolute watchdog
   localparam longint MSG_STALL = 64'd20_000;  // records due but no message for this long
+  // the address and AxPROT filters (doc/filter.rst, doc/registers.rst frame 20 + j)
+  localparam logic [FRAME_OFS_W-1:0] BTE_FILT_CTRL = 12'h044;
+  localparam logic [FRAME_OFS_W-1:0] BTE_PROT_FILT = 12'h048;
+  localparam logic [FRAME_OFS_W-1:0] BTE_FILT_COUNT = 12'h04C;
+  localparam logic [FRAME_OFS_W-1:0] BTE_RANGE_LO_L = 12'h050;  // + 0x10 r; LO_H + 4
+  localparam logic [FRAME_OFS_W-1:0] BTE_RANGE_HI_L = 12'h058;  // + 0x10 r; HI_H + 4
 
   logic            clk;
   logic            rst_n;      // tracer reset
@@ -356,6 +362,69 @@ module tb_bte #(
     filt_at.push_back(ea);
   endtask
 
+  // The address and AxPROT filters, written with the mode off (quasi-static); the model is
+  // told the cycle of the last write. The last value written is kept in bf_*.
+  bit        bf_used;
+  bit [31:0] bf_ctrl;
+  bit [31:0] bf_prot;
+  bit [39:0] bf_lo[2];
+  bit [39:0] bf_hi[2];
+  task automatic set_addr_filt(bit [31:0] ctrl, bit [31:0] prot, bit [39:0] lo[2],
+                               bit [39:0] hi[2]);
+    longint ea;
+    for (int r = 0; r < 2; r++) begin
+      reg_write(BTE_RANGE_LO_L + 12'(16 * r), lo[r][31:0], ea);
+      reg_write(BTE_RANGE_LO_L + 12'(16 * r + 4), {24'd0, lo[r][39:32]}, ea);
+      reg_write(BTE_RANGE_HI_L + 12'(16 * r), hi[r][31:0], ea);
+      reg_write(BTE_RANGE_HI_L + 12'(16 * r + 4), {24'd0, hi[r][39:32]}, ea);
+    end
+    reg_write(BTE_PROT_FILT, prot, ea);
+    reg_write(BTE_FILT_CTRL, ctrl, ea);
+    model.write_filt(ea, ctrl, prot, lo, hi);
+    bf_used = 1;
+    bf_ctrl = ctrl;
+    bf_prot = prot;
+    bf_lo = lo;
+    bf_hi = hi;
+  endtask
+
+  // Random filter registers over addresses masked to 2^amask_bits: two ranges of 2^8 to
+  // 2^(amask_bits-1) bytes (sometimes empty), each enabled for AW, AR or both, include or
+  // exclude; an AxPROT value and care mask (care 0 half the time).
+  task automatic rand_addr_filt(int unsigned amask_bits);
+    bit [31:0] ctrl;
+    bit [31:0] prot;
+    bit [39:0] lo[2];
+    bit [39:0] hi[2];
+    ctrl = '0;
+    for (int r = 0; r < 2; r++) begin
+      bit [39:0] sz = 40'(1) << $urandom_range(amask_bits - 1, 8);
+      lo[r] = 40'({$urandom(), $urandom()}) & ((40'(1) << amask_bits) - 1);
+      hi[r] = lo[r] + sz - 1;
+      if ($urandom_range(7) == 0) hi[r] = lo[r] - 1;
+      ctrl[8*r+:3] = 3'($urandom());
+    end
+    prot = {21'd0, ($urandom_range(1) ? 3'($urandom()) : 3'd0), 5'd0, 3'($urandom())};
+    // the filter in effect
+    if (ctrl[1:0] == 0 && ctrl[9:8] == 0 && prot[10:8] == 0) ctrl[0] = 1'b1;
+    set_addr_filt(ctrl, prot, lo, hi);
+  endtask
+
+  // BTE_FILT_COUNT and BTE_STATUS[5] against the model (after the epoch's disable).
+  task automatic check_filt_regs();
+    logic [31:0] d;
+    reg_read(BTE_FILT_COUNT, d);
+    if (d != model.filt_removed)
+      fail($sformatf("BTE_FILT_COUNT %0d, expected %0d", d, model.filt_removed));
+    reg_read(BTE_STATUS, d);
+    if (d[5] !== model.w_lost_seen)
+      fail($sformatf("BTE_STATUS[5] %0b, write-data order lost %0b", d[5], model.w_lost_seen));
+    $display("  filter: %0d AW/AR removed; kept AW by data-ahead 00 %0d 01 %0d 10 %0d 11 %0d",
+             model.filt_removed, model.n_ww[0], model.n_ww[1], model.n_ww[2], model.n_ww[3]);
+    $display("  filter: cycles with AW %0d W %0d B %0d AR %0d R %0d removed", model.n_rm[0],
+             model.n_rm[1], model.n_rm[2], model.n_rm[3], model.n_rm[4]);
+  endtask
+
   task automatic set_id_filter(bit [31:0] v);
     longint ea;
     reg_write(BTE_ID_FILTER, v, ea);
@@ -677,6 +746,11 @@ module tb_bte #(
   `include "tests/test_seqwrap.svh"
   `include "tests/test_covfill.svh"
   `include "tests/test_mtflush.svh"
+  `include "tests/test_bfilt_range.svh"
+  `include "tests/test_bfilt_prot.svh"
+  `include "tests/test_bfilt_worder.svh"
+  `include "tests/test_bfilt_ovf.svh"
+  `include "tests/test_bfilt_regs.svh"
 
   initial begin
     int unsigned seed;
@@ -769,6 +843,12 @@ module tb_bte #(
       test_name = "mtflush";
       test_mtflush();
     end
+    // the address filter tests (doc/filter.rst, Bus encoder) run only by name
+    if (t == "bfilt_range") test_bfilt_range();
+    if (t == "bfilt_prot") test_bfilt_prot();
+    if (t == "bfilt_worder") test_bfilt_worder();
+    if (t == "bfilt_ovf") test_bfilt_ovf();
+    if (t == "bfilt_regs") test_bfilt_regs();
     if (n_epochs == 0) fail($sformatf("no test named %s", t));
     test_name = t;
     $display("SUMMARY: %0d epochs, %0d cycles, %0d messages, %0d transactions compared", n_epochs,

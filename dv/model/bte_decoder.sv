@@ -15,6 +15,11 @@
 //          SYNC that restarts.
 // Cycles are counted from the timestamp of the last SYNC or PKT_MODE message (stream cycle =
 // that timestamp + position).
+// With the SYNC flag f (doc/filter.rst, Stream changes): an AW or AR marked untracked opens
+// no transaction (its address is kept, none of its beats follows); the XMARK after a cycle's
+// items carries the data-ahead field of its AW: 10 or 11, the write takes no W item (it
+// leaves the write-data order); 01, its first beats are missing (the write is marked broken:
+// its beats are not compared). W data never comes before its AW item.
 class bte_decoder;
   typedef struct {
     longint   cyc;      // first cycle of the entry
@@ -48,6 +53,9 @@ class bte_decoder;
 
   protected bit        synced;
   protected bit [2:0]  mode;
+  protected bit        filt;        // SYNC flag f of the current enable
+  protected bte_dec_txn last_aw;    // AW item of the last recorded cycle (XMARK), or null
+  int unsigned         n_xmark_ww[4];
   protected bit [39:0] dict[2][$];
   protected bit        dict_v[2][$];
   protected int unsigned widx[2];
@@ -121,6 +129,8 @@ class bte_decoder;
         if (!synced) break_open();
         if (gaps.size() > 0 && gaps[$].to < 0) gaps[$].to = longint'(m.ts);
         mode = m.payload[0][2:0];
+        filt = m.payload[0][3];
+        if (m.payload[0][7:4] != 4'd0) error($sformatf("SYNC byte %02h", m.payload[0]));
         pend_b = 0;
         restart_coders();
         marker(m.ts);
@@ -203,6 +213,23 @@ class bte_decoder;
 
   protected function void open_write(idl_pkg::axi_txn_t t, longint cyc, bit untracked);
     bte_dec_txn w;
+    if (filt) begin
+      // the filter in effect: no data before the AW item; an untracked write shows no beat
+      w = new();
+      w.is_write = 1;
+      w.has_addr = 1;
+      w.txn = t;
+      w.id = t.id;
+      w.cyc_addr = cyc;
+      w.untracked = untracked;
+      w.addr_mode = mode;
+      txns.push_back(w);
+      last_aw = w;
+      if (untracked) return;
+      wr_data_q.push_back(w);
+      open_wr.push_back(w);
+      return;
+    end
     if (early_q.size() > 0) w = early_q.pop_front();
     else if (w_cur != null && wr_data_q.size() == 0) begin
       w = w_cur;  // the burst in progress is this write's
@@ -225,6 +252,10 @@ class bte_decoder;
 
   protected function void w_beat(bit [63:0] d, bit known, bit [7:0] strb, bit last, longint cyc);
     bte_dec_txn w;
+    if (filt && wr_data_q.size() == 0) begin
+      error($sformatf("W item at %0d with no AW item owing data (filter in effect)", cyc));
+      return;
+    end
     if (wr_data_q.size() > 0) w = wr_data_q[0];
     else begin
       if (w_cur == null) w_cur = new();
@@ -309,7 +340,7 @@ class bte_decoder;
         r.cyc_addr = cyc;
         r.untracked = b1[1];
         r.addr_mode = mode;
-        open_rd.push_back(r);
+        if (!(filt && r.untracked)) open_rd.push_back(r);
         txns.push_back(r);
       end
     end
@@ -415,6 +446,7 @@ class bte_decoder;
           cycles.push_back(cy);
         end
         last_cyc = cyc;
+        last_aw = null;
         // AW
         if (pres[5]) begin
           idl_pkg::axi_txn_t t = read_addr(m, p, 0);
@@ -455,6 +487,23 @@ class bte_decoder;
         end
         next_pos = cyc - base + 1;
         have_time = 0;
+      end else if (b0[7:5] == 3'b110) begin
+        // XMARK of the cycle just decoded: only the data-ahead field is interpreted here
+        bit [1:0] ww = b0[4:3];
+        n_records++;
+        if (ww != 2'b00 && !filt) error($sformatf("XMARK %02h with ww and no SYNC flag f", b0));
+        if (ww != 2'b00 && last_aw == null) error($sformatf("XMARK %02h without an AW item", b0));
+        n_xmark_ww[ww]++;
+        if (last_aw != null && (ww == 2'b10 || ww == 2'b11)) begin
+          if (last_aw.cyc_beat.size() > 0) error("write with ww 10/11 took a W item");
+          foreach (wr_data_q[i])
+          if (wr_data_q[i] == last_aw) begin
+            wr_data_q.delete(i);
+            break;
+          end
+        end
+        if (last_aw != null && ww == 2'b01) last_aw.broken = 1;
+        last_aw = null;
       end else begin
         error($sformatf("reserved record byte %02h", b0));
       end

@@ -17,6 +17,7 @@ class bte_item;
   bit [2:0]               mode;
   bit                     forced;
   bit                     flush;    // SYNC: last message of a flush
+  bit                     filt;     // SYNC: the address and AxPROT filters are in effect
   int unsigned            value;    // OVF: records dropped
   bit [7:0]               bytes[$]; // GROUP: record bytes
   int unsigned            nrec;     // GROUP A: records of the whole tap cycle
@@ -26,7 +27,7 @@ class bte_item;
     string s;
     case (kind)
       BI_OVF: s = $sformatf("OVERFLOW(%0d)", value);
-      BI_SYNC: s = $sformatf("SYNC(mode %0d%s)", mode, flush ? ", flush" : "");
+      BI_SYNC: s = $sformatf("SYNC(mode %0d%s%s)", mode, flush ? ", flush" : "", filt ? ", f" : "");
       BI_FLUSH: s = "FLUSH";
       BI_MODE: s = $sformatf("MODE(mode %0d%s)", mode, forced ? ", forced" : "");
       default: begin

@@ -14,6 +14,18 @@
 // message is checked once the SYNC after it gives the restart cycle (its timestamp, or
 // restart_at() told by the bench); the cycles between the last one written and the restart
 // are dropped and their records counted.
+// Address and AxPROT filters (doc/filter.rst, Bus encoder): write_filt(e, ctrl, prot, lo, hi)
+// (BTE_FILT_CTRL, BTE_PROT_FILT and the bounds, quasi-static: written with the mode off).
+// With the filter in effect, E0 removes (as VALID low) an AW or AR that does not pass, an R
+// or B not owned by a tracked transaction whose pass bit is set (attributed by the tracker's
+// handshake rules on VALID), and a W whose owner in the write-data order (a FIFO of pass bits
+// in AW order, 256 deep, w_ahead, w_prog, w_lost) has its bit clear or that has no owner; the
+// AW's data-ahead field goes in an XMARK (group B, after the cycle's items); every pass bit is
+// cleared at an overflow restart before the cycle's handshakes; the SYNC byte carries f.
+// The state follows dropped cycles. The model's tracker copy is empty at an enable (the
+// capture is off before it), so the write-data order starts empty. filt_removed counts the
+// AW and AR handshakes removed in fresh cycles with the mode not off (BTE_FILT_COUNT).
+// Not modelled (as in release 1): the pre-enable and early-response XMARK bits.
 // check_msg compares every message: record bytes group by group, group boundaries,
 // timestamps, control messages and their order, flush flags; a PKT_BUS message that closes
 // while the next group would fit needs a flush, a control message or an idle gap.
@@ -33,8 +45,17 @@ class bte_model;
     RE_CHAN,
     RE_IDF,
     RE_CLOSE,
-    RE_FLUSH
+    RE_FLUSH,
+    RE_FILT
   } reg_ev_e;
+
+  // The address and AxPROT filter registers (doc/registers.rst, frame 20 + j, 0x044 on).
+  typedef struct {
+    bit [31:0] ctrl;   // BTE_FILT_CTRL: range r in byte r: [0] AW, [1] AR, [2] EXCL
+    bit [31:0] prot;   // BTE_PROT_FILT: [2:0] VALUE, [10:8] CARE
+    bit [39:0] lo[2];
+    bit [39:0] hi[2];
+  } filt_cfg_t;
 
   typedef struct {
     longint  e;
@@ -48,11 +69,13 @@ class bte_model;
     bit [1:0]                   resp;   // first SLVERR / DECERR so far, else last beat's
     bit                         err;
     int unsigned                skip;   // older untracked transactions of the ID
+    bit                         pass;   // filter pass bit of the entry
   } rd_ent_t;
 
   typedef struct {
     bit [idl_pkg::AXI_ID_W-1:0] id;
     int unsigned                skip;
+    bit                         pass;   // filter pass bit of the entry
   } wr_ent_t;
 
   // Where an untracked start is counted (untracked-ID table).
@@ -101,6 +124,20 @@ class bte_model;
   protected bit [31:0] id_filter;
   protected int unsigned bound;
   protected int unsigned idle_close;
+
+  // filter state (doc/filter.rst, Bus encoder)
+  protected filt_cfg_t fcfg;
+  protected filt_cfg_t fcfg_q[$];     // written configurations, for the RE_FILT events
+  protected bit        wq[$];         // write-data order: pass bit per AW waiting for data
+  protected int unsigned w_ahead;
+  protected bit        w_prog;
+  protected bit        w_lost;
+  protected bit [4:0]  f_rm;          // channels the filter removes in the current cycle
+  protected bit [1:0]  f_ww;          // data-ahead field of the cycle's AW handshake
+  int unsigned         filt_removed;  // BTE_FILT_COUNT
+  int unsigned         n_ww[4];       // AW handshakes kept, by data-ahead field
+  int unsigned         n_rm[5];       // cycles with a channel removed by the filter, per channel
+  bit                  w_lost_seen;   // BTE_STATUS[5]
 
   // E0 state
   protected longint    next_e;        // next E0 cycle to encode
@@ -160,6 +197,11 @@ class bte_model;
     bound = 1024;
     idle_close = 64;
     cur_mode = idl_pkg::BMODE_OFF;
+    fcfg = '{default: 0};
+    fcfg_q.delete();
+    filt_removed = 0;
+    w_lost_seen = 0;
+    worder_clear();
     pend = 0;
     pend_cnt = 0;
     fl_pend = 0;
@@ -229,6 +271,49 @@ class bte_model;
 
   function void flush(longint e, bit sync);
     add_ev(e, RE_FLUSH, {31'd0, sync});
+  endfunction
+
+  // The filter registers written, seen by E0 from cycle e on (written with the mode off).
+  function void write_filt(longint e, bit [31:0] ctrl, bit [31:0] prot, bit [39:0] lo[2],
+                           bit [39:0] hi[2]);
+    filt_cfg_t f;
+    f.ctrl = ctrl & 32'h0000_0707;
+    f.prot = prot & 32'h0000_0707;
+    f.lo = lo;
+    f.hi = hi;
+    fcfg_q.push_back(f);
+    add_ev(e, RE_FILT, fcfg_q.size() - 1);
+  endfunction
+
+  // The filter is in effect: a range enabled for AW or AR, or CARE not 0.
+  function bit filt_on();
+    return fcfg.ctrl[0] || fcfg.ctrl[1] || fcfg.ctrl[8] || fcfg.ctrl[9] || fcfg.prot[10:8] != 0;
+  endfunction
+
+  // A transaction of channel d (0 AW, 1 AR) passes (doc/filter.rst, Bus encoder: conditions).
+  function bit filt_pass(int unsigned d, idl_pkg::axi_txn_t t);
+    bit any_inc = 0;
+    bit in_inc = 0;
+    bit in_exc = 0;
+    for (int r = 0; r < 2; r++) begin
+      bit in_r;
+      if (!fcfg.ctrl[8*r+d]) continue;
+      in_r = (fcfg.lo[r] <= 40'(t.addr)) && (40'(t.addr) <= fcfg.hi[r]);
+      if (fcfg.ctrl[8*r+2]) in_exc |= in_r;
+      else begin
+        any_inc = 1;
+        in_inc |= in_r;
+      end
+    end
+    if ((any_inc && !in_inc) || in_exc) return 0;
+    return ((t.prot ^ fcfg.prot[2:0]) & fcfg.prot[10:8]) == 3'd0;
+  endfunction
+
+  protected function void worder_clear();
+    wq.delete();
+    w_ahead = 0;
+    w_prog = 0;
+    w_lost = 0;
   endfunction
 
   // The overflow that the next PKT_OVERFLOW announces restarts in E0 cycle e.
@@ -313,8 +398,38 @@ class bte_model;
     bit ar_trk = ar_hs && rd_tab.size() < max_out && ut_ovf[RD] == 0;
     ut_dest_e aw_dest = ut_dest(WR, c.aw.id);
     ut_dest_e ar_dest = ut_dest(RD, c.ar.id);
+    bit fo = filt_on();
+    bit aw_pass = filt_pass(0, c.aw);
+    bit ar_pass = filt_pass(1, c.ar);
     marks = '0;
     rc_resp = c.rresp;
+    // filter: the owner of a B or R with VALID high by the handshake rules, on the table as
+    // it is before the cycle's completions (no response belongs to a start of the same cycle)
+    f_rm = '0;
+    f_ww = 2'b00;
+    if (fo) begin
+      bit keep_b = 0;
+      bit keep_r = 0;
+      if (c.bvalid) begin
+        foreach (wr_tab[i])
+        if (wr_tab[i].id == c.bid) begin
+          keep_b = (wr_tab[i].skip == 0) && wr_tab[i].pass;
+          break;
+        end
+      end
+      if (c.rvalid) begin
+        foreach (rd_tab[i])
+        if (rd_tab[i].id == c.rid) begin
+          keep_r = (rd_tab[i].skip == 0) && rd_tab[i].pass;
+          break;
+        end
+      end
+      f_rm[BCH_B] = c.bvalid && !keep_b;
+      f_rm[BCH_R] = c.rvalid && !keep_r;
+      f_rm[BCH_AW] = c.awvalid && !aw_pass;
+      f_rm[BCH_AR] = c.arvalid && !ar_pass;
+      worder_cycle(c, aw_hs && aw_trk && aw_pass);
+    end
     if (c.wvalid && c.wready) w_open = !c.wlast;
     // responses first: none belongs to a start of the same cycle
     if (c.bvalid && c.bready) begin
@@ -380,6 +495,7 @@ class bte_model;
         wr_ent_t w;
         w.id = c.aw.id;
         w.skip = ut_cnt[WR].exists(c.aw.id) ? ut_cnt[WR][c.aw.id] : 0;
+        w.pass = fo && aw_pass;
         wr_tab.push_back(w);
       end else begin
         ut_add(WR, c.aw.id, aw_dest);
@@ -393,6 +509,7 @@ class bte_model;
       r.resp = idl_pkg::AXI_RESP_OKAY;
       r.err = 0;
       r.skip = ut_cnt[RD].exists(c.ar.id) ? ut_cnt[RD][c.ar.id] : 0;
+      r.pass = fo && ar_pass && ar_trk;
       if (ar_trk) rd_tab.push_back(r);
       else begin
         ut_add(RD, c.ar.id, ar_dest);
@@ -404,6 +521,51 @@ class bte_model;
     foreach (rd_tab[i]) if (rd_tab[i].beats > 0) lvl_rd = 1;
     foreach (ut_open[id]) if (ut_open[id]) lvl_rd = 1;
     lvl_wr = w_open;
+  endfunction
+
+  // The write-data order for one decoded tap cycle (doc/filter.rst, Write data before its
+  // address): the AW handshake first (pbit: its pass bit), then the W beat; sets f_ww and
+  // the W removal.
+  protected function void worder_cycle(idl_bte_model_pkg::bte_axi_cyc_t c, bit pbit);
+    if (c.awvalid && c.awready) begin
+      if (w_lost) f_ww = 2'b11;
+      else if (w_ahead > 0) begin
+        w_ahead--;
+        f_ww = 2'b10;
+      end else if (wq.size() >= 256) begin
+        w_lost = 1;
+        w_lost_seen = 1;
+        f_ww = 2'b11;
+      end else begin
+        wq.push_back(pbit);
+        f_ww = w_prog ? 2'b01 : 2'b00;
+        w_prog = 0;
+      end
+    end
+    if (c.wvalid) begin
+      f_rm[BCH_W] = w_lost || wq.size() == 0 || !wq[0];
+      if (c.wready && !w_lost) begin
+        if (c.wlast) begin
+          if (wq.size() > 0) void'(wq.pop_front());
+          else if (w_ahead >= 255) begin
+            w_lost = 1;
+            w_lost_seen = 1;
+          end else begin
+            w_ahead++;
+            w_prog = 0;
+          end
+        end else if (wq.size() == 0) begin
+          w_prog = 1;
+        end
+      end
+    end
+  endfunction
+
+  // Overflow restart: every pass bit cleared (tracker entries and FIFO), the order kept.
+  protected function void clear_pass();
+    foreach (wr_tab[i]) wr_tab[i].pass = 0;
+    foreach (rd_tab[i]) rd_tab[i].pass = 0;
+    foreach (wq[i]) wq[i] = 0;
   endfunction
 
   protected function void fold_resp(ref rd_ent_t r, input bit [1:0] beat);
@@ -524,6 +686,7 @@ class bte_model;
         RE_CHAN: chan_en = r.v[4:0];
         RE_IDF: id_filter = r.v;
         RE_CLOSE: idle_close = r.v[15:0];
+        RE_FILT: fcfg = fcfg_q[r.v];
         default: begin
           fl_pend = 1;
           fl_pend_sync |= r.v[0];
@@ -562,6 +725,8 @@ class bte_model;
     cap_hist[e] = (req_mode != idl_pkg::BMODE_OFF) || (cur_mode != idl_pkg::BMODE_OFF);
     fresh = cap_hist.exists(e - E0_LAG) && cap_hist[e-E0_LAG];
     if (cap_hist.exists(e - 2 * E0_LAG)) cap_hist.delete(e - 2 * E0_LAG);
+    // an overflow restart clears the pass bits before the cycle's own handshakes
+    if (restart_e == e) clear_pass();
     if (!fresh) begin
       c.awvalid = 0;
       c.wvalid = 0;
@@ -570,8 +735,11 @@ class bte_model;
       c.rvalid = 0;
       {c.awready, c.wready, c.bready, c.arready, c.rready} = rdy_hold;
       trk_clear();
+      worder_clear();
       marks = '0;
       rc_resp = '0;
+      f_rm = '0;
+      f_ww = 2'b00;
     end else begin
       rdy_hold = {c.awready, c.wready, c.bready, c.arready, c.rready};
       trk_cycle(c, marks, rc_resp);
@@ -638,6 +806,7 @@ class bte_model;
       if (do_sync) begin
         bte_item it = new_item(bte_item::BI_SYNC, e);
         it.mode = sync_mode;
+        it.filt = filt_on();
         it.flush = fl;
         exp_q.push_back(it);
       end else if (fl) begin
@@ -659,6 +828,7 @@ class bte_model;
       time_cnt = 0;
     end
     if (cur_mode != idl_pkg::BMODE_OFF && !dis) encode(e, c, marks, rc_resp, dropped);
+    if (dis) worder_clear();
     next_e++;
     return 1;
   endfunction
@@ -681,6 +851,12 @@ class bte_model;
     v = {c.rvalid, c.arvalid, c.bvalid, c.wvalid, c.awvalid};
     r = {c.rready, c.arready, c.bready, c.wready, c.awready};
     // filters: a filtered channel counts as VALID low, its marks go with it
+    // the address filter first (doc/filter.rst, Bus encoder: what is removed), counted for
+    // BTE_FILT_COUNT at the AW and AR handshakes it removes
+    if (f_rm[BCH_AW] && c.awready) filt_removed++;
+    if (f_rm[BCH_AR] && c.arready) filt_removed++;
+    for (int ch = 0; ch < 5; ch++) if (f_rm[ch] && !dropped) n_rm[ch]++;
+    v &= ~f_rm;
     v &= chan_en;
     if (!id_pass(c.aw.id)) v[BCH_AW] = 0;
     if (!id_pass(c.bid)) v[BCH_B] = 0;
@@ -763,6 +939,14 @@ class bte_model;
       gb.bytes.push_back(c.rid);
     end
     nitems += $countones(item) + int'(rc);
+    // XMARK with the data-ahead field of a kept AW handshake (written only with f 1)
+    if (filt_on() && v[BCH_AW] && r[BCH_AW]) begin
+      if (!dropped) n_ww[f_ww]++;
+      if (f_ww != 2'b00) begin
+        gb.bytes.push_back({3'b110, f_ww, 3'b000});
+        nitems++;
+      end
+    end
     ga.nrec = nitems;
     n_rec_cycles++;
     if (marks[0]) n_untracked[WR]++;
@@ -913,7 +1097,7 @@ class bte_model;
           settle_overflow(m);
         end
         if (take(bte_item::BI_SYNC, m, it)) begin
-          if (m.nbytes != 1 || m.payload[0] != {5'd0, it.mode})
+          if (m.nbytes != 1 || m.payload[0] != {4'd0, it.filt, it.mode})
             error($sformatf("SYNC %s, expected %s", msg_str(m), it.str()));
           if (m.flush != it.flush)
             error($sformatf("SYNC flush flag %0b, expected %0b", m.flush, it.flush));
