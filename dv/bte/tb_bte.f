@@ -18,4 +18,5 @@ dv/agents/axi_tap_agent.sv
 +incdir+dv/bte
 dv/bte/trk_sb.sv
 dv/bte/bte_cov.sv
+dv/bte/bte_filt_cov.sv
 dv/bte/tb_bte.sv

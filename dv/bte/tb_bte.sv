@@ -160,6 +160,7 @@ module tb_bte #(
   bte_model     model;
   bte_decoder   dec;
   bte_cov       cov;
+  bte_filt_cov  fcov;
   longint       e;            // rising edges since time 0 (the agent's cycle numbering)
   string        test_name;
   int           scale;
@@ -240,6 +241,7 @@ module tb_bte #(
                m.ts, m.flush, s);
     end
     if (!model.check_msg(m) && !$test$plusargs("NOFAIL")) fail({"model: ", model.err});
+    while (model.fq.size() > 0) fcov.sample(model.fq.pop_front());
     dec.put(m);
     if (dec.n_err > 0) fail({"decoder: ", dec.err});
     cov.sample_msg(m);
@@ -508,6 +510,7 @@ module tb_bte #(
     filt_at.delete();
     model = new(DICT_ENTRIES, MAX_OUTSTANDING, "bte");
     model.verbose = trace_on;
+    model.fcov_en = 1;
     dec = new(DICT_ENTRIES, "bte");
     @(posedge clk);
     rst_n <= 1'b1;
@@ -780,6 +783,7 @@ module tb_bte #(
     msg_if.ready = 1'b1;
     ag = new(bus, cif, seed, "tap0");
     cov = new();
+    fcov = new();
     wait_cycles(3);
     bus_rst_n <= 1'b1;
     t = test_name;

@@ -5,7 +5,8 @@
 // the trace decision, the off point and its reason, the on point and its PRIV, each crossed
 // with the slot's position in its cycle; and the off records the checker consumed. Bins are
 // read from the coverage data file (--coverage-user), as for ite_cov. The slot bins are
-// slot 0 and slot 1 (RETIRE_WIDTH 1: slot 1 unreachable).
+// slot 0 and slot 1 (RETIRE_WIDTH 1: slot 1 unreachable). Compiled in ite_tb_pkg (tb_ite) and
+// at the compilation unit of tb_dts (dv/tests/filter_tests.f), so every name is qualified.
 class ite_filt_cov;
   int       slot;
   bit       is_ret;
@@ -69,8 +70,9 @@ class ite_filt_cov;
     cp_trc: coverpoint trc {bins untraced = {0}; bins traced = {1};}
     cp_off: coverpoint offk {bins none = {0}; bins stop_point = {1}; bins failing = {2};}
     cp_rsn: coverpoint rsn iff (offk != 0) {
-      bins range = {OFF_RANGE}; bins stop = {OFF_STOP}; bins priv = {OFF_PRIV};
-      bins seq = {OFF_SEQ};
+      bins range = {idl_pkg::OFF_RANGE}; bins stop = {idl_pkg::OFF_STOP};
+      bins priv = {idl_pkg::OFF_PRIV};
+      bins seq = {idl_pkg::OFF_SEQ};
     }
     cp_on: coverpoint {onp, onpriv} {
       bins none = {2'b00}; bins on_point = {2'b10}; bins on_point_priv = {2'b11};
@@ -88,7 +90,7 @@ class ite_filt_cov;
     cg_dec = new();
   endfunction
 
-  function void sample(ite_model::fslot_t f);
+  function void sample(idl_model_pkg::mdl_fslot_t f);
     slot = f.slot;
     is_ret = f.is_ret;
     rng = f.rng;

@@ -907,6 +907,7 @@ module tb_ite #(
   `include "tests/test_filt_ss.svh"
   `include "tests/test_filt_rand.svh"
   `include "tests/test_filt_regs.svh"
+  `include "tests/test_filt_reset.svh"
 
   initial begin
     int unsigned seed;
@@ -1032,6 +1033,7 @@ module tb_ite #(
       if (t == "filt_ss") test_filt_ss();
       if (t == "filt_rand") test_filt_rand();
       if (t == "filt_regs") test_filt_regs();
+      if (t == "filt_reset") test_filt_reset();
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;
     end

@@ -138,6 +138,8 @@ class bte_model;
   int unsigned         n_ww[4];       // AW handshakes kept, by data-ahead field
   int unsigned         n_rm[5];       // cycles with a channel removed by the filter, per channel
   bit                  w_lost_seen;   // BTE_STATUS[5]
+  bte_fcyc_t           fq[$];          // filter coverage, with fcov_en
+  bit                  fcov_en;
 
   // E0 state
   protected longint    next_e;        // next E0 cycle to encode
@@ -309,6 +311,20 @@ class bte_model;
     return ((t.prot ^ fcfg.prot[2:0]) & fcfg.prot[10:8]) == 3'd0;
   endfunction
 
+  // Which enabled ranges of channel d hold the payload's address: {exclude, include 1,
+  // include 0} (coverage).
+  function bit [2:0] range_hits(int unsigned d, idl_pkg::axi_txn_t t);
+    bit [2:0] h = '0;
+    for (int r = 0; r < 2; r++) begin
+      if (!fcfg.ctrl[8*r+d]) continue;
+      if (fcfg.lo[r] <= 40'(t.addr) && 40'(t.addr) <= fcfg.hi[r]) begin
+        if (fcfg.ctrl[8*r+2]) h[2] = 1;
+        else h[r] = 1;
+      end
+    end
+    return h;
+  endfunction
+
   protected function void worder_clear();
     wq.delete();
     w_ahead = 0;
@@ -429,6 +445,20 @@ class bte_model;
       f_rm[BCH_AW] = c.awvalid && !aw_pass;
       f_rm[BCH_AR] = c.arvalid && !ar_pass;
       worder_cycle(c, aw_hs && aw_trk && aw_pass);
+      if (fcov_en && (c.awvalid || c.wvalid || c.bvalid || c.arvalid || c.rvalid)) begin
+        bte_fcyc_t f;
+        f.v = {c.rvalid, c.arvalid, c.bvalid, c.wvalid, c.awvalid};
+        f.rm = f_rm;
+        f.ww = f_ww;
+        f.aw_hs = aw_hs;
+        f.aw_hit = range_hits(0, c.aw);
+        f.ar_hit = range_hits(1, c.ar);
+        f.aw_prot = ((c.aw.prot ^ fcfg.prot[2:0]) & fcfg.prot[10:8]) == 3'd0;
+        f.ar_prot = ((c.ar.prot ^ fcfg.prot[2:0]) & fcfg.prot[10:8]) == 3'd0;
+        f.mode = cur_mode;
+        f.lost = w_lost;
+        fq.push_back(f);
+      end
     end
     if (c.wvalid && c.wready) w_open = !c.wlast;
     // responses first: none belongs to a start of the same cycle

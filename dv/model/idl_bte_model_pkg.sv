@@ -45,6 +45,21 @@ package idl_bte_model_pkg;
     bit                flush;
   } bte_msg_t;
 
+  // One decoded cycle with the filter in effect and a VALID high, for the coverage (bte_model.fq,
+  // with fcov_en; the bench drains it).
+  typedef struct {
+    bit [4:0] v;         // VALID of AW, W, B, AR, R (bit 0 AW)
+    bit [4:0] rm;        // removed by the filter
+    bit [1:0] ww;        // data-ahead field of the AW handshake
+    bit       aw_hs;
+    bit [2:0] aw_hit;    // AW address: {in an exclude range, in include range 1, in range 0}
+    bit [2:0] ar_hit;
+    bit       aw_prot;   // the AxPROT condition holds
+    bit       ar_prot;
+    bit [2:0] mode;
+    bit       lost;      // the write-data order is lost
+  } bte_fcyc_t;
+
   // Channel numbers in record order.
   localparam int unsigned BCH_AW = 0;
   localparam int unsigned BCH_W = 1;

@@ -86,6 +86,28 @@ package idl_model_pkg;
                                   // them inserted (0: not such a run)
   } mdl_item_t;
 
+  // One slot's filter evaluation, for the coverage (ite_model.fs_q, with fcov_en).
+  typedef struct {
+    int       slot;      // slot position in its cycle
+    bit       is_ret;    // retired instruction (else trap slot)
+    bit       rng;       // range condition
+    bit       inc_hit;   // in an enabled include range
+    bit       exc_hit;   // in an enabled exclude range
+    bit       prv;       // privilege condition
+    bit [PRIV_W-1:0] priv;
+    bit       sq;        // sequencer condition
+    bit [1:0] seq;
+    bit       st_hit;    // at START (enabled)
+    bit       sp_hit;    // at STOP (enabled)
+    bit       ss_before; // ss before the slot
+    bit       on_before; // on before the slot
+    bit       trc;
+    int       offk;
+    bit [1:0] rsn;
+    bit       onp;
+    bit       onpriv;
+  } mdl_fslot_t;
+
   // Number of 16-bit slices of a that must be emitted against reference r.
   function automatic int mdl_nslices(bit [PC_W-1:0] a, bit [PC_W-1:0] r);
     for (int k = NUM_SLICES - 1; k >= 0; k--) begin

@@ -114,28 +114,7 @@ class ite_model;
     bit                onp;     // on point (traced retired instruction with on 0)
     bit                onpriv;  // on point whose privilege differs from the last retired one
   } hent_t;
-  // One slot's filter evaluation, for the coverage (fs_q, with cov_en).
-  typedef struct {
-    int       slot;      // slot position in its cycle
-    bit       is_ret;    // retired instruction (else trap slot)
-    bit       rng;       // range condition
-    bit       inc_hit;   // in an enabled include range
-    bit       exc_hit;   // in an enabled exclude range
-    bit       prv;       // privilege condition
-    bit [PRIV_W-1:0] priv;
-    bit       sq;        // sequencer condition
-    bit [1:0] seq;
-    bit       st_hit;    // at START (enabled)
-    bit       sp_hit;    // at STOP (enabled)
-    bit       ss_before; // ss before the slot
-    bit       on_before; // on before the slot
-    bit       trc;
-    int       offk;
-    bit [1:0] rsn;
-    bit       onp;
-    bit       onpriv;
-  } fslot_t;
-  fslot_t        fs_q[$];
+  mdl_fslot_t    fs_q[$];     // filter evaluations (coverage)
   bit            fcov_en;     // fill fs_q (the bench drains it)
   localparam int OFFK_NONE = 0;
   localparam int OFFK_STOP = 1;
@@ -480,7 +459,7 @@ class ite_model;
 
   // Stage 1's walk over one slot (filter.rst, Which slots are traced; Off points; On points).
   local function void filt_slot(ref hent_t h, input int slot);
-    fslot_t fs;
+    mdl_fslot_t fs;
     bit is_ret;
     bit st_hit;
     bit sp_hit;

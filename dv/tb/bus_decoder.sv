@@ -24,6 +24,13 @@
 // not an error); a B marked write early (e) completes the oldest open write of its ID as any
 // B does, also after a restart, and that write keeps its place in the write-data order until
 // its WLAST.
+// Filters (doc/filter.rst, Stream changes): the SYNC byte is 0000_fooo; with f set the XMARK
+// is 110w_wpqe with ww the data-ahead field of the cycle's AW, and the decoding changes: an AW
+// or AR marked untracked opens no transaction; an AW with ww = 10 or 11 opens a write that
+// takes no W item (it completes with its B); with ww = 01 its first beats are missing (kept
+// in txn_wpart: the beats are not all of the driven ones); no W item comes before the AW item
+// it belongs to, and a B or R always belongs to an open transaction (no orphan, no pre-enable
+// response, no partial completion after a restart): any other is an error.
 class bus_decoder;
   // Channels and items
   localparam int unsigned CH_AW = 0;
@@ -67,6 +74,7 @@ class bus_decoder;
     bit [5:0]    pres;     // BMODE_MT: aw, w, b, ar, r, rc (bit 5 .. bit 0)
     bit [3:0]    marks;
     bit [2:0]    xmarks;   // XMARK {read pre-enable, write pre-enable, write early}
+    bit [1:0]    ww;       // XMARK data-ahead field (SYNC flag f only)
     int          item0;    // index of its first item
     int          nitems;
     bit          has_ts;   // first record of its packet: ts is this cycle's
@@ -119,6 +127,10 @@ class bus_decoder;
   int unsigned n_early;         // write responses marked early
   int unsigned n_xmark;         // XMARK records
   bit          txn_early[$];    // its B carried the write-early mark
+  bit          txn_wpart[$];    // write with XMARK ww 01: its first beats are not traced
+  bit          filt;            // SYNC flag f of the stream in force
+  int unsigned n_ww[4];         // AW items by data-ahead field (f set)
+  int unsigned n_filt_syncs;    // SYNC packets with f set
   int unsigned n_overflow;
   int unsigned n_owed;          // B after a restart while its ID's oldest open write owed data
   int unsigned dropped;
@@ -162,6 +174,7 @@ class bus_decoder;
   protected int          rec_dmode[axi_txn_rec];
   protected int          rec_amode[axi_txn_rec];
   protected bit          rec_untrk[axi_txn_rec];
+  protected bit          rec_wpart[axi_txn_rec];
   protected bit          rec_wvis[axi_txn_rec];  // open write: every W beat since its AW is
                                                  // recorded (the mode records W transfers)
 
@@ -222,6 +235,11 @@ class bus_decoder;
     ovf_mode.delete();
     txn_ndata.delete();
     txn_early.delete();
+    txn_wpart.delete();
+    rec_wpart.delete();
+    filt = 0;
+    n_ww = '{0, 0, 0, 0};
+    n_filt_syncs = 0;
     n_orphan   = '{0, 0};
     n_preen    = '{0, 0};
     n_early    = 0;
@@ -376,6 +394,7 @@ class bus_decoder;
   // bits). Returns "" or an error.
   protected function string track(ditem_t it, bit [3:0] mk, bit [2:0] xm, int mark);
     axi_txn_rec t;
+    if (filt) return track_f(it, mk, xm, mark);
     case (it.ch)
       CH_AW, CH_AR: begin
         t = new();
@@ -533,6 +552,95 @@ class bus_decoder;
     return "";
   endfunction
 
+  // track with the SYNC flag f set (see the header).
+  protected function string track_f(ditem_t it, bit [3:0] mk, bit [2:0] xm, int mark);
+    axi_txn_rec t;
+    int k;
+    case (it.ch)
+      CH_AW, CH_AR: begin
+        bit untrk;
+        untrk = (it.ch == CH_AW) ? mk[MK_WR_UNTRK] : mk[MK_RD_UNTRK];
+        if (it.ch == CH_AW) n_ww[cur.ww]++;
+        if (untrk) return "";
+        t = new();
+        t.dir   = (it.ch == CH_AW) ? axi_txn_rec::WR : axi_txn_rec::RD;
+        t.id    = it.a.id;
+        t.addr  = it.a.addr;
+        t.len   = it.a.len;
+        t.size  = it.a.size;
+        t.burst = it.a.burst;
+        t.lock  = it.a.lock;
+        t.cache = it.a.cache;
+        t.prot  = it.a.prot;
+        t.qos   = it.a.qos;
+        rec_amode[t] = mode;
+        rec_untrk[t] = 0;
+        if (it.ch == CH_AR) rd_open.push_back(t);
+        else begin
+          wr_open.push_back(t);
+          rec_wpart[t] = (cur.ww == 2'b01);
+          if (cur.ww[1] == 1'b0) w_wait.push_back(t);
+        end
+      end
+      CH_W: begin
+        if (w_wait.size() == 0)
+          return "W item with no write owing data before it (SYNC flag f: no data ahead)";
+        t = w_wait[0];
+        t.data.push_back(it.data);
+        t.strb.push_back(it.strb);
+        t.beat_last.push_back(it.last);
+        note_data(t, mark);
+        if (it.last) void'(w_wait.pop_front());
+      end
+      CH_B: begin
+        if (xm[XM_WR_PREEN] || mk[MK_WR_ORPHAN])
+          return $sformatf("B id %02h pre-enable or orphan with the SYNC flag f set", it.id);
+        k = -1;
+        foreach (wr_open[i]) if (k < 0 && wr_open[i].id == it.id) k = i;
+        if (k < 0) return $sformatf("B id %02h with no open write (SYNC flag f set)", it.id);
+        t = wr_open[k];
+        wr_open.delete(k);
+        t.resp = it.resp;
+        if (xm[XM_WR_EARLY]) begin
+          // its remaining beats keep their place in the write-data order
+          n_early++;
+          cur_early = 1;
+          finish(t, 0);
+          cur_early = 0;
+          return "";
+        end
+        foreach (w_wait[i])
+        if (w_wait[i] == t) begin
+          w_wait.delete(i);
+          break;
+        end
+        finish(t, 0);
+      end
+      CH_R, CH_RC: begin
+        if (xm[XM_RD_PREEN] || mk[MK_RD_ORPHAN])
+          return $sformatf("R id %02h pre-enable or orphan with the SYNC flag f set", it.id);
+        k = -1;
+        foreach (rd_open[i]) if (k < 0 && rd_open[i].id == it.id) k = i;
+        if (k < 0) return $sformatf("R id %02h with no open read (SYNC flag f set)", it.id);
+        t = rd_open[k];
+        if (it.ch == CH_R) begin
+          t.data.push_back(it.data);
+          t.beat_resp.push_back(it.resp);
+          t.beat_last.push_back(it.last);
+          note_data(t, mark);
+        end
+        if (it.ch == CH_RC || (it.last && mode != M_MT)) begin
+          rd_open.delete(k);
+          if (it.ch == CH_RC) t.resp = it.resp;
+          else t.resp = t.burst_resp();
+          finish(t, 0);
+        end
+      end
+      default: ;
+    endcase
+    return "";
+  endfunction
+
   // The mode records every W transfer (all modes but BMODE_MT without data capture).
   protected function bit w_recorded(int m);
     return m != M_MT || dcap;
@@ -577,6 +685,7 @@ class bus_decoder;
     txn_cyc.push_back(cycs.size());  // the cycle being read is appended next
     txn_ndata.push_back(t.beat_last.size());
     txn_early.push_back(cur_early);
+    txn_wpart.push_back(rec_wpart.exists(t) ? rec_wpart[t] : 0);
   endfunction
 
   // Item of channel ch of the current cycle at payload[p].
@@ -659,10 +768,14 @@ class bus_decoder;
     if (!held || p >= pk.payload.size()) return "";
     b = pk.payload[p];
     if (b[7:6] == 2'b11) begin
-      if (b[5:3] != 0) return $sformatf("XMARK %02h: bits 5:3 not 0", b);
-      if (b[2:0] == 0) return "XMARK with no mark set";
+      if (b[5] != 0) return $sformatf("XMARK %02h: bit 5 not 0", b);
+      if (b[4:3] != 0 && !filt) return $sformatf("XMARK %02h: ww without the SYNC flag f", b);
+      if (b[4:3] != 0 && cur.mode != M_MT && cur.code[CH_AW] != 2'b11)
+        return $sformatf("XMARK %02h: ww on a cycle with no AW transfer", b);
+      if (b[4:0] == 0) return "XMARK with no mark set";
       if (b[XM_WR_PREEN] && b[XM_WR_EARLY]) return $sformatf("XMARK %02h: q and e both set", b);
       cur.xmarks = b[2:0];
+      cur.ww = b[4:3];
       p++;
       n_xmark++;
     end
@@ -738,6 +851,7 @@ class bus_decoder;
         cur.mode   = mode;
         cur.marks  = b1[3:0];
         cur.xmarks = '0;
+        cur.ww     = '0;
         cur.item0  = items.size();
         cur.nitems = 0;
         cur.has_ts = first;
@@ -810,21 +924,25 @@ class bus_decoder;
       case (pk.ptype)
         idl_pkg::PKT_SYNC: begin
           if (pk.len != 1) return $sformatf("packet %0d: bus SYNC of %0d bytes", i, pk.len);
-          if ((pk.payload[0] & 8'hF8) != 0 || pk.payload[0] > 5)
+          if ((pk.payload[0] & 8'hF0) != 0 || (pk.payload[0] & 7) > 5)
             return $sformatf("packet %0d: bus SYNC mode byte %02h", i, pk.payload[0]);
           // A disable's SYNC with no stream open (left over from an earlier capture).
-          if (!in_stream && pk.payload[0] == M_OFF) begin
+          if (!in_stream && (pk.payload[0] & 7) == M_OFF) begin
             n_ignored++;
             continue;
           end
+          if (in_stream && pk.payload[0][3] != filt)
+            return $sformatf("packet %0d: SYNC flag f changed inside an enable", i);
+          filt = pk.payload[0][3];
+          if (filt) n_filt_syncs++;
           if (tail_ovf) begin
             drop_open();
             tseg++;
           end
           clear_state();
-          new_mark(1, pk.payload[0], 0, pk.ts);
+          new_mark(1, pk.payload[0] & 7, 0, pk.ts);
           tail_ovf  = 0;
-          in_stream = (pk.payload[0] != M_OFF);
+          in_stream = ((pk.payload[0] & 7) != M_OFF);
         end
         idl_pkg::PKT_MODE: begin
           if (pk.len != 1) return $sformatf("packet %0d: MODE of %0d bytes", i, pk.len);

@@ -27,6 +27,19 @@
 // a pre-enable response (XMARK p or q, no orphan mark). A B that selects a tracked write whose
 // last data beat (as the agent drove it) is not in an earlier cycle is an early write
 // response (XMARK e). The XMARK bits of every recorded cycle are compared.
+// Address and AxPROT filters (doc/filter.rst, Bus encoder), set by the test before
+// build_expected (f_ctrl, f_prot, f_lo, f_hi as written, quasi-static over the capture): with
+// the filter in effect each cycle's removal is computed from the driven side alone: an AW or
+// AR that does not pass, a B or R (handshake or wait) not owned by a tracked entry whose pass
+// bit is set (own tracker model), a W whose owner in the write-data order (pass bits in AW
+// order, w_ahead, w_prog, w_lost) has its bit clear or that has no owner. A removed channel
+// shows VALID low with its READY, its marks and XMARK bits go with it; the AW's data-ahead
+// field is compared with the XMARK's. The pass bits clear at each overflow restart, which
+// only the stream gives: f_restart holds the agent cycles of the SYNC marks after an
+// OVERFLOW, and check_filtered places them (candidates in each mark's timestamp window,
+// build_expected again for each, the first that checks is kept). A driven transaction
+// whose completing response is removed is not expected rebuilt (and must not be), a write
+// with ww 01 is rebuilt with part of its beats, one with ww 10 or 11 with none.
 class bus_scoreboard;
   // Channels and marks as in bus_decoder
   localparam int unsigned CH_AW = 0;
@@ -51,6 +64,23 @@ class bus_scoreboard;
   int unsigned n_preen_win;    // of the pre-enable ones: orphans of a seen ID in the window
   int unsigned n_orphan_late;  // orphans of a seen ID after the window (reported)
 
+  // Filters (see the header)
+  bit          f_on;           // the filter is in effect
+  bit [31:0]   f_ctrl;         // BTE_FILT_CTRL
+  bit [31:0]   f_prot;         // BTE_PROT_FILT
+  bit [39:0]   f_lo[2];
+  bit [39:0]   f_hi[2];
+  longint      f_restart[$];   // agent cycles of the overflow restarts (pass bits cleared)
+  bit          exp_vis[axi_txn_rec];   // completion expected rebuilt (filter in effect)
+  bit [1:0]    exp_ww[axi_txn_rec];    // write: data-ahead field of its AW
+  int unsigned n_f_removed[5]; // cycles with a channel removed, per channel
+  int unsigned n_f_ww[4];      // kept AW handshakes by data-ahead field
+  int unsigned n_f_hidden;     // driven completions removed by the filter
+  int unsigned n_f_restarts;   // overflow restarts placed
+  int unsigned n_f_hs_rm;      // AW and AR handshakes removed (BTE_FILT_COUNT)
+  int unsigned n_raw_untrk;    // untracked marks before the filter's removal (the tracker's
+  int unsigned n_raw_orph;     // counters count them whatever the filters), orphan marks
+
   int unsigned n_matched;      // transactions rebuilt and matched
   int unsigned n_dropped;      // driven transactions completed in an OVERFLOW gap
   int unsigned n_partial;      // rebuilt completions of transactions opened in a gap
@@ -66,6 +96,7 @@ class bus_scoreboard;
     bit [1:0]   fcode[5];  // full-signal codes {valid, ready}: AW, W, B, AR, R
     bit [3:0]   marks;     // {rd orphan, wr orphan, rd untracked, wr untracked}
     bit [2:0]   xmarks;    // XMARK {rd pre-enable, wr pre-enable, wr early}
+    bit [1:0]   ww;        // XMARK data-ahead field of a kept AW handshake
     bit         rc;        // an R transfer that completes a read or is an orphan beat
     logic [1:0] rc_resp;   // its RC response
   } ecyc_t;
@@ -94,6 +125,7 @@ class bus_scoreboard;
   typedef struct {
     bit [7:0]    tab_id[$];
     int unsigned tab_skip[$];
+    bit          tab_pass[$];       // filter pass bit of each tracked entry
     int unsigned ut[int unsigned];  // ID -> untracked count (entries with count > 0)
     int unsigned ovf;
   } trk_dir_t;
@@ -118,6 +150,7 @@ class bus_scoreboard;
         if (last) begin
           t.tab_id.delete(k);
           t.tab_skip.delete(k);
+          t.tab_pass.delete(k);
         end
       end else if (last) begin
         if (t.ut.exists(x)) begin
@@ -144,10 +177,11 @@ class bus_scoreboard;
 
   // A start of ID x; tracked was decided on the state before the cycle's events.
   protected function void trk_start(ref trk_dir_t t, input bit [7:0] x, input bit tracked,
-                                    input int unsigned ut_size);
+                                    input int unsigned ut_size, input bit pass = 0);
     if (tracked) begin
       t.tab_id.push_back(x);
       t.tab_skip.push_back(t.ut.exists(x) ? t.ut[x] : 0);
+      t.tab_pass.push_back(pass);
     end else if (t.ut.exists(x) && t.ut[x] < 255) begin
       t.ut[x]++;
     end else if (!t.ut.exists(x) && t.ut.num() < ut_size) begin
@@ -157,8 +191,47 @@ class bus_scoreboard;
     end
   endfunction
 
+  // The filter's pass condition of an AW (d 0) or AR (d 1) payload.
+  function bit f_pass(int unsigned d, idl_pkg::axi_txn_t a);
+    bit any_inc;
+    bit in_inc;
+    bit in_exc;
+    any_inc = 0;
+    in_inc = 0;
+    in_exc = 0;
+    for (int r = 0; r < 2; r++) begin
+      bit in_r;
+      if (!f_ctrl[8*r+d]) continue;
+      in_r = (f_lo[r] <= 40'(a.addr)) && (40'(a.addr) <= f_hi[r]);
+      if (f_ctrl[8*r+2]) in_exc |= in_r;
+      else begin
+        any_inc = 1;
+        in_inc |= in_r;
+      end
+    end
+    if ((any_inc && !in_inc) || in_exc) return 0;
+    return ((a.prot ^ f_prot[2:0]) & f_prot[10:8]) == 3'd0;
+  endfunction
+
+  // The owner of a B or R with VALID high by the handshake rules: its pass bit (0 when the
+  // response has no tracked owner).
+  protected function bit f_owner_pass(const ref trk_dir_t t, input bit [7:0] x);
+    foreach (t.tab_id[i]) if (t.tab_id[i] == x) return (t.tab_skip[i] == 0) && t.tab_pass[i];
+    return 0;
+  endfunction
+
   // Builds ecyc from a's per-cycle log (a.log_cycles must have been on from a cycle in which
   // the port was idle and the tracker empty), with max_out entries per tracker table.
+  int unsigned  max_out_q;      // max_out of the last build_expected
+
+  // The restarts of the marks placed before mark a (SYNC after an OVERFLOW), then m.
+  protected function void f_restarts_upto(bus_decoder d, int a, longint m);
+    f_restart.delete();
+    for (int b = 0; b < a && b < mark_at.size(); b++)
+    if (d.marks[b].is_sync && d.marks[b].after_ovf) f_restart.push_back(mark_at[b]);
+    if (m >= 0) f_restart.push_back(m);
+  endfunction
+
   function void build_expected(axi_tap_agent a, int unsigned max_out);
     trk_dir_t rd;
     trk_dir_t wr;
@@ -169,7 +242,23 @@ class bus_scoreboard;
     axi_txn_rec wr_done_at[longint];
     bit as_rd[256];  // an address of this ID since en_cyc
     bit as_wr[256];
+    bit wq[$];       // filter: the write-data order (pass bit per AW waiting for its data)
+    int unsigned w_ahead;
+    bit w_prog;
+    bit w_lost;
+    int ri;          // next restart in f_restart
     agt = a;
+    exp_vis.delete();
+    exp_ww.delete();
+    n_f_removed = '{0, 0, 0, 0, 0};
+    n_f_ww = '{0, 0, 0, 0};
+    w_ahead = 0;
+    w_prog = 0;
+    w_lost = 0;
+    ri = 0;
+    n_raw_untrk = 0;
+    n_raw_orph = 0;
+    n_f_hs_rm = 0;
     ecyc.delete();
     exp_untrk.delete();
     n_xm = '{0, 0, 0};
@@ -180,6 +269,7 @@ class bus_scoreboard;
       as_wr[x] = 0;
     end
     ut_size = (max_out > 4) ? max_out : 4;
+    max_out_q = max_out;
     foreach (a.recs[i]) begin
       if (a.recs[i].cyc_addr < 0) continue;
       if (a.recs[i].dir == axi_txn_rec::WR) begin
@@ -201,7 +291,12 @@ class bus_scoreboard;
       bit wr_trk;
       bit own;
       bit in_win;
+      bit [4:0] rm;    // channels the filter removes in this cycle
+      bit aw_pass;
+      bit ar_pass;
       l = a.cyc_log[i];
+      rm = '0;
+      e.ww = 2'b00;
       e.fcode[CH_AW] = {l.awvalid, l.awready};
       e.fcode[CH_W]  = {l.wvalid, l.wready};
       e.fcode[CH_B]  = {l.bvalid, l.bready};
@@ -224,6 +319,57 @@ class bus_scoreboard;
       // Tracking is decided on the state before the events of the cycle.
       rd_trk = (rd.tab_id.size() < max_out) && (rd.ovf == 0);
       wr_trk = (wr.tab_id.size() < max_out) && (wr.ovf == 0);
+      aw_pass = f_pass(0, l.aw);
+      ar_pass = f_pass(1, l.ar);
+      if (f_on) begin
+        // an overflow restart clears every pass bit before the cycle's handshakes
+        while (ri < f_restart.size() && f_restart[ri] < l.cycle) ri++;
+        if (ri < f_restart.size() && f_restart[ri] == l.cycle) begin
+          foreach (rd.tab_pass[x]) rd.tab_pass[x] = 0;
+          foreach (wr.tab_pass[x]) wr.tab_pass[x] = 0;
+          foreach (wq[x]) wq[x] = 0;
+          ri++;
+        end
+        rm[CH_AW] = l.awvalid && !aw_pass;
+        rm[CH_AR] = l.arvalid && !ar_pass;
+        rm[CH_B] = l.bvalid && !f_owner_pass(wr, l.bid);
+        rm[CH_R] = l.rvalid && !f_owner_pass(rd, l.rid);
+        // the write-data order: the AW handshake first, then the W beat
+        if (aw_hs) begin
+          if (w_lost) e.ww = 2'b11;
+          else if (w_ahead > 0) begin
+            w_ahead--;
+            e.ww = 2'b10;
+          end else if (wq.size() >= 256) begin
+            w_lost = 1;
+            e.ww = 2'b11;
+          end else begin
+            wq.push_back(wr_trk && aw_pass);
+            e.ww = w_prog ? 2'b01 : 2'b00;
+            w_prog = 0;
+          end
+          if (aw_at.exists(l.cycle)) exp_ww[aw_at[l.cycle]] = e.ww;
+        end
+        if (l.wvalid) begin
+          rm[CH_W] = w_lost || wq.size() == 0 || !wq[0];
+          if (l.wready && !w_lost) begin
+            if (l.wlast) begin
+              if (wq.size() > 0) void'(wq.pop_front());
+              else if (w_ahead >= 255) w_lost = 1;
+              else begin
+                w_ahead++;
+                w_prog = 0;
+              end
+            end else if (wq.size() == 0) begin
+              w_prog = 1;
+            end
+          end
+        end
+        // the completions the filter keeps
+        if (b_hs && wr_done_at.exists(l.cycle)) exp_vis[wr_done_at[l.cycle]] = !rm[CH_B];
+        if (r_hs && l.rlast && rd_done_at.exists(l.cycle))
+          exp_vis[rd_done_at[l.cycle]] = !rm[CH_R];
+      end
       if (b_hs) begin
         if (preen_en && (!as_wr[l.bid] || (in_win && trk_resp(wr, l.bid, 1, own, 1)))) begin
           e.xmarks[XM_WR_PREEN] = 1;
@@ -262,15 +408,40 @@ class bus_scoreboard;
       if (aw_hs) begin
         as_wr[l.aw.id] = 1;
         e.marks[MK_WR_UNTRK] = !wr_trk;
-        trk_start(wr, l.aw.id, wr_trk, ut_size);
+        trk_start(wr, l.aw.id, wr_trk, ut_size, f_on && aw_pass);
         if (aw_at.exists(l.cycle)) exp_untrk[aw_at[l.cycle]] = !wr_trk;
       end
       if (ar_hs) begin
         as_rd[l.ar.id] = 1;
         e.marks[MK_RD_UNTRK] = !rd_trk;
-        trk_start(rd, l.ar.id, rd_trk, ut_size);
+        trk_start(rd, l.ar.id, rd_trk, ut_size, f_on && ar_pass);
         if (ar_at.exists(l.cycle)) exp_untrk[ar_at[l.cycle]] = !rd_trk;
       end
+      n_raw_untrk += e.marks[MK_WR_UNTRK] + e.marks[MK_RD_UNTRK];
+      n_raw_orph += e.marks[MK_WR_ORPHAN] + e.marks[MK_RD_ORPHAN];
+      // removal: VALID low with READY kept, the channel's marks and XMARK bits dropped
+      if (rm != 0) begin
+        for (int ch = 0; ch < 5; ch++) begin
+          if (!rm[ch]) continue;
+          e.fcode[ch] = {1'b0, e.fcode[ch][0]};
+          n_f_removed[ch]++;
+        end
+        if (rm[CH_AW]) e.marks[MK_WR_UNTRK] = 0;
+        if (rm[CH_AR]) e.marks[MK_RD_UNTRK] = 0;
+        if (rm[CH_B]) begin
+          e.marks[MK_WR_ORPHAN] = 0;
+          e.xmarks[XM_WR_EARLY] = 0;
+          e.xmarks[XM_WR_PREEN] = 0;
+        end
+        if (rm[CH_R]) begin
+          e.marks[MK_RD_ORPHAN] = 0;
+          e.xmarks[XM_RD_PREEN] = 0;
+          e.rc = 0;
+        end
+        if (rm[CH_AW]) e.ww = 2'b00;
+      end
+      if (f_on && aw_hs && !rm[CH_AW]) n_f_ww[e.ww]++;
+      n_f_hs_rm += int'(rm[CH_AW] && l.awready) + int'(rm[CH_AR] && l.arready);
       ecyc.push_back(e);
     end
   endfunction
@@ -340,6 +511,8 @@ class bus_scoreboard;
       return $sformatf("marks %04b, expected %04b", c.marks, ecyc[k-e0].marks);
     if (c.xmarks != ecyc[k-e0].xmarks)
       return $sformatf("XMARK %03b, expected %03b", c.xmarks, ecyc[k-e0].xmarks);
+    if (c.ww != ecyc[k-e0].ww)
+      return $sformatf("XMARK data-ahead field %02b, expected %02b", c.ww, ecyc[k-e0].ww);
     if (c.mode == 5) begin
       bit [5:0] p;
       p = mt_items(k, dcap);
@@ -531,6 +704,10 @@ class bus_scoreboard;
     int          a;
     n_cycles_checked = 0;
     n_marks_checked = 0;
+    if (f_on) begin
+      f_restart.delete();
+      build_expected(agt, max_out_q);
+    end
     ts_dmin = 1 << 30;
     ts_dmax = -(1 << 30);
     mode_seen = "";
@@ -581,6 +758,11 @@ class bus_scoreboard;
         if (dt < -16) break;
         e = "";
         seg_progress = 0;
+        // filter: the pass bits clear at this restart (the expected cycles after it change)
+        if (f_on && mk.is_sync && mk.after_ovf) begin
+          f_restarts_upto(d, a, m);
+          build_expected(agt, max_out_q);
+        end
         if (prev_valid && !mk.after_ovf && m > prev_last + 1)
           e = check_gap(prev_last + 1, m - 1, prev_mode, dcap);
         if (e == "" && mk.mode != 0) e = check_seg(d, a, m, dcap, last_k);
@@ -646,6 +828,11 @@ class bus_scoreboard;
       if (a == bt_tgt) bt_tgt = -1;
       n_marks_checked++;
       mark_at.push_back(best_m);
+      if (f_on && mk.is_sync && mk.after_ovf) begin
+        f_restarts_upto(d, a + 1, -1);
+        build_expected(agt, max_out_q);
+        n_f_restarts++;
+      end
       // Timestamps of the packets that start at a cycle of this segment.
       for (int ci = mk.first_cyc; ci >= 0 && ci < d.cycs.size() && d.cycs[ci].mark == a; ci++) begin
         longint k;
@@ -761,12 +948,18 @@ class bus_scoreboard;
     n_dropped = 0;
     n_partial = 0;
     n_ambig = 0;
+    n_f_hidden = 0;
     foreach (agt.recs[i]) begin
       axi_txn_rec t;
       t = agt.recs[i];
       if (t.orphan || t.cyc_resp < 0) continue;
       // A transaction opened before the tracker's enable is never rebuilt.
       if (en_cyc >= 0 && t.cyc_addr < en_cyc) continue;
+      // Nor one whose completing response the address filter removes.
+      if (f_on && (!exp_vis.exists(t) || !exp_vis[t])) begin
+        n_f_hidden++;
+        continue;
+      end
       done_at[t.dir][t.cyc_resp] = t;
     end
     // Segment bounds: the SYNC marks after an OVERFLOW start segments 1, 2, ...
@@ -890,6 +1083,22 @@ class bus_scoreboard;
         return $sformatf("%s: transaction %s has data beats in two alignment segments", who, kd);
       // An early write response's remaining beats come after its completion.
       ndata = d.txn_early[i] ? t.beat_last.size() : d.txn_ndata[i];
+      // Filter: a write whose data came (partly) before its AW shows only the rest, or none.
+      if (f_on && x.dir == axi_txn_rec::WR) begin
+        bit [1:0] ww;
+        ww = exp_ww.exists(x) ? exp_ww[x] : 2'b00;
+        if (d.txn_wpart[i] != (ww == 2'b01))
+          return $sformatf("%s: %s rebuilt with XMARK ww %0s, driven ww %02b", who, kd,
+                           d.txn_wpart[i] ? "01" : "not 01", ww);
+        if (ww[1] && ndata != 0)
+          return $sformatf("%s: %s (ww %02b) rebuilt with %0d beats", who, kd, ww, ndata);
+        if (ww == 2'b01) begin
+          if (ndata >= x.nbeats())
+            return $sformatf("%s: %s (ww 01) rebuilt with %0d of its %0d beats", who, kd, ndata,
+                             x.nbeats());
+          continue;
+        end
+      end
       if (ndata == 0 || d.txn_fsplit[i]) continue;
       if (ndata != x.nbeats())
         return $sformatf(

@@ -69,6 +69,15 @@ class dts_env #(
   localparam logic [11:0] O_ITE_STATUS = 12'h010;
   localparam logic [11:0] O_ITE_OVF = 12'h014;
   localparam logic [11:0] O_ITE_DROP = 12'h018;
+  // the instruction filters (doc/registers.rst, frame 16 + i, 0x020 to 0x07C)
+  localparam logic [11:0] O_ITE_FILT_CTRL = 12'h020;
+  localparam logic [11:0] O_ITE_SS_CTRL = 12'h024;
+  localparam logic [11:0] O_ITE_FILT_STATUS = 12'h028;
+  localparam logic [11:0] O_ITE_OFF_COUNT = 12'h02C;
+  localparam logic [11:0] O_ITE_START_L = 12'h030;
+  localparam logic [11:0] O_ITE_STOP_L = 12'h038;
+  localparam logic [11:0] O_ITE_RANGE_LO_L = 12'h040;  // + 0x10 r
+  localparam logic [11:0] O_ITE_RANGE_HI_L = 12'h048;  // + 0x10 r
   // Frame 8, system source (doc/sys_src.rst, Registers)
   localparam logic [16:0] A_SYS_CTRL = 17'h08000;
   localparam logic [16:0] A_SYS_SYNC_PERIOD = 17'h08004;
@@ -248,6 +257,10 @@ class dts_env #(
       model[c] = new(RW, dict_entries, sync_period);
       model[c].set_idle_close(idle_close);
       model[c].cov_en = 1;
+      model[c].fcov_en = fcov_on;
+      model[c].set_filt_static(f_ssc[c], f_start[c], f_stop[c], f_lo[c], f_hi[c]);
+      model[c].set_filt_ctrl(f_ctrl[c]);
+      model[c].set_seq(f_seq);
       pktz[c]  = new(funnel_w);
       pdec[c]  = new(dict_entries);
     end
@@ -320,13 +333,67 @@ class dts_env #(
       s.priv  = rvif[c].priv[k];
       s.cause = rvif[c].cause[k];
       slots.push_back(s);
-      exp[c].add(s.pc, s.itype, s.priv, s.cause);
       if (first_pend[c]) begin
         first_pend[c] = 0;
         first_tcyc[c] = ctl.trace_cycles;
       end
     end
     model[c].push_cycle(slots, tvif[c].ts, cyc[c]);
+    // what the trace must rebuild: the slots the filters trace (the model's decision, from
+    // doc/filter.rst; with the filter registers at reset every slot)
+    foreach (slots[k]) exp[c].add_f(slots[k].pc, slots[k].itype, slots[k].priv, slots[k].cause,
+                                    model[c].trc_q[k]);
+    if (fcov_on) while (model[c].fs_q.size() > 0) fcov_q[c].push_back(model[c].fs_q.pop_front());
+  endfunction
+
+  // Filter registers of core c (doc/registers.rst, frame 16 + i), written while its encoder
+  // is disabled (the quasi-static ones answer PSLVERR otherwise); the model is told. The
+  // values are kept so that new_models gives them to each new model.
+  bit [31:0] f_ctrl[4] = '{default: 32'h0000_00F7};
+  bit [1:0]  f_ssc[4];
+  bit [63:0] f_start[4];
+  bit [63:0] f_stop[4];
+  bit [63:0] f_lo[4][4];
+  bit [63:0] f_hi[4][4];
+  bit [1:0]  f_seq;        // sequencer state the compare stages hold (told by the test)
+  bit        fcov_on;      // collect the filter evaluations (fcov_q)
+  idl_model_pkg::mdl_fslot_t fcov_q[4][$];
+  task filt_write(int c, bit [31:0] ctrl, bit [1:0] ssc, bit [63:0] start, bit [63:0] stop,
+                  bit [63:0] lo[4], bit [63:0] hi[4]);
+    wr(ite_addr(c, O_ITE_SS_CTRL), {30'd0, ssc});
+    wr(ite_addr(c, O_ITE_START_L), start[31:0]);
+    wr(ite_addr(c, O_ITE_START_L + 12'h4), start[63:32]);
+    wr(ite_addr(c, O_ITE_STOP_L), stop[31:0]);
+    wr(ite_addr(c, O_ITE_STOP_L + 12'h4), stop[63:32]);
+    for (int r = 0; r < 4; r++) begin
+      wr(ite_addr(c, O_ITE_RANGE_LO_L + 12'(16 * r)), lo[r][31:0]);
+      wr(ite_addr(c, O_ITE_RANGE_LO_L + 12'(16 * r + 4)), lo[r][63:32]);
+      wr(ite_addr(c, O_ITE_RANGE_HI_L + 12'(16 * r)), hi[r][31:0]);
+      wr(ite_addr(c, O_ITE_RANGE_HI_L + 12'(16 * r + 4)), hi[r][63:32]);
+    end
+    wr(ite_addr(c, O_ITE_FILT_CTRL), ctrl);
+    f_ctrl[c] = ctrl;
+    f_ssc[c] = ssc;
+    f_start[c] = start;
+    f_stop[c] = stop;
+    f_lo[c] = lo;
+    f_hi[c] = hi;
+    model[c].set_filt_static(ssc, start, stop, lo, hi);
+    model[c].set_filt_ctrl(ctrl);
+  endtask
+
+  // ITE_FILT_CTRL of core c written while tracing (live); retirement must be quiet.
+  task filt_live(int c, bit [31:0] ctrl);
+    wr(ite_addr(c, O_ITE_FILT_CTRL), ctrl);
+    f_ctrl[c] = ctrl;
+    model[c].set_filt_ctrl(ctrl);
+  endtask
+
+  // The sequencer state that the core domains hold from now on (retirement quiet since the
+  // change for longer than the crossing, doc/filter.rst, Sequencer state crossing).
+  function void filt_seq(bit [1:0] st);
+    f_seq = st;
+    for (int c = 0; c < 4; c++) if (model[c] != null) model[c].set_seq(st);
   endfunction
 
   // Message link of core c, sampled at the falling edge: the values the packetizer sees at

@@ -8,6 +8,8 @@
 // SEQ_REPEAT expand against the repeat history (doc/stream.rst, Repeat folding): the HITs of
 // the current PKT_INST packet since its last MISS, TRAP or PRIV, every expanded HIT included;
 // a record of period P and count C stands for C HITs, each a copy of the P-th most recent.
+// TRACE_OFF (doc/filter.rst): changes nothing; the SYNC_END that must follow it in the same
+// packet sequence ends the segment (a TRACE_OFF not followed by a SYNC_END is an error).
 // Written from the specification only; independent of the RTL and of the reference model.
 class itrace_decoder;
   typedef enum int {
@@ -45,6 +47,9 @@ class itrace_decoder;
   int unsigned     n_inst_pkts;
   int unsigned     n_ignored;        // packets before the first SYNC (or after a PROHIBITED)
   int unsigned     n_prohibited;     // PKT_PROHIBITED packets
+  int unsigned     n_off;            // TRACE_OFF records
+  int unsigned     n_off_rsn[4];     // by reason (off_reason_e)
+  protected bit    off_open;         // a TRACE_OFF waits for its SYNC_END
   int unsigned     prohib_seg[$];    // per PKT_PROHIBITED: segments that ended before it
   // Records, for coverage: kind, and for MISS / TRAP the two slice counts
   rec_e            rec_kind[$];
@@ -263,6 +268,14 @@ class itrace_decoder;
         rec_n1.push_back(unknown ? 7 : nh);
         n_rec[R_TRAP]++;
         p += 3 + 2 * (ne + nh);
+      end else if ((c & 8'hFC) == 8'hE4) begin
+        // TRACE_OFF: the last record of its packet, the SYNC_END follows
+        if (p + 1 != n) return $sformatf("TRACE_OFF %02h not the last record of its packet", c);
+        n_off++;
+        n_off_rsn[c & 3]++;
+        off_open = 1;
+        rhist.delete();
+        p += 1;
       end else if ((c & 8'hFC) == 8'hE0) begin
         priv_cur = c & 3;
         rhist.delete();
@@ -317,6 +330,9 @@ class itrace_decoder;
     n_inst_pkts  = 0;
     n_ignored    = 0;
     n_prohibited = 0;
+    n_off        = 0;
+    n_off_rsn    = '{0, 0, 0, 0};
+    off_open     = 0;
     prohib_seg.delete();
     repeat_total = 0;
     seq_repeat_total = 0;
@@ -334,6 +350,8 @@ class itrace_decoder;
         continue;
       end
       e = "";
+      if (off_open && !(q.ptype == 1 && q.len == 9 && q.payload[0][2]))
+        return $sformatf("packet %0d: TRACE_OFF not followed by a SYNC_END (%s)", i, q.sprint());
       case (q.ptype)
         1: begin
           longint unsigned pc;
@@ -350,6 +368,7 @@ class itrace_decoder;
               next_pc = pc;
             end else begin
               n_sync_end++;
+              off_open = 0;
               e = emit_to(pc, 1);
               known = 0;
               close_seg(SEG_END_SYNC);

@@ -38,4 +38,5 @@ dv/tests/test_slices.sv
 -f dv/tests/pmu_tests.f
 -f dv/tests/auth_tests.f
 -f dv/tests/tport_tests.f
+-f dv/tests/filter_tests.f
 dv/tb/tb_dts.sv

@@ -909,6 +909,7 @@ module tb_dts #(
         if (t == null) t = make_test_pmu(name);
         if (t == null) t = make_test_auth(name);
         if (t == null) t = make_test_tport(name);
+        if (t == null) t = make_test_filter(name);
         return t;
       end
     endcase
@@ -931,6 +932,7 @@ module tb_dts #(
   `include "pmu_tests.svh"
   `include "auth_tests.svh"
   `include "tport_tests.svh"
+  `include "filter_tests.svh"
 
   // Hooks of the performance-monitor tests (test_pmu_hooks): overflow pulses, counter preload.
   tb_pmu_hooks #(

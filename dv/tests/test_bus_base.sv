@@ -417,6 +417,11 @@ class test_bus_base #(
       untrk += sb.ecyc[i].marks[0] + sb.ecyc[i].marks[1];
       orph += sb.ecyc[i].marks[2] + sb.ecyc[i].marks[3];
     end
+    // the address filter removes marks from the stream, not from the tracker's counters
+    if (sb.f_on) begin
+      untrk = sb.n_raw_untrk;
+      orph = sb.n_raw_orph;
+    end
     forced = 0;
     foreach (d.marks[a]) if (!d.marks[a].is_sync && d.marks[a].forced) forced++;
     env.rd(env.bte_addr(j, O_BTE_OVF_COUNT), v);

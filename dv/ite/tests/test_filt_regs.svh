@@ -6,9 +6,11 @@ task automatic test_filt_regs();
   logic [31:0] d;
   bit e;
   logic [FRAME_OFS_W-1:0] qs[$];
-  filt_used = 1;
+  // the registers are not written before the reset values are read
+  filt_used = 0;
   reset_filters();
   start_epoch(64, 16, 64'h0000_0000_4000_0000, 0, 1);
+  filt_used = 1;
   reg_read(ITE_FILT_CTRL, d);
   if (d !== 32'h0000_00F7) fail($sformatf("ITE_FILT_CTRL reset %08h, expected 000000F7", d));
   reg_read(ITE_SS_CTRL, d);
