@@ -1450,17 +1450,24 @@ and deny counters past 255, and metastability in the crossings.
 Trace filtering
 ---------------
 
-The runs and cover points that the filters of :doc:`filter` need. None is written yet (the
-filters are not built, :doc:`known_issues`); the names below are the ones the lists will use.
-Expected values come from the reference models (``ite_model``, ``bte_model``) extended from
-:doc:`filter` and :doc:`stream`, never from the RTL; the decoders (``pc_decoder``,
-``itrace_decoder``, ``bte_decoder``) read ``TRACE_OFF``, the on point's ``PRIV``, the bus
-``SYNC`` flag and the ``XMARK`` data-ahead field, and their reconstruction is compared with
-the instructions and transactions that the filter conditions, evaluated by the bench from
-the driven slots and tap signals, select.
+The runs and cover points of the filters of :doc:`filter`. Expected values come from the
+reference models (``ite_model``, ``bte_model``) extended from :doc:`filter` and :doc:`stream`,
+never from the RTL; the decoders (``pc_decoder``, ``itrace_decoder``, ``bte_decoder``,
+``bus_decoder``) read ``TRACE_OFF``, the on point's ``PRIV``, the bus ``SYNC`` flag and the
+``XMARK`` data-ahead field, and their reconstruction is compared with the instructions and
+transactions that the filter conditions select: the instruction model's traced bit of each
+slot (``ite_model.trc_q``) cuts the driven pcs and the commit logs, the bus scoreboard computes
+the removal from the driven side alone (its own tracker model, pass bits and write-data order).
+With the filter registers at reset the models give the streams of release 1: the release-1
+runs of ``tb_ite``, ``tb_bte``, ``tb_model_selftest`` and the top level check that.
 
-**Instruction encoder** (``tb_ite``, ``dv/ite/tests.list``, both configurations; each test
-fails if the event it is about never occurs):
+**Model self-test** (``tb_model_selftest``, ``dv/model/tests.list``): ``+FILT`` draws random
+instruction filters for both models (ranges, privilege mask, start and stop points on a loop
+at the program's entry); the traced pcs are rebuilt from model A's stream and model B checks
+every message, emulated overflows restarting at a traced instruction
+(``model_selftest_filt_*``).
+
+**Instruction encoder** (``tb_ite``, ``dv/ite/tests.list``, both configurations):
 
 .. list-table::
    :header-rows: 1
@@ -1468,60 +1475,40 @@ fails if the event it is about never occurs):
    * - Test (``+TEST=``)
      - What it checks
    * - ``filt_reset``
-     - the ``random`` test with every filter register written to its reset value: the
-       messages equal those of the model without filtering
-   * - ``filt_priv``
-     - random privilege changes among U, S, M and the reserved level 2 under all eight
-       masks, mask 0b000 included; traps from U and S into M with M excluded (``TRAP``
-       ``nh = 7``, ``TRACE_OFF(PRIV)``, ``SYNC_END``), ``mret`` and ``sret`` back (on point
-       with ``PRIV`` after the ``SYNC_START``), interrupts at the first handler instruction
+     - the ``random`` stimulus with every filter register written to its reset value: the
+       messages equal those of the model, no ``TRACE_OFF``
    * - ``filt_range``
-     - four ranges include and exclude, overlapping, nested and empty (``LO > HI``), bounds 0
-       and 2^64 - 1; instructions at ``LO - 1``, ``LO``, ``HI``, ``HI + 1`` (bounds not on an
-       instruction boundary as well as on one); trap slots whose epc is outside while the
-       handler is inside and the reverse; a range edge inside a taken-branch pair
+     - a loop of 16 instructions with an include range whose bounds are instructions of the
+       loop (on at ``LO``, off after ``HI`` with ``OFF_RANGE``) and a one-instruction exclude
+       range inside it, the exclude range switched off while tracing; random code near one
+       4 GB window under random ranges (include, exclude, empty ``LO > HI``), bounds changed
+       while disabled and enables and kinds while tracing
+   * - ``filt_priv``
+     - random code with many traps into S and M and their returns under each of the eight
+       privilege masks, changed while tracing (off with ``OFF_PRIV`` and a pending ``TRAP``
+       with ``nh = 7``, on points with ``PRIV``)
    * - ``filt_ss``
-     - start only, stop only, both; ``START == STOP``; start and stop in slot 0 and in
-       slot 1, both orders in one cycle, with ``ss`` 0 and 1 before; a stop instruction that
-       is a discontinuity; start or stop address hit by a trap slot's epc only (no effect);
-       a start never reached (nothing written after the enable); re-enable (``ss`` again
-       from ``START_EN``)
-   * - ``filt_seq``
-     - ``seq_q`` driven through ``idl_ite_seqx`` and ``idl_cdc_req_ack`` from a system-clock
-       stub at the 450/400 and random clock ratios: random state sequences, states held one
-       system cycle (may be skipped), long holds; every ``seq_q`` value one the stub held,
-       in order, within the latency bound of :doc:`filter`; ``OFF_SEQ`` points and on points
-   * - ``filt_prio``
-     - slots failing two or three conditions at once (every combination): the reason is the
-       first in the order privilege, range, sequencer
-   * - ``filt_live``
-     - ``ITE_FILT_CTRL`` written at random cycles while tracing (the slots of the write's
-       edge and later use the new value); quasi-static registers written while ``EN`` is 1
-       answer ``PSLVERR`` and keep their value
-   * - ``filt_ovf``
-     - off and on points while an overflow is open (dropped with their entries); the
-       overflow closing in an off period (``OVERFLOW``, later ``SYNC_START`` at the on point,
-       with and without ``PRIV``); the ``OVERFLOW`` marker, an off point and an on point in
-       one cycle (``RETIRE_WIDTH + 1`` entries)
-   * - ``filt_flush``
-     - interface and register flushes during an off period (no ``SYNC_END``), in the cycle of
-       an off point and of an on point, and while tracing is on; a disable during an off
-       period (marker only) and while on; a prohibited interval inside an off period and
-       across an on point (start point waited for again)
-   * - ``filt_random``
-     - every condition random, random programs with traps, privilege changes and loops,
-       random register flushes, message backpressure; seeds 1 to 4
+     - a loop of eight instructions with holes in the retirement (two neighbours in one cycle
+       in either slot order): start only, stop only, ``START == STOP``, start then stop and
+       stop then start on neighbours, start at the branch, traps between the points
+   * - ``filt_rand``
+     - every condition random (ranges, privilege mask, start and stop at pcs the program
+       visits), re-programmed while disabled and written live, backpressure that overflows
+       the buffer in and out of off periods, flushes with and without SYNC in off periods
+   * - ``filt_regs``
+     - reset values of frame 16 + i 0x020 to 0x07C, ``PSLVERR`` and no change for the
+       quasi-static registers while ``EN`` reads 1, ``ITE_FILT_CTRL`` live with its reserved
+       bits 0
 
-Cover points (``ite_cov``): off point by reason (``RANGE``, ``STOP``, ``PRIV``, ``SEQ``)
-crossed with slot position (slot 0, slot 1 at ``RETIRE_WIDTH`` 2) and with what is pending
-(nothing, a discontinuity, a trap); failing slot a retired instruction or a trap slot; on
-point by slot position, with and without ``PRIV``, after an off point, an enable or an
-``OVERFLOW``; an off/on pair in one cycle in both orders of cause (failing slot then on
-point, stop point then start point); start and stop in one instruction with ``ss`` 0 and 1;
-entries of four and five records; an off point or on point in the cycle of the ``OVERFLOW``
-marker and in the cycle of a flush entry; off and on points while dropping; each privilege
-mask and each sequencer mask with a change of state; a ``seq_q`` change while a transfer is
-in flight.
+Every filter test compares ``ITE_OFF_COUNT`` with the ``TRACE_OFF`` records seen and
+``ITE_FILT_STATUS`` (``ON``, ``SS``, ``REASON``) with the model at the end of each epoch. The
+sequencer-state filter is not tested in ``tb_ite`` (the unit bench has no sequencer; see the
+top level). Cover points (``ite_filt_cov``, sampled from the model's evaluation of every slot,
+in ``tb_ite`` and ``tb_dts``): range condition (no range, include hit, outside the includes,
+exclude hit, both), privilege level against the mask, sequencer state against the mask, each
+crossed with the slot position and the slot kind; start and stop hits against ``ss`` and
+``on`` before the slot, by slot position; traced or not, off point (stop point, failing slot)
+by reason, on point with and without ``PRIV``, each by slot position.
 
 **Bus encoder** (``tb_bte``, ``dv/bte/tests.list``, both configurations):
 
@@ -1530,67 +1517,61 @@ in flight.
 
    * - Test (``+TEST=``)
      - What it checks
-   * - ``filt_reset``
-     - the ``random`` test with the filter registers at reset: release-1 bytes, ``f`` 0
-   * - ``filt_range``
-     - two ranges, include and exclude, on AW only, AR only, both; start addresses at
-       ``LO - 1``, ``LO``, ``HI``, ``HI + 1``; bursts that start inside and cross ``HI``
-       (kept: the start address decides); AW and AR waits (F level: every wait cycle
-       removed with its handshake)
-   * - ``filt_prot``
-     - every ``AxPROT`` value against every ``VALUE`` and ``CARE``
-   * - ``filt_wahead``
-     - write data before its address by 1 beat to ``W_EARLY + 2`` bursts, partial bursts,
-       a W beat in the cycle of its AW, in every mode and most in ``BMODE_FC`` and
-       ``BMODE_BC``; passing and failing AWs; the ``ww`` field of each AW; no W item without
-       its AW item earlier in the stream
-   * - ``filt_track``
-     - a full table (untracked AWs and ARs kept with their mark, no beat of theirs), orphans
-       injected, an enable during traffic with ``PREEN`` set and clear (no pre-enable
-       response, no orphan in the stream), early write responses of passing writes (``e``
-       mark, remaining beats kept)
-   * - ``filt_modechg``
-     - mode changes between every pair of enabled modes while filtered and kept bursts are
-       open: the same traffic run twice, without and with the filter, gives ``PKT_MODE`` in
-       the same cycle (the timestamps and the forced flags compared)
-   * - ``filt_ovf``
-     - overflow restarts inside filtered periods and inside kept bursts: pass bits cleared,
-       no beat after the restart of a transaction whose address came before it
-   * - ``filt_qs``
-     - filter registers written while enabled or with a mode requested: ``PSLVERR``, value
-       kept; ``BTE_FILT_COUNT`` against the model's count
+   * - ``bfilt_range``
+     - random ranges for AW, AR or both, include or exclude (sometimes empty), over a 64 KB
+       window, every enabled mode with on-the-fly mode changes, data before its address,
+       interleaved reads
+   * - ``bfilt_prot``
+     - every ``CARE`` mask with a random ``VALUE``, 64 control tuples (every ``AxPROT``), alone
+       and with a range, in ``BMODE_FC`` and ``BMODE_MT``
+   * - ``bfilt_worder``
+     - most writes with data before the AW (part of the burst or all of it), in ``BMODE_FC``,
+       ``BMODE_BC`` and ``BMODE_BT``, more transactions than the tracker holds (untracked:
+       address only)
+   * - ``bfilt_ovf``
+     - overflow restarts with the filter in effect, mode changes and flushes inside the
+       dropped periods (pass bits cleared at the restart)
+   * - ``bfilt_regs``
+     - reset values of 0x044 to 0x06C, reserved bits 0, ``PSLVERR`` and no change while a mode
+       is enabled; an epoch with the registers at reset (``f`` 0, release-1 bytes)
 
-Cover points (``bte_cov``): removed AW and AR by cause (range include, range exclude,
-``AxPROT``) and by code (wait, handshake); removed W, B, R beats by cause (failed transaction,
-untracked, orphan, pre-enable, ahead of its AW); ``ww`` 01, 10 and 11; a W beat in the cycle
-of its AW; a mode change and an overflow restart each with a removed burst open and with a
-kept burst open; a removed channel in a recorded and in an unrecorded cycle of each mode.
+The model checks every byte (removed channels as ``VALID`` low, responses by the pass bit of
+their tracked owner, W beats by the write-data order, the ``XMARK`` field, the ``SYNC`` flag),
+the decoder's transactions are compared with the agent's record, ``BTE_FILT_COUNT`` and
+``BTE_STATUS[5]`` with the model. Cover points (``bte_filt_cov``): each channel kept or removed
+by mode; AW and AR range hits (include 0, include 1, exclude) against the ``AxPROT`` condition
+and the removal; the data-ahead field by mode; the write-data order lost.
 
-**Top level** (``tb_dts``, ``dv/tb/tests.list``):
+**Top level** (``tb_dts``, ``dv/filter/tests.list``; ``dv/tests/test_filter_*.sv``): each
+capture is between a disable and an enable of the encoders; the rebuilt segments are compared
+with the commit log cut by the model's decisions, every packet with the model, and
+``ITE_OFF_COUNT``, ``ITE_FILT_STATUS`` with the model and the decoder.
 
-* ``top_filt_kernels_m`` (main, all four cores at two retirements per cycle): each kernel with
-  one include range that holds its inner loop only (the range from the kernel's program
-  image: the first and last instruction of the innermost loop body, which the kernel sources
-  mark with two labels). Figure ``FIGURE filt_<kernel>_bits_per_traced_inst`` and their
-  average ``filt_avg_bits_per_traced_inst``: every byte the sink stored in that capture
-  (chunk ID bytes, packets with the SYNC packets, padding, sync frames) over the instructions
-  retired inside the range on the four cores. No target is set; the figure shows the cost
-  of the off and on records per loop entry against the release-1 figure of ``top_kernels_m``
-  (0.307 bits per retired instruction at main).
-* ``top_filt_traps_m``: the trap programs with M excluded, then S excluded; the
-  reconstruction equals the program's U instructions exactly.
-* ``top_filt_seq_m``: the trigger sequencer stepped by comparators on one core's pc, another
-  core's encoder traced only in one state; the comparators' hit counts and the trigger
-  counters equal with the instruction filters at reset and set so that the compared
-  instructions are not traced (filtering changes nothing that the comparators see).
-* ``top_filt_bus_m``: the bus filters on two taps with traffic of both directions; the
-  performance monitor's counters, histograms and windows equal with the filters at reset and
-  set (filtering changes nothing that the monitors see).
-
-Mutants (applied to a copy of the RTL, each to be caught by a test above): reason priority
-swapped; the on point's ``PRIV`` omitted; the stop point taking effect one instruction late;
-a trap slot turning tracing on; a W beat ahead of its AW kept; pass bits kept across an
-overflow restart.
+* ``top_filter_priv_*``: the trap programs under privilege masks U only, M only, U and M, U
+  and S; directed exceptions from U into a 12-instruction M handler with M excluded (off at the
+  handler, on at the return with ``PRIV``) and with U excluded (the handler an on point).
+* ``top_filter_range_*``: kernels under ranges whose bounds are the first and last instruction
+  of the inner loop (include, exclude, excluding the two edge instructions from the text,
+  empty, random over the text), and a directed straight line crossing both edges in either
+  slot.
+* ``top_filter_ss_*``: start and stop points on a loop of eight instructions, seven cases as in
+  ``filt_ss``, retirement with holes (both slot orders).
+* ``top_filter_seq_*``: the trigger sequencer stepped through its four states by software
+  pulses of the cross-trigger matrix (channel 0 to ``ext_trig_i[0]``, event 12, every
+  ``SEQ_TRANS_s`` to ``s + 1``) between pieces of a kernel, under several ``SEQ_MASK`` values;
+  ``ITE_FILT_STATUS.SEQ`` of every core read against the state.
+* ``top_filter_rand_*``: random streams under random filters at full rate (overflows allowed,
+  checked around each ``OVERFLOW``).
+* ``top_filter_bus_*``: random ranges and ``AxPROT`` filters on every tap, data before its
+  address, the busy profile's overload (overflow restarts while filtering), mode changes during
+  traffic (their cycles checked against the burst levels: the filter never moves them),
+  flushes; ``BTE_FILT_COUNT`` against the removed handshakes.
+* ``top_filter_inner_<kernel>_m``: the figure. The test finds each kernel's inner loop in its
+  disassembly (``build/cases/<kernel>.dis``: of the backward conditional branches, the
+  innermost ones, the one the commit log retires most often; the range is [target, branch]),
+  sets one include range on it on every core and prints ``FIGURE
+  filt_<kernel>_bits_per_traced_inst``: every byte the sink stored in that capture over the
+  instructions retired inside the range on all cores, and ``filt_<kernel>_traced_share``.
 
 Release-1.0 fixes: runs before and after
 ----------------------------------------

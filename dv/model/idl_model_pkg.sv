@@ -84,6 +84,8 @@ package idl_model_pkg;
     bit                evicted;   // MISS: the pair was evicted by the record just ahead
     int                ins_run;   // HIT: n-th HIT in a row on the pair the MISS just ahead of
                                   // them inserted (0: not such a run)
+    bit                no_drop;   // not an event of the overflow count: TRACE_OFF and the
+                                  // PRIV of an on point (doc/filter.rst)
   } mdl_item_t;
 
   // One slot's filter evaluation, for the coverage (ite_model.fs_q, with fcov_en).

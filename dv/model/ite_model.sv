@@ -80,8 +80,9 @@
 // point's entry adds TRACE_OFF(OFF_STOP) and SYNC_END of its own pc; an on point's SYNC_START
 // is followed by PRIV when its privilege differs from the last retired instruction's since
 // the enable (not counted for the periodic SYNC). An untraced slot opens no pending event.
-// TRACE_OFF is not counted as a dropped event; a TRAP with nh = 7 at a failing slot and an
-// on point's PRIV are (events of traced slots: a choice, the page does not say). The
+// TRACE_OFF and an on point's PRIV are not counted as dropped events (the PRIV is not an event
+// of the periodic count either); a TRAP with nh = 7 at a failing slot is (the event of a
+// traced trap slot): the page names neither case. The
 // OVERFLOW resync takes only a traced slot. With the filter registers at reset every slot is
 // traced and the stream is release 1's.
 // Not checked: an upper bound on the idle close.
@@ -738,7 +739,7 @@ class ite_model;
 
   local function void push_item(mdl_item_t it);
     if (g_dry) begin
-      if (it.kind == IT_REC && it.rkind != RK_OFF && hist[it.hpos].kind == H_SLOT)
+      if (it.kind == IT_REC && !it.no_drop && hist[it.hpos].kind == H_SLOT)
         dry_pos.push_back(it.hpos);
       return;
     end
@@ -859,10 +860,11 @@ class ite_model;
     push_item(it);
   endfunction
 
-  local function void emit_priv(int pos, bit [PRIV_W-1:0] p);
+  local function void emit_priv(int pos, bit [PRIV_W-1:0] p, bit on_point = 1'b0);
     mdl_item_t it;
     it = new_item(IT_REC, pos);
     it.rkind = RK_PRIV;
+    it.no_drop = on_point;
     it.bytes[0] = {6'b111000, p};
     it.len = 1;
     g_prev_disc = 0;
@@ -891,6 +893,7 @@ class ite_model;
     mdl_item_t it;
     it = new_item(IT_REC, pos);
     it.rkind = RK_OFF;
+    it.no_drop = 1;
     it.bytes[0] = {IREC_OFF_PFX, rsn};
     it.len = 1;
     it.nb = rsn;
@@ -985,7 +988,7 @@ class ite_model;
         g_need_sync = 0;
         // an on point's PRIV follows its SYNC_START and is not counted for the period
         if (h.onp && h.onpriv) begin
-          emit_priv(pos, h.priv);
+          emit_priv(pos, h.priv, 1'b1);
           g_events = 0;
           if (!g_dry) n_on_priv++;
         end
@@ -1067,7 +1070,7 @@ class ite_model;
       end
     end
     foreach (exp_q[i]) begin
-      if (exp_q[i].kind == IT_REC && exp_q[i].rkind != RK_OFF &&
+      if (exp_q[i].kind == IT_REC && !exp_q[i].no_drop &&
           hist[exp_q[i].hpos].kind == H_SLOT && (f < 0 || exp_q[i].hpos < f))
         ev.push_back(exp_q[i].hpos);
     end

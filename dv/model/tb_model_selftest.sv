@@ -258,7 +258,7 @@ module tb_model_selftest #(
       if (r_cyc + 2 > cyc) return;
       // every event completed before the restart slot is dropped
       foreach (ma.exp_q[i])
-      if (ma.exp_q[i].kind == IT_REC && ma.exp_q[i].rkind != RK_OFF && ma.exp_q[i].hpos < k) n++;
+      if (ma.exp_q[i].kind == IT_REC && !ma.exp_q[i].no_drop && ma.exp_q[i].hpos < k) n++;
       if (n == 0) return;
       // a unique (pc, ts) so that model B finds the same slot
       for (int j = 0; j < k; j++)

@@ -49,7 +49,8 @@ class test_filter_inner #(
         bit [63:0] t;
         k = -1;
         for (int i = 0; i < ops.len(); i++) if (ops.substr(i, i) == ",") k = i;
-        t = ops.substr(k + 1, ops.len() - 1).atohex();
+        // (atohex returns a 32-bit integer: the address is read as 64 bits)
+        if ($sscanf(ops.substr(k + 1, ops.len() - 1), "%h", t) != 1) t = '1;
         if (t <= a && t >= 64'h1000) begin
           br_pc.push_back(a);
           br_tg.push_back(t);
