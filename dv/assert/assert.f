@@ -65,3 +65,5 @@ dv/assert/bind_ctm.sv
 dv/assert/bind_pwr.sv
 dv/assert/idl_ite_seqx_chk.sv
 dv/assert/bind_ite_seqx.sv
+dv/assert/idl_ite_trace_filter_chk.sv
+dv/assert/bind_ite_trace_filter.sv

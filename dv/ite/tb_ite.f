@@ -13,6 +13,8 @@ dv/assert/idl_ite_recbuf_chk.sv
 dv/assert/idl_addr_comp_chk.sv
 dv/assert/idl_ite_enc_chk.sv
 dv/assert/bind_ite.sv
+dv/assert/idl_ite_trace_filter_chk.sv
+dv/assert/bind_ite_trace_filter.sv
 -f dv/common/common_chk.f
 -f dv/model/model.f
 +incdir+dv/ite

@@ -61,6 +61,12 @@ module tb_ite #(
   logic [TS_W-1:0]  ts;
   logic             idle;
   logic [31:0]      cg_written;  // ITE_CLKGATE as last written
+  // The sequencer state at the encoder's seq_i, which is the core domain's seq_q
+  // (doc/filter.rst, Sequencer state crossing): driven with the slots at the falling edge,
+  // so the slots sampled at the next edge, and later, are compared with it; the model is told
+  // in the same cycle. seq_next is applied at the next drive_cycle.
+  logic [1:0]       seq_drv;
+  logic [1:0]       seq_next;
 
   idl_retire_if #(.RETIRE_WIDTH(RETIRE_WIDTH)) ret_if ();
   idl_msg_if msg_if ();
@@ -76,7 +82,7 @@ module tb_ite #(
     .scan_en_i(scan_en),
     .retire   (ret_if),
     .ts_i     (ts),
-    .seq_i    ('0),  // sequencer state 0: the reset SEQ_MASK traces every state
+    .seq_i    (seq_drv),  // sequencer state as the core domain holds it (seq_q)
     .msg      (msg_if),
     .flush    (fl_if),
     .regs     (reg_if),
@@ -218,6 +224,10 @@ module tb_ite #(
     if (fill_target >= 0 && model.n_entries >= fill_target) quiet = 1;
     if ($urandom_range(99) >= ts_hold_pct) ts = ts + 1;
     stim.next_cycle(quiet || !stim_on || fl_hold_slots, slots);
+    if (seq_next != seq_drv) begin
+      seq_drv = seq_next;
+      model.set_seq(seq_next);
+    end
     // the driven pcs the decoder must rebuild: retired instructions the filters trace
     model.push_cycle(slots, ts, cyc + 1);
     if (model.is_enabled())
@@ -540,7 +550,8 @@ module tb_ite #(
     if (d[0] !== model.f_on || d[1] !== model.f_ss)
       fail($sformatf("ITE_FILT_STATUS ON %0b SS %0b, model %0b %0b", d[0], d[1], model.f_on,
                      model.f_ss));
-    if (d[3:2] !== 2'd0) fail($sformatf("ITE_FILT_STATUS.SEQ %0d, sequencer held at 0", d[3:2]));
+    if (d[3:2] !== seq_drv)
+      fail($sformatf("ITE_FILT_STATUS.SEQ %0d, sequencer state driven %0d", d[3:2], seq_drv));
     if (model.n_off_taken > 0 && d[5:4] !== model.last_off_rsn)
       fail($sformatf("ITE_FILT_STATUS.REASON %0d, last TRACE_OFF seen %0d", d[5:4],
                      model.last_off_rsn));
@@ -662,6 +673,7 @@ module tb_ite #(
     reg_if.req = 1'b0;
     model = new(RETIRE_WIDTH, DICT_ENTRIES, sync_period);
     model.set_idle_close(idle_close);
+    model.set_seq(seq_drv);
     model.cov_en = 1;
     model.ovf_count_strict = !$test$plusargs("OVF_LENIENT");
     dec = new(DICT_ENTRIES);
@@ -909,6 +921,7 @@ module tb_ite #(
   `include "tests/test_filt_rand.svh"
   `include "tests/test_filt_regs.svh"
   `include "tests/test_filt_reset.svh"
+  `include "tests/test_filt_seq.svh"
 
   initial begin
     int unsigned seed;
@@ -931,6 +944,8 @@ module tb_ite #(
     mon_on = 0;
     cov = new();
     fcov = new();
+    seq_drv = 2'd0;
+    seq_next = 2'd0;
     filt_used = 0;
     reset_filters();
     begin
@@ -1035,6 +1050,7 @@ module tb_ite #(
       if (t == "filt_rand") test_filt_rand();
       if (t == "filt_regs") test_filt_regs();
       if (t == "filt_reset") test_filt_reset();
+      if (t == "filt_seq") test_filt_seq();
       if (tot_epochs == 0) fail($sformatf("no test named %s", t));
       test_name = t;
     end

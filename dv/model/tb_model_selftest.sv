@@ -357,8 +357,10 @@ module tb_model_selftest #(
           hi[r] = e + 64'h1C;
         end
       end
-      fc = {16'd0, 4'($urandom()), 4'($urandom()), 4'hF, 1'b0,
-            ($urandom_range(1) ? 3'b111 : 3'($urandom()))};
+      // range 0, an include range on the loop at the entry, is always enabled, so that the
+      // loop is traced whatever the other ranges are
+      fc = {16'd0, 4'($urandom()) & 4'hE, 4'($urandom()) | 4'h1, 4'hF, 1'b0,
+            ($urandom_range(1) ? 3'b111 : 3'($urandom()) | 3'b001)};
       ssc = 2'($urandom());
       ma.set_filt_static(ssc, e + 64'(4 * $urandom_range(7)), e + 64'(4 * $urandom_range(7)),
                          lo, hi);
@@ -406,6 +408,7 @@ module tb_model_selftest #(
     if (n_marker_far == 0)
       fail("no flush-only message with a distant ts: the marker rule was not exercised");
     if (dec.seg_start.size() != n_ovf + 1) fail("segment count differs from OVERFLOW count + 1");
+    if ($test$plusargs("FILT") && mb.n_off_taken == 0) fail("no TRACE_OFF with the filters");
     $display("TEST PASSED");
     $finish;
   end
