@@ -749,6 +749,7 @@ module tb_bte #(
   `include "tests/test_seqwrap.svh"
   `include "tests/test_covfill.svh"
   `include "tests/test_mtflush.svh"
+  `include "tests/test_ovfwfirst.svh"
   `include "tests/test_bfilt_range.svh"
   `include "tests/test_bfilt_prot.svh"
   `include "tests/test_bfilt_worder.svh"
@@ -846,6 +847,10 @@ module tb_bte #(
     if (t == "all" || t == "mtflush") begin
       test_name = "mtflush";
       test_mtflush();
+    end
+    if (t == "all" || t == "ovfwfirst") begin
+      test_name = "ovfwfirst";
+      test_ovfwfirst();
     end
     // the address filter tests (doc/filter.rst, Bus encoder) run only by name
     if (t == "bfilt_range") test_bfilt_range();
