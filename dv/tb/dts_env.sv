@@ -333,12 +333,15 @@ class dts_env #(
       s.priv  = rvif[c].priv[k];
       s.cause = rvif[c].cause[k];
       slots.push_back(s);
-      if (first_pend[c]) begin
-        first_pend[c] = 0;
-        first_tcyc[c] = ctl.trace_cycles;
-      end
     end
     model[c].push_cycle(slots, tvif[c].ts, cyc[c]);
+    // the first SYNC_START is at the first slot the filters trace (every retired
+    // instruction's with the filter registers at reset; a trap slot is never the first)
+    foreach (slots[k])
+    if (first_pend[c] && model[c].trc_q[k]) begin
+      first_pend[c] = 0;
+      first_tcyc[c] = ctl.trace_cycles;
+    end
     // what the trace must rebuild: the slots the filters trace (the model's decision, from
     // doc/filter.rst; with the filter registers at reset every slot)
     foreach (slots[k]) exp[c].add_f(slots[k].pc, slots[k].itype, slots[k].priv, slots[k].cause,

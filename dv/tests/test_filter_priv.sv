@@ -32,7 +32,7 @@ class test_filter_priv #(
         env.rt[c].bubble_pct = 10;
       end
       $display("capture: %s, privilege mask %03b", progs[p], pm);
-      capture_filtered(mask);
+      capture_filtered(mask, 0, 1024);
     end
     // directed: exceptions from U into M
     for (int d = 0; d < 2; d++) begin
@@ -51,7 +51,7 @@ class test_filter_priv #(
         push_seq(c, pc, 4, idl_pkg::PRIV_U);
       end
       $display("capture: directed traps from U into M, privilege mask %03b", pm);
-      capture_filtered(mask);
+      capture_filtered(mask, 0, 400);
     end
     ite_filters_reset(mask);
     $display("FIGURE filter_priv_off_records %0d", n_off_seen);

@@ -1,7 +1,9 @@
 // test_filter_rand: every instruction filter at once, random (doc/filter.rst), at the top
 // level: random streams (retire_bfm.gen_random: loops, branches, traps, privilege changes)
 // under random ranges over their pcs, privilege masks, start and stop points at pcs they
-// retire, at full rate (they may overflow: the segments are then checked around each
+// retire (range 0 always an include range over a stretch of them, M always traced, so that
+// every capture traces something), at full rate (they may overflow: the segments are then
+// checked around each
 // OVERFLOW and the counts by the model), +N captures (default 6) of +LEN events per core
 // (default 6000), with bubbles.
 class test_filter_rand #(
@@ -34,8 +36,11 @@ class test_filter_rand #(
         rh[r] = rl[r] + 64'(4 * $urandom_range(200));
         if ($urandom_range(7) == 0) rh[r] = rl[r] - 4;
       end
-      ctrl = {16'd0, 4'($urandom()), 4'($urandom()), 4'hF, 1'b0,
-              ($urandom_range(1) ? 3'b111 : 3'($urandom()))};
+      // range 0 an include range on a stretch of retired pcs and M in the privilege mask (the
+      // streams start in M): every capture traces something
+      rh[0] = rl[0] + 64'(4 * $urandom_range(2000, 200));
+      ctrl = {16'd0, 4'($urandom()) & 4'hE, 4'($urandom()) | 4'h1, 4'hF, 1'b0,
+              ($urandom_range(1) ? 3'b111 : 3'($urandom()) | 3'b100)};
       ssc = 2'($urandom());
       ite_filters(mask, ctrl, ssc, pcs[$urandom_range(pcs.size() - 1)],
                   pcs[$urandom_range(pcs.size() - 1)], rl, rh);

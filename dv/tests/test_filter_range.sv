@@ -94,7 +94,7 @@ class test_filter_range #(
         end
       end
       $display("capture: directed range edges");
-      capture_filtered(mask);
+      capture_filtered(mask, 0, 400);
     end
     ite_filters_reset(mask);
     $display("FIGURE filter_range_off_records %0d", n_off_seen);

@@ -46,7 +46,9 @@ class test_filter_ss #(
         end
       end
       $display("capture: start %0d stop %0d", st[k], sp[k]);
-      capture_filtered(mask);
+      // the sink is read between pieces of 400 events: a trace of one-instruction segments
+      // is larger than the smallest sink
+      capture_filtered(mask, 0, 400);
     end
     ite_filters_reset(mask);
     $display("FIGURE filter_ss_off_records %0d", n_off_seen);
