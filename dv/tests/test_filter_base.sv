@@ -26,6 +26,8 @@ class test_filter_base #(
   int unsigned n_off_seen;    // TRACE_OFF records decoded, all captures
   int unsigned n_traced;      // retired pcs traced (expected), all captures
   int unsigned n_cut;         // retired pcs the filters cut, all captures
+  int unsigned off_tot[4];    // TRACE_OFF records checked per core since reset (ITE_OFF_COUNT)
+  int unsigned off_dec[4];    // and decoded
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
@@ -71,13 +73,16 @@ class test_filter_base #(
     for (int c = 0; c < env.num_cores; c++) begin
       logic [31:0] d;
       if (!mask[c]) continue;
+      // ITE_OFF_COUNT counts since reset: against the sum over this run's captures
+      off_tot[c] += env.model[c].n_off_taken;
+      off_dec[c] += env.idec[c].n_off;
       env.rd(env.ite_addr(c, env.O_ITE_OFF_COUNT), d);
-      if (d != env.model[c].n_off_taken)
+      if (d != off_tot[c])
         env.fail($sformatf("core %0d: ITE_OFF_COUNT %0d, TRACE_OFF records checked %0d", c, d,
-                           env.model[c].n_off_taken));
-      if (env.idec[c].n_overflow == 0 && d != env.idec[c].n_off)
+                           off_tot[c]));
+      if (env.idec[c].n_overflow == 0 && d != off_dec[c])
         env.fail($sformatf("core %0d: ITE_OFF_COUNT %0d, TRACE_OFF records decoded %0d", c, d,
-                           env.idec[c].n_off));
+                           off_dec[c]));
       env.rd(env.ite_addr(c, env.O_ITE_FILT_STATUS), d);
       if (d[0] !== env.model[c].f_on || d[1] !== env.model[c].f_ss || d[3:2] !== seq_st)
         env.fail($sformatf("core %0d: ITE_FILT_STATUS %08h, expected ON %0b SS %0b SEQ %0d", c,
