@@ -1573,6 +1573,22 @@ with the commit log cut by the model's decisions, every packet with the model, a
   filt_<kernel>_bits_per_traced_inst``: every byte the sink stored in that capture over the
   instructions retired inside the range on all cores, and ``filt_<kernel>_traced_share``.
 
+The checker ``idl_ite_trace_filter_chk`` (``dv/assert/bind_ite_trace_filter.sv``, in
+``tb_ite`` and every top-level bench) recomputes each slot's conditions and stage 1's
+decisions and checks the invariants of :doc:`filter` (Instruction encoder: invariants for the
+checkers) on every entry written.
+
+What was run (``python3 dv/run_tests.py -j 3 --coverage``, on the tree with the two encoders'
+filter RTL merged): every ``tb_bte`` run of ``dv/bte/tests.list`` at main (the filter runs and
+the release-1 runs) passes; ``model_selftest_*`` (with and without ``+FILT``) pass at main;
+``top_filter_bus_s`` passes. The runs marked ``xfail`` in the lists failed, with the reason
+above each line. The release-1 runs ``top_kernels_crc32_m``, ``top_traps_m``,
+``top_random_s1_m``, ``top_bus_ovf_m``, ``top_bus_mchg_m``, ``top_bus_orphan_m`` and the whole
+release-1 ``tb_ite`` and ``tb_bte`` lists passed with the extended models and decoders on the
+tree before the filter RTL (the filter runs failed there at their first filter register
+access, as expected). Not run: the top-level filter runs at main except where named, and the
+other release-1 top-level runs.
+
 Release-1.0 fixes: runs before and after
 ----------------------------------------
 

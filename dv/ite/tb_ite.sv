@@ -66,6 +66,7 @@ module tb_ite #(
   // so the slots sampled at the next edge, and later, are compared with it; the model is told
   // in the same cycle. seq_next is applied at the next drive_cycle.
   logic [1:0]       seq_drv;
+  logic [1:0]       seq_mdl;   // the state the model holds (seq_drv follows it a cycle later)
   logic [1:0]       seq_next;
 
   idl_retire_if #(.RETIRE_WIDTH(RETIRE_WIDTH)) ret_if ();
@@ -224,8 +225,12 @@ module tb_ite #(
     if (fill_target >= 0 && model.n_entries >= fill_target) quiet = 1;
     if ($urandom_range(99) >= ts_hold_pct) ts = ts + 1;
     stim.next_cycle(quiet || !stim_on || fl_hold_slots, slots);
-    if (seq_next != seq_drv) begin
-      seq_drv = seq_next;
+    // the compare stage evaluates the slots of the ingress register with seq_i of the cycle
+    // after their sampling edge: the pin follows the model one cycle later, so that the
+    // slots pushed with the model's new state are compared with it
+    seq_drv = seq_mdl;
+    if (seq_next != seq_mdl) begin
+      seq_mdl = seq_next;
       model.set_seq(seq_next);
     end
     // the driven pcs the decoder must rebuild: retired instructions the filters trace
@@ -673,7 +678,7 @@ module tb_ite #(
     reg_if.req = 1'b0;
     model = new(RETIRE_WIDTH, DICT_ENTRIES, sync_period);
     model.set_idle_close(idle_close);
-    model.set_seq(seq_drv);
+    model.set_seq(seq_mdl);
     model.cov_en = 1;
     model.ovf_count_strict = !$test$plusargs("OVF_LENIENT");
     dec = new(DICT_ENTRIES);
@@ -945,6 +950,7 @@ module tb_ite #(
     cov = new();
     fcov = new();
     seq_drv = 2'd0;
+    seq_mdl = 2'd0;
     seq_next = 2'd0;
     filt_used = 0;
     reset_filters();

@@ -1125,11 +1125,13 @@ class ite_model;
     bit hi_ok;
     lo_ok = 0;
     hi_ok = 0;
-    if (r >= 0) lo_ts = ts_at(hist[r].cycle + 2, lo_ok);
+    // the marker takes the retirement cycle of the slots it is written ahead of (doc/ite.rst,
+    // Overflow): a cycle after r's, at the latest j's
+    if (r >= 0) lo_ts = ts_at(hist[r].cycle + 1, lo_ok);
     if (!lo_ok && lo > 0) lo_ts = ts_at(hist[ev[lo-1]].cycle + 1, lo_ok);
     // without a known cycle, the OVERFLOW is after the last item the checker consumed
     if (!lo_ok) lo_ts = hist[c_last_pos].ts;
-    if (j < hist.size()) hi_ts = ts_at(hist[j].cycle + 1, hi_ok);
+    if (j < hist.size()) hi_ts = ts_at(hist[j].cycle, hi_ok);
     if (!hi_ok) hi_ts = g_ts;
     if (c_ovf_dropped >= 65535) return 1;
     return ts_in(c_ovf_ts, lo_ts, hi_ts);
