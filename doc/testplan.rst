@@ -1578,16 +1578,19 @@ The checker ``idl_ite_trace_filter_chk`` (``dv/assert/bind_ite_trace_filter.sv``
 decisions and checks the invariants of :doc:`filter` (Instruction encoder: invariants for the
 checkers) on every entry written.
 
-What was run (``python3 dv/run_tests.py -j 3 --coverage``, on the tree with the two encoders'
-filter RTL merged): every ``tb_bte`` run of ``dv/bte/tests.list`` at main (the filter runs and
-the release-1 runs) passes; ``model_selftest_*`` (with and without ``+FILT``) pass at main;
-``top_filter_bus_s`` passes. The runs marked ``xfail`` in the lists failed, with the reason
-above each line. The release-1 runs ``top_kernels_crc32_m``, ``top_traps_m``,
-``top_random_s1_m``, ``top_bus_ovf_m``, ``top_bus_mchg_m``, ``top_bus_orphan_m`` and the whole
-release-1 ``tb_ite`` and ``tb_bte`` lists passed with the extended models and decoders on the
-tree before the filter RTL (the filter runs failed there at their first filter register
-access, as expected). Not run: the top-level filter runs at main except where named, and the
-other release-1 top-level runs.
+What was run (``python3 dv/run_tests.py -j 3 --coverage``, on the tree with both encoders'
+filter RTL merged): every run of ``dv/bte/tests.list`` (both configurations, the filter runs and
+the release-1 runs) passes; ``model_selftest_main`` and ``model_selftest_filt_*_main`` pass;
+``dv/ite/tests.list`` at main: 28 of 33 runs pass, the five marked ``xfail`` fail (reasons above
+each line); top level: ``top_filter_bus_s``, ``top_filter_seq_s``, ``top_filter_inner_s``,
+``top_filter_inner_memcpy_m`` and ``top_kernels_crc32_m`` pass, the four marked ``xfail`` fail.
+Not run on that tree: the ``tb_ite`` runs at smallest, ``model_selftest_smallest`` and
+``model_selftest_filt_smallest``, and the other top-level filter runs at main
+(``top_filter_{priv,range,ss,seq,rand,bus}_*_m``, the other ``top_filter_inner_*_m``). On the
+tree before the filter RTL the release-1 runs of ``tb_ite``, ``tb_bte``, ``tb_model_selftest``
+and ``top_kernels_crc32_m``, ``top_traps_m``, ``top_random_s1_m``, ``top_bus_ovf_m``,
+``top_bus_mchg_m``, ``top_bus_orphan_m`` passed with the extended models and decoders, and the
+filter runs failed at their first filter register access, as expected.
 
 Release-1.0 fixes: runs before and after
 ----------------------------------------
