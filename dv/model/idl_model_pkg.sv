@@ -42,7 +42,8 @@ package idl_model_pkg;
     RK_MISS,
     RK_TRAP,
     RK_PRIV,
-    RK_BAD
+    RK_BAD,
+    RK_OFF     // TRACE_OFF (doc/filter.rst); after RK_BAD so that the release-1 values stay
   } mdl_rec_kind_e;
 
   // Events of the message rules that the coverage counts (ite_model.ev_q).
@@ -83,7 +84,31 @@ package idl_model_pkg;
     bit                evicted;   // MISS: the pair was evicted by the record just ahead
     int                ins_run;   // HIT: n-th HIT in a row on the pair the MISS just ahead of
                                   // them inserted (0: not such a run)
+    bit                no_drop;   // not an event of the overflow count: TRACE_OFF and the
+                                  // PRIV of an on point (doc/filter.rst)
   } mdl_item_t;
+
+  // One slot's filter evaluation, for the coverage (ite_model.fs_q, with fcov_en).
+  typedef struct {
+    int       slot;      // slot position in its cycle
+    bit       is_ret;    // retired instruction (else trap slot)
+    bit       rng;       // range condition
+    bit       inc_hit;   // in an enabled include range
+    bit       exc_hit;   // in an enabled exclude range
+    bit       prv;       // privilege condition
+    bit [PRIV_W-1:0] priv;
+    bit       sq;        // sequencer condition
+    bit [1:0] seq;
+    bit       st_hit;    // at START (enabled)
+    bit       sp_hit;    // at STOP (enabled)
+    bit       ss_before; // ss before the slot
+    bit       on_before; // on before the slot
+    bit       trc;
+    int       offk;
+    bit [1:0] rsn;
+    bit       onp;
+    bit       onpriv;
+  } mdl_fslot_t;
 
   // Number of 16-bit slices of a that must be emitted against reference r.
   function automatic int mdl_nslices(bit [PC_W-1:0] a, bit [PC_W-1:0] r);
@@ -112,6 +137,7 @@ package idl_model_pkg;
       return 3 + 2 * (int'(b0[2:0]) + int'(b2[2:0]));
     end
     if (b0[7:2] == 6'b111000) return 1;
+    if (b0[7:2] == 6'b111001) return 1;
     return 0;
   endfunction
 
@@ -121,6 +147,7 @@ package idl_model_pkg;
     if (b0[7:6] == 2'b10) return RK_MISS;
     if (b0[7:5] == 3'b110) return RK_TRAP;
     if (b0[7:2] == 6'b111000) return RK_PRIV;
+    if (b0[7:2] == 6'b111001) return RK_OFF;
     return RK_BAD;
   endfunction
 

@@ -942,6 +942,7 @@ module tb_dts #(
         if (t == null) t = make_test_auth(name);
         if (t == null) t = make_test_tport(name);
         if (t == null) t = make_test_tport_vt(name);
+        if (t == null) t = make_test_filter(name);
         return t;
       end
     endcase
@@ -965,6 +966,7 @@ module tb_dts #(
   `include "auth_tests.svh"
   `include "tport_tests.svh"
   `include "tport_vt_tests.svh"
+  `include "filter_tests.svh"
 
   // Hooks of the performance-monitor tests (test_pmu_hooks): overflow pulses, counter preload.
   tb_pmu_hooks #(
