@@ -103,9 +103,17 @@ APB4 and JTAG register access. `doc/known_issues.rst` lists the known gaps and m
   in constant time, with counted failures and a doubling lock-out (`doc/auth.rst`; tests in
   `dv/auth/tests.list` against an independent SipHash-2-4 reference, and a proof of the lock
   machine with the SipHash datapath abstracted: `doc/testplan.rst`, Debug authentication).
-- Not built yet (release 2): trace filtering by privilege, address range, start and stop points
-  and sequencer state (specified in `doc/filter.rst`) and data-address trace; their ports and
-  parameters are in place (`doc/known_issues.rst`).
+- Trace filtering (release 2, `doc/filter.rst`): per core four instruction address ranges
+  (include or exclude), a privilege mask, start and stop points and a set of trigger
+  sequencer states, in a compare stage of its own ahead of the encoder's stage 1 (the
+  sequencer state crosses into each core domain through a request/acknowledge cell), with
+  `TRACE_OFF` and a `SYNC_END` at an off point and a `SYNC_START` at an on point; per tap two
+  address ranges on AW and AR and an `AxPROT` filter that remove a transaction with all its
+  beats and its response. Reference model, checker, covergroups and tests in
+  `dv/filter/tests.list`, `dv/ite/tests.list` and `dv/bte/tests.list`; the runs still failing
+  are listed in `doc/known_issues.rst`.
+- Not built yet (release 2): data-address trace, specified in `doc/dtrace.rst`; its ports and
+  parameter are in place (`doc/known_issues.rst`).
 - C register header and a small driver in `sw/` (`doc/software.rst`), compile-checked by
   `make sw-check` (not yet run against the RTL).
 
@@ -166,10 +174,11 @@ make lint elab formal test coverage mutants
   units of the smallest configuration (by default its per-domain blocks), each checked by
   `syn/pnr_check.py`: every net routed, no router DRC violation, no negative setup or hold
   slack at the slow and fast corners (`doc/synthesis.rst`).
-- `make netlist-sim`: the smallest configuration's synthesized netlist with the ASAP7 cell
-  models: outputs known after reset from X (Icarus), and the kernel test of `tb_dts` with
-  commit-log reconstruction (Verilator) (`doc/synthesis.rst`; the kernel test has not yet
-  completed, `doc/known_issues.rst`).
+- `make netlist-sim`: the smallest configuration's synthesized netlist: outputs known after
+  reset from X in Icarus on the ASAP7 cell models, a check of each cell type's Liberty model
+  against its platform model, and the kernel test of `tb_dts` with commit-log reconstruction
+  in Verilator on a flat netlist of generic gates that Yosys builds from the cells' Liberty
+  functions; all three pass (`doc/synthesis.rst`, Netlist simulation).
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc-riscv64-unknown-elf,
 QEMU (qemu-system-misc), Python 3, and ccache (optional: the test runner compiles the
