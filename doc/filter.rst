@@ -607,6 +607,12 @@ Choices where the specification leaves room
     trap slot: when the failing slot's cycle is dropped in an overflow it is counted as a
     dropped event, like any completed event. It is not counted for ``ITE_SYNC_PERIOD`` (the
     off point restarts the decoder, and the on point's ``SYNC_START`` zeroes the count).
+    While dropping, stage 1 keeps the flag "a ``SYNC_START`` since the last restart" as if
+    the dropped entries had been written (an on point met while dropping sets it, an off
+    point clears it), so such a ``TRAP`` is counted exactly when the stream without the
+    overflow would carry it, whatever was written before the overflow began. A user reads
+    the ``OVERFLOW`` count as the events that stream lost, not as a figure that depends on
+    where the buffer filled.
   * Every off point sets the restart flag, also one whose off records are not written (no
     ``SYNC_START`` since the restart) and one met while dropping, so the next traced
     retired instruction is always a ``SYNC_START`` point.

@@ -498,9 +498,12 @@ module idl_ite_filter
     lpc_d        = c_lpc;
     evcnt_d      = c_evcnt;
     start_d      = c_start;
-    // all slot entries of a cycle or none are written, so the chain's started flag holds
-    // when they are; a dropping cycle writes no SYNC_START and no SYNC_END
-    started_d    = cyc_fit ? c_started : (started_q && !restart);
+    // the started flag follows the slot chain also in a dropping cycle, as if its entries
+    // were written: a TRAP with unknown handler met while dropping is then counted exactly
+    // when the stream without the overflow carries it. Nothing written reads the flag while
+    // the overflow is open (no flush entry is written then), and the OVERFLOW marker's
+    // restart clears it.
+    started_d    = c_started;
     on_d         = c_on;
     ss_d         = c_ss;
     lpriv_any_d  = c_lpriv_any;
