@@ -768,6 +768,12 @@ module tb_ite #(
     logic [31:0] d;
     string r;
     longint unsigned drv_t[$];
+    bit q;
+    // retirement stays quiet from the flush to the last register read: the model's state
+    // (ITE_FILT_STATUS, the counts) is that of the slots pushed so far, which the encoder
+    // takes two cycles later, so a slot retiring during a read would race with it
+    q = quiet;
+    quiet = 1;
     do_flush(1);
     drain(model.idle_close);
     if (!model.final_check()) fail({"model at end: ", model.err});
@@ -821,6 +827,7 @@ module tb_ite #(
     end
     $display("[%s] epoch: %0d retired pcs rebuilt in %0d segments, %0d messages, %0d OVERFLOW",
              test_name, drv.size(), dec.seg_start.size(), model.n_msgs[0], model.n_ovf_msgs);
+    quiet = q;
   endtask
 
   // Retire until the slots from now on have written n record-buffer entries (model
