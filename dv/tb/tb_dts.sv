@@ -120,7 +120,7 @@ module tb_dts #(
     end
   end
 `ifndef IDL_NETLIST
-  assign tpclk.rgclk = dut.u_sys_dom.u_ctrl_dom.u_pwr.u_cg_tp.clk_o;
+  assign tpclk.rgclk = dut.u_sys_dom.u_ctrl_dom.u_pwr.u_tp.u_cg_tp.clk_o;
   assign tpclk.gclk  = dut.u_sys_dom.u_ctrl_dom.u_pwr.u_cg_tport.u_cg.clk_o;
 `else
   assign tpclk.rgclk = 1'b0;
