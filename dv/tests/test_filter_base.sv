@@ -55,6 +55,17 @@ class test_filter_base #(
   // driven piece events per core at a time when piece > 0 (the sink read between pieces),
   // checked whole; then the encoders are disabled.
   task capture_filtered(bit [3:0] mask, bit allow_ovf = 0, int unsigned piece = 0);
+    int unsigned ncores;
+    int unsigned cap;
+    // The circular sink overwrites what is not read in time, so a piece must not write more
+    // than the sink holds between two reads: off and on points every few instructions cost
+    // up to about 6 bytes per retired instruction and core, and up to DEPTH / 4 words may be
+    // left unread from the piece before, so a piece is at most SINK_BYTES / 12 events over
+    // the cores traced.
+    ncores = 0;
+    for (int c = 0; c < env.num_cores; c++) if (mask[c]) ncores++;
+    cap = (env.depth * (env.funnel_w / 8)) / (12 * ((ncores == 0) ? 1 : ncores));
+    if (piece > cap) piece = cap;
     env.clear_expect();
     env.start_capture(0);
     if (piece != 0) env.start_drain();
