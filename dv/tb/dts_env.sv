@@ -931,8 +931,13 @@ class dts_env #(
     end
     for (int c = 0; c < num_cores; c++) begin
       if (!mask[c]) continue;
-      if (exp[c].pcs.size() == 0) fail($sformatf("core %0d: no instruction retired", c));
-      if (sdec.pkts[c].size() == 0) fail($sformatf("no packet of core %0d in the sink", c));
+      // retired pcs driven, traced or cut by the filters: a filter may trace none of them
+      if (exp[c].pcs.size() + exp[c].n_untraced == 0)
+        fail($sformatf("core %0d: no instruction retired", c));
+      // a capture whose filters trace nothing has no packet: its flushes send marker-only
+      // messages, which produce none (doc/stream.rst)
+      if (sdec.pkts[c].size() == 0 && exp[c].pcs.size() != 0)
+        fail($sformatf("no packet of core %0d in the sink", c));
       e = idec[c].decode(sdec.pkts[c]);
       if (e != "") fail($sformatf("core %0d: itrace decoder: %s", c, e));
       e = sb.check($sformatf("core %0d", c), idec[c], exp[c], first_free, end_at_end);
