@@ -25,7 +25,12 @@ class test_filter_ss #(
                   a + 64'((st[k] >= 0) ? st[k] : 0), a + 64'((sp[k] >= 0) ? sp[k] : 0), z, z);
       for (int c = 0; c < env.num_cores; c++) begin
         env.rt[c].clear();
-        env.rt[c].fill_pct = 70;
+        // From case 2 on every iteration is a segment of its own: SYNC_START, TRACE_OFF and
+        // SYNC_END, three messages (37 bytes) per 8 instructions. At a fill of 70 % that is
+        // more than 4 bytes per cycle, above what the 32-bit funnel of the smallest
+        // configuration carries, and the encoder overflows as specified. At 35 % the
+        // segments fit every configuration.
+        env.rt[c].fill_pct = (k >= 2) ? 35 : 70;
         env.rt[c].bubble_pct = 15;
         for (int i = 0; i < 150; i++) begin
           bit [63:0] pc = a;
