@@ -1615,6 +1615,24 @@ and ``top_kernels_crc32_m``, ``top_traps_m``, ``top_random_s1_m``, ``top_bus_ovf
 ``top_bus_mchg_m``, ``top_bus_orphan_m`` passed with the extended models and decoders, and the
 filter runs failed at their first filter register access, as expected.
 
+Filter fixes, what was run (``python3 dv/run_tests.py -j 4 --coverage``, this branch): on the
+tree before them ``ite_filt_range_main``, ``ite_filt_priv_main`` (the ``OVERFLOW`` count
+missed the ``TRAP`` with unknown handler of a failing slot met while dropping, RTL) and
+``ite_filt_ss_main`` (``ITE_FILT_STATUS`` read while slots still retired, bench) failed and
+``top_filter_{range,ss,priv}_s`` failed as listed (bench: a piece overran the smallest sink;
+a stream above the smallest funnel's bandwidth; checks that assumed a traced instruction);
+after them all 63 runs of ``dv/ite/tests.list`` pass, and ``top_kernels_s``,
+``top_overflow_m``, ``top_random_s1_m``, ``top_filter_priv_s``, ``top_filter_seq_s``,
+``top_filter_seq_m``, ``top_filter_bus_s``, ``top_filter_inner_s`` and
+``top_filter_inner_{crc32,fir,matmul,memcpy}_m`` pass. With the pieces capped (at most
+``SINK_BYTES / 12`` events over the cores) ``top_filter_range_s``, ``top_filter_rand_s``,
+``top_filter_rand_s2_m`` and ``top_filter_inner_{sort,fsm}_m`` decode a segment start that
+differs from the expected trace; ``top_filter_bus_m`` and ``top_filter_bus_s7_m`` fail their
+mode-change checks; ``top_filter_ss_s`` overflows in one capture; each is listed ``xfail``
+with its symptom, not diagnosed. ``top_filter_priv_m``, ``top_filter_rand_s1_m`` and
+``top_filter_ss_m`` failed on a build without the last bench changes and were not run again
+in time; ``top_filter_range_m`` had not finished.
+
 Release-1.0 fixes: runs before and after
 ----------------------------------------
 
