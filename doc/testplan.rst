@@ -1629,9 +1629,9 @@ after them all 63 runs of ``dv/ite/tests.list`` pass, and ``top_kernels_s``,
 ``top_filter_rand_s2_m`` and ``top_filter_inner_{sort,fsm}_m`` decode a segment start that
 differs from the expected trace; ``top_filter_bus_m`` and ``top_filter_bus_s7_m`` fail their
 mode-change checks; ``top_filter_ss_s`` overflows in one capture; each is listed ``xfail``
-with its symptom, not diagnosed. ``top_filter_priv_m``, ``top_filter_rand_s1_m`` and
-``top_filter_ss_m`` failed on a build without the last bench changes and were not run again
-in time; ``top_filter_range_m`` had not finished.
+with its symptom, not diagnosed; so are ``top_filter_range_m`` and ``top_filter_rand_s1_m``
+(segment starts), ``top_filter_priv_m`` (4 ``OVERFLOW`` where none may occur) and
+``top_filter_ss_m`` (the trace ends at driven pc 60 of 150).
 
 Release-1.0 fixes: runs before and after
 ----------------------------------------
