@@ -257,8 +257,7 @@ module idl_ite_trace_filter_chk
         e++;
         if (x.ovf || x.flush) bad_map = 1'b1;
         if (!d_trc[k] && !d_stop[k] && !d_fail[k]) bad_entry = 1'b1;
-        if (!d_trc[k] && ((x.ev && !x.ev_nh) || x.priv_chg || x.sync || x.on_priv))
-          bad_untr = 1'b1;
+        if (!d_trc[k] && ((x.ev && !x.ev_nh) || x.priv_chg || x.sync || x.on_priv)) bad_untr = 1'b1;
         if (x.ev_nh && !(d_fail[k] && x.ev && x.ev_trap)) bad_nh = 1'b1;
         // SYNC_START of the slot comes first in its entry
         if (x.sync) synced_d = 1'b1;
@@ -300,26 +299,42 @@ module idl_ite_trace_filter_chk
     a_cond :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !cfg_ok_q)
       cv_valid[k] |-> (cv_cond[k] == x_cond[k]))
-    else $error("idl_ite_trace_filter_chk: slot %0d cond %0b, the conditions give %0b", k,
-                cv_cond[k], x_cond[k]);
+    else
+      $error(
+        "idl_ite_trace_filter_chk: slot %0d cond %0b, the conditions give %0b",
+        k,
+        cv_cond[k],
+        x_cond[k]
+      );
 
     a_reason :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !cfg_ok_q)
       (cv_valid[k] && !x_cond[k]) |-> (cv_reason[k] == x_reason[k]))
-    else $error("idl_ite_trace_filter_chk: slot %0d reason %0d, first failing condition %0d",
-                k, cv_reason[k], x_reason[k]);
+    else
+      $error(
+        "idl_ite_trace_filter_chk: slot %0d reason %0d, first failing condition %0d",
+        k,
+        cv_reason[k],
+        x_reason[k]
+      );
 
     a_points :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !cfg_ok_q)
       cv_valid[k] |-> (cv_start[k] == x_start[k] && cv_stop[k] == x_stop[k]))
-    else $error("idl_ite_trace_filter_chk: slot %0d start/stop hits %0b%0b, expected %0b%0b", k,
-                cv_start[k], cv_stop[k], x_start[k], x_stop[k]);
+    else
+      $error(
+        "idl_ite_trace_filter_chk: slot %0d start/stop hits %0b%0b, expected %0b%0b",
+        k,
+        cv_start[k],
+        cv_stop[k],
+        x_start[k],
+        x_stop[k]
+      );
 
     a_reset :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !cfg_ok_q)
       (cv_valid[k] && cfg_reset) |-> (cv_cond[k] && !cv_start[k] && !cv_stop[k]))
-    else $error("idl_ite_trace_filter_chk: slot %0d fails with the filter registers at reset",
-                k);
+    else $error("idl_ite_trace_filter_chk: slot %0d fails with the filter registers at reset", k);
   end
 
   a_map :
@@ -340,8 +355,11 @@ module idl_ite_trace_filter_chk
 
   a_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !k_ok_q) !bad_off)
-  else $error("idl_ite_trace_filter_chk: TRACE_OFF not at an off point or with no SYNC_START "
-              , "since the last restart");
+  else
+    $error(
+      "idl_ite_trace_filter_chk: TRACE_OFF not at an off point or with no SYNC_START "
+      , "since the last restart"
+    );
 
   a_off_missing :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !k_ok_q) !miss_off)
@@ -362,7 +380,9 @@ module idl_ite_trace_filter_chk
   a_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !k_ok_q)
     (on_q == k_on_q) && (ss_q == k_ss_q))
-  else $error("idl_ite_trace_filter_chk: on %0b ss %0b, recomputed %0b %0b", on_q, ss_q, k_on_q,
-              k_ss_q);
+  else
+    $error(
+      "idl_ite_trace_filter_chk: on %0b ss %0b, recomputed %0b %0b", on_q, ss_q, k_on_q, k_ss_q
+    );
 
 endmodule

@@ -50,7 +50,7 @@ class bte_filt_cov;
     cg_lost = new();
   endfunction
 
-  function void sample(idl_bte_model_pkg::bte_fcyc_t f);
+  function void sample (idl_bte_model_pkg::bte_fcyc_t f);
     mode = int'(f.mode);
     lost = f.lost;
     for (int k = 0; k < 5; k++) begin

@@ -30,17 +30,24 @@ class ite_filt_cov;
   covergroup cg_cond;
     cp_slot: coverpoint slot {bins s0 = {0}; bins s1 = {1};}
     cp_kind: coverpoint is_ret {bins trap_slot = {0}; bins retired = {1};}
-    cp_rng: coverpoint {inc_hit, exc_hit, rng} {
+    cp_rng: coverpoint {
+      inc_hit, exc_hit, rng
+    } {
       bins no_range_holds = {3'b001};
       bins include_hit = {3'b101};
       bins outside_includes = {3'b000};
       bins exclude_hit = {3'b010};
       bins both_hit = {3'b110};
     }
-    cp_prv: coverpoint {priv[1:0], prv} {
-      bins u_pass = {3'b001}; bins u_fail = {3'b000};
-      bins s_pass = {3'b011}; bins s_fail = {3'b010};
-      bins m_pass = {3'b111}; bins m_fail = {3'b110};
+    cp_prv: coverpoint {
+      priv[1:0], prv
+    } {
+      bins u_pass = {3'b001};
+      bins u_fail = {3'b000};
+      bins s_pass = {3'b011};
+      bins s_fail = {3'b010};
+      bins m_pass = {3'b111};
+      bins m_fail = {3'b110};
     }
     cp_seq: coverpoint {seq[1:0], sq} {bins st[] = {[0 : 7]};}
     x_slot_rng: cross cp_slot, cp_rng;
@@ -53,7 +60,9 @@ class ite_filt_cov;
   // start and stop points against ss and on before the slot (retired instructions only)
   covergroup cg_ss;
     cp_slot: coverpoint slot {bins s0 = {0}; bins s1 = {1};}
-    cp_pt: coverpoint {st_hit, sp_hit} {
+    cp_pt: coverpoint {
+      st_hit, sp_hit
+    } {
       bins none = {2'b00}; bins stop = {2'b01}; bins start = {2'b10}; bins both = {2'b11};
     }
     cp_ss: coverpoint ss_before {bins ss0 = {0}; bins ss1 = {1};}
@@ -70,11 +79,14 @@ class ite_filt_cov;
     cp_trc: coverpoint trc {bins untraced = {0}; bins traced = {1};}
     cp_off: coverpoint offk {bins none = {0}; bins stop_point = {1}; bins failing = {2};}
     cp_rsn: coverpoint rsn iff (offk != 0) {
-      bins range = {idl_pkg::OFF_RANGE}; bins stop = {idl_pkg::OFF_STOP};
+      bins range = {idl_pkg::OFF_RANGE};
+      bins stop = {idl_pkg::OFF_STOP};
       bins priv = {idl_pkg::OFF_PRIV};
       bins seq = {idl_pkg::OFF_SEQ};
     }
-    cp_on: coverpoint {onp, onpriv} {
+    cp_on: coverpoint {
+      onp, onpriv
+    } {
       bins none = {2'b00}; bins on_point = {2'b10}; bins on_point_priv = {2'b11};
     }
     x_slot_trc: cross cp_slot, cp_trc;
@@ -90,7 +102,7 @@ class ite_filt_cov;
     cg_dec = new();
   endfunction
 
-  function void sample(idl_model_pkg::mdl_fslot_t f);
+  function void sample (idl_model_pkg::mdl_fslot_t f);
     slot = f.slot;
     is_ret = f.is_ret;
     rng = f.rng;

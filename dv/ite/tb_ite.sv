@@ -553,13 +553,13 @@ module tb_ite #(
       fail($sformatf("ITE_OFF_COUNT %0d, TRACE_OFF records seen %0d", d, model.n_off_taken));
     reg_read(ITE_FILT_STATUS, d);
     if (d[0] !== model.f_on || d[1] !== model.f_ss)
-      fail($sformatf("ITE_FILT_STATUS ON %0b SS %0b, model %0b %0b", d[0], d[1], model.f_on,
-                     model.f_ss));
+      fail($sformatf(
+           "ITE_FILT_STATUS ON %0b SS %0b, model %0b %0b", d[0], d[1], model.f_on, model.f_ss));
     if (d[3:2] !== seq_drv)
       fail($sformatf("ITE_FILT_STATUS.SEQ %0d, sequencer state driven %0d", d[3:2], seq_drv));
     if (model.n_off_taken > 0 && d[5:4] !== model.last_off_rsn)
-      fail($sformatf("ITE_FILT_STATUS.REASON %0d, last TRACE_OFF seen %0d", d[5:4],
-                     model.last_off_rsn));
+      fail($sformatf(
+           "ITE_FILT_STATUS.REASON %0d, last TRACE_OFF seen %0d", d[5:4], model.last_off_rsn));
   endtask
 
   // Enable or disable with the retirement quiet around the register write. Clearing EN is a
@@ -1101,8 +1101,9 @@ module tb_ite #(
         st_close_run[2][p], st_close_run[3][p], st_close_run[4][p]);
     end
     if (st_traced + st_untraced > 0)
-      $display("COVER filters: %0d retired instructions traced, %0d not traced", st_traced,
-               st_untraced);
+      $display(
+        "COVER filters: %0d retired instructions traced, %0d not traced", st_traced, st_untraced
+      );
     $display("TEST PASSED");
     $finish;
   end

@@ -1180,8 +1180,7 @@ class ite_model;
     for (int j = c_last_pos; j < hist.size() && (k < 0 || !ovf_count_strict); j++) begin
       bit named;
       named = hist[j].pc == pc && hist[j].priv == p && hist[j].ts == ts;
-      if (named && is_retired(j) && hist[j].trc && j > c_ovf_flush_max && resync_enable_ok(j))
-      begin
+      if (named && is_retired(j) && hist[j].trc && j > c_ovf_flush_max && resync_enable_ok(j)) begin
         ovf_range(ev, j, lo, hi, r);
         if (ovf_count_strict) begin
           if (ovf_count_ok(lo, hi)) begin

@@ -294,8 +294,7 @@ module tb_model_selftest #(
     ma.push_cycle(slots, ts_now, cyc);
     mb.push_cycle(slots, ts_now, cyc);
     foreach (slots[i])
-    if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT &&
-        ma.trc_q[i])
+    if (slots[i].valid && slots[i].itype != ITYPE_EXC && slots[i].itype != ITYPE_INT && ma.trc_q[i])
       drv.push_back(slots[i].pc);
   endfunction
 
@@ -362,8 +361,8 @@ module tb_model_selftest #(
       fc = {16'd0, 4'($urandom()) & 4'hE, 4'($urandom()) | 4'h1, 4'hF, 1'b0,
             ($urandom_range(1) ? 3'b111 : 3'($urandom()) | 3'b001)};
       ssc = 2'($urandom());
-      ma.set_filt_static(ssc, e + 64'(4 * $urandom_range(7)), e + 64'(4 * $urandom_range(7)),
-                         lo, hi);
+      ma.set_filt_static(ssc, e + 64'(4 * $urandom_range(7)), e + 64'(4 * $urandom_range(7)), lo,
+                         hi);
       mb.set_filt_static(ssc, ma.f_start, ma.f_stop, lo, hi);
       ma.set_filt_ctrl(fc);
       mb.set_filt_ctrl(fc);

@@ -222,7 +222,7 @@ class bus_scoreboard;
 
   // Builds ecyc from a's per-cycle log (a.log_cycles must have been on from a cycle in which
   // the port was idle and the tracker empty), with max_out entries per tracker table.
-  int unsigned  max_out_q;      // max_out of the last build_expected
+  int unsigned max_out_q;  // max_out of the last build_expected
 
   // The restarts of the marks placed before mark a (SYNC after an OVERFLOW), then m.
   protected function void f_restarts_upto(bus_decoder d, int a, longint m);
@@ -367,8 +367,7 @@ class bus_scoreboard;
         end
         // the completions the filter keeps
         if (b_hs && wr_done_at.exists(l.cycle)) exp_vis[wr_done_at[l.cycle]] = !rm[CH_B];
-        if (r_hs && l.rlast && rd_done_at.exists(l.cycle))
-          exp_vis[rd_done_at[l.cycle]] = !rm[CH_R];
+        if (r_hs && l.rlast && rd_done_at.exists(l.cycle)) exp_vis[rd_done_at[l.cycle]] = !rm[CH_R];
       end
       if (b_hs) begin
         if (preen_en && (!as_wr[l.bid] || (in_win && trk_resp(wr, l.bid, 1, own, 1)))) begin
@@ -1088,14 +1087,20 @@ class bus_scoreboard;
         bit [1:0] ww;
         ww = exp_ww.exists(x) ? exp_ww[x] : 2'b00;
         if (d.txn_wpart[i] != (ww == 2'b01))
-          return $sformatf("%s: %s rebuilt with XMARK ww %0s, driven ww %02b", who, kd,
-                           d.txn_wpart[i] ? "01" : "not 01", ww);
+          return $sformatf(
+            "%s: %s rebuilt with XMARK ww %0s, driven ww %02b",
+            who,
+            kd,
+            d.txn_wpart[i] ? "01" : "not 01",
+            ww
+          );
         if (ww[1] && ndata != 0)
           return $sformatf("%s: %s (ww %02b) rebuilt with %0d beats", who, kd, ww, ndata);
         if (ww == 2'b01) begin
           if (ndata >= x.nbeats())
-            return $sformatf("%s: %s (ww 01) rebuilt with %0d of its %0d beats", who, kd, ndata,
-                             x.nbeats());
+            return $sformatf(
+              "%s: %s (ww 01) rebuilt with %0d of its %0d beats", who, kd, ndata, x.nbeats()
+            );
           continue;
         end
       end

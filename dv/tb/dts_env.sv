@@ -346,8 +346,8 @@ class dts_env #(
     end
     // what the trace must rebuild: the slots the filters trace (the model's decision, from
     // doc/filter.rst; with the filter registers at reset every slot)
-    foreach (slots[k]) exp[c].add_f(slots[k].pc, slots[k].itype, slots[k].priv, slots[k].cause,
-                                    model[c].trc_q[k]);
+    foreach (slots[k])
+    exp[c].add_f(slots[k].pc, slots[k].itype, slots[k].priv, slots[k].cause, model[c].trc_q[k]);
     if (fcov_on) while (model[c].fs_q.size() > 0) fcov_q[c].push_back(model[c].fs_q.pop_front());
   endfunction
 

@@ -272,7 +272,7 @@ class itrace_decoder;
         // TRACE_OFF: the last record of its packet, the SYNC_END follows
         if (p + 1 != n) return $sformatf("TRACE_OFF %02h not the last record of its packet", c);
         n_off++;
-        n_off_rsn[c & 3]++;
+        n_off_rsn[c&3]++;
         off_open = 1;
         rhist.delete();
         p += 1;

@@ -43,7 +43,7 @@ class test_filter_base #(
   task ite_filters(bit [3:0] mask, bit [31:0] ctrl, bit [1:0] ssc, bit [63:0] start,
                    bit [63:0] stop, bit [63:0] lo[4], bit [63:0] hi[4]);
     for (int c = 0; c < env.num_cores; c++)
-    if (mask[c]) env.filt_write(c, ctrl, ssc, start, stop, lo, hi);
+      if (mask[c]) env.filt_write(c, ctrl, ssc, start, stop, lo, hi);
   endtask
 
   task ite_filters_reset(bit [3:0] mask);
@@ -89,26 +89,37 @@ class test_filter_base #(
       off_dec[c] += env.idec[c].n_off;
       env.rd(env.ite_addr(c, env.O_ITE_OFF_COUNT), d);
       if (d != off_tot[c])
-        env.fail($sformatf("core %0d: ITE_OFF_COUNT %0d, TRACE_OFF records checked %0d", c, d,
-                           off_tot[c]));
+        env.fail($sformatf(
+                 "core %0d: ITE_OFF_COUNT %0d, TRACE_OFF records checked %0d", c, d, off_tot[c]));
       if (env.idec[c].n_overflow == 0 && d != off_dec[c])
-        env.fail($sformatf("core %0d: ITE_OFF_COUNT %0d, TRACE_OFF records decoded %0d", c, d,
-                           off_dec[c]));
+        env.fail($sformatf(
+                 "core %0d: ITE_OFF_COUNT %0d, TRACE_OFF records decoded %0d", c, d, off_dec[c]));
       env.rd(env.ite_addr(c, env.O_ITE_FILT_STATUS), d);
       if (d[0] !== env.model[c].f_on || d[1] !== env.model[c].f_ss || d[3:2] !== seq_st)
-        env.fail($sformatf("core %0d: ITE_FILT_STATUS %08h, expected ON %0b SS %0b SEQ %0d", c,
-                           d, env.model[c].f_on, env.model[c].f_ss, seq_st));
+        env.fail($sformatf(
+                 "core %0d: ITE_FILT_STATUS %08h, expected ON %0b SS %0b SEQ %0d",
+                 c,
+                 d,
+                 env.model[c].f_on,
+                 env.model[c].f_ss,
+                 seq_st
+                 ));
       if (env.model[c].n_off_taken > 0 && d[5:4] !== env.model[c].last_off_rsn)
-        env.fail($sformatf("core %0d: ITE_FILT_STATUS.REASON %0d, last TRACE_OFF %0d", c,
-                           d[5:4], env.model[c].last_off_rsn));
+        env.fail($sformatf(
+                 "core %0d: ITE_FILT_STATUS.REASON %0d, last TRACE_OFF %0d",
+                 c,
+                 d[5:4],
+                 env.model[c].last_off_rsn
+                 ));
       n_off_seen += env.idec[c].n_off;
       n_traced += env.exp[c].pcs.size();
       n_cut += env.exp[c].n_untraced;
       $display("core %0d: %0d retired pcs traced, %0d cut by the filters, %0d TRACE_OFF %s", c,
                env.exp[c].pcs.size(), env.exp[c].n_untraced, env.idec[c].n_off,
-               $sformatf("(range %0d stop %0d priv %0d seq %0d), %0d traps cut", env.idec[c].n_off_rsn[0],
-               env.idec[c].n_off_rsn[1], env.idec[c].n_off_rsn[2], env.idec[c].n_off_rsn[3],
-               env.exp[c].n_trap_cut));
+               $sformatf("(range %0d stop %0d priv %0d seq %0d), %0d traps cut",
+                         env.idec[c].n_off_rsn[0], env.idec[c].n_off_rsn[1],
+                         env.idec[c].n_off_rsn[2], env.idec[c].n_off_rsn[3],
+                         env.exp[c].n_trap_cut));
     end
   endtask
 
@@ -155,7 +166,7 @@ class test_filter_base #(
     env.wr(A_CTM + 17'h020, 32'h0000_0100);  // CTM_OUT_CH[0]: trigger unit only
     env.wr(A_CTM + 17'h000, 32'h0000_0001);  // CTM_GATE: channel 0 open
     for (int s = 0; s < 4; s++)
-    env.wr(A_TRIG + 17'h010 + 17'(4 * s), {16'd0, 8'd0, 1'b1, 2'((s + 1) % 4), 5'd12});
+      env.wr(A_TRIG + 17'h010 + 17'(4 * s), {16'd0, 8'd0, 1'b1, 2'((s + 1) % 4), 5'd12});
     env.wr(A_TRIG + 17'h000, 32'h0000_0033);  // EN, ARM, FINAL 3, no trigger enable
     env.rd(A_TRIG + 17'h004, d);
     if (d[3:2] != 2'd0 || !d[0]) env.fail($sformatf("TRIG_STATUS %08h after the arm", d));
@@ -202,12 +213,15 @@ class test_filter_base #(
   task check_bte_filt_count(int j);
     logic [31:0] d;
     env.rd(env.bte_addr(j, O_BTE_FILT_COUNT), d);
-    $display("tap %0d: BTE_FILT_COUNT %0d; scoreboard: %0d AW/AR removed, %0d completions %s",
-             j, d, env.bsb[j].n_f_hs_rm, env.bsb[j].n_f_hidden,
-             $sformatf("removed, %0d restarts, kept AW by ww %0d %0d %0d %0d", env.bsb[j].n_f_restarts,
-             env.bsb[j].n_f_ww[0], env.bsb[j].n_f_ww[1], env.bsb[j].n_f_ww[2], env.bsb[j].n_f_ww[3]));
+    $display("tap %0d: BTE_FILT_COUNT %0d; scoreboard: %0d AW/AR removed, %0d completions %s", j,
+             d, env.bsb[j].n_f_hs_rm, env.bsb[j].n_f_hidden,
+             $sformatf("removed, %0d restarts, kept AW by ww %0d %0d %0d %0d",
+                       env.bsb[j].n_f_restarts, env.bsb[j].n_f_ww[0], env.bsb[j].n_f_ww[1],
+                       env.bsb[j].n_f_ww[2], env.bsb[j].n_f_ww[3]));
     if (d != env.bsb[j].n_f_hs_rm)
-      env.fail($sformatf("tap %0d: BTE_FILT_COUNT %0d, AW and AR handshakes removed %0d", j, d,
-                         env.bsb[j].n_f_hs_rm));
+      env.fail(
+        $sformatf(
+        "tap %0d: BTE_FILT_COUNT %0d, AW and AR handshakes removed %0d", j, d, env.bsb[j].n_f_hs_rm
+        ));
   endtask
 endclass

@@ -55,8 +55,7 @@ class test_filter_bus #(
           bus_mode(j, m);
         end
         if (k == 3)
-          for (int j = 0; j < env.num_taps; j++)
-          env.wr(env.bte_addr(j, O_BTE_FLUSH), 32'h3);
+          for (int j = 0; j < env.num_taps; j++) env.wr(env.bte_addr(j, O_BTE_FLUSH), 32'h3);
       end
       traffic_wait(tm);
       env.stop_capture();

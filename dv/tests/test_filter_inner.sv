@@ -20,8 +20,8 @@ class test_filter_inner #(
 
   // The inner loop of prog [lo, hi] and the text of main [tlo, thi] from its disassembly,
   // weighted by its commit log (loaded into core 0's BFM).
-  task inner_loop(string prog, output bit [63:0] lo, output bit [63:0] hi,
-                  output bit [63:0] tlo, output bit [63:0] thi);
+  task inner_loop(string prog, output bit [63:0] lo, output bit [63:0] hi, output bit [63:0] tlo,
+                  output bit [63:0] thi);
     int fd;
     string line;
     bit [63:0] br_pc[$];
@@ -34,7 +34,9 @@ class test_filter_inner #(
     if (fd == 0) env.fail($sformatf("cannot open %s (make cases)", path));
     tlo = '1;
     thi = '0;
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+      line, fd
+    ) > 0) begin
       bit [63:0] a;
       bit [31:0] w;
       string mn;
@@ -66,8 +68,7 @@ class test_filter_inner #(
       bit inner;
       int unsigned n;
       inner = 1;
-      foreach (br_pc[j])
-      if (j != i && br_tg[i] <= br_tg[j] && br_pc[j] <= br_pc[i]) inner = 0;
+      foreach (br_pc[j]) if (j != i && br_tg[i] <= br_tg[j] && br_pc[j] <= br_pc[i]) inner = 0;
       if (!inner) continue;
       n = 0;
       foreach (env.rt[0].events[e]) if (env.rt[0].events[e].pc == br_pc[i]) n++;
@@ -78,8 +79,8 @@ class test_filter_inner #(
     end
     lo = br_tg[best];
     hi = br_pc[best];
-    $display("%s: inner loop %016h..%016h (branch retired %0d times), text %016h..%016h", prog,
-             lo, hi, best_n, tlo, thi);
+    $display("%s: inner loop %016h..%016h (branch retired %0d times), text %016h..%016h", prog, lo,
+             hi, best_n, tlo, thi);
   endtask
 
   virtual task run();

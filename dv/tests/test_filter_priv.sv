@@ -23,17 +23,17 @@ class test_filter_priv #(
     split(arg_str("PROGS", "trap_priv,trap_ecall"), progs);
     split(arg_str("MASKS", "1,4,5,3"), ms);
     foreach (progs[p])
-    foreach (ms[k]) begin
-      bit [2:0] pm = 3'(ms[k].atohex());
-      ite_filters(mask, {24'h0, 4'hF, 1'b0, pm}, 2'b00, 64'h0, 64'h0, z, z);
-      for (int c = 0; c < env.num_cores; c++) begin
-        env.load_prog(c, progs[p]);
-        env.rt[c].fill_pct = 100;
-        env.rt[c].bubble_pct = 10;
+      foreach (ms[k]) begin
+        bit [2:0] pm = 3'(ms[k].atohex());
+        ite_filters(mask, {24'h0, 4'hF, 1'b0, pm}, 2'b00, 64'h0, 64'h0, z, z);
+        for (int c = 0; c < env.num_cores; c++) begin
+          env.load_prog(c, progs[p]);
+          env.rt[c].fill_pct = 100;
+          env.rt[c].bubble_pct = 10;
+        end
+        $display("capture: %s, privilege mask %03b", progs[p], pm);
+        capture_filtered(mask, 0, 1024);
       end
-      $display("capture: %s, privilege mask %03b", progs[p], pm);
-      capture_filtered(mask, 0, 1024);
-    end
     // directed: exceptions from U into M
     for (int d = 0; d < 2; d++) begin
       bit [2:0] pm = (d == 0) ? 3'b001 : 3'b100;
@@ -45,8 +45,7 @@ class test_filter_priv #(
         env.rt[c].bubble_pct = 0;
         for (int i = 0; i < 40; i++) begin
           push_seq(c, pc, 1 + (i % 3), idl_pkg::PRIV_U);
-          push_trap(c, pc, idl_pkg::PRIV_U, 64'h0000_0000_8000_0100, idl_pkg::PRIV_M, 12,
-                    8'h08);
+          push_trap(c, pc, idl_pkg::PRIV_U, 64'h0000_0000_8000_0100, idl_pkg::PRIV_M, 12, 8'h08);
         end
         push_seq(c, pc, 4, idl_pkg::PRIV_U);
       end

@@ -42,8 +42,8 @@ class test_filter_rand #(
       ctrl = {16'd0, 4'($urandom()) & 4'hE, 4'($urandom()) | 4'h1, 4'hF, 1'b0,
               ($urandom_range(1) ? 3'b111 : 3'($urandom()) | 3'b100)};
       ssc = 2'($urandom());
-      ite_filters(mask, ctrl, ssc, pcs[$urandom_range(pcs.size() - 1)],
-                  pcs[$urandom_range(pcs.size() - 1)], rl, rh);
+      ite_filters(mask, ctrl, ssc, pcs[$urandom_range(pcs.size()-1)], pcs[$urandom_range(
+                  pcs.size()-1)], rl, rh);
       $display("capture %0d: FILT_CTRL %08h SS_CTRL %0d", n, ctrl, ssc);
       capture_filtered(mask, 1, 2048);
     end

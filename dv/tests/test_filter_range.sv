@@ -69,8 +69,8 @@ class test_filter_range #(
           env.rt[c].fill_pct = 100;
           env.rt[c].bubble_pct = 0;
         end
-        $display("capture: %s, FILT_CTRL %08h, ranges %h..%h %h..%h %h..%h %h..%h", progs[p],
-                 ctrl, rl[0], rh[0], rl[1], rh[1], rl[2], rh[2], rl[3], rh[3]);
+        $display("capture: %s, FILT_CTRL %08h, ranges %h..%h %h..%h %h..%h %h..%h", progs[p], ctrl,
+                 rl[0], rh[0], rl[1], rh[1], rl[2], rh[2], rl[3], rh[3]);
         capture_filtered(mask, 0, 2048);
       end
     end

@@ -57,8 +57,8 @@ class test_filter_seq #(
           logic [31:0] d;
           env.rd(env.ite_addr(c, env.O_ITE_FILT_STATUS), d);
           if (d[3:2] !== seq_st)
-            env.fail($sformatf("core %0d: ITE_FILT_STATUS.SEQ %0d, sequencer state %0d", c,
-                               d[3:2], seq_st));
+            env.fail($sformatf(
+                     "core %0d: ITE_FILT_STATUS.SEQ %0d, sequencer state %0d", c, d[3:2], seq_st));
         end
       end while (left);
       for (int c = 0; c < env.num_cores; c++) env.rt[c].events = full[c];

@@ -36,8 +36,7 @@ class test_filter_ss #(
           bit [63:0] pc = a;
           if (k == 6 && i % 5 == 2) begin
             push_seq(c, pc, 3, idl_pkg::PRIV_M);
-            push_trap(c, pc, idl_pkg::PRIV_M, 64'h0000_0000_3000_8000, idl_pkg::PRIV_M, 4,
-                      8'h0B);
+            push_trap(c, pc, idl_pkg::PRIV_M, 64'h0000_0000_3000_8000, idl_pkg::PRIV_M, 4, 8'h0B);
             push_seq(c, pc, 3, idl_pkg::PRIV_M);
           end else begin
             push_seq(c, pc, 7, idl_pkg::PRIV_M);

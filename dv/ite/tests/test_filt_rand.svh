@@ -24,7 +24,9 @@ task automatic test_filt_rand();
         ready_pct = $urandom_range(100, 5);
         wait_cycles(400 * scale);
         ready_pct = 100;
-        case ($urandom_range(3))
+        case ($urandom_range(
+          3
+        ))
           0: do_flush(1'b1);
           1: do_flush(1'b0);
           2: filt_live({16'd0, 4'($urandom()), 4'($urandom()), 4'hF, 1'b0, 3'($urandom())});
