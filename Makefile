@@ -61,7 +61,7 @@ lint-format:
 	@# verible exits 0 on a file it cannot parse: its syntax error fails the check too.
 	@bad=0; for f in $(SV_SOURCES); do \
 	  err=$$(verible-verilog-format --flagfile=lint/verible.flags --verify $$f 2>&1 \
-	    > /dev/null) || bad=1; \
+	    > /dev/null) || { echo "lint-format: $$f is not in the Verible format"; bad=1; }; \
 	  case "$$err" in *"syntax error"*) echo "$$err"; bad=1;; esac; \
 	done; test $$bad -eq 0
 

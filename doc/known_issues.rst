@@ -8,24 +8,31 @@ Features not yet built
 ----------------------
 
 * Every unit of the first release is built and wired at the top level. Of the second
-  release the authenticated debug unlock (:doc:`auth`), the trace port (:doc:`tport`) and
-  the cross-die timestamp link (``TS_LINK``, :doc:`ts_link`) are built; for the others only
-  the shared definitions are in place: the parameter ``DTRACE`` of ``idl_dts`` (checked at
-  elaboration, no other effect) and its ports (:doc:`integration`, Release-2 ports).
-* Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): built and
-  connected at the top; the pins go through a capture agent in ``tb_dts`` and the
-  ``tport_*`` runs (:doc:`testplan`, Trace port). Not tested there: the trigger unit's trigger
-  into the port, the memory sink's copy and the sinks' own filters against the port's, other
-  sync periods, the port's clock gates and drain wait in a subsystem quiesce, ``tp_clk``
-  stopped.
+  release the authenticated debug unlock (:doc:`auth`), the trace port (:doc:`tport`), the
+  cross-die timestamp link (``TS_LINK``, :doc:`ts_link`) and the trace filters of the
+  instruction and bus encoders (:doc:`filter`) are built; data-address trace is specified
+  (:doc:`dtrace`) and not built: the parameter ``DTRACE`` of ``idl_dts`` is checked at
+  elaboration and has no other effect, and its ports are in place (:doc:`integration`,
+  Release-2 ports).
+* Trace port ``idl_tport`` and the programmable replicator (:doc:`tport`): not tested in
+  ``tb_dts``: the idle gate under traffic, a quiesce denied on its time-out with the port
+  enabled, ``tp_clk`` stopped while ``EN`` is 1, and the trigger while the port is not started
+  or already stopped.
 * Trace filtering by privilege, address range and sequencer state (instruction encoders) and
   by address and ``AxPROT`` (bus encoders): specified in :doc:`filter`, not built. The
   encoders answer ``PSLVERR`` at the filter offsets, and no test, model or checker of the
   filters exists (:doc:`testplan`, Trace filtering, lists what is to be written).
-* Data-address trace not built: ``rt_mem_*_i`` are ignored (collected in ``idl_core_dom``).
+* Data-address trace not built (:doc:`dtrace` is its specification): ``rt_mem_*_i`` are
+  ignored (collected in ``idl_core_dom``), offsets 0x080 to 0x0AC of frame 16 + i answer
+  ``PSLVERR``, and no model, checker or test of it exists. ``dv/scripts/qemu_daddr.py``, which
+  gives the data addresses of the test programs from QEMU's register dump, is not part of
+  ``make cases`` (about 100 MB of log and 5 s per program); its files are made by hand.
+* Data-address trace, a limit by design of the specification: with data trace on, a loop
+  with a traced access no longer folds its ``HIT`` records (a data record empties the repeat
+  history like ``PRIV``); its cost was not measured (:doc:`dtrace`).
 
-Trace filtering: limits by design (specified, not built)
---------------------------------------------------------
+Trace filtering: limits by design
+---------------------------------
 
 * A trap from an untraced slot into a traced handler shows only the ``SYNC_START`` of the
   handler (and ``PRIV``): its epc and cause are discarded, since the epc is an untraced
@@ -49,14 +56,14 @@ Trace filtering: limits by design (specified, not built)
 Checks missing
 --------------
 
-* Debug authentication (:doc:`auth`, :doc:`testplan`, Debug authentication): not run in
-  simulation: the saturations (``F`` and the total failures at 65535, ``AUTH_DENIED`` at
-  65535, the lock-out exponent at 15, whose lock-out lasts 33.5 million cycles), the
-  monitors and trigger comparators stopping while the non-invasive enable is low, a bus
-  encoder enabled with traffic in a prohibited interval, an enable that returns before its
-  ``PKT_PROHIBITED`` is written, an enable held low from reset, and the invasive enable
-  falling during a step. The lock-out end is measured by APB polls (within 8 cycles of the
-  page's cycle, ``FIGURE auth_lockout_max_err_cycles``), not to the cycle.
+* Debug authentication (:doc:`auth`, :doc:`testplan`, Debug authentication): the end of a
+  lock-out with exponent 15 (33.5 million cycles) is not simulated; its first cycle and its
+  first unit boundary are checked to the cycle (``auth_lkend_*``), and so is the end of
+  lock-outs of 1 to 8 units. A bus encoder's traced parts around a prohibited interval are
+  checked by packet order and timestamps, not transaction by transaction (``auth_nibus_*``:
+  the bus scoreboard has no model of a prohibited interval). The enables changing in one
+  domain only are not tested. The lock-out end of ``auth_lockout_*`` is still measured by APB
+  polls (``FIGURE auth_lockout_max_err_cycles``).
 * Debug authentication, proof (:doc:`formal`, idl_auth lock machine): the SipHash datapath is
   abstracted (a free tag per computation) and the lock-out timer and the failure counts are
   not among the proved properties (no accept during a lock-out and the delay formula are
@@ -145,10 +152,10 @@ Timestamp link: limits by design
 Trace port and replicator filters: limits by design
 ----------------------------------------------------
 
-* The replicator's parser classifies a whole funnel word in the cycle it is offered: a chain
-  over ``W/8`` byte positions from the funnel's output register to each output's valid and
-  data (:doc:`tport`, Replicator). Its timing at 400 MHz is the one new long path of the
-  trace domain; the figure of ``make synth-unit UNIT=tport`` is in :doc:`tport`.
+* The replicator registers the parser's result in a two-entry stage before the fork: each
+  output sees a funnel word one trace cycle later, and the on-chip sink's flush done comes one
+  trace cycle after the funnel's, later while an output back-pressures (:doc:`tport`,
+  Replicator).
 * A filtered output keeps the pads that replace dropped chunks inside words that also hold
   kept bytes; only words of replaced bytes and pads are left out, so a filter saves the
   port's and the sinks' bandwidth at word granularity only.
@@ -157,7 +164,9 @@ Trace port and replicator filters: limits by design
   ``TRIGGER`` packet in the stream. A second trigger within the pulse synchronizer's busy
   time (about 3 trace plus 3 port cycles) is dropped, which matters only when the first one
   arrived before the port ran.
-* Clearing ``TP_CTRL.EN`` cuts the word being sent; ``TP_BYTES`` counts it.
+* Clearing ``TP_CTRL.EN`` cuts the word being sent; ``TP_BYTES`` counts it, also a word taken
+  at the last slot with no beat on the pins. A capture device cannot tell trailing all-ones
+  data words from a cut pattern; ``TP_BYTES`` gives the count (:doc:`tport`, Disable).
 * The trace-port tests measure "the funnel has words for the port" with a bench hook on the
   replicator's port output inside ``idl_dts`` (valid at every trace edge), since the pins
   cannot show it; the figure ``tport_data_beats_pct`` therefore relies on that internal name.
@@ -172,10 +181,22 @@ Checks not yet run
 ------------------
 
 * The two-die link bench (``tb_tslink``, :doc:`testplan`, Timestamp link) simulates no
-  metastability: the page's extra cycle of synchronizer resolution in the accuracy bound and
-  in the offset never appears; it runs one clock offset each way (+-200 ppm), ``TSL_PERIOD``
-  1,024 and the reset ``TSL_LOCK`` values only, no leader-die stop, no 48-bit wrap, no counter
-  saturation; its cover points are read from the logs (no covergroup).
+  metastability; the link model's extra follower cycle per wire change (``+META``,
+  ``tsl_meta``, ``tsl_meta_ppm``) stands in for late resolution at the pins. It runs 0, +-200
+  and +-1,000 ppm, ``TSL_PERIOD`` 1,024 (and 1,023 and 0, which act as it), 3,000, and
+  16,777,215 on the follower. A leader frame at 16,777,215 and the follower's missing-frame
+  limit at that period (20,971,518 cycles) are not simulated: one frame costs 80 to 110 CPU
+  minutes. No counter saturation and no offset clamp are tested. The bench's accuracy limit
+  adds the clock drift over one period rounded to whole cycles (2 + skew + round(ppm * P /
+  10^6)); the page gives the bound at two points only.
+* Timestamp link page, found by running ``tsl_loose`` and by reasoning: with ``TOL`` above 2
+  the follower enters ``LOCKED`` with an offset of up to ``TOL`` still to be corrected, so the
+  bound "at most 2 + skew once locked" holds from the first locked correction on, not for the
+  first locked frame (the bench starts the bound one frame later). The page's "a follower
+  within ``PPM_MAX`` locks with its second good frame" needs the drift over one period well
+  under ``TOL``: at the reset ``TSL_PERIOD`` 8,192 and 1,000 ppm the drift is 8.2 cycles per
+  frame, above ``TOL`` 2 and ``LOSS_TOL`` 8, so such a follower never reaches ``LOCKED``; the
+  claim holds up to about ``TSL_PERIOD`` 2,000 at 1,000 ppm or 10,000 at 200 ppm (not run).
 * In ``tb_tslink`` the follower's ``TSL_OFFSET`` is compared with the model within one cycle
   (an arrival on a follower edge may be sampled either way); the runs report how many matched
   exactly (all of them so far).
@@ -203,12 +224,9 @@ Checks not yet run
   ``top_slices_selftrap_s``; ``test_ctm_cov`` 16 by ``ctm_combo_m``, ``ctm_combo_s`` and
   ``ctm_xtrig_several_m``), 12 are excluded as unreachable with their reasons
   (``dv/coverage/bin_exclusions.txt``: 11 of ``test_ctm_cov``, and the core-to-core switch of
-  ``bus_coverage``, which that group does not sample), and 3 are not hit, all of
-  ``test_ctm_cov`` ``cg_step`` and reachable, with no stimulus yet: a hint-only core with
-  ``STEP_RET`` 0 (a halt from elsewhere before anything retires) or 1, and a core that stops
-  by itself with ``STEP_RET`` 2 (the core model retires one event a step). The full suite and
-  ``make coverage-report`` were not run with the new runs and rules, so the report's check of
-  the new rules (each removes a bin, none removes a hit one) has not run.
+  ``bus_coverage``, which that group does not sample), and the 3 reachable ``test_ctm_cov``
+  ``cg_step`` bins left then (a hint-only core with ``STEP_RET`` 0 and 1, a core that stops by
+  itself with ``STEP_RET`` 2) are hit by ``ctm_stepret_m`` and ``ctm_stepret_s``.
   ``top_bus_mchg`` on seed 12 with 80 or more transactions wraps the 4 KiB sink of the
   smallest configuration and fails on the lost start (a limit of the bench on that sink, not
   of the design), so ``top_bus_mchg_s12_s`` has 50. Package functions are not measured
@@ -219,39 +237,44 @@ Checks not yet run
 * Timing: ``make synth-unit`` on single units and ``make synth`` on the whole design, before
   placement (:doc:`synthesis`). The other units' timing claims in their pages come from logic
   depth.
-  ``make pnr`` routed one unit only, the instruction encoder ``idl_ite_flat`` in the smallest
-  configuration (every check passed, worst setup slack +420.4 ps at WC); the per-domain blocks
-  of the top level, the units the target lays out by default, were not laid out (no time
-  left on the shared machine), so placement, clock tree and routing of the rest of the design,
-  its macros (the on-chip sink's SRAM) and the crossings between blocks are not checked.
-* ``make netlist-sim``: the kernel check (``tb_dts`` with the netlist) runs without the
-  message tap, so the packet-by-packet comparison with the reference model is not made on the
-  netlist, and the gated-clock monitors and the bound RTL checkers are absent (:doc:`synthesis`,
-  Netlist simulation).
-  It was not run to the end: Verilator was still elaborating the bench with the 218,823-cell
-  netlist after 2 h 10 min on the shared machine and was stopped; the reset check passed (on
-  the netlists before and after the per-domain split).
-* ``make synth`` of the main configuration was not rerun with the one SDC (80 ps clock
-  uncertainty, input drive, output load), the per-domain top level or the release-1.0 fixes;
-  its last figures (every clock group met, core +155.3 ps) were measured with the earlier
-  constraint file and so have up to 80 ps more setup slack than now (:doc:`synthesis`).
-  The smallest configuration was rerun after the split and meets every clock group.
+  ``make pnr`` of the smallest configuration's per-domain blocks (:doc:`synthesis`, Placed and
+  routed units) is not complete. ``idl_dbg_dom`` is routed with every check passed.
+  ``idl_core_dom`` (38,905 cells) was placed and globally routed and its detailed routing was
+  stopped by the machine's out-of-memory killer (10.3 GB, while other builds ran);
+  ``idl_msink_dom`` (34,037) was stopped in its second detailed-routing iteration for lack of
+  time and ``idl_trace_dom`` (26,811) in its first to leave memory to the test run;
+  ``idl_tap_dom`` (87,793) and ``idl_ctrl_dom`` (54,901) are past 40,000 cells and are to be laid out as their units, of
+  which the power controller stopped in clock-tree synthesis (hold repair at the resizer's
+  buffer limit, -757 ps at a synchronizer's first flop: a crossing whose hold check the
+  unit's constraints do not waive) and the packetizer and the authentication unit were
+  stopped in detailed routing; the register top and the system source have no flat-port top
+  to lay them out as units. These are first attempts; the layouts of the blocks whose RTL
+  changed after commit ``d3b8cff`` are to be made from the release tree.
+* ``make netlist-sim``: the kernel check runs on a flat netlist that Yosys builds from the
+  cells' Liberty functions (the clock-gate cell from ``dv/netlist``), not on the platform's
+  cell models; each cell type is compared with its platform model by the ``cells`` check.
+  Verilator is two-state: the kernel check runs from one random initial state on one program
+  (``crc32``); X is checked only by the Icarus reset check on the platform's cell models. It
+  runs without the message tap, so the packet-by-packet comparison with the reference model
+  is not made on the netlist, and the gated-clock monitors and the bound RTL checkers are
+  absent (:doc:`synthesis`, Netlist simulation). The Icarus reset bench on the flat netlist
+  did not finish (stopped after 29 minutes in Icarus's compiler); it is not part of the
+  target. There is no formal equivalence check of a netlist against the RTL.
+* ``make synth`` of the main configuration (commit ``40fe4b9``, the one SDC) meets every clock
+  group before placement, with +76.3 ps at worst on the core clocks (:doc:`synthesis`,
+  Complete tree); it predates the filters, the replicator's stage and the power
+  controller's split, which were timed by ``make synth-unit`` only (``ite``, ``bte``,
+  ``tport``, ``pwr``).
 * Verible's lint (as opposed to its format check) is not run.
-* ``make synth-unit`` of ``pwr``, ``jtag``, ``sink_mem``, ``axi_tracker`` and ``bte`` and
-  ``make synth`` were not run after the power-up acknowledge moved to the power controller,
-  the memory sink's and the tracker's protocol errors and the pre-enable classification were
-  added (256-bit ``addr_seen`` vectors per direction and tap, a 256-to-1 selection in the
-  tracker's compare stage); the timing and area figures of those pages predate them.
-* Per-domain wrappers (:doc:`integration`, Hierarchy): ``make synth`` and ``make synth-unit``
-  were not run after the split; each wrapper was only read by Yosys (read_slang) as its own
-  top with the smallest configuration's parameters, with ``hierarchy -check``, ``proc``,
-  ``flatten`` and ``check -assert`` clean. No flow configuration synthesizes a wrapper as a
-  unit yet; ``syn/idl_sink_mem_flat.sv`` now repeats much of ``idl_msink_dom``.
-* The timestamp generator with the link was synthesized as a unit only (``make synth-unit
-  UNIT=ts_gen``, pre-placement, :doc:`ts_link`, Microarchitecture); ``make synth`` of
-  ``idl_dts`` was not run with it.
-* ``syn/idl_dts.sdc`` with the release-2 ports was read by OpenSTA only on a netlist of
-  ``idl_dts``'s ports (every port gets a delay or is a clock; no path timed).
+* ``make synth-unit`` of ``jtag``, ``sink_mem`` and ``axi_tracker`` was not run after the
+  power-up acknowledge moved to the power controller and the memory sink's and the tracker's
+  protocol errors and the pre-enable classification were added; the timing and area figures
+  of those pages predate them (``make synth`` of the whole design, above, includes them).
+* ``syn/idl_sink_mem_flat.sv`` repeats much of ``idl_msink_dom``.
+* ``syn/idl_pwr_flat.sv`` has no trace-port ports (``tp_clk_i``, ``tp_rst_ni``,
+  ``tp_rgclk_o``, ``tp_gclk_o``, ``tport_idle_i``, ``tport_wake_i``, ``tport_busy_i``): ``make
+  synth-unit UNIT=pwr`` leaves ``tport_busy_i`` undriven and does not time the port's gates
+  (they are timed inside ``make synth`` of the whole design).
 * CI time: ``.ci/run`` was not run end to end on this tree; the shared machine ran at a
   load average of about 23 on 8 cores. Measured parts (:doc:`testplan`, CI time): the test
   run with line coverage 3,964 CPU seconds, ``make mutants`` 497, the coverage report 16;
@@ -300,8 +323,8 @@ Targets and measured figures
   specification allows on silicon (up to 12) is not exercised.
 * Quiesce latency (requirements: a quiesce is accepted within 32 trace-clock cycles of the last
   retirement when the sink is draining): worst 31 trace cycles over 40 quiesces in main (best
-  27, mean 28.5; ``pwr_latency_m``): met, with one cycle of margin; worst 36 over 24 in the
-  smallest configuration (best 29, mean 32.2; ``pwr_latency_s``, xfail; the target is stated
+  26, mean 28.5; ``pwr_latency_m``): met, with one cycle of margin; worst 37 over 24 in the
+  smallest configuration (best 29, mean 32.1; ``pwr_latency_s``, xfail; the target is stated
   for main only), counted
   from the edge that took the last slot to the accept with ``QREQn`` lowered at the next
   controller edge. The flag and the pulse of the flush crossing travel together
@@ -489,6 +512,10 @@ Design weaknesses
 Test-bench and tool limits
 --------------------------
 
+* A drained capture cannot tell that the circular on-chip sink wrapped between two of its
+  reads (``SINK_FILL`` saturates at the depth): the filter tests read their captures in
+  pieces of at most ``SINK_BYTES`` / 12 events over the cores traced so that it cannot.
+
 * The trigger tests cannot run many more rounds than listed: ``trig_seq`` with
   ``+ROUNDS=40`` (main, seed 11) and ``trig_modes`` with ``+ROUNDS=16`` (both configurations,
   seeds 11 and 12) stop on the tap checker's bound of 256 reads or writes in flight
@@ -660,47 +687,29 @@ Known failing tests
 -------------------
 
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 37 trace cycles
-  (36 before every power capture also enabled the system source for the run-control packet
-  check) against the 32 that the test applies (the requirements state the target for main
-  only; see Targets and measured figures); every capture of the run checks whole.
-* ``tport_disable_bytes_s`` (``tb_dts``, smallest, xfail): after ``TP_CTRL.EN`` is cleared at
-  one active pin, ``TP_BYTES`` reads 8 where the capture agent saw no whole data word on the
-  pins (a 667-cycle capture that began with its sync pattern); :doc:`tport` (Trigger and
-  stop, Disable) counts the cut word as sent, which accounts for 4 of the 8 bytes at
-  ``FUNNEL_W`` 32. Not explained yet: the port may count a word it chose but never started,
-  or the agent may miss a word cut at its start. The port now keeps ``TP_BYTES`` after a
-  disable and clears it when ``EN`` rises (``tport_disable_bytes_m`` passes), and a counted
-  pattern takes its count at the first enabled cycle, since the port's idle gate stops its
-  clock while it is disabled (``tport_pattern_m`` and ``tport_pattern_s`` pass).
-* ``tport_random_m``, ``tport_random_s``, ``tport_random_b_m``, ``tport_disable_bytes_m`` and
-  ``tport_kernel_filt_b_m`` (``tb_dts``, xfail): each passes in a build of ``tb_dts`` without
-  line coverage (``python3 dv/run_tests.py --lists dv/tport/tests.list``) and fails in the
-  instrumented build that is the test run (``--coverage``, ``.ci/run``): the port sends more or
-  fewer data bytes than the filtered sink stream (``tport_random_m``: 1,400 against 472;
-  ``tport_kernel_filt_b_m``: 33,640 against 34,168), or a byte differs. Line coverage should
-  change no value the design or the bench computes, so this points at an ordering race between
-  the capture agent, the filter reference or the bench hook on ``tport_tx.valid`` and the
-  design, which the instrumented model schedules differently; not explained yet. The other
-  ``tport_*`` runs pass in both builds.
-* ``tport_kernel_filt_m`` (``tb_dts``, xfail): with ``fir`` and ``trap_timer`` on the cores and
-  the dma profile on taps 0 (MT) and 1 (BT), the port filter 0x025 (cores 0 and 2, tap 1):
-  the port's words equal the filtered sink stream (2,803 words left out, 27,513 bytes
-  replaced), the packets of cores 0 and 2 and of tap 1 on the port equal the sink's, both
-  cores' pc sequences rebuilt from the port equal their commit logs, but the bus check of
-  tap 1 fails ("WR id 03 addr 0090008b38 len 1 ... rebuilt with 11 of its 2 beats"). Since
-  tap 1's packets are those of the sink, the same check fails on the sink's copy: a fault of
-  the bus trace path or of its checks under overflow in BT (491 ``OVERFLOW`` in the same
-  profile in ``tport_kernel_m``, which passes), not of the port. Not investigated further.
-* ``tsl_model_crc_m`` (``tb_tslink``, main, xfail): the follower die's core-0 encoder hands
-  its packetizer an ``OVERFLOW`` message stamped N and then the ``SYNC`` message of the
-  restart stamped N - 1 (seed 8 at 0.91 us: 0x1000_004A then 0x1000_0049; seeds 9 and 10 the
-  same pattern), so the instruction source's packet timestamps decrease by one, against
-  :doc:`stream` (Overflow: the next retired instruction after the ``OVERFLOW`` message gets
-  the ``SYNC_START``; Timestamps: an ``OVERFLOW`` message takes the cycle its entry is
-  written, a record the cycle of the slot that completes it) and the monotonic timestamps the
-  link page requires of every source (:doc:`ts_link`, Follower correction). It comes from the
-  encoder, not the link: it happens before the follower is enabled, at an ``OVERFLOW`` (two
-  retirements per cycle, 30 % bubbles); the smallest runs pass the same check (whether their
-  encoders overflowed was not recorded). ``tsl_model_m`` passes on its seed.
-
-
+  against the 32 that the test applies (the requirements state the target for main only; see
+  Targets and measured figures); every capture of the run checks whole. The six cycles over
+  main's 31 are the flush's six more 32-bit words (8 + 5 + 1 where main has 4 + 3 + 1):
+  every other part of the path costs the same in both configurations, traced edge by edge
+  (:doc:`pwr`, Targets and measured figures), so no structure was removed. Three cycles both
+  configurations spend could be saved in the funnel (its one-cycle SYNC flag lead, which its
+  output contract needs; the register between marker done and power done; the marker's own
+  intake cycle); together they would give 34, still not 32.
+* Trace filtering, top level (``dv/filter/tests.list``, ``tb_dts``, xfail; not diagnosed,
+  so whether the encoder, the model or the bench is at fault is not known):
+  ``top_filter_range_m``, ``top_filter_range_s``, ``top_filter_rand_s``,
+  ``top_filter_rand_s1_m``, ``top_filter_rand_s2_m``, ``top_filter_inner_sort_m`` and
+  ``top_filter_inner_fsm_m``: a decoded segment starts at another pc than the one the model
+  expects (``top_filter_inner_sort_m``'s sink held 31,296 bytes, less than its 32 KiB, so a
+  lost readout does not explain it); ``top_filter_ss_s``: the capture with start 8 and stop 12
+  reports 21 ``OVERFLOW`` where none may occur; ``top_filter_ss_m``: the trace ends at driven
+  pc 60 of 150; ``top_filter_priv_m``: 4 ``OVERFLOW`` in a capture that must have none;
+  ``top_filter_bus_m`` and ``top_filter_bus_s7_m``: the mode-change placement check of the
+  bus scoreboard. The unit runs of the filters (``tb_ite`` ``ite_filt_*``, ``tb_bte``
+  ``bfilt_*``) and ``top_filter_priv_s``, ``top_filter_seq_*``, ``top_filter_bus_s``,
+  ``top_filter_inner_s`` and ``top_filter_inner_{crc32,fir,matmul,memcpy}_m`` pass.
+* ``tport_filters_s`` and ``tport_filters_mem_s`` (``tb_dts``, smallest, xfail): they passed
+  in a build without line coverage and failed in the instrumented build before the
+  replicator parser's fix (the parser read a header's length byte before assigning it,
+  :doc:`tport`, Replicator); the main runs of the same test pass in the instrumented build
+  since; these two were not run again on the fixed tree.

@@ -4,10 +4,12 @@ Release notes
 Release 1.0
 -----------
 
-Release 1.0 is the tree of the commit that adds this page on the main branch; frame 0's
-``VERSION`` register reads 0x0001_0000 (1.0) on it. The checks below were run by ``.ci/run``
-on a clean clone of commit ``5949c10``, the commit before the two changes named under Checks,
-unless a line names another commit.
+Release 1.0 is not declared yet: it waits on ``make pnr`` of the smallest configuration's
+per-domain blocks (:doc:`synthesis`, Placed and routed units: one block routed and passing
+every check, the others not laid out to the end; the two blocks past 40,000 cells are to be
+laid out as their units). Until then the tree of the commit that last changed this page is
+the release candidate; frame 0's ``VERSION`` register reads 0x0001_0000 (1.0) on it. The
+checks below were run by ``.ci/run`` on a clean clone of the commit named under Checks.
 
 Features
 ^^^^^^^^
@@ -40,6 +42,23 @@ terminal count; the trigger unit registers each source's compared values once pe
 rule for a full table; the run-control packets are checked; ``top_wrap_s`` wraps the sink
 again; the top level is split into per-domain wrappers (:doc:`integration`); one SDC for every
 flow (:doc:`synthesis`).
+
+Fixed for 1.0 after that (each with a run that failed on the tree before it): an instruction
+encoder stamped the ``OVERFLOW`` message one cycle after the ``SYNC_START`` of the restart
+behind it, so the source's timestamps decreased (``tsl_model_crc_m``, ``top_overflow_m``);
+the ``OVERFLOW`` message now takes the retirement cycle of the slots it is written ahead of
+(:doc:`stream`, Timestamps), and the packetizer's bound checker and the top-level stream
+decoder check that no source's timestamps decrease, in every bench. The replicator's parser
+read a packet's length byte before it had assigned it in the same evaluation, so a simulator
+that ran the block in statement order (the line-coverage build) took a stale byte and the
+trace port's filter kept or dropped the wrong chunks; the byte vector is now a continuous
+assignment, and the parser's result is registered in a stage of its own before the outputs,
+so no path runs from the funnel through the parser into a sink (:doc:`tport`, Replicator).
+The top-level bus decoder gave a response to a transaction whose address was in the same
+cycle (the bench, not the design). The trace port's disable count was right and the capture
+agent missed one all-ones word at the end of a capture (the bench). The power controller is
+split into one module per clock, and the halted level now reaches the trace domain's
+synchronizer from a register (:doc:`pwr`).
 
 The tree also carries release-2 units that are off at reset, so that a user who leaves their
 registers at reset sees release-1 behaviour and stream format (:doc:`auth`, :doc:`tport`,

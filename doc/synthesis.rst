@@ -915,12 +915,66 @@ is 330 ps (with the 80 ps uncertainty), between a flip-flop at 332 ps of clock l
 clock pin of the encoder's clock gate at 78 ps: the gate sits near the root of the tree that it
 feeds. The static IR drop of the final report is 0.22 % of the supply (WC).
 
-Not laid out in this session: every per-domain block (``tap_dom``, ``ctrl_dom``,
-``core_dom``, ``msink_dom``, ``trace_dom``, ``dbg_dom``). The blocks landed on main when the
-encoder's run was in detailed routing; with one flow at a time on the shared machine, the
-encoder's run took until the last half hour of the session, and a block of 20,000 to 50,000
-cells takes two hours or more here. Their constraints were read by OpenSTA on port-only
-netlists only (Synthesis constraints, What was run).
+Per-domain blocks
+^^^^^^^^^^^^^^^^^
+
+``make pnr`` on the per-domain blocks of the smallest configuration, each run as ``make -f
+syn/pnr.mk PNR_UNIT=<block> SNAPSHOT=0 NUM_CORES=<n>`` on a copy of ``rtl/`` taken at commit
+``d3b8cffc475c3e470864574f771a7a3dc0dab216`` (clean, ``src.status`` empty), several blocks at
+once on the 8 shared cores (load average 15 to 29 from the other builds). Cells after the
+flow's synthesis (``synth_stat.txt``, logic cells):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Layout
+   * - ``idl_dbg_dom``
+     - 1,741
+     - routed, ``syn/pnr_check.py``: PASS (below)
+   * - ``idl_core_dom`` (``RETIRE_WIDTH`` 1)
+     - 38,905
+     - placed, clock tree and global route done; detailed routing was stopped by the
+       machine's out-of-memory killer after 58 min (10.3 GB, at 60 % of the first
+       iteration) while other builds ran: not routed
+   * - ``idl_msink_dom``
+     - 34,037
+     - placed, clock tree and global route done; stopped in the second iteration of
+       detailed routing (3,800 violations left at 60 % of it) for lack of time: not routed
+   * - ``idl_trace_dom``
+     - 26,811
+     - placed and globally routed; stopped in detailed routing to leave memory to the test
+       run: not routed
+   * - ``idl_tap_dom``
+     - 87,793
+     - past 40,000 cells: to be laid out as its units (capture and tracker, bus encoder,
+       monitor, packetizer, FIFO); not run
+   * - ``idl_ctrl_dom``
+     - 54,901
+     - past 40,000 cells: to be laid out as its units (trigger unit, cross-trigger hub, power
+       controller, authentication, register top and system source); see below
+
+``idl_dbg_dom`` (TAP, debug-access port and its frame), ``NUM_CORES=1``, 38 min: 1,812 logic cells, 289.6 um2 of cells in 677.4 um2 of core (42.7 %), 1,814
+signal nets, none unrouted, no router DRC violation, no ``check_setup`` finding, no slew or
+capacitance violation. Worst slack (setup / hold): WC ``tck`` (20,000 ps) +1,683.2 / +47.0
+ps, WC ``sys_clk`` (2,500 ps) +566.2 / +65.3 ps, BC ``tck`` +1,718.3 / +10.6 ps, BC
+``sys_clk`` +763.0 / +25.3 ps; no violating endpoint.
+
+Units of ``idl_ctrl_dom``, on a copy of ``rtl/`` at commit
+``ea2e8cb9855d824f1ef2325a8a8764aae0925796`` (after the power controller's split): ``make
+pnr PNR_UNIT=pwr`` stopped in clock-tree synthesis: the hold repair reached the resizer's
+buffer limit (``RSZ-0060``, 433 hold buffers) with -757 ps of hold slack left at the first
+flop of a synchronizer of the power controller's event counters (``g_cnt_sync[0]``), a
+crossing whose hold check the unit's constraints do not waive; not investigated further
+(one attempt). ``PNR_UNIT=pktz`` and ``PNR_UNIT=auth`` reached detailed routing and were
+stopped with ``trace_dom`` to leave memory to the test run. The register top and the system
+source have no flat-port top of their own yet, so they cannot be laid out as units.
+
+The blocks whose RTL changed after ``d3b8cff`` (``idl_core_dom``: the instruction encoder's
+overflow timestamp and its filter; ``idl_tap_dom``: the bus filter; ``idl_trace_dom``: the
+replicator's stage; ``idl_ctrl_dom``: the power controller's split) are to be laid out again
+from the release tree; ``idl_dbg_dom`` and ``idl_msink_dom`` have no RTL change since.
 
 
 Netlist simulation (make netlist-sim)

@@ -221,16 +221,19 @@ and the targets missed.
 | cross-die timestamp: follower minus leader after lock, trace cycles | at most **1** (target: 2 + the uncompensated skew, 3.08 on the test plan's link) | `tsl_lock`, `tsl_lock_slow`, `tsl_model_m` |
 | mutants: one-line RTL faults drawn with `shuf`, 15 control, 15 datapath | **28 killed**, 2 waived as equivalent (at most 2 allowed), 0 survivors | `make mutants` |
 
-Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): every unit timed by
-`make synth-unit` meets its clock (450 MHz core, 400 MHz system and trace), and `make synth`
-of the whole main configuration (every unit of the first release; the power controller's
-last revision timed by its unit run only) meets every clock group: 864,540 cells and 16
-SRAM macros, worst setup slack +155.3 ps on the core clocks, +495.1 ps system, +481.6 ps
-trace, hold +67.2 ps with ideal clocks, with the constraint file before clock uncertainty,
-input drive and output load were added (not rerun since). `make pnr` placed and routed the
-instruction encoder of the smallest configuration (22,941 cells): every net routed, no DRC
-violation, worst setup slack +420.4 ps at the slow corner and +691.2 ps at the fast one, hold
-+72.1 and +21.4 ps; the per-domain blocks of the top level were not laid out yet.
+Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): `make synth` of the
+whole main configuration on commit `40fe4b9` (the one SDC with clock uncertainty, input drive
+and output load) meets every clock group: 895,864 cells and 16 SRAM macros, worst setup slack
++76.3 ps on the core clocks, +425.3 ps system, +402.8 ps trace, +1,017.5 ps port clock, hold
++48.7 ps with ideal clocks; the units changed after it were timed by `make synth-unit`
+(instruction encoder with its filter +597.3 ps, bus encoder with its filter +319.3 ps,
+replicator and trace port +653.5 ps, power controller +767.0 ps; each met). `make
+netlist-sim` on the smallest configuration's netlist (243,559 cells): the reset check, the
+cell check and the kernel test with commit-log reconstruction pass. `make pnr` of the
+smallest configuration is not complete: the debug-access block `idl_dbg_dom` is routed with
+every check passed (WC setup +566.2 ps system, +1,683.2 ps TCK; hold +47.0 ps WC, +10.6 ps
+BC); the other per-domain blocks were not laid out to the end (`doc/synthesis.rst`, Placed and
+routed units; `doc/known_issues.rst`).
 
 ## Layout
 
