@@ -708,8 +708,3 @@ Known failing tests
   bus scoreboard. The unit runs of the filters (``tb_ite`` ``ite_filt_*``, ``tb_bte``
   ``bfilt_*``) and ``top_filter_priv_s``, ``top_filter_seq_*``, ``top_filter_bus_s``,
   ``top_filter_inner_s`` and ``top_filter_inner_{crc32,fir,matmul,memcpy}_m`` pass.
-* ``tport_filters_s`` and ``tport_filters_mem_s`` (``tb_dts``, smallest, xfail): they passed
-  in a build without line coverage and failed in the instrumented build before the
-  replicator parser's fix (the parser read a header's length byte before assigning it,
-  :doc:`tport`, Replicator); the main runs of the same test pass in the instrumented build
-  since; these two were not run again on the fixed tree.

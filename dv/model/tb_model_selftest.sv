@@ -271,9 +271,11 @@ module tb_model_selftest #(
       m.nbytes = OVF_BYTES;
       m.payload[0] = 8'(n);
       m.payload[1] = 8'(n >> 8);
+      // its timestamp: the retirement cycle of the slots its entry is written ahead of
+      // (doc/stream.rst, Timestamps), the cycle before the entry's
       if (r_cyc >= 0) begin
         int ri;
-        ri = int'(r_cyc) + 1;
+        ri = int'(r_cyc);
         m.ts = ts_of[ri];
       end else begin
         m.ts = ma.hist[k].ts;
