@@ -239,39 +239,14 @@ rules (bins removed in the run of `Results`_):
 Results
 -------
 
-The figures below are from ``make coverage-report`` on the data files of these runs, all in
-the build folder ``build``, on the RTL as it was before the last merges of main (the
-per-domain wrappers of the top level, ``rtl/top/idl_*_dom.sv``; the trigger unit's shared
-input registers, ``idl_trig_in_reg``; the parallel trace port, the programmable replicator
-and the debug unlock). The suite was not run again after them (a second run was started and
-stopped during its builds, for time). After the first of those merges the same data failed
-the report, as it must: ``idl_trig_in_reg`` has procedural blocks and no point, and
-``bte_tablefull_smallest``, listed ``pass`` since that merge, has no data file. The next test
-run makes the data for the merged tree.
-
-* the whole suite with line coverage, ``python3 dv/run_tests.py --coverage -j 4`` (the test
-  run of ``make test`` and ``.ci/run``): 322 runs in both configurations, 318 passed, the four
-  ``xfail`` runs failed as listed;
-* then, into the same folder, the runs whose benches or covergroups changed while it ran:
-  every ``ite_*`` and ``bte_*`` run (a register read-back and two encoder tests added), the
-  ``ctm_*`` runs (explicit bins for two enum coverpoints), ``top_msink_reset_s``,
-  ``top_msink_reset_m`` and ``axi_mem_reset`` (the memory sink covergroup's reset sample
-  moved ahead of the agent's own reset); all passed.
-
-Of the 326 listed runs, 322 left a data file; the four without one are the ``xfail`` runs
-that stop on their error (``bte_tablefull_smallest``, ``pwr_regs_pwrup_s``,
-``pwr_latency_s``, ``top_wrap_s``), whose coverage is not counted. 22 code points were
-excluded (`Exclusions`_: 9, 4, 1, 1, 2, 1, 1 and 1) and 102 covergroup bins.
-
-**Why the cross-trigger matrix, run control and power controller were not counted before.**
-The earlier figures of this page came from a run on the tree before those units existed. The
-script counted every ``rtl/`` file all along (checked again on the data of one
-``ctm_xtrig_s`` run: ``idl_ctm``, ``idl_ctm_regs``, ``idl_runctl`` and the ``idl_pwr_*``
-files all have points), but ``make coverage`` was outside CI and nobody measured again when
-the units landed, so the page went stale without failing. Now the report is made from every
-test run and is a check of ``.ci/run``, and it counts every unit: the cross-trigger matrix and
-run control (``ctm``), the power and clock controller (``pwr``), the TAP and debug access
-(``jtag``), the system source (``syssrc``) and the rest.
+The figures below are from the coverage report of ``.ci/run`` on a clean clone of commit
+``5c59ff9`` (the release-2 units, the filters and the replicator's stage included; empty
+``HOME``, 8 cores, 2,822 s for the whole of ``.ci/run``): the test run with line coverage,
+``python3 dv/run_tests.py --coverage -j 8``, 508 runs in both configurations. Its report
+failed its own check, as it must, because 18 runs then listed ``pass`` failed and left no
+data file (the filter runs and model self-tests listed in :doc:`known_issues`, now ``xfail``
+or fixed); the figures below count the data files of every run that passed, so the code that
+only those runs reach is counted as not hit.
 
 .. list-table:: Lines and branches per unit (``rtl/<unit>/``), both configurations merged
    :header-rows: 1
@@ -281,10 +256,15 @@ run control (``ctm``), the power and clock controller (``pwr``), the TAP and deb
      - Lines (%)
      - Branches
      - Branches (%)
-   * - ``bte``
-     - 824 / 830
+   * - ``auth``
+     - 298 / 300
      - 99.3
-     - 259 / 272
+     - 160 / 163
+     - 98.2
+   * - ``bte``
+     - 991 / 997
+     - 99.4
+     - 354 / 372
      - 95.2
    * - ``common``
      - 201 / 201
@@ -292,30 +272,30 @@ run control (``ctm``), the power and clock controller (``pwr``), the TAP and deb
      - 82 / 82
      - 100.0
    * - ``ctm``
-     - 295 / 295
-     - 100.0
-     - 93 / 93
-     - 100.0
+     - 309 / 311
+     - 99.4
+     - 105 / 106
+     - 99.1
    * - ``funnel``
      - 413 / 413
      - 100.0
      - 170 / 171
      - 99.4
    * - ``ite``
-     - 661 / 665
-     - 99.4
-     - 220 / 225
-     - 97.8
+     - 859 / 865
+     - 99.3
+     - 288 / 297
+     - 97.0
    * - ``jtag``
-     - 218 / 218
+     - 229 / 229
      - 100.0
-     - 134 / 134
+     - 138 / 138
      - 100.0
    * - ``msink``
-     - 481 / 481
+     - 590 / 590
      - 100.0
-     - 188 / 189
-     - 99.5
+     - 213 / 215
+     - 99.1
    * - ``pktz``
      - 96 / 96
      - 100.0
@@ -327,12 +307,12 @@ run control (``ctm``), the power and clock controller (``pwr``), the TAP and deb
      - 104 / 106
      - 98.1
    * - ``pwr``
-     - 223 / 223
-     - 100.0
-     - 75 / 75
-     - 100.0
+     - 240 / 241
+     - 99.6
+     - 85 / 86
+     - 98.8
    * - ``reg``
-     - 198 / 198
+     - 201 / 201
      - 100.0
      - 96 / 98
      - 98.0
@@ -347,34 +327,111 @@ run control (``ctm``), the power and clock controller (``pwr``), the TAP and deb
      - 54 / 58
      - 93.1
    * - ``tap``
-     - 422 / 422
+     - 492 / 492
      - 100.0
-     - 167 / 167
+     - 193 / 193
      - 100.0
    * - ``top``
-     - 44 / 44
+     - 30 / 30
      - 100.0
-     - 2 / 2
+     - 9 / 9
      - 100.0
-   * - ``trig``
-     - 327 / 329
-     - 99.4
-     - 121 / 126
+   * - ``tport``
+     - 329 / 330
+     - 99.7
+     - 145 / 151
      - 96.0
+   * - ``trig``
+     - 330 / 332
+     - 99.4
+     - 122 / 127
+     - 96.1
    * - ``ts``
-     - 75 / 75
-     - 100.0
-     - 26 / 26
-     - 100.0
+     - 436 / 438
+     - 99.5
+     - 192 / 199
+     - 96.5
    * - **total**
-     - **5114 / 5128**
-     - **99.7**
-     - **1923 / 1957**
-     - **98.3**
+     - **6680 / 6704**
+     - **99.6**
+     - **2642 / 2704**
+     - **97.7**
 
-``FIGURE coverage_line 99.7`` and ``FIGURE coverage_branch 98.3`` (``make coverage``): the
-90 % target is met for lines and for branches, in total and in every unit; the lowest unit
-figure is 93.1 % (``syssrc`` branches).
+``FIGURE coverage_line 99.6`` and ``FIGURE coverage_branch 97.7`` (``make coverage-report`` in
+that ``.ci/run``): the 90 % target is met for lines and for branches, in total and in every
+unit; the lowest unit figure is 93.1 % (``syssrc`` branches). Covergroup bins: 2,096 of 2,133 hit
+(98.3 %), 114 excluded.
+
+Points not hit in that run (``file:line kind``, the report's "points not hit" section, 62
+points):
+
+.. code-block:: text
+
+   rtl/auth/idl_auth.sv:141 line case
+   rtl/auth/idl_auth_regs.sv:111 branch else
+   rtl/auth/idl_prohib.sv:72 line case
+   rtl/bte/idl_bte_buf.sv:155 branch cond_then
+   rtl/bte/idl_bte_front.sv:464 branch cond_then
+   rtl/bte/idl_bte_msg.sv:140 branch else
+   rtl/bte/idl_bte_regs.sv:307 branch else
+   rtl/bte/idl_bte_regs.sv:310 branch else
+   rtl/bte/idl_bte_regs.sv:316 branch else
+   rtl/bte/idl_bte_regs.sv:321 branch else
+   rtl/bte/idl_bte_regs.sv:324 branch else
+   rtl/bte/idl_bte_regs.sv:327 branch else
+   rtl/bte/idl_bte_regs.sv:331 line case
+   rtl/bte/idl_bte_regs.sv:333 branch if
+   rtl/bte/idl_bte_regs.sv:333 branch else
+   rtl/bte/idl_bte_regs.sv:341 branch else
+   rtl/bte/idl_bte_regs.sv:361 branch else
+   rtl/bte/idl_bte_regs.sv:368 branch else
+   rtl/bte/idl_bte_regs.sv:371 branch else
+   rtl/bte/idl_bte_regs.sv:384 branch else
+   rtl/bte/idl_bte_regs.sv:446 line if
+   rtl/ctm/idl_runctl.sv:197 branch if
+   rtl/funnel/idl_funnel_fmt.sv:241 branch cond_then
+   rtl/ite/idl_ite_enc.sv:329 line else
+   rtl/ite/idl_ite_filter.sv:526 branch cond_then
+   rtl/ite/idl_ite_regs.sv:246 branch else
+   rtl/ite/idl_ite_regs.sv:278 branch if
+   rtl/ite/idl_ite_regs.sv:302 branch else
+   rtl/ite/idl_ite_regs.sv:312 branch else
+   rtl/ite/idl_ite_regs.sv:334 branch else
+   rtl/ite/idl_ite_regs.sv:338 branch else
+   rtl/ite/idl_ite_regs.sv:383 branch if
+   rtl/msink/idl_repl_parse.sv:109 branch cond_else
+   rtl/msink/idl_sink_mem_pack.sv:232 branch cond_then
+   rtl/pmu/idl_pmu_regs.sv:216 branch else
+   rtl/pmu/idl_pmu_regs.sv:223 branch else
+   rtl/pwr/idl_pwr_sys.sv:100 line case
+   rtl/reg/idl_id_regs.sv:220 branch cond_then
+   rtl/reg/idl_reg_bridge.sv:97 branch cond_then
+   rtl/sink/idl_sink_sram_regs.sv:202 branch else
+   rtl/syssrc/idl_sys_src.sv:174 branch cond_then
+   rtl/syssrc/idl_sys_src.sv:202 branch cond_then
+   rtl/syssrc/idl_sys_src_regs.sv:116 branch else
+   rtl/syssrc/idl_sys_src_regs.sv:140 branch if
+   rtl/tport/idl_tport_pat.sv:97 line case
+   rtl/tport/idl_tport_tx.sv:202 branch cond_else
+   rtl/tport/idl_tport_tx.sv:202 branch cond_then
+   rtl/tport/idl_tport_tx.sv:202 branch cond_else
+   rtl/tport/idl_tport_tx.sv:251 branch else
+   rtl/tport/idl_tport_tx.sv:343 branch cond_then
+   rtl/trig/idl_trig_regs.sv:264 branch else
+   rtl/trig/idl_trig_regs.sv:267 branch else
+   rtl/trig/idl_trig_regs.sv:273 line case
+   rtl/trig/idl_trig_regs.sv:295 line case
+   rtl/trig/idl_trig_regs.sv:322 branch cond_then
+   rtl/ts/idl_ts_gen.sv:268 branch cond_else
+   rtl/ts/idl_ts_gen.sv:270 branch cond_then
+   rtl/ts/idl_ts_link.sv:232 branch else
+   rtl/ts/idl_ts_link.sv:248 branch else
+   rtl/ts/idl_ts_link_ofs.sv:94 branch else
+   rtl/ts/idl_ts_link_ofs.sv:97 branch cond_then
+   rtl/ts/idl_ts_link_ofs.sv:97 branch cond_else
+
+The groups below were written from an earlier run (before the release-2 units) and are kept
+as the list of where tests would go; the list above is the current one.
 
 Cover points
 ------------
@@ -385,6 +442,10 @@ A bin counts as hit when any instance hit it in any run. ``ignore``, ``illegal``
 ``default`` bins are not counted. Every cross is counted as its full product, less the bins
 that ``dv/coverage/bin_exclusions.txt`` removes as unreachable by the specification
 (`Exclusions`_; Verilator ignores ``binsof``, so no covergroup can say it itself).
+
+The table below is from the earlier run (before the release-2 units and the filters); in the
+``.ci/run`` of ``5c59ff9`` above, 2,096 of 2,133 bins are hit (98.3 %), with 114 excluded, and
+the report lists the bins not hit by group.
 
 .. list-table:: Covergroup bins hit / total after the bin exclusions, by covergroup file
    :header-rows: 1
