@@ -275,12 +275,18 @@ Checks not yet run
   ``tp_rgclk_o``, ``tp_gclk_o``, ``tport_idle_i``, ``tport_wake_i``, ``tport_busy_i``): ``make
   synth-unit UNIT=pwr`` leaves ``tport_busy_i`` undriven and does not time the port's gates
   (they are timed inside ``make synth`` of the whole design).
-* CI time: ``.ci/run`` was not run end to end on this tree; the shared machine ran at a
-  load average of about 23 on 8 cores. Measured parts (:doc:`testplan`, CI time): the test
-  run with line coverage 3,964 CPU seconds, ``make mutants`` 497, the coverage report 16;
-  with lint, elab, formal and the test programs (184, measured earlier) about 4,660 CPU
-  seconds, about 39 minutes on 2 cores. The 8-core estimate of 20 to 25 minutes is not
-  measured; the half-hour aim is not shown to be met.
+* CI time: ``.ci/run`` on a clean clone of ``5c59ff9`` with an empty ``HOME`` took 2,822 s
+  (47 min) on the 8-core machine while a layout run and another test build used part of it;
+  it ended "490 passed, 21 failed": the format check (the filter verification files, since
+  formatted), 18 filter and model self-test runs (fixed or listed ``xfail`` after it), the
+  coverage report (which fails on those runs' missing data files) and the mutants (four table
+  lines had moved; fixed after it). The whole ``.ci/run`` was not repeated on the final tree.
+  Its test run took 12,731 CPU seconds (verilate 227, compile 4,097, runs 8,408), about 106
+  minutes on 2 cores before the mutants, lint and formal: on a 2-core machine ``.ci/run``
+  would come close to CI's limit of 120 minutes (not run on 2 cores). The half-hour aim is
+  missed on 8 cores (47 min measured under load). The runs added with the release-2 tests
+  (the longest: ``top_filter_range_m`` 478 s, ``top_filter_inner_fsm_m`` 320 s, both
+  ``xfail``) are to be shortened or split before more are added.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the offsets and fields of every built frame, typed from the
   register tables of the unit pages; it is not generated from, or checked against, the RTL.
