@@ -68,16 +68,14 @@ lists what of them is not yet built or verified.
 Checks
 ^^^^^^
 
-* ``.ci/run`` on ``5949c10`` (24 min 37 s on 8 cores, about 6,500 CPU seconds): lint
-  (Verilator ``-Wall`` and slang on both configurations, Verible's format check), elab (both
-  configurations), ``make sw-check``, ``make formal`` (eight blocks, every task PASS), the test
-  programs, 394 test runs passed and the known failing runs failed as listed, ``make
-  mutants`` 30 passed (28 killed, 2 waived as equivalent). It ended "440 passed, 6 failed":
-  five trace-port runs failed in the instrumented build only, and the coverage report failed
-  with them and on one stale exclusion rule. After it, those five runs are listed as known
-  failing and the rule was mended (commit "Coverage: the run-control exclusion ..."); the
-  coverage report on the same data files then passed: 99.7 % of lines, 97.8 % of branches,
-  every unit at 90 % or more.
+* ``.ci/run`` on ``5c59ff9`` (47 min on 8 cores partly loaded by other builds): lint,
+  elab, ``make sw-check`` and ``make formal`` (eight blocks) passed except the format check;
+  490 checks passed and 21 failed: the format check (files since formatted), 18 runs of the
+  trace filters and the model self-test (fixed or listed as known failing after it), the
+  coverage report (which fails on their missing data files; 99.6 % of lines, 97.7 % of
+  branches, every unit at 93.1 % or more) and the mutants (four table lines had moved;
+  fixed after it). The earlier run on ``5949c10`` ended "441 passed, 0 failed" after its
+  mending. ``make netlist-sim`` passed all three checks on the netlist of ``40fe4b9``.
 * Targets (``make test``): bits per retired instruction 0.307 on average (under 2); no
   OVERFLOW on the loop kernel with two bus encoders in MT and in BT; memory-sink beats busy
   99.91 % (95 %); halt latency 8.92 cycles (12); quiesce latency 31 trace cycles (32).
@@ -92,17 +90,15 @@ Known issues that remain
 a source's packetizer and the sinks, and none is a hang of the block with a protocol-conforming
 SoC. The ones a user of 1.0 should know first:
 
-* ``make pnr`` routed one unit of the smallest configuration (the instruction encoder, every
-  check passed); the per-domain blocks were not laid out, and the whole smallest configuration
-  synthesizes to about 218,000 cells, so it is laid out unit by unit (:doc:`synthesis`).
-* The netlist test with commit-log reconstruction (``make netlist-sim``, part a) did not
-  complete; the reset check from X (part b) passes.
-* ``make synth`` of the main configuration was last run before the release-1.0 fixes and the
-  one SDC (:doc:`synthesis`, Complete tree).
+* ``make pnr`` routed the instruction encoder and the debug-access block of the smallest
+  configuration (every check passed); the other per-domain blocks were not laid out to the
+  end (:doc:`synthesis`, Placed and routed units), so the release waits.
+* ``make synth`` of the main configuration (commit ``40fe4b9``) meets every clock group with
+  +76.3 ps at worst on the core clocks; the changes after it were timed by ``make
+  synth-unit`` only.
 * The quiesce latency of the smallest configuration is 37 trace cycles; the target (32) is
   stated for main, where 31 is measured.
-* An instruction source can stamp the SYNC after an OVERFLOW one trace cycle earlier than the
-  OVERFLOW (seen in the main configuration in ``tsl_model_crc_m``): the packet order is right,
-  the timestamps decrease by one there.
+* Twelve top-level runs of the trace filters fail, not diagnosed (:doc:`known_issues`, Known
+  failing tests); the filters are off at reset.
 * Attribution limits of the bus trace when capture is enabled during traffic or past the
   tracker's capacity (:doc:`axi_tracker`).

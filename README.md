@@ -186,9 +186,10 @@ Verilator run-time library once with it). `.ci/run` installs the Debian packages
 above.
 
 CI time: `.ci/run` runs the suite once, built with line coverage, and makes the coverage
-report from that run; then the mutants. On a clean clone of commit `5949c10` with an empty HOME
-on the 8-core machine it took 24 min 37 s; about 6,500 CPU seconds, about 55 minutes on
-2 cores (`doc/testplan.rst`, CI time). The runner prints its CPU figures on every run.
+report from that run; then the mutants. On a clean clone of commit `5c59ff9` with an empty HOME
+on the 8-core machine, partly loaded by other builds, it took 47 min; its test run alone took
+12,731 CPU seconds, about 106 minutes on 2 cores (`doc/known_issues.rst`, CI time: the
+half-hour aim is missed). The runner prints its CPU figures on every run.
 
 The commit logs are produced by QEMU 10 (`qemu-system-riscv64`, virt machine, one
 instruction per translation block, exec and interrupt logging, instruction-count timer) and
