@@ -47,7 +47,15 @@ def die(msg):
     sys.exit(1)
 
 
-def read_dump(path):
+def branch_value(path, n, line, mnemonic, operand):
+    """An instruction as this script needs it: (mnemonic, direct target or None)."""
+    t = RE_TARGET.search(operand)
+    return (mnemonic, int(t.group(1), 16) if t else None)
+
+
+def read_dump(path, insn_value=branch_value, fail=die):
+    """Address -> insn_value(path, n, line, mnemonic, operand) of every instruction of the
+    `objdump -d` listing, and symbol -> address; any other line, or a 16-bit instruction, fails."""
     insns, syms = {}, {}
     with open(path) as f:
         for n, line in enumerate(f, 1):
@@ -59,12 +67,11 @@ def read_dump(path):
             m = RE_INSN.match(line)
             if m:
                 if len(m.group(2)) != 8:
-                    die("%s:%d: not a 32-bit instruction (compressed code?): %s" % (path, n, line))
-                t = RE_TARGET.search(m.group(4))
-                insns[int(m.group(1), 16)] = (m.group(3), int(t.group(1), 16) if t else None)
+                    fail("%s:%d: not a 32-bit instruction (compressed code?): %s" % (path, n, line))
+                insns[int(m.group(1), 16)] = insn_value(path, n, line, m.group(3), m.group(4))
                 continue
             if not RE_DUMP_SKIP.match(line):
-                die("%s:%d: cannot parse: %s" % (path, n, line))
+                fail("%s:%d: cannot parse: %s" % (path, n, line))
     return insns, syms
 
 

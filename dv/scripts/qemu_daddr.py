@@ -24,7 +24,8 @@ import re
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from qemu2commit import RE_DUMP_SKIP, RE_INSN, RE_STOP, RE_SYM, RE_TRACE, RE_TRAP  # noqa: E402
+import qemu2commit  # noqa: E402
+from qemu2commit import RE_STOP, RE_TRACE, RE_TRAP  # noqa: E402
 
 MASK = (1 << 64) - 1
 # mnemonic -> (store, log2 of the size in bytes)
@@ -45,34 +46,21 @@ def die(msg):
     sys.exit(1)
 
 
+def mem_value(path, n, line, mn, opnd):
+    """(store, size, offset, base register name) of a load or store, None otherwise."""
+    if mn in MEMOPS:
+        o = RE_MEMOPND.match(opnd)
+        if not o:
+            die("%s:%d: cannot parse the memory operand: %s" % (path, n, line))
+        return MEMOPS[mn] + (int(o.group(1)), o.group(2))
+    if "(" in opnd or re.match(r"^(amo|lr\.|sc\.)", mn):
+        return ("unsupported", mn)
+    return None
+
+
 def read_dump(path):
-    """pc -> (store, size, offset, base register name) for loads and stores, None otherwise."""
-    insns, syms = {}, {}
-    with open(path) as f:
-        for n, line in enumerate(f, 1):
-            line = line.rstrip("\n")
-            m = RE_SYM.match(line)
-            if m:
-                syms[m.group(2)] = int(m.group(1), 16)
-                continue
-            m = RE_INSN.match(line)
-            if m:
-                if len(m.group(2)) != 8:
-                    die("%s:%d: not a 32-bit instruction (compressed code?): %s" % (path, n, line))
-                mn, opnd = m.group(3), m.group(4)
-                mem = None
-                if mn in MEMOPS:
-                    o = RE_MEMOPND.match(opnd)
-                    if not o:
-                        die("%s:%d: cannot parse the memory operand: %s" % (path, n, line))
-                    mem = MEMOPS[mn] + (int(o.group(1)), o.group(2))
-                elif "(" in opnd or re.match(r"^(amo|lr\.|sc\.)", mn):
-                    mem = ("unsupported", mn)
-                insns[int(m.group(1), 16)] = mem
-                continue
-            if not RE_DUMP_SKIP.match(line):
-                die("%s:%d: cannot parse: %s" % (path, n, line))
-    return insns, syms
+    """pc -> mem_value of every instruction of the listing, and symbol -> address."""
+    return qemu2commit.read_dump(path, mem_value, die)
 
 
 def read_log(path, start, stop):
