@@ -310,7 +310,8 @@ class stream_decoder;
                 "src %0d tsn %0d but timestamp byte %0d unchanged, offset %0d", s, tsn, tsn - 1, p
               );
             // Timestamps of a source never decrease, OVERFLOW packets included (doc/stream.rst,
-            // Timestamps: an OVERFLOW message takes the cycle its entry is written).
+            // Timestamps: an OVERFLOW message takes the retirement cycle of the slots its
+            // entry is written ahead of).
             if (seen_sync[s] && ts < mono_ts[s])
               return $sformatf(
                 "src %0d timestamp %012h after %012h, offset %0d", s, ts, mono_ts[s], p

@@ -198,5 +198,4 @@ module idl_core_dom
   logic unused_rt_mem;
   assign unused_rt_mem = ^{rt_mem_valid_i, rt_mem_store_i, rt_mem_size_i, rt_mem_addr_i};
 
-
 endmodule
