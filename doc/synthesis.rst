@@ -98,6 +98,14 @@ sink threshold), system and TCK (the debug-access port), and, where the trace-po
 exists, trace and trace port and system and trace port (the trace port's FIFO and its
 configuration). No pair of two core clocks has an exception.
 
+Hold is waived on every path between two asynchronous groups (``set_false_path -hold`` per
+ordered pair of groups). The launch and capture edges of unrelated clocks have no fixed
+relation, so a hold check between them, which OpenSTA makes at coincident edges with the whole
+insertion delay of each tree once the clocks are propagated, describes no real crossing: the
+first flop of the synchronizer samples the changing value and resolves it, whichever edge comes
+first. Setup keeps the datapath bound above, which is what limits the skew of a Gray bus and
+the arrival of a handshake payload. Hold inside each group is checked as usual.
+
 Resets, asynchronous inputs and test mode
 -----------------------------------------
 

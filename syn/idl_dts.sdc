@@ -44,7 +44,9 @@ array set idl_unit_clocks {
   idl_sync_gray {src_clk_i trace dst_clk_i core}
   idl_core_dom {clk_i core sys_gclk_i sys trace_gclk_i trace}
   idl_tap_dom {clk_i sys}
-  idl_trace_dom {trace_gclk_i trace sink_gclk_i trace sys_gclk_i sys}
+  idl_trace_dom {
+    trace_gclk_i trace sink_gclk_i trace sys_gclk_i sys tp_rgclk_i tp tp_gclk_i tp
+  }
   idl_msink_dom {clk_i sys}
   idl_dbg_dom {sys_gclk_i sys}
   idl_auth_flat {clk_i sys}        idl_ts_gen_flat {clk_i trace}
@@ -262,6 +264,18 @@ if {[llength $idl_groups] > 1} {
     lappend group_args -group [get_clocks [idl_group_clocks $g]]
   }
   set_clock_groups -asynchronous -allow_paths -name idl_async {*}$group_args
+}
+# Hold between two asynchronous groups has no fixed pair of edges to compare: with
+# -allow_paths it would be checked at coincident edges plus the whole latency of each tree,
+# which no real crossing has. A synchronizer's first flop resolves whatever it samples, so
+# hold is waived on every path between two groups; setup keeps the bounds below.
+foreach ga $idl_groups {
+  foreach gb $idl_groups {
+    if {$ga ne $gb} {
+      set_false_path -hold -from [get_clocks [idl_group_clocks $ga]] \
+        -to [get_clocks [idl_group_clocks $gb]]
+    }
+  }
 }
 # Each crossing gets a datapath-only bound (clock latency ignored: OpenSTA's form of
 # -datapath_only) of the shorter of the two periods, at most one source period: a Gray bus
