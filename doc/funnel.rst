@@ -213,9 +213,9 @@ Formatter
 length into the vector register when that is empty or being taken.
 
 * **ID bytes.** A packet start is preceded by its input's ID byte when it opens a chunk: when
-  no chunk is open (after a pad or a sync frame) or the open chunk belongs to another input.
-  A packet of the input whose chunk is open continues that chunk without an ID byte, which
-  the stream grammar allows. Slot 1 gets an ID byte when its input differs from slot 0's.
+  no chunk is open (after a flush marker or a sync frame) or the open chunk belongs to another
+  input. A packet of the input whose chunk is open continues that chunk without an ID byte,
+  which the stream grammar allows. Slot 1 gets an ID byte when its input differs from slot 0's.
 * **Compaction.** The vector is ``[ID] slot 0 bytes [ID] slot 1 bytes``: slot 1 and its ID
   byte are shifted up by the bytes of slot 0 and its ID byte (1 to ``W/8`` positions), at
   most ``2 W/8 + 1`` bytes.

@@ -86,11 +86,6 @@ Frame map
      - trace port and replicator filters (:doc:`tport`, Registers)
      - trace
      - built
-   * - 11-15
-     - 0x0B000
-     - reserved
-     - 
-     - PSLVERR
    * - 11
      - 0x0B000
      - debug authentication (:doc:`auth`, Registers; present with ``AUTH = 1``)
@@ -169,7 +164,7 @@ Frame 0: ID and discovery
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
-     - [2:0] enable per line; a line is high while status and enable are both set
+     - [2:0] enable per line (reset 0); a line is high while status and enable are both set
    * - 0x028
      - ``ERR_STATUS``
      - W1C
@@ -232,8 +227,8 @@ Frame 1: timestamp generator (trace domain)
    * - 0x024
      - ``TSL_PERIOD``
      - RW
-     - [23:0] leader frame period in trace cycles (reset 8,192; below 1,024 acts as 1,024);
-       the follower's missing-frame limit is this period plus a quarter
+     - [23:0] leader frame period in trace cycles (reset 8,192; below 1,024 acts as 1,024 and
+       reads back as written); the follower's missing-frame limit is this period plus a quarter
    * - 0x028
      - ``TSL_LATENCY``
      - RW
@@ -356,7 +351,7 @@ words.
    * - 0x010
      - ``SINK_POST_COUNT``
      - RW
-     - words to capture after the trigger in modes 1 and 2
+     - [31:0] words to capture after the trigger in modes 1 and 2
    * - 0x014
      - ``SINK_RPTR``
      - RW
@@ -370,7 +365,8 @@ words.
    * - 0x01C
      - ``SINK_THRESHOLD``
      - RW
-     - fill level in words at which ``SINK_STATUS[4]`` and the sink-threshold interrupt set
+     - [31:0] fill level in words at which ``SINK_STATUS[4]`` and the sink-threshold interrupt
+       set
    * - 0x020
      - ``SINK_FILL``
      - RO

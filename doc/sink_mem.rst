@@ -464,7 +464,7 @@ Offsets in frame 4 (base 0x04000). Offsets not listed (also 0x018) answer ``PSLV
    * - 0x010
      - ``MSINK_POST_COUNT``
      - RW
-     - words (``FUNNEL_W``) to store after the trigger in mode 1
+     - [31:0] words (``FUNNEL_W``) to store after the trigger in mode 1
    * - 0x014
      - ``MSINK_RPTR``
      - RW
@@ -472,7 +472,8 @@ Offsets in frame 4 (base 0x04000). Offsets not listed (also 0x018) answer ``PSLV
    * - 0x01C
      - ``MSINK_THRESHOLD``
      - RW
-     - fill level in bytes at which ``MSINK_STATUS[4]`` and the sink-threshold interrupt set
+     - [31:0] fill level in bytes at which ``MSINK_STATUS[4]`` and the sink-threshold
+       interrupt set
    * - 0x020
      - ``MSINK_FILL``
      - RO

@@ -400,7 +400,8 @@ completions, no handshake states:
 * ``rc``: an R handshake with ``RLAST``, or an orphan or pre-enable R beat with or without
   ``RLAST`` (the read's completion; an RC item whose response is the tracker's burst response:
   the first non-OKAY beat response of the read, else the last beat's response; for an orphan
-  or pre-enable beat, that beat's response).
+  or pre-enable beat, that beat's response; for an untracked read (no tracker entry), its
+  ``RLAST`` beat's response).
 
 **Marks.** The outstanding tracker marks, in the cycle of the handshake: an AW or AR handshake
 whose direction's table was full (*untracked*: no completion will be matched), and a B or R
@@ -808,9 +809,9 @@ one of these bytes:
 
 A **chunk** is one source-ID byte followed by one or more whole packets of that source. An ID
 byte starts every chunk; a chunk continues, without a new ID byte, while the same source is
-granted again with no padding or sync frame in between. Since a packet header byte 0 is in
-0x10 to 0xEF, the byte after a packet is unambiguous: another packet header of the same source, or a
-chunk-boundary byte.
+granted again with no flush marker, padding or sync frame in between. Since a packet header byte 0
+is in 0x10 to 0xEF, the byte after a packet is unambiguous: another packet header of the same
+source, or a chunk-boundary byte.
 
 **Sync frames.** The funnel starts its stream with a sync frame after it is enabled, and
 inserts one at the first chunk boundary after ``SYNC_FRAME_PERIOD`` bytes have been written

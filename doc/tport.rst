@@ -442,12 +442,12 @@ an access answers one trace cycle after ``req``. Offsets not listed answer ``PSL
    * - 0x010
      - ``TP_POST_COUNT``
      - RW
-     - data bytes after the trigger marker when TRIG_STOP is 1, rounded up to words (0);
-       quasi-static
+     - [31:0] data bytes after the trigger marker when TRIG_STOP is 1, rounded up to words
+       (0); quasi-static
    * - 0x014
      - ``TP_PAT_COUNT``
      - RW
-     - cycles of a counted pattern (0); quasi-static
+     - [31:0] cycles of a counted pattern (0); quasi-static
    * - 0x018
      - ``TP_TRIGGER``
      - WO

@@ -94,8 +94,9 @@ in ``TSL_CRC_ERR`` and not used. A gap inside a frame (no strobe edge for
 ``2 x TSL_BIT_CYCLES`` cycles before 72 bits are in) ends it as bad.
 
 **Period.** The leader starts a frame every ``TSL_PERIOD`` trace cycles (reference edge to
-reference edge), counted from the cycle in which the link is enabled; ``TSL_PERIOD`` is at least
-1,024 (smaller values are raised to 1,024) so a frame and its gap always fit.
+reference edge), counted from the cycle in which the link is enabled; ``TSL_PERIOD`` acts as at
+least 1,024 (smaller values act as 1,024 and read back as written) so a frame and its gap always
+fit.
 
 Follower correction
 -------------------
@@ -209,7 +210,8 @@ Added to the timestamp generator's frame (trace domain, :doc:`registers`):
    * - 0x024
      - ``TSL_PERIOD``
      - RW
-     - [23:0] leader frame period in trace cycles (reset 8,192; values below 1,024 act as 1,024)
+     - [23:0] leader frame period in trace cycles (reset 8,192; values below 1,024 act as 1,024
+       and read back as written)
    * - 0x028
      - ``TSL_LATENCY``
      - RW
