@@ -521,7 +521,7 @@ fields at reset every access of a traced instruction is traced.
 and every write is ignored without ``PSLVERR`` (also while ``ITE_CTRL.EN`` is 1, since nothing
 can change). Software finds the feature by writing ``DT_CTRL.EN`` with 1 while the encoder is
 disabled and reading it back. Until the RTL is built these offsets answer ``PSLVERR`` in both
-configurations, as the filter offsets do (:doc:`known_issues`).
+configurations (:doc:`known_issues`).
 
 Trigger comparators
 -------------------

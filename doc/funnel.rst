@@ -50,9 +50,9 @@ Ports
 
 Parameters ``NUM_CORES`` and ``NUM_TAPS`` (1 to 4) and ``W`` (32 or 64) are checked at
 elaboration. ``SRC_PRESENT[NUM_SOURCES-1:0]`` (default all ones) names the inputs whose source
-is built; the top clears the bits of sources that are not built, whose links are tied off, so
-that a flush of such an input (a sink stop flushes every enabled input) completes at once
-instead of waiting for a marker that never comes. The ID byte of input ``k`` is
+is built (the top sets every bit); a flush of an input whose bit is clear, its link tied off,
+completes at once (a sink stop flushes every enabled input) instead of waiting for a marker
+that never comes. The ID byte of input ``k`` is
 ``idl_pkg::src_id_byte(k, NUM_CORES, NUM_TAPS)``:
 ``0xF0 + k`` for a core, ``0xF4 + j`` for tap ``j``, ``0xF8`` for the system source, in every
 configuration.

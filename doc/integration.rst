@@ -13,9 +13,8 @@ Parameters
 ``NT = NUM_TAPS``. Per-core and per-tap ports are packed arrays with the core or tap index
 outermost.
 
-Release-2 parameters, checked at elaboration. ``TP_MAX_W`` sets the pins of the trace port
-(built, :doc:`tport`); the units of the others are not built yet, so they have no effect on
-the design (:doc:`known_issues`):
+Release-2 parameters, checked at elaboration. ``DTRACE`` has no effect on the design
+(data-address trace is not built, :doc:`known_issues`):
 
 .. list-table::
    :header-rows: 1

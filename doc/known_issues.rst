@@ -18,10 +18,6 @@ Features not yet built
   ``tb_dts``: the idle gate under traffic, a quiesce denied on its time-out with the port
   enabled, ``tp_clk`` stopped while ``EN`` is 1, and the trigger while the port is not started
   or already stopped.
-* Trace filtering by privilege, address range and sequencer state (instruction encoders) and
-  by address and ``AxPROT`` (bus encoders): specified in :doc:`filter`, not built. The
-  encoders answer ``PSLVERR`` at the filter offsets, and no test, model or checker of the
-  filters exists (:doc:`testplan`, Trace filtering, lists what is to be written).
 * Data-address trace not built (:doc:`dtrace` is its specification): ``rt_mem_*_i`` are
   ignored (collected in ``idl_core_dom``), offsets 0x080 to 0x0AC of frame 16 + i answer
   ``PSLVERR``, and no model, checker or test of it exists. ``dv/scripts/qemu_daddr.py``, which

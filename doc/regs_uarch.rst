@@ -16,7 +16,7 @@ Structure
   APB4 --> idl_apb_slave --+
                            +--> idl_reg_arb --> idl_reg_fabric --+--> frame 0: idl_id_regs
   debug-access port -------+     (round robin)    (decode, 32     +--> system-domain frames
-  (not yet built: req low)                         one-hot reqs)  +--> idl_reg_bridge --> frame
+  (idl_dap)                                        one-hot reqs)  +--> idl_reg_bridge --> frame
                                                                           (trace, core i)
 
 All five modules are in ``rtl/reg`` (file list ``rtl/reg/reg.f``; the package, the
@@ -54,8 +54,8 @@ Modules
    select into the response register. A frame whose bit in ``FRAME_PRESENT`` is clear is
    never requested: the fabric answers ``err`` itself one cycle after ``req`` rises. The
    top level sets ``FRAME_PRESENT`` from the configuration (frames of cores beyond
-   ``NUM_CORES`` and of units not yet built are absent). An ack from a frame that was not
-   requested is ignored.
+   ``NUM_CORES`` and of taps beyond ``NUM_TAPS``, frame 11 with ``AUTH = 0`` and the reserved
+   frames are absent). An ack from a frame that was not requested is ignored.
 
 ``idl_reg_bridge``
    One per frame in another clock domain. Request ``{we, offset, wdata, wstrb}`` (49 bits)
@@ -159,7 +159,7 @@ Error cases
    * - Case
      - Response
      - Effect
-   * - frame not present in the configuration, reserved or not yet built
+   * - frame not present in the configuration, or reserved
      - ``PSLVERR``, from the fabric, 4 cycles
      - none
    * - frame 0 offset that is not a register (including any offset with bits [1:0] set,

@@ -51,8 +51,8 @@ addresses in the 128 KiB register space (``PADDR[16:0]``).
 * ``idl_init_ops(&dev, read, write, ctx)``: the driver calls ``read(ctx, addr, &value)`` and
   ``write(ctx, addr, value)``; a nonzero return means an error response and the driver returns
   ``IDL_ERR_BUS``. A debugger or a testbench supplies these. Only this form can report
-  ``PSLVERR`` (an absent frame, a unit not yet built, or a clock domain that did not answer
-  within ``BRIDGE_TIMEOUT``); through plain MMIO a ``PSLVERR`` is whatever bus error the
+  ``PSLVERR`` (an absent frame or register, a write the unit refuses, or a clock domain that did
+  not answer within ``BRIDGE_TIMEOUT``); through plain MMIO a ``PSLVERR`` is whatever bus error the
   processor takes.
 
 ``idl_reg_read`` and ``idl_reg_write`` give raw access, for example
@@ -244,11 +244,15 @@ opening sync frame.
 Limits
 ------
 
-* The driver covers the on-chip sink path only. The memory sink, trigger unit, cross-trigger
-  matrix, power controller, system source, debug-access status, bus encoders and performance
-  monitors answer ``PSLVERR`` until they are built (:doc:`registers`, "Frames not yet
-  built"); the header defines their frame bases but no registers. The funnel inputs of taps
-  and the system source exist and are enabled by default; their FIFOs stay empty.
+* Besides the debug unlock, the driver covers the on-chip sink path only: discovery (frame 0),
+  the timestamp read, the funnel and the on-chip sink (frames 2 and 3), and ``ITE_CTRL``,
+  ``ITE_SYNC_PERIOD``, ``ITE_IDLE_CLOSE`` and ``ITE_STATUS`` of the instruction encoders. The
+  caller programs the other units through ``idl_reg_read`` and ``idl_reg_write`` with the
+  header's offsets and fields: the timestamp link, memory sink, trigger unit, cross-trigger
+  matrix, power controller, system source, debug-access status, trace port, bus encoders,
+  performance monitors and the trace filters. ``idl_capture_cfg_default`` enables every funnel
+  input; the bus encoders and the system source are off at reset, so their inputs stay empty
+  until the caller enables them.
 * Interrupts are not handled: the header defines ``IRQ_STATUS``, ``IRQ_ENABLE`` and
   ``ERR_STATUS``, and the caller uses them through ``idl_reg_read`` and ``idl_reg_write``.
 * The funnel drain at start and disable covers packets already in the source FIFOs. A packet
