@@ -249,9 +249,10 @@ entries:
   have grown, since nothing was written meanwhile), the overflow closes and the count clears.
 
 A flush of a dropped cycle is kept by the writer and flags the restart cycle's SYNC (and asks
-for it, which it has anyway). A MODE marker of a dropped cycle is lost; the SYNC of the
-restart carries the mode. ``BTE_DROP_COUNT`` adds the dropped records, ``BTE_OVF_COUNT``
-counts OVERFLOW messages.
+for it, which it has anyway); the coders restart at the flush's cycle, as at any SYNC, so the
+dropped cycles after it are counted against the restarted references. A MODE marker of a
+dropped cycle is lost; the SYNC of the restart carries the mode. ``BTE_DROP_COUNT`` adds the
+dropped records, ``BTE_OVF_COUNT`` counts OVERFLOW messages.
 
 Clock gating
 ------------

@@ -220,13 +220,13 @@ on points and flush entries. The overflow rules of :doc:`ite` (Overflow) apply u
 them: a cycle whose entries do not all fit drops them all; an off point or an on point met
 while dropping is dropped with its entry (an off point met while dropping sets the restart
 flag like a written one); ``on``, ``ss``, pairing and privilege tracking go on.
-``TRACE_OFF`` and the SYNC points are not counted as dropped events; the events of traced
-slots are, as before. The overflow closes in the first cycle with ``RETIRE_WIDTH + 1`` free
-entries, also in an off period (the buffer drains while nothing is written): the ``OVERFLOW``
-marker is written and the restart flag set, and the next traced retired instruction gets the
-``SYNC_START``. A ``PRIV`` follows it when that instruction is an on point (``on`` was 0) with
-a privilege change. A decoder sees ``OVERFLOW`` and then, possibly much later, that
-``SYNC_START``: one gap, as for every ``OVERFLOW``.
+``TRACE_OFF``, the SYNC points and the ``PRIV`` after an on point's ``SYNC_START`` are not
+counted as dropped events; the events of traced slots are, as before. The overflow closes in the
+first cycle with ``RETIRE_WIDTH + 1`` free entries, also in an off period (the buffer drains
+while nothing is written): the ``OVERFLOW`` marker is written and the restart flag set, and the
+next traced retired instruction gets the ``SYNC_START``. A ``PRIV`` follows it when that
+instruction is an on point (``on`` was 0) with a privilege change. A decoder sees ``OVERFLOW``
+and then, possibly much later, that ``SYNC_START``: one gap, as for every ``OVERFLOW``.
 
 **Flush during an off period.** The off records ended with a ``SYNC_END`` (a restart) and no
 ``SYNC_START`` has been written since, so a flush with SYNC writes no ``SYNC_END`` (the rule

@@ -266,12 +266,13 @@ entries are dropped (:doc:`stream`, Overflow). Every cycle after that drops its 
 until the overflow closes. The events of the dropped entries (completed discontinuities and
 traps, and privilege changes; not SYNC points) are counted in 16 bits, saturating. Pairing,
 privilege tracking and the periodic event count continue while dropping, and a SYNC point
-met while dropping is dropped with its entry (it is not counted). The overflow closes in the
-first cycle with at least ``NW`` free entries: the OVERFLOW marker (with the count) is
-written ahead of that cycle's slots, and the restart discards the event pending at that
-moment (not counted) and gives the next retired instruction a SYNC_START. Events completed
-after the marker and at or before that SYNC_START (by trap slots before the first retired
-instruction, and by that instruction itself) are discarded by the restart rule and not
+met while dropping is dropped with its entry (it is not counted); the ``PRIV`` after an on
+point's ``SYNC_START`` (:doc:`filter`, On points) is not counted, like the SYNC point. The
+overflow closes in the first cycle with at least ``NW`` free entries: the OVERFLOW marker
+(with the count) is written ahead of that cycle's slots, and the restart discards the event
+pending at that moment (not counted) and gives the next retired instruction a SYNC_START. Events
+completed after the marker and at or before that SYNC_START (by trap slots before the first
+retired instruction, and by that instruction itself) are discarded by the restart rule and not
 counted either: the buffer had room for them, so they were not dropped.
 
 The marker takes the timestamp of the cycle held in the ingress register when it is written:

@@ -536,7 +536,11 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    is gated). Inputs whose source is disabled complete at once in the funnel.
 #. **Stop decision** at the first edge at which all of these hold, each synchronized into the
    trace domain where it is not already there: every flush issued at this request has
-   completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap;
+   completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap
+   (``tap_idle[j]``: the tap's bus encoder, ``PKT_PROHIBITED`` gate, packetizer and monitor
+   idle; for the encoder the quiet of :doc:`bte`, Clock gating: no ``VALID``, no ``READY``
+   change and nothing held, so a ``READY`` that changes on an idle bus delays the stop while
+   the encoder is on);
    ``sys_src_idle``; ``funnel_empty``; ``sink_idle``; the memory-sink FIFO write count 0;
    ``tport_busy`` low (the trace port disabled, or its FIFO write count 0 and the port
    drained, :doc:`tport`, Power);

@@ -98,6 +98,10 @@ Cycles of the system clock, ``T0`` being the APB setup phase; an access to frame
    * - T5
      - fabric ``ack``: ``PREADY`` high with ``PRDATA`` and ``PSLVERR``
 
+A system-domain frame takes a write at the edge that raises its own ``ack`` (the end of T3 for
+frame 0), two system edges before the edge at which the master samples ``PREADY`` high; "ack
+edge" and "acknowledge cycle" in the unit pages mean that frame ``ack``.
+
 .. list-table:: Latency in system cycles, from the setup phase to the PREADY cycle inclusive
    :header-rows: 1
 

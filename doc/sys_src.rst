@@ -78,9 +78,9 @@ of one entry carries the entry's timestamp. The entry leaves the queue with its 
 
 **Periodic SYNC.** While enabled, a counter of system cycles counts from 0; when it reaches
 ``SYS_SYNC_PERIOD - 1`` a SYNC event is raised and it restarts at 0. Rising ``EN`` clears it
-and raises the SYNC that starts the stream. ``SYS_SYNC_PERIOD = 0`` disables the periodic
-SYNC (the enable SYNC stays). A SYNC packet carries the trigger unit's state of the cycle of
-its entry.
+and raises the SYNC that starts the stream. The first periodic SYNC comes ``SYS_SYNC_PERIOD``
+cycles after the enable's SYNC. ``SYS_SYNC_PERIOD = 0`` disables the periodic SYNC (the
+enable SYNC stays). A SYNC packet carries the trigger unit's state of the cycle of its entry.
 
 **Overflow.** When an event cycle finds the queue full, all its events are dropped and
 counted (their number: one per event listed above except the flush), and the source enters
