@@ -50,9 +50,9 @@ Ports
 
 Parameters ``NUM_CORES`` and ``NUM_TAPS`` (1 to 4) and ``W`` (32 or 64) are checked at
 elaboration. ``SRC_PRESENT[NUM_SOURCES-1:0]`` (default all ones) names the inputs whose source
-is built; the top clears the bits of sources that are not built, whose links are tied off, so
-that a flush of such an input (a sink stop flushes every enabled input) completes at once
-instead of waiting for a marker that never comes. The ID byte of input ``k`` is
+is built (the top sets every bit); a flush of an input whose bit is clear, its link tied off,
+completes at once (a sink stop flushes every enabled input) instead of waiting for a marker
+that never comes. The ID byte of input ``k`` is
 ``idl_pkg::src_id_byte(k, NUM_CORES, NUM_TAPS)``:
 ``0xF0 + k`` for a core, ``0xF4 + j`` for tap ``j``, ``0xF8`` for the system source, in every
 configuration.
@@ -213,9 +213,9 @@ Formatter
 length into the vector register when that is empty or being taken.
 
 * **ID bytes.** A packet start is preceded by its input's ID byte when it opens a chunk: when
-  no chunk is open (after a pad or a sync frame) or the open chunk belongs to another input.
-  A packet of the input whose chunk is open continues that chunk without an ID byte, which
-  the stream grammar allows. Slot 1 gets an ID byte when its input differs from slot 0's.
+  no chunk is open (after a flush marker or a sync frame) or the open chunk belongs to another
+  input. A packet of the input whose chunk is open continues that chunk without an ID byte,
+  which the stream grammar allows. Slot 1 gets an ID byte when its input differs from slot 0's.
 * **Compaction.** The vector is ``[ID] slot 0 bytes [ID] slot 1 bytes``: slot 1 and its ID
   byte are shifted up by the bytes of slot 0 and its ID byte (1 to ``W/8`` positions), at
   most ``2 W/8 + 1`` bytes.
