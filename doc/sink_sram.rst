@@ -122,8 +122,7 @@ pulse; a second ``STOP`` while one is pending is ignored). Capture continues unt
 (``SINK_STATUS[3]``). The funnel must therefore pulse ``flush_done_i`` no earlier than the
 cycle in which its last flushed word is accepted on ``in``. Writing ``EN`` 0 cancels a pending
 stop. The funnel flushes every input that is enabled in ``FUN_SRC_EN``; an enabled input whose
-source does not answer (a unit not yet built) keeps the stop pending, so software enables only
-the inputs of built sources.
+source does not answer keeps the stop pending.
 
 Register readout
 ----------------

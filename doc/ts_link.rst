@@ -159,7 +159,8 @@ The follower's link state is one of ``OFF``, ``SEARCH``, ``ACQUIRE`` and ``LOCKE
   interrupt.
 
 A frame is *missing* when no frame that turns out good has its reference edge within
-``TSL_PERIOD + TSL_PERIOD / 4`` follower trace cycles (the shift is a constant divide) of the
+``P + P / 4`` follower trace cycles, ``P`` the effective period (``TSL_PERIOD``, at least
+1,024; the divide is a shift) of the
 previous good frame's reference edge (or of the last missing frame): a frame is checked only
 at its end, 576 trace cycles after its reference edge, later than that limit at the smallest
 period, so the follower declares a missing frame once the limit has passed and no frame is
