@@ -841,8 +841,13 @@ units of a shipped configuration, one after the other, and checks each one's rep
   those it sets what is the same for every unit: timing repair on every violating endpoint
   (``TNS_END_PERCENT = 100``), hold repaired to a 10 ps margin (``HOLD_SLACK_MARGIN``) so that
   the extracted parasitics after routing do not turn a just-met hold path into a violation,
-  no metal fill, and ``IDL_TIME_SYNC_RESETS = 1`` (the units' synchronous resets are timed,
-  see Resets). Core utilization 40 % and the platform's placement density.
+  no metal fill, ``IDL_TIME_SYNC_RESETS = 1`` (the units' synchronous resets are timed,
+  see Resets), and ``PRE_CTS_TCL = syn/pnr_clock_ports.tcl``: a gated clock that leaves the
+  unit through an output port (the power controller's root gates, ``*_gclk_o``) gets a port
+  buffer at placement, and clock-tree synthesis skips a clock net that a buffer already drives,
+  which left the flops behind the gate without a tree (1,747 ps slew against the library's
+  320 ps in the first routed ``PNR_UNIT=pwr``); the hook removes those port buffers, so the tree
+  is built from the gate's output. Core utilization 40 % and the platform's placement density.
 * ``syn/pnr_sta.tcl`` reads the final layout ``6_final.odb`` with its extracted parasitics
   ``6_final.spef`` and propagated clocks and writes ``pnr_summary.txt``: the logic cells (tap,
   filler and other physical-only cells apart), macros, cell area, core area and utilization,

@@ -21,5 +21,8 @@ export TNS_END_PERCENT    = 100
 # Hold is repaired to a small positive margin, so that the fast corner read after routing
 # (extracted parasitics) does not turn a just-met path into a violation.
 export HOLD_SLACK_MARGIN  = 10
+# A gated clock that leaves the unit (the power controller's root gates) keeps no port buffer,
+# so that clock-tree synthesis builds the tree behind the gate (syn/pnr_clock_ports.tcl).
+export PRE_CTS_TCL        = $(abspath $(dir $(DESIGN_CONFIG))pnr_clock_ports.tcl)
 # Density fill and the GDS merge are not needed for the figures of record.
 export USE_FILL           = 0
