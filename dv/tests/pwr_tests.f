@@ -11,3 +11,5 @@ dv/tests/test_pwr_bp.sv
 dv/tests/test_pwr_halt.sv
 dv/tests/test_pwr_race.sv
 dv/tests/test_pwr_pwrup.sv
+dv/tests/test_pwr_sysq.sv
+dv/tests/test_pwr_tsexit.sv

@@ -12,6 +12,8 @@ function automatic dts_test#(RW) make_test_pwr(string name);
   test_pwr_halt #(RW) t_halt;
   test_pwr_race #(RW) t_race;
   test_pwr_pwrup #(RW) t_pwrup;
+  test_pwr_sysq #(RW) t_sysq;
+  test_pwr_tsexit #(RW) t_tsexit;
   case (name)
     "pwr_regs": begin
       t_regs = new(env, name);
@@ -56,6 +58,14 @@ function automatic dts_test#(RW) make_test_pwr(string name);
     "pwr_race": begin
       t_race = new(env, name);
       return t_race;
+    end
+    "pwr_sysq": begin
+      t_sysq = new(env, name);
+      return t_sysq;
+    end
+    "pwr_tsexit": begin
+      t_tsexit = new(env, name);
+      return t_tsexit;
     end
     default: return null;
   endcase
