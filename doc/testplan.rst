@@ -1455,6 +1455,33 @@ state, with a cycle watchdog.
        acknowledged and denies a quiesce; the counters against the controllers'.
        ``pwr_pwrup_clkoff_s``: the SoC also stops the system and trace input clocks after
        each accept
+   * - ``pwr_sysq_m``, ``pwr_sysq_s``, ``pwr_sysq_tmo_m``, ``pwr_sysq_tmo_s`` (xfail)
+     - subsystem quiesce while a bus source writes past the start's flush (:doc:`pwr`,
+       Subsystem quiesce; :doc:`funnel`, a partial word keeps the funnel non-empty until a
+       flush pads it out; :doc:`bte`): both sinks capture, cores off, system source without
+       periodic SYNC; tap 0 in ``BMODE_BT`` or ``BMODE_MT`` (alternating per round, four
+       rounds) with mixed legal traffic; ``sys_qreq_ni`` falls, the traffic goes on for 100 to
+       400 system cycles, then the port is idle for good. No answer while the tap is busy; the
+       accept within a bound counted from the pages once the bus is idle (twice the sum of the
+       encoder pipeline, ``BTE_IDLE_CLOSE``, packetizer and funnel, one more flush, the
+       memory sink's last burst and the stop decision: 1.26 us with the slave's 40-cycle
+       latency; ``FIGURE sysq_accept_after_idle_ns``); a hang fails 50 us after the bus fell
+       idle; then the exit, both sinks stopped, the on-chip sink and the ring byte-equal, the
+       bursts, the bus scoreboard (no ``OVERFLOW``) and the run-control check. ``_tmo``:
+       ``PWR_TIMEOUT`` 8000, no deny with every source idle. xfail: the quiesce never completes
+       (``FUN_STATUS.empty`` stays 0), and ``_tmo`` is denied
+   * - ``pwr_tsexit_m``, ``pwr_tsexit_s`` (xfail); ``pwr_tsexit_fast_m``, ``pwr_tsexit_fast_s``
+     - timestamp of the first retirement after a core quiesce (:doc:`timestamp`, Lag and skew
+       bound; :doc:`pwr`, Core quiesce, Exit and Restart): core 0 traced with a random stream,
+       eight quiesces, each accepted and held 5 to 40 trace cycles (half with the SoC stopping
+       the core clock), the next slot taken at the first or second core edge after
+       ``QACCEPTn`` rose; the ``SYNC_START`` after each ``SYNC_END`` (and the enable's) stamped
+       with the count at its core edge less 2 Td + Tt to 4 Td + Tt (periods measured; count:
+       the gated trace cycles since ``rst_ni`` rose less the two of the trace domain's reset,
+       :doc:`integration`, Reset and clocks; one cycle of tolerance each side), then the full
+       check; ``FIGURE tsexit_age_cycles``. Core clock 225 MHz (``+CORE_HALF_PS=2222``),
+       xfail: the stamp is the count the core domain held when its root gate closed; ``_fast``
+       at the stated 450 MHz
 
 Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 31 trace cycles worst
 of 40 quiesces (best 26, mean 28.5), target 32, met; smallest 37 worst of 24 (best 29, mean

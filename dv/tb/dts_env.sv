@@ -236,14 +236,15 @@ class dts_env #(
       join_none
   endfunction
 
-  // tr_map[k]: ctl.trace_cycles in system cycle k of agt[0] (sampled at the falling edge, after
+  // tr_map[k]: ctl.trace_gcycles in system cycle k of agt[0] (sampled at the falling edge, after
   // the agent counted the rising edge), so that a bus packet's timestamp can be placed on the
-  // agent's cycles.
+  // agent's cycles. The time base's count, which holds while the subsystem is stopped
+  // (doc/pwr.rst, Subsystem quiesce, Timestamp).
   protected task map_trace_cycles();
     forever begin
       @(negedge ctl.sys_clk);
-      while (tr_map.size() < agt[0].cycle) tr_map.push_back(ctl.trace_cycles);
-      if (tr_map.size() == agt[0].cycle) tr_map.push_back(ctl.trace_cycles);
+      while (tr_map.size() < agt[0].cycle) tr_map.push_back(ctl.trace_gcycles);
+      if (tr_map.size() == agt[0].cycle) tr_map.push_back(ctl.trace_gcycles);
     end
   endtask
 

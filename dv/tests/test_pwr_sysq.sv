@@ -78,6 +78,7 @@ class test_pwr_sysq #(
     if (tap >= env.num_taps)
       env.fail($sformatf("+TAP=%0d: the configuration has %0d taps", tap, env.num_taps));
     ms.setup_agent();
+    bus.read_cfg();
     ms_lat_max = env.mem.b_lat_max;
     idle_close = 64;  // BTE_IDLE_CLOSE at reset (doc/bte.rst, Registers)
     bound_cyc = 2 * (N_BUS_STEPS + idle_close + 32 + 64 + 32 + ms_lat_max + 10);
@@ -165,8 +166,9 @@ class test_pwr_sysq #(
           $sformatf(
           "round %0d: accepted at %0t, before the bus fell idle at %0t", r, acc_t[SYS][$], t_idle));
       $display(
-        "%s: round %0d (%s): %0d cycles of traffic after QREQn fell; accepted %0d ns after the bus fell idle",
-        name, r, (modes[tap] == idl_pkg::BMODE_MT) ? "MT" : "BT", after, d_acc / 1000);
+        {"%s: round %0d (%s): %0d cycles of traffic after QREQn fell; accepted %0d ns after ",
+         "the bus fell idle"}, name, r, (modes[tap] == idl_pkg::BMODE_MT) ? "MT" : "BT", after,
+          d_acc / 1000);
       if (d_acc > worst) worst = d_acc;
       if (d_acc > bound)
         env.fail($sformatf(
