@@ -1470,7 +1470,7 @@ state, with a cycle watchdog.
        bursts, the bus scoreboard (no ``OVERFLOW``) and the run-control check. ``_tmo``:
        ``PWR_TIMEOUT`` 8000, no deny with every source idle. xfail: the quiesce never completes
        (``FUN_STATUS.empty`` stays 0), and ``_tmo`` is denied
-   * - ``pwr_tsexit_m``, ``pwr_tsexit_s`` (xfail); ``pwr_tsexit_fast_m``, ``pwr_tsexit_fast_s``
+   * - ``pwr_tsexit_m``, ``pwr_tsexit_s``, ``pwr_tsexit_fast_m``, ``pwr_tsexit_fast_s`` (xfail)
      - timestamp of the first retirement after a core quiesce (:doc:`timestamp`, Lag and skew
        bound; :doc:`pwr`, Core quiesce, Exit and Restart): core 0 traced with a random stream,
        eight quiesces, each accepted and held 5 to 40 trace cycles (half with the SoC stopping
@@ -1479,9 +1479,12 @@ state, with a cycle watchdog.
        with the count at its core edge less 2 Td + Tt to 4 Td + Tt (periods measured; count:
        the gated trace cycles since ``rst_ni`` rose less the two of the trace domain's reset,
        :doc:`integration`, Reset and clocks; one cycle of tolerance each side), then the full
-       check; ``FIGURE tsexit_age_cycles``. Core clock 225 MHz (``+CORE_HALF_PS=2222``),
-       xfail: the stamp is the count the core domain held when its root gate closed; ``_fast``
-       at the stated 450 MHz
+       check (no ``OVERFLOW``); ``FIGURE tsexit_age_cycles``. Core clock 225 MHz
+       (``+CORE_HALF_PS=2222``); ``_fast`` at the stated 450 MHz. xfail: the stamp is the count
+       the core domain held when its root gate closed, at 225 MHz after nearly every quiesce
+       (15 to 45 trace cycles old in main, 17 to 42 in the smallest), at 450 MHz when the slot
+       is taken at the first core edge after ``QACCEPTn`` rose (up to 30 and 46; the enable's
+       and the other stamps 3 to 4)
 
 Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 31 trace cycles worst
 of 40 quiesces (best 26, mean 28.5), target 32, met; smallest 37 worst of 24 (best 29, mean

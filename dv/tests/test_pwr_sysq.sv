@@ -166,9 +166,11 @@ class test_pwr_sysq #(
           $sformatf(
           "round %0d: accepted at %0t, before the bus fell idle at %0t", r, acc_t[SYS][$], t_idle));
       $display(
-        {"%s: round %0d (%s): %0d cycles of traffic after QREQn fell; accepted %0d ns after ",
-         "the bus fell idle"}, name, r, (modes[tap] == idl_pkg::BMODE_MT) ? "MT" : "BT", after,
-          d_acc / 1000);
+        "%s",
+        $sformatf(
+          {"%s: round %0d (%s): %0d cycles of traffic after QREQn fell; accepted %0d ns after ",
+           "the bus fell idle"}, name, r, (modes[tap] == idl_pkg::BMODE_MT) ? "MT" : "BT", after,
+            d_acc / 1000));
       if (d_acc > worst) worst = d_acc;
       if (d_acc > bound)
         env.fail($sformatf(

@@ -167,9 +167,11 @@ class test_pwr_tsexit #(
         end
       join
       env.wait_sys(8);
-      $display({"%s: quiesce %0d accepted, %0d trace cycles in Q_STOPPED%s, slot taken at core ",
-                "edge %0d after QACCEPTn rose"}, name, p, trace_edges(acc_t[0][$], q[0].t_exit),
-                 stop_clk ? " (core clock stopped)" : "", ret_edge[$]);
+      $display("%s",
+               $sformatf(
+                 {"%s: quiesce %0d accepted, %0d trace cycles in Q_STOPPED%s, slot taken at core ",
+                  "edge %0d after QACCEPTn rose"}, name, p, trace_edges(acc_t[0][$], q[0].t_exit),
+                   stop_clk ? " (core clock stopped)" : "", ret_edge[$]));
     end
     env.stop_capture();
     env.check_capture(4'b0001, 0, 1, 0, 0);
@@ -207,16 +209,21 @@ class test_pwr_tsexit #(
       age = int'(cnt - longint'(pk.ts));
       lo = int'(trace_edges(ret_t[k] - (2 * td + tt), ret_t[k])) - 1;
       hi = int'(trace_edges(ret_t[k] - (4 * td + tt), ret_t[k])) + 1;
-      $display({"%s: %s: SYNC_START ts %0d, count at its core edge %0d: %0d trace cycles old ",
-                "(allowed %0d..%0d)"}, name, what, pk.ts, cnt, age, lo, hi);
+      $display("%s",
+               $sformatf(
+                 {"%s: %s: SYNC_START ts %0d, count at its core edge %0d: %0d trace cycles old ",
+                  "(allowed %0d..%0d)"}, name, what, pk.ts, cnt, age, lo, hi));
       if (k != 0) begin
         if (age < age_min) age_min = age;
         if (age > age_max) age_max = age;
       end
       if (age < lo || age > hi) begin
-        $display({"%s: ERROR: %s: first SYNC_START stamped %0d trace cycles before its retirement ",
-                  "(%0d ns), lag bound %0d..%0d cycles (2 Td + Tt .. 4 Td + Tt = %0d..%0d ps)"},
-                   name, what, age, age * tt / 1000, lo, hi, 2 * td + tt, 4 * td + tt);
+        $display(
+          "%s",
+          $sformatf(
+            {"%s: ERROR: %s: first SYNC_START stamped %0d trace cycles before its retirement ",
+             "(%0d ns), lag bound %0d..%0d cycles (2 Td + Tt .. 4 Td + Tt = %0d..%0d ps)"}, name,
+              what, age, age * tt / 1000, lo, hi, 2 * td + tt, 4 * td + tt));
         n_bad++;
       end
       i++;
