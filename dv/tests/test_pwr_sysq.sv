@@ -13,14 +13,14 @@
 // held). Checked:
 // - no answer while the tap carries traffic; no deny (the time-out, when set, is long enough
 //   for the traffic and the bound below);
-// - the accept (sys_qaccept_no low) within ACC_BOUND of the bus falling idle (FIGURE
+// - the accept (sys_qaccept_no low) within the bound below of the bus falling idle (FIGURE
 //   sysq_accept_after_idle_ns); the run fails at HANG_PS (50 us) after the bus fell idle,
 //   before the watchdog, as a hang (FUN_STATUS and PWR_STATUS printed);
 // - then the exit, both sinks stopped with SYNC, and the capture: the on-chip sink and the
 //   memory ring hold the same bytes (the bursts checked as the memory-sink tests do), the
 //   stream decodes, and the tap's bus trace passes the bus scoreboard (every cycle, item and
 //   transaction of the agent, no OVERFLOW), the system source's packets the run-control check.
-// ACC_BOUND, counted from the pages (system cycles S, trace cycles t, about 2.5 ns each): the
+// The bound, counted from the pages (system cycles S, trace cycles t, about 2.5 ns each): the
 // last handshake reaches the message builder 10 S after it (doc/bte.rst, Latency); the open
 // message closes BTE_IDLE_CLOSE S later (64 at reset); the packetizer, the dual-clock FIFO and
 // the funnel take it out in at most 32 t (a 40-byte packet: 2 + 5 words, FIFO 3 t, funnel 8 t,
