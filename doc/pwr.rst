@@ -534,6 +534,20 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    start, as for a core): the taps, the system source and every core not in ``Q_STOPPED`` or
    ``Q_EXIT`` of its own channel (a quiesced core was flushed by its own quiesce and its clock
    is gated). Inputs whose source is disabled complete at once in the funnel.
+
+   **Flush again.** The taps and the system source are not isolated: what they write behind
+   their marker can end in a partial funnel word, which keeps ``funnel_empty`` low until a
+   marker pads it (:doc:`funnel`, Formatter). Each of their inputs is marked at the start and
+   at every edge at which its source's idle (synchronized) is low while no flush of that input
+   is pending. At an edge before the stop decision at which every flush issued at this request
+   has completed, none is pending, every core, tap and system-source condition of the stop
+   decision holds and ``funnel_empty`` is low, every marked input is flushed again with SYNC
+   (``pwr_flush_req[k]`` in the next cycle; a completion counts as at the start) and its mark
+   clears. A source's own flush does not mark it: its idle is seen high at most one source
+   cycle plus three trace cycles after its marker enters the FIFO, and the marker then still
+   needs 8 to 12 trace cycles to the completion, so with a source clock above a sixth of the
+   trace clock every further flush follows a write behind a marker, and a funnel that no flush
+   can empty (words of a disabled input) makes one such flush.
 #. **Stop decision** at the first edge at which all of these hold, each synchronized into the
    trace domain where it is not already there: every flush issued at this request has
    completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap;
@@ -826,7 +840,9 @@ synchronized ``QREQn`` is low and rises only while it is high; ``QDENY`` rises o
 to a request (synchronized ``QREQn`` low) and falls only after it rose; accept only with the
 accept condition (for a core: its flush completed and the grant high); no return to ``Q_RUN``
 from ``Q_STOPPED`` except through ``Q_EXIT`` after ``QREQn`` rose. ``dv/assert/idl_pwr_chk.sv``
-checks the sequencing: a flush request only for an input with no flush pending, isolation in
+checks the sequencing: a flush request only for an input with no flush pending, a flush made
+again (Subsystem quiesce, Start) only for a tap or the system source under its conditions and
+only after a write of its source, the stop decision only with ``funnel_empty``, isolation in
 place before every core accept, no core started while the subsystem is started and the
 reverse, the system stop ``ack`` only with no AXI write outstanding and no APB select, the
 outstanding count within 0 to 4 and unchanged by a response with nothing outstanding, the

@@ -1,9 +1,13 @@
 // idl_pwr_chk: bound checker of idl_pwr, the sequencing of the power and clock controller
 //   (doc/pwr.rst, Assertions).
 // Checks (trace always-on part): a flush request only for an input with no flush pending and
-//   for one cycle; a core accepts only with its flush completed, the grant and its isolation
-//   returned; no core preparation while the subsystem's is started, and the reverse; the
-//   subsystem accepts only after its stop decision with the system acknowledge and every
+//   for one cycle; a flush made again for a partial funnel word only for a tap or the system
+//   source, only in the subsystem's started Q_REQUEST with every source idle, every flush
+//   completed and the funnel not empty, requested in its cycle, and made again only after its
+//   source was seen busy with no flush of it pending; the stop decided only with the funnel
+//   empty; a core accepts only with its flush completed, the grant and its isolation returned;
+//   no core preparation while the subsystem's is started, and the reverse; the subsystem
+//   accepts only after its stop decision with the system acknowledge and every
 //   running core's gate returned; a core's gate request is high while it is in Q_STOPPED;
 //   the power-up acknowledge only while the subsystem is awake, no stop decided with the
 //   power-up request held.
@@ -26,6 +30,14 @@ module idl_pwr_chk
   input logic [NS-1:0]         flush_req_o,   // flush requests
   input logic [NS-1:0]         pend_q,        // flush pending per input
   input logic [NS-1:0]         flushed,       // current preparation's flush completed
+  input logic [NS-1:0]         done_q,        // current preparation's flush completed (reg.)
+  input logic [NS-1:0]         flush_need,    // input must be flushed for the subsystem
+  input logic [NS-1:0]         refl_q,        // input flushed again for a partial word
+  input logic                  funnel_empty,  // funnel empty
+  input logic [NC-1:0]         core_quiet,    // core idle (synchronized) or quiesced
+  input logic [NUM_TAPS-1:0]   tap_idle_s,    // tap idle, synchronized
+  input logic                  sys_src_idle_s,  // system source idle, synchronized
+  input pwr_qstate_e [NCH-1:0] ch_state,      // channel states
   input logic [NCH-1:0]        ch_accept,     // channel accepts in this cycle
   input logic [NCH-1:0]        ch_started,    // channel preparation started
   input logic [NCH-1:0]        ch_stopped,    // channel in Q_STOPPED
@@ -64,6 +76,46 @@ module idl_pwr_chk
   a_flush_pulse: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
     (flush_req_o != '0) |=> ((flush_req_o & $past(flush_req_o)) == '0))
     else $error("idl_pwr_chk: flush request longer than one cycle");
+
+  // The flush made again pads a partial word that a tap or the system source wrote behind its
+  // marker: the cores are isolated, and the stop decision would otherwise wait for ever.
+  a_reflush_cond: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    (refl_q != '0) |-> ((refl_q[NC-1:0] == '0) &&
+      $past(ch_started[NC] && (ch_state[NC] == Q_REQUEST) && !sys_stop_q &&
+            (&core_quiet) && (&tap_idle_s) && sys_src_idle_s &&
+            (&(done_q | ~flush_need)) && (pend_q == '0) && !funnel_empty)))
+    else $error("idl_pwr_chk: flush made again without idle sources and a non-empty funnel");
+
+  // No loop: between two such flushes of an input its source was seen busy with no flush of
+  // that input pending (or the subsystem started in between).
+  logic [NS-1:0] bus_idle;      // idle of the source of input k; 1 for the cores
+  logic [NS-1:0] busy_seen_q;   // since the last flush made again
+  logic          sys_started_q; // ch_started[NC] in the previous cycle
+
+  assign bus_idle = {sys_src_idle_s, tap_idle_s, {NC{1'b1}}};
+
+  always_ff @(posedge trace_clk_i) begin
+    if (!trace_rst_ni) begin
+      busy_seen_q   <= '0;
+      sys_started_q <= 1'b0;
+    end else begin
+      busy_seen_q   <= (busy_seen_q | (~bus_idle & ~pend_q) |
+                        {NS{ch_started[NC] && !sys_started_q}}) & ~refl_q;
+      sys_started_q <= ch_started[NC];
+    end
+  end
+
+  a_reflush_once: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    (refl_q & ~busy_seen_q) == '0)
+    else $error("idl_pwr_chk: flush made again with no write of its source since the last");
+
+  a_reflush_req: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    (flush_req_o & refl_q) == refl_q)
+    else $error("idl_pwr_chk: flush made again but not requested from the funnel");
+
+  a_stop_empty: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    $rose(sys_stop_q) |-> $past(funnel_empty))
+    else $error("idl_pwr_chk: stop decided with the funnel not empty");
 
   for (genvar i = 0; i < NC; i++) begin : g_core
     a_core_accept: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)

@@ -4,8 +4,9 @@
 //   wake references, the debugger's power-up acknowledge. One clock: trace_clk_i.
 // Function: one idl_pwr_qch per channel (states pwr_qstate_e); a core accepts once its flush
 //   with SYNC completed, the hub granted and its core domain returned the isolation; the
-//   subsystem decides its stop once every flush completed and every unit is idle, and accepts
-//   once the system domain and every running core returned the stop.
+//   subsystem decides its stop once every flush completed and every unit is idle (a tap or
+//   system-source input written behind its marker is flushed again to pad the funnel's partial
+//   word), and accepts once the system domain and every running core returned the stop.
 // Latency: accept at the edge that takes the funnel's flush done (with the grant and the
 //   isolation returned); every request output is a register that changes at the edge of the
 //   state change; inputs from other domains count 2 to 3 trace edges in their synchronizers.
@@ -246,8 +247,9 @@ module idl_pwr_trace
 
   // ---- flush bookkeeping per funnel input ----------------------------------------------------
   // A core (or the subsystem) wants input k flushed from its start cycle until it leaves
-  // Q_REQUEST. A request is made once per preparation, and only while no earlier flush of that
-  // input is pending (a flush left behind by a denied request completes on its own first).
+  // Q_REQUEST. A request is made once per preparation (a tap or the system source may be
+  // flushed again, below), and only while no earlier flush of that input is pending (a flush
+  // left behind by a denied request completes on its own first).
   // A completion counts only if the funnel pulsed the source with SYNC after the start, or came
   // in the cycle after the request (a disabled input completes at once, with nothing to
   // flush): the funnel lets a request join a flush with SYNC already in progress, whose entry
@@ -255,6 +257,16 @@ module idl_pwr_trace
   // From the start edge a flush entry behind the isolation is owed (owe_q); it is paid when a
   // SYNC pulse sent after the start has crossed into the source domain (its busy fell), which
   // is long before that flush completes. Only then may the isolation end after a deny.
+  // The taps and the system source are not isolated: bytes they write behind their marker can
+  // end in a partial word that keeps the funnel non-empty. An input of theirs is marked from
+  // the start, and again whenever its source is seen busy while no flush of it is pending;
+  // with every source idle, every flush completed and the funnel not empty, every marked
+  // input is flushed again (refl_q restarts its bookkeeping as the start does) and its mark
+  // clears. Its marker pads the word. The source's own flush does not mark it: its idle
+  // returns when the marker is written (seen here at most one source cycle and 3 edges later),
+  // while the marker still crosses the FIFO (3 to 4) and the funnel (5 to 8) before pend_q
+  // falls; with a source clock above a sixth of the trace clock each further flush therefore
+  // needs a write behind a marker, and a funnel that no flush can empty is flushed once.
   logic [NC-1:0] core_run;    // core channel not quiesced (QACCEPTn high)
   logic          sys_prep;    // subsystem started in Q_REQUEST, or starting
   logic [NS-1:0] flush_want;
@@ -273,6 +285,13 @@ module idl_pwr_trace
   logic [NS-1:0] pulsed_q;    // the funnel pulsed the source with SYNC since the start
   logic [NS-1:0] req_last_q;  // the request was made in the previous cycle
   logic [NS-1:0] good_done;   // completion of a flush that the source received
+  logic [NS-1:0] bus_in;      // inputs of the taps and the system source
+  logic [NS-1:0] in_idle;     // source of input k idle (synchronized); 1 for the cores
+  logic [NS-1:0] mark_q;      // input k may hold bytes written behind its last marker
+  logic [NS-1:0] mark_d;
+  logic [NS-1:0] refl_q;      // input k is flushed again in this cycle
+  logic [NS-1:0] restart;     // the bookkeeping of input k starts anew in this cycle
+  logic          reflush;     // every source idle and flushed, the funnel not empty
 
   assign core_run = ch_qaccept_n[NC-1:0];
   assign sys_prep = ch_start[CH_SYS] || (ch_started[CH_SYS] && ch_state[CH_SYS] == Q_REQUEST);
@@ -299,14 +318,19 @@ module idl_pwr_trace
     end
   end
 
-  assign owe_set     = flush_start & flush_want;
-  assign issued      = issued_q & ~flush_start;
+  assign bus_in      = {{(NT + 1) {1'b1}}, {NC{1'b0}}};
+  assign in_idle     = {sys_src_idle_s, tap_idle_s, {NC{1'b1}}};
+  assign restart     = flush_start | refl_q;
+  assign owe_set     = restart & flush_want;
+  assign issued      = issued_q & ~restart;
   assign flush_req_o = ~pend_q & ((flush_want & ~issued) | owe_q);
   assign good_done   = flush_done_i & (pulsed_q | req_last_q);
   assign delivered   = pulsed_q & ~src_flush_busy_i;
-  assign flushed     = (done_q & ~flush_start) | (good_done & issued);
+  assign flushed     = (done_q & ~restart) | (good_done & issued);
   assign pend_d      = (pend_q & ~flush_done_i) | flush_req_o;
   assign owe_d       = (owe_q | owe_set) & ~(good_done | delivered);
+  assign mark_d      = bus_in & {NS{sys_prep}} & ~refl_q &
+                       (flush_start | mark_q | (~pend_q & ~in_idle));
 
   always_ff @(posedge trace_clk_i) begin
     if (!trace_rst_ni) begin
@@ -316,6 +340,8 @@ module idl_pwr_trace
       owe_q      <= '0;
       pulsed_q   <= '0;
       req_last_q <= '0;
+      mark_q     <= '0;
+      refl_q     <= '0;
     end else begin
       issued_q   <= flush_want & (issued | flush_req_o);
       pend_q     <= pend_d;
@@ -324,6 +350,8 @@ module idl_pwr_trace
       pulsed_q   <= ~flush_done_i & ~flush_req_o & ~owe_set &
                     (pulsed_q | (src_flush_i & pend_q));
       req_last_q <= flush_req_o;
+      mark_q     <= mark_d;
+      refl_q     <= mark_q & {NS{reflush}};
     end
   end
 
@@ -346,6 +374,13 @@ module idl_pwr_trace
   assign sys_iso_done   = &(iso_sys_ack | ~core_run);
   assign sys_gates_done = &(gate_ack | ~core_run);
   assign sys_exit_clean = &(~(iso_sys_ack | gate_ack) | ~core_run);
+
+  // Flush again: taken into refl_q, so that funnel_empty_i and the synchronized idles reach
+  // the funnel's request input through a register.
+  assign reflush = ch_started[CH_SYS] && (ch_state[CH_SYS] == Q_REQUEST) && !sys_stop_q &&
+                   !ch_leave[CH_SYS] && (&core_quiet) && (&tap_idle_s) && sys_src_idle_s &&
+                   (&(done_q | ~flush_need)) && (pend_q == '0) && (refl_q == '0) &&
+                   !funnel_empty_i;
 
   assign sys_decide = ch_started[CH_SYS] && (ch_state[CH_SYS] == Q_REQUEST) && !sys_stop_q &&
                       idle_all && sys_flushed && sys_iso_done && !ch_leave[CH_SYS];
