@@ -535,19 +535,17 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    ``Q_EXIT`` of its own channel (a quiesced core was flushed by its own quiesce and its clock
    is gated). Inputs whose source is disabled complete at once in the funnel.
 
-   **Flush again.** The taps and the system source are not isolated: what they write behind
-   their marker can end in a partial funnel word, which keeps ``funnel_empty`` low until a
-   marker pads it (:doc:`funnel`, Formatter). Each of their inputs is marked at the start and
-   at every edge at which its source's idle (synchronized) is low while no flush of that input
-   is pending. At an edge before the stop decision at which every flush issued at this request
-   has completed, none is pending, every core, tap and system-source condition of the stop
-   decision holds and ``funnel_empty`` is low, every marked input is flushed again with SYNC
-   (``pwr_flush_req[k]`` in the next cycle; a completion counts as at the start) and its mark
-   clears. A source's own flush does not mark it: its idle is seen high at most one source
-   cycle plus three trace cycles after its marker enters the FIFO, and the marker then still
-   needs 8 to 12 trace cycles to the completion, so with a source clock above a sixth of the
-   trace clock every further flush follows a write behind a marker, and a funnel that no flush
-   can empty (words of a disabled input) makes one such flush.
+   **Flush again.** The taps and the system source are not isolated, so what they write behind
+   their marker can leave a partial funnel word, and ``funnel_empty`` stays low until a marker
+   pads it (:doc:`funnel`, Formatter). Their inputs are marked at the start and whenever the
+   source's idle (synchronized) is low with no flush of the input pending. When every flush
+   issued at this request has completed and none is pending, every core, tap and system-source
+   condition of the stop decision holds and ``funnel_empty`` is low, the marked inputs are
+   flushed again with SYNC in the next cycle (completions count as at the start) and their
+   marks clear. A source's own flush cannot mark it (its idle is seen high within one source
+   cycle plus three trace cycles of its marker entering the FIFO, 8 to 12 trace cycles before
+   the completion; source clock above a sixth of the trace clock), so a funnel that no flush
+   can empty (words of a disabled input) is flushed only once more.
 #. **Stop decision** at the first edge at which all of these hold, each synchronized into the
    trace domain where it is not already there: every flush issued at this request has
    completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap;

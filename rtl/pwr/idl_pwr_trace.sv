@@ -266,7 +266,7 @@ module idl_pwr_trace
   // returns when the marker is written (seen here at most one source cycle and 3 edges later),
   // while the marker still crosses the FIFO (3 to 4) and the funnel (5 to 8) before pend_q
   // falls; with a source clock above a sixth of the trace clock each further flush therefore
-  // needs a write behind a marker, and a funnel that no flush can empty is flushed once.
+  // needs a write behind a marker, and a funnel that no flush can empty is flushed once more.
   logic [NC-1:0] core_run;    // core channel not quiesced (QACCEPTn high)
   logic          sys_prep;    // subsystem started in Q_REQUEST, or starting
   logic [NS-1:0] flush_want;
