@@ -534,6 +534,18 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    start, as for a core): the taps, the system source and every core not in ``Q_STOPPED`` or
    ``Q_EXIT`` of its own channel (a quiesced core was flushed by its own quiesce and its clock
    is gated). Inputs whose source is disabled complete at once in the funnel.
+
+   **Flush again.** The taps and the system source are not isolated, so what they write behind
+   their marker can leave a partial funnel word, and ``funnel_empty`` stays low until a marker
+   pads it (:doc:`funnel`, Formatter). Their inputs are marked at the start and whenever the
+   source's idle (synchronized) is low with no flush of the input pending. When every flush
+   issued at this request has completed and none is pending, every core, tap and system-source
+   condition of the stop decision holds and ``funnel_empty`` is low, the marked inputs are
+   flushed again with SYNC in the next cycle (completions count as at the start) and their
+   marks clear. A source's own flush cannot mark it (its idle is seen high within one source
+   cycle plus three trace cycles of its marker entering the FIFO, 8 to 12 trace cycles before
+   the completion; source clock above a sixth of the trace clock), so a funnel that no flush
+   can empty (words of a disabled input) is flushed only once more.
 #. **Stop decision** at the first edge at which all of these hold, each synchronized into the
    trace domain where it is not already there: every flush issued at this request has
    completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap
@@ -830,7 +842,9 @@ synchronized ``QREQn`` is low and rises only while it is high; ``QDENY`` rises o
 to a request (synchronized ``QREQn`` low) and falls only after it rose; accept only with the
 accept condition (for a core: its flush completed and the grant high); no return to ``Q_RUN``
 from ``Q_STOPPED`` except through ``Q_EXIT`` after ``QREQn`` rose. ``dv/assert/idl_pwr_chk.sv``
-checks the sequencing: a flush request only for an input with no flush pending, isolation in
+checks the sequencing: a flush request only for an input with no flush pending, a flush made
+again (Subsystem quiesce, Start) only for a tap or the system source under its conditions and
+only after a write of its source, the stop decision only with ``funnel_empty``, isolation in
 place before every core accept, no core started while the subsystem is started and the
 reverse, the system stop ``ack`` only with no AXI write outstanding and no APB select, the
 outstanding count within 0 to 4 and unchanged by a response with nothing outstanding, the
