@@ -518,7 +518,11 @@ quiesce of core i. Interface with the power controller (system domain, per core 
 * ``wake_o[i]`` (``ctm_wake``): a halt is held for quiesced core i (the power controller raises
   that core's QACTIVE);
 * ``busy_o`` (``ctm_busy``): a run-control command is pending, in a crossing or held, or a
-  handshake is open, on any core (the subsystem quiesce waits for it).
+  handshake is open, on any core (the subsystem quiesce waits for it). It crosses into the
+  power controller's synchronizer, so it is a register: the OR over the cores of ``rc_busy``
+  and the cycle's halt, resume and step events, taken at the edge that ends the cycle. It rises
+  at the edge at which the pending flag or the crossing's request takes the event and falls
+  one cycle after the last busy term.
 
 **Run control busy for core i** (``rc_busy[i]``): ``halt_pend | res_pend | step_pend |
 cmd_busy_i[i] | status.busy``. ``cmd_busy_i`` is high from the send until the four phases of

@@ -110,9 +110,37 @@ Crossings
 ^^^^^^^^^
 
 Every crossing between the parts enters a common cell at the port of the part that receives
-it. The requests of the trace part, the system acknowledge and the status levels leave their
-part from registers; the returned halted level (``rc_halted_i[i] & ~iso_core``) and the sink
-gate's state are decoded from registers and inputs and reach a synchronizer only.
+it, and every level that crosses leaves its source domain from a register (one flop), so that
+no decode of several signals can glitch into a synchronizer: the requests of the trace part,
+the system acknowledge and the status levels; the returned halted level
+(``rc_halted_i[i] & ~iso_core``, registered in ``idl_pwr_core``) and the returned gate state
+(Core quiesce, Exit); the sink gate's state (registered in ``idl_pwr_cg``, one trace cycle
+behind the gate); and the levels of the other units: ``ctm_busy`` (a register of the hub,
+:doc:`ctm`, Halt against quiesce), ``tap_idle[j]``, ``sys_src_idle`` and ``core_idle[i]``
+(each the AND of its units' idles, registered in ``idl_tap_trace``, ``idl_sys_trace`` and
+``idl_core_trace``). The one exception is the pair ``dap_pwrup``, ``jtag_active`` of
+``idl_dap``: TCK registers ANDed with the synchronized TRST*, which must force them low while
+TCK may be stopped; that reset rises one TCK edge after both registers were cleared and falls
+only asynchronously, so the AND's two inputs never change in opposite directions at one edge.
+``make elab`` checks the rule on the whole design in both configurations: after flattening,
+the input of the first flop of every ``idl_sync_2ff`` (and so of every cell built on it) must
+reach back through wires alone to a flop or a pin, with the DFT inputs tied to their
+functional values and the AND above allowed (``lint/elab.ys``).
+
+A registered level follows its source one source cycle late, and no decision depends on
+seeing a level change in the cycle in which it changes. ``ctm_busy`` is the register of the
+hub's busy terms together with that cycle's halt, resume and step events, so it rises at the
+same edge as the pending flag or the command crossing's request that takes an event, and it
+falls one system cycle after the last term (so the stop waits one cycle more). An idle rises
+one cycle late (the stop waits one cycle more) and falls one cycle late: a source that turns
+busy is seen idle for one more source cycle, on top of the two or three trace edges of its
+synchronizer, in which the stop decision could already be taken on the old value. The order
+stays safe for the reason it was safe before: a halt handshake, a bus word or a record that
+starts inside that window is held in its crossing, FIFO or pipeline while both sides are
+stopped and completes after the exit (Subsystem quiesce, the races during the stop decision);
+the hub decides between a halt and a core quiesce in its own domain (:doc:`ctm`, Halt against
+quiesce); and a halt taken by the hub reaches the trace side as ``ctm_busy`` 2 to 3 trace
+edges after the edge that took it, as it did before the register.
 
 .. list-table::
    :header-rows: 1

@@ -7,8 +7,9 @@
 //   grant is high or the crossing is busy, and none is empty; wake only while granted and
 //   quiesced with a halt held; at most one of halt, resume and step pending for a core
 //   besides a held halt (resume and step are exclusive); halt and resume groups are
-//   symmetric; the busy output is the OR of the cores' busy; with the invasive debug enable
-//   low no command is sent and nothing stays pending.
+//   symmetric; the busy output is a register of the OR of every core's busy and events of
+//   the previous cycle, so it is high in every cycle after one in which a core was busy; with
+//   the invasive debug enable low no command is sent and nothing stays pending.
 module idl_ctm_chk
   import idl_ctm_pkg::*;
 #(
@@ -55,9 +56,13 @@ module idl_ctm_chk
     !dbgen |=> ((halt_pend_q | res_pend_q | step_pend_q) == '0))
     else $error("idl_ctm_chk: request kept with invasive debug disabled");
 
-  a_busy_or: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    busy_o == (rc_busy != '0))
-    else $error("idl_ctm_chk: busy output is not the OR of the cores");
+  a_busy_reg: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(rst_ni) |-> (busy_o == $past(busy_now != '0)))
+    else $error("idl_ctm_chk: busy output is not the registered OR of the cores");
+
+  a_busy_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ($past(rst_ni) && $past(rc_busy != '0) && (rc_busy != '0)) |-> busy_o)
+    else $error("idl_ctm_chk: busy output low while a core stayed busy");
 
   for (genvar i = 0; i < NC; i++) begin : g_core
     a_grant_deny_excl: assert property (@(posedge clk_i) disable iff (!rst_ni)

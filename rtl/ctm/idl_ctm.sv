@@ -11,7 +11,8 @@
 //   SoC's invasive debug enable low (synchronized here) every request is dropped.
 // Latency: hit pulse to the command crossing's request register 1 cycle (all parallel logic);
 //   ext_trig_o and irq_o 1 cycle after the channel event; grant or deny 1 cycle after the
-//   request; the run-control events to the system source pass through unregistered.
+//   request; busy_o 1 cycle after the event, the pending flag or the crossing that makes it
+//   (a register); the run-control events to the system source pass through unregistered.
 // Handshakes: regs is the frame-6 device; cmd_valid_o only while cmd_busy_i is low; every
 //   other input and output is a level or a one-cycle pulse (doc/ctm.rst, Ports).
 module idl_ctm
@@ -306,20 +307,27 @@ module idl_ctm
     end
   end
 
+  // busy_o crosses into the power controller's synchronizer, so it is a register: the OR of
+  // busy_now, which holds this cycle's events, rises at the edge at which the pending flag or
+  // the crossing's request takes an event, and falls one cycle after the last term.
+  logic busy_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       grant_q <= '0;
       deny_q  <= '0;
+      busy_q  <= 1'b0;
     end else begin
       grant_q <= pwr_q_req_i & (grant_q | (decide & ~busy_now));
       deny_q  <= pwr_q_req_i & (deny_q | (decide & busy_now));
+      busy_q  <= busy_now != '0;
     end
   end
 
   assign q_grant_o = grant_q;
   assign q_deny_o  = deny_q;
   assign wake_o    = grant_q & pwr_q_active_i & halt_pend_q;
-  assign busy_o    = rc_busy != '0;
+  assign busy_o    = busy_q;
 
   // ---- run-control events to the system message source ------------------------------------
   assign halted_evt_o  = evt_halted_i | evt_step_i;

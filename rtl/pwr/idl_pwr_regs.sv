@@ -30,13 +30,13 @@ module idl_pwr_regs
   output logic [TMO_W-1:0]            timeout_o,        // PWR_TIMEOUT
   output logic [IDLE_W-1:0]           src_idle_o,       // PWR_SRC_IDLE
   output logic                        sys_cg_force_o,   // bus encoders: keep gates open
-  // status of the trace domain (async here; every bit a register there but sink_gated_i)
+  // status of the trace domain (async here; every bit a register there)
   input  logic [NCH-1:0]              qaccept_ni,       // QACCEPTn per channel
   input  logic [NCH-1:0]              qdeny_i,          // QDENY per channel
   input  logic [NCH-1:0]              tmo_last_i,       // last deny was a time-out
   input  logic [NC-1:0]               gate_off_i,       // core root gate requests
   input  logic [NCH-1:0]              qreq_s_i,         // QREQn as synchronized there
-  input  logic                        sink_gated_i,     // on-chip sink gate closed (gate output)
+  input  logic                        sink_gated_i,     // on-chip sink gate closed (register)
   // status of this domain
   input  logic                        msink_gated_i,    // memory sink gate closed
   input  logic [NCH-1:0][EVCNT_W-1:0] acc_cnt_i,        // accepts (idl_sync_gray)

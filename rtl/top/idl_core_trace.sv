@@ -4,7 +4,7 @@
 //   {data, nbytes, eop, marker} into the trace domain, with the funnel's flush request and
 //   SYNC flag crossing the other way.
 // Latency: ITE pipeline as in its unit; packetizer, FIFO and flush crossings as in
-//   idl_src_link.
+//   idl_src_link; idle_o (a register) 1 cycle after the units' idles.
 // Handshakes: fifo_valid_o / fifo_ready_i is the FIFO read side (valid/ready, trace clock).
 module idl_core_trace
   import idl_pkg::*;
@@ -141,6 +141,20 @@ module idl_core_trace
     .fifo_marker_o(fifo_marker_o)
   );
 
-  assign idle_o = ite_idle && pktz_idle && prohib_idle;
+  // idle_o crosses into the power controller's synchronizer, so it leaves this domain from a
+  // register: an AND of unit idles can glitch high when one input rises as another falls.
+  // Reset value 1, as the units in reset. It follows them one cycle late, which the
+  // subsystem's stop decision tolerates (doc/pwr.rst, Crossings).
+  logic idle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= ite_idle && pktz_idle && prohib_idle;
+    end
+  end
+
+  assign idle_o = idle_q;
 
 endmodule

@@ -7,7 +7,7 @@
 //   request and SYNC flag crossing the other way. The capture runs while the encoder or the
 //   monitor needs it. The timestamp is the system-domain copy shared by every system source.
 // Latency: capture 1 cycle, tracker TRK_LAT, encoder as in its unit; packetizer, FIFO and
-//   flush crossings as in idl_src_link.
+//   flush crossings as in idl_src_link; idle_o (a register) 1 cycle after the units' idles.
 // Handshakes: fifo_valid_o / fifo_ready_i is the FIFO read side (valid/ready, trace clock).
 //   The tap and the events have no ready.
 module idl_tap_trace
@@ -176,7 +176,21 @@ module idl_tap_trace
     .fifo_marker_o(fifo_marker_o)
   );
 
-  assign idle_o = bte_idle && pktz_idle && pmu_idle && prohib_idle;
+  // idle_o crosses into the power controller's synchronizer, so it leaves this domain from a
+  // register: an AND of unit idles can glitch high when one input rises as another falls.
+  // Reset value 1, as the units in reset. It follows them one cycle late, which the
+  // subsystem's stop decision tolerates (doc/pwr.rst, Crossings).
+  logic idle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= bte_idle && pktz_idle && pmu_idle && prohib_idle;
+    end
+  end
+
+  assign idle_o = idle_q;
 
   // ---- events out ----------------------------------------------------------------------
   assign evt_o.rd_start_valid   = evt.rd_start_valid;
