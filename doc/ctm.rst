@@ -543,7 +543,9 @@ in the first cycle in which it is high and both outputs are low.
 resume) but sends nothing. ``wake_o[i] = q_grant_o[i] & pwr_q_active_i[i] & halt_pend``: high
 while the core is quiesced and a halt is held. The held commands are sent, in the queue's
 order, from the cycle after ``q_grant_o[i]`` has fallen, that is after the power controller
-has dropped ``pwr_q_req_i[i]`` (the quiesce was withdrawn, timed out or ended). If
+has dropped ``pwr_q_req_i[i]`` (the quiesce was withdrawn, timed out or ended; after an
+accepted quiesce, once the core's ``QACCEPTn`` has risen again, :doc:`pwr`, Core quiesce,
+Exit). If
 ``pwr_q_active_i[i]`` falls while the request stays high, ``wake_o`` falls with it and the halt
 stays held until the request falls.
 

@@ -167,7 +167,7 @@ edges after the edge that took it, as it did before the register.
        ``rc_halted_i[i] & ~iso_core``
      - core *i* units; ``g_core[i].u_core``
      - ``u_trace.g_sync_c2t[i].u_sync``
-   * - the stop decision, each core's quiesce and ``Q_STOPPED`` flags
+   * - the stop decision, each core's quiesce and ``Q_STOPPED`` flags and ``QACCEPTn``
      - ``u_trace``
      - ``u_sys.u_sync_t2s``
    * - ``iso_core[i]``, ``iso_sys``, the gate request of core *i*; ``PWR_CTRL.SRC_CG_EN``
@@ -500,10 +500,22 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
 #. **Exit**: ``QREQn`` rises; at the edge at which ``qreq_s`` is 1 the state becomes
    ``Q_EXIT``; ``iso_core`` and the gate request fall together. ``core_qaccept_no[i]`` rises
    at the first edge at which the core domain returns ``iso_core`` low and (unless the
-   subsystem is stopped) its gate request low: two or three core edges there plus two or
-   three trace edges back. ``pwr_q_req[i]`` and ``pwr_q_active[i]`` fall two or three system
-   edges after the exit starts; ``pwr_q_active[i]`` never stays high after ``pwr_q_req[i]``
-   fell.
+   subsystem is stopped) its gate request low. The core domain returns the gate request
+   (a register of ``idl_pwr_core``: high from the first core edge the closed gate holds back) low
+   only at the third ``core_clk_i`` edge that the reopened root gate has passed, counted on
+   the ungated clock: the core's timestamp receiver (``idl_ts_sync``, on ``core_gclk[i]``)
+   holds the count of the moment the gate closed until its two synchronizer flops and its
+   conversion register have been clocked again. The core retires nothing before the first
+   core edge after ``QACCEPTn`` rises (integration rule below), which is after those three
+   edges, so its first retirement is stamped within the lag bound (:doc:`timestamp`, Lag and
+   skew bound), whatever the ratio of the core and trace clocks. Counted: two or three core
+   edges for the request, three open edges, two or three trace edges back.
+   ``pwr_q_active[i]`` falls two or three system edges after the exit starts, and
+   ``pwr_q_req[i]`` two or three system edges after ``QACCEPTn`` rose (``u_sys`` synchronizes
+   the core's ``QACCEPTn`` too): a command that the hub held during the quiesce
+   (:doc:`ctm`, Halt against quiesce) is sent only then, so it reaches the core after
+   ``QACCEPTn`` rose whatever the clocks; ``pwr_q_active[i]`` never stays high after
+   ``pwr_q_req[i]`` fell.
 #. **Restart**: the flush's ``SYNC_END`` set the encoder's restart flag, so the first
    retirement traced after the exit carries a ``SYNC_START`` with its pc (:doc:`ite`,
    Flush).

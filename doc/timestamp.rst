@@ -119,6 +119,28 @@ of the slower of them: 4 x 2.22 + 2.5 = 11.4 ns between core domains at 450 MHz,
 :doc:`architecture` (Timestamp) states. The resolution of a timestamp is one trace cycle
 (2.5 ns).
 
+The bound holds for a receiver whose clock has passed three edges since it last stopped. A
+receiver behind a gate holds the value it showed when its clock stopped, and shows a fresh
+count only once its two synchronizer flops and its conversion register have been clocked
+again. So no source may stamp through a receiver whose clock was closed while the count ran
+before three of its edges have passed. There are two receivers: one per core on
+``core_gclk[i]`` and one on ``sys_gclk`` for every system-domain source (bus encoders, system
+source); no receiver sits behind a unit's own gate or an idle gate (the encoders' own gates
+are downstream of their receivers). The core root gate closes during the core's quiesce while the count
+runs; the core domain returns its gate request low only after the reopened gate has passed
+three core edges, and the core retires only after ``QACCEPTn`` rises, which waits for that
+(:doc:`pwr`, Core quiesce, Exit): its first retirement after a quiesce is stamped within the
+bound at any ratio of the core and trace clocks. The system root gate and the core root gates
+close only for the subsystem stop, during which the count holds, so the value held is the
+count itself, except in the short span of the wake in which the count runs again and the
+system gate is still closed: the count resumes at the exit edge, and the system gate reopens
+when the stop request has crossed into the system domain, 3 to 4 system edges later. Counted
+from the RTL (not measured), a record that a bus encoder or the system source samples in the
+first three system cycles after the gate reopens can carry a value up to about 7 trace cycles
+behind the count at 400 MHz, where the bound allows 5 (:doc:`known_issues`). The cores are not
+affected: they retire only after the subsystem's ``QACCEPTn`` rises, which waits for each
+core's gate request to be returned low as above.
+
 Stop and load
 -------------
 

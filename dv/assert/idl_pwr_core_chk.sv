@@ -3,9 +3,12 @@
 // Checks: while either isolation is applied no retirement valid bit reaches the encoder, and
 //   without it every bit passes unchanged; the halted wake source is 0 under the core's own
 //   isolation, and the synchronizer's copy of it is that source one cycle later (a register,
-//   so no gate output enters the trace domain's synchronizer); the root gate request rises only on a core whose retirement is isolated (the
-//   trace domain asks for the gate only once the isolation came back). The gate itself is
-//   checked by idl_clk_gate_chk.
+//   so no gate output enters the trace domain's synchronizer); the root gate closes only on a
+//   core whose retirement is isolated (the trace domain asks for the gate only once the
+//   isolation came back); the returned gate level is high in every cycle after one in which
+//   the gate was asked closed, and falls only after the gate was open for the OPEN_EDGES (3)
+//   edges before it, which the timestamp receiver needs. The gate itself is checked by
+//   idl_clk_gate_chk.
 module idl_pwr_core_chk #(
   parameter int unsigned RETIRE_WIDTH = 2  // slots
 ) (
@@ -13,7 +16,8 @@ module idl_pwr_core_chk #(
   input logic                    core_rst_ni,   // core domain reset
   input logic                    iso_core_o,    // core isolation applied
   input logic                    iso_sys_o,     // subsystem isolation applied
-  input logic                    gate_off_o,    // gate request applied
+  input logic                    gate_s,        // gate request synchronized (the gate's stop)
+  input logic                    gate_off_o,    // gate state as returned
   input logic [RETIRE_WIDTH-1:0] rt_valid_i,    // slots from the core
   input logic [RETIRE_WIDTH-1:0] rt_valid_o,    // slots to the encoder
   input logic                    rc_halted_i,   // halted from the core
@@ -40,8 +44,16 @@ module idl_pwr_core_chk #(
     else $error("idl_pwr_core_chk: halted copy to the trace domain is not the registered source");
 
   a_gate_on_iso: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
-    $rose(gate_off_o) |-> (iso_core_o || iso_sys_o))
-    else $error("idl_pwr_core_chk: root gate requested on a core that is not isolated");
+    $rose(gate_s) |-> (iso_core_o || iso_sys_o))
+    else $error("idl_pwr_core_chk: root gate closed on a core that is not isolated");
+
+  a_gate_ret_high: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+    gate_s |=> gate_off_o)
+    else $error("idl_pwr_core_chk: gate closed but not returned");
+
+  a_gate_ret_open: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+    $fell(gate_off_o) |-> ($past(!gate_s, 1) && $past(!gate_s, 2) && $past(!gate_s, 3)))
+    else $error("idl_pwr_core_chk: gate returned open before three open edges");
   // verilog_format: on
 
 endmodule

@@ -228,6 +228,7 @@ module idl_pwr
     .sys_stop_i    (sys_stop),
     .core_quiesce_i(core_quiesce),
     .core_stopped_i(core_stopped),
+    .core_qaccept_ni(core_qaccept_no),
     .sys_ack_o     (sys_ack),
     .sys_up_o      (sys_up),
     .q_req_o       (q_req_o),

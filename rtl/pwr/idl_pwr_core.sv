@@ -4,17 +4,17 @@
 //   into the core domain; isolates the core's retirement valid bits (rt_valid_o) and its
 //   halted level (halted_iso_o, the wake source) and closes the core root gate.
 // Latency: a request takes effect 2 to 3 core edges after it changes in the trace domain
-//   (idl_sync_2ff); the isolation itself is combinational on the synchronized requests.
-// Handshakes: the synchronized requests (iso_core_o, iso_sys_o, gate_off_o) are returned to
-//   the trace domain, which synchronizes them back: a returned level means that the core
-//   domain applies it.
+//   (idl_sync_2ff); the isolation itself is combinational on the synchronized requests. The
+//   returned gate request rises one core edge after the gate closes and falls only once the
+//   reopened gate has passed OPEN_EDGES core edges, which the core's timestamp receiver needs
+//   to show a fresh count (doc/pwr.rst, Core quiesce, Exit).
+// Handshakes: the synchronized requests (iso_core_o, iso_sys_o) and the gate state
+//   (gate_off_o) are returned to the trace domain, which synchronizes them back: a returned
+//   level means that the core domain applies it.
 // Crossings: iso_core_i, iso_sys_i, gate_off_i (trace registers) and cg_en_i (frame 7) enter
-//   one idl_sync_2ff at this module's port; rt_valid_i and rc_halted_i are core-domain
-//   signals; halted_iso_o is read by the clockless wake OR (idl_pwr_wake) only; the trace
-//   domain's synchronizer takes its registered copy halted_reg_o, since a gate in front of a
-//   synchronizer can glitch when both of its inputs change in one cycle.
-// State: the registered halted level besides the synchronizer (the requests are levels of
-//   the trace domain).
+//   one idl_sync_2ff at this module's port; every output that reaches a synchronizer is a
+//   register (halted_iso_o feeds only the clockless wake OR).
+// State: the registered halted level, the returned gate level and its open-edge counter.
 module idl_pwr_core
   import idl_pwr_pkg::*;
 #(
@@ -33,7 +33,7 @@ module idl_pwr_core
   // requests as applied (synchronizer registers), back to the trace domain
   output logic                    iso_core_o,    // iso_core_i synchronized
   output logic                    iso_sys_o,     // iso_sys_i synchronized
-  output logic                    gate_off_o,    // gate_off_i synchronized
+  output logic                    gate_off_o,    // gate closed or not yet open OPEN_EDGES edges
   // core inputs and their isolated copies
   input  logic [RETIRE_WIDTH-1:0] rt_valid_i,    // retirement slot valid
   output logic [RETIRE_WIDTH-1:0] rt_valid_o,    // isolated
@@ -48,9 +48,17 @@ module idl_pwr_core
     $error("idl_pwr_core: RETIRE_WIDTH must be 1 or 2");
   end
 
-  logic cg_en_c;  // PWR_CTRL.SRC_CG_EN in the core domain
-  logic iso;      // either isolation applied
-  logic halted_q; // halted_iso_o, registered
+  // Edges of the reopened root gate before the gate request is returned low: idl_ts_sync's
+  // two synchronizer flops and its conversion register.
+  localparam int unsigned OPEN_EDGES = 3;
+  localparam int unsigned OPEN_W = $clog2(OPEN_EDGES);
+
+  logic              cg_en_c;     // PWR_CTRL.SRC_CG_EN in the core domain
+  logic              gate_s;      // gate request synchronized: the root gate's stop
+  logic              iso;         // either isolation applied
+  logic              halted_q;    // halted_iso_o, registered
+  logic              gate_ret_q;  // gate request as returned: closed, or not yet open enough
+  logic [OPEN_W-1:0] open_cnt_q;  // edges the reopened gate has passed, less one
 
   idl_sync_2ff #(
     .W        (4),
@@ -59,7 +67,7 @@ module idl_pwr_core
     .clk_i (core_clk_i),
     .rst_ni(core_rst_ni),
     .d_i   ({cg_en_i, gate_off_i, iso_sys_i, iso_core_i}),
-    .q_o   ({cg_en_c, gate_off_o, iso_sys_o, iso_core_o})
+    .q_o   ({cg_en_c, gate_s, iso_sys_o, iso_core_o})
   );
 
   // The run control needs no isolation: it runs on core_gclk_o, which is closed while the
@@ -79,11 +87,34 @@ module idl_pwr_core
 
   assign halted_reg_o = halted_q;
 
+  // The returned level rises at the edge after the gate closed and falls at the edge that is
+  // the gate's OPEN_EDGES-th edge since it reopened: the core may retire at the first core edge
+  // after QACCEPTn rises, which the trace domain raises only once it has seen this level low,
+  // so by then the timestamp receiver has sampled the running count through the open gate.
+  always_ff @(posedge core_clk_i) begin
+    if (!core_rst_ni) begin
+      gate_ret_q <= 1'b0;
+      open_cnt_q <= '0;
+    end else if (gate_s) begin
+      gate_ret_q <= 1'b1;
+      open_cnt_q <= '0;
+    end else if (gate_ret_q) begin
+      if (open_cnt_q == OPEN_W'(OPEN_EDGES - 1)) begin
+        gate_ret_q <= 1'b0;
+        open_cnt_q <= '0;
+      end else begin
+        open_cnt_q <= open_cnt_q + OPEN_W'(1);
+      end
+    end
+  end
+
+  assign gate_off_o = gate_ret_q;
+
   idl_pwr_rgate u_cg_core (
     .clk_i    (core_clk_i),
     .rst_ni   (core_rst_ni),
     .scan_en_i(scan_en_i),
-    .stop_i   (gate_off_o),
+    .stop_i   (gate_s),
     .clk_o    (core_gclk_o)
   );
 

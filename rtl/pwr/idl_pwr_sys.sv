@@ -8,8 +8,10 @@
 // Handshakes: sys_stop_i (trace register) is answered by sys_ack_o, which the trace domain
 //   synchronizes back; the gate closes only at an edge where no APB access is open and no AXI
 //   write is issued or outstanding; APB PENABLE is passed only for a select the slave took.
-// Crossings: sys_stop_i, core_stopped_i and core_quiesce_i enter one idl_sync_2ff at this
-//   module's port; every other input is a system-domain signal.
+// Crossings: sys_stop_i, core_stopped_i, core_quiesce_i and core_qaccept_ni enter one
+//   idl_sync_2ff at this module's port; every other input is a system-domain signal.
+// Ordering: q_req_o stays high until QACCEPTn of the core is seen high again, so a command
+//   that the hub held during a quiesce reaches the core only after QACCEPTn rose.
 module idl_pwr_sys
   import idl_pkg::*;
   import idl_pwr_pkg::*;
@@ -25,6 +27,7 @@ module idl_pwr_sys
   input  logic                 sys_stop_i,      // subsystem stop decided
   input  logic [NUM_CORES-1:0] core_quiesce_i,  // core channel quiescing
   input  logic [NUM_CORES-1:0] core_stopped_i,  // core channel in Q_STOPPED
+  input  logic [NUM_CORES-1:0] core_qaccept_ni, // core QACCEPTn
   // to the trace domain (registers)
   output logic                 sys_ack_o,       // stop acknowledged, gate may be closed
   output logic                 sys_up_o,        // system domain out of reset
@@ -48,6 +51,7 @@ module idl_pwr_sys
 
   logic [NC-1:0]      q_req_s;      // core quiesce wanted, in the system domain
   logic [NC-1:0]      q_stopped_s;  // core in Q_STOPPED, in the system domain
+  logic [NC-1:0]      q_acc_n_s;    // core QACCEPTn, in the system domain
   logic               stop_s;       // subsystem stop request
   logic [OUTST_W-1:0] outst_q;      // AXI writes issued and not answered
   logic               axi_busy;
@@ -58,16 +62,18 @@ module idl_pwr_sys
   logic               sys_en;
 
   idl_sync_2ff #(
-    .W        (2 * NC + 1),
-    .RESET_VAL('0)
+    .W        (3 * NC + 1),
+    .RESET_VAL({1'b0, {NC{1'b1}}, {(2 * NC) {1'b0}}})
   ) u_sync_t2s (
     .clk_i (sys_clk_i),
     .rst_ni(sys_rst_ni),
-    .d_i   ({sys_stop_i, core_stopped_i, core_quiesce_i}),
-    .q_o   ({stop_s, q_stopped_s, q_req_s})
+    .d_i   ({sys_stop_i, core_qaccept_ni, core_stopped_i, core_quiesce_i}),
+    .q_o   ({stop_s, q_acc_n_s, q_stopped_s, q_req_s})
   );
 
-  assign q_req_o    = q_req_s;
+  // The request to the hub covers the exit too: the hub sends a held command once the request
+  // falls, which is now 2 to 3 system edges after QACCEPTn rose, not after the exit started.
+  assign q_req_o    = q_req_s | ~q_acc_n_s;
   assign q_active_o = q_stopped_s & q_req_s;  // never high after the request fell
 
   // ---- outstanding writes of the memory sink ---------------------------------------------
