@@ -25,6 +25,8 @@ opt_expr
 opt_clean
 opt_dff -nodffe
 select -set sync_first a:idl_sync_first %ci1:+[Q] a:idl_sync_first %d
-select -set sync_cone @sync_first %ci1:+[D] @sync_first %d %ci*:-$dff,$dffe,$sdff,$sdffe,$sdffce,$adff,$adffe,$aldff,$aldffe,$dffsr,$dffsre,$dlatch,$adlatch,$mem_v2
+# The cone stops at flop, latch and memory outputs (ports Q and RD_DATA) and at pins.
+select -set sync_d @sync_first %ci1:+[D] @sync_first %d
+select -set sync_cone @sync_d %ci*:-[Q,RD_DATA]
 select -set trst_gate t:$logic_and n:*.?u_dbg_dom.?u_dap.$* %i
 select -assert-none @sync_cone t:* %i t:$buf %d @trst_gate %d
