@@ -184,3 +184,13 @@ read the reset value of ``TS_CTRL``, an unmapped offset (``err``), loaded 0x1234
 back through ``TS_VALUE_LO`` and ``TS_VALUE_HI`` before and after the carry across bit 32, and
 checked that the count holds under ``stop_i`` and with ``EN`` cleared. Neither unit has been
 synthesized.
+
+The core receiver after a core quiesce: a monitor bound into a separate build of ``tb_dts``
+(not in the repository) read core 0's receiver output and the generator's Gray register at
+the first ``core_clk_i`` edge after each rise of ``QACCEPTn``, the first edge at which the
+core may retire, in ``pwr_core`` (smallest configuration, ``+CORE_HALF_PS=2222``, that is a
+225 MHz core against the 400 MHz trace clock, ``+ROUNDS=8``, seed 2: eight quiesces, half
+with the core clock stopped). Before the core domain waited for three open edges, the value
+there was 205 to 709 trace cycles behind the count (the value of the moment the gate closed);
+with it, 6 to 7 trace cycles behind, within ``4 Td + Tt`` (8.1 trace cycles at 225 MHz). The
+test that checks this in the suite is not part of this change.
