@@ -1390,11 +1390,26 @@ state, with a cycle watchdog.
        the encoder's gate or the core's comparator slices; every request accepted; the trace
        ends each piece with ``SYNC_END`` at its last pc and restarts with ``SYNC_START`` (full
        check, nothing lost); each accept after the core's last word left the funnel; counters
-   * - ``pwr_latency_m``, ``pwr_latency_s`` (xfail)
-     - the quiesce-latency target: short random streams (open message or not), ``QREQn`` at
-       the controller's first edge after the last slot, on-chip sink draining; trace-clock
-       edges from the edge that took the last slot to the edge of the accept;
-       ``FIGURE quiesce_latency``, fails above 32
+   * - ``pwr_latency_m1`` to ``pwr_latency_m3``, ``pwr_latency_s`` (xfail)
+     - the quiesce-latency target ("accepted within 32 trace-clock cycles of the last
+       retirement when the sink is draining") at the bench's clocks: every core but the
+       quiesced one retiring at full rate throughout (random streams, commit logs, random
+       streams with bubbles, dense discontinuities, a chain of one taken branch a cycle; the mix
+       changes each capture), both sinks capturing, the memory sink's slave always ready with 1
+       to 8 cycles of write response; a random core (never one with the dense load, which
+       exceeds its encoder's rate) retires 1 to 64 more events, with or without bubbles, right
+       after its previous exit or after streaming, or a chain stopped just before its message
+       fills, and stops; ``QREQn`` falls right after edge 1, the first trace edge after the core
+       edge that took the last slot, and stays low until ``QACCEPTn`` falls. The latency counts
+       the trace edges from edge 1 (counted 1) up to and including the edge at which
+       ``QACCEPTn`` falls: an accept at edge N is more than N - 1 and at most N trace cycles
+       after the last retirement. 48 quiesces a run; the run must reach an empty open message,
+       a flushed ``INST`` message of 31 or more payload bytes and every core. Each capture:
+       both sinks' bytes equal, the full check of every core's trace and the model, the
+       memory sink's bursts and ring, each accept after the core's last word left the funnel.
+       ``FIGURE quiesce_latency``; fails above ``+TARGET`` (32). The requirements state the
+       target for main; ``pwr_latency_s`` reports the smallest configuration's figure against
+       the same 32
    * - ``pwr_idle_m``, ``pwr_idle_s``
      - subsystem idle: after traffic, the subsystem quiesce is accepted; over a 400-cycle idle
        window no gated clock has an edge while the input clocks and TCK run and ``QACTIVE``
