@@ -1404,7 +1404,9 @@ state, with a cycle watchdog.
        the trace edges from edge 1 (counted 1) up to and including the edge at which
        ``QACCEPTn`` falls: an accept at edge N is more than N - 1 and at most N trace cycles
        after the last retirement. 48 quiesces a run; the run must reach an empty open message,
-       a flushed ``INST`` message of 31 or more payload bytes and every core. Each capture:
+       a flushed ``INST`` message of 31 or more payload bytes (30 in ``pwr_latency_s``, whose
+       one core is the quiesced core and whose chain messages hold ten 3-byte records) and
+       every core. Each capture:
        both sinks' bytes equal, the full check of every core's trace and the model, the
        memory sink's bursts and ring, each accept after the core's last word left the funnel.
        ``FIGURE quiesce_latency``; fails above ``+TARGET`` (32). The requirements state the
@@ -1471,12 +1473,11 @@ state, with a cycle watchdog.
        ``pwr_pwrup_clkoff_s``: the SoC also stops the system and trace input clocks after
        each accept
 
-Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 31 trace cycles worst
-of 40 quiesces (best 26, mean 28.5), target 32, met; smallest 37 worst of 24 (best 29, mean
-32.1), above the 32 the run applies (xfail; the requirements state the target for main; the
-six cycles over main are the flush's six more 32-bit words, :doc:`pwr`, Targets and measured
-figures);
-first measured before the SYNC flag travelled with the flush pulse: 34 and 40; ``race_window`` (``pwr_race_*``): the halt wins up to offset 0 or 1, the quiesce from 1
+Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 33, 36 and 33 trace
+cycles worst of 48 quiesces each (``pwr_latency_m1`` to ``_m3``; best 27, means 30.4 to 30.8;
+the worst with an open ``INST`` message of 30 bytes), above the target of 32 (xfail); smallest
+39 worst of 48 (``pwr_latency_s``, best 30, mean 33.7), above the 32 the run applies (xfail; the
+requirements state the target for main); ``race_window`` (``pwr_race_*``): the halt wins up to offset 0 or 1, the quiesce from 1
 or 2 on.
 
 Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker samples it), a

@@ -1,17 +1,19 @@
 // test_pwr_latency: the quiesce-latency target of the requirements, "Quiesce is accepted within
-// 32 trace-clock cycles of the last retirement when the sink is draining", under the bench's
+// 32 trace-clock cycles of the last retirement when the sink is draining", at the bench's
 // stated clocks (cores 450 MHz, trace and system 400 MHz) and with nothing else eased: every
 // core but the quiesced one retires at full rate throughout; both sinks capture (the on-chip
 // sink from word 0, the memory sink into a 64 KiB ring, its slave always ready with 1 to 8
 // cycles of write response, so the funnel output never waits).
-// Captures of up to +BATCH quiesces, +ROUNDS in all. Each capture gives every core a stream
-// (load): a commit log of +PROGS or a random stream (gen_random) at full rate, a random stream
-// with 30 % bubbles and 70 % fill, or dense discontinuities (every slot a jump that misses the
-// dictionary, far more than the funnel drains); the mix changes from capture to capture. Each
-// core streams without a gap (its BFM is topped up while it runs). A quiesce: a random core
-// retires 1 to +MAXLEN more events (with 0, 30 or 60 % bubbles), then stops; after 1 to 150 of
-// its cycles of streaming, or right after its previous exit (so that its open message ranges
-// from none to the longest INST message).
+// Captures of up to +BATCH quiesces, +ROUNDS in all. Each capture gives every core a load, its
+// stream driven without a gap (the BFM is topped up while it runs): a commit log of +PROGS or a
+// random stream (gen_random) at full rate, a random stream with 30 % bubbles and 70 % fill,
+// dense discontinuities (every slot a jump that misses the dictionary, far above what the
+// encoder sustains), or a chain (one taken branch a cycle round CHAIN_P blocks, so that its
+// messages fill at one record a cycle); the mix changes from capture to capture. A quiesce: a
+// random core (never one with the dense load) retires 1 to +MAXLEN more events (with 0, 30 or
+// 60 % bubbles) and stops, after 1 to 100 of its cycles of streaming, or exactly 1 to 3 events
+// after its previous exit (nothing or a short message open), or, on a chain, +CHAIN_L to
+// +CHAIN_L + 2 events after a full message left (the open message then near its longest).
 // Counting rule: t_last is the rising core-clock edge at which the DUT took the core's last
 // valid slot; edge 1 is the first rising trace_clk_i edge after t_last (one at the same instant
 // does not count). QREQn is driven low right after edge 1 (edge 1 samples it high) and held low
@@ -21,11 +23,11 @@
 // 32 trace-clock cycles of the last retirement". Prints
 //   FIGURE quiesce_latency <worst> trace cycles (<config>, worst of <n> quiesces, ...)
 // and fails when the worst exceeds +TARGET (32), or when the run did not reach an empty open
-// message, a flushed INST message of 31 or more payload bytes and every core (+COVER=0: not
-// required). Each capture gets the full check: both sinks' bytes equal up to the shorter, which
-// is checked against every core's retired stream and the reference model; the memory sink's
-// bursts and ring as its tests check them; every accept after the core's last word left the
-// funnel.
+// message, a flushed INST message of +COVER_LONG (31) or more payload bytes and every core
+// (+COVER=0: not required). Each capture gets the full check: both sinks' bytes equal up to the
+// shorter, which is checked against every core's retired stream and the reference model; the
+// memory sink's bursts and ring as its tests check them; every accept after the core's last
+// word left the funnel.
 class test_pwr_latency #(
   int RW = 2
 ) extends test_pwr_base #(RW);
@@ -185,6 +187,7 @@ class test_pwr_latency #(
     int unsigned lat;
     int unsigned open;
     bit ovf;
+    string how;
     qres_e r2;
     v = q[c].vif;
     t_last = $time;
@@ -223,10 +226,11 @@ class test_pwr_latency #(
     r_core.push_back(c);
     r_open.push_back(open);
     r_load.push_back(load_txt);
-    $display(
-      "%0t: core %0d quiesce %0d: %0d trace cycles, open INST message %0d bytes%s (%0d %s%0s)",
-      $time, c, r_lat.size(), lat, open, ovf ? ", OVERFLOW" : "", q_len[c],
-      q_long[c] ? "events after a full message, " : "events, ", load_txt);
+    how = $sformatf("%0d events", q_len[c]);
+    if (q_long[c]) how = {how, " after a full message"};
+    if (ovf) how = {how, ", OVERFLOW in the flush"};
+    $display("%0t: core %0d quiesce %0d: %0d trace cycles, open INST message %0d bytes (%s; %s)",
+             $time, c, r_lat.size(), lat, open, how, load_txt);
     q[c].wait_cycles(rnd(4, 16));
     q[c].exit(r2);
     if (r2 != qch_ctrl_model::QRES_ACCEPT)
@@ -235,50 +239,60 @@ class test_pwr_latency #(
 
   // Core c's driver for one capture: streams (topped up at every falling core edge) until it is
   // asked to quiesce or the capture ends; then retires q_len more events (none at the end),
-  // stops, and quiesces or parks.
+  // stops, and quiesces or parks. A request made right after an exit (back to back) gets
+  // exactly q_len events from the restart.
   protected task core_loop(int c);
     forever begin
       int unsigned keep;
       int unsigned tq;
       int unsigned nw;
+      // Lets the main loop decide on a back-to-back request first.
+      @(negedge env.cvif[c].clk);
       tq = env.tapq[c].size();
       nw = 0;
       env.rt[c].events.delete();
       env.rt[c].done = 0;
+      env.rt[c].n_driven = 0;
       env.rt[c].bubble_pct = load_bub[c];
       env.rt[c].fill_pct = load_fill[c];
-      top_up(c, FEED_ADD);
-      fork
-        env.rt[c].run();
-      join_none
-      forever begin
-        @(negedge env.cvif[c].clk);
-        if (stop_all) break;
-        if (q_want[c] && !q_long[c]) break;
-        if (q_want[c] && env.tapq[c].size() > tq) begin
-          // A chain's messages close full, every 32 bytes of records at one record a cycle:
-          // the stop comes q_len events after the close seen here.
-          if (env.tapq[c][$].m.mtype == idl_pkg::PKT_INST && env.tapq[c][$].m.nbytes >= 24) break;
-          tq = env.tapq[c].size();
-        end
-        if (!q_want[c]) tq = env.tapq[c].size();
-        if (q_want[c] && ++nw > 4000)
-          env.fail($sformatf("core %0d: no full message of the chain in 4000 cycles", c));
-        if (env.rt[c].done) env.fail($sformatf("core %0d: its stream ran out", c));
-        if (env.rt[c].events.size() < env.rt[c].n_driven + FEED_LOW)
-          top_up(c, env.rt[c].events.size() + FEED_ADD);
-      end
-      keep = env.rt[c].n_driven + (q_want[c] ? q_len[c] : 0);
-      top_up(c, keep);
-      while (env.rt[c].events.size() > keep) begin
-        void'(env.rt[c].events.pop_back());
-        full_at[c]--;
-      end
-      if (q_want[c]) begin
-        if (env.rt[c].events.size() <= env.rt[c].n_driven)
-          env.fail($sformatf("core %0d: nothing left to retire before the quiesce", c));
+      if (q_want[c] && !q_long[c]) begin
+        top_up(c, q_len[c]);
         env.rt[c].bubble_pct = q_bub[c];
+        fork
+          env.rt[c].run();
+        join_none
+      end else begin
+        top_up(c, FEED_ADD);
+        fork
+          env.rt[c].run();
+        join_none
+        forever begin
+          @(negedge env.cvif[c].clk);
+          if (stop_all) break;
+          if (q_want[c] && !q_long[c]) break;
+          if (q_want[c] && env.tapq[c].size() > tq) begin
+            // A chain's messages close full, at one record a cycle: the stop comes q_len
+            // events after the close seen here.
+            if (env.tapq[c][$].m.mtype == idl_pkg::PKT_INST && env.tapq[c][$].m.nbytes >= 24) break;
+            tq = env.tapq[c].size();
+          end
+          if (!q_want[c]) tq = env.tapq[c].size();
+          if (q_want[c] && ++nw > 4000)
+            env.fail($sformatf("core %0d: no full message of the chain in 4000 cycles", c));
+          if (env.rt[c].done) env.fail($sformatf("core %0d: its stream ran out", c));
+          if (env.rt[c].events.size() < env.rt[c].n_driven + FEED_LOW)
+            top_up(c, env.rt[c].events.size() + FEED_ADD);
+        end
+        keep = env.rt[c].n_driven + (q_want[c] ? q_len[c] : 0);
+        top_up(c, keep);
+        while (env.rt[c].events.size() > keep) begin
+          void'(env.rt[c].events.pop_back());
+          full_at[c]--;
+        end
+        if (q_want[c]) env.rt[c].bubble_pct = q_bub[c];
       end
+      if (q_want[c] && env.rt[c].events.size() <= env.rt[c].n_driven)
+        env.fail($sformatf("core %0d: nothing left to retire before the quiesce", c));
       wait (env.rt[c].done);
       if (!q_want[c]) begin
         parked[c] = 1;
@@ -419,13 +433,16 @@ class test_pwr_latency #(
     int unsigned core_n[4];
     int unsigned core_w[4];
     string bin_txt[NBIN];
+    int unsigned cover_long;
+    int unsigned n_long;
     string s;
     setup();
     rounds = arg_int("ROUNDS", 48);
     batch = arg_int("BATCH", 12);
     maxlen = arg_int("MAXLEN", 64);
     target = arg_int("TARGET", 32);
-    chain_l = arg_int("CHAIN_L", 26);
+    chain_l = arg_int("CHAIN_L", 53);
+    cover_long = arg_int("COVER_LONG", 31);
     rng = 32'h9E37_79B9 ^ (env.seed * 32'h0001_0DCD + 1);
     split(arg_str("PROGS", "crc32,fir,fsm,matmul,memcpy,sort"), progs);
     if (progs.size() == 0) env.fail("no program in +PROGS");
@@ -485,12 +502,17 @@ class test_pwr_latency #(
                   r_lat.size(), b, r_core[wi], r_open[wi]);
     s = {s, $sformatf(", loads %s; best %0d, mean %0.1f", r_load[wi], best,
                       real'(sum) / real'(r_lat.size()))};
-    s = {s, $sformatf("; worst without an OVERFLOW in the flush %0d; target %0d", worst_no, target)};
+    s = {s, $sformatf("; worst without an OVERFLOW in the flush %0d", worst_no)};
+    s = {s, $sformatf("; target %0d", target)};
     $display("FIGURE quiesce_latency %0d trace cycles (%s, %s)", worst, cfg_name, s);
     if (arg_int("COVER", 1) != 0) begin
       if (bin_n[0] == 0) env.fail("no quiesce with nothing open in the encoder");
-      if (bin_n[5] + bin_n[6] == 0)
-        env.fail("no quiesce that flushed an INST message of 31 or more payload bytes");
+      n_long = 0;
+      foreach (r_open[i]) if (r_open[i] >= cover_long) n_long++;
+      if (n_long == 0)
+        env.fail($sformatf(
+                 "no quiesce that flushed an INST message of %0d or more payload bytes", cover_long
+                 ));
       for (int c = 0; c < env.num_cores; c++)
       if (core_n[c] == 0) env.fail($sformatf("core %0d was never quiesced", c));
     end
