@@ -37,7 +37,7 @@ Ports
      - one-cycle flush pulse per input, synchronized by the top into the source domain
    * - ``src_flush_sync_o[NUM_SOURCES-1:0]``
      - out
-     - SYNC flag per input: set one cycle before the pulse, stable until the marker returns
+     - SYNC flag per input: set with the pulse, stable until the marker returns
    * - ``sink_flush_req_i``, ``sink_flush_done_o``
      - in, out
      - pulses: flush every enabled input with SYNC (sink stop), and its completion
@@ -245,7 +245,8 @@ every vector fits, so the output never waits for room.
 **Marker points.** When a marker's pad is appended, the count is at a word boundary; the
 accumulator notes, for the marker's input, the words ahead of that point (at most
 ``ACC_B / (W/8)``, 3) and counts them down as words leave. ``marker_done`` pulses for the input
-in the cycle after the last of them left (or after the pad, when none is ahead). Vectors
+in the cycle in which the last of them leaves (or in the cycle after the pad, when none is
+ahead). Vectors
 behind the marker are appended meanwhile; a second marker of the same input before the
 first completed moves the point to its own, later one.
 
@@ -256,20 +257,23 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
 (``sink_flush_req_i``: every enabled input, with SYNC) and from the power controller
 (``pwr_flush_req_i[k]``, with SYNC). Per input:
 
-#. Idle input, request: ``src_flush_sync_o[k]`` takes the request's SYNC flag at the edge
-   that takes the request; one cycle later ``src_flush_req_o[k]`` pulses. The source link
-   samples the flag with the pulse in the trace domain and sends the pulse through one of two
-   pulse synchronizers, flush with SYNC or flush without (:doc:`architecture`, Clock-domain
-   crossings), so the SYNC choice reaches the source in the cycle of the request and no lead
-   over a separate level crossing is needed. The one-cycle lead that remains keeps the
-   output contract (flag stable from before the pulse) that the funnel's checks hold; it
-   costs one trace cycle per flush.
-#. From the request on, the input has arbitration priority.
+#. Idle input, request: at the edge that takes the request ``src_flush_sync_o[k]`` takes
+   the request's SYNC flag and ``src_flush_req_o[k]`` rises, so the pulse is high in the
+   next cycle with the flag valid. The source link samples the flag with the pulse in the
+   trace domain and sends the pulse through one of two pulse synchronizers, flush with SYNC
+   or flush without (:doc:`architecture`, Clock-domain crossings), so the SYNC choice
+   reaches the source with the request and needs no lead over the pulse. The flag stays
+   stable from the pulse until the marker returns.
+#. From the pulse on, the input has arbitration priority.
 #. The source closes its message (with ``SYNC_END`` when asked), the packetizer writes the
-   flush marker; when the marker reaches the formatter, the word is padded, and once every
-   word up to the marker has left the flush of ``k`` completes: ``pwr_flush_done_o[k]``
-   pulses if the power controller asked, ``FUN_FLUSH`` reads the bit clear, and
-   ``sink_flush_done_o`` pulses once every input flushed for the sink has completed.
+   flush marker; when the marker reaches the formatter, the word is padded, and in the cycle
+   in which the last word up to the marker leaves (``out.valid`` and ``out.ready``) the
+   flush of ``k`` completes: ``pwr_flush_done_o[k]`` pulses in that cycle if the power
+   controller asked (the formatter's marker point registers ANDed with ``out.ready``, so the
+   power controller accepts at the edge that takes that word), ``FUN_FLUSH`` reads the bit
+   clear from the next cycle, and ``sink_flush_done_o`` pulses in the next cycle once every
+   input flushed for the sink has completed. With no word ahead of the marker point (the
+   bytes before it had all left) the completion comes in the cycle after the pad.
 #. A request for an input already in flush joins it when it needs no SYNC or the flush in
    progress has one; otherwise it is queued and started right after (its pulse in the cycle
    after the marker's completion), so a source never gets a second pulse before its marker
@@ -280,9 +284,11 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
    next cycle), because no marker of it would be read. A sink flush with no enabled input
    completes at once.
 
-Latency from a power request to the pulse: 2 cycles. From the marker taken by the arbiter to
-``pwr_flush_done_o``: skid register 1, pack stage 1, accumulator 1, the words ahead of the
-marker (0 to 3), done registers 2: 5 to 8 cycles with ``out.ready`` high.
+Latency from a power request to the pulse: 1 cycle. From the marker taken by the arbiter
+(cycle ``t``) to ``pwr_flush_done_o``: skid register, pack stage (the pad) and accumulator put
+the padded word on ``out`` in ``t + 3`` and the done pulses in that cycle with ``out.ready``
+high; each further word ahead of the marker point (up to 2 more, behind other inputs' bytes)
+adds one cycle: 3 to 5 cycles, the done taken at the edge that ends that cycle.
 
 ``empty_o`` (and ``FUN_STATUS[0]``) is high when no input offers a word, the arbiter is not
 inside a packet, the skid buffer, the pack stage and the vector register are empty, the
@@ -374,10 +380,10 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
   slot 0 that is not a marker; a split pair held; sync frames at a word boundary, taking no
   pair and followed by an ID byte; no packet start packed while a sync frame is due; a marker
   leaves the position at a word boundary; ``marker_done`` for an input exactly when the output
-  word count reaches the words that were ahead of its marker point (counted in the checker
-  from the output words).
+  word count, the word taken in that cycle included, reaches the words that were ahead of its
+  marker point (counted in the checker from the output words).
 * ``idl_funnel_flush_chk``: flush pulses of one cycle; no second pulse to an input before
-  its marker returned; the SYNC level stable from the cycle before the pulse until the marker
+  its marker returned; the SYNC level stable from the cycle of the pulse until the marker
   returns; a power done only for an open power request; sink done of one cycle.
 
 No liveness (starvation) property is asserted in the checkers; the funnel testbench checks

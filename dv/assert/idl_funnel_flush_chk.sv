@@ -1,8 +1,8 @@
 // idl_funnel_flush_chk: concurrent assertions for idl_funnel_flush, bound by bind_trace.sv.
 // Checks the flush protocol towards the sources: a request pulse lasts one cycle; no second
 //   pulse to a source before its marker came back (marker_done_i); src_flush_sync_o is
-//   stable from the cycle before the pulse until the marker returns; a power-controller
-//   done pulse only answers an open power request; sink_flush_done_o is a single pulse.
+//   stable from the cycle of the pulse until the marker returns; a power-controller done
+//   pulse only answers an open power request; sink_flush_done_o is a single pulse.
 module idl_funnel_flush_chk #(
   parameter int unsigned NUM_SOURCES = 9
 ) (
@@ -41,12 +41,6 @@ module idl_funnel_flush_chk #(
     a_no_second :
     assert property (@(posedge clk_i) disable iff (!rst_ni) src_flush_req_o[k] |-> !open_q[k])
     else $error("idl_funnel_flush_chk: second request %0d before its marker", k);
-
-    a_sync_lead :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) src_flush_req_o[k] |-> $stable(
-      src_flush_sync_o[k]
-    ))
-    else $error("idl_funnel_flush_chk: SYNC level %0d changed at the pulse", k);
 
     a_sync_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni) open_q[k] && !$past(

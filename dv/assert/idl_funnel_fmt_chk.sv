@@ -7,8 +7,9 @@
 //   slot 0 that is not a marker; a split pair stays offered; sync frames start at a word
 //   boundary and are followed by an ID byte; no packet start is packed while a sync frame is
 //   due; a marker leaves the position at a word boundary; marker_done_o pulses for an input
-//   exactly when the output word count reaches the words that were ahead of its marker
-//   point (counted here from the output words, independently of the formatter's counters).
+//   exactly when the output word count, the word taken in that cycle included, reaches the
+//   words that were ahead of its marker point (counted here from the output words,
+//   independently of the formatter's counters).
 module idl_funnel_fmt_chk #(
   parameter  int unsigned NUM_CORES   = 4,
   parameter  int unsigned NUM_TAPS    = 4,
@@ -209,12 +210,12 @@ module idl_funnel_fmt_chk #(
   for (genvar k = 0; k < NUM_SOURCES; k++) begin : g_mk
     a_done_point :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      marker_done_o[k] |-> mk_pend_now[k] && words_q >= mk_tgt_now[k])
+      marker_done_o[k] |-> mk_pend_now[k] && words_q + longint'(emit) >= mk_tgt_now[k])
     else $error("idl_funnel_fmt_chk: marker %0d done before its words left", k);
 
     a_done_due :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mk_pend_now[k] && words_q >= mk_tgt_now[k] |-> marker_done_o[k])
+      mk_pend_now[k] && words_q + longint'(emit) >= mk_tgt_now[k] |-> marker_done_o[k])
     else $error("idl_funnel_fmt_chk: marker %0d not done when its words had left", k);
   end
 

@@ -53,7 +53,8 @@ module tb_funnel #(
   localparam int unsigned REG_TIMEOUT = 200;  // cycles for a register ack
   localparam int unsigned FLUSH_TIMEOUT = 20000;  // cycles for a flush to complete
   // Cycles from the last word before a marker having left (marker taken) to the power or
-  // sink done: formatter idle 1, done registers 2 (funnel page, Flush protocol), margin.
+  // sink done: the marker's pad through the formatter 3, the sink done register 1 (funnel
+  // page, Flush protocol), margin.
   localparam int unsigned FLUSH_ACK_MAX = 8;
   // Cycles an input in flush offers a word, and since its flush pulse, before a packet
   // start of another input counts as passing it over (arbitration pipeline).
@@ -187,7 +188,6 @@ module tb_funnel #(
   longint      sink_req_cycle;
   int unsigned fl_delay_min = 0;
   int unsigned fl_delay_max = 8;
-  logic [NS-1:0] sync_q;
   int unsigned n_flush_done = 0;
   bit          reg_busy = 1'b0;   // a register access is in progress
   int unsigned cfg_settle = 0;    // cycles left until the last written value is in force
@@ -411,12 +411,11 @@ module tb_funnel #(
       fl_ack_wait[k] = 0;
       n_flush_done++;
     end
-    if (src_flush_sync[k] !== fl_sync[k] || sync_q[k] !== fl_sync[k]) begin
+    if (src_flush_sync[k] !== fl_sync[k]) begin
       fail($sformatf(
-           "src_flush_sync_o[%0d]: expected %0d from before the pulse, got %0d then %0d",
+           "src_flush_sync_o[%0d]: expected %0d with the pulse, got %0d",
            k,
            fl_sync[k],
-           sync_q[k],
            src_flush_sync[k]
            ));
     end
@@ -728,7 +727,6 @@ module tb_funnel #(
         end
         if (src_flush_req[k]) on_flush_pulse(k);
       end
-      sync_q = src_flush_sync;
       for (int k = 0; k < NS; k++) if (pwr_flush_done[k]) on_pwr_done(k);
       if (sink_flush_done) on_sink_done();
       check_ack_latency();

@@ -9,9 +9,10 @@
 //   (skid buffer, vector register, accumulator) when nothing waits. Throughput: one full
 //   output word per cycle at full load.
 // Handshakes: in (rx) and out (tx) valid/ready; out carries full words only (nbytes = W/8,
-//   eop = 0, marker = 0). Flush: src_flush_req_o pulses once per flush; the level
-//   src_flush_sync_o is stable from before the pulse until the flush marker returns; done
-//   pulses (sink_flush_done_o, pwr_flush_done_o) follow the padded last word leaving.
+//   eop = 0, marker = 0). Flush: src_flush_req_o pulses once per flush, 1 cycle after the
+//   request; the level src_flush_sync_o is valid with the pulse and stable until the flush
+//   marker returns; pwr_flush_done_o pulses in the cycle the padded last word leaves,
+//   sink_flush_done_o one cycle later.
 module idl_funnel #(
   parameter int unsigned NUM_CORES = 4,   // instruction sources
   parameter int unsigned NUM_TAPS  = 4,   // bus sources

@@ -1,17 +1,18 @@
 // idl_funnel_flush: flush controller of the funnel, one small state machine per input.
 // Function: collects flush requests (FUN_FLUSH write, sink stop for every enabled input,
-//   power controller per input), raises src_flush_sync_o (the SYNC choice) and pulses
-//   src_flush_req_o one cycle later, so the flag is stable from before the pulse until the
-//   marker returns (the top samples it with the pulse), and waits until the formatter
-//   reports that input's flush marker written out (marker_done_i). busy_o gives the input
-//   priority in the arbiter from the request on.
+//   power controller per input); at the edge that takes a request it sets src_flush_sync_o
+//   (the SYNC choice) and src_flush_req_o together, so the flag is valid with the pulse (the
+//   top samples it with the pulse) and stable until the marker returns, and waits until the
+//   formatter reports that input's flush marker written out (marker_done_i). busy_o gives
+//   the input priority in the arbiter from the pulse on.
 // A request for an input already in flush joins it when it asks for no SYNC or the flush
 //   in progress has one; otherwise (and in the cycle in which the marker completes) it is
 //   queued and started right after the current one, so a second pulse never reaches a source
 //   before its marker came back.
 // A request for an input that is disabled (FUN_CTRL.EN or FUN_SRC_EN low) or absent
 //   (SRC_PRESENT) and not in flush completes at once: no marker of it would be read.
-// Latency: pulse 2 cycles after the request; done pulses one cycle after marker_done_i.
+// Latency: pulse 1 cycle after the request; pwr_done_o in the cycle of marker_done_i (an AND
+//   of registers with it), or 1 cycle after a request that completes at once.
 //   sink_flush_done_o pulses when every input flushed for the sink is done.
 module idl_funnel_flush #(
   parameter int unsigned NUM_SOURCES = 9,  // funnel inputs
@@ -42,9 +43,8 @@ module idl_funnel_flush #(
   output logic [NUM_SOURCES-1:0] busy_o             // flush in progress (arbiter priority)
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     FL_IDLE,  // no flush
-    FL_ARM,   // SYNC flag set, pulse in the next cycle
     FL_WAIT   // pulse sent, waiting for the flush marker
   } fl_state_e;
 
@@ -52,7 +52,9 @@ module idl_funnel_flush #(
   logic                   sink_active_d;
   logic                   sink_done_d;
   logic [NUM_SOURCES-1:0] own_sink;       // input still owes the sink flush
-  logic [NUM_SOURCES-1:0] pwr_done_d;
+  logic [NUM_SOURCES-1:0] pwr_now_d;      // pulse: request completing at once
+  logic [NUM_SOURCES-1:0] pwr_now_q;
+  logic [NUM_SOURCES-1:0] pwr_mk;         // the marker of a power flush completes now
   logic [NUM_SOURCES-1:0] src_req_d;
   logic [NUM_SOURCES-1:0] src_req_q;
 
@@ -102,20 +104,22 @@ module idl_funnel_flush #(
       pend_sync_d   = pend_sync_q;
       pend_sink_d   = pend_sink_q;
       pend_pwr_d    = pend_pwr_q;
-      pwr_done_d[k] = 1'b0;
+      pwr_now_d[k]  = 1'b0;
+      pwr_mk[k]     = 1'b0;
       src_req_d[k]  = 1'b0;
       unique case (state_q)
         FL_IDLE: begin
           if (rq && usable) begin
-            state_d    = FL_ARM;
-            sync_d     = rq_sync;
-            own_sink_d = rq_sink;
-            own_pwr_d  = rq_pwr;
+            state_d      = FL_WAIT;
+            src_req_d[k] = 1'b1;
+            sync_d       = rq_sync;
+            own_sink_d   = rq_sink;
+            own_pwr_d    = rq_pwr;
           end else if (rq) begin
-            pwr_done_d[k] = rq_pwr;
+            pwr_now_d[k] = rq_pwr;
           end
         end
-        FL_ARM, FL_WAIT: begin
+        FL_WAIT: begin
           // Join the flush in progress, or queue one behind it.
           if (rq_join) begin
             own_sink_d = own_sink_q | rq_sink;
@@ -126,17 +130,15 @@ module idl_funnel_flush #(
             pend_sink_d = pend_sink_q | rq_sink;
             pend_pwr_d  = pend_pwr_q | rq_pwr;
           end
-          if (state_q == FL_ARM) begin
-            state_d      = FL_WAIT;
-            src_req_d[k] = 1'b1;
-          end else if (marker_done_i[k]) begin
-            pwr_done_d[k] = own_pwr_q;
-            own_sink_d    = 1'b0;
-            own_pwr_d     = 1'b0;
-            state_d       = FL_IDLE;
+          if (marker_done_i[k]) begin
+            pwr_mk[k]  = own_pwr_q;
+            own_sink_d = 1'b0;
+            own_pwr_d  = 1'b0;
+            state_d    = FL_IDLE;
             if (pend_d) begin
-              state_d     = FL_ARM;
-              sync_d      = pend_sync_d;
+              state_d      = FL_WAIT;
+              src_req_d[k] = 1'b1;
+              sync_d       = pend_sync_d;
               own_sink_d  = pend_sink_d;
               own_pwr_d   = pend_pwr_d;
               pend_d      = 1'b0;
@@ -193,16 +195,20 @@ module idl_funnel_flush #(
     if (!rst_ni) begin
       sink_active_q <= 1'b0;
       sink_done_o   <= 1'b0;
-      pwr_done_o    <= '0;
+      pwr_now_q     <= '0;
       src_req_q     <= '0;
     end else begin
       sink_active_q <= sink_active_d;
       sink_done_o   <= sink_done_d;
-      pwr_done_o    <= pwr_done_d;
+      pwr_now_q     <= pwr_now_d;
       src_req_q     <= src_req_d;
     end
   end
 
+  // A marker completion reaches the power controller in its own cycle: marker_done_i is the
+  // formatter's pulse in the cycle the last word before the marker point leaves, and the
+  // power controller takes the done at the edge that ends that cycle.
+  assign pwr_done_o      = pwr_mk | pwr_now_q;
   assign src_flush_req_o = src_req_q;
 
 endmodule

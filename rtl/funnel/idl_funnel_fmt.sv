@@ -12,10 +12,10 @@
 // Accumulator stage: appends each vector at the byte count of an ACC_B-byte register whose
 //   low word is the output. At a marker's pad it notes, for the marker's input, how many
 //   words are ahead of the marker point (at most ACC_B / (W/8)); it counts them down as
-//   words leave and pulses marker_done_o for that input when the last has left. Vectors
-//   behind a marker are appended meanwhile.
-// Latency: pair in the skid buffer to vector register 1 cycle, to the accumulator 1 cycle;
-//   the output word is the accumulator's low word.
+//   words leave and pulses marker_done_o for that input in the cycle the last of them is
+//   taken (a register with out_ready_i), or in the cycle after the pad when none is ahead.
+//   Vectors behind a marker are appended meanwhile. Latency: pair in the skid buffer to
+//   vector register 1 cycle, to the accumulator 1; the output word is its low word.
 // Handshakes: in valid/ready (ready depends on out_ready_i through the accumulator's room);
 //   out valid/ready, words held until taken; out_ready_i low only stops the output shift.
 module idl_funnel_fmt #(
@@ -131,7 +131,9 @@ module idl_funnel_fmt #(
   logic [NUM_SOURCES-1:0]      mk_pend_d;
   logic [LEFT_W-1:0]           mk_left_q       [NUM_SOURCES];  // words before the marker
   logic [LEFT_W-1:0]           mk_left_d       [NUM_SOURCES];
-  logic [NUM_SOURCES-1:0]      done_d;
+  logic [NUM_SOURCES-1:0]      done_now;       // the last word ahead of a marker leaves now
+  logic [NUM_SOURCES-1:0]      done_zero_d;    // a marker with no word ahead: done next cycle
+  logic [NUM_SOURCES-1:0]      done_zero_q;
   logic                        emit;           // low word leaves this cycle
   logic [8*ACC_B-1:0]          sh_acc;         // accumulator after the emit
   logic [ACCN_W-1:0]           sh_n;
@@ -298,37 +300,44 @@ module idl_funnel_fmt #(
 
   // Flush marker: its pad brings the count to a word boundary, so the words ahead of the
   // marker point are the count's word part; each word out takes one off. The marker
-  // completes in the cycle its last word leaves (or at once when none is ahead). A second
-  // marker of the same input before that moves the point to its own, later one.
+  // completes in the cycle its last word leaves (or in the next one when none is ahead), so
+  // the done is a register ANDed with out_ready_i. A second marker of the same input appended
+  // before that moves the point to its own, later one.
   always_comb begin
     for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
       mk_left_d[k] = mk_left_q[k];
       if (emit && mk_left_q[k] != '0) mk_left_d[k] = mk_left_q[k] - LEFT_W'(1);
-      mk_pend_d[k] = mk_pend_q[k];
+      done_now[k]    = mk_pend_q[k] & emit & (mk_left_q[k] == LEFT_W'(1));
+      mk_pend_d[k]   = mk_pend_q[k] & ~done_now[k];
+      done_zero_d[k] = 1'b0;
       if (acc_take && vec_marker_q && vec_src_q == SRC_W'(k)) begin
         mk_pend_d[k] = 1'b1;
         mk_left_d[k] = LEFT_W'(acc_n_d >> POS_W);
+        if (mk_left_d[k] == '0) begin
+          mk_pend_d[k]   = 1'b0;
+          done_zero_d[k] = 1'b1;
+        end
       end
-      done_d[k] = mk_pend_d[k] & (mk_left_d[k] == '0);
-      if (done_d[k]) mk_pend_d[k] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      acc_n_q       <= '0;
-      mk_pend_q     <= '0;
-      marker_done_o <= '0;
+      acc_n_q     <= '0;
+      mk_pend_q   <= '0;
+      done_zero_q <= '0;
       for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
         mk_left_q[k] <= '0;
       end
     end else begin
-      acc_n_q       <= acc_n_d;
-      mk_pend_q     <= mk_pend_d;
-      marker_done_o <= done_d;
-      mk_left_q     <= mk_left_d;
+      acc_n_q     <= acc_n_d;
+      mk_pend_q   <= mk_pend_d;
+      done_zero_q <= done_zero_d;
+      mk_left_q   <= mk_left_d;
     end
   end
+
+  assign marker_done_o = done_now | done_zero_q;
 
   // The accumulator bytes above acc_n_q must read zero (vectors are OR-ed in), so the data
   // register is reset like control state.
@@ -340,6 +349,7 @@ module idl_funnel_fmt #(
     end
   end
 
-  assign empty_o = ~in_valid_i & ~half_q & ~vec_valid_q & (acc_n_q == '0) & (mk_pend_q == '0);
+  assign empty_o = ~in_valid_i & ~half_q & ~vec_valid_q & (acc_n_q == '0) & (mk_pend_q == '0) &
+                   (done_zero_q == '0);
 
 endmodule
