@@ -121,7 +121,8 @@ Arbitration
 Two levels of deficit round robin counted in words, in ``idl_funnel_drr``.
 
 * **Candidates.** Input ``k`` requests when its FIFO offers a word and it is enabled
-  (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]``), or when it is being flushed. Inside a packet, the
+  (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]``), or when it is being flushed; while a power
+  flush holds the intake (Flush priority) only inputs in flush request. Inside a packet, the
   open packet's input also requests (its next packet is behind the word being read): if it
   wins, no slot 1 is read and the grant is held for its next packet (Intake). A group
   requests when one of its inputs does. Inputs without a word are not candidates, so they
@@ -162,7 +163,15 @@ Two levels of deficit round robin counted in words, in ``idl_funnel_drr``.
   was decided so and is taken even if a member with a nonzero weight requests by then.
 * **Flush priority.** A requesting input in flush wins over every other input (lowest index
   first), whatever its credit; it is still charged, so it repays the words in later rounds,
-  and no rounds are added for that grant. Debts saturate at 63 rounds.
+  and no rounds are added for that grant. Debts saturate at 63 rounds. A flush that the
+  power controller asked for also holds the intake, from its pulse until the arbiter takes
+  its marker (or the flush completes), for at most 63 cycles after the last such pulse:
+  meanwhile inputs that are not in flush do not request, so no packet of another input
+  starts while the flushed input's words are on their way through the source, and its first
+  word never waits behind another input's packet (up to ``P - 1`` words otherwise). A packet
+  that is open when the hold starts runs to its end; inputs in flush keep their order. The
+  other inputs wait for the hold (about 20 cycles per core quiesce at the stated clocks); a
+  source that never returns its marker stalls them for 63 cycles once.
 * **Grant held.** After the first word of a packet the same input is taken until its
   ``eop``; a word that is late inside a packet (FIFO momentarily empty) stalls the funnel
   input side but never lets another input in.
@@ -187,8 +196,8 @@ input level at the latest once the other members' debts exceed its own, that is 
 its debt in rounds (at most ``ceil((P - 1) / w_k) + 1``) during which each other member takes
 at most ``w_j + P`` words per round; its group likewise within a bounded number of group
 rounds. Both bounds are finite, so the input is granted within a bounded number of words,
-plus the words of flushes (each bounded by the flushed input's FIFO contents) and the cycles
-the output is backpressured.
+plus the words of flushes (each bounded by the flushed input's FIFO contents), the holds of
+power flushes (at most 63 cycles each) and the cycles the output is backpressured.
 
 Held grants (Intake, slot 1) keep both arguments: a held grant is decided at its slot-1 pick
 by the same rules (positive credit, or the least debt with its rounds, which are added when
@@ -264,7 +273,8 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
    or flush without (:doc:`architecture`, Clock-domain crossings), so the SYNC choice
    reaches the source with the request and needs no lead over the pulse. The flag stays
    stable from the pulse until the marker returns.
-#. From the pulse on, the input has arbitration priority.
+#. From the pulse on, the input has arbitration priority; a power flush also holds the
+   intake until its marker is taken (Arbitration, Flush priority).
 #. The source closes its message (with ``SYNC_END`` when asked), the packetizer writes the
    flush marker; when the marker reaches the formatter, the word is padded, and in the cycle
    in which the last word up to the marker leaves (``out.valid`` and ``out.ready``) the
@@ -335,8 +345,9 @@ Timing
 ------
 
 The arbiter's cycle holds: the requests (from ``in.valid``), per level the pairwise 6-bit
-debt comparisons, a cyclic pick over at most four members and the group pick, the flush and
-held-grant overrides, the winner's ``NUM_SOURCES``-way word multiplexer with the byte mask
+debt comparisons, a cyclic pick over at most four members and the group pick (the power
+flushes' intake hold, a register, masks the requests first), the flush and held-grant
+overrides, the winner's ``NUM_SOURCES``-way word multiplexer with the byte mask
 into the skid register, and the readies; the credit update adds a 6-bit subtraction and up
 to two 8-bit word counts per member after the pick (the refills of a held grant come from
 registers recorded at its slot-1 pick). The pack stage's cycle holds: the slot 0 / slot 1
@@ -367,7 +378,8 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
   most two words a cycle, two only as the open packet's last word and another input's packet
   start; no other input taken while a packet is open except in its ``eop`` cycle; group pick,
   two-level pick and winner one-hot or zero, naming only requesting inputs, and some input
-  picked whenever one requests; a requesting input in flush wins the grant; pairs pushed only
+  picked whenever one requests; a requesting input in flush wins the grant; while the intake
+  is held only an input in flush starts a packet; pairs pushed only
   into a skid buffer with room; inside a packet slot 0 is the open packet's word; slot 1 only
   behind a partial last word, of another input, never a marker; while a grant is held no
   packet is open, and the next grant goes to the held input when it offers a word and may

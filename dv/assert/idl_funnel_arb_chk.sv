@@ -5,7 +5,8 @@
 //   first word of another input's packet; while a packet is open no other input is taken
 //   except in the cycle of its eop; the picks of both levels and the winner are one-hot or
 //   zero and name only requesting inputs, and some input is picked whenever one requests;
-//   an input in flush that requests wins the grant; a pair is pushed only into a skid buffer
+//   an input in flush that requests wins the grant, and while the intake is held (hold_i) only
+//   an input in flush starts a packet; a pair is pushed only into a skid buffer
 //   with room; inside a packet slot 0 carries the open packet's word; slot 1 follows a
 //   partial last word, belongs to another input and is never a marker; after the open input
 //   won its own slot-1 pick (grant held), no packet is open and the next grant goes to that
@@ -25,6 +26,7 @@ module idl_funnel_arb_chk #(
   input logic                             clk_i,
   input logic                             rst_ni,
   input logic [NUM_SOURCES-1:0]           flush_busy_i,
+  input logic                             hold_i,
   input logic [NUM_SOURCES-1:0]           in_valid_i,
   input logic [NUM_SOURCES-1:0]           in_ready_o,
   input logic [NUM_SOURCES-1:0][W-1:0]    in_data_i,
@@ -148,6 +150,11 @@ module idl_funnel_arb_chk #(
   a_win_exists :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bl != '0 |-> win != '0)
   else $error("idl_funnel_arb_chk: inputs request but none is picked");
+
+  a_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> (pkt_start & ~flush_busy_i) == '0)
+  else
+    $error("idl_funnel_arb_chk: packet of an input not in flush started while the intake is held");
 
   a_flush_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,7 +6,8 @@
 // inputs of each group), used and debt of every member and the member granted last, and
 // checks each grant (a packet's first word or a marker taken) against the winners the rules
 // allow:
-//   - a requesting input in flush wins, lowest index first; no rounds are added;
+//   - a requesting input in flush wins, lowest index first; no rounds are added; while a
+//     power flush holds the intake, inputs not in flush do not request;
 //   - otherwise, per level, candidates without debt are eligible, or, when every candidate
 //     of nonzero weight is in debt, those with the least debt n, and n rounds are then added
 //     to every member (debt := max(debt - n, 0), used := 0 where debt was below n);
@@ -265,12 +266,14 @@ class funnel_arb_model;
   endfunction
 
   // One cycle. valid/marker: the word each input offers; en: FUN_CTRL.EN and FUN_SRC_EN of
-  // the input in force; busy: its flush in progress; w, gw: weights in force; take: a word
+  // the input in force; busy: its flush in progress; hold: a power flush holds the intake
+  // (only inputs in flush request); w, gw: weights in force; take: a word
   // of the input taken; first: it was a packet's first word or a marker; eop: it was a
   // packet's last word or a marker; partial: a last word of fewer than W/8 bytes.
   function void step(longint cycle, bit valid[MAX_SRC], bit marker[MAX_SRC], bit en[MAX_SRC],
-                     bit busy[MAX_SRC], int unsigned w[MAX_SRC], int unsigned gw[NUM_GROUPS],
-                     bit take[MAX_SRC], bit first[MAX_SRC], bit eop[MAX_SRC], bit partial[MAX_SRC]);
+                     bit busy[MAX_SRC], bit hold, int unsigned w[MAX_SRC],
+                     int unsigned gw[NUM_GROUPS], bit take[MAX_SRC], bit first[MAX_SRC],
+                     bit eop[MAX_SRC], bit partial[MAX_SRC]);
     bit               rq[MAX_SRC];
     bit               slot1;
     bit [MAX_SRC-1:0] fc = '0;
@@ -281,7 +284,7 @@ class funnel_arb_model;
     bit               held;
     for (int k = 0; k < int'(MAX_SRC); k++) rq[k] = 0;
     for (int k = 0; k < int'(ns); k++) begin
-      rq[k] = (open_src == k) || (valid[k] && (en[k] || busy[k]));
+      rq[k] = ((open_src == k) || (valid[k] && (en[k] || busy[k]))) && (!hold || busy[k]);
       if (rq[k] && busy[k]) fc[k] = 1'b1;
       if (first[k]) begin
         if (win >= 0) fail(cycle, $sformatf("inputs %0d and %0d both start a packet", win, k));

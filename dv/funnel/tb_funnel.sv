@@ -59,6 +59,9 @@ module tb_funnel #(
   // Cycles an input in flush offers a word, and since its flush pulse, before a packet
   // start of another input counts as passing it over (arbitration pipeline).
   localparam int unsigned PRIO_SETTLE = 3;
+  // Cycles a power flush holds the intake at most, counted from its pulse (funnel page, Flush
+  // protocol: 63).
+  localparam int unsigned HOLD_CYCLES = 63;
   localparam real TPUT_MIN = 0.99;  // "one word per trace cycle at full load"
   // Cycles after a register write's ack before its value is in force in the DUT, and after
   // the bench closed a flush before the DUT's flush-busy flag must be low.
@@ -609,6 +612,12 @@ module tb_funnel #(
       if (fl_none_run[k] > CFG_SETTLE && u_dut.flush_busy[k] !== 1'b0) begin
         fail($sformatf("input %0d: flush busy with no flush open", k));
       end
+      // A power flush holds the intake from its pulse until its marker is taken (for at most
+      // HOLD_CYCLES cycles).
+      if (fl_kind[k] == FK_PWR && fl_pulsed[k] && !fl_mk_taken[k] && !fl_at_once[k] &&
+          cycle - fl_pulse_cycle[k] < HOLD_CYCLES && u_dut.flush_hold !== 1'b1) begin
+        fail($sformatf("input %0d: power flush open, intake not held (Funnel, Flush protocol)", k));
+      end
     end
   endfunction
 
@@ -658,8 +667,8 @@ module tb_funnel #(
     for (int g = 0; g < 3; g++) gw_dut[g] = u_dut.gweight[g];
     check_cfg_in_force();
     check_flush_busy();
-    arb.step(cycle, valid, marker, en_dut, busy_dut, w_dut, gw_dut, take, take_first, take_eop,
-             take_partial);
+    arb.step(cycle, valid, marker, en_dut, busy_dut, u_dut.flush_hold, w_dut, gw_dut, take,
+             take_first, take_eop, take_partial);
     for (int k = 0; k < NS; k++) if (acc_first[k]) cov.cg_order.sample(arb.last_kind);
     starve.step(cycle, offer, take, take_first, in_flush, en, take_eop, take_partial);
   endfunction

@@ -66,6 +66,8 @@ module idl_funnel #(
   logic                        reg_flush_sync;
   logic [NUM_SOURCES-1:0]      flush_busy;
   logic [NUM_SOURCES-1:0]      marker_done;
+  logic [NUM_SOURCES-1:0]      marker_taken;   // an input's flush marker taken by the arbiter
+  logic                        flush_hold;     // a power flush holds the intake
   logic                        empty;
 
   // Arbiter to skid buffer to formatter: word pairs
@@ -131,8 +133,12 @@ module idl_funnel #(
     .src_flush_req_o (src_flush_req_o),
     .src_flush_sync_o(src_flush_sync_o),
     .marker_done_i   (marker_done),
-    .busy_o          (flush_busy)
+    .marker_taken_i  (marker_taken),
+    .busy_o          (flush_busy),
+    .hold_o          (flush_hold)
   );
+
+  assign marker_taken = in.valid & in.ready & in.marker;
 
   idl_funnel_arb #(
     .NUM_CORES(NUM_CORES),
@@ -146,6 +152,7 @@ module idl_funnel #(
     .weight_i     (weight),
     .gweight_i    (gweight),
     .flush_busy_i (flush_busy),
+    .hold_i       (flush_hold),
     .in_valid_i   (in.valid),
     .in_ready_o   (in.ready),
     .in_data_i    (in.data),

@@ -9,7 +9,8 @@
 //   offers no word then (a fresh arbitration decides). One packet is granted per cycle; a
 //   marker only into slot 0; a grant is held to the packet's eop.
 // Arbitration: an input requests when it offers a word and is enabled or in flush. An input
-//   in flush wins over the others (lowest index first). Otherwise the group level picks a
+//   in flush wins over the others (lowest index first); while hold_i (a power flush waits
+//   for its words) only inputs in flush request. Otherwise the group level picks a
 //   group and that group's level an input; behind a partial last word neither level lets
 //   the last winner keep priority, so the next packet pairs with it when another input is
 //   eligible. Every word taken costs one word of the input's and of its group's credit.
@@ -34,6 +35,7 @@ module idl_funnel_arb #(
   input  logic [NUM_SOURCES-1:0][7:0]         weight_i,       // input weights
   input  logic [2:0][7:0]                     gweight_i,      // group weights
   input  logic [NUM_SOURCES-1:0]              flush_busy_i,   // input in flush: priority
+  input  logic                                hold_i,         // only inputs in flush start
   // inputs (FIFO read sides)
   input  logic [NUM_SOURCES-1:0]              in_valid_i,     // word available
   output logic [NUM_SOURCES-1:0]              in_ready_o,     // word taken
@@ -111,6 +113,7 @@ module idl_funnel_arb #(
   logic                             hold_d;      //   packet takes the next grant
   // Arbitration
   logic [NUM_SOURCES-1:0]           start_ok;    // enabled or in flush
+  logic [NUM_SOURCES-1:0]           may_req;     // not held off by a power flush
   logic [NUM_SOURCES-1:0]           is_cur;      // input of the open packet
   logic [NUM_SOURCES-1:0]           bl;          // requests a grant
   logic [NUM_GROUPS-1:0]            greq;
@@ -150,18 +153,21 @@ module idl_funnel_arb #(
   // Requests. Inside a packet the open input's word is the packet's, so the input requests
   // its next packet unseen: if it wins that grant, the packet starts in the next cycle.
   // ---------------------------------------------------------------------------------------
+  // While a power flush holds the intake, inputs not in flush do not request: the flushed
+  // input's words, which arrive later, then never wait behind another input's packet.
   always_comb begin
     for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
       start_ok[k]   = (en_i & src_en_i[k]) | flush_busy_i[k];
+      may_req[k]    = ~hold_i | flush_busy_i[k];
       cur_onehot[k] = (cur_q == SRC_W'(k));
       is_cur[k]     = locked_q && cur_onehot[k];
-      bl[k]         = is_cur[k] | (in_valid_i[k] & start_ok[k]);
+      bl[k]         = (is_cur[k] | (in_valid_i[k] & start_ok[k])) & may_req[k];
     end
   end
 
   // A held grant is taken when its input offers a word and may start one; otherwise the next
   // grant is decided afresh.
-  assign hold_ok = hold_q & ~locked_q & ((cur_onehot & in_valid_i & start_ok) != '0);
+  assign hold_ok = hold_q & ~locked_q & ((cur_onehot & in_valid_i & start_ok & may_req) != '0);
 
   // ---------------------------------------------------------------------------------------
   // Two-level arbitration

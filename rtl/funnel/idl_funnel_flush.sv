@@ -4,7 +4,9 @@
 //   (the SYNC choice) and src_flush_req_o together, so the flag is valid with the pulse (the
 //   top samples it with the pulse) and stable until the marker returns, and waits until the
 //   formatter reports that input's flush marker written out (marker_done_i). busy_o gives
-//   the input priority in the arbiter from the pulse on.
+//   the input priority in the arbiter from the pulse on. A flush the power controller asked
+//   for also holds the intake (hold_o) from its pulse until its marker is taken, for at most
+//   HOLD_MAX cycles: meanwhile the arbiter starts no packet of an input that is not in flush.
 // A request for an input already in flush joins it when it asks for no SYNC or the flush
 //   in progress has one; otherwise (and in the cycle in which the marker completes) it is
 //   queued and started right after the current one, so a second pulse never reaches a source
@@ -40,8 +42,15 @@ module idl_funnel_flush #(
   output logic [NUM_SOURCES-1:0] src_flush_sync_o,  // SYNC, from before the pulse to marker
   // funnel datapath
   input  logic [NUM_SOURCES-1:0] marker_done_i,     // pulse: marker of input written out
-  output logic [NUM_SOURCES-1:0] busy_o             // flush in progress (arbiter priority)
+  input  logic [NUM_SOURCES-1:0] marker_taken_i,    // the arbiter takes the input's marker
+  output logic [NUM_SOURCES-1:0] busy_o,            // flush in progress (arbiter priority)
+  output logic                   hold_o             // a power flush holds the intake
 );
+
+  // A power flush's hold of the intake ends with its marker taken, or after this many cycles
+  // (a source that does not answer stalls the other inputs no longer than that).
+  localparam int unsigned HOLD_W = 6;
+  localparam logic [HOLD_W-1:0] HOLD_MAX = '1;
 
   typedef enum logic {
     FL_IDLE,  // no flush
@@ -57,6 +66,12 @@ module idl_funnel_flush #(
   logic [NUM_SOURCES-1:0] pwr_mk;         // the marker of a power flush completes now
   logic [NUM_SOURCES-1:0] src_req_d;
   logic [NUM_SOURCES-1:0] src_req_q;
+  logic [NUM_SOURCES-1:0] own_pwr_next;   // the flush in progress next cycle is the power's
+  logic [NUM_SOURCES-1:0] hold_q;         // per input: its power flush holds the intake
+  logic [NUM_SOURCES-1:0] hold_d;
+  logic [NUM_SOURCES-1:0] hold_set;       // a power flush sends its pulse now
+  logic [HOLD_W-1:0]      hold_cnt_q;     // cycles since the last hold started, saturating
+  logic                   hold_end;       // the hold has lasted HOLD_MAX cycles
 
   if (NUM_SOURCES < 1) begin : g_param_check
     $error("idl_funnel_flush: NUM_SOURCES must be at least 1");
@@ -174,6 +189,7 @@ module idl_funnel_flush #(
       end
     end
 
+    assign own_pwr_next[k]     = own_pwr_d;
     assign own_sink[k]         = own_sink_q | pend_sink_q;
     assign busy_o[k]           = (state_q != FL_IDLE);
     assign src_flush_sync_o[k] = sync_q;
@@ -204,6 +220,28 @@ module idl_funnel_flush #(
       src_req_q     <= src_req_d;
     end
   end
+
+  // Intake hold of power flushes: set with the pulse, cleared when the marker is taken (or
+  // the flush completes), all cleared after HOLD_MAX cycles without a new one.
+  assign hold_set = src_req_d & own_pwr_next;
+  assign hold_end = (hold_cnt_q == HOLD_MAX);
+  assign hold_d   = hold_set | (hold_q & ~marker_taken_i & ~marker_done_i & {NUM_SOURCES{!hold_end}});
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q     <= '0;
+      hold_cnt_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+      if (hold_set != '0) begin
+        hold_cnt_q <= '0;
+      end else if (hold_q != '0 && !hold_end) begin
+        hold_cnt_q <= hold_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  assign hold_o = (hold_q != '0);
 
   // A marker completion reaches the power controller in its own cycle: marker_done_i is the
   // formatter's pulse in the cycle the last word before the marker point leaves, and the

@@ -4,19 +4,19 @@
 //   rtl/if/idl_word_if.sv: a word is held (valid and fields) until taken; every word of a
 //   packet but the last is full, the last has 1 to W/8 bytes and eop; a flush marker has eop
 //   and no bytes and comes only between packets. Packets have at most PKT_MAX words. The
-//   output ready is free. With STARVE 0 the configuration (enables, weights, flush) is free
-//   in every cycle; with STARVE 1 it is constant after reset, no input is in flush, input 0
-//   and its group have a nonzero weight and every weight is at most W_MAX. rst_ni is low in
-//   the first cycle and free afterwards (reset under traffic).
+//   output ready is free. With STARVE 0 the configuration (enables, weights, flush, intake
+//   hold) is free in every cycle; with STARVE 1 it is constant after reset, no input is in
+//   flush and the intake is not held, input 0 and its group have a nonzero weight and every
+//   weight is at most W_MAX. rst_ni is low in the first cycle and free afterwards.
 // Properties (doc/funnel.rst, Intake and Arbitration): words are taken only when offered and
 //   only into a skid buffer with room; slot 0 carries the taken word of its input, masked,
 //   with its flags; slot 1 only behind a partial last word, from another input, a packet
 //   start and never a marker; every word taken is in a slot; one packet start per cycle;
 //   inside a packet only its input is taken, slot 1 aside; a packet starts only from an
-//   input that is enabled or in flush; an input in flush offering a packet start is passed
-//   over only for a lower input in flush. STARVE 1: every member's credit stays at -PKT_MAX
-//   or above; with WAIT_MAX, while input 0 offers a packet start, other inputs start at most
-//   WAIT_MAX packets before it is taken (no starvation).
+//   input that is enabled or in flush, and from one in flush while the intake is held; an
+//   input in flush offering a packet start is passed over only for a lower input in flush.
+//   STARVE 1: every member's credit stays at -PKT_MAX or above; with WAIT_MAX, while input 0
+//   offers a packet start, other inputs start at most WAIT_MAX packets before it is taken.
 // Form: clocked assert property of one expression, $past in explicit harness registers.
 module idl_funnel_arb_fv #(
   parameter  int unsigned NUM_CORES   = 2,   // instruction inputs
@@ -39,6 +39,7 @@ module idl_funnel_arb_fv #(
   input logic [NUM_SOURCES-1:0][7:0]         weight_i,      // input weights
   input logic [2:0][7:0]                     gweight_i,     // group weights
   input logic [NUM_SOURCES-1:0]              flush_busy_i,  // input in flush
+  input logic                                hold_i,        // a power flush holds the intake
   // FIFO read sides (free, constrained below)
   input logic [NUM_SOURCES-1:0]              in_valid_i,
   input logic [NUM_SOURCES-1:0][W-1:0]       in_data_i,
@@ -79,6 +80,7 @@ module idl_funnel_arb_fv #(
     .weight_i     (weight_i),
     .gweight_i    (gweight_i),
     .flush_busy_i (flush_busy_i),
+    .hold_i       (hold_i),
     .in_valid_i   (in_valid_i),
     .in_ready_o   (in_ready_o),
     .in_data_i    (in_data_i),
@@ -205,7 +207,7 @@ module idl_funnel_arb_fv #(
 
   if (STARVE) begin : g_starve_env
     always_comb begin
-      assume (flush_busy_i == '0);
+      assume (flush_busy_i == '0 && !hold_i);
       assume (weight_i[TARGET] != '0 && gweight_i[0] != '0);
       for (int unsigned k = 0; k < NUM_SOURCES; k++) begin
         assume (32'(weight_i[k]) <= W_MAX);
@@ -323,6 +325,7 @@ module idl_funnel_arb_fv #(
   a_packet_held: assert property (@(posedge clk_i) !rst_ni || !open_q || take == '0 ||
     ((take & owner_q) != '0 && out_src0_o == index_of(owner_q)));
   a_start_ok: assert property (@(posedge clk_i) !rst_ni || (start & ~start_ok) == '0);
+  a_hold: assert property (@(posedge clk_i) !rst_ni || !hold_i || (start & ~flush_busy_i) == '0);
   a_flush_first: assert property (@(posedge clk_i) !rst_ni || a_ok_flush);
   a_locked: assert property (@(posedge clk_i) !rst_ni || locked_o == open_q);
   a_wait_bound: assert property (@(posedge clk_i) !rst_ni || !STARVE || WAIT_MAX == 0 ||
