@@ -66,7 +66,10 @@ Pipeline
            {type, L, payload, ts, flush, tsn}      PKT_W words, shifts one word
            tsn compared at acceptance              down per word written
 
-* **Stage 1** takes the message when it is empty or moves on in the same cycle. At acceptance
+* **Stage 1** takes the message when it is empty or moves on in the same cycle; a message
+  taken while stage 1 is empty and stage 2 is free (or writing its last word) skips it and is
+  assembled straight into stage 2, with the same ``tsn``, so no packet is ever ahead of it. At
+  acceptance
   the six timestamp bytes are compared with the previous packet's timestamp (six 8-bit
   comparators and a 6-way priority), so ``tsn`` is registered with the message; the reference
   timestamp is updated at the same edge, so consecutive messages compare correctly without a
@@ -78,9 +81,9 @@ Pipeline
   10 at ``W = 32``); ``out.data`` is always its low word, and the buffer shifts down by one
   word for each word written, so there is no word-select multiplexer on the output.
 
-The registered message keeps the variable byte shift (the multiplexer selected by ``tsn``)
-in a stage of its own, apart from the message link and from the FIFO handshake, for the
-450 MHz core clock.
+A message that skips stage 1 goes through the timestamp comparison and the variable byte
+shift (the multiplexer selected by ``tsn``) in one cycle, from the encoder's message
+register; the FIFO handshake (``msg.ready``) stays apart from both.
 
 Write rule and flow control
 ---------------------------
@@ -96,8 +99,9 @@ the FIFO must be at least that deep (plus one for a marker).
 Latency and throughput
 ----------------------
 
-* Latency: the first word of a packet is offered 2 cycles after the message is taken, when
-  the FIFO has room.
+* Latency: the first word of a packet is offered in the cycle after the packet enters
+  stage 2, when the FIFO has room: 1 cycle after the message is taken when both stages are
+  free, 2 or more when it waits in stage 1 behind the packet being written.
 * Throughput: one word per cycle. Stage 2 loads the next packet in the cycle its last word
   (or marker) is written, and stage 1 takes the next message in that cycle, so back-to-back
   packets leave no gap. A 32-byte message with a full timestamp is 40 bytes: 5 words at
@@ -130,8 +134,10 @@ cycles at ``W = 32`` (400 words).
 ``make synth-unit`` (``UNIT=pktz``; :doc:`synthesis`, per-unit synthesis and timing) synthesized
 the unit alone on ASAP7 at the core clock (2220 ps) with 30 % of the period outside the unit at
 each port. It meets before placement at both corners: at ``W = 64`` the worst path is the one
-named above, ``fifo_free_i`` through the start compare to ``msg.ready`` (+687 ps at the slow
-corner), and the worst register path +1666 ps. The two enables of the stage registers each load
+named above, ``fifo_free_i`` through the start compare to ``msg.ready`` (+335 ps at the slow
+corner), the message's timestamp through the comparison and the byte shift into stage 2
++837 ps, and the worst register path +1394 ps (``make synth-unit UNIT=pktz CONFIG=main``,
+with the stage-1 bypass). The two enables of the stage registers each load
 about 320 flip-flops; the buffer tree placement adds to them is not in these figures. The
 encoder's output into ``msg.ready`` and the FIFO count into ``fifo_free_i`` were not timed
 together with this unit.

@@ -1,5 +1,5 @@
 // pktz_test_latency: random messages offered one at a time to an empty packetizer with room
-// in the FIFO: each is taken at once and its first word is offered PKTZ_LATENCY (2) cycles
+// in the FIFO: each is taken at once and its first word is offered PKTZ_LATENCY (1) cycles
 // after it was taken (doc/pktz.rst, Latency and throughput).
 task automatic test_latency(int msgs);
   int n0;

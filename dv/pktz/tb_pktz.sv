@@ -14,7 +14,7 @@
 //   nbytes of a packet word are zero; a packet started only when fifo_free_i covers its words
 //   and its marker; words of a packet and its marker on consecutive cycles; words held stable
 //   until taken; no word with nothing expected; a packet offered as soon as the pipeline has
-//   it (2 cycles after acceptance, or the cycle after the previous packet's last word) and
+//   it (1 cycle after acceptance, or the cycle after the previous packet's last word) and
 //   fifo_free_i covers it; an empty packetizer takes a message at once; idle_o.
 // Tests, one per file (dv/pktz/pktz_test_*.svh), selected by +TEST=: random, reset (reset
 //   under traffic), tput (back-to-back 32-byte SYNC messages), mix (back-to-back random
@@ -46,7 +46,7 @@ module tb_pktz #(
   localparam int MAX_CYCLES = 4_000_000;  // watchdog
   // Cycles from the sample at which a message is taken to the sample at which its first word
   // is offered, with the pipeline empty and room in the FIFO (doc/pktz.rst, Latency).
-  localparam int PKTZ_LATENCY = 2;
+  localparam int PKTZ_LATENCY = 1;
 
   typedef struct {
     bit [W-1:0]    data;
@@ -560,7 +560,7 @@ module tb_pktz #(
           n_free_blocked++;
         end else if (accept_cycle.size() > 0 && cycle >= accept_cycle[0] + PKTZ_LATENCY &&
                      cycle >= last_wr_cycle + 1) begin
-          // The packet has reached stage 2 (2 cycles after acceptance, and not before the
+          // The packet has reached stage 2 (1 cycle after acceptance, and not before the
           // cycle after the previous packet's last word) and the FIFO has room: the first
           // word is offered in this cycle (doc/pktz.rst, Write rule; Latency and throughput).
           fail($sformatf(

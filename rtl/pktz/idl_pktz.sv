@@ -5,11 +5,13 @@
 //   word, and flush with nbytes 0 writes only the marker.
 // Pipeline: stage 1 registers the message with its timestamp byte count tsn (compared with
 //   the previous packet's timestamp at acceptance); stage 2 holds the assembled packet as a
-//   byte vector that shifts down one word per written word. A packet (and its marker) is
-//   started only when fifo_free_i covers all its words, then written on consecutive cycles.
-// Latency: 2 cycles from msg.valid & msg.ready to the first word. Throughput: one word per
-//   cycle; the next packet moves into stage 2 while the last word of the previous one goes
-//   out, so back-to-back packets leave no gap.
+//   byte vector that shifts down one word per written word. A message taken while stage 1
+//   is empty and stage 2 is free is assembled straight into stage 2. A packet (and its
+//   marker) is started only when fifo_free_i covers all its words, then written on
+//   consecutive cycles.
+// Latency: 1 cycle from msg.valid & msg.ready to the first word with both stages free, else
+//   2. Throughput: one word per cycle; the next packet moves into stage 2 while the last word
+//   of the previous one goes out, so back-to-back packets leave no gap.
 // Handshakes: msg valid/ready; out valid/ready (out.ready is the FIFO's write ready).
 //   fifo_free_i is the FIFO's free word count seen from its write side; it must not count
 //   the word written in the same cycle as free (it is a registered count).
@@ -65,6 +67,16 @@ module idl_pktz #(
   logic                   msg_has_pkt;    // message produces a packet
   logic [PKT_TSN_W-1:0]   msg_tsn;        // changed low timestamp bytes
   logic                   s1_to_s2;       // stage 1 moves into stage 2
+  logic                   byp;            // the message taken now goes straight to stage 2
+  logic                   s2_load;        // stage 2 takes a packet
+  // Assembly source: stage 1, or the message itself when it bypasses stage 1
+  pkt_type_e              a_type;
+  logic [MSG_LEN_W-1:0]   a_len;
+  logic [MSG_BYTES*8-1:0] a_payload;
+  logic [TS_W-1:0]        a_ts;
+  logic [PKT_TSN_W-1:0]   a_tsn;
+  logic                   a_flush;
+  logic                   a_pkt;
 
   // Stage 2: packet being written
   logic                   s2_valid_q;
@@ -96,6 +108,10 @@ module idl_pktz #(
   assign s1_to_s2    = s1_valid_q & (~s2_valid_q | s2_last_fire);
   assign msg.ready   = ~s1_valid_q | s1_to_s2;
   assign msg_fire    = msg.valid & msg.ready;
+  // Stage 1 empty and stage 2 free (or writing its last word): no packet is ahead of the
+  // message, so it can skip stage 1 without changing the order.
+  assign byp         = msg_fire & ~s1_valid_q & (~s2_valid_q | s2_last_fire);
+  assign s2_load     = s1_to_s2 | byp;
 
   // tsn = position of the highest timestamp byte that differs from the previous packet's,
   // plus one; all six for PKT_SYNC and for the first packet after reset.
@@ -115,7 +131,7 @@ module idl_pktz #(
   always_comb begin
     s1_valid_d = s1_valid_q;
     ts_known_d = ts_known_q | (msg_fire & msg_has_pkt);
-    if (msg_fire) begin
+    if (msg_fire && !byp) begin
       s1_valid_d = 1'b1;
     end else if (s1_to_s2) begin
       s1_valid_d = 1'b0;
@@ -163,20 +179,28 @@ module idl_pktz #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Packet assembly (stage 1 to stage 2): byte k of the packet
+  // Packet assembly (stage 1, or the bypassing message, to stage 2): byte k of the packet
   // ---------------------------------------------------------------------------------------
+  assign a_type    = s1_valid_q ? s1_type_q : msg.mtype;
+  assign a_len     = s1_valid_q ? s1_len_q : msg.nbytes;
+  assign a_payload = s1_valid_q ? s1_payload_q : msg.payload;
+  assign a_ts      = s1_valid_q ? s1_ts_q : msg.ts;
+  assign a_tsn     = s1_valid_q ? s1_tsn_q : msg_tsn;
+  assign a_flush   = s1_valid_q ? s1_flush_q : msg.flush;
+  assign a_pkt     = s1_valid_q ? s1_pkt_q : msg_has_pkt;
+
   always_comb begin
     asm_bytes = '0;
-    asm_bytes[7:0]  = {s1_type_q, 1'b0, s1_tsn_q};
-    asm_bytes[15:8] = 8'(s1_len_q);
+    asm_bytes[7:0]  = {a_type, 1'b0, a_tsn};
+    asm_bytes[15:8] = 8'(a_len);
     for (int unsigned k = PKT_HDR_BYTES; k < BUF_B; k++) begin
       for (int unsigned t = 0; t <= TS_BYTES; t++) begin
-        if (s1_tsn_q == PKT_TSN_W'(t)) begin
+        if (a_tsn == PKT_TSN_W'(t)) begin
           if (k < PKT_HDR_BYTES + t) begin
-            asm_bytes[8*k+:8] = s1_ts_q[8*(k-PKT_HDR_BYTES)+:8];
+            asm_bytes[8*k+:8] = a_ts[8*(k-PKT_HDR_BYTES)+:8];
           end else if (k - PKT_HDR_BYTES - t < MSG_BYTES &&
-                       k - PKT_HDR_BYTES - t < 32'(s1_len_q)) begin
-            asm_bytes[8*k+:8] = s1_payload_q[8*(k-PKT_HDR_BYTES-t)+:8];
+                       k - PKT_HDR_BYTES - t < 32'(a_len)) begin
+            asm_bytes[8*k+:8] = a_payload[8*(k-PKT_HDR_BYTES-t)+:8];
           end
         end
       end
@@ -185,10 +209,10 @@ module idl_pktz #(
 
   // Length, word count and the byte count of the last word.
   always_comb begin
-    asm_len     = PLEN_W'(PKT_HDR_BYTES) + PLEN_W'(s1_tsn_q) + PLEN_W'(s1_len_q);
+    asm_len     = PLEN_W'(PKT_HDR_BYTES) + PLEN_W'(a_tsn) + PLEN_W'(a_len);
     asm_words   = WCNT_W'((asm_len + PLEN_W'(WB - 1)) >> WB_W);
     asm_last_nb = (asm_len[WB_W-1:0] == '0) ? NB_W'(WB) : NB_W'(asm_len[WB_W-1:0]);
-    if (!s1_pkt_q) begin
+    if (!a_pkt) begin
       asm_words = '0;
     end
   end
@@ -214,11 +238,11 @@ module idl_pktz #(
     s2_busy_d  = s2_busy_q;
     s2_left_d  = s2_left_q;
     s2_flush_d = s2_flush_q;
-    if (s1_to_s2) begin
+    if (s2_load) begin
       s2_valid_d = 1'b1;
       s2_busy_d  = 1'b0;
       s2_left_d  = asm_words;
-      s2_flush_d = s1_flush_q;
+      s2_flush_d = a_flush;
     end else if (s2_last_fire) begin
       s2_valid_d = 1'b0;
       s2_busy_d  = 1'b0;
@@ -248,7 +272,7 @@ module idl_pktz #(
 
   // Datapath: load the assembled packet, then shift one word down per word written.
   always_ff @(posedge clk_i) begin
-    if (s1_to_s2) begin
+    if (s2_load) begin
       s2_bytes_q   <= asm_bytes;
       s2_last_nb_q <= asm_last_nb;
     end else if (out_fire) begin
