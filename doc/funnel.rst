@@ -359,13 +359,13 @@ The output word is a register.
 
 Measured by ``make synth-unit UNIT=funnel`` with ``CONFIG=main`` and ``CONFIG=smallest``
 (ASAP7, top ``idl_funnel_flat``, every input built, 30 % of the period as delay on every
-port). Main configuration: 12,597 cells, 1,510 um2 after
-synthesis; at the slow corner the worst setup slack is +111 ps, on the port-to-port path
+port). Main configuration: 12,552 cells, 1,514 um2 after
+synthesis; at the slow corner the worst setup slack is +63 ps, on the port-to-port path
 ``in_valid_i`` to ``in_ready_o`` (which inside ``idl_dts`` has the whole period from the
-FIFO's register to its read pointer), +242 ps from an input to a register and +800 ps
+FIFO's register to its read pointer), +240 ps from an input to a register and +798 ps
 register to register (group credit update); the fast corner and hold have positive slack.
-In the smallest configuration: 5,184 cells, 658 um2, worst setup slack +393 ps at the slow
-corner (the same port-to-port path), +1,342 ps register to register. The same figures hold
+In the smallest configuration: 5,352 cells, 678 um2, worst setup slack +216 ps at the slow
+corner (the same port-to-port path), +1,281 ps register to register. The same figures hold
 after floorplan (sizing repair) in both.
 
 Assertions
@@ -425,3 +425,7 @@ ID-byte bound of ``funnel_tput_w16``. Two faults of the held grant were caught t
 the refills of the current pick applied instead of those recorded at the slot-1 pick
 (``funnel_arb_model`` in every run tried), and the held grant taken over a requesting input
 in flush (``idl_funnel_arb_chk`` and the model).
+
+With the flush pulse at the request edge, the done in the cycle of the last word and the power
+flushes' intake hold, the list's 33 runs passed again with the checkers and the model updated
+to this page, and so did ``make formal-funnel_arb`` (every task, ``a_hold`` included).

@@ -422,17 +422,18 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
 #. **Isolation** takes effect in the core domain two or three ``core_clk_i`` edges after S
    (``idl_sync_2ff``): from then on the core's retirement valid bits reach neither the
    encoder nor the trigger's comparator slice. The flush pulse cannot overtake it: the
-   funnel's pulse register is high after edge S + 1 and the crossing's toggle flips at
-   S + 2; the toggle's two-flop crossing and the destination register raise ``flush.req`` at
-   core edge Ec, the third or fourth core edge after S + 2, so never before the third core
+   funnel's pulse register is high after edge S and the crossing's toggle flips at
+   S + 1; the toggle's two-flop crossing and the destination register raise ``flush.req`` at
+   core edge Ec, the third or fourth core edge after S + 1, so never before the third core
    edge after S, whatever the clock ratio; the encoder writes its flush entry at Ec + 1
    behind the slots it sampled at Ec. The last slot sampled without isolation is sampled at
    the second or third core edge after S, at or before Ec, so every slot the encoder sampled
    before the isolation is ahead of the flush entry, and nothing is sampled after it.
 #. The funnel flushes input *i* with SYNC (:doc:`funnel`, Flush protocol): the encoder closes
    its open message and emits ``SYNC_END`` with the last traced pc, the packetizer writes the
-   marker, the funnel gives the input priority and pulses ``pwr_flush_done[i]`` once the last
-   word left the funnel.
+   marker, the funnel gives the input priority, holds its intake for the input's words
+   (:doc:`funnel`, Arbitration, Flush priority) and pulses ``pwr_flush_done[i]`` in the cycle
+   in which the last word leaves the funnel.
 #. **Accept** at the first edge at which all of these hold: the flush of input *i* issued at
    this request has completed (its done pulse is taken in the same edge), the hub's grant is
    high (synchronized), and the core domain returns ``iso_core`` (synchronized back).
@@ -464,8 +465,8 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
    restarts with ``SYNC_START`` and never pairs an event across the gap. ``core_qdeny_o[i]``
    falls at the first edge at which ``qreq_s`` is 1, ``iso_core`` is low and the core domain
    returns it low (``iso_core_ack`` 0): every slot retired after ``QDENY`` falls is traced.
-   Counted from S with an idle funnel input: pulse 2 t, crossing 3 to 4 c, busy back 2 to 3 t,
-   release 1 t, isolation off 2 to 3 c and back 2 to 3 t: ``QDENY`` can fall about 7 to 9 t
+   Counted from S with an idle funnel input: pulse 1 t, crossing 3 to 4 c, busy back 2 to 3 t,
+   release 1 t, isolation off 2 to 3 c and back 2 to 3 t: ``QDENY`` can fall about 6 to 8 t
    plus 5 to 7 c after S, or when ``qreq_s`` rises if that is later. A flush of input *i*
    already in progress in the funnel (a ``FUN_FLUSH`` or a sink stop) delays this until it
    completes and the next pulse is sent.
@@ -503,22 +504,37 @@ Timing, core channel (edges of ``trace_clk_i``; C = ``core_clk_i`` edges)::
    QACCEPTn         ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\______________________/~
    core_gclk[i]     runs .......................................... stops (+2..3 C) ... runs
 
-Latency counted for the target (main configuration, ``FUNNEL_W`` 64; ``t`` trace cycles,
-``c`` core cycles; counted from the RTL structure, measured by the test): ``QREQn``
-to ``qreq_s`` 2 to 3 t; start 0 t (the request leaves in the cycle ``qreq_s`` is low, in
-parallel with the hub's grant, which arrives long before the flush completes); funnel request
-to the source pulse 2 t (the SYNC flag travels with the pulse through its own pulse
-synchronizer, so the flag needs no lead over a separate crossing and the source no delay
-line); the pulse crossing (toggle, two flops, destination register) 3 to 4 c, the encoder
-taking ``flush.req`` at the next edge; encoder flush entry to the ``SYNC_END`` message 5 c (6
-with an open message closed first); packetizer 2 c to the first word, then one word a cycle
-(``SYNC_END`` packet 3 words, marker 1; an open instruction message up to 5 more); dual-clock
-FIFO 3 t; funnel marker path 5 to 8 t with the output ready; accept 0 t (the done pulse is
-taken at the accept edge). Total about 12 to 16 t plus 13 to 20 c (20 more with an open
-message at ``FUNNEL_W`` 32), about 24 to 34 trace cycles at 450 MHz cores, counted from
-``QREQn`` falling; the power controller's own share is the synchronizer (2 to 3 t), the rest
-is the flush path of the encoder, packetizer, crossing and funnel. The measured figures, and
-where each cycle of the worst quiesce goes, are in Targets and measured figures.
+Latency counted for the target (main configuration, ``FUNNEL_W`` 64, 450 MHz cores and
+400 MHz trace clock; ``t`` trace cycles, ``c`` core cycles; counted from the RTL structure).
+Edge 1 is the first trace edge after the core edge that took the last slot, and ``QREQn``
+falls right after it; the count ends with the edge at which ``QACCEPTn`` falls:
+
+* edges 2 and 3: the two-flop synchronizer of ``QREQn``; the flush request leaves in the
+  cycle in which ``qreq_s`` is low (in parallel with the hub's grant, which arrives long
+  before the flush completes) and the funnel takes it at edge 4;
+* 1 t: the funnel's flush pulse, with its SYNC flag valid (:doc:`funnel`, Flush protocol);
+  the source link's toggle flips at edge 5. From edge 4 the power flush holds the funnel's
+  intake, so no packet of another input starts until the flushed core's marker is taken and
+  no flushed word waits behind one (:doc:`funnel`, Arbitration, Flush priority);
+* 3 to 4 c: the pulse crossing (two flops, destination register) to ``flush.req``;
+* 5 to 6 c: the encoder, from ``flush.req`` to the message that closes its open one (the
+  flush entry behind the slots, the record buffer, stages 2 to 4, the message register),
+  the ``SYNC_END`` message 2 c later; records still queued in the encoder at the last
+  retirement come first, each adding about one core cycle (Targets and measured figures);
+* 1 c: the packetizer to the first word (a message that finds both stages free is
+  assembled straight into stage 2), then one word a core cycle, packets back to back;
+* 3 to 4 t: the dual-clock FIFO to the funnel's intake;
+* ``N`` - 1 t: the flushed core's other words, one a trace cycle: the closed instruction
+  message's packet 1 to 5 words, the ``SYNC_END`` packet 3, the marker 1 (``N`` 5 to 9; 4
+  when no message was open);
+* 3 t: skid buffer, pack stage (the pad) and accumulator; the padded last word leaves in the
+  third cycle after the marker was taken, the funnel's done pulses in that cycle and the
+  controller accepts at the edge that ends it (accept 0 t).
+
+Total: 4 + 1 t, 9 to 11 c (8 to 10 t), 3 to 4 t, ``N`` - 1 t and 3 t: 22 to 30 trace cycles
+for ``N`` of 4 to 9, whatever the other inputs send. The power controller's own share is the
+synchronizer; the rest is the flush path of the funnel, crossing, encoder, packetizer and
+FIFO. The measured figures are in Targets and measured figures.
 
 Subsystem quiesce
 -----------------
@@ -839,65 +855,60 @@ Targets and measured figures
 
 Quiesce latency (requirements: a core quiesce accepted within 32 trace cycles of the last
 retirement while the sink drains; the target is stated for main), measured by
-``pwr_latency_m`` and ``pwr_latency_s`` (``dv/pwr/tests.list``, ``tb_dts``): main worst 31
-trace cycles of 40 quiesces (best 26, mean 28.5), met; smallest worst 37 of 24 (best 29, mean
-32.1), ``pwr_latency_s`` xfail. The same figures before and after the controller was split by
-clock domain.
+``pwr_latency_m`` and ``pwr_latency_s`` (``dv/pwr/tests.list``, ``tb_dts``, the other cores
+quiet): main worst 28 trace cycles of 40 quiesces (best 23, mean 25.6), met; smallest worst
+34 of 24 (best 26, mean 29.4), ``pwr_latency_s`` xfail (the target is stated for main; the
+flush is about twice as many words at ``FUNNEL_W`` 32).
 
-Where the smallest configuration's worst quiesce spends its 37 cycles, read from an event
-trace of ``pwr_latency_s`` (a monitor bound into a separate build of the bench that printed
-the flush path's handshakes at every trace and core edge; not part of the project), seed 2,
-core 0 (the flush closes an open ``INST`` message of 29
-payload bytes, a 32-byte packet, then emits ``SYNC_END``, a 17-byte packet). Edges are the
-test's count, edge 1 the first trace edge after the core edge that took the last slot:
+With every other core retiring random streams at full rate, both sinks capturing and the
+memory sink's slave always ready (a copy of the latency test with those cores driven, and a
+monitor bound into a separate build of the bench that printed the flush path's handshakes;
+neither is part of the project; main, 4 seeds of 60 quiesces of a random core after it
+retired a random stream at two slots a cycle): the 231 quiesces whose flush was the closing
+message and ``SYNC_END`` were accepted 25 to 30 trace cycles after edge 1 (mean 26.9),
+within the structure's count above. Where the cycles of a typical quiesce go (core 1, a
+3-word instruction packet; edges as above):
 
 .. list-table::
    :header-rows: 1
 
    * - Edges
      - What
-   * - 1 to 3
-     - ``QREQn`` lowered at the controller's next edge and its two-flop synchronizer; the
-       power controller's flush request in the cycle in which ``qreq_s`` is low (the funnel
-       takes it at edge 3)
-   * - 4, 5
-     - the funnel's SYNC flag, then its flush pulse (:doc:`funnel`, Flush protocol)
-   * - 6 to 18
-     - the pulse crossing into the core domain (4 core cycles to ``flush.req``), the encoder
-       to the closed message (5 core cycles), the packetizer to the first word (2), the
-       dual-clock FIFO to the funnel (about 3.6 trace cycles); the first word is taken at edge
-       18
-   * - 19 to 31
-     - the other 13 words, one a trace cycle (the packet of the ``INST`` message 8 words in
-       all, the ``SYNC_END`` packet 5, the marker 1); the packetizer writes one a core cycle
-       and stays ahead (up to 7 words in the FIFO)
-   * - 32 to 36
-     - the marker through the skid buffer, the pack stage and the accumulator (the padded last
-       word leaves at 34), the marker done, the power done (:doc:`funnel`, Flush protocol)
-   * - 37
-     - the accept: ``QACCEPTn`` falls at the edge that takes the done pulse
+   * - 1 to 4
+     - ``QREQn`` falls after edge 1; its synchronizer; the funnel takes the flush request at
+       edge 4 and sets the SYNC flag, the pulse and the intake hold
+   * - 5
+     - the pulse crossing's toggle flips; ``flush.req`` in the core domain 3 core edges
+       later (7.7)
+   * - 6 to 16
+     - the encoder to the closing message (6 core cycles, 13.0), the packetizer's first word
+       1 core cycle later (13.9), the ``SYNC_END`` message 2 core cycles after the first;
+       the dual-clock FIFO to the funnel (3.1 trace cycles)
+   * - 17 to 23
+     - the 7 words, one a trace cycle: the instruction packet 3, the ``SYNC_END`` packet 3,
+       the marker (edge 23); no other input starts a packet meanwhile
+   * - 24 to 26
+     - skid buffer, pack stage (the pad), accumulator: the padded word leaves in the cycle
+       ending at edge 26, the funnel's done pulses in it and ``QACCEPTn`` falls at edge 26
 
-The same flush at ``FUNNEL_W`` 64 is 8 words (4, 3 and the marker), so the first word is
-taken at the same edge and the accept would come at edge 31, main's worst figure. The event traces
-of both configurations (24 quiesces in the smallest, the 10 of core 0 in main) give the same
-time for every other part: last slot to the flush request 3 to 4 cycles (more where the
-stream ended in bubbles), funnel pulse 2, crossing about 3 (4 core cycles), encoder 4.4 (5
-core cycles, where the encoder had drained before the flush), packetizer 1.8 (2), FIFO 3 to 4,
-marker to done 4 or 5, accept 1. So the six cycles are the six more words of the narrower
-funnel (32-bit words carry a 64-bit main's words in two): the one-slot retirement, the
-smallest configuration's FIFO depth (32 words), the power controller and the flush pulse
-cost the same as in main. No cycle of the six comes from a structure, so none was removed;
-the figure stays 37 and ``pwr_latency_s`` stays xfail.
-
-Cycles that both configurations spend and that a change elsewhere could save (not made):
-the SYNC flag's one-cycle lead in the funnel (kept for the funnel's output contract), the
-register between the marker done and the power done in the funnel (one cycle), and the
-marker's own intake cycle (a marker that rode on the last word of its packet would need a
-different FIFO word). The power controller's own share is the synchronizer; its request and
-its accept cost no cycle.
+The other 9 of the 240 quiesces were accepted 26 to 41 cycles after edge 1, 6 of them above
+32 (worst 41): the quiesced core retired two slots a cycle with dense discontinuities up to its last slot, beyond the compressor's one
+record per core cycle (:doc:`ite`), so its encoder still held records when the flush request
+came; they are its own trace and leave ahead of the flush's messages, one message about every
+two core cycles (10 messages before ``SYNC_END`` in the 41-cycle quiesce). This drain is the
+encoder's throughput and is not bounded by the power controller or the funnel.
 
 What was run
 ------------
+
+On the tree with the funnel's flush pulse at the request edge, the power done in the cycle of
+the last word, the power flush's intake hold and the packetizer's stage-1 bypass:
+``python3 dv/run_tests.py --filter '^(pwr_|funnel|flush|top_overflow)' -j 3``: 60 passed and
+``pwr_latency_s`` failed as listed (xfail, 34); ``dv/pktz/tests.list``: 18 passed; ``make
+formal-funnel_arb``: every task PASS; ``top_flush``, ``top_flush_live``, ``top_stop_flush``,
+``top_msink_stop`` (``_m`` and ``_s``), ``top_flush_s3_m``, ``top_multi_a_m``,
+``top_random_s1_m``, ``top_kernels_loop20k_m``: pass; ``make lint-verilator``, ``lint-slang``
+and ``elab`` in both configurations: clean.
 
 After the split by clock domain (``idl_pwr_trace``, ``idl_pwr_sys``, ``idl_pwr_core``,
 ``idl_pwr_tp``, ``idl_pwr_rgate``, ``idl_pwr_wake``; ``idl_pwr`` structural; checkers
