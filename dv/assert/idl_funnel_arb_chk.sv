@@ -152,9 +152,9 @@ module idl_funnel_arb_chk #(
   else $error("idl_funnel_arb_chk: inputs request but none is picked");
 
   a_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> (pkt_start & ~flush_busy_i) == '0)
-  else
-    $error("idl_funnel_arb_chk: packet of an input not in flush started while the intake is held");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold_i |-> (pkt_start & ~flush_busy_i) == '0)
+  else $error("idl_funnel_arb_chk: packet of an input not in flush started, intake held");
 
   a_flush_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -225,7 +225,8 @@ module idl_funnel_flush #(
   // the flush completes), all cleared after HOLD_MAX cycles without a new one.
   assign hold_set = src_req_d & own_pwr_next;
   assign hold_end = (hold_cnt_q == HOLD_MAX);
-  assign hold_d   = hold_set | (hold_q & ~marker_taken_i & ~marker_done_i & {NUM_SOURCES{!hold_end}});
+  assign hold_d   = hold_set |
+                    (hold_q & ~marker_taken_i & ~marker_done_i & {NUM_SOURCES{!hold_end}});
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
