@@ -37,7 +37,7 @@ Ports
      - one-cycle flush pulse per input, synchronized by the top into the source domain
    * - ``src_flush_sync_o[NUM_SOURCES-1:0]``
      - out
-     - SYNC flag per input: set one cycle before the pulse, stable until the marker returns
+     - SYNC flag per input: set with the pulse, stable until the marker returns
    * - ``sink_flush_req_i``, ``sink_flush_done_o``
      - in, out
      - pulses: flush every enabled input with SYNC (sink stop), and its completion
@@ -121,7 +121,8 @@ Arbitration
 Two levels of deficit round robin counted in words, in ``idl_funnel_drr``.
 
 * **Candidates.** Input ``k`` requests when its FIFO offers a word and it is enabled
-  (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]``), or when it is being flushed. Inside a packet, the
+  (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]``), or when it is being flushed; while a power
+  flush holds the intake (Flush priority) only inputs in flush request. Inside a packet, the
   open packet's input also requests (its next packet is behind the word being read): if it
   wins, no slot 1 is read and the grant is held for its next packet (Intake). A group
   requests when one of its inputs does. Inputs without a word are not candidates, so they
@@ -162,7 +163,15 @@ Two levels of deficit round robin counted in words, in ``idl_funnel_drr``.
   was decided so and is taken even if a member with a nonzero weight requests by then.
 * **Flush priority.** A requesting input in flush wins over every other input (lowest index
   first), whatever its credit; it is still charged, so it repays the words in later rounds,
-  and no rounds are added for that grant. Debts saturate at 63 rounds.
+  and no rounds are added for that grant. Debts saturate at 63 rounds. A flush that the
+  power controller asked for also holds the intake, from its pulse until the arbiter takes
+  its marker (or the flush completes), for at most 63 cycles after the last such pulse:
+  meanwhile inputs that are not in flush do not request, so no packet of another input
+  starts while the flushed input's words are on their way through the source, and its first
+  word never waits behind another input's packet (up to ``P - 1`` words otherwise). A packet
+  that is open when the hold starts runs to its end; inputs in flush keep their order. The
+  other inputs wait for the hold (about 20 cycles per core quiesce at the stated clocks); a
+  source that never returns its marker stalls them for 63 cycles once.
 * **Grant held.** After the first word of a packet the same input is taken until its
   ``eop``; a word that is late inside a packet (FIFO momentarily empty) stalls the funnel
   input side but never lets another input in.
@@ -187,8 +196,8 @@ input level at the latest once the other members' debts exceed its own, that is 
 its debt in rounds (at most ``ceil((P - 1) / w_k) + 1``) during which each other member takes
 at most ``w_j + P`` words per round; its group likewise within a bounded number of group
 rounds. Both bounds are finite, so the input is granted within a bounded number of words,
-plus the words of flushes (each bounded by the flushed input's FIFO contents) and the cycles
-the output is backpressured.
+plus the words of flushes (each bounded by the flushed input's FIFO contents), the holds of
+power flushes (at most 63 cycles each) and the cycles the output is backpressured.
 
 Held grants (Intake, slot 1) keep both arguments: a held grant is decided at its slot-1 pick
 by the same rules (positive credit, or the least debt with its rounds, which are added when
@@ -245,7 +254,8 @@ every vector fits, so the output never waits for room.
 **Marker points.** When a marker's pad is appended, the count is at a word boundary; the
 accumulator notes, for the marker's input, the words ahead of that point (at most
 ``ACC_B / (W/8)``, 3) and counts them down as words leave. ``marker_done`` pulses for the input
-in the cycle after the last of them left (or after the pad, when none is ahead). Vectors
+in the cycle in which the last of them leaves (or in the cycle after the pad, when none is
+ahead). Vectors
 behind the marker are appended meanwhile; a second marker of the same input before the
 first completed moves the point to its own, later one.
 
@@ -256,20 +266,24 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
 (``sink_flush_req_i``: every enabled input, with SYNC) and from the power controller
 (``pwr_flush_req_i[k]``, with SYNC). Per input:
 
-#. Idle input, request: ``src_flush_sync_o[k]`` takes the request's SYNC flag at the edge
-   that takes the request; one cycle later ``src_flush_req_o[k]`` pulses. The source link
-   samples the flag with the pulse in the trace domain and sends the pulse through one of two
-   pulse synchronizers, flush with SYNC or flush without (:doc:`architecture`, Clock-domain
-   crossings), so the SYNC choice reaches the source in the cycle of the request and no lead
-   over a separate level crossing is needed. The one-cycle lead that remains keeps the
-   output contract (flag stable from before the pulse) that the funnel's checks hold; it
-   costs one trace cycle per flush.
-#. From the request on, the input has arbitration priority.
+#. Idle input, request: at the edge that takes the request ``src_flush_sync_o[k]`` takes
+   the request's SYNC flag and ``src_flush_req_o[k]`` rises, so the pulse is high in the
+   next cycle with the flag valid. The source link samples the flag with the pulse in the
+   trace domain and sends the pulse through one of two pulse synchronizers, flush with SYNC
+   or flush without (:doc:`architecture`, Clock-domain crossings), so the SYNC choice
+   reaches the source with the request and needs no lead over the pulse. The flag stays
+   stable from the pulse until the marker returns.
+#. From the pulse on, the input has arbitration priority; a power flush also holds the
+   intake until its marker is taken (Arbitration, Flush priority).
 #. The source closes its message (with ``SYNC_END`` when asked), the packetizer writes the
-   flush marker; when the marker reaches the formatter, the word is padded, and once every
-   word up to the marker has left the flush of ``k`` completes: ``pwr_flush_done_o[k]``
-   pulses if the power controller asked, ``FUN_FLUSH`` reads the bit clear, and
-   ``sink_flush_done_o`` pulses once every input flushed for the sink has completed.
+   flush marker; when the marker reaches the formatter, the word is padded, and in the cycle
+   in which the last word up to the marker leaves (``out.valid`` and ``out.ready``) the
+   flush of ``k`` completes: ``pwr_flush_done_o[k]`` pulses in that cycle if the power
+   controller asked (the formatter's marker point registers ANDed with ``out.ready``, so the
+   power controller accepts at the edge that takes that word), ``FUN_FLUSH`` reads the bit
+   clear from the next cycle, and ``sink_flush_done_o`` pulses in the next cycle once every
+   input flushed for the sink has completed. With no word ahead of the marker point (the
+   bytes before it had all left) the completion comes in the cycle after the pad.
 #. A request for an input already in flush joins it when it needs no SYNC or the flush in
    progress has one; otherwise it is queued and started right after (its pulse in the cycle
    after the marker's completion), so a source never gets a second pulse before its marker
@@ -280,9 +294,11 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
    next cycle), because no marker of it would be read. A sink flush with no enabled input
    completes at once.
 
-Latency from a power request to the pulse: 2 cycles. From the marker taken by the arbiter to
-``pwr_flush_done_o``: skid register 1, pack stage 1, accumulator 1, the words ahead of the
-marker (0 to 3), done registers 2: 5 to 8 cycles with ``out.ready`` high.
+Latency from a power request to the pulse: 1 cycle. From the marker taken by the arbiter
+(cycle ``t``) to ``pwr_flush_done_o``: skid register, pack stage (the pad) and accumulator put
+the padded word on ``out`` in ``t + 3`` and the done pulses in that cycle with ``out.ready``
+high; each further word ahead of the marker point (up to 2 more, behind other inputs' bytes)
+adds one cycle: 3 to 5 cycles, the done taken at the edge that ends that cycle.
 
 ``empty_o`` (and ``FUN_STATUS[0]``) is high when no input offers a word, the arbiter is not
 inside a packet, the skid buffer, the pack stage and the vector register are empty, the
@@ -329,8 +345,9 @@ Timing
 ------
 
 The arbiter's cycle holds: the requests (from ``in.valid``), per level the pairwise 6-bit
-debt comparisons, a cyclic pick over at most four members and the group pick, the flush and
-held-grant overrides, the winner's ``NUM_SOURCES``-way word multiplexer with the byte mask
+debt comparisons, a cyclic pick over at most four members and the group pick (the power
+flushes' intake hold, a register, masks the requests first), the flush and held-grant
+overrides, the winner's ``NUM_SOURCES``-way word multiplexer with the byte mask
 into the skid register, and the readies; the credit update adds a 6-bit subtraction and up
 to two 8-bit word counts per member after the pick (the refills of a held grant come from
 registers recorded at its slot-1 pick). The pack stage's cycle holds: the slot 0 / slot 1
@@ -342,13 +359,13 @@ The output word is a register.
 
 Measured by ``make synth-unit UNIT=funnel`` with ``CONFIG=main`` and ``CONFIG=smallest``
 (ASAP7, top ``idl_funnel_flat``, every input built, 30 % of the period as delay on every
-port). Main configuration: 12,597 cells, 1,510 um2 after
-synthesis; at the slow corner the worst setup slack is +111 ps, on the port-to-port path
+port). Main configuration: 12,552 cells, 1,514 um2 after
+synthesis; at the slow corner the worst setup slack is +63 ps, on the port-to-port path
 ``in_valid_i`` to ``in_ready_o`` (which inside ``idl_dts`` has the whole period from the
-FIFO's register to its read pointer), +242 ps from an input to a register and +800 ps
+FIFO's register to its read pointer), +240 ps from an input to a register and +798 ps
 register to register (group credit update); the fast corner and hold have positive slack.
-In the smallest configuration: 5,184 cells, 658 um2, worst setup slack +393 ps at the slow
-corner (the same port-to-port path), +1,342 ps register to register. The same figures hold
+In the smallest configuration: 5,352 cells, 678 um2, worst setup slack +216 ps at the slow
+corner (the same port-to-port path), +1,281 ps register to register. The same figures hold
 after floorplan (sizing repair) in both.
 
 Assertions
@@ -361,7 +378,8 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
   most two words a cycle, two only as the open packet's last word and another input's packet
   start; no other input taken while a packet is open except in its ``eop`` cycle; group pick,
   two-level pick and winner one-hot or zero, naming only requesting inputs, and some input
-  picked whenever one requests; a requesting input in flush wins the grant; pairs pushed only
+  picked whenever one requests; a requesting input in flush wins the grant; while the intake
+  is held only an input in flush starts a packet; pairs pushed only
   into a skid buffer with room; inside a packet slot 0 is the open packet's word; slot 1 only
   behind a partial last word, of another input, never a marker; while a grant is held no
   packet is open, and the next grant goes to the held input when it offers a word and may
@@ -374,10 +392,10 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
   slot 0 that is not a marker; a split pair held; sync frames at a word boundary, taking no
   pair and followed by an ID byte; no packet start packed while a sync frame is due; a marker
   leaves the position at a word boundary; ``marker_done`` for an input exactly when the output
-  word count reaches the words that were ahead of its marker point (counted in the checker
-  from the output words).
+  word count, the word taken in that cycle included, reaches the words that were ahead of its
+  marker point (counted in the checker from the output words).
 * ``idl_funnel_flush_chk``: flush pulses of one cycle; no second pulse to an input before
-  its marker returned; the SYNC level stable from the cycle before the pulse until the marker
+  its marker returned; the SYNC level stable from the cycle of the pulse until the marker
   returns; a power done only for an open power request; sink done of one cycle.
 
 No liveness (starvation) property is asserted in the checkers; the funnel testbench checks
@@ -407,3 +425,7 @@ ID-byte bound of ``funnel_tput_w16``. Two faults of the held grant were caught t
 the refills of the current pick applied instead of those recorded at the slot-1 pick
 (``funnel_arb_model`` in every run tried), and the held grant taken over a requesting input
 in flush (``idl_funnel_arb_chk`` and the model).
+
+With the flush pulse at the request edge, the done in the cycle of the last word and the power
+flushes' intake hold, the list's 33 runs passed again with the checkers and the model updated
+to this page, and so did ``make formal-funnel_arb`` (every task, ``a_hold`` included).

@@ -53,11 +53,15 @@ module tb_funnel #(
   localparam int unsigned REG_TIMEOUT = 200;  // cycles for a register ack
   localparam int unsigned FLUSH_TIMEOUT = 20000;  // cycles for a flush to complete
   // Cycles from the last word before a marker having left (marker taken) to the power or
-  // sink done: formatter idle 1, done registers 2 (funnel page, Flush protocol), margin.
+  // sink done: the marker's pad through the formatter 3, the sink done register 1 (funnel
+  // page, Flush protocol), margin.
   localparam int unsigned FLUSH_ACK_MAX = 8;
   // Cycles an input in flush offers a word, and since its flush pulse, before a packet
   // start of another input counts as passing it over (arbitration pipeline).
   localparam int unsigned PRIO_SETTLE = 3;
+  // Cycles a power flush holds the intake at most, counted from its pulse (funnel page, Flush
+  // protocol: 63).
+  localparam int unsigned HOLD_CYCLES = 63;
   localparam real TPUT_MIN = 0.99;  // "one word per trace cycle at full load"
   // Cycles after a register write's ack before its value is in force in the DUT, and after
   // the bench closed a flush before the DUT's flush-busy flag must be low.
@@ -187,7 +191,6 @@ module tb_funnel #(
   longint      sink_req_cycle;
   int unsigned fl_delay_min = 0;
   int unsigned fl_delay_max = 8;
-  logic [NS-1:0] sync_q;
   int unsigned n_flush_done = 0;
   bit          reg_busy = 1'b0;   // a register access is in progress
   int unsigned cfg_settle = 0;    // cycles left until the last written value is in force
@@ -411,12 +414,11 @@ module tb_funnel #(
       fl_ack_wait[k] = 0;
       n_flush_done++;
     end
-    if (src_flush_sync[k] !== fl_sync[k] || sync_q[k] !== fl_sync[k]) begin
+    if (src_flush_sync[k] !== fl_sync[k]) begin
       fail($sformatf(
-           "src_flush_sync_o[%0d]: expected %0d from before the pulse, got %0d then %0d",
+           "src_flush_sync_o[%0d]: expected %0d with the pulse, got %0d",
            k,
            fl_sync[k],
-           sync_q[k],
            src_flush_sync[k]
            ));
     end
@@ -610,6 +612,12 @@ module tb_funnel #(
       if (fl_none_run[k] > CFG_SETTLE && u_dut.flush_busy[k] !== 1'b0) begin
         fail($sformatf("input %0d: flush busy with no flush open", k));
       end
+      // A power flush holds the intake from its pulse until its marker is taken (for at most
+      // HOLD_CYCLES cycles).
+      if (fl_kind[k] == FK_PWR && fl_pulsed[k] && !fl_mk_taken[k] && !fl_at_once[k] &&
+          cycle - fl_pulse_cycle[k] < HOLD_CYCLES && u_dut.flush_hold !== 1'b1) begin
+        fail($sformatf("input %0d: power flush open, intake not held (Funnel, Flush protocol)", k));
+      end
     end
   endfunction
 
@@ -659,8 +667,8 @@ module tb_funnel #(
     for (int g = 0; g < 3; g++) gw_dut[g] = u_dut.gweight[g];
     check_cfg_in_force();
     check_flush_busy();
-    arb.step(cycle, valid, marker, en_dut, busy_dut, w_dut, gw_dut, take, take_first, take_eop,
-             take_partial);
+    arb.step(cycle, valid, marker, en_dut, busy_dut, u_dut.flush_hold, w_dut, gw_dut, take,
+             take_first, take_eop, take_partial);
     for (int k = 0; k < NS; k++) if (acc_first[k]) cov.cg_order.sample(arb.last_kind);
     starve.step(cycle, offer, take, take_first, in_flush, en, take_eop, take_partial);
   endfunction
@@ -728,7 +736,6 @@ module tb_funnel #(
         end
         if (src_flush_req[k]) on_flush_pulse(k);
       end
-      sync_q = src_flush_sync;
       for (int k = 0; k < NS; k++) if (pwr_flush_done[k]) on_pwr_done(k);
       if (sink_flush_done) on_sink_done();
       check_ack_latency();

@@ -9,9 +9,10 @@
 //   (skid buffer, vector register, accumulator) when nothing waits. Throughput: one full
 //   output word per cycle at full load.
 // Handshakes: in (rx) and out (tx) valid/ready; out carries full words only (nbytes = W/8,
-//   eop = 0, marker = 0). Flush: src_flush_req_o pulses once per flush; the level
-//   src_flush_sync_o is stable from before the pulse until the flush marker returns; done
-//   pulses (sink_flush_done_o, pwr_flush_done_o) follow the padded last word leaving.
+//   eop = 0, marker = 0). Flush: src_flush_req_o pulses once per flush, 1 cycle after the
+//   request; the level src_flush_sync_o is valid with the pulse and stable until the flush
+//   marker returns; pwr_flush_done_o pulses in the cycle the padded last word leaves,
+//   sink_flush_done_o one cycle later.
 module idl_funnel #(
   parameter int unsigned NUM_CORES = 4,   // instruction sources
   parameter int unsigned NUM_TAPS  = 4,   // bus sources
@@ -65,6 +66,8 @@ module idl_funnel #(
   logic                        reg_flush_sync;
   logic [NUM_SOURCES-1:0]      flush_busy;
   logic [NUM_SOURCES-1:0]      marker_done;
+  logic [NUM_SOURCES-1:0]      marker_taken;   // an input's flush marker taken by the arbiter
+  logic                        flush_hold;     // a power flush holds the intake
   logic                        empty;
 
   // Arbiter to skid buffer to formatter: word pairs
@@ -130,8 +133,12 @@ module idl_funnel #(
     .src_flush_req_o (src_flush_req_o),
     .src_flush_sync_o(src_flush_sync_o),
     .marker_done_i   (marker_done),
-    .busy_o          (flush_busy)
+    .marker_taken_i  (marker_taken),
+    .busy_o          (flush_busy),
+    .hold_o          (flush_hold)
   );
+
+  assign marker_taken = in.valid & in.ready & in.marker;
 
   idl_funnel_arb #(
     .NUM_CORES(NUM_CORES),
@@ -145,6 +152,7 @@ module idl_funnel #(
     .weight_i     (weight),
     .gweight_i    (gweight),
     .flush_busy_i (flush_busy),
+    .hold_i       (flush_hold),
     .in_valid_i   (in.valid),
     .in_ready_o   (in.ready),
     .in_data_i    (in.data),

@@ -1,17 +1,20 @@
 // idl_funnel_flush: flush controller of the funnel, one small state machine per input.
 // Function: collects flush requests (FUN_FLUSH write, sink stop for every enabled input,
-//   power controller per input), raises src_flush_sync_o (the SYNC choice) and pulses
-//   src_flush_req_o one cycle later, so the flag is stable from before the pulse until the
-//   marker returns (the top samples it with the pulse), and waits until the formatter
-//   reports that input's flush marker written out (marker_done_i). busy_o gives the input
-//   priority in the arbiter from the request on.
+//   power controller per input); at the edge that takes a request it sets src_flush_sync_o
+//   (the SYNC choice) and src_flush_req_o together, so the flag is valid with the pulse (the
+//   top samples it with the pulse) and stable until the marker returns, and waits until the
+//   formatter reports that input's flush marker written out (marker_done_i). busy_o gives
+//   the input priority in the arbiter from the pulse on. A flush the power controller asked
+//   for also holds the intake (hold_o) from its pulse until its marker is taken, for at most
+//   HOLD_MAX cycles: meanwhile the arbiter starts no packet of an input that is not in flush.
 // A request for an input already in flush joins it when it asks for no SYNC or the flush
 //   in progress has one; otherwise (and in the cycle in which the marker completes) it is
 //   queued and started right after the current one, so a second pulse never reaches a source
 //   before its marker came back.
 // A request for an input that is disabled (FUN_CTRL.EN or FUN_SRC_EN low) or absent
 //   (SRC_PRESENT) and not in flush completes at once: no marker of it would be read.
-// Latency: pulse 2 cycles after the request; done pulses one cycle after marker_done_i.
+// Latency: pulse 1 cycle after the request; pwr_done_o in the cycle of marker_done_i (an AND
+//   of registers with it), or 1 cycle after a request that completes at once.
 //   sink_flush_done_o pulses when every input flushed for the sink is done.
 module idl_funnel_flush #(
   parameter int unsigned NUM_SOURCES = 9,  // funnel inputs
@@ -39,12 +42,18 @@ module idl_funnel_flush #(
   output logic [NUM_SOURCES-1:0] src_flush_sync_o,  // SYNC, from before the pulse to marker
   // funnel datapath
   input  logic [NUM_SOURCES-1:0] marker_done_i,     // pulse: marker of input written out
-  output logic [NUM_SOURCES-1:0] busy_o             // flush in progress (arbiter priority)
+  input  logic [NUM_SOURCES-1:0] marker_taken_i,    // the arbiter takes the input's marker
+  output logic [NUM_SOURCES-1:0] busy_o,            // flush in progress (arbiter priority)
+  output logic                   hold_o             // a power flush holds the intake
 );
 
-  typedef enum logic [1:0] {
+  // A power flush's hold of the intake ends with its marker taken, or after this many cycles
+  // (a source that does not answer stalls the other inputs no longer than that).
+  localparam int unsigned HOLD_W = 6;
+  localparam logic [HOLD_W-1:0] HOLD_MAX = '1;
+
+  typedef enum logic {
     FL_IDLE,  // no flush
-    FL_ARM,   // SYNC flag set, pulse in the next cycle
     FL_WAIT   // pulse sent, waiting for the flush marker
   } fl_state_e;
 
@@ -52,9 +61,17 @@ module idl_funnel_flush #(
   logic                   sink_active_d;
   logic                   sink_done_d;
   logic [NUM_SOURCES-1:0] own_sink;       // input still owes the sink flush
-  logic [NUM_SOURCES-1:0] pwr_done_d;
+  logic [NUM_SOURCES-1:0] pwr_now_d;      // pulse: request completing at once
+  logic [NUM_SOURCES-1:0] pwr_now_q;
+  logic [NUM_SOURCES-1:0] pwr_mk;         // the marker of a power flush completes now
   logic [NUM_SOURCES-1:0] src_req_d;
   logic [NUM_SOURCES-1:0] src_req_q;
+  logic [NUM_SOURCES-1:0] own_pwr_next;   // the flush in progress next cycle is the power's
+  logic [NUM_SOURCES-1:0] hold_q;         // per input: its power flush holds the intake
+  logic [NUM_SOURCES-1:0] hold_d;
+  logic [NUM_SOURCES-1:0] hold_set;       // a power flush sends its pulse now
+  logic [HOLD_W-1:0]      hold_cnt_q;     // cycles since the last hold started, saturating
+  logic                   hold_end;       // the hold has lasted HOLD_MAX cycles
 
   if (NUM_SOURCES < 1) begin : g_param_check
     $error("idl_funnel_flush: NUM_SOURCES must be at least 1");
@@ -102,20 +119,22 @@ module idl_funnel_flush #(
       pend_sync_d   = pend_sync_q;
       pend_sink_d   = pend_sink_q;
       pend_pwr_d    = pend_pwr_q;
-      pwr_done_d[k] = 1'b0;
+      pwr_now_d[k]  = 1'b0;
+      pwr_mk[k]     = 1'b0;
       src_req_d[k]  = 1'b0;
       unique case (state_q)
         FL_IDLE: begin
           if (rq && usable) begin
-            state_d    = FL_ARM;
-            sync_d     = rq_sync;
-            own_sink_d = rq_sink;
-            own_pwr_d  = rq_pwr;
+            state_d      = FL_WAIT;
+            src_req_d[k] = 1'b1;
+            sync_d       = rq_sync;
+            own_sink_d   = rq_sink;
+            own_pwr_d    = rq_pwr;
           end else if (rq) begin
-            pwr_done_d[k] = rq_pwr;
+            pwr_now_d[k] = rq_pwr;
           end
         end
-        FL_ARM, FL_WAIT: begin
+        FL_WAIT: begin
           // Join the flush in progress, or queue one behind it.
           if (rq_join) begin
             own_sink_d = own_sink_q | rq_sink;
@@ -126,17 +145,15 @@ module idl_funnel_flush #(
             pend_sink_d = pend_sink_q | rq_sink;
             pend_pwr_d  = pend_pwr_q | rq_pwr;
           end
-          if (state_q == FL_ARM) begin
-            state_d      = FL_WAIT;
-            src_req_d[k] = 1'b1;
-          end else if (marker_done_i[k]) begin
-            pwr_done_d[k] = own_pwr_q;
-            own_sink_d    = 1'b0;
-            own_pwr_d     = 1'b0;
-            state_d       = FL_IDLE;
+          if (marker_done_i[k]) begin
+            pwr_mk[k]  = own_pwr_q;
+            own_sink_d = 1'b0;
+            own_pwr_d  = 1'b0;
+            state_d    = FL_IDLE;
             if (pend_d) begin
-              state_d     = FL_ARM;
-              sync_d      = pend_sync_d;
+              state_d      = FL_WAIT;
+              src_req_d[k] = 1'b1;
+              sync_d       = pend_sync_d;
               own_sink_d  = pend_sink_d;
               own_pwr_d   = pend_pwr_d;
               pend_d      = 1'b0;
@@ -172,6 +189,7 @@ module idl_funnel_flush #(
       end
     end
 
+    assign own_pwr_next[k]     = own_pwr_d;
     assign own_sink[k]         = own_sink_q | pend_sink_q;
     assign busy_o[k]           = (state_q != FL_IDLE);
     assign src_flush_sync_o[k] = sync_q;
@@ -193,16 +211,43 @@ module idl_funnel_flush #(
     if (!rst_ni) begin
       sink_active_q <= 1'b0;
       sink_done_o   <= 1'b0;
-      pwr_done_o    <= '0;
+      pwr_now_q     <= '0;
       src_req_q     <= '0;
     end else begin
       sink_active_q <= sink_active_d;
       sink_done_o   <= sink_done_d;
-      pwr_done_o    <= pwr_done_d;
+      pwr_now_q     <= pwr_now_d;
       src_req_q     <= src_req_d;
     end
   end
 
+  // Intake hold of power flushes: set with the pulse, cleared when the marker is taken (or
+  // the flush completes), all cleared after HOLD_MAX cycles without a new one.
+  assign hold_set = src_req_d & own_pwr_next;
+  assign hold_end = (hold_cnt_q == HOLD_MAX);
+  assign hold_d   = hold_set |
+                    (hold_q & ~marker_taken_i & ~marker_done_i & {NUM_SOURCES{!hold_end}});
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q     <= '0;
+      hold_cnt_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+      if (hold_set != '0) begin
+        hold_cnt_q <= '0;
+      end else if (hold_q != '0 && !hold_end) begin
+        hold_cnt_q <= hold_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  assign hold_o = (hold_q != '0);
+
+  // A marker completion reaches the power controller in its own cycle: marker_done_i is the
+  // formatter's pulse in the cycle the last word before the marker point leaves, and the
+  // power controller takes the done at the edge that ends that cycle.
+  assign pwr_done_o      = pwr_mk | pwr_now_q;
   assign src_flush_req_o = src_req_q;
 
 endmodule
