@@ -134,7 +134,10 @@ synchronized enable reads 0, 3 to 4 source-clock edges after the pin):
    source: its ``SYNC_END`` flush; a bus source: ``SYNC`` with mode ``BMODE_OFF``, flagged
    flush; the system source: nothing), so the traced part ends cleanly.
 2. When the encoder has written all of that (nothing buffered, no message offered), the
-   source link writes ``PKT_PROHIBITED`` with the timestamp of the fall.
+   source link writes ``PKT_PROHIBITED`` with the timestamp of the fall, or with the
+   timestamp of the last message the link passed if that is later (a bus encoder's disable
+   ``OVERFLOW`` and ``SYNC`` when an overflow was open at the fall), so the source's
+   timestamps never decrease (:doc:`stream`, Prohibited intervals).
 3. From then until the enable returns the source writes no packet. A funnel flush of the
    source still completes: its flush message passes as a flush marker only (no packet); any
    other message of the encoder is discarded by the link (the encoders write none while

@@ -761,16 +761,21 @@ Non-invasive debug disabled). Payload, 1 byte:
    * - 0
      - reason: ``0x01`` non-invasive debug disabled (``auth_niden_i``); other values reserved
 
-The packet's timestamp is that of the first cycle in which the source's domain saw the
-enable low; everything the source observed from that cycle on until its next ``PKT_SYNC`` is
-absent, and nothing is counted for it (no ``OVERFLOW`` follows). It comes after every packet
-of events before that cycle, including the ``SYNC_END`` of an instruction source and the
-``SYNC`` with mode ``BMODE_OFF`` of a bus source that end the traced part. A decoder treats
-it as the end of the source's synchronization: an instruction decoder's ``next_pc`` becomes
-unknown (no pc is emitted for the interval), a bus decoder drops its open transactions'
-expectations, and every decoder ignores the source's packets until its next ``PKT_SYNC``
-(which starts the stream again: ``SYNC_START`` with the full pc, or a bus or system ``SYNC``,
-all with the full timestamp).
+Everything the source observed from the first cycle in which its domain saw the enable low
+until its next ``PKT_SYNC`` is absent, and nothing is counted for it (no ``OVERFLOW`` follows).
+The packet comes after every packet of events before that cycle, including the ``SYNC_END`` of
+an instruction source and the ``SYNC`` with mode ``BMODE_OFF`` of a bus source that end the
+traced part. Its timestamp is the later of that cycle's and that of the last message before it
+on the source's link (its last packet, or a flush that wrote no packet), compared modulo 2^48
+(the difference read as a signed 48-bit number), so that the source's timestamps never
+decrease: a bus source whose overflow is open at that cycle closes it at its restart cycle,
+after it, and stamps the ``OVERFLOW`` and the ``SYNC`` with mode ``BMODE_OFF`` with the restart
+cycle, and ``PKT_PROHIBITED`` then carries that same timestamp. A decoder treats it as the end
+of the source's synchronization: an instruction decoder's ``next_pc`` becomes unknown (no pc is
+emitted for the interval), a bus decoder drops its open transactions' expectations, and every
+decoder ignores the source's packets until its next ``PKT_SYNC`` (which starts the stream
+again: ``SYNC_START`` with the full pc, or a bus or system ``SYNC``, all with the full
+timestamp).
 
 Word link
 ---------

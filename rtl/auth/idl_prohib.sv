@@ -5,10 +5,11 @@
 //   pass unchanged and allow_o (a register) follows the enable. When the enable falls,
 //   allow_o falls (the encoder acts as disabled by its register) and the gate waits, still
 //   passing messages, until the encoder has written what its disable writes (src_idle_i
-//   high, no message offered); it then offers one PKT_PROHIBITED message with the timestamp
-//   of the first cycle not traced, and holds: a message flagged flush passes as a flush
-//   marker only (no packet), any other is taken and discarded. From the cycle after the
-//   enable reads high in the hold, messages pass again and allow_o is high.
+//   high, no message offered); it then offers one PKT_PROHIBITED message stamped with the
+//   later (modulo 2^TS_W) of the first cycle not traced and the last message passed, and
+//   holds: a message flagged flush passes as a flush marker only (no packet), any other is
+//   taken and discarded. From the cycle after the enable reads high in the hold, messages
+//   pass again and allow_o is high.
 // Latency: allow_o falls 1 cycle after the synchronized enable (3 to 4 edges after the pin),
 //   with dis_o high in that cycle; PKT_PROHIBITED is offered from the second cycle with
 //   allow_o low, in the first with the encoder idle. PASS adds a 2-to-1 select on the link.
@@ -49,7 +50,6 @@ module idl_prohib
   ph_state_e       state_d;
   logic            allow_q;
   logic            dis_q;
-  logic [TS_W-1:0] fall_ts_q; // timestamp of the fall
 
   idl_sync_2ff #(
     .W        (1),
@@ -85,10 +85,42 @@ module idl_prohib
     end
   end
 
-  // The first cycle not traced is the one with dis_q high: its timestamp is the packet's.
+  // The packet's timestamp. The first cycle not traced is the one with dis_q high, but the
+  // encoder's disable messages may be stamped later (a bus encoder closes an open overflow at
+  // its restart cycle, after the fall), and the packet must not be stamped below a message
+  // before it. While waiting, pkt_ts_q takes the later of the fall's timestamp (ts_i in the
+  // dis_q cycle, then itself) and last_ts_q. A message passed in cycle N is in last_ts_q from
+  // N+1; the packet is offered no earlier than the cycle after one with no message offered,
+  // so pkt_ts_q has seen every message before it. Later is decided modulo 2^TS_W by the sign
+  // of the difference, so the counter's wrap is a step forward.
+  logic            out_fire;  // a message leaves on the link
+  logic            last_vld_q;  // a message left since reset
+  logic [TS_W-1:0] last_ts_q;  // timestamp of the last message that left
+  logic [TS_W-1:0] base_ts;  // the fall's timestamp, or the later one found so far
+  logic [TS_W-1:0] ts_diff;  // base_ts - last_ts_q, modulo 2^TS_W
+  logic [TS_W-1:0] pkt_ts_q;  // PKT_PROHIBITED's timestamp
+
+  assign out_fire = out.valid && out.ready;
+  assign base_ts  = dis_q ? ts_i : pkt_ts_q;
+  assign ts_diff  = base_ts - last_ts_q;
+
   always_ff @(posedge clk_i) begin
-    if (dis_q) begin
-      fall_ts_q <= ts_i;
+    if (!rst_ni) begin
+      last_vld_q <= 1'b0;
+    end else if (out_fire) begin
+      last_vld_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_fire) begin
+      last_ts_q <= out.ts;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == PH_WAIT) begin
+      pkt_ts_q <= (last_vld_q && ts_diff[TS_W-1]) ? last_ts_q : base_ts;
     end
   end
 
@@ -113,7 +145,7 @@ module idl_prohib
       out.nbytes       = MSG_LEN_W'(1);
       out.payload      = '0;
       out.payload[7:0] = PROHIB_NIDEN;
-      out.ts           = fall_ts_q;
+      out.ts           = pkt_ts_q;
       out.flush        = 1'b0;
       in.ready         = 1'b0;
     end else if (hold) begin
