@@ -398,8 +398,9 @@ crossings has its events merged.
 ``halted`` and ``running`` (the pins, registered), ``halt_open``, ``resume_open``,
 ``step_open``, ``busy`` (a handshake open, the step flag set, or a command held in the command
 register), ``step_ret[1:0]``. The bits cross independently (each settles within 2 to 3 system
-cycles); ``step_ret`` changes only while the step flag is set, so it is stable from the cycle
-``STEP_OPEN`` reads 0.
+cycles); ``step_ret`` changes only while the step flag is set (a step's resume clears it at
+the edge that sets the flag; a plain resume keeps it), so it is stable from the cycle
+``STEP_OPEN`` reads 0 until the next step.
 
 Timing diagrams
 ---------------

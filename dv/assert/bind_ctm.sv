@@ -38,6 +38,8 @@ bind idl_runctl idl_runctl_chk u_idl_runctl_chk (
   .rc_step_o      (rc_step_o),
   .state_q        (state_q),
   .dbgen          (dbgen),
+  .step_q         (step_q),
+  .step_ret_q     (step_ret_q),
   .ev_send        (ev_send),
   .ev_busy        (ev_busy),
   .sys_clk_i      (sys_clk_i),

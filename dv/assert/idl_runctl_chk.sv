@@ -5,8 +5,9 @@
 //   with the resume request; at most one run-control event offered per cycle (one-hot), only
 //   while every event synchronizer is free; the state machine and the request registers
 //   agree; with the invasive debug enable low no halt or resume request rises (an open one
-//   completes). (System domain): a command only while the crossing is free, never
-//   RC_CMD_NONE.
+//   completes); the step's retired count changes only while the step flag is set or at the
+//   edge that sets it (a plain resume keeps it). (System domain): a command only while the
+//   crossing is free, never RC_CMD_NONE.
 module idl_runctl_chk
   import idl_ctm_pkg::*;
 (
@@ -19,6 +20,8 @@ module idl_runctl_chk
   input logic             rc_step_o,        // single step
   input rc_state_e        state_q,          // handshake state
   input logic             dbgen,            // invasive debug enable, synchronized
+  input logic             step_q,           // step flag
+  input logic [STEP_RET_W-1:0] step_ret_q,  // retirements counted in the current or last step
   input logic [2:0]       ev_send,          // events offered to the synchronizers
   input logic [2:0]       ev_busy,          // event synchronizers busy
   input logic             sys_clk_i,        // system clock
@@ -77,6 +80,12 @@ module idl_runctl_chk
   a_dbgen_no_resume: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!dbgen && !rc_resume_req_o) |=> !rc_resume_req_o)
     else $error("idl_runctl_chk: resume request raised with invasive debug disabled");
+
+  // doc/ctm.rst, Status: step_ret changes only while the step flag is set (the step's resume
+  // clears it at the edge that sets the flag; the last cycle with the flag set counts).
+  a_step_ret_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!$past(step_q) && !step_q) |-> $stable(step_ret_q))
+    else $error("idl_runctl_chk: STEP_RET changed outside a step");
 
   a_ev_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(ev_send))

@@ -207,8 +207,11 @@ module idl_runctl
     step_d     = step_q;
     step_ret_d = step_ret_q;
     if (state_q == RC_ST_HALTED && state_d == RC_ST_RESUME) begin
-      step_d     = cmd_cur == RC_CMD_STEP;
-      step_ret_d = '0;
+      // Only a step clears the count: after a plain resume STEP_RET keeps the last step's.
+      step_d = cmd_cur == RC_CMD_STEP;
+      if (cmd_cur == RC_CMD_STEP) begin
+        step_ret_d = '0;
+      end
     end else if ((state_d == RC_ST_HALTED) || (state_q == RC_ST_HALTED)) begin
       step_d = 1'b0;  // any halt ends the step; so does leaving the halt without a resume
     end else if (!dbgen && (state_q == RC_ST_RUN)) begin
