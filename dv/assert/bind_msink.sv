@@ -10,6 +10,7 @@ bind idl_repl idl_repl_chk #(
   .rst_ni           (rst_ni),
   .fun_valid        (in.valid[0]),
   .fun_ready        (in.ready[0]),
+  .fun_data         (in.data[0]),
   .p_repl           (p_repl),
   .p_omit           (p_omit),
   .filter           (filter_i),
