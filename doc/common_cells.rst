@@ -131,16 +131,25 @@ never above it. Latency: a word written at a write edge is offered 3 read edges 
 phase); a freed place is seen by the writer 3 write edges after the read. Full throughput needs
 ``DEPTH`` above the round trip (about 8 cycles at equal clocks; the default 16 keeps up).
 
-Reset: all pointers, synchronizers, ``wr_ready_o`` and ``rd_valid_o`` reset to 0. Because both
-resets assert together, both pointers are 0 at the same time, and a side that leaves reset
-first sees an empty FIFO whose other pointer is 0: a writer may fill it before the reader
-leaves reset (the reader then finds the words), and a reader that leaves first just sees it
+Reset: all pointers, synchronizers, ``wr_ready_o`` and ``rd_valid_o`` reset to 0. A side's
+pointers reset only at edges of its own clock, so a side whose clock has not run since power-up
+holds power-up values in its pointers, also while its reset is asserted. Each side's reset
+(the ``idl_rst_sync`` register of its domain) therefore crosses to the other side through an
+``idl_sync_2ff`` (reset value 0, "in reset"), and a side takes the other's pointer as 0 until it
+sees the other out of reset (2 to 3 of its own edges after the release). The released side's
+pointer is 0 from its first edge in reset, at least one of its cycles before the release, so
+when the release has crossed the pointer's synchronizer already holds its true value. So a side
+that leaves reset first, or whose other side's clock never runs (a trace port whose
+``tp_clk_i`` is tied low), sees an empty FIFO: a writer may fill it before the reader leaves
+reset (the reader then finds the words; with a reader that never runs, the count reaches
+``DEPTH`` only with ``DEPTH`` words written), and a reader that leaves first just sees it
 empty. A side in reset never moves a word. Resetting one side alone is not supported. SDC:
 Gray pointer max-delay and skew; storage to the read data register max-delay of one read
 period (a word is written at least two read cycles before its pointer is seen). Checker: ready and counts in
 range, valid held with stable data, each Gray pointer changes in at most one bit per cycle, and,
-from words counted on each side (a simulation-only comparison across the domains), never more
-than ``DEPTH`` words held, no word read that was not written, ``wr_count_o`` never below and
+from words counted on each side (a simulation-only comparison across the domains; a side in
+reset counts as having moved no word, since its counter may not have reset), never more than
+``DEPTH`` words held, no word read that was not written, ``wr_count_o`` never below and
 ``rd_count_o`` never above the words held.
 
 idl_fifo_sync

@@ -7,7 +7,8 @@
 // Across the domains (words moved counted on each side; the comparison reads the other
 //   domain's counter, which is safe in simulation only): never more than DEPTH words held,
 //   never a word read that was not written, wr_count_o never below the true fill and
-//   rd_count_o never above it.
+//   rd_count_o never above it. A side in reset has moved no word since the common reset: its
+//   counter is taken as 0 then (its clock may never have run, so its counter may not reset).
 module idl_fifo_async_chk #(
   parameter int unsigned W     = 8,   // word width
   parameter int unsigned DEPTH = 16   // words
@@ -32,6 +33,11 @@ module idl_fifo_async_chk #(
 
   int unsigned wr_words_q;  // words written since the write side left reset
   int unsigned rd_words_q;  // words read since the read side left reset
+  int unsigned wr_words;    // words written, 0 while the write side is in reset
+  int unsigned rd_words;    // words read, 0 while the read side is in reset
+
+  assign wr_words = wr_rst_ni ? wr_words_q : 0;
+  assign rd_words = rd_rst_ni ? rd_words_q : 0;
 
   always_ff @(posedge wr_clk_i) begin
     if (!wr_rst_ni) begin
@@ -84,19 +90,19 @@ module idl_fifo_async_chk #(
     else $error("idl_fifo_async_chk: Gray read pointer changed in more than one bit");
 
   a_no_overflow: assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni)
-    wr_words_q <= rd_words_q + DEPTH)
+    wr_words_q <= rd_words + DEPTH)
     else $error("idl_fifo_async_chk: more than DEPTH words held");
 
   a_wr_count_safe: assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni)
-    32'(wr_count_o) + rd_words_q >= wr_words_q)
+    32'(wr_count_o) + rd_words >= wr_words_q)
     else $error("idl_fifo_async_chk: wr_count_o below the words held");
 
   a_no_underflow: assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
-    rd_words_q <= wr_words_q)
+    rd_words_q <= wr_words)
     else $error("idl_fifo_async_chk: word read that was not written");
 
   a_rd_count_safe: assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
-    32'(rd_count_o) + rd_words_q <= wr_words_q)
+    32'(rd_count_o) + rd_words_q <= wr_words)
     else $error("idl_fifo_async_chk: rd_count_o above the words held");
   // verilog_format: on
 

@@ -10,9 +10,10 @@
 // Handshakes: valid/ready on both sides; a word moves when valid and ready are both high.
 //   wr_count_o never reads below the true fill, rd_count_o never above it.
 // Reset: both resets come from one rst_ni through per-domain idl_rst_sync, so they assert
-//   together; they may deassert at different times. Every pointer and synchronizer resets to
-//   0 and wr_ready_o / rd_valid_o reset low, so a side that leaves reset first sees an empty
-//   FIFO (the other side's pointer is 0) and a side still in reset never moves a word.
+//   together; they may deassert at different times, and a clock may never run. Each reset
+//   crosses to the other side through idl_sync_2ff; until a side sees the other out of reset
+//   it takes the other's pointer as 0, so a side that leaves reset first sees an empty FIFO
+//   (a writer may fill it) and a side still in reset never moves a word.
 //   Resetting one side alone while the other holds words is not allowed.
 // Timing: each Gray bus needs a max-delay of one destination period and skew below one source
 //   period; storage to the read data register is a crossing held stable by the pointer
@@ -50,6 +51,7 @@ module idl_fifo_async #(
   logic [PW-1:0] wr_gray_q;        // registered Gray write pointer, crosses to read
   logic [PW-1:0] wr_gray_d;
   logic [PW-1:0] wr_rgray_sync;    // read Gray pointer in the write domain
+  logic          wr_rd_up;         // the read side is out of reset, seen in the write domain
   logic [PW-1:0] wr_rptr_bin;      // read pointer in the write domain
   logic [PW-1:0] wr_count_q;
   logic [PW-1:0] wr_count_d;
@@ -65,6 +67,7 @@ module idl_fifo_async #(
   logic [PW-1:0] rd_gray_q;        // registered Gray read pointer, crosses to write
   logic [PW-1:0] rd_gray_d;
   logic [PW-1:0] rd_wgray_sync;    // write Gray pointer in the read domain
+  logic          rd_wr_up;         // the write side is out of reset, seen in the read domain
   logic [PW-1:0] rd_wptr_bin;      // write pointer in the read domain
   logic [PW-1:0] rd_count_q;
   logic [PW-1:0] rd_count_d;
@@ -78,13 +81,31 @@ module idl_fifo_async #(
     $error("idl_fifo_async: W must be at least 1");
   end
 
+  // A side's pointer registers reset only at edges of its own clock: while its reset is
+  // asserted and its clock has not run they hold power-up values, and its Gray pointer crosses
+  // as garbage. Its idl_rst_sync output is asserted without a clock and released only after at
+  // least one edge with reset asserted, at which the pointer becomes 0; so the other side takes
+  // the pointer as 0 until the release has crossed, and by then the pointer's synchronizer
+  // (same depth, its input settled one source cycle before the release) holds the true value.
+  // The reset crosses from the idl_rst_sync register, not from logic.
+
   // ---- write domain --------------------------------------------------------------------
   assign wr_push = wr_valid_i & wr_ready_q;
+
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b0)
+  ) u_sync_rrst (
+    .clk_i (wr_clk_i),
+    .rst_ni(wr_rst_ni),
+    .d_i   (rd_rst_ni),
+    .q_o   (wr_rd_up)
+  );
 
   always_comb begin
     wr_rptr_bin = '0;
     for (int unsigned i = 0; i < PW; i++) begin
-      wr_rptr_bin[i] = ^(wr_rgray_sync >> i);
+      wr_rptr_bin[i] = wr_rd_up & (^(wr_rgray_sync >> i));
     end
   end
 
@@ -131,10 +152,20 @@ module idl_fifo_async #(
   // ---- read domain ---------------------------------------------------------------------
   assign rd_pop = rd_valid_q & rd_ready_i;
 
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b0)
+  ) u_sync_wrst (
+    .clk_i (rd_clk_i),
+    .rst_ni(rd_rst_ni),
+    .d_i   (wr_rst_ni),
+    .q_o   (rd_wr_up)
+  );
+
   always_comb begin
     rd_wptr_bin = '0;
     for (int unsigned i = 0; i < PW; i++) begin
-      rd_wptr_bin[i] = ^(rd_wgray_sync >> i);
+      rd_wptr_bin[i] = rd_wr_up & (^(rd_wgray_sync >> i));
     end
   end
 
