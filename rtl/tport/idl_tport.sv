@@ -45,6 +45,7 @@ module idl_tport
   localparam int unsigned FIFO_W = W + 1;
   localparam int unsigned CNT_W = $clog2(TP_FIFO_DEPTH) + 1;
   localparam int unsigned SNAP_W = TP_SNAP_FLAGS_W + TP_BYTES_W;
+  localparam logic [2:0] BACK_RESET = 3'b100;  // {drained, run, on} of a port in reset
 
   // configuration (trace registers, quasi-static in the port domain)
   logic                       cfg_en;
@@ -64,7 +65,9 @@ module idl_tport
   logic                       trig_tp;        // port: trigger pulse
   logic                       en_tp;          // port root: synchronized EN
   logic [2:0]                 back_tp;        // port: {drained, run, on}
-  logic [2:0]                 back_s;         // trace: synchronized
+  logic [2:0]                 back_sync;      // trace: synchronized
+  logic [2:0]                 back_s;         // trace: synchronized, reset value until tp_up
+  logic                       tp_up;          // trace: the port domain is out of reset
   logic                       snap_busy;
   logic                       snap_rsp;       // unused response
   logic                       snap_rsp_data;
@@ -179,13 +182,31 @@ module idl_tport
 
   idl_sync_2ff #(
     .W        (3),
-    .RESET_VAL(3'b100)
+    .RESET_VAL(BACK_RESET)
   ) u_sync_back (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .d_i   (back_tp),
-    .q_o   (back_s)
+    .q_o   (back_sync)
   );
+
+  // The port domain's registers reset only at port-clock edges: with tp_clk_i tied low they
+  // keep power-up values, and the levels and the snapshot from them would cross as if set.
+  // Its reset (the idl_rst_sync register, asserted without a clock) crosses here; until it
+  // is seen released the trace side reads the reset values. The port registers are reset
+  // at least one port edge before the release, so their synchronizers hold true values by
+  // the time the release has crossed.
+  idl_sync_2ff #(
+    .W        (1),
+    .RESET_VAL(1'b0)
+  ) u_sync_tprst (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (tp_rst_ni),
+    .q_o   (tp_up)
+  );
+
+  assign back_s = tp_up ? back_sync : BACK_RESET;
 
   // Status snapshot: a new transfer starts as soon as the previous one completed; the trace
   // side keeps the last one. The payload is captured at the request, so flags and count are
@@ -213,7 +234,7 @@ module idl_tport
     if (!rst_ni) begin
       snap_flags_q <= '0;
       snap_bytes_q <= '0;
-    end else if (snap_req_tr) begin
+    end else if (snap_req_tr && tp_up) begin
       snap_flags_q <= snap_data_tr[SNAP_W-1-:TP_SNAP_FLAGS_W];
       snap_bytes_q <= snap_data_tr[TP_BYTES_W-1:0];
     end
