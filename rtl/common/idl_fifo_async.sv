@@ -52,6 +52,7 @@ module idl_fifo_async #(
   logic [PW-1:0] wr_gray_d;
   logic [PW-1:0] wr_rgray_sync;    // read Gray pointer in the write domain
   logic          wr_rd_up;         // the read side is out of reset, seen in the write domain
+  logic          wr_rd_up_q;       // wr_rd_up one write cycle later
   logic [PW-1:0] wr_rptr_bin;      // read pointer in the write domain
   logic [PW-1:0] wr_count_q;
   logic [PW-1:0] wr_count_d;
@@ -68,6 +69,7 @@ module idl_fifo_async #(
   logic [PW-1:0] rd_gray_d;
   logic [PW-1:0] rd_wgray_sync;    // write Gray pointer in the read domain
   logic          rd_wr_up;         // the write side is out of reset, seen in the read domain
+  logic          rd_wr_up_q;       // rd_wr_up one read cycle later
   logic [PW-1:0] rd_wptr_bin;      // write pointer in the read domain
   logic [PW-1:0] rd_count_q;
   logic [PW-1:0] rd_count_d;
@@ -85,8 +87,11 @@ module idl_fifo_async #(
   // asserted and its clock has not run they hold power-up values, and its Gray pointer crosses
   // as garbage. Its idl_rst_sync output is asserted without a clock and released only after at
   // least one edge with reset asserted, at which the pointer becomes 0; so the other side takes
-  // the pointer as 0 until the release has crossed, and by then the pointer's synchronizer
-  // (same depth, its input settled one source cycle before the release) holds the true value.
+  // the pointer as 0 until the release has crossed. The pointer settled one source cycle before
+  // the release, which can be less than one destination cycle: both may reach the two flops
+  // in the same cycle, and the pointer's first flop may resolve one cycle later than the
+  // reset's. The released reset therefore passes one more register (*_up_q) after its
+  // synchronizer, so the pointer's synchronizer holds the true value before it is used.
   // The reset crosses from the idl_rst_sync register, not from logic.
 
   // ---- write domain --------------------------------------------------------------------
@@ -102,10 +107,18 @@ module idl_fifo_async #(
     .q_o   (wr_rd_up)
   );
 
+  always_ff @(posedge wr_clk_i) begin
+    if (!wr_rst_ni) begin
+      wr_rd_up_q <= 1'b0;
+    end else begin
+      wr_rd_up_q <= wr_rd_up;
+    end
+  end
+
   always_comb begin
     wr_rptr_bin = '0;
     for (int unsigned i = 0; i < PW; i++) begin
-      wr_rptr_bin[i] = wr_rd_up & (^(wr_rgray_sync >> i));
+      wr_rptr_bin[i] = wr_rd_up_q & (^(wr_rgray_sync >> i));
     end
   end
 
@@ -162,10 +175,18 @@ module idl_fifo_async #(
     .q_o   (rd_wr_up)
   );
 
+  always_ff @(posedge rd_clk_i) begin
+    if (!rd_rst_ni) begin
+      rd_wr_up_q <= 1'b0;
+    end else begin
+      rd_wr_up_q <= rd_wr_up;
+    end
+  end
+
   always_comb begin
     rd_wptr_bin = '0;
     for (int unsigned i = 0; i < PW; i++) begin
-      rd_wptr_bin[i] = rd_wr_up & (^(rd_wgray_sync >> i));
+      rd_wptr_bin[i] = rd_wr_up_q & (^(rd_wgray_sync >> i));
     end
   end
 
