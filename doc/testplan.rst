@@ -1269,6 +1269,15 @@ resumed codes swapped in the payload) fails ``ctm_step_s`` at the first packet.
        (``RETIRE_WIDTH`` 2) a core that stops by itself retiring two slots in its one cycle
        (``retire_bfm.pass_width`` 2: 2); ``STEP_RET`` against the model and the case,
        ``RC_EVENT`` resumed and step done, ``RC_STATUS`` halted and idle
+   * - ``ctm_stepkeep_m``, ``ctm_stepkeep_s`` (xfail: a plain resume clears ``STEP_RET``)
+     - ``STEP_RET`` of the last step kept until the next step (:doc:`ctm`, Run control of one
+       core: the retired count clears for a step; Status: ``step_ret`` changes only while the
+       step flag is set; ``RC_STATUS`` [7:6]): on each core, no background retirement, steps
+       retiring 1 (a self-stopping core), 0 (a hint-only core halted by ``RC_CMD``), 1 (hint),
+       2 (``RETIRE_WIDTH`` 2, two slots in one cycle) and 1 again, each checked as
+       ``ctm_stepret`` does, then a plain resume (``RC_STATUS`` exactly ``RUNNING`` with that
+       ``STEP_RET``: 0x042 after one instruction), a plain halt (``HALTED`` with it) and a
+       plain resume again
    * - ``ctm_order_m``
      - order of commands on each core, the first handshake held open by the core model: a
        halt while a resume is open waits for the resume, a resume while a halt is open waits

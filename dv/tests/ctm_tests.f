@@ -12,4 +12,5 @@ dv/tests/test_ctm_reset.sv
 dv/tests/test_ctm_latency.sv
 dv/tests/test_ctm_order.sv
 dv/tests/test_ctm_stepret.sv
+dv/tests/test_ctm_stepkeep.sv
 dv/tb/tb_ctm_hooks.sv

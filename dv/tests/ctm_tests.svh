@@ -13,6 +13,7 @@ function automatic dts_test#(RW) make_test_ctm(string name);
   test_ctm_latency #(RW) t_latency;
   test_ctm_order #(RW)   t_order;
   test_ctm_stepret #(RW) t_stepret;
+  test_ctm_stepkeep #(RW) t_stepkeep;
   t = null;
   case (name)
     "ctm_regs": begin
@@ -30,6 +31,10 @@ function automatic dts_test#(RW) make_test_ctm(string name);
     "ctm_stepret": begin
       t_stepret = new(env, name);
       t = t_stepret;
+    end
+    "ctm_stepkeep": begin
+      t_stepkeep = new(env, name);
+      t = t_stepkeep;
     end
     "ctm_xtrig": begin
       t_xtrig = new(env, name);
