@@ -1807,6 +1807,22 @@ the first value taken after the challenge that differs from the value taken befo
        followed by a SYNC with the encoder's mode, no ``PKT_BUS`` with a timestamp inside an
        interval, bus packets in every traced part, the stream accepted by ``bus_decoder``;
        the traced parts are not compared transaction by transaction
+   * - ``auth_niovf_m``, ``auth_niovf_b_m``, ``auth_niovf_s``, ``auth_niovf_b_s`` (xfail:
+       ``PKT_PROHIBITED`` stamped below the packets before it)
+     - the enable falling while a bus encoder's overflow is open (:doc:`auth`, Non-invasive
+       debug disabled; :doc:`stream`, Prohibited intervals; :doc:`timestamp`, successive
+       samples never decrease): tap 0 in ``BMODE_FC`` with data capture under busy traffic,
+       its funnel input at weight 1, the other taps ``BMODE_FT`` with data capture under light
+       traffic, the system source on, the memory sink capturing; the pin falls four times
+       between clock edges, after 150 to 600 system cycles high, for 40 to 150 cycles. Per
+       bus source: the stream decoder's time order, no packet stamped below the one before
+       it, one ``PKT_PROHIBITED`` (reason 0x01) per interval, after the ``BMODE_OFF`` SYNC
+       and every packet stamped no later than it, followed by a SYNC with the encoder's mode
+       stamped no earlier, no ``PKT_BUS`` inside an interval, bus packets in every traced
+       part, the stream accepted by ``bus_decoder``; the system source one
+       ``PKT_PROHIBITED`` per interval, each followed by its SYNC. The run fails unless tap 0
+       overflowed and at least one fall came with its overflow open (an ``OVERFLOW`` after the
+       traced part's last ``PKT_BUS``)
    * - ``auth_nishort_m``, ``auth_nishort_s``
      - as ``auth_niden`` with each interval a pulse of the pin of 2.6 ns: every source one
        ``PKT_PROHIBITED`` per pulse, the traced parts exact; the scenario checked by a probe

@@ -20,6 +20,7 @@ dv/tests/test_auth_sat.sv
 dv/tests/test_auth_lkend.sv
 dv/tests/test_auth_nimon.sv
 dv/tests/test_auth_nibus.sv
+dv/tests/test_auth_niovf.sv
 dv/tests/test_auth_nishort.sv
 dv/tests/test_auth_nireset.sv
 dv/tests/test_auth_dbgstep.sv

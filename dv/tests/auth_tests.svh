@@ -19,6 +19,7 @@ function automatic dts_test#(RW) make_test_auth(string name);
   test_auth_nishort #(RW) t_nishort;
   test_auth_nireset #(RW) t_nireset;
   test_auth_dbgstep #(RW) t_dbgstep;
+  test_auth_niovf #(RW)   t_niovf;
   t = null;
   if (name == "auth_nimon") begin
     t_nimon = new(env, name);
@@ -29,6 +30,11 @@ function automatic dts_test#(RW) make_test_auth(string name);
     t_nibus = new(env, name);
     t_nibus.connect_auth(auth_soc);
     return t_nibus;
+  end
+  if (name == "auth_niovf") begin
+    t_niovf = new(env, name);
+    t_niovf.connect_auth(auth_soc);
+    return t_niovf;
   end
   if (name == "auth_nishort") begin
     t_nishort = new(env, name);
