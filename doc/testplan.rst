@@ -2024,6 +2024,20 @@ page's parser, filter and word omission; the port's own stream then goes through
        commit-log programs passes the full check, a subsystem quiesce is accepted and exited;
        then ``tp_clk`` runs again and a capture through the port at ``TP_MAX_W`` or fewer
        pins, either framing, is checked whole as ``tport_kernel`` does
+   * - ``tport_refilt_m``, ``tport_refilt_ctl_m``, ``tport_refilt_s``,
+       ``tport_refilt_ctl_s`` (xfail: the replicator's checker flags the rest of a chunk
+       replaced under 0x1FF)
+     - ``REPL_FILTER_TPORT`` written while the cores trace without pause (:doc:`tport`,
+       Replicator: Filter, What an output sees): the port starts at 0x1F0 (the cores' chunks
+       replaced), then seven writes 0x1FF, 0x1F0, ..., 0x1FF, 20 to 300 system cycles apart;
+       the memory sink (0x1FF) holds the reference. Each port word is the reference word put
+       through ``repl_filter_model`` under 0x1F0 or 0x1FF from the model's state (the filter
+       changes only between words, an open chunk keeps the decision of its ID byte); no word
+       left over or missing, the last filter 0x1FF, ``TP_BYTES`` and the capture's start as
+       ``tport_kernel`` (the port's packets are not decoded: a core's first packets after its
+       chunks pass again have a ``tsn`` relative to a packet the port did not send). The run fails unless
+       a change to 0x1FF took effect at a word that also holds replaced bytes of a core chunk
+       opened before it
 
 **Figure** ``tport_data_beats_pct`` (``tport_tput_m``, ``tport_tput_s``; control-pin framing
 ``tport_data_beats_pct_ctl``, ``tport_tput_ctl_m``): at ``TP_MAX_W`` pins, the reset sync period

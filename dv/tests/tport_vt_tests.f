@@ -9,3 +9,4 @@ dv/tests/test_tport_filters.sv
 dv/tests/test_tport_syncper.sv
 dv/tests/test_tport_quiesce.sv
 dv/tests/test_tport_clkstop.sv
+dv/tests/test_tport_refilt.sv

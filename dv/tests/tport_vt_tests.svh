@@ -1,6 +1,7 @@
 // tport_vt_tests.svh: further tb_dts tests of the trace port (the trigger unit's trigger,
 // the three replicator outputs with their own filters, other sync periods, a subsystem
-// quiesce while the port drains, tp_clk stopped), included in tb_dts after
+// quiesce while the port drains, tp_clk stopped, the port's filter written while the cores
+// trace), included in tb_dts after
 // tport_tests.svh. make_test_tport_vt returns the test named by +TEST, or null when the
 // name is not one of them. Each test gets the capture agent (tport_cap), the bench's
 // TP_MAX_W and the port's clock controls and probes (tpclk, dv/tb/tport_clk_if.sv).
@@ -10,6 +11,7 @@ function automatic dts_test#(RW) make_test_tport_vt(string name);
   test_tport_syncper #(RW) t_syncper;
   test_tport_quiesce #(RW) t_quiesce;
   test_tport_clkstop #(RW) t_clkstop;
+  test_tport_refilt #(RW) t_refilt;
   case (name)
     "tport_trigunit": begin
       t_trigunit = new(env, name, tport_cap, TP_MAX_W, tpclk);
@@ -30,6 +32,10 @@ function automatic dts_test#(RW) make_test_tport_vt(string name);
     "tport_clkstop": begin
       t_clkstop = new(env, name, tport_cap, TP_MAX_W, tpclk);
       return t_clkstop;
+    end
+    "tport_refilt": begin
+      t_refilt = new(env, name, tport_cap, TP_MAX_W, tpclk);
+      return t_refilt;
     end
     default: return null;
   endcase
