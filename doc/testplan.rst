@@ -2038,6 +2038,19 @@ page's parser, filter and word omission; the port's own stream then goes through
        chunks pass again have a ``tsn`` relative to a packet the port did not send). The run fails unless
        a change to 0x1FF took effect at a word that also holds replaced bytes of a core chunk
        opened before it
+   * - ``tport_noclk_m``, ``tport_noclk_b_m``, ``tport_noclk_c_m``, ``tport_noclk_d_m``,
+       ``tport_noclk_s``, ``tport_noclk_b_s``, ``tport_noclk_c_s`` (the seeds that fail on
+       the port FIFO's checker are xfail)
+     - a SoC without a trace port (:doc:`integration`, Trace port; Reset and clocks):
+       ``tp_clk`` held low from power-up, every other clock running, the bench's reset and
+       TRST*, flops at random power-up values (``+verilator+rand+reset+2``, one
+       ``+verilator+seed`` per run); six rounds of register accesses 100 to 300 system cycles
+       apart over frames 0, 2, 6, 10 and 16 (``ID``, ``FUN_SYNC_PERIOD``, ``FUN_WEIGHT0``,
+       ``RC_CTRL_0``, ``ITE_IDLE_CLOSE`` of core 0, ``TP_CONFIG`` and the three filters written
+       and read back; ``TP_CTRL`` with ``EN`` 0, the port's quasi-static registers,
+       ``TP_STATUS`` and ``TP_BYTES`` written or read, their values not checked: undefined
+       without ``tp_clk``, :doc:`tport`, Registers): every access answered without
+       ``PSLVERR``, no checker fires
 
 **Figure** ``tport_data_beats_pct`` (``tport_tput_m``, ``tport_tput_s``; control-pin framing
 ``tport_data_beats_pct_ctl``, ``tport_tput_ctl_m``): at ``TP_MAX_W`` pins, the reset sync period

@@ -10,3 +10,4 @@ dv/tests/test_tport_syncper.sv
 dv/tests/test_tport_quiesce.sv
 dv/tests/test_tport_clkstop.sv
 dv/tests/test_tport_refilt.sv
+dv/tests/test_tport_noclk.sv

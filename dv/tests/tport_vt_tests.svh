@@ -1,7 +1,7 @@
 // tport_vt_tests.svh: further tb_dts tests of the trace port (the trigger unit's trigger,
 // the three replicator outputs with their own filters, other sync periods, a subsystem
 // quiesce while the port drains, tp_clk stopped, the port's filter written while the cores
-// trace), included in tb_dts after
+// trace, tp_clk held low from power-up), included in tb_dts after
 // tport_tests.svh. make_test_tport_vt returns the test named by +TEST, or null when the
 // name is not one of them. Each test gets the capture agent (tport_cap), the bench's
 // TP_MAX_W and the port's clock controls and probes (tpclk, dv/tb/tport_clk_if.sv).
@@ -12,6 +12,7 @@ function automatic dts_test#(RW) make_test_tport_vt(string name);
   test_tport_quiesce #(RW) t_quiesce;
   test_tport_clkstop #(RW) t_clkstop;
   test_tport_refilt #(RW) t_refilt;
+  test_tport_noclk #(RW) t_noclk;
   case (name)
     "tport_trigunit": begin
       t_trigunit = new(env, name, tport_cap, TP_MAX_W, tpclk);
@@ -36,6 +37,12 @@ function automatic dts_test#(RW) make_test_tport_vt(string name);
     "tport_refilt": begin
       t_refilt = new(env, name, tport_cap, TP_MAX_W, tpclk);
       return t_refilt;
+    end
+    "tport_noclk": begin
+      // tp_clk held low from power-up: make_test runs before the clock's first edge.
+      tpclk.hold = 1'b1;
+      t_noclk = new(env, name, tport_cap, TP_MAX_W, tpclk);
+      return t_noclk;
     end
     default: return null;
   endcase
