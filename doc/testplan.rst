@@ -1269,6 +1269,15 @@ resumed codes swapped in the payload) fails ``ctm_step_s`` at the first packet.
        (``RETIRE_WIDTH`` 2) a core that stops by itself retiring two slots in its one cycle
        (``retire_bfm.pass_width`` 2: 2); ``STEP_RET`` against the model and the case,
        ``RC_EVENT`` resumed and step done, ``RC_STATUS`` halted and idle
+   * - ``ctm_stepkeep_m``, ``ctm_stepkeep_s`` (xfail: a plain resume clears ``STEP_RET``)
+     - ``STEP_RET`` of the last step kept until the next step (:doc:`ctm`, Run control of one
+       core: the retired count clears for a step; Status: ``step_ret`` changes only while the
+       step flag is set; ``RC_STATUS`` [7:6]): on each core, no background retirement, steps
+       retiring 1 (a self-stopping core), 0 (a hint-only core halted by ``RC_CMD``), 1 (hint),
+       2 (``RETIRE_WIDTH`` 2, two slots in one cycle) and 1 again, each checked as
+       ``ctm_stepret`` does, then a plain resume (``RC_STATUS`` exactly ``RUNNING`` with that
+       ``STEP_RET``: 0x042 after one instruction), a plain halt (``HALTED`` with it) and a
+       plain resume again
    * - ``ctm_order_m``
      - order of commands on each core, the first handshake held open by the core model: a
        halt while a resume is open waits for the resume, a resume while a halt is open waits
@@ -1844,6 +1853,22 @@ the first value taken after the challenge that differs from the value taken befo
        followed by a SYNC with the encoder's mode, no ``PKT_BUS`` with a timestamp inside an
        interval, bus packets in every traced part, the stream accepted by ``bus_decoder``;
        the traced parts are not compared transaction by transaction
+   * - ``auth_niovf_m``, ``auth_niovf_b_m``, ``auth_niovf_s``, ``auth_niovf_b_s`` (xfail:
+       ``PKT_PROHIBITED`` stamped below the packets before it)
+     - the enable falling while a bus encoder's overflow is open (:doc:`auth`, Non-invasive
+       debug disabled; :doc:`stream`, Prohibited intervals; :doc:`timestamp`, successive
+       samples never decrease): tap 0 in ``BMODE_FC`` with data capture under busy traffic,
+       its funnel input at weight 1, the other taps ``BMODE_FT`` with data capture under light
+       traffic, the system source on, the memory sink capturing; the pin falls four times
+       between clock edges, after 150 to 600 system cycles high, for 40 to 150 cycles. Per
+       bus source: the stream decoder's time order, no packet stamped below the one before
+       it, one ``PKT_PROHIBITED`` (reason 0x01) per interval, after the ``BMODE_OFF`` SYNC
+       and every packet stamped no later than it, followed by a SYNC with the encoder's mode
+       stamped no earlier, no ``PKT_BUS`` inside an interval, bus packets in every traced
+       part, the stream accepted by ``bus_decoder``; the system source one
+       ``PKT_PROHIBITED`` per interval, each followed by its SYNC. The run fails unless tap 0
+       overflowed and at least one fall came with its overflow open (an ``OVERFLOW`` after the
+       traced part's last ``PKT_BUS``)
    * - ``auth_nishort_m``, ``auth_nishort_s``
      - as ``auth_niden`` with each interval a pulse of the pin of 2.6 ns: every source one
        ``PKT_PROHIBITED`` per pulse, the traced parts exact; the scenario checked by a probe
@@ -2045,6 +2070,33 @@ page's parser, filter and word omission; the port's own stream then goes through
        commit-log programs passes the full check, a subsystem quiesce is accepted and exited;
        then ``tp_clk`` runs again and a capture through the port at ``TP_MAX_W`` or fewer
        pins, either framing, is checked whole as ``tport_kernel`` does
+   * - ``tport_refilt_m``, ``tport_refilt_ctl_m``, ``tport_refilt_s``,
+       ``tport_refilt_ctl_s`` (xfail: the replicator's checker flags the rest of a chunk
+       replaced under 0x1FF)
+     - ``REPL_FILTER_TPORT`` written while the cores trace without pause (:doc:`tport`,
+       Replicator: Filter, What an output sees): the port starts at 0x1F0 (the cores' chunks
+       replaced), then seven writes 0x1FF, 0x1F0, ..., 0x1FF, 20 to 300 system cycles apart;
+       the memory sink (0x1FF) holds the reference. Each port word is the reference word put
+       through ``repl_filter_model`` under 0x1F0 or 0x1FF from the model's state (the filter
+       changes only between words, an open chunk keeps the decision of its ID byte); no word
+       left over or missing, the last filter 0x1FF, ``TP_BYTES`` and the capture's start as
+       ``tport_kernel`` (the port's packets are not decoded: a core's first packets after its
+       chunks pass again have a ``tsn`` relative to a packet the port did not send). The run fails unless
+       a change to 0x1FF took effect at a word that also holds replaced bytes of a core chunk
+       opened before it
+   * - ``tport_noclk_m``, ``tport_noclk_b_m``, ``tport_noclk_c_m``, ``tport_noclk_d_m``,
+       ``tport_noclk_s``, ``tport_noclk_b_s``, ``tport_noclk_c_s`` (the seeds that fail on
+       the port FIFO's checker are xfail)
+     - a SoC without a trace port (:doc:`integration`, Trace port; Reset and clocks):
+       ``tp_clk`` held low from power-up, every other clock running, the bench's reset and
+       TRST*, flops at random power-up values (``+verilator+rand+reset+2``, one
+       ``+verilator+seed`` per run); six rounds of register accesses 100 to 300 system cycles
+       apart over frames 0, 2, 6, 10 and 16 (``ID``, ``FUN_SYNC_PERIOD``, ``FUN_WEIGHT0``,
+       ``RC_CTRL_0``, ``ITE_IDLE_CLOSE`` of core 0, ``TP_CONFIG`` and the three filters written
+       and read back; ``TP_CTRL`` with ``EN`` 0, the port's quasi-static registers,
+       ``TP_STATUS`` and ``TP_BYTES`` written or read, their values not checked: undefined
+       without ``tp_clk``, :doc:`tport`, Registers): every access answered without
+       ``PSLVERR``, no checker fires
 
 **Figure** ``tport_data_beats_pct`` (``tport_tput_m``, ``tport_tput_s``; control-pin framing
 ``tport_data_beats_pct_ctl``, ``tport_tput_ctl_m``): at ``TP_MAX_W`` pins, the reset sync period
