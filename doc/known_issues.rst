@@ -78,16 +78,72 @@ Checks missing
   operation registered in the cycle right after a ``RELOCK`` is acknowledged is checked
   against the level before the relock.
 
+* Quiesce-latency test (``test_pwr_latency``): a core retiring dense discontinuities (beyond
+  the compressor's rate) is never the one quiesced, since its figure would measure its own
+  backlog (earlier runs that quiesced such a core gave 58 to 66); the open message's length
+  is inferred from the message tap; the chain load's stop offset (53 in main, 30 in the
+  smallest configuration) was calibrated from a run, so a change of the encoder's timing can
+  make the test's long-message coverage check fail; the smallest configuration cannot make a
+  31-byte message (its bin is 30); ``QREQn`` is driven on the pins by the test, not by the
+  Q-Channel model's request task.
+* ``pwr_tsexit``: the bench samples slots at the falling core edge, so the first slot after an
+  exit is taken at the first core edge after ``QACCEPTn`` rises only when the rise comes in
+  the clock's high phase, else at the second; the count's offset of 2 cycles comes from
+  :doc:`integration` (reset), with one cycle of tolerance each side.
+* ``make elab``'s crossing rule (every synchronizer's first flop fed through wires only from a
+  flop or a pin) allows one cell by name: the AND in ``idl_dap`` by which the synchronized
+  ``TRST*`` forces its two TCK levels low while TCK may be stopped (a register with a
+  synchronous reset cannot do that without a clock).
+* In test mode ``idl_rst_sync`` passes ``rst_ni`` through, so the reset level that crosses in
+  ``idl_fifo_async`` and ``idl_tport`` is not a register there (scan only).
+* A clock that never runs leaves its domain's registers at power-up values: the dual-clock
+  FIFO and the trace port's status take the other side's reset into account, the other
+  crossings (``idl_sync_pulse``, ``idl_cdc_req_ack`` and the level synchronizers outside those
+  two) do not; for example the trace port's trigger-pulse synchronizer's busy flag may stay
+  high with ``tp_clk_i`` tied low. Not tested.
+* ``PKT_PROHIBITED`` takes the later of the fall's timestamp and the last message's, decided on
+  the sign of the 48-bit difference: after a software load of the time base to a smaller value
+  between the last message and the fall, the packet carries the older, larger timestamp.
+* A replicator output whose filter changes from dropping a source to passing it cannot rebuild
+  that source's timestamps until its next SYNC (``tsn`` counts bytes against a packet the
+  output never got, :doc:`stream`, Packets); :doc:`tport` does not say so, and
+  ``tport_refilt`` checks the port's words, not the decoded stream.
+
 Power and clock controller: limits by design
 --------------------------------------------
 
-* Quiesce latency: counted from the structure, a core quiesce is accepted 24 to 34 trace
-  cycles after ``QREQn`` falls with the sinks draining (:doc:`pwr`, Core quiesce); measured
-  within the 32-cycle target in main (Targets and measured figures), not in the smallest
-  configuration, for which the requirements state no target. The funnel keeps a one-cycle
-  lead of its SYNC flag over the flush pulse (:doc:`funnel`, Flush protocol), which the source
-  link no longer needs: removing it saves one more trace cycle but changes the funnel's output
-  contract that ``tb_funnel`` checks (the flag one cycle before the pulse).
+* Quiesce latency: a core quiesce waits for the quiesced core's own encoder. When the core
+  retired faster than the compressor's one record per core cycle up to its last slot, the
+  records (and an OVERFLOW) still in its encoder leave ahead of the flush's messages, about
+  one message every two core cycles: up to 38 trace cycles in ``pwr_latency_m2`` (Targets and
+  measured figures), 41 in a full-rate copy of the test run once outside the project. The
+  flush path itself (power controller and funnel) takes 24 to 30 in main.
+* A power flush holds the funnel's intake from its pulse until its marker is taken
+  (:doc:`funnel`, Flush protocol): the other inputs wait about 20 trace cycles per core
+  quiesce, and a source that never returns its marker stalls them for 63 cycles, once.
+* Subsystem quiesce, flush again (:doc:`pwr`, Subsystem quiesce, Start): a tap or the system
+  source whose write starts and ends inside a re-flush of its input, behind its marker, is not
+  marked again (the controller sees source activity through the synchronized idle only); the
+  partial funnel word then waits for the next write of a tap or the system source, or the
+  time-out denies. The no-loop bound needs a system clock above a sixth of the trace clock:
+  slower, a funnel that no flush can empty is flushed again after each completion, each
+  writing a SYNC, until the time-out or the exit. A funnel input disabled in ``FUN_SRC_EN``
+  while its FIFO holds words keeps ``funnel_empty`` low for good: the subsystem quiesce then
+  ends only by the time-out's deny, or never with ``PWR_TIMEOUT`` 0.
+* The system domain's timestamp receiver (shared by the bus encoders and the system source)
+  runs on the root-gated system clock. At a subsystem wake the count resumes at the exit edge
+  and the system gate reopens 3 to 4 system edges later, so a record sampled in the first
+  three system cycles after the wake can carry a count up to about 7 trace cycles old where
+  :doc:`timestamp` (Lag and skew bound) allows 5. Found by reading the RTL, not simulated and
+  not mended (holding ``ts_stop_o`` until the exit has seen the system acknowledge low would
+  mend it).
+* A core quiesce exit takes three more core edges (the core's timestamp receiver needs them
+  before the core may retire), and the gate state the core domain returns rises one core edge
+  after the gate closes, so a subsystem accept waits one more core cycle.
+* The hub's quiesce request for a core stays high until its ``QACCEPTn`` is seen high again
+  (:doc:`pwr`, Core quiesce, Exit): a new quiesce that starts within two or three system
+  cycles of the exit can run on the previous grant without a new hub decision. Nothing is sent
+  to the core meanwhile, so the hub's rules hold; no test makes that case.
 * A funnel flush of the same input already in progress with SYNC (a register ``FUN_FLUSH`` or a
   sink stop) absorbs the power controller's request (:doc:`funnel`, Flush protocol). The
   controller detects it (no flush pulse with SYNC to the source after its start) and requests
@@ -324,13 +380,13 @@ Targets and measured figures
   latency). Simulation has no metastability, so the extra cycle per crossing that the
   specification allows on silicon (up to 12) is not exercised.
 * Quiesce latency (requirements: a quiesce is accepted within 32 trace-clock cycles of the last
-  retirement when the sink is draining): worst 31 trace cycles over 40 quiesces in main (best
-  26, mean 28.5; ``pwr_latency_m``): met, with one cycle of margin; worst 37 over 24 in the
-  smallest configuration (best 29, mean 32.1; ``pwr_latency_s``, xfail; the target is stated
-  for main only), counted
-  from the edge that took the last slot to the accept with ``QREQn`` lowered at the next
-  controller edge. The flag and the pulse of the flush crossing travel together
-  (:doc:`pwr`, Core quiesce, latency count).
+  retirement when the sink is draining): **missed** in main, worst 38 trace cycles over 3 x 48
+  quiesces with every other core retiring at full rate and both sinks capturing
+  (``pwr_latency_m2``, xfail: a flush that carries an OVERFLOW of the quiesced core; 30 without
+  one; ``pwr_latency_m1`` 30 and ``_m3`` 29 pass); smallest configuration 35 over 48
+  (``pwr_latency_s``, xfail; the target is stated for main only). Counted in trace edges from
+  the first edge after the last slot (:doc:`testplan`, ``pwr_latency``; :doc:`pwr`, Targets
+  and measured figures).
 
 * Trace port throughput (requirements: at ``TP_MAX_W`` pins at least 99 % of the beats carry
   trace data while the funnel has words for the port), measured by ``tport_tput_m``,
@@ -648,9 +704,10 @@ Test-bench and tool limits
 * The tracker scoreboard does not compare ``rd_burst_open`` while reads counted in the
   untracked overflow count (no ID record) are outstanding, the case :doc:`axi_tracker` (Levels)
   leaves inexact.
-* The RC item's response for an untracked read (no tracker entry, so no tracker burst
-  response) is taken by the model as that read's own burst response (first ``SLVERR`` or
-  ``DECERR`` beat, else the last beat's); :doc:`stream` names the tracker's response only.
+* The RC item's response for an untracked read (no tracker entry) is taken by the model as its
+  first ``SLVERR`` or ``DECERR`` beat, else the last beat's; :doc:`stream` (Master operation
+  items) gives the ``RLAST`` beat's response, so the model differs from the specification when
+  an error beat comes before ``RLAST``.
 
 * Performance-monitor tests (``dv/pmu/tests.list``): the overflow test sets counters of tap 0
   through a hierarchical force of the design's counter registers (``dv/tb/tb_pmu_hooks.sv``),
@@ -688,15 +745,13 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
-* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 37 trace cycles
-  against the 32 that the test applies (the requirements state the target for main only; see
-  Targets and measured figures); every capture of the run checks whole. The six cycles over
-  main's 31 are the flush's six more 32-bit words (8 + 5 + 1 where main has 4 + 3 + 1):
-  every other part of the path costs the same in both configurations, traced edge by edge
-  (:doc:`pwr`, Targets and measured figures), so no structure was removed. Three cycles both
-  configurations spend could be saved in the funnel (its one-cycle SYNC flag lead, which its
-  output contract needs; the register between marker done and power done; the marker's own
-  intake cycle); together they would give 34, still not 32.
+* ``pwr_latency_m2`` (``tb_dts``, xfail): 38 trace cycles against the target's 32, in a
+  quiesce whose flush carries an OVERFLOW of the quiesced core (its encoder still draining
+  records at the last retirement, Power and clock controller above); every capture of the run
+  checks whole.
+* ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 35 trace cycles
+  against the 32 that the test applies (the requirements state the target for main only); its
+  flush has about twice as many words at ``FUNNEL_W`` 32; every capture checks whole.
 * Trace filtering, top level (``dv/filter/tests.list``, ``tb_dts``, xfail; not diagnosed,
   so whether the encoder, the model or the bench is at fault is not known):
   ``top_filter_range_m``, ``top_filter_range_s``, ``top_filter_rand_s``,

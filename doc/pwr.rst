@@ -913,10 +913,13 @@ Targets and measured figures
 
 Quiesce latency (requirements: a core quiesce accepted within 32 trace cycles of the last
 retirement while the sink drains; the target is stated for main), measured by
-``pwr_latency_m`` and ``pwr_latency_s`` (``dv/pwr/tests.list``, ``tb_dts``, the other cores
-quiet): main worst 28 trace cycles of 40 quiesces (best 23, mean 25.6), met; smallest worst
-34 of 24 (best 26, mean 29.4), ``pwr_latency_s`` xfail (the target is stated for main; the
-flush is about twice as many words at ``FUNNEL_W`` 32).
+``pwr_latency_m1``, ``_m2``, ``_m3`` and ``pwr_latency_s`` (``dv/pwr/tests.list``, ``tb_dts``:
+every other core retiring at full rate, both sinks capturing, the memory sink's slave always
+ready; the counting rule of :doc:`testplan`, ``pwr_latency``): main worst **38** trace cycles
+over 3 x 48 quiesces (``pwr_latency_m2``, a flush that carries an OVERFLOW of the quiesced
+core, whose encoder was still draining records at its last retirement; worst without an
+OVERFLOW in the flush 30; ``_m1`` 30, ``_m3`` 29; best 24, mean 26.5 to 26.9): **missed**;
+smallest worst 35 over 48 (best 26, mean 30.0; ``pwr_latency_s``, xfail).
 
 With every other core retiring random streams at full rate, both sinks capturing and the
 memory sink's slave always ready (a copy of the latency test with those cores driven, and a

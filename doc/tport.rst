@@ -510,8 +510,7 @@ Power
 * The replicator's stage (Replicator) is not on the core quiesce path: a core's accept takes
   the funnel's completion of that core's flush, which does not wait for the words to pass
   the replicator (the funnel's output is taken at the same edge as without the stage while
-  the outputs take words). ``pwr_latency_m`` measures 31 trace cycles worst with the stage,
-  as before it (target 32). The subsystem stop waits for the stage to be empty (one more
+  the outputs take words). The subsystem stop waits for the stage to be empty (one more
   trace cycle at most while the outputs take words).
 
 Interface of idl_tport

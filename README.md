@@ -212,11 +212,11 @@ and the targets missed.
 | same with the two bus encoders in bus-state transaction mode (BT) | **0** (target: 0) | `top_noovf_bt_m` |
 | memory sink: write-data beats busy under full funnel load, 40-cycle write responses, equal trace and system clocks | **99.91 %** (target: 95 %) | `top_msink_util_m` |
 | funnel output, full load, random packet lengths | 0.9999 words per cycle at `FUNNEL_W` 64, 0.9996 at 32 | `funnel_tput_rand`, `funnel_small_tput_rand` |
-| packetizer output | 1.000 words per cycle, 2 cycles from message to first word | `pktz_tput_*`, `pktz_latency_*` |
+| packetizer output | 1.000 words per cycle, 1 cycle from message to first word with both stages free | `pktz_tput_*`, `pktz_latency_*` |
 | dual-clock FIFO | 1.000 words per cycle, 3 read cycles from write to read valid | `fifo_async_s*` |
 | timestamp skew between a 450 MHz core domain and the 400 MHz trace domain | at most 5 ns | `ts_all_s5` |
 | halt latency: comparator hit on one core to the halt request at every core of its halt group, cycles of the slower clock, 450 MHz cores and 400 MHz system | **8.92** worst (target: 12); 7.95 with 200 MHz cores, 6.78 with 800 MHz cores | `ctm_latency_450_400_m`, `ctm_latency_200_400_m`, `ctm_latency_800_400_m` |
-| quiesce latency: last retirement to the core's QACCEPTn, sink draining, trace cycles | **31** worst (target: 32) over 40 quiesces; 37 in the smallest configuration | `pwr_latency_m`, `pwr_latency_s` |
+| quiesce latency: last retirement to the core's QACCEPTn, every other core retiring at full rate, both sinks capturing, trace cycles | **missed**: **38** worst (target: 32) over 3 x 48 quiesces, in a flush that carries the quiesced core's OVERFLOW; 30 without one; 35 in the smallest configuration | `pwr_latency_m1` to `_m3`, `pwr_latency_s` |
 | RTL line and branch coverage of the whole tree, both configurations merged (`FIGURE` lines of `make coverage`) | **99.7 %** of lines, **97.8 %** of branches, every unit at 90 % or more (target: 90 %) | `make coverage` (data of `.ci/run` on `5949c10`) |
 | trace port: beats carrying trace data while the funnel has words, at `TP_MAX_W` pins | **99.40 %** main, **99.36 %** smallest, 99.93 % control-pin framing (target: 99 %) | `tport_tput_m`, `tport_tput_s`, `tport_tput_ctl_m` |
 | cross-die timestamp: follower minus leader after lock, trace cycles | at most **1** (target: 2 + the uncompensated skew, 3.08 on the test plan's link) | `tsl_lock`, `tsl_lock_slow`, `tsl_model_m` |
