@@ -711,8 +711,9 @@ then compares, per tap, what was rebuilt with what the agent drove:
 * **Transactions**: each rebuilt transaction is the one the agent completed in the cycle of
   its completing item, every field equal (ID, address, length, size, burst, lock, cache, prot,
   QoS, response, untracked mark); its data beats are all or none of the driven beats, from one
-  mode's segment (a forced change may split them), with strobes, ``WLAST``, beat responses,
-  ``RLAST`` and, with data capture, data equal to the driven ones.
+  mode's segment (a forced change may split them; the ``SYNC`` of a flush, which may fall
+  inside a burst and keeps the mode, does not end the segment), with strobes, ``WLAST``, beat
+  responses, ``RLAST`` and, with data capture, data equal to the driven ones.
 * **Mode changes**: each ``PKT_MODE`` is matched to its register write; not forced, it must be
   at the first cycle after the write that starts with no data burst partly delivered (from the
   agent's beat cycles); forced, inside a burst, ``BTE_MODE_BOUND`` cycles after the write.

@@ -667,8 +667,12 @@ class bus_decoder;
     return 0;
   endfunction
 
-  // A transaction's data items in more than one alignment segment: allowed only across forced
-  // PKT_MODE marks (a change forced at BTE_MODE_BOUND may fall inside a data burst).
+  // A transaction's data items in more than one alignment segment: allowed across forced
+  // PKT_MODE marks (a change forced at BTE_MODE_BOUND may fall inside a data burst) and across
+  // the SYNC of a flush (doc/stream.rst: a flush belongs to any tap cycle and its SYNC carries
+  // the mode in force; only a PKT_OVERFLOW drops the open transactions), so that the beats on
+  // both sides are of one mode. A SYNC that restarts after an OVERFLOW or changes the mode, or a
+  // PKT_MODE not forced (taken only at a cycle with no data burst partly delivered), splits.
   protected function void note_data(axi_txn_rec t, int mark);
     if (!rec_mark.exists(t)) begin
       rec_mark[t] = mark;
@@ -677,8 +681,13 @@ class bus_decoder;
       rec_dmode[t] = mode;
     end else if (rec_mark[t] != mark) begin
       for (int a = rec_mark[t] + 1; a <= mark; a++) begin
-        if (marks[a].is_sync || !marks[a].forced) rec_mixed[t] = 1;
-        else rec_fsplit[t] = 1;
+        if (marks[a].is_sync) begin
+          if (marks[a].after_ovf || marks[a].mode != marks[a].from_mode) rec_mixed[t] = 1;
+        end else if (!marks[a].forced) begin
+          rec_mixed[t] = 1;
+        end else begin
+          rec_fsplit[t] = 1;
+        end
       end
       rec_mark[t] = mark;
     end
