@@ -90,6 +90,11 @@ Checks missing
   exit is taken at the first core edge after ``QACCEPTn`` rises only when the rise comes in
   the clock's high phase, else at the second; the count's offset of 2 cycles comes from
   :doc:`integration` (reset), with one cycle of tolerance each side.
+* ``pwr_sysq``: the bus scoreboard places a SYNC or MODE mark that has no recorded cycle (the
+  subsystem's flush again on an idle bus, for example) at the latest candidate in its
+  timestamp window, up to about 16 cycles late, and the gap before the next mark is not
+  checked from it. On the tree before the flush-again mend only the time-out runs got past
+  their first round.
 * ``make elab``'s crossing rule (every synchronizer's first flop fed through wires only from a
   flop or a pin) allows one cell by name: the AND in ``idl_dap`` by which the synchronized
   ``TRST*`` forces its two TCK levels low while TCK may be stopped (a register with a
