@@ -975,19 +975,49 @@ ps, WC ``sys_clk`` (2,500 ps) +566.2 / +65.3 ps, BC ``tck`` +1,718.3 / +10.6 ps,
 ``sys_clk`` +763.0 / +25.3 ps; no violating endpoint.
 
 Units of ``idl_ctrl_dom``, on a copy of ``rtl/`` at commit
-``ea2e8cb9855d824f1ef2325a8a8764aae0925796`` (after the power controller's split): ``make
-pnr PNR_UNIT=pwr`` stopped in clock-tree synthesis: the hold repair reached the resizer's
-buffer limit (``RSZ-0060``, 433 hold buffers) with -757 ps of hold slack left at the first
-flop of a synchronizer of the power controller's event counters (``g_cnt_sync[0]``), a
-crossing whose hold check the unit's constraints do not waive; not investigated further
-(one attempt). ``PNR_UNIT=pktz`` and ``PNR_UNIT=auth`` reached detailed routing and were
-stopped with ``trace_dom`` to leave memory to the test run. The register top and the system
-source have no flat-port top of their own yet, so they cannot be laid out as units.
+``ea2e8cb9855d824f1ef2325a8a8764aae0925796`` (after the power controller's split), with the
+constraints of that time: ``make pnr PNR_UNIT=pwr`` stopped in clock-tree synthesis (hold
+repair at the resizer's buffer limit, ``RSZ-0060``, -757 ps at the first flop of a
+synchronizer of the power controller's event counters, a crossing whose hold the constraints
+then checked); ``PNR_UNIT=pktz`` and ``PNR_UNIT=auth`` reached detailed routing and were
+stopped to leave memory to the test run. The register top and the system source have no
+flat-port top of their own, so they cannot be laid out as units.
 
-The blocks whose RTL changed after ``d3b8cff`` (``idl_core_dom``: the instruction encoder's
-overflow timestamp and its filter; ``idl_tap_dom``: the bus filter; ``idl_trace_dom``: the
-replicator's stage; ``idl_ctrl_dom``: the power controller's split) are to be laid out again
-from the release tree; ``idl_dbg_dom`` and ``idl_msink_dom`` have no RTL change since.
+With hold waived between the asynchronous groups (Clock-domain crossings) and the trace-domain
+block's port clocks declared, on a copy of ``rtl/`` at commit
+``0ae58c96f60a84bd1cdb22f0eb554156ab4521fa`` (clean), several runs at once on the 8 shared
+cores:
+
+* ``idl_dbg_dom`` (``NUM_CORES=1``, 57 min): ``syn/pnr_check.py`` PASS with the figures above
+  (1,812 cells; WC ``tck`` +1,683.2 / +47.0 ps, WC ``sys_clk`` +566.2 / +65.3 ps, BC ``tck``
+  +1,718.3 / +10.6 ps, BC ``sys_clk`` +763.0 / +25.3 ps). None of its RTL (``idl_dap``,
+  ``idl_jtag_tap``, ``idl_dap_regs``, ``idl_cdc_req_ack``, ``idl_sync_2ff``, ``idl_rst_sync``)
+  changed after that commit.
+* ``PNR_UNIT=pwr`` (``NUM_CORES=1``, 1 h 25 min): clock-tree synthesis passed (the hold on
+  the crossings is waived), every net routed, no router DRC violation, setup and hold met at
+  both corners, but ``syn/pnr_check.py`` FAIL on 198 slew violations and 1 capacitance
+  violation: the flops behind the system root gate had no clock tree (1,747 ps slew, the
+  gate's output net 116 fF against 46 fF), since the gate's output port had a port buffer and
+  clock-tree synthesis skipped that net. With ``syn/pnr_clock_ports.tcl`` run from the same
+  placement (clock-tree synthesis onwards): PASS, 1,819 logic cells, worst setup +739.0 ps
+  (WC ``core_clk``), worst hold +24.5 ps (BC ``sys_clk``).
+* ``idl_trace_dom`` (``NUM_CORES=2``): placed; the clock tree now has the port domain's
+  clocks (``tp_rgclk_i`` 50 sinks, ``tp_gclk_i`` 242 sinks); globally routed; detailed
+  routing was stopped in its second iteration (6,591 violations at 10 % of it) after 2 h 20
+  min, to leave memory to a test run. Not routed; its RTL changed after the commit (the
+  funnel's flush, the dual-clock FIFO, the trace port's status).
+
+On a copy of ``rtl/`` at commit ``38dc64cc8c104f14baed73275a1ec45ebdd559d3`` (clean; the power
+controller as repaired, with the port-buffer hook): ``PNR_UNIT=pwr`` (``NUM_CORES=2``, 28
+min): PASS: 1,857 logic cells, 314.7 um2 in a core of 723.2 um2 (43.5 %), 1,830 signal nets,
+none unrouted, no router DRC violation, no ``check_setup`` finding, slew or capacitance
+violation; worst slack (setup / hold) WC ``trace_clk`` +1,017.1 / +72.1 ps, ``sys_clk`` +875.2
+/ +65.5 ps, ``core_clk`` +743.8 / +73.8 ps; BC ``trace_clk`` +1,363.7 / +28.7 ps, ``sys_clk``
++898.7 / +23.8 ps, ``core_clk`` +778.3 / +26.9 ps. The power controller's RTL did not change
+after that commit.
+
+Not laid out on the repaired tree: ``idl_core_dom``, ``idl_msink_dom``, ``idl_trace_dom``, the
+units of ``idl_tap_dom`` and the other units of ``idl_ctrl_dom``.
 
 
 Netlist simulation (make netlist-sim)
