@@ -5,9 +5,10 @@ Release 1.0
 -----------
 
 Release 1.0 is not declared yet: it waits on ``make pnr`` of the smallest configuration's
-per-domain blocks (:doc:`synthesis`, Placed and routed units: one block routed and passing
-every check, the others not laid out to the end; the two blocks past 40,000 cells are to be
-laid out as their units). Until then the tree of the commit that last changed this page is
+per-domain blocks (:doc:`synthesis`, Placed and routed units: the debug-access block and the
+power controller routed and passing every check, the others not laid out to the end on the
+repaired tree; the two blocks past 40,000 cells are to be laid out as their units), and its
+quiesce-latency target is missed in main (:doc:`known_issues`). Until then the tree of the commit that last changed this page is
 the release candidate; frame 0's ``VERSION`` register reads 0x0001_0000 (1.0) on it. The
 checks below were run by ``.ci/run`` on a clean clone of the commit named under Checks.
 
@@ -60,6 +61,31 @@ agent missed one all-ones word at the end of a capture (the bench). The power co
 split into one module per clock, and the halted level now reaches the trace domain's
 synchronizer from a register (:doc:`pwr`).
 
+Fixed for 1.0 after that (each with a run that failed on the tree before it and passes
+after): a subsystem quiesce never completed when a bus encoder wrote after the start's
+flushes, since the partial funnel word its records left kept the funnel non-empty
+(``pwr_sysq_*``); a tap or system-source input written behind its marker is now flushed again
+once every source is idle (:doc:`pwr`, Subsystem quiesce). The first retirement after a core
+quiesce carried the count the core domain held when its root gate closed (``pwr_tsexit_*``,
+also at 450 MHz); the core domain now returns its gate open only after the three open edges
+its timestamp receiver needs, and the hub holds a command for the core until ``QACCEPTn``
+has risen. ``PKT_PROHIBITED`` could be stamped below the ``OVERFLOW`` and mode-off ``SYNC``
+before it (``auth_niovf_*``); it now takes the later of the fall's timestamp and the last
+message's (:doc:`stream`, Prohibited intervals). A plain resume cleared ``RC_STATUS.STEP_RET``
+(``ctm_stepkeep_*``). The replicator's checker contradicted the per-chunk filter rule
+(``tport_refilt_*``). With ``tp_clk_i`` tied low the trace port's FIFO took a power-up read
+pointer (``tport_noclk_*``); each side of the dual-clock FIFO now takes the other's pointer as
+0 until it has seen the other out of reset, and the port's status likewise. Every level that
+enters a synchronizer now leaves its domain from a register, which ``make elab`` checks. Hold
+is waived between asynchronous clock groups, the trace-domain block declares its port clocks
+and ``make pnr`` builds the clock tree behind a root gate whose output leaves the unit
+(:doc:`synthesis`). The funnel's power flush is faster (flag and pulse at the request edge,
+done in the cycle of the last word, the intake held for the flushing input) and the
+packetizer skips its first stage when both are free; the quiesce-latency test now measures
+the requirement's condition (every other core retiring at full rate, both sinks capturing),
+under which the target is met except when the quiesced core's encoder still drains a backlog
+(38 trace cycles worst).
+
 The tree also carries release-2 units that are off at reset, so that a user who leaves their
 registers at reset sees release-1 behaviour and stream format (:doc:`auth`, :doc:`tport`,
 :doc:`ts_link`); they are not part of the release-1.0 feature list, and :doc:`known_issues`
@@ -78,7 +104,8 @@ Checks
   mending. ``make netlist-sim`` passed all three checks on the netlist of ``40fe4b9``.
 * Targets (``make test``): bits per retired instruction 0.307 on average (under 2); no
   OVERFLOW on the loop kernel with two bus encoders in MT and in BT; memory-sink beats busy
-  99.91 % (95 %); halt latency 8.92 cycles (12); quiesce latency 31 trace cycles (32).
+  99.91 % (95 %); halt latency 8.92 cycles (12); quiesce latency 38 trace cycles worst (32,
+  missed; 30 without an OVERFLOW in the flush).
 * ``make synth-unit`` figures of the units changed for 1.0 are in :doc:`synthesis` and the
   unit pages; ``make synth`` of main and ``make pnr`` of the smallest configuration are
   partial (below).
@@ -90,14 +117,16 @@ Known issues that remain
 a source's packetizer and the sinks, and none is a hang of the block with a protocol-conforming
 SoC. The ones a user of 1.0 should know first:
 
-* ``make pnr`` routed the instruction encoder and the debug-access block of the smallest
-  configuration (every check passed); the other per-domain blocks were not laid out to the
-  end (:doc:`synthesis`, Placed and routed units), so the release waits.
+* ``make pnr`` routed the instruction encoder, the debug-access block and the power
+  controller of the smallest configuration (every check passed); the other per-domain blocks
+  were not laid out to the end on the repaired tree (:doc:`synthesis`, Placed and routed
+  units), so the release waits.
 * ``make synth`` of the main configuration (commit ``40fe4b9``) meets every clock group with
   +76.3 ps at worst on the core clocks; the changes after it were timed by ``make
   synth-unit`` only.
-* The quiesce latency of the smallest configuration is 37 trace cycles; the target (32) is
-  stated for main, where 31 is measured.
+* The quiesce latency (target 32 trace cycles in main) is 38 at worst in main when the
+  quiesced core's encoder still drains records or an OVERFLOW at its last retirement, 30
+  otherwise; 35 in the smallest configuration.
 * Twelve top-level runs of the trace filters fail, not diagnosed (:doc:`known_issues`, Known
   failing tests); the filters are off at reset.
 * Attribution limits of the bus trace when capture is enabled during traffic or past the
