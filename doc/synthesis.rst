@@ -1104,6 +1104,16 @@ What the models do:
 Results
 ^^^^^^^
 
+On the repaired tree: ``make synth CONFIG=smallest`` on commit
+``38dc64cc8c104f14baed73275a1ec45ebdd559d3`` (clean): 260,033 cells (30 integrated clock
+gates) and four ``fakeram7_256x32`` macros, every clock group met before placement (worst
+setup slack core +548.3 ps, system +810.3 ps, trace +929.2 ps, ``tp_clk`` +1,074.9 ps, TCK
++2,314.0 ps; hold with ideal clocks +48.7 ps), about 26 min on the shared machine; then ``make
+netlist-sim`` on that netlist passed all three checks in about 22 min: ``reset``, ``cells``
+(53 cell types, 4 with state, no difference) and ``kernel`` (``crc32``: 64,691 pcs driven and
+64,691 rebuilt in one segment, 68 packets, 1,604 records, 0 OVERFLOW). The paragraphs below
+are the record of the first run of the target.
+
 ``make netlist-sim`` on the netlist of ``make synth CONFIG=smallest`` on commit
 ``40fe4b9ac4d4e4b5d2727399d80917516a607a6c`` (main, no uncommitted change under ``rtl/``),
 with the flow on the shared machine: 243,559 cells (30 integrated clock gates), four
