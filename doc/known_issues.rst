@@ -295,18 +295,17 @@ Checks not yet run
   placement (:doc:`synthesis`). The other units' timing claims in their pages come from logic
   depth.
   ``make pnr`` of the smallest configuration's per-domain blocks (:doc:`synthesis`, Placed and
-  routed units) is not complete. ``idl_dbg_dom`` is routed with every check passed.
-  ``idl_core_dom`` (38,905 cells) was placed and globally routed and its detailed routing was
-  stopped by the machine's out-of-memory killer (10.3 GB, while other builds ran);
-  ``idl_msink_dom`` (34,037) was stopped in its second detailed-routing iteration for lack of
-  time and ``idl_trace_dom`` (26,811) in its first to leave memory to the test run;
-  ``idl_tap_dom`` (87,793) and ``idl_ctrl_dom`` (54,901) are past 40,000 cells and are to be laid out as their units, of
-  which the power controller stopped in clock-tree synthesis (hold repair at the resizer's
-  buffer limit, -757 ps at a synchronizer's first flop: a crossing whose hold check the
-  unit's constraints do not waive) and the packetizer and the authentication unit were
-  stopped in detailed routing; the register top and the system source have no flat-port top
-  to lay them out as units. These are first attempts; the layouts of the blocks whose RTL
-  changed after commit ``d3b8cff`` are to be made from the release tree.
+  routed units) is not complete. ``idl_dbg_dom`` is routed with every check passed (its RTL
+  unchanged since), and so is the power controller unit of ``idl_ctrl_dom`` on the repaired
+  tree (``38dc64c``). Not laid out to the end on the repaired tree: ``idl_core_dom`` (38,905
+  cells; on ``d3b8cff`` its detailed routing was stopped by the out-of-memory killer at
+  10.3 GB), ``idl_msink_dom`` (34,037), ``idl_trace_dom`` (26,811; on ``0ae58c9`` placed, its
+  clock tree with the port clocks and global route made, detailed routing stopped for
+  memory), the units of ``idl_tap_dom`` (87,793 cells, past 40,000) and the other units of
+  ``idl_ctrl_dom`` (54,901): the trigger unit, the cross-trigger hub, the authentication unit
+  and the packetizer (the last two were started on the repaired tree and had not finished at
+  the stop); the register top and the system source have no flat-port top to lay them out as
+  units.
 * ``make netlist-sim``: the kernel check runs on a flat netlist that Yosys builds from the
   cells' Liberty functions (the clock-gate cell from ``dv/netlist``), not on the platform's
   cell models; each cell type is compared with its platform model by the ``cells`` check.
@@ -319,9 +318,15 @@ Checks not yet run
   target. There is no formal equivalence check of a netlist against the RTL.
 * ``make synth`` of the main configuration (commit ``40fe4b9``, the one SDC) meets every clock
   group before placement, with +76.3 ps at worst on the core clocks (:doc:`synthesis`,
-  Complete tree); it predates the filters, the replicator's stage and the power
-  controller's split, which were timed by ``make synth-unit`` only (``ite``, ``bte``,
-  ``tport``, ``pwr``).
+  Complete tree); it predates the filters, the replicator's stage, the power controller's
+  split and the repairs of the quiesce paths, the crossings and the dual-clock FIFO, which
+  were timed by ``make synth-unit`` only (``ite``, ``bte``, ``tport``, ``pwr``, ``funnel``,
+  ``pktz``). A ``make synth`` of main on the repaired tree was started and had not finished
+  its technology mapping at the stop (it ran at low priority beside the test runs). The funnel's
+  input-valid to input-ready port path has +62.7 ps in main (``make synth-unit UNIT=funnel``),
+  the least margin of the units timed on the repaired tree; the path from the sinks' ready
+  through the funnel's marker done into the power controller's accept is not timed by any
+  unit run.
 * Verible's lint (as opposed to its format check) is not run.
 * ``make synth-unit`` of ``jtag``, ``sink_mem`` and ``axi_tracker`` was not run after the
   power-up acknowledge moved to the power controller and the memory sink's and the tracker's
@@ -332,18 +337,19 @@ Checks not yet run
   ``tp_rgclk_o``, ``tp_gclk_o``, ``tport_idle_i``, ``tport_wake_i``, ``tport_busy_i``): ``make
   synth-unit UNIT=pwr`` leaves ``tport_busy_i`` undriven and does not time the port's gates
   (they are timed inside ``make synth`` of the whole design).
-* CI time: ``.ci/run`` on a clean clone of ``5c59ff9`` with an empty ``HOME`` took 2,822 s
-  (47 min) on the 8-core machine while a layout run and another test build used part of it;
-  it ended "490 passed, 21 failed": the format check (the filter verification files, since
-  formatted), 18 filter and model self-test runs (fixed or listed ``xfail`` after it), the
-  coverage report (which fails on those runs' missing data files) and the mutants (four table
-  lines had moved; fixed after it). The whole ``.ci/run`` was not repeated on the final tree.
-  Its test run took 12,731 CPU seconds (verilate 227, compile 4,097, runs 8,408), about 106
-  minutes on 2 cores before the mutants, lint and formal: on a 2-core machine ``.ci/run``
-  would come close to CI's limit of 120 minutes (not run on 2 cores). The half-hour aim is
-  missed on 8 cores (47 min measured under load). The runs added with the release-2 tests
-  (the longest: ``top_filter_range_m`` 478 s, ``top_filter_inner_fsm_m`` 320 s, both
-  ``xfail``) are to be shortened or split before more are added.
+* CI time: ``.ci/run`` on a clean clone of ``62d0341`` with an empty ``HOME`` took 5,303 s
+  (88 min) on the 8-core machine while two layout runs, a whole-design synthesis and a netlist
+  simulation used part of it; it ended "561 passed, 4 failed": ``pwr_sysq_s`` and
+  ``pwr_sysq_tmo_m`` (the bus decoder's segment rule, fixed after it), ``auth_niovf_m``
+  (listed ``xfail`` after it) and the coverage report (which fails on those three runs'
+  missing data files). Lint, elab, ``make sw-check``, the eight formal blocks and the 30
+  mutants passed. Its test run took 20,177 CPU seconds (verilate 287, compile 6,006, runs
+  13,885) under that load, about 168 minutes on 2 cores before the mutants, lint and formal:
+  on a 2-core machine ``.ci/run`` would reach about CI's limit of 180 minutes (not run on 2
+  cores; CPU seconds measured on a loaded machine run higher than on an idle one). The
+  half-hour aim is missed. The longest runs are two ``xfail`` filter runs
+  (``top_filter_range_m`` 748 s, ``top_filter_inner_fsm_m`` 555 s) and ``tport_filters_tp_m``
+  (515 s). The whole ``.ci/run`` was not repeated on the final tree.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the offsets and fields of every built frame, typed from the
   register tables of the unit pages; it is not generated from, or checked against, the RTL.

@@ -186,9 +186,9 @@ Verilator run-time library once with it). `.ci/run` installs the Debian packages
 above.
 
 CI time: `.ci/run` runs the suite once, built with line coverage, and makes the coverage
-report from that run; then the mutants. On a clean clone of commit `5c59ff9` with an empty HOME
-on the 8-core machine, partly loaded by other builds, it took 47 min; its test run alone took
-12,731 CPU seconds, about 106 minutes on 2 cores (`doc/known_issues.rst`, CI time: the
+report from that run; then the mutants. On a clean clone of commit `62d0341` with an empty HOME
+on the 8-core machine, loaded by layout and synthesis runs, it took 88 min; its test run alone
+took 20,177 CPU seconds, about 168 minutes on 2 cores (`doc/known_issues.rst`, CI time: the
 half-hour aim is missed). The runner prints its CPU figures on every run.
 
 The commit logs are produced by QEMU 10 (`qemu-system-riscv64`, virt machine, one
@@ -228,13 +228,15 @@ and output load) meets every clock group: 895,864 cells and 16 SRAM macros, wors
 +76.3 ps on the core clocks, +425.3 ps system, +402.8 ps trace, +1,017.5 ps port clock, hold
 +48.7 ps with ideal clocks; the units changed after it were timed by `make synth-unit`
 (instruction encoder with its filter +597.3 ps, bus encoder with its filter +319.3 ps,
-replicator and trace port +653.5 ps, power controller +767.0 ps; each met). `make
-netlist-sim` on the smallest configuration's netlist (243,559 cells): the reset check, the
-cell check and the kernel test with commit-log reconstruction pass. `make pnr` of the
-smallest configuration is not complete: the debug-access block `idl_dbg_dom` is routed with
-every check passed (WC setup +566.2 ps system, +1,683.2 ps TCK; hold +47.0 ps WC, +10.6 ps
-BC); the other per-domain blocks were not laid out to the end (`doc/synthesis.rst`, Placed and
-routed units; `doc/known_issues.rst`).
+replicator and trace port +653.5 ps, power controller +767.0 ps; each met); `make synth` of
+main was not repeated on the repaired tree. `make synth CONFIG=smallest` on commit `38dc64c`
+(260,033 cells) meets every clock group, and `make netlist-sim` on that netlist passes the
+reset check, the cell check and the kernel test with commit-log reconstruction. `make pnr` of
+the smallest configuration is not complete: the debug-access block `idl_dbg_dom` (WC setup
++566.2 ps system, +1,683.2 ps TCK; hold +47.0 ps WC, +10.6 ps BC) and the power controller
+unit of `idl_ctrl_dom` (on `38dc64c`) are routed with every check passed; the other
+per-domain blocks were not laid out to the end on the repaired tree (`doc/synthesis.rst`,
+Placed and routed units; `doc/known_issues.rst`).
 
 ## Layout
 
