@@ -991,6 +991,13 @@ reading ``u_trace`` and ``u_sys``):
   it); ``PENABLE`` passed to the slave unfiltered fails ``a_penable`` of ``idl_pwr_sys_chk``
   in ``pwr_idle_s``.
 * Event traces of ``pwr_latency_s`` and ``pwr_latency_m`` (Targets and measured figures).
+* ``make synth-unit UNIT=pwr CONFIG=main`` with the registered crossing levels and the exit's
+  open-edge count (before placement, ``syn/idl_dts.sdc``): 3,781 cells, 623.3 um^2; slow
+  corner worst setup slack +767.0 ps (the isolation, input to output), register to register
+  +1,849.1 ps, input to register +1,211.6 ps, register to output +1,181.7 ps, hold with ideal
+  clocks +77.2 ps; fast corner setup +788.2 ps, hold +26.0 ps; no violation. ``make pnr
+  PNR_UNIT=pwr`` (smallest) on commit ``38dc64c``: routed, every check passed
+  (:doc:`synthesis`, Placed and routed units).
 * ``make synth-unit UNIT=pwr CONFIG=main`` on the split RTL (commit ``c4251fc``; ASAP7, before
   placement, ``syn/idl_dts.sdc``): 3,682 cells, 603.2 um^2, 899 flip-flops, 8 clock-gate
   cells; slow corner worst setup slack +767.0 ps (``rt_valid_i`` to ``rt_valid_o``, the
