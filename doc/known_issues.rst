@@ -349,7 +349,11 @@ Checks not yet run
   cores; CPU seconds measured on a loaded machine run higher than on an idle one). The
   half-hour aim is missed. The longest runs are two ``xfail`` filter runs
   (``top_filter_range_m`` 748 s, ``top_filter_inner_fsm_m`` 555 s) and ``tport_filters_tp_m``
-  (515 s). The whole ``.ci/run`` was not repeated on the final tree.
+  (515 s). After it, on the final tree (the RTL unchanged since ``62d0341``), the 68 runs of
+  ``pwr_*``, ``auth_niovf_*``, ``top_bus_*``, ``auth_nibus_*`` and ``tport_quiesce_*`` were run
+  again with ``--coverage`` into the same build folder: 65 passed, 3 failed as listed; ``make
+  coverage-report`` on that data: passed, 99.6 % of lines and 97.7 % of branches. The whole
+  ``.ci/run`` was not repeated on the final tree.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the offsets and fields of every built frame, typed from the
   register tables of the unit pages; it is not generated from, or checked against, the RTL.
