@@ -321,12 +321,11 @@ Checks not yet run
   Complete tree); it predates the filters, the replicator's stage, the power controller's
   split and the repairs of the quiesce paths, the crossings and the dual-clock FIFO, which
   were timed by ``make synth-unit`` only (``ite``, ``bte``, ``tport``, ``pwr``, ``funnel``,
-  ``pktz``). A ``make synth`` of main on the repaired tree was started and had not finished
-  its technology mapping at the stop (it ran at low priority beside the test runs). The funnel's
+  ``pktz``). ``make synth`` of main on the repaired tree (``38dc64c``): 965,192 cells, every
+  clock group met before placement (core +86.8 ps at worst, system +410.6 ps, trace
+  +348.7 ps, port +1,061.2 ps, hold +48.7 ps with ideal clocks). The funnel's
   input-valid to input-ready port path has +62.7 ps in main (``make synth-unit UNIT=funnel``),
-  the least margin of the units timed on the repaired tree; the path from the sinks' ready
-  through the funnel's marker done into the power controller's accept is not timed by any
-  unit run.
+  the least margin of the units timed on the repaired tree.
 * Verible's lint (as opposed to its format check) is not run.
 * ``make synth-unit`` of ``jtag``, ``sink_mem`` and ``axi_tracker`` was not run after the
   power-up acknowledge moved to the power controller and the memory sink's and the tracker's

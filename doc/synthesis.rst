@@ -1104,7 +1104,12 @@ What the models do:
 Results
 ^^^^^^^
 
-On the repaired tree: ``make synth CONFIG=smallest`` on commit
+On the repaired tree: ``make synth`` (``CONFIG=main``) on commit
+``38dc64cc8c104f14baed73275a1ec45ebdd559d3`` (clean), beside other runs at low priority (about
+1 h 52 min, 1 h 25 min of it in ABC): 965,192 cells (70 integrated clock gates) and 16 macros,
+every clock group met before placement: worst setup slack core +99.8, +86.8, +122.7 and
++124.4 ps (cores 0 to 3), system +410.6 ps, trace +348.7 ps, ``tp_clk`` +1,061.2 ps, TCK
++2,314.0 ps; hold with ideal clocks +48.7 ps. ``make synth CONFIG=smallest`` on commit
 ``38dc64cc8c104f14baed73275a1ec45ebdd559d3`` (clean): 260,033 cells (30 integrated clock
 gates) and four ``fakeram7_256x32`` macros, every clock group met before placement (worst
 setup slack core +548.3 ps, system +810.3 ps, trace +929.2 ps, ``tp_clk`` +1,074.9 ps, TCK

@@ -228,8 +228,10 @@ and output load) meets every clock group: 895,864 cells and 16 SRAM macros, wors
 +76.3 ps on the core clocks, +425.3 ps system, +402.8 ps trace, +1,017.5 ps port clock, hold
 +48.7 ps with ideal clocks; the units changed after it were timed by `make synth-unit`
 (instruction encoder with its filter +597.3 ps, bus encoder with its filter +319.3 ps,
-replicator and trace port +653.5 ps, power controller +767.0 ps; each met); `make synth` of
-main was not repeated on the repaired tree. `make synth CONFIG=smallest` on commit `38dc64c`
+replicator and trace port +653.5 ps, power controller +767.0 ps; each met). On the repaired
+tree (commit `38dc64c`) `make synth` of main meets every clock group: 965,192 cells and 16
+macros, worst setup slack +86.8 ps core, +410.6 ps system, +348.7 ps trace, +1,061.2 ps port
+clock, hold +48.7 ps with ideal clocks. `make synth CONFIG=smallest` on commit `38dc64c`
 (260,033 cells) meets every clock group, and `make netlist-sim` on that netlist passes the
 reset check, the cell check and the kernel test with commit-log reconstruction. `make pnr` of
 the smallest configuration is not complete: the debug-access block `idl_dbg_dom` (WC setup
