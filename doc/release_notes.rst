@@ -107,8 +107,9 @@ Checks
   99.91 % (95 %); halt latency 8.92 cycles (12); quiesce latency 38 trace cycles worst (32,
   missed; 30 without an OVERFLOW in the flush).
 * ``make synth-unit`` figures of the units changed for 1.0 are in :doc:`synthesis` and the
-  unit pages; ``make synth`` of main and ``make pnr`` of the smallest configuration are
-  partial (below).
+  unit pages; ``make synth`` of main and of the smallest configuration and ``make
+  netlist-sim`` were run on the repaired tree (:doc:`synthesis`); ``make pnr`` of the smallest
+  configuration is partial (below).
 
 Known issues that remain
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -122,9 +123,8 @@ quiesce from completing until the time-out denies it, :doc:`known_issues`). The 
   controller of the smallest configuration (every check passed); the other per-domain blocks
   were not laid out to the end on the repaired tree (:doc:`synthesis`, Placed and routed
   units), so the release waits.
-* ``make synth`` of the main configuration (commit ``40fe4b9``) meets every clock group with
-  +76.3 ps at worst on the core clocks; the changes after it were timed by ``make
-  synth-unit`` only.
+* ``make synth`` of the main configuration on the repaired tree (commit ``38dc64c``) meets
+  every clock group before placement, with +86.8 ps at worst on the core clocks.
 * The quiesce latency (target 32 trace cycles in main) is 38 at worst in main when the
   quiesced core's encoder still drains records or an OVERFLOW at its last retirement, 30
   otherwise; 35 in the smallest configuration.
