@@ -357,7 +357,9 @@ module idl_pwr_trace
 
   // ---- subsystem conditions ------------------------------------------------------------------
   logic [NC-1:0] core_quiet;     // core idle, or quiesced (its own flush was done)
+  logic          src_idle_all;   // every core not quiesced, tap and the system source idle
   logic          idle_all;       // every idle condition of the subsystem, flushes aside
+  logic          sys_open;       // subsystem request started, in Q_REQUEST, no stop decided
   logic          sys_flushed;
   logic          sys_iso_done;   // every running core applies iso_sys
   logic          sys_gates_done; // every running core closed its root gate
@@ -367,7 +369,8 @@ module idl_pwr_trace
   logic          sys_decide;
 
   assign core_quiet     = core_idle_s | ~core_run;
-  assign idle_all       = (&core_quiet) && (&tap_idle_s) && sys_src_idle_s && funnel_empty_i &&
+  assign src_idle_all   = (&core_quiet) && (&tap_idle_s) && sys_src_idle_s;
+  assign idle_all       = src_idle_all && funnel_empty_i &&
                           sink_idle_i && msink_fifo_empty_i && !tport_busy_i && !ctm_busy_s &&
                           !dap_access_s && !jtag_active_s && !pwrup_s;
   assign sys_flushed    = &(flushed | ~flush_need);
@@ -377,13 +380,12 @@ module idl_pwr_trace
 
   // Flush again: taken into refl_q, so that funnel_empty_i and the synchronized idles reach
   // the funnel's request input through a register.
-  assign reflush = ch_started[CH_SYS] && (ch_state[CH_SYS] == Q_REQUEST) && !sys_stop_q &&
-                   !ch_leave[CH_SYS] && (&core_quiet) && (&tap_idle_s) && sys_src_idle_s &&
-                   (&(done_q | ~flush_need)) && (pend_q == '0) && (refl_q == '0) &&
-                   !funnel_empty_i;
+  assign sys_open = ch_started[CH_SYS] && (ch_state[CH_SYS] == Q_REQUEST) && !sys_stop_q &&
+                    !ch_leave[CH_SYS];
+  assign reflush  = sys_open && src_idle_all && (&(done_q | ~flush_need)) && (pend_q == '0) &&
+                    (refl_q == '0) && !funnel_empty_i;
 
-  assign sys_decide = ch_started[CH_SYS] && (ch_state[CH_SYS] == Q_REQUEST) && !sys_stop_q &&
-                      idle_all && sys_flushed && sys_iso_done && !ch_leave[CH_SYS];
+  assign sys_decide = sys_open && idle_all && sys_flushed && sys_iso_done;
   assign sys_stop_d = ch_quiesce_d[CH_SYS] && (sys_stop_q || sys_decide);
 
   // ---- channel inputs ------------------------------------------------------------------------
