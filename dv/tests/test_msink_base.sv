@@ -187,6 +187,26 @@ class msink_test #(
     return int'(pos);
   endfunction
 
+  // Both sinks stopped with SYNC (the model and the expectation told one flush) and read: the
+  // on-chip sink's bytes and the ring's, neither wrapped, equal byte for byte up to the
+  // shorter. ctx starts every failure message (the test or the round); hint follows a wrap.
+  task read_both_sinks(ref byte unsigned onchip[$], ref byte unsigned ring[$], input string ctx,
+                       input string hint);
+    bit          wrapped;
+    int unsigned n;
+    env.stop_both_sinks();
+    env.sdec.read_sink();
+    if (env.sdec.wrapped) env.fail({ctx, ": the on-chip sink wrapped", hint});
+    onchip = env.sdec.raw;
+    n = check_bursts();
+    read_ring(ring, wrapped, n);
+    if (wrapped) env.fail({ctx, ": the ring wrapped", hint});
+    for (int unsigned i = 0; i < onchip.size() && i < ring.size(); i++)
+      if (onchip[i] != ring[i])
+        env.fail($sformatf("%s: byte %0d: on-chip sink %02h, ring %02h", ctx, i, onchip[i], ring[i]
+                 ));
+  endtask
+
   // Reads the ring as software would after a capture: MSINK_STATUS (wrapped), MSINK_WPTR and
   // MSINK_FILL, then the memory from the oldest byte. Checks WPTR against the OKAY bytes
   // (okay_len: the stream bytes up to the first failing burst, total: all bursts' bytes) and

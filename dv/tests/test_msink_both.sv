@@ -18,8 +18,6 @@ class test_msink_both #(
     byte unsigned onchip[$];
     byte unsigned ring[$];
     logic [31:0] st;
-    bit wrapped;
-    int unsigned n;
     setup_agent();
     mask = arg_int("CORES", 15) & all_cores();
     for (int c = 0; c < env.num_cores; c++) progs[c] = arg_str("PROGS", "trap_timer");
@@ -29,18 +27,8 @@ class test_msink_both #(
     env.enable_cores(mask);
     load_progs(mask, progs);
     env.run_cores(mask);
-    // Both stops; the model and the expectation are told one flush with SYNC.
-    env.stop_both_sinks();
-    env.sdec.read_sink();
-    if (env.sdec.wrapped) env.fail("the on-chip sink wrapped: choose a shorter program");
-    onchip = env.sdec.raw;
-    n = check_bursts();
-    read_ring(ring, wrapped, n);
-    if (wrapped) env.fail("the ring wrapped: choose a shorter program");
+    read_both_sinks(onchip, ring, name, ": choose a shorter program");
     $display("%s: on-chip sink %0d bytes, ring %0d bytes", name, onchip.size(), ring.size());
-    for (int unsigned i = 0; i < onchip.size() && i < ring.size(); i++)
-      if (onchip[i] != ring[i])
-        env.fail($sformatf("byte %0d: on-chip sink %02h, ring %02h", i, onchip[i], ring[i]));
     // The shorter capture must itself hold every core's whole trace.
     if (onchip.size() < ring.size()) begin
       env.sdec.take_bytes(onchip, 0);

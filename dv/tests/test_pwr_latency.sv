@@ -311,8 +311,6 @@ class test_pwr_latency #(
     int unsigned wb;
     byte unsigned onchip[$];
     byte unsigned ring[$];
-    bit wrapped;
-    int unsigned nr;
     time t0;
     time tq;
     t0 = $time;
@@ -386,21 +384,12 @@ class test_pwr_latency #(
     end
     env.run_cores(mask);
     tq = $time;
-    env.stop_both_sinks();
     // Both sinks hold the funnel's stream from word 0; the shorter must hold every core's
     // whole trace (as test_msink_both checks).
-    env.sdec.read_sink();
-    if (env.sdec.wrapped) env.fail("the on-chip sink wrapped");
-    onchip = env.sdec.raw;
-    nr = ms.check_bursts();
-    ms.read_ring(ring, wrapped, nr);
-    if (wrapped) env.fail("the ring wrapped");
+    ms.read_both_sinks(onchip, ring, name, "");
     $display("%s: capture %0d (loads %s): %0d quiesces, on-chip sink %0d bytes, ring %0d bytes",
              name, b, load_txt, nq, onchip.size(), ring.size());
     $display("%s: capture %0d: started %0t, quiesces done %0t, read %0t", name, b, t0, tq, $time);
-    for (int unsigned i = 0; i < onchip.size() && i < ring.size(); i++)
-      if (onchip[i] != ring[i])
-        env.fail($sformatf("byte %0d: on-chip sink %02h, ring %02h", i, onchip[i], ring[i]));
     if (onchip.size() < ring.size()) env.sdec.take_bytes(onchip, 0);
     else env.sdec.take_bytes(ring, 0);
     env.check_capture(mask, 0, 1, 0, 1);

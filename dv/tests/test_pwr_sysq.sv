@@ -100,8 +100,6 @@ class test_pwr_sysq #(
       longint d_acc;
       byte unsigned onchip[$];
       byte unsigned ring[$];
-      bit wrapped;
-      int unsigned nb;
       tmask = 4'(1) << tap;
       for (int j = 0; j < 4; j++) modes[j] = 0;
       modes[tap] = ((bmode == "mt") != (r % 2 == 1)) ? idl_pkg::BMODE_MT : idl_pkg::BMODE_BT;
@@ -182,21 +180,12 @@ class test_pwr_sysq #(
       q[SYS].wait_cycles($urandom_range(20, 200));
       q[SYS].exit(r2);
       // The capture: both sinks stopped with SYNC, the same bytes in both, the full check.
-      env.stop_both_sinks();
-      env.sdec.read_sink();
-      if (env.sdec.wrapped) env.fail("the on-chip sink wrapped: the round's traffic is too long");
-      onchip = env.sdec.raw;
-      nb = ms.check_bursts();
-      ms.read_ring(ring, wrapped, nb);
-      if (wrapped) env.fail("the memory ring wrapped: the round's traffic is too long");
+      ms.read_both_sinks(onchip, ring, $sformatf("round %0d", r),
+                         ": the round's traffic is too long");
       if (ring.size() == 0 || onchip.size() == 0)
         env.fail($sformatf(
                  "round %0d: on-chip sink %0d bytes, ring %0d bytes", r, onchip.size(), ring.size()
                  ));
-      for (int unsigned i = 0; i < onchip.size() && i < ring.size(); i++)
-      if (onchip[i] != ring[i])
-        env.fail($sformatf(
-                 "round %0d: byte %0d: on-chip sink %02h, ring %02h", r, i, onchip[i], ring[i]));
       $display("%s: round %0d: on-chip sink %0d bytes, ring %0d bytes, equal up to the shorter",
                name, r, onchip.size(), ring.size());
       // The shorter of the two must hold the whole trace.
