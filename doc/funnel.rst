@@ -46,7 +46,15 @@ Ports
      - pulses per input from the power controller (with SYNC), and their completions
    * - ``empty_o``
      - out
-     - no word held in the funnel and no input word valid
+     - no word held in the funnel and no input word valid (``FUN_STATUS[0]``)
+   * - ``pwr_empty_o``
+     - out
+     - to the power controller: no word held and no input word that a grant will take
+       (Power-controller status)
+   * - ``pwr_tail_o[NUM_SOURCES-1:0]``
+     - out
+     - registers, to the power controller: input *k* needs a flush to pad what was taken
+       after its last marker (Power-controller status)
 
 Parameters ``NUM_CORES`` and ``NUM_TAPS`` (1 to 4) and ``W`` (32 or 64) are checked at
 elaboration. ``SRC_PRESENT[NUM_SOURCES-1:0]`` (default all ones) names the inputs whose source
@@ -304,6 +312,29 @@ adds one cycle: 3 to 5 cycles, the done taken at the edge that ends that cycle.
 inside a packet, the skid buffer, the pack stage and the vector register are empty, the
 accumulator holds no byte and no marker point is pending. A partial word in the accumulator
 keeps the funnel non-empty until a flush pads it out.
+
+Power-controller status
+-----------------------
+
+The subsystem quiesce (:doc:`pwr`, Subsystem quiesce) waits for the funnel to be empty and
+flushes inputs again to pad a partial word; two outputs tell it what it needs.
+
+* ``pwr_empty_o`` is ``empty_o`` without the words of an input that no grant will take:
+  high when no input that may start a packet (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]`` set, or
+  its flush in progress: Arbitration) offers a word, the arbiter is not inside a packet, and
+  the skid buffer, pack stage, vector register and accumulator hold nothing, as for
+  ``empty_o``; when no input is usable (below), a partial word in the accumulator with no
+  marker point pending does not count either, since no flush could pad it. The words of a
+  disabled input stay in its FIFO, and such a partial word in the accumulator.
+* ``pwr_tail_o[k]`` (a register) is set in the cycle after the arbiter takes a word of input
+  *k* that is not its flush marker, and cleared in the cycle after it takes input *k*'s
+  marker; it reads 0 while input *k* is not usable (``FUN_CTRL.EN`` or ``FUN_SRC_EN[k]`` low,
+  or ``SRC_PRESENT[k]`` clear: a flush of it would complete at once without a marker). When
+  the last item the arbiter took was not a marker and no usable input has its own tail set
+  (the last bytes came from an input disabled since), every usable input reads 1: a flush of
+  any of them pads the word. So after the marker of a flush with nothing taken behind it the
+  input reads 0, and a source that writes while its flush is pending reads 1 once those
+  bytes are taken, before that flush completes (its marker is ahead of them).
 
 Latency and throughput
 ----------------------

@@ -126,15 +126,12 @@ Power and clock controller: limits by design
 * A power flush holds the funnel's intake from its pulse until its marker is taken
   (:doc:`funnel`, Flush protocol): the other inputs wait about 20 trace cycles per core
   quiesce, and a source that never returns its marker stalls them for 63 cycles, once.
-* Subsystem quiesce, flush again (:doc:`pwr`, Subsystem quiesce, Start): a tap or the system
-  source whose write starts and ends inside a re-flush of its input, behind its marker, is not
-  marked again (the controller sees source activity through the synchronized idle only); the
-  partial funnel word then waits for the next write of a tap or the system source, or the
-  time-out denies. The no-loop bound needs a system clock above a sixth of the trace clock:
-  slower, a funnel that no flush can empty is flushed again after each completion, each
-  writing a SYNC, until the time-out or the exit. A funnel input disabled in ``FUN_SRC_EN``
-  while its FIFO holds words keeps ``funnel_empty`` low for good: the subsystem quiesce then
-  ends only by the time-out's deny, or never with ``PWR_TIMEOUT`` 0.
+* Subsystem quiesce, flush again (:doc:`pwr`, Subsystem quiesce, Start): when the last bytes
+  the funnel took belong to an input disabled since and every input still enabled is that of
+  a quiesced core (whose clock is gated, so it is not flushed again), no flush pads the
+  partial word and the quiesce ends only by the time-out's deny, or never with
+  ``PWR_TIMEOUT`` 0. Found by reading the RTL, not simulated. With no input enabled at all
+  the partial word does not hold the stop (:doc:`funnel`, Power-controller status).
 * The system domain's timestamp receiver (shared by the bus encoders and the system source)
   runs on the root-gated system clock. At a subsystem wake the count resumes at the exit edge
   and the system gate reopens 3 to 4 system edges later, so a record sampled in the first

@@ -338,8 +338,9 @@ Flat signals at ``idl_dts`` (region "power and clock controller"):
    * - idle inputs
      - each unit's
      - ``core_idle[i]`` (core), ``tap_idle[j]``, ``sys_src_idle``, ``msink_idle`` (system),
-       ``funnel_empty``, ``sink_idle``, the memory-sink FIFO write count, ``tport_busy``
-       (trace); each synchronized into the trace domain where it is not already there
+       ``funnel_empty``, ``funnel_tail``, ``sink_idle``, the memory-sink FIFO write count,
+       ``tport_busy`` (trace); each synchronized into the trace domain where it is not
+       already there
    * - ``tp_clk_i``, ``tp_rst_ni``, ``tp_rgclk``, ``tp_gclk``, ``tport_idle``, ``tport_wake``
      - trace port
      - the port clock, its reset, the root-gated and idle-gated clocks, and the idle-gate
@@ -593,15 +594,18 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
 
    **Flush again.** The taps and the system source are not isolated, so what they write behind
    their marker can leave a partial funnel word, and ``funnel_empty`` stays low until a marker
-   pads it (:doc:`funnel`, Formatter). Their inputs are marked at the start and whenever the
-   source's idle (synchronized) is low with no flush of the input pending. When every flush
-   issued at this request has completed and none is pending, every core, tap and system-source
-   condition of the stop decision holds and ``funnel_empty`` is low, the marked inputs are
-   flushed again with SYNC in the next cycle (completions count as at the start) and their
-   marks clear. A source's own flush cannot mark it (its idle is seen high within one source
-   cycle plus three trace cycles of its marker entering the FIFO, 8 to 12 trace cycles before
-   the completion; source clock above a sixth of the trace clock), so a funnel that no flush
-   can empty (words of a disabled input) is flushed only once more.
+   pads it (:doc:`funnel`, Formatter). The funnel reports ``funnel_tail[k]`` per input
+   (:doc:`funnel`, Power-controller status): bytes of enabled input *k* were taken after its
+   last flush marker, or the last bytes taken belong to an input that is disabled now (then
+   every enabled input). When every flush issued at this request has completed and none is
+   pending, every core, tap and system-source condition of the stop decision holds,
+   ``funnel_empty`` is low and ``funnel_tail`` is set for a tap, the system source or a core
+   not quiesced, those inputs are flushed again with SYNC in the next cycle (completions count
+   as at the start), as often as that holds. A flush's own SYNC packet is taken before its
+   marker, so it leaves no tail; a source that writes while its flush is pending, behind the
+   marker, sets its tail when those bytes are taken, and the input is flushed again after the
+   completion. So a further flush follows only bytes written after a marker, and the controller
+   needs no view of the source's activity for it.
 #. **Stop decision** at the first edge at which all of these hold, each synchronized into the
    trace domain where it is not already there: every flush issued at this request has
    completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap
@@ -609,7 +613,10 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    idle; for the encoder the quiet of :doc:`bte`, Clock gating: no ``VALID``, no ``READY``
    change and nothing held, so a ``READY`` that changes on an idle bus delays the stop while
    the encoder is on);
-   ``sys_src_idle``; ``funnel_empty``; ``sink_idle``; the memory-sink FIFO write count 0;
+   ``sys_src_idle``; ``funnel_empty`` (the funnel holds no word that a grant will take, no
+   byte in its pipeline or accumulator, and the replicator's stage is empty: the words in the
+   FIFO of an input disabled in ``FUN_SRC_EN`` stay there over the stop, as the FIFO holds them
+   while its clocks are stopped); ``sink_idle``; the memory-sink FIFO write count 0;
    ``tport_busy`` low (the trace port disabled, or its FIFO write count 0 and the port
    drained, :doc:`tport`, Power);
    ``ctm_busy`` low (no halt, resume or step handshake open); ``dap_access`` and
@@ -899,8 +906,9 @@ to a request (synchronized ``QREQn`` low) and falls only after it rose; accept o
 accept condition (for a core: its flush completed and the grant high); no return to ``Q_RUN``
 from ``Q_STOPPED`` except through ``Q_EXIT`` after ``QREQn`` rose. ``dv/assert/idl_pwr_chk.sv``
 checks the sequencing: a flush request only for an input with no flush pending, a flush made
-again (Subsystem quiesce, Start) only for a tap or the system source under its conditions and
-only after a write of its source, the stop decision only with ``funnel_empty``, isolation in
+again (Subsystem quiesce, Start) only under its conditions, only for an input with its
+``funnel_tail`` set and never for a quiesced core, the stop decision only with
+``funnel_empty``, isolation in
 place before every core accept, no core started while the subsystem is started and the
 reverse, the system stop ``ack`` only with no AXI write outstanding and no APB select, the
 outstanding count within 0 to 4 and unchanged by a response with nothing outstanding, the

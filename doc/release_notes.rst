@@ -116,8 +116,8 @@ Known issues that remain
 
 :doc:`known_issues` lists each with its reason. None of them loses or alters a word between
 a source's packetizer and the sinks, and none is a hang of the block with a protocol-conforming
-SoC (software that disables a funnel input while its FIFO holds words keeps a subsystem
-quiesce from completing until the time-out denies it, :doc:`known_issues`). The ones a user of 1.0 should know first:
+SoC found in simulation (one found by reading is listed: :doc:`known_issues`, Subsystem
+quiesce, flush again). The ones a user of 1.0 should know first:
 
 * ``make pnr`` routed the instruction encoder, the debug-access block and the power
   controller of the smallest configuration (every check passed); the other per-domain blocks

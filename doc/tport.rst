@@ -397,7 +397,7 @@ trace cycle after the funnel's while the outputs take words, later while one bac
 
 **Empty.** ``empty_o`` is high while the stage holds no entry and no completion waits for it;
 ``idl_trace_dom`` reports the funnel empty to the power controller only with ``empty_o`` (the
-subsystem stop's ``funnel_empty``, :doc:`pwr`), so a stop never leaves a word or a completion
+subsystem stop's ``funnel_empty`` is the funnel's ``pwr_empty_o`` and this, :doc:`pwr`), so a stop never leaves a word or a completion
 between the funnel and the sinks.
 
 Registers (frame 10)
