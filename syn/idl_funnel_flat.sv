@@ -51,7 +51,9 @@ module idl_funnel_flat
   input  logic [NUM_SOURCES-1:0]                pwr_flush_req_i,    // pulses
   output logic [NUM_SOURCES-1:0]                pwr_flush_done_o,   // pulses
   // status
-  output logic                                  empty_o             // nothing held
+  output logic                                  empty_o,            // nothing held
+  output logic                                  pwr_empty_o,        // nothing to take
+  output logic [NUM_SOURCES-1:0]                pwr_tail_o          // input needs a flush
 );
 
   idl_word_if #(
@@ -104,7 +106,9 @@ module idl_funnel_flat
     .sink_flush_done_o(sink_flush_done_o),
     .pwr_flush_req_i  (pwr_flush_req_i),
     .pwr_flush_done_o (pwr_flush_done_o),
-    .empty_o          (empty_o)
+    .empty_o          (empty_o),
+    .pwr_empty_o      (pwr_empty_o),
+    .pwr_tail_o       (pwr_tail_o)
   );
 
 endmodule

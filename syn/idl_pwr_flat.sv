@@ -61,6 +61,7 @@ module idl_pwr_flat
   input  logic                   sys_src_idle_i,      // system source idle
   input  logic                   msink_idle_i,        // memory sink idle
   input  logic                   funnel_empty_i,      // funnel empty
+  input  logic [NS-1:0]          funnel_tail_i,       // input k needs a flush
   input  logic                   sink_idle_i,         // on-chip sink idle
   input  logic                   msink_fifo_empty_i,  // memory-sink FIFO empty
   input  logic                   sink_wake_i,         // on-chip sink input arriving
@@ -149,6 +150,7 @@ module idl_pwr_flat
     .sys_src_idle_i    (sys_src_idle_i),
     .msink_idle_i      (msink_idle_i),
     .funnel_empty_i    (funnel_empty_i),
+    .funnel_tail_i     (funnel_tail_i),
     .sink_idle_i       (sink_idle_i),
     .msink_fifo_empty_i(msink_fifo_empty_i),
     .sink_wake_i       (sink_wake_i),

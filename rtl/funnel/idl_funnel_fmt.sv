@@ -51,7 +51,8 @@ module idl_funnel_fmt #(
   // flush
   output logic [NUM_SOURCES-1:0] marker_done_o,  // pulse: marker of input written out
   // status
-  output logic                   empty_o         // nothing held
+  output logic                   empty_o,        // nothing held
+  output logic                   part_o          // at most a partial word held, no marker
 );
   import idl_pkg::*;
 
@@ -350,6 +351,8 @@ module idl_funnel_fmt #(
   end
 
   assign empty_o = ~in_valid_i & ~half_q & ~vec_valid_q & (acc_n_q == '0) & (mk_pend_q == '0) &
+                   (done_zero_q == '0);
+  assign part_o  = ~in_valid_i & ~half_q & ~vec_valid_q & (acc_n_q < WB_N) & (mk_pend_q == '0) &
                    (done_zero_q == '0);
 
 endmodule

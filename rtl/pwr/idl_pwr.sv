@@ -81,6 +81,7 @@ module idl_pwr
   input  logic                  sys_src_idle_i,    // system source idle (system)
   input  logic                  msink_idle_i,      // memory sink idle (system, gated)
   input  logic                  funnel_empty_i,    // funnel empty (trace)
+  input  logic [NS-1:0]          funnel_tail_i,     // input k needs a flush (trace)
   input  logic                  sink_idle_i,       // on-chip sink idle (trace, gated)
   input  logic                  msink_fifo_empty_i,  // memory-sink FIFO write count 0 (trace)
   input  logic                  tport_busy_i,      // trace port enabled and not drained (trace)
@@ -202,6 +203,7 @@ module idl_pwr
     .src_flush_busy_i  (src_flush_busy_i),
     .ts_stop_o         (ts_stop_o),
     .funnel_empty_i    (funnel_empty_i),
+    .funnel_tail_i     (funnel_tail_i),
     .sink_idle_i       (sink_idle_i),
     .msink_fifo_empty_i(msink_fifo_empty_i),
     .tport_busy_i      (tport_busy_i),

@@ -4,8 +4,8 @@
 //   wake references, the debugger's power-up acknowledge. One clock: trace_clk_i.
 // Function: one idl_pwr_qch per channel (states pwr_qstate_e); a core accepts once its flush
 //   with SYNC completed, the hub granted and its core domain returned the isolation; the
-//   subsystem decides its stop once every flush completed and every unit is idle (a tap or
-//   system-source input written behind its marker is flushed again to pad the funnel's partial
+//   subsystem decides its stop once every flush completed and every unit is idle (an input
+//   the funnel reports written behind its marker is flushed again to pad the funnel's partial
 //   word), and accepts once the system domain and every running core returned the stop.
 // Latency: accept at the edge that takes the funnel's flush done (with the grant and the
 //   isolation returned); every request output is a register that changes at the edge of the
@@ -76,6 +76,7 @@ module idl_pwr_trace
   output logic                        ts_stop_o,          // idl_ts_gen stop_i
   // idle status of the trace-domain units
   input  logic                        funnel_empty_i,     // funnel empty
+  input  logic [NS-1:0]               funnel_tail_i,      // input k needs a flush (register)
   input  logic                        sink_idle_i,        // on-chip sink idle (gated)
   input  logic                        msink_fifo_empty_i, // memory-sink FIFO write count 0
   input  logic                        tport_busy_i,       // trace port not drained
@@ -258,15 +259,12 @@ module idl_pwr_trace
   // SYNC pulse sent after the start has crossed into the source domain (its busy fell), which
   // is long before that flush completes. Only then may the isolation end after a deny.
   // The taps and the system source are not isolated: bytes they write behind their marker can
-  // end in a partial word that keeps the funnel non-empty. An input of theirs is marked from
-  // the start, and again whenever its source is seen busy while no flush of it is pending;
-  // with every source idle, every flush completed and the funnel not empty, every marked
-  // input is flushed again (refl_q restarts its bookkeeping as the start does) and its mark
-  // clears. Its marker pads the word. The source's own flush does not mark it: its idle
-  // returns when the marker is written (seen here at most one source cycle and 3 edges later),
-  // while the marker still crosses the FIFO (3 to 4) and the funnel (5 to 8) before pend_q
-  // falls; with a source clock above a sixth of the trace clock each further flush therefore
-  // needs a write behind a marker, and a funnel that no flush can empty is flushed once more.
+  // end in a partial word that keeps the funnel non-empty. The funnel reports each input whose
+  // bytes were taken after its last marker (funnel_tail_i, doc/funnel.rst, Power-controller
+  // status); with every source idle, every flush completed, none pending and the funnel not
+  // empty, each such input of a tap, the system source or a core not quiesced is flushed again
+  // (refl_q restarts its bookkeeping as the start does), as often as that holds: its marker
+  // pads the word and clears its tail, and a write during that flush sets the tail again.
   logic [NC-1:0] core_run;    // core channel not quiesced (QACCEPTn high)
   logic          sys_prep;    // subsystem started in Q_REQUEST, or starting
   logic [NS-1:0] flush_want;
@@ -286,9 +284,8 @@ module idl_pwr_trace
   logic [NS-1:0] req_last_q;  // the request was made in the previous cycle
   logic [NS-1:0] good_done;   // completion of a flush that the source received
   logic [NS-1:0] bus_in;      // inputs of the taps and the system source
-  logic [NS-1:0] in_idle;     // source of input k idle (synchronized); 1 for the cores
-  logic [NS-1:0] mark_q;      // input k may hold bytes written behind its last marker
-  logic [NS-1:0] mark_d;
+  logic [NS-1:0] refl_ok;     // inputs that may be flushed again: bus inputs, running cores
+  logic [NS-1:0] refl_need;   // refl_ok inputs that the funnel reports written behind a marker
   logic [NS-1:0] refl_q;      // input k is flushed again in this cycle
   logic [NS-1:0] restart;     // the bookkeeping of input k starts anew in this cycle
   logic          reflush;     // every source idle and flushed, the funnel not empty
@@ -319,7 +316,8 @@ module idl_pwr_trace
   end
 
   assign bus_in      = {{(NT + 1) {1'b1}}, {NC{1'b0}}};
-  assign in_idle     = {sys_src_idle_s, tap_idle_s, {NC{1'b1}}};
+  assign refl_ok     = bus_in | {{(NT + 1) {1'b0}}, core_run};
+  assign refl_need   = funnel_tail_i & refl_ok;
   assign restart     = flush_start | refl_q;
   assign owe_set     = restart & flush_want;
   assign issued      = issued_q & ~restart;
@@ -329,8 +327,6 @@ module idl_pwr_trace
   assign flushed     = (done_q & ~restart) | (good_done & issued);
   assign pend_d      = (pend_q & ~flush_done_i) | flush_req_o;
   assign owe_d       = (owe_q | owe_set) & ~(good_done | delivered);
-  assign mark_d      = bus_in & {NS{sys_prep}} & ~refl_q &
-                       (flush_start | mark_q | (~pend_q & ~in_idle));
 
   always_ff @(posedge trace_clk_i) begin
     if (!trace_rst_ni) begin
@@ -340,7 +336,6 @@ module idl_pwr_trace
       owe_q      <= '0;
       pulsed_q   <= '0;
       req_last_q <= '0;
-      mark_q     <= '0;
       refl_q     <= '0;
     end else begin
       issued_q   <= flush_want & (issued | flush_req_o);
@@ -350,8 +345,7 @@ module idl_pwr_trace
       pulsed_q   <= ~flush_done_i & ~flush_req_o & ~owe_set &
                     (pulsed_q | (src_flush_i & pend_q));
       req_last_q <= flush_req_o;
-      mark_q     <= mark_d;
-      refl_q     <= mark_q & {NS{reflush}};
+      refl_q     <= refl_need & {NS{reflush}};
     end
   end
 
@@ -383,7 +377,7 @@ module idl_pwr_trace
   assign sys_open = ch_started[CH_SYS] && (ch_state[CH_SYS] == Q_REQUEST) && !sys_stop_q &&
                     !ch_leave[CH_SYS];
   assign reflush  = sys_open && src_idle_all && (&(done_q | ~flush_need)) && (pend_q == '0) &&
-                    (refl_q == '0) && !funnel_empty_i;
+                    (refl_q == '0) && !funnel_empty_i && (refl_need != '0);
 
   assign sys_decide = sys_open && idle_all && sys_flushed && sys_iso_done;
   assign sys_stop_d = ch_quiesce_d[CH_SYS] && (sys_stop_q || sys_decide);

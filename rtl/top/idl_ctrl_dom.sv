@@ -190,6 +190,7 @@ module idl_ctrl_dom
   input  logic [NS-1:0]                 src_flush_sync_i,    // with SYNC
   input  logic [NS-2:0]                 src_flush_busy_i,    // cores, taps: SYNC crossing
   input  logic                          funnel_empty_i,      // funnel empty
+  input  logic [NS-1:0]                 funnel_tail_i,       // k needs a flush
   input  logic                          sink_idle_i,         // on-chip sink idle
   input  logic                          sink_wake_i,         // on-chip sink gate wake
   input  logic                          sink_thresh_i,       // on-chip sink at threshold
@@ -640,6 +641,7 @@ module idl_ctrl_dom
     .sys_src_idle_i    (sys_src_idle),
     .msink_idle_i      (msink_idle_i),
     .funnel_empty_i    (funnel_empty_i),
+    .funnel_tail_i     (funnel_tail_i),
     .sink_idle_i       (sink_idle_i),
     .msink_fifo_empty_i(msink_fifo_empty_i),
     .tport_busy_i      (tport_busy_i),

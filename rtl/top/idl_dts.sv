@@ -315,6 +315,7 @@ module idl_dts
   logic [NS-1:0]                     pwr_flush_req;     // power controller's SYNC flushes
   logic [NS-1:0]                     pwr_flush_done;
   logic                              funnel_empty;
+  logic [NS-1:0]                     funnel_tail;
   logic                              sink_idle;
   logic                              sink_wake;
   logic                              sink_thresh;       // on-chip sink at threshold (level)
@@ -461,6 +462,7 @@ module idl_dts
     .src_flush_req_i   (src_flush_req),
     .src_flush_sync_i  (src_flush_sync),
     .funnel_empty_i    (funnel_empty),
+    .funnel_tail_i     (funnel_tail),
     .sink_idle_i       (sink_idle),
     .sink_wake_i       (sink_wake),
     .sink_thresh_i     (sink_thresh),
@@ -527,6 +529,7 @@ module idl_dts
     .pwr_flush_req_i   (pwr_flush_req),
     .pwr_flush_done_o  (pwr_flush_done),
     .funnel_empty_o    (funnel_empty),
+    .funnel_tail_o     (funnel_tail),
     .sink_idle_o       (sink_idle),
     .sink_wake_o       (sink_wake),
     .sink_thresh_o     (sink_thresh),

@@ -84,6 +84,7 @@ module idl_trace_dom
   input  logic [NS-1:0]                              pwr_flush_req_i,    // flush k with SYNC
   output logic [NS-1:0]                              pwr_flush_done_o,   // that flush left
   output logic                                       funnel_empty_o,     // funnel empty
+  output logic [NS-1:0]                              funnel_tail_o,      // k needs a flush
   output logic                                       sink_idle_o,        // on-chip sink idle
   output logic                                       sink_wake_o,        // sink gate wake
   output logic                                       sink_thresh_o,      // fill at threshold
@@ -222,9 +223,11 @@ module idl_trace_dom
 
   // The power controller's "funnel empty" also covers the replicator's stage behind it, so a
   // subsystem stop never finds a word or a flush completion between the funnel and the sinks.
+  // It is the funnel's pwr_empty_o: words of a disabled input do not count (doc/funnel.rst).
   logic fun_empty;
+  logic fun_pwr_empty;
   logic repl_empty;
-  assign funnel_empty_o = fun_empty && repl_empty;
+  assign funnel_empty_o = fun_pwr_empty && repl_empty;
 
   idl_funnel #(
     .NUM_CORES  (NUM_CORES),
@@ -243,7 +246,9 @@ module idl_trace_dom
     .sink_flush_done_o(sink_flush_done),
     .pwr_flush_req_i  (pwr_flush_req_i),
     .pwr_flush_done_o (pwr_flush_done_o),
-    .empty_o          (fun_empty)
+    .empty_o          (fun_empty),
+    .pwr_empty_o      (fun_pwr_empty),
+    .pwr_tail_o       (funnel_tail_o)
   );
 
   // ---- replicator and on-chip sink -----------------------------------------------------
@@ -369,6 +374,6 @@ module idl_trace_dom
   // The binary count has no consumer (every domain takes the Gray code); the FIFO's counts
   // and the stop pulse's busy flag are not needed (see above).
   logic unused_trace;
-  assign unused_trace = ^{ts, msink_flush_busy, msink_fifo_rd_count};
+  assign unused_trace = ^{ts, msink_flush_busy, msink_fifo_rd_count, fun_empty};
 
 endmodule
