@@ -119,8 +119,9 @@ While the synchronized ``auth_niden_i`` of a domain is 0, nothing observed in th
 leaves the block, and nothing observed is counted.
 
 **Encoders.** Each trace source (the instruction encoder of core i, the bus encoder of tap j,
-the system source) writes exactly one ``PKT_PROHIBITED`` packet per interval with the enable
-low and nothing else until it returns; then it restarts with a ``PKT_SYNC`` (full timestamp;
+the system source) writes one ``PKT_PROHIBITED`` packet per interval with the enable low (an
+interval that begins before the link passes messages again after the one before, step 4, adds
+none: the source stays absent until its next ``PKT_SYNC``) and nothing else until it returns; then it restarts with a ``PKT_SYNC`` (full timestamp;
 an instruction source with its full pc). The gate of each source (``idl_prohib``, on the
 link from the encoder to its packetizer) synchronizes the enable and drives the encoder's
 *allow* level, a register that follows the synchronized enable one cycle later. In detail,

@@ -756,12 +756,14 @@ Test-bench and tool limits
 Known failing tests
 -------------------
 
-* ``auth_niovf_m`` (``tb_dts``, xfail; not diagnosed): tap 0 (``BMODE_FC``, funnel weight 1,
-  overflowing) shows 3 ``PKT_PROHIBITED`` for the 4 falls of the run; the first is stamped
-  after the enable had already returned (its overflow's restart came later), and the fourth
-  interval's packet is not in the capture. Whether a fall is merged into the hold of the one
-  before, the packet comes after the capture's stop, or the gate loses it is not known; the
-  timestamps of every source are in order, and ``auth_niovf_b_m``, ``_s`` and ``_b_s`` pass.
+* ``auth_niovf_m`` (``tb_dts``, xfail): tap 0 (``BMODE_FC``, funnel weight 1, overflowing)
+  shows 3 ``PKT_PROHIBITED`` for the 4 falls of the run; the first is stamped after the enable
+  had already returned (its overflow's restart came later), and the fourth interval's packet
+  is not in the capture. The test expects one packet per fall; :doc:`auth` (Non-invasive
+  debug disabled, Encoders) writes none for an interval that begins before the link passes
+  messages again after the one before, which the run's order of events fits, but the run was
+  not traced event by event to show that this is its cause. The timestamps of every source
+  are in order, and ``auth_niovf_b_m``, ``_s`` and ``_b_s`` pass.
 * ``pwr_latency_m2`` (``tb_dts``, xfail): 38 trace cycles against the target's 32, in a
   quiesce whose flush carries an OVERFLOW of the quiesced core (its encoder still draining
   records at the last retirement, Power and clock controller above); every capture of the run
