@@ -53,8 +53,8 @@ Ports
        (Power-controller status)
    * - ``pwr_tail_o[NUM_SOURCES-1:0]``
      - out
-     - registers, to the power controller: input *k* needs a flush to pad what was taken
-       after its last marker (Power-controller status)
+     - from registers, to the power controller: input *k* needs a flush to pad what was
+       taken after its last marker (Power-controller status)
 
 Parameters ``NUM_CORES`` and ``NUM_TAPS`` (1 to 4) and ``W`` (32 or 64) are checked at
 elaboration. ``SRC_PRESENT[NUM_SOURCES-1:0]`` (default all ones) names the inputs whose source
@@ -326,9 +326,10 @@ flushes inputs again to pad a partial word; two outputs tell it what it needs.
   ``empty_o``; when no input is usable (below), a partial word in the accumulator with no
   marker point pending does not count either, since no flush could pad it. The words of a
   disabled input stay in its FIFO, and such a partial word in the accumulator.
-* ``pwr_tail_o[k]`` (a register) is set in the cycle after the arbiter takes a word of input
-  *k* that is not its flush marker, and cleared in the cycle after it takes input *k*'s
-  marker; it reads 0 while input *k* is not usable (``FUN_CTRL.EN`` or ``FUN_SRC_EN[k]`` low,
+* ``pwr_tail_o[k]`` (from registers) is set in the cycle after the arbiter takes a word of
+  input *k* that is not its flush marker, and cleared in the cycle after it takes input *k*'s
+  marker; it reads 0 in every cycle in which input *k* is not usable (the enables in force in
+  that cycle) (``FUN_CTRL.EN`` or ``FUN_SRC_EN[k]`` low,
   or ``SRC_PRESENT[k]`` clear: a flush of it would complete at once without a marker). When
   the last item the arbiter took was not a marker and no usable input has its own tail set
   (the last bytes came from an input disabled since), every usable input reads 1: a flush of

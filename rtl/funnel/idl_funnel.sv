@@ -12,8 +12,8 @@
 //   eop = 0, marker = 0). Flush: src_flush_req_o pulses once per flush, 1 cycle after the
 //   request; the level src_flush_sync_o is valid with the pulse and stable until the flush
 //   marker returns; pwr_flush_done_o pulses in the cycle the padded last word leaves,
-//   sink_flush_done_o one cycle later. pwr_empty_o and pwr_tail_o (a register, 1 cycle after
-//   the take) are the power controller's status (doc/funnel.rst, Power-controller status).
+//   sink_flush_done_o one cycle later. pwr_empty_o and pwr_tail_o (from registers, 1 cycle
+//   after the take) are the power controller's status (doc/funnel.rst, Power-controller status).
 module idl_funnel #(
   parameter int unsigned NUM_CORES = 4,   // instruction sources
   parameter int unsigned NUM_TAPS  = 4,   // bus sources
@@ -237,6 +237,7 @@ module idl_funnel #(
   // usable: a flush of the input returns a marker. tail_q: a word of the input that is not its
   // marker was taken after its last marker; last_data_q: the last word taken was not a marker
   // (a marker is taken alone, in slot 0). orphan: the last bytes are of an input not usable now.
+  // The output is masked by the enables in force, so it is exact in the cycle of a change.
   logic [NUM_SOURCES-1:0] grantable;
   logic [NUM_SOURCES-1:0] usable;
   logic [NUM_SOURCES-1:0] data_taken;
@@ -244,31 +245,28 @@ module idl_funnel #(
   logic [NUM_SOURCES-1:0] tail_d;
   logic                   last_data_q;
   logic                   last_data_d;
-  logic                   orphan_d;
-  logic [NUM_SOURCES-1:0] pwr_tail_q;
+  logic                   orphan;
 
   assign grantable   = ({NUM_SOURCES{en}} & src_en) | flush_busy;
   assign usable      = {NUM_SOURCES{en}} & src_en & SRC_PRESENT;
   assign data_taken  = in.valid & in.ready & ~in.marker;
   assign tail_d      = (tail_q & ~marker_taken) | data_taken;
   assign last_data_d = (data_taken != '0) | (last_data_q & (marker_taken == '0));
-  assign orphan_d    = last_data_d & ((tail_d & usable) == '0);
+  assign orphan      = last_data_q & ((tail_q & usable) == '0);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tail_q      <= '0;
       last_data_q <= 1'b0;
-      pwr_tail_q  <= '0;
     end else begin
       tail_q      <= tail_d;
       last_data_q <= last_data_d;
-      pwr_tail_q  <= usable & (tail_d | {NUM_SOURCES{orphan_d}});
     end
   end
 
   // A partial word that no flush can pad (no usable input) does not keep the funnel busy.
   assign pwr_empty_o = ((in.valid & grantable) == '0) & ~arb_locked & ~fmt_valid &
                        (fmt_empty | (fmt_part & (usable == '0)));
-  assign pwr_tail_o  = pwr_tail_q;
+  assign pwr_tail_o  = usable & (tail_q | {NUM_SOURCES{orphan}});
 
 endmodule
