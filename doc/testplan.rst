@@ -67,7 +67,8 @@ Testbenches
        chunk continuation and ID bytes follow from the rules; flush priority,
        done only after the words before the marker left; long-run shares against
        ``funnel_wrr_model`` within a bound derived from the credit rules; every wait within
-       the starvation bound of ``funnel_starve_chk``; reset under traffic
+       the starvation bound of ``funnel_starve_chk``; reset under traffic; ``pwr_tail_o`` and
+       ``pwr_empty_o`` against ``funnel_pwr_model`` every cycle
    * - ``tb_dts``
      - the whole subsystem
      - sink contents read through APB as software reads them (after the stop, or while the
@@ -153,6 +154,29 @@ Features and their tests
      - ``tb_funnel`` flush, overlap, srcen and random
    * - Funnel throughput at full load
      - ``tb_funnel`` tput, tput_w16, tput_rand, tput_rand_w16 in both configurations
+   * - Funnel power-controller status: ``pwr_tail_o`` set the cycle after a word taken
+       behind the input's marker and cleared by its marker, 0 for an input not usable, every
+       usable input 1 when the last bytes came from an input disabled since; ``pwr_empty_o``
+       without the words of inputs that cannot start a packet and, with no usable input,
+       without a partial word
+     - ``funnel_pwr_model`` in every ``tb_funnel`` test: ``pwr_tail_o`` exactly from the words
+       taken and the enables in force; ``pwr_empty_o`` by exact implications every cycle
+       (``empty_o`` implies it and equals it with every input usable; high only with no
+       offer from an input that may start a packet, no open packet, nothing taken in the two
+       cycles before, ``out.valid`` low and, with a usable input, every packet taken decoded
+       from ``out``) and exactly once nothing was taken for 8 cycles and ``out.valid`` was low
+       for 4. ``tb_funnel`` pwrstat in both configurations (``funnel_pwrstat``,
+       ``funnel_small_pwrstat``): bytes written behind the marker of a pending power flush
+       (tail high at its done), flushes with nothing behind the marker (tail 0), an input
+       disabled in ``FUN_SRC_EN`` with a word queued (``pwr_empty_o`` high, ``empty_o`` low),
+       an input disabled after its bytes were the last taken (every usable input 1, a flush
+       of one of them pads the word), ``FUN_CTRL.EN`` or every ``FUN_SRC_EN`` bit low with a
+       partial word (``pwr_empty_o`` high, no tail; enabled again, the sync frame before the
+       next packet is checked by ``funnel_stream_chk``). The page gives no cycle for the mask of
+       an input not usable: the model accepts, in the cycle after an enable change, the value
+       with the enables of the cycle before too; ``funnel_pwrstat_tail_strict`` and
+       ``funnel_small_pwrstat_tail_strict`` (``+pwr_tail_strict``, xfail) accept only the
+       enables of the same cycle
    * - On-chip sink: wrap, trigger position (also on the wrap cycle), stop after count, start
        on trigger, readout during capture
      - ``tb_dts`` sink tests

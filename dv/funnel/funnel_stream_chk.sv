@@ -14,7 +14,8 @@
 //     the period had already left on out since the last sync frame started is preceded by
 //     a new sync frame. Bytes that left on out are a lower bound of the bytes the formatter
 //     had appended when that packet reached it, so no slack is needed (+sync_slack=N adds
-//     N bytes);
+//     N bytes); after FUN_CTRL.EN rises (note_enable) a sync frame, not held to that
+//     spacing, precedes the first packet taken since;
 //   - padding (0x00) fills the rest of a word, never a whole word, and only where a flush
 //     marker reached the formatter or before a sync frame; a marker closes the chunk, so the
 //     next packet starts with an ID byte;
@@ -66,6 +67,9 @@ class funnel_stream_chk;
   longint       n_acc_pkts;    // packets whose first word was taken, all inputs
   longint       n_out_pkts;    // packets decoded, all inputs
   longint       mk_point[$];   // n_acc_pkts when each pending flush marker was taken
+  bit           en_sync_due;   // FUN_CTRL.EN rose and no sync frame has started since
+  longint       en_pkts;       // n_acc_pkts at that rise
+  longint       n_started;     // packets whose header byte was decoded
   longint       cycle;         // cycle of the word being decoded, for messages
   int unsigned  pad_run;       // padding bytes of the current run
   bit           pad_flush;     // the current padding run is at a flush marker
@@ -110,6 +114,9 @@ class funnel_stream_chk;
     mk_point.delete();
     n_acc_pkts = 0;
     n_out_pkts = 0;
+    en_sync_due = 0;
+    en_pkts = 0;
+    n_started = 0;
     for (int k = 0; k < MAX_SRC; k++) begin
       exp_q[k].delete();
       rx_bytes[k] = 0;
@@ -196,9 +203,22 @@ class funnel_stream_chk;
     end
   endfunction
 
+  // FUN_CTRL.EN rose (Funnel, Formatter, Sync frames: at enable the next packet start waits
+  // for a sync frame). Called before any word is taken under the new enable; the frame is
+  // not held to the spacing from the previous one.
+  function void note_enable();
+    en_sync_due = 1;
+    en_pkts = n_acc_pkts;
+  endfunction
+
   function void start_packet(byte unsigned b);
     longint ap;
     if (acc_np.size() == 0) fail("checker", "packet on out with no first word taken");
+    if (en_sync_due && n_started >= en_pkts) begin
+      fail("Funnel, Formatter, Sync frames: at enable the next packet start waits", $sformatf(
+           "packet of input %0d taken after FUN_CTRL.EN rose, with no sync frame before it", cur));
+    end
+    n_started++;
     ap = acc_np.pop_front() - last_sync_np;  // negative: taken before the last sync frame
     if (ap >= longint'(period) + longint'(sync_slack)) begin
       fail("Trace stream, Sync frames: one at the first chunk boundary after the period", $sformatf(
@@ -272,7 +292,7 @@ class funnel_stream_chk;
       fail("Trace stream, Sync frames: a sync frame starts at a word boundary", $sformatf(
            "0xFF at byte %0d of a word", pos % wb));
     end
-    if (np_pos - last_sync_np < longint'(period)) begin
+    if (!en_sync_due && np_pos - last_sync_np < longint'(period)) begin
       fail("Funnel, Sync frames: inserted once the period has been appended", $sformatf(
            "sync frame %0d counted bytes after the previous one started, period %0d",
            np_pos - last_sync_np,
@@ -281,6 +301,7 @@ class funnel_stream_chk;
     end
     if (trace) $display("chk: cycle %0d byte %0d sync frame", cycle, pos);
     last_sync_np = np_pos;
+    en_sync_due = 0;
     cnt = SYNC_LEN - 1;
     n_sync++;
     ev_sync_q.push_back(last_pad_len);

@@ -18,4 +18,5 @@ dv/funnel/funnel_wrr_model.sv
 dv/funnel/funnel_arb_model.sv
 dv/funnel/funnel_starve_chk.sv
 dv/funnel/funnel_cov.sv
+dv/funnel/funnel_pwr_model.sv
 dv/funnel/tb_funnel.sv

@@ -5,7 +5,10 @@
 //   out.ready). funnel_stream_chk decodes the output and compares each source's packets;
 //   funnel_arb_model checks every grant against the arbitration rules (so the chunks, and
 //   the ID bytes, follow from them); funnel_starve_chk bounds every input's wait;
-//   funnel_cov samples the coverage. The model takes the enables, weights and flush-busy
+//   funnel_pwr_model checks pwr_tail_o exactly and pwr_empty_o by exact implications, the
+//   open packet and the bytes held derived from the words taken and the packets decoded
+//   from out, and exactly once the funnel is at rest (its header says which);
+//   funnel_cov samples the coverage. The models take the enables, weights and flush-busy
 //   flags in force from the DUT's register outputs, and the bench checks those against
 //   what it wrote and requested, except in the cycles a write or request takes to land.
 // Tests (+test=NAME): random (+period=N fixes FUN_SYNC_PERIOD), flush (directed, per input,
@@ -14,7 +17,8 @@
 //   srcen (FUN_SRC_EN, flushes of a disabled input), tput[_rand][_w16] (output words per
 //   cycle at full load: 40-byte or random packets, reset weights or weights 16; ID-byte
 //   share of the stream, and for 40-byte packets its bound from the order rule), chunk (a
-//   lone requester continues its chunk; pairs of inputs), reset (reset under traffic).
+//   lone requester continues its chunk; pairs of inputs), reset (reset under traffic),
+//   pwrstat (pwr_tail_o and pwr_empty_o in the cases of the subsystem quiesce).
 //   Each test checks the register reset values first and ends with a flush of every input,
 //   after which every packet sent must have left, funnel empty.
 // Flush checks: done only once the marker was taken and every packet taken before it has
@@ -22,7 +26,9 @@
 //   boundaries, lowest index first.
 // Handshakes: word links and out are valid/ready; regs holds req until a one-cycle ack.
 // Seeds: +verilator+seed+N and +seed=N; a cycle watchdog ends a hung run. +sync_slack=N
-//   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries.
+//   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries,
+//   +pwr_trace the power status per cycle; +pwr_tail_strict: pwr_tail_o masked by the
+//   enables of its own cycle only (funnel_pwr_model).
 //   +arb_same_strict is accepted and changes nothing: funnel_arb_model checks the held grant
 //   of an input that won its own slot-1 pick in every run.
 module tb_funnel #(
@@ -109,6 +115,8 @@ module tb_funnel #(
   logic [NS-1:0] pwr_flush_req = '0;
   logic [NS-1:0] pwr_flush_done;
   logic          empty;
+  logic          pwr_empty;
+  logic [NS-1:0] pwr_tail;
 
   idl_funnel #(
     .NUM_CORES(NUM_CORES),
@@ -126,7 +134,9 @@ module tb_funnel #(
     .sink_flush_done_o(sink_flush_done),
     .pwr_flush_req_i  (pwr_flush_req),
     .pwr_flush_done_o (pwr_flush_done),
-    .empty_o          (empty)
+    .empty_o          (empty),
+    .pwr_empty_o      (pwr_empty),
+    .pwr_tail_o       (pwr_tail)
   );
 
   // ---- testbench state --------------------------------------------------------------------
@@ -134,6 +144,7 @@ module tb_funnel #(
   funnel_wrr_model        wrr;
   funnel_starve_chk       starve;
   funnel_arb_model        arb;
+  funnel_pwr_model        pwrm;
   funnel_cov #(NS, WB, GRP_MAX) cov;
   string                  test_name;
   longint                 cycle = 0;
@@ -197,6 +208,10 @@ module tb_funnel #(
   longint      en_from = 0;       // cycle from which the enables written last are in force
   int unsigned fl_none_run[NS];   // cycles since the bench closed the input's flush
   bit          check_empty = 1'b1;
+  bit          pwr_trace = 1'b0;  // +pwr_trace: the power status inputs, per cycle
+  longint      pst_behind[NS];    // first data word taken behind the input's open marker, or -1
+  bit          pst_done_behind[NS]; // at the last power done: a word was taken behind the marker
+  bit          pst_done_tail[NS]; // at the last power done: pwr_tail_o of the input
   bit          out_stall_q = 1'b0;
   logic [W-1:0] out_data_q;
   // coverage state
@@ -234,6 +249,7 @@ module tb_funnel #(
       valid_q[k] = 0;
       offer_run[k] = 0;
       fl_none_run[k] = 0;
+      pst_behind[k] = -1;
       clear_flush(k);
     end
     for (int g = 0; g < 3; g++) last_in_grp[g] = -1;
@@ -244,6 +260,7 @@ module tb_funnel #(
     stall_len = 0;
     chk.reset();
     arb.reset();
+    pwrm.reset(cycle);
     cfg_settle = CFG_SETTLE;
   endfunction
 
@@ -294,6 +311,7 @@ module tb_funnel #(
       acc_eop[k] = 1;
       marker_out[k] = 0;
       fl_mk_taken[k] = 1;
+      pst_behind[k] = -1;
       fl_point[k] = sent_bytes[k];
       fl_gpoint[k] = chk.n_acc_pkts;
       chk.note_marker();
@@ -301,6 +319,7 @@ module tb_funnel #(
       if (!busy[k] || bubble[k] != 0) begin
         fail($sformatf("input %0d: word taken while valid was low", k));
       end
+      if (fl_mk_taken[k] && fl_kind[k] != FK_NONE && pst_behind[k] < 0) pst_behind[k] = cycle;
       if (cur_word[k] == 0) begin
         acc_first[k] = 1;
         chk.note_pkt_accept();
@@ -452,6 +471,8 @@ module tb_funnel #(
       return;
     end
     if (!flush_complete(k, why)) fail({"pwr_flush_done_o before the flush completed: ", why});
+    pst_done_behind[k] = pst_behind[k] >= 0 && pst_behind[k] < cycle;
+    pst_done_tail[k] = pwr_tail[k];
     note_ack_wait(k);
     if (fl_join_pwr[k]) fl_join_pwr[k] = 0;  // the open flush stays open for its own done
     else clear_flush(k);
@@ -673,6 +694,56 @@ module tb_funnel #(
     starve.step(cycle, offer, take, take_first, in_flush, en, take_eop, take_partial);
   endfunction
 
+  // A packet of some input is open at the arbiter: its first word taken, not yet its eop.
+  function automatic bit pkt_open();
+    for (int k = 0; k < NS; k++) if (busy[k] && cur_word[k] != 0) return 1;
+    return 0;
+  endfunction
+
+  // pwr_tail_o and pwr_empty_o against funnel_pwr_model. open_pkt and pending are the states at
+  // the start of the cycle (before its output word and takes are counted). Usable is
+  // FUN_CTRL.EN and FUN_SRC_EN[k] in force, an input in flush is flush busy in the DUT (as for
+  // funnel_arb_model; both checked against what the bench wrote and requested).
+  function automatic void pwr_monitor(bit open_pkt, bit pending);
+    bit usable[MAX_SRC] = '{default: 0};
+    bit may_start[MAX_SRC] = '{default: 0};
+    bit offered[MAX_SRC] = '{default: 0};
+    bit take[MAX_SRC] = '{default: 0};
+    bit marker[MAX_SRC] = '{default: 0};
+    logic [MAX_SRC-1:0] tail_dut = '0;
+    string why;
+    for (int k = 0; k < NS; k++) begin
+      usable[k] = u_dut.en && u_dut.src_en[k];
+      may_start[k] = usable[k] || u_dut.flush_busy[k];
+      offered[k] = in_if.valid[k];
+      take[k] = in_if.valid[k] && in_if.ready[k];
+      marker[k] = in_if.marker[k];
+      tail_dut[k] = pwr_tail[k];
+    end
+    if (pwr_trace) begin
+      $display("%s", $sformatf({"pwr: cycle %0d en %0b src_en %b busy %b valid %b ready %b ",
+                                "marker %b tail %b pwr_empty %0b empty %0b inside %0b pending ",
+                                "%0b out.valid %0b"}, cycle, u_dut.en, u_dut.src_en,
+                                 u_dut.flush_busy, in_if.valid, in_if.ready,
+                                 in_if.valid & in_if.marker, pwr_tail, pwr_empty, empty, open_pkt,
+                                 pending, out_if.valid[0]));
+    end
+    why = pwrm.check(
+      cycle,
+      usable,
+      may_start,
+      offered,
+      open_pkt,
+      pending,
+      out_if.valid[0],
+      empty,
+      pwr_empty,
+      tail_dut
+    );
+    if (why != "") fail(why);
+    pwrm.step(cycle, take, marker, out_if.valid[0]);
+  endfunction
+
   function automatic void sample_stream_cov();
     while (chk.ev_sync_q.size() != 0) begin
       cov.cg_sync.sample(chk.ev_sync_q.pop_front(), chk.n_sync == 1);
@@ -685,6 +756,8 @@ module tb_funnel #(
   endfunction
 
   // ---- per-cycle monitor and driver ---------------------------------------------------------
+  bit p_inside;
+  bit p_pending;
   always @(posedge clk) begin
     cycle++;
     if (cfg_settle != 0 && !reg_busy) cfg_settle--;
@@ -694,6 +767,9 @@ module tb_funnel #(
       in_if.valid <= '0;
       out_if.ready <= '0;
     end else begin
+      // the arbiter's packet state and the bytes held at the start of the cycle
+      p_inside = pkt_open();
+      p_pending = chk.n_acc_pkts != chk.n_out_pkts;
       if (out_if.valid[0] && out_if.ready[0]) begin
         if (out_if.nbytes[0] != NB_W'(WB)) begin
           fail($sformatf(
@@ -729,6 +805,7 @@ module tb_funnel #(
         if (in_if.valid[k] && in_if.ready[k]) accept(k);
       end
       arb_monitor();
+      pwr_monitor(p_inside, p_pending);
       for (int k = 0; k < NS; k++) if (accepted[k]) offer_run[k] = 0;
       for (int k = 0; k < NS; k++) begin
         if (fl_pulsed[k] && !fl_mk_taken[k] && src_flush_sync[k] !== fl_sync[k]) begin
@@ -892,6 +969,7 @@ module tb_funnel #(
   endtask
 
   task automatic enable();
+    if (!ctrl_en) chk.note_enable();  // FUN_CTRL.EN rises: a sync frame is due
     ctrl_en = 1;  // before the write: words may be taken from the cycle it lands
     reg_write(R_CTRL, 32'h1);
     en_from = cycle + CFG_SETTLE;
@@ -1021,16 +1099,16 @@ module tb_funnel #(
     endcase
   endtask
 
-  // Stops every source and waits until none is inside a packet or a marker; who names the
-  // caller in the failure message.
-  task automatic stop_sources(string who);
+  // Stops every source and waits until none is inside a packet or a marker (but input skip,
+  // which may hold a word it cannot send); who names the caller in the failure message.
+  task automatic stop_sources(string who, int skip = -1);
     int unsigned n = 0;
     bit idle;
     for (int k = 0; k < NS; k++) gen_on[k] = 0;
     do begin
       @(posedge clk);
       idle = 1;
-      for (int k = 0; k < NS; k++) if (busy[k] || marker_out[k]) idle = 0;
+      for (int k = 0; k < NS; k++) if (k != skip && (busy[k] || marker_out[k])) idle = 0;
       n++;
       if (n > FLUSH_TIMEOUT) fail({who, ": sources do not finish their packets"});
     end while (!idle);
@@ -1574,15 +1652,207 @@ module tb_funnel #(
     run_with_flushes(5000, 700);
   endtask
 
+  // Writes FUN_SRC_EN. Bits set take effect in the bench before the write (words may be
+  // taken from the cycle it lands), bits cleared after it.
+  task automatic set_src_mask(logic [NS-1:0] m);
+    for (int j = 0; j < NS; j++) if (m[j]) en_mask[j] = 1;
+    reg_write(R_SRC_EN, 32'(m));
+    en_from = cycle + CFG_SETTLE;
+    for (int j = 0; j < NS; j++) if (!m[j]) en_mask[j] = 0;
+  endtask
+
+  // FUN_SRC_EN with input k's bit set to v and the others as written before.
+  task automatic set_src_en(int k, bit v);
+    logic [NS-1:0] m;
+    for (int j = 0; j < NS; j++) m[j] = (j == k) ? v : en_mask[j];
+    set_src_mask(m);
+  endtask
+
+  // Waits until funnel_pwr_model predicts pwr_empty_o exactly (nothing taken for a while,
+  // out.valid low), and two cycles more.
+  task automatic wait_quiet(string what);
+    int unsigned n = 0;
+    while (cycle - pwrm.last_take < funnel_pwr_model::QUIET_TAKE + 2 ||
+           cycle - pwrm.last_outv < funnel_pwr_model::QUIET_OUT + 2) begin
+      @(posedge clk);
+      if (++n > FLUSH_TIMEOUT) fail({what, ": the funnel does not come to rest"});
+    end
+  endtask
+
+  // Input k sends one packet, then the funnel comes to rest.
+  task automatic send_one(int k);
+    int unsigned n = 0;
+    gen_on[k] = 1;
+    while (!busy[k]) begin
+      @(posedge clk);
+      if (++n > REG_TIMEOUT) fail($sformatf("pwrstat: input %0d starts no packet", k));
+    end
+    gen_on[k] = 0;
+    while (busy[k]) begin
+      @(posedge clk);
+      if (++n > FLUSH_TIMEOUT) fail($sformatf("pwrstat: packet of input %0d not taken", k));
+    end
+    wait_quiet("pwrstat");
+  endtask
+
+  // The outputs in this cycle against the values a step of test_pwrstat expects (pe, e: 0, 1,
+  // or -1 for either).
+  function automatic void expect_pwr(string what, logic [NS-1:0] tail_exp, int pe, int e);
+    if (pwr_tail !== tail_exp || (pe >= 0 && pwr_empty !== 1'(pe)) || (e >= 0 && empty !== 1'(e)))
+    begin
+      fail($sformatf(
+           {
+             "pwrstat, %0s: pwr_tail_o %b pwr_empty_o %b empty_o %b, expected %b %0s %0s ",
+             "(Funnel, Power-controller status)"
+           },
+           what,
+           pwr_tail,
+           pwr_empty,
+           empty,
+           tail_exp,
+           (pe < 0) ? "-" : $sformatf(
+             "%0d", pe
+           ),
+           (e < 0) ? "-" : $sformatf(
+             "%0d", e
+           )
+           ));
+    end
+    $display("pwrstat: cycle %0d, %0s: pwr_tail_o %b pwr_empty_o %b empty_o %b", cycle, what,
+             pwr_tail, pwr_empty, empty);
+  endfunction
+
+  // Power-controller status in the cases the subsystem quiesce meets (Funnel, Power-controller
+  // status), one source at a time with out.ready high; funnel_pwr_model checks both outputs in
+  // every cycle, and each step checks the values the page gives for it:
+  //   1. each input writes while its power flush is pending: its bytes behind the marker set
+  //      its tail before the flush completes (pwr_tail_o high at the done);
+  //   2. each input flushed with nothing behind its marker: its tail reads 0; at the end every
+  //      tail reads 0 and the funnel is empty;
+  //   3. FUN_SRC_EN cleared for an input with a word queued: once the others drained and were
+  //      flushed, pwr_empty_o high while empty_o low;
+  //   4. an input disabled after its bytes were the last taken: every usable input reads 1,
+  //      a power flush of one of them pads the word, and the input reads its own tail again
+  //      once enabled (only its own marker clears it);
+  //   5. FUN_CTRL.EN low (or, in odd rounds, every FUN_SRC_EN bit) with a partial word held:
+  //      pwr_empty_o high, empty_o low, no tail; enabled again, the input reads its tail and
+  //      a power flush of it pads the word.
+  //   Steps 3 to 5 run four rounds with inputs drawn at random.
+  task automatic test_pwrstat();
+    logic [NS-1:0] all = '1;
+    int k;
+    int j;
+    int unsigned n;
+    set_period(1024);
+    enable();
+    set_traffic(0, 0, 100, 100);
+    fl_delay_min = 0;
+    fl_delay_max = 4;
+    // 1
+    for (k = 0; k < NS; k++) begin
+      gen_on[k] = 1;
+      wait_cycles(40);
+      pwr_flush(k);
+      if (!pst_done_behind[k]) begin
+        fail($sformatf("pwrstat: no word of input %0d taken between its marker and the done", k));
+      end
+      expect_pwr($sformatf("input %0d sent behind its marker", k), (NS'(1) << (k + 1)) - NS'(1), -1,
+                 -1);
+      if (!pst_done_tail[k]) begin
+        fail($sformatf(
+             {
+               "pwrstat: pwr_tail_o[%0d] low at its power done with a word taken behind its ",
+               "marker before it (Funnel, Power-controller status: set in the cycle after the ",
+               "take, before that flush completes)"
+             },
+             k
+             ));
+      end
+      stop_sources("pwrstat");
+    end
+    wait_quiet("pwrstat");
+    expect_pwr("every input sent behind its marker", all, -1, -1);
+    // 2
+    for (k = 0; k < NS; k++) begin
+      pwr_flush(k);
+      wait_cycles(2);
+      expect_pwr($sformatf("input %0d flushed with nothing behind", k),
+                 all & ~((NS'(1) << (k + 1)) - NS'(1)), -1, -1);
+    end
+    wait_quiet("pwrstat");
+    expect_pwr("every input flushed", '0, 1, 1);
+    for (int r = 0; r < 4; r++) begin
+      // 3
+      k = $urandom_range(0, NS - 1);
+      set_src_en(k, 0);
+      for (j = 0; j < NS; j++) gen_on[j] = 1;
+      wait_cycles(500);
+      stop_sources("pwrstat", k);
+      sink_flush();
+      wait_quiet("pwrstat");
+      if (!in_if.valid[k]) fail($sformatf("pwrstat: disabled input %0d offers no word", k));
+      expect_pwr($sformatf("input %0d disabled with a word queued, the others flushed", k), '0, 1,
+                 0);
+      set_src_en(k, 1);
+      stop_sources("pwrstat");
+      // 4
+      sink_flush();
+      wait_quiet("pwrstat");
+      k = $urandom_range(0, NS - 1);
+      send_one(k);
+      expect_pwr($sformatf("input %0d sent the last bytes", k), NS'(1) << k, -1, -1);
+      set_src_en(k, 0);
+      wait_cycles(2);
+      expect_pwr($sformatf("input %0d sent the last bytes, then disabled", k), all & ~(NS'(1) << k),
+                 -1, -1);
+      j = (k + $urandom_range(1, NS - 1)) % NS;
+      pwr_flush(j);
+      wait_quiet("pwrstat");
+      if (chk.exp_q[k].size() != 0) fail($sformatf("pwrstat: packet of input %0d not out", k));
+      expect_pwr($sformatf("input %0d disabled, input %0d flushed", k, j), '0, 1, 1);
+      set_src_en(k, 1);
+      wait_cycles(2);
+      expect_pwr($sformatf("input %0d enabled again", k), NS'(1) << k, 1, 1);
+      // 5: no usable input through FUN_CTRL.EN, in odd rounds through FUN_SRC_EN all clear
+      sink_flush();
+      wait_quiet("pwrstat");
+      k = $urandom_range(0, NS - 1);
+      n = 0;
+      do begin
+        send_one(k);
+        if (++n > 16) fail("pwrstat: no partial word after 16 packets");
+      end while (chk.n_acc_pkts == chk.n_out_pkts);
+      expect_pwr($sformatf("input %0d left a partial word", k), NS'(1) << k, 0, 0);
+      if (r % 2 == 0) begin
+        reg_write(R_CTRL, 32'h0);
+        ctrl_en = 0;
+      end else set_src_mask('0);
+      wait_cycles(CFG_SETTLE);
+      expect_pwr({r % 2 == 0 ? "FUN_CTRL.EN" : "FUN_SRC_EN", " low with a partial word"}, '0, 1, 0);
+      if (r % 2 == 0) enable();
+      else set_src_mask('1);
+      wait_cycles(2);
+      expect_pwr("enabled again with the partial word", NS'(1) << k, 0, 0);
+      pwr_flush(k);
+      wait_quiet("pwrstat");
+      expect_pwr($sformatf("input %0d flushed", k), '0, 1, 1);
+    end
+    fl_delay_min = 0;
+    fl_delay_max = 8;
+  endtask
+
   // ---- main -------------------------------------------------------------------------------
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    pwr_trace = $test$plusargs("pwr_trace");
     chk = new(WB, NUM_CORES, NUM_TAPS);
     wrr = new(NUM_CORES, NUM_TAPS);
     starve = new(NUM_CORES, NUM_TAPS, MAX_PKT_WORDS);
     arb = new(NUM_CORES, NUM_TAPS);
+    pwrm = new(NS);
+    pwrm.strict = $test$plusargs("pwr_tail_strict");
     cov = new();
     for (int k = 0; k < NS; k++) begin
       gen_on[k] = 0;
@@ -1591,6 +1861,9 @@ module tb_funnel #(
       en_mask[k] = 1;
       last_acc_cycle[k] = -1;
       max_gap_cycles[k] = 0;
+      pst_behind[k] = -1;
+      pst_done_behind[k] = 0;
+      pst_done_tail[k] = 0;
     end
     in_if.valid = '0;
     in_if.data = '0;
@@ -1619,6 +1892,7 @@ module tb_funnel #(
       "tput_rand_w16": test_tput(1'b1, 1'b1);
       "reset": test_reset();
       "chunk": test_chunk();
+      "pwrstat": test_pwrstat();
       default: fail({"unknown +test=", test_name});
     endcase
     drain_and_check();
@@ -1647,6 +1921,14 @@ module tb_funnel #(
                               "at the debt limit"}, arb.n_grants, arb.n_kept, arb.n_moved,
                                arb.n_refill, arb.n_slot1, arb.n_flush, arb.n_same_slot1,
                                arb.n_same_moved, arb.n_same_flush, arb.n_sat));
+    $display("%s", $sformatf({"power status against funnel_pwr_model: %0d cycles, %0d with a ",
+                              "pwr_tail_o bit high, %0d with every usable input 1 by the rule ",
+                              "for the last bytes of a disabled input, %0d matching only with ",
+                              "the enables of the cycle before; pwr_empty_o predicted exactly ",
+                              "in %0d (%0d high), high while empty_o low in %0d, high with a ",
+                              "partial word and no usable input in %0d"}, pwrm.n_cycles,
+                               pwrm.n_tail_ones, pwrm.n_all_rule, pwrm.n_tail_prev, pwrm.n_exact,
+                               pwrm.n_exact_high, pwrm.n_pwr_only, pwrm.n_partial));
     $display("coverage: %0d of %0d grant pairs (previous input, input) hit", cov.pairs_hit(),
              NS * NS);
     $display("TEST PASSED");
