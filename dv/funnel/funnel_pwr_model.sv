@@ -6,11 +6,9 @@
 //   marker, visible from the next cycle (a register); last_data says the last item taken was
 //   not a marker (a marker is taken alone, never in slot 1, so a cycle with a marker took only
 //   it). Expected: usable[k] && (tail[k] || last_data && no usable j has tail[j]), usable being
-//   FUN_CTRL.EN and FUN_SRC_EN[k] in force (every input built). The page says the output
-//   "reads 0 while input k is not usable" and calls it a register without giving the cycle
-//   of that mask: in a cycle right after the enables changed, the value computed with the
-//   enables of the cycle before is accepted too, and counted (n_tail_prev);
-//   +pwr_tail_strict accepts only the enables of the cycle itself.
+//   FUN_CTRL.EN and FUN_SRC_EN[k] in force in that cycle (every input built; the page: "the
+//   enables in force in that cycle"). With strict clear (not used by tb_funnel) the value
+//   computed with the enables of the cycle before is accepted too, and counted (n_tail_prev).
 //   pwr_empty_o: the arbiter's packet state and the formatter's contents are not visible, so
 //   the bench derives them: inside a packet = a packet's first word taken and not yet its eop;
 //   bytes held = a packet taken and not yet decoded whole from out (funnel_stream_chk).

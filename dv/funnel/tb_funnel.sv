@@ -27,8 +27,8 @@
 // Handshakes: word links and out are valid/ready; regs holds req until a one-cycle ack.
 // Seeds: +verilator+seed+N and +seed=N; a cycle watchdog ends a hung run. +sync_slack=N
 //   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries,
-//   +pwr_trace the power status per cycle; +pwr_tail_strict: pwr_tail_o masked by the
-//   enables of its own cycle only (funnel_pwr_model).
+//   +pwr_trace the power status per cycle; +pwr_tail_strict is accepted and changes nothing:
+//   pwr_tail_o is checked against the enables of its own cycle in every run.
 //   +arb_same_strict is accepted and changes nothing: funnel_arb_model checks the held grant
 //   of an input that won its own slot-1 pick in every run.
 module tb_funnel #(
@@ -1852,7 +1852,7 @@ module tb_funnel #(
     starve = new(NUM_CORES, NUM_TAPS, MAX_PKT_WORDS);
     arb = new(NUM_CORES, NUM_TAPS);
     pwrm = new(NS);
-    pwrm.strict = $test$plusargs("pwr_tail_strict");
+    pwrm.strict = 1'b1;
     cov = new();
     for (int k = 0; k < NS; k++) begin
       gen_on[k] = 0;
