@@ -428,6 +428,17 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
 * ``idl_funnel_flush_chk``: flush pulses of one cycle; no second pulse to an input before
   its marker returned; the SYNC level stable from the cycle of the pulse until the marker
   returns; a power done only for an open power request; sink done of one cycle.
+* ``idl_funnel_pwr_chk`` (bound to ``idl_funnel``, Power-controller status):
+  ``pwr_tail_o[k]`` one cycle after input *k* was not usable reads 0, after a word of usable
+  input *k* that is not its marker was taken reads 1, after its marker was taken alone reads
+  0, and always equals a model of the rule kept in the checker (a word of the input sets its
+  tail, its marker clears it, and every usable input reads 1 when the last item taken was not
+  a marker and no usable input has its own tail); ``pwr_empty_o`` only with no word offered
+  by an input that is enabled or in flush, no packet open, the skid buffer empty and no full
+  word offered, and with an input usable only with the formatter empty; ``pwr_empty_o`` high
+  whenever ``empty_o`` is, and whenever no such word is offered, no packet is open and the
+  skid buffer and formatter hold nothing, or, with no input usable, at most a partial word
+  with no marker point pending.
 
 No liveness (starvation) property is asserted in the checkers; the funnel testbench checks
 the wait of every input against a bound (``funnel_starve_chk``).

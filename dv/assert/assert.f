@@ -8,6 +8,7 @@ dv/assert/idl_fifo_async_chk.sv
 dv/assert/idl_fifo_sync_chk.sv
 dv/assert/idl_funnel_arb_chk.sv
 dv/assert/idl_funnel_flush_chk.sv
+dv/assert/idl_funnel_pwr_chk.sv
 dv/assert/idl_funnel_fmt_chk.sv
 dv/assert/idl_id_regs_chk.sv
 dv/assert/idl_ite_chk.sv

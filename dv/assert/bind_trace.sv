@@ -1,6 +1,7 @@
-// bind_trace: binds the checkers of the packetizer, timestamp generator and link, and funnel
-// units to every instance (bound by module name). Compilation-unit scope, no module: compile it after
-// the RTL and the dv/assert/idl_*_chk.sv checkers it names.
+// bind_trace: binds the checkers of the packetizer, timestamp generator and link, the funnel's
+// units and the funnel's power-controller status to every instance (bound by module name).
+// Compilation-unit scope, no module: compile it after the RTL and the dv/assert/idl_*_chk.sv
+// checkers it names.
 
 bind idl_pktz idl_pktz_chk #(
   .W(W)
@@ -54,3 +55,26 @@ bind idl_funnel_fmt idl_funnel_fmt_chk #(
 ) u_idl_funnel_fmt_chk (.*);
 
 bind idl_funnel_flush idl_funnel_flush_chk #(.NUM_SOURCES(NUM_SOURCES)) u_idl_funnel_flush_chk (.*);
+
+bind idl_funnel idl_funnel_pwr_chk #(
+  .NUM_CORES  (NUM_CORES),
+  .NUM_TAPS   (NUM_TAPS),
+  .SRC_PRESENT(SRC_PRESENT)
+) u_idl_funnel_pwr_chk (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .in_valid   (in.valid),
+  .in_ready   (in.ready),
+  .in_marker  (in.marker),
+  .en         (en),
+  .src_en     (src_en),
+  .flush_busy (flush_busy),
+  .arb_locked (arb_locked),
+  .fmt_valid  (fmt_valid),
+  .fmt_empty  (fmt_empty),
+  .fmt_part   (fmt_part),
+  .out_valid  (out.valid),
+  .empty_o    (empty_o),
+  .pwr_empty_o(pwr_empty_o),
+  .pwr_tail_o (pwr_tail_o)
+);

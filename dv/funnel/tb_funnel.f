@@ -11,6 +11,7 @@ dv/assert/idl_ts_link_chk.sv
 dv/assert/idl_funnel_arb_chk.sv
 dv/assert/idl_funnel_fmt_chk.sv
 dv/assert/idl_funnel_flush_chk.sv
+dv/assert/idl_funnel_pwr_chk.sv
 dv/assert/bind_trace.sv
 dv/funnel/funnel_pkt.sv
 dv/funnel/funnel_stream_chk.sv

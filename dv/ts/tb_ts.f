@@ -10,6 +10,7 @@ dv/assert/idl_pktz_chk.sv
 dv/assert/idl_funnel_arb_chk.sv
 dv/assert/idl_funnel_fmt_chk.sv
 dv/assert/idl_funnel_flush_chk.sv
+dv/assert/idl_funnel_pwr_chk.sv
 dv/assert/bind_trace.sv
 +incdir+dv/ts
 dv/ts/tb_ts.sv

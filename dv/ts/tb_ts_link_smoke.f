@@ -10,5 +10,6 @@ dv/assert/idl_pktz_chk.sv
 dv/assert/idl_funnel_arb_chk.sv
 dv/assert/idl_funnel_fmt_chk.sv
 dv/assert/idl_funnel_flush_chk.sv
+dv/assert/idl_funnel_pwr_chk.sv
 dv/assert/bind_trace.sv
 dv/ts/tb_ts_link_smoke.sv
