@@ -905,16 +905,22 @@ synchronized ``QREQn`` is low and rises only while it is high; ``QDENY`` rises o
 to a request (synchronized ``QREQn`` low) and falls only after it rose; accept only with the
 accept condition (for a core: its flush completed and the grant high); no return to ``Q_RUN``
 from ``Q_STOPPED`` except through ``Q_EXIT`` after ``QREQn`` rose. ``dv/assert/idl_pwr_chk.sv``
-checks the sequencing: a flush request only for an input with no flush pending, a flush made
-again (Subsystem quiesce, Start) only under its conditions, only for an input with its
-``funnel_tail`` set and never for a quiesced core, the stop decision only with
-``funnel_empty``, isolation in
-place before every core accept, no core started while the subsystem is started and the
-reverse, the system stop ``ack`` only with no AXI write outstanding and no APB select, the
-outstanding count within 0 to 4 and unchanged by a response with nothing outstanding, the
-power-up acknowledge only with the request seen in the previous cycle, no stop decided and the
-system acknowledge low outside ``Q_STOPPED``, and no stop decision with the power-up request
-held.
+checks the sequencing: a flush request only for an input with no flush pending and for one
+cycle; a flush made again (Subsystem quiesce, Start) only in the cycle after its conditions
+held (the subsystem request started, in ``Q_REQUEST`` and no stop decided; every flush of it
+completed and none pending or requested; the idle of every core not quiesced, of every tap
+and of the system source; ``funnel_empty`` low), only for an
+input whose ``funnel_tail`` was set in that cycle (so no loop: the funnel's tail rules are
+checked by ``idl_funnel_pwr_chk``, :doc:`funnel`, Assertions) and never for a quiesced core,
+and requested from the funnel in its cycle; under those conditions, with the request still
+open at that edge, exactly the inputs of the taps, the system source and the running cores
+whose ``funnel_tail`` is set are flushed again; the stop decision only with
+``funnel_empty``; isolation in place before every core accept; no core started while the
+subsystem is started and the reverse; the system stop ``ack`` only with no AXI write
+outstanding and no APB select; the outstanding count within 0 to 4 and unchanged by a
+response with nothing outstanding; the power-up acknowledge only with the request seen in the
+previous cycle, no stop decided and the system acknowledge low outside ``Q_STOPPED``; and no
+stop decision with the power-up request held.
 
 Targets and measured figures
 ----------------------------

@@ -1,16 +1,18 @@
 // idl_pwr_chk: bound checker of idl_pwr, the sequencing of the power and clock controller
 //   (doc/pwr.rst, Assertions).
 // Checks (trace always-on part): a flush request only for an input with no flush pending and
-//   for one cycle; a flush made again for a partial funnel word only for a tap or the system
-//   source, only in the subsystem's started Q_REQUEST with every source idle, every flush
-//   completed and the funnel not empty, requested in its cycle, and made again only after its
-//   source was seen busy with no flush of it pending; the stop decided only with the funnel
-//   empty; a core accepts only with its flush completed, the grant and its isolation returned;
-//   no core preparation while the subsystem's is started, and the reverse; the subsystem
-//   accepts only after its stop decision with the system acknowledge and every
-//   running core's gate returned; a core's gate request is high while it is in Q_STOPPED;
-//   the power-up acknowledge only while the subsystem is awake, no stop decided with the
-//   power-up request held.
+//   for one cycle; a flush made again (Subsystem quiesce, Start) only in the cycle after the
+//   subsystem's started Q_REQUEST had every flush of the request completed, none pending or
+//   requested, every core, tap and system-source idle and the funnel not empty, only for an
+//   input whose funnel_tail was set in that cycle (no loop) and that belongs to a tap, the
+//   system source or a core not quiesced, requested in its cycle; under those conditions,
+//   with such a tail set and the request still open, exactly those inputs are flushed again;
+//   the stop decided only with the funnel empty; a core accepts only with its flush
+//   completed, the grant and its isolation returned; no core preparation while the
+//   subsystem's is started, and the reverse; the subsystem accepts only after its stop
+//   decision with the system acknowledge and every running core's gate returned; a core's
+//   gate request is high in Q_STOPPED; the power-up acknowledge only while the subsystem is
+//   awake, no stop decided with the power-up request held.
 //   (system always-on part): the acknowledge sets only at an edge before which no APB select
 //   and no AXI write was seen, and while it is high no write is issued or outstanding; the
 //   outstanding count stays within 0 to 4 and never underflows; the system gate closes only
@@ -31,10 +33,10 @@ module idl_pwr_chk
   input logic [NS-1:0]         pend_q,        // flush pending per input
   input logic [NS-1:0]         flushed,       // current preparation's flush completed
   input logic [NS-1:0]         done_q,        // current preparation's flush completed (reg.)
-  input logic [NS-1:0]         flush_need,    // input must be flushed for the subsystem
   input logic [NS-1:0]         refl_q,        // input flushed again for a partial word
   input logic                  funnel_empty,  // funnel empty
-  input logic [NC-1:0]         core_quiet,    // core idle (synchronized) or quiesced
+  input logic [NS-1:0]         funnel_tail,   // funnel: input k written behind its marker
+  input logic [NC-1:0]         core_idle_s,   // core idle, synchronized
   input logic [NUM_TAPS-1:0]   tap_idle_s,    // tap idle, synchronized
   input logic                  sys_src_idle_s,  // system source idle, synchronized
   input pwr_qstate_e [NCH-1:0] ch_state,      // channel states
@@ -77,37 +79,53 @@ module idl_pwr_chk
     (flush_req_o != '0) |=> ((flush_req_o & $past(flush_req_o)) == '0))
     else $error("idl_pwr_chk: flush request longer than one cycle");
 
-  // The flush made again pads a partial word that a tap or the system source wrote behind its
-  // marker: the cores are isolated, and the stop decision would otherwise wait for ever.
-  a_reflush_cond: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
-    (refl_q != '0) |-> ((refl_q[NC-1:0] == '0) &&
-      $past(ch_started[NC] && (ch_state[NC] == Q_REQUEST) && !sys_stop_q &&
-            (&core_quiet) && (&tap_idle_s) && sys_src_idle_s &&
-            (&(done_q | ~flush_need)) && (pend_q == '0) && !funnel_empty)))
-    else $error("idl_pwr_chk: flush made again without idle sources and a non-empty funnel");
+  // Flush again (doc/pwr.rst, Subsystem quiesce, Start). A core channel in Q_STOPPED or
+  // Q_EXIT is quiesced: its input is neither flushed for the subsystem nor flushed again.
+  logic [NC-1:0] core_run;     // core channel not quiesced
+  logic [NS-1:0] need;         // input must be flushed for the subsystem
+  logic [NS-1:0] refl_ok;      // input that may be flushed again: taps, system, running cores
+  logic [NS-1:0] refl_set;     // inputs to flush again when the conditions hold
+  logic          sys_open;     // subsystem request started, in Q_REQUEST, no stop decided
+  logic          src_idle;     // every core not quiesced, every tap and the system source idle
+  logic          all_flushed;  // every flush of this request completed, none pending or made
+  logic          refl_cond;    // the conditions of a flush made again
 
-  // No loop: between two such flushes of an input its source was seen busy with no flush of
-  // that input pending (or the subsystem started in between).
-  logic [NS-1:0] bus_idle;      // idle of the source of input k; 1 for the cores
-  logic [NS-1:0] busy_seen_q;   // since the last flush made again
-  logic          sys_started_q; // ch_started[NC] in the previous cycle
-
-  assign bus_idle = {sys_src_idle_s, tap_idle_s, {NC{1'b1}}};
-
-  always_ff @(posedge trace_clk_i) begin
-    if (!trace_rst_ni) begin
-      busy_seen_q   <= '0;
-      sys_started_q <= 1'b0;
-    end else begin
-      busy_seen_q   <= (busy_seen_q | (~bus_idle & ~pend_q) |
-                        {NS{ch_started[NC] && !sys_started_q}}) & ~refl_q;
-      sys_started_q <= ch_started[NC];
-    end
+  for (genvar i = 0; i < NC; i++) begin : g_run
+    assign core_run[i] = (ch_state[i] != Q_STOPPED) && (ch_state[i] != Q_EXIT);
   end
 
-  a_reflush_once: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
-    (refl_q & ~busy_seen_q) == '0)
-    else $error("idl_pwr_chk: flush made again with no write of its source since the last");
+  assign need        = {{(NS - NC) {1'b1}}, core_run};
+  assign refl_ok     = {{(NS - NC) {1'b1}}, core_run};
+  assign refl_set    = funnel_tail & refl_ok;
+  assign sys_open    = ch_started[NC] && (ch_state[NC] == Q_REQUEST) && !sys_stop_q;
+  assign src_idle    = (&(core_idle_s | ~core_run)) && (&tap_idle_s) && sys_src_idle_s;
+  assign all_flushed = (&(done_q | ~need)) && (pend_q == '0) && (flush_req_o == '0);
+  assign refl_cond   = sys_open && src_idle && all_flushed && !funnel_empty;
+
+  // The flush made again pads a partial word that a source wrote behind its marker: the stop
+  // decision would otherwise wait for ever.
+  a_reflush_cond: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    (refl_q != '0) |-> $past(refl_cond))
+    else $error("idl_pwr_chk: flush made again without idle sources and a non-empty funnel");
+
+  // No loop: an input is flushed again only after the funnel took bytes of it behind its last
+  // marker (funnel_tail, whose set and clear rules idl_funnel_pwr_chk checks); a flush's own
+  // marker clears it, so a flush made again needs a write behind the previous marker.
+  a_reflush_tail: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    (refl_q != '0) |-> ((refl_q & ~$past(funnel_tail)) == '0))
+    else $error("idl_pwr_chk: flush made again for an input with no tail in the funnel");
+
+  // Never a quiesced core: its clock is gated, and its own quiesce flushed it.
+  a_reflush_core: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    (refl_q[NC-1:0] != '0) |-> ((refl_q[NC-1:0] & ~$past(core_run)) == '0))
+    else $error("idl_pwr_chk: flush made again for a quiesced core");
+
+  // Under the conditions, with a tail set for a tap, the system source or a running core, the
+  // next cycle flushes exactly those inputs again, unless the request ended at that edge.
+  a_reflush_all: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    ($past(refl_cond && (refl_set != '0)) && ch_started[NC] && (ch_state[NC] == Q_REQUEST))
+    |-> (refl_q == $past(refl_set)))
+    else $error("idl_pwr_chk: inputs with a tail not flushed again under the conditions");
 
   a_reflush_req: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
     (flush_req_o & refl_q) == refl_q)
