@@ -430,8 +430,8 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
   its marker returned; the SYNC level stable from the cycle of the pulse until the marker
   returns; a power done only for an open power request; sink done of one cycle.
 * ``idl_funnel_pwr_chk`` (bound to ``idl_funnel``, Power-controller status):
-  ``pwr_tail_o[k]`` one cycle after input *k* was not usable reads 0, after a word of usable
-  input *k* that is not its marker was taken reads 1, after its marker was taken alone reads
+  ``pwr_tail_o[k]`` reads 0 in a cycle in which input *k* is not usable, after a word of
+  input *k* that is not its marker was taken reads 1 while the input is usable, after its marker was taken alone reads
   0, and always equals a model of the rule kept in the checker (a word of the input sets its
   tail, its marker clears it, and every usable input reads 1 when the last item taken was not
   a marker and no usable input has its own tail); ``pwr_empty_o`` only with no word offered

@@ -1,8 +1,9 @@
 // idl_funnel_pwr_chk: concurrent assertions for the power controller's status outputs of
 //   idl_funnel (doc/funnel.rst, Power-controller status), bound by bind_trace.sv.
-// Checks: pwr_tail_o (a register, so one cycle after what it reports) reads 0 for an input
-//   that was not usable; it reads 1 after a word of a usable input that is not its marker was
-//   taken, and 0 after the input's marker was taken alone; it equals a model of the rule: per
+// Checks: pwr_tail_o (from registers, one cycle after a take, masked by the enables of its
+//   own cycle) reads 0 for an input that is not usable; it reads 1 after a word of a usable
+//   input that is not its marker was taken, and 0 after the input's marker was taken alone;
+//   it equals a model of the rule: per
 //   input, a word taken that is not its marker sets the tail and its marker clears it, and
 //   when the last item taken was not a marker and no usable input has its own tail, every
 //   usable input reads 1. pwr_empty_o implies that no input that may start a packet offers a
@@ -42,7 +43,7 @@ module idl_funnel_pwr_chk #(
   logic                   last_data_q;  // model: the last item taken was not a marker
   logic                   last_data_d;
   logic                   orphan;       // model: the last bytes belong to no usable tail
-  logic [NUM_SOURCES-1:0] tail_exp;     // model: pwr_tail_o of the next cycle
+  logic [NUM_SOURCES-1:0] tail_exp;     // model: pwr_tail_o of this cycle
 
   assign usable      = {NUM_SOURCES{en}} & src_en & SRC_PRESENT;
   assign grantable   = ({NUM_SOURCES{en}} & src_en) | flush_busy;
@@ -51,8 +52,8 @@ module idl_funnel_pwr_chk #(
   // A marker is taken alone in slot 0, so a word taken with it (slot 1) is the later item.
   assign own_d       = (own_q & ~mark_taken) | data_taken;
   assign last_data_d = (data_taken != '0) || (last_data_q && (mark_taken == '0));
-  assign orphan      = last_data_d && ((own_d & usable) == '0);
-  assign tail_exp    = usable & (own_d | {NUM_SOURCES{orphan}});
+  assign orphan      = last_data_q && ((own_q & usable) == '0);
+  assign tail_exp    = usable & (own_q | {NUM_SOURCES{orphan}});
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -68,11 +69,11 @@ module idl_funnel_pwr_chk #(
   // verilog_format: off
   for (genvar k = 0; k < NUM_SOURCES; k++) begin : g_src
     a_tail_unusable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $past(!usable[k]) |-> !pwr_tail_o[k])
+      !usable[k] |-> !pwr_tail_o[k])
       else $error("idl_funnel_pwr_chk: tail %0d set for an input that is not usable", k);
 
     a_tail_set: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $past(data_taken[k] && usable[k]) |-> pwr_tail_o[k])
+      ($past(data_taken[k]) && usable[k]) |-> pwr_tail_o[k])
       else $error("idl_funnel_pwr_chk: tail %0d clear after a word of the input was taken", k);
 
     // With the marker as the last item taken the orphan rule does not apply.
@@ -82,8 +83,8 @@ module idl_funnel_pwr_chk #(
   end
 
   a_tail_exact: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pwr_tail_o == $past(tail_exp))
-    else $error("idl_funnel_pwr_chk: tails %h, the rule gives %h", pwr_tail_o, $past(tail_exp));
+    pwr_tail_o == tail_exp)
+    else $error("idl_funnel_pwr_chk: tails %h, the rule gives %h", pwr_tail_o, tail_exp);
 
   a_pempty_word: assert property (@(posedge clk_i) disable iff (!rst_ni)
     pwr_empty_o |-> (((in_valid & grantable) == '0) && !arb_locked && !fmt_valid && !out_valid))
