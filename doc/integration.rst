@@ -490,9 +490,10 @@ the SoC's power and clock controller must do:
 * An APB access while the subsystem is stopped waits with ``PREADY`` low until the subsystem
   has left the stop; the APB master must keep its select (as APB4 requires).
 * Latencies (:doc:`pwr`, Targets and measured figures): a core quiesce is accepted 24 to 30
-  trace cycles after the last retirement in main (26 to 35 in the smallest configuration) when
-  the sinks drain and the core's encoder holds no backlog (up to 38 measured in main when it
-  still drains records or an OVERFLOW); a request is denied at the latest
+  trace cycles after the last retirement in main when the sinks drain and the core's encoder
+  holds no backlog, and up to 48 when it still drains records or an OVERFLOW
+  (``pwr_latency_m1`` to ``_m4``; 48 in ``pwr_latency_m4``); 25 to 37 in the smallest
+  configuration (``pwr_latency_s2``); a request is denied at the latest
   ``PWR_TIMEOUT`` trace cycles (reset 1024) after it starts.
 
 Reset and clocks

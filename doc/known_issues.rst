@@ -83,9 +83,10 @@ Checks missing
   backlog (earlier runs that quiesced such a core gave 58 to 66); the open message's length
   is inferred from the message tap; the chain load's stop offset (53 in main, 30 in the
   smallest configuration) was calibrated from a run, so a change of the encoder's timing can
-  make the test's long-message coverage check fail; the smallest configuration cannot make a
-  31-byte message (its bin is 30); ``QREQn`` is driven on the pins by the test, not by the
-  Q-Channel model's request task.
+  make the test's long-message coverage check fail; in the smallest configuration the chain's
+  messages close at 30 bytes (``pwr_latency_s`` checks for 30), and only the random streams
+  close one of 31 or 32 (``pwr_latency_s2`` checks for 32); ``QREQn`` is driven on the pins
+  by the test, not by the Q-Channel model's request task.
 * ``pwr_tsexit``: the bench samples slots at the falling core edge, so the first slot after an
   exit is taken at the first core edge after ``QACCEPTn`` rises only when the rise comes in
   the clock's high phase, else at the second; the count's offset of 2 cycles comes from
@@ -120,9 +121,9 @@ Power and clock controller: limits by design
 * Quiesce latency: a core quiesce waits for the quiesced core's own encoder. When the core
   retired faster than the compressor's one record per core cycle up to its last slot, the
   records (and an OVERFLOW) still in its encoder leave ahead of the flush's messages, about
-  one message every two core cycles: up to 38 trace cycles in ``pwr_latency_m2`` (Targets and
-  measured figures), 41 in a full-rate copy of the test run once outside the project. The
-  flush path itself (power controller and funnel) takes 24 to 30 in main.
+  one message every two core cycles: up to 48 trace cycles in ``pwr_latency_m4``, a full
+  record buffer of overflow restarts (Targets and measured figures). The flush path itself
+  (power controller and funnel) takes 24 to 30 in main.
 * A power flush holds the funnel's intake from its pulse until its marker is taken
   (:doc:`funnel`, Flush protocol): the other inputs wait about 20 trace cycles per core
   quiesce, and a source that never returns its marker stalls them for 63 cycles, once.
@@ -394,11 +395,13 @@ Targets and measured figures
   latency). Simulation has no metastability, so the extra cycle per crossing that the
   specification allows on silicon (up to 12) is not exercised.
 * Quiesce latency (requirements: a quiesce is accepted within 32 trace-clock cycles of the last
-  retirement when the sink is draining): **missed** in main, worst 38 trace cycles over 3 x 48
-  quiesces with every other core retiring at full rate and both sinks capturing
-  (``pwr_latency_m2``, xfail: a flush that carries an OVERFLOW of the quiesced core; 30 without
-  one; ``pwr_latency_m1`` 30 and ``_m3`` 29 pass); smallest configuration 35 over 48
-  (``pwr_latency_s``, xfail; the target is stated for main only). Counted in trace edges from
+  retirement when the sink is draining): **missed** in main, worst 48 trace cycles with every
+  other core retiring at full rate and both sinks capturing (``pwr_latency_m4``, xfail: the
+  quiesced core's encoder still draining a full record buffer of overflow restarts;
+  ``pwr_latency_m2`` 38, xfail; ``pwr_latency_m1`` 30 and ``_m3`` 29 pass); smallest
+  configuration worst 37 (``pwr_latency_s2``, xfail: a flush that closes a 30-byte INST
+  message with a funnel sync frame among its words; ``pwr_latency_s`` 35, xfail; the target
+  is stated for main only). Counted in trace edges from
   the first edge after the last slot (:doc:`testplan`, ``pwr_latency``; :doc:`pwr`, Targets
   and measured figures).
 
@@ -769,9 +772,15 @@ Known failing tests
   quiesce whose flush carries an OVERFLOW of the quiesced core (its encoder still draining
   records at the last retirement, Power and clock controller above); every capture of the run
   checks whole.
+* ``pwr_latency_m4`` (``tb_dts``, xfail): 48 trace cycles against the target's 32, the
+  quiesced core's encoder draining a full record buffer of overflow restarts at its last
+  retirement (Power and clock controller above); every capture of the run checks whole.
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 35 trace cycles
   against the 32 that the test applies (the requirements state the target for main only); its
   flush has about twice as many words at ``FUNNEL_W`` 32; every capture checks whole.
+* ``pwr_latency_s2`` (``tb_dts``, xfail): 37 trace cycles against the same 32, in a flush
+  that closes a 30-byte INST message with a funnel sync frame among its words (its flushes
+  of a full 32-byte message take 35); every capture checks whole.
 * Trace filtering, top level (``dv/filter/tests.list``, ``tb_dts``, xfail; not diagnosed,
   so whether the encoder, the model or the bench is at fault is not known):
   ``top_filter_range_m``, ``top_filter_range_s``, ``top_filter_rand_s``,

@@ -913,13 +913,20 @@ Targets and measured figures
 
 Quiesce latency (requirements: a core quiesce accepted within 32 trace cycles of the last
 retirement while the sink drains; the target is stated for main), measured by
-``pwr_latency_m1``, ``_m2``, ``_m3`` and ``pwr_latency_s`` (``dv/pwr/tests.list``, ``tb_dts``:
-every other core retiring at full rate, both sinks capturing, the memory sink's slave always
-ready; the counting rule of :doc:`testplan`, ``pwr_latency``): main worst **38** trace cycles
-over 3 x 48 quiesces (``pwr_latency_m2``, a flush that carries an OVERFLOW of the quiesced
-core, whose encoder was still draining records at its last retirement; worst without an
-OVERFLOW in the flush 30; ``_m1`` 30, ``_m3`` 29; best 24, mean 26.5 to 26.9): **missed**;
-smallest worst 35 over 48 (best 26, mean 30.0; ``pwr_latency_s``, xfail).
+``pwr_latency_m1`` to ``_m4``, ``pwr_latency_s`` and ``pwr_latency_s2``
+(``dv/pwr/tests.list``, ``tb_dts``: every other core retiring at full rate, both sinks
+capturing, the memory sink's slave always ready; the counting rule of :doc:`testplan`,
+``pwr_latency``): main worst **48** trace cycles (``pwr_latency_m4``, 60 quiesces, 48 of them
+with every core on a random stream at full rate; xfail): the quiesced core had retired two
+discontinuities a cycle up to its last slot, so its record buffer (16 entries) was full of
+overflow restarts, each an OVERFLOW, a SYNC_START and a short INST message, which leave one
+message about every two core cycles ahead of the flush's ``SYNC_END``; **missed**.
+``pwr_latency_m1`` 30, ``_m2`` 38 (a flush that carries an OVERFLOW), ``_m3`` 29 over 48
+quiesces each; worst without an OVERFLOW in the flush 30 (``_m1``, ``_m2``); best 24, mean 26.5
+to 27.0. Smallest worst 37 (``pwr_latency_s2``, 96 quiesces; xfail): a flush that closes a
+30-byte INST message, with a funnel sync frame (:doc:`funnel`, Sync frames) among its words;
+its flushes that close a full 32-byte message took 35; best 25, mean 30.0. ``pwr_latency_s``:
+35 over 48 (best 26, mean 30.0; xfail).
 
 With every other core retiring random streams at full rate, both sinks capturing and the
 memory sink's slave always ready (a copy of the latency test with those cores driven, and a
@@ -952,12 +959,12 @@ within the structure's count above. Where the cycles of a typical quiesce go (co
      - skid buffer, pack stage (the pad), accumulator: the padded word leaves in the cycle
        ending at edge 26, the funnel's done pulses in it and ``QACCEPTn`` falls at edge 26
 
-The other 9 of the 240 quiesces were accepted 26 to 41 cycles after edge 1, 6 of them above
-32 (worst 41): the quiesced core retired two slots a cycle with dense discontinuities up to its last slot, beyond the compressor's one
-record per core cycle (:doc:`ite`), so its encoder still held records when the flush request
-came; they are its own trace and leave ahead of the flush's messages, one message about every
-two core cycles (10 messages before ``SYNC_END`` in the 41-cycle quiesce). This drain is the
-encoder's throughput and is not bounded by the power controller or the funnel.
+In the other 9 of the 240 quiesces the quiesced core retired two slots a cycle with dense
+discontinuities up to its last slot, beyond the compressor's one record per core cycle
+(:doc:`ite`), so its encoder still held records when the flush request came; they are its own
+trace and leave ahead of the flush's messages, one message about every two core cycles (at
+most a full record buffer: ``pwr_latency_m4`` above). This drain is the encoder's throughput
+and is not bounded by the power controller or the funnel.
 
 What was run
 ------------

@@ -84,7 +84,7 @@ done in the cycle of the last word, the intake held for the flushing input) and 
 packetizer skips its first stage when both are free; the quiesce-latency test now measures
 the requirement's condition (every other core retiring at full rate, both sinks capturing),
 under which the target is met except when the quiesced core's encoder still drains a backlog
-(38 trace cycles worst).
+(48 trace cycles worst, ``pwr_latency_m4``).
 
 The tree also carries release-2 units that are off at reset, so that a user who leaves their
 registers at reset sees release-1 behaviour and stream format (:doc:`auth`, :doc:`tport`,
@@ -104,8 +104,8 @@ Checks
   mending. ``make netlist-sim`` passed all three checks on the netlist of ``40fe4b9``.
 * Targets (``make test``): bits per retired instruction 0.307 on average (under 2); no
   OVERFLOW on the loop kernel with two bus encoders in MT and in BT; memory-sink beats busy
-  99.91 % (95 %); halt latency 8.92 cycles (12); quiesce latency 38 trace cycles worst (32,
-  missed; 30 without an OVERFLOW in the flush).
+  99.91 % (95 %); halt latency 8.92 cycles (12); quiesce latency 38 trace cycles worst in
+  ``pwr_latency_m1`` to ``_m3`` (32, missed; 30 without an OVERFLOW in the flush).
 * ``make synth-unit`` figures of the units changed for 1.0 are in :doc:`synthesis` and the
   unit pages; ``make synth`` of main and of the smallest configuration and ``make
   netlist-sim`` were run on the repaired tree (:doc:`synthesis`); ``make pnr`` of the smallest
@@ -125,9 +125,10 @@ quiesce from completing until the time-out denies it, :doc:`known_issues`). The 
   units), so the release waits.
 * ``make synth`` of the main configuration on the repaired tree (commit ``38dc64c``) meets
   every clock group before placement, with +86.8 ps at worst on the core clocks.
-* The quiesce latency (target 32 trace cycles in main) is 38 at worst in main when the
-  quiesced core's encoder still drains records or an OVERFLOW at its last retirement, 30
-  otherwise; 35 in the smallest configuration.
+* The quiesce latency (target 32 trace cycles in main) is 48 at worst in main when the
+  quiesced core's encoder still drains records or an OVERFLOW at its last retirement
+  (``pwr_latency_m4``), 30 otherwise (``pwr_latency_m1`` to ``_m4``); 37 in the smallest
+  configuration (``pwr_latency_s2``).
 * Twelve top-level runs of the trace filters fail, not diagnosed (:doc:`known_issues`, Known
   failing tests); the filters are off at reset.
 * Attribution limits of the bus trace when capture is enabled during traffic or past the
