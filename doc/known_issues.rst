@@ -780,6 +780,18 @@ Known failing tests
 * ``pwr_latency_s2`` (``tb_dts``, xfail): 37 trace cycles against the same 32, in a flush
   that closes a 30-byte INST message with a funnel sync frame among its words (its flushes
   of a full 32-byte message take 35); every capture checks whole.
+* ``pwr_latency_cap_m`` and ``pwr_latency_cap_s`` (``tb_dts``, xfail; not diagnosed): the
+  capture check fails, not the latency. Of 90 seeds of ``+ROUNDS=48 +BATCH=48`` in main
+  (every core on a random stream at full rate), seeds 17, 28, 31, 64, 68, 73, 86, 87 and 92
+  fail in the first capture: a decoded pc or privilege differs from the driven stream, the
+  reference model finds no slot for a ``SYNC_START`` after an ``OVERFLOW`` with the dropped
+  count written, or a record's timestamp is off by one; of 103 seeds of ``+ROUNDS=96`` in the
+  smallest configuration, seeds 24, 33, 40, 53, 94 and 105 decode one trap fewer than were
+  driven. The same kind of failure was seen in ``pwr_reflush`` runs in main with every core
+  at full rate (a privilege expected 3 and decoded 0; a ``SYNC_START`` after ``OVERFLOW{4}``
+  with no candidate dropping 4 events). Every case has an ``OVERFLOW`` of an instruction
+  encoder under a full-rate random stream; whether the encoder, the reference model or the
+  bench's check is wrong is not known.
 * Trace filtering, top level (``dv/filter/tests.list``, ``tb_dts``, xfail; not diagnosed,
   so whether the encoder, the model or the bench is at fault is not known):
   ``top_filter_range_m``, ``top_filter_range_s``, ``top_filter_rand_s``,

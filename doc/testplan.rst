@@ -1424,7 +1424,8 @@ state, with a cycle watchdog.
        the encoder's gate or the core's comparator slices; every request accepted; the trace
        ends each piece with ``SYNC_END`` at its last pc and restarts with ``SYNC_START`` (full
        check, nothing lost); each accept after the core's last word left the funnel; counters
-   * - ``pwr_latency_m1`` to ``pwr_latency_m3``, ``pwr_latency_s`` (xfail)
+   * - ``pwr_latency_m1`` to ``pwr_latency_m4``, ``pwr_latency_s``, ``pwr_latency_s2`` (m2, m4,
+       s and s2 xfail)
      - the quiesce-latency target ("accepted within 32 trace-clock cycles of the last
        retirement when the sink is draining") at the bench's clocks: every core but the
        quiesced one retiring at full rate throughout (random streams, commit logs, random
@@ -1537,10 +1538,12 @@ state, with a cycle watchdog.
        is taken at the first core edge after ``QACCEPTn`` rose (up to 30 and 46; the enable's
        and the other stamps 3 to 4)
 
-Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 33, 36 and 33 trace
-cycles worst of 48 quiesces each (``pwr_latency_m1`` to ``_m3``; best 27, means 30.4 to 30.8;
-the worst with an open ``INST`` message of 30 bytes), above the target of 32 (xfail); smallest
-39 worst of 48 (``pwr_latency_s``, best 30, mean 33.7), above the 32 the run applies (xfail; the
+Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 30, 38 and 29 trace
+cycles worst of 48 quiesces each (``pwr_latency_m1`` to ``_m3``), 48 worst of 60
+(``pwr_latency_m4``, the quiesced core's encoder draining a full record buffer of overflow
+restarts; best 24, mean 27.0), above the target of 32 (m2 and m4 xfail); smallest 35 worst of
+48 (``pwr_latency_s``) and 37 worst of 96 (``pwr_latency_s2``, best 25, mean 30.0), above the
+32 the run applies (xfail; the
 requirements state the target for main); ``race_window`` (``pwr_race_*``): the halt wins up to offset 0 or 1, the quiesce from 1
 or 2 on.
 
