@@ -133,6 +133,12 @@ Power and clock controller: limits by design
   partial word and the quiesce ends only by the time-out's deny, or never with
   ``PWR_TIMEOUT`` 0. Found by reading the RTL, not simulated. With no input enabled at all
   the partial word does not hold the stop (:doc:`funnel`, Power-controller status).
+* Subsystem quiesce with a funnel input disabled (:doc:`pwr`, Subsystem quiesce, Stop
+  decision): the words in the input's FIFO do not hold the stop, but a tap or the system
+  source that writes more than its FIFO holds after the disable keeps a message in its
+  packetizer, so it is not idle and the quiesce waits for the input to be enabled again (or
+  the time-out denies). By reading; ``pwr_srcoff_long_m`` (100 to 200 cycles of traffic after
+  the disable) did not fill the FIFO and passes.
 * The system domain's timestamp receiver (shared by the bus encoders and the system source)
   runs on the root-gated system clock. At a subsystem wake the count resumes at the exit edge
   and the system gate reopens 3 to 4 system edges later, so a record sampled in the first

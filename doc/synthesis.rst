@@ -1016,8 +1016,44 @@ violation; worst slack (setup / hold) WC ``trace_clk`` +1,017.1 / +72.1 ps, ``sy
 +898.7 / +23.8 ps, ``core_clk`` +778.3 / +26.9 ps. The power controller's RTL did not change
 after that commit.
 
-Not laid out on the repaired tree: ``idl_core_dom``, ``idl_msink_dom``, ``idl_trace_dom``, the
-units of ``idl_tap_dom`` and the other units of ``idl_ctrl_dom``.
+With the funnel's power-controller status and the power controller's flush again from it, on
+a copy of ``rtl/`` at commit ``494fb53d2b42fe4dffafc36d73046d72161aa4e5`` (clean; the RTL of
+every block below is unchanged after it), several runs at once on the 8 shared cores:
+
+* ``idl_trace_dom`` (``NUM_CORES=2``, 2 h 46 min, detailed routing 1 h 50 min): PASS: 26,106
+  logic cells and the four macros, 5,047.4 um2 in a core of 12,458.6 um2 (40.5 %), 26,097
+  signal nets, none unrouted, no router DRC violation, no ``check_setup`` finding, slew or
+  capacitance violation. Worst slack (setup / hold), WC: ``trace_clk`` +122.7 / +50.0 ps,
+  ``trace_gclk`` +544.5 / +66.7 ps, ``sink_gclk`` +1,049.7 / +80.3 ps, ``sys_clk`` +908.0 /
+  +75.6 ps, ``tp_clk`` +2,991.1 / +51.9 ps, ``tp_rgclk`` +2,218.5 / +81.8 ps, ``tp_gclk``
+  +1,359.2 / +65.3 ps; BC: ``trace_clk`` +557.2 / +11.3 ps, ``trace_gclk`` +1,197.8 / +21.3
+  ps, ``sink_gclk`` +1,421.2 / +13.8 ps, ``sys_clk`` +1,325.5 / +29.7 ps, ``tp_clk`` +3,195.7 /
+  +11.9 ps, ``tp_rgclk`` +2,371.0 / +27.9 ps, ``tp_gclk`` +1,947.8 / +17.6 ps.
+* ``PNR_UNIT=pwr`` (``NUM_CORES=1``, 31 min): PASS: 1,890 logic cells, 314.3 um2 in a core
+  of 731.9 um2 (42.9 %), 1,865 signal nets, none unrouted, no router DRC violation, no
+  ``check_setup`` finding, slew or capacitance violation; worst slack (setup / hold) WC
+  ``trace_clk`` +976.4 / +72.9 ps, ``sys_clk`` +875.5 / +65.3 ps, ``core_clk`` +740.9 / +74.8
+  ps; BC ``trace_clk`` +1,347.0 / +26.9 ps, ``sys_clk`` +898.9 / +23.0 ps, ``core_clk`` +777.1
+  / +26.8 ps.
+
+On copies of ``rtl/`` at commits whose RTL of the unit is that of ``494fb53`` (the changes
+after them are outside these units):
+
+* ``PNR_UNIT=ctm`` on ``090ed4e`` (``NUM_CORES=1``, 29 min; its flow configuration now reads
+  the common cells, without which slang could not elaborate it): PASS: 1,123 logic cells,
+  153.8 um2 in a core of 371.6 um2 (41.4 %), 1,158 signal nets, none unrouted, no router DRC
+  violation, no ``check_setup`` finding, slew or capacitance violation; worst slack WC
+  ``sys_clk`` +455.1 / +71.1 ps, BC +711.6 / +25.6 ps.
+* ``PNR_UNIT=auth`` on ``eec4629`` (``NUM_CORES=2``): ``syn/pnr_check.py`` printed PASS; its
+  build folder was removed afterwards by mistake, before its figures were written down, so
+  none are given here.
+* ``idl_core_dom`` on ``eec4629`` (``NUM_CORES=3``): placed, clock tree and global route
+  made; detailed routing was ended by the out-of-memory killer in its first optimization
+  iteration (14.2 GB peak, 1 h 22 min) while the other layouts ran. This is its second
+  attempt (the first, on ``d3b8cff``, ended the same way at 10.3 GB): not routed.
+* ``PNR_UNIT=trig`` on ``090ed4e``: stopped in detailed routing (5.2 GB) to leave memory to
+  the trace-domain block; the bus encoder ``bte`` queued behind it did not run.
+* Not run in this round: ``idl_msink_dom`` (34,037 cells, memory and time).
 
 
 Netlist simulation (make netlist-sim)
@@ -1104,7 +1140,16 @@ What the models do:
 Results
 ^^^^^^^
 
-On the repaired tree: ``make synth`` (``CONFIG=main``) on commit
+With the funnel's power-controller status (commit
+``494fb53d2b42fe4dffafc36d73046d72161aa4e5``, clean): ``make synth CONFIG=smallest``: 257,865
+cells (30 integrated clock gates) and the four macros, every clock group met before placement
+(worst setup slack core +507.2 ps, system +749.8 ps, trace +948.6 ps, ``tp_clk`` +1,287.9 ps,
+TCK +2,314.0 ps; hold with ideal clocks +48.7 ps); ``make netlist-sim`` on that netlist passed
+all three checks: ``reset``, ``cells`` (56 cell types, 4 with state, no difference) and
+``kernel`` (``crc32``: 64,691 pcs driven and 64,691 rebuilt in one segment, 68 packets, 1,604
+records, 0 OVERFLOW). @MAIN@
+
+Before it, on the repaired tree: ``make synth`` (``CONFIG=main``) on commit
 ``38dc64cc8c104f14baed73275a1ec45ebdd559d3`` (clean), beside other runs at low priority (about
 1 h 52 min, 1 h 25 min of it in ABC): 965,192 cells (70 integrated clock gates) and 16 macros,
 every clock group met before placement: worst setup slack core +99.8, +86.8, +122.7 and

@@ -1507,7 +1507,7 @@ state, with a cycle watchdog.
        acknowledged and denies a quiesce; the counters against the controllers'.
        ``pwr_pwrup_clkoff_s``: the SoC also stops the system and trace input clocks after
        each accept
-   * - ``pwr_sysq_m``, ``pwr_sysq_s``, ``pwr_sysq_tmo_m``, ``pwr_sysq_tmo_s`` (xfail)
+   * - ``pwr_sysq_m``, ``pwr_sysq_s``, ``pwr_sysq_tmo_m``, ``pwr_sysq_tmo_s``
      - subsystem quiesce while a bus source writes past the start's flush (:doc:`pwr`,
        Subsystem quiesce; :doc:`funnel`, a partial word keeps the funnel non-empty until a
        flush pads it out; :doc:`bte`): both sinks capture, cores off, system source without
@@ -1520,8 +1520,35 @@ state, with a cycle watchdog.
        latency; ``FIGURE sysq_accept_after_idle_ns``); a hang fails 50 us after the bus fell
        idle; then the exit, both sinks stopped, the on-chip sink and the ring byte-equal, the
        bursts, the bus scoreboard (no ``OVERFLOW``) and the run-control check. ``_tmo``:
-       ``PWR_TIMEOUT`` 8000, no deny with every source idle. xfail: the quiesce never completes
-       (``FUN_STATUS.empty`` stays 0), and ``_tmo`` is denied
+       ``PWR_TIMEOUT`` 8000, no deny with every source idle
+   * - ``pwr_reflush_m``, ``pwr_reflush_m2``, ``pwr_reflush_s``
+     - a tap that writes while its input is flushed again (:doc:`pwr`, Subsystem quiesce,
+       Flush again; :doc:`funnel`, Power-controller status): both sinks capture, the memory
+       sink's slave ready in 2 to 5 % of its cycles (the funnel output waits), every core
+       retiring a random program at full rate for 500 to 3,000 system cycles and then nothing,
+       tap 0 in ``BMODE_BT`` or ``BMODE_MT`` without data capture, the system source off,
+       ``PWR_TIMEOUT`` 0; ``sys_qreq_ni`` falls, single legal transactions every 20 to 300
+       cycles until ``FUN_FLUSH`` has shown the start's flushes complete, then one transaction
+       8 to 40 cycles into the tap input's further flush (seen in ``FUN_FLUSH``), the bus idle
+       for good, and 0 to 2,000 cycles later the slave takes every beat. The accept (a hang
+       fails 50 us after the slave took every beat), no deny, the exit, both sinks stopped,
+       byte-equal up to the shorter, the stream decoded, every core's trace checked (OVERFLOW
+       allowed), the bus scoreboard (OVERFLOW allowed). Three rounds a run. On the tree before
+       the funnel's tail status the main runs and ``pwr_reflush_s`` failed as hangs
+   * - ``pwr_srcoff_m``, ``pwr_srcoff_ft_m``, ``pwr_srcoff_long_m``, ``pwr_srcoff_s``,
+       ``pwr_srcoff_ft_s``
+     - a funnel input disabled while its FIFO holds words (:doc:`registers`, ``FUN_SRC_EN``;
+       :doc:`pwr`, Subsystem quiesce, Stop decision): both sinks capture, the cores' encoders
+       and the system source off, tap 0 in ``BMODE_BT`` (``_ft``: ``BMODE_FT``) with legal
+       traffic (a read and a write each requested with probability 0.3 a cycle) for 50 to 300
+       cycles, ``FUN_SRC_EN`` written with the tap's input cleared, traffic for 4 to 12 cycles
+       more (``_long``: 100 to 200), the bus idle, ``sys_qreq_ni`` 200 cycles later,
+       ``PWR_TIMEOUT`` 0. The accept (a hang fails 50 us after the request), no deny, the
+       exit, the input enabled again, both sinks stopped: byte-equal, decoded, the bus
+       scoreboard over the records before and after the disable (the words held over the stop
+       came out), no OVERFLOW. Three rounds a run. On the tree before the funnel's
+       ``pwr_empty_o`` the four runs other than ``_long`` failed as hangs (``_long`` was not
+       run there)
    * - ``pwr_tsexit_m``, ``pwr_tsexit_s``, ``pwr_tsexit_fast_m``, ``pwr_tsexit_fast_s`` (xfail)
      - timestamp of the first retirement after a core quiesce (:doc:`timestamp`, Lag and skew
        bound; :doc:`pwr`, Core quiesce, Exit and Restart): core 0 traced with a random stream,

@@ -13,3 +13,5 @@ dv/tests/test_pwr_race.sv
 dv/tests/test_pwr_pwrup.sv
 dv/tests/test_pwr_sysq.sv
 dv/tests/test_pwr_tsexit.sv
+dv/tests/test_pwr_reflush.sv
+dv/tests/test_pwr_srcoff.sv

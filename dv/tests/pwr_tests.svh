@@ -14,6 +14,8 @@ function automatic dts_test#(RW) make_test_pwr(string name);
   test_pwr_pwrup #(RW) t_pwrup;
   test_pwr_sysq #(RW) t_sysq;
   test_pwr_tsexit #(RW) t_tsexit;
+  test_pwr_reflush #(RW) t_reflush;
+  test_pwr_srcoff #(RW) t_srcoff;
   case (name)
     "pwr_regs": begin
       t_regs = new(env, name);
@@ -66,6 +68,14 @@ function automatic dts_test#(RW) make_test_pwr(string name);
     "pwr_tsexit": begin
       t_tsexit = new(env, name);
       return t_tsexit;
+    end
+    "pwr_reflush": begin
+      t_reflush = new(env, name);
+      return t_reflush;
+    end
+    "pwr_srcoff": begin
+      t_srcoff = new(env, name);
+      return t_srcoff;
     end
     default: return null;
   endcase
