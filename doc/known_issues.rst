@@ -299,17 +299,17 @@ Checks not yet run
   placement (:doc:`synthesis`). The other units' timing claims in their pages come from logic
   depth.
   ``make pnr`` of the smallest configuration's per-domain blocks (:doc:`synthesis`, Placed and
-  routed units) is not complete. ``idl_dbg_dom`` is routed with every check passed (its RTL
-  unchanged since), and so is the power controller unit of ``idl_ctrl_dom`` on the repaired
-  tree (``38dc64c``). Not laid out to the end on the repaired tree: ``idl_core_dom`` (38,905
-  cells; on ``d3b8cff`` its detailed routing was stopped by the out-of-memory killer at
-  10.3 GB), ``idl_msink_dom`` (34,037), ``idl_trace_dom`` (26,811; on ``0ae58c9`` placed, its
-  clock tree with the port clocks and global route made, detailed routing stopped for
-  memory), the units of ``idl_tap_dom`` (87,793 cells, past 40,000) and the other units of
-  ``idl_ctrl_dom`` (54,901): the trigger unit, the cross-trigger hub, the authentication unit
-  and the packetizer (the last two were started on the repaired tree and had not finished at
-  the stop); the register top and the system source have no flat-port top to lay them out as
-  units.
+  routed units) is not complete. Routed with every check passed: ``idl_dbg_dom`` (its RTL
+  unchanged since), ``idl_trace_dom`` and the power controller unit of ``idl_ctrl_dom`` (both
+  on ``494fb53``), the cross-trigger hub (``090ed4e``) and the authentication unit
+  (``eec4629``; its figures were not kept), each with its RTL unchanged since. Not laid out to
+  the end: ``idl_core_dom`` (38,905 cells; detailed routing ended by the out-of-memory killer
+  in both attempts, at 10.3 GB on ``d3b8cff`` and at 14.2 GB on ``eec4629``, each time beside
+  other layouts: it needs the machine's memory to itself, or to be laid out as its units),
+  ``idl_msink_dom`` (34,037; not run on the repaired tree), the units of ``idl_tap_dom``
+  (87,793 cells, past 40,000) and the trigger unit of ``idl_ctrl_dom`` (stopped in detailed
+  routing for memory); the register top and the system source have no flat-port top to lay
+  them out as units.
 * ``make netlist-sim``: the kernel check runs on a flat netlist that Yosys builds from the
   cells' Liberty functions (the clock-gate cell from ``dv/netlist``), not on the platform's
   cell models; each cell type is compared with its platform model by the ``cells`` check.

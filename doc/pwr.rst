@@ -983,6 +983,18 @@ and is not bounded by the power controller or the funnel.
 What was run
 ------------
 
+On the tree with the funnel's power-controller status (``pwr_empty_o``, ``pwr_tail_o``) and the
+flush again from it (commit ``b684215``): ``pwr_reflush`` at seeds 83, 85 and 86 (main) and
+83, 85 (smallest) and ``pwr_srcoff`` at seeds 71 and 72 (both configurations) all pass, with
+``idl_pwr_chk`` and ``idl_funnel_pwr_chk`` bound; the same test files on the tree before it
+(``eec4629``): every run failed as a hang except ``pwr_reflush`` seed 85 in the smallest
+configuration. With the new checkers on ``78a5147`` (before ``pwr_tail_o`` took the enables
+of its own cycle): ``pwr_sysq_*``, ``pwr_timeout_*``, ``pwr_pwrup_*``, ``pwr_idle_*``,
+``pwr_reset_*``, ``top_flush*``, ``top_stop_flush_*`` and ``top_random_s1_*`` (21 runs)
+passed; on ``494fb53`` every ``funnel_*`` run of ``dv/funnel/tests.list`` passed (37). ``make
+lint``: clean. The CI run on the final tree is under Checks in :doc:`release_notes`.
+
+Before it:
 On the tree with the funnel's flush pulse at the request edge, the power done in the cycle of
 the last word, the power flush's intake hold and the packetizer's stage-1 bypass:
 ``python3 dv/run_tests.py --filter '^(pwr_|funnel|flush|top_overflow)' -j 3``: 60 passed and

@@ -5,9 +5,10 @@ Release 1.0
 -----------
 
 Release 1.0 is not declared yet: it waits on ``make pnr`` of the smallest configuration's
-per-domain blocks (:doc:`synthesis`, Placed and routed units: the debug-access block and the
-power controller routed and passing every check, the others not laid out to the end on the
-repaired tree; the two blocks past 40,000 cells are to be laid out as their units), and its
+per-domain blocks (:doc:`synthesis`, Placed and routed units: the debug-access block, the
+trace-domain block and the power controller, cross-trigger hub and authentication units routed
+and passing every check, the others not laid out to the end on the repaired tree; the two
+blocks past 40,000 cells are to be laid out as their units), and its
 quiesce-latency target is missed in main (:doc:`known_issues`). Until then the tree of the commit that last changed this page is
 the release candidate; frame 0's ``VERSION`` register reads 0x0001_0000 (1.0) on it. The
 checks below were run by ``.ci/run`` on a clean clone of the commit named under Checks.
@@ -86,6 +87,16 @@ the requirement's condition (every other core retiring at full rate, both sinks 
 under which the target is met except when the quiesced core's encoder still drains a backlog
 (48 trace cycles worst, ``pwr_latency_m4``).
 
+Fixed for 1.0 after that (each with runs that failed on the tree before it and pass after): a
+subsystem quiesce hung when a tap wrote while its input's further flush was pending, since
+what it wrote behind that marker left a partial funnel word that no flush padded
+(``pwr_reflush_*``), and when a funnel input was disabled in ``FUN_SRC_EN`` with words in its
+FIFO, since the stop decision waited for words that no grant takes (``pwr_srcoff_*``). The
+funnel now reports which inputs were written behind their last marker and whether it holds
+anything a grant will take (:doc:`funnel`, Power-controller status); the power controller
+flushes those inputs again as often as that holds, and the words of a disabled input stay in
+its FIFO over the stop (:doc:`pwr`, Subsystem quiesce).
+
 The tree also carries release-2 units that are off at reset, so that a user who leaves their
 registers at reset sees release-1 behaviour and stream format (:doc:`auth`, :doc:`tport`,
 :doc:`ts_link`); they are not part of the release-1.0 feature list, and :doc:`known_issues`
@@ -116,13 +127,14 @@ Known issues that remain
 
 :doc:`known_issues` lists each with its reason. None of them loses or alters a word between
 a source's packetizer and the sinks, and none is a hang of the block with a protocol-conforming
-SoC found in simulation (one found by reading is listed: :doc:`known_issues`, Subsystem
-quiesce, flush again). The ones a user of 1.0 should know first:
+SoC found in simulation (those found by reading are listed: :doc:`known_issues`, Power and
+clock controller: limits by design). The ones a user of 1.0 should know first:
 
-* ``make pnr`` routed the instruction encoder, the debug-access block and the power
-  controller of the smallest configuration (every check passed); the other per-domain blocks
-  were not laid out to the end on the repaired tree (:doc:`synthesis`, Placed and routed
-  units), so the release waits.
+* ``make pnr`` routed the debug-access block, the trace-domain block and the power
+  controller, cross-trigger hub and authentication units of the smallest configuration
+  (every check passed); the core-domain block (out of memory in detailed routing, twice), the
+  memory-sink block, the trigger unit and the units of the tap block were not laid out to the
+  end on the repaired tree (:doc:`synthesis`, Placed and routed units), so the release waits.
 * ``make synth`` of the main configuration on the repaired tree (commit ``38dc64c``) meets
   every clock group before placement, with +86.8 ps at worst on the core clocks.
 * The quiesce latency (target 32 trace cycles in main) is 48 at worst in main when the

@@ -231,14 +231,17 @@ and output load) meets every clock group: 895,864 cells and 16 SRAM macros, wors
 replicator and trace port +653.5 ps, power controller +767.0 ps; each met). On the repaired
 tree (commit `38dc64c`) `make synth` of main meets every clock group: 965,192 cells and 16
 macros, worst setup slack +86.8 ps core, +410.6 ps system, +348.7 ps trace, +1,061.2 ps port
-clock, hold +48.7 ps with ideal clocks. `make synth CONFIG=smallest` on commit `38dc64c`
-(260,033 cells) meets every clock group, and `make netlist-sim` on that netlist passes the
-reset check, the cell check and the kernel test with commit-log reconstruction. `make pnr` of
-the smallest configuration is not complete: the debug-access block `idl_dbg_dom` (WC setup
-+566.2 ps system, +1,683.2 ps TCK; hold +47.0 ps WC, +10.6 ps BC) and the power controller
-unit of `idl_ctrl_dom` (on `38dc64c`) are routed with every check passed; the other
-per-domain blocks were not laid out to the end on the repaired tree (`doc/synthesis.rst`,
-Placed and routed units; `doc/known_issues.rst`).
+clock, hold +48.7 ps with ideal clocks. `make synth CONFIG=smallest` on commit `494fb53` (with
+the funnel's power-controller status; 257,865 cells) meets every clock group, and `make
+netlist-sim` on that netlist passes the reset check, the cell check and the kernel test with
+commit-log reconstruction. @MAINSYN@`make pnr` of the smallest configuration is not complete: routed
+with every check passed are the debug-access block `idl_dbg_dom` (WC setup +566.2 ps system,
++1,683.2 ps TCK; hold +47.0 ps WC, +10.6 ps BC), the trace-domain block `idl_trace_dom` (on
+`494fb53`: 26,106 cells and 4 macros, WC setup +122.7 ps on `trace_clk` at worst, hold +11.3
+ps BC at worst), and the power controller, cross-trigger hub and authentication units of
+`idl_ctrl_dom`; `idl_core_dom` (detailed routing ended by the out-of-memory killer, twice),
+`idl_msink_dom`, the trigger unit and the units of `idl_tap_dom` are not laid out to the end
+(`doc/synthesis.rst`, Placed and routed units; `doc/known_issues.rst`).
 
 ## Layout
 
