@@ -330,6 +330,15 @@ Checks not yet run
   +348.7 ps, port +1,061.2 ps, hold +48.7 ps with ideal clocks). The funnel's
   input-valid to input-ready port path has +62.7 ps in main (``make synth-unit UNIT=funnel``),
   the least margin of the units timed on the repaired tree.
+* ``make synth`` of main on ``494fb53`` misses the core clocks before placement: worst setup
+  slack -51.7, -54.5, -66.7 and -47.7 ps on cores 0 to 3 (2 to 2,132 violating endpoints),
+  each in the Gray-to-binary conversion of the core timestamp receiver ``idl_ts_sync`` (48
+  bits in one core cycle); best figure +86.8 ps on ``38dc64c`` with the same receiver RTL.
+  Every clock group of that run lost 150 to 170 ps against ``38dc64c``, so the whole flat
+  design's mapping moved, not the path; one run on this tree, not repeated. Mending it needs
+  a conversion that does not depend on the mapping's sharing (a second register stage, which
+  changes the receiver's latency in :doc:`timestamp`, or a structure kept apart from the
+  rest); not done.
 * Verible's lint (as opposed to its format check) is not run.
 * ``make synth-unit`` of ``jtag``, ``sink_mem`` and ``axi_tracker`` was not run after the
   power-up acknowledge moved to the power controller and the memory sink's and the tracker's

@@ -135,8 +135,9 @@ clock controller: limits by design). The ones a user of 1.0 should know first:
   (every check passed); the core-domain block (out of memory in detailed routing, twice), the
   memory-sink block, the trigger unit and the units of the tap block were not laid out to the
   end on the repaired tree (:doc:`synthesis`, Placed and routed units), so the release waits.
-* ``make synth`` of the main configuration on the repaired tree (commit ``38dc64c``) meets
-  every clock group before placement, with +86.8 ps at worst on the core clocks.
+* ``make synth`` of the main configuration on commit ``494fb53`` misses the core clocks
+  before placement by up to 66.7 ps (the core timestamp receiver's Gray-to-binary
+  conversion, unchanged RTL that met +86.8 ps on ``38dc64c``); the other clock groups meet.
 * The quiesce latency (target 32 trace cycles in main) is 48 at worst in main when the
   quiesced core's encoder still drains records or an OVERFLOW at its last retirement
   (``pwr_latency_m4``), 30 otherwise (``pwr_latency_m1`` to ``_m4``); 37 in the smallest

@@ -1044,6 +1044,11 @@ after them are outside these units):
   153.8 um2 in a core of 371.6 um2 (41.4 %), 1,158 signal nets, none unrouted, no router DRC
   violation, no ``check_setup`` finding, slew or capacitance violation; worst slack WC
   ``sys_clk`` +455.1 / +71.1 ps, BC +711.6 / +25.6 ps.
+* ``PNR_UNIT=pktz`` on ``090ed4e`` (``NUM_CORES=1``, 1 h 36 min; the packetizer, a unit of
+  ``idl_core_dom`` and of ``idl_tap_dom``): PASS: 5,552 logic cells, 750.5 um2 in a core of
+  1,810.6 um2 (41.4 %), 5,799 signal nets, none unrouted, no router DRC violation, no
+  ``check_setup`` finding, slew or capacitance violation; worst slack WC ``core_clk`` +401.6 /
+  +83.9 ps, BC +622.5 / +31.4 ps.
 * ``PNR_UNIT=auth`` on ``eec4629`` (``NUM_CORES=2``): ``syn/pnr_check.py`` printed PASS; its
   build folder was removed afterwards by mistake, before its figures were written down, so
   none are given here.
@@ -1147,7 +1152,16 @@ cells (30 integrated clock gates) and the four macros, every clock group met bef
 TCK +2,314.0 ps; hold with ideal clocks +48.7 ps); ``make netlist-sim`` on that netlist passed
 all three checks: ``reset``, ``cells`` (56 cell types, 4 with state, no difference) and
 ``kernel`` (``crc32``: 64,691 pcs driven and 64,691 rebuilt in one segment, 68 packets, 1,604
-records, 0 OVERFLOW). @MAIN@
+records, 0 OVERFLOW). ``make synth`` (``CONFIG=main``) on the same commit (1 h 9 min of synthesis beside the
+layouts): 967,759 cells (70 integrated clock gates) and 16 macros; the core clocks are missed
+before placement: worst setup slack core -51.7, -54.5, -66.7 and -47.7 ps (cores 0 to 3; 2,
+852, 2,132 and 1,142 violating endpoints), each worst path the Gray-to-binary conversion of
+the core's timestamp receiver (``u_ts_sync``, from the synchronized Gray bit 47 to binary bit
+0); system +237.6 ps, trace +181.7 ps, ``tp_clk`` +1,027.6 ps, TCK +2,314.0 ps; hold with
+ideal clocks +48.7 ps. The receiver's RTL is the same as on ``38dc64c`` below, where the same
+target met the core clocks at +86.8 ps; every clock group lost 150 to 170 ps against that run,
+the clocks whose logic did not change too, so the loss is in the mapping of the whole flat
+design, not in a changed path. Listed as missed (:doc:`known_issues`).
 
 Before it, on the repaired tree: ``make synth`` (``CONFIG=main``) on commit
 ``38dc64cc8c104f14baed73275a1ec45ebdd559d3`` (clean), beside other runs at low priority (about

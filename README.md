@@ -234,7 +234,10 @@ macros, worst setup slack +86.8 ps core, +410.6 ps system, +348.7 ps trace, +1,0
 clock, hold +48.7 ps with ideal clocks. `make synth CONFIG=smallest` on commit `494fb53` (with
 the funnel's power-controller status; 257,865 cells) meets every clock group, and `make
 netlist-sim` on that netlist passes the reset check, the cell check and the kernel test with
-commit-log reconstruction. @MAINSYN@`make pnr` of the smallest configuration is not complete: routed
+commit-log reconstruction. `make synth` of main on `494fb53` (967,759 cells) **misses** the core clocks before
+placement: worst setup slack -66.7 ps (core 2), in the core timestamp receiver's Gray-to-binary
+conversion, whose RTL met +86.8 ps on `38dc64c`; system +237.6 ps, trace +181.7 ps, hold +48.7
+ps (`doc/known_issues.rst`). `make pnr` of the smallest configuration is not complete: routed
 with every check passed are the debug-access block `idl_dbg_dom` (WC setup +566.2 ps system,
 +1,683.2 ps TCK; hold +47.0 ps WC, +10.6 ps BC), the trace-domain block `idl_trace_dom` (on
 `494fb53`: 26,106 cells and 4 macros, WC setup +122.7 ps on `trace_clk` at worst, hold +11.3
