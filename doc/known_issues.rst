@@ -334,8 +334,8 @@ Checks not yet run
   slack -51.7, -54.5, -66.7 and -47.7 ps on cores 0 to 3 (2 to 2,132 violating endpoints),
   each in the Gray-to-binary conversion of the core timestamp receiver ``idl_ts_sync`` (48
   bits in one core cycle); best figure +86.8 ps on ``38dc64c`` with the same receiver RTL.
-  Every clock group of that run lost 150 to 170 ps against ``38dc64c``, so the whole flat
-  design's mapping moved, not the path; one run on this tree, not repeated. Mending it needs
+  Its core, system and trace clocks lost 150 to 175 ps each against ``38dc64c``, so the whole
+  flat design's mapping moved, not the path; one run on this tree, not repeated. Mending it needs
   a conversion that does not depend on the mapping's sharing (a second register stage, which
   changes the receiver's latency in :doc:`timestamp`, or a structure kept apart from the
   rest); not done.

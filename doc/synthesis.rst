@@ -1159,9 +1159,9 @@ before placement: worst setup slack core -51.7, -54.5, -66.7 and -47.7 ps (cores
 the core's timestamp receiver (``u_ts_sync``, from the synchronized Gray bit 47 to binary bit
 0); system +237.6 ps, trace +181.7 ps, ``tp_clk`` +1,027.6 ps, TCK +2,314.0 ps; hold with
 ideal clocks +48.7 ps. The receiver's RTL is the same as on ``38dc64c`` below, where the same
-target met the core clocks at +86.8 ps; every clock group lost 150 to 170 ps against that run,
-the clocks whose logic did not change too, so the loss is in the mapping of the whole flat
-design, not in a changed path. Listed as missed (:doc:`known_issues`).
+target met the core clocks at +86.8 ps; against that run the core, system and trace clocks lost
+150 to 175 ps each (``tp_clk`` 34 ps), those whose logic did not change too, so the loss is in
+the mapping of the whole flat design, not in a changed path. Listed as missed (:doc:`known_issues`).
 
 Before it, on the repaired tree: ``make synth`` (``CONFIG=main``) on commit
 ``38dc64cc8c104f14baed73275a1ec45ebdd559d3`` (clean), beside other runs at low priority (about
