@@ -349,23 +349,16 @@ Checks not yet run
   ``tp_rgclk_o``, ``tp_gclk_o``, ``tport_idle_i``, ``tport_wake_i``, ``tport_busy_i``): ``make
   synth-unit UNIT=pwr`` leaves ``tport_busy_i`` undriven and does not time the port's gates
   (they are timed inside ``make synth`` of the whole design).
-* CI time: ``.ci/run`` on a clean clone of ``62d0341`` with an empty ``HOME`` took 5,303 s
-  (88 min) on the 8-core machine while two layout runs, a whole-design synthesis and a netlist
-  simulation used part of it; it ended "561 passed, 4 failed": ``pwr_sysq_s`` and
-  ``pwr_sysq_tmo_m`` (the bus decoder's segment rule, fixed after it), ``auth_niovf_m``
-  (listed ``xfail`` after it) and the coverage report (which fails on those three runs'
-  missing data files). Lint, elab, ``make sw-check``, the eight formal blocks and the 30
-  mutants passed. Its test run took 20,177 CPU seconds (verilate 287, compile 6,006, runs
-  13,885) under that load, about 168 minutes on 2 cores before the mutants, lint and formal:
-  on a 2-core machine ``.ci/run`` would reach about CI's limit of 180 minutes (not run on 2
-  cores; CPU seconds measured on a loaded machine run higher than on an idle one). The
-  half-hour aim is missed. The longest runs are two ``xfail`` filter runs
-  (``top_filter_range_m`` 748 s, ``top_filter_inner_fsm_m`` 555 s) and ``tport_filters_tp_m``
-  (515 s). After it, on the final tree (the RTL unchanged since ``62d0341``), the 68 runs of
-  ``pwr_*``, ``auth_niovf_*``, ``top_bus_*``, ``auth_nibus_*`` and ``tport_quiesce_*`` were run
-  again with ``--coverage`` into the same build folder: 65 passed, 3 failed as listed; ``make
-  coverage-report`` on that data: passed, 99.6 % of lines and 97.7 % of branches. The whole
-  ``.ci/run`` was not repeated on the final tree.
+* CI time: ``.ci/run`` on a clean clone of ``b684215`` with an empty ``HOME``, held to 6 of
+  the 8 cores (``taskset``, so ``nproc`` gave 6) while layout runs and a whole-design
+  synthesis used the rest, took 4,958 s (83 min) and ended "576 passed, 0 failed" (lint, elab,
+  ``make sw-check``, the eight formal blocks, 529 test runs with 19 listed ``xfail`` failing
+  as expected, the coverage report at 99.6 % of lines and 97.7 % of branches, and the 30
+  mutants). Its test run took 18,597 CPU seconds (verilate 263, compile 5,422, runs 12,911),
+  about 155 minutes on 2 cores, and its mutants 1,186: on a 2-core machine ``.ci/run`` would
+  come near CI's limit of 180 minutes with lint and formal (not run on 2 cores; CPU seconds
+  measured on a loaded machine run higher than on an idle one). The half-hour aim is missed.
+  The commits after ``b684215`` change documents only.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the offsets and fields of every built frame, typed from the
   register tables of the unit pages; it is not generated from, or checked against, the RTL.

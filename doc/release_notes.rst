@@ -105,6 +105,11 @@ lists what of them is not yet built or verified.
 Checks
 ^^^^^^
 
+* ``.ci/run`` on ``b684215`` (the tree with the funnel's power-controller status; 83 min on 6
+  of 8 cores beside layout runs): "576 passed, 0 failed": lint and elab in both
+  configurations, ``make sw-check``, the eight formal blocks, 529 test runs (19 listed
+  ``xfail`` failing as expected, none passing unexpectedly), the coverage report (99.6 % of
+  lines, 97.7 % of branches) and the 30 mutants. The commits after it change documents only.
 * ``.ci/run`` on ``5c59ff9`` (47 min on 8 cores partly loaded by other builds): lint,
   elab, ``make sw-check`` and ``make formal`` (eight blocks) passed except the format check;
   490 checks passed and 21 failed: the format check (files since formatted), 18 runs of the
