@@ -307,7 +307,9 @@ Checks not yet run
   in both attempts, at 10.3 GB on ``d3b8cff`` and at 14.2 GB on ``eec4629``, each time beside
   other layouts: it needs the machine's memory to itself, or to be laid out as its units),
   ``idl_msink_dom`` (34,037; not run on the repaired tree), the units of ``idl_tap_dom``
-  (87,793 cells, past 40,000) and the trigger unit of ``idl_ctrl_dom`` (stopped in detailed
+  (87,793 cells, past 40,000) other than the packetizer and the dual-clock FIFO (routed on
+  ``090ed4e``, every check passed: the bus encoder, the capture and tracker and the monitor
+  were not laid out to the end) and the trigger unit of ``idl_ctrl_dom`` (stopped in detailed
   routing for memory); the register top and the system source have no flat-port top to lay
   them out as units.
 * ``make netlist-sim``: the kernel check runs on a flat netlist that Yosys builds from the

@@ -135,11 +135,11 @@ a source's packetizer and the sinks, and none is a hang of the block with a prot
 SoC found in simulation (those found by reading are listed: :doc:`known_issues`, Power and
 clock controller: limits by design). The ones a user of 1.0 should know first:
 
-* ``make pnr`` routed the debug-access block, the trace-domain block and the power
-  controller, cross-trigger hub and authentication units of the smallest configuration
-  (every check passed); the core-domain block (out of memory in detailed routing, twice), the
-  memory-sink block, the trigger unit and the units of the tap block were not laid out to the
-  end on the repaired tree (:doc:`synthesis`, Placed and routed units), so the release waits.
+* ``make pnr`` routed the debug-access block, the trace-domain block, the power
+  controller, cross-trigger hub and authentication units, and the packetizer and dual-clock
+  FIFO units of the smallest configuration (every check passed); the core-domain block (out
+  of memory in detailed routing, twice), the memory-sink block, the trigger unit and the other
+  units of the tap block were not laid out to the end on the repaired tree (:doc:`synthesis`, Placed and routed units), so the release waits.
 * ``make synth`` of the main configuration on commit ``494fb53`` misses the core clocks
   before placement by up to 66.7 ps (the core timestamp receiver's Gray-to-binary
   conversion, unchanged RTL that met +86.8 ps on ``38dc64c``); the other clock groups meet.

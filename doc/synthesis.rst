@@ -1049,6 +1049,13 @@ after them are outside these units):
   1,810.6 um2 (41.4 %), 5,799 signal nets, none unrouted, no router DRC violation, no
   ``check_setup`` finding, slew or capacitance violation; worst slack WC ``core_clk`` +401.6 /
   +83.9 ps, BC +622.5 / +31.4 ps.
+* ``PNR_UNIT=fifo_async`` on ``090ed4e`` (``NUM_CORES=1``, 1 h 28 min; the dual-clock FIFO
+  of a source link, in ``idl_core_dom`` and ``idl_tap_dom``): PASS: 8,943 logic cells,
+  1,177.9 um2 in a core of 2,904.3 um2 (40.6 %), 8,835 signal nets, none unrouted, no router
+  DRC violation, no ``check_setup`` finding, slew or capacitance violation; worst slack WC
+  ``core_clk`` +921.7 / +76.0 ps, ``trace_clk`` +881.0 / +74.4 ps; BC ``core_clk`` +1,221.9 /
+  +29.4 ps, ``trace_clk`` +1,314.7 / +26.4 ps. The performance monitor ``pmu`` and the
+  tracker ``axi_tracker`` queued behind it had not finished at the stop.
 * ``PNR_UNIT=auth`` on ``eec4629`` (``NUM_CORES=2``): ``syn/pnr_check.py`` printed PASS; its
   build folder was removed afterwards by mistake, before its figures were written down, so
   none are given here.

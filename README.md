@@ -242,8 +242,9 @@ with every check passed are the debug-access block `idl_dbg_dom` (WC setup +566.
 +1,683.2 ps TCK; hold +47.0 ps WC, +10.6 ps BC), the trace-domain block `idl_trace_dom` (on
 `494fb53`: 26,106 cells and 4 macros, WC setup +122.7 ps on `trace_clk` at worst, hold +11.3
 ps BC at worst), and the power controller, cross-trigger hub and authentication units of
-`idl_ctrl_dom`; `idl_core_dom` (detailed routing ended by the out-of-memory killer, twice),
-`idl_msink_dom`, the trigger unit and the units of `idl_tap_dom` are not laid out to the end
+`idl_ctrl_dom`, and the packetizer and dual-clock FIFO units; `idl_core_dom` (detailed routing
+ended by the out-of-memory killer, twice), `idl_msink_dom`, the trigger unit and the other
+units of `idl_tap_dom` are not laid out to the end
 (`doc/synthesis.rst`, Placed and routed units; `doc/known_issues.rst`).
 
 ## Layout
