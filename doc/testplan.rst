@@ -1526,10 +1526,10 @@ state, with a cycle watchdog.
        Flush again; :doc:`funnel`, Power-controller status): both sinks capture, the memory
        sink's slave ready in 2 to 5 % of its cycles (the funnel output waits), every core
        retiring a random program at full rate for 500 to 3,000 system cycles and then nothing,
-       tap 0 in ``BMODE_BT`` or ``BMODE_MT`` without data capture, the system source off,
-       ``PWR_TIMEOUT`` 0; ``sys_qreq_ni`` falls, single legal transactions every 20 to 300
-       cycles until ``FUN_FLUSH`` has shown the start's flushes complete, then one transaction
-       8 to 40 cycles into the tap input's further flush (seen in ``FUN_FLUSH``), the bus idle
+       tap 0 in ``BMODE_BT`` without data capture, the system source off, ``PWR_TIMEOUT`` 0;
+       ``sys_qreq_ni`` falls, single legal transactions every 20 to 300 cycles until
+       ``FUN_FLUSH`` has shown the start's flushes complete, then one transaction 4 to 20
+       cycles into a further flush of the tap's input alone (seen in ``FUN_FLUSH``), the bus idle
        for good, and 0 to 2,000 cycles later the slave takes every beat. The accept (a hang
        fails 50 us after the slave took every beat), no deny, the exit, both sinks stopped,
        byte-equal up to the shorter, the stream decoded, every core's trace checked (OVERFLOW

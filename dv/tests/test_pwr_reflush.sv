@@ -8,20 +8,23 @@
 // sink into a 1 MiB ring); the memory sink's slave raises AWREADY and WREADY in a random 2 to
 // 5 % of its cycles and answers 1 to 8 cycles after the last beat, so the funnel output waits
 // for it; every core retires a random program at full rate for 500 to 3,000 system cycles,
-// then nothing; tap +TAP (default 0) in BMODE_BT or BMODE_MT (alternating from +BMODE,
-// default bt) without data capture; the other taps and the system source off. Then the SoC
-// lowers sys_qreq_ni and the tap carries single legal transactions (one read or one write
-// burst of up to 16 beats, responses 1 to 4 cycles later, READY lines held high between
-// them), one every 20 to 300 system cycles, until FUN_FLUSH has shown the start's flushes
-// complete and 0 to +EXTRA (default 1,000) cycles more have passed. The bus then pauses until
-// FUN_FLUSH shows the tap's input in flush again (at most 4,000 cycles); 8 to 40 cycles into
-// that flush the tap carries one more transaction, and the bus is idle for good (no VALID,
-// READY lines held). 0 to 2,000 cycles later the slave takes every beat at once.
-// The traffic and the FUN_FLUSH reads run only while more than 72 beats of the stream are
-// between the funnel output and the slave (the words the bench saw leave the funnel minus the
-// beats the slave took): the burst buffer and the output queue hold 68 (doc/sink_mem.rst,
-// Buffer and AXI master), so the memory-sink FIFO holds words and the stop decision cannot
-// come while a transaction runs.
+// then nothing; tap +TAP (default 0) in BMODE_BT (+BMODE=mt: BMODE_MT; alt: alternating per
+// round) without data capture, BTE_IDLE_CLOSE +ICLOSE (default 64); the other taps and the
+// system source off. Then the SoC lowers sys_qreq_ni and the tap carries single legal
+// transactions (one read or one write burst of up to 16 beats, responses 1 to 4 cycles later,
+// READY lines held high between them), the first at once, then one every 20 to 60 system
+// cycles (20 to 300 while the memory-sink FIFO holds words), until FUN_FLUSH has shown the
+// start's flushes complete and 0 to +EXTRA (default 1,000) cycles more have passed. The bus
+// then pauses until FUN_FLUSH shows the tap's input alone in flush with the memory-sink FIFO
+// nearly full (at most 8,000 cycles; after a flush of the tap with other inputs, 6 to 20
+// transactions 20 to 60 cycles apart fill the FIFOs again); 4 to 20 cycles into that flush
+// the tap carries one more transaction, and the bus is idle for good (no VALID, READY lines
+// held). +WAIT_MIN (default 0) to 2,000 cycles later the slave takes every beat at once.
+// The traffic and the FUN_FLUSH reads run only while at least backlog_min funnel words (the
+// burst buffer's and output queue's 68 beats, doc/sink_mem.rst, Buffer and AXI master, and a
+// margin: 71 words in main, 142 in the smallest configuration) are between the funnel output
+// and the slave (the words the bench saw leave the funnel minus the beats the slave took), so
+// the memory-sink FIFO holds words and the stop decision cannot come while a transaction runs.
 // Checked: the accept (sys_qaccept_no low); the run fails at HANG_PS (50 us) after the slave
 // took every beat, as a hang (FUN_STATUS and PWR_STATUS printed), and on a deny. Then the
 // exit, both sinks stopped with SYNC, and the capture: the on-chip sink and the ring hold the
