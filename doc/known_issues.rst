@@ -137,10 +137,11 @@ Power and clock controller: limits by design
   decision): the words in the input's FIFO do not hold the stop, but a tap or the system
   source that writes more than its FIFO holds after the disable keeps a message in its
   packetizer, so it is not idle and the quiesce waits for the input to be enabled again (or
-  the time-out denies). By reading; ``pwr_srcoff_long_m`` (100 to 200 cycles of traffic after
-  the disable) passes at its seed with no ``OVERFLOW`` in its capture, but traffic at that
-  rate was seen to fill the tap's FIFO on other seeds, so the run does not show the limit
-  absent.
+  the time-out denies). An earlier version of ``pwr_srcoff`` with 20 or more cycles of traffic
+  after the disable overflowed the tap's encoder in every run (on the tree before the funnel's
+  status, where the runs hung anyway); the wait that follows is by reading, not shown on the
+  present tree. The listed runs write one transaction after the disable and check that the
+  encoder's overflow count does not change.
 * The system domain's timestamp receiver (shared by the bus encoders and the system source)
   runs on the root-gated system clock. At a subsystem wake the count resumes at the exit edge
   and the system gate reopens 3 to 4 system edges later, so a record sampled in the first

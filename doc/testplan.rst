@@ -1535,20 +1535,19 @@ state, with a cycle watchdog.
        byte-equal up to the shorter, the stream decoded, every core's trace checked (OVERFLOW
        allowed), the bus scoreboard (OVERFLOW allowed). Three rounds a run. On the tree before
        the funnel's tail status the main runs and ``pwr_reflush_s`` failed as hangs
-   * - ``pwr_srcoff_m``, ``pwr_srcoff_ft_m``, ``pwr_srcoff_long_m``, ``pwr_srcoff_s``,
-       ``pwr_srcoff_ft_s``
+   * - ``pwr_srcoff_m``, ``pwr_srcoff_ft_m``, ``pwr_srcoff_s``, ``pwr_srcoff_ft_s``
      - a funnel input disabled while its FIFO holds words (:doc:`registers`, ``FUN_SRC_EN``;
        :doc:`pwr`, Subsystem quiesce, Stop decision): both sinks capture, the cores' encoders
        and the system source off, tap 0 in ``BMODE_BT`` (``_ft``: ``BMODE_FT``) with legal
        traffic (a read and a write each requested with probability 0.3 a cycle) for 50 to 300
-       cycles, ``FUN_SRC_EN`` written with the tap's input cleared, traffic for 4 to 12 cycles
-       more (``_long``: 100 to 200), the bus idle, ``sys_qreq_ni`` 200 cycles later,
-       ``PWR_TIMEOUT`` 0. The accept (a hang fails 50 us after the request), no deny, the
+       cycles, then, with the encoder quiet (``BTE_STATUS[1]``), ``FUN_SRC_EN`` written with
+       the tap's input cleared and one transaction of one or two beats whose records stay in
+       the FIFO (``BTE_OVF_COUNT`` unchanged over it), the bus idle, ``sys_qreq_ni`` 200
+       cycles later, ``PWR_TIMEOUT`` 0. The accept (a hang fails 50 us after the request), no deny, the
        exit, the input enabled again, both sinks stopped: byte-equal, decoded, the bus
        scoreboard over the records before and after the disable (the words held over the stop
        came out), no OVERFLOW. Three rounds a run. On the tree before the funnel's
-       ``pwr_empty_o`` the four runs other than ``_long`` failed as hangs (``_long`` was not
-       run there)
+       ``pwr_empty_o`` the four runs failed as hangs
    * - ``pwr_tsexit_m``, ``pwr_tsexit_s``, ``pwr_tsexit_fast_m``, ``pwr_tsexit_fast_s`` (xfail)
      - timestamp of the first retirement after a core quiesce (:doc:`timestamp`, Lag and skew
        bound; :doc:`pwr`, Core quiesce, Exit and Restart): core 0 traced with a random stream,

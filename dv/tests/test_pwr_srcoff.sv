@@ -11,13 +11,15 @@
 // (alternating from +BMODE, default bt) without data capture carries legal mixed traffic (a
 // new transaction requested with probability +PCT % (default 30) for a read and the same for
 // a write in every system cycle, the agent starting at most one a cycle) for 50 to 300 system
-// cycles; then FUN_SRC_EN is written with the tap's input cleared, and the traffic goes on
-// for +AFTER_MIN to +AFTER_MAX cycles (default 4 to 12); then it completes what it has in
-// flight and the bus is idle for good (no VALID, READY lines held); 200 system cycles later
-// the SoC lowers sys_qreq_ni. The traffic after the write is short so that its records fit
-// the tap's FIFO (128 bytes in either configuration): a full FIFO keeps the tap's packetizer
-// holding a message, and the tap is then not idle (doc/bte.rst, Clock gating: nothing held,
-// no open overflow), which no stop may ignore.
+// cycles, then completes what it has in flight; once the encoder reads quiet (BTE_STATUS[1]:
+// its pipeline clock gated, nothing held) and 0 to 100 cycles more, FUN_SRC_EN is written with
+// the tap's input cleared; 10 to 50 cycles later the tap carries one single transaction of
+// one or two beats, whose records stay in the input's FIFO, and the bus is idle for good (no
+// VALID, READY lines held); 200 system cycles later the SoC lowers sys_qreq_ni. The traffic
+// after the write is that one transaction, and BTE_OVF_COUNT must not change over it: at 30 %
+// a longer stretch fills the tap's FIFO (128 bytes in either configuration), and a full FIFO
+// keeps the tap's packetizer holding a message, so the tap is not idle (doc/bte.rst, Clock
+// gating: nothing held, no open overflow), which no stop may ignore.
 // Checked: the accept (sys_qaccept_no low); the run fails at HANG_PS (50 us) after the
 // request, as a hang (FUN_STATUS and PWR_STATUS printed), and on a deny. Then the exit, the
 // input enabled again (FUN_SRC_EN), and after 400 cycles both sinks stopped with SYNC: the
