@@ -55,6 +55,14 @@ Ports
      - out
      - from registers, to the power controller: input *k* needs a flush to pad what was
        taken after its last marker (Power-controller status)
+   * - ``pwr_usable_o[NUM_SOURCES-1:0]``
+     - out
+     - to the power controller: a flush of input *k* returns a marker (Power-controller
+       status)
+   * - ``pwr_core_off_i[NUM_CORES-1:0]``
+     - in
+     - from the power controller (a trace-domain register): core *i*'s channel is quiesced
+       (``QACCEPTn`` low), its clock gated, so a flush of its input cannot complete
 
 Parameters ``NUM_CORES`` and ``NUM_TAPS`` (1 to 4) and ``W`` (32 or 64) are checked at
 elaboration. ``SRC_PRESENT[NUM_SOURCES-1:0]`` (default all ones) names the inputs whose source
@@ -319,20 +327,28 @@ Power-controller status
 The subsystem quiesce (:doc:`pwr`, Subsystem quiesce) waits for the funnel to be empty and
 flushes inputs again to pad a partial word; two outputs tell it what it needs.
 
+* Input *k* is **usable** when a flush of it returns a marker: ``FUN_CTRL.EN`` and
+  ``FUN_SRC_EN[k]`` set, ``SRC_PRESENT[k]`` set, and, for a core's input, the core's channel
+  not quiesced (``pwr_core_off_i[i]`` low: a quiesced core's clock is gated, so its source
+  would never answer the flush). ``pwr_usable_o`` gives the usable inputs of the cycle, from
+  the enables and ``pwr_core_off_i`` in force then; the power controller waits for the
+  sources of usable inputs only (:doc:`pwr`, Subsystem quiesce). The arbiter's grants do not
+  depend on ``pwr_core_off_i``.
 * ``pwr_empty_o`` is ``empty_o`` without the words of an input that no grant will take:
   high when no input that may start a packet (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]`` set, or
   its flush in progress: Arbitration) offers a word, the arbiter is not inside a packet, and
   the skid buffer, pack stage, vector register and accumulator hold nothing, as for
-  ``empty_o``; when no input is usable (below), a partial word in the accumulator with no
+  ``empty_o``; when no input is usable, a partial word in the accumulator with no
   marker point pending does not count either, since no flush could pad it. The words of a
   disabled input stay in its FIFO, and such a partial word in the accumulator.
 * ``pwr_tail_o[k]`` (from registers) is set in the cycle after the arbiter takes a word of
   input *k* that is not its flush marker, and cleared in the cycle after it takes input *k*'s
-  marker; it reads 0 in every cycle in which input *k* is not usable (the enables in force in
-  that cycle) (``FUN_CTRL.EN`` or ``FUN_SRC_EN[k]`` low,
-  or ``SRC_PRESENT[k]`` clear: a flush of it would complete at once without a marker). When
+  marker; it reads 0 in every cycle in which input *k* is not usable (the enables and
+  ``pwr_core_off_i`` in force in that cycle: a flush of it would complete at once without a
+  marker, or not at all). When
   the last item the arbiter took was not a marker and no usable input has its own tail set
-  (the last bytes came from an input disabled since), every usable input reads 1: a flush of
+  (the last bytes came from an input disabled since, or from a core quiesced since), every
+  usable input reads 1: a flush of
   any of them pads the word. So after the marker of a flush with nothing taken behind it the
   input reads 0, and a source that writes while its flush is pending reads 1 once those
   bytes are taken, before that flush completes (its marker is ahead of them).

@@ -145,11 +145,11 @@ Power and clock controller: limits by design
 * The system domain's timestamp receiver (shared by the bus encoders and the system source)
   runs on the root-gated system clock. At a subsystem wake the count resumes at the exit edge
   and the system gate reopens 3 to 4 system edges later, so a record sampled in the first
-  three system cycles after the wake can carry a count up to about 7 trace cycles old where
-  :doc:`timestamp` (Lag and skew bound) allows 5. Found by reading the RTL, not simulated and
+  four system cycles after the wake can carry a count up to about 8 trace cycles old where
+  :doc:`timestamp` (Lag and skew bound) allows 6. Found by reading the RTL, not simulated and
   not mended (holding ``ts_stop_o`` until the exit has seen the system acknowledge low would
   mend it).
-* A core quiesce exit takes three more core edges (the core's timestamp receiver needs them
+* A core quiesce exit takes four more core edges (the core's timestamp receiver needs them
   before the core may retire), and the gate state the core domain returns rises one core edge
   after the gate closes, so a subsystem accept waits one more core cycle.
 * The hub's quiesce request for a core stays high until its ``QACCEPTn`` is seen high again

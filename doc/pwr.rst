@@ -338,9 +338,13 @@ Flat signals at ``idl_dts`` (region "power and clock controller"):
    * - idle inputs
      - each unit's
      - ``core_idle[i]`` (core), ``tap_idle[j]``, ``sys_src_idle``, ``msink_idle`` (system),
-       ``funnel_empty``, ``funnel_tail``, ``sink_idle``, the memory-sink FIFO write count,
-       ``tport_busy`` (trace); each synchronized into the trace domain where it is not
-       already there
+       ``funnel_empty``, ``funnel_tail``, ``funnel_usable``, ``sink_idle``, the memory-sink
+       FIFO write count, ``tport_busy`` (trace); each synchronized into the trace domain where
+       it is not already there
+   * - ``core_q_off[i]``
+     - trace
+     - to the funnel: core *i*'s ``QACCEPTn`` register low (its channel quiesced), so a
+       flush of its input cannot complete (:doc:`funnel`, Power-controller status)
    * - ``tp_clk_i``, ``tp_rst_ni``, ``tp_rgclk``, ``tp_gclk``, ``tport_idle``, ``tport_wake``
      - trace port
      - the port clock, its reset, the root-gated and idle-gated clocks, and the idle-gate
@@ -504,14 +508,15 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
    at the first edge at which the core domain returns ``iso_core`` low and (unless the
    subsystem is stopped) its gate request low. The core domain returns the gate request
    (a register of ``idl_pwr_core``: high from the first core edge the closed gate holds back) low
-   only at the third ``core_clk_i`` edge that the reopened root gate has passed, counted on
+   only at the fourth ``core_clk_i`` edge that the reopened root gate has passed, counted on
    the ungated clock: the core's timestamp receiver (``idl_ts_sync``, on ``core_gclk[i]``)
-   holds the count of the moment the gate closed until its two synchronizer flops and its
-   conversion register have been clocked again. The core retires nothing before the first
-   core edge after ``QACCEPTn`` rises (integration rule below), which is after those three
-   edges, so its first retirement is stamped within the lag bound (:doc:`timestamp`, Lag and
-   skew bound), whatever the ratio of the core and trace clocks. Counted: two or three core
-   edges for the request, three open edges, two or three trace edges back.
+   holds the count of the moment the gate closed until its two synchronizer flops and its two
+   conversion registers have been clocked again (``TS_SYNC_EDGES`` = 4 of ``idl_pkg``). The
+   core retires nothing before the first core edge after ``QACCEPTn`` rises (integration rule
+   below), which is after those four edges, so its first retirement is stamped within the lag
+   bound (:doc:`timestamp`, Lag and skew bound), whatever the ratio of the core and trace
+   clocks. Counted: two or three core edges for the request, four open edges, two or three
+   trace edges back.
    ``pwr_q_active[i]`` falls two or three system edges after the exit starts, and
    ``pwr_q_req[i]`` two or three system edges after ``QACCEPTn`` rose (``u_sys`` synchronizes
    the core's ``QACCEPTn`` too): a command that the hub held during the quiesce
@@ -592,28 +597,40 @@ Sequence (``sys_qreq_ni``, machine ``sys``):
    ``Q_EXIT`` of its own channel (a quiesced core was flushed by its own quiesce and its clock
    is gated). Inputs whose source is disabled complete at once in the funnel.
 
+   **Usable inputs.** The funnel and the controller agree on which inputs a flush can reach:
+   ``funnel_usable[k]`` (:doc:`funnel`, Power-controller status) is high when the funnel
+   enables input *k* (``FUN_CTRL.EN`` and ``FUN_SRC_EN[k]``), its source is present and, for a
+   core, the core's channel is not quiesced (the controller's ``QACCEPTn`` register, sent to
+   the funnel as ``core_q_off``). Nothing behind an input that is not usable can drain until
+   it is usable again, so the stop decision does not wait for that input's source: what its
+   encoder and packetizer hold stays over the stop, as the words in its FIFO do, and goes out
+   once the input is enabled again. Its bus or core is not observed while the clocks are
+   stopped, as for every source.
+
    **Flush again.** The taps and the system source are not isolated, so what they write behind
    their marker can leave a partial funnel word, and ``funnel_empty`` stays low until a marker
    pads it (:doc:`funnel`, Formatter). The funnel reports ``funnel_tail[k]`` per input
-   (:doc:`funnel`, Power-controller status): bytes of enabled input *k* were taken after its
-   last flush marker, or the last bytes taken belong to an input that is disabled now (then
-   every enabled input). When every flush issued at this request has completed and none is
+   (:doc:`funnel`, Power-controller status): bytes of usable input *k* were taken after its
+   last flush marker, or the last bytes taken belong to an input that is not usable now (then
+   every usable input). When every flush issued at this request has completed and none is
    pending, every core, tap and system-source condition of the stop decision holds,
-   ``funnel_empty`` is low and ``funnel_tail`` is set for a tap, the system source or a core
-   not quiesced, those inputs are flushed again with SYNC in the next cycle (completions count
-   as at the start), as often as that holds. A flush's own SYNC packet is taken before its
+   ``funnel_empty`` is low and ``funnel_tail`` is set for some input, those inputs are flushed
+   again with SYNC in the next cycle (completions count as at the start), as often as that
+   holds. ``funnel_tail`` is 0 for a quiesced core's input, so such a core is never flushed
+   again; with no usable input left, a partial word stays in the accumulator over the stop and
+   ``funnel_empty`` does not count it. A flush's own SYNC packet is taken before its
    marker, so it leaves no tail; a source that writes while its flush is pending, behind the
    marker, sets its tail when those bytes are taken, and the input is flushed again after the
    completion. So a further flush follows only bytes written after a marker, and the controller
    needs no view of the source's activity for it.
 #. **Stop decision** at the first edge at which all of these hold, each synchronized into the
    trace domain where it is not already there: every flush issued at this request has
-   completed; ``core_idle[i]`` of every core not quiesced; ``tap_idle[j]`` of every tap
-   (``tap_idle[j]``: the tap's bus encoder, ``PKT_PROHIBITED`` gate, packetizer and monitor
+   completed; ``core_idle[i]`` of every core not quiesced whose input is usable;
+   ``tap_idle[j]`` of every tap whose input is usable (``tap_idle[j]``: the tap's bus encoder, ``PKT_PROHIBITED`` gate, packetizer and monitor
    idle; for the encoder the quiet of :doc:`bte`, Clock gating: no ``VALID``, no ``READY``
    change and nothing held, so a ``READY`` that changes on an idle bus delays the stop while
    the encoder is on);
-   ``sys_src_idle``; ``funnel_empty`` (the funnel holds no word that a grant will take, no
+   ``sys_src_idle`` if the system source's input is usable; ``funnel_empty`` (the funnel holds no word that a grant will take, no
    byte in its pipeline or accumulator, and the replicator's stage is empty: the words in the
    FIFO of an input disabled in ``FUN_SRC_EN`` stay there over the stop, as the FIFO holds them
    while its clocks are stopped); ``sink_idle``; the memory-sink FIFO write count 0;
@@ -908,14 +925,14 @@ from ``Q_STOPPED`` except through ``Q_EXIT`` after ``QREQn`` rose. ``dv/assert/i
 checks the sequencing: a flush request only for an input with no flush pending and for one
 cycle; a flush made again (Subsystem quiesce, Start) only in the cycle after its conditions
 held (the subsystem request started, in ``Q_REQUEST`` and no stop decided; every flush of it
-completed and none pending or requested; the idle of every core not quiesced, of every tap
-and of the system source; ``funnel_empty`` low), only for an
+completed and none pending or requested; the idle of every source whose input is usable and
+is not a quiesced core's; ``funnel_empty`` low), only for an
 input whose ``funnel_tail`` was set in that cycle (so no loop: the funnel's tail rules are
 checked by ``idl_funnel_pwr_chk``, :doc:`funnel`, Assertions) and never for a quiesced core,
 and requested from the funnel in its cycle; under those conditions, with the request still
-open at that edge, exactly the inputs of the taps, the system source and the running cores
-whose ``funnel_tail`` is set are flushed again; the stop decision only with
-``funnel_empty``; isolation in place before every core accept; no core started while the
+open at that edge, exactly the inputs whose ``funnel_tail`` is set are flushed again; the
+stop decision only with ``funnel_empty`` and the idle of every source whose input is usable
+and is not a quiesced core's; isolation in place before every core accept; no core started while the
 subsystem is started and the reverse; the system stop ``ack`` only with no AXI write
 outstanding and no APB select; the outstanding count within 0 to 4 and unchanged by a
 response with nothing outstanding; the power-up acknowledge only with the request seen in the

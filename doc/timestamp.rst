@@ -85,11 +85,16 @@ Receiver: ``idl_ts_sync``
      - binary timestamp, registered
 
 The Gray code and the jump flag pass through ``idl_sync_2ff`` (49 bits, two flops), then a
-Gray-to-binary conversion (bit ``i`` is the XOR of Gray bits ``i`` and above: an XOR tree of
-depth ``log2(48)``, about six gate levels) into one register. That meets the 2.22 ns core
-clock with a wide margin, so the conversion needs no further stage. In the cycle in which the
-synchronized flag changes and the 15 after it the register holds (``TS_JUMP_HOLD`` = 16,
-:doc:`ts_link`).
+Gray-to-binary conversion in two register stages (bit ``i`` is the XOR of Gray bits ``i`` and
+above). The first stage (``part_q``) holds, for each of the six 8-bit groups of the code, the
+XOR of each bit with the bits above it inside its group; the jump flag is registered beside
+it. The second (``ts_q``) XORs each bit of ``part_q`` with the lowest bit of every group
+above its own (each that group's parity). Each stage is at most eight XOR inputs deep,
+whatever structure synthesis gives the XORs; a conversion in one stage, 48 inputs deep when
+synthesis shares the XORs as a chain from the top bit, missed the 2.22 ns core clock in the
+whole main configuration. In the cycle in which the registered flag changes and the 15 after
+it the second stage holds (``TS_JUMP_HOLD`` = 16, :doc:`ts_link`); flag and code take the same
+path, so the hold stands where it stood relative to the Gray change.
 
 Why every sample is valid
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -108,27 +113,28 @@ Lag and skew bound
 Let ``Tt`` be the trace-clock period and ``Td`` the destination period. The count takes a new
 value at a trace edge; the Gray register follows one trace cycle later. The first synchronizer
 flop samples it at the next destination edge, 0 to 1 ``Td`` later, or one ``Td`` later still
-if that flop goes metastable and resolves to the old value; the second flop and the conversion
-register add one ``Td`` each. So the value shown by ``ts_o`` lags the generator's count by
+if that flop goes metastable and resolves to the old value; the second flop and the two
+conversion registers add one ``Td`` each. So the value shown by ``ts_o`` lags the generator's
+count by
 
-   at least ``2 Td + Tt`` and at most ``4 Td + Tt``.
+   at least ``3 Td + Tt`` and at most ``5 Td + Tt``.
 
-Two source domains that stamp the same instant therefore differ by less than ``4 Td + Tt``
-of the slower of them: 4 x 2.22 + 2.5 = 11.4 ns between core domains at 450 MHz, and
-4 x 2.5 + 2.5 = 12.5 ns when the system domain (400 MHz) is one of them, about 12 ns as
-:doc:`architecture` (Timestamp) states. The resolution of a timestamp is one trace cycle
+Two source domains that stamp the same instant therefore differ by less than ``5 Td + Tt``
+of the slower of them: 5 x 2.22 + 2.5 = 13.6 ns between core domains at 450 MHz, and
+5 x 2.5 + 2.5 = 15.0 ns when the system domain (400 MHz) is one of them (:doc:`architecture`,
+Timestamp, leaves the bound to this page). The resolution of a timestamp is one trace cycle
 (2.5 ns).
 
-The bound holds for a receiver whose clock has passed three edges since it last stopped. A
+The bound holds for a receiver whose clock has passed four edges since it last stopped. A
 receiver behind a gate holds the value it showed when its clock stopped, and shows a fresh
-count only once its two synchronizer flops and its conversion register have been clocked
+count only once its two synchronizer flops and its two conversion registers have been clocked
 again. So no source may stamp through a receiver whose clock was closed while the count ran
-before three of its edges have passed. There are two receivers: one per core on
+before four of its edges have passed. There are two receivers: one per core on
 ``core_gclk[i]`` and one on ``sys_gclk`` for every system-domain source (bus encoders, system
 source); no receiver sits behind a unit's own gate or an idle gate (the encoders' own gates
 are downstream of their receivers). The core root gate closes during the core's quiesce while the count
 runs; the core domain returns its gate request low only after the reopened gate has passed
-three core edges, and the core retires only after ``QACCEPTn`` rises, which waits for that
+four core edges, and the core retires only after ``QACCEPTn`` rises, which waits for that
 (:doc:`pwr`, Core quiesce, Exit): its first retirement after a quiesce is stamped within the
 bound at any ratio of the core and trace clocks. The system root gate and the core root gates
 close only for the subsystem stop, during which the count holds, so the value held is the
@@ -136,8 +142,8 @@ count itself, except in the short span of the wake in which the count runs again
 system gate is still closed: the count resumes at the exit edge, and the system gate reopens
 when the stop request has crossed into the system domain, 3 to 4 system edges later. Counted
 from the RTL (not measured), a record that a bus encoder or the system source samples in the
-first three system cycles after the gate reopens can carry a value up to about 7 trace cycles
-behind the count at 400 MHz, where the bound allows 5 (:doc:`known_issues`). The cores are not
+first four system cycles after the gate reopens can carry a value up to about 8 trace cycles
+behind the count at 400 MHz, where the bound allows 6 (:doc:`known_issues`). The cores are not
 affected: they retire only after the subsystem's ``QACCEPTn`` rises, which waits for each
 core's gate request to be returned low as above.
 
@@ -178,8 +184,9 @@ What was run
 
 A smoke bench (not in the repository) ran the generator at 400 MHz and the receiver
 at 450 MHz for 2 microseconds: every received value was one the generator had held, never
-decreasing, with a largest measured lag of 9.17 ns, within ``4 Td + Tt`` = 11.4 ns (the
-simulation models no metastability, so the extra cycle of the bound does not appear). It also
+decreasing, with a largest measured lag of 9.17 ns, within the ``4 Td + Tt`` = 11.4 ns of
+that receiver, which converted in one stage (the simulation models no metastability, so the
+extra cycle of the bound does not appear); the bench ``tb_ts`` below checks the present bound. It also
 read the reset value of ``TS_CTRL``, an unmapped offset (``err``), loaded 0x1234_FFFFFFF0 and read
 back through ``TS_VALUE_LO`` and ``TS_VALUE_HI`` before and after the carry across bit 32, and
 checked that the count holds under ``stop_i`` and with ``EN`` cleared. Neither unit has been
@@ -192,5 +199,5 @@ core may retire, in ``pwr_core`` (smallest configuration, ``+CORE_HALF_PS=2222``
 225 MHz core against the 400 MHz trace clock, ``+ROUNDS=8``, seed 2: eight quiesces, half
 with the core clock stopped). Before the core domain waited for three open edges, the value
 there was 205 to 709 trace cycles behind the count (the value of the moment the gate closed);
-with it, 6 to 7 trace cycles behind, within ``4 Td + Tt`` (8.1 trace cycles at 225 MHz). The
-test that checks this in the suite is not part of this change.
+with it, 6 to 7 trace cycles behind, within the ``4 Td + Tt`` (8.1 trace cycles at 225 MHz) of
+that receiver, which converted in one stage. ``pwr_tsexit`` checks the present bound.
