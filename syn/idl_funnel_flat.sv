@@ -52,8 +52,10 @@ module idl_funnel_flat
   output logic [NUM_SOURCES-1:0]                pwr_flush_done_o,   // pulses
   // status
   output logic                                  empty_o,            // nothing held
+  input  logic [NUM_CORES-1:0]                  pwr_core_off_i,     // core quiesced
   output logic                                  pwr_empty_o,        // nothing to take
-  output logic [NUM_SOURCES-1:0]                pwr_tail_o          // input needs a flush
+  output logic [NUM_SOURCES-1:0]                pwr_tail_o,         // input needs a flush
+  output logic [NUM_SOURCES-1:0]                pwr_usable_o        // a flush returns a marker
 );
 
   idl_word_if #(
@@ -107,8 +109,10 @@ module idl_funnel_flat
     .pwr_flush_req_i  (pwr_flush_req_i),
     .pwr_flush_done_o (pwr_flush_done_o),
     .empty_o          (empty_o),
+    .pwr_core_off_i   (pwr_core_off_i),
     .pwr_empty_o      (pwr_empty_o),
-    .pwr_tail_o       (pwr_tail_o)
+    .pwr_tail_o       (pwr_tail_o),
+    .pwr_usable_o     (pwr_usable_o)
   );
 
 endmodule

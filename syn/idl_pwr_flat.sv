@@ -62,6 +62,8 @@ module idl_pwr_flat
   input  logic                   msink_idle_i,        // memory sink idle
   input  logic                   funnel_empty_i,      // funnel empty
   input  logic [NS-1:0]          funnel_tail_i,       // input k needs a flush
+  input  logic [NS-1:0]          funnel_usable_i,     // a flush of k returns a marker
+  output logic [NC-1:0]          core_q_off_o,        // core i quiesced, to the funnel
   input  logic                   sink_idle_i,         // on-chip sink idle
   input  logic                   msink_fifo_empty_i,  // memory-sink FIFO empty
   input  logic                   sink_wake_i,         // on-chip sink input arriving
@@ -151,6 +153,8 @@ module idl_pwr_flat
     .msink_idle_i      (msink_idle_i),
     .funnel_empty_i    (funnel_empty_i),
     .funnel_tail_i     (funnel_tail_i),
+    .funnel_usable_i   (funnel_usable_i),
+    .core_q_off_o      (core_q_off_o),
     .sink_idle_i       (sink_idle_i),
     .msink_fifo_empty_i(msink_fifo_empty_i),
     .sink_wake_i       (sink_wake_i),

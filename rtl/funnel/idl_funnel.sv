@@ -12,8 +12,9 @@
 //   eop = 0, marker = 0). Flush: src_flush_req_o pulses once per flush, 1 cycle after the
 //   request; the level src_flush_sync_o is valid with the pulse and stable until the flush
 //   marker returns; pwr_flush_done_o pulses in the cycle the padded last word leaves,
-//   sink_flush_done_o one cycle later. pwr_empty_o and pwr_tail_o (from registers, 1 cycle
-//   after the take) are the power controller's status (doc/funnel.rst, Power-controller status).
+//   sink_flush_done_o one cycle later. pwr_empty_o, pwr_tail_o (from registers, 1 cycle after
+//   the take) and pwr_usable_o are the power controller's status, pwr_core_off_i its input
+//   (doc/funnel.rst, Power-controller status).
 module idl_funnel #(
   parameter int unsigned NUM_CORES = 4,   // instruction sources
   parameter int unsigned NUM_TAPS  = 4,   // bus sources
@@ -42,8 +43,10 @@ module idl_funnel #(
   // status
   output logic                                       empty_o,            // nothing held
   // power controller's status (trace domain)
+  input  logic [NUM_CORES-1:0]                       pwr_core_off_i,     // core quiesced
   output logic                                       pwr_empty_o,        // nothing to take
-  output logic [NUM_CORES+NUM_TAPS:0]                pwr_tail_o          // input needs a flush
+  output logic [NUM_CORES+NUM_TAPS:0]                pwr_tail_o,         // input needs a flush
+  output logic [NUM_CORES+NUM_TAPS:0]                pwr_usable_o        // a flush returns a marker
 );
 
   localparam int unsigned NUM_SOURCES = NUM_CORES + NUM_TAPS + 1;
@@ -234,7 +237,8 @@ module idl_funnel #(
 
   // ---- power controller's status -------------------------------------------------------------
   // grantable: the arbiter may start a packet of the input (enabled, or its flush in progress);
-  // usable: a flush of the input returns a marker. tail_q: a word of the input that is not its
+  // usable: a flush of the input returns a marker (enabled, present, and not a quiesced core,
+  // whose gated source would never answer). tail_q: a word of the input that is not its
   // marker was taken after its last marker; last_data_q: the last word taken was not a marker
   // (a marker is taken alone, in slot 0). orphan: the last bytes are of an input not usable now.
   // The output is masked by the enables in force, so it is exact in the cycle of a change.
@@ -248,7 +252,8 @@ module idl_funnel #(
   logic                   orphan;
 
   assign grantable   = ({NUM_SOURCES{en}} & src_en) | flush_busy;
-  assign usable      = {NUM_SOURCES{en}} & src_en & SRC_PRESENT;
+  assign usable      = {NUM_SOURCES{en}} & src_en & SRC_PRESENT &
+                       ~{{(NUM_TAPS + 1) {1'b0}}, pwr_core_off_i};
   assign data_taken  = in.valid & in.ready & ~in.marker;
   assign tail_d      = (tail_q & ~marker_taken) | data_taken;
   assign last_data_d = (data_taken != '0) | (last_data_q & (marker_taken == '0));
@@ -268,5 +273,6 @@ module idl_funnel #(
   assign pwr_empty_o = ((in.valid & grantable) == '0) & ~arb_locked & ~fmt_valid &
                        (fmt_empty | (fmt_part & (usable == '0)));
   assign pwr_tail_o  = usable & (tail_q | {NUM_SOURCES{orphan}});
+  assign pwr_usable_o = usable;
 
 endmodule

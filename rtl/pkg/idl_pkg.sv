@@ -15,6 +15,8 @@ package idl_pkg;
   localparam int unsigned PC_W         = 64;  // retirement address width (RV64)
   localparam int unsigned TS_W         = 48;  // timestamp width
   localparam int unsigned TS_BYTES     = 6;   // TS_W / 8
+  localparam int unsigned TS_GROUP_W   = 8;   // idl_ts_sync: bits per group of its first stage
+  localparam int unsigned TS_SYNC_EDGES = 4;  // idl_ts_sync: 2 flops and 2 conversion stages
   localparam int unsigned CAUSE_W      = 8;   // trap cause carried on a trap slot
   localparam int unsigned PRIV_W       = 2;   // privilege level (RISC-V U/S/M encoding)
   localparam int unsigned AXI_DATA_W   = 64;  // tap and memory-sink data width

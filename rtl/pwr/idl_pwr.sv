@@ -82,6 +82,8 @@ module idl_pwr
   input  logic                  msink_idle_i,      // memory sink idle (system, gated)
   input  logic                  funnel_empty_i,    // funnel empty (trace)
   input  logic [NS-1:0]          funnel_tail_i,     // input k needs a flush (trace)
+  input  logic [NS-1:0]          funnel_usable_i,   // a flush of k returns a marker (trace)
+  output logic [NC-1:0]          core_q_off_o,      // core i quiesced, to the funnel (trace)
   input  logic                  sink_idle_i,       // on-chip sink idle (trace, gated)
   input  logic                  msink_fifo_empty_i,  // memory-sink FIFO write count 0 (trace)
   input  logic                  tport_busy_i,      // trace port enabled and not drained (trace)
@@ -204,6 +206,8 @@ module idl_pwr
     .ts_stop_o         (ts_stop_o),
     .funnel_empty_i    (funnel_empty_i),
     .funnel_tail_i     (funnel_tail_i),
+    .funnel_usable_i   (funnel_usable_i),
+    .core_q_off_o      (core_q_off_o),
     .sink_idle_i       (sink_idle_i),
     .msink_fifo_empty_i(msink_fifo_empty_i),
     .tport_busy_i      (tport_busy_i),

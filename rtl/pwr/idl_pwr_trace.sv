@@ -4,9 +4,9 @@
 //   wake references, the debugger's power-up acknowledge. One clock: trace_clk_i.
 // Function: one idl_pwr_qch per channel (states pwr_qstate_e); a core accepts once its flush
 //   with SYNC completed, the hub granted and its core domain returned the isolation; the
-//   subsystem decides its stop once every flush completed and every unit is idle (an input
-//   the funnel reports written behind its marker is flushed again to pad the funnel's partial
-//   word), and accepts once the system domain and every running core returned the stop.
+//   subsystem stops once every flush completed and every unit is idle but the sources of
+//   inputs the funnel cannot drain (an input written behind its marker is flushed again to pad
+//   the funnel's word), and accepts once the system domain and running cores returned the stop.
 // Latency: accept at the edge that takes the funnel's flush done (with the grant and the
 //   isolation returned); every request output is a register that changes at the edge of the
 //   state change; inputs from other domains count 2 to 3 trace edges in their synchronizers.
@@ -14,8 +14,8 @@
 //   answered by flush_done_i pulses; iso_core_o, iso_sys_o and gate_off_o are levels that each
 //   core domain returns (core_iso_core_i, core_iso_sys_i, core_gate_off_i); sys_stop_o is
 //   returned by the system domain as sys_ack_i.
-// Crossings: every input from another domain enters an idl_sync_2ff at this module's port
-//   (names *_s inside); timeout_i is quasi-static (written while every channel is in Q_RUN).
+// Crossings: each input from another domain enters an idl_sync_2ff here (*_s inside);
+//   timeout_i is quasi-static (written while every channel is in Q_RUN).
 // Ordering: after a deny the isolation ends once a SYNC flush pulse sent after the start has
 //   crossed into the core domain (src_flush_busy_i fell); QDENY falls once the core returns it.
 module idl_pwr_trace
@@ -77,6 +77,8 @@ module idl_pwr_trace
   // idle status of the trace-domain units
   input  logic                        funnel_empty_i,     // funnel empty
   input  logic [NS-1:0]               funnel_tail_i,      // input k needs a flush (register)
+  input  logic [NS-1:0]               funnel_usable_i,    // a flush of input k returns a marker
+  output logic [NC-1:0]               core_q_off_o,       // to the funnel: core i quiesced
   input  logic                        sink_idle_i,        // on-chip sink idle (gated)
   input  logic                        msink_fifo_empty_i, // memory-sink FIFO write count 0
   input  logic                        tport_busy_i,       // trace port not drained
@@ -265,6 +267,9 @@ module idl_pwr_trace
   // empty, each such input of a tap, the system source or a core not quiesced is flushed again
   // (refl_q restarts its bookkeeping as the start does), as often as that holds: its marker
   // pads the word and clears its tail, and a write during that flush sets the tail again.
+  // The funnel counts a quiesced core's input as not usable (core_q_off_o), so its tails and
+  // its empty status name only inputs that a flush can reach; refl_ok keeps quiesced cores out
+  // here as well.
   logic [NC-1:0] core_run;    // core channel not quiesced (QACCEPTn high)
   logic          sys_prep;    // subsystem started in Q_REQUEST, or starting
   logic [NS-1:0] flush_want;
@@ -350,8 +355,11 @@ module idl_pwr_trace
   end
 
   // ---- subsystem conditions ------------------------------------------------------------------
-  logic [NC-1:0] core_quiet;     // core idle, or quiesced (its own flush was done)
-  logic          src_idle_all;   // every core not quiesced, tap and the system source idle
+  logic [NC-1:0] core_quiet;     // core idle, quiesced (its own flush was done), or behind an
+                                 // input the funnel cannot drain
+  logic [NT-1:0] tap_quiet;      // tap idle, or behind an input the funnel cannot drain
+  logic          sys_src_quiet;  // likewise, the system source
+  logic          src_idle_all;   // every source quiet
   logic          idle_all;       // every idle condition of the subsystem, flushes aside
   logic          sys_open;       // subsystem request started, in Q_REQUEST, no stop decided
   logic          sys_flushed;
@@ -362,8 +370,13 @@ module idl_pwr_trace
   logic          sys_stop_d;
   logic          sys_decide;
 
-  assign core_quiet     = core_idle_s | ~core_run;
-  assign src_idle_all   = (&core_quiet) && (&tap_idle_s) && sys_src_idle_s;
+  // Nothing behind an input that is not usable can drain until it is enabled again, so its
+  // source is not waited for: what its encoder and packetizer hold stays over the stop, as the
+  // words in its FIFO do (doc/pwr.rst, Subsystem quiesce, Usable inputs).
+  assign core_quiet     = core_idle_s | ~core_run | ~funnel_usable_i[NC-1:0];
+  assign tap_quiet      = tap_idle_s | ~funnel_usable_i[NC+:NT];
+  assign sys_src_quiet  = sys_src_idle_s || !funnel_usable_i[NS-1];
+  assign src_idle_all   = (&core_quiet) && (&tap_quiet) && sys_src_quiet;
   assign idle_all       = src_idle_all && funnel_empty_i &&
                           sink_idle_i && msink_fifo_empty_i && !tport_busy_i && !ctm_busy_s &&
                           !dap_access_s && !jtag_active_s && !pwrup_s;
@@ -511,6 +524,7 @@ module idl_pwr_trace
 
   // ---- outputs -------------------------------------------------------------------------------
   assign core_qaccept_no = ch_qaccept_n[NC-1:0];
+  assign core_q_off_o    = ~ch_qaccept_n[NC-1:0];
   assign core_qdeny_o    = ch_qdeny[NC-1:0];
   assign sys_qaccept_no  = ch_qaccept_n[CH_SYS];
   assign sys_qdeny_o     = ch_qdeny[CH_SYS];

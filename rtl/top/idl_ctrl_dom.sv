@@ -191,6 +191,8 @@ module idl_ctrl_dom
   input  logic [NS-2:0]                 src_flush_busy_i,    // cores, taps: SYNC crossing
   input  logic                          funnel_empty_i,      // funnel empty
   input  logic [NS-1:0]                 funnel_tail_i,       // k needs a flush
+  input  logic [NS-1:0]                 funnel_usable_i,     // a flush of k returns a marker
+  output logic [NC-1:0]                 core_q_off_o,        // core i quiesced (trace register)
   input  logic                          sink_idle_i,         // on-chip sink idle
   input  logic                          sink_wake_i,         // on-chip sink gate wake
   input  logic                          sink_thresh_i,       // on-chip sink at threshold
@@ -642,6 +644,8 @@ module idl_ctrl_dom
     .msink_idle_i      (msink_idle_i),
     .funnel_empty_i    (funnel_empty_i),
     .funnel_tail_i     (funnel_tail_i),
+    .funnel_usable_i   (funnel_usable_i),
+    .core_q_off_o      (core_q_off_o),
     .sink_idle_i       (sink_idle_i),
     .msink_fifo_empty_i(msink_fifo_empty_i),
     .tport_busy_i      (tport_busy_i),

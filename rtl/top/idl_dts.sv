@@ -316,6 +316,8 @@ module idl_dts
   logic [NS-1:0]                     pwr_flush_done;
   logic                              funnel_empty;
   logic [NS-1:0]                     funnel_tail;
+  logic [NS-1:0]                     funnel_usable;
+  logic [NC-1:0]                     core_q_off;
   logic                              sink_idle;
   logic                              sink_wake;
   logic                              sink_thresh;       // on-chip sink at threshold (level)
@@ -463,6 +465,8 @@ module idl_dts
     .src_flush_sync_i  (src_flush_sync),
     .funnel_empty_i    (funnel_empty),
     .funnel_tail_i     (funnel_tail),
+    .funnel_usable_i   (funnel_usable),
+    .core_q_off_o      (core_q_off),
     .sink_idle_i       (sink_idle),
     .sink_wake_i       (sink_wake),
     .sink_thresh_i     (sink_thresh),
@@ -530,6 +534,8 @@ module idl_dts
     .pwr_flush_done_o  (pwr_flush_done),
     .funnel_empty_o    (funnel_empty),
     .funnel_tail_o     (funnel_tail),
+    .funnel_usable_o   (funnel_usable),
+    .core_q_off_i      (core_q_off),
     .sink_idle_o       (sink_idle),
     .sink_wake_o       (sink_wake),
     .sink_thresh_o     (sink_thresh),

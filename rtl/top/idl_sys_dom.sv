@@ -218,6 +218,8 @@ module idl_sys_dom
   input  logic [NS-1:0]                       src_flush_sync_i, // with SYNC
   input  logic                                      funnel_empty_i,   // funnel empty
   input  logic [NS-1:0]                             funnel_tail_i,    // k needs a flush
+  input  logic [NS-1:0]                             funnel_usable_i,  // flush of k returns a marker
+  output logic [NC-1:0]                             core_q_off_o,     // core i quiesced (trace reg)
   input  logic                                      sink_idle_i,      // on-chip sink idle
   input  logic                                      sink_wake_i,      // on-chip sink gate wake
   input  logic                                      sink_thresh_i,    // on-chip sink at threshold
@@ -524,6 +526,8 @@ module idl_sys_dom
     .src_flush_busy_i  ({tap_flush_busy, core_flush_busy_i}),
     .funnel_empty_i    (funnel_empty_i),
     .funnel_tail_i     (funnel_tail_i),
+    .funnel_usable_i   (funnel_usable_i),
+    .core_q_off_o      (core_q_off_o),
     .sink_idle_i       (sink_idle_i),
     .sink_wake_i       (sink_wake_i),
     .sink_thresh_i     (sink_thresh_i),

@@ -85,6 +85,8 @@ module idl_trace_dom
   output logic [NS-1:0]                              pwr_flush_done_o,   // that flush left
   output logic                                       funnel_empty_o,     // funnel empty
   output logic [NS-1:0]                              funnel_tail_o,      // k needs a flush
+  output logic [NS-1:0]                              funnel_usable_o,    // k can be flushed
+  input  logic [NUM_CORES-1:0]                       core_q_off_i,       // core i quiesced
   output logic                                       sink_idle_o,        // on-chip sink idle
   output logic                                       sink_wake_o,        // sink gate wake
   output logic                                       sink_thresh_o,      // fill at threshold
@@ -248,7 +250,9 @@ module idl_trace_dom
     .pwr_flush_done_o (pwr_flush_done_o),
     .empty_o          (fun_empty),
     .pwr_empty_o      (fun_pwr_empty),
-    .pwr_tail_o       (funnel_tail_o)
+    .pwr_core_off_i   (core_q_off_i),
+    .pwr_tail_o       (funnel_tail_o),
+    .pwr_usable_o     (funnel_usable_o)
   );
 
   // ---- replicator and on-chip sink -----------------------------------------------------
