@@ -1,6 +1,6 @@
 # OpenROAD flow configuration of the timestamp receiver idl_ts_sync (make synth-unit), timed
-# at the core clock: the 48-bit Gray-to-binary conversion in one stage. Flat ports: the module
-# is its own top.
+# at the core clock: the 48-bit Gray-to-binary conversion in two register stages. Flat ports:
+# the module is its own top.
 include $(dir $(DESIGN_CONFIG))orfs_asap7.mk
 
 export DESIGN_NAME       = idl_ts_sync

@@ -17,7 +17,7 @@ params_sink_mem   = W $(call cfg_param,FUNNEL_W)
 # The FIFOs' read sides on the funnel, as assembled (every funnel input built).
 params_fifo_funnel = $(params_funnel)
 # The timestamp receiver has no parameter; the Gray synchronizer at the timestamp's width,
-# to compare with idl_ts_sync (both convert 48 bits in one stage).
+# to compare with idl_ts_sync (which converts its 48 bits in two stages, this one in one).
 params_ts_sync   =
 params_sync_gray = W 48
 # The trigger unit with all its slices, and one core-domain comparator slice alone.

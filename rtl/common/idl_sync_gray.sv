@@ -4,7 +4,7 @@
 //   prefix: bin[i] = XOR of gray[W-1:i]) into a register. Because the Gray register changes
 //   in at most one bit per source cycle, every destination sample is a value the counter held.
 // Latency: 1 source cycle, then 3 destination cycles, at every width (the conversion is one
-//   stage, as in idl_ts_sync: a 48-bit conversion takes about 550 ps at the slow corner).
+//   stage; the widths built here, event and hit counts, are a few bits).
 // Handshakes: none. Constraint: src_bin_i changes by at most one (up or down, with wrap)
 //   per source cycle; otherwise the destination may see a value the counter never held
 //   (bound checker).
@@ -57,9 +57,9 @@ module idl_sync_gray #(
   );
 
   // ---- destination domain: Gray to binary ---------------------------------------------
-  // Each bit is its own XOR reduction, so synthesis builds a balanced tree per bit: a 48-bit
-  // conversion is a tree of depth log2(48) and fits one core-clock cycle with margin
-  // (doc/common_cells.rst, idl_sync_gray).
+  // Each bit is its own XOR reduction. Synthesis may share them as a chain from the top bit,
+  // W XORs deep: short at the widths built here; idl_ts_sync converts its 48 bits in two
+  // stages for that reason (doc/common_cells.rst, idl_sync_gray).
   always_comb begin
     for (int unsigned i = 0; i < W; i++) begin
       dst_bin_d[i] = ^(dst_gray >> i);
