@@ -32,7 +32,9 @@ array set idl_clock_port_domain {
 # Unit tops: domain of their generic clock ports, then ordered port rules {pattern kind}.
 # A kind is a domain, "slow:<domain>" (a configuration input held steady while the logic it
 # feeds is in use: no input delay, a one-period datapath bound) or "cross:<domain>" (an
-# asynchronous bus into a synchronizer of <domain>: a one-period datapath bound only).
+# asynchronous bus into a synchronizer of <domain>: a nominal input delay of 0 so that no port
+# is left unconstrained, a one-period datapath bound, and no hold check, as the bus has no
+# timing relation to the clock).
 array set idl_unit_clocks {
   idl_ite_flat {clk_i core}        idl_pktz_flat {clk_i core}
   idl_funnel_flat {clk_i trace}    idl_sink_sram_flat {clk_i trace}
@@ -58,7 +60,7 @@ array set idl_unit_rules {
   idl_runctl {hit_o* sys}
   idl_trig_flat {cmp_hit_sys_o* sys cmp_hit_core_o* core sink_trig_o trace}
   idl_trig_cmp {sel_i slow:core cfg_i* slow:core}
-  idl_ts_sync {ts_gray_i* cross:core}
+  idl_ts_sync {ts_gray_i* cross:core ts_jump_i cross:core}
   idl_core_dom {
     cmd_* sys hit_o* sys evt_* sys status_o* sys seq_state_i* sys ts_gray_i* trace flush_* trace
     fifo_* trace
@@ -382,7 +384,9 @@ foreach p [concat [all_inputs] [all_outputs]] {
       set_max_delay -ignore_clock_latency $per -from $p
     }
     cross:* {
+      set_input_delay 0.0 -clock $clk $p
       set_max_delay -ignore_clock_latency $per -from $p
+      set_false_path -hold -from $p
     }
     default {
       if {$is_in} {
