@@ -445,17 +445,21 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
 * ``idl_funnel_flush_chk``: flush pulses of one cycle; no second pulse to an input before
   its marker returned; the SYNC level stable from the cycle of the pulse until the marker
   returns; a power done only for an open power request; sink done of one cycle.
-* ``idl_funnel_pwr_chk`` (bound to ``idl_funnel``, Power-controller status):
-  ``pwr_tail_o[k]`` reads 0 in a cycle in which input *k* is not usable, after a word of
-  input *k* that is not its marker was taken reads 1 while the input is usable, after its marker was taken alone reads
-  0, and always equals a model of the rule kept in the checker (a word of the input sets its
-  tail, its marker clears it, and every usable input reads 1 when the last item taken was not
-  a marker and no usable input has its own tail); ``pwr_empty_o`` only with no word offered
-  by an input that is enabled or in flush, no packet open, the skid buffer empty and no full
-  word offered, and with an input usable only with the formatter empty; ``pwr_empty_o`` high
-  whenever ``empty_o`` is, and whenever no such word is offered, no packet is open and the
-  skid buffer and formatter hold nothing, or, with no input usable, at most a partial word
-  with no marker point pending.
+* ``idl_funnel_pwr_chk`` (bound to ``idl_funnel``, Power-controller status), with input *k*
+  usable when ``FUN_CTRL.EN``, ``FUN_SRC_EN[k]`` and ``SRC_PRESENT[k]`` are set and, for a
+  core's input, ``pwr_core_off_i[k]`` is low, all in the same cycle: ``pwr_usable_o`` equals
+  that in every cycle; ``pwr_tail_o[k]`` reads 0 in a cycle in which input *k* is not usable,
+  and for a core whose ``pwr_core_off_i`` bit is high; after a word of input *k* that is not
+  its marker was taken it reads 1 while the input is usable, after its marker was taken
+  alone it reads 0, and it always equals a model of the rule kept in the checker (a word of
+  the input sets its tail, its marker clears it, and every usable input reads 1 when the
+  last item taken was not a marker and no usable input has its own tail, as when the last
+  bytes came from an input disabled or a core marked off since); ``pwr_empty_o`` only with no
+  word offered by an input that is enabled or in flush (whatever ``pwr_core_off_i``), no
+  packet open, the skid buffer empty and no full word offered, and with an input usable only
+  with the formatter empty; ``pwr_empty_o`` high whenever ``empty_o`` is, and whenever no
+  such word is offered, no packet is open and the skid buffer and formatter hold nothing, or,
+  with no input usable, at most a partial word with no marker point pending.
 
 No liveness (starvation) property is asserted in the checkers; the funnel testbench checks
 the wait of every input against a bound (``funnel_starve_chk``).

@@ -922,22 +922,34 @@ synchronized ``QREQn`` is low and rises only while it is high; ``QDENY`` rises o
 to a request (synchronized ``QREQn`` low) and falls only after it rose; accept only with the
 accept condition (for a core: its flush completed and the grant high); no return to ``Q_RUN``
 from ``Q_STOPPED`` except through ``Q_EXIT`` after ``QREQn`` rose. ``dv/assert/idl_pwr_chk.sv``
-checks the sequencing: a flush request only for an input with no flush pending and for one
-cycle; a flush made again (Subsystem quiesce, Start) only in the cycle after its conditions
-held (the subsystem request started, in ``Q_REQUEST`` and no stop decided; every flush of it
-completed and none pending or requested; the idle of every source whose input is usable and
-is not a quiesced core's; ``funnel_empty`` low), only for an
-input whose ``funnel_tail`` was set in that cycle (so no loop: the funnel's tail rules are
-checked by ``idl_funnel_pwr_chk``, :doc:`funnel`, Assertions) and never for a quiesced core,
-and requested from the funnel in its cycle; under those conditions, with the request still
-open at that edge, exactly the inputs whose ``funnel_tail`` is set are flushed again; the
-stop decision only with ``funnel_empty`` and the idle of every source whose input is usable
-and is not a quiesced core's; isolation in place before every core accept; no core started while the
+checks the sequencing, with a core quiesced while its ``QACCEPTn`` register is low: a flush
+request only for an input with no flush pending and for one cycle; ``core_q_off`` the inverse
+of the core ``QACCEPTn`` registers in every cycle (high exactly in ``Q_STOPPED`` and
+``Q_EXIT``), and ``funnel_usable`` low for the input of every quiesced core; a flush made
+again (Subsystem quiesce, Start) only in the cycle after its conditions held (the subsystem
+request started, in ``Q_REQUEST`` and no stop decided; every flush of it completed and none
+pending or requested; the idle of every source whose input is usable (``funnel_usable``) and
+is not a quiesced core's; ``funnel_empty`` low), only for an input whose ``funnel_tail`` was
+set in that cycle (so no loop: the funnel's tail rules are checked by
+``idl_funnel_pwr_chk``, :doc:`funnel`, Assertions) and never for a quiesced core, and
+requested from the funnel in its cycle; under those conditions, with the request still open
+at that edge, exactly the inputs whose ``funnel_tail`` is set are flushed again; the stop
+decision only with ``funnel_empty`` and the idle of every source whose input is usable and is
+not a quiesced core's; isolation in place before every core accept; no core started while the
 subsystem is started and the reverse; the system stop ``ack`` only with no AXI write
 outstanding and no APB select; the outstanding count within 0 to 4 and unchanged by a
 response with nothing outstanding; the power-up acknowledge only with the request seen in the
 previous cycle, no stop decided and the system acknowledge low outside ``Q_STOPPED``; and no
-stop decision with the power-up request held.
+stop decision with the power-up request held. ``dv/assert/idl_pwr_core_chk.sv``, bound to
+every ``idl_pwr_core``, checks the core domain: no retirement valid bit past either
+isolation, every bit unchanged without it; the halted wake source low under the core's own
+isolation and its registered copy one cycle behind it; the root gate closed only on an
+isolated core; the returned gate level high in every cycle after one in which the gate was
+asked closed; and, with the open edges counted in the checker on the ungated clock (an edge
+the gate passes is one whose synchronized gate request was low before it), the returned level
+falls only at an edge that is at least the ``TS_SYNC_EDGES``-th (``idl_pkg``, 4) open edge in a
+row (``a_gate_ret_open``) and is low once the gate has passed that many (``a_gate_ret_low``):
+so it falls exactly at the fourth open edge (Core quiesce, Exit).
 
 Targets and measured figures
 ----------------------------

@@ -69,6 +69,7 @@ bind idl_funnel idl_funnel_pwr_chk #(
   .en         (en),
   .src_en     (src_en),
   .flush_busy (flush_busy),
+  .core_off   (pwr_core_off_i),
   .arb_locked (arb_locked),
   .fmt_valid  (fmt_valid),
   .fmt_empty  (fmt_empty),
@@ -76,5 +77,6 @@ bind idl_funnel idl_funnel_pwr_chk #(
   .out_valid  (out.valid),
   .empty_o    (empty_o),
   .pwr_empty_o(pwr_empty_o),
-  .pwr_tail_o (pwr_tail_o)
+  .pwr_tail_o (pwr_tail_o),
+  .pwr_usable_o(pwr_usable_o)
 );

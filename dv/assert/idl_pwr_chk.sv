@@ -1,18 +1,19 @@
 // idl_pwr_chk: bound checker of idl_pwr, the sequencing of the power and clock controller
-//   (doc/pwr.rst, Assertions).
+//   (doc/pwr.rst, Assertions). A core is quiesced while its QACCEPTn register is low.
 // Checks (trace always-on part): a flush request only for an input with no flush pending and
-//   for one cycle; a flush made again (Subsystem quiesce, Start) only in the cycle after the
-//   subsystem's started Q_REQUEST had every flush of the request completed, none pending or
-//   requested, every core, tap and system-source idle and the funnel not empty, only for an
-//   input whose funnel_tail was set in that cycle (no loop) and that belongs to a tap, the
-//   system source or a core not quiesced, requested in its cycle; under those conditions,
-//   with such a tail set and the request still open, exactly those inputs are flushed again;
-//   the stop decided only with the funnel empty; a core accepts only with its flush
-//   completed, the grant and its isolation returned; no core preparation while the
-//   subsystem's is started, and the reverse; the subsystem accepts only after its stop
-//   decision with the system acknowledge and every running core's gate returned; a core's
-//   gate request is high in Q_STOPPED; the power-up acknowledge only while the subsystem is
-//   awake, no stop decided with the power-up request held.
+//   for one cycle; core_q_off_o the inverse of the core QACCEPTn registers, high exactly in
+//   Q_STOPPED and Q_EXIT, and no usable funnel input of a core marked off; a flush made again
+//   only in the cycle after the subsystem's started Q_REQUEST had every flush of the request
+//   completed, none pending or requested, the idle of every source whose input is usable and
+//   is not a quiesced core's, and the funnel not empty, only for an input whose funnel_tail
+//   was set in that cycle and never for a quiesced core, requested in its cycle; under those
+//   conditions, with a tail set and the request still open, exactly the inputs with a tail are
+//   flushed again; the stop decided only with the funnel empty and those sources idle; a core
+//   accepts only with its flush completed, the grant and its isolation returned; no core
+//   preparation while the subsystem's is started, and the reverse; the subsystem accepts only
+//   after its stop decision with the system acknowledge and every running core's gate; a
+//   core's gate request is high in Q_STOPPED; the power-up acknowledge only while the
+//   subsystem is awake, no stop decided with the power-up request held.
 //   (system always-on part): the acknowledge sets only at an edge before which no APB select
 //   and no AXI write was seen, and while it is high no write is issued or outstanding; the
 //   outstanding count stays within 0 to 4 and never underflows; the system gate closes only
@@ -36,6 +37,9 @@ module idl_pwr_chk
   input logic [NS-1:0]         refl_q,        // input flushed again for a partial word
   input logic                  funnel_empty,  // funnel empty
   input logic [NS-1:0]         funnel_tail,   // funnel: input k written behind its marker
+  input logic [NS-1:0]         funnel_usable, // funnel: a flush of input k returns a marker
+  input logic [NC-1:0]         core_qaccept_no,  // core QACCEPTn registers
+  input logic [NC-1:0]         core_q_off_o,  // to the funnel: core i quiesced
   input logic [NC-1:0]         core_idle_s,   // core idle, synchronized
   input logic [NUM_TAPS-1:0]   tap_idle_s,    // tap idle, synchronized
   input logic                  sys_src_idle_s,  // system source idle, synchronized
@@ -79,34 +83,50 @@ module idl_pwr_chk
     (flush_req_o != '0) |=> ((flush_req_o & $past(flush_req_o)) == '0))
     else $error("idl_pwr_chk: flush request longer than one cycle");
 
-  // Flush again (doc/pwr.rst, Subsystem quiesce, Start). A core channel in Q_STOPPED or
-  // Q_EXIT is quiesced: its input is neither flushed for the subsystem nor flushed again.
-  logic [NC-1:0] core_run;     // core channel not quiesced
+  // Flush again (doc/pwr.rst, Subsystem quiesce, Start and Usable inputs). A core is quiesced
+  // while its QACCEPTn register is low (Q_STOPPED and Q_EXIT): its input is neither flushed
+  // for the subsystem nor flushed again, and the funnel counts it as not usable.
+  logic [NC-1:0] core_run;     // core channel not quiesced (QACCEPTn register high)
   logic [NS-1:0] need;         // input must be flushed for the subsystem
-  logic [NS-1:0] refl_ok;      // input that may be flushed again: taps, system, running cores
-  logic [NS-1:0] refl_set;     // inputs to flush again when the conditions hold
+  logic [NS-1:0] wait_src;     // source waited for: input usable and not a quiesced core's
+  logic [NS-1:0] src_idle_k;   // idle of the source of each input, synchronized
   logic          sys_open;     // subsystem request started, in Q_REQUEST, no stop decided
-  logic          src_idle;     // every core not quiesced, every tap and the system source idle
+  logic          src_idle;     // every source waited for is idle
   logic          all_flushed;  // every flush of this request completed, none pending or made
   logic          refl_cond;    // the conditions of a flush made again
 
-  for (genvar i = 0; i < NC; i++) begin : g_run
-    assign core_run[i] = (ch_state[i] != Q_STOPPED) && (ch_state[i] != Q_EXIT);
-  end
-
+  assign core_run    = core_qaccept_no;
   assign need        = {{(NS - NC) {1'b1}}, core_run};
-  assign refl_ok     = {{(NS - NC) {1'b1}}, core_run};
-  assign refl_set    = funnel_tail & refl_ok;
+  assign wait_src    = funnel_usable & {{(NS - NC) {1'b1}}, core_run};
+  assign src_idle_k  = {sys_src_idle_s, tap_idle_s, core_idle_s};
   assign sys_open    = ch_started[NC] && (ch_state[NC] == Q_REQUEST) && !sys_stop_q;
-  assign src_idle    = (&(core_idle_s | ~core_run)) && (&tap_idle_s) && sys_src_idle_s;
+  assign src_idle    = (src_idle_k & wait_src) == wait_src;
   assign all_flushed = (&(done_q | ~need)) && (pend_q == '0) && (flush_req_o == '0);
   assign refl_cond   = sys_open && src_idle && all_flushed && !funnel_empty;
+
+  // core_q_off (doc/pwr.rst, Interface): the QACCEPTn register low, which the Q-channel table
+  // gives for Q_STOPPED and Q_EXIT only.
+  a_qoff_inv: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    core_q_off_o == ~core_qaccept_no)
+    else $error("idl_pwr_chk: core_q_off %h is not the inverse of QACCEPTn %h",
+                core_q_off_o, core_qaccept_no);
+
+  for (genvar i = 0; i < NC; i++) begin : g_qoff
+    a_qoff_state: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+      core_q_off_o[i] == ((ch_state[i] == Q_STOPPED) || (ch_state[i] == Q_EXIT)))
+      else $error("idl_pwr_chk: core %0d marked off outside Q_STOPPED and Q_EXIT", i);
+  end
+
+  // The funnel and the controller agree on usable inputs: a quiesced core's input is not.
+  a_usable_off: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    (funnel_usable[NC-1:0] & ~core_run) == '0)
+    else $error("idl_pwr_chk: funnel reports a quiesced core's input usable");
 
   // The flush made again pads a partial word that a source wrote behind its marker: the stop
   // decision would otherwise wait for ever.
   a_reflush_cond: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
     (refl_q != '0) |-> $past(refl_cond))
-    else $error("idl_pwr_chk: flush made again without idle sources and a non-empty funnel");
+    else $error("idl_pwr_chk: flush made again without its conditions (flushes, idle, empty)");
 
   // No loop: an input is flushed again only after the funnel took bytes of it behind its last
   // marker (funnel_tail, whose set and clear rules idl_funnel_pwr_chk checks); a flush's own
@@ -120,11 +140,11 @@ module idl_pwr_chk
     (refl_q[NC-1:0] != '0) |-> ((refl_q[NC-1:0] & ~$past(core_run)) == '0))
     else $error("idl_pwr_chk: flush made again for a quiesced core");
 
-  // Under the conditions, with a tail set for a tap, the system source or a running core, the
-  // next cycle flushes exactly those inputs again, unless the request ended at that edge.
+  // Under the conditions, with a tail set for some input, the next cycle flushes exactly the
+  // inputs with a tail again, unless the request ended at that edge.
   a_reflush_all: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
-    ($past(refl_cond && (refl_set != '0)) && ch_started[NC] && (ch_state[NC] == Q_REQUEST))
-    |-> (refl_q == $past(refl_set)))
+    ($past(refl_cond && (funnel_tail != '0)) && ch_started[NC] &&
+     (ch_state[NC] == Q_REQUEST)) |-> (refl_q == $past(funnel_tail)))
     else $error("idl_pwr_chk: inputs with a tail not flushed again under the conditions");
 
   a_reflush_req: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
@@ -134,6 +154,12 @@ module idl_pwr_chk
   a_stop_empty: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
     $rose(sys_stop_q) |-> $past(funnel_empty))
     else $error("idl_pwr_chk: stop decided with the funnel not empty");
+
+  // The stop decision waits for the source of every usable input that is not a quiesced
+  // core's, and only for those (the others cannot drain until their input is usable again).
+  a_stop_idle: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)
+    $rose(sys_stop_q) |-> $past(src_idle))
+    else $error("idl_pwr_chk: stop decided with the source of a usable input busy");
 
   for (genvar i = 0; i < NC; i++) begin : g_core
     a_core_accept: assert property (@(posedge trace_clk_i) disable iff (!trace_rst_ni)

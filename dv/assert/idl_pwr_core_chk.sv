@@ -6,11 +6,14 @@
 //   so no gate output enters the trace domain's synchronizer); the root gate closes only on a
 //   core whose retirement is isolated (the trace domain asks for the gate only once the
 //   isolation came back); the returned gate level is high in every cycle after one in which
-//   the gate was asked closed, and falls only after the gate was open for the OPEN_EDGES (3)
-//   edges before it, which the timestamp receiver needs. The gate itself is checked by
-//   idl_clk_gate_chk.
+//   the gate was asked closed, and falls only at the TS_SYNC_EDGES-th (idl_pkg, 4) edge that
+//   the reopened gate passed (doc/pwr.rst, Core quiesce, Exit), which the timestamp receiver
+//   needs: not before, and low once the gate passed that many edges in a row. The gate itself
+//   is checked by idl_clk_gate_chk.
 module idl_pwr_core_chk #(
-  parameter int unsigned RETIRE_WIDTH = 2  // slots
+  parameter  int unsigned RETIRE_WIDTH = 2,  // slots
+  localparam int unsigned OPEN_EDGES   = idl_pkg::TS_SYNC_EDGES,  // open edges before the return
+  localparam int unsigned OPEN_CW      = $clog2(OPEN_EDGES + 1)
 ) (
   input logic                    core_clk_i,    // core clock
   input logic                    core_rst_ni,   // core domain reset
@@ -24,6 +27,20 @@ module idl_pwr_core_chk #(
   input logic                    halted_iso_o,  // halted wake source
   input logic                    halted_reg_o   // its registered copy, to the trace domain
 );
+
+  // Edges the gate has passed in a row, counted on the ungated clock, saturating at
+  // OPEN_EDGES: the gate passes an edge whose stop (gate_s) was low before it.
+  logic [OPEN_CW-1:0] open_q;
+
+  always_ff @(posedge core_clk_i) begin
+    if (!core_rst_ni) begin
+      open_q <= '0;
+    end else if (gate_s) begin
+      open_q <= '0;
+    end else if (open_q != OPEN_CW'(OPEN_EDGES)) begin
+      open_q <= open_q + OPEN_CW'(1);
+    end
+  end
 
   // The formatter breaks property expressions apart; the properties are kept as written.
   // verilog_format: off
@@ -51,9 +68,17 @@ module idl_pwr_core_chk #(
     gate_s |=> gate_off_o)
     else $error("idl_pwr_core_chk: gate closed but not returned");
 
+  // Falls at an edge that the gate passed as its OPEN_EDGES-th open edge or later.
   a_gate_ret_open: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
-    $fell(gate_off_o) |-> ($past(!gate_s, 1) && $past(!gate_s, 2) && $past(!gate_s, 3)))
-    else $error("idl_pwr_core_chk: gate returned open before three open edges");
+    $fell(gate_off_o) |-> (open_q == OPEN_CW'(OPEN_EDGES)))
+    else $error("idl_pwr_core_chk: gate returned open after %0d open edges, fewer than %0d",
+                open_q, OPEN_EDGES);
+
+  // Low once the gate passed OPEN_EDGES edges in a row ("only at the fourth edge": not later).
+  a_gate_ret_low: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+    (open_q == OPEN_CW'(OPEN_EDGES)) |-> !gate_off_o)
+    else $error("idl_pwr_core_chk: gate still returned closed after %0d open edges",
+                OPEN_EDGES);
   // verilog_format: on
 
 endmodule
