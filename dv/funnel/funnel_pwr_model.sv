@@ -1,23 +1,25 @@
 // funnel_pwr_model: reference of the funnel's power-controller status, written from the funnel
 // page (Power-controller status; Arbitration, Candidates; Formatter; Flush protocol). Stepped
-// once per cycle: check() compares pwr_tail_o and pwr_empty_o of the cycle, then step() records
-// the words the bench saw taken in it (valid and ready per input, the marker flag).
+// once per cycle: check() compares pwr_usable_o, pwr_tail_o and pwr_empty_o of the cycle, then
+// step() records the words the bench saw taken in it (valid and ready per input, the marker).
+//   pwr_usable_o, exact: usable[k] is FUN_CTRL.EN and FUN_SRC_EN[k] in force in the cycle and,
+//   for a core's input, pwr_core_off_i[k] low in it (every input built; the page: "the enables
+//   and pwr_core_off_i in force in that cycle").
 //   pwr_tail_o, exact: tail[k] is set by a word of k other than a marker and cleared by k's
 //   marker, visible from the next cycle (a register); last_data says the last item taken was
 //   not a marker (a marker is taken alone, never in slot 1, so a cycle with a marker took only
-//   it). Expected: usable[k] && (tail[k] || last_data && no usable j has tail[j]), usable being
-//   FUN_CTRL.EN and FUN_SRC_EN[k] in force in that cycle (every input built; the page: "the
-//   enables in force in that cycle"). With strict clear (not used by tb_funnel) the value
-//   computed with the enables of the cycle before is accepted too, and counted (n_tail_prev).
+//   it). Expected: usable[k] && (tail[k] || last_data && no usable j has tail[j]). With strict
+//   clear (not used by tb_funnel) the value computed with the usable inputs of the cycle
+//   before is accepted too, and counted (n_tail_prev).
 //   pwr_empty_o: the arbiter's packet state and the formatter's contents are not visible, so
 //   the bench derives them: inside a packet = a packet's first word taken and not yet its eop;
 //   bytes held = a packet taken and not yet decoded whole from out (funnel_stream_chk).
 //   Every cycle these exact implications hold:
 //     empty_o implies pwr_empty_o; with every input usable they are equal;
-//     pwr_empty_o implies no input that may start a packet (usable, or flush busy) offers a
-//     word, no packet is open, no word was taken in the two cycles before (it is then still
-//     in the skid buffer or the pack stage), out.valid is low (high: a full word held), and,
-//     with a usable input, no packet taken is still inside.
+//     pwr_empty_o implies no input that may start a packet (enabled, whatever pwr_core_off_i,
+//     or flush busy) offers a word, no packet is open, no word was taken in the two cycles
+//     before (it is then still in the skid buffer or the pack stage), out.valid is low (high:
+//     a full word held), and, with a usable input, no packet taken is still inside.
 //   Once no word has been taken for QUIET_TAKE cycles and out.valid has been low for
 //   QUIET_OUT cycles, the skid buffer, pack stage and vector register are empty, the
 //   accumulator holds less than a word and no marker point is pending (its words ahead would
@@ -33,6 +35,7 @@ class funnel_pwr_model;
   int unsigned ns;
   bit          tail[MAX_SRC];  // a word other than a marker taken after the input's last marker
   bit          last_data;  // the last item taken was not a marker
+  bit          last_src[MAX_SRC];  // inputs of the last cycle that took a word (not a marker)
   bit          usable_q[MAX_SRC];  // usable in the cycle before
   bit          strict;  // the enables' effect in the same cycle only (+pwr_tail_strict)
   longint      last_take;  // cycle of the last word taken
@@ -47,6 +50,9 @@ class funnel_pwr_model;
   longint      n_exact_high = 0;  // of those, predicted high
   longint      n_pwr_only = 0;  // pwr_empty_o high while empty_o low
   longint      n_partial = 0;  // pwr_empty_o high with a packet inside (no usable input)
+  longint      n_off = 0;  // cycles with a core marked off whose input is enabled or in flush
+  longint      n_all_rule_off = 0;  // of the n_all_rule cycles, those in which such a core's
+                                    // input took one of the last words taken
 
   function new(int unsigned ns_i);
     ns = ns_i;
@@ -58,6 +64,7 @@ class funnel_pwr_model;
   function void reset(longint c);
     for (int k = 0; k < MAX_SRC; k++) begin
       tail[k] = 0;
+      last_src[k] = 0;
       usable_q[k] = 0;  // FUN_CTRL.EN resets to 0
     end
     last_data = 0;
@@ -80,9 +87,11 @@ class funnel_pwr_model;
 
   // Checks cycle c; returns "" or what failed. open_pkt: a packet is open (first word taken,
   // not its eop) at the start of the cycle; pending: a packet taken is not yet whole on out.
+  // off[k]: input k is a core marked off (pwr_core_off_i), for the counts.
   function string check(longint c, bit usable[MAX_SRC], bit may_start[MAX_SRC],
                         bit offered[MAX_SRC], bit open_pkt, bit pending, bit out_valid, logic empty,
-                        logic pwr_empty, logic [MAX_SRC-1:0] tail_dut);
+                        logic pwr_empty, logic [MAX_SRC-1:0] tail_dut, bit off[MAX_SRC],
+                        logic [MAX_SRC-1:0] usable_dut);
     bit    e[MAX_SRC];
     bit    e_prev[MAX_SRC];
     bit    all_rule;
@@ -92,9 +101,31 @@ class funnel_pwr_model;
     bit    any_usable = 0;
     bit    all_usable = 1;
     bit    offer_ms = 0;
+    bit    any_off = 0;
+    bit    last_off = 0;
     int    offer_k = -1;
     string st;
     n_cycles++;
+    for (int k = 0; k < ns; k++) begin
+      if (usable_dut[k] !== usable[k]) begin
+        st = "";
+        for (int j = 0; j < ns; j++) st = {st, $sformatf("%0d", usable[ns-1-j])};
+        return $sformatf(
+          {
+            "pwr_usable_o[%0d] %0b, expected %0d (Funnel, Power-controller status: enabled, ",
+            "present and not a core marked off; usable inputs %0s, pwr_core_off_i of input: %0d)"
+          },
+          k,
+          usable_dut[k],
+          usable[k],
+          st,
+          off[k]
+        );
+      end
+      if (off[k] && may_start[k]) any_off = 1;
+      if (off[k] && may_start[k] && last_src[k]) last_off = 1;
+    end
+    if (any_off) n_off++;
     exp_tail(usable, e, all_rule);
     exp_tail(usable_q, e_prev, all_rule_prev);
     for (int k = 0; k < ns; k++) begin
@@ -134,6 +165,7 @@ class funnel_pwr_model;
     end
     if (tail_dut != '0) n_tail_ones++;
     if (all_rule && any_usable) n_all_rule++;
+    if (all_rule && any_usable && last_off) n_all_rule_off++;
     if ($isunknown(pwr_empty) || $isunknown(empty)) begin
       return $sformatf("pwr_empty_o %0b, empty_o %0b: not 0 or 1", pwr_empty, empty);
     end
@@ -203,6 +235,7 @@ class funnel_pwr_model;
     if (any) begin
       last_take = c;
       last_data = !mk;
+      for (int k = 0; k < MAX_SRC; k++) last_src[k] = (k < ns) && take[k] && !mk;
     end
     if (out_valid) last_outv = c;
   endfunction

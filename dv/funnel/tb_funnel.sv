@@ -18,7 +18,8 @@
 //   cycle at full load: 40-byte or random packets, reset weights or weights 16; ID-byte
 //   share of the stream, and for 40-byte packets its bound from the order rule), chunk (a
 //   lone requester continues its chunk; pairs of inputs), reset (reset under traffic),
-//   pwrstat (pwr_tail_o and pwr_empty_o in the cases of the subsystem quiesce).
+//   pwrstat (pwr_tail_o, pwr_empty_o and pwr_usable_o in the cases of the subsystem quiesce,
+//   pwr_core_off_i included, then random pwr_core_off_i changes under traffic and flushes).
 //   Each test checks the register reset values first and ends with a flush of every input,
 //   after which every packet sent must have left, funnel empty.
 // Flush checks: done only once the marker was taken and every packet taken before it has
@@ -28,7 +29,9 @@
 // Seeds: +verilator+seed+N and +seed=N; a cycle watchdog ends a hung run. +sync_slack=N
 //   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries,
 //   +pwr_trace the power status per cycle; +pwr_tail_strict is accepted and changes nothing:
-//   pwr_tail_o is checked against the enables of its own cycle in every run.
+//   pwr_tail_o is checked against the enables of its own cycle in every run. pwr_core_off_i is
+//   0 except in pwrstat's own steps, or with +core_off_pm=N: a random core's bit flips with a
+//   chance of N per 1000 cycles in every test (and in pwrstat's random phase, default 20).
 //   +arb_same_strict is accepted and changes nothing: funnel_arb_model checks the held grant
 //   of an input that won its own slot-1 pick in every run.
 module tb_funnel #(
@@ -117,6 +120,8 @@ module tb_funnel #(
   logic          empty;
   logic          pwr_empty;
   logic [NS-1:0] pwr_tail;
+  logic [NS-1:0] pwr_usable;
+  logic [NUM_CORES-1:0] core_off = '0;  // pwr_core_off_i: core channels marked quiesced
 
   idl_funnel #(
     .NUM_CORES(NUM_CORES),
@@ -135,8 +140,10 @@ module tb_funnel #(
     .pwr_flush_req_i  (pwr_flush_req),
     .pwr_flush_done_o (pwr_flush_done),
     .empty_o          (empty),
+    .pwr_core_off_i   (core_off),
     .pwr_empty_o      (pwr_empty),
-    .pwr_tail_o       (pwr_tail)
+    .pwr_tail_o       (pwr_tail),
+    .pwr_usable_o     (pwr_usable)
   );
 
   // ---- testbench state --------------------------------------------------------------------
@@ -209,6 +216,10 @@ module tb_funnel #(
   int unsigned fl_none_run[NS];   // cycles since the bench closed the input's flush
   bit          check_empty = 1'b1;
   bit          pwr_trace = 1'b0;  // +pwr_trace: the power status inputs, per cycle
+  int unsigned core_off_pm = 0;   // +core_off_pm: chance per 1000 cycles of a core_off flip
+  bit          core_off_auto = 1'b0;  // core_off flipped at random (core_off_pm)
+  bit          core_off_load = 1'b0;  // core_off takes core_off_w at the next edge
+  logic [NUM_CORES-1:0] core_off_w = '0;
   longint      pst_behind[NS];    // first data word taken behind the input's open marker, or -1
   bit          pst_done_behind[NS]; // at the last power done: a word was taken behind the marker
   bit          pst_done_tail[NS]; // at the last power done: pwr_tail_o of the input
@@ -700,33 +711,39 @@ module tb_funnel #(
     return 0;
   endfunction
 
-  // pwr_tail_o and pwr_empty_o against funnel_pwr_model. open_pkt and pending are the states at
-  // the start of the cycle (before its output word and takes are counted). Usable is
-  // FUN_CTRL.EN and FUN_SRC_EN[k] in force, an input in flush is flush busy in the DUT (as for
-  // funnel_arb_model; both checked against what the bench wrote and requested).
+  // pwr_tail_o, pwr_empty_o and pwr_usable_o against funnel_pwr_model. open_pkt and pending
+  // are the states at the start of the cycle (before its output word and takes are counted).
+  // Usable is FUN_CTRL.EN and FUN_SRC_EN[k] in force and, for a core, pwr_core_off_i low in the
+  // cycle; a packet may start for an input enabled (whatever pwr_core_off_i) or in flush, flush
+  // busy in the DUT (as for funnel_arb_model; both checked against what the bench wrote and
+  // requested).
   function automatic void pwr_monitor(bit open_pkt, bit pending);
     bit usable[MAX_SRC] = '{default: 0};
+    bit off[MAX_SRC] = '{default: 0};
     bit may_start[MAX_SRC] = '{default: 0};
     bit offered[MAX_SRC] = '{default: 0};
     bit take[MAX_SRC] = '{default: 0};
     bit marker[MAX_SRC] = '{default: 0};
     logic [MAX_SRC-1:0] tail_dut = '0;
+    logic [MAX_SRC-1:0] usable_dut = '0;
     string why;
     for (int k = 0; k < NS; k++) begin
-      usable[k] = u_dut.en && u_dut.src_en[k];
-      may_start[k] = usable[k] || u_dut.flush_busy[k];
+      off[k] = (k < NUM_CORES) && core_off[k];
+      usable[k] = u_dut.en && u_dut.src_en[k] && !off[k];
+      may_start[k] = (u_dut.en && u_dut.src_en[k]) || u_dut.flush_busy[k];
       offered[k] = in_if.valid[k];
       take[k] = in_if.valid[k] && in_if.ready[k];
       marker[k] = in_if.marker[k];
       tail_dut[k] = pwr_tail[k];
+      usable_dut[k] = pwr_usable[k];
     end
     if (pwr_trace) begin
-      $display("%s", $sformatf({"pwr: cycle %0d en %0b src_en %b busy %b valid %b ready %b ",
-                                "marker %b tail %b pwr_empty %0b empty %0b inside %0b pending ",
-                                "%0b out.valid %0b"}, cycle, u_dut.en, u_dut.src_en,
-                                 u_dut.flush_busy, in_if.valid, in_if.ready,
-                                 in_if.valid & in_if.marker, pwr_tail, pwr_empty, empty, open_pkt,
-                                 pending, out_if.valid[0]));
+      $display("%s", $sformatf({"pwr: cycle %0d en %0b src_en %b core_off %b busy %b valid %b ",
+                                "ready %b marker %b tail %b usable %b pwr_empty %0b empty %0b ",
+                                "inside %0b pending %0b out.valid %0b"}, cycle, u_dut.en,
+                                 u_dut.src_en, core_off, u_dut.flush_busy, in_if.valid,
+                                 in_if.ready, in_if.valid & in_if.marker, pwr_tail, pwr_usable,
+                                 pwr_empty, empty, open_pkt, pending, out_if.valid[0]));
     end
     why = pwrm.check(
       cycle,
@@ -738,7 +755,9 @@ module tb_funnel #(
       out_if.valid[0],
       empty,
       pwr_empty,
-      tail_dut
+      tail_dut,
+      off,
+      usable_dut
     );
     if (why != "") fail(why);
     pwrm.step(cycle, take, marker, out_if.valid[0]);
@@ -758,6 +777,7 @@ module tb_funnel #(
   // ---- per-cycle monitor and driver ---------------------------------------------------------
   bit p_inside;
   bit p_pending;
+  int unsigned off_i;  // the core whose core_off bit flips
   always @(posedge clk) begin
     cycle++;
     if (cfg_settle != 0 && !reg_busy) cfg_settle--;
@@ -826,6 +846,13 @@ module tb_funnel #(
       end
       for (int k = 0; k < NS; k++) valid_q[k] = in_if.valid[k];
       for (int k = 0; k < NS; k++) drive(k);
+      if (core_off_load) begin
+        core_off <= core_off_w;
+        core_off_load = 1'b0;
+      end else if (core_off_auto && $urandom_range(0, 999) < core_off_pm) begin
+        off_i = $urandom_range(0, NUM_CORES - 1);
+        core_off[off_i] <= ~core_off[off_i];
+      end
       if (stall_left > 0) begin
         stall_left--;
         out_if.ready[0] <= 1'b0;
@@ -1695,32 +1722,61 @@ module tb_funnel #(
     wait_quiet("pwrstat");
   endtask
 
+  // pwr_core_off_i set to m at the next edge (by the per-cycle driver), then one cycle more.
+  task automatic set_core_off(logic [NUM_CORES-1:0] m);
+    core_off_w = m;
+    core_off_load = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // The usable inputs from what the bench wrote and drives: FUN_CTRL.EN, FUN_SRC_EN[k] and, for
+  // a core, pwr_core_off_i low (Funnel, Power-controller status; every input built).
+  function automatic logic [NS-1:0] usable_written();
+    logic [NS-1:0] u;
+    for (int k = 0; k < NS; k++) u[k] = ctrl_en && en_mask[k] && !(k < NUM_CORES && core_off[k]);
+    return u;
+  endfunction
+
   // The outputs in this cycle against the values a step of test_pwrstat expects (pe, e: 0, 1,
-  // or -1 for either).
+  // or -1 for either); pwr_usable_o against usable_written().
   function automatic void expect_pwr(string what, logic [NS-1:0] tail_exp, int pe, int e);
-    if (pwr_tail !== tail_exp || (pe >= 0 && pwr_empty !== 1'(pe)) || (e >= 0 && empty !== 1'(e)))
+    logic [NS-1:0] u_exp = usable_written();
+    if (pwr_tail !== tail_exp || (pe >= 0 && pwr_empty !== 1'(pe)) ||
+        (e >= 0 && empty !== 1'(e)) || pwr_usable !== u_exp)
     begin
       fail($sformatf(
            {
-             "pwrstat, %0s: pwr_tail_o %b pwr_empty_o %b empty_o %b, expected %b %0s %0s ",
-             "(Funnel, Power-controller status)"
+             "pwrstat, %0s: pwr_tail_o %b pwr_empty_o %b empty_o %b pwr_usable_o %b, expected ",
+             "%b %0s %0s %b (Funnel, Power-controller status)"
            },
            what,
            pwr_tail,
            pwr_empty,
            empty,
+           pwr_usable,
            tail_exp,
            (pe < 0) ? "-" : $sformatf(
              "%0d", pe
            ),
            (e < 0) ? "-" : $sformatf(
              "%0d", e
-           )
+           ),
+           u_exp
            ));
     end
-    $display("pwrstat: cycle %0d, %0s: pwr_tail_o %b pwr_empty_o %b empty_o %b", cycle, what,
-             pwr_tail, pwr_empty, empty);
+    $display("pwrstat: cycle %0d, %0s: pwr_tail_o %b pwr_empty_o %b empty_o %b pwr_usable_o %b",
+             cycle, what, pwr_tail, pwr_empty, empty, pwr_usable);
   endfunction
+
+  // Input k sends packets until one of them leaves a partial word in the funnel.
+  task automatic send_partial(int k);
+    int unsigned n = 0;
+    do begin
+      send_one(k);
+      if (++n > 16) fail("pwrstat: no partial word after 16 packets");
+    end while (chk.n_acc_pkts == chk.n_out_pkts);
+  endtask
 
   // Power-controller status in the cases the subsystem quiesce meets (Funnel, Power-controller
   // status), one source at a time with out.ready high; funnel_pwr_model checks both outputs in
@@ -1737,12 +1793,30 @@ module tb_funnel #(
   //   5. FUN_CTRL.EN low (or, in odd rounds, every FUN_SRC_EN bit) with a partial word held:
   //      pwr_empty_o high, empty_o low, no tail; enabled again, the input reads its tail and
   //      a power flush of it pads the word.
-  //   Steps 3 to 5 run four rounds with inputs drawn at random.
+  //   Steps 3 to 5 run four rounds with inputs drawn at random, pwr_core_off_i 0. Then, with
+  //   pwr_core_off_i (a core marked off: not usable, its grants unchanged), four rounds of:
+  //   6. only cores enabled, one of them leaves a partial word, every enabled core marked off
+  //      (in odd rounds every core): no input usable, pwr_empty_o high, empty_o low, no tail;
+  //      marked on again, the core reads its tail and a power flush of it pads the word;
+  //   7. a core sent the last bytes, then marked off: every usable input reads 1, the core 0;
+  //      a power flush of another input pads the word; marked on again, the core reads its own
+  //      tail (only its marker clears it), cleared by a power flush of it;
+  //   8. a core leaves a partial word, marked off (pwr_empty_o low: other inputs usable), sends
+  //      a packet while marked off (taken: the grants do not depend on pwr_core_off_i), marked
+  //      on again: only its own tail reads 1; a power flush of it pads the word.
+  //   9. random pwr_core_off_i flips (+core_off_pm, default 20 per 1000 cycles) under random
+  //      traffic and flushes, checked every cycle by funnel_pwr_model; then every core on.
+  //   Every step checks pwr_usable_o against the enables and pwr_core_off_i the bench set.
   task automatic test_pwrstat();
     logic [NS-1:0] all = '1;
+    logic [NS-1:0] m;
+    logic [NUM_CORES-1:0] off;
+    logic [NS-1:0] kb;
     int k;
     int j;
     int unsigned n;
+    core_off_auto = 1'b0;
+    set_core_off('0);
     set_period(1024);
     enable();
     set_traffic(0, 0, 100, 100);
@@ -1837,6 +1911,71 @@ module tb_funnel #(
       wait_quiet("pwrstat");
       expect_pwr($sformatf("input %0d flushed", k), '0, 1, 1);
     end
+    for (int r = 0; r < 4; r++) begin
+      // 6
+      sink_flush();
+      wait_quiet("pwrstat");
+      k = $urandom_range(0, NUM_CORES - 1);
+      kb = NS'(1) << k;
+      m = kb;
+      for (j = 0; j < NUM_CORES; j++) if ($urandom_range(0, 1) != 0) m[j] = 1'b1;
+      set_src_mask(m);
+      send_partial(k);
+      expect_pwr($sformatf("core %0d left a partial word, FUN_SRC_EN %b", k, m), kb, 0, 0);
+      off = (r % 2 == 0) ? m[NUM_CORES-1:0] : '1;
+      set_core_off(off);
+      expect_pwr($sformatf("every enabled input a core marked off (%b)", off), '0, 1, 0);
+      set_core_off('0);
+      expect_pwr($sformatf("cores on again, partial word of core %0d", k), kb, 0, 0);
+      pwr_flush(k);
+      wait_quiet("pwrstat");
+      expect_pwr($sformatf("core %0d flushed", k), '0, 1, 1);
+      set_src_mask('1);
+      // 7
+      sink_flush();
+      wait_quiet("pwrstat");
+      k = $urandom_range(0, NUM_CORES - 1);
+      kb = NS'(1) << k;
+      send_one(k);
+      expect_pwr($sformatf("core %0d sent the last bytes", k), kb, -1, -1);
+      set_core_off(NUM_CORES'(kb));
+      expect_pwr($sformatf("core %0d sent the last bytes, then marked off", k), all & ~kb, -1, -1);
+      j = (k + $urandom_range(1, NS - 1)) % NS;
+      pwr_flush(j);
+      wait_quiet("pwrstat");
+      if (chk.exp_q[k].size() != 0) fail($sformatf("pwrstat: packet of core %0d not out", k));
+      expect_pwr($sformatf("core %0d marked off, input %0d flushed", k, j), '0, 1, 1);
+      set_core_off('0);
+      expect_pwr($sformatf("core %0d marked on again", k), kb, 1, 1);
+      pwr_flush(k);
+      wait_quiet("pwrstat");
+      expect_pwr($sformatf("core %0d flushed", k), '0, 1, 1);
+      // 8
+      sink_flush();
+      wait_quiet("pwrstat");
+      k = $urandom_range(0, NUM_CORES - 1);
+      kb = NS'(1) << k;
+      send_partial(k);
+      expect_pwr($sformatf("core %0d left a partial word", k), kb, 0, 0);
+      set_core_off(NUM_CORES'(kb));
+      expect_pwr($sformatf("core %0d marked off with its partial word", k), all & ~kb, 0, 0);
+      send_one(k);
+      expect_pwr($sformatf("core %0d sent a packet while marked off", k), all & ~kb, -1, -1);
+      set_core_off('0);
+      expect_pwr($sformatf("core %0d marked on again", k), kb, -1, -1);
+      pwr_flush(k);
+      wait_quiet("pwrstat");
+      expect_pwr($sformatf("core %0d flushed", k), '0, 1, 1);
+    end
+    // 9
+    if (core_off_pm == 0) core_off_pm = 20;
+    core_off_auto = 1'b1;
+    for (int ph = 0; ph < 4; ph++) begin
+      set_traffic(1, $urandom_range(0, 12), $urandom_range(20, 100), $urandom_range(50, 100));
+      run_with_flushes(3000, 300);
+    end
+    core_off_auto = 1'b0;
+    set_core_off('0);
     fl_delay_min = 0;
     fl_delay_max = 8;
   endtask
@@ -1847,6 +1986,7 @@ module tb_funnel #(
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     pwr_trace = $test$plusargs("pwr_trace");
+    if ($value$plusargs("core_off_pm=%d", core_off_pm)) core_off_auto = (core_off_pm != 0);
     chk = new(WB, NUM_CORES, NUM_TAPS);
     wrr = new(NUM_CORES, NUM_TAPS);
     starve = new(NUM_CORES, NUM_TAPS, MAX_PKT_WORDS);
@@ -1923,12 +2063,14 @@ module tb_funnel #(
                                arb.n_same_moved, arb.n_same_flush, arb.n_sat));
     $display("%s", $sformatf({"power status against funnel_pwr_model: %0d cycles, %0d with a ",
                               "pwr_tail_o bit high, %0d with every usable input 1 by the rule ",
-                              "for the last bytes of a disabled input, %0d matching only with ",
-                              "the enables of the cycle before; pwr_empty_o predicted exactly ",
-                              "in %0d (%0d high), high while empty_o low in %0d, high with a ",
-                              "partial word and no usable input in %0d"}, pwrm.n_cycles,
-                               pwrm.n_tail_ones, pwrm.n_all_rule, pwrm.n_tail_prev, pwrm.n_exact,
-                               pwrm.n_exact_high, pwrm.n_pwr_only, pwrm.n_partial));
+                              "for the last bytes of an input not usable (%0d of them with a ",
+                              "core marked off among the last words' inputs), %0d matching only ",
+                              "with the enables of the cycle before; %0d cycles with an enabled ",
+                              "core marked off; pwr_empty_o predicted exactly in %0d (%0d ",
+                              "high), high while empty_o low in %0d, high with a partial word ",
+                              "and no usable input in %0d"}, pwrm.n_cycles, pwrm.n_tail_ones,
+                               pwrm.n_all_rule, pwrm.n_all_rule_off, pwrm.n_tail_prev, pwrm.n_off,
+                               pwrm.n_exact, pwrm.n_exact_high, pwrm.n_pwr_only, pwrm.n_partial));
     $display("coverage: %0d of %0d grant pairs (previous input, input) hit", cov.pairs_hit(),
              NS * NS);
     $display("TEST PASSED");
