@@ -467,7 +467,20 @@ the wait of every input against a bound (``funnel_starve_chk``).
 What was run
 ------------
 
-The runner ``dv/run_tests.py`` (as ``make test`` calls it) ran the funnel's test list
+With ``pwr_core_off_i`` in the usable inputs (the RTL of commit ``ef56cbf``), ``python3
+dv/run_tests.py --filter '^funnel_'`` ran the 40 runs of ``dv/funnel/tests.list`` (the 37
+before and ``funnel_pwrstat_s2``, ``funnel_random_coreoff``, ``funnel_small_random_coreoff``)
+with ``idl_funnel_pwr_chk`` checking ``pwr_usable_o`` and the tails of cores marked off, and
+``funnel_pwr_model`` counting ``pwr_core_off_i``: all passed. The pwrstat runs reach the rule
+for the last bytes with a core marked off among the inputs of the last words taken (94 cycles
+in ``funnel_pwrstat``, 128 in ``funnel_pwrstat_s2``, 177 in ``funnel_small_pwrstat``, the
+counts the bench prints); the
+``_coreoff`` runs of the random test reach it only in the smallest configuration (129 cycles),
+since in main another usable input almost always has its own tail. On a copy of the tree with
+the funnel's usable inputs not masked by ``pwr_core_off_i``, ``funnel_pwrstat`` failed
+``a_tail_core_off`` and ``funnel_random_coreoff`` failed ``a_usable_exact``.
+
+Before it: the runner ``dv/run_tests.py`` (as ``make test`` calls it) ran the funnel's test list
 (``dv/funnel/tests.list``, 33 runs in both configurations: throughput, weighted round
 robin, starvation, chunk continuation, flush, overlapping flushes, source enable, reset and
 strict sync-frame runs) with the checkers of this page bound; all passed, with the

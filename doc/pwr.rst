@@ -1012,6 +1012,20 @@ and is not bounded by the power controller or the funnel.
 What was run
 ------------
 
+With the checkers of the usable inputs (``idl_pwr_chk`` reading ``funnel_usable`` and
+``core_q_off``, ``idl_pwr_core_chk`` counting ``TS_SYNC_EDGES`` open edges) bound, on the RTL
+of commit ``ef56cbf``: ``python3 dv/run_tests.py --filter
+'^pwr_(reflush|srcoff|sysq|core|idle|halt|race)'``, 21 runs in both configurations
+(``pwr_reflush_*``, ``pwr_srcoff_*``, ``pwr_sysq_*``, ``pwr_core_*``, ``pwr_idle_*``,
+``pwr_halt_*``, ``pwr_race_*``): all passed. Three faults planted on copies of the tree
+(smallest configuration, not ``dv/mutants``): the gate returned open after three open edges
+fails ``a_gate_ret_open`` in ``pwr_core_s``; ``core_q_off`` held at 0 fails ``a_qoff_state``
+in ``pwr_core_s``; the stop decision not waiting for a usable tap fails ``a_stop_idle`` in
+``pwr_sysq_s``. Whether any of these runs reaches a stop decision while the source of an
+input that is not usable is still busy (the case in which the decision must not wait for it)
+was not measured.
+
+Before it:
 On the tree with the funnel's power-controller status (``pwr_empty_o``, ``pwr_tail_o``) and the
 flush again from it (commit ``b684215``): ``pwr_reflush`` at seeds 83, 85 and 86 (main) and
 83, 85 (smallest) and ``pwr_srcoff`` at seeds 71 and 72 (both configurations) all pass, with
