@@ -279,7 +279,7 @@ Flush protocol
 --------------
 
 Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from the sink
-(``sink_flush_req_i``: every enabled input, with SYNC) and from the power controller
+(``sink_flush_req_i``: every usable input, with SYNC) and from the power controller
 (``pwr_flush_req_i[k]``, with SYNC). Per input:
 
 #. Idle input, request: at the edge that takes the request ``src_flush_sync_o[k]`` takes
@@ -305,10 +305,13 @@ Requests come from a ``FUN_FLUSH`` write (named inputs, SYNC if bit 31), from th
    after the marker's completion), so a source never gets a second pulse before its marker
    came back. A request in the cycle in which the marker completes is queued too: the flush
    it would join is already complete, and its SYNC flag is kept with it.
-#. A request for an input that is disabled (``FUN_CTRL.EN`` or ``FUN_SRC_EN[k]`` low) or
-   absent (``SRC_PRESENT[k]`` clear) and not in flush completes at once (power done in the
-   next cycle), because no marker of it would be read. A sink flush with no enabled input
-   completes at once.
+#. A request for an input that is not usable (Power-controller status: disabled by
+   ``FUN_CTRL.EN`` or ``FUN_SRC_EN[k]``, absent by ``SRC_PRESENT[k]``, or a core whose channel
+   is quiesced, ``pwr_core_off_i[i]``) and not in flush completes at once (power done in the
+   next cycle): no marker of it would be read, as a quiesced core's clock is gated until its
+   channel leaves ``Q_EXIT``, and that core was flushed with SYNC by its own quiesce. A sink
+   flush with no usable input completes at once. So a sink stop or a ``FUN_FLUSH`` write
+   while a core is quiesced completes without that core.
 
 Latency from a power request to the pulse: 1 cycle. From the marker taken by the arbiter
 (cycle ``t``) to ``pwr_flush_done_o``: skid register, pack stage (the pad) and accumulator put

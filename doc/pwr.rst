@@ -508,15 +508,18 @@ Sequence for core *i* (all edges are ``trace_clk_i`` edges unless named):
    at the first edge at which the core domain returns ``iso_core`` low and (unless the
    subsystem is stopped) its gate request low. The core domain returns the gate request
    (a register of ``idl_pwr_core``: high from the first core edge the closed gate holds back) low
-   only at the fourth ``core_clk_i`` edge that the reopened root gate has passed, counted on
+   only at the 20th ``core_clk_i`` edge that the reopened root gate has passed, counted on
    the ungated clock: the core's timestamp receiver (``idl_ts_sync``, on ``core_gclk[i]``)
    holds the count of the moment the gate closed until its two synchronizer flops and its two
-   conversion registers have been clocked again (``TS_SYNC_EDGES`` = 4 of ``idl_pkg``). The
-   core retires nothing before the first core edge after ``QACCEPTn`` rises (integration rule
-   below), which is after those four edges, so its first retirement is stamped within the lag
-   bound (:doc:`timestamp`, Lag and skew bound), whatever the ratio of the core and trace
-   clocks. Counted: two or three core edges for the request, four open edges, two or three
-   trace edges back.
+   conversion registers have been clocked again (``TS_SYNC_EDGES`` = 4 of ``idl_pkg``), and
+   when the generator's jump flag changed while the gate was closed (a load or a forward step
+   of the cross-die link) it sees that change only then and holds its output for
+   ``TS_JUMP_HOLD`` = 16 more of its cycles (:doc:`ts_link`, Forward steps and the receivers):
+   4 + 16 = 20 edges. The core retires nothing before the first core edge after ``QACCEPTn``
+   rises (integration rule below), which is after those edges, so its first retirement is
+   stamped within the lag bound (:doc:`timestamp`, Lag and skew bound), whatever the ratio of
+   the core and trace clocks. Counted: two or three core edges for the request, 20 open edges,
+   two or three trace edges back.
    ``pwr_q_active[i]`` falls two or three system edges after the exit starts, and
    ``pwr_q_req[i]`` two or three system edges after ``QACCEPTn`` rose (``u_sys`` synchronizes
    the core's ``QACCEPTn`` too): a command that the hub held during the quiesce

@@ -125,16 +125,18 @@ of the slower of them: 5 x 2.22 + 2.5 = 13.6 ns between core domains at 450 MHz,
 Timestamp, leaves the bound to this page). The resolution of a timestamp is one trace cycle
 (2.5 ns).
 
-The bound holds for a receiver whose clock has passed four edges since it last stopped. A
-receiver behind a gate holds the value it showed when its clock stopped, and shows a fresh
-count only once its two synchronizer flops and its two conversion registers have been clocked
-again. So no source may stamp through a receiver whose clock was closed while the count ran
-before four of its edges have passed. There are two receivers: one per core on
+The bound holds for a receiver whose clock has passed four edges since it last stopped, or
+20 if the jump flag changed while it was stopped. A receiver behind a gate holds the value it
+showed when its clock stopped, and shows a fresh count only once its two synchronizer flops
+and its two conversion registers have been clocked again; a flag change that it sees only
+after the gate reopened starts its 16-cycle hold then, so the fresh count comes 16 cycles
+later. So no source may stamp through a receiver whose clock was closed while the count ran
+before those edges have passed. There are two receivers: one per core on
 ``core_gclk[i]`` and one on ``sys_gclk`` for every system-domain source (bus encoders, system
 source); no receiver sits behind a unit's own gate or an idle gate (the encoders' own gates
 are downstream of their receivers). The core root gate closes during the core's quiesce while the count
 runs; the core domain returns its gate request low only after the reopened gate has passed
-four core edges, and the core retires only after ``QACCEPTn`` rises, which waits for that
+20 core edges, and the core retires only after ``QACCEPTn`` rises, which waits for that
 (:doc:`pwr`, Core quiesce, Exit): its first retirement after a quiesce is stamped within the
 bound at any ratio of the core and trace clocks. The system root gate and the core root gates
 close only for the subsystem stop, during which the count holds, so the value held is the
