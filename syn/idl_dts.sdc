@@ -74,11 +74,13 @@ array set idl_unit_rules {
     core_reg_* core rc_cmd_* sys rc_hit_i* sys rc_evt_* sys rc_status_i* sys
     cmp_hit_core_o* core core_cg_force_o* core core_idle_i* core
     treg_* trace ts_gray_i* trace ts_stop_o trace pwr_flush_* trace src_flush_* trace
-    funnel_empty_i trace sink_idle_i trace sink_wake_i trace sink_thresh_i trace
+    funnel_empty_i trace funnel_tail_i* trace funnel_usable_i* trace core_q_off_o* trace
+    sink_idle_i trace sink_wake_i trace sink_thresh_i trace
     sink_trig_o trace msink_fifo_empty_i trace sys_fifo_* trace
   }
   idl_pwr_flat {
-    flush_done_i* trace src_flush_i* trace funnel_empty_i trace sink_idle_i trace
+    flush_done_i* trace src_flush_i* trace funnel_empty_i trace funnel_tail_i* trace
+    funnel_usable_i* trace core_q_off_o* trace sink_idle_i trace
     msink_fifo_empty_i trace sink_wake_i trace flush_req_o* trace ts_stop_o trace
     core_idle_i* core rt_valid_o* core core_cg_force_o* core
   }

@@ -131,6 +131,7 @@ module idl_funnel #(
     .rst_ni          (rst_ni),
     .en_i            (en),
     .src_en_i        (src_en),
+    .off_i           ({{(NUM_TAPS + 1) {1'b0}}, pwr_core_off_i}),
     .reg_req_i       (reg_flush_req),
     .reg_mask_i      (reg_flush_mask),
     .reg_sync_i      (reg_flush_sync),

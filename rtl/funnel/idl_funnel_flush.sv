@@ -11,8 +11,8 @@
 //   in progress has one; otherwise (and in the cycle in which the marker completes) it is
 //   queued and started right after the current one, so a second pulse never reaches a source
 //   before its marker came back.
-// A request for an input that is disabled (FUN_CTRL.EN or FUN_SRC_EN low) or absent
-//   (SRC_PRESENT) and not in flush completes at once: no marker of it would be read.
+// A request for an input that is disabled (FUN_CTRL.EN or FUN_SRC_EN low), absent
+//   (SRC_PRESENT) or a quiesced core's (off_i) and not in flush completes at once.
 // Latency: pulse 1 cycle after the request; pwr_done_o in the cycle of marker_done_i (an AND
 //   of registers with it), or 1 cycle after a request that completes at once.
 //   sink_flush_done_o pulses when every input flushed for the sink is done.
@@ -27,6 +27,7 @@ module idl_funnel_flush #(
   // configuration
   input  logic                   en_i,              // FUN_CTRL.EN
   input  logic [NUM_SOURCES-1:0] src_en_i,          // FUN_SRC_EN
+  input  logic [NUM_SOURCES-1:0] off_i,             // source stopped: a quiesced core
   // requests by register
   input  logic                   reg_req_i,         // pulse: FUN_FLUSH written
   input  logic [NUM_SOURCES-1:0] reg_mask_i,        // inputs named by the write
@@ -99,9 +100,11 @@ module idl_funnel_flush #(
     logic      rq_sink;
     logic      rq_pwr;
     logic      rq_join;       // the request joins the flush in progress
-    logic      usable;        // the input is enabled, so its marker will be read
+    logic      usable;        // enabled and its source running, so its marker will be read
 
-    assign usable  = en_i & src_en_i[k] & SRC_PRESENT[k];
+    // A quiesced core's clock is gated until its channel leaves Q_EXIT: a pulse would not be
+    // answered before then, and that core was flushed with SYNC by its own quiesce.
+    assign usable  = en_i & src_en_i[k] & SRC_PRESENT[k] & ~off_i[k];
     assign rq_sink = sink_req_i & usable;
     assign rq_pwr  = pwr_req_i[k];
     assign rq      = (reg_req_i & reg_mask_i[k]) | rq_sink | rq_pwr;

@@ -17,6 +17,9 @@ package idl_pkg;
   localparam int unsigned TS_BYTES     = 6;   // TS_W / 8
   localparam int unsigned TS_GROUP_W   = 8;   // idl_ts_sync: bits per group of its first stage
   localparam int unsigned TS_SYNC_EDGES = 4;  // idl_ts_sync: 2 flops and 2 conversion stages
+  localparam int unsigned TS_JUMP_HOLD = 16;  // idl_ts_sync: hold after a jump-flag change
+  // Edges a reopened receiver needs for a fresh count, also after a flag change while closed.
+  localparam int unsigned TS_OPEN_EDGES = TS_SYNC_EDGES + TS_JUMP_HOLD;
   localparam int unsigned CAUSE_W      = 8;   // trap cause carried on a trap slot
   localparam int unsigned PRIV_W       = 2;   // privilege level (RISC-V U/S/M encoding)
   localparam int unsigned AXI_DATA_W   = 64;  // tap and memory-sink data width

@@ -49,8 +49,9 @@ module idl_pwr_core
   end
 
   // Edges of the reopened root gate before the gate request is returned low: idl_ts_sync's
-  // two synchronizer flops and its two conversion registers.
-  localparam int unsigned OPEN_EDGES = idl_pkg::TS_SYNC_EDGES;
+  // two synchronizer flops and two conversion registers, and its hold after a jump-flag change
+  // that it sees only once the gate reopened (a load or step while the gate was closed).
+  localparam int unsigned OPEN_EDGES = idl_pkg::TS_OPEN_EDGES;
   localparam int unsigned OPEN_W = $clog2(OPEN_EDGES);
 
   logic              cg_en_c;     // PWR_CTRL.SRC_CG_EN in the core domain

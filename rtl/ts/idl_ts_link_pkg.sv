@@ -35,7 +35,7 @@ package idl_ts_link_pkg;
   localparam int unsigned JUMP_LEAD    = 4;    // TSL_JUMP_LEAD: flag to Gray register change
   localparam int unsigned JUMP_GUARD   = 64;   // trace cycles between two flag toggles
   localparam int unsigned JUMP_GUARD_W = 6;
-  localparam int unsigned JUMP_HOLD    = 16;   // TS_JUMP_HOLD: receiver hold, its own cycles
+  localparam int unsigned JUMP_HOLD    = idl_pkg::TS_JUMP_HOLD;  // receiver hold, its cycles
   localparam int unsigned JUMP_HOLD_W  = 4;
 
   // ---- registers (frame 1) -------------------------------------------------------------------
