@@ -78,9 +78,9 @@ Checks missing
   operation registered in the cycle right after a ``RELOCK`` is acknowledged is checked
   against the level before the relock.
 
-* Quiesce-latency test (``test_pwr_latency``): a core retiring dense discontinuities (beyond
-  the compressor's rate) is never the one quiesced, since its figure would measure its own
-  backlog (earlier runs that quiesced such a core gave 58 to 66); the open message's length
+* Quiesce-latency test (``test_pwr_latency``): outside ``+BACKLOG`` a core retiring dense
+  discontinuities (beyond the compressor's rate) is never the one quiesced, since its figure
+  would measure its own backlog (``pwr_latency_bl_*`` quiesce such cores); the open message's length
   is inferred from the message tap; the chain load's stop offset (53 in main, 30 in the
   smallest configuration) was calibrated from a run, so a change of the encoder's timing can
   make the test's long-message coverage check fail; in the smallest configuration the chain's
@@ -119,11 +119,15 @@ Power and clock controller: limits by design
 --------------------------------------------
 
 * Quiesce latency: a core quiesce waits for the quiesced core's own encoder. When the core
-  retired faster than the compressor's one record per core cycle up to its last slot, the
-  records (and an OVERFLOW) still in its encoder leave ahead of the flush's messages, about
-  one message every two core cycles: up to 48 trace cycles in ``pwr_latency_m4``, a full
-  record buffer of overflow restarts (Targets and measured figures). The flush path itself
-  (power controller and funnel) takes 24 to 30 in main.
+  retired faster than its encoder drains up to its last slot, the records (and OVERFLOW
+  restarts) still in its encoder, packetizer and FIFO leave ahead of the flush's messages, at
+  most one message every two core cycles and one word a trace cycle: at most 117 trace cycles
+  by the structure, 78 measured with the funnel saturated (``pwr_latency_bl_m1``,
+  ``_bl_m2``, ``_bl32_m``; :doc:`pwr`, Targets and measured figures). The flush path itself
+  (power controller and funnel) takes 24 to 30 in main. The bound assumes that the flushed
+  input's FIFO does not run empty after the intake hold ends (63 trace cycles after the
+  pulse); each packet of another input let in then would add up to 4 trace cycles (not shown
+  for every stream).
 * A power flush holds the funnel's intake from its pulse until its marker is taken
   (:doc:`funnel`, Flush protocol): the other inputs wait about 20 trace cycles per core
   quiesce, and a source that never returns its marker stalls them for 63 cycles, once.
@@ -405,9 +409,10 @@ Targets and measured figures
   latency). Simulation has no metastability, so the extra cycle per crossing that the
   specification allows on silicon (up to 12) is not exercised.
 * Quiesce latency (requirements: a quiesce is accepted within 32 trace-clock cycles of the last
-  retirement when the sink is draining): **missed** in main, worst 48 trace cycles with every
-  other core retiring at full rate and both sinks capturing (``pwr_latency_m4``, xfail: the
-  quiesced core's encoder still draining a full record buffer of overflow restarts;
+  retirement when the sink is draining): **missed** in main, worst 78 trace cycles
+  measured and 117 by the structure, the quiesced core's encoder in a chain of overflow
+  restarts with the funnel saturated by the other cores (``pwr_latency_bl32_m``, xfail;
+  ``pwr_latency_bl_m1`` and ``_bl_m2`` check the bound and pass; ``pwr_latency_m4`` 48 and
   ``pwr_latency_m2`` 38, xfail; ``pwr_latency_m1`` 30 and ``_m3`` 29 pass); smallest
   configuration worst 37 (``pwr_latency_s2``, xfail: a flush that closes a 30-byte INST
   message with a funnel sync frame among its words; ``pwr_latency_s`` 35, xfail; the target
@@ -786,7 +791,13 @@ Known failing tests
   checks whole.
 * ``pwr_latency_m4`` (``tb_dts``, xfail): 48 trace cycles against the target's 32, the
   quiesced core's encoder draining a full record buffer of overflow restarts at its last
-  retirement (Power and clock controller above); every capture of the run checks whole.
+  retirement (Power and clock controller above). On the tree with ``pwr_latency_bl_*`` the run
+  also fails its first capture's check, after its 48 quiesces: the reference model finds no
+  slot for a ``SYNC_START`` after an ``OVERFLOW`` with the dropped count it carries (core 1,
+  ``OVERFLOW{10}``), as in ``pwr_latency_cap_m`` below; not diagnosed.
+* ``pwr_latency_bl32_m`` (``tb_dts``, xfail): 78 trace cycles against the target's 32, the
+  quiesced core's encoder in a chain of overflow restarts with the funnel saturated by the
+  other cores; within the bound of 117 at every quiesce; every capture checks whole.
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 35 trace cycles
   against the 32 that the test applies (the requirements state the target for main only); its
   flush has about twice as many words at ``FUNNEL_W`` 32; every capture checks whole.

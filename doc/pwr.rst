@@ -566,7 +566,8 @@ falls right after it; the count ends with the edge at which ``QACCEPTn`` falls:
 * 5 to 6 c: the encoder, from ``flush.req`` to the message that closes its open one (the
   flush entry behind the slots, the record buffer, stages 2 to 4, the message register),
   the ``SYNC_END`` message 2 c later; records still queued in the encoder at the last
-  retirement come first, each adding about one core cycle (Targets and measured figures);
+  retirement come first, each adding up to 3 t (Targets and measured figures, Worst core
+  quiesce latency in main);
 * 1 c: the packetizer to the first word (a message that finds both stages free is
   assembled straight into stage 2), then one word a core cycle, packets back to back;
 * 3 to 4 t: the dual-clock FIFO to the funnel's intake;
@@ -943,21 +944,140 @@ Targets and measured figures
 ----------------------------
 
 Quiesce latency (requirements: a core quiesce accepted within 32 trace cycles of the last
-retirement while the sink drains; the target is stated for main), measured by
-``pwr_latency_m1`` to ``_m4``, ``pwr_latency_s`` and ``pwr_latency_s2``
-(``dv/pwr/tests.list``, ``tb_dts``: every other core retiring at full rate, both sinks
-capturing, the memory sink's slave always ready; the counting rule of :doc:`testplan`,
-``pwr_latency``): main worst **48** trace cycles (``pwr_latency_m4``, 60 quiesces, 48 of them
-with every core on a random stream at full rate; xfail): the quiesced core had retired two
-discontinuities a cycle up to its last slot, so its record buffer (16 entries) was full of
-overflow restarts, each an OVERFLOW, a SYNC_START and a short INST message, which leave one
-message about every two core cycles ahead of the flush's ``SYNC_END``; **missed**.
-``pwr_latency_m1`` 30, ``_m2`` 38 (a flush that carries an OVERFLOW), ``_m3`` 29 over 48
-quiesces each; worst without an OVERFLOW in the flush 30 (``_m1``, ``_m2``); best 24, mean 26.5
-to 27.0. Smallest worst 37 (``pwr_latency_s2``, 96 quiesces; xfail): a flush that closes a
-30-byte INST message, with a funnel sync frame (:doc:`funnel`, Sync frames) among its words;
-its flushes that close a full 32-byte message took 35; best 25, mean 30.0. ``pwr_latency_s``:
-35 over 48 (best 26, mean 30.0; xfail).
+retirement while the sink drains; the target is stated for main). Main's worst is bounded by
+**117** trace cycles from the structure (Worst core quiesce latency in main, below); the
+worst measured is **78** (``pwr_latency_bl_m1``, ``_bl_m2`` and ``_bl32_m``, each quiesce
+checked against the bound: a core's encoder in a chain of overflow restarts at its last
+retirement, with the funnel saturated by the other cores); **missed** (``pwr_latency_bl32_m``,
+xfail). The runs of ``dv/pwr/tests.list`` (``tb_dts``: both sinks capturing, the memory
+sink's slave always ready; the counting rule of :doc:`testplan`, ``pwr_latency``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Load
+     - Figure (trace cycles)
+   * - ``pwr_latency_bl_m1``, ``_bl_m2``, ``_bl32_m`` (12 quiesces each)
+     - every core on dense discontinuities, or half of them on random streams in every other
+       capture, all at full rate; any core quiesced
+     - 67, 74, 78; 7 restarts after edge 1 in each worst, up to 45 packet words; best 26
+       to 27 (no restart after edge 1), mean 55.1 to 60.2
+   * - ``pwr_latency_m1`` to ``_m3`` (48 quiesces each), ``_m4`` (60)
+     - every other core at full rate on a mix of loads (``_m4``: 48 quiesces with every core
+       on a random stream); the quiesced core never on dense discontinuities
+     - 30, 38 (a flush that carries an OVERFLOW), 29, 48 (the record buffer full of overflow
+       restarts); worst without an OVERFLOW in the flush 30; best 24, mean 26.5 to 27.0
+   * - ``pwr_latency_s2`` (96), ``pwr_latency_s`` (48); smallest, one core
+     - as ``_m1``
+     - 37 (a flush that closes a 30-byte INST message with a funnel sync frame,
+       :doc:`funnel`, Sync frames, among its words; a full 32-byte message took 35), 35;
+       best 25, mean 30.0
+
+The figures of ``pwr_latency_m1`` to ``_m4`` and ``pwr_latency_s``, ``_s2`` are those of the
+runs listed in :doc:`testplan`; on the tree with ``pwr_latency_bl_*`` (What was run)
+``pwr_latency_m4`` reached its 48 and then failed its capture check (:doc:`known_issues`).
+
+Worst core quiesce latency in main
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The count of Core quiesce (22 to 30) holds when the quiesced core's encoder holds nothing but
+the flush's own messages at its last retirement. When the core retired faster than its
+encoder drains (more than one record a core cycle, or more words than the core's funnel share
+while every other input is at full load), the encoder, its packetizer and its FIFO still hold
+its trace, and all of it leaves the funnel ahead of the flush's marker. The structure bounds
+that backlog, so the latency has a finite bound: after the last retirement no slot enters the
+encoder, so nothing new is added except the OVERFLOW marker of an open overflow (no restart
+follows it, as no instruction retires) and the flush entry.
+
+How the drain runs. From its pulse the power flush holds the funnel's intake for the flushed
+input (:doc:`funnel`, Arbitration, Flush priority): the intake takes one of its words a trace
+cycle while its FIFO shows one. Ahead of the intake the encoder hands over at most one
+message every 2 core cycles (1.78 t: the message register is loaded only when empty), each
+packet at least one word, and the packetizer writes a word a core cycle. So each message
+costs the longer of 2 c and its words at one a trace cycle, the two sides working in
+parallel with the FIFO between them; words already in the FIFO and the packetizer cost one
+trace cycle each. In the worst backlogs below the encoder adds words faster than the funnel
+takes them, so the intake never waits for the flushed input and the sum of the words is the
+bound.
+
+Terms (main: ``FUNNEL_W`` 64, ``P`` = 5 words for the 40-byte packet, FIFO 16 words, record
+buffer 16 entries, ``NW`` = 3; ``t`` trace cycles, ``c`` = 0.889 t; registers at reset, in
+particular ``ITE_SYNC_PERIOD`` 1024 and ``FUN_SYNC_PERIOD`` 1024):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Count
+     - t
+   * - the request: edge 1, the ``QREQn`` synchronizer (edges 2 and 3), the funnel takes it at
+       edge 4 and holds the intake from its pulse
+     - 4
+     - 4
+   * - a packet of another input open when the hold starts runs to its end
+     - ``P`` - 1 words
+     - 4
+   * - the flushed input's link at edge 1: the FIFO (a packet starts only with room for its
+       words and a marker, so at most 15 words without a marker), the packetizer's two
+       stages (a packet each)
+     - 15 + 5 + 5 words
+     - 25
+   * - the message in the encoder's message register; the open INST message (32 bytes)
+     - 5 + 5 words
+     - 10
+   * - the records in stages 2 to 4 (3), the record buffer (16) and the OVERFLOW marker
+       written after the last retirement (1): 20 entries, each at most 3 words (a record of
+       up to 20 bytes, a ``TRAP`` of 19 with its ``PRIV``, alone in its message: 2 + 2 + 20
+       bytes), a marker 1 word (its ``OVERFLOW``), the ``SYNC_START`` entry of a restart 3
+       (its ``SYNC``); at most one periodic ``SYNC_START`` among them, 3 words more
+     - 20 x 3 + 3 words
+     - 63
+   * - the flush's own messages: a pending trap with unknown handler (11 bytes more in the
+       closed message), the ``SYNC_END`` packet, the marker
+     - 2 + 3 + 1 words
+     - 6
+   * - one packet with more than two timestamp bytes (the drain's packets span less than
+       65,536 trace cycles, so only one can carry a change above byte 1)
+     - 1 word
+     - 1
+   * - a funnel sync frame (one per 1024 bytes at most)
+     - 1 cycle
+     - 1
+   * - skid buffer, pack stage, accumulator; the accept at the edge that ends the last word's
+       cycle
+     - 3 cycles
+     - 3
+
+Total: **117** trace cycles. The encoder's side of that backlog is at most 25 messages (the
+two above, 20 entries, a periodic ``SYNC``, the flush's two): 50 c, 44.4 t, below the 80
+words it hands over, so the funnel sets the time. Growth: every record-buffer entry adds at
+most 3 trace cycles (2 c for its message, or its words), every entry of a restart at most 2.
+
+Overflow restarts. In a chain of overflow restarts (the core retiring above its encoder's
+rate up to its last slot) the entries come as restarts: the OVERFLOW marker, written once
+``NW`` = 3 entries are free; the ``SYNC_START`` entry of the first retired instruction (the
+restart discards the event pending at the marker); and the entry of the discontinuity that
+the next slot completes, a ``MISS`` sliced against the ``SYNC_START``'s pc (its branch), at
+most 9 bytes, with a ``PRIV``; the next marker closes that INST message. A restart is three
+messages, INST, ``OVERFLOW`` and ``SYNC`` (6 c, 5.33 t), and 2 + 1 + 3 words (6 t; 5 when the
+``MISS`` has one target slice), 2 t per entry; a restart of a marker and a ``SYNC_START`` alone
+is two messages and 4 words, also 2 t per entry. The FIFO and packetizer then hold words of
+such messages (15 + 3 + 3), the message register one of them (3), the open INST message 2
+and 20 entries 40 words: 4 + 4 + 21 + 3 + 2 + 40 + 6 (the flush's own) + 1 + 1 + 3 = **85**
+trace cycles.
+The encoder adds 6 words per 5.33 t with dense discontinuities, so the FIFO that is full at
+edge 1 never runs empty; with random programs (5 words per restart) it loses a third of a
+word per restart, 2.3 words over the 7 restarts that 20 entries hold, less than a full FIFO
+holds.
+
+Past the hold. The intake hold ends 63 trace cycles after the pulse (edge 68). After it, a
+packet of another input can start in a cycle in which the flushed input's FIFO shows no word
+(flush priority still wins every grant the flushed input requests), and delays the flushed
+input by up to ``P`` - 1 trace cycles, once per such packet. Neither worst case above lets
+the FIFO run empty; a backlog whose messages are mostly one word (the encoder slower than
+the funnel) drains in its encoder's time, 2 c a message, and ends before edge 68 with the
+backlog above. This is counted from the structure, not proved for every stream.
 
 With every other core retiring random streams at full rate, both sinks capturing and the
 memory sink's slave always ready (a copy of the latency test with those cores driven, and a
@@ -994,11 +1114,21 @@ In the other 9 of the 240 quiesces the quiesced core retired two slots a cycle w
 discontinuities up to its last slot, beyond the compressor's one record per core cycle
 (:doc:`ite`), so its encoder still held records when the flush request came; they are its own
 trace and leave ahead of the flush's messages, one message about every two core cycles (at
-most a full record buffer: ``pwr_latency_m4`` above). This drain is the encoder's throughput
-and is not bounded by the power controller or the funnel.
+most a full record buffer: ``pwr_latency_m4`` above). This drain is the encoder's throughput;
+its bound is Worst core quiesce latency in main above.
 
 What was run
 ------------
+
+On the tree with the funnel's usable-input status (commit ``ef56cbf``) and the ``+BACKLOG``
+mode of ``test_pwr_latency``: ``python3 dv/run_tests.py --filter
+'^pwr_latency_(bl_m1|bl_m2|bl32_m)$' -j 3``: ``pwr_latency_bl_m1`` and ``_bl_m2`` pass (worst 67
+and 74 trace cycles, each of their 12 quiesces within the bound of 117), ``pwr_latency_bl32_m``
+fails as listed (xfail: 78 against the target of 32, within 117); 69 to 73 CPU seconds a
+run. Runs of 24 quiesces at seeds 101 and 102, not in the list, gave 79 and 77. Not run for
+the bound: tap or system-source traffic and a backlog of 20-byte records (Worst core quiesce
+latency in main). ``pwr_latency_m4`` on the same tree: 48 worst, then the capture check failed
+(:doc:`known_issues`).
 
 On the tree with the funnel's power-controller status (``pwr_empty_o``, ``pwr_tail_o``) and the
 flush again from it (commit ``b684215``): ``pwr_reflush`` at seeds 83, 85 and 86 (main) and

@@ -85,7 +85,7 @@ done in the cycle of the last word, the intake held for the flushing input) and 
 packetizer skips its first stage when both are free; the quiesce-latency test now measures
 the requirement's condition (every other core retiring at full rate, both sinks capturing),
 under which the target is met except when the quiesced core's encoder still drains a backlog
-(48 trace cycles worst, ``pwr_latency_m4``).
+(``pwr_latency_m4``; main's worst is below).
 
 Fixed for 1.0 after that (each with runs that failed on the tree before it and pass after): a
 subsystem quiesce hung when a tap wrote while its input's further flush was pending, since
@@ -143,10 +143,12 @@ clock controller: limits by design). The ones a user of 1.0 should know first:
 * ``make synth`` of the main configuration on commit ``494fb53`` misses the core clocks
   before placement by up to 66.7 ps (the core timestamp receiver's Gray-to-binary
   conversion, unchanged RTL that met +86.8 ps on ``38dc64c``); the other clock groups meet.
-* The quiesce latency (target 32 trace cycles in main) is 48 at worst in main when the
-  quiesced core's encoder still drains records or an OVERFLOW at its last retirement
-  (``pwr_latency_m4``), 30 otherwise (``pwr_latency_m1`` to ``_m4``); 37 in the smallest
-  configuration (``pwr_latency_s2``).
+* The quiesce latency (target 32 trace cycles in main) is at most 117 in main by the
+  structure when the quiesced core's encoder still drains records or overflow restarts at its
+  last retirement, 78 measured with the funnel saturated by the other cores
+  (``pwr_latency_bl_m1``, ``_bl_m2``, ``_bl32_m``; :doc:`pwr`, Targets and measured figures),
+  30 otherwise (``pwr_latency_m1`` to ``_m4``); 37 in the smallest configuration
+  (``pwr_latency_s2``).
 * Twelve top-level runs of the trace filters fail, not diagnosed (:doc:`known_issues`, Known
   failing tests); the filters are off at reset.
 * Attribution limits of the bus trace when capture is enabled during traffic or past the

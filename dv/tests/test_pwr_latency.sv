@@ -51,6 +51,18 @@ class test_pwr_latency #(
   int unsigned prog_i;
   int unsigned target;
   int unsigned maxlen;
+  // +BACKLOG=1, the run of the worst-latency bound (doc/pwr.rst, Targets and measured
+  // figures): every core retires dense discontinuities (every slot a jump that misses the
+  // dictionary) or, in every other capture, half the cores random streams, all at full rate,
+  // so the funnel is saturated and the quiesced core's encoder is in a chain of overflow
+  // restarts, its record buffer, packetizer and FIFO full, when it stops. Any core is
+  // quiesced, after 20 to 200 of its cycles of streaming and 1 to +MAXLEN more events. Each
+  // quiesce is checked against +BOUND (0: not checked); FIGURE quiesce_latency_backlog gives
+  // the worst with the OVERFLOW messages (restarts) and packet words that the quiesced core's
+  // packetizer took after edge 1; the run must reach a quiesce with +COVER_RST (5) restarts
+  // after edge 1, and every core. +TARGET=0 leaves the 32-cycle target unchecked.
+  bit backlog;
+  int unsigned bound;  // +BOUND: the worst-latency bound checked per quiesce (0: none)
 
   // Driver control, per core
   bit q_want[4];  // the core is asked to stop and quiesce
@@ -68,6 +80,8 @@ class test_pwr_latency #(
   int unsigned r_core[$];
   int unsigned r_open[$];  // payload bytes of the INST message the flush closed (0: none)
   bit r_ovf[$];  // an OVERFLOW of the quiesced core was among the messages after edge 1
+  int unsigned r_rst[$];  // OVERFLOW messages the packetizer took after edge 1 (restarts)
+  int unsigned r_words[$];  // packet words (markers included) of the messages after edge 1
   int unsigned chain_l;  // events after a full message of a chain before a long stop
   bit q_long[4];  // the stop waits for a full message of the chain first
   string r_load[$];
@@ -106,6 +120,7 @@ class test_pwr_latency #(
         2: load[c] = LOAD_KERNEL;
         default: load[c] = kinds[(b+c)%5];
       endcase
+      if (backlog) load[c] = ((b % 2 == 1) && ((c + b / 2) % 2 == 0)) ? LOAD_RANDOM : LOAD_DENSE;
       if (env.num_cores == 1) begin
         case (b % 4)
           0: load[c] = LOAD_RANDOM;
@@ -175,6 +190,38 @@ class test_pwr_latency #(
     return 0;
   endfunction
 
+  // Packet words (doc/pktz.rst, Packet building) of the messages core c's packetizer took from
+  // tapq index t0 on, each flush marker one word more: tsn from the previous packet's
+  // timestamp (6 for a SYNC, and for the first message of the capture's queue).
+  function int unsigned words_after(int c, int unsigned t0);
+    int unsigned n;
+    int unsigned tsn;
+    int ref_i;
+    n = 0;
+    ref_i = -1;
+    for (int i = 0; i < int'(t0) && i < env.tapq[c].size(); i++)
+    if (!(env.tapq[c][i].m.flush && env.tapq[c][i].m.nbytes == 0 &&
+          env.tapq[c][i].m.mtype == idl_pkg::PKT_INST))
+      ref_i = i;
+    for (int i = t0; i < env.tapq[c].size(); i++) begin
+      if (env.tapq[c][i].m.flush && env.tapq[c][i].m.nbytes == 0 &&
+          env.tapq[c][i].m.mtype == idl_pkg::PKT_INST) begin
+        n++;
+        continue;
+      end
+      tsn = 6;
+      if (env.tapq[c][i].m.mtype != idl_pkg::PKT_SYNC && ref_i >= 0) begin
+        tsn = 0;
+        for (int k = 0; k < 6; k++)
+        if (env.tapq[c][i].m.ts[8*k+:8] != env.tapq[c][ref_i].m.ts[8*k+:8]) tsn = k + 1;
+      end
+      n += (2 + tsn + env.tapq[c][i].m.nbytes + env.funnel_w / 8 - 1) / (env.funnel_w / 8);
+      if (env.tapq[c][i].m.flush) n++;
+      ref_i = i;
+    end
+    return n;
+  endfunction
+
   // Core c has taken its last slot at this instant: edge 1, QREQn low until QACCEPTn falls,
   // the count, a stay of 4 to 40 controller cycles, the exit.
   protected task quiesce(int c);
@@ -187,6 +234,8 @@ class test_pwr_latency #(
     int unsigned lat;
     int unsigned open;
     bit ovf;
+    int unsigned nrst;
+    int unsigned nw;
     string how;
     qres_e r2;
     v = q[c].vif;
@@ -218,10 +267,17 @@ class test_pwr_latency #(
       env.fail($sformatf("core %0d: QACCEPTn fell at %0t, not at a trace edge", c, t_acc));
     lat = trace_edges(t_last, t_acc);
     open = open_bytes(c, t0);
-    ovf = 0;
+    ovf  = 0;
+    nrst = 0;
     for (int i = t0; i < env.tapq[c].size(); i++)
-      if (env.tapq[c][i].m.mtype == idl_pkg::PKT_OVERFLOW) ovf = 1;
+      if (env.tapq[c][i].m.mtype == idl_pkg::PKT_OVERFLOW) begin
+        ovf = 1;
+        nrst++;
+      end
+    nw = words_after(c, t0);
     r_ovf.push_back(ovf);
+    r_rst.push_back(nrst);
+    r_words.push_back(nw);
     r_lat.push_back(lat);
     r_core.push_back(c);
     r_open.push_back(open);
@@ -229,8 +285,13 @@ class test_pwr_latency #(
     how = $sformatf("%0d events", q_len[c]);
     if (q_long[c]) how = {how, " after a full message"};
     if (ovf) how = {how, ", OVERFLOW in the flush"};
+    how = {how, $sformatf(", %0d restarts and %0d words after edge 1", nrst, nw)};
     $display("%0t: core %0d quiesce %0d: %0d trace cycles, open INST message %0d bytes (%s; %s)",
              $time, c, r_lat.size(), lat, open, how, load_txt);
+    if (bound != 0 && lat > bound)
+      env.fail(
+        $sformatf(
+        "core %0d: quiesce latency %0d trace cycles above the bound %0d (%s)", c, lat, bound, how));
     q[c].wait_cycles(rnd(4, 16));
     q[c].exit(r2);
     if (r2 != qch_ctrl_model::QRES_ACCEPT)
@@ -344,8 +405,12 @@ class test_pwr_latency #(
       // none), or after 1 to 100 of its cycles of streaming. A core with the dense load is
       // not quiesced: its records exceed the encoder's sustained one a cycle (doc/ite.rst,
       // Latency and throughput), so its own backlog would be measured, not the quiesce.
-      again = (prev < env.num_cores) && (rnd(0, 99) < 30);
-      if (again) begin
+      again = (prev < env.num_cores) && (rnd(0, 99) < 30) && !backlog;
+      if (backlog) begin
+        // any core: each is in the overflow chain of the saturated funnel
+        c = rnd(0, env.num_cores - 1);
+        q[c].wait_cycles(rnd(20, 200));
+      end else if (again) begin
         c = prev;
       end else begin
         do c = rnd(0, env.num_cores - 1); while (load[c] == LOAD_DENSE);
@@ -354,13 +419,14 @@ class test_pwr_latency #(
       end
       k = rnd(0, 99);
       q_long[c] = 0;
-      if (again && k < 50) q_len[c] = rnd(1, 3);
+      if (backlog) q_len[c] = rnd(1, maxlen);
+      else if (again && k < 50) q_len[c] = rnd(1, 3);
       else if (load[c] == LOAD_CHAIN && k < 80) begin
         q_long[c] = 1;
         q_len[c]  = chain_l + rnd(0, 2);
       end else q_len[c] = (k < 25) ? rnd(1, 3) : (k < 50) ? rnd(4, 16) : rnd(17, maxlen);
       k = rnd(0, 99);
-      q_bub[c] = (k < 60 || q_long[c]) ? 0 : (k < 85) ? 30 : 60;
+      q_bub[c] = (k < 60 || q_long[c] || backlog) ? 0 : (k < 85) ? 30 : 60;
       q_want[c] = 1;
       wait (!q_want[c]);
       nq++;
@@ -424,6 +490,8 @@ class test_pwr_latency #(
     string bin_txt[NBIN];
     int unsigned cover_long;
     int unsigned n_long;
+    int unsigned rst_max;
+    int unsigned words_max;
     string s;
     setup();
     rounds = arg_int("ROUNDS", 48);
@@ -432,6 +500,8 @@ class test_pwr_latency #(
     target = arg_int("TARGET", 32);
     chain_l = arg_int("CHAIN_L", 53);
     cover_long = arg_int("COVER_LONG", 31);
+    backlog = arg_int("BACKLOG", 0) != 0;
+    bound = arg_int("BOUND", 0);
     rng = 32'h9E37_79B9 ^ (env.seed * 32'h0001_0DCD + 1);
     split(arg_str("PROGS", "crc32,fir,fsm,matmul,memcpy,sort"), progs);
     if (progs.size() == 0) env.fail("no program in +PROGS");
@@ -492,9 +562,31 @@ class test_pwr_latency #(
     s = {s, $sformatf(", loads %s; best %0d, mean %0.1f", r_load[wi], best,
                       real'(sum) / real'(r_lat.size()))};
     s = {s, $sformatf("; worst without an OVERFLOW in the flush %0d", worst_no)};
-    s = {s, $sformatf("; target %0d", target)};
-    $display("FIGURE quiesce_latency %0d trace cycles (%s, %s)", worst, cfg_name, s);
-    if (arg_int("COVER", 1) != 0) begin
+    rst_max   = 0;
+    words_max = 0;
+    foreach (r_rst[i]) begin
+      if (r_rst[i] > rst_max) rst_max = r_rst[i];
+      if (r_words[i] > words_max) words_max = r_words[i];
+    end
+    if (backlog) begin
+      s = {s, $sformatf("; the worst had %0d restarts and %0d words after edge 1", r_rst[wi],
+                        r_words[wi])};
+      s = {s, $sformatf("; up to %0d restarts and %0d words after edge 1", rst_max, words_max)};
+      s = {s, $sformatf("; bound %0d; target %0d", bound, target)};
+      $display("FIGURE quiesce_latency_backlog %0d trace cycles (%s, %s)", worst, cfg_name, s);
+    end else begin
+      s = {s, $sformatf("; target %0d", target)};
+      $display("FIGURE quiesce_latency %0d trace cycles (%s, %s)", worst, cfg_name, s);
+    end
+    if (backlog && arg_int("COVER", 1) != 0) begin
+      if (rst_max < arg_int("COVER_RST", 5))
+        env.fail(
+          $sformatf(
+          "no quiesce with %0d restarts after edge 1 (most %0d)", arg_int("COVER_RST", 5), rst_max
+          ));
+      for (int c = 0; c < env.num_cores; c++)
+      if (core_n[c] == 0) env.fail($sformatf("core %0d was never quiesced", c));
+    end else if (arg_int("COVER", 1) != 0) begin
       if (bin_n[0] == 0) env.fail("no quiesce with nothing open in the encoder");
       n_long = 0;
       foreach (r_open[i]) if (r_open[i] >= cover_long) n_long++;
@@ -505,7 +597,7 @@ class test_pwr_latency #(
       for (int c = 0; c < env.num_cores; c++)
       if (core_n[c] == 0) env.fail($sformatf("core %0d was never quiesced", c));
     end
-    if (worst > target)
+    if (target != 0 && worst > target)
       env.fail($sformatf("quiesce latency %0d trace cycles, target %0d", worst, target));
   endtask
 endclass
