@@ -491,7 +491,7 @@ the SoC's power and clock controller must do:
   has left the stop; the APB master must keep its select (as APB4 requires).
 * Latencies (:doc:`pwr`, Targets and measured figures): a core quiesce is accepted 24 to 30
   trace cycles after the last retirement in main when the sinks drain and the core's encoder
-  holds no backlog (``pwr_latency_m1`` to ``_m4``), and at most 117 when it still drains
+  holds no backlog (``pwr_latency_m1`` to ``_m4``), and at most 123 when it still drains
   records or overflow restarts (the bound from the structure; 78 measured with the funnel
   saturated, ``pwr_latency_bl_m1``, ``_bl_m2``, ``_bl32_m``); 25 to 37 in the smallest
   configuration (``pwr_latency_s2``); a request is denied at the latest

@@ -80,8 +80,8 @@ Checks missing
 
 * Quiesce-latency test (``test_pwr_latency``): outside ``+BACKLOG`` a core retiring dense
   discontinuities (beyond the compressor's rate) is never the one quiesced, since its figure
-  would measure its own backlog (``pwr_latency_bl_*`` quiesce such cores); the open message's length
-  is inferred from the message tap; the chain load's stop offset (53 in main, 30 in the
+  would measure its own backlog (``pwr_latency_bl_*`` quiesce such cores); the open message's
+  length is inferred from the message tap; the chain load's stop offset (53 in main, 30 in the
   smallest configuration) was calibrated from a run, so a change of the encoder's timing can
   make the test's long-message coverage check fail; in the smallest configuration the chain's
   messages close at 30 bytes (``pwr_latency_s`` checks for 30), and only the random streams
@@ -121,7 +121,7 @@ Power and clock controller: limits by design
 * Quiesce latency: a core quiesce waits for the quiesced core's own encoder. When the core
   retired faster than its encoder drains up to its last slot, the records (and OVERFLOW
   restarts) still in its encoder, packetizer and FIFO leave ahead of the flush's messages, at
-  most one message every two core cycles and one word a trace cycle: at most 117 trace cycles
+  most one message every two core cycles and one word a trace cycle: at most 123 trace cycles
   by the structure, 78 measured with the funnel saturated (``pwr_latency_bl_m1``,
   ``_bl_m2``, ``_bl32_m``; :doc:`pwr`, Targets and measured figures). The flush path itself
   (power controller and funnel) takes 24 to 30 in main. The bound assumes that the flushed
@@ -410,7 +410,7 @@ Targets and measured figures
   specification allows on silicon (up to 12) is not exercised.
 * Quiesce latency (requirements: a quiesce is accepted within 32 trace-clock cycles of the last
   retirement when the sink is draining): **missed** in main, worst 78 trace cycles
-  measured and 117 by the structure, the quiesced core's encoder in a chain of overflow
+  measured and 123 by the structure, the quiesced core's encoder in a chain of overflow
   restarts with the funnel saturated by the other cores (``pwr_latency_bl32_m``, xfail;
   ``pwr_latency_bl_m1`` and ``_bl_m2`` check the bound and pass; ``pwr_latency_m4`` 48 and
   ``pwr_latency_m2`` 38, xfail; ``pwr_latency_m1`` 30 and ``_m3`` 29 pass); smallest
@@ -791,13 +791,14 @@ Known failing tests
   checks whole.
 * ``pwr_latency_m4`` (``tb_dts``, xfail): 48 trace cycles against the target's 32, the
   quiesced core's encoder draining a full record buffer of overflow restarts at its last
-  retirement (Power and clock controller above). On the tree with ``pwr_latency_bl_*`` the run
-  also fails its first capture's check, after its 48 quiesces: the reference model finds no
-  slot for a ``SYNC_START`` after an ``OVERFLOW`` with the dropped count it carries (core 1,
-  ``OVERFLOW{10}``), as in ``pwr_latency_cap_m`` below; not diagnosed.
+  retirement (Power and clock controller above). On commit ``ef56cbf`` the run also fails
+  its first capture's check after its 48 quiesces, with the same quiesces before and after
+  ``+BACKLOG`` was added: the reference model finds no slot for a ``SYNC_START`` after an
+  ``OVERFLOW`` with the dropped count it carries (core 1, ``OVERFLOW{10}``), as in
+  ``pwr_latency_cap_m`` below; not diagnosed, and not run on the commits before it here.
 * ``pwr_latency_bl32_m`` (``tb_dts``, xfail): 78 trace cycles against the target's 32, the
   quiesced core's encoder in a chain of overflow restarts with the funnel saturated by the
-  other cores; within the bound of 117 at every quiesce; every capture checks whole.
+  other cores; within the bound of 123 at every quiesce; every capture checks whole.
 * ``pwr_latency_s`` (``tb_dts``, xfail): the smallest configuration measures 35 trace cycles
   against the 32 that the test applies (the requirements state the target for main only); its
   flush has about twice as many words at ``FUNNEL_W`` 32; every capture checks whole.

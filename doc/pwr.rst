@@ -945,7 +945,7 @@ Targets and measured figures
 
 Quiesce latency (requirements: a core quiesce accepted within 32 trace cycles of the last
 retirement while the sink drains; the target is stated for main). Main's worst is bounded by
-**117** trace cycles from the structure (Worst core quiesce latency in main, below); the
+**123** trace cycles from the structure (Worst core quiesce latency in main, below); the
 worst measured is **78** (``pwr_latency_bl_m1``, ``_bl_m2`` and ``_bl32_m``, each quiesce
 checked against the bound: a core's encoder in a chain of overflow restarts at its last
 retirement, with the funnel saturated by the other cores); **missed** (``pwr_latency_bl32_m``,
@@ -1026,13 +1026,15 @@ particular ``ITE_SYNC_PERIOD`` 1024 and ``FUN_SYNC_PERIOD`` 1024):
    * - the message in the encoder's message register; the open INST message (32 bytes)
      - 5 + 5 words
      - 10
-   * - the records in stages 2 to 4 (3), the record buffer (16) and the OVERFLOW marker
-       written after the last retirement (1): 20 entries, each at most 3 words (a record of
+   * - the records in stages 2 to 4 (3), the record buffer (16), the entries of the last
+       slots written after edge 1 into positions that pops freed meanwhile (at most 2: one
+       pop a core cycle before they are written) and the OVERFLOW marker written after the
+       last retirement (1): 22 entries, each at most 3 words (a record of
        up to 20 bytes, a ``TRAP`` of 19 with its ``PRIV``, alone in its message: 2 + 2 + 20
        bytes), a marker 1 word (its ``OVERFLOW``), the ``SYNC_START`` entry of a restart 3
        (its ``SYNC``); at most one periodic ``SYNC_START`` among them, 3 words more
-     - 20 x 3 + 3 words
-     - 63
+     - 22 x 3 + 3 words
+     - 69
    * - the flush's own messages: a pending trap with unknown handler (11 bytes more in the
        closed message), the ``SYNC_END`` packet, the marker
      - 2 + 3 + 1 words
@@ -1049,8 +1051,8 @@ particular ``ITE_SYNC_PERIOD`` 1024 and ``FUN_SYNC_PERIOD`` 1024):
      - 3 cycles
      - 3
 
-Total: **117** trace cycles. The encoder's side of that backlog is at most 25 messages (the
-two above, 20 entries, a periodic ``SYNC``, the flush's two): 50 c, 44.4 t, below the 80
+Total: **123** trace cycles. The encoder's side of that backlog is at most 27 messages (the
+two above, 22 entries, a periodic ``SYNC``, the flush's two): 54 c, 48.0 t, below the 86
 words it hands over, so the funnel sets the time. Growth: every record-buffer entry adds at
 most 3 trace cycles (2 c for its message, or its words), every entry of a restart at most 2.
 
@@ -1064,20 +1066,22 @@ messages, INST, ``OVERFLOW`` and ``SYNC`` (6 c, 5.33 t), and 2 + 1 + 3 words (6 
 ``MISS`` has one target slice), 2 t per entry; a restart of a marker and a ``SYNC_START`` alone
 is two messages and 4 words, also 2 t per entry. The FIFO and packetizer then hold words of
 such messages (15 + 3 + 3), the message register one of them (3), the open INST message 2
-and 20 entries 40 words: 4 + 4 + 21 + 3 + 2 + 40 + 6 (the flush's own) + 1 + 1 + 3 = **85**
+and 22 entries 44 words: 4 + 4 + 21 + 3 + 2 + 44 + 6 (the flush's own) + 1 + 1 + 3 = **89**
 trace cycles.
 The encoder adds 6 words per 5.33 t with dense discontinuities, so the FIFO that is full at
 edge 1 never runs empty; with random programs (5 words per restart) it loses a third of a
-word per restart, 2.3 words over the 7 restarts that 20 entries hold, less than a full FIFO
-holds.
+word per restart, 2.4 words over the 7.3 restarts that 22 entries hold, less than a full
+FIFO holds.
 
 Past the hold. The intake hold ends 63 trace cycles after the pulse (edge 68). After it, a
 packet of another input can start in a cycle in which the flushed input's FIFO shows no word
 (flush priority still wins every grant the flushed input requests), and delays the flushed
 input by up to ``P`` - 1 trace cycles, once per such packet. Neither worst case above lets
-the FIFO run empty; a backlog whose messages are mostly one word (the encoder slower than
-the funnel) drains in its encoder's time, 2 c a message, and ends before edge 68 with the
-backlog above. This is counted from the structure, not proved for every stream.
+the FIFO run empty. A backlog whose messages are mostly one word (the encoder slower than the
+funnel) drains at the encoder's 2 c a message, at most 27 messages or 48.0 t, so it ends
+before edge 68 unless a full FIFO held the encoder back first. A stream that does both is not
+counted here: each packet of another input let in after edge 68 adds up to 4 t to the
+bound.
 
 With every other core retiring random streams at full rate, both sinks capturing and the
 memory sink's slave always ready (a copy of the latency test with those cores driven, and a
@@ -1123,12 +1127,15 @@ What was run
 On the tree with the funnel's usable-input status (commit ``ef56cbf``) and the ``+BACKLOG``
 mode of ``test_pwr_latency``: ``python3 dv/run_tests.py --filter
 '^pwr_latency_(bl_m1|bl_m2|bl32_m)$' -j 3``: ``pwr_latency_bl_m1`` and ``_bl_m2`` pass (worst 67
-and 74 trace cycles, each of their 12 quiesces within the bound of 117), ``pwr_latency_bl32_m``
-fails as listed (xfail: 78 against the target of 32, within 117); 69 to 73 CPU seconds a
-run. Runs of 24 quiesces at seeds 101 and 102, not in the list, gave 79 and 77. Not run for
-the bound: tap or system-source traffic and a backlog of 20-byte records (Worst core quiesce
-latency in main). ``pwr_latency_m4`` on the same tree: 48 worst, then the capture check failed
-(:doc:`known_issues`).
+and 74 trace cycles, each of their 12 quiesces within the bound of 123), ``pwr_latency_bl32_m``
+fails as listed (xfail: 78 against the target of 32, within 123); 64 to 67 CPU seconds a
+run. Runs of 24 quiesces at seeds 101 and 102 with no bound checked, not in the list, gave 79
+and 77. Not run for the bound: tap or system-source traffic and a backlog of 20-byte records
+(Worst core quiesce latency in main). ``pwr_latency_m4`` on the same tree and on ``ef56cbf`` without ``+BACKLOG``:
+the same 48 quiesces (the same latencies at the same times), then the same capture-check
+failure (:doc:`known_issues`). Not run here: the runs with commit-log loads
+(``pwr_latency_m1`` to ``_m3``, ``_s``, ``_s2``), as this machine has no RISC-V compiler or
+QEMU to build the commit logs.
 
 On the tree with the funnel's power-controller status (``pwr_empty_o``, ``pwr_tail_o``) and the
 flush again from it (commit ``b684215``): ``pwr_reflush`` at seeds 83, 85 and 86 (main) and

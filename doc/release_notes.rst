@@ -143,7 +143,7 @@ clock controller: limits by design). The ones a user of 1.0 should know first:
 * ``make synth`` of the main configuration on commit ``494fb53`` misses the core clocks
   before placement by up to 66.7 ps (the core timestamp receiver's Gray-to-binary
   conversion, unchanged RTL that met +86.8 ps on ``38dc64c``); the other clock groups meet.
-* The quiesce latency (target 32 trace cycles in main) is at most 117 in main by the
+* The quiesce latency (target 32 trace cycles in main) is at most 123 in main by the
   structure when the quiesced core's encoder still drains records or overflow restarts at its
   last retirement, 78 measured with the funnel saturated by the other cores
   (``pwr_latency_bl_m1``, ``_bl_m2``, ``_bl32_m``; :doc:`pwr`, Targets and measured figures),

@@ -1448,13 +1448,13 @@ state, with a cycle watchdog.
        target for main; ``pwr_latency_s`` reports the smallest configuration's figure against
        the same 32
    * - ``pwr_latency_bl_m1``, ``pwr_latency_bl_m2``, ``pwr_latency_bl32_m`` (bl32 xfail)
-     - main's worst-latency bound (:doc:`pwr`, Targets and measured figures, 117 trace
+     - main's worst-latency bound (:doc:`pwr`, Targets and measured figures, 123 trace
        cycles), ``+BACKLOG=1`` of the same test: every core on dense discontinuities (every
        slot a jump that misses the dictionary), in every other capture half of them on random
        streams, all at full rate, so the funnel is saturated and the quiesced core's encoder
        is in a chain of overflow restarts with its record buffer, packetizer and FIFO full; any
        core is quiesced after 20 to 200 of its cycles of streaming and 1 to 64 more events, by
-       the same counting rule; 12 quiesces a run. Each quiesce fails above ``+BOUND`` (117);
+       the same counting rule; 12 quiesces a run. Each quiesce fails above ``+BOUND`` (123);
        the run must reach a quiesce with 5 ``OVERFLOW`` messages taken by the quiesced core's
        packetizer after edge 1 and every core. ``FIGURE quiesce_latency_backlog`` with the
        restarts and packet words after edge 1; bl32 also fails above the 32 target. The
@@ -1581,8 +1581,8 @@ state, with a cycle watchdog.
 Figures (``FIGURE`` lines): ``quiesce_latency_backlog`` (``pwr_latency_bl_*``): main 67, 74
 and 78 trace cycles worst of 12 quiesces each (``pwr_latency_bl_m1``, ``_bl_m2``,
 ``_bl32_m``; 7 restarts taken after edge 1 in each worst; best 26 to 27), within the bound of
-117 and above the target of 32 (bl32 xfail); ``quiesce_latency`` (``pwr_latency_*``): main 30, 38 and 29 trace
-cycles worst of 48 quiesces each (``pwr_latency_m1`` to ``_m3``), 48 worst of 60
+123 and above the target of 32 (bl32 xfail); ``quiesce_latency`` (``pwr_latency_*``): main
+30, 38 and 29 trace cycles worst of 48 quiesces each (``pwr_latency_m1`` to ``_m3``), 48 worst of 60
 (``pwr_latency_m4``, the quiesced core's encoder draining a full record buffer of overflow
 restarts; best 24, mean 27.0), above the target of 32 (m2 and m4 xfail); smallest 35 worst of
 48 (``pwr_latency_s``) and 37 worst of 96 (``pwr_latency_s2``, best 25, mean 30.0), above the

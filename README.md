@@ -216,7 +216,7 @@ and the targets missed.
 | dual-clock FIFO | 1.000 words per cycle, 3 read cycles from write to read valid | `fifo_async_s*` |
 | timestamp skew between a 450 MHz core domain and the 400 MHz trace domain | at most 5 ns | `ts_all_s5` |
 | halt latency: comparator hit on one core to the halt request at every core of its halt group, cycles of the slower clock, 450 MHz cores and 400 MHz system | **8.92** worst (target: 12); 7.95 with 200 MHz cores, 6.78 with 800 MHz cores | `ctm_latency_450_400_m`, `ctm_latency_200_400_m`, `ctm_latency_800_400_m` |
-| quiesce latency: last retirement to the core's QACCEPTn, every other core retiring at full rate, both sinks capturing, trace cycles | **missed**: **78** worst measured, bound **117** from the structure (target: 32), the quiesced core's encoder in a chain of overflow restarts at its last retirement with the funnel saturated by the other cores; 37 in the smallest configuration, a flush that closes a 30-byte INST message with a funnel sync frame among its words | `pwr_latency_bl_m1`, `_bl_m2`, `_bl32_m` (bound: doc/pwr.rst, Targets and measured figures), `pwr_latency_s2` |
+| quiesce latency: last retirement to the core's QACCEPTn, every other core retiring at full rate, both sinks capturing, trace cycles | **missed**: **78** worst measured, bound **123** from the structure (target: 32), the quiesced core's encoder in a chain of overflow restarts at its last retirement with the funnel saturated by the other cores; 37 in the smallest configuration, a flush that closes a 30-byte INST message with a funnel sync frame among its words | `pwr_latency_bl_m1`, `_bl_m2`, `_bl32_m` (bound: doc/pwr.rst, Targets and measured figures), `pwr_latency_s2` |
 | RTL line and branch coverage of the whole tree, both configurations merged (`FIGURE` lines of `make coverage`) | **99.7 %** of lines, **97.8 %** of branches, every unit at 90 % or more (target: 90 %) | `make coverage` (data of `.ci/run` on `5949c10`) |
 | trace port: beats carrying trace data while the funnel has words, at `TP_MAX_W` pins | **99.40 %** main, **99.36 %** smallest, 99.93 % control-pin framing (target: 99 %) | `tport_tput_m`, `tport_tput_s`, `tport_tput_ctl_m` |
 | cross-die timestamp: follower minus leader after lock, trace cycles | at most **1** (target: 2 + the uncompensated skew, 3.08 on the test plan's link) | `tsl_lock`, `tsl_lock_slow`, `tsl_model_m` |
