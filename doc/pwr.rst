@@ -1128,8 +1128,8 @@ On the tree with the funnel's usable-input status (commit ``ef56cbf``) and the `
 mode of ``test_pwr_latency``: ``python3 dv/run_tests.py --filter
 '^pwr_latency_(bl_m1|bl_m2|bl32_m)$' -j 3``: ``pwr_latency_bl_m1`` and ``_bl_m2`` pass (worst 67
 and 74 trace cycles, each of their 12 quiesces within the bound of 123), ``pwr_latency_bl32_m``
-fails as listed (xfail: 78 against the target of 32, within 123); 64 to 67 CPU seconds a
-run. Runs of 24 quiesces at seeds 101 and 102 with no bound checked, not in the list, gave 79
+fails as listed (xfail: 78 against the target of 32, within 123); 53 to 67 CPU seconds a
+run over three sets of these runs, the last recorded in ``dv/run_cost.txt`` (``--record``). Runs of 24 quiesces at seeds 101 and 102 with no bound checked, not in the list, gave 79
 and 77. Not run for the bound: tap or system-source traffic and a backlog of 20-byte records
 (Worst core quiesce latency in main). ``pwr_latency_m4`` on the same tree and on ``ef56cbf`` without ``+BACKLOG``:
 the same 48 quiesces (the same latencies at the same times), then the same capture-check
