@@ -15,3 +15,5 @@ dv/tests/test_pwr_sysq.sv
 dv/tests/test_pwr_tsexit.sv
 dv/tests/test_pwr_reflush.sv
 dv/tests/test_pwr_srcoff.sv
+dv/tests/test_pwr_srcfull.sv
+dv/tests/test_pwr_coreonly.sv

@@ -16,6 +16,8 @@ function automatic dts_test#(RW) make_test_pwr(string name);
   test_pwr_tsexit #(RW) t_tsexit;
   test_pwr_reflush #(RW) t_reflush;
   test_pwr_srcoff #(RW) t_srcoff;
+  test_pwr_srcfull #(RW) t_srcfull;
+  test_pwr_coreonly #(RW) t_coreonly;
   case (name)
     "pwr_regs": begin
       t_regs = new(env, name);
@@ -76,6 +78,14 @@ function automatic dts_test#(RW) make_test_pwr(string name);
     "pwr_srcoff": begin
       t_srcoff = new(env, name);
       return t_srcoff;
+    end
+    "pwr_srcfull": begin
+      t_srcfull = new(env, name);
+      return t_srcfull;
+    end
+    "pwr_coreonly": begin
+      t_coreonly = new(env, name);
+      return t_coreonly;
     end
     default: return null;
   endcase

@@ -330,9 +330,11 @@ class test_pwr_base #(
   endfunction
 
   // Subsystem quiesce request (retirement and register access quiet): tells the model of the
-  // flush with SYNC of every traced core; returns in Q_STOPPED (accept) or Q_DENIED.
-  task request_sys(output qres_e res);
-    for (int c = 0; c < env.num_cores; c++) env.note_flush(c, 1);
+  // flush with SYNC of every traced core in flushed (a core whose funnel input is disabled
+  // gets no flush: it completes at once in the funnel); returns in Q_STOPPED (accept) or
+  // Q_DENIED.
+  task request_sys(output qres_e res, input bit [3:0] flushed = 4'hF);
+    for (int c = 0; c < env.num_cores; c++) if (flushed[c]) env.note_flush(c, 1);
     q[SYS].request(res);
   endtask
 
