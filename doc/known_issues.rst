@@ -127,21 +127,6 @@ Power and clock controller: limits by design
 * A power flush holds the funnel's intake from its pulse until its marker is taken
   (:doc:`funnel`, Flush protocol): the other inputs wait about 20 trace cycles per core
   quiesce, and a source that never returns its marker stalls them for 63 cycles, once.
-* Subsystem quiesce, flush again (:doc:`pwr`, Subsystem quiesce, Start): when the last bytes
-  the funnel took belong to an input disabled since and every input still enabled is that of
-  a quiesced core (whose clock is gated, so it is not flushed again), no flush pads the
-  partial word and the quiesce ends only by the time-out's deny, or never with
-  ``PWR_TIMEOUT`` 0. Found by reading the RTL, not simulated. With no input enabled at all
-  the partial word does not hold the stop (:doc:`funnel`, Power-controller status).
-* Subsystem quiesce with a funnel input disabled (:doc:`pwr`, Subsystem quiesce, Stop
-  decision): the words in the input's FIFO do not hold the stop, but a tap or the system
-  source that writes more than its FIFO holds after the disable keeps a message in its
-  packetizer, so it is not idle and the quiesce waits for the input to be enabled again (or
-  the time-out denies). An earlier version of ``pwr_srcoff`` with 20 or more cycles of traffic
-  after the disable overflowed the tap's encoder in every run (on the tree before the funnel's
-  status, where the runs hung anyway); the wait that follows is by reading, not shown on the
-  present tree. The listed runs write one transaction after the disable and check that the
-  encoder's overflow count does not change.
 * The system domain's timestamp receiver (shared by the bus encoders and the system source)
   runs on the root-gated system clock. At a subsystem wake the count resumes at the exit edge
   and the system gate reopens 3 to 4 system edges later, so a record sampled in the first
@@ -805,6 +790,15 @@ Known failing tests
   with no candidate dropping 4 events). Every case has an ``OVERFLOW`` of an instruction
   encoder under a full-rate random stream; whether the encoder, the reference model or the
   bench's check is wrong is not known.
+* ``pwr_coreonly_m``, ``pwr_coreonly_mt_m``, ``pwr_coreonly_s`` and ``pwr_coreonly_mt_s``
+  (``tb_dts``, xfail): the bound checker ``idl_funnel_pwr_chk`` counts every enabled, present
+  input as usable, also the input of a quiesced core, which :doc:`funnel` (Power-controller
+  status) counts as not usable. From the ``FUN_SRC_EN`` write that leaves only the quiesced
+  cores' inputs enabled while a partial word is held, its ``a_pempty_usable`` and
+  ``a_tail_exact`` fail (``pwr_empty_o`` high and every tail 0, where the checker expects the
+  cores' tails set). With those errors not stopping the run (``+verilator+error+limit+100000``)
+  each of the four runs passes: the quiesce is accepted and the capture checks whole; no other
+  assertion fails.
 * Trace filtering, top level (``dv/filter/tests.list``, ``tb_dts``, xfail; not diagnosed,
   so whether the encoder, the model or the bench is at fault is not known):
   ``top_filter_range_m``, ``top_filter_range_s``, ``top_filter_rand_s``,

@@ -1548,6 +1548,42 @@ state, with a cycle watchdog.
        scoreboard over the records before and after the disable (the words held over the stop
        came out), no OVERFLOW. Three rounds a run. On the tree before the funnel's
        ``pwr_empty_o`` the four runs failed as hangs
+   * - ``pwr_srcfull_m``, ``pwr_srcfull_ft_m``, ``pwr_srcfull_ctrl_m``, ``pwr_srcfull_core_m``,
+       ``pwr_srcfull_s``, ``pwr_srcfull_ft_s``, ``pwr_srcfull_ctrl_s``, ``pwr_srcfull_core_s``
+     - a source behind a disabled funnel input whose FIFO filled (:doc:`pwr`, Subsystem
+       quiesce, Usable inputs, Stop decision; :doc:`funnel`, Power-controller status): both
+       sinks capture, the system source off, ``PWR_TIMEOUT`` 0. Tap runs (tap 1, 2 and 3 in
+       main, 0 in the smallest configuration): the tap's encoder in ``BMODE_BT`` or
+       ``BMODE_FT`` (alternating per round; ``_ft`` starts with FT), legal mixed traffic (a read
+       and a write each requested with probability 0.3 a cycle, bursts up to 16 beats) for 50
+       to 300 cycles, the input disabled (``FUN_SRC_EN`` without its bit; ``_ctrl``:
+       ``FUN_CTRL`` 0), the same traffic 20 to 200 cycles more, then the bus idle for good; the
+       encoder's overflow (``BTE_STATUS[3]``) must be set. ``_core``: core 2 (main) or 0 traced,
+       a random program with each slot valid with probability about 0.9 a core cycle, its input
+       disabled 100 to 1,000 core cycles in and retirement stopped 200 to 2,000 core cycles
+       later, tap 0's encoder in ``BMODE_BT`` on an idle bus; in one round at least the encoder
+       must offer a message that its packetizer does not take (the FIFO full) just before the
+       request. ``sys_qreq_ni`` falls 200 cycles after the bus or the core stopped. The accept
+       (a hang fails 50 us after the request), no deny, the exit, the input enabled again,
+       both sinks stopped: byte-equal, decoded, the bus scoreboard over every cycle and
+       transaction (OVERFLOW allowed), the core's trace against the model (OVERFLOW allowed;
+       its end checked when it has none), and an OVERFLOW of the source in the stream whenever
+       its status showed an overflow. Two rounds a run
+   * - ``pwr_coreonly_m``, ``pwr_coreonly_mt_m``, ``pwr_coreonly_s``, ``pwr_coreonly_mt_s``
+       (xfail)
+     - a partial funnel word while the only inputs left enabled are those of quiesced cores
+       (:doc:`pwr`, Subsystem quiesce, Usable inputs, Flush again; :doc:`funnel`,
+       Power-controller status): both sinks capture, the cores' encoders and the system source
+       off, ``PWR_TIMEOUT`` 0; every core quiesced on its own channel and kept so; tap 1 or 2
+       (main), 0 (smallest) in ``BMODE_BT`` or ``BMODE_MT`` (alternating per round; ``_mt``
+       starts with MT) carries single legal transactions 300 cycles apart until
+       ``FUN_STATUS.EMPTY`` reads 0; ``FUN_SRC_EN`` written with the cores' bits only;
+       ``sys_qreq_ni`` falls 100 cycles later. The accept (a hang fails 50 us after the
+       request), no deny; after the exit ``FUN_STATUS.EMPTY`` still 0 (the word kept over the
+       stop); the tap's input enabled again, every core's exit, both sinks stopped: byte-equal,
+       decoded, the bus scoreboard with no OVERFLOW. Two rounds a run. xfail: the bound
+       checker ``idl_funnel_pwr_chk`` counts a quiesced core's input as usable
+       (:doc:`known_issues`, Known failing tests)
    * - ``pwr_tsexit_m``, ``pwr_tsexit_s``, ``pwr_tsexit_fast_m``, ``pwr_tsexit_fast_s`` (xfail)
      - timestamp of the first retirement after a core quiesce (:doc:`timestamp`, Lag and skew
        bound; :doc:`pwr`, Core quiesce, Exit and Restart): core 0 traced with a random stream,
@@ -1577,7 +1613,8 @@ Not tested here: glitches of ``QACTIVE`` (a combinational output; the checker sa
 ``QREQn`` held low across a reset of the block (the controller model is reset with it), the
 SoC stopping the core clocks after a subsystem accept, tap traffic during a stop (orphan
 marks), the busy hint of ``QACTIVE`` in run, ``PWR_WAKE_EN`` bits other than the TAP's cleared, the accept
-and deny counters past 255, and metastability in the crossings.
+and deny counters past 255, metastability in the crossings, and a subsystem quiesce with the
+system source behind a disabled funnel input (``pwr_srcfull`` disables a tap's or a core's).
 
 Trace filtering
 ---------------
