@@ -37,6 +37,10 @@ module idl_ts_sync (
   if (GROUPS * GW != TS_W) begin : g_check_group
     $error("idl_ts_sync: TS_W must be a multiple of TS_GROUP_W");
   end
+  // idl_pwr_core counts TS_SYNC_EDGES for this pipeline: two flops, part_q and ts_q.
+  if (TS_SYNC_EDGES != 4) begin : g_check_edges
+    $error("idl_ts_sync: TS_SYNC_EDGES must be 4, the edges of this receiver's pipeline");
+  end
 
   logic [TS_W-1:0]        gray_sync;  // synchronized Gray code
   logic                   jump_sync;  // synchronized jump flag
