@@ -6,8 +6,9 @@
 //   so no gate output enters the trace domain's synchronizer); the root gate closes only on a
 //   core whose retirement is isolated (the trace domain asks for the gate only once the
 //   isolation came back); the returned gate level is high in every cycle after one in which
-//   the gate was asked closed, and falls only after the gate was open for the OPEN_EDGES (3)
-//   edges before it, which the timestamp receiver needs. The gate itself is checked by
+//   the gate was asked closed, and falls only after the gate was open for the four edges
+//   before it, which the timestamp receiver needs (doc/pwr.rst, Core quiesce, Exit; two
+//   synchronizer flops and two conversion registers). The gate itself is checked by
 //   idl_clk_gate_chk.
 module idl_pwr_core_chk #(
   parameter int unsigned RETIRE_WIDTH = 2  // slots
@@ -52,8 +53,9 @@ module idl_pwr_core_chk #(
     else $error("idl_pwr_core_chk: gate closed but not returned");
 
   a_gate_ret_open: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
-    $fell(gate_off_o) |-> ($past(!gate_s, 1) && $past(!gate_s, 2) && $past(!gate_s, 3)))
-    else $error("idl_pwr_core_chk: gate returned open before three open edges");
+    $fell(gate_off_o) |-> ($past(!gate_s, 1) && $past(!gate_s, 2) && $past(!gate_s, 3) &&
+                           $past(!gate_s, 4)))
+    else $error("idl_pwr_core_chk: gate returned open before four open edges");
   // verilog_format: on
 
 endmodule

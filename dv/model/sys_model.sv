@@ -303,7 +303,7 @@ package idl_sys_model_pkg;
     //   1 to 2 core cycles later, first synchronizer flop 0 to 1 system cycle, second flop and
     //   pulse register one each, the hub's pulse to the source 0 or 1 more; the entry is
     //   stamped with the system-domain timestamp of that cycle: 1.5 Tc + 2 Ts to 2.5 Tc + 4 Ts;
-    // * the system-domain timestamp lags the generator by 2 Ts + Tt to 4 Ts + Tt
+    // * the system-domain timestamp lags the generator by 3 Ts + Tt to 5 Ts + Tt
     //   (doc/timestamp.rst, Lag and skew bound), and the generator counts from the trace
     //   domain's reset release, two trace cycles after the testbench's count starts;
     // * one trace cycle either side for the testbench's sampling of its count.
@@ -316,8 +316,8 @@ package idl_sys_model_pkg;
       real lo_ps;
       real hi_ps;
       if (!sys_en) return;
-      lo_ps = 1.5 * t_core + 2.0 * t_sys - (4.0 * t_sys + t_trace);
-      hi_ps = 2.5 * t_core + 4.0 * t_sys - (2.0 * t_sys + t_trace);
+      lo_ps = 1.5 * t_core + 2.0 * t_sys - (5.0 * t_sys + t_trace);
+      hi_ps = 2.5 * t_core + 4.0 * t_sys - (3.0 * t_sys + t_trace);
       p.ptype = PKT_RUNCTL;
       p.payload = '{8'((ev << 4) | (c & 15))};
       p.grp = -1;

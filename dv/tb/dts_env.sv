@@ -860,26 +860,33 @@ class dts_env #(
 
   // The first SYNC_START after enable carries the timestamp of the first retired slot's
   // cycle. The timestamp counts trace cycles from the trace domain's reset release (two
-  // trace cycles after rst_ni rises) and reaches a core domain 2 to 4 core cycles plus one
-  // trace cycle late (doc/architecture.rst, Timestamp); the slot was sampled half a core
-  // cycle before the encoder's edge. Allowed: TB count - 8 .. TB count + 1.
+  // trace cycles after rst_ni rises) and reaches a core domain at most 5 core cycles plus one
+  // trace cycle late (doc/timestamp.rst, Lag and skew bound); the slot was sampled half a
+  // core cycle before the encoder's edge. Allowed: from the TB count less the reset's 2, the
+  // largest lag after that half cycle (slowest core, smdl's periods) and 1 for the sampling of
+  // the count, to TB count + 1 (no lag).
   function void check_first_ts(int c);
     longint d;
+    longint d_lo;
+    real    lo_ps;
+    lo_ps = 0.5 * smdl.t_core - (5.0 * smdl.t_core + smdl.t_trace);
+    d_lo  = longint'($floor(lo_ps / smdl.t_trace)) - 2 - 1;
     if (first_pend[c]) return;
     foreach (sdec.pkts[c][i]) begin
       if (sdec.pkts[c][i].ptype != 1) continue;
       d = longint'(sdec.pkts[c][i].ts) - first_tcyc[c];
       $display("core %0d: first SYNC ts %0d, testbench trace cycle %0d at the slot (%0d)", c,
                sdec.pkts[c][i].ts, first_tcyc[c], d);
-      if (d < -8 || d > 1)
+      if (d < d_lo || d > 1)
         fail($sformatf(
              {
                "core %0d: first SYNC_START ts %0d, but the slot retired at trace ",
-               "cycle %0d (allowed -8..+1)"
+               "cycle %0d (allowed %0d..+1)"
              },
              c,
              sdec.pkts[c][i].ts,
-             first_tcyc[c]
+             first_tcyc[c],
+             d_lo
              ));
       return;
     end

@@ -11,9 +11,9 @@
 // Checked, for the first SYNC_START after the enable and for the one after each quiesce (the
 // SYNC_START with the pc of the piece's first slot, right after the quiesce's SYNC_END): its
 // timestamp against the count at the core edge E that took the slot. The receiver shows the
-// count lagged by 2 Td + Tt to 4 Td + Tt (Td the core period, Tt the trace period, both
+// count lagged by 3 Td + Tt to 5 Td + Tt (Td the core period, Tt the trace period, both
 // measured here), so the stamp is the count at E less the trace edges in (E - lag, E]: at
-// least those in (E - 2 Td - Tt, E], at most those in (E - 4 Td - Tt, E]. The count is the
+// least those in (E - 3 Td - Tt, E], at most those in (E - 5 Td - Tt, E]. The count is the
 // testbench's count of the gated trace clock since rst_ni rose, less the two cycles in which
 // the trace domain stays in reset (doc/integration.rst, Reset and clocks); one trace cycle of
 // tolerance on each side covers edges that coincide with E. FIGURE tsexit_age_cycles gives
@@ -23,6 +23,9 @@ class test_pwr_tsexit #(
   int RW = 2
 ) extends test_pwr_base #(RW);
   localparam int unsigned RST_CYCLES = 2;  // trace cycles from rst_ni rising to the first count
+  // Lag bound of the receiver in core periods, plus one trace period (doc/timestamp.rst)
+  localparam int LAG_LO_TD = 3;
+  localparam int LAG_HI_TD = 5;
 
   longint ret_t[$];  // time of core edge E for each checked SYNC_START (0: the enable's)
   longint ret_g[$];  // the testbench's gated trace count at E
@@ -95,7 +98,7 @@ class test_pwr_tsexit #(
     @(posedge env.ctl.trace_clk);
     tt = $time - t0;
     $display("%s: core period %0d ps, trace period %0d ps, lag bound %0d..%0d ps", name, td, tt,
-             2 * td + tt, 4 * td + tt);
+             LAG_LO_TD * td + tt, LAG_HI_TD * td + tt);
     env.clear_expect();
     env.fun_word_t.delete();
     env.start_capture(0);
@@ -207,8 +210,8 @@ class test_pwr_tsexit #(
                  ));
       cnt = ret_g[k] - RST_CYCLES;
       age = int'(cnt - longint'(pk.ts));
-      lo = int'(trace_edges(ret_t[k] - (2 * td + tt), ret_t[k])) - 1;
-      hi = int'(trace_edges(ret_t[k] - (4 * td + tt), ret_t[k])) + 1;
+      lo = int'(trace_edges(ret_t[k] - (LAG_LO_TD * td + tt), ret_t[k])) - 1;
+      hi = int'(trace_edges(ret_t[k] - (LAG_HI_TD * td + tt), ret_t[k])) + 1;
       $display("%s",
                $sformatf(
                  {"%s: %s: SYNC_START ts %0d, count at its core edge %0d: %0d trace cycles old ",
@@ -222,8 +225,8 @@ class test_pwr_tsexit #(
           "%s",
           $sformatf(
             {"%s: ERROR: %s: first SYNC_START stamped %0d trace cycles before its retirement ",
-             "(%0d ns), lag bound %0d..%0d cycles (2 Td + Tt .. 4 Td + Tt = %0d..%0d ps)"}, name,
-              what, age, age * tt / 1000, lo, hi, 2 * td + tt, 4 * td + tt));
+             "(%0d ns), lag bound %0d..%0d cycles (3 Td + Tt .. 5 Td + Tt = %0d..%0d ps)"}, name,
+              what, age, age * tt / 1000, lo, hi, LAG_LO_TD * td + tt, LAG_HI_TD * td + tt));
         n_bad++;
       end
       i++;

@@ -382,8 +382,9 @@ class test_trig_base #(
   // in order; every SYNC with all six timestamp bytes; each packet caused by a group with
   // its timestamp in the window that the latencies of doc/trig.rst allow after the group,
   // in trace cycles counted by the testbench (which the timestamp trails by its reset offset
-  // of 2 and the system receiver's lag of 3 to 5): a core slot 3 core + 5 to 6 system cycles
-  // before the trigger, -2 to 7; a tap handshake sampled 3 to 4 system cycles before, -6 to 4.
+  // of 2 and the system receiver's lag of 3 Ts + Tt to 5 Ts + Tt, 4 to 6 trace cycles,
+  // doc/timestamp.rst): a core slot 3 core + 5 to 6 system cycles before the trigger, -3 to 6;
+  // a tap handshake sampled 3 to 4 system cycles before, -7 to 3.
   function void check_sys_pkts(string where);
     int unsigned types[$];
     byte unsigned pays[$][$];
@@ -425,7 +426,7 @@ class test_trig_base #(
         if (d < d_core_min) d_core_min = int'(d);
         if (d > d_core_max) d_core_max = int'(d);
       end
-      if (g.is_tap ? (d < -6 || d > 4) : (d < -2 || d > 7))
+      if (g.is_tap ? (d < -7 || d > 3) : (d < -3 || d > 6))
         env.fail($sformatf(
                  "%s: %s has timestamp %0d, its %s %0d group at trace cycle %0d (%0d apart)",
                  where,

@@ -83,8 +83,9 @@ class test_trig_sync #(
                    "SYNC %0d: %0d trace cycles after the one before, nominal %0.1f", i, dd, nominal
                    ));
         if (syncs[i].tsn != 6) env.fail($sformatf("periodic SYNC with tsn %0d", syncs[i].tsn));
-        // the state byte of its time; the timestamp trails the testbench count by 3 to 7
-        c = longint'(syncs[i].ts) + 5;
+        // the state byte of its time; the timestamp trails the testbench count by 4 to 8 (the
+        // system receiver's lag is 3 Ts + Tt to 5 Ts + Tt, doc/timestamp.rst)
+        c = longint'(syncs[i].ts) + 6;
         b = syncs[i].payload[0];
         ok = (c < c_arm - 10 && b == b_before) ||
             (c > c_arm + 10 && c < c_trig - 10 && b == b_armed)

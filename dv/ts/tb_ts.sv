@@ -9,9 +9,9 @@
 //   to a quarter of the shorter period), a bit-to-bit skew the Gray code must tolerate.
 // Checks on every destination edge (outside a window after a load or a reset): the value is
 //   one the generator held, never decreasing except across the 48-bit wrap; its age when
-//   first shown is at least 2 Td + Tt and it is replaced no later than 4 Td + Tt after the
-//   generator left it; the value is never older than what the count held 4 Td + Tt before;
-//   two destinations differ by at most 4 Td(slower) + Tt; no decrease after a receiver's
+//   first shown is at least 3 Td + Tt and it is replaced no later than 5 Td + Tt after the
+//   generator left it; the value is never older than what the count held 5 Td + Tt before;
+//   two destinations differ by at most 5 Td(slower) + Tt; no decrease after a receiver's
 //   own reset. Generator: advances by one per cycle while TS_CTRL.EN is set and stop_i low,
 //   holds otherwise; ts_gray_o is the code of the previous count and changes one bit per
 //   cycle except after a load or reset. Register bus: ack exactly one cycle after req,
@@ -44,6 +44,12 @@ module tb_ts #(
   localparam int TT = 2 * TT_HALF;
   localparam int CORE_T = 2222;  // core clock 450 MHz
   localparam int DRIFT_FLIP = 1000;  // the drift changes direction once in so many cycles
+  // The receiver (doc/timestamp.rst, Receiver and Lag and skew bound): two synchronizer flops
+  // and two conversion registers, so its value lags the count by at least LAG_LO_TD and at
+  // most LAG_HI_TD destination periods plus one trace period.
+  localparam int RX_EDGES = 4;  // destination edges from a Gray sample to ts_o
+  localparam int LAG_LO_TD = 3;
+  localparam int LAG_HI_TD = 5;
   // destination kinds, one destination each
   localparam int DK_CORE = 0;  // 450 MHz core domain
   localparam int DK_DRIFT = 1;  // trace period, phase drifting (400 MHz system domain)
@@ -286,7 +292,7 @@ module tb_ts #(
     chg_t.push_back(t0);
     chg_v.push_back(gen_ts);
     for (int k = 0; k < NDST; k++) begin
-      disturb_until[k] = t_event + 3 * TT + 6 * td_max[k];
+      disturb_until[k] = t_event + 3 * TT + (RX_EDGES + 3) * td_max[k];
       gen_reset_seen[k] = 1;
       if (disturb_until[k] > gen_event_until) gen_event_until = disturb_until[k];
     end
@@ -311,10 +317,10 @@ module tb_ts #(
   bit        gen_reset_seen [NDST]; // the generator was reset or loaded in that window
 
   function automatic longint lag_hi(int k);
-    return 4 * td_max[k] + TT;
+    return LAG_HI_TD * td_max[k] + TT;
   endfunction
   function automatic longint lag_lo(int k);
-    return 2 * td_min[k] + TT;
+    return LAG_LO_TD * td_min[k] + TT;
   endfunction
 
   initial begin
@@ -368,12 +374,12 @@ module tb_ts #(
       return;
     end
     n_samples[k]++;
-    // never older than the count 4 Td + Tt ago (also while the count holds)
+    // never older than the count 5 Td + Tt ago (also while the count holds)
     if (value_at(t_edge - lag_hi(k), f)) begin
       dv = v - f;
       if (dv[47]) begin
         fail($sformatf(
-             "receiver %s shows %h, but the count held %h already %0d ps before (4Td+Tt)",
+             "receiver %s shows %h, but the count held %h already %0d ps before (5Td+Tt)",
              dst_name(
                k
              ),
@@ -396,7 +402,7 @@ module tb_ts #(
       age = t_edge - hist_t[v];
       if (age < lag_lo(k)) begin
         fail($sformatf(
-             "receiver %s shows %h %0d ps after the count took it, below 2Td+Tt=%0d",
+             "receiver %s shows %h %0d ps after the count took it, below 3Td+Tt=%0d",
              dst_name(
                k
              ),
@@ -442,7 +448,7 @@ module tb_ts #(
       bound = (lag_hi(k) > lag_hi(j)) ? lag_hi(k) : lag_hi(j);
       if (skew > bound) begin
         fail($sformatf(
-             "skew %s (%h) vs %s (%h) is %0d ps, above 4Td+Tt of the slower = %0d",
+             "skew %s (%h) vs %s (%h) is %0d ps, above 5Td+Tt of the slower = %0d",
              dst_name(
                k
              ),
@@ -708,7 +714,7 @@ module tb_ts #(
         dst_rst_cnt[k]--;
       end else if (!d_rst_n[k]) begin
         d_rst_n[k] = 1'b1;
-        disturb_until[k] = $time + 4 * td_max[k];
+        disturb_until[k] = $time + (RX_EDGES + 1) * td_max[k];
         rst_win[k] = 1;
         rst_mono_ok[k] = 0;
         gen_reset_seen[k] = gen_disturb || !t_rst_n || $time < gen_event_until;
@@ -809,7 +815,7 @@ module tb_ts #(
                real'(age_max[k] - TT) / td_nom[k]);
       $display("tb_ts: %-15s shown at most %0d ps after the count left it (%.2f Td after Tt)",
                dst_name(k), stale_max[k], real'(stale_max[k] - TT) / td_nom[k]);
-      $display("tb_ts: %-15s bound 2Td+Tt..4Td+Tt = %0d..%0d ps", dst_name(k), lag_lo(k), lag_hi(k
+      $display("tb_ts: %-15s bound 3Td+Tt..5Td+Tt = %0d..%0d ps", dst_name(k), lag_lo(k), lag_hi(k
                ));
       $display("FIGURE ts_lag_cycles %0s %.2f %.2f", dst_name(k),
                real'(age_min[k] - TT) / td_nom[k], real'(stale_max[k] - TT) / td_nom[k]);

@@ -1,5 +1,5 @@
 // ts_test_stop: stop_i pulses of 1 to 300 trace cycles: the count holds while stop_i is high
-// (count checker) and every receiver shows the held value once 4 Td + Tt have passed
+// (count checker) and every receiver shows the held value once 5 Td + Tt have passed
 // (doc/timestamp.rst, Stop and load); counting resumes when stop_i falls.
 task automatic test_stop(int pulses);
   $display("tb_ts: test stop");
@@ -13,7 +13,7 @@ task automatic test_stop(int pulses);
     len = $urandom_range(1, 300);
     repeat (len) @(negedge tclk);
     held = gen_ts;
-    // every receiver shows the held value within 4 Td + Tt of the last count change
+    // every receiver shows the held value within 5 Td + Tt of the last count change
     for (int k = 0; k < NDST; k++) begin
       if ((len > 40 || longint'(len) * TT >= lag_hi(k) + TT) && dst_ts[k] != held) begin
         fail($sformatf(
