@@ -99,11 +99,15 @@ Gray-code synchronizer for a counter, ``W`` bits (default 8). Ports: ``src_clk_i
 ``src_rst_ni``, ``src_bin_i``; ``dst_clk_i``, ``dst_rst_ni``, ``dst_bin_o``. Binary to Gray in a
 source register, ``idl_sync_2ff``, then Gray to binary (XOR prefix, each bit its own reduction
 so synthesis builds balanced trees) into a destination register, in one stage at every width
-(2 to 64), as ``idl_ts_sync`` converts the timestamp. ``make synth-unit UNIT="ts_sync
-sync_gray"`` (ASAP7, slow corner, destination on the 2220 ps core clock, before placement) put
-the 48-bit conversion of each at about 550 ps: register to register +1672.7 ps in
-``idl_ts_sync`` (413 cells) and +1689.8 ps in ``idl_sync_gray`` at ``W`` 48 (575 cells), so the
-one-stage timing argument holds and the two-stage split this cell had before was not needed.
+(2 to 64). ``idl_ts_sync`` converts the 48-bit timestamp in two register stages instead, so it
+takes 4 destination edges where this cell takes 3 (:doc:`timestamp`, Receiver): in the whole
+main configuration its conversion in one stage missed the 2.22 ns core clock. ``make
+synth-unit UNIT="ts_sync sync_gray"`` (ASAP7, slow corner, destination on the 2220 ps core
+clock, before placement), run while ``idl_ts_sync`` still converted in one stage, put the
+48-bit conversion of each at about 550 ps: register to register +1672.7 ps in ``idl_ts_sync``
+(413 cells) and +1689.8 ps in ``idl_sync_gray`` at ``W`` 48 (575 cells). This cell has not been
+synthesized at 48 bits inside the whole design; its instances there are narrower (trigger hit
+counts, 4 bits; power-controller accept and deny counts, 8 bits).
 Latency: 1 source cycle, then 3 destination edges. Constraint: ``src_bin_i`` changes by at most one (up or down, with wrap)
 per source cycle, and is 0 when the source leaves reset while the destination is running
 (otherwise the first Gray change is multi-bit). The destination value is always one the counter

@@ -48,8 +48,8 @@ Testbenches
      - timestamp generator and six receivers
      - count, load, enable, ``stop_i`` and frame 1 against :doc:`registers`; on every
        destination edge each receiver shows a value the generator held, never decreasing,
-       with a lag between 2 Td + Tt and 4 Td + Tt, and two receivers differ by at most
-       4 Td + Tt of the slower (:doc:`timestamp`); destination clocks drawn from the seed
+       with a lag between 3 Td + Tt and 5 Td + Tt, and two receivers differ by at most
+       5 Td + Tt of the slower (:doc:`timestamp`); destination clocks drawn from the seed
        (450 MHz, trace period with phase drift, trace period with a fixed phase, slower,
        faster, exact ratios) with a per-bit delay on the crossing wires; resets of either side
        under running clocks
@@ -253,9 +253,9 @@ Tests print ``FIGURE <name> <value>`` lines, collected by ``make test``:
 * packetizer latency from a message taken to its first word with the pipeline empty
   (``pktz_latency_cycles``, ``tb_pktz``; stated: 2 cycles);
 * largest timestamp difference between the 450 MHz and the 400 MHz receiver
-  (``ts_skew_max``, ns, ``tb_ts``; bound 4 Td + Tt of the slower, 12.5 ns), and each
+  (``ts_skew_max``, ns, ``tb_ts``; bound 5 Td + Tt of the slower, 15.0 ns), and each
   receiver's smallest lag when a value first shows and largest before it is replaced, in
-  destination cycles after Tt (``ts_lag_cycles``; bound 2 to 4);
+  destination cycles after Tt (``ts_lag_cycles``; bound 3 to 5);
 * funnel output words per cycle with every input saturated, 40-byte and random-length
   packets, at the reset weights and with every weight at 16 (``funnel_throughput``,
   ``funnel_throughput_w16``, ``funnel_throughput_random_pkt``,
@@ -1244,7 +1244,7 @@ decoded packets of source 8 must hold exactly these: the same number, per core t
 events in order, every timestamp in its window, timestamps never decreasing (so events of
 different cores are in order wherever their windows do not overlap), no reserved code, no
 ``OVERFLOW`` of the source, and the capture not wrapped. ``FIGURE runctl_pin_to_packet_ts``
-gives the range of timestamp minus the count at the pin edge (window -5 to +3 at 450 / 400
+gives the range of timestamp minus the count at the pin edge (window -6 to +2 at 450 / 400
 MHz): -3 to +2 over the main runs. A fault put into a copy of ``idl_sys_src`` (halted and
 resumed codes swapped in the payload) fails ``ctm_step_s`` at the first packet.
 
@@ -1548,21 +1548,19 @@ state, with a cycle watchdog.
        scoreboard over the records before and after the disable (the words held over the stop
        came out), no OVERFLOW. Three rounds a run. On the tree before the funnel's
        ``pwr_empty_o`` the four runs failed as hangs
-   * - ``pwr_tsexit_m``, ``pwr_tsexit_s``, ``pwr_tsexit_fast_m``, ``pwr_tsexit_fast_s`` (xfail)
+   * - ``pwr_tsexit_m``, ``pwr_tsexit_s``, ``pwr_tsexit_fast_m``, ``pwr_tsexit_fast_s``
      - timestamp of the first retirement after a core quiesce (:doc:`timestamp`, Lag and skew
        bound; :doc:`pwr`, Core quiesce, Exit and Restart): core 0 traced with a random stream,
        eight quiesces, each accepted and held 5 to 40 trace cycles (half with the SoC stopping
        the core clock), the next slot taken at the first or second core edge after
        ``QACCEPTn`` rose; the ``SYNC_START`` after each ``SYNC_END`` (and the enable's) stamped
-       with the count at its core edge less 2 Td + Tt to 4 Td + Tt (periods measured; count:
+       with the count at its core edge less 3 Td + Tt to 5 Td + Tt (periods measured; count:
        the gated trace cycles since ``rst_ni`` rose less the two of the trace domain's reset,
        :doc:`integration`, Reset and clocks; one cycle of tolerance each side), then the full
        check (no ``OVERFLOW``); ``FIGURE tsexit_age_cycles``. Core clock 225 MHz
-       (``+CORE_HALF_PS=2222``); ``_fast`` at the stated 450 MHz. xfail: the stamp is the count
-       the core domain held when its root gate closed, at 225 MHz after nearly every quiesce
-       (15 to 45 trace cycles old in main, 17 to 42 in the smallest), at 450 MHz when the slot
-       is taken at the first core edge after ``QACCEPTn`` rose (up to 30 and 46; the enable's
-       and the other stamps 3 to 4)
+       (``+CORE_HALF_PS=2222``); ``_fast`` at the stated 450 MHz. The core domain returns its
+       gate open at the fourth open edge (:doc:`pwr`, Core quiesce, Exit), so the first slot
+       is taken with the receiver's four registers clocked through the open gate
 
 Figures (``FIGURE`` lines): ``quiesce_latency`` (``pwr_latency_*``): main 30, 38 and 29 trace
 cycles worst of 48 quiesces each (``pwr_latency_m1`` to ``_m3``), 48 worst of 60

@@ -127,9 +127,9 @@ good, replaces the rest of the pause; a bad frame leaves the rest to the next go
 once, which a receiver (``idl_ts_sync``) could sample mixed (:doc:`timestamp`, Stop and load).
 So every step is announced: the generator toggles a *jump* flag four trace cycles
 (``TSL_JUMP_LEAD``) before the step reaches its Gray register; the flag travels beside the Gray
-code (one more bit of the same synchronizer) into every receiver, and a receiver that sees the
-flag change holds its output for 16 of its own cycles (``TS_JUMP_HOLD``), then takes samples
-again. A receiver therefore shows the old value, then the new one, never a mix; the hold
+code (one more bit of the same synchronizer, then a register beside the receiver's first
+conversion stage) into every receiver, and a receiver that sees the flag change holds its
+output for 16 of its own cycles (``TS_JUMP_HOLD``), then takes samples again. A receiver therefore shows the old value, then the new one, never a mix; the hold
 covers destination clocks up to 1 GHz (16 destination cycles span the lead, the Gray
 transition and the synchronizer at any clock up to that). The lead covers destination clocks
 whose period is at most ``2 x`` the trace period less half the bit-to-bit skew of the crossing
@@ -336,9 +336,12 @@ announced at the edge that raises ``ack`` when the guard is idle, else it waits 
 priority over a step); the value loaded is ``TS_LOAD`` as it stood in the write's cycle. A
 step waits likewise; a ``LOAD`` write drops a pending step.
 
-**Receiver hold.** ``idl_ts_sync`` synchronizes the flag as bit 48 of its ``idl_sync_2ff``.
-In the cycle in which the synchronized flag differs from its value in the previous cycle, and
-in the 15 cycles after it, ``ts_o`` keeps its value (16 cycles); then it takes samples again.
+**Receiver hold.** ``idl_ts_sync`` synchronizes the flag as bit 48 of its ``idl_sync_2ff``
+and registers it beside its first conversion stage, so flag and code reach the second stage
+(``ts_o``) on the same path, two synchronizer flops and two conversion registers
+(:doc:`timestamp`, Receiver). In the cycle in which that registered flag differs from its
+value in the previous cycle, and in the 15 cycles after it, ``ts_o`` keeps its value (16
+cycles); then it takes samples again.
 
 **Lock and missing frames.** The state changes at the correction edge: ``SEARCH`` to
 ``ACQUIRE``; ``ACQUIRE`` to ``LOCKED`` when ``|D| <= TOL``; ``LOCKED`` to ``SEARCH`` with
