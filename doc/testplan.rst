@@ -1245,7 +1245,8 @@ events in order, every timestamp in its window, timestamps never decreasing (so 
 different cores are in order wherever their windows do not overlap), no reserved code, no
 ``OVERFLOW`` of the source, and the capture not wrapped. ``FIGURE runctl_pin_to_packet_ts``
 gives the range of timestamp minus the count at the pin edge (window -6 to +2 at 450 / 400
-MHz): -3 to +2 over the main runs. A fault put into a copy of ``idl_sys_src`` (halted and
+MHz): -4 to +1 over the main runs of ``dv/ctm/tests.list`` and ``dv/pwr/tests.list``
+(``run_tests.py --filter '^(top_|pwr_|auth_|ctm_|bus_|filter_)'``). A fault put into a copy of ``idl_sys_src`` (halted and
 resumed codes swapped in the payload) fails ``ctm_step_s`` at the first packet.
 
 .. list-table::
