@@ -269,11 +269,11 @@ Timestamp
 
 ``idl_ts_gen`` counts trace-clock cycles in 48 bits and keeps a registered Gray copy. Each
 source domain's ``idl_ts_sync`` samples the Gray copy through two flops and converts it back in
-one further register. Since the Gray copy changes one bit per trace cycle, every sample is a
-value the counter held. The value a source domain sees lags the generator by at least 2 and at
-most 4 destination cycles plus one trace cycle, so two domains' timestamps of the same instant
-differ by at most 4 destination cycles plus one trace cycle (about 12 ns at the stated
-clocks). The counter stops while the subsystem is idle.
+two further registers. Since the Gray copy changes one bit per trace cycle, every sample is a
+value the counter held. The value a source domain sees lags the generator by at least 3 and at
+most 5 destination cycles plus one trace cycle, so two domains' timestamps of the same instant
+differ by at most 5 destination cycles plus one trace cycle (13.6 ns between 450 MHz core
+domains, 15.0 ns with the 400 MHz system domain; :doc:`timestamp`). The counter stops while the subsystem is idle.
 
 Flow control
 ------------

@@ -68,8 +68,8 @@ flushes, since the partial funnel word its records left kept the funnel non-empt
 (``pwr_sysq_*``); a tap or system-source input written behind its marker is now flushed again
 once every source is idle (:doc:`pwr`, Subsystem quiesce). The first retirement after a core
 quiesce carried the count the core domain held when its root gate closed (``pwr_tsexit_*``,
-also at 450 MHz); the core domain now returns its gate open only after the three open edges
-its timestamp receiver needs, and the hub holds a command for the core until ``QACCEPTn``
+also at 450 MHz); the core domain now returns its gate open only after the open edges its
+timestamp receiver needs, and the hub holds a command for the core until ``QACCEPTn``
 has risen. ``PKT_PROHIBITED`` could be stamped below the ``OVERFLOW`` and mode-off ``SYNC``
 before it (``auth_niovf_*``); it now takes the later of the fall's timestamp and the last
 message's (:doc:`stream`, Prohibited intervals). A plain resume cleared ``RC_STATUS.STEP_RET``

@@ -502,8 +502,9 @@ repeated (``make synth-unit``, ``CONFIG=main``, WC, same settings as above):
   (``cur_q`` into a group debt); BC +1,331.6 ps.
 * ``UNIT="ts_sync sync_gray"`` on the same commit: ``idl_ts_sync`` 413 cells, register to
   register +1672.7 ps at 2220 ps; ``idl_sync_gray`` at ``W`` 48 with the conversion in one stage,
-  575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion takes about 550 ps at the slow
-  corner, so both cells convert in one stage (:doc:`common_cells`).
+  575 cells, +1689.8 ps. A 48-bit Gray-to-binary conversion took about 550 ps at the slow
+  corner in these unit runs; in the whole main configuration it missed the core clock (below),
+  so ``idl_ts_sync`` now converts in two stages (:doc:`timestamp`).
 * ``UNIT=ts_sync`` again with the jump flag and its 16-cycle hold (49-bit synchronizer, hold
   counter, enable on the output register): 541 cells, 97.0 um2, register to register
   +1,623.5 ps at 2220 ps.

@@ -122,7 +122,7 @@ count by
 Two source domains that stamp the same instant therefore differ by less than ``5 Td + Tt``
 of the slower of them: 5 x 2.22 + 2.5 = 13.6 ns between core domains at 450 MHz, and
 5 x 2.5 + 2.5 = 15.0 ns when the system domain (400 MHz) is one of them (:doc:`architecture`,
-Timestamp, leaves the bound to this page). The resolution of a timestamp is one trace cycle
+Timestamp). The resolution of a timestamp is one trace cycle
 (2.5 ns).
 
 The bound holds for a receiver whose clock has passed four edges since it last stopped, or
@@ -188,7 +188,7 @@ A smoke bench (not in the repository) ran the generator at 400 MHz and the recei
 at 450 MHz for 2 microseconds: every received value was one the generator had held, never
 decreasing, with a largest measured lag of 9.17 ns, within the ``4 Td + Tt`` = 11.4 ns of
 that receiver, which converted in one stage (the simulation models no metastability, so the
-extra cycle of the bound does not appear); the bench ``tb_ts`` below checks the present bound. It also
+extra cycle of the bound does not appear); the bench ``tb_ts`` (:doc:`testplan`) checks the present bound. It also
 read the reset value of ``TS_CTRL``, an unmapped offset (``err``), loaded 0x1234_FFFFFFF0 and read
 back through ``TS_VALUE_LO`` and ``TS_VALUE_HI`` before and after the carry across bit 32, and
 checked that the count holds under ``stop_i`` and with ``EN`` cleared. Neither unit has been
