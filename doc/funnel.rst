@@ -445,9 +445,18 @@ In ``dv/assert``, bound by ``bind_trace.sv``:
   leaves the position at a word boundary; ``marker_done`` for an input exactly when the output
   word count, the word taken in that cycle included, reaches the words that were ahead of its
   marker point (counted in the checker from the output words).
-* ``idl_funnel_flush_chk``: flush pulses of one cycle; no second pulse to an input before
-  its marker returned; the SYNC level stable from the cycle of the pulse until the marker
-  returns; a power done only for an open power request; sink done of one cycle.
+* ``idl_funnel_flush_chk`` (bound to ``idl_funnel``, Flush protocol; it reads the flush
+  ports, the ``FUN_FLUSH`` request of the register block and the enables in force), with
+  input *k* in flush from its pulse to the cycle in which its marker completes, and usable as
+  in Power-controller status in the cycle of the request: flush pulses of one cycle; no
+  second pulse to an input before its marker returned; the SYNC level stable from the cycle
+  of the pulse until the marker returns; a power done only for an open power request; sink
+  done of one cycle. For an input not in flush: a request (a ``FUN_FLUSH`` write naming it, a
+  sink flush while it is usable, a power request) pulses it in the next cycle when it is
+  usable (``a_idle_pulse``); no pulse follows in the next cycle when it is disabled or absent
+  (``a_disabled_no_pulse``) or a core with ``pwr_core_off_i[i]`` high (``a_off_no_pulse``),
+  whatever the request; and a power request of an input not usable is done in the next cycle
+  (``a_pwr_at_once``).
 * ``idl_funnel_pwr_chk`` (bound to ``idl_funnel``, Power-controller status), with input *k*
   usable when ``FUN_CTRL.EN``, ``FUN_SRC_EN[k]`` and ``SRC_PRESENT[k]`` are set and, for a
   core's input, ``pwr_core_off_i[k]`` is low, all in the same cycle: ``pwr_usable_o`` equals

@@ -950,9 +950,10 @@ isolation and its registered copy one cycle behind it; the root gate closed only
 isolated core; the returned gate level high in every cycle after one in which the gate was
 asked closed; and, with the open edges counted in the checker on the ungated clock (an edge
 the gate passes is one whose synchronized gate request was low before it), the returned level
-falls only at an edge that is at least the ``TS_SYNC_EDGES``-th (``idl_pkg``, 4) open edge in a
-row (``a_gate_ret_open``) and is low once the gate has passed that many (``a_gate_ret_low``):
-so it falls exactly at the fourth open edge (Core quiesce, Exit).
+falls only at an edge that is at least the ``TS_OPEN_EDGES``-th (``idl_pkg``, 20:
+``TS_SYNC_EDGES`` 4 and ``TS_JUMP_HOLD`` 16) open edge in a row (``a_gate_ret_open``) and is
+low once the gate has passed that many (``a_gate_ret_low``): so it falls exactly at the 20th
+open edge (Core quiesce, Exit).
 
 Targets and measured figures
 ----------------------------

@@ -65,7 +65,9 @@ Testbenches
        source's packets against what it sent; sync-frame placement exact; every grant against
        ``funnel_arb_model`` (credits, refills, kept priority, slot 1, flush priority), so
        chunk continuation and ID bytes follow from the rules; flush priority,
-       done only after the words before the marker left; long-run shares against
+       done only after the words before the marker left; a request for an input not usable in
+       its cycle (disabled, or a core with ``pwr_core_off_i`` high) and not in flush completes
+       at once with no pulse, and a sink flush covers the usable inputs; long-run shares against
        ``funnel_wrr_model`` within a bound derived from the credit rules; every wait within
        the starvation bound of ``funnel_starve_chk``; reset under traffic; ``pwr_tail_o`` and
        ``pwr_empty_o`` against ``funnel_pwr_model`` every cycle
@@ -143,15 +145,27 @@ Features and their tests
    * - Funnel grant order and chunk continuation: priority kept by the last winner, moved on
        behind a partial last word, a lone requester continues its chunk, ID-byte bound for
        40-byte packets
-     - ``funnel_arb_model`` in every ``tb_funnel`` test; ``tb_funnel`` chunk, tput and
-       tput_w16 in both configurations; slot1_same_strict (xfail: the literal reading of a
-       slot-1 pick that names the open input)
+     - ``funnel_arb_model`` in every ``tb_funnel`` test, the held grant of an input that won
+       its own slot-1 pick included; ``tb_funnel`` chunk, tput and tput_w16 in both
+       configurations; ``funnel_slot1_same_strict`` and ``funnel_small_slot1_same_strict``
+       repeat tput_rand (their ``+arb_same_strict`` changes nothing)
    * - Funnel weighted round robin: shares, skipped empty inputs, no starvation
      - ``tb_funnel`` wrr and starve (shares per input and group); the starvation bound is
        checked in every ``tb_funnel`` test
    * - Funnel flush: register, sink and power requests, priority, joined and queued
-       requests, flush of a disabled input, acknowledge after the last word
-     - ``tb_funnel`` flush, overlap, srcen and random
+       requests, flush of a disabled input, flush of a core marked off by ``pwr_core_off_i``
+       (no pulse, completes at once; a sink flush completes without it), acknowledge after
+       the last word
+     - ``tb_funnel`` flush, overlap, srcen and random in both configurations; flushoff
+       (``funnel_flushoff``, ``funnel_small_flushoff``): per core, marked off, ``FUN_FLUSH``
+       of it without and with SYNC and of every input, a power flush of it (done in the next
+       cycle) and a sink flush, ``pwr_core_off_i`` rising and falling in the cycle of a power
+       request, a sink flush and a ``FUN_FLUSH`` with no usable input, then the core marked on
+       again and flushed with its marker; random_coreoff (``funnel_random_coreoff``,
+       ``funnel_small_random_coreoff``, ``+core_off_pm=20``) and pwrstat's random phase:
+       random flushes while cores are marked off and on. The bench decides each request's
+       outcome from the enables and ``pwr_core_off_i`` of its cycle; ``idl_funnel_flush_chk``
+       in every run that builds ``idl_funnel``
    * - Funnel throughput at full load
      - ``tb_funnel`` tput, tput_w16, tput_rand, tput_rand_w16 in both configurations
    * - Funnel power-controller status: ``pwr_tail_o`` set the cycle after a word taken
@@ -160,23 +174,28 @@ Features and their tests
        without the words of inputs that cannot start a packet and, with no usable input,
        without a partial word
      - ``funnel_pwr_model`` in every ``tb_funnel`` test: ``pwr_tail_o`` exactly from the words
-       taken and the enables in force; ``pwr_empty_o`` by exact implications every cycle
+       taken and the enables and ``pwr_core_off_i`` of the same cycle; ``pwr_usable_o``
+       exactly; ``pwr_empty_o`` by exact implications every cycle
        (``empty_o`` implies it and equals it with every input usable; high only with no
        offer from an input that may start a packet, no open packet, nothing taken in the two
        cycles before, ``out.valid`` low and, with a usable input, every packet taken decoded
        from ``out``) and exactly once nothing was taken for 8 cycles and ``out.valid`` was low
        for 4. ``tb_funnel`` pwrstat in both configurations (``funnel_pwrstat``,
-       ``funnel_small_pwrstat``): bytes written behind the marker of a pending power flush
+       ``funnel_pwrstat_s2``, ``funnel_small_pwrstat``): bytes written behind the marker of a
+       pending power flush
        (tail high at its done), flushes with nothing behind the marker (tail 0), an input
        disabled in ``FUN_SRC_EN`` with a word queued (``pwr_empty_o`` high, ``empty_o`` low),
        an input disabled after its bytes were the last taken (every usable input 1, a flush
        of one of them pads the word), ``FUN_CTRL.EN`` or every ``FUN_SRC_EN`` bit low with a
        partial word (``pwr_empty_o`` high, no tail; enabled again, the sync frame before the
-       next packet is checked by ``funnel_stream_chk``). The page gives no cycle for the mask of
-       an input not usable: the model accepts, in the cycle after an enable change, the value
-       with the enables of the cycle before too; ``funnel_pwrstat_tail_strict`` and
-       ``funnel_small_pwrstat_tail_strict`` (``+pwr_tail_strict``, xfail) accept only the
-       enables of the same cycle
+       next packet is checked by ``funnel_stream_chk``), then with cores marked off: no
+       usable input with a partial word, a core marked off after it sent the last bytes
+       (every usable input 1, the core 0) and while it sends, marked on again (its own tail),
+       and random ``pwr_core_off_i`` changes under traffic and flushes. ``funnel_random_coreoff``
+       and ``funnel_small_random_coreoff`` run the random test with them.
+       ``funnel_pwrstat_tail_strict`` and ``funnel_small_pwrstat_tail_strict`` repeat pwrstat
+       (their ``+pwr_tail_strict`` changes nothing: every run takes the enables of the same
+       cycle only)
    * - On-chip sink: wrap, trigger position (also on the wrap cycle), stop after count, start
        on trigger, readout during capture
      - ``tb_dts`` sink tests

@@ -1,5 +1,6 @@
 // bind_trace: binds the checkers of the packetizer, timestamp generator and link, the funnel's
-// units and the funnel's power-controller status to every instance (bound by module name).
+// units, its flush protocol and its power-controller status to every instance (bound by
+// module name).
 // Compilation-unit scope, no module: compile it after the RTL and the dv/assert/idl_*_chk.sv
 // checkers it names.
 
@@ -54,7 +55,26 @@ bind idl_funnel_fmt idl_funnel_fmt_chk #(
   .W        (W)
 ) u_idl_funnel_fmt_chk (.*);
 
-bind idl_funnel_flush idl_funnel_flush_chk #(.NUM_SOURCES(NUM_SOURCES)) u_idl_funnel_flush_chk (.*);
+bind idl_funnel idl_funnel_flush_chk #(
+  .NUM_CORES  (NUM_CORES),
+  .NUM_TAPS   (NUM_TAPS),
+  .SRC_PRESENT(SRC_PRESENT)
+) u_idl_funnel_flush_chk (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .en              (en),
+  .src_en          (src_en),
+  .core_off        (pwr_core_off_i),
+  .reg_req         (reg_flush_req),
+  .reg_mask        (reg_flush_mask),
+  .sink_req_i      (sink_flush_req_i),
+  .sink_done_o     (sink_flush_done_o),
+  .pwr_req_i       (pwr_flush_req_i),
+  .pwr_done_o      (pwr_flush_done_o),
+  .src_flush_req_o (src_flush_req_o),
+  .src_flush_sync_o(src_flush_sync_o),
+  .marker_done_i   (marker_done)
+);
 
 bind idl_funnel idl_funnel_pwr_chk #(
   .NUM_CORES  (NUM_CORES),

@@ -6,13 +6,14 @@
 //   so no gate output enters the trace domain's synchronizer); the root gate closes only on a
 //   core whose retirement is isolated (the trace domain asks for the gate only once the
 //   isolation came back); the returned gate level is high in every cycle after one in which
-//   the gate was asked closed, and falls only at the TS_SYNC_EDGES-th (idl_pkg, 4) edge that
+//   the gate was asked closed, and falls only at the TS_OPEN_EDGES-th (idl_pkg, 20) edge that
 //   the reopened gate passed (doc/pwr.rst, Core quiesce, Exit), which the timestamp receiver
-//   needs: not before, and low once the gate passed that many edges in a row. The gate itself
-//   is checked by idl_clk_gate_chk.
+//   needs (TS_SYNC_EDGES 4 for its flops and conversion registers, TS_JUMP_HOLD 16 for its
+//   hold after a jump-flag change seen only then): not before, and low once the gate passed
+//   that many edges in a row. The gate itself is checked by idl_clk_gate_chk.
 module idl_pwr_core_chk #(
   parameter  int unsigned RETIRE_WIDTH = 2,  // slots
-  localparam int unsigned OPEN_EDGES   = idl_pkg::TS_SYNC_EDGES,  // open edges before the return
+  localparam int unsigned OPEN_EDGES   = idl_pkg::TS_OPEN_EDGES,  // open edges before the return
   localparam int unsigned OPEN_CW      = $clog2(OPEN_EDGES + 1)
 ) (
   input logic                    core_clk_i,    // core clock
@@ -74,7 +75,7 @@ module idl_pwr_core_chk #(
     else $error("idl_pwr_core_chk: gate returned open after %0d open edges, fewer than %0d",
                 open_q, OPEN_EDGES);
 
-  // Low once the gate passed OPEN_EDGES edges in a row ("only at the fourth edge": not later).
+  // Low once the gate passed OPEN_EDGES edges in a row ("only at the 20th edge": not later).
   a_gate_ret_low: assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
     (open_q == OPEN_CW'(OPEN_EDGES)) |-> !gate_off_o)
     else $error("idl_pwr_core_chk: gate still returned closed after %0d open edges",

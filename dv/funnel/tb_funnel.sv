@@ -14,7 +14,8 @@
 // Tests (+test=NAME): random (+period=N fixes FUN_SYNC_PERIOD), flush (directed, per input,
 //   all, sink, power), overlap (a second request while a flush is open: joined or queued),
 //   wrr (long-run shares against funnel_wrr_model), starve (weight 1 among large weights),
-//   srcen (FUN_SRC_EN, flushes of a disabled input), tput[_rand][_w16] (output words per
+//   srcen (FUN_SRC_EN, flushes of a disabled input), flushoff (flushes of a core marked off
+//   by pwr_core_off_i, and of it marked on again), tput[_rand][_w16] (output words per
 //   cycle at full load: 40-byte or random packets, reset weights or weights 16; ID-byte
 //   share of the stream, and for 40-byte packets its bound from the order rule), chunk (a
 //   lone requester continues its chunk; pairs of inputs), reset (reset under traffic),
@@ -24,7 +25,9 @@
 //   after which every packet sent must have left, funnel empty.
 // Flush checks: done only once the marker was taken and every packet taken before it has
 //   left, and within FLUSH_ACK_MAX cycles of that; inputs in flush win at packet
-//   boundaries, lowest index first.
+//   boundaries, lowest index first. A request for an input not usable in its cycle (disabled,
+//   or a core with pwr_core_off_i high) and not in flush completes at once: no pulse, power
+//   done in the next cycle; a sink flush covers the inputs usable in its cycle (on_requests).
 // Handshakes: word links and out are valid/ready; regs holds req until a one-cycle ack.
 // Seeds: +verilator+seed+N and +seed=N; a cycle watchdog ends a hung run. +sync_slack=N
 //   relaxes the sync-frame placement bound by N bytes, +chk_trace prints chunk boundaries,
@@ -201,12 +204,22 @@ module tb_funnel #(
   bit          fl_join_pwr[NS];   // a power flush joined the open flush
   fkind_e      fl_q_kind[NS];     // flush queued behind the open one
   bit          fl_q_sync[NS];
-  bit          fl_at_once[NS];    // flush of a disabled input: completes with no marker
-  longint      fl_req_cycle[NS];
+  bit          fl_at_once[NS];    // flush of an input not usable: completes with no marker
+  bit          fl_req_taken[NS];  // the request that opened the flush was taken (its edge seen)
+  int          fl_expect[NS];     // what a directed step expects: 1 at once, 0 pulsed, -1 either
+  longint      fl_req_cycle[NS];  // cycle of the request that opened the flush
   int unsigned fl_ack_wait[NS];   // cycles since the flush could complete
   int unsigned max_ack_wait = 0;
-  bit          sink_at_once = 1'b0; // open sink flush with no enabled input
+  bit          sink_at_once = 1'b0; // open sink flush with no usable input
+  bit          sink_req_seen = 1'b0; // the edge that takes the open sink request was seen
+  int          sink_expect = -1;  // what a directed step expects: 1 no usable input, 0 some
   longint      sink_req_cycle;
+  // flushes of a core marked off in the cycle of the request (completed at once, no pulse)
+  longint      n_off_reg = 0;     // FUN_FLUSH
+  longint      n_off_pwr = 0;     // power requests
+  longint      n_off_sink = 0;    // cores left out of a sink flush
+  longint      n_off_edge = 0;    // of those, pwr_core_off_i changed at the request's edge
+  longint      n_sink_once = 0;   // sink flushes with no usable input
   int unsigned fl_delay_min = 0;
   int unsigned fl_delay_max = 8;
   int unsigned n_flush_done = 0;
@@ -220,6 +233,7 @@ module tb_funnel #(
   bit          core_off_auto = 1'b0;  // core_off flipped at random (core_off_pm)
   bit          core_off_load = 1'b0;  // core_off takes core_off_w at the next edge
   logic [NUM_CORES-1:0] core_off_w = '0;
+  logic [NUM_CORES-1:0] core_off_seen = '0;  // pwr_core_off_i in the cycle before
   longint      pst_behind[NS];    // first data word taken behind the input's open marker, or -1
   bit          pst_done_behind[NS]; // at the last power done: a word was taken behind the marker
   bit          pst_done_tail[NS]; // at the last power done: pwr_tail_o of the input
@@ -246,6 +260,8 @@ module tb_funnel #(
     fl_join_pwr[k] = 0;
     fl_q_kind[k] = FK_NONE;
     fl_at_once[k] = 0;
+    fl_req_taken[k] = 0;
+    fl_expect[k] = -1;
     fl_ack_wait[k] = 0;
   endfunction
 
@@ -267,6 +283,8 @@ module tb_funnel #(
     last_grant = -1;
     last_grp = -1;
     sink_at_once = 0;
+    sink_req_seen = 0;
+    sink_expect = -1;
     out_stall_q = 0;
     stall_len = 0;
     chk.reset();
@@ -467,11 +485,12 @@ module tb_funnel #(
       fail($sformatf("pwr_flush_done_o[%0d] with no power flush open", k));
     end
     if (fl_at_once[k]) begin
-      if (cycle - fl_req_cycle[k] > FLUSH_ACK_MAX) begin
+      // Funnel, Flush protocol: completes at once, power done in the next cycle.
+      if (cycle - fl_req_cycle[k] != 1) begin
         fail($sformatf(
              {
-               "power flush of disabled input %0d: done %0d cycles after the ",
-               "request (completes at once)"
+               "power flush of input %0d, not usable in the cycle of its request: done %0d ",
+               "cycles after the request (completes at once: done in the next cycle)"
              },
              k,
              cycle - fl_req_cycle[k]
@@ -504,20 +523,116 @@ module tb_funnel #(
     if (n == 0 && !sink_at_once) fail("sink_flush_done_o with no sink flush open");
     if (sink_at_once && cycle - sink_req_cycle > FLUSH_ACK_MAX) begin
       fail($sformatf(
-           "sink flush with no enabled input: done %0d cycles after the request",
-           cycle - sink_req_cycle
+           "sink flush, no usable input: done %0d cycles after the request", cycle - sink_req_cycle
            ));
     end
     sink_at_once = 0;
+    sink_req_seen = 0;
     n_flush_done++;
   endfunction
 
-  // Power and sink dones come within FLUSH_ACK_MAX cycles once the flush could complete.
+  // Usable in the cycle (Funnel, Flush protocol; Power-controller status): FUN_CTRL.EN and
+  // FUN_SRC_EN[k] in force and, for a core's input, pwr_core_off_i low; every input is built.
+  function automatic bit usable_now(int k);
+    return u_dut.en && u_dut.src_en[k] && !(k < NUM_CORES && core_off[k]);
+  endfunction
+
+  // A request taken at this edge opens a flush of input k that the bench had not started: it
+  // completes at once when k is not usable in the cycle of the request (Funnel, Flush
+  // protocol), and is pulsed otherwise. A directed step's expectation is checked here.
+  function automatic void open_request(int k, string what);
+    fl_req_taken[k] = 1;
+    fl_req_cycle[k] = cycle;
+    fl_at_once[k] = !usable_now(k);
+    if (fl_expect[k] >= 0 && fl_at_once[k] != 1'(fl_expect[k])) begin
+      fail($sformatf(
+           "%0s of input %0d: the step expects %0s, but in the request's cycle the input is %0s",
+           what,
+           k,
+           (fl_expect[k] != 0) ? "completion at once" : "a pulse",
+           fl_at_once[k] ? "not usable" : "usable"
+           ));
+    end
+    fl_expect[k] = -1;
+    if (k < NUM_CORES && core_off[k] && u_dut.en && u_dut.src_en[k]) begin
+      if (core_off[k] != core_off_seen[k]) n_off_edge++;
+      if (fl_kind[k] == FK_PWR) n_off_pwr++;
+      else n_off_reg++;
+    end
+  endfunction
+
+  // The flush requests that the DUT takes at this edge, read as it sees them in their cycle:
+  // pwr_flush_req_i and sink_flush_req_i as driven, and the FUN_FLUSH write from the register
+  // block's request to the flush unit (it must come with a write access of the bench, checked
+  // here, with the inputs the bench named). A sink flush covers the inputs usable in its cycle
+  // and, with none, completes at once.
+  function automatic void on_requests();
+    if (sink_flush_req) begin
+      sink_req_cycle = cycle;
+      sink_req_seen = 1;
+      sink_at_once = 1;
+      for (int k = 0; k < NS; k++) begin
+        if (usable_now(k)) begin
+          if (fl_kind[k] != FK_NONE) begin
+            fail($sformatf("bench: sink flush requested while input %0d has a flush open", k));
+          end
+          fl_kind[k] = FK_SINK;
+          fl_sync[k] = 1'b1;
+          fl_req_taken[k] = 1;
+          fl_req_cycle[k] = cycle;
+          sink_at_once = 0;
+        end else if (k < NUM_CORES && core_off[k] && u_dut.en && u_dut.src_en[k]) begin
+          n_off_sink++;
+          if (core_off[k] != core_off_seen[k]) n_off_edge++;
+        end
+      end
+      if (sink_at_once) n_sink_once++;
+      if (sink_expect >= 0 && sink_at_once != 1'(sink_expect)) begin
+        fail($sformatf(
+             "sink flush: the step expects %0s, but %0s usable in the request's cycle",
+             (sink_expect != 0) ? "no usable input" : "a usable input",
+             sink_at_once ? "no input is" : "some input is"
+             ));
+      end
+      sink_expect = -1;
+    end
+    for (int k = 0; k < NS; k++) begin
+      if (pwr_flush_req[k] && fl_kind[k] == FK_PWR && !fl_pulsed[k] && !fl_req_taken[k]) begin
+        open_request(k, "power flush");
+      end
+    end
+    if (u_dut.reg_flush_req) begin
+      if (!reg_busy && cfg_settle == 0) fail("FUN_FLUSH request with no register write");
+      for (int k = 0; k < NS; k++) begin
+        if (!u_dut.reg_flush_mask[k]) continue;
+        if (fl_kind[k] == FK_NONE) begin
+          fail($sformatf("FUN_FLUSH request names input %0d, which the bench did not write", k));
+        end
+        if (fl_kind[k] == FK_REG && !fl_pulsed[k] && !fl_req_taken[k]) begin
+          open_request(k, "FUN_FLUSH");
+        end
+      end
+    end
+  endfunction
+
+  // Power and sink dones come within FLUSH_ACK_MAX cycles once the flush could complete; a
+  // power flush that completes at once has its done in the cycle after its request.
   function automatic void check_ack_latency();
     string why;
     bit sink_ready = 1;
     for (int k = 0; k < NS; k++) begin
       if (fl_kind[k] == FK_SINK && !flush_complete(k, why)) sink_ready = 0;
+    end
+    for (int k = 0; k < NS; k++) begin
+      if (fl_at_once[k] && fl_kind[k] == FK_PWR && cycle > fl_req_cycle[k]) begin
+        fail($sformatf(
+             {
+               "power flush of input %0d, not usable in the cycle of its request: no done in ",
+               "the cycle after it (Funnel, Flush protocol: completes at once)"
+             },
+             k
+             ));
+      end
     end
     for (int k = 0; k < NS; k++) begin
       bit owed;
@@ -826,6 +941,7 @@ module tb_funnel #(
       end
       arb_monitor();
       pwr_monitor(p_inside, p_pending);
+      on_requests();
       for (int k = 0; k < NS; k++) if (accepted[k]) offer_run[k] = 0;
       for (int k = 0; k < NS; k++) begin
         if (fl_pulsed[k] && !fl_mk_taken[k] && src_flush_sync[k] !== fl_sync[k]) begin
@@ -845,6 +961,7 @@ module tb_funnel #(
         end
       end
       for (int k = 0; k < NS; k++) valid_q[k] = in_if.valid[k];
+      core_off_seen = core_off;
       for (int k = 0; k < NS; k++) drive(k);
       if (core_off_load) begin
         core_off <= core_off_w;
@@ -1029,7 +1146,9 @@ module tb_funnel #(
     end
   endtask
 
-  // Polls FUN_FLUSH until the bits of the inputs with an open register flush read clear.
+  // Polls FUN_FLUSH until the bits of the inputs with an open register flush read clear (once
+  // the request was taken). The bit of a flush that completes at once never reads set: the
+  // input does not enter flush.
   task automatic reg_flush_wait();
     logic [31:0] rd;
     int unsigned n = 0;
@@ -1041,7 +1160,18 @@ module tb_funnel #(
       open = 0;
       for (int k = 0; k < NS; k++) begin
         if (fl_kind[k] == FK_REG && fl_q_kind[k] == FK_NONE) begin
-          if (!rd[k]) begin
+          if (fl_at_once[k] && rd[k]) begin
+            fail($sformatf(
+                 {
+                   "FUN_FLUSH reads input %0d in flush, which was not usable in the cycle of ",
+                   "the request (Funnel, Flush protocol: completes at once)"
+                 },
+                 k
+                 ));
+          end
+          if (!fl_req_taken[k]) begin
+            open = 1;  // the write's request has not reached the flush unit yet
+          end else if (!rd[k]) begin
             if (!fl_at_once[k] && !flush_complete(k, why)) begin
               fail({"FUN_FLUSH shows the flush done early: ", why});
             end
@@ -1066,27 +1196,19 @@ module tb_funnel #(
     reg_flush_wait();
   endtask
 
-  // Flushes every enabled input; with none enabled (FUN_CTRL.EN or every FUN_SRC_EN low) the
-  // sink flush completes at once.
+  // Flushes every input usable in the cycle of the request (on_requests decides which); with
+  // none usable (FUN_CTRL.EN low, every FUN_SRC_EN low, or the cores among them marked off)
+  // the sink flush completes at once.
   task automatic sink_flush();
     int unsigned n = 0;
     bit open;
-    sink_at_once = 1;
-    for (int k = 0; k < NS; k++) begin
-      if (ctrl_en && en_mask[k]) begin
-        fl_kind[k] = FK_SINK;
-        fl_sync[k] = 1'b1;
-        sink_at_once = 0;
-      end
-    end
     @(posedge clk);
-    sink_req_cycle = cycle;
     sink_flush_req <= 1'b1;
     @(posedge clk);
     sink_flush_req <= 1'b0;
     do begin
       @(posedge clk);
-      open = sink_at_once;
+      open = sink_req_seen;
       for (int k = 0; k < NS; k++) if (fl_kind[k] == FK_SINK) open = 1;
       n++;
       if (n > FLUSH_TIMEOUT) fail("sink flush: no sink_flush_done_o");
@@ -1095,7 +1217,6 @@ module tb_funnel #(
 
   task automatic pwr_pulse(int k);
     @(posedge clk);
-    fl_req_cycle[k] = cycle;
     pwr_flush_req[k] <= 1'b1;
     @(posedge clk);
     pwr_flush_req[k] <= 1'b0;
@@ -1423,10 +1544,11 @@ module tb_funnel #(
     wait_cycles(20);
     for (int k = 0; k < NS; k++) begin
       fl_kind[k] = FK_PWR;
-      fl_at_once[k] = 1;
+      fl_expect[k] = 1;
       pwr_pulse(k);
       wait_flush_closed(k, "power flush while FUN_CTRL.EN is 0");
     end
+    sink_expect = 1;
     sink_flush();
     enable();
     for (int r = 0; r < 2 * NS; r++) begin
@@ -1446,14 +1568,11 @@ module tb_funnel #(
       wait_cycles(1000);
       // flushes of the disabled input complete at once, with no pulse to its source
       fl_kind[k] = FK_PWR;
-      fl_at_once[k] = 1;
+      fl_expect[k] = 1;
       pwr_pulse(k);
       wait_flush_closed(k, "power flush of a disabled input");
-      fl_kind[k] = FK_REG;
-      fl_at_once[k] = 1;
-      reg_write(R_FLUSH, 32'(NS'(1) << k) | (32'h1 << FLUSH_SYNC_BIT));
-      reg_expect(R_FLUSH, 32'(NS'(1) << k), 32'h0, "FUN_FLUSH of a disabled input");
-      clear_flush(k);
+      fl_expect[k] = 1;
+      reg_flush(NS'(1) << k, 1'b1);
       wait_cycles(1000);
       if (r >= NS) sink_flush();  // every enabled input, so not k
       for (int j = 0; j < NS; j++) begin
@@ -1472,7 +1591,125 @@ module tb_funnel #(
     end
   endtask
 
-  // Output words per cycle over 20,000 cycles with every input saturated and out.ready high.
+  // A power request of input k with pwr_core_off_i[k] set to v at the edge that raises the
+  // request, so v is the value in the request's cycle, whatever it was in the cycle before.
+  task automatic pwr_pulse_off(int k, bit v);
+    @(posedge clk);
+    core_off[k] <= v;
+    pwr_flush_req[k] <= 1'b1;
+    @(posedge clk);
+    pwr_flush_req[k] <= 1'b0;
+  endtask
+
+  // Flushes of a core marked off (Funnel, Flush protocol: a request for an input that is not
+  // usable, here a core with pwr_core_off_i high, and not in flush completes at once, with no
+  // pulse to its source and the power done in the next cycle; a sink flush covers the usable
+  // inputs only, and with none completes at once). Rounds over the cores with every source
+  // sending (the core marked off too: the grants do not depend on pwr_core_off_i), out
+  // backpressured in odd rounds. Per round, for core k:
+  //   1. k marked off: FUN_FLUSH of k without and with SYNC (no pulse, FUN_FLUSH never reads
+  //      k in flush), FUN_FLUSH of every input with SYNC (every input but k pulsed, complete
+  //      without k), a power flush of k (done in the next cycle, no pulse), a sink flush (every
+  //      input but k pulsed, done once they completed);
+  //   2. pwr_core_off_i[k] rising in the cycle of a power request of k (completes at once),
+  //      then falling in the cycle of another (pulsed, completes with its marker);
+  //   3. every core marked off and FUN_SRC_EN of the other inputs clear: a sink flush with no
+  //      usable input and a FUN_FLUSH of every input complete at once;
+  //   4. k marked on again: FUN_FLUSH of k with SYNC, a power flush of k and a sink flush
+  //      pulse k and complete with its marker.
+  // A pulse to an input whose flush completes at once fails in on_flush_pulse; every request's
+  // outcome is decided in on_requests from the enables and pwr_core_off_i of its own cycle and
+  // checked against the step's expectation (fl_expect, sink_expect).
+  task automatic test_flushoff();
+    logic [NS-1:0] kb;
+    logic [NUM_CORES-1:0] all_cores = '1;
+    core_off_auto = 1'b0;
+    set_core_off('0);
+    set_period(256);
+    enable();
+    for (int r = 0; r < 2 * NUM_CORES; r++) begin
+      int k = r % NUM_CORES;
+      kb = NS'(1) << k;
+      if (r % 2 == 0) set_traffic(1, 6, 60, 100);
+      else set_traffic(1, 2, 90, 50);
+      wait_cycles($urandom_range(100, 300));
+      // 1
+      set_core_off(NUM_CORES'(kb));
+      fl_expect[k] = 1;
+      reg_flush(kb, 1'b0);
+      wait_cycles($urandom_range(0, 20));
+      fl_expect[k] = 1;
+      reg_flush(kb, 1'b1);
+      wait_cycles($urandom_range(0, 20));
+      for (int j = 0; j < NS; j++) fl_expect[j] = (j == k) ? 1 : 0;
+      reg_flush('1, 1'b1);
+      wait_cycles($urandom_range(0, 20));
+      fl_kind[k] = FK_PWR;
+      fl_sync[k] = 1'b1;
+      fl_expect[k] = 1;
+      pwr_pulse(k);
+      wait_flush_closed(k, "power flush of a core marked off");
+      wait_cycles($urandom_range(0, 20));
+      sink_expect = 0;
+      sink_flush();
+      wait_cycles($urandom_range(0, 20));
+      // 2
+      set_core_off('0);
+      fl_kind[k] = FK_PWR;
+      fl_sync[k] = 1'b1;
+      fl_expect[k] = 1;
+      pwr_pulse_off(k, 1'b1);
+      wait_flush_closed(k, "power flush with the core marked off in the request's cycle");
+      wait_cycles($urandom_range(1, 20));
+      fl_kind[k] = FK_PWR;
+      fl_sync[k] = 1'b1;
+      fl_expect[k] = 0;
+      pwr_pulse_off(k, 1'b0);
+      wait_flush_closed(k, "power flush with the core marked on in the request's cycle");
+      wait_cycles($urandom_range(0, 20));
+      // 3 (the sources stop first: a packet open at the arbiter runs to its end)
+      stop_sources("flushoff");
+      set_core_off(all_cores);
+      set_src_mask(NS'(all_cores));
+      wait_cycles(CFG_SETTLE);
+      sink_expect = 1;
+      sink_flush();
+      for (int j = 0; j < NS; j++) fl_expect[j] = 1;
+      reg_flush('1, 1'($urandom_range(0, 1)));
+      set_src_mask('1);
+      wait_cycles(CFG_SETTLE);
+      if (r % 2 == 0) set_traffic(1, 6, 60, 100);
+      else set_traffic(1, 2, 90, 50);
+      // 4
+      set_core_off('0);
+      fl_expect[k] = 0;
+      reg_flush(kb, 1'b1);
+      wait_cycles($urandom_range(0, 20));
+      fl_kind[k] = FK_PWR;
+      fl_sync[k] = 1'b1;
+      fl_expect[k] = 0;
+      pwr_pulse(k);
+      wait_flush_closed(k, "power flush of a core marked on again");
+      wait_cycles($urandom_range(0, 20));
+      sink_expect = 0;
+      sink_flush();
+    end
+    if (n_off_reg == 0 || n_off_pwr == 0 || n_off_sink == 0 || n_off_edge == 0 || n_sink_once == 0)
+    begin
+      fail($sformatf(
+           {
+             "flushoff: a case not reached (core marked off: FUN_FLUSH %0d, power %0d, sink ",
+             "%0d, changed at the request's edge %0d; sink flush with no usable input %0d)"
+           },
+           n_off_reg,
+           n_off_pwr,
+           n_off_sink,
+           n_off_edge,
+           n_sink_once
+           ));
+    end
+  endtask
+
   // Output words per cycle over 20,000 cycles with every input saturated and out.ready high;
   // over the same window the ID bytes on out, their share of the stream bytes, and the most
   // ID bytes the order rule allows for packets of whole words (id_max): behind a full last
@@ -2026,6 +2263,7 @@ module tb_funnel #(
       "wrr": test_wrr();
       "starve": test_starve();
       "srcen": test_srcen();
+      "flushoff": test_flushoff();
       "tput": test_tput(1'b0, 1'b0);
       "tput_w16": test_tput(1'b0, 1'b1);
       "tput_rand": test_tput(1'b1, 1'b0);
@@ -2053,6 +2291,11 @@ module tb_funnel #(
     $display("%s", $sformatf({"flush: longest done wait %0d cycles after the flush could ",
                               "complete (bound %0d); %0d flush-priority grants over a waiting ",
                               "input"}, max_ack_wait, FLUSH_ACK_MAX, n_prio_grants));
+    $display("%s", $sformatf({"flush of an enabled core marked off in the request's cycle, ",
+                              "completed at once with no pulse: %0d FUN_FLUSH, %0d power, %0d ",
+                              "left out of a sink flush (%0d with pwr_core_off_i changed at the ",
+                              "request's edge); %0d sink flushes with no usable input"}, n_off_reg,
+                               n_off_pwr, n_off_sink, n_off_edge, n_sink_once));
     $display("%s", $sformatf({"grants against funnel_arb_model: %0d (%0d kept by the input ",
                               "granted last, %0d moved on in cyclic order, %0d with rounds ",
                               "added, %0d behind a partial last word, %0d flush priority); ",
