@@ -1592,10 +1592,16 @@ module tb_funnel #(
   endtask
 
   // A power request of input k with pwr_core_off_i[k] set to v at the edge that raises the
-  // request, so v is the value in the request's cycle, whatever it was in the cycle before.
+  // request, so v is the value in the request's cycle, whatever it was in the cycle before
+  // (the per-cycle driver loads core_off_w at that edge: it is set half a cycle before).
   task automatic pwr_pulse_off(int k, bit v);
+    logic [NUM_CORES-1:0] m;
+    @(negedge clk);
+    m = core_off;
+    m[k] = v;
+    core_off_w = m;
+    core_off_load = 1'b1;
     @(posedge clk);
-    core_off[k] <= v;
     pwr_flush_req[k] <= 1'b1;
     @(posedge clk);
     pwr_flush_req[k] <= 1'b0;
