@@ -479,6 +479,32 @@ the wait of every input against a bound (``funnel_starve_chk``).
 What was run
 ------------
 
+With a quiesced core's input not usable for any flush (the RTL of commit ``4c997ee``), the
+bench deciding each flush request's outcome from the enables and ``pwr_core_off_i`` of the
+request's cycle, and ``idl_funnel_flush_chk`` bound to ``idl_funnel``: ``python3
+dv/run_tests.py --filter '^funnel_'`` ran the 42 runs of ``dv/funnel/tests.list`` (the 40
+before and ``funnel_flushoff``, ``funnel_small_flushoff``): all passed. Flush requests for an
+enabled core marked off in the request's cycle, each completed at once with no pulse, as the
+bench counts them (``FUN_FLUSH``, power, cores left out of a sink flush; of those, with
+``pwr_core_off_i`` changed at the request's edge): ``funnel_flushoff`` 56, 16, 40 (8), and 8
+sink flushes with no usable input; ``funnel_small_flushoff`` 8, 4, 4 (2), and 2;
+``funnel_random_coreoff`` 296, 44, 168 (4); ``funnel_small_random_coreoff`` 77, 22, 43 (2);
+the pwrstat runs 8 to 30, 3 or 4, 7 to 15 (none). With the bench before it, which expected a
+pulse to every core in such a flush, the seven pwrstat and ``_coreoff`` runs failed on that
+RTL (a ``FUN_FLUSH`` or a sink flush done before the core's marker). The top-level runs
+``top_flush``, ``top_flush_live``, ``top_flush_s3``, ``top_stop_flush`` and
+``top_msink_stop`` (both configurations, 10 runs) passed with the checker bound. Faults
+planted in copies of the RTL files, built outside ``rtl/`` (main configuration, not
+``dv/mutants``), each run with ``funnel_flushoff``, ``funnel_random_coreoff`` and a third
+test: ``pwr_core_off_i`` left out of the usable inputs of the flush unit fails
+``a_off_no_pulse`` in all three (``pwrstat`` the third), and with the checker not bound the
+bench's own check of the pulse fails; the funnel's ``pwr_core_off_i`` bits connected to the
+flush unit's last inputs instead of the cores' fails ``a_off_no_pulse`` in ``funnel_flushoff``
+and ``funnel_random_coreoff`` (``funnel_flush`` passes: no core is marked off in it); the
+power done of a request that completes at once in the request's own cycle fails the bench's
+check of the next cycle in all three (``srcen`` the third).
+
+Before it:
 With ``pwr_core_off_i`` in the usable inputs (the RTL of commit ``ef56cbf``), ``python3
 dv/run_tests.py --filter '^funnel_'`` ran the 40 runs of ``dv/funnel/tests.list`` (the 37
 before and ``funnel_pwrstat_s2``, ``funnel_random_coreoff``, ``funnel_small_random_coreoff``)

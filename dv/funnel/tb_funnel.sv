@@ -443,7 +443,13 @@ module tb_funnel #(
       fail($sformatf("src_flush_req_o[%0d] pulse with no flush requested", k));
     end
     if (fl_at_once[k]) begin
-      fail($sformatf("src_flush_req_o[%0d] pulse for a flush of a disabled input", k));
+      fail($sformatf(
+           {
+             "src_flush_req_o[%0d] pulse for a flush of an input not usable in its request's ",
+             "cycle (Funnel, Flush protocol: completes at once)"
+           },
+           k
+           ));
     end
     if (fl_pulsed[k]) begin
       string why;
