@@ -40,7 +40,7 @@ Ports
      - SYNC flag per input: set with the pulse, stable until the marker returns
    * - ``sink_flush_req_i``, ``sink_flush_done_o``
      - in, out
-     - pulses: flush every enabled input with SYNC (sink stop), and its completion
+     - pulses: flush every usable input with SYNC (sink stop), and its completion
    * - ``pwr_flush_req_i``, ``pwr_flush_done_o`` (``[NUM_SOURCES-1:0]``)
      - in, out
      - pulses per input from the power controller (with SYNC), and their completions
@@ -67,7 +67,7 @@ Ports
 Parameters ``NUM_CORES`` and ``NUM_TAPS`` (1 to 4) and ``W`` (32 or 64) are checked at
 elaboration. ``SRC_PRESENT[NUM_SOURCES-1:0]`` (default all ones) names the inputs whose source
 is built (the top sets every bit); a flush of an input whose bit is clear, its link tied off,
-completes at once (a sink stop flushes every enabled input) instead of waiting for a marker
+completes at once (a sink stop flushes every usable input) instead of waiting for a marker
 that never comes. The ID byte of input ``k`` is
 ``idl_pkg::src_id_byte(k, NUM_CORES, NUM_TAPS)``:
 ``0xF0 + k`` for a core, ``0xF4 + j`` for tap ``j``, ``0xF8`` for the system source, in every

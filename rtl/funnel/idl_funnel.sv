@@ -34,7 +34,7 @@ module idl_funnel #(
   // flush towards the sources (synchronized by the top)
   output logic [NUM_CORES+NUM_TAPS:0]                src_flush_req_o,    // pulses
   output logic [NUM_CORES+NUM_TAPS:0]                src_flush_sync_o,   // levels
-  // flush from the on-chip sink (every enabled input, with SYNC)
+  // flush from the on-chip sink (every usable input, with SYNC)
   input  logic                                       sink_flush_req_i,   // pulse
   output logic                                       sink_flush_done_o,  // pulse
   // flush from the power controller (per input, with SYNC)

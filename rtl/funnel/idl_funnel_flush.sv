@@ -1,5 +1,5 @@
 // idl_funnel_flush: flush controller of the funnel, one small state machine per input.
-// Function: collects flush requests (FUN_FLUSH write, sink stop for every enabled input,
+// Function: collects flush requests (FUN_FLUSH write, sink stop for every usable input,
 //   power controller per input); at the edge that takes a request it sets src_flush_sync_o
 //   (the SYNC choice) and src_flush_req_o together, so the flag is valid with the pulse (the
 //   top samples it with the pulse) and stable until the marker returns, and waits until the
