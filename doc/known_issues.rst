@@ -138,9 +138,25 @@ Power and clock controller: limits by design
   :doc:`timestamp` (Lag and skew bound) allows 6. Found by reading the RTL, not simulated and
   not mended (holding ``ts_stop_o`` until the exit has seen the system acknowledge low would
   mend it).
-* A core quiesce exit takes four more core edges (the core's timestamp receiver needs them
-  before the core may retire), and the gate state the core domain returns rises one core edge
-  after the gate closes, so a subsystem accept waits one more core cycle.
+* A core quiesce exit takes 20 more core edges (the core's timestamp receiver needs them
+  before the core may retire when the jump flag changed while its gate was closed, and the
+  core domain waits for them in every exit), and the gate state the core domain returns rises
+  one core edge after the gate closes, so a subsystem accept waits one more core cycle.
+* A sink stop or ``FUN_FLUSH`` request for a core's input that arrives in the cycle in which
+  that core's quiesce flush completes is queued behind it (:doc:`funnel`, Flush protocol) and
+  its pulse sent as the core is accepted, before the funnel sees the core quiesced; that flush
+  then completes only after the core's exit, and a sink stop waits for it. Found by reading,
+  not simulated and not mended.
+* A flush of a funnel input that is disabled completes at once in the funnel and reaches no
+  source (:doc:`funnel`, Flush protocol), so a core or subsystem quiesce sends no flush to the
+  encoder of a core whose input is disabled: slots that core retires while isolated, and
+  while its clock is stopped, leave no ``SYNC_END`` and ``SYNC_START`` in its stream, and once
+  the input is enabled again a decoder sees no gap there. Found by reading, not simulated
+  (the quiesce tests stop retirement before the request).
+* A source behind a funnel input that is not usable is not waited for by the subsystem's stop
+  decision (:doc:`pwr`, Subsystem quiesce, Usable inputs): a bus transaction in flight on its
+  tap when the clocks stop is completed on the bus during the stop and not seen by the tap's
+  tracker, as for any transaction during the stop (below).
 * The hub's quiesce request for a core stays high until its ``QACCEPTn`` is seen high again
   (:doc:`pwr`, Core quiesce, Exit): a new quiesce that starts within two or three system
   cycles of the exit can run on the previous grant without a new hub decision. Nothing is sent
@@ -398,7 +414,7 @@ Targets and measured figures
   measured and 123 by the structure (279 in every case, :doc:`pwr`), the quiesced core's encoder in a chain of overflow
   restarts with the funnel saturated by the other cores (``pwr_latency_bl32_m``, xfail;
   ``pwr_latency_bl_m1`` and ``_bl_m2`` check the bound and pass; ``pwr_latency_m4`` 48 and
-  ``pwr_latency_m2`` 38, xfail; ``pwr_latency_m1`` 30 and ``_m3`` 29 pass); smallest
+  ``pwr_latency_m2`` 33, xfail; ``pwr_latency_m1`` 30 and ``_m3`` 29 pass); smallest
   configuration worst 37 (``pwr_latency_s2``, xfail: a flush that closes a 30-byte INST
   message with a funnel sync frame among its words; ``pwr_latency_s`` 35, xfail; the target
   is stated for main only). Counted in trace edges from
@@ -770,10 +786,10 @@ Known failing tests
   messages again after the one before, which the run's order of events fits, but the run was
   not traced event by event to show that this is its cause. The timestamps of every source
   are in order, and ``auth_niovf_b_m``, ``_s`` and ``_b_s`` pass.
-* ``pwr_latency_m2`` (``tb_dts``, xfail): 38 trace cycles against the target's 32, in a
-  quiesce whose flush carries an OVERFLOW of the quiesced core (its encoder still draining
-  records at the last retirement, Power and clock controller above); every capture of the run
-  checks whole.
+* ``pwr_latency_m2`` (``tb_dts``, xfail): 33 trace cycles against the target's 32 on
+  ``eb56f30``, in a quiesce whose flush closes a 29-byte open INST message (no OVERFLOW in
+  it); 38 on ``494fb53``, in a flush that carried an OVERFLOW of the quiesced core; every
+  capture of the run checks whole.
 * ``pwr_latency_m4`` (``tb_dts``, xfail): 48 trace cycles against the target's 32, the
   quiesced core's encoder draining a full record buffer of overflow restarts at its last
   retirement (Power and clock controller above). On commit ``ef56cbf`` the run also fails
@@ -799,18 +815,12 @@ Known failing tests
   smallest configuration, seeds 24, 33, 40, 53, 94 and 105 decode one trap fewer than were
   driven. The same kind of failure was seen in ``pwr_reflush`` runs in main with every core
   at full rate (a privilege expected 3 and decoded 0; a ``SYNC_START`` after ``OVERFLOW{4}``
-  with no candidate dropping 4 events). Every case has an ``OVERFLOW`` of an instruction
+  with no candidate dropping 4 events). ``pwr_latency_bl_m2`` (xfail) fails the same way on
+  the tree with the 20-edge gate return (one trap decoded where two were driven, in the second
+  capture; each of its quiesces within the bound of 123), where it had passed on the tree
+  before that return. Every case has an ``OVERFLOW`` of an instruction
   encoder under a full-rate random stream; whether the encoder, the reference model or the
   bench's check is wrong is not known.
-* ``pwr_coreonly_m``, ``pwr_coreonly_mt_m``, ``pwr_coreonly_s`` and ``pwr_coreonly_mt_s``
-  (``tb_dts``, xfail): the bound checker ``idl_funnel_pwr_chk`` counts every enabled, present
-  input as usable, also the input of a quiesced core, which :doc:`funnel` (Power-controller
-  status) counts as not usable. From the ``FUN_SRC_EN`` write that leaves only the quiesced
-  cores' inputs enabled while a partial word is held, its ``a_pempty_usable`` and
-  ``a_tail_exact`` fail (``pwr_empty_o`` high and every tail 0, where the checker expects the
-  cores' tails set). With those errors not stopping the run (``+verilator+error+limit+100000``)
-  each of the four runs passes: the quiesce is accepted and the capture checks whole; no other
-  assertion fails.
 * Trace filtering, top level (``dv/filter/tests.list``, ``tb_dts``, xfail; not diagnosed,
   so whether the encoder, the model or the bench is at fault is not known):
   ``top_filter_range_m``, ``top_filter_range_s``, ``top_filter_rand_s``,

@@ -978,18 +978,22 @@ sink's slave always ready; the counting rule of :doc:`testplan`, ``pwr_latency``
    * - ``pwr_latency_bl_m1``, ``_bl_m2``, ``_bl32_m`` (12 quiesces each)
      - every core on dense discontinuities, or half of them on random streams in every other
        capture, all at full rate; any core quiesced
-     - 67, 74, 78; 7 restarts after edge 1 in each worst, up to 45 packet words; best 26
-       to 27 (no restart after edge 1), mean 55.1 to 60.2
+     - on ``eb56f30``: 70 and 71 (``_bl_m1``, ``_bl32_m``; mean 58.2, 58.4), ``_bl_m2``
+       fails its capture check (:doc:`known_issues`); on ``ef56cbf``: 67, 74, 78, 7 restarts
+       after edge 1 in each worst, up to 45 packet words; best 26 to 27 (no restart after
+       edge 1), mean 55.1 to 60.2
    * - ``pwr_latency_m1`` to ``_m3`` (48 quiesces each), ``_m4`` (60)
      - every other core at full rate on a mix of loads (``_m4``: 48 quiesces with every core
        on a random stream); the quiesced core never on dense discontinuities
-     - 30, 38 (a flush that carries an OVERFLOW), 29, 48 (the record buffer full of overflow
-       restarts); worst without an OVERFLOW in the flush 30; best 24, mean 26.5 to 27.0
+     - on ``eb56f30``: 30, 33 (a flush that closes a 29-byte INST message, no OVERFLOW in
+       it), 29; ``_m4`` fails its capture check before its figure; best 23 to 24, mean 26.6
+       to 26.9. Before (``494fb53``): 30, 38 (a flush that carries an OVERFLOW), 29, 48 (the
+       record buffer full of overflow restarts)
    * - ``pwr_latency_s2`` (96), ``pwr_latency_s`` (48); smallest, one core
      - as ``_m1``
      - 37 (a flush that closes a 30-byte INST message with a funnel sync frame,
        :doc:`funnel`, Sync frames, among its words; a full 32-byte message took 35), 35;
-       best 25, mean 30.0
+       best 25 to 26, mean 29.9 to 30.0 (the same on ``eb56f30``)
 
 The figures of ``pwr_latency_m1`` to ``_m4`` and ``pwr_latency_s``, ``_s2`` are those of the
 runs listed in :doc:`testplan`; on the tree with ``pwr_latency_bl_*`` (What was run)

@@ -120,8 +120,8 @@ Checks
   mending. ``make netlist-sim`` passed all three checks on the netlist of ``40fe4b9``.
 * Targets (``make test``): bits per retired instruction 0.307 on average (under 2); no
   OVERFLOW on the loop kernel with two bus encoders in MT and in BT; memory-sink beats busy
-  99.91 % (95 %); halt latency 8.92 cycles (12); quiesce latency 38 trace cycles worst in
-  ``pwr_latency_m1`` to ``_m3`` (32, missed; 30 without an OVERFLOW in the flush).
+  99.91 % (95 %); halt latency 8.92 cycles (12); quiesce latency 33 trace cycles worst in
+  ``pwr_latency_m1`` to ``_m3`` (32, missed).
 * ``make synth-unit`` figures of the units changed for 1.0 are in :doc:`synthesis` and the
   unit pages; ``make synth`` of main and of the smallest configuration and ``make
   netlist-sim`` were run on the repaired tree (:doc:`synthesis`); ``make pnr`` of the smallest

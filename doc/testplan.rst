@@ -1604,7 +1604,6 @@ state, with a cycle watchdog.
        its end checked when it has none), and an OVERFLOW of the source in the stream whenever
        its status showed an overflow. Two rounds a run
    * - ``pwr_coreonly_m``, ``pwr_coreonly_mt_m``, ``pwr_coreonly_s``, ``pwr_coreonly_mt_s``
-       (xfail)
      - a partial funnel word while the only inputs left enabled are those of quiesced cores
        (:doc:`pwr`, Subsystem quiesce, Usable inputs, Flush again; :doc:`funnel`,
        Power-controller status): both sinks capture, the cores' encoders and the system source
@@ -1615,9 +1614,7 @@ state, with a cycle watchdog.
        ``sys_qreq_ni`` falls 100 cycles later. The accept (a hang fails 50 us after the
        request), no deny; after the exit ``FUN_STATUS.EMPTY`` still 0 (the word kept over the
        stop); the tap's input enabled again, every core's exit, both sinks stopped: byte-equal,
-       decoded, the bus scoreboard with no OVERFLOW. Two rounds a run. xfail: the bound
-       checker ``idl_funnel_pwr_chk`` counts a quiesced core's input as usable
-       (:doc:`known_issues`, Known failing tests)
+       decoded, the bus scoreboard with no OVERFLOW. Two rounds a run
    * - ``pwr_tsexit_m``, ``pwr_tsexit_s``, ``pwr_tsexit_fast_m``, ``pwr_tsexit_fast_s``
      - timestamp of the first retirement after a core quiesce (:doc:`timestamp`, Lag and skew
        bound; :doc:`pwr`, Core quiesce, Exit and Restart): core 0 traced with a random stream,
@@ -1636,7 +1633,8 @@ Figures (``FIGURE`` lines): ``quiesce_latency_backlog`` (``pwr_latency_bl_*``): 
 and 78 trace cycles worst of 12 quiesces each (``pwr_latency_bl_m1``, ``_bl_m2``,
 ``_bl32_m``; 7 restarts taken after edge 1 in each worst; best 26 to 27), within the bound of
 123 and above the target of 32 (bl32 xfail); ``quiesce_latency`` (``pwr_latency_*``): main
-30, 38 and 29 trace cycles worst of 48 quiesces each (``pwr_latency_m1`` to ``_m3``), 48 worst of 60
+30, 33 and 29 trace cycles worst of 48 quiesces each on ``eb56f30`` (``pwr_latency_m1`` to
+``_m3``; 30, 38 and 29 on ``494fb53``), 48 worst of 60
 (``pwr_latency_m4``, the quiesced core's encoder draining a full record buffer of overflow
 restarts; best 24, mean 27.0), above the target of 32 (m2 and m4 xfail); smallest 35 worst of
 48 (``pwr_latency_s``) and 37 worst of 96 (``pwr_latency_s2``, best 25, mean 30.0), above the
