@@ -106,6 +106,12 @@ first flop of the synchronizer samples the changing value and resolves it, which
 first. Setup keeps the datapath bound above, which is what limits the skew of a Gray bus and
 the arrival of a handshake payload. Hold inside each group is checked as usual.
 
+A unit laid out alone whose port is such a crossing (the timestamp receiver ``idl_ts_sync``:
+its Gray bus and jump flag come from the generator's registers in the trace domain) names the
+port ``cross:<domain>`` in the SDC's unit rules: a nominal input delay of 0 on the receiving
+clock, so that no port is left without one, the one-period datapath bound, and no hold check
+(``set_false_path -hold`` from the port), as the bus has no timing relation to that clock.
+
 Resets, asynchronous inputs and test mode
 -----------------------------------------
 
@@ -1067,6 +1073,46 @@ after them are outside these units):
 * ``PNR_UNIT=trig`` on ``090ed4e``: stopped in detailed routing (5.2 GB) to leave memory to
   the trace-domain block; the bus encoder ``bte`` queued behind it did not run.
 * Not run in this round: ``idl_msink_dom`` (34,037 cells, memory and time).
+
+With the usable funnel inputs (the power controller waits only for the sources of inputs a
+flush can reach; a quiesced core's input is not usable for any flush), the two-stage timestamp
+receiver and the 20-edge gate return, several runs at once on the 8 shared cores (copies of
+``rtl/`` clean, ``src.status`` empty):
+
+* ``idl_trace_dom`` on ``4c997ee`` (``NUM_CORES=4``, 1 h 11 min, detailed routing 33 min and
+  9.6 GB): PASS: 26,449 logic cells and the four macros, 5,075.7 um2 in a core of 12,512.9
+  um2 (40.6 %), 26,435 signal nets, none unrouted, no router DRC violation, no ``check_setup``
+  finding, slew or capacitance violation. Worst slack (setup / hold), WC: ``trace_clk``
+  +124.1 / +49.4 ps, ``trace_gclk`` +673.4 / +71.4 ps, ``sink_gclk`` +1,039.4 / +81.3 ps,
+  ``sys_clk`` +1,083.9 / +77.0 ps, ``tp_clk`` +2,959.3 / +49.7 ps, ``tp_rgclk`` +2,223.3 /
+  +81.3 ps, ``tp_gclk`` +1,316.2 / +66.2 ps; BC: ``trace_clk`` +551.1 / +11.2 ps,
+  ``trace_gclk`` +1,251.3 / +24.0 ps, ``sink_gclk`` +1,409.8 / +11.2 ps, ``sys_clk``
+  +1,413.8 / +27.5 ps, ``tp_clk`` +3,176.7 / +11.1 ps, ``tp_rgclk`` +2,369.6 / +28.3 ps,
+  ``tp_gclk`` +1,963.3 / +17.8 ps. The block's RTL changed after that commit in comments only.
+* ``PNR_UNIT=pwr`` on ``4c997ee`` (``NUM_CORES=1``, 37 min): PASS: 1,893 logic cells, 317.5
+  um2 in a core of 734.8 um2 (43.2 %), 1,871 signal nets, none unrouted, no router DRC
+  violation, no ``check_setup`` finding, slew or capacitance violation; worst slack (setup /
+  hold) WC ``trace_clk`` +941.1 / +69.7 ps, ``sys_clk`` +874.6 / +70.9 ps, ``core_clk`` +743.5
+  / +74.7 ps; BC ``trace_clk`` +1,330.7 / +24.7 ps, ``sys_clk`` +898.5 / +25.0 ps,
+  ``core_clk`` +778.2 / +27.1 ps. Its RTL is unchanged after that commit.
+* ``PNR_UNIT=ts_sync`` on ``6f4b226`` (``NUM_CORES=1``, 17 min; the core domain's unit whose
+  RTL changed): PASS: 786 logic cells, 134.4 um2 in a core of 304.2 um2 (44.2 %), 804 signal
+  nets, none unrouted, no router DRC violation, no ``check_setup`` finding, slew or
+  capacitance violation; worst slack WC ``core_clk`` +1,195.0 / +72.6 ps, BC +1,347.5 / +26.4
+  ps. After that commit the receiver gained an elaboration check and its package constants
+  moved to ``idl_pkg``, with the same values. The first run of it, on ``2de7245``, failed
+  ``syn/pnr_check.py`` on 48 ``check_setup`` lines: the SDC gave the Gray bus of a ``cross:``
+  rule no input delay; the SDC now gives it a nominal one with no hold check (Clock-domain
+  crossings).
+* ``idl_msink_dom`` on ``eb56f30`` (``NUM_CORES=2``): placed, clock tree and global route
+  made; detailed routing was ended by the out-of-memory killer in its first optimization
+  iteration (10.0 GB, 5,735 violations after the initial pass) while the trace-domain block
+  routed beside it: not routed. A run started after it, with the machine less loaded, had
+  not finished at the stop (below, if it did).
+* ``PNR_UNIT=pmu`` (``NUM_CORES=2``): stopped in detailed routing (5.5 GB, 3,491 violations at
+  50 % of the first pass) to leave memory to the trace-domain block; ``PNR_UNIT=bte``: the
+  flow's synthesis gives 50,306 cells, past the 40,000 that one layout run here takes, so it
+  is to be laid out as its stages, which have no flat-port tops yet: not laid out.
 
 
 Netlist simulation (make netlist-sim)
