@@ -309,17 +309,23 @@ Checks not yet run
   ``make pnr`` of the smallest configuration's per-domain blocks (:doc:`synthesis`, Placed and
   routed units) is not complete. Routed with every check passed: ``idl_dbg_dom`` (its RTL
   unchanged since), ``idl_trace_dom`` and the power controller unit of ``idl_ctrl_dom`` (both
-  on ``494fb53``), the cross-trigger hub (``090ed4e``) and the authentication unit
-  (``eec4629``; its figures were not kept), each with its RTL unchanged since. Not laid out to
-  the end: ``idl_core_dom`` (38,905 cells; detailed routing ended by the out-of-memory killer
-  in both attempts, at 10.3 GB on ``d3b8cff`` and at 14.2 GB on ``eec4629``, each time beside
-  other layouts: it needs the machine's memory to itself, or to be laid out as its units),
-  ``idl_msink_dom`` (34,037; not run on the repaired tree), the units of ``idl_tap_dom``
-  (87,793 cells, past 40,000) other than the packetizer and the dual-clock FIFO (routed on
-  ``090ed4e``, every check passed: the bus encoder, the capture and tracker and the monitor
-  were not laid out to the end) and the trigger unit of ``idl_ctrl_dom`` (stopped in detailed
-  routing for memory); the register top and the system source have no flat-port top to lay
-  them out as units.
+  on ``4c997ee``), the timestamp receiver unit of ``idl_core_dom`` (``6f4b226``), the
+  cross-trigger hub (``090ed4e``), the authentication unit (``eec4629``; its figures were not
+  kept), and the packetizer and the dual-clock FIFO units of ``idl_core_dom`` and
+  ``idl_tap_dom`` (``090ed4e``), each with its RTL unchanged since but for comments and
+  package constants of the same value. Not laid out to the end: ``idl_core_dom`` whole
+  (38,905 cells; detailed routing ended by the out-of-memory killer in both attempts, at 10.3
+  GB on ``d3b8cff`` and at 14.2 GB on ``eec4629``, each time beside other layouts; of its
+  units only the timestamp receiver, whose RTL changed, the packetizer and the FIFO are
+  routed, the instruction encoder on ``e8c9b39`` only); ``idl_msink_dom`` (34,037 cells;
+  detailed routing ended by the out-of-memory killer on ``eb56f30`` at 10.0 GB beside the
+  trace-domain block, its second attempt; best figure: placed, clock tree and global route
+  made); the units of ``idl_tap_dom`` (87,793 cells, past 40,000) other than the packetizer
+  and the FIFO: the monitor (stopped in detailed routing for memory), the capture and
+  tracker (not run to the end), and the bus encoder (50,306 cells after the flow's synthesis,
+  itself past 40,000: its stages have no flat-port tops to lay them out alone); and the
+  trigger unit of ``idl_ctrl_dom`` (stopped in detailed routing for memory); the register top
+  and the system source have no flat-port top to lay them out as units.
 * ``make netlist-sim``: the kernel check runs on a flat netlist that Yosys builds from the
   cells' Liberty functions (the clock-gate cell from ``dv/netlist``), not on the platform's
   cell models; each cell type is compared with its platform model by the ``cells`` check.
@@ -340,15 +346,11 @@ Checks not yet run
   +348.7 ps, port +1,061.2 ps, hold +48.7 ps with ideal clocks). The funnel's
   input-valid to input-ready port path has +62.7 ps in main (``make synth-unit UNIT=funnel``),
   the least margin of the units timed on the repaired tree.
-* ``make synth`` of main on ``494fb53`` misses the core clocks before placement: worst setup
-  slack -51.7, -54.5, -66.7 and -47.7 ps on cores 0 to 3 (2 to 2,132 violating endpoints),
-  each in the Gray-to-binary conversion of the core timestamp receiver ``idl_ts_sync`` (48
-  bits in one core cycle); best figure +86.8 ps on ``38dc64c`` with the same receiver RTL.
-  Its core, system and trace clocks lost 150 to 175 ps each against ``38dc64c``, so the whole
-  flat design's mapping moved, not the path; one run on this tree, not repeated. Mending it needs
-  a conversion that does not depend on the mapping's sharing (a second register stage, which
-  changes the receiver's latency in :doc:`timestamp`, or a structure kept apart from the
-  rest); not done.
+* ``make synth`` of main on ``ef56cbf`` (the two-stage timestamp receiver) meets every clock
+  group before placement (core +197.3 ps at worst, :doc:`synthesis`, Complete tree); the RTL
+  changes after it (the flush of a quiesced core's input, the 20-edge gate return, an
+  elaboration check) were not synthesized whole in main; ``make synth CONFIG=smallest`` on
+  ``eb56f30`` has them.
 * Verible's lint (as opposed to its format check) is not run.
 * ``make synth-unit`` of ``jtag``, ``sink_mem`` and ``axi_tracker`` was not run after the
   power-up acknowledge moved to the power controller and the memory sink's and the tracker's

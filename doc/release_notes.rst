@@ -97,6 +97,23 @@ anything a grant will take (:doc:`funnel`, Power-controller status); the power c
 flushes those inputs again as often as that holds, and the words of a disabled input stay in
 its FIFO over the stop (:doc:`pwr`, Subsystem quiesce).
 
+Fixed for 1.0 after that: a subsystem quiesce hung when a tap's or a core's source behind a
+disabled funnel input had filled its FIFO (its encoder and packetizer never idle), and when
+the only usable inputs left were those of quiesced cores with a partial funnel word held
+(``pwr_srcfull_*`` and ``pwr_coreonly_*`` hung on the tree before and pass after). The funnel
+and the power controller now agree on which inputs a flush can reach (usable: enabled,
+present, and not a quiesced core's, :doc:`funnel`, Power-controller status); the stop
+decision waits only for the sources of usable inputs, and what the others hold stays over the
+stop (:doc:`pwr`, Subsystem quiesce, Usable inputs). A flush of a quiesced core's input
+completes at once, so a sink stop or ``FUN_FLUSH`` no longer waits for that core
+(``funnel_flushoff``). The timestamp receiver converts Gray to binary in two register stages,
+whose 48-bit conversion in one stage missed the core clocks in ``make synth`` of main; its lag
+bound is now 3 to 5 destination cycles plus one trace cycle (:doc:`timestamp`; the benches
+that check the new bound, ``ts_*``, fail on the one-stage receiver). A core domain returns its
+gate open only at the 20th open edge, so that a jump-flag change while its gate was closed
+no longer leaves the first retirements after the exit with a stale count (found by reading
+and a probe outside the suite; no run of the suite drives that case).
+
 The tree also carries release-2 units that are off at reset, so that a user who leaves their
 registers at reset sees release-1 behaviour and stream format (:doc:`auth`, :doc:`tport`,
 :doc:`ts_link`); they are not part of the release-1.0 feature list, and :doc:`known_issues`
@@ -135,19 +152,22 @@ a source's packetizer and the sinks, and none is a hang of the block with a prot
 SoC found in simulation (those found by reading are listed: :doc:`known_issues`, Power and
 clock controller: limits by design). The ones a user of 1.0 should know first:
 
-* ``make pnr`` routed the debug-access block, the trace-domain block, the power
-  controller, cross-trigger hub and authentication units, and the packetizer and dual-clock
-  FIFO units of the smallest configuration (every check passed); the core-domain block (out
-  of memory in detailed routing, twice), the memory-sink block, the trigger unit and the other
-  units of the tap block were not laid out to the end on the repaired tree (:doc:`synthesis`, Placed and routed units), so the release waits.
-* ``make synth`` of the main configuration on commit ``494fb53`` misses the core clocks
-  before placement by up to 66.7 ps (the core timestamp receiver's Gray-to-binary
-  conversion, unchanged RTL that met +86.8 ps on ``38dc64c``); the other clock groups meet.
+* ``make pnr`` routed the debug-access block (``0ae58c9``), the trace-domain block and the
+  power controller unit (``4c997ee``), the timestamp receiver unit (``6f4b226``), the
+  cross-trigger hub, the packetizer and dual-clock FIFO units (``090ed4e``) and the
+  authentication unit (``eec4629``) of the smallest configuration, every check passed, each
+  block's RTL unchanged after its commit but for comments and package constants of the same
+  value; the core-domain block whole and the memory-sink block (out of memory in detailed
+  routing, twice each), the trigger unit and the other units of the tap block (the bus
+  encoder alone past 40,000 cells) were not laid out to the end (:doc:`synthesis`, Placed and
+  routed units), so the release waits.
+* ``make synth`` of the main configuration on commit ``ef56cbf`` meets every clock group
+  before placement (core +197.3 ps at worst); the smallest configuration on ``eb56f30`` too.
 * The quiesce latency (target 32 trace cycles in main) is at most 123 in main by the
   structure (279 in every case, :doc:`pwr`) when the quiesced core's encoder still drains records or overflow restarts at its
   last retirement, 78 measured with the funnel saturated by the other cores
   (``pwr_latency_bl_m1``, ``_bl_m2``, ``_bl32_m``; :doc:`pwr`, Targets and measured figures),
-  30 otherwise (``pwr_latency_m1`` to ``_m4``); 37 in the smallest configuration
+  33 otherwise (``pwr_latency_m1`` to ``_m3``); 37 in the smallest configuration
   (``pwr_latency_s2``).
 * Twelve top-level runs of the trace filters fail, not diagnosed (:doc:`known_issues`, Known
   failing tests); the filters are off at reset.

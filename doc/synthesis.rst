@@ -1199,6 +1199,23 @@ What the models do:
 Results
 ^^^^^^^
 
+With the two-stage timestamp receiver and the usable funnel inputs: ``make synth``
+(``CONFIG=main``) on commit ``ef56cbf364915052d36c692cb61b1871a0e1a0da`` (clean; 1 h 58 min of
+synthesis at low priority beside the layouts, 4.2 GB peak): 968,122 cells (70 integrated
+clock gates) and 16 macros, every clock group met before placement: worst setup slack core
++274.1, +210.6, +202.4 and +197.3 ps (cores 0 to 3), each from the instruction encoder's
+filter event counter into its record buffer (``u_ite.u_filter.evcnt_q`` to
+``u_ite.u_recbuf.mem_q``), no longer in the receiver; system +486.8 ps, trace +481.1 ps (the
+funnel's flush hold into a group debt of its arbiter), ``tp_clk`` +1,053.3 ps, TCK +2,314.0
+ps; hold with ideal clocks +48.7 ps. The RTL changes after that commit (a quiesced core's
+input not usable for any flush in ``idl_funnel_flush``, the 20-edge gate return in
+``idl_pwr_core``, an elaboration check in ``idl_ts_sync``) were not synthesized whole in main.
+``make synth CONFIG=smallest`` on commit ``eb56f30829906e1f847e3b97f96846fec19b0181`` (clean,
+the final RTL): 262,425 cells (30 integrated clock gates) and the four macros, every clock
+group met (core +793.1 ps, from the encoder's filter into its record buffer; system +1,041.2
+ps, trace +1,092.8 ps, ``tp_clk`` +1,388.2 ps, TCK +2,314.0 ps; hold with ideal clocks +48.7
+ps); ``make netlist-sim`` on that netlist: see below.
+
 With the funnel's power-controller status (commit
 ``494fb53d2b42fe4dffafc36d73046d72161aa4e5``, clean): ``make synth CONFIG=smallest``: 257,865
 cells (30 integrated clock gates) and the four macros, every clock group met before placement

@@ -223,28 +223,20 @@ and the targets missed.
 | mutants: one-line RTL faults drawn with `shuf`, 15 control, 15 datapath | **28 killed**, 2 waived as equivalent (at most 2 allowed), 0 survivors | `make mutants` |
 
 Synthesis on ASAP7 before placement, slow corner (`doc/synthesis.rst`): `make synth` of the
-whole main configuration on commit `40fe4b9` (the one SDC with clock uncertainty, input drive
-and output load) meets every clock group: 895,864 cells and 16 SRAM macros, worst setup slack
-+76.3 ps on the core clocks, +425.3 ps system, +402.8 ps trace, +1,017.5 ps port clock, hold
-+48.7 ps with ideal clocks; the units changed after it were timed by `make synth-unit`
-(instruction encoder with its filter +597.3 ps, bus encoder with its filter +319.3 ps,
-replicator and trace port +653.5 ps, power controller +767.0 ps; each met). On the repaired
-tree (commit `38dc64c`) `make synth` of main meets every clock group: 965,192 cells and 16
-macros, worst setup slack +86.8 ps core, +410.6 ps system, +348.7 ps trace, +1,061.2 ps port
-clock, hold +48.7 ps with ideal clocks. `make synth CONFIG=smallest` on commit `494fb53` (with
-the funnel's power-controller status; 257,865 cells) meets every clock group, and `make
-netlist-sim` on that netlist passes the reset check, the cell check and the kernel test with
-commit-log reconstruction. `make synth` of main on `494fb53` (967,759 cells) **misses** the core clocks before
-placement: worst setup slack -66.7 ps (core 2), in the core timestamp receiver's Gray-to-binary
-conversion, whose RTL met +86.8 ps on `38dc64c`; system +237.6 ps, trace +181.7 ps, hold +48.7
-ps (`doc/known_issues.rst`). `make pnr` of the smallest configuration is not complete: routed
-with every check passed are the debug-access block `idl_dbg_dom` (WC setup +566.2 ps system,
-+1,683.2 ps TCK; hold +47.0 ps WC, +10.6 ps BC), the trace-domain block `idl_trace_dom` (on
-`494fb53`: 26,106 cells and 4 macros, WC setup +122.7 ps on `trace_clk` at worst, hold +11.3
-ps BC at worst), and the power controller, cross-trigger hub and authentication units of
-`idl_ctrl_dom`, and the packetizer and dual-clock FIFO units; `idl_core_dom` (detailed routing
-ended by the out-of-memory killer, twice), `idl_msink_dom`, the trigger unit and the other
-units of `idl_tap_dom` are not laid out to the end
+whole main configuration on commit `ef56cbf` (the one SDC with clock uncertainty, input drive
+and output load; the timestamp receiver converting in two stages) meets every clock group:
+968,122 cells and 16 SRAM macros, worst setup slack +197.3 ps on the core clocks, +486.8 ps
+system, +481.1 ps trace, +1,053.3 ps port clock, hold +48.7 ps with ideal clocks; the RTL
+changes after it (the funnel's flush of a quiesced core's input, the 20-edge core gate return)
+were not synthesized whole in main. `make synth CONFIG=smallest` on `eb56f30` (262,425 cells)
+meets every clock group (core +793.1 ps); `make netlist-sim` on that netlist: NETLIST_RESULT.
+`make pnr` of the smallest configuration is not complete: routed with every check passed are
+the debug-access block `idl_dbg_dom`, the trace-domain block `idl_trace_dom` (on `4c997ee`:
+26,449 cells and 4 macros, WC setup +124.1 ps on `trace_clk` at worst, hold +11.1 ps BC at
+worst), the power controller, cross-trigger hub and authentication units of `idl_ctrl_dom`,
+and the timestamp receiver, packetizer and dual-clock FIFO units; `idl_core_dom` whole and
+`idl_msink_dom` (detailed routing ended by the out-of-memory killer, twice each), the trigger
+unit and the other units of `idl_tap_dom` are not laid out to the end
 (`doc/synthesis.rst`, Placed and routed units; `doc/known_issues.rst`).
 
 ## Layout
