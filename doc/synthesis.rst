@@ -1214,7 +1214,9 @@ input not usable for any flush in ``idl_funnel_flush``, the 20-edge gate return 
 the final RTL): 262,425 cells (30 integrated clock gates) and the four macros, every clock
 group met (core +793.1 ps, from the encoder's filter into its record buffer; system +1,041.2
 ps, trace +1,092.8 ps, ``tp_clk`` +1,388.2 ps, TCK +2,314.0 ps; hold with ideal clocks +48.7
-ps); ``make netlist-sim`` on that netlist: see below.
+ps); ``make netlist-sim`` on that netlist passed all three checks: ``reset``, ``cells`` (53 cell
+types, 4 with state, no difference) and ``kernel`` (``crc32``: 64,691 pcs driven and 64,691
+rebuilt in one segment, 68 packets, 1,604 records, 0 OVERFLOW).
 
 With the funnel's power-controller status (commit
 ``494fb53d2b42fe4dffafc36d73046d72161aa4e5``, clean): ``make synth CONFIG=smallest``: 257,865

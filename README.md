@@ -229,7 +229,8 @@ and output load; the timestamp receiver converting in two stages) meets every cl
 system, +481.1 ps trace, +1,053.3 ps port clock, hold +48.7 ps with ideal clocks; the RTL
 changes after it (the funnel's flush of a quiesced core's input, the 20-edge core gate return)
 were not synthesized whole in main. `make synth CONFIG=smallest` on `eb56f30` (262,425 cells)
-meets every clock group (core +793.1 ps); `make netlist-sim` on that netlist: NETLIST_RESULT.
+meets every clock group (core +793.1 ps); `make netlist-sim` on that netlist passes the reset check, the cell check and the kernel test
+with commit-log reconstruction.
 `make pnr` of the smallest configuration is not complete: routed with every check passed are
 the debug-access block `idl_dbg_dom`, the trace-domain block `idl_trace_dom` (on `4c997ee`:
 26,449 cells and 4 macros, WC setup +124.1 ps on `trace_clk` at worst, hold +11.1 ps BC at
