@@ -310,8 +310,7 @@ Checks not yet run
   routed units) is not complete. Routed with every check passed: ``idl_dbg_dom`` (its RTL
   unchanged since), ``idl_trace_dom`` and the power controller unit of ``idl_ctrl_dom`` (both
   on ``4c997ee``), the timestamp receiver unit of ``idl_core_dom`` (``6f4b226``), the
-  cross-trigger hub (``090ed4e``), the authentication unit (``eec4629``; its figures were not
-  kept), and the packetizer and the dual-clock FIFO units of ``idl_core_dom`` and
+  cross-trigger hub (``090ed4e``), the authentication unit (``eb56f30``), and the packetizer and the dual-clock FIFO units of ``idl_core_dom`` and
   ``idl_tap_dom`` (``090ed4e``), each with its RTL unchanged since but for comments and
   package constants of the same value. Not laid out to the end: ``idl_core_dom`` whole
   (38,905 cells; detailed routing ended by the out-of-memory killer in both attempts, at 10.3

@@ -1104,6 +1104,11 @@ receiver and the 20-edge gate return, several runs at once on the 8 shared cores
   ``syn/pnr_check.py`` on 48 ``check_setup`` lines: the SDC gave the Gray bus of a ``cross:``
   rule no input delay; the SDC now gives it a nominal one with no hold check (Clock-domain
   crossings).
+* ``PNR_UNIT=auth`` on ``eb56f30`` (``NUM_CORES=2``, 34 min; its RTL unchanged since
+  ``eec4629``, whose run's figures were lost): PASS: 8,048 logic cells, 1,086.1 um2 in a core
+  of 2,695.8 um2 (40.3 %), 8,200 signal nets, none unrouted, no router DRC violation, no
+  ``check_setup`` finding, slew or capacitance violation; worst slack WC ``sys_clk`` +842.6 /
+  +76.1 ps, BC +884.6 / +27.6 ps.
 * ``idl_msink_dom`` on ``eb56f30`` (``NUM_CORES=2``): placed, clock tree and global route
   made; detailed routing was ended by the out-of-memory killer in its first optimization
   iteration (10.0 GB, 5,735 violations after the initial pass) while the trace-domain block
