@@ -12,10 +12,12 @@
 // runs circular and is not read. All three stop with flush together. Checks:
 // * the port's data words are the reference's words put through repl_filter_model word by
 //   word, each word under the filter in force when the replicator classified it (0x1F0 or
-//   0x1FF): the filter may change only between words, and a word is explained by one of the
-//   two filters applied to the model's state (the open chunk keeps the decision of its ID
-//   byte, so the rest of a chunk opened under 0x1F0 stays replaced under 0x1FF); a word that
-//   neither explains fails the run, and so does a port word left over or missing;
+//   0x1FF): the filter may change only between words, at most +WRITES times, and the model's
+//   state carries over (the open chunk keeps the decision of its ID byte, so the rest of a
+//   chunk opened under 0x1F0 stays replaced under 0x1FF). Every choice of the filter per word
+//   is followed, as one word's choice may be told only by later words; the run fails when no
+//   choice explains the port's bytes (a word that neither filter fits, a port word left over
+//   or missing);
 // * at the end the filter in force is 0x1FF (chunks opened after the last write pass);
 // * TP_BYTES and the start of the capture as tport_test checks them.
 // The port's packets are not decoded: a core whose chunks were dropped and then pass again
@@ -44,16 +46,6 @@ class test_tport_refilt #(
     super.new(env, name, tpc, tp_max_w, ck);
   endfunction
 
-  function void copy_state(repl_filter_model src, repl_filter_model dst);
-    dst.in_chunk = src.in_chunk;
-    dst.keep = src.keep;
-    dst.left = src.left;
-    dst.want_len = src.want_len;
-    dst.tsn = src.tsn;
-    dst.n_omitted = src.n_omitted;
-    dst.n_replaced = src.n_replaced;
-  endfunction
-
   // Does result r (empty: the word left out) fit the port's bytes at op?
   function bit fits(byte unsigned r[$], int unsigned op);
     if (r.size() == 0) return 1;
@@ -78,99 +70,211 @@ class test_tport_refilt #(
     return hex(r);
   endfunction
 
-  // The port's words against the reference word by word, each under 0x1F0 or 0x1FF.
-  function void compare_refilt(const ref byte unsigned refb[$]);
-    repl_filter_model mf;
-    repl_filter_model mg;
-    logic [8:0] f;
-    logic [8:0] g;
+  // One explanation of the port's data bytes up to a reference word: the port's data byte
+  // reached, the filter in force, the model's state after the word, the filter changes so far
+  // and the explanation of the word before that it extends.
+  typedef struct {
     int unsigned op;
-    mf = new();
-    mg = new();
-    f = F_CORES_OFF;
-    op = 0;
+    logic [8:0]  f;
+    bit          in_chunk;
+    bit          keep;
+    int unsigned left;
+    bit          want_len;
+    int unsigned tsn;
+    int unsigned n_chg;
+    int          prev;   // index among the explanations of the word before (-1: none)
+    bit          chg;    // the filter changed to f at this word
+    bit          rest;   // a change to 0x1FF at a word holding the rest of a replaced chunk
+  } expl_t;
+
+  localparam int unsigned MAX_EXPL = 4096;  // explanations kept per word
+
+  function void put_state(input expl_t e, input repl_filter_model m);
+    m.in_chunk = e.in_chunk;
+    m.keep = e.keep;
+    m.left = e.left;
+    m.want_len = e.want_len;
+    m.tsn = e.tsn;
+  endfunction
+
+  function void get_state(input repl_filter_model m, inout expl_t e);
+    e.in_chunk = m.in_chunk;
+    e.keep = m.keep;
+    e.left = m.left;
+    e.want_len = m.want_len;
+    e.tsn = m.tsn;
+  endfunction
+
+  function bit same_expl(input expl_t a, input expl_t b);
+    return a.op == b.op && a.f == b.f && a.in_chunk == b.in_chunk && a.keep == b.keep &&
+           a.left == b.left && a.want_len == b.want_len && a.tsn == b.tsn;
+  endfunction
+
+  // With the filter changed from f to 0x1FF at word wd (rf under f, rg under 0x1FF): does the
+  // word hold replaced bytes of a core chunk opened before the change?
+  function bit rest_at(const ref byte unsigned wd[$], const ref byte unsigned rf[$],
+                       const ref byte unsigned rg[$]);
+    int first;
+    first = -1;
+    if (rf.size() != 0) begin
+      // a core chunk opens at the first byte where the two results differ
+      for (int b = 0; b < int'(nb) && first < 0; b++) if (rf[b] != rg[b]) first = b;
+      for (int b = 0; b < first; b++) if (rg[b] == 8'h00 && wd[b] != 8'h00) return 1;
+    end else begin
+      // left out under f: the first byte kept under 0x1FF is the ID byte
+      for (int b = 0; b < int'(nb) && first < 0; b++) if (rg[b] != 8'h00) first = b;
+      for (int b = 0; b < first; b++) if (wd[b] != 8'h00) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The port's words against the reference words, each word under 0x1F0 or 0x1FF. A choice at
+  // one word can be told only from later words (a word left out under 0x1F0 may, under 0x1FF,
+  // equal a later word the port sent), so every explanation is followed: per reference word,
+  // the set of (port byte, filter, model state) that some choice of the filter per word, with
+  // at most nw changes, gives while every written word fits the port's bytes; of equal ones
+  // the one with fewer changes is kept. The run passes when an explanation uses the port's
+  // bytes exactly and ends under 0x1FF; the changes reported are those of one such explanation.
+  function void compare_refilt(const ref byte unsigned refb[$], input int unsigned nw);
+    repl_filter_model m;
+    expl_t hist[$][$];
+    expl_t cur[$];
+    expl_t nxt[$];
+    expl_t e0;
+    int fin;
+    int unsigned p_last;
+    m = new();
+    e0 = '{op: 0, f: F_CORES_OFF, in_chunk: 0, keep: 1, left: 0, want_len: 0, tsn: 0, n_chg: 0,
+           prev: -1, chg: 0, rest: 0};
+    cur.push_back(e0);
+    hist.push_back(cur);
+    p_last = 0;
     for (int unsigned p = 0; p + nb <= refb.size(); p += nb) begin
       byte unsigned wd[$];
-      byte unsigned rf[$];
-      byte unsigned rg[$];
-      bit ok_f;
-      bit ok_g;
-      bit take_g;
       wd.delete();
       for (int unsigned b = 0; b < nb; b++) wd.push_back(refb[p+b]);
-      g = (f == F_ALL) ? F_CORES_OFF : F_ALL;
-      copy_state(mf, mg);
-      mf.filter(wd, nb, f, rf);
-      mg.filter(wd, nb, g, rg);
-      ok_f = fits(rf, op);
-      ok_g = fits(rg, op);
       n_words++;
-      // Both fit only when they are the same or one leaves the word out: a written word
-      // that equals the port's next word is taken over a left-out one.
-      take_g = ok_g && (!ok_f || (rf.size() == 0 && rg.size() != 0));
-      if (!ok_f && !ok_g)
+      nxt.delete();
+      foreach (cur[i]) begin
+        byte unsigned rf[$];
+        byte unsigned rg[$];
+        expl_t e[2];
+        for (int alt = 0; alt < 2; alt++) begin
+          e[alt] = cur[i];
+          e[alt].f = (alt == 0) ? cur[i].f : ((cur[i].f == F_ALL) ? F_CORES_OFF : F_ALL);
+          put_state(cur[i], m);
+          if (alt == 0) m.filter(wd, nb, e[alt].f, rf);
+          else m.filter(wd, nb, e[alt].f, rg);
+          get_state(m, e[alt]);
+          e[alt].op = cur[i].op + ((alt == 0) ? rf.size() : rg.size());
+          e[alt].n_chg = cur[i].n_chg + alt;
+          e[alt].prev = i;
+          e[alt].chg = (alt == 1);
+        end
+        e[1].rest = (e[1].f == F_ALL) && rest_at(wd, rf, rg);
+        for (int alt = 0; alt < 2; alt++) begin
+          int k;
+          if (alt == 1 && cur[i].n_chg >= nw) continue;
+          if (alt == 0 && !fits(rf, cur[i].op)) continue;
+          if (alt == 1 && !fits(rg, cur[i].op)) continue;
+          k = -1;
+          foreach (nxt[j]) if (k < 0 && same_expl(nxt[j], e[alt])) k = j;
+          if (k < 0) nxt.push_back(e[alt]);
+          else if (e[alt].n_chg < nxt[k].n_chg) nxt[k] = e[alt];
+        end
+        if (nxt.size() > MAX_EXPL)
+          tp_fail(
+            $sformatf(
+            "reference word %0d: more than %0d explanations of the port's words", p / nb, MAX_EXPL
+            ));
+      end
+      if (nxt.size() == 0) begin
+        // report the explanation that reached furthest into the port's bytes
+        int best;
+        byte unsigned rf[$];
+        byte unsigned rg[$];
+        logic [8:0] g;
+        best = 0;
+        foreach (cur[i]) if (cur[i].op > cur[best].op) best = i;
+        g = (cur[best].f == F_ALL) ? F_CORES_OFF : F_ALL;
+        put_state(cur[best], m);
+        m.filter(wd, nb, cur[best].f, rf);
+        put_state(cur[best], m);
+        m.filter(wd, nb, g, rg);
         tp_fail($sformatf(
-                "reference word %0d (%s): port word at data byte %0d %s; %s %03h %s, %03h %s",
+                "reference word %0d (%s): port word at data byte %0d %s; %s %03h %s, %03h %s%s",
                 p / nb,
                 hex(
                   wd
                 ),
-                op,
+                cur[best].op,
                 port_word(
-                  op
+                  cur[best].op
                 ),
                 "filter",
-                f,
+                cur[best].f,
                 hex(
                   rf
                 ),
                 g,
                 hex(
                   rg
+                ),
+                $sformatf(
+                  " (%0d explanations up to it)", cur.size()
                 )
                 ));
-      if (take_g) begin
-        // The filter changed at this word. With g 0x1FF: a core chunk opens here (its ID byte
-        // is the first byte where the two results differ); replaced bytes before it are the
-        // rest of a chunk opened under 0x1F0.
-        n_sw[g==F_ALL]++;
-        if (g == F_ALL && rf.size() != 0) begin
-          int first;
-          first = -1;
-          for (int b = 0; b < int'(nb) && first < 0; b++) if (rf[b] != rg[b]) first = b;
-          for (int b = 0; b < first; b++)
-          if (rg[b] == 8'h00 && wd[b] != 8'h00) begin
-            n_rest++;
-            break;
-          end
-        end else if (g == F_ALL) begin
-          // Left out under 0x1F0: every non-pad byte was replaced, and the first byte kept
-          // under 0x1FF is the ID byte; replaced bytes before it are the open chunk's rest.
-          int first;
-          first = -1;
-          for (int b = 0; b < int'(nb) && first < 0; b++) if (rg[b] != 8'h00) first = b;
-          for (int b = 0; b < first; b++)
-          if (wd[b] != 8'h00) begin
-            n_rest++;
-            break;
-          end
+        return;
+      end
+      hist.push_back(nxt);
+      cur = nxt;
+      p_last = p / nb + 1;
+    end
+    fin = -1;
+    foreach (cur[i])
+    if (cur[i].op == tdec.bytes.size() && cur[i].f == F_ALL &&
+        (fin < 0 || cur[i].n_chg < cur[fin].n_chg))
+      fin = i;
+    if (fin < 0) begin
+      int unsigned op_max;
+      bit other_f;
+      op_max = 0;
+      other_f = 0;
+      foreach (cur[i]) begin
+        if (cur[i].op > op_max) op_max = cur[i].op;
+        if (cur[i].op == tdec.bytes.size()) other_f = 1;
+      end
+      if (other_f) tp_fail("the port stream ends under filter 1f0 in every explanation, not 0x1FF");
+      tp_fail($sformatf(
+              "the port sent %0d data bytes, the reference under the filters gives at most %0d",
+              tdec.bytes.size(),
+              op_max
+              ));
+      return;
+    end
+    // the changes of the chosen explanation, first to last
+    begin
+      int w[$];
+      int k;
+      k = fin;
+      for (int q = int'(p_last); q > 0; q--) begin
+        if (hist[q][k].chg) w.push_front(q - 1);
+        k = hist[q][k].prev;
+      end
+      k = fin;
+      for (int q = int'(p_last); q > 0; q--) begin
+        if (hist[q][k].chg) begin
+          n_sw[hist[q][k].f==F_ALL]++;
+          if (hist[q][k].rest) n_rest++;
         end
-        $display("%s: reference word %0d: filter %03h from here (%s -> %s)", name, p / nb, g, hex(
-                 rf), hex(rg));
-        copy_state(mg, mf);
-        f = g;
-        op += rg.size();
-      end else begin
-        op += rf.size();
+        k = hist[q][k].prev;
+      end
+      foreach (w[i]) begin
+        k = fin;
+        for (int q = int'(p_last); q > w[i] + 1; q--) k = hist[q][k].prev;
+        $display("%s: reference word %0d: filter %03h from here", name, w[i], hist[w[i]+1][k].f);
       end
     end
-    if (op != tdec.bytes.size())
-      tp_fail($sformatf(
-              "the port sent %0d data bytes, the reference under the filters gives %0d",
-              tdec.bytes.size(),
-              op
-              ));
-    if (f != F_ALL) tp_fail($sformatf("the port stream ends under filter %03h, not 0x1FF", f));
   endfunction
 
   virtual task run();
@@ -244,7 +348,7 @@ class test_tport_refilt #(
     if (st[1]) tp_fail($sformatf("MSINK_STATUS %08h: the ring wrapped", st));
     env.mem.get_bytes(RING_BASE, wp, refb);
     $display("%s: reference %0d bytes, port %0d data bytes", name, refb.size(), tdec.bytes.size());
-    compare_refilt(refb);
+    compare_refilt(refb, nw);
     if (n_sw[1] == 0) tp_fail("no change to 0x1FF seen in the port stream: nothing tested");
     $display("%s: %0d reference words, filter changes seen: %0d to 0x1FF (%0d with the %s), %s",
              name, n_words, n_sw[1], n_rest, "rest of an open chunk replaced",
