@@ -143,12 +143,16 @@ class test_tport_refilt #(
     expl_t e0;
     int fin;
     int unsigned p_last;
+    int unsigned op_far;  // the furthest port byte an explanation reached, and the word after
+    int unsigned p_far;
     m = new();
     e0 = '{op: 0, f: F_CORES_OFF, in_chunk: 0, keep: 1, left: 0, want_len: 0, tsn: 0, n_chg: 0,
            prev: -1, chg: 0, rest: 0};
     cur.push_back(e0);
     hist.push_back(cur);
     p_last = 0;
+    op_far = 0;
+    p_far = 0;
     for (int unsigned p = 0; p + nb <= refb.size(); p += nb) begin
       byte unsigned wd[$];
       wd.delete();
@@ -221,10 +225,19 @@ class test_tport_refilt #(
                   rg
                 ),
                 $sformatf(
-                  " (%0d explanations up to it)", cur.size()
+                  " (%0d explanations up to it; the furthest matched %0d %s %0d)",
+                  cur.size(),
+                  op_far,
+                  "port bytes, up to reference word",
+                  p_far
                 )
                 ));
         return;
+      end
+      foreach (nxt[j])
+      if (nxt[j].op > op_far) begin
+        op_far = nxt[j].op;
+        p_far  = p / nb + 1;
       end
       hist.push_back(nxt);
       cur = nxt;
