@@ -1112,8 +1112,11 @@ receiver and the 20-edge gate return, several runs at once on the 8 shared cores
 * ``idl_msink_dom`` on ``eb56f30`` (``NUM_CORES=2``): placed, clock tree and global route
   made; detailed routing was ended by the out-of-memory killer in its first optimization
   iteration (10.0 GB, 5,735 violations after the initial pass) while the trace-domain block
-  routed beside it: not routed. A run started after it, with the machine less loaded, had
-  not finished at the stop (below, if it did).
+  routed beside it: not routed. Run again on the same commit once that block had finished
+  (``NUM_CORES=4``, 1 h 17 min): PASS: 32,278 logic cells, 4,648.9 um2 in a core of 11,455.0
+  um2 (40.6 %), 31,718 signal nets, none unrouted, no router DRC violation, no
+  ``check_setup`` finding, slew or capacitance violation; worst slack WC ``sys_clk`` +541.1 /
+  +66.6 ps, BC +861.1 / +20.0 ps.
 * ``PNR_UNIT=pmu`` (``NUM_CORES=2``): stopped in detailed routing (5.5 GB, 3,491 violations at
   50 % of the first pass) to leave memory to the trace-domain block; ``PNR_UNIT=bte``: the
   flow's synthesis gives 50,306 cells, past the 40,000 that one layout run here takes, so it
