@@ -358,16 +358,12 @@ Checks not yet run
   ``tp_rgclk_o``, ``tp_gclk_o``, ``tport_idle_i``, ``tport_wake_i``, ``tport_busy_i``): ``make
   synth-unit UNIT=pwr`` leaves ``tport_busy_i`` undriven and does not time the port's gates
   (they are timed inside ``make synth`` of the whole design).
-* CI time: ``.ci/run`` on a clean clone of ``b684215`` with an empty ``HOME``, held to 6 of
-  the 8 cores (``taskset``, so ``nproc`` gave 6) while layout runs and a whole-design
-  synthesis used the rest, took 4,958 s (83 min) and ended "576 passed, 0 failed" (lint, elab,
-  ``make sw-check``, the eight formal blocks, 529 test runs with 19 listed ``xfail`` failing
-  as expected, the coverage report at 99.6 % of lines and 97.7 % of branches, and the 30
-  mutants). Its test run took 18,597 CPU seconds (verilate 263, compile 5,422, runs 12,911),
-  about 155 minutes on 2 cores, and its mutants 1,186: on a 2-core machine ``.ci/run`` would
-  come near CI's limit of 180 minutes with lint and formal (not run on 2 cores; CPU seconds
-  measured on a loaded machine run higher than on an idle one). The half-hour aim is missed.
-  The commits after ``b684215`` change documents only.
+* CI time: ``.ci/run`` on a clean clone of ``9f67251`` with an empty ``HOME`` on the 8 cores
+  while layout runs used part of them took 4,822 s (80 min). Its test run took 15,043 CPU
+  seconds (verilate 222, compile 4,165, runs 10,656), about 125 minutes on 2 cores, and its
+  mutants 846: on a 2-core machine ``.ci/run`` would take about 135 minutes with lint and
+  formal, inside CI's limit of 180 minutes (not run on 2 cores; CPU seconds measured on a
+  loaded machine run higher than on an idle one). The half-hour aim is missed.
 * The C driver in ``sw/`` is compiled (``make sw-check``) but has not been run against the RTL.
   Its register header gives the offsets and fields of every built frame, typed from the
   register tables of the unit pages; it is not generated from, or checked against, the RTL.

@@ -122,6 +122,15 @@ lists what of them is not yet built or verified.
 Checks
 ^^^^^^
 
+* ``.ci/run`` on ``9f67251`` (the tree with the usable funnel inputs and the two-stage
+  timestamp receiver; 80 min on 8 cores beside layout runs): "591 passed, 2 failed": lint and
+  elab in both configurations, ``make sw-check``, the eight formal blocks, 546 test runs (21
+  listed ``xfail`` failing as expected, none passing unexpectedly) of which
+  ``tport_refilt_ctl_m`` failed, the coverage report failed on that run's missing data file
+  (99.6 % of lines, 97.7 % of branches), and the 30 mutants passed. The run failed in the
+  test's word matching (a greedy choice of the filter change), not in the design; the test
+  was mended after it and its four runs pass (``python3 dv/run_tests.py --filter
+  '^tport_refilt' --coverage``); the whole ``.ci/run`` was not repeated on the final tree.
 * ``.ci/run`` on ``b684215`` (the tree with the funnel's power-controller status; 83 min on 6
   of 8 cores beside layout runs): "576 passed, 0 failed": lint and elab in both
   configurations, ``make sw-check``, the eight formal blocks, 529 test runs (19 listed

@@ -186,10 +186,10 @@ Verilator run-time library once with it). `.ci/run` installs the Debian packages
 above.
 
 CI time: `.ci/run` runs the suite once, built with line coverage, and makes the coverage
-report from that run; then the mutants. On a clean clone of commit `62d0341` with an empty HOME
-on the 8-core machine, loaded by layout and synthesis runs, it took 88 min; its test run alone
-took 20,177 CPU seconds, about 168 minutes on 2 cores (`doc/known_issues.rst`, CI time: the
-half-hour aim is missed). The runner prints its CPU figures on every run.
+report from that run; then the mutants. On a clean clone of commit `9f67251` with an empty HOME
+on the 8-core machine, loaded by layout runs, it took 80 min; its test run alone took 15,043
+CPU seconds, about 125 minutes on 2 cores (`doc/known_issues.rst`, CI time: the half-hour aim
+is missed). The runner prints its CPU figures on every run.
 
 The commit logs are produced by QEMU 10 (`qemu-system-riscv64`, virt machine, one
 instruction per translation block, exec and interrupt logging, instruction-count timer) and
