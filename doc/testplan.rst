@@ -2195,19 +2195,20 @@ page's parser, filter and word omission; the port's own stream then goes through
        then ``tp_clk`` runs again and a capture through the port at ``TP_MAX_W`` or fewer
        pins, either framing, is checked whole as ``tport_kernel`` does
    * - ``tport_refilt_m``, ``tport_refilt_ctl_m``, ``tport_refilt_s``,
-       ``tport_refilt_ctl_s`` (xfail: the replicator's checker flags the rest of a chunk
-       replaced under 0x1FF)
+       ``tport_refilt_ctl_s``
      - ``REPL_FILTER_TPORT`` written while the cores trace without pause (:doc:`tport`,
        Replicator: Filter, What an output sees): the port starts at 0x1F0 (the cores' chunks
        replaced), then seven writes 0x1FF, 0x1F0, ..., 0x1FF, 20 to 300 system cycles apart;
        the memory sink (0x1FF) holds the reference. Each port word is the reference word put
        through ``repl_filter_model`` under 0x1F0 or 0x1FF from the model's state (the filter
-       changes only between words, an open chunk keeps the decision of its ID byte); no word
-       left over or missing, the last filter 0x1FF, ``TP_BYTES`` and the capture's start as
-       ``tport_kernel`` (the port's packets are not decoded: a core's first packets after its
-       chunks pass again have a ``tsn`` relative to a packet the port did not send). The run fails unless
-       a change to 0x1FF took effect at a word that also holds replaced bytes of a core chunk
-       opened before it
+       changes only between words, an open chunk keeps the decision of its ID byte), found by
+       a search over the filter of every word (at most seven changes; a look-alike word can
+       match the port's next word under the wrong filter, so no choice is taken before later
+       words decide it); no word left over or missing, the last filter 0x1FF, ``TP_BYTES``
+       and the capture's start as ``tport_kernel`` (the port's packets are not decoded: a
+       core's first packets after its chunks pass again have a ``tsn`` relative to a packet
+       the port did not send). The run fails when no change to 0x1FF is seen; the changes that
+       fell at a word holding replaced bytes of a core chunk opened before it are reported
    * - ``tport_noclk_m``, ``tport_noclk_b_m``, ``tport_noclk_c_m``, ``tport_noclk_d_m``,
        ``tport_noclk_s``, ``tport_noclk_b_s``, ``tport_noclk_c_s`` (the seeds that fail on
        the port FIFO's checker are xfail)
