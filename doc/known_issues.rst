@@ -310,16 +310,16 @@ Checks not yet run
   routed units) is not complete. Routed with every check passed: ``idl_dbg_dom`` (its RTL
   unchanged since), ``idl_trace_dom`` and the power controller unit of ``idl_ctrl_dom`` (both
   on ``4c997ee``), the timestamp receiver unit of ``idl_core_dom`` (``6f4b226``), the
-  cross-trigger hub (``090ed4e``), the authentication unit and ``idl_msink_dom`` (both
-  ``eb56f30``), and the packetizer and the dual-clock FIFO units of ``idl_core_dom`` and
+  cross-trigger hub (``090ed4e``), the authentication unit, the performance monitor unit of
+  ``idl_tap_dom`` and ``idl_msink_dom`` (``eb56f30``), and the packetizer and the dual-clock FIFO units of ``idl_core_dom`` and
   ``idl_tap_dom`` (``090ed4e``), each with its RTL unchanged since but for comments and
   package constants of the same value. Not laid out to the end: ``idl_core_dom`` whole
   (38,905 cells; detailed routing ended by the out-of-memory killer in both attempts, at 10.3
   GB on ``d3b8cff`` and at 14.2 GB on ``eec4629``, each time beside other layouts; of its
   units only the timestamp receiver, whose RTL changed, the packetizer and the FIFO are
-  routed, the instruction encoder on ``e8c9b39`` only); the units of ``idl_tap_dom`` (87,793 cells, past 40,000) other than the packetizer
-  and the FIFO: the monitor (stopped in detailed routing for memory), the capture and
-  tracker (not run to the end), and the bus encoder (50,306 cells after the flow's synthesis,
+  routed, the instruction encoder on ``e8c9b39`` only); the units of ``idl_tap_dom`` (87,793
+  cells, past 40,000) other than the packetizer, the FIFO and the monitor: the capture and
+  tracker (not run to the end) and the bus encoder (50,306 cells after the flow's synthesis,
   itself past 40,000: its stages have no flat-port tops to lay them out alone); and the
   trigger unit of ``idl_ctrl_dom`` (stopped in detailed routing for memory); the register top
   and the system source have no flat-port top to lay them out as units.

@@ -164,11 +164,12 @@ clock controller: limits by design). The ones a user of 1.0 should know first:
 * ``make pnr`` routed the debug-access block (``0ae58c9``), the trace-domain block and the
   power controller unit (``4c997ee``), the timestamp receiver unit (``6f4b226``), the
   cross-trigger hub, the packetizer and dual-clock FIFO units (``090ed4e``), the
-  authentication unit and the memory-sink block (``eb56f30``) of the smallest configuration,
+  authentication unit, the performance monitor unit and the memory-sink block (``eb56f30``)
+  of the smallest configuration,
   every check passed, each block's RTL unchanged after its commit but for comments and package
   constants of the same value; the core-domain block whole (out of memory in detailed
-  routing, twice), the trigger unit and the other units of the tap block (the bus
-  encoder alone past 40,000 cells) were not laid out to the end (:doc:`synthesis`, Placed and
+  routing, twice), the trigger unit, and the tap block's capture and tracker and its bus
+  encoder (alone past 40,000 cells) were not laid out to the end (:doc:`synthesis`, Placed and
   routed units), so the release waits.
 * ``make synth`` of the main configuration on commit ``ef56cbf`` meets every clock group
   before placement (core +197.3 ps at worst); the smallest configuration on ``eb56f30`` too.

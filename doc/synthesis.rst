@@ -1118,7 +1118,11 @@ receiver and the 20-edge gate return, several runs at once on the 8 shared cores
   ``check_setup`` finding, slew or capacitance violation; worst slack WC ``sys_clk`` +541.1 /
   +66.6 ps, BC +861.1 / +20.0 ps.
 * ``PNR_UNIT=pmu`` (``NUM_CORES=2``): stopped in detailed routing (5.5 GB, 3,491 violations at
-  50 % of the first pass) to leave memory to the trace-domain block; ``PNR_UNIT=bte``: the
+  50 % of the first pass) to leave memory to the trace-domain block; run again on ``eb56f30``
+  (``NUM_CORES=2``, 1 h 10 min): PASS: 15,326 logic cells, 2,190.5 um2 in a core of 5,521.1
+  um2 (39.7 %), 15,358 signal nets, none unrouted, no router DRC violation, no
+  ``check_setup`` finding, slew or capacitance violation; worst slack WC ``sys_clk`` +851.0 /
+  +81.0 ps, BC +1,281.5 / +28.7 ps. ``PNR_UNIT=bte``: the
   flow's synthesis gives 50,306 cells, past the 40,000 that one layout run here takes, so it
   is to be laid out as its stages, which have no flat-port tops yet: not laid out.
 

@@ -236,7 +236,7 @@ the debug-access block `idl_dbg_dom`, the trace-domain block `idl_trace_dom` (on
 26,449 cells and 4 macros, WC setup +124.1 ps on `trace_clk` at worst, hold +11.1 ps BC at
 worst), the power controller, cross-trigger hub and authentication units of `idl_ctrl_dom`,
 the memory-sink block `idl_msink_dom` (on `eb56f30`: 32,278 cells, WC setup +541.1 ps, hold
-+20.0 ps BC), and the timestamp receiver, packetizer and dual-clock FIFO units; `idl_core_dom`
++20.0 ps BC), and the timestamp receiver, packetizer, dual-clock FIFO and performance-monitor units; `idl_core_dom`
 whole (detailed routing ended by the out-of-memory killer, twice), the trigger unit and the
 other units of `idl_tap_dom` are not laid out to the end
 (`doc/synthesis.rst`, Placed and routed units; `doc/known_issues.rst`).
