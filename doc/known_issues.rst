@@ -312,8 +312,8 @@ Checks not yet run
   on ``4c997ee``), the timestamp receiver unit of ``idl_core_dom`` (``6f4b226``), the
   cross-trigger hub (``090ed4e``), the authentication unit, the performance monitor unit of
   ``idl_tap_dom`` and ``idl_msink_dom`` (``eb56f30``), and the packetizer and the dual-clock FIFO units of ``idl_core_dom`` and
-  ``idl_tap_dom`` (``090ed4e``), each with its RTL unchanged since but for comments and
-  package constants of the same value. Not laid out to the end: ``idl_core_dom`` whole
+  ``idl_tap_dom`` (``090ed4e``), each with its RTL unchanged since but for comments, package
+  constants of the same value and one named signal of the funnel with the same logic. Not laid out to the end: ``idl_core_dom`` whole
   (38,905 cells; detailed routing ended by the out-of-memory killer in both attempts, at 10.3
   GB on ``d3b8cff`` and at 14.2 GB on ``eec4629``, each time beside other layouts; of its
   units only the timestamp receiver, whose RTL changed, the packetizer and the FIFO are

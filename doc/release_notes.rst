@@ -166,8 +166,8 @@ clock controller: limits by design). The ones a user of 1.0 should know first:
   cross-trigger hub, the packetizer and dual-clock FIFO units (``090ed4e``), the
   authentication unit, the performance monitor unit and the memory-sink block (``eb56f30``)
   of the smallest configuration,
-  every check passed, each block's RTL unchanged after its commit but for comments and package
-  constants of the same value; the core-domain block whole (out of memory in detailed
+  every check passed, each block's RTL unchanged after its commit but for comments, package
+  constants of the same value and one named signal with the same logic; the core-domain block whole (out of memory in detailed
   routing, twice), the trigger unit, and the tap block's capture and tracker and its bus
   encoder (alone past 40,000 cells) were not laid out to the end (:doc:`synthesis`, Placed and
   routed units), so the release waits.

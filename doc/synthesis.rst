@@ -1088,7 +1088,9 @@ receiver and the 20-edge gate return, several runs at once on the 8 shared cores
   +81.3 ps, ``tp_gclk`` +1,316.2 / +66.2 ps; BC: ``trace_clk`` +551.1 / +11.2 ps,
   ``trace_gclk`` +1,251.3 / +24.0 ps, ``sink_gclk`` +1,409.8 / +11.2 ps, ``sys_clk``
   +1,413.8 / +27.5 ps, ``tp_clk`` +3,176.7 / +11.1 ps, ``tp_rgclk`` +2,369.6 / +28.3 ps,
-  ``tp_gclk`` +1,963.3 / +17.8 ps. The block's RTL changed after that commit in comments only.
+  ``tp_gclk`` +1,963.3 / +17.8 ps. The block's RTL changed after that commit in comments and in one named signal of the funnel
+  (``core_off``, the per-input copy of ``pwr_core_off_i`` that two expressions had each
+  written out), with the same logic.
 * ``PNR_UNIT=pwr`` on ``4c997ee`` (``NUM_CORES=1``, 37 min): PASS: 1,893 logic cells, 317.5
   um2 in a core of 734.8 um2 (43.2 %), 1,871 signal nets, none unrouted, no router DRC
   violation, no ``check_setup`` finding, slew or capacitance violation; worst slack (setup /

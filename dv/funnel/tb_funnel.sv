@@ -1228,11 +1228,14 @@ module tb_funnel #(
     pwr_flush_req[k] <= 1'b0;
   endtask
 
-  task automatic pwr_flush(int k);
+  // A power flush of input k, waited for; off >= 0 sets pwr_core_off_i[k] to off in the
+  // request's cycle (pwr_pulse_off). fl_expect[k] is the caller's.
+  task automatic pwr_flush(int k, string what = "power flush", int off = -1);
     fl_kind[k] = FK_PWR;
     fl_sync[k] = 1'b1;
-    pwr_pulse(k);
-    wait_flush_closed(k, "power flush");
+    if (off < 0) pwr_pulse(k);
+    else pwr_pulse_off(k, 1'(off));
+    wait_flush_closed(k, what);
   endtask
 
   task automatic random_flush();
@@ -1656,28 +1659,19 @@ module tb_funnel #(
       for (int j = 0; j < NS; j++) fl_expect[j] = (j == k) ? 1 : 0;
       reg_flush('1, 1'b1);
       wait_cycles($urandom_range(0, 20));
-      fl_kind[k] = FK_PWR;
-      fl_sync[k] = 1'b1;
       fl_expect[k] = 1;
-      pwr_pulse(k);
-      wait_flush_closed(k, "power flush of a core marked off");
+      pwr_flush(k, "power flush of a core marked off");
       wait_cycles($urandom_range(0, 20));
       sink_expect = 0;
       sink_flush();
       wait_cycles($urandom_range(0, 20));
       // 2
       set_core_off('0);
-      fl_kind[k] = FK_PWR;
-      fl_sync[k] = 1'b1;
       fl_expect[k] = 1;
-      pwr_pulse_off(k, 1'b1);
-      wait_flush_closed(k, "power flush with the core marked off in the request's cycle");
+      pwr_flush(k, "power flush with the core marked off in the request's cycle", 1);
       wait_cycles($urandom_range(1, 20));
-      fl_kind[k] = FK_PWR;
-      fl_sync[k] = 1'b1;
       fl_expect[k] = 0;
-      pwr_pulse_off(k, 1'b0);
-      wait_flush_closed(k, "power flush with the core marked on in the request's cycle");
+      pwr_flush(k, "power flush with the core marked on in the request's cycle", 0);
       wait_cycles($urandom_range(0, 20));
       // 3 (the sources stop first: a packet open at the arbiter runs to its end)
       stop_sources("flushoff");
@@ -1697,11 +1691,8 @@ module tb_funnel #(
       fl_expect[k] = 0;
       reg_flush(kb, 1'b1);
       wait_cycles($urandom_range(0, 20));
-      fl_kind[k] = FK_PWR;
-      fl_sync[k] = 1'b1;
       fl_expect[k] = 0;
-      pwr_pulse(k);
-      wait_flush_closed(k, "power flush of a core marked on again");
+      pwr_flush(k, "power flush of a core marked on again");
       wait_cycles($urandom_range(0, 20));
       sink_expect = 0;
       sink_flush();

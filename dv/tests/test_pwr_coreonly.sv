@@ -28,16 +28,9 @@ class test_pwr_coreonly #(
     bit [3:0] cmask;
     bit [3:0] tmask;
     string bmode;
-    setup();
+    tap_test_start(2, rounds, bmode);
     for (int i = 0; i < 5; i++) z[i] = 0;
-    rounds = arg_int("ROUNDS", 2);
-    tap = arg_int("TAP", 0);
-    bmode = arg_str("BMODE", "bt");
     max_txn = arg_int("MAX_TXN", 8);
-    if (tap >= env.num_taps)
-      env.fail($sformatf("+TAP=%0d: the configuration has %0d taps", tap, env.num_taps));
-    ms.setup_agent();
-    bus.read_cfg();
     all_en = (32'(1) << env.nsrc) - 1;
     cmask  = all_cores();
     tmask  = 4'(1) << tap;

@@ -39,7 +39,6 @@ class test_pwr_reflush #(
   localparam int unsigned REFLUSH_WAIT = 8000;  // cycles the bus pauses for the flush again
   localparam int unsigned TRAFFIC_MAX = 20000;  // cycles of traffic at most
 
-  int unsigned tap;
   int unsigned wb;
   int          backlog_min;  // words: the memory sink's buffer and output queue, a margin
   int          backlog_full;  // words: the memory-sink FIFO full but for a margin
@@ -261,15 +260,10 @@ class test_pwr_reflush #(
     int unsigned extra_max;
     bit [3:0] cmask;
     string bmode;
-    setup();
+    tap_test_start(3, rounds, bmode);
     for (int i = 0; i < 5; i++) z[i] = 0;
-    rounds = arg_int("ROUNDS", 3);
-    tap = arg_int("TAP", 0);
-    bmode = arg_str("BMODE", "bt");
     extra_max = arg_int("EXTRA", 1000);
     verbose = $test$plusargs("VERBOSE");
-    if (tap >= env.num_taps)
-      env.fail($sformatf("+TAP=%0d: the configuration has %0d taps", tap, env.num_taps));
     wb = env.funnel_w / 8;
     // 64 beats of burst buffer, 4 of output queue and, at FUNNEL_W 32, a held low half
     // (doc/sink_mem.rst, Buffer and AXI master), then the beats a transaction or a register
@@ -277,8 +271,6 @@ class test_pwr_reflush #(
     backlog_min = (64 + 4 + 2) * 8 / wb + ((wb == 4) ? 1 : 0) + 1;
     // the same with the 16 words of the memory-sink FIFO, less the words of two beats
     backlog_full = (64 + 4 - 2) * 8 / wb + ((wb == 4) ? 1 : 0) + 16;
-    ms.setup_agent();
-    bus.read_cfg();
     ms.size = 1 << 20;
     cmask = all_cores();
     n_late = 0;

@@ -62,23 +62,16 @@ class test_pwr_srcfull #(
     bit [3:0] tmask;
     bit [3:0] cmask;
     string bmode;
-    setup();
+    tap_test_start(2, rounds, bmode);
     for (int i = 0; i < 5; i++) z[i] = 0;
-    rounds = arg_int("ROUNDS", 2);
-    tap = arg_int("TAP", 0);
     core = arg_int("CORE", 0);
-    bmode = arg_str("BMODE", "bt");
     pct = arg_int("PCT", 30);
     use_core = arg_str("SRC", "tap") == "core";
     ctrl = arg_str("DISABLE", "src") == "ctrl";
-    if (tap >= env.num_taps)
-      env.fail($sformatf("+TAP=%0d: the configuration has %0d taps", tap, env.num_taps));
     if (core >= env.num_cores)
       env.fail($sformatf("+CORE=%0d: the configuration has %0d cores", core, env.num_cores));
     tmask = 4'(1) << tap;
     cmask = use_core ? 4'(1) << core : 4'b0000;
-    ms.setup_agent();
-    bus.read_cfg();
     n_held = 0;
     wait_all_run();
     env.wr(A_PWR_TIMEOUT, 0);

@@ -67,16 +67,9 @@ class test_pwr_srcoff #(
     longint worst;
     logic [31:0] all_en;
     string bmode;
-    setup();
+    tap_test_start(3, rounds, bmode);
     for (int i = 0; i < 5; i++) z[i] = 0;
-    rounds = arg_int("ROUNDS", 3);
-    tap = arg_int("TAP", 0);
-    bmode = arg_str("BMODE", "bt");
     pct = arg_int("PCT", 30);
-    if (tap >= env.num_taps)
-      env.fail($sformatf("+TAP=%0d: the configuration has %0d taps", tap, env.num_taps));
-    ms.setup_agent();
-    bus.read_cfg();
     all_en = (32'(1) << env.nsrc) - 1;
     worst  = 0;
     wait_all_run();

@@ -37,6 +37,7 @@ class test_pwr_sysq #(
 
   test_bus_base #(RW) bus;  // bus encoder programming and the bus scoreboard's checks
   msink_test #(RW)    ms;   // memory-sink start, bursts and ring readout
+  int unsigned        tap;  // the tap traced (+TAP)
 
   function new(dts_env#(RW) env, string name);
     super.new(env, name);
@@ -58,9 +59,23 @@ class test_pwr_sysq #(
              name, fs, fs[0], ff, ps, bs);
   endtask
 
+  // Start of the tap tests of this class and of those built on it: the bench set up, +ROUNDS
+  // (def_rounds when absent), +TAP (checked against the configuration) and +BMODE (bt) read,
+  // the memory-sink agent and the bus checks configured.
+  protected task tap_test_start(int unsigned def_rounds, output int unsigned rounds,
+                                output string bmode);
+    setup();
+    rounds = arg_int("ROUNDS", def_rounds);
+    tap = arg_int("TAP", 0);
+    bmode = arg_str("BMODE", "bt");
+    if (tap >= env.num_taps)
+      env.fail($sformatf("+TAP=%0d: the configuration has %0d taps", tap, env.num_taps));
+    ms.setup_agent();
+    bus.read_cfg();
+  endtask
+
   virtual task run();
     int unsigned rounds;
-    int unsigned tap;
     int unsigned tmo;
     int unsigned idle_close;
     int unsigned ms_lat_max;
@@ -69,16 +84,9 @@ class test_pwr_sysq #(
     longint worst;
     string bmode;
     int unsigned z[5];
-    setup();
+    tap_test_start(4, rounds, bmode);
     for (int i = 0; i < 5; i++) z[i] = 0;
-    rounds = arg_int("ROUNDS", 4);
-    tap = arg_int("TAP", 0);
     tmo = arg_int("TIMEOUT", 0);
-    bmode = arg_str("BMODE", "bt");
-    if (tap >= env.num_taps)
-      env.fail($sformatf("+TAP=%0d: the configuration has %0d taps", tap, env.num_taps));
-    ms.setup_agent();
-    bus.read_cfg();
     ms_lat_max = env.mem.b_lat_max;
     idle_close = 64;  // BTE_IDLE_CLOSE at reset (doc/bte.rst, Registers)
     bound_cyc = 2 * (N_BUS_STEPS + idle_close + 32 + 64 + 32 + ms_lat_max + 10);

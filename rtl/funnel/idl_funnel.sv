@@ -75,6 +75,7 @@ module idl_funnel #(
   logic [NUM_SOURCES-1:0]      marker_done;
   logic [NUM_SOURCES-1:0]      marker_taken;   // an input's flush marker taken by the arbiter
   logic                        flush_hold;     // a power flush holds the intake
+  logic [NUM_SOURCES-1:0]      core_off;       // pwr_core_off_i per input (cores only)
   logic                        empty;
 
   // Arbiter to skid buffer to formatter: word pairs
@@ -123,6 +124,8 @@ module idl_funnel #(
     .empty_i      (empty)
   );
 
+  assign core_off = {{(NUM_TAPS + 1) {1'b0}}, pwr_core_off_i};
+
   idl_funnel_flush #(
     .NUM_SOURCES(NUM_SOURCES),
     .SRC_PRESENT(SRC_PRESENT)
@@ -131,7 +134,7 @@ module idl_funnel #(
     .rst_ni          (rst_ni),
     .en_i            (en),
     .src_en_i        (src_en),
-    .off_i           ({{(NUM_TAPS + 1) {1'b0}}, pwr_core_off_i}),
+    .off_i           (core_off),
     .reg_req_i       (reg_flush_req),
     .reg_mask_i      (reg_flush_mask),
     .reg_sync_i      (reg_flush_sync),
@@ -253,8 +256,7 @@ module idl_funnel #(
   logic                   orphan;
 
   assign grantable   = ({NUM_SOURCES{en}} & src_en) | flush_busy;
-  assign usable      = {NUM_SOURCES{en}} & src_en & SRC_PRESENT &
-                       ~{{(NUM_TAPS + 1) {1'b0}}, pwr_core_off_i};
+  assign usable      = {NUM_SOURCES{en}} & src_en & SRC_PRESENT & ~core_off;
   assign data_taken  = in.valid & in.ready & ~in.marker;
   assign tail_d      = (tail_q & ~marker_taken) | data_taken;
   assign last_data_d = (data_taken != '0) | (last_data_q & (marker_taken == '0));
